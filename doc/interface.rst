@@ -1,0 +1,1192 @@
+Gigue-DFE interface specification
+=================================
+
+Gigue-DFE is the receive digital front end of a four-chain 802.11ax access point.
+It takes complex samples from four 320 Msps ADCs, drives the RFIC gain, delivers
+five AXI4-Stream sample streams to the OFDM and 802.11b demodulators, takes
+decoded values back from them, and reports CCA and rx_start/rx_end to the MAC.
+Everything in this document is seen at the ports of ``gdf_top`` or in its
+registers, and it is the reference for the testbench and the reference model.
+The internal arithmetic that a bit-exact model needs is in the design notes.
+
+Clock, reset and build size
+---------------------------
+
+There is one clock, ``clk``, at 320 MHz. The ADCs, the RFIC port, the streams,
+the feedback port, the MAC outputs and APB4 all run on it, so the block has no
+clock crossing.
+
+``rst_n`` is active low. It is asserted asynchronously and released through a
+two-stage reset synchronizer, so the block leaves reset on the second rising
+edge of ``clk`` after ``rst_n`` rises. We call the cycle that follows this edge
+the first cycle after reset. While reset is asserted, and up to the end of the
+cycle before the first cycle after reset:
+
+- ADC samples and ``adc_valid`` are ignored;
+- ``tvalid`` of every stream is low and ``tready`` is ignored;
+- the feedback port is ignored;
+- ``rfic_gain_strobe`` is low, ``rfic_gain_index`` and ``rfic_lna_state`` are 0;
+- ``rx_start`` and ``rx_end`` are low and ``rx_end_reason`` is 0;
+- ``cca_primary_busy`` is 1, ``cca_ed_bitmap`` is 0, the secondary busy outputs are 0;
+- ``ofdm_en`` and ``dsss_en`` are low;
+- ``pready`` and ``pslverr`` are low, so no APB transfer completes.
+
+Reset returns every register to its reset value, every counter to 0, the
+receive state machine to INIT and the timestamp counter to 0. In the first
+cycle after reset every port works: an APB access completes in its access
+phase as in any other cycle, and an ADC sample is taken with timestamp 0.
+``CTRL.ENABLE`` resets to 0, so the front end stays idle until software sets it.
+
+The product build has four chains. The parameter ``NUM_CHAINS`` (default 4)
+exists only for the layout run of one chain with the shared control. With fewer
+chains, the missing chains read as inactive everywhere: their stream lanes are
+zero and their status registers read 0.
+
+Timestamps
+----------
+
+A 24-bit counter (``TIMESTAMP``) counts ``clk`` cycles from 0 in the first
+cycle after reset and wraps. The ADC sample presented in cycle *c* has ADC
+timestamp *c*. Every time on the streams and on the feedback port is an ADC
+timestamp. Comparisons of timestamps are made modulo 2^24 over a signed
+difference, so that a time up to 2^23 cycles (26 ms) in the past or the future
+is ordered correctly.
+
+ADC input
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``adc_valid``
+     - in
+     - NUM_CHAINS
+     - sample valid, one bit per chain
+   * - ``adc_i``, ``adc_q``
+     - in
+     - 12 x NUM_CHAINS
+     - two's complement I and Q, chain *n* in bits [12n+11:12n]
+
+The block takes one sample per chain in every cycle and never stalls. A cycle
+with ``adc_valid`` low on a chain is processed as a zero sample on both rails,
+is never counted as a clip, and increments that chain's ``ADC_INVALID``
+counter. A sample with either rail at -2048 or +2047 is a clip and increments
+the chain's ``CLIP`` counter. Chains cleared in ``MODE.CHAIN_MASK`` are still
+conditioned and counted, but take no part in any decision and their stream
+lanes read zero.
+
+RFIC gain port
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``rfic_gain_index``
+     - out
+     - 7 x NUM_CHAINS
+     - gain index in 1 dB steps, chain *n* in bits [7n+6:7n]
+   * - ``rfic_lna_state``
+     - out
+     - 2 x NUM_CHAINS
+     - LNA state 0 to 3
+   * - ``rfic_gain_strobe``
+     - out
+     - NUM_CHAINS
+     - one-cycle write strobe
+
+Index and LNA state change only in a cycle with the strobe high and hold their
+value otherwise. After a strobe the block treats the chain as settling for
+``RFIC.SETTLE`` cycles. The cycle after the settle count ends is the first in
+which the new gain is assumed at the ADC. The gain in dB seen by the block is
+rho = index + ``LNA_GAIN`` of the LNA state. Strobes on different chains may
+fall in the same cycle, and every chain written in one gain step is written in
+the same cycle. No strobe is issued while a lock window is open (from the rise
+of the OFDM or DSSS lock to the end of that reception), because relock is
+digital.
+
+Output streams
+--------------
+
+There are five AXI4-Stream masters with the same signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - leg
+     - beat rate
+     - beat spacing (cycles)
+   * - ``p20``
+     - primary 20 MHz
+     - 20 Msps
+     - 16
+   * - ``s20``
+     - secondary 20 MHz (the other half of the primary 40)
+     - 20 Msps
+     - 16
+   * - ``p40``
+     - primary 40 MHz
+     - 40 Msps
+     - 8
+   * - ``p80``
+     - primary 80 MHz
+     - 80 Msps
+     - 4
+   * - ``w160``
+     - full 160 MHz band
+     - 160 Msps
+     - 2
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - description
+   * - ``<s>_tvalid``
+     - out
+     - 1
+     - beat valid
+   * - ``<s>_tready``
+     - in
+     - 1
+     - demodulator ready
+   * - ``<s>_tdata``
+     - out
+     - 128
+     - lane *n* in bits [32n+31:32n] is {Q[15:0], I[15:0]} of chain *n*
+   * - ``<s>_tuser``
+     - out
+     - 34
+     - beat tags, below
+   * - ``<s>_tlast``
+     - out
+     - 1
+     - last beat of a reception
+
+Lanes of chains cleared in ``CHAIN_MASK`` are zero. Samples saturate to 16 bits.
+Legs outside the operating channel (for example ``p80`` when the channel is
+20 MHz wide) still run and carry no meaning.
+
+.. list-table:: tuser fields
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 23:0
+     - ``TS``
+     - ADC timestamp of the sample at the centre tap of the leg's filters
+   * - 27:24
+     - ``RX_NUM``
+     - number of the latest reception whose lock time is at or before ``TS``
+   * - 28
+     - ``START``
+     - first beat of a reception, the first sample at locked gain
+   * - 29
+     - ``RELOCK``
+     - first beat at the relocked digital gain
+   * - 30
+     - ``GAP``
+     - one or more beats were dropped just before this beat
+   * - 31
+     - ``ABORT``
+     - the reception ended abnormally; set on its ``tlast`` beat
+   * - 32
+     - ``OFDM_EN``
+     - the beat belongs to an OFDM reception
+   * - 33
+     - ``DSSS_EN``
+     - the beat belongs to a DSSS reception
+
+Successive beats of one stream differ in ``TS`` by the beat spacing unless beats
+were dropped, and ``TS`` is a multiple of the beat spacing. Streams run continuously while ``CTRL.ENABLE`` is 1, so a
+demodulator sees noise between receptions, and a beat is offered whether or
+not a reception is open.
+
+**Common latency.** Every leg is delayed to one latency L = 1216 cycles
+(3.8 us). With ``tready`` high and the FIFO empty, the beat with timestamp *ts*
+is offered (``tvalid`` high) in cycle *ts* + L. One latency for every leg means
+that one control decision lines up on every stream.
+
+**Receptions.** A reception starts when the state machine locks (the OFDM or
+DSSS enable rises) in cycle *t0*. Its lock time is *t0* and its number is the
+previous number plus one, modulo 16. The reception is closed at a close time
+*t1* in ADC time: the reported PPDU end for a normal end, or the cycle of the
+decision for an abnormal one. On every stream:
+
+- ``START`` is set on the first beat with ``TS`` >= *t0*;
+- ``tlast`` is set on the first beat with ``TS`` >= *t1*, and ``ABORT`` with it when the end is abnormal;
+- ``OFDM_EN`` or ``DSSS_EN`` is set on every beat from the ``START`` beat to the ``tlast`` beat inclusive;
+- ``RELOCK`` is set on the first beat with ``TS`` >= the relock time (the first LTF sample).
+
+Every reception that got a ``START`` beat gets a ``tlast`` beat, whether or not
+the MAC saw ``rx_start``. ``START`` of the next reception never comes before
+``tlast`` of the previous one. Two receptions may be in flight in the delay at
+once (a RIFS burst), and the tags of both are delivered.
+
+**Demodulator enables.** ``ofdm_en`` and ``dsss_en`` are levels in ADC time plus
+L: ``ofdm_en`` is high in cycle *c* exactly when *c* - L lies in [*t0*, *t1*] of
+an OFDM reception, and likewise ``dsss_en``. With ``tready`` held high they are
+high from the cycle the ``START`` beat is offered to the cycle the ``tlast``
+beat is offered. Under backpressure the ``OFDM_EN`` and ``DSSS_EN`` tuser bits,
+which travel with the beats, are the qualifiers a demodulator must use.
+
+**FIFO and overflow.** Each stream has a FIFO of 16 beats. In a cycle where the
+leg produces a beat and the FIFO is full after that cycle's pop, the new beat is
+dropped, the stream's ``OVF`` counter increments and its ``STATUS.OVF`` bit is
+set. A beat that arrives in the cycle the demodulator takes one from a full
+FIFO is kept. The next accepted beat carries ``GAP``. The tags ``START``,
+``RELOCK``, ``ABORT``, ``tlast`` and the enable bits of a dropped beat are not
+lost: they are ORed into the next accepted beat, so a ``tlast`` that falls on a
+dropped beat moves to the next accepted beat. Nothing upstream ever waits.
+The stream handshake is AXI4-Stream: once ``tvalid`` is high it stays high,
+with ``tdata``, ``tuser`` and ``tlast`` stable, until ``tready`` is high.
+
+**ENABLE = 0.** When ``CTRL.ENABLE`` falls in cycle *d*, an open reception is
+closed with close time *d* (abort). Beats up to and including the first beat
+with ``TS`` >= *d* are still delivered, so the closing ``tlast`` beat reaches
+the demodulator. No beat with a later ``TS`` enters a FIFO until ``ENABLE`` is
+set again. When ``ENABLE`` rises in cycle *e*, beats resume from ``TS`` >= *e*.
+
+Demodulator feedback port
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - description
+   * - ``fb_valid``
+     - 1
+     - one report in this cycle, never back-pressured
+   * - ``fb_rx_num``
+     - 4
+     - reception number of the beats the report was decoded from
+   * - ``fb_kind``
+     - 3
+     - 0 L-SIG, 1 HT-SIG, 2 VHT-SIG-A, 3 HE-SIG-A, 4 HE-SIG-B, 5 DSSS SFD, 6 DSSS header
+   * - ``fb_ok``
+     - 1
+     - 1 field found and valid, 0 not found or check failed
+   * - ``fb_format``
+     - 3
+     - 0 legacy, 1 HT-MF, 2 HT-GF, 3 VHT, 4 HE-SU, 5 HE-ER-SU, 6 HE-MU, 7 DSSS
+   * - ``fb_bw``
+     - 2
+     - PPDU bandwidth, 0 to 3 for 20, 40, 80 and 160 MHz
+   * - ``fb_bss_color``
+     - 6
+     - BSS color, with HE-SIG-A
+   * - ``fb_ppdu_end``
+     - 24
+     - ADC timestamp of the first sample after the PPDU
+   * - ``fb_field_end``
+     - 24
+     - ADC timestamp of the first sample after the reported field
+
+A report is accepted only while a reception is open on the streams (from its
+lock to its close) and only if ``fb_rx_num`` equals that reception's number.
+Any other report is dropped and counts in ``STALE``. Times are ADC timestamps
+read from ``tuser``, so they stay exact when beats are dropped.
+
+Which fields each kind must carry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - fields used
+   * - L-SIG
+     - ok, format (legacy, or the format the demodulator has found so far), ppdu_end, field_end
+   * - HT-SIG
+     - ok, format (HT-MF or HT-GF), bw, field_end, and ppdu_end for HT-GF
+   * - VHT-SIG-A, HE-SIG-A
+     - ok, format, bw, bss_color (HE), field_end
+   * - HE-SIG-B
+     - ok, field_end (HE-MU)
+   * - DSSS SFD
+     - ok
+   * - DSSS header
+     - ok, ppdu_end
+
+The last SIG field before an STF (HT-SIG for HT-MF, VHT-SIG-A for VHT,
+HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock: its
+``field_end`` is the first sample of the STF, and the first LTF sample follows
+4 us later.
+A relock report that arrives no later than cycle ``field_end`` + L + 960
+(3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
+digital gain land on the first LTF sample. A later report relocks at the next
+beat and increments ``LATE_RELOCK``.
+
+A report and a state change in the same cycle: an exit of the reception caused
+in that cycle by ``ENABLE`` = 0, loss, a timeout or a watchdog takes precedence,
+and the report is dropped and counted in ``STALE``.
+
+MAC outputs
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - description
+   * - ``rx_start``
+     - 1
+     - one-cycle pulse, a PPDU was accepted (L-SIG, HT-SIG for greenfield, or DSSS header)
+   * - ``rx_end``
+     - 1
+     - one-cycle pulse, the PPDU accepted by ``rx_start`` has ended
+   * - ``rx_end_reason``
+     - 3
+     - valid with ``rx_end``: 0 end, 1 loss, 2 OBSS-PD termination, 3 SIG error, 4 timeout, 5 disable
+   * - ``cca_primary_busy``
+     - 1
+     - primary 20 busy, ED or preamble
+   * - ``cca_ed_bitmap``
+     - 8
+     - bit *k* is the energy-detect state of 20 MHz subchannel *k*
+   * - ``cca_sec20_busy``, ``cca_sec40_busy``, ``cca_sec80_busy``
+     - 1 each
+     - secondary 20, 40 and 80 busy
+
+Subchannel *k* of an operating channel of width W is centred at -W/2 + 10 + 20k
+MHz from the LO. The primary is subchannel ``PRIMARY``. The secondary 20 is the
+other subchannel of the primary 40, the secondary 40 the other 40 of the
+primary 80, and the secondary 80 the other half of the 160. Bits of
+``cca_ed_bitmap`` at or above W/20 read 0, and a secondary that the width does
+not have reads idle.
+
+``rx_end`` never occurs without a preceding ``rx_start``, and every
+``rx_start`` is followed by exactly one ``rx_end``. A normal ``rx_end`` is
+emitted in the cycle the timestamp counter reaches the reported PPDU end, or in
+the cycle after ``rx_start`` when that end has already passed (a short packet
+whose report arrives after it ended).
+
+**Energy detect.** The ED state of a subchannel is computed on the long window
+(default 4 us) of the chain-combined, antenna-referred power of that 20 MHz
+subchannel. It becomes busy when the power is at or above ``ED_THRESH`` and idle
+when it is below ``ED_THRESH`` - ``HYST``. For an input step at the ADC that
+ends at least 1 dB past the threshold it crosses, the ED state follows within
+one long window. The secondary 20, 40 and 80 busy outputs use the same rule on
+the secondary 20 power, the sum of the secondary 40's two subchannels and the
+sum of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
+``S80_THRESH`` and the same ``HYST``.
+
+**Preamble detect.** PD busy is set when the state machine classifies a packet
+(OFDM or DSSS detected on the primary) and cleared at ``rx_end``, at SIG
+failure, at loss, at OBSS-PD termination, on every entry to INIT or IGNORE and
+when ``ENABLE`` falls. ``cca_primary_busy`` is ED of the primary OR PD.
+
+**Validity.** While ``ENABLE`` is 0, and after ``ENABLE`` rises or a
+configuration swap until the long window has refilled with samples taken under
+the new configuration, the CCA outputs read busy: ``cca_primary_busy`` is 1,
+the in-channel bits of ``cca_ed_bitmap`` are 1 and each secondary the width has
+reads busy.
+
+APB4 register port
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - description
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``pwdata``, ``prdata``
+     - 32
+     - write and read data
+   * - ``pstrb``
+     - 4
+     - write byte strobes; a byte whose strobe is 0 keeps its value
+   * - ``pprot``
+     - 3
+     - ignored
+   * - ``pready``
+     - 1
+     - high in every access phase (no wait states) once out of reset
+   * - ``pslverr``
+     - 1
+     - high in the access phase of an access to an unmapped address
+
+A read of an unmapped address returns 0, and a write to one changes nothing.
+Writes to read-only registers are ignored without error. Fields not listed read
+0.
+
+**Shadowing.** Every configuration register (0x100 to 0x190) has a program copy,
+which APB reads and writes at the addresses below, and an active copy, which the
+hardware uses and which reads at the same offset plus 0x200 (0x300 to 0x390).
+Writing ``CTRL.COMMIT`` requests a swap. The request is checked first: a
+program copy with no active chain (``CHAIN_MASK`` & ((1 << NUM_CHAINS) - 1) = 0),
+an 80 or 160 MHz width with ``BAND`` = 2.4 GHz, or ``PRIMARY`` >= W/20 is refused.
+A refused request sets ``STATUS.REFUSED``, increments ``REFUSED`` and keeps the
+active copy. An accepted request sets ``STATUS.COMMIT_PENDING``. The swap takes
+place in the first cycle in which the state machine is in LISTEN or IGNORE, no
+reception is open on the streams, and the ``tlast`` beat of the last reception
+has entered every stream FIFO. In that cycle every active field takes the value
+of its program copy, ``STATUS.SWAPPED`` is set, ``SWAP`` increments, the state
+machine goes to INIT, and the measurement tree, power windows and histories,
+correlators and every hysteresis state are cleared. Detection stays off for
+``FLUSH`` cycles, and CCA reads busy until the long window refills.
+
+Meeting cases on one register or resource:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - counter clear and increment in the same cycle
+     - the clear wins and the counter reads 0
+   * - ``COMMIT`` written while a commit is pending
+     - no effect beyond the pending request, one swap follows
+   * - ``COMMIT`` written in the swap cycle
+     - the swap completes and a new request is checked and made pending
+   * - program field written while a commit is pending
+     - the swap copies the program copy as it is in the swap cycle; a write in the swap cycle itself is not copied
+   * - program write that makes a pending request invalid
+     - the request is withdrawn, ``STATUS.REFUSED`` is set and ``REFUSED`` increments
+   * - ``STATUS`` W1C write in the cycle a sticky bit is set again
+     - the bit stays set
+   * - ``ENABLE`` cleared while a commit is pending
+     - the request stays pending; the swap happens after ``ENABLE`` is set again
+   * - ``ENABLE`` cleared in any state
+     - the state machine goes to INIT and waits there, an open reception gets ``rx_end`` with reason disable and an abort ``tlast`` beat, PD busy clears, the RFIC gain is left as it is, and no strobe is issued until ``ENABLE`` is set again, when INIT writes coarse step 0
+
+Register map
+~~~~~~~~~~~~
+
+Access: RO read-only, RW read-write, W1 write 1 to act (reads 0 unless stated),
+W1C write 1 to clear. dB fields are two's complement in 0.25 dB. Cycle counts
+are in ``clk`` cycles (320 per microsecond).
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - field
+     - bits
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ID
+     - ID
+     - 31:0
+     - RO
+     - 0x47444645
+     - block identifier
+   * - 0x004
+     - VERSION
+     - VERSION
+     - 31:0
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - CTRL
+     - ENABLE
+     - 0
+     - RW
+     - 0
+     - run the front end; not shadowed
+   * -
+     -
+     - COMMIT
+     - 1
+     - W1
+     - 0
+     - request a configuration swap; reads as ``COMMIT_PENDING``
+   * -
+     -
+     - CNT_CLEAR
+     - 2
+     - W1
+     - 0
+     - clear every counter
+   * - 0x00C
+     - STATUS
+     - COMMIT_PENDING
+     - 0
+     - RO
+     - 0
+     - a swap request is pending
+   * -
+     -
+     - REFUSED
+     - 1
+     - W1C
+     - 0
+     - a commit was refused
+   * -
+     -
+     - SWAPPED
+     - 2
+     - W1C
+     - 0
+     - a swap has taken place
+   * -
+     -
+     - OVF
+     - 7:3
+     - W1C
+     - 0
+     - stream overflow, bit 3 p20, 4 s20, 5 p40, 6 p80, 7 w160
+   * - 0x010
+     - RX_STATUS
+     - STATE
+     - 3:0
+     - RO
+     - 0
+     - receive state (table below)
+   * -
+     -
+     - RX_NUM
+     - 7:4
+     - RO
+     - 0
+     - number of the latest reception
+   * -
+     -
+     - RX_OPEN
+     - 8
+     - RO
+     - 0
+     - a reception accepted by ``rx_start`` is open
+   * -
+     -
+     - SETTLED
+     - 9
+     - RO
+     - 0
+     - digital gain loop settled
+   * -
+     -
+     - OFDM_EN
+     - 10
+     - RO
+     - 0
+     - ``ofdm_en`` output
+   * -
+     -
+     - DSSS_EN
+     - 11
+     - RO
+     - 0
+     - ``dsss_en`` output
+   * -
+     -
+     - PD_BUSY
+     - 12
+     - RO
+     - 0
+     - preamble-detect CCA
+   * - 0x014
+     - TIMESTAMP
+     - TS
+     - 23:0
+     - RO
+     - 0
+     - timestamp counter
+   * - 0x018
+     - CCA_STATUS
+     - PRIMARY
+     - 0
+     - RO
+     - 1
+     - ``cca_primary_busy``
+   * -
+     -
+     - SEC20, SEC40, SEC80
+     - 3:1
+     - RO
+     - 0
+     - secondary busy outputs
+   * -
+     -
+     - ED_BITMAP
+     - 15:8
+     - RO
+     - 0
+     - ``cca_ed_bitmap``
+   * - 0x01C
+     - P20_POWER
+     - P20_DBM
+     - 11:0
+     - RO
+     - 0
+     - combined primary 20 power, short window, dBm
+   * - 0x020 + 4n
+     - CHAIN_GAIN[n]
+     - INDEX
+     - 6:0
+     - RO
+     - 0
+     - gain index of chain *n*
+   * -
+     -
+     - LNA
+     - 9:8
+     - RO
+     - 0
+     - LNA state of chain *n*
+   * -
+     -
+     - THETA
+     - 25:16
+     - RO
+     - 0
+     - digital gain of chain *n*, dB
+   * - 0x030 + 4n
+     - CHAIN_POWER[n]
+     - ADC_DBFS
+     - 11:0
+     - RO
+     - 0
+     - ADC short-window power of chain *n*, dBFS
+   * -
+     -
+     - P20_DBFS
+     - 27:16
+     - RO
+     - 0
+     - measurement primary 20 short-window power of chain *n*, dBFS
+   * - 0x040 + 4k
+     - ED_POWER[k]
+     - ED_DBM
+     - 11:0
+     - RO
+     - 0
+     - long-window combined power of subchannel *k*, dBm
+   * - 0x100
+     - MODE
+     - CHAIN_MASK
+     - 3:0
+     - RW
+     - 0xF
+     - active chains
+   * -
+     -
+     - BW
+     - 5:4
+     - RW
+     - 0
+     - operating width: 0 20, 1 40, 2 80, 3 160 MHz
+   * -
+     -
+     - BAND
+     - 6
+     - RW
+     - 0
+     - 0 2.4 GHz, 1 5 GHz
+   * -
+     -
+     - PRIMARY
+     - 10:8
+     - RW
+     - 0
+     - primary subchannel index
+   * -
+     -
+     - DSSS_EN
+     - 11
+     - RW
+     - 1
+     - DSSS detection (2.4 GHz only)
+   * -
+     -
+     - RIFS_EN
+     - 12
+     - RW
+     - 0
+     - RIFS handling
+   * -
+     -
+     - TRACK_EN
+     - 13
+     - RW
+     - 0
+     - digital gain keeps tracking after settled
+   * -
+     -
+     - COLOR_EN
+     - 14
+     - RW
+     - 0
+     - check the HE BSS color
+   * -
+     -
+     - OBSS_EN
+     - 15
+     - RW
+     - 0
+     - OBSS-PD early termination
+   * -
+     -
+     - BSS_COLOR
+     - 21:16
+     - RW
+     - 0
+     - own BSS color
+   * - 0x104
+     - ADC
+     - DC_EN
+     - 0
+     - RW
+     - 1
+     - DC-offset loop on
+   * -
+     -
+     - DC_SHIFT
+     - 7:4
+     - RW
+     - 10
+     - DC loop time constant 2^DC_SHIFT cycles
+   * -
+     -
+     - CLIP_WIN
+     - 15:8
+     - RW
+     - 32
+     - clip window, cycles (1 to 255)
+   * -
+     -
+     - SAT_THRESH
+     - 23:16
+     - RW
+     - 4
+     - saturation when the clips in the window reach this count
+   * - 0x108
+     - RFIC
+     - SETTLE
+     - 9:0
+     - RW
+     - 64
+     - gain settle count, cycles
+   * - 0x10C
+     - LNA_GAIN
+     - G0, G1, G2, G3
+     - 31:0
+     - RW
+     - 0x2D1E0F00
+     - LNA gain of states 0 to 3 in whole dB, state *s* in bits [8s+7:8s]
+   * - 0x110 + 4s
+     - STEP[s]
+     - INDEX
+     - 6:0
+     - RW
+     - 30, 15, 0, 0
+     - gain index of coarse step *s*
+   * -
+     -
+     - LNA
+     - 9:8
+     - RW
+     - 3, 2, 1, 0
+     - LNA state of coarse step *s*
+   * - 0x120 + 4n
+     - CAL[n]
+     - CAL
+     - 11:0
+     - RW
+     - 104
+     - antenna calibration of chain *n*, dB
+   * - 0x130
+     - WINDOW
+     - SHORT_WIN
+     - 5:0
+     - RW
+     - 16
+     - short window in 20 Msps samples (4 to 32)
+   * -
+     -
+     - LONG_WIN
+     - 13:8
+     - RW
+     - 40
+     - long window in 0.1 us blocks (8 to 63)
+   * - 0x134
+     - DETECT
+     - DET_THRESH
+     - 11:0
+     - RW
+     - -340
+     - absolute detect threshold, dBm
+   * -
+     -
+     - RISE_THRESH
+     - 27:16
+     - RW
+     - 24
+     - relative rise threshold, dB
+   * - 0x138
+     - LOSS
+     - LOSS_THRESH
+     - 11:0
+     - RW
+     - -360
+     - loss threshold, dBm
+   * -
+     -
+     - LOSS_HOLD
+     - 31:16
+     - RW
+     - 1280
+     - loss hold time, cycles
+   * - 0x13C
+     - NEIGHBOR
+     - NBR_MARGIN
+     - 11:0
+     - RW
+     - 100
+     - primary detection blocked while a neighbour is stronger by more than this, dB
+   * - 0x140
+     - TARGET
+     - TA
+     - 11:0
+     - RW
+     - -60
+     - ADC target, dBFS
+   * -
+     -
+     - TD
+     - 27:16
+     - RW
+     - -60
+     - digital target at the primary 20 leg, dBFS
+   * - 0x144
+     - LOOP
+     - N
+     - 5:0
+     - RW
+     - 16
+     - consecutive samples within DEV to settle
+   * -
+     -
+     - DEV
+     - 15:8
+     - RW
+     - 6
+     - deviation D, dB
+   * -
+     -
+     - LARGE
+     - 19:16
+     - RW
+     - 1
+     - large step 2^-LARGE
+   * -
+     -
+     - SMALL
+     - 23:20
+     - RW
+     - 4
+     - small step 2^-SMALL
+   * - 0x148
+     - OFDM
+     - WIN
+     - 5:0
+     - RW
+     - 16
+     - delay-and-correlate window W, samples
+   * -
+     -
+     - PLATEAU
+     - 13:8
+     - RW
+     - 8
+     - plateau length M, samples
+   * -
+     -
+     - PEAKS
+     - 19:16
+     - RW
+     - 2
+     - template peaks K at 16-sample spacing
+   * -
+     -
+     - THRESH
+     - 31:24
+     - RW
+     - 64
+     - plateau threshold: abs(C)^2 >= THRESH/256 x P1 x P2
+   * - 0x14C
+     - OFDM_X
+     - XTHRESH
+     - 7:0
+     - RW
+     - 64
+     - template peak threshold: abs(X)^2 >= XTHRESH/256 x E_t x P_16
+   * - 0x150 + 4r
+     - TEMPLATE[r]
+     - TAP
+     - 31:0
+     - RW
+     - 0xF7CF0A22, 0x0ACFF705, 0x7FFCA022, 0xA0FC7F50
+     - template taps 4r to 4r+3, tap *t* in bits [8t+7:8t] as {Q[3:0], I[3:0]}
+   * - 0x160
+     - DSSS
+     - THRESH
+     - 7:0
+     - RW
+     - 48
+     - peak bin over mean: peak >= THRESH/16 x mean
+   * -
+     -
+     - SYMS
+     - 11:8
+     - RW
+     - 4
+     - consecutive symbols K
+   * - 0x164
+     - WATCHDOG
+     - WDOG
+     - 19:0
+     - RW
+     - 7680
+     - watchdog between LISTEN and lock, cycles
+   * - 0x168
+     - SIG_TIMEOUT
+     - SIG_TO
+     - 19:0
+     - RW
+     - 10240
+     - SIG report timeout from lock, cycles
+   * - 0x16C
+     - SFD_TIMEOUT
+     - SFD_TO
+     - 19:0
+     - RW
+     - 51200
+     - DSSS SFD report timeout from lock, cycles
+   * - 0x170
+     - HDR_TIMEOUT
+     - HDR_TO
+     - 19:0
+     - RW
+     - 20480
+     - DSSS header report timeout from SFD, cycles
+   * - 0x174
+     - IGNORE_MAX
+     - IGN_MAX
+     - 23:0
+     - RW
+     - 1760000
+     - longest stay in IGNORE, cycles
+   * - 0x178
+     - RIFS
+     - RANGE
+     - 11:0
+     - RW
+     - 40
+     - RIFS power range, dB
+   * -
+     -
+     - WAIT
+     - 27:16
+     - RW
+     - 640
+     - RIFS gain hold, cycles
+   * - 0x17C
+     - FLUSH
+     - FLUSH
+     - 15:0
+     - RW
+     - 2560
+     - detection off after a swap or enable, cycles
+   * - 0x180
+     - DECODE
+     - DECODE_MAX
+     - 15:0
+     - RW
+     - 1280
+     - longest report latency after a field leaves the streams, cycles
+   * - 0x184
+     - CCA_ED
+     - ED_THRESH
+     - 11:0
+     - RW
+     - -248
+     - ED threshold, dBm
+   * -
+     -
+     - HYST
+     - 23:16
+     - RW
+     - 12
+     - hysteresis, dB (unsigned)
+   * - 0x188
+     - CCA_SEC
+     - S20_THRESH
+     - 11:0
+     - RW
+     - -248
+     - secondary 20 threshold, dBm
+   * -
+     -
+     - S40_THRESH
+     - 27:16
+     - RW
+     - -236
+     - secondary 40 threshold, dBm
+   * - 0x18C
+     - CCA_SEC80
+     - S80_THRESH
+     - 11:0
+     - RW
+     - -224
+     - secondary 80 threshold, dBm
+   * - 0x190
+     - OBSS_PD
+     - OBSS_THRESH
+     - 11:0
+     - RW
+     - -328
+     - OBSS-PD threshold, dBm
+   * - 0x300 to 0x390
+     - ACTIVE
+     - as 0x100 to 0x190
+     -
+     - RO
+     - as above
+     - active copy of each configuration register
+   * - 0x200 + 4i
+     - COUNTER[i]
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - 32-bit saturating counter *i* (table below)
+
+Default gains follow the four coarse steps aimed at -70, -40, -10 and +5 dBm:
+rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS.
+
+.. list-table:: Receive states (``RX_STATUS.STATE``)
+   :header-rows: 1
+
+   * - code
+     - state
+   * - 0
+     - INIT
+   * - 1
+     - SETTLE
+   * - 2
+     - LISTEN
+   * - 3
+     - COARSE
+   * - 4
+     - FINE
+   * - 5
+     - CLASSIFY
+   * - 6
+     - OFDM_SIG
+   * - 7
+     - RX_HOLD
+   * - 8
+     - DSSS_SFD
+   * - 9
+     - DSSS_HDR
+   * - 10
+     - RIFS
+   * - 11
+     - IGNORE
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - i
+     - name
+     - increments on
+   * - 0
+     - SAT
+     - rising edge of the saturation event
+   * - 1
+     - DETECT
+     - rising edge of the absolute detect event
+   * - 2
+     - RISE
+     - rising edge of the relative rise event
+   * - 3
+     - LOSS
+     - rising edge of the loss event
+   * - 4
+     - LEGACY
+     - rx_start of a legacy OFDM PPDU
+   * - 5
+     - HT
+     - rx_start of an HT PPDU
+   * - 6
+     - VHT
+     - a VHT-SIG-A accepted
+   * - 7
+     - HE
+     - an HE-SIG-A accepted
+   * - 8
+     - DSSS
+     - rx_start of a DSSS PPDU
+   * - 9
+     - DSSS_5G
+     - a DSSS detection in 5 GHz, once per entry to IGNORE
+   * - 10
+     - WATCHDOG
+     - a watchdog expiry
+   * - 11
+     - SIG_FAIL
+     - a SIG report with ok = 0
+   * - 12
+     - TIMEOUT
+     - a SIG, SFD or header timeout
+   * - 13
+     - OBSS
+     - an OBSS-PD early termination
+   * - 14
+     - STALE
+     - a dropped feedback report
+   * - 15
+     - LATE_RELOCK
+     - a relock report after its on-time limit
+   * - 16
+     - SAT_STEP3
+     - saturation still present at coarse step 3
+   * - 17
+     - RX_START
+     - ``rx_start``
+   * - 18
+     - RX_ABORT
+     - ``rx_end`` with a reason other than end
+   * - 19
+     - RIFS
+     - a RIFS packet taken straight to FINE
+   * - 20 to 24
+     - OVF
+     - a dropped beat on p20, s20, p40, p80, w160
+   * - 25 to 28
+     - CLIP
+     - a clipped sample on chain 0 to 3
+   * - 29 to 32
+     - ADC_INVALID
+     - a cycle with ``adc_valid`` low on chain 0 to 3
+   * - 33
+     - REFUSED
+     - a refused commit
+   * - 34
+     - SWAP
+     - a configuration swap

@@ -1,0 +1,42 @@
+// Sliding-window power of the ADC and the measurement legs, in dB.
+module gdf_pwr #(
+    parameter integer NUM_CHAINS = 4
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      enable,
+    input  wire                      clear,
+    input  wire [               3:0] cfg_chain_mask,
+    input  wire [               1:0] cfg_bw,
+    input  wire [               2:0] cfg_primary,
+    input  wire [               5:0] cfg_short_win,
+    input  wire [               5:0] cfg_long_win,
+    input  wire [ NUM_CHAINS*12-1:0] cfg_cal,
+    input  wire [              23:0] ts_now,
+    input  wire [ NUM_CHAINS*12-1:0] adc_i,
+    input  wire [ NUM_CHAINS*12-1:0] adc_q,
+    input  wire                      meas_valid,
+    input  wire [NUM_CHAINS*128-1:0] meas_i,
+    input  wire [NUM_CHAINS*128-1:0] meas_q,
+    input  wire [  NUM_CHAINS*8-1:0] rho,
+    input  wire [    NUM_CHAINS-1:0] settling,
+    input  wire [    NUM_CHAINS-1:0] settle_end,
+    input  wire                      hist_req,
+    input  wire [               1:0] hist_bw,
+    input  wire [              23:0] hist_ts,
+    output wire                      hist_done,
+    output wire [ NUM_CHAINS*12-1:0] hist_dbfs,
+    output wire                      short_valid,
+    output wire [ NUM_CHAINS*12-1:0] adc_dbfs,
+    output wire [ NUM_CHAINS*12-1:0] p20_dbfs,
+    output wire [              11:0] p20_dbm,
+    output wire [              11:0] p20_old_dbm,
+    output wire [              95:0] sub_dbm,
+    output wire                      short_full,
+    output wire                      long_valid,
+    output wire [              95:0] ed_dbm,
+    output wire [              11:0] s40_dbm,
+    output wire [              11:0] s80_dbm,
+    output wire                      long_full
+);
+endmodule

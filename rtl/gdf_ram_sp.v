@@ -1,0 +1,28 @@
+// Single-port RAM wrapper with a registered read.
+module gdf_ram_sp #(
+    parameter integer DEPTH = 64,
+    parameter integer WIDTH = 32,
+    parameter integer ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    output reg  [ WIDTH-1:0] rd_data
+);
+
+  // Behavioural model. A write cycle leaves the read data unchanged.
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (en) begin
+      if (wr_en) begin
+        mem[addr] <= wr_data;
+      end else begin
+        rd_data <= mem[addr];
+      end
+    end
+  end
+
+endmodule
