@@ -29,6 +29,7 @@ module gdf_fsm (
     input  wire        ofd_detect,
     input  wire        dss_detect,
     input  wire        short_valid,
+    input  wire        short_full,
     input  wire [11:0] p20_dbm,
     input  wire [ 1:0] gcl_step,
     input  wire        gcl_settle_busy,

@@ -31,6 +31,7 @@ module gdf_gcl #(
     input  wire                     short_valid,
     input  wire [NUM_CHAINS*12-1:0] adc_dbfs,
     input  wire [NUM_CHAINS*12-1:0] p20_dbfs,
+    input  wire [   NUM_CHAINS-1:0] short_fill,
     output wire                     hist_req,
     output wire [              1:0] hist_bw,
     output wire [             23:0] hist_ts,

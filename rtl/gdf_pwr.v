@@ -33,6 +33,7 @@ module gdf_pwr #(
     output wire [              11:0] p20_old_dbm,
     output wire [              95:0] sub_dbm,
     output wire                      short_full,
+    output wire [    NUM_CHAINS-1:0] short_fill,
     output wire                      long_valid,
     output wire [              95:0] ed_dbm,
     output wire [              11:0] s40_dbm,

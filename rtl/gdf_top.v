@@ -175,6 +175,7 @@ module gdf_top #(
   wire [11:0] pwr_p20_old_dbm;
   wire [8*12-1:0] pwr_sub_dbm;
   wire pwr_short_full;
+  wire [N-1:0] pwr_short_fill;
   wire pwr_long_valid;
   wire [8*12-1:0] pwr_ed_dbm;
   wire [11:0] pwr_s40_dbm;
@@ -362,6 +363,7 @@ module gdf_top #(
       .p20_old_dbm    (pwr_p20_old_dbm),
       .sub_dbm        (pwr_sub_dbm),
       .short_full     (pwr_short_full),
+      .short_fill     (pwr_short_fill),
       .long_valid     (pwr_long_valid),
       .ed_dbm         (pwr_ed_dbm),
       .s40_dbm        (pwr_s40_dbm),
@@ -479,6 +481,7 @@ module gdf_top #(
       .short_valid    (pwr_short_valid),
       .adc_dbfs       (pwr_adc_dbfs),
       .p20_dbfs       (pwr_p20_dbfs),
+      .short_fill     (pwr_short_fill),
       .hist_req       (gcl_hist_req),
       .hist_bw        (gcl_hist_bw),
       .hist_ts        (gcl_hist_ts),
@@ -533,6 +536,7 @@ module gdf_top #(
       .ofd_detect       (ofd_detect),
       .dss_detect       (dss_detect),
       .short_valid      (pwr_short_valid),
+      .short_full       (pwr_short_full),
       .p20_dbm          (pwr_p20_dbm),
       .gcl_step         (gcl_step),
       .gcl_settle_busy  (gcl_settle_busy),
