@@ -1,0 +1,37 @@
+Design overview
+===============
+
+The front end runs on one 320 MHz clock and takes one complex sample per chain
+in every cycle. Nothing in the datapath stalls. The only backpressure is the
+``tready`` of the five output streams, absorbed by their FIFOs.
+
+Conventions shared by every unit
+--------------------------------
+
+These are fixed for the whole block, and each unit's notes build on them.
+
+- **ADC time.** The ADC sample presented at the top port in cycle *c* has
+  timestamp *c* (``TIMESTAMP``, 24 bits, wraps). A decision taken in cycle *c*
+  applies to every stream beat whose ``TS`` is at or after *c*. Relock and the
+  reported PPDU end carry their own timestamps.
+- **Unit latencies.** ``gdf_adc`` delivers the conditioned sample of ADC cycle
+  *c* in cycle *c* + ``GDF_ADC_LAT`` (2). A measurement 20 MHz leg sample whose
+  centre tap is ADC sample *c* leaves ``gdf_chz`` in cycle *c* +
+  ``GDF_MEAS_LAT``. A data-leg beat with ``TS`` = *c* enters its stream FIFO in
+  cycle *c* + ``GDF_DATA_LAT`` (L). Both constants are in ``gdf_defs.vh``.
+- **Leg scale.** Every leg sample is a 16-bit two's complement word. Stage A
+  has unit passband gain and each later half-band stage has a passband gain of
+  2, so an ADC tone of amplitude *A* LSB inside a leg's passband appears with
+  amplitude *A* on ``w160``, 2\ *A* on ``p80``, 4\ *A* on ``p40`` and 8\ *A*
+  on ``p20``, ``s20`` and every measurement 20 MHz leg. A flat signal then has
+  the same power per sample on every leg once theta has added 3 dB per
+  doubling of bandwidth, and the relock rule Cd = P_bw - 10log10(BW/20) on the
+  sum of 20 MHz powers brings the reported leg to its target.
+- **dBFS.** Power in dB is 10log10 of the mean of I^2 + Q^2 over the window,
+  relative to a full-scale complex tone (2^22 for a 12-bit ADC word, 2^30 for a
+  16-bit leg word), in two's complement 0.25 dB units (12 bits). A window with
+  zero energy reads -2048.
+- **dBm.** rho is the gain in whole dB (gain index plus the ``LNA_GAIN`` of the
+  LNA state). The antenna-referred power of a 20 MHz leg, or of a sum of 20 MHz
+  legs, is dBFS - 4 rho + ``CAL`` in 0.25 dB, with the rho in force when the
+  samples were taken. Chain combining is the linear mean over active chains.
