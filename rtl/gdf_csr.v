@@ -1,5 +1,7 @@
 // APB4 register block with program and active configuration copies and counters.
-module gdf_csr (
+module gdf_csr #(
+    parameter integer NUM_CHAINS = 4
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         psel,

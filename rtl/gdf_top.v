@@ -629,7 +629,9 @@ module gdf_top #(
 
   assign cnt_inc = {invalid_inc_all, clip_inc_all, chz_ovf_inc, fsm_cnt_inc, evt_cnt_inc};
 
-  gdf_csr u_csr (
+  gdf_csr #(
+      .NUM_CHAINS(N)
+  ) u_csr (
       .clk              (clk),
       .rst_n            (rst_n_sync),
       .psel             (psel),
