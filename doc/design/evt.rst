@@ -1,0 +1,130 @@
+Events (gdf_evt)
+================
+
+``gdf_evt`` turns the clip counts of ``gdf_adc`` and the short-window powers of
+``gdf_pwr`` into the five levels the state machine acts on: saturation,
+absolute detect, relative rise, loss and the neighbour block. It also pulses
+the four event counters. Everything is a compare on 8-bit counts or 12-bit
+two's complement dB values, so each path is one add and one compare deep and
+the unit has two pipeline stages.
+
+We write *ok(c)* for ``enable`` high and ``clear`` low in cycle *c*. A cycle
+without *ok* forces every level and every pipeline register to 0 at the next
+edge. All dB quantities are 12-bit two's complement in 0.25 dB, and every sum
+or difference is formed one bit wider, so nothing wraps or saturates.
+
+Saturation
+----------
+
+Chain *n* hits in cycle *c* when ``n < NUM_CHAINS``, ``cfg_chain_mask[n]`` is
+set and ``clip_count[n] >= cfg_sat_thresh`` (unsigned 8-bit). With a threshold
+of 0 every active chain hits.
+
+The mask keeps out a clip window that holds samples taken before the new gain
+was in force. A 9-bit down counter *m* does the timing:
+
+- *m*\ (*c*\ +1) = 0 when ``clear`` is high in *c*;
+- otherwise *m*\ (*c*\ +1) = ``cfg_clip_win`` + 2 when ``gain_write`` or ``settling`` is high in *c*;
+- otherwise *m*\ (*c*\ +1) = *m*\ (*c*) - 1 when *m*\ (*c*) > 0, else 0.
+
+The mask in cycle *c* is ``gain_write`` | ``settling`` | (*m*\ (*c*) != 0). If
+*e* is the first cycle with ``settling`` low after a write, the clip counts of
+cycles *e* to *e* + ``cfg_clip_win`` + 1 are masked and the count of cycle
+*e* + ``cfg_clip_win`` + 2 is the first one used. The 2 covers the ADC lag
+(``GDF_ADC_LAT``) of the clip count behind the ADC port. The mask counter is
+not cleared by ``enable`` low, only by ``clear``.
+
+The level is
+
+  ``sat``\ (*c*\ +2) = any hit in *c* & !mask(*c*) & *ok*\ (*c*) & *ok*\ (*c*\ +1)
+
+so ``sat`` follows ``clip_count`` two cycles later.
+
+Detect, rise and neighbour block
+--------------------------------
+
+These three levels change only on a ``short_valid`` sample. For a sample in
+cycle *t* with *ok*\ (*t*) and *ok*\ (*t*\ +1), the levels take their new value
+in cycle *t* + 2. A sample in a cycle without *ok*, or followed by one, is lost.
+
+Stage 1 registers, from the values in cycle *t*:
+
+- the qualifier *q* = ``short_full`` & !``settling``;
+- *det* = ``p20_dbm`` >= ``cfg_det_thresh``;
+- the 13-bit difference *d* = ``p20_dbm`` - ``p20_old_dbm``;
+- the 13-bit reference *r* = ``p20_dbm`` + ``cfg_nbr_margin`` (the margin is signed);
+- the eight ``sub_dbm`` values.
+
+Stage 2 forms, in cycle *t* + 1:
+
+- *nbr* = OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
+- *rise* = *d* >= ``cfg_rise_thresh`` (sign-extended to 13 bits).
+
+and updates the levels:
+
+- ``nbr_block`` = *nbr*;
+- ``detect`` = *det* & *q* & !*nbr*;
+- ``rise`` = *rise* & *q* & !*nbr*.
+
+The neighbour block of a sample therefore gates detect and rise of the same
+sample, not of the next one. ``nbr_block`` itself has no qualifier.
+``cfg_bw`` and ``cfg_primary`` are read in cycle *t* + 1.
+
+Loss
+----
+
+Loss uses the same stage 1 registers with *low* = ``p20_dbm`` <
+``cfg_loss_thresh`` and the value of ``short_full`` in cycle *t*. A sample with
+``short_full`` low is ignored by loss. With *arm* a stage 1 sample that is full
+and low and *restart* one that is full and not low, in cycle *c*:
+
+- *below*\ (*c*\ +1) = 0 on !*ok*\ (*c*) or *restart*; 1 on *arm*; else *below*\ (*c*);
+- *n*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart* or !*below*\ (*c*); else *n*\ (*c*) + 1 when ``settling`` is low, ``short_full`` is high and *n*\ (*c*) < 65535 in *c*; else *n*\ (*c*);
+- ``loss``\ (*c*\ +1) = 0 on !*ok*\ (*c*) or *restart*; else *below*\ (*c*) & (*n*\ (*c*) >= ``cfg_loss_hold``).
+
+The hold count stops while a gain write is settling or the short window is
+refilling, and counts on afterwards, so a settle neither starts nor cancels a
+loss. For a first low sample at *t* with no settling, ``below`` rises at
+*t* + 2 and ``loss`` at *t* + 3 + ``cfg_loss_hold``. A full sample at or above
+the threshold drops ``loss`` at *t* + 2, the same latency as detect.
+
+Counter pulses
+--------------
+
+``cnt_inc`` bits 0 to 3 belong to ``sat``, ``detect``, ``rise`` and ``loss``.
+A bit is high for one cycle in the first cycle its level reads 1 after reading
+0, so it is aligned with the level and not one cycle behind it. A level that
+is cleared and rises again pulses again.
+
+Latency summary
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - output
+     - latency (cycles)
+   * - ``clip_count``, ``gain_write``, ``settling`` in *c*
+     - ``sat``
+     - 2
+   * - ``short_valid`` sample in *t*
+     - ``detect``, ``rise``, ``nbr_block``
+     - 2
+   * - ``short_valid`` sample in *t*, first low sample
+     - ``loss``
+     - 3 + ``cfg_loss_hold`` with no settling
+   * - ``short_valid`` sample in *t*, high sample
+     - ``loss`` low
+     - 2
+   * - level rise
+     - ``cnt_inc``
+     - 0
+   * - ``clear`` or ``enable`` low in *c*
+     - every level low
+     - 1
+
+Reset
+-----
+
+Every level, counter pulse, stage register and the mask counter reset to 0.
