@@ -1,0 +1,50 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export ROOT
+
+JOBS ?= $(shell nproc)
+TOP := gdf_top
+RTL_F := rtl/gdf.f
+BUILDS := 4 1
+
+include $(wildcard dv/unit/*/unit.mk)
+-include dv/tb/tb.mk
+
+UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
+
+.PHONY: all ci lint elab test build-tests formal clean
+
+all: lint elab test
+
+# LINT
+lint:
+	@for chains in $(BUILDS); do \
+	  echo "lint: verilator -Wall, NUM_CHAINS=$$chains"; \
+	  verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $(TOP) -GNUM_CHAINS=$$chains || exit 1; \
+	  echo "lint: slang, NUM_CHAINS=$$chains"; \
+	  slang --quiet -Irtl/include -f $(RTL_F) --top $(TOP) -G NUM_CHAINS=$$chains \
+	    -Wextra -Wconversion -Werror || exit 1; \
+	done
+	@echo "lint: clean"
+
+# ELABORATION
+elab:
+	@mkdir -p build/elab
+	@for chains in $(BUILDS); do \
+	  echo "elab: yosys read_slang, NUM_CHAINS=$$chains"; \
+	  TMPDIR=/tmp yosys -q -l build/elab/elab_$$chains.log \
+	    -p "read_slang -Irtl/include -f $(RTL_F) --top $(TOP) -G NUM_CHAINS=$$chains" \
+	    -s syn/elab.ys >/dev/null || { tail -30 build/elab/elab_$$chains.log; exit 1; }; \
+	done
+	@echo "elab: clean"
+
+# TESTS
+build-tests: $(UNIT_TARGETS) tb-top
+
+test: build-tests
+	python3 dv/scripts/run_tests.py --jobs $(JOBS)
+
+ci:
+	@python3 dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/logs/ci --first dv/ci_checks.list
+
+clean:
+	rm -rf build

@@ -1,0 +1,5 @@
+hierarchy -check -top gdf_top
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
