@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Apply one mutant of the table to a copy of the tree and run the test that should catch it."""
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("id")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    name = "mutant-" + args.id
+
+    with open(args.table) as handle:
+        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    row = rows.get(args.id)
+    if row is None:
+        print("FAIL %s: no such row" % name)
+        return 1
+
+    copy = os.path.abspath(os.path.join("build", "mutants", args.id))
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "scripts", "Makefile"):
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(copy, item))
+        elif os.path.exists(item):
+            shutil.copy(item, copy)
+
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        print("FAIL %s: line %s of %s no longer reads as the table's old text" % (name, row["line"], row["file"]))
+        return 1
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    tests = {}
+    for list_path in [os.path.join(copy, "dv/tb/tests.list")] + \
+            [os.path.join(copy, "dv/unit", unit, "tests.list") for unit in os.listdir(os.path.join(copy, "dv/unit"))]:
+        if os.path.exists(list_path):
+            with open(list_path) as handle:
+                for line in handle:
+                    test, _, command = line.strip().partition(" ")
+                    if test and not test.startswith("#"):
+                        tests[test] = command
+    if row["test"] not in tests:
+        print("FAIL %s: test %s not found" % (name, row["test"]))
+        return 1
+
+    env = dict(os.environ, ROOT=copy)
+    build = subprocess.run(["make", "-s", "-C", copy, row["build"]], env=env,
+                           capture_output=True, text=True, timeout=args.timeout)
+    if build.returncode != 0:
+        print(build.stdout[-2000:] + build.stderr[-2000:])
+        print("FAIL %s: mutant does not build, so it is not a kill" % name)
+        return 1
+    try:
+        run = subprocess.run(tests[row["test"]], shell=True, cwd=copy, env=env,
+                             capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        print("FAIL %s: wall-clock time-out, not a kill" % name)
+        return 1
+    last = (run.stdout.strip().splitlines() or [""])[-1]
+    if run.returncode != 0 or not last.startswith("PASS"):
+        print("%s caught by %s: %s" % (row["file"] + ":" + row["line"], row["test"], last))
+        print("PASS " + name)
+        return 0
+    print("FAIL %s: survived %s" % (name, row["test"]))
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
