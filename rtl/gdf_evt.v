@@ -31,4 +31,195 @@ module gdf_evt #(
     output wire                    nbr_block,
     output wire [             3:0] cnt_inc
 );
+
+  // The shared include holds constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DB_W = GDF_DB_W;
+  localparam integer SUM_W = GDF_DB_W + 1;
+  localparam integer MASK_W = 9;  // clip window + ADC lag
+  localparam integer HOLD_W = 16;
+  localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
+
+  wire              evt_ok = enable & ~clear;
+
+  // SATURATION MASK
+  reg  [MASK_W-1:0] evt_mask_cnt;
+  wire              evt_mask = gain_write | settling | (|evt_mask_cnt);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_mask_cnt <= {MASK_W{1'b0}};
+    end else if (clear) begin
+      evt_mask_cnt <= {MASK_W{1'b0}};
+    end else if (gain_write | settling) begin
+      evt_mask_cnt <= {1'b0, cfg_clip_win} + GDF_ADC_LAT[MASK_W-1:0];
+    end else if (|evt_mask_cnt) begin
+      evt_mask_cnt <= evt_mask_cnt - 1'b1;
+    end
+  end
+
+  // SATURATION HIT PER CHAIN
+  reg [NUM_CHAINS-1:0] evt_clip_hit;
+  integer n;
+
+  always @* begin
+    for (n = 0; n < NUM_CHAINS; n = n + 1) begin
+      evt_clip_hit[n] = cfg_chain_mask[n] & (clip_count[8*n+:8] >= cfg_sat_thresh);
+    end
+  end
+
+  reg evt_sat_s1;
+  reg evt_sat_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_sat_s1 <= 1'b0;
+    end else begin
+      evt_sat_s1 <= evt_ok & (|evt_clip_hit) & ~evt_mask;
+    end
+  end
+
+  // SHORT-WINDOW SAMPLE, STAGE 1
+  reg                     evt_valid_s1;
+  reg                     evt_full_s1;
+  reg                     evt_qual_s1;
+  reg                     evt_det_s1;
+  reg                     evt_low_s1;
+  reg signed  [SUM_W-1:0] evt_diff_s1;
+  reg signed  [SUM_W-1:0] evt_ref_s1;
+  reg         [     95:0] evt_sub_s1;
+
+  wire signed [ DB_W-1:0] p20_now = p20_dbm;
+  wire signed [ DB_W-1:0] p20_old = p20_old_dbm;
+  wire signed [ DB_W-1:0] det_thresh = cfg_det_thresh;
+  wire signed [ DB_W-1:0] loss_thresh = cfg_loss_thresh;
+  wire signed [ DB_W-1:0] nbr_margin = cfg_nbr_margin;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_valid_s1 <= 1'b0;
+      evt_full_s1  <= 1'b0;
+      evt_qual_s1  <= 1'b0;
+      evt_det_s1   <= 1'b0;
+      evt_low_s1   <= 1'b0;
+      evt_diff_s1  <= {SUM_W{1'b0}};
+      evt_ref_s1   <= {SUM_W{1'b0}};
+      evt_sub_s1   <= 96'd0;
+    end else begin
+      evt_valid_s1 <= short_valid & evt_ok;
+      if (short_valid) begin
+        evt_full_s1 <= short_full;
+        evt_qual_s1 <= short_full & ~settling;
+        evt_det_s1  <= p20_now >= det_thresh;
+        evt_low_s1  <= p20_now < loss_thresh;
+        evt_diff_s1 <= {p20_now[DB_W-1], p20_now} - {p20_old[DB_W-1], p20_old};
+        evt_ref_s1  <= {p20_now[DB_W-1], p20_now} + {nbr_margin[DB_W-1], nbr_margin};
+        evt_sub_s1  <= sub_dbm;
+      end
+    end
+  end
+
+  // NEIGHBOUR COMPARE, STAGE 2
+  reg [GDF_LEGS-1:0] evt_in_channel;
+  reg [GDF_LEGS-1:0] evt_nbr_hit;
+  integer k;
+
+  always @* begin
+    case (cfg_bw)
+      GDF_BW_20: evt_in_channel = 8'h01;
+      GDF_BW_40: evt_in_channel = 8'h03;
+      GDF_BW_80: evt_in_channel = 8'h0F;
+      default:   evt_in_channel = 8'hFF;
+    endcase
+  end
+
+  always @* begin
+    for (k = 0; k < GDF_LEGS; k = k + 1) begin
+      evt_nbr_hit[k] = evt_in_channel[k] & (cfg_primary != k[2:0]) &
+          ($signed({evt_sub_s1[12*k+11], evt_sub_s1[12*k+:12]}) > evt_ref_s1);
+    end
+  end
+
+  wire signed [SUM_W-1:0] rise_thresh = {cfg_rise_thresh[DB_W-1], cfg_rise_thresh};
+  wire evt_nbr = |evt_nbr_hit;
+  wire evt_rise_hit = evt_diff_s1 >= rise_thresh;
+
+  reg evt_detect_s2;
+  reg evt_rise_s2;
+  reg evt_nbr_s2;
+
+  wire evt_detect_d = evt_valid_s1 ? evt_det_s1 & evt_qual_s1 & ~evt_nbr : evt_detect_s2;
+  wire evt_rise_d = evt_valid_s1 ? evt_rise_hit & evt_qual_s1 & ~evt_nbr : evt_rise_s2;
+  wire evt_nbr_d = evt_valid_s1 ? evt_nbr : evt_nbr_s2;
+
+  // LOSS HOLD
+  reg evt_below;
+  reg [HOLD_W-1:0] evt_hold_cnt;
+  reg evt_loss_s2;
+
+  wire evt_arm = evt_valid_s1 & evt_full_s1 & evt_low_s1;
+  wire evt_restart = evt_valid_s1 & evt_full_s1 & ~evt_low_s1;
+  wire evt_count_en = ~settling & short_full & (evt_hold_cnt != HOLD_MAX);
+  wire evt_loss_d = ~evt_restart & evt_below & (evt_hold_cnt >= cfg_loss_hold);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_below    <= 1'b0;
+      evt_hold_cnt <= {HOLD_W{1'b0}};
+    end else if (!evt_ok | evt_restart) begin
+      evt_below    <= 1'b0;
+      evt_hold_cnt <= {HOLD_W{1'b0}};
+    end else begin
+      if (evt_arm) begin
+        evt_below <= 1'b1;
+      end
+      if (!evt_below) begin
+        evt_hold_cnt <= {HOLD_W{1'b0}};
+      end else if (evt_count_en) begin
+        evt_hold_cnt <= evt_hold_cnt + 1'b1;
+      end
+    end
+  end
+
+  // LEVELS AND COUNTER PULSES
+  // A pulse is registered with the level it belongs to, so both rise in the same cycle.
+  wire [GDF_EVT_CNT_N-1:0] evt_level = {evt_loss_s2, evt_rise_s2, evt_detect_s2, evt_sat_s2};
+  wire [GDF_EVT_CNT_N-1:0] evt_level_d = {evt_loss_d, evt_rise_d, evt_detect_d, evt_sat_s1};
+  reg  [GDF_EVT_CNT_N-1:0] evt_inc_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_sat_s2    <= 1'b0;
+      evt_detect_s2 <= 1'b0;
+      evt_rise_s2   <= 1'b0;
+      evt_nbr_s2    <= 1'b0;
+      evt_loss_s2   <= 1'b0;
+      evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
+    end else if (!evt_ok) begin
+      evt_sat_s2    <= 1'b0;
+      evt_detect_s2 <= 1'b0;
+      evt_rise_s2   <= 1'b0;
+      evt_nbr_s2    <= 1'b0;
+      evt_loss_s2   <= 1'b0;
+      evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
+    end else begin
+      evt_sat_s2    <= evt_sat_s1;
+      evt_detect_s2 <= evt_detect_d;
+      evt_rise_s2   <= evt_rise_d;
+      evt_nbr_s2    <= evt_nbr_d;
+      evt_loss_s2   <= evt_loss_d;
+      evt_inc_s2    <= evt_level_d & ~evt_level;
+    end
+  end
+
+  assign sat = evt_sat_s2;
+  assign detect = evt_detect_s2;
+  assign rise = evt_rise_s2;
+  assign loss = evt_loss_s2;
+  assign nbr_block = evt_nbr_s2;
+  assign cnt_inc = evt_inc_s2;
+
 endmodule
