@@ -1,0 +1,94 @@
+ADC input conditioning (gdf_adc)
+================================
+
+One ``gdf_adc`` sits on each chain. It registers the ADC word, flags clips
+and invalid cycles, removes the DC offset with a leaky integrator per rail and
+counts clips over a sliding window. The conditioned sample of ADC cycle *t*
+leaves the unit in cycle *t* + ``GDF_ADC_LAT`` (2), together with its clip flag
+and clip count. Nothing in the unit stalls, and ``enable`` has no effect on it.
+
+Pipeline
+--------
+
+We name the register stages after the cycle in which they are visible.
+
+- **Stage 1** (cycle *t* + 1) holds the input sample *x* (both rails, 12-bit
+  two's complement), the valid bit and the clip flag. An invalid cycle loads
+  *x* = 0 on both rails.
+- **Stage 2** (cycle *t* + 2) holds ``cond_i``, ``cond_q``, ``clip``,
+  ``clip_count``, ``clip_inc`` and ``invalid_inc``. These are the unit outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value in cycle *t* + 2 for the ADC sample of cycle *t*
+   * - ``cond_i``, ``cond_q``
+     - 0 when the sample is invalid, else sat12(*x* - *dc*)
+   * - ``clip``, ``clip_inc``
+     - 1 when the sample is valid and either rail is -2048 or +2047
+   * - ``invalid_inc``
+     - 1 when ``adc_valid`` was low
+   * - ``clip_count``
+     - clips among the last *W* samples, this one included
+
+``clip`` and ``clip_inc`` carry the same value. ``clip_inc`` is the counter
+pulse for ``CLIP``, and ``invalid_inc`` the pulse for ``ADC_INVALID``.
+
+DC-offset loop
+--------------
+
+Each rail has a 28-bit signed accumulator *A* with 16 fractional bits, reset
+to 0. The estimate subtracted from a sample is
+
+    *dc* = (*A* + 2^15) >>> 16
+
+taken from the value of *A* before the sample updates it, so *dc* is a 12-bit
+signed integer. The subtraction is done on 13 bits and saturated to
+[-2048, 2047]. With *k* = ``cfg_dc_shift`` (0 to 15), a valid sample *x*
+updates the accumulator as
+
+    *A* <= *A* + (*x* << (16 - *k*)) - (*A* >>> *k*)
+
+where ``>>>`` is an arithmetic shift (floor). This is a first-order loop with a
+time constant of 2^k samples. The bounds -2048 x 2^16 <= *A* <= 2047 x 2^16 +
+2^k - 1 hold for every input, so *A* never wraps. For a constant input *x* the
+loop settles with *dc* = *x* for every *k*.
+
+The accumulator is held (not updated) when any of these is true in the cycle
+the sample sits in stage 1:
+
+- ``dc_freeze`` is high (gdf_gcl holds it from a gain strobe until that write's
+  settle count ends);
+- the sample is invalid, so a gap in the ADC stream does not pull the estimate
+  towards zero.
+
+With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
+subtraction is made (*dc* = 0). When the loop is turned on again it starts
+from 0.
+
+Clip window
+-----------
+
+*W* = ``cfg_clip_win`` (1 to 255, a value of 0 behaves as 1). A 256-entry bit
+history is written with the clip flag of every sample, valid or not, one entry
+per cycle. The count is kept incrementally:
+
+    *count* <= *count* + clip(new) - clip(*W* samples ago)
+
+so ``clip_count`` in the cycle of a sample is the number of clips among that
+sample and the *W* - 1 before it. An invalid cycle is a sample that never
+clips. ``clip_count`` is 8 bits and cannot overflow because *W* <= 255.
+
+Clear and reset
+---------------
+
+The configuration swap pulse ``clear`` empties the clip window: every history
+bit and the count go to 0 in the cycle after the pulse, so the sample in stage
+1 during the pulse is the first one counted after it. The DC accumulator is
+not cleared by the swap, because the offset belongs to the analog chain and not
+to the configuration. Reset clears the accumulators, the history, the count
+and both pipeline stages (outputs read 0, no pulses).
+
+A change of ``cfg_clip_win`` is only meaningful with a ``clear`` in the same
+cycle, which is what the shadow swap does.
