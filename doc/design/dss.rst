@@ -1,0 +1,124 @@
+DSSS detector (gdf_dss)
+=======================
+
+``gdf_dss`` finds the 1 Mbps Barker-11 SYNC of an 802.11b preamble on the
+measurement primary 20 MHz leg. Every active chain runs a 20-tap matched
+filter (an adder tree of +/-1 taps) and a differential product at the symbol
+lag of 20 samples, which removes both the DBPSK data and the carrier phase.
+The magnitudes of the products are summed over active chains and accumulated
+into 20 leaky bins, one per sample position in the 1 us symbol. ``detect``
+rises when the strongest bin stands above the mean of the bins by
+``DSSS.THRESH``/16 for ``DSSS.SYMS`` symbols in a row, with the peak moving by
+at most one bin from symbol to symbol.
+
+Each chain has its own engine (``gdf_dss_chain``) with one complex multiplier,
+used once per sample. The bins, the peak tracking and the decision are shared.
+
+Notation
+--------
+
+Samples, active chains, *A*, ``>>>`` and ``>>`` are as in the OFDM detector
+notes. *Ke* = max(``cfg_dss_syms``, 1).
+
+Per-chain datapath
+------------------
+
+**Matched filter.** The 11 chips of 1/11 us are resampled to 20 taps by taking,
+for tap *j* = 0..19, chip floor((2 *j* + 1) x 11 / 40) of the Barker sequence
++1 -1 +1 +1 -1 +1 +1 +1 -1 -1 -1. Chips 2 and 8 appear once and every other
+chip twice. The taps *h*\ [0..19] are
+
+  \+ \+ \- \- \+ \+ \+ \- \- \+ \+ \+ \+ \+ \+ \- \- \- \- \-
+
+and the filter output is
+
+  *y*\ [*n*] = sum over *j* = 0..19 of *h*\ [*j*] *x*\ [*n*-19+*j*]
+
+in I and Q separately, 21-bit signed. The filter uses the raw leg samples (no
+gain reference, this unit has no ``rho``). It is truncated to
+*yt* = *y* >>> 3, 18-bit signed.
+
+**Differential product.** *z*\ [*n*] = *yt*\ [*n*] conj(*yt*\ [*n*-20]), I and Q
+37-bit signed. Its magnitude is the cheap estimate
+
+  *m* = max(abs(*zI*), abs(*zQ*)) + (min(abs(*zI*), abs(*zQ*)) >> 1)
+
+36-bit unsigned, which reads between 1 and 1.118 times abs(*z*).
+
+**Validity.** The settle mask and the clean run *run* (saturating at 127) are
+exactly those of the OFDM detector. *z*\ [*n*] is valid when *run* >= 40 after
+sample *n*, so that *x*\ [*n*-39..*n*] are all clean and post-restart.
+
+Bins and symbols
+----------------
+
+The bin index *b* counts samples modulo 20 from the restart (the first
+post-restart sample has *b* = 0). A *visit* to bin *b* happens at every
+sample. It is *valid* when *A* > 0 and *z* is valid on every active chain.
+With *mt* the sum of *m* over active chains (38 bits), a valid visit updates
+
+  *Q*\ [*b*] = *Q*\ [*b*] - (*Q*\ [*b*] >> 2) + *mt*
+
+(40-bit unsigned, no overflow since the steady state is 4 *mt*). An invalid
+visit leaves the bin unchanged. Bins are 0 after a restart.
+
+A symbol is the 20 visits with *b* = 0 to 19. Over those visits we keep the
+running sum *S* of the bin values after the visit (45-bit), and the peak *Pk*
+and its index *I*: the first visit of the symbol sets them, and a later visit
+replaces them when its value is strictly greater. So *Pk* is the largest bin
+and *I* the lowest index holding it. A symbol is *evaluated* when all 20 of its
+visits were valid. At the visit with *b* = 19 of an evaluated symbol:
+
+- the symbol *passes* when 320 *Pk* >= ``cfg_dss_thresh`` x *S* and *S* > 0
+  (that is *Pk* >= THRESH/16 x *S*/20);
+- the peak is *stable* when the circular distance between *I* and the peak
+  index of the previous passing symbol is at most 1 (indices 19 and 0 are
+  adjacent).
+
+The symbol run *N* (4 bits, saturating at 15) becomes *N* + 1 for a passing
+symbol that is stable with *N* > 0, 1 for a passing symbol otherwise, and 0
+for a failing symbol. A passing symbol records *I* as the previous peak index.
+A symbol that is not evaluated leaves *N* and the previous index unchanged.
+``detect`` is set when *N* >= *Ke*.
+
+After a restart the first two symbols cannot be evaluated (the first valid *z*
+is at sample 39), so the earliest detection with *K* = 4 is at the end of
+symbol 5, 6 us after the first clean sample.
+
+Restart, clear, enable and settling
+-----------------------------------
+
+``restart``, ``clear`` and ``enable`` low clear, in the next cycle, the
+filters' histories, the bins, the symbol state and ``detect``, and drop any
+sample in flight. A sample whose ``meas_valid`` falls in such a cycle is
+discarded. A gain write during a SYNC blanks the bins for the visits whose
+products touch a tainted sample and freezes the symbol run over the affected
+symbols. Bins keep the old scale across the write, which can delay the
+detection by a few symbols after a large step but cannot move the peak.
+
+Timing
+------
+
+From the ``meas_valid`` cycle (cycle 0), the filter tree is registered in
+cycles 1 to 3, the filter output enters the lag line in cycle 4, the multiplier
+is used in cycle 5, the magnitude is final at the end of cycle 8, the chains
+are summed in cycle 9, the bin is written at the end of cycle 10, the running
+peak and sum at the end of cycle 11, and the threshold products at the end of
+cycle 12. *N* and ``detect`` update at the end of cycle 13, so ``detect`` rises
+in cycle 14 after the ``meas_valid`` of the last sample of the detecting
+symbol.
+
+As in the OFDM detector, a bound checker asserts that ``meas_valid`` never
+arrives within 15 cycles of the previous one.
+
+Defaults
+--------
+
+``THRESH`` = 48 (3.0) and ``SYMS`` = 4. The measured figures are in the test
+section below.
+
+Verification
+------------
+
+``make -f dv/unit/dss/unit.mk ROOT=$PWD unit-dss`` builds the testbench. Its
+tests are listed in ``dv/unit/dss/tests.list``.

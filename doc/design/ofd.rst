@@ -1,0 +1,225 @@
+OFDM short-training detector (gdf_ofd)
+======================================
+
+``gdf_ofd`` looks for the legacy short training field on the measurement
+primary 20 MHz leg of every active chain. It runs two tests side by side:
+
+- a delay-and-correlate at lag 16 (0.8 us) over a window of *W* samples,
+  normalized by comparison against the powers of both halves, which must hold
+  for *M* evaluated samples in a row (the plateau);
+- a cross-correlation with the 16-tap template from ``TEMPLATE0..3``, which must
+  peak *K* times at exactly 16-sample spacing.
+
+Both are combined across active chains before any comparison. ``detect`` is a
+level that rises when the plateau and a recent run of template peaks hold at
+the same sample, and falls only on ``restart``, ``clear`` or ``enable`` low.
+
+Every chain has its own engine (``gdf_ofd_chain``): one complex multiplier,
+time-shared over the 16 cycles of a 20 Msps sample, a 128-word sample RAM
+behind ``gdf_ram_1r1w``, and an adder tree for the template. The combine stage
+and the decision logic are shared. A fine gain write does not restart the
+detector. Samples touched by the settle are left out of the window sums, and
+every sample is referred to the gain in force at the first clean sample after
+the restart, so a window can span the write.
+
+Notation
+--------
+
+Sample *n* of chain *c* is the ``meas_p20`` word of chain *c* in the cycle
+where ``meas_valid`` is high, counted from the last restart. All arithmetic is
+two's complement and exact at the widths below unless a rounding is named.
+``>>>`` is an arithmetic (floor) shift and ``>>`` a logical shift.
+
+Active chains are those with ``c < NUM_CHAINS`` and ``cfg_chain_mask[c]`` set.
+*A* is their number. Effective parameters:
+
+- *We* = max(``cfg_ofd_win``, 1), in 1 to 63;
+- *Me* = max(``cfg_ofd_plateau``, 1);
+- *Ke* = max(``cfg_ofd_peaks``, 1).
+
+Per-chain input
+---------------
+
+**Settle mask.** A measurement sample leaving ``gdf_chz`` in cycle *t* has its
+centre tap at ADC time *t* - ``GDF_MEAS_LAT`` and, because its filter is
+linear phase and causal, a span inside [*t* - 2 ``GDF_MEAS_LAT``, *t*]. We
+take that whole interval. A chain is *tainted* in cycle *t* when ``settling``
+was high, or its ``rho`` field differed from its value one cycle earlier, in
+any cycle of [*t* - 384, *t*] (384 = 2 ``GDF_MEAS_LAT``). A per-chain 9-bit down
+counter loaded with 384 does this. A rho change is included so that a strobe
+with a settle count of 0 is still masked.
+
+**Clean run.** *run*\ :sub:`c` counts the consecutive untainted samples since
+the restart, saturating at 127. A tainted sample sets it to 0, and so does a
+restart. Sample *n* is *clean* when it is untainted.
+
+**Gain reference.** After a restart the first clean sample latches the chain's
+``rho`` into *ref*\ :sub:`c`. For every sample,
+*d* = clamp(*ref* - ``rho``, -48, 47), with *ref* taken as ``rho`` itself for
+the latching sample. With *u* = *d* + 48, *q* = (*u* x 171) >> 10 and
+*r* = *u* - 6 *q* (this is floor(*u*/6) and *u* mod 6 for *u* in 0 to 95). The
+mantissa is
+
+.. list-table::
+   :header-rows: 1
+
+   * - *r*
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - *G*\ [*r*]
+     - 4096
+     - 4596
+     - 5157
+     - 5786
+     - 6492
+     - 7284
+
+*G*\ [*r*] = round(4096 x 10^(*r*/20)). With *k* = 20 - *q* (5 to 20), the
+referred sample is, for I and Q alike,
+
+  *s* = sat16((*x* x *G*\ [*r*] + 2^(*k*-1)) >>> *k*)
+
+where sat16 clamps to [-32768, 32767]. The scale is 10^(*d*/20) with 6 dB taken
+as exactly 2, an error of 0.02 dB per 6 dB. At *d* = 0 the sample passes
+unchanged. Samples are scaled up after a gain cut, which is safe because the
+signal was below clipping at the reference gain.
+
+Per-chain sums
+--------------
+
+Every sample is written to the chain RAM (I in bits 15:0, Q in 31:16). With
+*s*\ [*n*] the referred samples:
+
+- lag term *c*\ [*n*] = *s*\ [*n*] conj(*s*\ [*n*-16]), 33-bit I and Q;
+- *p1*\ [*n*] = abs(*s*\ [*n*])^2 and *p2*\ [*n*] = abs(*s*\ [*n*-16])^2, 32-bit unsigned.
+
+Term *n* is *valid* when *run* >= 17 after sample *n* is counted, that is
+both *s*\ [*n*] and *s*\ [*n*-16] are clean, post-restart, and nothing in
+between was tainted. A 63-bit history of valid flags is kept. The window sums
+are updated by adding term *n* if it is valid and subtracting term *n* - *We*
+(recomputed from the RAM copies of *s*\ [*n*-*We*] and *s*\ [*n*-*We*-16]) if
+its flag is set. So, exactly,
+
+- *C* = sum of valid terms *c*\ [*j*] over *j* in [*n*-*We*+1, *n*], 39-bit signed I and Q;
+- *P1*, *P2* likewise, 37-bit unsigned;
+- *V* = number of valid terms in the window, 6 bits.
+
+Because *C*, *P1* and *P2* cover the same terms, abs(*C*)^2 <= *P1* *P2* always.
+
+The template window is the last 16 referred samples. *P16* is the sum of
+abs(*s*)^2 over those of them that are post-restart (36-bit unsigned), and
+
+  *X* = sum over *k* = 0..15 of conj(*t*\ :sub:`k`) *s*\ [*n*-15+*k*]
+
+with tap *k* in ``cfg_ofd_tmpl[8k+7:8k]``, I the signed low nibble and Q the
+signed high nibble. *X* is 25-bit signed in I and Q. The template is
+*evaluable* for the chain when *run* >= 16. The template energy is
+*Et* = sum of *tI*\ ^2 + *tQ*\ ^2 over the 16 taps (at most 2048).
+
+Combining and comparison
+------------------------
+
+Over active chains we form *Cs* (41-bit), *P1s*, *P2s* (39-bit), *P16s*
+(38-bit), *Vs* and *X2s* = sum of *XI*\ ^2 + *XQ*\ ^2 (49-bit unsigned).
+
+**Plateau test.** *B* is the bit length of (*P1s* | *P2s*) (0 for zero) and
+*sp* = max(*B* - 16, 0). Then *P1'* = *P1s* >> *sp*, *P2'* = *P2s* >> *sp*,
+*CI'* = *CsI* >>> *sp*, *CQ'* = *CsQ* >>> *sp* (17-bit signed). The sample is
+a plateau sample when
+
+  256 (*CI'*\ ^2 + *CQ'*\ ^2) >= ``cfg_ofd_thresh`` x *P1'* x *P2'*
+
+and *P1s* and *P2s* are both non-zero. Both sides are exact (42 bits). The
+plateau test is *evaluated* only when *A* > 0 and 2 *Vs* >= *We* x *A*, that is
+when at least half of the combined window holds valid terms.
+
+**Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18, 0).
+With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, the sample is a peak
+when
+
+  256 *X2'* >= (``cfg_ofd_xthresh`` x *Et*) x *P16'*
+
+and *P16s* is non-zero. The template test is evaluated only when *A* > 0 and
+the template is evaluable on every active chain.
+
+Decision
+--------
+
+Three pieces of state are updated once per sample, in this order of
+dependence:
+
+- **Plateau run** *R* (6 bits, saturating at 63). An evaluated sample sets *R*
+  to *R* + 1 on a plateau sample and to 0 otherwise. A sample that is not
+  evaluated leaves *R* unchanged.
+- **Peak chains.** A 16-entry delay line holds a chain length *L* (4 bits) for
+  each of the last 16 samples. For an evaluated sample the new entry is
+  min(*L*\ [*n*-16] + 1, 15) on a peak and 0 otherwise. For a sample that is
+  not evaluated the entry is *L*\ [*n*-16], so a run of peaks bridges a settle
+  without losing its 16-sample phase. A *hit* is an evaluated peak whose new
+  entry is >= *Ke*.
+- **Peak age** *H* (5 bits, saturating at 31) is 0 on a hit and *H* + 1
+  otherwise. It starts at 31.
+
+``detect`` is set at a sample where *R* >= *Me* and *H* <= 15, both as
+updated by that sample. Requiring the two at once, rather than each at some
+time since the restart, keeps a noise plateau and an unrelated noise peak
+minutes apart from adding up to a detection while the detector sits in
+LISTEN.
+
+Restart, clear, enable and settling
+-----------------------------------
+
+``restart``, ``clear`` and ``enable`` low have the same effect: in the next
+cycle every sum, count, flag, history, the gain reference and ``detect`` are
+0 (*H* is 31), and any sample in flight is dropped. A sample whose
+``meas_valid`` falls in such a cycle is discarded. RAM words are not cleared,
+since nothing written before the restart is ever read as valid. Only ``clear``
+and reset also return the RAM write pointer to 0, which has no visible effect.
+
+A fine gain write on chain *c* therefore:
+
+- drops from the sums every term that touches a tainted sample (a blank of at
+  least 24 samples, longer than the lag, so no term ever mixes gains);
+- keeps the terms from before the write, which are referred to the same
+  reference as the terms after it;
+- holds the plateau run and the peak chains over the blank.
+
+A coarse step comes with a ``restart`` from the state machine and clears
+everything.
+
+Timing
+------
+
+The engine runs a fixed schedule from the ``meas_valid`` cycle (cycle 0 of a
+sample). The multiplier is busy in cycles 2 and 4 to 9 and the last sum is
+final at the end of cycle 10. The shared combine works in cycles 7 to 16 and
+the decision registers update at the end of cycle 17. ``detect`` therefore
+rises in cycle 18 after the ``meas_valid`` of the sample that completes the
+detection.
+
+Samples must be at least 16 cycles apart. A bound checker asserts that
+``meas_valid`` never arrives within 15 cycles of the previous one, which is
+the condition for no sample being skipped or overlapped.
+
+Defaults and figures
+--------------------
+
+Registers at their reset values: *W* = 16, *M* = 8, *K* = 2, ``THRESH`` = 64
+(0.25), ``XTHRESH`` = 64 (0.25), template the first 16 samples of the legacy
+STF quantized to 4 bits, *Et* = 478.
+
+In an STF that is already on the air at the restart, terms become valid at
+sample 16, the plateau test is first evaluated at sample 23 and *R* reaches 8
+at sample 30. The second template peak falls at sample 31, so detection is
+expected at sample 31, 1.6 us after the first clean sample, plus 18 cycles.
+The measured figures are in the test section below.
+
+Verification
+------------
+
+``make -f dv/unit/ofd/unit.mk ROOT=$PWD unit-ofd`` builds the testbench.
+Its tests are listed in ``dv/unit/ofd/tests.list``.
