@@ -1,0 +1,287 @@
+Channelizer output stage (gdf_chz)
+===================================
+
+``gdf_chz`` holds one data tree (``gdf_chz_tree``) and one measurement tree
+(``gdf_chz_meas``) per chain, and behind the data trees the output stage that
+turns the five data legs into the ``p20``, ``s20``, ``p40``, ``p80`` and
+``w160`` streams. The output stage delays every leg to the common latency L,
+applies theta, attaches the timestamp and the reception tags, and buffers each
+stream in a 16-beat FIFO. Its control runs on one time axis: since every leg
+reaches its FIFO L cycles after its timestamp, one cursor in ADC time decides
+the tags of every stream, and one delayed copy of theta serves every leg.
+
+The tree numerics are in the notes of the trees. This note gives what a
+bit-exact and event-exact model of the output stage needs.
+
+Measurement outputs
+-------------------
+
+The measurement path is not registered in ``gdf_chz``, so ``GDF_MEAS_LAT`` is
+the latency of ``gdf_chz_meas`` alone. ``meas_valid`` is the valid of chain 0
+(the chains run in lockstep), ``meas_i`` and ``meas_q`` carry chain *n* in bits
+[128n+127:128n], and ``meas_p20_i`` / ``meas_p20_q`` of chain *n* is leg
+``cfg_primary`` of that chain. ``clear`` goes to the measurement trees only.
+The data legs, the delays, theta and the streams ignore it.
+
+Latency and timestamps
+----------------------
+
+The conditioned sample of ADC time *ts* reaches ``gdf_chz`` in cycle
+*ts* + ``GDF_ADC_LAT``. ``gdf_chz_tree`` gives the leg sample whose centre tap
+it is ``GDF_TREE_LAT_<leg>`` cycles later, and the tree places its phases so
+that the timestamp of a ``p20`` or ``s20`` beat is a multiple of 16, of ``p40``
+of 8, of ``p80`` of 4 and of ``w160`` of 2. The timestamp of a beat is
+computed from ``ts_now`` and is never carried through the delays.
+
+One complex multiplier per chain applies theta to all five legs. The legs of
+one timestamp leave their delay lines staggered by *s*, so that the 16 beats a
+chain produces in 16 cycles use the multiplier in 16 different cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - leg
+     - stagger *s*
+     - multiplier cycles (ts mod 16 after the stagger)
+     - tree latency
+   * - ``p20``
+     - 0
+     - 0
+     - ``GDF_TREE_LAT_P20``
+   * - ``s20``
+     - 8
+     - 8
+     - ``GDF_TREE_LAT_P20``
+   * - ``p40``
+     - 4
+     - 4, 12
+     - ``GDF_TREE_LAT_P40``
+   * - ``p80``
+     - 2
+     - 2, 6, 10, 14
+     - ``GDF_TREE_LAT_P80``
+   * - ``w160``
+     - 1
+     - odd
+     - ``GDF_TREE_LAT_W160``
+
+The latency from the ADC port to the cycle a beat is offered adds up to L for
+every leg:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - conditioning (``gdf_adc``)
+     - ``GDF_ADC_LAT`` = 2
+   * - data tree
+     - ``GDF_TREE_LAT_<leg>``
+   * - delay line, including its registered read
+     - *D* = L - 11 - *s* - ``GDF_TREE_LAT_<leg>``
+   * - theta multiplier
+     - 7
+   * - realignment after the multiplier
+     - *s*
+   * - tag register
+     - 1
+   * - FIFO write
+     - 1
+   * - total, beat offered with the FIFO empty
+     - L = ``GDF_DATA_LAT`` = 1216
+
+A beat with timestamp *ts* is written to its FIFO in cycle *ts* + L - 1 and is
+offered (``tvalid`` high) from cycle *ts* + L. Every delay *D* must be at least
+2, so the ``p20`` tree latency may be at most L - 21 = 1195 cycles. The bound
+checker stops the simulation at time 0 when a delay is shorter.
+
+Delay lines over 4,096 bits use ``gdf_ram_1r1w``. A line holds only the beats
+of its leg (one word of ``NUM_CHAINS`` x 32 bits per beat), as a ring of
+ceil((*D* - 1) / spacing) + 1 words. With four chains the ``w160``, ``p80`` and
+``p40`` lines and the theta line are RAMs and the 20 MHz lines are registers.
+
+Theta
+-----
+
+The theta port is delayed by L - 18 cycles in a RAM ring together with
+``enable`` (``NUM_CHAINS`` x 10 + 1 bits), so the value present on the port in
+cycle *c* is used for the beats with timestamp *c*. Beats with a timestamp
+before the first cycle after reset read theta 0 and ``enable`` 0.
+
+For a beat of chain *n* with timestamp *ts* the gain index is
+
+    *t* = theta\ :sub:`n`\ (*ts*) + *off*, with *off* = 0 for ``p20`` and
+    ``s20``, 12 for ``p40``, 24 for ``p80`` and 36 for ``w160``,
+
+an 11-bit signed value in 0.25 dB, where theta\ :sub:`n`\ (*ts*) is the port
+value in cycle *ts* unless a relock overrides it (below). The gain is
+2^(*k* - 22) x *M*\ [*m*] / 2^15, from
+
+- *u* = *t* + 528 (16 to 1075);
+- *k* = floor(*u* / 24), computed as (*u* x 2731) >> 16, which is exact for
+  *u* < 2048;
+- *m* = *u* - 24 *k*;
+- *M*\ [*m*] = round(2^15 x 10^(*m* / 80)), *m* = 0 to 23, 16 bits unsigned.
+
+.. list-table:: mantissa table *M*
+   :header-rows: 1
+
+   * - *m*
+     - 0 to 5
+     - 6 to 11
+     - 12 to 17
+     - 18 to 23
+   * - *M*
+     - 32768, 33725, 34710, 35723, 36766, 37840
+     - 38945, 40082, 41252, 42457, 43697, 44973
+     - 46286, 47638, 49029, 50460, 51934, 53450
+     - 55011, 56617, 58271, 59972, 61723, 63526
+
+Theta 0 is a gain of exactly 1. Each 24 steps of *t* double the gain, so one
+octave is 6.02 dB instead of 6.00 dB, and the gain of index *t* is 0.0206 dB
+x floor(*t* / 24) above 10^(*t* / 80). The table is in
+``rtl/include/gdf_chz_theta_tab.vh``, written by ``scripts/gen_chz_theta.py``.
+
+Each rail *x* (16-bit signed) of the leg sample becomes
+
+- *P* = *x* x *M*\ [*m*], exact, 33-bit signed, registered;
+- *y* = floor(*P* / 2^*s* + 1/2) with *s* = 37 - *k* (round half up), where
+  *s* is limited to 32 (every *k* < 5 gives *y* = 0);
+- the output is *y* saturated to -32768 .. 32767.
+
+The multiplier pipeline has seven registers: leg select and *t*, *k*, *m* and
+*s*, *M*, *P*, the shifted product, and the rounded and saturated sample.
+
+Relock
+------
+
+A ``relock_valid`` pulse in cycle *c* with ``relock_ts`` *r* records the theta
+port value of cycle *c* (new) and of cycle *c* - 1 (old, 0 after reset). From
+then the delayed theta is replaced, for the beat timestamps *ts* in the window,
+by:
+
+- new, for *r* <= *ts* < *c*, when *r* is before *c*;
+- old, for *c* <= *ts* < *r*, when *r* is after *c*.
+
+The timestamps are compared over a signed 24-bit difference. Together with the
+delayed port values every beat with *ts* >= *r* gets the relocked theta and
+every earlier beat the theta before it. The relock register is read by the
+theta line for the beat timestamp *c* - L + 19 first, so a relock reaches beats
+with *ts* >= *c* - L + 19. When *r* is earlier than that (a late relock), the new
+theta starts at *ts* = *c* - L + 19.
+
+The ``RELOCK`` tag is raised at time max(*r*, *c* - L + 19), which puts it on the
+first beat of every stream at or after that time, the first beat with the new
+theta. A relock pulse while a previous window is still open replaces it, so
+relock pulses must be at least L cycles apart.
+
+Reception events
+----------------
+
+``rx_lock`` and ``rx_close`` are written to an event queue of four entries, in
+arrival order, a close before a lock of the same cycle. A lock entry holds its
+kind, number and time (``rx_lock_ts``), a close entry its abort flag and time
+(``rx_close_ts``). A push to a full queue is lost and is flagged by the bound
+checker.
+
+A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
+each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0 (signed
+24-bit), and at most one entry is applied per *T*. An entry is therefore applied
+at *A*\ :sub:`k` = max(*e*\ :sub:`k`, *A*\ :sub:`k-1` + 1, time of arrival + 1 - (L - 2)),
+which is its own time whenever the events are ordered and at least one cycle
+apart. The cursor state is:
+
+- *open*, 0 after reset, set by an applied lock and cleared by an applied close;
+- *kind* and *num* of the last applied lock, 0 after reset.
+
+At each cursor time *T* the stage computes these pulses and levels:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value at *T*
+   * - start
+     - a lock is applied at *T*
+   * - last
+     - a close is applied at *T*
+   * - abort
+     - a close with the abort flag is applied at *T*
+   * - ofdm
+     - a lock of kind OFDM is applied at *T*, or *open* before *T* with kind OFDM
+   * - dsss
+     - the same for kind DSSS
+   * - rx_num
+     - *num* after the lock applied at *T*, if any
+   * - relock
+     - the ``RELOCK`` time of the last relock is *T*
+   * - en
+     - ``enable`` in cycle *T* (0 for *T* before the first cycle after reset)
+   * - fall
+     - ``en`` was 1 at *T* - 1 and is 0 at *T*
+
+A close while no reception is open still gives last (and abort). The ofdm and
+dsss levels include the close time, so they cover [*t0*, *t1*]. ``ofdm_en`` in
+cycle *c* is ofdm at *T* = *c* - L, and ``dsss_en`` likewise, so both outputs are
+the enables of the state machine in ADC time plus L.
+
+Beat tags
+---------
+
+The window of a beat is the set of cursor times after the previous beat of the
+same stream up to and including its own timestamp (spacing cycles in steady
+running, from reset for the first beat). A beat is admitted when en is 1 at
+its timestamp or fall is 1 anywhere in its window, and it carries:
+
+- ``TS``, its timestamp;
+- ``RX_NUM``, rx_num at its timestamp;
+- ``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN`` and ``DSSS_EN``, each
+  the OR over its window of start, last, abort, relock, ofdm and dsss;
+- ``GAP`` from the FIFO rule below.
+
+This places ``START`` on the first beat with ``TS`` >= *t0*, ``tlast`` on the first
+beat with ``TS`` >= *t1*, ``RELOCK`` on the first beat at or after the relock time
+and the enable bits on every beat from ``START`` to ``tlast``. Because the queue is
+applied in order, ``START`` of a reception never comes before ``tlast`` of the
+previous one. Both fall on one beat when the close and the next lock fall in
+one window. A close whose lock has not yet been applied waits for it, so the
+stream gets ``START`` and then ``tlast``.
+
+After ``enable`` falls in cycle *d*, the first beat with ``TS`` >= *d* is the last
+admitted one. Beats from ``TS`` >= *e* are admitted again once ``enable`` rises in
+cycle *e*. The tags in the windows of beats that are not admitted are discarded.
+
+FIFO and handshake
+------------------
+
+Each stream has a 16-beat FIFO in registers. The tag register offers an
+admitted beat to the FIFO in cycle ``TS`` + L - 1. The FIFO is full after the
+pop when it holds 16 beats and ``tvalid`` and ``tready`` are not both high in
+that cycle. In that case the beat is dropped:
+
+- ``ovf_inc`` of the stream is high for that cycle;
+- a GAP flag is set;
+- its ``START``, ``RELOCK``, ``ABORT``, ``tlast``, ``OFDM_EN`` and ``DSSS_EN`` are
+  ORed into a pending set.
+
+The next written beat carries ``GAP`` if the flag is set and its own tags ORed
+with the pending set, and both are cleared. ``TS`` and ``RX_NUM`` are always the
+beat's own. The pending set survives a period with ``enable`` low. Lanes are
+written as {Q, I} of chain *n* in bits [32n+31:32n], and a lane is zero when
+bit *n* of ``cfg_chain_mask``, taken in the write cycle, is 0, or when *n* >=
+``NUM_CHAINS``.
+
+``tvalid`` is high while the FIFO is not empty, and ``tdata``, ``tuser`` and
+``tlast`` show the oldest beat, so they hold until ``tready`` takes it. Reset
+empties every FIFO and clears the pending sets, so ``tvalid`` is low during
+reset and in the first cycle after it.
+
+Stream idle
+-----------
+
+``streams_idle`` is high when the event queue is empty, no reception is open at
+the cursor, and no applied close is still waiting in a window or in the tag
+register for its beat. It is computed from registers. After a close is pushed in
+cycle *c* with time *t1* <= *c*, it therefore rises in cycle *t1* + L + *b*
+at the latest, where *b* is the beat spacing of ``p20`` (16). A ``tlast`` that was
+dropped and waits in a pending set does not hold it low.

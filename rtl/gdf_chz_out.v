@@ -1,0 +1,182 @@
+// One output stream: beat tags over the cursor window, drop handling, FIFO and AXI4-Stream master.
+module gdf_chz_out #(
+    parameter integer NUM_CHAINS = 4
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    // Mask bits at and above NUM_CHAINS have no lane.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              3:0] cfg_chain_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                     beat_valid,
+    input  wire [NUM_CHAINS*32-1:0] beat_data,
+    input  wire [             23:0] cursor_ts,
+    input  wire [              3:0] cursor_rx_num,
+    input  wire                     cursor_start,
+    input  wire                     cursor_last,
+    input  wire                     cursor_abort,
+    input  wire                     cursor_relock,
+    input  wire                     cursor_ofdm,
+    input  wire                     cursor_dsss,
+    input  wire                     cursor_enable,
+    input  wire                     cursor_fall,
+    output wire                     close_wait,
+    output wire                     tvalid,
+    input  wire                     tready,
+    output wire [            127:0] tdata,
+    output wire [             33:0] tuser,
+    output wire                     tlast,
+    output reg                      ovf_inc
+);
+
+  // The shared include holds constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DATA_W = NUM_CHAINS * GDF_LANE_W;
+  localparam integer WORD_W = DATA_W + GDF_TUSER_W + 1;
+  localparam integer FIFO_DEPTH = 16;
+  localparam integer FIFO_ADDR_W = 4;
+  // STICKY TAG VECTOR
+  localparam integer TAG_START = 0;
+  localparam integer TAG_LAST = 1;
+  localparam integer TAG_ABORT = 2;
+  localparam integer TAG_RELOCK = 3;
+  localparam integer TAG_OFDM = 4;
+  localparam integer TAG_DSSS = 5;
+  localparam integer TAGS = 6;
+
+  // CURSOR WINDOW
+  reg  [TAGS-1:0] window_acc;
+  reg             fall_acc;
+  wire [TAGS-1:0] window_tags;
+  wire            admit;
+
+  assign window_tags = window_acc | {cursor_dsss, cursor_ofdm, cursor_relock, cursor_abort,
+                                     cursor_last, cursor_start};
+  assign admit = cursor_enable | cursor_fall | fall_acc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_acc <= {TAGS{1'b0}};
+      fall_acc   <= 1'b0;
+    end else if (beat_valid) begin
+      window_acc <= {TAGS{1'b0}};
+      fall_acc   <= 1'b0;
+    end else begin
+      window_acc <= window_tags;
+      fall_acc   <= fall_acc | cursor_fall;
+    end
+  end
+
+  // TAG REGISTER
+  reg                   tag_valid;
+  reg [     DATA_W-1:0] tag_data;
+  reg [   GDF_TS_W-1:0] tag_ts;
+  reg [GDF_RXNUM_W-1:0] tag_rx_num;
+  reg [       TAGS-1:0] tag_flags;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid <= 1'b0;
+      tag_flags <= {TAGS{1'b0}};
+    end else begin
+      tag_valid <= beat_valid & admit;
+      tag_flags <= beat_valid ? window_tags : {TAGS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_data   <= beat_data;
+    tag_ts     <= cursor_ts;
+    tag_rx_num <= cursor_rx_num;
+  end
+
+  assign close_wait = window_acc[TAG_LAST] | (tag_valid & tag_flags[TAG_LAST]);
+
+  // DROP AND PENDING TAGS
+  wire              fifo_empty;
+  wire              fifo_full;
+  wire              pop;
+  wire              drop;
+  wire              write;
+  reg  [  TAGS-1:0] pend_flags;
+  reg               pend_gap;
+  wire [  TAGS-1:0] word_flags;
+  wire [DATA_W-1:0] masked_data;
+  wire [WORD_W-1:0] word_in;
+  wire [WORD_W-1:0] word_out;
+
+  assign pop   = tvalid & tready;
+  assign drop  = tag_valid & fifo_full & ~pop;
+  assign write = tag_valid & ~drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_flags <= {TAGS{1'b0}};
+      pend_gap   <= 1'b0;
+      ovf_inc    <= 1'b0;
+    end else begin
+      ovf_inc <= drop;
+      if (drop) begin
+        pend_flags <= pend_flags | tag_flags;
+        pend_gap   <= 1'b1;
+      end else if (write) begin
+        pend_flags <= {TAGS{1'b0}};
+        pend_gap   <= 1'b0;
+      end
+    end
+  end
+
+  // FIFO WORD
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_CHAINS; lane = lane + 1) begin : g_lane
+      assign masked_data[lane*GDF_LANE_W+:GDF_LANE_W] =
+          cfg_chain_mask[lane] ? tag_data[lane*GDF_LANE_W+:GDF_LANE_W] : {GDF_LANE_W{1'b0}};
+    end
+  endgenerate
+
+  assign word_flags = tag_flags | pend_flags;
+  assign word_in = {
+    word_flags[TAG_LAST],
+    word_flags[TAG_DSSS],
+    word_flags[TAG_OFDM],
+    word_flags[TAG_ABORT],
+    pend_gap,
+    word_flags[TAG_RELOCK],
+    word_flags[TAG_START],
+    tag_rx_num,
+    tag_ts,
+    masked_data
+  };
+
+  gdf_chz_fifo #(
+      .WIDTH (WORD_W),
+      .DEPTH (FIFO_DEPTH),
+      .ADDR_W(FIFO_ADDR_W)
+  ) u_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (write),
+      .wr_data(word_in),
+      .rd_en  (pop),
+      .rd_data(word_out),
+      .empty  (fifo_empty),
+      .full   (fifo_full)
+  );
+
+  // AXI4-STREAM MASTER
+  assign tvalid = ~fifo_empty;
+  assign tlast  = word_out[WORD_W-1];
+  assign tuser  = word_out[DATA_W+:GDF_TUSER_W];
+  generate
+    if (NUM_CHAINS < GDF_MAX_CHAINS) begin : g_pad
+      assign tdata = {{(GDF_TDATA_W - DATA_W) {1'b0}}, word_out[DATA_W-1:0]};
+    end else begin : g_full
+      assign tdata = word_out[DATA_W-1:0];
+    end
+  endgenerate
+
+endmodule
