@@ -21,4 +21,490 @@ module gdf_ofd #(
     input  wire [   NUM_CHAINS-1:0] settling,
     output wire                     detect
 );
+
+  // The shared includes hold constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  `include "gdf_det_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // SAMPLE SCHEDULE
+  wire                  ofd_flush = restart | clear | !enable;
+  reg  [DET_STAGES-1:1] ofd_stage_q;
+  wire [DET_STAGES-1:0] ofd_stage = {ofd_stage_q, meas_valid & !ofd_flush};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_stage_q <= {(DET_STAGES - 1) {1'b0}};
+    end else if (ofd_flush) begin
+      ofd_stage_q <= {(DET_STAGES - 1) {1'b0}};
+    end else begin
+      ofd_stage_q <= ofd_stage[DET_STAGES-2:0];
+    end
+  end
+
+  // CHAIN ENGINES
+  wire [          GDF_MAX_CHAINS-1:0] ofd_active;
+  wire [          GDF_MAX_CHAINS-1:0] ofd_tmpl_ok;
+  wire [  GDF_MAX_CHAINS*OFD_C_W-1:0] ofd_c_i;
+  wire [  GDF_MAX_CHAINS*OFD_C_W-1:0] ofd_c_q;
+  wire [  GDF_MAX_CHAINS*OFD_P_W-1:0] ofd_p1;
+  wire [  GDF_MAX_CHAINS*OFD_P_W-1:0] ofd_p2;
+  wire [GDF_MAX_CHAINS*OFD_P16_W-1:0] ofd_p16;
+  wire [GDF_MAX_CHAINS*OFD_WIN_W-1:0] ofd_nvalid;
+  wire [  GDF_MAX_CHAINS*OFD_X_W-1:0] ofd_x_i;
+  wire [  GDF_MAX_CHAINS*OFD_X_W-1:0] ofd_x_q;
+
+  genvar c;
+  generate
+    for (c = 0; c < GDF_MAX_CHAINS; c = c + 1) begin : g_chain
+      if (c < NUM_CHAINS) begin : g_on
+        assign ofd_active[c] = cfg_chain_mask[c];
+
+        gdf_ofd_chain u_chain (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .flush      (ofd_flush),
+            .clear      (clear),
+            .stage      (ofd_stage[10:0]),
+            .cfg_win    (cfg_ofd_win),
+            .cfg_tmpl   (cfg_ofd_tmpl),
+            .in_i       (meas_p20_i[16*c+:16]),
+            .in_q       (meas_p20_q[16*c+:16]),
+            .rho        (rho[8*c+:8]),
+            .settling   (settling[c]),
+            .sum_c_i    (ofd_c_i[OFD_C_W*c+:OFD_C_W]),
+            .sum_c_q    (ofd_c_q[OFD_C_W*c+:OFD_C_W]),
+            .sum_p1     (ofd_p1[OFD_P_W*c+:OFD_P_W]),
+            .sum_p2     (ofd_p2[OFD_P_W*c+:OFD_P_W]),
+            .sum_p16    (ofd_p16[OFD_P16_W*c+:OFD_P16_W]),
+            .valid_count(ofd_nvalid[OFD_WIN_W*c+:OFD_WIN_W]),
+            .tmpl_ok    (ofd_tmpl_ok[c]),
+            .xc_i       (ofd_x_i[OFD_X_W*c+:OFD_X_W]),
+            .xc_q       (ofd_x_q[OFD_X_W*c+:OFD_X_W])
+        );
+      end else begin : g_off
+        assign ofd_active[c]                      = 1'b0;
+        assign ofd_tmpl_ok[c]                     = 1'b0;
+        assign ofd_c_i[OFD_C_W*c+:OFD_C_W]        = {OFD_C_W{1'b0}};
+        assign ofd_c_q[OFD_C_W*c+:OFD_C_W]        = {OFD_C_W{1'b0}};
+        assign ofd_p1[OFD_P_W*c+:OFD_P_W]         = {OFD_P_W{1'b0}};
+        assign ofd_p2[OFD_P_W*c+:OFD_P_W]         = {OFD_P_W{1'b0}};
+        assign ofd_p16[OFD_P16_W*c+:OFD_P16_W]    = {OFD_P16_W{1'b0}};
+        assign ofd_nvalid[OFD_WIN_W*c+:OFD_WIN_W] = {OFD_WIN_W{1'b0}};
+        assign ofd_x_i[OFD_X_W*c+:OFD_X_W]        = {OFD_X_W{1'b0}};
+        assign ofd_x_q[OFD_X_W*c+:OFD_X_W]        = {OFD_X_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Chains outside the build hold constant zero, so the upper mask bits are not needed there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] ofd_mask_unused = cfg_chain_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TEMPLATE ENERGY
+  // Free running on the configuration, settled long before the first sample reaches cycle 14.
+  reg [7:0] ofd_tap_energy[0:OFD_TAPS-1];
+  reg [9:0] ofd_energy_part[0:3];
+  reg [OFD_ET_W-1:0] ofd_energy;
+  reg [OFD_KX_W-1:0] ofd_kx;
+
+  genvar t;
+  generate
+    for (t = 0; t < OFD_TAPS; t = t + 1) begin : g_energy
+      wire [3:0] coef_i = cfg_ofd_tmpl[8*t+:4];
+      wire [3:0] coef_q = cfg_ofd_tmpl[8*t+4+:4];
+      wire [3:0] mag_i = coef_i[3] ? 4'd0 - coef_i : coef_i;
+      wire [3:0] mag_q = coef_q[3] ? 4'd0 - coef_q : coef_q;
+      wire [6:0] square_i = mag_i * mag_i;
+      wire [6:0] square_q = mag_q * mag_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ofd_tap_energy[t] <= 8'd0;
+        end else begin
+          ofd_tap_energy[t] <= {1'b0, square_i} + {1'b0, square_q};
+        end
+      end
+    end
+    for (t = 0; t < 4; t = t + 1) begin : g_energy_part
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ofd_energy_part[t] <= 10'd0;
+        end else begin
+          ofd_energy_part[t] <= ({2'b00, ofd_tap_energy[4*t]} + {2'b00, ofd_tap_energy[4*t+1]})
+              + ({2'b00, ofd_tap_energy[4*t+2]} + {2'b00, ofd_tap_energy[4*t+3]});
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_energy <= {OFD_ET_W{1'b0}};
+      ofd_kx     <= {OFD_KX_W{1'b0}};
+    end else begin
+      ofd_energy <= ({2'd0, ofd_energy_part[0]} + {2'd0, ofd_energy_part[1]})
+          + ({2'd0, ofd_energy_part[2]} + {2'd0, ofd_energy_part[3]});
+      ofd_kx <= cfg_ofd_xthresh * ofd_energy;
+    end
+  end
+
+  // TEMPLATE POWER (cycles 7 to 11)
+  // One squarer pair walks the chains, chain c in cycle 7 + c.
+  reg [1:0] ofd_sq_sel;
+  reg       ofd_sq_go;
+  reg       ofd_sq_first;
+
+  always @* begin
+    ofd_sq_go  = |ofd_stage[10:7];
+    ofd_sq_sel = 2'd0;
+    if (ofd_stage[8]) begin
+      ofd_sq_sel = 2'd1;
+    end else if (ofd_stage[9]) begin
+      ofd_sq_sel = 2'd2;
+    end else if (ofd_stage[10]) begin
+      ofd_sq_sel = 2'd3;
+    end
+  end
+
+  wire signed [  OFD_X_W-1:0] ofd_sq_in_i = $signed(ofd_x_i[OFD_X_W*ofd_sq_sel+:OFD_X_W]);
+  wire signed [  OFD_X_W-1:0] ofd_sq_in_q = $signed(ofd_x_q[OFD_X_W*ofd_sq_sel+:OFD_X_W]);
+  wire signed [2*OFD_X_W-1:0] ofd_sq_full_i = ofd_sq_in_i * ofd_sq_in_i;
+  wire signed [2*OFD_X_W-1:0] ofd_sq_full_q = ofd_sq_in_q * ofd_sq_in_q;
+  reg         [2*OFD_X_W-1:0] ofd_sq_i;
+  reg         [2*OFD_X_W-1:0] ofd_sq_q;
+  reg                         ofd_sq_act;
+  reg         [2*OFD_X_W+1:0] ofd_x2s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_sq_i     <= {(2 * OFD_X_W) {1'b0}};
+      ofd_sq_q     <= {(2 * OFD_X_W) {1'b0}};
+      ofd_sq_act   <= 1'b0;
+      ofd_sq_first <= 1'b0;
+      ofd_x2s      <= {(2 * OFD_X_W + 2) {1'b0}};
+    end else begin
+      if (ofd_sq_go) begin
+        ofd_sq_i     <= $unsigned(ofd_sq_full_i);
+        ofd_sq_q     <= $unsigned(ofd_sq_full_q);
+        ofd_sq_act   <= ofd_active[ofd_sq_sel];
+        ofd_sq_first <= ofd_stage[7];
+      end
+      if (|ofd_stage[11:8]) begin
+        ofd_x2s <= (ofd_sq_first ? {(2 * OFD_X_W + 2) {1'b0}} : ofd_x2s)
+            + (ofd_sq_act ? ({2'b00, ofd_sq_i} + {2'b00, ofd_sq_q}) : {(2 * OFD_X_W + 2) {1'b0}});
+      end
+    end
+  end
+
+  // CHAIN SUMS (cycle 11)
+  function automatic [OFD_CS_W-1:0] ofd_sext_c;
+    input [OFD_C_W-1:0] value;
+    input on;
+    begin
+      ofd_sext_c = on ? {{(OFD_CS_W - OFD_C_W) {value[OFD_C_W-1]}}, value} : {OFD_CS_W{1'b0}};
+    end
+  endfunction
+
+  function automatic [OFD_PS_W-1:0] ofd_zext_p;
+    input [OFD_P_W-1:0] value;
+    input on;
+    begin
+      ofd_zext_p = on ? {{(OFD_PS_W - OFD_P_W) {1'b0}}, value} : {OFD_PS_W{1'b0}};
+    end
+  endfunction
+
+  function automatic [OFD_P16S_W-1:0] ofd_zext_p16;
+    input [OFD_P16_W-1:0] value;
+    input on;
+    begin
+      ofd_zext_p16 = on ? {{(OFD_P16S_W - OFD_P16_W) {1'b0}}, value} : {OFD_P16S_W{1'b0}};
+    end
+  endfunction
+
+  function automatic [7:0] ofd_zext_n;
+    input [OFD_WIN_W-1:0] value;
+    input on;
+    begin
+      ofd_zext_n = on ? {2'b00, value} : 8'd0;
+    end
+  endfunction
+
+  wire [3:0] ofd_on = ofd_active;
+  reg [OFD_CS_W-1:0] ofd_cs_i;
+  reg [OFD_CS_W-1:0] ofd_cs_q;
+  reg [OFD_PS_W-1:0] ofd_p1s;
+  reg [OFD_PS_W-1:0] ofd_p2s;
+  reg [OFD_P16S_W-1:0] ofd_p16s;
+  reg [7:0] ofd_vs;
+  reg [2:0] ofd_nact;
+  reg ofd_tmpl_eval;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_cs_i      <= {OFD_CS_W{1'b0}};
+      ofd_cs_q      <= {OFD_CS_W{1'b0}};
+      ofd_p1s       <= {OFD_PS_W{1'b0}};
+      ofd_p2s       <= {OFD_PS_W{1'b0}};
+      ofd_p16s      <= {OFD_P16S_W{1'b0}};
+      ofd_vs        <= 8'd0;
+      ofd_nact      <= 3'd0;
+      ofd_tmpl_eval <= 1'b0;
+    end else if (ofd_stage[11]) begin
+      ofd_cs_i <= (ofd_sext_c(
+          ofd_c_i[0+:OFD_C_W], ofd_on[0]
+      ) + ofd_sext_c(
+          ofd_c_i[OFD_C_W+:OFD_C_W], ofd_on[1]
+      )) + (ofd_sext_c(
+          ofd_c_i[2*OFD_C_W+:OFD_C_W], ofd_on[2]
+      ) + ofd_sext_c(
+          ofd_c_i[3*OFD_C_W+:OFD_C_W], ofd_on[3]
+      ));
+      ofd_cs_q <= (ofd_sext_c(
+          ofd_c_q[0+:OFD_C_W], ofd_on[0]
+      ) + ofd_sext_c(
+          ofd_c_q[OFD_C_W+:OFD_C_W], ofd_on[1]
+      )) + (ofd_sext_c(
+          ofd_c_q[2*OFD_C_W+:OFD_C_W], ofd_on[2]
+      ) + ofd_sext_c(
+          ofd_c_q[3*OFD_C_W+:OFD_C_W], ofd_on[3]
+      ));
+      ofd_p1s <= (ofd_zext_p(
+          ofd_p1[0+:OFD_P_W], ofd_on[0]
+      ) + ofd_zext_p(
+          ofd_p1[OFD_P_W+:OFD_P_W], ofd_on[1]
+      )) + (ofd_zext_p(
+          ofd_p1[2*OFD_P_W+:OFD_P_W], ofd_on[2]
+      ) + ofd_zext_p(
+          ofd_p1[3*OFD_P_W+:OFD_P_W], ofd_on[3]
+      ));
+      ofd_p2s <= (ofd_zext_p(
+          ofd_p2[0+:OFD_P_W], ofd_on[0]
+      ) + ofd_zext_p(
+          ofd_p2[OFD_P_W+:OFD_P_W], ofd_on[1]
+      )) + (ofd_zext_p(
+          ofd_p2[2*OFD_P_W+:OFD_P_W], ofd_on[2]
+      ) + ofd_zext_p(
+          ofd_p2[3*OFD_P_W+:OFD_P_W], ofd_on[3]
+      ));
+      ofd_p16s <= (ofd_zext_p16(
+          ofd_p16[0+:OFD_P16_W], ofd_on[0]
+      ) + ofd_zext_p16(
+          ofd_p16[OFD_P16_W+:OFD_P16_W], ofd_on[1]
+      )) + (ofd_zext_p16(
+          ofd_p16[2*OFD_P16_W+:OFD_P16_W], ofd_on[2]
+      ) + ofd_zext_p16(
+          ofd_p16[3*OFD_P16_W+:OFD_P16_W], ofd_on[3]
+      ));
+      ofd_vs <= (ofd_zext_n(
+          ofd_nvalid[0+:OFD_WIN_W], ofd_on[0]
+      ) + ofd_zext_n(
+          ofd_nvalid[OFD_WIN_W+:OFD_WIN_W], ofd_on[1]
+      )) + (ofd_zext_n(
+          ofd_nvalid[2*OFD_WIN_W+:OFD_WIN_W], ofd_on[2]
+      ) + ofd_zext_n(
+          ofd_nvalid[3*OFD_WIN_W+:OFD_WIN_W], ofd_on[3]
+      ));
+      ofd_nact <= ({2'b00, ofd_on[0]} + {2'b00, ofd_on[1]}) + ({2'b00, ofd_on[2]} + {2'b00, ofd_on[3]});
+      ofd_tmpl_eval <= (ofd_on != 4'd0) & ((ofd_tmpl_ok & ofd_on) == ofd_on);
+    end
+  end
+
+  // NORMALIZE (cycles 12 and 13)
+  function automatic [5:0] ofd_bitlen;
+    input [OFD_PS_W-1:0] value;
+    integer i;
+    begin
+      ofd_bitlen = 6'd0;
+      for (i = 0; i < OFD_PS_W; i = i + 1) begin
+        if (value[i]) begin
+          ofd_bitlen = i[5:0] + 6'd1;
+        end
+      end
+    end
+  endfunction
+
+  wire [OFD_WIN_W-1:0] ofd_win_eff = (cfg_ofd_win == 0) ? 6'd1 : cfg_ofd_win;
+  wire [5:0] ofd_len_p = ofd_bitlen(ofd_p1s | ofd_p2s);
+  wire [5:0] ofd_len_x = ofd_bitlen({1'b0, ofd_p16s});
+  wire [8:0] ofd_win_need = ofd_win_eff * ofd_nact;
+  reg [5:0] ofd_sp;
+  reg [5:0] ofd_sx;
+  reg ofd_plat_eval_s12;
+  reg ofd_tmpl_eval_s12;
+  reg ofd_nonzero_p_s12;
+  reg ofd_nonzero_x_s12;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_sp            <= 6'd0;
+      ofd_sx            <= 6'd0;
+      ofd_plat_eval_s12 <= 1'b0;
+      ofd_tmpl_eval_s12 <= 1'b0;
+      ofd_nonzero_p_s12 <= 1'b0;
+      ofd_nonzero_x_s12 <= 1'b0;
+    end else if (ofd_stage[12]) begin
+      ofd_sp <= (ofd_len_p > OFD_NORM_P[5:0]) ? ofd_len_p - OFD_NORM_P[5:0] : 6'd0;
+      ofd_sx <= (ofd_len_x > OFD_NORM_X[5:0]) ? ofd_len_x - OFD_NORM_X[5:0] : 6'd0;
+      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ({ofd_vs, 1'b0} >= ofd_win_need);
+      ofd_tmpl_eval_s12 <= ofd_tmpl_eval;
+      ofd_nonzero_p_s12 <= (ofd_p1s != 0) & (ofd_p2s != 0);
+      ofd_nonzero_x_s12 <= ofd_p16s != 0;
+    end
+  end
+
+  // Only the low bits survive the shift, the bounds are in the design notes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OFD_CS_W-1:0] ofd_cn_i_full = $unsigned($signed(ofd_cs_i) >>> ofd_sp);
+  wire [OFD_CS_W-1:0] ofd_cn_q_full = $unsigned($signed(ofd_cs_q) >>> ofd_sp);
+  wire [OFD_PS_W-1:0] ofd_p1n_full = ofd_p1s >> ofd_sp;
+  wire [OFD_PS_W-1:0] ofd_p2n_full = ofd_p2s >> ofd_sp;
+  wire [OFD_P16S_W-1:0] ofd_p16n_full = ofd_p16s >> ofd_sx;
+  wire [2*OFD_X_W+1:0] ofd_x2n_full = ofd_x2s >> ofd_sx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [16:0] ofd_cn_i;
+  reg [16:0] ofd_cn_q;
+  reg [15:0] ofd_p1n;
+  reg [15:0] ofd_p2n;
+  reg [17:0] ofd_p16n;
+  reg [29:0] ofd_x2n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_cn_i <= 17'd0;
+      ofd_cn_q <= 17'd0;
+      ofd_p1n  <= 16'd0;
+      ofd_p2n  <= 16'd0;
+      ofd_p16n <= 18'd0;
+      ofd_x2n  <= 30'd0;
+    end else if (ofd_stage[13]) begin
+      ofd_cn_i <= ofd_cn_i_full[16:0];
+      ofd_cn_q <= ofd_cn_q_full[16:0];
+      ofd_p1n  <= ofd_p1n_full[15:0];
+      ofd_p2n  <= ofd_p2n_full[15:0];
+      ofd_p16n <= ofd_p16n_full[17:0];
+      ofd_x2n  <= ofd_x2n_full[29:0];
+    end
+  end
+
+  // PRODUCTS (cycle 14)
+  wire signed [16:0] ofd_cn_i_s = $signed(ofd_cn_i);
+  wire signed [16:0] ofd_cn_q_s = $signed(ofd_cn_q);
+  wire signed [33:0] ofd_cr2_full = ofd_cn_i_s * ofd_cn_i_s;
+  wire signed [33:0] ofd_ci2_full = ofd_cn_q_s * ofd_cn_q_s;
+  reg [33:0] ofd_cr2;
+  reg [33:0] ofd_ci2;
+  reg [31:0] ofd_pp;
+  reg [OFD_KX_W+17:0] ofd_rhs_x;
+  reg [29:0] ofd_x2n_s14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_cr2     <= 34'd0;
+      ofd_ci2     <= 34'd0;
+      ofd_pp      <= 32'd0;
+      ofd_rhs_x   <= {(OFD_KX_W + 18) {1'b0}};
+      ofd_x2n_s14 <= 30'd0;
+    end else if (ofd_stage[14]) begin
+      ofd_cr2     <= $unsigned(ofd_cr2_full);
+      ofd_ci2     <= $unsigned(ofd_ci2_full);
+      ofd_pp      <= ofd_p1n * ofd_p2n;
+      ofd_rhs_x   <= ofd_kx * ofd_p16n;
+      ofd_x2n_s14 <= ofd_x2n;
+    end
+  end
+
+  // THRESHOLDS (cycle 15)
+  reg [42:0] ofd_lhs_p;
+  reg [39:0] ofd_rhs_p;
+  reg [37:0] ofd_lhs_x;
+  reg [OFD_KX_W+17:0] ofd_rhs_x_s15;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_lhs_p     <= 43'd0;
+      ofd_rhs_p     <= 40'd0;
+      ofd_lhs_x     <= 38'd0;
+      ofd_rhs_x_s15 <= {(OFD_KX_W + 18) {1'b0}};
+    end else if (ofd_stage[15]) begin
+      ofd_lhs_p     <= {({1'b0, ofd_cr2} + {1'b0, ofd_ci2}), 8'd0};
+      ofd_rhs_p     <= cfg_ofd_thresh * ofd_pp;
+      ofd_lhs_x     <= {ofd_x2n_s14, 8'd0};
+      ofd_rhs_x_s15 <= ofd_rhs_x;
+    end
+  end
+
+  // COMPARE (cycle 16)
+  reg ofd_plat_eval;
+  reg ofd_plat_hit;
+  reg ofd_peak_eval;
+  reg ofd_peak_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_plat_eval <= 1'b0;
+      ofd_plat_hit  <= 1'b0;
+      ofd_peak_eval <= 1'b0;
+      ofd_peak_hit  <= 1'b0;
+    end else if (ofd_stage[16]) begin
+      ofd_plat_eval <= ofd_plat_eval_s12;
+      ofd_plat_hit  <= ofd_nonzero_p_s12 & (ofd_lhs_p >= {3'd0, ofd_rhs_p});
+      ofd_peak_eval <= ofd_tmpl_eval_s12;
+      ofd_peak_hit  <= ofd_nonzero_x_s12 & (ofd_lhs_x >= ofd_rhs_x_s15);
+    end
+  end
+
+  // DECISION (cycle 17)
+  wire [OFD_RUN_W-1:0] ofd_plat_eff = (cfg_ofd_plateau == 0) ? 6'd1 : cfg_ofd_plateau;
+  wire [OFD_CHAIN_W-1:0] ofd_peaks_eff = (cfg_ofd_peaks == 0) ? 4'd1 : cfg_ofd_peaks;
+  reg [OFD_RUN_W-1:0] ofd_run;
+  reg [OFD_CHAIN_W-1:0] ofd_len[0:OFD_LAG-1];
+  reg [OFD_AGE_W-1:0] ofd_age;
+  reg ofd_detect;
+
+  wire [OFD_CHAIN_W-1:0] ofd_len_old = ofd_len[OFD_LAG-1];
+  wire [OFD_RUN_W-1:0] ofd_run_next = !ofd_plat_eval ? ofd_run :
+      !ofd_plat_hit ? {OFD_RUN_W{1'b0}} :
+      (ofd_run == {OFD_RUN_W{1'b1}}) ? ofd_run : ofd_run + 1'b1;
+  wire [OFD_CHAIN_W-1:0] ofd_len_next = !ofd_peak_eval ? ofd_len_old :
+      !ofd_peak_hit ? {OFD_CHAIN_W{1'b0}} :
+      (ofd_len_old == {OFD_CHAIN_W{1'b1}}) ? ofd_len_old : ofd_len_old + 1'b1;
+  wire ofd_hit = ofd_peak_eval & ofd_peak_hit & (ofd_len_next >= ofd_peaks_eff);
+  wire [OFD_AGE_W-1:0] ofd_age_next = ofd_hit ? {OFD_AGE_W{1'b0}} :
+      (ofd_age == OFD_AGE_MAX) ? OFD_AGE_MAX : ofd_age + 1'b1;
+  integer j;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_run    <= {OFD_RUN_W{1'b0}};
+      ofd_age    <= OFD_AGE_MAX;
+      ofd_detect <= 1'b0;
+      for (j = 0; j < OFD_LAG; j = j + 1) begin
+        ofd_len[j] <= {OFD_CHAIN_W{1'b0}};
+      end
+    end else if (ofd_flush) begin
+      ofd_run    <= {OFD_RUN_W{1'b0}};
+      ofd_age    <= OFD_AGE_MAX;
+      ofd_detect <= 1'b0;
+      for (j = 0; j < OFD_LAG; j = j + 1) begin
+        ofd_len[j] <= {OFD_CHAIN_W{1'b0}};
+      end
+    end else if (ofd_stage[17]) begin
+      ofd_run <= ofd_run_next;
+      ofd_age <= ofd_age_next;
+      ofd_len[0] <= ofd_len_next;
+      for (j = 1; j < OFD_LAG; j = j + 1) begin
+        ofd_len[j] <= ofd_len[j-1];
+      end
+      if ((ofd_run_next >= ofd_plat_eff) & (ofd_age_next <= OFD_AGE_OK)) begin
+        ofd_detect <= 1'b1;
+      end
+    end
+  end
+
+  assign detect = ofd_detect;
+
 endmodule

@@ -1,0 +1,434 @@
+// Per-chain engine of the OFDM detector: referred samples, lag-16 window sums and template correlation.
+module gdf_ofd_chain (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         flush,
+    input  wire         clear,
+    input  wire [ 10:0] stage,
+    input  wire [  5:0] cfg_win,
+    input  wire [127:0] cfg_tmpl,
+    input  wire [ 15:0] in_i,
+    input  wire [ 15:0] in_q,
+    input  wire [  7:0] rho,
+    input  wire         settling,
+    output reg  [ 38:0] sum_c_i,
+    output reg  [ 38:0] sum_c_q,
+    output reg  [ 36:0] sum_p1,
+    output reg  [ 36:0] sum_p2,
+    output reg  [ 35:0] sum_p16,
+    output reg  [  5:0] valid_count,
+    output reg          tmpl_ok,
+    output reg  [ 24:0] xc_i,
+    output reg  [ 24:0] xc_q
+);
+
+  // The shared includes hold constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  `include "gdf_det_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // SETTLE MASK
+  reg  [DET_SPAN_W-1:0] ofd_taint_cnt;
+  reg  [ GDF_RHO_W-1:0] ofd_rho_prev;
+  wire                  ofd_rho_step = rho != ofd_rho_prev;
+  wire                  ofd_taint = settling | ofd_rho_step | (ofd_taint_cnt != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_taint_cnt <= {DET_SPAN_W{1'b0}};
+      ofd_rho_prev  <= {GDF_RHO_W{1'b0}};
+    end else begin
+      ofd_rho_prev <= rho;
+      if (settling | ofd_rho_step) begin
+        ofd_taint_cnt <= DET_SPAN[DET_SPAN_W-1:0];
+      end else if (ofd_taint_cnt != 0) begin
+        ofd_taint_cnt <= ofd_taint_cnt - 1'b1;
+      end
+    end
+  end
+
+  // SAMPLE BOOKKEEPING (cycle 0)
+  wire [OFD_WIN_W-1:0] ofd_win_eff = (cfg_win == 0) ? 6'd1 : cfg_win;
+  reg [DET_RUN_W-1:0] ofd_run;
+  reg [4:0] ofd_since;  // post-restart samples, saturating at 31
+  reg ofd_armed;
+  reg [GDF_RHO_W-1:0] ofd_ref;
+  reg [OFD_HIST-1:0] ofd_vhist;  // bit j: term n-1-j was added
+
+  wire [DET_RUN_W-1:0] ofd_run_next = ofd_taint ? {DET_RUN_W{1'b0}} :
+      (ofd_run == DET_RUN_MAX) ? DET_RUN_MAX : ofd_run + 1'b1;
+  wire ofd_term_new = ofd_run_next >= OFD_VALID_FROM[DET_RUN_W-1:0];
+  wire ofd_term_old = ofd_vhist[ofd_win_eff-1'b1];
+  wire [GDF_RHO_W-1:0] ofd_ref_eff = (ofd_armed & !ofd_taint) ? rho : ofd_ref;
+  wire signed [GDF_RHO_W:0] ofd_diff = $signed({1'b0, ofd_ref_eff}) - $signed({1'b0, rho});
+  wire signed [GDF_RHO_W:0] ofd_u_wide = ofd_diff + 9'sd48;
+  wire [6:0] ofd_u = (ofd_u_wide < 9'sd0) ? 7'd0 : (ofd_u_wide > 9'sd95) ? 7'd95 : ofd_u_wide[6:0];
+
+  reg [OFD_S_W-1:0] ofd_x_i_s0;
+  reg [OFD_S_W-1:0] ofd_x_q_s0;
+  reg [6:0] ofd_u_s0;
+  reg ofd_add_s0;
+  reg ofd_sub_s0;
+  reg ofd_p16_sub_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_run        <= {DET_RUN_W{1'b0}};
+      ofd_since      <= 5'd0;
+      ofd_armed      <= 1'b1;
+      ofd_ref        <= {GDF_RHO_W{1'b0}};
+      ofd_vhist      <= {OFD_HIST{1'b0}};
+      valid_count    <= 6'd0;
+      tmpl_ok        <= 1'b0;
+      ofd_x_i_s0     <= {OFD_S_W{1'b0}};
+      ofd_x_q_s0     <= {OFD_S_W{1'b0}};
+      ofd_u_s0       <= 7'd0;
+      ofd_add_s0     <= 1'b0;
+      ofd_sub_s0     <= 1'b0;
+      ofd_p16_sub_s0 <= 1'b0;
+    end else if (flush) begin
+      ofd_run     <= {DET_RUN_W{1'b0}};
+      ofd_since   <= 5'd0;
+      ofd_armed   <= 1'b1;
+      ofd_ref     <= {GDF_RHO_W{1'b0}};
+      ofd_vhist   <= {OFD_HIST{1'b0}};
+      valid_count <= 6'd0;
+      tmpl_ok     <= 1'b0;
+    end else if (stage[0]) begin
+      ofd_run        <= ofd_run_next;
+      ofd_since      <= (ofd_since == 5'd31) ? 5'd31 : ofd_since + 1'b1;
+      ofd_p16_sub_s0 <= ofd_since >= OFD_LAG[4:0];
+      if (ofd_armed & !ofd_taint) begin
+        ofd_armed <= 1'b0;
+        ofd_ref   <= rho;
+      end
+      ofd_vhist   <= {ofd_vhist[OFD_HIST-2:0], ofd_term_new};
+      valid_count <= valid_count + {5'd0, ofd_term_new} - {5'd0, ofd_term_old};
+      tmpl_ok     <= ofd_run_next >= OFD_TAPS[DET_RUN_W-1:0];
+      ofd_x_i_s0  <= in_i;
+      ofd_x_q_s0  <= in_q;
+      ofd_u_s0    <= ofd_u;
+      ofd_add_s0  <= ofd_term_new;
+      ofd_sub_s0  <= ofd_term_old;
+    end
+  end
+
+  // SAMPLE RAM
+  reg  [OFD_RAM_AW-1:0] ofd_wr_ptr;
+  reg  [          31:0] ofd_ram_wdata;
+  wire [          31:0] ofd_ram_rdata;
+  wire [OFD_RAM_AW-1:0] ofd_rd_addr_a = ofd_wr_ptr - {1'b0, ofd_win_eff};
+  wire [OFD_RAM_AW-1:0] ofd_rd_addr_b = ofd_rd_addr_a - OFD_LAG[OFD_RAM_AW-1:0];
+  wire                  ofd_ram_wr = stage[4];
+
+  gdf_ram_1r1w #(
+      .DEPTH (OFD_RAM_DEPTH),
+      .WIDTH (32),
+      .ADDR_W(OFD_RAM_AW)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ofd_ram_wr),
+      .wr_addr(ofd_wr_ptr),
+      .wr_data(ofd_ram_wdata),
+      .rd_en  (stage[0] | stage[1]),
+      .rd_addr(stage[0] ? ofd_rd_addr_a : ofd_rd_addr_b),
+      .rd_data(ofd_ram_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_wr_ptr <= {OFD_RAM_AW{1'b0}};
+    end else if (clear) begin
+      ofd_wr_ptr <= {OFD_RAM_AW{1'b0}};
+    end else if (ofd_ram_wr) begin
+      ofd_wr_ptr <= ofd_wr_ptr + 1'b1;
+    end
+  end
+
+  // OLD SAMPLES (cycles 1 and 2)
+  reg [31:0] ofd_old_a;
+  reg [31:0] ofd_old_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_old_a <= 32'd0;
+      ofd_old_b <= 32'd0;
+    end else begin
+      if (stage[1]) begin
+        ofd_old_a <= ofd_ram_rdata;
+      end
+      if (stage[2]) begin
+        ofd_old_b <= ofd_ram_rdata;
+      end
+    end
+  end
+
+  // GAIN MANTISSA (cycle 1)
+  // Multiply by 171/1024 is floor(u/6) for u up to 95, the low product bits are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] ofd_u171 = ofd_u_s0 * 8'd171;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] ofd_q = ofd_u171[13:10];
+  wire [2:0] ofd_r = ofd_u_s0[2:0] - ({ofd_q[1:0], 1'b0} + {ofd_q[0], 2'b00});
+  reg [15:0] ofd_mant_s1;
+  reg [OFD_SHIFT_W-1:0] ofd_shift_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_mant_s1  <= 16'd4096;
+      ofd_shift_s1 <= 5'd12;
+    end else if (stage[1]) begin
+      case (ofd_r)
+        3'd0:    ofd_mant_s1 <= 16'd4096;
+        3'd1:    ofd_mant_s1 <= 16'd4596;
+        3'd2:    ofd_mant_s1 <= 16'd5157;
+        3'd3:    ofd_mant_s1 <= 16'd5786;
+        3'd4:    ofd_mant_s1 <= 16'd6492;
+        default: ofd_mant_s1 <= 16'd7284;
+      endcase
+      ofd_shift_s1 <= 5'd20 - {1'b0, ofd_q};
+    end
+  end
+
+  // TEMPLATE LINE
+  reg [OFD_S_W-1:0] ofd_tsr_i [0:OFD_LAG];
+  reg [OFD_S_W-1:0] ofd_tsr_q [0:OFD_LAG];
+
+  // COMPLEX MULTIPLIER
+  // One product per cycle: (a + jb) conj(c + jd), the four real products registered.
+  reg [OFD_S_W-1:0] ofd_mul_a;
+  reg [OFD_S_W-1:0] ofd_mul_b;
+  reg [OFD_S_W-1:0] ofd_mul_c;
+  reg [OFD_S_W-1:0] ofd_mul_d;
+
+  always @* begin
+    ofd_mul_a = ofd_tsr_i[0];
+    ofd_mul_b = ofd_tsr_q[0];
+    ofd_mul_c = ofd_tsr_i[0];
+    ofd_mul_d = ofd_tsr_q[0];
+    if (stage[2]) begin
+      ofd_mul_a = ofd_x_i_s0;
+      ofd_mul_b = ofd_x_q_s0;
+      ofd_mul_c = ofd_mant_s1;
+      ofd_mul_d = 16'd0;
+    end else if (stage[4]) begin
+      ofd_mul_c = ofd_tsr_i[OFD_LAG];
+      ofd_mul_d = ofd_tsr_q[OFD_LAG];
+    end else if (stage[6]) begin
+      ofd_mul_a = ofd_tsr_i[OFD_LAG];
+      ofd_mul_b = ofd_tsr_q[OFD_LAG];
+      ofd_mul_c = ofd_tsr_i[OFD_LAG];
+      ofd_mul_d = ofd_tsr_q[OFD_LAG];
+    end else if (stage[7]) begin
+      ofd_mul_a = ofd_old_a[15:0];
+      ofd_mul_b = ofd_old_a[31:16];
+      ofd_mul_c = ofd_old_b[15:0];
+      ofd_mul_d = ofd_old_b[31:16];
+    end else if (stage[8]) begin
+      ofd_mul_a = ofd_old_a[15:0];
+      ofd_mul_b = ofd_old_a[31:16];
+      ofd_mul_c = ofd_old_a[15:0];
+      ofd_mul_d = ofd_old_a[31:16];
+    end else if (stage[9]) begin
+      ofd_mul_a = ofd_old_b[15:0];
+      ofd_mul_b = ofd_old_b[31:16];
+      ofd_mul_c = ofd_old_b[15:0];
+      ofd_mul_d = ofd_old_b[31:16];
+    end
+  end
+
+  reg signed [OFD_PROD_W-1:0] ofd_ac;
+  reg signed [OFD_PROD_W-1:0] ofd_bd;
+  reg signed [OFD_PROD_W-1:0] ofd_bc;
+  reg signed [OFD_PROD_W-1:0] ofd_ad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_ac <= {OFD_PROD_W{1'b0}};
+      ofd_bd <= {OFD_PROD_W{1'b0}};
+      ofd_bc <= {OFD_PROD_W{1'b0}};
+      ofd_ad <= {OFD_PROD_W{1'b0}};
+    end else begin
+      ofd_ac <= $signed(ofd_mul_a) * $signed(ofd_mul_c);
+      ofd_bd <= $signed(ofd_mul_b) * $signed(ofd_mul_d);
+      ofd_bc <= $signed(ofd_mul_b) * $signed(ofd_mul_c);
+      ofd_ad <= $signed(ofd_mul_a) * $signed(ofd_mul_d);
+    end
+  end
+
+  wire [OFD_PROD_W:0] ofd_prod_i = {ofd_ac[OFD_PROD_W-1], ofd_ac} + {ofd_bd[OFD_PROD_W-1], ofd_bd};
+  wire [OFD_PROD_W:0] ofd_prod_q = {ofd_bc[OFD_PROD_W-1], ofd_bc} - {ofd_ad[OFD_PROD_W-1], ofd_ad};
+  wire [OFD_PROD_W-1:0] ofd_prod_p = ofd_prod_i[OFD_PROD_W-1:0];
+
+  // REFERRED SAMPLE (cycle 3)
+  function automatic [OFD_S_W-1:0] ofd_scale;
+    input [OFD_PROD_W-1:0] product;
+    input [OFD_SHIFT_W-1:0] shift;
+    reg [OFD_PROD_W:0] rounded;
+    reg signed [OFD_PROD_W:0] shifted;
+    begin
+      rounded = {product[OFD_PROD_W-1], product} + (33'd1 << (shift - 5'd1));
+      shifted = $signed(rounded) >>> shift;
+      if (shifted > 33'sd32767) begin
+        ofd_scale = 16'h7fff;
+      end else if (shifted < -33'sd32768) begin
+        ofd_scale = 16'h8000;
+      end else begin
+        ofd_scale = shifted[OFD_S_W-1:0];
+      end
+    end
+  endfunction
+
+  integer tap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (tap = 0; tap <= OFD_LAG; tap = tap + 1) begin
+        ofd_tsr_i[tap] <= {OFD_S_W{1'b0}};
+        ofd_tsr_q[tap] <= {OFD_S_W{1'b0}};
+      end
+      ofd_ram_wdata <= 32'd0;
+    end else if (stage[3]) begin
+      ofd_tsr_i[0] <= ofd_scale($unsigned(ofd_ac), ofd_shift_s1);
+      ofd_tsr_q[0] <= ofd_scale($unsigned(ofd_bc), ofd_shift_s1);
+      for (tap = 1; tap <= OFD_LAG; tap = tap + 1) begin
+        ofd_tsr_i[tap] <= ofd_tsr_i[tap-1];
+        ofd_tsr_q[tap] <= ofd_tsr_q[tap-1];
+      end
+      ofd_ram_wdata <= {
+        ofd_scale($unsigned(ofd_bc), ofd_shift_s1), ofd_scale($unsigned(ofd_ac), ofd_shift_s1)
+      };
+    end
+  end
+
+  // WINDOW SUMS (cycles 5 to 10)
+  wire [OFD_C_W-1:0] ofd_prod_i_ext = {
+    {(OFD_C_W - OFD_PROD_W - 1) {ofd_prod_i[OFD_PROD_W]}}, ofd_prod_i
+  };
+  wire [OFD_C_W-1:0] ofd_prod_q_ext = {
+    {(OFD_C_W - OFD_PROD_W - 1) {ofd_prod_q[OFD_PROD_W]}}, ofd_prod_q
+  };
+  wire [OFD_P_W-1:0] ofd_prod_p_ext = {{(OFD_P_W - OFD_PROD_W) {1'b0}}, ofd_prod_p};
+  wire [OFD_P16_W-1:0] ofd_prod_p16 = {{(OFD_P16_W - OFD_PROD_W) {1'b0}}, ofd_prod_p};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_c_i <= {OFD_C_W{1'b0}};
+      sum_c_q <= {OFD_C_W{1'b0}};
+      sum_p1  <= {OFD_P_W{1'b0}};
+      sum_p2  <= {OFD_P_W{1'b0}};
+      sum_p16 <= {OFD_P16_W{1'b0}};
+    end else if (flush) begin
+      sum_c_i <= {OFD_C_W{1'b0}};
+      sum_c_q <= {OFD_C_W{1'b0}};
+      sum_p1  <= {OFD_P_W{1'b0}};
+      sum_p2  <= {OFD_P_W{1'b0}};
+      sum_p16 <= {OFD_P16_W{1'b0}};
+    end else begin
+      if (stage[5] & ofd_add_s0) begin
+        sum_c_i <= sum_c_i + ofd_prod_i_ext;
+        sum_c_q <= sum_c_q + ofd_prod_q_ext;
+      end
+      if (stage[8] & ofd_sub_s0) begin
+        sum_c_i <= sum_c_i - ofd_prod_i_ext;
+        sum_c_q <= sum_c_q - ofd_prod_q_ext;
+      end
+      if (stage[6] & ofd_add_s0) begin
+        sum_p1 <= sum_p1 + ofd_prod_p_ext;
+      end
+      if (stage[9] & ofd_sub_s0) begin
+        sum_p1 <= sum_p1 - ofd_prod_p_ext;
+      end
+      if (stage[7] & ofd_add_s0) begin
+        sum_p2 <= sum_p2 + ofd_prod_p_ext;
+      end
+      if (stage[10] & ofd_sub_s0) begin
+        sum_p2 <= sum_p2 - ofd_prod_p_ext;
+      end
+      if (stage[6]) begin
+        sum_p16 <= sum_p16 + ofd_prod_p16;
+      end
+      if (stage[7] & ofd_p16_sub_s0) begin
+        sum_p16 <= sum_p16 - ofd_prod_p16;
+      end
+    end
+  end
+
+  // TEMPLATE TREE
+  // Free running on the template line, X is read from cycle 7 to cycle 22.
+  reg signed [OFD_TAP_W-1:0] ofd_tap_i [0:OFD_TAPS-1];
+  reg signed [OFD_TAP_W-1:0] ofd_tap_q [0:OFD_TAPS-1];
+  reg        [  OFD_X_W-1:0] ofd_part_i[         0:3];
+  reg        [  OFD_X_W-1:0] ofd_part_q[         0:3];
+
+  genvar t;
+  generate
+    for (t = 0; t < OFD_TAPS; t = t + 1) begin : g_tap
+      wire signed [3:0] coef_i = $signed(cfg_tmpl[8*t+:4]);
+      wire signed [3:0] coef_q = $signed(cfg_tmpl[8*t+4+:4]);
+      wire signed [OFD_S_W-1:0] smp_i = $signed(ofd_tsr_i[OFD_TAPS-1-t]);
+      wire signed [OFD_S_W-1:0] smp_q = $signed(ofd_tsr_q[OFD_TAPS-1-t]);
+      wire signed [OFD_TAP_W-1:0] prod_i = coef_i * smp_i + coef_q * smp_q;
+      wire signed [OFD_TAP_W-1:0] prod_q = coef_i * smp_q - coef_q * smp_i;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ofd_tap_i[t] <= {OFD_TAP_W{1'b0}};
+          ofd_tap_q[t] <= {OFD_TAP_W{1'b0}};
+        end else begin
+          ofd_tap_i[t] <= prod_i;
+          ofd_tap_q[t] <= prod_q;
+        end
+      end
+    end
+
+    for (t = 0; t < 4; t = t + 1) begin : g_part
+      wire [OFD_X_W-1:0] tap_i0 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t][OFD_TAP_W-1]}}, ofd_tap_i[4*t]
+      };
+      wire [OFD_X_W-1:0] tap_i1 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t+1][OFD_TAP_W-1]}}, ofd_tap_i[4*t+1]
+      };
+      wire [OFD_X_W-1:0] tap_i2 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t+2][OFD_TAP_W-1]}}, ofd_tap_i[4*t+2]
+      };
+      wire [OFD_X_W-1:0] tap_i3 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t+3][OFD_TAP_W-1]}}, ofd_tap_i[4*t+3]
+      };
+      wire [OFD_X_W-1:0] tap_q0 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t][OFD_TAP_W-1]}}, ofd_tap_q[4*t]
+      };
+      wire [OFD_X_W-1:0] tap_q1 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t+1][OFD_TAP_W-1]}}, ofd_tap_q[4*t+1]
+      };
+      wire [OFD_X_W-1:0] tap_q2 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t+2][OFD_TAP_W-1]}}, ofd_tap_q[4*t+2]
+      };
+      wire [OFD_X_W-1:0] tap_q3 = {
+        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t+3][OFD_TAP_W-1]}}, ofd_tap_q[4*t+3]
+      };
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ofd_part_i[t] <= {OFD_X_W{1'b0}};
+          ofd_part_q[t] <= {OFD_X_W{1'b0}};
+        end else begin
+          ofd_part_i[t] <= (tap_i0 + tap_i1) + (tap_i2 + tap_i3);
+          ofd_part_q[t] <= (tap_q0 + tap_q1) + (tap_q2 + tap_q3);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xc_i <= {OFD_X_W{1'b0}};
+      xc_q <= {OFD_X_W{1'b0}};
+    end else begin
+      xc_i <= (ofd_part_i[0] + ofd_part_i[1]) + (ofd_part_i[2] + ofd_part_i[3]);
+      xc_q <= (ofd_part_q[0] + ofd_part_q[1]) + (ofd_part_q[2] + ofd_part_q[3]);
+    end
+  end
+
+endmodule
