@@ -18,4 +18,169 @@ module gdf_adc (
     output wire        clip_inc,
     output wire        invalid_inc
 );
+
+  // The shared include holds constants for every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ADC_FRAC_W = 16;
+  localparam integer ADC_ACC_W = GDF_ADC_W + ADC_FRAC_W;
+  localparam integer ADC_HIST_N = 256;
+  localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
+  localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
+
+  // STAGE 1: INPUT REGISTER
+  reg signed [GDF_ADC_W-1:0] adc_i_s1;
+  reg signed [GDF_ADC_W-1:0] adc_q_s1;
+  reg adc_valid_s1;
+  reg adc_clip_s1;
+
+  wire adc_rail_clip = (adc_i == ADC_MAX) || (adc_i == ADC_MIN) ||
+      (adc_q == ADC_MAX) || (adc_q == ADC_MIN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_i_s1 <= {GDF_ADC_W{1'b0}};
+      adc_q_s1 <= {GDF_ADC_W{1'b0}};
+      adc_valid_s1 <= 1'b0;
+      adc_clip_s1 <= 1'b0;
+    end else begin
+      adc_i_s1 <= adc_valid ? adc_i : {GDF_ADC_W{1'b0}};
+      adc_q_s1 <= adc_valid ? adc_q : {GDF_ADC_W{1'b0}};
+      adc_valid_s1 <= adc_valid;
+      adc_clip_s1 <= adc_valid && adc_rail_clip;
+    end
+  end
+
+  // DC ESTIMATE
+  reg signed [ADC_ACC_W-1:0] adc_acc_i;
+  reg signed [ADC_ACC_W-1:0] adc_acc_q;
+
+  // The fraction bits and the sign guard are dropped by the rounding shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ADC_ACC_W:0] adc_round_i = {adc_acc_i[ADC_ACC_W-1], adc_acc_i} +
+      (1 <<< (ADC_FRAC_W - 1));
+  wire signed [ADC_ACC_W:0] adc_round_q = {adc_acc_q[ADC_ACC_W-1], adc_acc_q} +
+      (1 <<< (ADC_FRAC_W - 1));
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [GDF_ADC_W-1:0] adc_dc_i = adc_round_i[ADC_ACC_W-1:ADC_FRAC_W];
+  wire signed [GDF_ADC_W-1:0] adc_dc_q = adc_round_q[ADC_ACC_W-1:ADC_FRAC_W];
+
+  // Both shift terms come straight from registers, so the update is one
+  // three-input add.
+  wire [4:0] adc_up_shift = 5'd16 - {1'b0, cfg_dc_shift};
+  wire signed [ADC_ACC_W+1:0] adc_in_i = $signed(
+      {{18{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1}
+  ) <<< adc_up_shift;
+  wire signed [ADC_ACC_W+1:0] adc_in_q = $signed(
+      {{18{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1}
+  ) <<< adc_up_shift;
+  wire signed [ADC_ACC_W+1:0] adc_leak_i = $signed(
+      {{2{adc_acc_i[ADC_ACC_W-1]}}, adc_acc_i}
+  ) >>> cfg_dc_shift;
+  wire signed [ADC_ACC_W+1:0] adc_leak_q = $signed(
+      {{2{adc_acc_q[ADC_ACC_W-1]}}, adc_acc_q}
+  ) >>> cfg_dc_shift;
+  // The accumulator stays within its 28 bits, so the guard bits are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ADC_ACC_W+1:0] adc_next_i = $signed(
+      {{2{adc_acc_i[ADC_ACC_W-1]}}, adc_acc_i}
+  ) + adc_in_i - adc_leak_i;
+  wire signed [ADC_ACC_W+1:0] adc_next_q = $signed(
+      {{2{adc_acc_q[ADC_ACC_W-1]}}, adc_acc_q}
+  ) + adc_in_q - adc_leak_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire adc_dc_hold = dc_freeze || !adc_valid_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_acc_i <= {ADC_ACC_W{1'b0}};
+      adc_acc_q <= {ADC_ACC_W{1'b0}};
+    end else if (!cfg_dc_en) begin
+      adc_acc_i <= {ADC_ACC_W{1'b0}};
+      adc_acc_q <= {ADC_ACC_W{1'b0}};
+    end else if (!adc_dc_hold) begin
+      adc_acc_i <= adc_next_i[ADC_ACC_W-1:0];
+      adc_acc_q <= adc_next_q[ADC_ACC_W-1:0];
+    end
+  end
+
+  // STAGE 2: DC SUBTRACTION
+  wire signed [GDF_ADC_W:0] adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
+      (cfg_dc_en ? {adc_dc_i[GDF_ADC_W-1], adc_dc_i} : {(GDF_ADC_W + 1) {1'b0}});
+  wire signed [GDF_ADC_W:0] adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
+      (cfg_dc_en ? {adc_dc_q[GDF_ADC_W-1], adc_dc_q} : {(GDF_ADC_W + 1) {1'b0}});
+
+  function automatic [GDF_ADC_W-1:0] adc_sat;
+    input signed [GDF_ADC_W:0] value;
+    begin
+      if (value[GDF_ADC_W] != value[GDF_ADC_W-1]) begin
+        adc_sat = value[GDF_ADC_W] ? ADC_MIN : ADC_MAX;
+      end else begin
+        adc_sat = value[GDF_ADC_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [GDF_ADC_W-1:0] adc_cond_i_s2;
+  reg [GDF_ADC_W-1:0] adc_cond_q_s2;
+  reg adc_clip_s2;
+  reg adc_invalid_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_cond_i_s2 <= {GDF_ADC_W{1'b0}};
+      adc_cond_q_s2 <= {GDF_ADC_W{1'b0}};
+      adc_clip_s2 <= 1'b0;
+      adc_invalid_s2 <= 1'b0;
+    end else begin
+      adc_cond_i_s2 <= adc_valid_s1 ? adc_sat(adc_sub_i) : {GDF_ADC_W{1'b0}};
+      adc_cond_q_s2 <= adc_valid_s1 ? adc_sat(adc_sub_q) : {GDF_ADC_W{1'b0}};
+      adc_clip_s2 <= adc_clip_s1;
+      adc_invalid_s2 <= !adc_valid_s1;
+    end
+  end
+
+  // CLIP WINDOW
+  reg [ADC_HIST_N-1:0] adc_hist;
+  reg [7:0] adc_hist_ptr;
+  reg [GDF_CLIPCNT_W-1:0] adc_clip_cnt_s2;
+
+  wire [7:0] adc_win = (cfg_clip_win == 8'd0) ? 8'd1 : cfg_clip_win;
+  wire [7:0] adc_old_ptr = adc_hist_ptr - adc_win;
+  wire adc_clip_old = adc_hist[adc_old_ptr];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_hist <= {ADC_HIST_N{1'b0}};
+      adc_hist_ptr <= 8'd0;
+      adc_clip_cnt_s2 <= {GDF_CLIPCNT_W{1'b0}};
+    end else begin
+      adc_hist_ptr <= adc_hist_ptr + 8'd1;
+      if (clear) begin
+        adc_hist <= {ADC_HIST_N{1'b0}};
+        adc_hist[adc_hist_ptr] <= adc_clip_s1;
+        adc_clip_cnt_s2 <= {{(GDF_CLIPCNT_W - 1) {1'b0}}, adc_clip_s1};
+      end else begin
+        adc_hist[adc_hist_ptr] <= adc_clip_s1;
+        adc_clip_cnt_s2 <= adc_clip_cnt_s2 + {{(GDF_CLIPCNT_W - 1) {1'b0}}, adc_clip_s1} -
+            {{(GDF_CLIPCNT_W - 1) {1'b0}}, adc_clip_old};
+      end
+    end
+  end
+
+  assign cond_i = adc_cond_i_s2;
+  assign cond_q = adc_cond_q_s2;
+  assign clip = adc_clip_s2;
+  assign clip_inc = adc_clip_s2;
+  assign invalid_inc = adc_invalid_s2;
+  assign clip_count = adc_clip_cnt_s2;
+
+  // The conditioning runs whatever the enable, so the trees drain.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire adc_unused = enable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
