@@ -24,7 +24,7 @@ module gdf_dss #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DSS_STAGES = 14;  // cycles 0 to 13 after meas_valid
-  localparam [DSS_BIN_IW-1:0] DSS_LAST_BIN = DSS_BINS - 1;
+  localparam [DSS_BIN_IW-1:0] DSS_LAST_BIN = 5'd19;
 
   // SAMPLE SCHEDULE
   wire                  dss_flush = restart | clear | !enable;
