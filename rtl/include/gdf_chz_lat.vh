@@ -1,0 +1,32 @@
+// Channelizer tree latencies, phase reference and rotation codes.
+// Included inside module bodies, so it carries no include guard.
+
+// PHASE
+// Reset value of the tree phase counters, the ADC timestamp of the sample on
+// the tree input modulo 32 in the first cycle after reset.
+localparam [4:0] GDF_CHZ_PHASE_RESET = 5'd30;
+
+// STAGE LATENCIES (cycles, stage input at the centre tap to stage output)
+localparam integer GDF_CHZ_LAT_A = 232;
+localparam integer GDF_CHZ_LAT_B = 232;
+localparam integer GDF_CHZ_LAT_C = 241;
+localparam integer GDF_CHZ_LAT_D = 476;
+localparam integer GDF_CHZ_LAT_MA = 61;
+localparam integer GDF_CHZ_LAT_MB = 63;
+localparam integer GDF_CHZ_LAT_MC = 63;
+localparam integer GDF_CHZ_LAT_MD = 64;
+
+// TREE LATENCIES (cycles, tree input at the centre tap to the leg output)
+localparam integer GDF_TREE_LAT_W160 = GDF_CHZ_LAT_A;
+localparam integer GDF_TREE_LAT_P80 = GDF_TREE_LAT_W160 + GDF_CHZ_LAT_B;
+localparam integer GDF_TREE_LAT_P40 = GDF_TREE_LAT_P80 + GDF_CHZ_LAT_C;
+localparam integer GDF_TREE_LAT_P20 = GDF_TREE_LAT_P40 + GDF_CHZ_LAT_D;
+localparam integer GDF_MEAS_TREE_LAT_B = GDF_CHZ_LAT_MA;
+localparam integer GDF_MEAS_TREE_LAT_C = GDF_MEAS_TREE_LAT_B + GDF_CHZ_LAT_MB;
+localparam integer GDF_MEAS_TREE_LAT_D = GDF_MEAS_TREE_LAT_C + GDF_CHZ_LAT_MC;
+localparam integer GDF_MEAS_TREE_LAT = GDF_MEAS_TREE_LAT_D + GDF_CHZ_LAT_MD;
+
+// ROTATION CODES (shift ahead of a stage, in quarters of its input rate)
+localparam [1:0] GDF_CHZ_ROT_NONE = 2'b00;
+localparam [1:0] GDF_CHZ_ROT_UP = 2'b01;
+localparam [1:0] GDF_CHZ_ROT_DOWN = 2'b11;
