@@ -425,15 +425,15 @@ module gdf_fsm (
         end
 
         GDF_ST_OFDM_SIG: begin
-          if (loss_armed) begin
+          if (fsm_rx_open_q & end_reached) begin
+            normal_end;
+          end else if (loss_armed) begin
             abort_rx(GDF_REASON_LOSS);
             nxt_state = GDF_ST_INIT;
           end else if (timer_done) begin
             nxt_cnt[C_TIMEOUT] = 1'b1;
             abort_rx(GDF_REASON_TIMEOUT);
             go_ignore;
-          end else if (fsm_rx_open_q & end_reached) begin
-            normal_end;
           end else if (fb_take & ~fsm_rx_open_q) begin
             nxt_report_used = 1'b1;
             if ((fb_kind == GDF_FB_LSIG) | ((fb_kind == GDF_FB_HTSIG) &
@@ -469,11 +469,11 @@ module gdf_fsm (
         end
 
         GDF_ST_RX_HOLD: begin
-          if (evt_loss) begin
+          if (end_reached) begin
+            normal_end;
+          end else if (evt_loss) begin
             abort_rx(GDF_REASON_LOSS);
             nxt_state = GDF_ST_INIT;
-          end else if (end_reached) begin
-            normal_end;
           end else if (fb_take & relock_wait) begin
             relock_report;
           end

@@ -2,25 +2,25 @@
 module gdf_gcl_sva #(
     parameter integer NUM_CHAINS = 4
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  enable,
-    input wire                  clear,
-    input wire                  cmd_hold,
-    input wire [           3:0] cfg_chain_mask,
-    input wire [NUM_CHAINS-1:0] rfic_strobe,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    enable,
+    input wire                    clear,
+    input wire                    cmd_hold,
+    input wire [             3:0] cfg_chain_mask,
+    input wire [  NUM_CHAINS-1:0] rfic_strobe,
     input wire [NUM_CHAINS*7-1:0] rfic_index,
     input wire [NUM_CHAINS*2-1:0] rfic_lna,
-    input wire [NUM_CHAINS-1:0] settling,
-    input wire [NUM_CHAINS-1:0] settle_end,
-    input wire [NUM_CHAINS-1:0] dc_freeze,
-    input wire                  settle_busy,
-    input wire                  settle_done,
-    input wire                  settled,
-    input wire                  relock_valid,
-    input wire                  relock_done,
-    input wire                  relock_late,
-    input wire                  hist_req
+    input wire [  NUM_CHAINS-1:0] settling,
+    input wire [  NUM_CHAINS-1:0] settle_end,
+    input wire [  NUM_CHAINS-1:0] dc_freeze,
+    input wire                    settle_busy,
+    input wire                    settle_done,
+    input wire                    settled,
+    input wire                    relock_valid,
+    input wire                    relock_done,
+    input wire                    relock_late,
+    input wire                    hist_req
 );
 
   // NO WRITE WHILE HELD
@@ -39,8 +39,9 @@ module gdf_gcl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (rfic_strobe & ~settling) == '0);
 
   a_settle_end_after :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (settle_end != '0) |-> (($past(settling) & settle_end) == settle_end) && ((settling & settle_end) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (settle_end != '0) |-> (($past(
+      settling
+  ) & settle_end) == settle_end) && ((settling & settle_end) == '0));
 
   a_freeze :
   assert property (@(posedge clk) disable iff (!rst_n) dc_freeze == settling);
@@ -59,8 +60,11 @@ module gdf_gcl_sva #(
   generate
     for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin : g_chain
       a_index_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !rfic_strobe[chain] |-> $stable(rfic_index[7*chain+:7]) && $stable(rfic_lna[2*chain+:2]));
+      assert property (@(posedge clk) disable iff (!rst_n) !rfic_strobe[chain] |-> $stable(
+          rfic_index[7*chain+:7]
+      ) && $stable(
+          rfic_lna[2*chain+:2]
+      ));
     end
   endgenerate
 

@@ -1,0 +1,141 @@
+// Bound checker of the receive state machine.
+module gdf_fsm_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        enable,
+    input wire [ 3:0] state,
+    input wire        evt_loss,
+    input wire        gcl_settled,
+    input wire        rx_lock,
+    input wire        rx_close,
+    input wire        rx_start,
+    input wire        rx_end,
+    input wire [ 2:0] rx_end_reason,
+    input wire        rx_open,
+    input wire        pd_busy,
+    input wire        swap,
+    input wire        streams_idle,
+    input wire        cmd_init,
+    input wire        cmd_coarse,
+    input wire        cmd_fine,
+    input wire        cmd_hold,
+    input wire [15:0] cnt_inc,
+    input wire        stream_open,
+    input wire [16:0] holdoff
+);
+  // The shared include holds constants that this checker does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // consecutive cycles with loss in a state after detect; a normal end through RIFS adds one
+  localparam [17:0] LOSS_BOUND = 18'd6400 + GDF_DATA_LAT[17:0] + 18'd65535 + 18'd2;
+  wire post_detect = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
+      (state == GDF_ST_CLASSIFY) || (state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD) ||
+      (state == GDF_ST_DSSS_SFD) || (state == GDF_ST_DSSS_HDR) || (state == GDF_ST_RIFS);
+  wire fast_loss = post_detect && !((state == GDF_ST_OFDM_SIG) && !rx_open && (holdoff != 17'd0));
+  wire idle_state = (state == GDF_ST_INIT) || (state == GDF_ST_IGNORE);
+  reg [17:0] loss_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loss_run_q <= 18'd0;
+    else if (evt_loss && post_detect) loss_run_q <= loss_run_q + 18'd1;
+    else loss_run_q <= 18'd0;
+  end
+
+  // LOCK ONLY WHEN SETTLED
+  a_lock_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_lock |-> $past(gcl_settled));
+
+  // LOCK AND CLOSE PAIRING
+  a_lock_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_lock |-> stream_open && !$past(
+      stream_open
+  ));
+
+  a_close_after_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_close |-> !stream_open && $past(
+      stream_open
+  ));
+
+  a_open_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (stream_open && !rx_lock) |-> $past(
+      stream_open
+  ));
+
+  // NO GAIN WRITE IN A LOCK WINDOW
+  a_window_no_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_open |-> !cmd_init && !cmd_coarse && !cmd_fine && cmd_hold);
+
+  // RX_START AND RX_END PAIRING
+  a_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_start |-> rx_open && !$past(rx_open));
+
+  a_end_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_end |-> !rx_open && $past(rx_open));
+
+  a_open_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_open && !rx_start) |-> $past(rx_open));
+
+  a_start_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_start |-> stream_open);
+
+  a_abort_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_end |-> (cnt_inc[GDF_CNT_RX_ABORT-GDF_FSM_CNT_LSB] == (rx_end_reason != GDF_REASON_END)));
+
+  a_start_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_inc[GDF_CNT_RX_START-GDF_FSM_CNT_LSB] == rx_start);
+
+  // PD CLEARING
+  a_pd_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_state |-> !pd_busy);
+
+  a_pd_disable :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !pd_busy && !stream_open && !rx_open);
+
+  a_disable_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> state == GDF_ST_INIT);
+
+  // LOSS BOUND
+  a_loss_fast :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_loss && fast_loss) |-> ##[1:2] idle_state);
+
+  a_loss_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) loss_run_q <= LOSS_BOUND);
+
+  // SWAP GATING
+  a_swap_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap |-> streams_idle && !stream_open && ((state == GDF_ST_LISTEN) || (state == GDF_ST_IGNORE)));
+
+  a_swap_init :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |=> state == GDF_ST_INIT);
+
+endmodule
+
+bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .enable       (enable),
+    .state        (state),
+    .evt_loss     (evt_loss),
+    .gcl_settled  (gcl_settled),
+    .rx_lock      (rx_lock),
+    .rx_close     (rx_close),
+    .rx_start     (rx_start),
+    .rx_end       (rx_end),
+    .rx_end_reason(rx_end_reason),
+    .rx_open      (rx_open),
+    .pd_busy      (pd_busy),
+    .swap         (swap),
+    .streams_idle (streams_idle),
+    .cmd_init     (cmd_init),
+    .cmd_coarse   (cmd_coarse),
+    .cmd_fine     (cmd_fine),
+    .cmd_hold     (cmd_hold),
+    .cnt_inc      (cnt_inc),
+    .stream_open  (fsm_stream_open_q),
+    .holdoff      (fsm_holdoff_q)
+);

@@ -1,0 +1,612 @@
+// Directed tests of gdf_fsm with scripted events and a small gain-control stand-in.
+#include "Vgdf_fsm.h"
+#include "verilated.h"
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+
+static const int DATA_LAT = 1216;
+static const long WATCHDOG = 400000;
+enum { INIT = 0, SETTLE, LISTEN, COARSE, FINE, CLASSIFY, OFDM_SIG, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS, IGNORE };
+enum { R_END = 0, R_LOSS, R_OBSS, R_SIG, R_TIMEOUT, R_DISABLE };
+enum { K_LSIG = 0, K_HTSIG, K_VHTSIGA, K_HESIGA, K_HESIGB, K_SFD, K_HDR };
+enum { F_LEG = 0, F_HTMF, F_HTGF, F_VHT, F_HESU, F_HEER, F_HEMU, F_DSSS };
+enum { C_LEGACY = 0, C_HT, C_VHT, C_HE, C_DSSS, C_DSSS5G, C_WDOG, C_SIGFAIL, C_TIMEOUT, C_OBSS, C_STALE, C_LATE, C_STEP3, C_RXSTART, C_RXABORT, C_RIFS };
+
+struct Fsm {
+  Vgdf_fsm *m;
+  std::string test;
+  long cycle = 0;
+  uint32_t ts = 0;
+  int errors = 0;
+  // gain control stand-in
+  int step = 0, settle_timer = -1, settled_timer = -1;
+  bool auto_settled = true;
+  bool auto_short = true;
+  // observed
+  int n_lock = 0, n_close = 0, n_start = 0, n_end = 0, n_swap = 0, n_fine = 0, n_coarse = 0, n_init = 0, n_restart = 0, n_relock = 0;
+  int cnt[16] = {0};
+  int last_reason = -1, last_abort = -1;
+  uint32_t last_close_ts = 0, last_lock_ts = 0, lock_cycle_ts = 0, start_ts = 0, end_ts = 0;
+  uint32_t relock_stf = 0, relock_ltf = 0;
+  int relock_bw = -1;
+  explicit Fsm(const std::string &name) : test(name) {
+    m = new Vgdf_fsm;
+    m->clk = 0;
+    m->rst_n = 0;
+    m->enable = 0;
+    m->cfg_band = 1;
+    m->cfg_bw = 0;
+    m->cfg_dsss_en = 1;
+    m->cfg_rifs_en = 0;
+    m->cfg_color_en = 1;
+    m->cfg_obss_en = 1;
+    m->cfg_bss_color = 5;
+    m->cfg_wdog = 7680;
+    m->cfg_sig_to = 10240;
+    m->cfg_sfd_to = 51200;
+    m->cfg_hdr_to = 20480;
+    m->cfg_ign_max = 1760000;
+    m->cfg_rifs_range = 40;
+    m->cfg_rifs_wait = 640;
+    m->cfg_flush = 100;
+    m->cfg_decode_max = 1280;
+    m->cfg_obss_thresh = (uint16_t)(-328) & 0xFFF;
+    m->streams_idle = 1;
+    m->p20_dbm = (uint16_t)(-200) & 0xFFF;
+    m->eval();
+    tick();
+    tick();
+    m->rst_n = 1;
+    m->eval();
+  }
+  ~Fsm() {
+    m->final();
+    delete m;
+  }
+  void check(bool ok, const char *what, long a = 0, long b = 0) {
+    if (!ok) {
+      if (errors < 10) printf("  mismatch at cycle %ld state %d: %s (got %ld expected %ld)\n", cycle, m->state, what, a, b);
+      errors++;
+    }
+  }
+  void tick() {
+    m->ts_now = ts & 0xFFFFFF;
+    if (auto_short) m->short_valid = (ts % 16) == 5;
+    m->eval();
+    if (m->swap) n_swap++;
+    // stand-in for gdf_gcl, answering the commands of this cycle
+    m->gcl_settle_done = 0;
+    if (settle_timer == 0) m->gcl_settle_done = 1;
+    if (settle_timer >= 0) settle_timer--;
+    if (settled_timer == 0 && auto_settled) m->gcl_settled = 1;
+    if (settled_timer >= 0) settled_timer--;
+    bool init = m->cmd_init, coarse = m->cmd_coarse, fine = m->cmd_fine;
+    m->clk = 1;
+    m->eval();
+    m->clk = 0;
+    cycle++;
+    ts++;
+    if (init) {
+      n_init++;
+      step = 0;
+      settle_timer = 10;
+      m->gcl_settled = 0;
+    }
+    if (coarse) {
+      n_coarse++;
+      if (step < 3) step++;
+      settle_timer = 10;
+      m->gcl_settled = 0;
+    }
+    if (fine) {
+      n_fine++;
+      m->gcl_settled = 0;
+      settled_timer = 60;
+    }
+    m->gcl_step = step;
+    m->fb_valid = 0;
+    m->ts_now = ts & 0xFFFFFF;
+    m->eval();
+    // registered outputs of the new cycle
+    if (m->rx_lock) {
+      n_lock++;
+      last_lock_ts = m->rx_lock_ts;
+      lock_cycle_ts = ts & 0xFFFFFF;
+    }
+    if (m->rx_close) {
+      n_close++;
+      last_close_ts = m->rx_close_ts;
+      last_abort = m->rx_close_abort;
+    }
+    if (m->rx_start) {
+      n_start++;
+      start_ts = ts;
+    }
+    if (m->rx_end) {
+      n_end++;
+      last_reason = m->rx_end_reason;
+      end_ts = ts;
+    }
+    if (m->corr_restart) n_restart++;
+    if (m->cmd_relock) {
+      n_relock++;
+      relock_bw = m->cmd_relock_bw;
+      relock_stf = m->cmd_stf_ts;
+      relock_ltf = m->cmd_ltf_ts;
+    }
+    for (int j = 0; j < 16; j++)
+      if ((m->cnt_inc >> j) & 1) cnt[j]++;
+    if (cycle > WATCHDOG) {
+      printf("FAIL %s: cycle watchdog\n", test.c_str());
+      exit(1);
+    }
+  }
+  void run(long n) {
+    for (long i = 0; i < n; i++) tick();
+  }
+  bool until_state(int s, long max) {
+    for (long i = 0; i < max; i++) {
+      if (m->state == s) return true;
+      tick();
+    }
+    check(m->state == s, "state reached", m->state, s);
+    return m->state == s;
+  }
+  void report(int kind, int ok, int fmt, uint32_t ppdu_end = 0, uint32_t field_end = 0, int bw = 0, int color = 5, int num = -1) {
+    m->fb_valid = 1;
+    m->fb_kind = kind;
+    m->fb_ok = ok;
+    m->fb_format = fmt;
+    m->fb_bw = bw;
+    m->fb_bss_color = color;
+    m->fb_ppdu_end = ppdu_end & 0xFFFFFF;
+    m->fb_field_end = field_end & 0xFFFFFF;
+    m->fb_rx_num = num < 0 ? m->rx_num : num;
+    tick();
+  }
+  // enable and reach LISTEN
+  void listen() {
+    m->enable = 1;
+    until_state(LISTEN, 2000);
+  }
+  // detect and lock, returning in the first OFDM_SIG or DSSS_SFD cycle
+  void lock(bool dsss = false) {
+    m->short_full = 1;
+    m->evt_detect = 1;
+    tick();
+    m->evt_detect = 0;
+    check(m->state == FINE, "detect to FINE", m->state, FINE);
+    int fines = n_fine;
+    for (int i = 0; i < 600 && n_fine == fines; i++) tick();
+    check(n_fine == fines + 1, "cmd_fine issued");
+    if (dsss) m->dss_detect = 1;
+    else m->ofd_detect = 1;
+    for (int i = 0; i < 200 && !m->rx_lock; i++) tick();
+    check(m->rx_lock == 1, "rx_lock");
+    check(m->rx_lock_ts == (ts & 0xFFFFFF), "lock ts", m->rx_lock_ts, ts & 0xFFFFFF);
+    check(m->rx_lock_kind == (dsss ? 1 : 0), "lock kind");
+    check(m->pd_busy == 1, "pd busy at lock");
+    m->ofd_detect = 0;
+    m->dss_detect = 0;
+  }
+  int finish() {
+    check(n_end <= n_start, "rx_end without rx_start", n_end, n_start);
+    if (errors) {
+      printf("FAIL %s: %d mismatches\n", test.c_str(), errors);
+      return 1;
+    }
+    printf("PASS %s\n", test.c_str());
+    return 0;
+  }
+};
+
+// legacy packet to its reported end
+static int t_legacy() {
+  Fsm f("fsm_legacy");
+  f.m->enable = 1;
+  f.tick();
+  f.check(f.m->state == SETTLE && f.m->cmd_init == 1, "INIT issues cmd_init in SETTLE");
+  f.until_state(LISTEN, 2000);
+  f.check(f.m->corr_restart == 1, "corr_restart on LISTEN entry");
+  f.check(f.ts >= 100, "flush respected", f.ts, 100);
+  f.lock();
+  f.check(f.m->state == OFDM_SIG && f.m->cmd_hold == 1, "OFDM_SIG held");
+  f.check(f.m->rx_lock_num == 1 && f.m->rx_num == 1, "reception number");
+  f.run(3000);
+  uint32_t end = f.ts + 2000;
+  f.report(K_LSIG, 1, F_LEG, end, f.ts - 10);
+  f.check(f.m->rx_start == 1 && f.m->state == RX_HOLD, "rx_start on L-SIG");
+  f.check(f.m->rx_open == 1, "rx_open");
+  while (f.ts < end + 5) f.tick();
+  f.check(f.n_end == 1 && f.end_ts == end, "rx_end at the PPDU end", f.end_ts, end);
+  f.check(f.last_reason == R_END, "reason end");
+  f.check(f.n_close == 1 && f.last_abort == 0 && f.last_close_ts == end, "normal close at end", f.last_close_ts, end);
+  f.check(f.m->state == SETTLE || f.m->state == INIT || f.m->state == LISTEN, "back to INIT");
+  f.check(f.m->pd_busy == 0 && f.m->rx_open == 0, "pd and rx_open cleared");
+  f.check(f.cnt[C_LEGACY] == 1 && f.cnt[C_RXSTART] == 1 && f.cnt[C_RXABORT] == 0, "counters");
+  return f.finish();
+}
+
+// HT-MF, VHT, HE-SU and HE-MU relock
+static int t_relock(int fmt) {
+  const char *names[] = {"", "fsm_relock_htmf", "", "fsm_relock_vht", "fsm_relock_hesu", "", "fsm_relock_hemu"};
+  Fsm f(names[fmt]);
+  f.listen();
+  f.lock();
+  f.run(5000);
+  uint32_t end = f.ts + 30000;
+  f.report(K_LSIG, 1, fmt, end, f.ts - 100);
+  f.check(f.m->rx_start == 1 && f.m->state == OFDM_SIG, "rx_start, waiting for the last SIG");
+  f.run(2000);
+  uint32_t stf = f.ts - 1500;
+  if (fmt == F_HTMF) f.report(K_HTSIG, 1, F_HTMF, 0, stf, 1);
+  else if (fmt == F_VHT) f.report(K_VHTSIGA, 1, F_VHT, 0, stf, 2);
+  else {
+    f.report(K_HESIGA, 1, fmt, 0, fmt == F_HEMU ? stf - 3000 : stf, 3, 5);
+    if (fmt == F_HEMU) {
+      f.check(f.n_relock == 0 && f.m->state == OFDM_SIG, "HE-MU waits for HE-SIG-B");
+      f.run(1000);
+      f.report(K_HESIGB, 1, F_HEMU, 0, stf, 0);
+    }
+  }
+  f.run(1);
+  f.check(f.n_relock == 1, "cmd_relock", f.n_relock, 1);
+  int want_bw = fmt == F_HTMF ? 1 : (fmt == F_VHT ? 2 : 3);
+  f.check(f.relock_bw == want_bw, "relock bw", f.relock_bw, want_bw);
+  f.check(f.relock_stf == (stf & 0xFFFFFF) && f.relock_ltf == ((stf + 1280) & 0xFFFFFF), "relock times");
+  f.check(f.m->state == RX_HOLD, "RX_HOLD after relock");
+  f.check(f.m->cmd_hold == 1, "hold");
+  f.m->gcl_relock_late = 1;
+  f.tick();
+  f.m->gcl_relock_late = 0;
+  f.run(2);
+  f.check(f.cnt[C_LATE] == 1, "late relock counted");
+  while (f.ts < end + 3) f.tick();
+  f.check(f.n_end == 1 && f.last_reason == R_END && f.end_ts == end, "normal end");
+  f.check(f.cnt[C_HT] == (fmt == F_HTMF), "HT count");
+  f.check(f.cnt[C_VHT] == (fmt == F_VHT), "VHT count");
+  f.check(f.cnt[C_HE] == (fmt >= F_HESU), "HE count");
+  f.check(f.cnt[C_LEGACY] == 0, "not legacy");
+  f.check(f.cnt[C_STALE] == 0, "nothing stale");
+  return f.finish();
+}
+
+// HT greenfield: rx_start on HT-SIG
+static int t_htgf() {
+  Fsm f("fsm_htgf");
+  f.listen();
+  f.lock();
+  f.run(4000);
+  uint32_t end = f.ts + 5000;
+  f.report(K_HTSIG, 1, F_HTGF, end, f.ts - 50, 1);
+  f.check(f.m->rx_start == 1 && f.m->state == RX_HOLD, "rx_start on HT-SIG");
+  while (f.ts < end + 3) f.tick();
+  f.check(f.n_end == 1 && f.end_ts == end && f.n_relock == 0, "end, no relock");
+  f.check(f.cnt[C_HT] == 1 && f.cnt[C_RXSTART] == 1, "HT counted");
+  return f.finish();
+}
+
+// DSSS in 2.4 GHz
+static int t_dsss() {
+  Fsm f("fsm_dsss_2g4");
+  f.m->cfg_band = 0;
+  f.listen();
+  f.lock(true);
+  f.check(f.m->state == DSSS_SFD, "DSSS_SFD");
+  f.run(10000);
+  f.report(K_SFD, 1, F_DSSS);
+  f.check(f.m->state == DSSS_HDR, "DSSS_HDR");
+  f.run(5000);
+  uint32_t end = f.ts + 20000;
+  f.report(K_HDR, 1, F_DSSS, end);
+  f.check(f.m->rx_start == 1 && f.m->state == RX_HOLD, "rx_start on header");
+  while (f.ts < end + 3) f.tick();
+  f.check(f.n_end == 1 && f.last_reason == R_END, "normal end");
+  f.check(f.cnt[C_DSSS] == 1, "DSSS counted");
+  return f.finish();
+}
+
+// DSSS in 5 GHz goes to IGNORE, counted once
+static int t_dsss5g() {
+  Fsm f("fsm_dsss_5g");
+  f.listen();
+  f.m->short_full = 1;
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.m->dss_detect = 1;
+  f.until_state(IGNORE, 2000);
+  f.run(20000);
+  f.check(f.m->state == IGNORE, "stays in IGNORE");
+  f.check(f.cnt[C_DSSS5G] == 1, "counted once", f.cnt[C_DSSS5G], 1);
+  f.check(f.n_lock == 0 && f.m->pd_busy == 0, "no lock");
+  f.m->evt_loss = 1;
+  f.tick();
+  f.m->evt_loss = 0;
+  f.check(f.m->state == INIT, "loss leaves IGNORE");
+  return f.finish();
+}
+
+// L-SIG not found
+static int t_sigfail() {
+  Fsm f("fsm_sig_fail");
+  f.listen();
+  f.lock();
+  f.run(3000);
+  f.report(K_LSIG, 0, F_LEG);
+  f.check(f.m->state == IGNORE, "IGNORE");
+  f.check(f.n_close == 1 && f.last_abort == 1, "close abort");
+  f.check(f.n_start == 0 && f.n_end == 0, "no rx_start or rx_end");
+  f.check(f.m->pd_busy == 0, "pd cleared");
+  f.check(f.cnt[C_SIGFAIL] == 1, "SIG_FAIL");
+  // max duration
+  f.m->cfg_ign_max = 500;
+  return f.finish();
+}
+
+// SIG timeout, SFD timeout, header timeout
+static int t_timeouts() {
+  Fsm f("fsm_timeouts");
+  f.m->cfg_ign_max = 300;
+  f.listen();
+  f.lock();
+  uint32_t lock_ts = f.last_lock_ts;
+  f.until_state(IGNORE, 20000);
+  f.check(f.ts - 1 == lock_ts + 10240, "SIG timeout from lock", f.ts - 1 - lock_ts, 10240);
+  f.check(f.cnt[C_TIMEOUT] == 1 && f.n_close == 1 && f.last_abort == 1 && f.n_end == 0, "SIG timeout close");
+  f.until_state(INIT, 400);
+  f.m->cfg_band = 0;
+  f.until_state(LISTEN, 2000);
+  f.lock(true);
+  f.until_state(IGNORE, 60000);
+  f.check(f.cnt[C_TIMEOUT] == 2, "SFD timeout");
+  f.until_state(INIT, 400);
+  f.until_state(LISTEN, 2000);
+  f.lock(true);
+  f.run(100);
+  f.report(K_SFD, 1, F_DSSS);
+  uint32_t sfd = f.ts;  // first DSSS_HDR cycle
+  f.until_state(IGNORE, 30000);
+  f.check(f.ts - 1 == sfd + 20480, "header timeout from DSSS_HDR entry", f.ts - 1 - sfd, 20480);
+  f.check(f.cnt[C_TIMEOUT] == 3 && f.n_close == 3, "header timeout");
+  return f.finish();
+}
+
+// watchdog between LISTEN and lock
+static int t_watchdog() {
+  Fsm f("fsm_watchdog");
+  f.auto_settled = false;
+  f.listen();
+  f.m->short_full = 1;
+  f.m->evt_detect = 1;
+  uint32_t t0 = f.ts;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.until_state(IGNORE, 10000);
+  f.check(f.ts - 1 - (t0 + 1) == 7680, "watchdog time", f.ts - 1 - (t0 + 1), 7680);
+  f.check(f.cnt[C_WDOG] == 1 && f.n_lock == 0, "watchdog counted");
+  // a rise in IGNORE captures a stronger packet
+  f.m->evt_rise = 1;
+  f.tick();
+  f.check(f.m->state == FINE && f.m->corr_restart == 1, "rise leaves IGNORE to FINE");
+  f.m->evt_rise = 0;
+  return f.finish();
+}
+
+// OBSS-PD early termination, then IGNORE to the known end
+static int t_obss() {
+  Fsm f("fsm_obss");
+  f.listen();
+  f.lock();
+  f.run(4000);
+  uint32_t end = f.ts + 9000;
+  f.report(K_LSIG, 1, F_HESU, end);
+  f.run(2000);
+  f.m->p20_dbm = (uint16_t)(-300 - 40) & 0xFFF;
+  f.report(K_HESIGA, 1, F_HESU, 0, f.ts, 0, 9);
+  f.check(f.m->state == IGNORE && f.n_relock == 0, "IGNORE, no relock");
+  f.check(f.n_end == 1 && f.last_reason == R_OBSS, "rx_end OBSS");
+  f.check(f.n_close == 1 && f.last_abort == 1, "close abort");
+  f.check(f.cnt[C_OBSS] == 1 && f.cnt[C_HE] == 1 && f.cnt[C_RXABORT] == 1, "counts");
+  f.check(f.m->pd_busy == 0, "pd cleared");
+  f.m->evt_detect = 1;  // absolute detect ignored in IGNORE
+  while (f.ts < end - 2) {
+    f.tick();
+    if (f.m->state != IGNORE) break;
+  }
+  f.check(f.m->state == IGNORE, "held to end");
+  f.run(3);
+  f.check(f.m->state == INIT || f.m->state == SETTLE, "leaves at the PPDU end");
+  f.m->evt_detect = 0;
+  return f.finish();
+}
+
+// RIFS: next packet within range goes straight to FINE
+static int t_rifs() {
+  Fsm f("fsm_rifs");
+  f.m->cfg_rifs_en = 1;
+  f.listen();
+  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
+  f.lock();
+  f.run(1000);
+  uint32_t end = f.ts + 3000;
+  f.report(K_LSIG, 1, F_LEG, end);
+  while (f.ts < end + 1) f.tick();
+  f.check(f.m->state == RIFS && f.m->cmd_hold == 1, "RIFS held");
+  f.m->p20_dbm = (uint16_t)(-200 + 100) & 0xFFF;  // 25 dB away
+  f.run(640);
+  f.check(f.m->state == RIFS, "waiting");
+  f.run(16 * 5);
+  f.m->p20_dbm = (uint16_t)(-200 + 38) & 0xFFF;  // within 10 dB
+  f.until_state(FINE, 40);
+  f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
+  f.check(f.n_init == 1, "no INIT in between");
+  return f.finish();
+}
+
+// loss in FINE, in OFDM_SIG before rx_start, in RX_HOLD after
+static int t_loss() {
+  Fsm f("fsm_loss");
+  f.listen();
+  f.m->short_full = 1;
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.run(20);
+  f.m->evt_loss = 1;
+  f.tick();
+  f.check(f.m->state == INIT, "loss in FINE");
+  f.m->evt_loss = 0;
+  f.until_state(LISTEN, 2000);
+  f.lock();
+  uint32_t lock_ts = f.last_lock_ts;
+  f.m->evt_loss = 1;
+  // held off until lock + 20 us + L + DECODE_MAX
+  uint32_t hold = 6400 + DATA_LAT + 1280;
+  f.until_state(INIT, 20000);
+  f.check(f.ts - 1 - lock_ts == hold, "loss hold-off before rx_start", f.ts - 1 - lock_ts, hold);
+  f.check(f.n_end == 0 && f.n_close == 1 && f.last_abort == 1, "abort without rx_end");
+  f.m->evt_loss = 0;
+  f.until_state(LISTEN, 2000);
+  f.lock();
+  f.run(3000);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 50000);
+  f.run(100);
+  f.m->evt_loss = 1;
+  f.tick();
+  f.m->evt_loss = 0;
+  f.check(f.m->state == INIT, "loss in RX_HOLD");
+  f.check(f.n_end == 1 && f.last_reason == R_LOSS && f.n_close == 2 && f.last_abort == 1, "rx_end loss");
+  return f.finish();
+}
+
+// enable low in RX_HOLD
+static int t_disable() {
+  Fsm f("fsm_disable");
+  f.listen();
+  f.lock();
+  f.run(3000);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 50000);
+  f.run(100);
+  f.m->enable = 0;
+  uint32_t d = f.ts;
+  f.tick();
+  f.check(f.m->state == INIT, "INIT");
+  f.check(f.n_end == 1 && f.last_reason == R_DISABLE, "rx_end disable");
+  f.check(f.n_close == 1 && f.last_abort == 1 && f.last_close_ts == d, "close at d", f.last_close_ts, d);
+  f.check(f.m->pd_busy == 0 && f.m->cmd_hold == 0, "pd cleared");
+  int inits = f.n_init;
+  f.run(500);
+  f.check(f.n_init == inits && f.m->state == INIT, "waits in INIT");
+  f.m->enable = 1;
+  uint32_t e = f.ts;
+  f.until_state(LISTEN, 2000);
+  f.check(f.n_init == inits + 1, "step 0 written on enable");
+  f.check(f.ts - e >= 100, "flush after enable", f.ts - e, 100);
+  return f.finish();
+}
+
+// stale reports: wrong number, outside a reception, and on an exit cycle
+static int t_stale() {
+  Fsm f("fsm_stale");
+  f.listen();
+  f.report(K_LSIG, 1, F_LEG, f.ts + 100);
+  f.check(f.cnt[C_STALE] == 1 && f.n_start == 0, "report outside a reception");
+  f.lock();
+  f.run(100);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 5000, 0, 0, 5, (f.m->rx_num + 15) & 15);
+  f.check(f.cnt[C_STALE] == 2 && f.n_start == 0, "wrong number");
+  f.run(9000);
+  f.m->evt_loss = 1;
+  f.report(K_LSIG, 1, F_LEG, f.ts + 5000);
+  f.m->evt_loss = 0;
+  f.check(f.cnt[C_STALE] == 3 && f.n_start == 0 && f.m->state == INIT, "exit wins over the report");
+  return f.finish();
+}
+
+// short ACK: the report arrives after the PPDU end
+static int t_short_ack() {
+  Fsm f("fsm_short_ack");
+  f.listen();
+  f.lock();
+  uint32_t lock_ts = f.last_lock_ts;
+  // 24 us ACK starting 4 us before the lock, L-SIG report 2 us after the field leaves the streams
+  uint32_t end = lock_ts + 20 * 320;
+  uint32_t lsig_end = lock_ts + 16 * 320;
+  f.m->evt_loss = 0;
+  while (f.ts < end + 1000) f.tick();
+  f.m->evt_loss = 1;  // loss already present when the report comes
+  while (f.ts < lsig_end + DATA_LAT + 640) f.tick();
+  f.check(f.m->state == OFDM_SIG, "loss held off");
+  f.report(K_LSIG, 1, F_LEG, end, lsig_end);
+  f.check(f.m->rx_start == 1, "rx_start");
+  uint32_t s = f.start_ts;
+  f.tick();
+  f.check(f.n_end == 1 && f.end_ts == s + 1 && f.last_reason == R_END, "normal rx_end next cycle");
+  f.check(f.n_close == 1 && f.last_abort == 0 && f.last_close_ts == end, "close at the PPDU end", f.last_close_ts, end);
+  f.m->evt_loss = 0;
+  return f.finish();
+}
+
+// swap only with the streams idle; coarse steps with SAT_STEP3
+static int t_swap_coarse() {
+  Fsm f("fsm_swap_coarse");
+  f.listen();
+  f.m->commit_pending = 1;
+  f.m->streams_idle = 0;
+  f.run(50);
+  f.check(f.n_swap == 0 && f.m->state == LISTEN, "no swap while streams busy");
+  f.m->streams_idle = 1;
+  f.m->eval();
+  f.check(f.m->swap == 1, "swap when idle");
+  f.tick();
+  f.m->commit_pending = 0;
+  f.check(f.n_swap == 1 && f.m->state == INIT, "INIT after swap");
+  uint32_t sw = f.ts - 1;
+  f.until_state(LISTEN, 2000);
+  f.check(f.ts - sw >= 100, "flush after swap");
+  // saturation on every step
+  f.m->evt_sat = 1;
+  f.tick();
+  f.check(f.m->state == COARSE && f.m->cmd_coarse == 1 && f.m->corr_restart == 1, "coarse step");
+  f.until_state(FINE, 500);
+  f.check(f.n_coarse == 3 && f.cnt[C_STEP3] == 1, "three steps then SAT_STEP3", f.n_coarse, 3);
+  f.m->short_full = 0;
+  f.run(200);
+  f.check(f.n_fine == 0 && f.n_coarse == 3, "waits for the window, sat ignored at step 3");
+  f.m->short_full = 1;
+  f.tick();
+  f.tick();
+  f.check(f.n_fine == 1, "cmd_fine when the window is full");
+  f.m->evt_sat = 0;
+  f.run(20000);
+  f.check(f.cnt[C_STEP3] == 1, "SAT_STEP3 counted once");
+  return f.finish();
+}
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string w = argc > 1 ? argv[1] : "";
+  if (w == "legacy") return t_legacy();
+  if (w == "htmf") return t_relock(F_HTMF);
+  if (w == "vht") return t_relock(F_VHT);
+  if (w == "hesu") return t_relock(F_HESU);
+  if (w == "hemu") return t_relock(F_HEMU);
+  if (w == "htgf") return t_htgf();
+  if (w == "dsss") return t_dsss();
+  if (w == "dsss5g") return t_dsss5g();
+  if (w == "sigfail") return t_sigfail();
+  if (w == "timeouts") return t_timeouts();
+  if (w == "watchdog") return t_watchdog();
+  if (w == "obss") return t_obss();
+  if (w == "rifs") return t_rifs();
+  if (w == "loss") return t_loss();
+  if (w == "disable") return t_disable();
+  if (w == "stale") return t_stale();
+  if (w == "short_ack") return t_short_ack();
+  if (w == "swap_coarse") return t_swap_coarse();
+  printf("FAIL fsm: unknown test '%s'\n", w.c_str());
+  return 2;
+}

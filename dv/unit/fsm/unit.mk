@@ -1,0 +1,12 @@
+FSM_BUILD := $(ROOT)/build/unit-fsm
+FSM_SRCS := $(ROOT)/rtl/gdf_fsm.v $(ROOT)/dv/sva/gdf_fsm_sva.sv
+
+.PHONY: unit-fsm
+unit-fsm: $(FSM_BUILD)/Vgdf_fsm
+
+$(FSM_BUILD)/Vgdf_fsm: $(FSM_SRCS) $(ROOT)/dv/unit/fsm/tb_fsm.cpp $(ROOT)/rtl/include/gdf_defs.vh
+	@mkdir -p $(FSM_BUILD)
+	verilator --cc --exe --build -j 2 --assert -Wno-SYNCASYNCNET -MAKEFLAGS OPT_FAST=-O2 \
+	  -I$(ROOT)/rtl/include --top-module gdf_fsm -Mdir $(FSM_BUILD) \
+	  $(FSM_SRCS) $(ROOT)/dv/unit/fsm/tb_fsm.cpp -o Vgdf_fsm >$(FSM_BUILD)/build.log 2>&1 || \
+	  { tail -30 $(FSM_BUILD)/build.log; exit 1; }
