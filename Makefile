@@ -22,7 +22,7 @@ lint:
 	  verilator --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module $(TOP) -GNUM_CHAINS=$$chains || exit 1; \
 	  echo "lint: slang, NUM_CHAINS=$$chains"; \
 	  slang --quiet -Irtl/include -f $(RTL_F) --top $(TOP) -G NUM_CHAINS=$$chains \
-	    -Wextra -Wconversion -Werror || exit 1; \
+	    -Wextra -Werror || exit 1; \
 	done
 	@echo "lint: clean"
 

@@ -5,7 +5,10 @@ module gdf_reset_sync (
     output wire rst_n_out
 );
 
+  // The second stage drives every asynchronous reset, which is the purpose of this cell.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -111,7 +111,10 @@ module gdf_top #(
   wire [31:0] cfg_lna_gain;
   wire [27:0] cfg_step_index;
   wire [7:0] cfg_step_lna;
+  // The layout build with fewer chains leaves the calibration of the missing chains unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [47:0] cfg_cal;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [5:0] cfg_short_win;
   wire [5:0] cfg_long_win;
   wire [11:0] cfg_det_thresh;
@@ -155,7 +158,6 @@ module gdf_top #(
   // UNIT NETS
   wire [N*12-1:0] adc_cond_i;
   wire [N*12-1:0] adc_cond_q;
-  wire [N-1:0] adc_clip;
   wire [N*8-1:0] adc_clip_count;
   wire [N-1:0] adc_clip_inc;
   wire [N-1:0] adc_invalid_inc;
@@ -246,6 +248,8 @@ module gdf_top #(
   genvar chain;
   generate
     for (chain = 0; chain < N; chain = chain + 1) begin : g_adc
+      // The per-sample clip flag is left open because saturation works on the windowed count.
+      /* verilator lint_off PINCONNECTEMPTY */
       gdf_adc u_adc (
           .clk            (clk),
           .rst_n          (rst_n_sync),
@@ -260,11 +264,12 @@ module gdf_top #(
           .dc_freeze      (gcl_dc_freeze[chain]),
           .cond_i         (adc_cond_i[chain*12+:12]),
           .cond_q         (adc_cond_q[chain*12+:12]),
-          .clip           (adc_clip[chain]),
+          .clip           (),
           .clip_count     (adc_clip_count[chain*8+:8]),
           .clip_inc       (adc_clip_inc[chain]),
           .invalid_inc    (adc_invalid_inc[chain])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 

@@ -1,5 +1,7 @@
 // Shared widths, encodings and fixed timing of the receive front end.
 // Included inside module bodies, so it carries no include guard.
+// Every module sees the whole set, so unused constants are expected here.
+/* verilator lint_off UNUSEDPARAM */
 
 // CLOCK AND SAMPLE RATES
 localparam integer GDF_CYCLES_PER_US = 320;
@@ -145,3 +147,4 @@ localparam integer GDF_CNT_EXT = 33;  // counters 0..32 are pulsed by the units
 localparam integer GDF_EVT_CNT_N = 4;  // 0..3 from gdf_evt
 localparam integer GDF_FSM_CNT_LSB = 4;
 localparam integer GDF_FSM_CNT_N = 16;  // 4..19 from gdf_fsm
+/* verilator lint_on UNUSEDPARAM */
