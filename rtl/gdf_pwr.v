@@ -46,7 +46,9 @@ module gdf_pwr #(
   `include "gdf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LAT_BLOCKS = GDF_MEAS_LAT / GDF_CYCLES_PER_BLOCK;
+  // Two blocks beyond the tree latency cover the block alignment and the
+  // pipeline, so a full flush of the ring still lands within one window.
+  localparam integer LAT_BLOCKS = GDF_MEAS_LAT / GDF_CYCLES_PER_BLOCK + 2;
   localparam integer LONG_GUARD_N = GDF_MEAS_LAT - 1;
   localparam integer BLOCK_TS_N = GDF_MEAS_LAT + GDF_CYCLES_PER_S20 / 2;
   localparam integer OLD_DEPTH = 80;  // 4 us of short updates
@@ -65,7 +67,7 @@ module gdf_pwr #(
   // CONFIGURATION
   wire [5:0] pwr_win = (cfg_short_win < 6'd4) ? 6'd4 :
       (cfg_short_win > 6'd32) ? 6'd32 : cfg_short_win;
-  wire [5:0] pwr_long_win = (cfg_long_win < 6'd8) ? 6'd8 : cfg_long_win;
+  wire [5:0] pwr_long_win = (cfg_long_win < 6'd10) ? 6'd10 : cfg_long_win;
   wire [5:0] pwr_ring = pwr_long_win - LAT_BLOCKS[5:0];
   wire [3:0] pwr_active = cfg_chain_mask & CHAIN_ALL;
 
@@ -90,9 +92,10 @@ module gdf_pwr #(
         pwr_seq_index <= 4'd0;
         pwr_short_ptr <= pwr_short_ptr + 5'd1;
       end else if (pwr_seq_run) begin
-        pwr_seq_index <= pwr_seq_index + 4'd1;
         if (pwr_seq_index == 4'd8) begin
           pwr_seq_run <= 1'b0;
+        end else begin
+          pwr_seq_index <= pwr_seq_index + 4'd1;
         end
       end
     end

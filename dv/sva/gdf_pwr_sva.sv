@@ -1,0 +1,132 @@
+// Bound checkers of the power unit: schedule, ring pointers and RAM discipline.
+module gdf_pwr_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       meas_valid,
+    input logic       seq_run,
+    input logic [3:0] seq_index,
+    input logic [4:0] short_ptr,
+    input logic [5:0] long_count,
+    input logic [5:0] long_ring,
+    input logic [6:0] old_ptr,
+    input logic       short_valid,
+    input logic       long_valid,
+    input logic       hist_done,
+    input logic       hist_busy
+);
+
+  localparam int ShortLat = 27;
+
+  // INPUT SCHEDULE
+  a_meas_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_valid |=> !meas_valid [* 15]);
+
+  // TIME-MULTIPLEX SCHEDULE
+  a_seq_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_valid |=> seq_run && (seq_index == 4'd0));
+  a_seq_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_run && (seq_index != 4'd8) && !meas_valid |=> seq_run &&
+      (seq_index == $past(
+      seq_index
+  ) + 4'd1));
+  a_seq_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_run && (seq_index == 4'd8) && !meas_valid |=> !seq_run);
+  a_seq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_index <= 4'd8);
+
+  // RING POINTERS
+  a_short_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_valid |=> short_ptr == $past(
+      short_ptr
+  ) + 5'd1);
+  a_short_ptr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !meas_valid |=> short_ptr == $past(
+      short_ptr
+  ));
+  a_long_count :
+  assert property (@(posedge clk) disable iff (!rst_n) long_count <= long_ring);
+  a_old_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) old_ptr < 7'd80);
+
+  // OUTPUT TIMING
+  a_short_lat :
+  assert property (@(posedge clk) disable iff (!rst_n) meas_valid |-> ##ShortLat short_valid);
+  // A deep $past is cheap enough at unit level.
+  /* verilator lint_off TICKCOUNT */
+  a_short_only :
+  assert property (@(posedge clk) disable iff (!rst_n) short_valid |-> $past(meas_valid, ShortLat));
+  /* verilator lint_on TICKCOUNT */
+  a_long_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) long_valid |=> !long_valid);
+  a_hist_done :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_done |-> $past(hist_busy));
+
+endmodule
+
+// Ring RAM discipline inside each chain engine, kept with the unit checker.
+/* verilator lint_off DECLFILENAME */
+module gdf_pwr_engine_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       short_wr,
+    input logic [8:0] short_wr_addr,
+    input logic       short_rd,
+    input logic [8:0] short_rd_addr,
+    input logic       long_wr,
+    input logic [8:0] long_wr_addr,
+    input logic       long_rd,
+    input logic [8:0] long_rd_addr,
+    input logic [5:0] fill,
+    input logic [5:0] win
+);
+
+  a_short_rw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      short_wr && short_rd |-> short_wr_addr != short_rd_addr);
+  a_long_rw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_wr && long_rd |-> long_wr_addr != long_rd_addr);
+  a_long_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_rd |=> long_wr && (long_wr_addr[8:6] == $past(
+      long_rd_addr[8:6]
+  )));
+  a_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= win);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind gdf_pwr gdf_pwr_sva u_pwr_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .meas_valid (meas_valid),
+    .seq_run    (pwr_seq_run),
+    .seq_index  (pwr_seq_index),
+    .short_ptr  (pwr_short_ptr),
+    .long_count (pwr_long_count),
+    .long_ring  (pwr_ring),
+    .old_ptr    (pwr_old_ptr),
+    .short_valid(short_valid),
+    .long_valid (long_valid),
+    .hist_done  (hist_done),
+    .hist_busy  (pwr_hist_busy)
+);
+
+bind gdf_pwr_engine gdf_pwr_engine_sva u_engine_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .short_wr     (eng_valid_s2),
+    .short_wr_addr({eng_index_s2, short_ptr}),
+    .short_rd     (seq_valid),
+    .short_rd_addr({seq_index, eng_old_ptr}),
+    .long_wr      (eng_lvalid_s6 && !long_restart),
+    .long_wr_addr ({eng_lindex_s6, long_ptr}),
+    .long_rd      (eng_lvalid_s5),
+    .long_rd_addr ({eng_lindex_s5, eng_long_old_ptr}),
+    .fill         (eng_meas_fill),
+    .win          (cfg_win)
+);

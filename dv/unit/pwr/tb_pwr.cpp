@@ -1,0 +1,481 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgdf_pwr.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kChains = 4;
+constexpr int kLegs = 8;
+constexpr int kMeasLat = 192;
+constexpr int kPhase = 5;  // meas_valid when (ts % 16) == kPhase
+constexpr long kWatchdog = 200000;
+
+struct Level {
+  double amp[kChains][kLegs];  // leg amplitude in LSB
+  double adc_amp[kChains];     // ADC amplitude in LSB
+};
+
+class Bench {
+ public:
+  Vgdf_pwr dut;
+  long cyc = 0;  // ADC timestamp of the current cycle
+  std::mt19937 rng{12345};
+  std::string name;
+  int fails = 0;
+
+  int rho[kChains] = {40, 40, 40, 40};
+  int cal[kChains] = {104, 104, 104, 104};
+  int settling[kChains] = {0, 0, 0, 0};
+  int settle_end[kChains] = {0, 0, 0, 0};
+  int short_win = 16;
+  int long_win = 40;
+  int primary = 0;
+  int mask = 0xF;
+
+  // Level by ADC time (centre time for legs)
+  std::function<void(long, Level &)> level;
+  // Leg sample powers by arrival cycle, and ADC powers by cycle of the cond port.
+  std::deque<std::pair<long, std::vector<double>>> leg_hist;
+  std::deque<std::pair<long, std::vector<double>>> adc_hist;
+
+  explicit Bench(const std::string &n) : name(n) {}
+
+  void fail(const char *fmt, double a, double b, long t) {
+    if (fails < 10) {
+      std::printf("mismatch at %ld: ", t);
+      std::printf(fmt, a, b);
+      std::printf("\n");
+    }
+    fails++;
+  }
+
+  static int16_t sat16(double v) {
+    long r = std::lround(v);
+    if (r > 32767) r = 32767;
+    if (r < -32768) r = -32768;
+    return static_cast<int16_t>(r);
+  }
+  static int16_t sat12(double v) {
+    long r = std::lround(v);
+    if (r > 2047) r = 2047;
+    if (r < -2048) r = -2048;
+    return static_cast<int16_t>(r);
+  }
+
+  void reset() {
+    dut.rst_n = 0;
+    dut.clk = 0;
+    dut.enable = 1;
+    dut.clear = 0;
+    dut.eval();
+    for (int i = 0; i < 4; i++) {
+      dut.clk = 1;
+      dut.eval();
+      dut.clk = 0;
+      dut.eval();
+    }
+    dut.rst_n = 1;
+    dut.eval();
+    cyc = 0;
+  }
+
+  void step() {
+    if (cyc > kWatchdog) {
+      std::printf("FAIL %s: cycle watchdog\n", name.c_str());
+      std::exit(1);
+    }
+    Level lv{};
+    std::uniform_real_distribution<double> ph(0.0, 2.0 * M_PI);
+    // ADC: the cond sample of this cycle is the ADC sample of cyc - 2.
+    level(cyc - 2, lv);
+    std::vector<double> adc_p(kChains);
+    for (int n = 0; n < kChains; n++) {
+      double a = lv.adc_amp[n];
+      double p = ph(rng);
+      int16_t i = sat12(a * std::cos(p));
+      int16_t q = sat12(a * std::sin(p));
+      adc_p[n] = double(i) * i + double(q) * q;
+      uint64_t word_i = uint64_t(i & 0xfff) << (12 * n);
+      uint64_t word_q = uint64_t(q & 0xfff) << (12 * n);
+      uint64_t keep = ~(uint64_t(0xfff) << (12 * n));
+      dut.adc_i = (dut.adc_i & keep) | word_i;
+      dut.adc_q = (dut.adc_q & keep) | word_q;
+    }
+    adc_hist.push_back({cyc, adc_p});
+    if (adc_hist.size() > 2000) adc_hist.pop_front();
+    bool mv = (cyc % 16) == kPhase;
+    dut.meas_valid = mv;
+    if (mv) {
+      Level ml{};
+      level(cyc - kMeasLat, ml);
+      std::vector<double> leg_p(kChains * kLegs);
+      for (int n = 0; n < kChains; n++) {
+        for (int k = 0; k < kLegs; k++) {
+          double a = ml.amp[n][k];
+          double p = ph(rng);
+          int16_t i = sat16(a * std::cos(p));
+          int16_t q = sat16(a * std::sin(p));
+          leg_p[n * kLegs + k] = double(i) * i + double(q) * q;
+          int word = (n * 128 + 16 * k) / 32;
+          int sh = (16 * k) % 32;
+          dut.meas_i[word] = (dut.meas_i[word] & ~(0xffffu << sh)) | (uint32_t(uint16_t(i)) << sh);
+          dut.meas_q[word] = (dut.meas_q[word] & ~(0xffffu << sh)) | (uint32_t(uint16_t(q)) << sh);
+        }
+      }
+      leg_hist.push_back({cyc, leg_p});
+      if (leg_hist.size() > 2000) leg_hist.pop_front();
+    }
+    dut.ts_now = cyc & 0xffffff;
+    uint32_t r = 0;
+    uint64_t c = 0;
+    int s = 0, e = 0;
+    for (int n = 0; n < kChains; n++) {
+      r |= uint32_t(rho[n] & 0xff) << (8 * n);
+      c |= uint64_t(cal[n] & 0xfff) << (12 * n);
+      s |= settling[n] << n;
+      e |= settle_end[n] << n;
+    }
+    dut.rho = r;
+    dut.cfg_cal = c;
+    dut.settling = s;
+    dut.settle_end = e;
+    dut.cfg_chain_mask = mask;
+    dut.cfg_bw = 3;
+    dut.cfg_primary = primary;
+    dut.cfg_short_win = short_win;
+    dut.cfg_long_win = long_win;
+    dut.clk = 0;
+    dut.eval();
+    dut.clk = 1;
+    dut.eval();
+    cyc++;
+  }
+
+  static int field(const uint32_t *words, int lsb) {
+    int w = lsb / 32, b = lsb % 32;
+    uint64_t v = words[w];
+    if (b > 20) v |= uint64_t(words[w + 1]) << 32;
+    int x = int((v >> b) & 0xfff);
+    return x >= 2048 ? x - 4096 : x;
+  }
+  static int field64(uint64_t v, int lsb) {
+    int x = int((v >> lsb) & 0xfff);
+    return x >= 2048 ? x - 4096 : x;
+  }
+  static int field12(int v) { return v >= 2048 ? v - 4096 : v; }
+  int adc_dbfs(int n) const { return field64(dut.adc_dbfs, 12 * n); }
+  int p20_dbfs(int n) const { return field64(dut.p20_dbfs, 12 * n); }
+  int sub_dbm(int k) const { return field(dut.sub_dbm.data(), 12 * k); }
+  int ed_dbm(int k) const { return field(dut.ed_dbm.data(), 12 * k); }
+
+  static double qdb(double x) { return 40.0 * std::log10(x); }
+};
+
+// Mean leg power over the last n counted updates arriving at or before cycle u.
+double leg_mean(const Bench &b, long u_last, int n_samples, int chain, int leg, long first_ok) {
+  double sum = 0.0;
+  int got = 0;
+  for (auto it = b.leg_hist.rbegin(); it != b.leg_hist.rend() && got < n_samples; ++it) {
+    if (it->first > u_last) continue;
+    if (it->first < first_ok) break;
+    sum += it->second[chain * kLegs + leg];
+    got++;
+  }
+  return got ? sum / got : 0.0;
+}
+
+double adc_mean(const Bench &b, long u_last, int blocks, int chain) {
+  double sum = 0.0;
+  int got = 0;
+  for (auto it = b.adc_hist.rbegin(); it != b.adc_hist.rend(); ++it) {
+    if (it->first > u_last) continue;
+    if (it->first <= u_last - 16 * blocks) break;
+    sum += it->second[chain];
+    got++;
+  }
+  return got ? sum / got : 0.0;
+}
+
+int finish(Bench &b, long checks) {
+  if (checks == 0) {
+    std::printf("FAIL %s: no checks made\n", b.name.c_str());
+    return 1;
+  }
+  if (b.fails) {
+    std::printf("FAIL %s: %d of %ld checks out of tolerance\n", b.name.c_str(), b.fails, checks);
+    return 1;
+  }
+  std::printf("checks %ld\nPASS %s\n", checks, b.name.c_str());
+  return 0;
+}
+
+// Short-window latency from meas_valid to short_valid, found once and checked.
+constexpr int kShortLat = 27;
+
+int test_short(const std::string &name, bool noise) {
+  Bench b(name);
+  std::normal_distribution<double> g(0.0, 1.0);
+  double amps[kChains][kLegs];
+  double adc_amp[kChains] = {1000.0, 300.0, 60.0, 1500.0};
+  int rhos[kChains] = {40, 50, 60, 30};
+  for (int n = 0; n < kChains; n++) {
+    b.rho[n] = rhos[n];
+    b.cal[n] = 100 + 4 * n;
+    for (int k = 0; k < kLegs; k++) amps[n][k] = 200.0 * (1 + k) * (1 + n);
+  }
+  std::mt19937 nrng(7);
+  b.level = [&](long, Level &lv) {
+    for (int n = 0; n < kChains; n++) {
+      lv.adc_amp[n] = noise ? adc_amp[n] * std::fabs(g(nrng)) : adc_amp[n];
+      for (int k = 0; k < kLegs; k++) lv.amp[n][k] = noise ? amps[n][k] * std::fabs(g(nrng)) : amps[n][k];
+    }
+  };
+  b.reset();
+  long checks = 0;
+  while (b.cyc < 8000) {
+    if (b.dut.short_valid && b.cyc > 1500) {
+      long u = b.cyc - kShortLat;
+      if ((u % 16) != kPhase) b.fail("short_valid phase %g %g", double(u % 16), kPhase, b.cyc);
+      for (int n = 0; n < kChains; n++) {
+        double ea = Bench::qdb(adc_mean(b, u, b.short_win, n) / 4194304.0);
+        if (std::fabs(b.adc_dbfs(n) - ea) > 1.0) b.fail("adc_dbfs %g expected %g", b.adc_dbfs(n), ea, b.cyc);
+        double ep = Bench::qdb(leg_mean(b, u, b.short_win, n, b.primary, 0) / 1073741824.0);
+        if (std::fabs(b.p20_dbfs(n) - ep) > 1.0) b.fail("p20_dbfs %g expected %g", b.p20_dbfs(n), ep, b.cyc);
+        checks += 2;
+      }
+      for (int k = 0; k < kLegs; k++) {
+        double lin = 0.0;
+        for (int n = 0; n < kChains; n++) {
+          double p = leg_mean(b, u, b.short_win, n, k, 0) / 1073741824.0;
+          lin += p * std::pow(10.0, (-b.rho[n] + b.cal[n] / 4.0) / 10.0);
+        }
+        double e = Bench::qdb(lin / kChains);
+        if (std::fabs(b.sub_dbm(k) - e) > 1.5) b.fail("sub_dbm %g expected %g", b.sub_dbm(k), e, b.cyc);
+        checks++;
+      }
+      if (Bench::field12(b.dut.p20_dbm) != b.sub_dbm(b.primary)) b.fail("p20_dbm %g sub %g", Bench::field12(b.dut.p20_dbm), b.sub_dbm(b.primary), b.cyc);
+      if (!b.dut.short_full || b.dut.short_fill != 0xF) b.fail("fill %g full %g", b.dut.short_fill, b.dut.short_full, b.cyc);
+      checks += 2;
+    }
+    b.step();
+  }
+  return finish(b, checks);
+}
+
+int test_settle() {
+  Bench b("pwr_settle");
+  long t_strobe = 3001, t_end = 3001 + 64;
+  b.level = [&](long t, Level &lv) {
+    for (int n = 0; n < kChains; n++) {
+      lv.adc_amp[n] = (t >= t_end) ? 800.0 : (t >= t_strobe ? 2047.0 : 100.0);
+      for (int k = 0; k < kLegs; k++) lv.amp[n][k] = (t >= t_end) ? 4000.0 : (t >= t_strobe ? 30000.0 : 400.0);
+    }
+  };
+  b.reset();
+  long checks = 0;
+  bool seen_low = false;
+  long fill_rise = -1, full_rise = -1;
+  while (b.cyc < 7000) {
+    for (int n = 0; n < kChains; n++) {
+      b.settling[n] = (b.cyc >= t_strobe && b.cyc < t_end) ? 1 : 0;
+      b.settle_end[n] = (b.cyc == t_end) ? 1 : 0;
+    }
+    if (b.dut.short_valid && b.cyc > t_strobe + kShortLat + 16) {
+      long u = b.cyc - kShortLat;
+      // Counted measurement samples: u - 192 >= t_r, t_r = t_end (last restart cycle).
+      long first_ok = t_end + kMeasLat;
+      int n_meas = 0;
+      for (auto &e : b.leg_hist)
+        if (e.first >= first_ok && e.first <= u) n_meas++;
+      if (n_meas > b.short_win) n_meas = b.short_win;
+      bool fill = b.dut.short_fill == 0xF;
+      if (fill != (n_meas > 0)) b.fail("short_fill %g expected %g", fill, n_meas > 0, b.cyc);
+      if (n_meas == 0) seen_low = true;
+      if (n_meas > 0 && fill_rise < 0) fill_rise = u;
+      if (n_meas > 0) {
+        double ep = Bench::qdb(leg_mean(b, u, n_meas, 0, 0, first_ok) / 1073741824.0);
+        if (std::fabs(b.p20_dbfs(0) - ep) > 1.0) b.fail("p20_dbfs %g expected %g", b.p20_dbfs(0), ep, b.cyc);
+        checks++;
+      }
+      // ADC blocks counted when u - 17 >= t_end.
+      int n_adc = 0;
+      for (long v = u; v - 17 >= t_end && n_adc < b.short_win; v -= 16) n_adc++;
+      if (n_adc > 0) {
+        double ea = Bench::qdb(adc_mean(b, u, n_adc, 1) / 4194304.0);
+        if (std::fabs(b.adc_dbfs(1) - ea) > 1.0) b.fail("adc_dbfs %g expected %g", b.adc_dbfs(1), ea, b.cyc);
+        checks++;
+      } else if (b.adc_dbfs(1) != -2048) {
+        b.fail("adc_dbfs %g expected empty %g", b.adc_dbfs(1), -2048, b.cyc);
+      }
+      bool full_exp = n_meas == b.short_win;
+      if (bool(b.dut.short_full) != full_exp) b.fail("short_full %g expected %g", b.dut.short_full, full_exp, b.cyc);
+      if (full_exp && full_rise < 0) full_rise = u;
+      checks += 2;
+    }
+    b.step();
+  }
+  if (!seen_low || fill_rise < 0 || full_rise < 0) {
+    std::printf("FAIL pwr_settle: fill events not seen\n");
+    return 1;
+  }
+  std::printf("first counted update %ld cycles after settle end, full after %ld\n", fill_rise - t_end,
+              full_rise - t_end);
+  return finish(b, checks);
+}
+
+// Long window: rho steps by 30 dB with the leg level following, antenna power constant.
+int test_ed_rho_step() {
+  Bench b("pwr_ed_rho_step");
+  long t_strobe = 6003, t_end = t_strobe + 64;
+  double amp_hi = 3000.0;                            // at rho 40
+  double amp_lo = amp_hi * std::pow(10.0, -1.5);     // at rho 10
+  b.level = [&](long t, Level &lv) {
+    for (int n = 0; n < kChains; n++) {
+      lv.adc_amp[n] = 100.0;
+      for (int k = 0; k < kLegs; k++) {
+        double a = (t < t_strobe) ? amp_hi : amp_lo;
+        if (t >= t_strobe && t < t_end) a = 25000.0;  // settling garbage
+        lv.amp[n][k] = a * (1.0 + 0.1 * k);
+      }
+    }
+  };
+  b.reset();
+  long checks = 0;
+  while (b.cyc < 12000) {
+    for (int n = 0; n < kChains; n++) {
+      b.rho[n] = (b.cyc >= t_strobe) ? 10 : 40;
+      b.settling[n] = (b.cyc >= t_strobe && b.cyc < t_end) ? 1 : 0;
+      b.settle_end[n] = (b.cyc == t_end) ? 1 : 0;
+    }
+    if (b.dut.long_valid && b.dut.long_full) {
+      for (int k = 0; k < kLegs; k++) {
+        double a = amp_hi * (1.0 + 0.1 * k);
+        double e = Bench::qdb(a * a / 1073741824.0) - 4 * 40 + 104;
+        if (std::fabs(b.ed_dbm(k) - e) > 2.0) b.fail("ed_dbm %g expected %g", b.ed_dbm(k), e, b.cyc);
+        checks++;
+      }
+    }
+    b.step();
+  }
+  return finish(b, checks);
+}
+
+// Long window reaction: steps at threshold +1 dB, and release from -40 dBm.
+int test_ed_react(bool up) {
+  Bench b(up ? "pwr_ed_react_up" : "pwr_ed_react_down");
+  const double thresh = -62.0, hyst = 3.0;
+  double low_dbm = up ? -90.0 : thresh - hyst - 1.0;
+  double high_dbm = up ? thresh + 1.0 : -40.0;
+  long t0 = 8000 + 7;
+  auto amp_for = [&](double dbm) {
+    double dbfs = dbm + 40 - 26;  // rho 40, cal 26 dB
+    return std::sqrt(1073741824.0 * std::pow(10.0, dbfs / 10.0));
+  };
+  b.level = [&](long t, Level &lv) {
+    bool before = t < t0;
+    double dbm = up ? (before ? low_dbm : high_dbm) : (before ? high_dbm : low_dbm);
+    for (int n = 0; n < kChains; n++) {
+      lv.adc_amp[n] = 100.0;
+      for (int k = 0; k < kLegs; k++) lv.amp[n][k] = amp_for(dbm);
+    }
+  };
+  b.reset();
+  long checks = 0, reacted = -1;
+  while (b.cyc < t0 + 3000) {
+    if (b.dut.long_valid && b.dut.long_full && b.cyc > t0 && reacted < 0) {
+      double v = b.ed_dbm(0) / 4.0;
+      bool ok = up ? (v >= thresh) : (v < thresh - hyst);
+      if (ok) reacted = b.cyc - t0;
+      checks++;
+    }
+    b.step();
+  }
+  if (reacted < 0 || reacted > 1280) {
+    std::printf("FAIL %s: reaction %ld cycles, limit 1280\n", b.name.c_str(), reacted);
+    return 1;
+  }
+  std::printf("reaction %ld cycles\n", reacted);
+  return finish(b, checks);
+}
+
+int test_hist() {
+  Bench b("pwr_hist");
+  long t_stf = 10000 + 3;
+  b.primary = 2;
+  double in_amp[kLegs], out_amp = 30.0;
+  for (int k = 0; k < kLegs; k++) in_amp[k] = 1000.0 * (1 + k);
+  b.level = [&](long t, Level &lv) {
+    bool in = t >= t_stf && t < t_stf + 1280;
+    for (int n = 0; n < kChains; n++) {
+      lv.adc_amp[n] = 100.0;
+      for (int k = 0; k < kLegs; k++) lv.amp[n][k] = (in ? in_amp[k] : out_amp) * (1.0 + 0.5 * n);
+    }
+  };
+  b.reset();
+  long checks = 0;
+  int bw_seq[4] = {0, 1, 2, 3};
+  int req_i = 0;
+  long req_at = -1;
+  long worst = 0;
+  while (b.cyc < t_stf + 4000 && req_i < 4) {
+    b.dut.hist_req = 0;
+    if (req_at < 0 && b.cyc >= t_stf + 1280 + 400 + 300 * req_i) {
+      b.dut.hist_req = 1;
+      b.dut.hist_bw = bw_seq[req_i];
+      b.dut.hist_ts = t_stf;
+      req_at = b.cyc;
+    }
+    if (b.dut.hist_done && req_at >= 0) {
+      int bw = bw_seq[req_i];
+      int legs = 1 << bw;
+      int base = (b.primary >> bw) << bw;
+      for (int n = 0; n < kChains; n++) {
+        double lin = 0.0;
+        for (int k = base; k < base + legs; k++) {
+          double a = in_amp[k] * (1.0 + 0.5 * n);
+          lin += a * a;
+        }
+        double e = Bench::qdb(lin / 1073741824.0) - Bench::qdb(legs);
+        int got = Bench::field64(b.dut.hist_dbfs, 12 * n);
+        if (std::fabs(got - e) > 1.0) b.fail("hist_dbfs %g expected %g", got, e, b.cyc);
+        checks++;
+      }
+      if (b.cyc - req_at > worst) worst = b.cyc - req_at;
+      req_at = -1;
+      req_i++;
+    }
+    b.step();
+  }
+  if (req_i < 4) {
+    std::printf("FAIL pwr_hist: only %d of 4 answers\n", req_i);
+    return 1;
+  }
+  std::printf("request to done %ld cycles\n", worst);
+  return finish(b, checks);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string t = argc > 1 ? argv[1] : "";
+  if (t == "pwr_tone") return test_short(t, false);
+  if (t == "pwr_noise") return test_short(t, true);
+  if (t == "pwr_settle") return test_settle();
+  if (t == "pwr_ed_rho_step") return test_ed_rho_step();
+  if (t == "pwr_ed_react_up") return test_ed_react(true);
+  if (t == "pwr_ed_react_down") return test_ed_react(false);
+  if (t == "pwr_hist") return test_hist();
+  std::printf("FAIL %s: unknown test\n", t.c_str());
+  return 1;
+}
