@@ -921,7 +921,7 @@ void test_reset_mid_traffic() {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string which = argc > 1 ? argv[1] : "all";
-  static std::string name = std::string("csr_") + which;
+  static std::string name = argc > 2 ? std::string(argv[2]) : std::string("csr_") + which;
   g_test = name.c_str();
   build_map();
   dut = new Vgdf_csr;

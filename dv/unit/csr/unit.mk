@@ -24,11 +24,17 @@ $(CSR_BUILD)/n2/Vgdf_csr: $(CSR_RTL) $(CSR_SVA) $(CSR_TB) $(CSR_INC)
 	verilator $(CSR_VFLAGS) -Mdir $(CSR_BUILD)/n2 -GNUM_CHAINS=2 -CFLAGS -DTB_NUM_CHAINS=2 \
 	  $(CSR_RTL) $(CSR_SVA) $(CSR_TB) -o Vgdf_csr >$(CSR_BUILD)/n2.log
 
+$(CSR_BUILD)/cnt/Vgdf_csr_cnt: $(ROOT)/rtl/gdf_csr_cnt.v $(ROOT)/dv/unit/csr/tb_cnt.cpp
+	mkdir -p $(CSR_BUILD)/cnt
+	verilator --cc --exe --build -j 2 --assert -Wall -MAKEFLAGS "OPT_FAST=-O2" \
+	  -Mdir $(CSR_BUILD)/cnt -GCOUNT=8 -GWIDTH=4 --top-module gdf_csr_cnt \
+	  $(ROOT)/rtl/gdf_csr_cnt.v $(ROOT)/dv/unit/csr/tb_cnt.cpp -o Vgdf_csr_cnt >$(CSR_BUILD)/cnt.log
+
 unit-csr-lint:
 	verilator --lint-only -Wall -I$(ROOT)/rtl/include --top-module gdf_csr $(CSR_RTL)
 	slang -q -I$(ROOT)/rtl/include --top gdf_csr $(CSR_RTL)
 
-unit-csr-build: $(CSR_BUILD)/n4/Vgdf_csr $(CSR_BUILD)/n2/Vgdf_csr
+unit-csr-build: $(CSR_BUILD)/n4/Vgdf_csr $(CSR_BUILD)/n2/Vgdf_csr $(CSR_BUILD)/cnt/Vgdf_csr_cnt
 
 unit-csr: unit-csr-lint unit-csr-build
 	$(CSR_BUILD)/n4/Vgdf_csr reset
@@ -36,4 +42,5 @@ unit-csr: unit-csr-lint unit-csr-build
 	$(CSR_BUILD)/n4/Vgdf_csr commit
 	$(CSR_BUILD)/n4/Vgdf_csr counters
 	$(CSR_BUILD)/n4/Vgdf_csr timestamp
-	$(CSR_BUILD)/n2/Vgdf_csr all
+	$(CSR_BUILD)/n2/Vgdf_csr all csr_two_chains
+	$(CSR_BUILD)/cnt/Vgdf_csr_cnt
