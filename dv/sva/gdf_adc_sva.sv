@@ -1,0 +1,52 @@
+// Bound checkers of the ADC conditioning: invalid cycles, clips and the clip window.
+module gdf_adc_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        adc_valid,
+    input logic [11:0] adc_i,
+    input logic [11:0] adc_q,
+    input logic [ 7:0] cfg_clip_win,
+    input logic [11:0] cond_i,
+    input logic [11:0] cond_q,
+    input logic        clip,
+    input logic [ 7:0] clip_count,
+    input logic        clip_inc,
+    input logic        invalid_inc
+);
+
+  // INVALID CYCLES
+  a_invalid_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) !adc_valid |-> ##2 invalid_inc);
+  a_invalid_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !adc_valid |-> ##2 (cond_i == 12'd0) && (cond_q == 12'd0) && !clip);
+
+  // CLIPS
+  a_clip_rail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adc_valid && ((adc_i == 12'h7ff) || (adc_i == 12'h800) || (adc_q == 12'h7ff) ||
+      (adc_q == 12'h800)) |-> ##2 clip && clip_inc);
+  a_clip_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) clip_inc == clip);
+  a_clip_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clip_count <= ((cfg_clip_win == 8'd0) ? 8'd1 : cfg_clip_win));
+  a_clip_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) clip |-> clip_count != 8'd0);
+
+endmodule
+
+bind gdf_adc gdf_adc_sva u_adc_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .adc_valid   (adc_valid),
+    .adc_i       (adc_i),
+    .adc_q       (adc_q),
+    .cfg_clip_win(cfg_clip_win),
+    .cond_i      (cond_i),
+    .cond_q      (cond_q),
+    .clip        (clip),
+    .clip_count  (clip_count),
+    .clip_inc    (clip_inc),
+    .invalid_inc (invalid_inc)
+);

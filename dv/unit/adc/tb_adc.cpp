@@ -1,0 +1,245 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+
+#include "Vgdf_adc.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr long kWatchdog = 100000;
+constexpr int kLat = 2;
+
+struct In {
+  int valid = 1;
+  int i = 0;
+  int q = 0;
+  int freeze = 0;
+};
+
+class Bench {
+ public:
+  Vgdf_adc dut;
+  long cyc = 0;
+  std::string name;
+  int fails = 0;
+  long checks = 0;
+  std::deque<In> sent;  // inputs of the last cycles, newest at the back
+
+  explicit Bench(const std::string &n) : name(n) {}
+
+  static int sext12(int v) { return (v & 0x800) ? (v & 0xfff) - 4096 : (v & 0xfff); }
+
+  void reset(int dc_en, int shift, int win) {
+    dut.rst_n = 0;
+    dut.clk = 0;
+    dut.enable = 1;
+    dut.clear = 0;
+    dut.cfg_dc_en = dc_en;
+    dut.cfg_dc_shift = shift;
+    dut.cfg_clip_win = win;
+    dut.adc_valid = 0;
+    dut.eval();
+    for (int k = 0; k < 3; k++) {
+      dut.clk = 1;
+      dut.eval();
+      dut.clk = 0;
+      dut.eval();
+    }
+    dut.rst_n = 1;
+    dut.eval();
+  }
+
+  // Output of the sample sent kLat cycles ago is visible now.
+  void step(const In &in) {
+    if (cyc > kWatchdog) {
+      std::printf("FAIL %s: cycle watchdog\n", name.c_str());
+      std::exit(1);
+    }
+    dut.adc_valid = in.valid;
+    dut.adc_i = in.i & 0xfff;
+    dut.adc_q = in.q & 0xfff;
+    dut.dc_freeze = in.freeze;
+    dut.clk = 0;
+    dut.eval();
+    dut.clk = 1;
+    dut.eval();
+    sent.push_back(in);
+    if (sent.size() > 600) sent.pop_front();
+    cyc++;
+  }
+
+  // Sample whose outputs are visible now (after kLat edges).
+  const In *current() const {
+    if (sent.size() < size_t(kLat)) return nullptr;
+    return &sent[sent.size() - kLat];
+  }
+
+  int cond_i() const { return sext12(dut.cond_i); }
+  int cond_q() const { return sext12(dut.cond_q); }
+
+  void check(bool ok, const char *what, long a, long b) {
+    checks++;
+    if (!ok) {
+      if (fails < 10) std::printf("mismatch at %ld: %s got %ld expected %ld\n", cyc, what, a, b);
+      fails++;
+    }
+  }
+
+  int finish() {
+    if (checks == 0) {
+      std::printf("FAIL %s: no checks made\n", name.c_str());
+      return 1;
+    }
+    if (fails) {
+      std::printf("FAIL %s: %d of %ld checks failed\n", name.c_str(), fails, checks);
+      return 1;
+    }
+    std::printf("checks %ld\nPASS %s\n", checks, name.c_str());
+    return 0;
+  }
+};
+
+// Output mean of a rail over n cycles of DC plus a tone, against zero.
+int test_dc(bool freeze_case) {
+  Bench b(freeze_case ? "adc_dc_freeze" : "adc_dc_step");
+  const int shift = 6;  // 64-cycle time constant
+  b.reset(1, shift, 32);
+  std::mt19937 rng(3);
+  std::normal_distribution<double> g(0.0, 20.0);
+  double dc_i = 300.0, dc_q = -150.0;
+  long t_step = 3000, t_end = 6000;
+  long f_on = 3000, f_off = 4000;
+  double sum_i = 0, sum_q = 0;
+  int count = 0;
+  for (long t = 0; t < t_end; t++) {
+    if (t == t_step) {
+      dc_i = -500.0;
+      dc_q = 700.0;
+    }
+    In in;
+    in.i = int(std::lround(dc_i + g(rng)));
+    in.q = int(std::lround(dc_q + g(rng)));
+    in.freeze = freeze_case && t >= f_on && t < f_off;
+    b.step(in);
+    // Sample time of the visible output
+    long ts = t - kLat + 1;
+    bool settled = (ts > 1000 && ts < t_step) || (ts > t_step + 1000 && !freeze_case) ||
+                   (freeze_case && ts > f_off + 1000);
+    bool frozen = freeze_case && ts > f_on + 10 && ts < f_off;
+    if (settled || frozen) {
+      sum_i += b.cond_i();
+      sum_q += b.cond_q();
+      count++;
+      if (count == 256) {
+        // Residual offset: zero when tracking; the old-minus-new step while frozen.
+        double ei = frozen ? (-500.0 - 300.0) : 0.0;
+        double eq = frozen ? (700.0 + 150.0) : 0.0;
+        double mi = sum_i / count, mq = sum_q / count;
+        // Noise of a 256-sample mean is 1.25 LSB rms; allow 5 LSB.
+        b.check(std::fabs(mi - ei) < 5.0, "mean I", long(mi), long(ei));
+        b.check(std::fabs(mq - eq) < 5.0, "mean Q", long(mq), long(eq));
+        sum_i = sum_q = 0;
+        count = 0;
+      }
+    } else {
+      sum_i = sum_q = 0;
+      count = 0;
+    }
+  }
+  return b.finish();
+}
+
+// DC loop off: output equals input exactly, latency 2.
+int test_dc_off() {
+  Bench b("adc_dc_off");
+  b.reset(0, 4, 32);
+  std::mt19937 rng(5);
+  std::uniform_int_distribution<int> u(-2047, 2046);
+  for (long t = 0; t < 3000; t++) {
+    In in;
+    in.i = u(rng);
+    in.q = u(rng);
+    b.step(in);
+    const In *c = b.current();
+    if (c && t > 4) {
+      b.check(b.cond_i() == c->i, "cond_i", b.cond_i(), c->i);
+      b.check(b.cond_q() == c->q, "cond_q", b.cond_q(), c->q);
+    }
+  }
+  return b.finish();
+}
+
+// Clips, invalid cycles and the sliding clip count against a reference window.
+int test_clip(bool invalid_case) {
+  Bench b(invalid_case ? "adc_invalid" : "adc_clip_window");
+  int win = invalid_case ? 32 : 100;
+  b.reset(1, 8, win);
+  std::mt19937 rng(11);
+  std::uniform_real_distribution<double> r(0.0, 1.0);
+  std::deque<int> flags;  // clip flag per sample, newest at the back
+  long clips = 0, invalids = 0;
+  for (long t = 0; t < 6000; t++) {
+    In in;
+    in.valid = invalid_case ? (r(rng) > 0.2) : 1;
+    double x = r(rng);
+    in.i = x < 0.03 ? 2047 : (x < 0.06 ? -2048 : int(r(rng) * 2000) - 1000);
+    in.q = x > 0.97 ? -2048 : int(r(rng) * 2000) - 1000;
+    if (t == 3000 && !invalid_case) {
+      b.dut.clear = 1;
+    }
+    b.step(in);
+    b.dut.clear = 0;
+    int flag = in.valid && (in.i == 2047 || in.i == -2048 || in.q == 2047 || in.q == -2048);
+    flags.push_back(flag);
+    // A clear in cycle 3000 empties the window; the sample of cycle 2999 is the first counted.
+    if (!invalid_case && t == 3000) {
+      int keep = flags[flags.size() - 2];
+      int last = flags.back();
+      flags.clear();
+      flags.push_back(keep);
+      flags.push_back(last);
+    }
+    while (flags.size() > size_t(win) + kLat) flags.pop_front();
+    const In *c = b.current();
+    if (!c || t < 4) continue;
+    int cflag = c->valid && (c->i == 2047 || c->i == -2048 || c->q == 2047 || c->q == -2048);
+    b.check(b.dut.clip == cflag, "clip", b.dut.clip, cflag);
+    b.check(b.dut.clip_inc == cflag, "clip_inc", b.dut.clip_inc, cflag);
+    b.check(b.dut.invalid_inc == !c->valid, "invalid_inc", b.dut.invalid_inc, !c->valid);
+    if (!c->valid) {
+      b.check(b.cond_i() == 0 && b.cond_q() == 0, "invalid cond", b.cond_i(), 0);
+    }
+    // Window of the visible sample: the win samples ending kLat - 1 entries before the newest.
+    int n = 0;
+    int end = int(flags.size()) - (kLat - 1);
+    for (int k = end - win; k < end; k++)
+      if (k >= 0) n += flags[k];
+    b.check(b.dut.clip_count == n, "clip_count", b.dut.clip_count, n);
+    clips += cflag;
+    invalids += !c->valid;
+  }
+  if (clips == 0 || (invalid_case && invalids == 0)) {
+    std::printf("FAIL %s: stimulus produced no events\n", b.name.c_str());
+    return 1;
+  }
+  return b.finish();
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string t = argc > 1 ? argv[1] : "";
+  if (t == "adc_dc_step") return test_dc(false);
+  if (t == "adc_dc_freeze") return test_dc(true);
+  if (t == "adc_dc_off") return test_dc_off();
+  if (t == "adc_clip_window") return test_clip(false);
+  if (t == "adc_invalid") return test_clip(true);
+  std::printf("FAIL %s: unknown test\n", t.c_str());
+  return 1;
+}
