@@ -1,0 +1,473 @@
+// Unit testbench of gdf_ofd: detection, false alarms, restart and gain steps with four chains.
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "Vgdf_ofd.h"
+#include "det_stim.h"
+#include "verilated.h"
+
+using det::cplx;
+using det::wave;
+
+namespace {
+
+constexpr int kChains = 4;
+constexpr int kPeriod = 16;
+constexpr int kMeasLat = 192;
+constexpr int kPipe = 18;  // meas_valid to detect, from the design notes
+constexpr uint64_t kWatchdog = 60000000;
+
+struct Sim {
+  Vgdf_ofd* m;
+  uint64_t cyc = 0;
+  int rho[kChains] = {60, 60, 60, 60};
+  uint64_t settle_end = 0;
+  int rises = 0;
+  bool prev_detect = false;
+  int64_t last_rise = -1;
+
+  Sim() : m(new Vgdf_ofd) {
+    m->clk = 0;
+    m->rst_n = 0;
+    m->enable = 1;
+    m->clear = 0;
+    m->restart = 0;
+    m->cfg_chain_mask = 0xF;
+    m->cfg_ofd_win = 16;
+    m->cfg_ofd_plateau = 8;
+    m->cfg_ofd_peaks = 2;
+    m->cfg_ofd_thresh = 64;
+    m->cfg_ofd_xthresh = 64;
+    m->cfg_ofd_tmpl[0] = 0xF7CF0A22u;
+    m->cfg_ofd_tmpl[1] = 0x0ACFF705u;
+    m->cfg_ofd_tmpl[2] = 0x7FFCA022u;
+    m->cfg_ofd_tmpl[3] = 0xA0FC7F50u;
+    m->meas_valid = 0;
+    m->settling = 0;
+    drive_rho();
+    for (int i = 0; i < 4; ++i) tick();
+    m->rst_n = 1;
+    for (int i = 0; i < 4; ++i) tick();
+  }
+  ~Sim() {
+    m->final();
+    delete m;
+  }
+
+  void drive_rho() {
+    uint32_t r = 0;
+    for (int c = 0; c < kChains; ++c) r |= static_cast<uint32_t>(rho[c] & 0xFF) << (8 * c);
+    m->rho = r;
+  }
+
+  void tick() {
+    m->settling = (cyc < settle_end) ? 0xF : 0x0;
+    m->clk = 0;
+    m->eval();
+    m->clk = 1;
+    m->eval();
+    ++cyc;
+    bool d = m->detect;
+    if (d && !prev_detect) {
+      ++rises;
+      last_rise = static_cast<int64_t>(cyc);
+    }
+    prev_detect = d;
+    if (cyc > kWatchdog) {
+      std::printf("FAIL watchdog: cycle limit reached\n");
+      std::exit(2);
+    }
+    if (Verilated::gotFinish()) {
+      std::printf("FAIL assertion or $finish at cycle %llu\n", static_cast<unsigned long long>(cyc));
+      std::exit(3);
+    }
+  }
+
+  // Presents one 20 Msps sample on every chain and runs its 16 cycles.
+  // Returns the cycle of its meas_valid.
+  uint64_t sample(const cplx* x, bool restart_now = false) {
+    uint64_t vi = 0, vq = 0;
+    for (int c = 0; c < kChains; ++c) {
+      vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].real()))) << (16 * c);
+      vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].imag()))) << (16 * c);
+    }
+    uint64_t start = cyc;
+    m->meas_p20_i = vi;
+    m->meas_p20_q = vq;
+    m->meas_valid = 1;
+    m->restart = restart_now ? 1 : 0;
+    tick();
+    m->meas_valid = 0;
+    m->restart = 0;
+    for (int k = 1; k < kPeriod; ++k) tick();
+    return start;
+  }
+
+  void restart() {
+    m->restart = 1;
+    tick();
+    m->restart = 0;
+  }
+};
+
+struct Scene {
+  std::mt19937_64 rng;
+  double amp[kChains];
+  double phase[kChains];
+  double cfo;
+  explicit Scene(uint64_t seed) : rng(seed) {}
+  void draw(double base) {
+    std::uniform_real_distribution<double> u(0, 1);
+    for (int c = 0; c < kChains; ++c) {
+      amp[c] = base * std::pow(10.0, (u(rng) * 12.0 - 6.0) / 20.0);
+      phase[c] = u(rng) * 2 * det::kPi;
+    }
+    cfo = (u(rng) * 2 - 1) * 200e3;
+  }
+};
+
+// Builds chain waveforms: noise lead, signal, noise tail, at snr_db per chain.
+void build(Scene& s, const wave& sig, int lead, int tail, double snr_db, wave out[kChains]) {
+  for (int c = 0; c < kChains; ++c) {
+    wave w(lead, cplx(0, 0));
+    for (auto v : sig) w.push_back(v);
+    for (int i = 0; i < tail; ++i) w.push_back(0);
+    det::rotate(w, s.cfo, s.phase[c]);
+    for (auto& v : w) v *= s.amp[c];
+    det::add_noise(w, s.amp[c] * std::pow(10.0, -snr_db / 20.0), s.rng);
+    out[c] = w;
+  }
+}
+
+double pct(std::vector<double> v, double p) {
+  if (v.empty()) return -1;
+  std::sort(v.begin(), v.end());
+  size_t i = static_cast<size_t>(p * (v.size() - 1));
+  return v[i];
+}
+
+int fail(const char* name, const std::string& why) {
+  std::printf("FAIL %s: %s\n", name, why.c_str());
+  return 1;
+}
+
+int pass(const char* name) {
+  std::printf("PASS %s\n", name);
+  return 0;
+}
+
+// STF after a noise lead of random length, 10 dB SNR, four chains with different gains.
+int test_detect(const char* name, double snr_db, int packets) {
+  Sim sim;
+  Scene sc(0x0fd1);
+  wave stf = det::legacy_stf();
+  const double budget = (16 + 16 + 8) * kPeriod + kPipe;  // lag, window and plateau
+  std::vector<double> lat;
+  int missed = 0, late = 0, early = 0;
+  for (int p = 0; p < packets; ++p) {
+    sc.draw(2000);
+    wave sig = stf;
+    wave more = det::ofdm_symbols(4, sc.rng);
+    sig.insert(sig.end(), more.begin(), more.end());
+    int lead = 24 + static_cast<int>(sc.rng() % 57);
+    wave w[kChains];
+    build(sc, sig, lead, 0, snr_db, w);
+    sim.restart();
+    int rises0 = sim.rises;
+    uint64_t stf_start = 0;
+    for (size_t n = 0; n < w[0].size(); ++n) {
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
+      uint64_t t = sim.sample(x);
+      if (static_cast<int>(n) == lead) stf_start = t;
+    }
+    if (sim.rises == rises0) {
+      ++missed;
+      continue;
+    }
+    double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(stf_start);
+    if (sim.last_rise - 1 < static_cast<int64_t>(stf_start)) ++early;
+    if (l > budget) ++late;
+    lat.push_back(l);
+  }
+  std::printf("%s: packets %d, missed %d, early %d, beyond %.0f cycles %d\n", name, packets, missed, early,
+              budget, late);
+  std::printf("%s: latency from first STF sample, cycles: min %.0f median %.0f p99 %.0f max %.0f\n", name,
+              pct(lat, 0), pct(lat, 0.5), pct(lat, 0.99), pct(lat, 1.0));
+  if (missed + early + late > packets / 100) return fail(name, "fewer than 99% detected within the budget");
+  return pass(name);
+}
+
+// STF already on the air at the restart: 1.6 us from the first clean sample plus the pipeline.
+int test_at_restart(const char* name, int peaks) {
+  Sim sim;
+  sim.m->cfg_ofd_peaks = peaks;
+  Scene sc(0x0fd2);
+  wave stf = det::legacy_stf();
+  const double budget = 32 * kPeriod + kPipe;
+  std::vector<double> lat;
+  int bad = 0;
+  const int trials = 100;
+  for (int p = 0; p < trials; ++p) {
+    sc.draw(2000);
+    wave w[kChains];
+    build(sc, stf, 0, 0, 10.0, w);
+    sim.restart();
+    int rises0 = sim.rises;
+    int skip = 4 + static_cast<int>(sc.rng() % 40);
+    uint64_t first = 0;
+    for (int n = skip; n < 160; ++n) {
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
+      uint64_t t = sim.sample(x);
+      if (n == skip) first = t;
+    }
+    if (sim.rises == rises0) {
+      ++bad;
+      continue;
+    }
+    double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(first);
+    if (l > budget) ++bad;
+    lat.push_back(l);
+  }
+  std::printf("%s: trials %d, missed or beyond %.0f cycles %d\n", name, trials, budget, bad);
+  std::printf("%s: latency from first post-restart sample, cycles: min %.0f median %.0f max %.0f\n", name,
+              pct(lat, 0), pct(lat, 0.5), pct(lat, 1.0));
+  if (bad > trials / 100) return fail(name, "detection not within 1.6 us plus pipeline");
+  return pass(name);
+}
+
+// Noise only, restart after every detection, like the state machine.
+int test_noise(const char* name, uint64_t cycles, int peaks) {
+  Sim sim;
+  sim.m->cfg_ofd_peaks = peaks;
+  std::mt19937_64 rng(0x0fd3);
+  sim.restart();
+  uint64_t end = sim.cyc + cycles;
+  int falses = 0;
+  uint64_t half = sim.cyc + cycles / 2;
+  while (sim.cyc < end) {
+    double sigma = (sim.cyc < half) ? 600.0 : 20.0;
+    std::normal_distribution<double> g(0.0, sigma / std::sqrt(2.0));
+    cplx x[kChains];
+    for (int c = 0; c < kChains; ++c) x[c] = cplx(g(rng), g(rng));
+    int r0 = sim.rises;
+    sim.sample(x);
+    if (sim.rises != r0) {
+      ++falses;
+      sim.restart();
+    }
+  }
+  std::printf("%s: %llu cycles of noise (rms 600 then 20 LSB), false detects %d\n", name,
+              static_cast<unsigned long long>(cycles), falses);
+  if (falses > 5) return fail(name, "more than five false detects");
+  return pass(name);
+}
+
+// DSSS at 10 dB SNR must not read as OFDM.
+int test_dsss_reject(const char* name) {
+  Sim sim;
+  Scene sc(0x0fd4);
+  int hits = 0;
+  const int packets = 100;
+  for (int p = 0; p < packets; ++p) {
+    sc.draw(2000);
+    wave sig = det::dsss_dbpsk(40, sc.rng, (sc.rng() % 11) * 0.1);
+    wave w[kChains];
+    build(sc, sig, 10, 0, 10.0, w);
+    sim.restart();
+    int r0 = sim.rises;
+    for (size_t n = 0; n < w[0].size(); ++n) {
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
+      sim.sample(x);
+    }
+    if (sim.rises != r0) ++hits;
+  }
+  std::printf("%s: %d DSSS packets of 40 us, OFDM detects %d\n", name, packets, hits);
+  if (hits > packets / 100) return fail(name, "DSSS detected as OFDM");
+  return pass(name);
+}
+
+// Restart, clear and enable low drop detect at once, and detection restarts from scratch.
+int test_restart(const char* name) {
+  Sim sim;
+  Scene sc(0x0fd5);
+  sc.draw(2000);
+  wave stf = det::legacy_stf();
+  wave sig;
+  for (int i = 0; i < 4; ++i) sig.insert(sig.end(), stf.begin(), stf.end());
+  wave w[kChains];
+  build(sc, sig, 0, 0, 20.0, w);
+  sim.restart();
+  size_t n = 0;
+  auto feed = [&](bool rs) {
+    cplx x[kChains];
+    for (int c = 0; c < kChains; ++c) x[c] = w[c][n % w[c].size()];
+    ++n;
+    return sim.sample(x, rs);
+  };
+  while (n < 100 && !sim.m->detect) feed(false);
+  if (!sim.m->detect) return fail(name, "no detection on a clean STF");
+  // Restart in the meas_valid cycle: that sample is dropped and detect falls.
+  uint64_t t0 = sim.cyc;
+  sim.m->restart = 1;
+  sim.tick();
+  sim.m->restart = 0;
+  if (sim.m->detect) return fail(name, "detect still high after restart");
+  for (int k = 1; k < kPeriod; ++k) sim.tick();
+  // Earliest detection is at post-restart sample 31.
+  int r0 = sim.rises;
+  uint64_t first = 0;
+  int count = 0;
+  while (sim.rises == r0 && count < 120) {
+    uint64_t t = feed(false);
+    if (count == 0) first = t;
+    ++count;
+  }
+  if (sim.rises == r0) return fail(name, "no detection after restart");
+  double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(first);
+  std::printf("%s: re-detect %.0f cycles after the first post-restart sample\n", name, l);
+  if (l < 31 * kPeriod) return fail(name, "detected before 31 post-restart samples");
+  (void)t0;
+  // Clear behaves the same.
+  sim.m->clear = 1;
+  sim.tick();
+  sim.m->clear = 0;
+  if (sim.m->detect) return fail(name, "detect still high after clear");
+  // Enable low holds detect low on a clean STF.
+  sim.m->enable = 0;
+  for (int k = 0; k < 200; ++k) {
+    feed(false);
+    if (sim.m->detect) return fail(name, "detect high with enable low");
+  }
+  sim.m->enable = 1;
+  r0 = sim.rises;
+  count = 0;
+  while (sim.rises == r0 && count < 120) {
+    feed(false);
+    ++count;
+  }
+  if (sim.rises == r0) return fail(name, "no detection after enable");
+  return pass(name);
+}
+
+// Fine gain write during the STF: settle pulse and rho change on every chain.
+int test_gain_step(const char* name, int step_db, int write_sample) {
+  Sim sim;
+  Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100));
+  wave stf = det::legacy_stf();
+  const int trials = 50;
+  const int settle = 64;
+  int missed = 0;
+  std::vector<double> lat;
+  for (int p = 0; p < trials; ++p) {
+    sc.draw(1500);
+    for (int c = 0; c < kChains; ++c) sim.rho[c] = 60;
+    sim.drive_rho();
+    wave sig = stf;
+    wave more = det::ofdm_symbols(2, sc.rng);
+    sig.insert(sig.end(), more.begin(), more.end());
+    int lead = 30;
+    wave w[kChains];
+    build(sc, sig, lead, 0, 10.0, w);
+    sim.restart();
+    int r0 = sim.rises;
+    uint64_t base = sim.cyc;
+    // The strobe falls at the ADC time of STF sample write_sample.
+    uint64_t strobe = base + static_cast<uint64_t>((lead + write_sample) * kPeriod) - kMeasLat;
+    uint64_t stf_start = 0;
+    double g = std::pow(10.0, step_db / 20.0);
+    std::uniform_real_distribution<double> junk(-20000, 20000);
+    for (size_t n = 0; n < w[0].size(); ++n) {
+      uint64_t t = sim.cyc;
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) {
+        if (t >= strobe && t < strobe + settle + 2 * kMeasLat) {
+          x[c] = cplx(junk(sc.rng), junk(sc.rng));  // filter span overlaps the settle
+        } else if (t >= strobe + settle + 2 * kMeasLat) {
+          x[c] = w[c][n] * g;
+        } else {
+          x[c] = w[c][n];
+        }
+      }
+      // Strobe and rho change when the cycle count reaches the strobe.
+      if (t <= strobe && strobe < t + kPeriod) {
+        uint64_t d = strobe - t;
+        cplx copy[kChains];
+        for (int c = 0; c < kChains; ++c) copy[c] = x[c];
+        uint64_t vi = 0, vq = 0;
+        for (int c = 0; c < kChains; ++c) {
+          vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(copy[c].real()))) << (16 * c);
+          vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(copy[c].imag()))) << (16 * c);
+        }
+        sim.m->meas_p20_i = vi;
+        sim.m->meas_p20_q = vq;
+        for (uint64_t k = 0; k < kPeriod; ++k) {
+          sim.m->meas_valid = (k == 0);
+          if (k == d) {
+            for (int c = 0; c < kChains; ++c) sim.rho[c] = 60 + step_db;
+            sim.drive_rho();
+            sim.settle_end = sim.cyc + settle;
+          }
+          sim.tick();
+        }
+        sim.m->meas_valid = 0;
+      } else {
+        sim.sample(x);
+      }
+      if (static_cast<int>(n) == lead) stf_start = t;
+    }
+    if (sim.rises == r0 || sim.last_rise - 1 >= static_cast<int64_t>(stf_start + 160 * kPeriod)) {
+      ++missed;
+      continue;
+    }
+    lat.push_back(static_cast<double>(sim.last_rise - 1) - static_cast<double>(stf_start));
+  }
+  std::printf("%s: %+d dB write at STF sample %d, trials %d, not detected inside the STF %d\n", name, step_db,
+              write_sample, trials, missed);
+  std::printf("%s: latency from first STF sample, cycles: min %.0f median %.0f max %.0f\n", name, pct(lat, 0),
+              pct(lat, 0.5), pct(lat, 1.0));
+  if (missed > trials / 50) return fail(name, "detection lost across the fine gain write");
+  return pass(name);
+}
+
+// Full rate with four chains and random restarts, the bound checkers watch the schedule.
+int test_full_rate(const char* name) {
+  Sim sim;
+  std::mt19937_64 rng(0x0fd7);
+  std::normal_distribution<double> g(0.0, 3000.0);
+  uint64_t samples = 0;
+  while (sim.cyc < 400000) {
+    cplx x[kChains];
+    for (int c = 0; c < kChains; ++c) x[c] = cplx(g(rng), g(rng));
+    sim.sample(x, (rng() % 97) == 0);
+    ++samples;
+  }
+  std::printf("%s: %llu samples at one per 16 cycles on four chains\n", name,
+              static_cast<unsigned long long>(samples));
+  return pass(name);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string t = (argc > 1) ? argv[1] : "";
+  if (t == "ofd_detect_10db") return test_detect(t.c_str(), 10.0, 300);
+  if (t == "ofd_detect_20db") return test_detect(t.c_str(), 20.0, 100);
+  if (t == "ofd_at_restart") return test_at_restart(t.c_str(), 2);
+  if (t == "ofd_at_restart_k1") return test_at_restart(t.c_str(), 1);
+  if (t == "ofd_noise") return test_noise(t.c_str(), 3200000, 2);
+  if (t == "ofd_noise_k1") return test_noise(t.c_str(), 3200000, 1);
+  if (t == "ofd_dsss_reject") return test_dsss_reject(t.c_str());
+  if (t == "ofd_restart") return test_restart(t.c_str());
+  if (t == "ofd_gain_down") return test_gain_step(t.c_str(), -12, 8);
+  if (t == "ofd_gain_up") return test_gain_step(t.c_str(), 9, 8);
+  if (t == "ofd_full_rate") return test_full_rate(t.c_str());
+  std::printf("FAIL %s: unknown test\n", t.c_str());
+  return 1;
+}
