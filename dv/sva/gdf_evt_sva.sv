@@ -42,9 +42,7 @@ module gdf_evt_sva (
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_inc
       property p_inc_on_rise;
-        @(posedge clk) disable iff (!rst_n) cnt_inc[i] == (level[i] && !$past(
-            level[i]
-        ));
+        @(posedge clk) disable iff (!rst_n) cnt_inc[i] == (level[i] && !level_q[i]);
       endproperty
       a_inc_on_rise :
       assert property (p_inc_on_rise);

@@ -1,0 +1,451 @@
+// Unit testbench of gdf_evt: a cycle model from the design notes plus directed checks.
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <string>
+
+#include "Vgdf_evt.h"
+#include "verilated.h"
+
+namespace {
+
+const char *g_test = "evt";
+int g_errors = 0;
+uint64_t g_cycle = 0;
+const uint64_t kWatchdog = 5000000;
+
+void check(bool ok, const std::string &msg) {
+  if (!ok) {
+    if (g_errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)g_cycle, msg.c_str());
+    ++g_errors;
+  }
+}
+
+int sx12(uint32_t v) { return (v & 0x800) ? (int)(v & 0xFFF) - 4096 : (int)(v & 0xFFF); }
+uint32_t tc12(int v) { return (uint32_t)v & 0xFFFu; }
+
+// INPUTS OF ONE CYCLE
+struct In {
+  bool enable = true, clear = false;
+  uint32_t chain_mask = 0xF, bw = 0, primary = 0, sat_thresh = 4, clip_win = 32;
+  int det = -340, rise = 24, loss = -360, margin = 100;
+  uint32_t hold = 1280;
+  uint32_t clip[4] = {0, 0, 0, 0};
+  bool gain_write = false, settling = false, short_valid = false, short_full = true;
+  int p20 = -400, old = -400;
+  int sub[8] = {-400, -400, -400, -400, -400, -400, -400, -400};
+};
+
+// REFERENCE MODEL, WRITTEN FROM THE EVENTS DESIGN NOTES
+struct Model {
+  uint32_t m = 0;
+  bool sat_s1 = false, sat = false;
+  bool v1 = false, full1 = false, q1 = false, det1 = false, low1 = false;
+  int d1 = 0, r1 = 0, sub1[8] = {};
+  bool detect = false, rise = false, nbr = false, loss = false, below = false;
+  uint32_t n = 0;
+  uint32_t inc = 0;
+
+  void step(const In &x) {
+    bool ok = x.enable && !x.clear;
+    // Stage 2 decisions from the stage 1 registers and this cycle's configuration.
+    uint32_t inch = (1u << (1u << x.bw)) - 1u;
+    bool nbr_hit = false;
+    for (int k = 0; k < 8; ++k)
+      if (((inch >> k) & 1u) && (uint32_t)k != x.primary && sub1[k] > r1) nbr_hit = true;
+    bool rise_hit = d1 >= x.rise;
+    bool arm = v1 && full1 && low1;
+    bool restart = v1 && full1 && !low1;
+
+    bool n_detect = v1 ? (det1 && q1 && !nbr_hit) : detect;
+    bool n_rise = v1 ? (rise_hit && q1 && !nbr_hit) : rise;
+    bool n_nbr = v1 ? nbr_hit : nbr;
+    bool n_loss = !restart && below && n >= x.hold;
+    bool n_below = below;
+    uint32_t n_n = n;
+    if (!ok || restart) {
+      n_below = false;
+      n_n = 0;
+      n_loss = false;
+    } else {
+      if (arm) n_below = true;
+      if (!below) n_n = 0;
+      else if (!x.settling && x.short_full && n != 0xFFFF) n_n = n + 1;
+    }
+
+    bool hit = false;
+    for (int c = 0; c < 4; ++c)
+      if (((x.chain_mask >> c) & 1u) && x.clip[c] >= x.sat_thresh) hit = true;
+    bool mask = x.gain_write || x.settling || m != 0;
+    uint32_t n_m = x.clear ? 0 : (x.gain_write || x.settling) ? x.clip_win + 2 : (m ? m - 1 : 0);
+
+    uint32_t level = (sat ? 1u : 0u) | (detect ? 2u : 0u) | (rise ? 4u : 0u) | (loss ? 8u : 0u);
+    uint32_t level_d = (sat_s1 ? 1u : 0u) | (n_detect ? 2u : 0u) | (n_rise ? 4u : 0u) | (n_loss ? 8u : 0u);
+
+    if (!ok) {
+      sat = detect = rise = nbr = loss = false;
+      inc = 0;
+    } else {
+      sat = sat_s1;
+      detect = n_detect;
+      rise = n_rise;
+      nbr = n_nbr;
+      loss = n_loss;
+      inc = level_d & ~level;
+    }
+    below = n_below;
+    n = n_n;
+    sat_s1 = ok && hit && !mask;
+    m = n_m;
+
+    v1 = x.short_valid && ok;
+    if (x.short_valid) {
+      full1 = x.short_full;
+      q1 = x.short_full && !x.settling;
+      det1 = x.p20 >= x.det;
+      low1 = x.p20 < x.loss;
+      d1 = x.p20 - x.old;
+      r1 = x.p20 + x.margin;
+      for (int k = 0; k < 8; ++k) sub1[k] = x.sub[k];
+    }
+  }
+};
+
+Vgdf_evt *dut = nullptr;
+Model model;
+bool g_compare = true;
+
+void apply(const In &x) {
+  dut->enable = x.enable;
+  dut->clear = x.clear;
+  dut->cfg_chain_mask = x.chain_mask;
+  dut->cfg_bw = x.bw;
+  dut->cfg_primary = x.primary;
+  dut->cfg_sat_thresh = x.sat_thresh;
+  dut->cfg_clip_win = x.clip_win;
+  dut->cfg_det_thresh = tc12(x.det);
+  dut->cfg_rise_thresh = tc12(x.rise);
+  dut->cfg_loss_thresh = tc12(x.loss);
+  dut->cfg_loss_hold = x.hold;
+  dut->cfg_nbr_margin = tc12(x.margin);
+  dut->clip_count = x.clip[0] | (x.clip[1] << 8) | (x.clip[2] << 16) | (x.clip[3] << 24);
+  dut->gain_write = x.gain_write;
+  dut->settling = x.settling;
+  dut->short_valid = x.short_valid;
+  dut->p20_dbm = tc12(x.p20);
+  dut->p20_old_dbm = tc12(x.old);
+  uint32_t w[3] = {0, 0, 0};
+  for (int k = 0; k < 8; ++k) {
+    uint32_t v = tc12(x.sub[k]);
+    for (int b = 0; b < 12; ++b)
+      if ((v >> b) & 1u) w[(12 * k + b) / 32] |= 1u << ((12 * k + b) % 32);
+  }
+  for (int i = 0; i < 3; ++i) dut->sub_dbm[i] = w[i];
+  dut->short_full = x.short_full;
+}
+
+struct Out {
+  bool sat, detect, rise, loss, nbr;
+  uint32_t inc;
+};
+
+Out cycle(const In &x) {
+  apply(x);
+  dut->clk = 0;
+  dut->eval();
+  dut->clk = 1;
+  dut->eval();
+  dut->clk = 0;
+  dut->eval();
+  model.step(x);
+  ++g_cycle;
+  if (g_cycle > kWatchdog) {
+    std::printf("FAIL %s: cycle watchdog\n", g_test);
+    std::exit(1);
+  }
+  Out o{dut->sat != 0, dut->detect != 0, dut->rise != 0, dut->loss != 0, dut->nbr_block != 0, dut->cnt_inc};
+  if (g_compare) {
+    check(o.sat == model.sat, "sat differs from model");
+    check(o.detect == model.detect, "detect differs from model");
+    check(o.rise == model.rise, "rise differs from model");
+    check(o.loss == model.loss, "loss differs from model");
+    check(o.nbr == model.nbr, "nbr_block differs from model");
+    check(o.inc == model.inc, "cnt_inc differs from model");
+  }
+  return o;
+}
+
+void reset() {
+  In idle;
+  apply(idle);
+  dut->rst_n = 0;
+  dut->clk = 0;
+  dut->eval();
+  dut->clk = 1;
+  dut->eval();
+  dut->clk = 0;
+  dut->rst_n = 1;
+  dut->eval();
+  model = Model();
+}
+
+std::mt19937 g_rng(2024);
+uint32_t rnd() { return g_rng(); }
+int rnd_range(int lo, int hi) { return lo + (int)(rnd() % (uint32_t)(hi - lo + 1)); }
+
+// DIRECTED: SATURATION MASK
+void test_sat_mask() {
+  for (uint32_t win : {1u, 8u, 32u, 255u}) {
+    for (int settle : {0, 1, 64, 300}) {
+      reset();
+      In x;
+      x.clip_win = win;
+      x.sat_thresh = 4;
+      x.clip[2] = 4;
+      for (int i = 0; i < 10; ++i) cycle(x);
+      check(dut->sat, "sat not set with clip count at threshold");
+      // Gain write at cycle g, settling for `settle` cycles after it.
+      x.gain_write = true;
+      x.settling = settle > 0;
+      Out o = cycle(x);
+      uint64_t g = g_cycle - 1;
+      x.gain_write = false;
+      for (int i = 1; i < settle; ++i) cycle(x);
+      x.settling = false;
+      uint64_t e = g + (settle > 0 ? settle : 1);  // first cycle without settling
+      uint64_t first_high = 0;
+      for (int i = 0; i < (int)win + 20; ++i) {
+        o = cycle(x);
+        uint64_t c = g_cycle - 1;  // this output shows the clip count of cycle c - 1 ... c - 2
+        if (o.sat && !first_high) first_high = c + 1;
+      }
+      // sat in cycle s shows the clip count of cycle s - 2.
+      uint64_t used = first_high - 2;
+      check(first_high != 0, "sat never returned after the settle");
+      check(used >= e + win + 1, "a clip window with pre-settle samples was used");
+      check(used == e + win + 2, "first clip count used after a settle is not settle end + win + 2");
+    }
+  }
+  // Inactive chains and chains above NUM_CHAINS never saturate.
+  reset();
+  In x;
+  x.chain_mask = 0x5;
+  x.clip[1] = 200;
+  x.clip[3] = 200;
+  for (int i = 0; i < 50; ++i) check(!cycle(x).sat, "inactive chain saturated");
+  x.clip[0] = 3;
+  for (int i = 0; i < 50; ++i) check(!cycle(x).sat, "below threshold saturated");
+  x.clip[0] = 4;
+  check(!cycle(x).sat, "sat earlier than 2 cycles");
+  check(cycle(x).sat, "sat not 2 cycles after the clip count");
+}
+
+// Present one short-window sample and return the outputs two cycles later.
+Out sample(In &x) {
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  return cycle(x);
+}
+
+void test_detect_rise_nbr() {
+  reset();
+  In x;
+  for (int i = 0; i < 5; ++i) cycle(x);
+  // Detect threshold, at and around.
+  x.p20 = x.det - 1;
+  check(!sample(x).detect, "detect below threshold");
+  x.p20 = x.det;
+  check(sample(x).detect, "detect at threshold");
+  x.p20 = x.det + 1;
+  check(sample(x).detect, "detect above threshold");
+  // Latency: the level changes exactly two cycles after short_valid.
+  x.p20 = x.det - 1;
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  check(dut->detect, "detect dropped after one cycle");
+  cycle(x);
+  check(!dut->detect, "detect not dropped after two cycles");
+  // Qualifiers.
+  x.p20 = x.det + 40;
+  x.short_full = false;
+  check(!sample(x).detect, "detect without a full window");
+  x.short_full = true;
+  x.settling = true;
+  check(!sample(x).detect, "detect while settling");
+  x.settling = false;
+  check(sample(x).detect, "detect after qualifiers");
+
+  // Neighbour block at 40 MHz, primary 1: subchannel 0 is the neighbour.
+  x.bw = 1;
+  x.primary = 1;
+  x.p20 = -300;
+  x.sub[0] = x.p20 + x.margin;
+  Out o = sample(x);
+  check(!o.nbr && o.detect, "neighbour equal to margin blocked");
+  x.sub[0] = x.p20 + x.margin + 1;
+  o = sample(x);
+  check(o.nbr && !o.detect && !o.rise, "neighbour above margin did not block");
+  x.sub[0] = -400;
+  x.sub[1] = 2047;  // the primary itself
+  x.sub[2] = 2047;  // outside a 40 MHz channel
+  o = sample(x);
+  check(!o.nbr && o.detect, "primary or out-of-channel subchannel blocked");
+  x.bw = 3;
+  o = sample(x);
+  check(o.nbr && !o.detect, "in-channel subchannel 2 at 160 MHz did not block");
+  x.sub[1] = x.sub[2] = -400;
+  x.bw = 0;
+  x.primary = 0;
+
+  // Relative rise, with extremes that would overflow 12 bits.
+  x.p20 = -300;
+  x.old = x.p20 - x.rise + 1;
+  check(!sample(x).rise, "rise below threshold");
+  x.old = x.p20 - x.rise;
+  check(sample(x).rise, "rise at threshold");
+  x.p20 = 2047;
+  x.old = -2048;
+  check(sample(x).rise, "rise of 4095 lost to overflow");
+  x.p20 = -2048;
+  x.old = 2047;
+  x.rise = -100;
+  check(!sample(x).rise, "fall of 4095 taken as a rise");
+  x.rise = 24;
+  // Signed margin: a negative margin blocks a neighbour weaker than the primary.
+  x.p20 = -300;
+  x.margin = -8;
+  x.bw = 1;
+  x.sub[1] = -305;
+  check(sample(x).nbr, "negative margin");
+  x.margin = 100;
+  x.bw = 0;
+  // Enable low clears the levels within a cycle.
+  x.p20 = 0;
+  check(sample(x).detect, "detect before disable");
+  x.enable = false;
+  check(!cycle(x).detect, "detect after disable");
+  x.enable = true;
+  check(sample(x).detect, "detect after enable");
+}
+
+void test_loss() {
+  for (uint32_t hold : {0u, 1u, 5u, 100u, 1280u}) {
+    reset();
+    In x;
+    x.hold = hold;
+    x.p20 = x.loss;
+    for (int i = 0; i < 3; ++i) sample(x);
+    check(!dut->loss, "loss at the threshold");
+    x.p20 = x.loss - 1;
+    x.short_valid = true;
+    cycle(x);
+    uint64_t t = g_cycle - 1;
+    x.short_valid = false;
+    uint64_t rise_at = 0;
+    for (uint32_t i = 0; i < hold + 40 && !rise_at; ++i) {
+      if (cycle(x).loss) rise_at = g_cycle;
+    }
+    // Outputs read after edge k belong to cycle k.
+    check(rise_at == t + 3 + hold, "loss rise at t + 3 + hold, hold " + std::to_string(hold));
+    x.p20 = x.loss;
+    x.short_valid = true;
+    cycle(x);
+    x.short_valid = false;
+    check(dut->loss, "loss dropped after one cycle");
+    check(!cycle(x).loss, "loss not dropped two cycles after a high sample");
+  }
+  // Settling and an unfilled window hold the count.
+  reset();
+  In x;
+  x.hold = 200;
+  x.p20 = x.loss - 20;
+  x.short_valid = true;
+  cycle(x);
+  uint64_t t = g_cycle - 1;
+  x.short_valid = false;
+  for (int i = 0; i < 50; ++i) cycle(x);
+  x.settling = true;
+  for (int i = 0; i < 30; ++i) check(!cycle(x).loss, "loss during a settle");
+  x.settling = false;
+  x.short_full = false;
+  for (int i = 0; i < 10; ++i) {
+    x.short_valid = (i == 3);
+    x.p20 = 0;  // a sample from an unfilled window is ignored
+    cycle(x);
+  }
+  x.short_valid = false;
+  x.short_full = true;
+  uint64_t rise_at = 0;
+  for (int i = 0; i < 400 && !rise_at; ++i)
+    if (cycle(x).loss) rise_at = g_cycle;
+  check(rise_at == t + 3 + 200 + 30 + 10, "loss hold count did not stop for settle and refill");
+}
+
+void test_random() {
+  reset();
+  In x;
+  int settle_left = 0;
+  uint32_t seen[5] = {0, 0, 0, 0, 0};
+  for (int c = 0; c < 400000; ++c) {
+    if (c % 5000 == 0) {
+      x.chain_mask = rnd() & 0xF;
+      x.bw = rnd() & 3;
+      x.primary = rnd() & 7;
+      x.sat_thresh = rnd_range(0, 12);
+      x.clip_win = rnd_range(1, 40);
+      x.det = rnd_range(-400, -300);
+      x.rise = rnd_range(-10, 40);
+      x.loss = rnd_range(-420, -330);
+      x.margin = rnd_range(-20, 120);
+      x.hold = rnd_range(0, 600);
+    }
+    x.enable = (rnd() % 4000) != 0 ? (x.enable || (rnd() % 50) == 0) : false;
+    x.clear = (rnd() % 3000) == 0;
+    for (int k = 0; k < 4; ++k) x.clip[k] = (uint32_t)rnd_range(0, (int)x.sat_thresh + 2);
+    x.gain_write = settle_left == 0 && (rnd() % 900) == 0;
+    if (x.gain_write) settle_left = rnd_range(0, 80);
+    x.settling = settle_left > 0 && !x.gain_write ? true : (x.gain_write && settle_left > 0);
+    if (settle_left > 0 && !x.gain_write) --settle_left;
+    x.short_valid = (c % 16) == 0;
+    if (x.short_valid) {
+      x.short_full = (rnd() % 20) != 0;
+      int base = rnd_range(-450, -250);
+      x.p20 = base;
+      x.old = base - rnd_range(-30, 60);
+      for (int k = 0; k < 8; ++k) x.sub[k] = base + rnd_range(-150, 130);
+      if ((rnd() % 50) == 0) x.p20 = (rnd() & 1) ? 2047 : -2048;
+    }
+    Out o = cycle(x);
+    for (int i = 0; i < 4; ++i) seen[i] += (o.inc >> i) & 1u;
+    seen[4] += o.nbr ? 1 : 0;
+  }
+  // The stimulus must reach every event, or the comparison proves little.
+  const char *names[5] = {"sat", "detect", "rise", "loss", "nbr_block"};
+  for (int i = 0; i < 5; ++i) check(seen[i] > 10, std::string("random stimulus rarely reached ") + names[i]);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string which = argc > 1 ? argv[1] : "all";
+  static std::string name = std::string("evt_") + which;
+  g_test = name.c_str();
+  dut = new Vgdf_evt;
+  bool all = which == "all";
+  if (all || which == "sat") test_sat_mask();
+  if (all || which == "detect") test_detect_rise_nbr();
+  if (all || which == "loss") test_loss();
+  if (all || which == "random") test_random();
+  dut->final();
+  delete dut;
+  if (g_errors) {
+    std::printf("FAIL %s: %d errors\n", g_test, g_errors);
+    return 1;
+  }
+  std::printf("PASS %s\n", g_test);
+  return 0;
+}
