@@ -16,6 +16,7 @@ module gdf_pwr_sva (
 );
 
   localparam int ShortLat = 27;
+  localparam int LongLat = 37;
 
   // INPUT SCHEDULE
   a_meas_spacing :
@@ -58,6 +59,8 @@ module gdf_pwr_sva (
   /* verilator lint_off TICKCOUNT */
   a_short_only :
   assert property (@(posedge clk) disable iff (!rst_n) short_valid |-> $past(meas_valid, ShortLat));
+  a_long_lat :
+  assert property (@(posedge clk) disable iff (!rst_n) long_valid |-> $past(meas_valid, LongLat));
   /* verilator lint_on TICKCOUNT */
   a_long_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) long_valid |=> !long_valid);
