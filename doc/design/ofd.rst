@@ -221,5 +221,51 @@ The measured figures are in the test section below.
 Verification
 ------------
 
-``make -f dv/unit/ofd/unit.mk ROOT=$PWD unit-ofd`` builds the testbench.
-Its tests are listed in ``dv/unit/ofd/tests.list``.
+``make -f dv/unit/ofd/unit.mk ROOT=$PWD unit-ofd`` builds a Verilator
+testbench (``dv/unit/ofd/tb_ofd.cpp``) with the bound checker. Its stimulus
+is synthesized in C++: the legacy STF from its frequency-domain definition,
+random QPSK OFDM symbols, Barker DBPSK, AWGN, a CFO up to 200 kHz and four
+chains with gains spread over 12 dB and random phases. The checks are the
+figures of the requirements, not a bit-exact model. Every test runs four
+chains at one sample per 16 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - result (``unit-ofd``)
+   * - ofd_detect_10db
+     - 300 STFs at 10 dB SNR after 24 to 80 noise samples
+     - 300 detected, latency 513 cycles from the first STF sample in every case (sample 31 plus 17)
+   * - ofd_detect_20db
+     - 100 STFs at 20 dB SNR
+     - 100 detected, 513 cycles
+   * - ofd_at_restart
+     - restart with the STF already on the air, random phase
+     - fails: median 657, maximum 1137 cycles against 530 (1.6 us plus pipeline), see below
+   * - ofd_at_restart_k1
+     - the same with ``PEAKS`` = 1
+     - 99 of 100 within 530 cycles, median 497
+   * - ofd_noise, ofd_noise_k1
+     - 3.2 million cycles of noise at 600 and then 20 LSB rms, restart after every detect
+     - 0 false detects with ``PEAKS`` = 2 and with 1
+   * - ofd_dsss_reject
+     - 100 DSSS bursts of 40 us at 10 dB SNR
+     - 0 detects
+   * - ofd_restart
+     - restart, clear and ``enable`` low on a running STF
+     - detect drops in the next cycle, re-detection 753 cycles after the first post-restart sample
+   * - ofd_gain_down, ofd_gain_up
+     - -12 and +9 dB fine write at STF sample 8 with a 64-cycle settle
+     - 50 of 50 detected inside the STF, 1025 cycles from the first STF sample
+   * - ofd_full_rate
+     - 25,000 samples with random restarts
+     - no assertion
+
+With the default ``PEAKS`` = 2 the template needs two peaks at the STF phase
+of the template, which come 16 samples apart. After a restart inside the STF
+the first aligned window ends anywhere from sample 15 to 30, so the detection
+falls between samples 31 and 46 (1.6 to 2.35 us). With ``PEAKS`` = 1 the
+plateau decides at sample 30 and the false-detect count in our noise run was
+still 0, so we propose 1 as the default.
