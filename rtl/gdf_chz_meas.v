@@ -42,9 +42,13 @@ module gdf_chz_meas (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ROTATION SELECTION
+  // Two bits per branch: up on even branches and down on odd ones, where the width allows.
   wire        meas_rot_b_on = (cfg_bw == GDF_BW_160);
   wire        meas_rot_c_on = (cfg_bw == GDF_BW_160) || (cfg_bw == GDF_BW_80);
   wire        meas_rot_d_on = (cfg_bw != GDF_BW_20);
+  wire [ 3:0] meas_rot_b = meas_rot_b_on ? {GDF_CHZ_ROT_DOWN, GDF_CHZ_ROT_UP} : 4'd0;
+  wire [ 7:0] meas_rot_c = meas_rot_c_on ? {2{GDF_CHZ_ROT_DOWN, GDF_CHZ_ROT_UP}} : 8'd0;
+  wire [15:0] meas_rot_d = meas_rot_d_on ? {4{GDF_CHZ_ROT_DOWN, GDF_CHZ_ROT_UP}} : 16'd0;
 
   // LEVEL A', 320 TO 160
   wire        meas_a_valid;
@@ -96,10 +100,10 @@ module gdf_chz_meas (
       wire [15:0] rot_q;
 
       gdf_chz_rot u_rot (
-          .shift(meas_rot_b_on ? ((g == 0) ? GDF_CHZ_ROT_UP : GDF_CHZ_ROT_DOWN) : GDF_CHZ_ROT_NONE),
+          .shift(meas_rot_b[2*g+:2]),
           .index(meas_ts_b[2:1]),
-          .in_i(meas_a_i),
-          .in_q(meas_a_q),
+          .in_i (meas_a_i),
+          .in_q (meas_a_q),
           .out_i(rot_i),
           .out_q(rot_q)
       );
@@ -132,10 +136,10 @@ module gdf_chz_meas (
       wire [15:0] rot_q;
 
       gdf_chz_rot u_rot (
-          .shift(meas_rot_c_on ? ((g % 2 == 0) ? GDF_CHZ_ROT_UP : GDF_CHZ_ROT_DOWN) : GDF_CHZ_ROT_NONE),
+          .shift(meas_rot_c[2*g+:2]),
           .index(meas_ts_c[3:2]),
-          .in_i(meas_b_i[16*(g/2)+:16]),
-          .in_q(meas_b_q[16*(g/2)+:16]),
+          .in_i (meas_b_i[16*(g/2)+:16]),
+          .in_q (meas_b_q[16*(g/2)+:16]),
           .out_i(rot_i),
           .out_q(rot_q)
       );
@@ -168,10 +172,10 @@ module gdf_chz_meas (
       wire [15:0] rot_q;
 
       gdf_chz_rot u_rot (
-          .shift(meas_rot_d_on ? ((g % 2 == 0) ? GDF_CHZ_ROT_UP : GDF_CHZ_ROT_DOWN) : GDF_CHZ_ROT_NONE),
+          .shift(meas_rot_d[2*g+:2]),
           .index(meas_ts_d[4:3]),
-          .in_i(meas_c_i[16*(g/2)+:16]),
-          .in_q(meas_c_q[16*(g/2)+:16]),
+          .in_i (meas_c_i[16*(g/2)+:16]),
+          .in_q (meas_c_q[16*(g/2)+:16]),
           .out_i(rot_i),
           .out_q(rot_q)
       );

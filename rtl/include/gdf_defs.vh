@@ -31,7 +31,7 @@ localparam integer GDF_CLIPCNT_W = 8;
 // ADC port to the conditioned sample out of gdf_adc
 localparam integer GDF_ADC_LAT = 2;
 // ADC port to the output of a measurement 20 MHz leg, at the centre tap
-localparam integer GDF_MEAS_LAT = 192;
+localparam integer GDF_MEAS_LAT = 253;
 // ADC port to the FIFO input of every data leg: the common latency L
 localparam integer GDF_DATA_LAT = 1216;
 

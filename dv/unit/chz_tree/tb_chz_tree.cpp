@@ -1,0 +1,396 @@
+// Tone, rejection and double-precision checks of the data and measurement trees.
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vtb_chz_tree_top.h"
+#include "verilated.h"
+
+typedef std::complex<double> cd;
+
+struct Stage {
+    int pairs = 0;
+    int gain = 1;
+    std::vector<double> side;
+};
+
+static std::map<std::string, Stage> g_stage;
+static std::map<std::string, int> g_lat;
+static int g_fail = 0;
+
+static void fail(const char *msg) {
+    std::printf("  FAIL %s\n", msg);
+    g_fail++;
+}
+
+static bool load_coefs(const char *path) {
+    std::ifstream in(path);
+    std::string line;
+    while (std::getline(in, line)) {
+        std::istringstream ss(line);
+        std::string name;
+        Stage s;
+        ss >> name >> s.pairs >> s.gain;
+        long v;
+        while (ss >> v) s.side.push_back(v / 131072.0);
+        if ((int)s.side.size() != s.pairs) return false;
+        g_stage[name] = s;
+    }
+    return g_stage.size() == 8;
+}
+
+// Reads the numeric stage latencies of gdf_chz_lat.vh.
+static bool load_lat(const char *path) {
+    std::ifstream in(path);
+    std::string line;
+    while (std::getline(in, line)) {
+        char name[64];
+        int value;
+        if (std::sscanf(line.c_str(), " localparam integer %63s = %d;", name, &value) == 2) g_lat[name] = value;
+    }
+    const char *need[] = {"GDF_CHZ_LAT_A",  "GDF_CHZ_LAT_B",  "GDF_CHZ_LAT_C",  "GDF_CHZ_LAT_D",
+                          "GDF_CHZ_LAT_MA", "GDF_CHZ_LAT_MB", "GDF_CHZ_LAT_MC", "GDF_CHZ_LAT_MD"};
+    for (const char *n : need)
+        if (!g_lat.count(n)) return false;
+    return true;
+}
+
+// DOUBLE-PRECISION MODEL
+// x[n] sits at timestamp n*step, y[m] at timestamp 2*m*step.
+static std::vector<cd> halfband(const std::vector<cd> &x, const Stage &s) {
+    size_t outs = x.size() / 2;
+    std::vector<cd> y(outs);
+    auto at = [&](long n) { return (n >= 0 && n < (long)x.size()) ? x[n] : cd(0, 0); };
+    for (size_t m = 0; m < outs; m++) {
+        long c = 2 * (long)m;
+        cd acc = 0.5 * at(c);
+        for (int i = 0; i < s.pairs; i++) acc += s.side[i] * (at(c - 2 * i - 1) + at(c + 2 * i + 1));
+        y[m] = acc * (double)s.gain;
+    }
+    return y;
+}
+
+// Multiplies sample n by j^(turn*n): a shift by turn quarters of the rate.
+static std::vector<cd> rotate(const std::vector<cd> &x, int turn) {
+    std::vector<cd> y(x.size());
+    const cd j(0, 1);
+    for (size_t n = 0; n < x.size(); n++) {
+        int r = (int)(((long)turn * (long)n) % 4 + 4) % 4;
+        cd f = (r == 0) ? cd(1, 0) : (r == 1) ? j : (r == 2) ? cd(-1, 0) : -j;
+        y[n] = x[n] * f;
+    }
+    return y;
+}
+
+struct Legs {
+    std::vector<cd> w160, p80, p40, p20, s20;
+    std::vector<cd> meas[8];
+};
+
+static int centre_mhz(int bw, int k) { return -bw / 2 + 10 + 20 * k; }
+
+static void model(const std::vector<cd> &x, int bw, int p, Legs &out) {
+    int tb = (bw == 160) ? ((p < 4) ? 1 : -1) : 0;
+    int tc = (bw >= 80) ? (((p >> 1) & 1) ? -1 : 1) : 0;
+    int td = (bw >= 40) ? ((p & 1) ? -1 : 1) : 0;
+    out.w160 = halfband(x, g_stage["A"]);
+    out.p80 = halfband(rotate(out.w160, tb), g_stage["B"]);
+    out.p40 = halfband(rotate(out.p80, tc), g_stage["C"]);
+    out.p20 = halfband(rotate(out.p40, td), g_stage["D"]);
+    out.s20 = halfband(rotate(out.p40, -td), g_stage["D"]);
+    std::vector<cd> a = halfband(x, g_stage["MA"]);
+    for (int k = 0; k < 8; k++) {
+        int mb = (bw == 160) ? ((k < 4) ? 1 : -1) : 0;
+        int mc = (bw >= 80) ? (((k >> 1) & 1) ? -1 : 1) : 0;
+        int md = (bw >= 40) ? ((k & 1) ? -1 : 1) : 0;
+        std::vector<cd> b = halfband(rotate(a, mb), g_stage["MB"]);
+        std::vector<cd> c = halfband(rotate(b, mc), g_stage["MC"]);
+        out.meas[k] = halfband(rotate(c, md), g_stage["MD"]);
+    }
+}
+
+// RTL RUN
+struct Capture {
+    std::map<long, cd> w160, p80, p40, p20, s20;
+    std::map<long, cd> meas[8];
+};
+
+static double s16(uint32_t v) { return (double)(int16_t)(v & 0xffff); }
+
+static bool spacing_ok(const char *name, std::vector<long> &cycles, int spacing) {
+    for (size_t i = 1; i < cycles.size(); i++)
+        if (cycles[i] - cycles[i - 1] != spacing) {
+            char msg[128];
+            std::snprintf(msg, sizeof msg, "%s strobe spacing %ld, expected %d", name, cycles[i] - cycles[i - 1],
+                          spacing);
+            fail(msg);
+            return false;
+        }
+    return true;
+}
+
+static void run_rtl(const std::vector<cd> &x, int bw, int p, Capture &cap) {
+    auto top = std::make_unique<Vtb_chz_tree_top>();
+    const int lat_w160 = g_lat["GDF_CHZ_LAT_A"];
+    const int lat_p80 = lat_w160 + g_lat["GDF_CHZ_LAT_B"];
+    const int lat_p40 = lat_p80 + g_lat["GDF_CHZ_LAT_C"];
+    const int lat_p20 = lat_p40 + g_lat["GDF_CHZ_LAT_D"];
+    const int lat_meas = g_lat["GDF_CHZ_LAT_MA"] + g_lat["GDF_CHZ_LAT_MB"] + g_lat["GDF_CHZ_LAT_MC"] +
+                         g_lat["GDF_CHZ_LAT_MD"];
+    const int adc_lat = 2;
+    top->cfg_bw = (bw == 20) ? 0 : (bw == 40) ? 1 : (bw == 80) ? 2 : 3;
+    top->cfg_primary = p;
+    top->clear = 0;
+    top->in_i = 0;
+    top->in_q = 0;
+    top->rst_n = 0;
+    top->clk = 0;
+    top->eval();
+    for (int i = 0; i < 3; i++) {
+        top->clk = 1;
+        top->eval();
+        top->clk = 0;
+        top->eval();
+    }
+    top->rst_n = 1;
+    top->eval();
+
+    std::vector<long> cyc_w160, cyc_p80, cyc_p40, cyc_p20, cyc_meas;
+    const long cycles = (long)x.size() + adc_lat;
+    // Watchdog: the loop is bounded by the stimulus length.
+    for (long c = 0; c < cycles; c++) {
+        long ts_in = c - adc_lat;
+        cd v = (ts_in >= 0) ? x[ts_in] : cd(0, 0);
+        top->in_i = (uint16_t)(int)v.real() & 0xfff;
+        top->in_q = (uint16_t)(int)v.imag() & 0xfff;
+        top->eval();
+        auto grab = [&](std::map<long, cd> &m, std::vector<long> *cyc, int lat, int spacing, double re, double im,
+                        const char *name) {
+            long ts = c - adc_lat - lat;
+            if (cyc) cyc->push_back(c);
+            if (((ts % spacing) + spacing) % spacing != 0) {
+                char msg[128];
+                std::snprintf(msg, sizeof msg, "%s beat at timestamp %ld, not a multiple of %d", name, ts, spacing);
+                fail(msg);
+            }
+            m[ts] = cd(re, im);
+        };
+        if (top->w160_valid)
+            grab(cap.w160, &cyc_w160, lat_w160, 2, s16(top->w160_i), s16(top->w160_q), "w160");
+        if (top->p80_valid) grab(cap.p80, &cyc_p80, lat_p80, 4, s16(top->p80_i), s16(top->p80_q), "p80");
+        if (top->p40_valid) grab(cap.p40, &cyc_p40, lat_p40, 8, s16(top->p40_i), s16(top->p40_q), "p40");
+        if (top->p20_valid) {
+            grab(cap.p20, &cyc_p20, lat_p20, 16, s16(top->p20_i), s16(top->p20_q), "p20");
+            grab(cap.s20, nullptr, lat_p20, 16, s16(top->s20_i), s16(top->s20_q), "s20");
+        }
+        if (top->meas_valid) {
+            cyc_meas.push_back(c);
+            for (int k = 0; k < 8; k++)
+                grab(cap.meas[k], nullptr, lat_meas, 16, s16(top->meas_i[k / 2] >> (16 * (k % 2))),
+                     s16(top->meas_q[k / 2] >> (16 * (k % 2))), "meas");
+        }
+        top->clk = 1;
+        top->eval();
+        top->clk = 0;
+        top->eval();
+    }
+    top->final();
+    spacing_ok("w160", cyc_w160, 2);
+    spacing_ok("p80", cyc_p80, 4);
+    spacing_ok("p40", cyc_p40, 8);
+    spacing_ok("p20", cyc_p20, 16);
+    spacing_ok("meas", cyc_meas, 16);
+    if (cyc_p20.empty() || cyc_meas.empty()) fail("no p20 or measurement beats");
+}
+
+// CHECKS
+// Error of the RTL against the model on the last `window` samples of a leg, in dB
+// against a full-scale tone of that leg.
+static double error_dbfs(const std::map<long, cd> &rtl, const std::vector<cd> &ref, int step, int gain,
+                         long ts_end, int window) {
+    double err = 0.0;
+    int n = 0;
+    for (int i = 0; i < window; i++) {
+        long ts = ts_end - (long)(window - i) * step;
+        long idx = ts / step;
+        auto it = rtl.find(ts);
+        if (it == rtl.end() || idx < 0 || idx >= (long)ref.size()) return 1e9;
+        err += std::norm(it->second - ref[idx]);
+        n++;
+    }
+    double full = 2047.0 * gain;
+    return 10.0 * std::log10(err / n / (full * full) + 1e-30);
+}
+
+// Amplitude of the tone at `f_mhz` (output frequency) and rms of the rest.
+static void tone_fit(const std::map<long, cd> &rtl, int step, double f_mhz, long ts_end, int window, double &amp,
+                     double &rms) {
+    cd acc = 0;
+    double pow_sum = 0;
+    for (int i = 0; i < window; i++) {
+        long ts = ts_end - (long)(window - i) * step;
+        auto it = rtl.find(ts);
+        cd v = (it == rtl.end()) ? cd(0, 0) : it->second;
+        double ph = -2.0 * M_PI * f_mhz * 1e6 * ts / 320e6;
+        acc += v * cd(std::cos(ph), std::sin(ph));
+        pow_sum += std::norm(v);
+    }
+    amp = std::abs(acc) / window;
+    rms = std::sqrt(pow_sum / window);
+}
+
+static std::vector<cd> tone(long n, double f_mhz, double a) {
+    std::vector<cd> x(n);
+    for (long t = 0; t < n; t++) {
+        double ph = 2.0 * M_PI * f_mhz * 1e6 * t / 320e6;
+        x[t] = cd(std::round(a * std::cos(ph)), std::round(a * std::sin(ph)));
+    }
+    return x;
+}
+
+static const long N_SAMPLES = 6144;
+static const int WINDOW = 128;
+
+static void compare_all(const Capture &cap, const Legs &ref, double &worst) {
+    long end = N_SAMPLES - 2048;  // far from the end of the stimulus
+    end -= end % 16;
+    double e[6] = {error_dbfs(cap.w160, ref.w160, 2, 1, end, WINDOW * 4),
+                   error_dbfs(cap.p80, ref.p80, 4, 2, end, WINDOW * 2),
+                   error_dbfs(cap.p40, ref.p40, 8, 4, end, WINDOW),
+                   error_dbfs(cap.p20, ref.p20, 16, 8, end, WINDOW / 2),
+                   error_dbfs(cap.s20, ref.s20, 16, 8, end, WINDOW / 2), -1e9};
+    for (int k = 0; k < 8; k++) e[5] = std::max(e[5], error_dbfs(cap.meas[k], ref.meas[k], 16, 8, end, WINDOW / 2));
+    for (double v : e) worst = std::max(worst, v);
+}
+
+int main(int argc, char **argv) {
+    Verilated::commandArgs(argc, argv);
+    if (argc < 3 || !load_coefs(argv[1]) || !load_lat(argv[2])) {
+        std::printf("FAIL chz_tree: cannot read coefficient table or latency include\n");
+        return 1;
+    }
+    std::string only = (argc > 3) ? argv[3] : "";
+    double worst_err = -1e9, worst_rej_data = 1e9, worst_rej_meas = 1e9, worst_gain_data = 0, worst_gain_meas = 0;
+    const int widths[4] = {20, 40, 80, 160};
+    std::mt19937 rng(12345);
+
+    for (int bw : widths) {
+        for (int p = 0; p < bw / 20; p++) {
+            int cp = centre_mhz(bw, p);
+            char msg[256];
+
+            // In-band tone: the primary legs carry it at their gain, neighbouring measurement legs reject it.
+            double f0 = cp + 2.5;
+            std::vector<cd> x = tone(N_SAMPLES, f0, 1000.0);
+            Capture cap;
+            Legs ref;
+            run_rtl(x, bw, p, cap);
+            model(x, bw, p, ref);
+            compare_all(cap, ref, worst_err);
+            long end = N_SAMPLES - 2048;
+            end -= end % 16;
+            struct {
+                const std::map<long, cd> *leg;
+                int step, gain;
+                double f_out;
+                const char *name;
+            } legs[4] = {{&cap.w160, 2, 1, f0, "w160"},
+                         {&cap.p80, 4, 2, f0 - ((bw == 160) ? ((p < 4) ? -40 : 40) : 0), "p80"},
+                         {&cap.p40, 8, 4, 0, "p40"},
+                         {&cap.p20, 16, 8, 2.5, "p20"}};
+            int c80 = (bw == 160) ? ((p < 4) ? -40 : 40) : 0;
+            int c40 = (bw >= 80) ? c80 + ((((p >> 1) & 1) == 0) ? -20 : 20) : 0;
+            legs[2].f_out = f0 - c40;
+            for (auto &l : legs) {
+                double amp, rms;
+                tone_fit(*l.leg, l.step, l.f_out, end, WINDOW, amp, rms);
+                double dev = 20.0 * std::log10(amp / (1000.0 * l.gain));
+                worst_gain_data = std::max(worst_gain_data, std::fabs(dev));
+                if (std::fabs(dev) > 0.2) {
+                    std::snprintf(msg, sizeof msg, "W=%d p=%d %s tone gain %.3f dB off", bw, p, l.name, dev);
+                    fail(msg);
+                }
+            }
+            for (int k = 0; k < bw / 20; k++) {
+                double amp, rms;
+                tone_fit(cap.meas[k], 16, 2.5, end, WINDOW / 2, amp, rms);
+                if (k == p) {
+                    double dev = 20.0 * std::log10(amp / 8000.0);
+                    worst_gain_meas = std::max(worst_gain_meas, std::fabs(dev));
+                    if (std::fabs(dev) > 1.0) {
+                        std::snprintf(msg, sizeof msg, "W=%d leg %d tone gain %.3f dB off", bw, k, dev);
+                        fail(msg);
+                    }
+                } else if (k == p - 1 || k == p + 1) {
+                    double rej = 20.0 * std::log10(8000.0 / std::max(rms, 1e-3));
+                    worst_rej_meas = std::min(worst_rej_meas, rej);
+                    if (rej < 35.0) {
+                        std::snprintf(msg, sizeof msg, "W=%d leg %d rejects the tone of leg %d by %.2f dB", bw, k,
+                                      p, rej);
+                        fail(msg);
+                    }
+                }
+            }
+            if (bw >= 40) {
+                int cs = cp + (((p & 1) == 0) ? 20 : -20);
+                std::vector<cd> xs = tone(N_SAMPLES, cs + 2.5, 1000.0);
+                Capture caps;
+                run_rtl(xs, bw, p, caps);
+                double amp, rms;
+                tone_fit(caps.s20, 16, 2.5, end, WINDOW / 2, amp, rms);
+                double dev = 20.0 * std::log10(amp / 8000.0);
+                worst_gain_data = std::max(worst_gain_data, std::fabs(dev));
+                if (std::fabs(dev) > 0.2) {
+                    std::snprintf(msg, sizeof msg, "W=%d p=%d s20 tone gain %.3f dB off", bw, p, dev);
+                    fail(msg);
+                }
+            }
+
+            // Neighbour tone: the primary 20 leg rejects a tone 20 MHz away.
+            int side = (cp + 20 < 150) ? 20 : -20;
+            std::vector<cd> xn = tone(N_SAMPLES, cp + side + 2.5, 1000.0);
+            Capture capn;
+            run_rtl(xn, bw, p, capn);
+            double amp, rms;
+            tone_fit(capn.p20, 16, 2.5, end, WINDOW / 2, amp, rms);
+            double rej = 20.0 * std::log10(8000.0 / std::max(rms, 1e-3));
+            worst_rej_data = std::min(worst_rej_data, rej);
+            if (rej < 45.0) {
+                std::snprintf(msg, sizeof msg, "W=%d p=%d p20 rejects a neighbour by %.2f dB", bw, p, rej);
+                fail(msg);
+            }
+            std::printf("W=%3d p=%d  done, failures so far %d\n", bw, p, g_fail);
+        }
+
+        // Random full-scale-ish input against the model.
+        std::vector<cd> xr(N_SAMPLES);
+        std::uniform_int_distribution<int> u(-1500, 1500);
+        for (auto &v : xr) v = cd(u(rng), u(rng));
+        Capture cap;
+        Legs ref;
+        run_rtl(xr, bw, bw / 20 - 1, cap);
+        model(xr, bw, bw / 20 - 1, ref);
+        compare_all(cap, ref, worst_err);
+    }
+
+    std::printf("worst error against the double-precision model %.1f dBFS\n", worst_err);
+    std::printf("worst data tone gain error %.3f dB, measurement %.3f dB\n", worst_gain_data, worst_gain_meas);
+    std::printf("worst p20 neighbour rejection %.2f dB, measurement leg neighbour rejection %.2f dB\n",
+                worst_rej_data, worst_rej_meas);
+    if (worst_err > -60.0) fail("error against the double-precision model above -60 dBFS");
+    if (g_fail) {
+        std::printf("FAIL chz_tree: %d check(s) failed\n", g_fail);
+        return 1;
+    }
+    std::printf("PASS chz_tree\n");
+    return 0;
+}
