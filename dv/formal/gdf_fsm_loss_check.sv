@@ -1,0 +1,64 @@
+// Formal checker of the loss bound, bound into the state machine.
+module gdf_fsm_loss_check (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        enable,
+    input wire [ 3:0] state,
+    input wire        evt_loss,
+    input wire        rx_open,
+    input wire [16:0] holdoff,
+    input wire [15:0] cfg_decode_max
+);
+  // The shared include holds constants that this checker does not use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gdf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [17:0] BOUND_MAX = 18'd6400 + GDF_DATA_LAT[17:0] + 18'd65535 + 18'd3;
+  wire [17:0] load = 18'd6400 + GDF_DATA_LAT[17:0] + {2'b00, cfg_decode_max};
+  wire post_detect = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
+      (state == GDF_ST_CLASSIFY) || (state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD) ||
+      (state == GDF_ST_DSSS_SFD) || (state == GDF_ST_DSSS_HDR) || (state == GDF_ST_RIFS);
+  wire deferred = (state == GDF_ST_OFDM_SIG) && !rx_open && (holdoff != 17'd0);
+  wire short_state = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
+      (state == GDF_ST_CLASSIFY) || (state == GDF_ST_DSSS_SFD) || (state == GDF_ST_DSSS_HDR);
+
+  reg [17:0] loss_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loss_run_q <= 18'd0;
+    else if (evt_loss && post_detect && (loss_run_q != 18'h3FFFF)) loss_run_q <= loss_run_q + 18'd1;
+    else if (!(evt_loss && post_detect)) loss_run_q <= 18'd0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // proven target
+      p_loss_bound : assert (loss_run_q <= BOUND_MAX);
+      p_loss_bound_cfg : assert (loss_run_q <= load + 18'd3);
+      // helper invariants, proven with the target
+      h_holdoff : assert ({1'b0, holdoff} <= load);
+      h_deferred : assert (!deferred || (loss_run_q + {1'b0, holdoff} <= load));
+      h_short : assert (!short_state || (loss_run_q <= 18'd1));
+      h_sig :
+      assert (!((state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD)) || (loss_run_q <= load + 18'd1));
+      h_rifs : assert (!(state == GDF_ST_RIFS) || (loss_run_q <= load + 18'd2));
+      h_idle : assert (post_detect || (loss_run_q <= load + 18'd3));
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, enable};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
+
+bind gdf_fsm gdf_fsm_loss_check u_loss_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .state         (fsm_state_q),
+    .evt_loss      (evt_loss),
+    .rx_open       (fsm_rx_open_q),
+    .holdoff       (fsm_holdoff_q),
+    .cfg_decode_max(cfg_decode_max)
+);
