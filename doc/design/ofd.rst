@@ -47,7 +47,11 @@ take that whole interval. A chain is *tainted* in cycle *t* when ``settling``
 was high, or its ``rho`` field differed from its value one cycle earlier, in
 any cycle of [*t* - 384, *t*] (384 = 2 ``GDF_MEAS_LAT``). A per-chain 9-bit down
 counter loaded with 384 does this. A rho change is included so that a strobe
-with a settle count of 0 is still masked.
+with a settle count of 0 is still masked. The counter runs every cycle and is
+cleared only by reset, so a restart does not shorten the mask. The previous
+rho is 0 after reset, so a non-zero rho masks the first 384 cycles. The
+384-cycle span is a bound, not the measured span of the measurement filters,
+and can be narrowed once those are fixed.
 
 **Clean run.** *run*\ :sub:`c` counts the consecutive untainted samples since
 the restart, saturating at 127. A tainted sample sets it to 0, and so does a
