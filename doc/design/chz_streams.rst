@@ -138,8 +138,8 @@ value in cycle *ts* unless a relock overrides it (below). The gain is
      - 55011, 56617, 58271, 59972, 61723, 63526
 
 Theta 0 is a gain of exactly 1. Each 24 steps of *t* double the gain, so one
-octave is 6.02 dB instead of 6.00 dB, and the gain of index *t* is 0.0206 dB
-x floor(*t* / 24) above 10^(*t* / 80). The table is in
+octave is 6.02 dB instead of 6.00 dB, and the gain of index *t* differs from
+10^(*t* / 80) by 0.0206 dB x floor(*t* / 24). The table is in
 ``rtl/include/gdf_chz_theta_tab.vh``, written by ``scripts/gen_chz_theta.py``.
 
 Each rail *x* (16-bit signed) of the leg sample becomes
@@ -259,7 +259,7 @@ admitted beat to the FIFO in cycle ``TS`` + L - 1. The FIFO is full after the
 pop when it holds 16 beats and ``tvalid`` and ``tready`` are not both high in
 that cycle. In that case the beat is dropped:
 
-- ``ovf_inc`` of the stream is high for that cycle;
+- ``ovf_inc`` of the stream is high in the next cycle, once per dropped beat;
 - a GAP flag is set;
 - its ``START``, ``RELOCK``, ``ABORT``, ``tlast``, ``OFDM_EN`` and ``DSSS_EN`` are
   ORed into a pending set.
@@ -280,8 +280,63 @@ Stream idle
 -----------
 
 ``streams_idle`` is high when the event queue is empty, no reception is open at
-the cursor, and no applied close is still waiting in a window or in the tag
-register for its beat. It is computed from registers. After a close is pushed in
-cycle *c* with time *t1* <= *c*, it therefore rises in cycle *t1* + L + *b*
-at the latest, where *b* is the beat spacing of ``p20`` (16). A ``tlast`` that was
-dropped and waits in a pending set does not hold it low.
+the cursor, no applied close is still waiting in a window or in the tag
+register for its beat, and neither ``rx_lock`` nor ``rx_close`` is high in the
+same cycle. Apart from those two inputs it is computed from registers. When a
+close with time *t1* is the last event and is pushed before cycle *t1* + L - 2,
+``streams_idle`` rises by cycle *t1* + L + 15, the cycle the ``p20`` ``tlast``
+beat is offered. We let a ``tlast`` that was dropped and waits in a pending set
+not hold it low, because a stream stalled for good would otherwise block every
+configuration swap. Its samples were taken under the old configuration anyway.
+
+Limits
+------
+
+These follow from the rules above and are checked by the bound checker where
+noted:
+
+- the event queue holds four entries, and a push into a full queue is lost
+  (``a_queue_never_lost``);
+- a relock pulse replaces a relock window that is still open;
+- entries whose times are not in increasing order are applied one cursor step
+  apart, in queue order;
+- the chain mask is taken when a beat is written, not at its timestamp;
+- the tree latencies must leave every delay at least 2 cycles
+  (``a_delay_budget``), and the strobes of all chains must match
+  (``a_lockstep``), which the shared delay-line control relies on.
+
+Unit tests
+----------
+
+``make -f dv/unit/chz_streams/unit.mk unit-chz_streams`` builds ``gdf_chz``
+with the trees and the bound checkers and runs six tests. The expected values
+come from the interface rules and the formulas above, computed in the
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``chz_streams_timing``
+     - first beat after ``enable`` rises, ``TS`` spacing and multiples, every beat
+       offered in cycle ``TS`` + L, an ADC impulse peaking at its own timestamp
+       on every stream, a masked lane reading zero
+   * - ``chz_streams_tags``
+     - ``START``, ``tlast``, ``ABORT``, ``RELOCK``, enable bits and ``RX_NUM`` on every
+       beat of all five streams over five receptions (two in flight at once,
+       a close before and after its push, a late relock and a relock after its
+       pulse), ``ofdm_en`` and ``dsss_en`` in every cycle, and ``streams_idle``
+       never high before a ``tlast`` is offered
+   * - ``chz_streams_backpressure``
+     - random ``tready`` with the FIFOs forced full at a ``START`` beat and at a
+       ``tlast`` beat: ``GAP``, tags of dropped beats on the next beat, one
+       ``ovf_inc`` per missing beat
+   * - ``chz_streams_enable``
+     - the beats delivered around an ``enable`` fall and rise, with the abort
+       ``tlast`` at the fall
+   * - ``chz_streams_theta``
+     - theta steps, saturation and the zero region, and both relock windows,
+       sample by sample against a second instance held at unit gain
+   * - ``chz_streams_wrap``
+     - the tags test with the timestamp wrapping in the middle

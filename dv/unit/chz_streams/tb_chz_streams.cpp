@@ -51,6 +51,10 @@ struct Relock {
   int64_t cycle, r;
 };
 
+// Timestamp of the first cycle after reset, a multiple of 32 to keep the tree phases.
+uint32_t ts_offset = 0;
+constexpr uint32_t kTsMask = 0xffffff;
+
 int failures = 0;
 std::string first_failure;
 
@@ -127,7 +131,7 @@ struct Dut {
       std::printf("FAIL watchdog at cycle %lld\n", (long long)cycle);
       std::exit(1);
     }
-    m->ts_now = static_cast<uint32_t>(cycle) & 0xffffff;
+    m->ts_now = (static_cast<uint32_t>(cycle) + ts_offset) & kTsMask;
     m->clk = 0;
     m->eval();
     idle = m->streams_idle;
@@ -141,7 +145,7 @@ struct Dut {
         Beat b;
         b.cycle = offer_start[s];
         b.tuser = *tuser(s);
-        b.ts = static_cast<uint32_t>(b.tuser & 0xffffff);
+        b.ts = (static_cast<uint32_t>(b.tuser) - ts_offset) & kTsMask;
         b.last = *tlast(s);
         const uint32_t* d = tdata(s);
         for (int n = 0; n < kChains; ++n) {
@@ -201,19 +205,19 @@ void drive_events(Dut& d, const std::vector<Reception>& rx, const std::vector<Re
     if (d.cycle == r.lock_cycle) {
       d.m->rx_lock = 1;
       d.m->rx_lock_kind = r.kind;
-      d.m->rx_lock_ts = static_cast<uint32_t>(r.t0);
+      d.m->rx_lock_ts = (static_cast<uint32_t>(r.t0) + ts_offset) & kTsMask;
       d.m->rx_lock_num = r.num;
     }
     if (d.cycle == r.close_cycle) {
       d.m->rx_close = 1;
       d.m->rx_close_abort = r.abort;
-      d.m->rx_close_ts = static_cast<uint32_t>(r.t1);
+      d.m->rx_close_ts = (static_cast<uint32_t>(r.t1) + ts_offset) & kTsMask;
     }
   }
   for (const auto& x : rl) {
     if (d.cycle == x.cycle) {
       d.m->relock_valid = 1;
-      d.m->relock_ts = static_cast<uint32_t>(x.r);
+      d.m->relock_ts = (static_cast<uint32_t>(x.r) + ts_offset) & kTsMask;
     }
   }
 }
@@ -540,6 +544,11 @@ int main(int argc, char** argv) {
   if (name == "backpressure") fn = test_backpressure;
   if (name == "enable") fn = test_enable;
   if (name == "theta") fn = test_theta;
+  if (name == "wrap") {
+    // The timestamp wraps in the middle of the tag schedule.
+    ts_offset = (1u << 24) - 8000;
+    fn = test_tags;
+  }
   if (!fn) {
     std::printf("FAIL %s: unknown test\n", test.c_str());
     return 1;
