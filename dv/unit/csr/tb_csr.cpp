@@ -289,6 +289,9 @@ void status_inputs_idle() {
 
 // Reset is released between edges, so the next cycle is the first cycle after reset.
 void do_reset(int cycles) {
+  // Reset is asserted with a falling edge, as the asynchronous reset expects.
+  dut->rst_n = 1;
+  eval_low();
   dut->rst_n = 0;
   eval_low();
   for (int i = 0; i < cycles; ++i) tick();

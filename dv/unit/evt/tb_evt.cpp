@@ -179,6 +179,10 @@ Out cycle(const In &x) {
 void reset() {
   In idle;
   apply(idle);
+  // Reset is asserted with a falling edge, as the asynchronous reset expects.
+  dut->rst_n = 1;
+  dut->clk = 0;
+  dut->eval();
   dut->rst_n = 0;
   dut->clk = 0;
   dut->eval();
