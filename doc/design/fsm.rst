@@ -1,0 +1,203 @@
+Receive state machine (gdf_fsm)
+===============================
+
+The state machine follows the flow of "Digital RF front end compatible with
+various WiFi protocols", section 1.3, with the IGNORE state, the stream-open and
+rx-open bits and the digital relock of this design. State codes are
+``GDF_ST_*`` in ``gdf_defs.vh``.
+
+Timing conventions
+------------------
+
+Every output is registered. A decision taken in cycle *c* from the inputs of
+cycle *c* changes the state at the end of *c*, and its pulses (``cmd_*``,
+``corr_restart``, ``rx_lock``, ``rx_close``, ``rx_start``, ``rx_end``,
+``cnt_inc``) are high in cycle *c* + 1, the first cycle of the new state.
+``swap`` is the only combinational output: it is high in the cycle the swap
+condition holds, and that cycle is the decision.
+
+A timer loaded on entry to a state holds the value T in the first cycle of the
+state and counts down to 0, so it expires in the decision of cycle entry + T.
+``ts_now`` times are compared as signed 24-bit differences, never for equality.
+
+Stream-open and rx-open bits
+----------------------------
+
+The stream-open bit is set by ``rx_lock`` and cleared by ``rx_close``, which
+is sent exactly once for each ``rx_lock``. ``rx_lock_ts`` is the timestamp of
+the ``rx_lock`` cycle, ``rx_lock_num`` = ``rx_num`` = previous number + 1
+(modulo 16), and PD busy is set with it. The rx-open bit is set by
+``rx_start`` and cleared by ``rx_end``. Every exit from a reception with the
+stream-open bit set sends ``rx_close``, with ``rx_close_abort`` = 0 and
+``rx_close_ts`` = reported PPDU end for a normal end, else ``rx_close_abort`` =
+1 and ``rx_close_ts`` = ``ts_now`` of the decision cycle. Every exit with the
+rx-open bit set sends ``rx_end`` with a reason. PD busy is cleared on every
+close and every entry to INIT or IGNORE.
+
+``cmd_hold`` is high in OFDM_SIG, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and IGNORE
+while ``enable`` is high, so no gain write can happen in a lock window.
+
+States
+------
+
+Global rules come first in every state: ``enable`` low goes to INIT (abort
+with reason DISABLE), then the swap. The swap is taken in LISTEN or IGNORE
+when ``commit_pending``, ``streams_idle`` and the stream-open bit is clear. It
+goes to INIT. The flush counter is loaded with ``cfg_flush`` at a swap and in
+the first cycle with ``enable`` high after it was low (or after reset).
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - behaviour, in priority order
+   * - INIT
+     - with ``enable`` high: go to SETTLE, ``cmd_init`` in its first cycle
+   * - SETTLE
+     - LISTEN with ``corr_restart`` once a ``gcl_settle_done`` has been seen after the first cycle and the flush counter is 0
+   * - LISTEN
+     - ``evt_sat``: COARSE (see below). ``evt_detect`` or ``evt_rise``: FINE, count mode. Both load the watchdog with ``cfg_wdog``
+   * - COARSE
+     - loss: INIT. Watchdog 0: IGNORE, WATCHDOG. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
+   * - FINE
+     - loss: INIT. Watchdog: IGNORE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` once 16 ``short_valid`` pulses have been counted since entry and ``short_full`` is high. Full mode: ``cmd_fine`` when ``short_full``
+   * - CLASSIFY
+     - as FINE, with the lock rules on ``gcl_settled``
+   * - OFDM_SIG
+     - see below, SIG timer ``cfg_sig_to`` from the lock cycle
+   * - RX_HOLD
+     - reported end reached: normal end. Loss: INIT, reason LOSS. Relock reports while the relock is pending
+   * - DSSS_SFD
+     - loss: INIT. Timer ``cfg_sfd_to`` from lock: TIMEOUT, IGNORE. SFD report: ok goes to DSSS_HDR, not ok is SIG_FAIL and IGNORE
+   * - DSSS_HDR
+     - loss: INIT. Timer ``cfg_hdr_to`` from entry: TIMEOUT, IGNORE. Header ok: ``rx_start``, DSSS, end stored, RX_HOLD. Not ok: SIG_FAIL, IGNORE
+   * - RIFS
+     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). After 28 samples without a match: INIT
+   * - IGNORE
+     - loss: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of ``evt_rise``: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
+
+Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. When the step is
+already 3, it instead counts SAT_STEP3 and goes to FINE, in full mode after a
+coarse step and in count mode from LISTEN or IGNORE. The watchdog runs once
+from LISTEN, IGNORE or RIFS through COARSE, FINE and CLASSIFY, and is not
+reloaded inside that phase. The count-mode wait of 16 samples (the default
+short window) lets the window after a detect hold only packet samples.
+
+Lock rules, with ``gcl_settled`` high: ``ofd_detect`` locks OFDM (OFDM_SIG,
+kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
+DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,
+and in 2.4 GHz with ``cfg_dsss_en`` clear it goes to IGNORE without a count.
+FINE without a detector goes to CLASSIFY. The ``p20_dbm`` of the lock cycle
+is stored for RIFS.
+
+OFDM_SIG
+--------
+
+Priority: reported end reached (rx-open only) gives a normal end. Then loss
+(see hold-off), the SIG timer (TIMEOUT, IGNORE), and reports.
+
+The first report must be an L-SIG or an HT-SIG with format HT-GF:
+
+- ok = 0: SIG_FAIL, close abort, IGNORE.
+- HT-SIG (HT-GF): ``rx_start``, HT, end stored, RX_HOLD (no relock).
+- L-SIG with format HT-MF, VHT, HE-SU, HE-ER-SU or HE-MU: ``rx_start`` (HT
+  counted for HT-MF), end stored, SIG timer reloaded, stay in OFDM_SIG.
+- L-SIG with any other format: ``rx_start``, LEGACY, end stored, RX_HOLD.
+
+With the rx-open bit set (and in RX_HOLD until a relock has been done on an
+OFDM reception) the relock reports act:
+
+- ok = 0: SIG_FAIL, ``rx_end`` SIG error, close abort, IGNORE.
+- HT-SIG: relock with ``fb_bw``.
+- VHT-SIG-A: VHT, relock with ``fb_bw``.
+- HE-SIG-A: HE. OBSS-PD when ``cfg_color_en``, ``cfg_obss_en``,
+  ``fb_bss_color`` != ``cfg_bss_color`` and ``p20_dbm`` < ``cfg_obss_thresh``
+  (signed): OBSS, ``rx_end`` OBSS, close abort, IGNORE. Else HE-MU stores
+  ``fb_bw`` and waits for HE-SIG-B (SIG timer reloaded), other formats relock.
+- HE-SIG-B: relock with the stored bandwidth.
+
+A relock sends ``cmd_relock`` with ``cmd_stf_ts`` = ``fb_field_end`` and
+``cmd_ltf_ts`` = ``fb_field_end`` + 1280, and goes to RX_HOLD. ``gcl_relock_late``
+counts LATE_RELOCK one cycle later.
+
+**Loss hold-off.** In OFDM_SIG before the first accepted report, loss is
+ignored while the hold-off counter, loaded at lock with
+6400 + L + ``cfg_decode_max`` (L = 1216) and counting down, is not 0. 6400
+cycles (20 us) bound the end of the L-SIG after the lock, because the L-STF
+starts before the lock, so any L-SIG report arrives before the hold-off ends.
+A 24 us ACK with a 2 us report latency therefore gets ``rx_start`` and a
+normal ``rx_end``.
+
+**Short packets.** The stored end is kept as end - 1, and "end reached" is
+``ts_now`` - (end - 1) >= 0, so ``rx_end`` falls in the cycle ``ts_now`` =
+end. When the end has already passed at the report, ``rx_start`` is followed
+by ``rx_end`` (reason END) in the next cycle, and the close time is the
+reported end. The end test comes before loss in OFDM_SIG and RX_HOLD.
+
+**Normal end.** ``rx_end`` END, ``rx_close`` normal, then RIFS (timer
+``cfg_rifs_wait``, ``corr_restart``) if ``cfg_rifs_en``, else INIT.
+
+Feedback reports
+----------------
+
+A report is accepted when the stream-open bit is set and ``fb_rx_num`` equals
+``rx_num``. Every report that does not act (refused, of a kind the state does
+not expect, or in a cycle with another exit, including ``enable`` low, loss,
+a timeout, a watchdog, a normal end or a swap) counts STALE. IGNORE leaves at
+the end stored from an accepted L-SIG, HT-SIG or header of the reception that
+entered it.
+
+Loss bound
+----------
+
+In COARSE, FINE, CLASSIFY, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and OFDM_SIG
+outside the hold-off, loss reaches INIT or IGNORE within 2 cycles (one, or a
+normal end through RIFS and then INIT). With the hold-off, a loss that stays
+high in a state after detect for more than 6400 + 1216 + ``cfg_decode_max`` + 3
+cycles never occurs, at most 73154 cycles for the largest ``DECODE_MAX``.
+
+Counters
+--------
+
+``cnt_inc`` bit *j* is counter 4 + *j*, one-cycle pulses registered with the
+event they count: LEGACY, HT, VHT, HE, DSSS and RX_START with ``rx_start`` or
+the report as above, DSSS_5G, WATCHDOG, SIG_FAIL, TIMEOUT, OBSS, STALE,
+LATE_RELOCK, SAT_STEP3, RX_ABORT (``rx_end`` with a reason other than END) and
+RIFS.
+
+Lock budget
+-----------
+
+Defaults: settle 0.2 us, clip window 0.1 us, short window 0.8 us, measurement
+latency 0.6 us (``GDF_MEAS_LAT`` = 192), N = 16. Figures are derived from the
+rules above, not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - two coarse steps (-10 dBm), us
+     - every coarse step (+5 dBm), us
+   * - first saturation
+     - 0.1
+     - 0.1
+   * - coarse steps, settle plus clip window each
+     - 0.6
+     - 0.9
+   * - window full after the last settle (short window plus latency)
+     - 1.4
+     - 1.4
+   * - fine write (3 cycles) and settle
+     - 0.2
+     - 0.2
+   * - digital loop, latency plus N samples
+     - 1.4
+     - 1.4
+   * - settled and locked
+     - 3.7
+     - 4.0
+
+Detect without saturation: detect, 16 samples (0.8 us), fine write and
+settle (0.2 us), loop (1.4 us), so lock follows detect by about 2.4 us. The
+loop figure assumes every sample after the fine write is within DEV.
+The lock test must measure these.

@@ -1,0 +1,151 @@
+Gain control (gdf_gcl)
+======================
+
+The unit holds the RFIC gain of every chain, writes it through a per-chain
+sequencer, computes the fine gain and runs the digital loop that sets theta.
+It is split into ``gdf_gcl`` (commands, coarse step, settle counter, relock)
+and one ``gdf_gcl_chain`` per chain (gain registers, fine arithmetic, loop).
+All dB quantities are two's complement in 0.25 dB unless stated, rho and the
+gain index are whole dB.
+
+The unit runs while ``run`` = ``enable`` and not ``clear`` (the swap pulse).
+When ``run`` is low, theta, settled, the loop, the settle counter and any
+relock in progress return to their reset values in the next cycle, and no
+strobe is issued. The RFIC index, LNA state, rho and ``step`` are kept, so the
+RFIC word is left as it is. The INIT write of the state machine reloads step 0.
+
+Commands
+--------
+
+A command is taken only while ``run`` is high and ``cmd_hold`` is low, except
+``cmd_relock``, which is taken whenever ``run`` is high. Priority is
+``cmd_init`` over ``cmd_coarse`` over ``cmd_fine``. ``cmd_coarse`` at step 3 is
+ignored (no strobe, no settle).
+
+.. list-table::
+   :header-rows: 1
+
+   * - command in cycle *c*
+     - visible effect
+   * - ``cmd_init``
+     - cycle *c*\ +1: strobe on every active chain, index and LNA of step 0, rho, ``step`` = 0, theta = 0
+   * - ``cmd_coarse`` (step < 3)
+     - cycle *c*\ +1: strobe on every active chain with step + 1, theta = 0
+   * - ``cmd_fine``
+     - cycle *c*\ +3: new index (strobe only on chains whose index changed) and new theta on every active chain
+   * - ``cmd_relock``
+     - cycle *c*\ +1: ``hist_req`` pulse, theta at ``hist_done`` + 1
+
+Step *s* uses index ``cfg_step_index[7s+6:7s]`` and LNA state
+``cfg_step_lna[2s+1:2s]``. rho = index + ``LNA_GAIN[lna]``, saturated at 255.
+rho, index and LNA change in the strobe cycle and hold otherwise. Inactive
+chains (``cfg_chain_mask`` bit clear) are never written and keep theta = 0.
+
+Settle sequencer
+----------------
+
+One counter serves every chain, because all chains of one write are strobed
+in the same cycle. A write (an init or coarse command, or a fine write with at
+least one strobe) loads S = max(``cfg_settle``, 1) in the strobe cycle *s*.
+An init or coarse write runs the counter even when no chain is active.
+
+- ``settling[n]`` is high in cycles *s* to *s* + S - 1 for each chain written.
+- ``settle_end[n]`` and ``settle_done`` pulse in cycle *s* + S, the first
+  cycle with the new gain at the ADC.
+- ``dc_freeze`` = ``settling``, ``settle_busy`` = OR of ``settling``.
+
+A new write during a settle restarts the count. ``settle_done`` is a single
+pulse per write and is not issued for a fine command without a strobe.
+
+Fine gain
+---------
+
+``cmd_fine`` in cycle *c* samples, per chain, Ca = ``adc_dbfs[n]`` and
+Cd = ``p20_dbfs[n]`` in cycle *c*. With TA = ``cfg_ta`` and TD = ``cfg_td``
+(12-bit signed):
+
+1. d = floor((TA - Ca + 2) / 4), the change in whole dB rounded half up
+   (14-bit sum, arithmetic shift by 2).
+2. index' = clamp(index + d, 0, 127). The LNA state is kept.
+3. theta = sat10(TD - Cd - 4 (index' - index)).
+
+sat10 saturates to -512..511. Index, rho, the strobe (if index' differs from
+index) and theta all change in cycle *c* + 3. An init or coarse command, or a
+new ``cmd_fine``, in cycles *c* + 1 or *c* + 2 cancels the write, and so does
+``cmd_hold`` high in cycle *c* + 2.
+
+Digital loop
+------------
+
+This is the two-step loop of "Adaptive automatic gain control for OFDM
+receivers", section 3.3, in the dB domain. The loop of chain *n* starts after
+the fine write: in the cycle after ``settle_end[n]`` if the chain was strobed,
+else in cycle *c* + 3. It stops at any init, coarse or fine command and while
+``run`` is low.
+
+A sample is taken in a cycle *t* with ``short_valid``, ``short_fill[n]``, the
+loop started, ``cmd_hold`` low, and either settled[n] low or
+``cfg_track_en`` high:
+
+1. e = TD - ``p20_dbfs[n]`` - theta (14-bit signed), in cycle *t*.
+2. k = ``cfg_loop_large`` while settled[n] is low, else ``cfg_loop_small``.
+   step = e if k = 0, else (e + 2^(k-1)) >> k (arithmetic shift, so rounded
+   half up). within = \|e\| <= ``cfg_loop_dev``.
+3. theta = sat10(theta + step) in cycle *t* + 3.
+
+While settled[n] is low, a run counter (6 bits, saturating at 63) counts
+consecutive samples with within set and clears on any other sample. settled[n]
+is set in cycle *t* + 3 when the counter reaches max(``cfg_loop_n``, 1). The
+sample that completes the run is applied with the large step. Once set,
+settled[n] stays until the next init, coarse or fine command, and theta is then
+frozen unless ``cfg_track_en`` is set, when the small step keeps running.
+``settled`` is high when at least one chain is active and every active chain
+has settled[n]. A relock, a fine write or ``cmd_hold`` in cycles *t* + 1 or
+*t* + 2 discards the sample.
+
+Relock
+------
+
+Relock is digital and never strobes. ``cmd_relock`` in cycle *r* registers
+``cmd_relock_bw``, ``cmd_stf_ts`` and ``cmd_ltf_ts`` and pulses ``hist_req``
+in cycle *r* + 1 with ``hist_bw`` and ``hist_ts`` = the STF time. When
+``hist_done`` is high in cycle *h* (with ``hist_dbfs`` valid in that cycle),
+cycle *v* = *h* + 1 carries, on every active chain,
+theta = sat10(TD - ``hist_dbfs[n]``), and pulses ``relock_valid`` and
+``relock_done`` together.
+
+The relock is late when the first LTF beat entered the stream FIFOs before
+*v*, that is when (*v* - L) - ltf_ts, taken as a signed 24-bit difference, is
+greater than zero (L = ``GDF_DATA_LAT`` = 1216). Then ``relock_late`` pulses in
+cycle *v* and ``relock_ts`` = *v* - L, else ``relock_ts`` = ltf_ts. A
+``hist_done`` without a pending request is ignored.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - ``cmd_init`` or ``cmd_coarse``
+     - strobe, rho, index, theta = 0
+     - 1
+   * - ``cmd_fine``
+     - strobe, rho, index, theta
+     - 3
+   * - strobe
+     - ``settle_end``, ``settle_done``
+     - max(``SETTLE``, 1)
+   * - ``short_valid`` sample
+     - loop theta, settled
+     - 3
+   * - ``cmd_relock``
+     - ``hist_req``
+     - 1
+   * - ``hist_done``
+     - theta, ``relock_valid``, ``relock_done``, ``relock_late``
+     - 1
+
+``cfg_bw`` is not used by the unit.
