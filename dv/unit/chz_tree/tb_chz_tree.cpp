@@ -138,7 +138,7 @@ static bool spacing_ok(const char *name, std::vector<long> &cycles, int spacing)
     return true;
 }
 
-static void run_rtl(const std::vector<cd> &x, int bw, int p, Capture &cap) {
+static void run_rtl(const std::vector<cd> &x, int bw, int p, Capture &cap, long clear_cycle = -1) {
     auto top = std::make_unique<Vtb_chz_tree_top>();
     const int lat_w160 = g_lat["GDF_CHZ_LAT_A"];
     const int lat_p80 = lat_w160 + g_lat["GDF_CHZ_LAT_B"];
@@ -172,6 +172,7 @@ static void run_rtl(const std::vector<cd> &x, int bw, int p, Capture &cap) {
         cd v = (ts_in >= 0) ? x[ts_in] : cd(0, 0);
         top->in_i = (uint16_t)(int)v.real() & 0xfff;
         top->in_q = (uint16_t)(int)v.imag() & 0xfff;
+        top->clear = (c == clear_cycle);
         top->eval();
         auto grab = [&](std::map<long, cd> &m, std::vector<long> *cyc, int lat, int spacing, double re, double im,
                         const char *name) {
@@ -380,6 +381,37 @@ int main(int argc, char **argv) {
         run_rtl(xr, bw, bw / 20 - 1, cap);
         model(xr, bw, bw / 20 - 1, ref);
         compare_all(cap, ref, worst_err);
+    }
+
+    // Clear of the measurement tree: later outputs see a zero input history up to
+    // the clear cycle, and the data tree runs on.
+    {
+        const long clear_cycle = 3000;
+        std::vector<cd> xr(N_SAMPLES), xz;
+        std::uniform_int_distribution<int> u(-1500, 1500);
+        for (auto &v : xr) v = cd(u(rng), u(rng));
+        xz = xr;
+        for (long t = 0; t <= clear_cycle - 2; t++) xz[t] = cd(0, 0);
+        Capture cap;
+        Legs ref, refz;
+        run_rtl(xr, 160, 2, cap, clear_cycle);
+        model(xr, 160, 2, ref);
+        model(xz, 160, 2, refz);
+        int lat_meas = g_lat["GDF_CHZ_LAT_MA"] + g_lat["GDF_CHZ_LAT_MB"] + g_lat["GDF_CHZ_LAT_MC"] +
+                       g_lat["GDF_CHZ_LAT_MD"];
+        long first = clear_cycle + 1 - 2 - lat_meas;
+        first += (16 - (first % 16 + 16) % 16) % 16;
+        double e_meas = -1e9, e_data = -1e9;
+        for (int k = 0; k < 8; k++)
+            e_meas = std::max(e_meas, error_dbfs(cap.meas[k], refz.meas[k], 16, 8, first + 64 * 16, 64));
+        e_data = error_dbfs(cap.p20, ref.p20, 16, 8, 4096, 64);
+        std::printf("clear: measurement error %.1f dBFS, p20 error %.1f dBFS\n", e_meas, e_data);
+        worst_err = std::max(worst_err, std::max(e_meas, e_data));
+        // The last output before the clear still carries the old history.
+        long before = first - 16;
+        auto it = cap.meas[2].find(before);
+        if (it == cap.meas[2].end() || std::abs(it->second - ref.meas[2][before / 16]) > 4.0)
+            fail("measurement output before the clear differs from the uncleared model");
     }
 
     std::printf("worst error against the double-precision model %.1f dBFS\n", worst_err);
