@@ -919,7 +919,7 @@ are in ``clk`` cycles (320 per microsecond).
      - PEAKS
      - 19:16
      - RW
-     - 2
+     - 1
      - template peaks K at 16-sample spacing
    * -
      -
