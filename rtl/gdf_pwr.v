@@ -48,7 +48,8 @@ module gdf_pwr #(
 
   // Two blocks beyond the tree latency cover the block alignment and the
   // pipeline, so a full flush of the ring still lands within one window.
-  localparam integer LAT_BLOCKS = GDF_MEAS_LAT / GDF_CYCLES_PER_BLOCK + 2;
+  localparam integer LAT_BLOCKS = (GDF_MEAS_LAT + GDF_CYCLES_PER_BLOCK - 1) /
+      GDF_CYCLES_PER_BLOCK + 2;
   localparam integer LONG_GUARD_N = GDF_MEAS_LAT - 1;
   localparam integer BLOCK_TS_N = GDF_MEAS_LAT + GDF_CYCLES_PER_S20 / 2;
   localparam integer OLD_DEPTH = 80;  // 4 us of short updates
@@ -67,7 +68,8 @@ module gdf_pwr #(
   // CONFIGURATION
   wire [5:0] pwr_win = (cfg_short_win < 6'd4) ? 6'd4 :
       (cfg_short_win > 6'd32) ? 6'd32 : cfg_short_win;
-  wire [5:0] pwr_long_win = (cfg_long_win < 6'd10) ? 6'd10 : cfg_long_win;
+  wire [5:0] pwr_long_win = (cfg_long_win < LAT_BLOCKS[5:0] + 6'd2) ? LAT_BLOCKS[5:0] + 6'd2 :
+      cfg_long_win;
   wire [5:0] pwr_ring = pwr_long_win - LAT_BLOCKS[5:0];
   wire [3:0] pwr_active = cfg_chain_mask & CHAIN_ALL;
 

@@ -53,8 +53,9 @@ module gdf_pwr_engine (
   localparam integer ADC_GUARD_N = GDF_CYCLES_PER_S20 + GDF_ADC_LAT - 2;
   localparam [7:0] MEAS_GUARD = MEAS_GUARD_N[7:0];
   localparam [4:0] ADC_GUARD = ADC_GUARD_N[4:0];
-  localparam integer TAINT_N = 15;
-  localparam integer RHO_N = 13;
+  localparam integer LAG = GDF_MEAS_LAT / GDF_CYCLES_PER_S20;  // updates to the centre tap
+  localparam integer TAINT_N = LAG + 3;
+  localparam integer RHO_N = LAG + 1;
   localparam integer OFF_ADC_N = 26 * PWR_LOG2_Q10;
   localparam integer OFF_LEG_N = 30 * PWR_LOG2_Q10;
   localparam integer OFF_LONG_N = 53 * PWR_LOG2_Q10;
@@ -182,7 +183,7 @@ module gdf_pwr_engine (
   reg [15:0] eng_per_gain_mant;
   reg [6:0] eng_per_gain_exp;
 
-  wire eng_taint_now = |eng_taint_line[14:11];
+  wire eng_taint_now = |eng_taint_line[LAG+2:LAG-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

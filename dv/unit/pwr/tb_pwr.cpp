@@ -16,7 +16,20 @@ namespace {
 
 constexpr int kChains = 4;
 constexpr int kLegs = 8;
-constexpr int kMeasLat = 192;
+int kMeasLat = 0;  // read from gdf_defs.vh
+
+int read_meas_lat() {
+  FILE *f = std::fopen("rtl/include/gdf_defs.vh", "r");
+  if (!f) return 0;
+  char line[256];
+  int v = 0;
+  while (std::fgets(line, sizeof line, f)) {
+    const char *p = std::strstr(line, "GDF_MEAS_LAT =");
+    if (p) v = std::atoi(p + std::strlen("GDF_MEAS_LAT ="));
+  }
+  std::fclose(f);
+  return v;
+}
 constexpr int kPhase = 5;  // meas_valid when (ts % 16) == kPhase
 constexpr long kWatchdog = 200000;
 
@@ -292,7 +305,7 @@ int test_settle() {
     }
     if (b.dut.short_valid && b.cyc > t_strobe + kShortLat + 16) {
       long u = b.cyc - kShortLat;
-      // Counted measurement samples: u - 192 >= t_r, t_r = t_end (last restart cycle).
+      // Counted measurement samples: u - GDF_MEAS_LAT >= t_r, t_r = t_end (last restart cycle).
       long first_ok = t_end + kMeasLat;
       int n_meas = 0;
       for (auto &e : b.leg_hist)
@@ -469,6 +482,11 @@ int test_hist() {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string t = argc > 1 ? argv[1] : "";
+  kMeasLat = read_meas_lat();
+  if (kMeasLat <= 0) {
+    std::printf("FAIL %s: GDF_MEAS_LAT not found in rtl/include/gdf_defs.vh\n", t.c_str());
+    return 1;
+  }
   if (t == "pwr_tone") return test_short(t, false);
   if (t == "pwr_noise") return test_short(t, true);
   if (t == "pwr_settle") return test_settle();
