@@ -1,4 +1,4 @@
-// Fixed register pipeline of STAGES cycles, zero stages passing straight through.
+// Fixed register pipeline of STAGES cycles, at least one.
 module gdf_chz_pipe #(
     parameter integer WIDTH  = 1,
     parameter integer STAGES = 1
@@ -10,9 +10,7 @@ module gdf_chz_pipe #(
 );
 
   generate
-    if (STAGES == 0) begin : g_wire
-      assign out_data = in_data;
-    end else begin : g_regs
+    if (STAGES > 0) begin : g_regs
       reg [WIDTH-1:0] stage[0:STAGES-1];
       integer index;
       always @(posedge clk or negedge rst_n) begin
