@@ -1,0 +1,73 @@
+#pragma once
+#include <cmath>
+#include <complex>
+#include <cstdint>
+
+// Per-chain analog gain with settling. The antenna-to-ADC scale makes the
+// block's dBm conversion exact: an antenna signal of P dBm at gain rho reads
+// P + rho - CAL + 6.02 dBFS at the ADC, because a 20 MHz leg carries 8x the
+// ADC amplitude on a 16-bit scale (-6.02 dB against the 12-bit ADC scale).
+class Rfic {
+ public:
+  enum Settle { STEP_AT_END, LINEAR_RAMP };
+
+  static constexpr double LEG_TO_ADC_DB = 6.0206;
+
+  int lna_gain_db[4] = {0, 15, 30, 45};
+  double cal_db[4] = {26, 26, 26, 26};
+  int settle_cycles = 64;
+  Settle mode = LINEAR_RAMP;
+  double nf_db = 6.0;
+
+  void reset() {
+    for (int c = 0; c < 4; c++) {
+      index_[c] = 0;
+      lna_[c] = 0;
+      from_[c] = to_[c] = rho_of(0, 0);
+      begin_[c] = end_[c] = 0;
+      strobes_[c] = 0;
+    }
+  }
+
+  double rho_of(int index, int lna) const { return index + lna_gain_db[lna & 3]; }
+
+  // Strobe sampled in cycle `now`: the new gain is complete from now + settle + 1.
+  void strobe(int chain, int index, int lna, int64_t now) {
+    from_[chain] = rho_db(chain, now);
+    index_[chain] = index;
+    lna_[chain] = lna;
+    to_[chain] = rho_of(index, lna);
+    begin_[chain] = now + 1;
+    end_[chain] = now + settle_cycles + 1;
+    strobes_[chain]++;
+  }
+
+  double rho_db(int chain, int64_t now) const {
+    if (now >= end_[chain]) return to_[chain];
+    if (now < begin_[chain]) return from_[chain];
+    if (mode == STEP_AT_END) return from_[chain];
+    double frac = (double)(now - begin_[chain] + 1) / (double)(end_[chain] - begin_[chain] + 1);
+    return from_[chain] + (to_[chain] - from_[chain]) * frac;
+  }
+
+  // rho once settled, the value the block should assume
+  double target_rho(int chain) const { return to_[chain]; }
+  bool settling(int chain, int64_t now) const { return now < end_[chain]; }
+  int index(int chain) const { return index_[chain]; }
+  int lna(int chain) const { return lna_[chain]; }
+  uint64_t strobes(int chain) const { return strobes_[chain]; }
+
+  // ADC LSB per sqrt(mW) at the antenna
+  double scale(int chain, int64_t now) const {
+    return 2048.0 * std::pow(10.0, (rho_db(chain, now) - cal_db[chain] + LEG_TO_ADC_DB) / 20.0);
+  }
+
+  // thermal noise over the full 320 MHz, mW
+  double noise_mw() const { return std::pow(10.0, (-174.0 + nf_db + 10.0 * std::log10(320e6)) / 10.0); }
+
+ private:
+  int index_[4] = {}, lna_[4] = {};
+  double from_[4] = {}, to_[4] = {};
+  int64_t begin_[4] = {}, end_[4] = {};
+  uint64_t strobes_[4] = {};
+};

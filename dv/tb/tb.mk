@@ -1,0 +1,31 @@
+.PHONY: tb-top top-lock-full top-detect-full top-rate
+
+TB_TOP_BUILD := $(ROOT)/build/tb-top
+TB_TOP_BIN   := $(TB_TOP_BUILD)/Vgdf_top
+TB_TOP_SRC   := $(wildcard $(ROOT)/dv/tb/*.cpp)
+TB_TOP_HDR   := $(wildcard $(ROOT)/dv/tb/*.h)
+TB_TOP_SVA   ?= $(wildcard $(ROOT)/dv/sva/*.sv)
+TB_TOP_RTL   := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/gdf.f)
+TB_TOP_FLAGS := --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+                -j 2 --top-module gdf_top -I$(ROOT)/rtl/include -I$(ROOT)/dv/sva \
+                -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/tb" \
+                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+
+tb-top: $(TB_TOP_BIN)
+
+$(TB_TOP_BIN): $(TB_TOP_RTL) $(TB_TOP_SVA) $(TB_TOP_SRC) $(TB_TOP_HDR) $(ROOT)/rtl/gdf.f
+	mkdir -p $(TB_TOP_BUILD)
+	verilator $(TB_TOP_FLAGS) --Mdir $(TB_TOP_BUILD)/obj -o $@ \
+	  $(filter %.v,$(TB_TOP_RTL)) $(TB_TOP_SVA) $(TB_TOP_SRC)
+
+# Full acceptance runs, outside CI
+top-lock-full: tb-top
+	python3 $(ROOT)/dv/scripts/shard.py --name top-lock-full --shards 8 --bin $(TB_TOP_BIN) \
+	  --test lock --seed 1000 -- --packets 1000
+
+top-detect-full: tb-top
+	python3 $(ROOT)/dv/scripts/shard.py --name top-detect-full --shards 8 --bin $(TB_TOP_BIN) \
+	  --test detect --seed 2000 -- --packets 1000
+
+top-rate: tb-top
+	$(TB_TOP_BIN) --test rate --name top-rate

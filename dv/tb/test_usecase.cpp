@@ -1,0 +1,321 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "tests.h"
+
+namespace {
+
+const double LOCK_LIMIT_US = 4.8;
+const double DSSS_LIMIT_US = 23.0;
+const double RMS_LIMIT_DB = 1.5;
+const double TARGET_DBFS = -15.0;  // TA default, -60 in 0.25 dB
+
+int packets_of(const Args &args, int fallback) { return args.packets > 0 ? args.packets : fallback; }
+bool mine(const Args &args, int index) { return index % args.shards == args.shard; }
+
+std::string finish(Env &env, Args &args, std::vector<std::string> &records, const MergeBody &merge) {
+  std::string reason = fail_if_errors(env);
+  if (!reason.empty()) return reason;
+  if (args.shards > 1) return "";
+  return merge(records, args);
+}
+
+// USE CASE 1: OFDM LOCK
+std::string lock_merge(const std::vector<std::string> &records, Args &) {
+  Stats range, at_minus10, at_plus5, rms;
+  int rms_bad = 0, locked = 0, rms_checked = 0;
+  std::vector<std::string> misses;
+  for (const auto &line : records) {
+    auto w = split(line);
+    if (w.size() < 6 || w[0] != "lock") continue;
+    const std::string group = w[1];
+    double dbm = std::stod(w[3]), lock = std::stod(w[4]), worst = std::stod(w[5]);
+    double value = lock < 0 ? 1e9 : lock;
+    if (group == "range") range.add(value);
+    if (group == "m10") at_minus10.add(value);
+    if (group == "p5") at_plus5.add(value);
+    if (lock < 0 || lock > LOCK_LIMIT_US)
+      misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm: " + (lock < 0 ? "no lock" : w[4] + " us"));
+    if (lock >= 0 && group != "p5") {
+      locked++;
+      if (worst < 90) {
+        rms_checked++;
+        rms.add(worst);
+        if (worst > RMS_LIMIT_DB) {
+          rms_bad++;
+          misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm: post-lock RMS error " + w[5] + " dB");
+        }
+      }
+    }
+    (void)dbm;
+  }
+  for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
+  if (range.size() == 0) return "no lock records";
+  bool ok = true;
+  std::printf("lock packets -82..-10 dBm: %zu, locked %d\n", range.size(), locked);
+  std::printf("lock time over the range: median %.2f us, 99%% %.2f us, max %.2f us\n", range.quantile(0.5),
+              range.quantile(0.99), range.max());
+  ok &= figure("lock_within_4.8us_fraction", range.fraction_at_most(LOCK_LIMIT_US), ">=", 0.99, "");
+  if (at_minus10.size()) {
+    std::printf("-10 dBm: %zu packets, median %.2f us, max %.2f us\n", at_minus10.size(), at_minus10.quantile(0.5),
+                at_minus10.max());
+    ok &= figure("lock_-10dBm_within_4.8us_fraction", at_minus10.fraction_at_most(LOCK_LIMIT_US), ">=", 0.99, "");
+  }
+  if (at_plus5.size())
+    std::printf("+5 dBm (outside the acceptance range, reported only): %zu packets, median %.2f us, max %.2f us, "
+                "within 4.8 us %.3f\n",
+                at_plus5.size(), at_plus5.quantile(0.5), at_plus5.max(), at_plus5.fraction_at_most(LOCK_LIMIT_US));
+  std::printf("post-lock ADC RMS error, worst chain per packet: %d packets, mean %.2f dB, max %.2f dB\n", rms_checked,
+              rms.mean(), rms.max());
+  ok &= figure("post_lock_rms_outside_1.5dB_packets", rms_bad, "<=", 0, "");
+  return ok ? "" : "lock figures missed, see FIGURE and MISS lines";
+}
+
+double post_lock_rms(Env &env, const PacketResult &result) {
+  int64_t from = std::max(result.rx->t0, result.ppdu->start + us(8));
+  int64_t to = result.ppdu->start + us(20);
+  if (to - from < us(4)) return 99;
+  double worst = 0;
+  for (int c = 0; c < env.active_chains; c++)
+    worst = std::max(worst, std::fabs(env.adc_power_db(c, from, to) - TARGET_DBFS));
+  return worst;
+}
+
+std::string test_lock(Env &env, Args &args) {
+  std::vector<std::string> records;
+  const int packets = packets_of(args, 200);
+  const int fixed = (int)args.number("fixed", 10);
+  bring_up(env);
+  struct Case { const char *group; int count; double lo, hi; } cases[] = {
+      {"range", packets, args.number("lo", -82), args.number("hi", -10)}, {"m10", fixed, -10, -10}, {"p5", fixed, 5, 5}};
+  int index = 0;
+  for (const Case &c : cases) {
+    for (int i = 0; i < c.count; i++, index++) {
+      if (!mine(args, index)) continue;
+      if (!wait_quiet(env, us(6), us(300))) {
+        env.check.error("machine not back in LISTEN before packet %d (state %s)", index, state_name(env.state()));
+        break;
+      }
+      double dbm = c.lo == c.hi ? c.lo : env.gen.uniform(c.lo, c.hi);
+      auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2);
+      PacketResult result = receive(env, ppdu, us(8));
+      double worst = result.rx ? post_lock_rms(env, result) : 99;
+      char line[256];
+      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f", c.group, index, dbm, result.lock_us, worst,
+                    ppdu->spec.channel.cfo_hz);
+      record(records, line);
+    }
+  }
+  return finish(env, args, records, lock_merge);
+}
+
+// USE CASE 2: DSSS
+std::string dsss_merge(const std::vector<std::string> &records, Args &) {
+  Stats lock;
+  std::vector<std::string> misses;
+  int normal = 0, total = 0;
+  for (const auto &line : records) {
+    auto w = split(line);
+    if (w.size() < 5 || w[0] != "dsss") continue;
+    total++;
+    double value = std::stod(w[3]);
+    lock.add(value < 0 ? 1e9 : value);
+    if (value < 0 || value > DSSS_LIMIT_US) misses.push_back("packet " + w[1] + " at " + w[2] + " dBm: " + w[3] + " us");
+    if (w[4] == "1") normal++;
+    else misses.push_back("packet " + w[1] + " at " + w[2] + " dBm: no normal rx_start/rx_end");
+  }
+  for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
+  if (!total) return "no DSSS records";
+  std::printf("DSSS lock from SYNC start: %d packets, median %.2f us, max %.2f us\n", total, lock.quantile(0.5), lock.max());
+  bool ok = figure("dsss_lock_within_23us_fraction", lock.fraction_at_most(DSSS_LIMIT_US), "==", 1.0, "");
+  ok &= figure("dsss_normal_receptions", normal, "==", total, "");
+  return ok ? "" : "DSSS figures missed";
+}
+
+std::string test_dsss(Env &env, Args &args) {
+  std::vector<std::string> records;
+  const int packets = packets_of(args, 6);
+  bring_up(env);
+  for (int i = 0; i < packets; i++) {
+    if (!mine(args, i)) continue;
+    if (!wait_quiet(env, us(6), us(400))) {
+      env.check.error("machine not back in LISTEN before DSSS packet %d", i);
+      break;
+    }
+    PpduSpec spec;
+    spec.format = FMT_DSSS;
+    spec.power_dbm = env.gen.uniform(-80, -20);
+    spec.data_symbols = 4;
+    spec.channel.taps = 3;
+    spec.channel.spread_ns = 30;
+    spec.channel.cfo_hz = env.gen.uniform(-50e3, 50e3);
+    auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1)));
+    PacketResult result = receive(env, ppdu, us(10));
+    bool normal = result.rx_start && result.reason == 0;
+    // tlast on the first beat at or after the PPDU end, on every stream
+    for (auto &stream : env.demod.streams) {
+      if (stream.receptions.empty()) continue;
+      const auto &rx = stream.receptions.back();
+      if (normal && rx.closed && (rx.last_ts < ppdu->end || rx.last_ts >= ppdu->end + stream.spacing) && !rx.last_gap)
+        env.check.error("%s: DSSS tlast at TS %lld, PPDU end %lld", stream.name.c_str(), (long long)rx.last_ts,
+                        (long long)ppdu->end);
+    }
+    char line[160];
+    std::snprintf(line, sizeof line, "dsss %d %.1f %.3f %d", i, spec.power_dbm, result.lock_us, normal ? 1 : 0);
+    record(records, line);
+  }
+  return finish(env, args, records, dsss_merge);
+}
+
+// DSSS in 5 GHz: IGNORE, counted once, back to INIT
+std::string test_dsss_5g(Env &env, Args &) {
+  bring_up(env, [&] { env.write("MODE", field_insert("MODE", "BAND", reg("MODE").reset_value(), 1)); });
+  PpduSpec spec;
+  spec.format = FMT_DSSS;
+  spec.power_dbm = -50;
+  spec.data_symbols = 100;  // 992 us on air
+  auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1)));
+  size_t trace_from = env.trace.size();
+  PacketResult result = receive(env, ppdu, us(30));
+  if (result.rx) env.check.error("DSSS lock in 5 GHz at %.2f us", result.lock_us);
+  if (lock_in(env, ppdu->start, ppdu->end, false)) env.check.error("OFDM lock on a DSSS packet in 5 GHz");
+  if (result.rx_start) env.check.error("rx_start on a DSSS packet in 5 GHz");
+  uint32_t count = env.counter(CNT_DSSS_5G);
+  figure("dsss_5g_count", count, "==", 1, "");
+  if (count != 1) env.check.error("DSSS_5G counted %u times for one long packet", count);
+  bool ignore = false;
+  int64_t ignore_at = -1, back_at = -1;
+  for (size_t i = trace_from; i < env.trace.size(); i++) {
+    int s = env.trace[i].value & 15;
+    if (s == ST_IGNORE && !ignore) {
+      ignore = true;
+      ignore_at = env.trace[i].cycle;
+    }
+    if (ignore && s != ST_IGNORE && back_at < 0) back_at = env.trace[i].cycle;
+  }
+  if (!ignore) env.check.error("state never reached IGNORE");
+  else note("IGNORE from %.1f us into the packet, left at %.1f us (PPDU ends at %.1f us)",
+            (double)(ignore_at - ppdu->start) / CYCLES_PER_US, (double)(back_at - ppdu->start) / CYCLES_PER_US,
+            (double)(ppdu->end - ppdu->start) / CYCLES_PER_US);
+  if (ignore && back_at >= 0 && back_at < ppdu->end) env.check.error("IGNORE left while the DSSS signal was still on air");
+  if (!wait_listen(env, us(50))) env.check.error("machine not back to LISTEN after the 5 GHz DSSS packet");
+  return fail_if_errors(env);
+}
+
+// USE CASE 3: DETECT AND CLASSIFY AT 10 dB SNR
+std::string detect_merge(const std::vector<std::string> &records, Args &) {
+  int total = 0, good = 0;
+  std::vector<std::string> misses;
+  for (const auto &line : records) {
+    auto w = split(line);
+    if (w.size() < 5 || w[0] != "detect") continue;
+    total++;
+    if (w[4] == "ok") good++;
+    else misses.push_back("packet " + w[1] + " " + w[2] + " at " + w[3] + " dBm: " + w[4]);
+  }
+  for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
+  if (!total) return "no detection records";
+  std::printf("detection at 10 dB SNR: %d packets, %d detected and typed correctly\n", total, good);
+  return figure("detect_classify_fraction", (double)good / total, ">=", 0.99, "") ? "" : "detection figure missed";
+}
+
+std::string test_detect(Env &env, Args &args) {
+  std::vector<std::string> records;
+  const int packets = packets_of(args, 100);
+  const double dbm = noise_dbm_20mhz(env) + 10.0;
+  note("noise %.2f dBm in 20 MHz, packets at %.2f dBm", noise_dbm_20mhz(env), dbm);
+  bring_up(env);
+  for (int i = 0; i < packets; i++) {
+    if (!mine(args, i)) continue;
+    if (!wait_quiet(env, us(6), us(400))) {
+      env.check.error("machine not back in LISTEN before packet %d", i);
+      break;
+    }
+    bool dsss = i & 1;
+    std::shared_ptr<Ppdu> ppdu;
+    if (dsss) {
+      // SYNC only, cut after 40 us: classification needs no more, and the run stays short
+      PpduSpec spec;
+      spec.format = FMT_DSSS;
+      spec.power_dbm = dbm;
+      spec.data_symbols = 0;
+      ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + env.gen.pick(0, 319)));
+      for (auto &chain : ppdu->wave.chain) chain.resize(us(40));
+      ppdu->end = ppdu->start + us(40);
+      ppdu->reports.clear();
+    } else {
+      ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2);
+    }
+    PacketResult result = receive(env, ppdu, us(10));
+    const EnableReception *wrong = lock_in(env, ppdu->start - us(1), ppdu->end, !dsss);
+    std::string verdict = "ok";
+    if (!result.rx) verdict = wrong ? "typed-as-other" : "missed";
+    else if (wrong && wrong->t0 < result.rx->t0) verdict = "typed-as-other-first";
+    char line[160];
+    std::snprintf(line, sizeof line, "detect %d %s %.2f %s", i, dsss ? "DSSS" : "OFDM", dbm, verdict.c_str());
+    record(records, line);
+  }
+  return finish(env, args, records, detect_merge);
+}
+
+// NOISE ALONE: false triggers are detect and rise counter increments plus locks
+std::string noise_merge(const std::vector<std::string> &records, Args &) {
+  long cycles = 0, triggers = 0;
+  for (const auto &line : records) {
+    auto w = split(line);
+    if (w.size() < 6 || w[0] != "noise") continue;
+    cycles += std::stol(w[1]);
+    triggers += std::stol(w[2]) + std::stol(w[3]) + std::stol(w[4]);
+    std::printf("shard: %s cycles, detect %s, rise %s, locks %s, watchdog %s\n", w[1].c_str(), w[2].c_str(),
+                w[3].c_str(), w[4].c_str(), w[5].c_str());
+  }
+  if (!cycles) return "no noise records";
+  std::printf("noise alone: %ld cycles, %ld false triggers\n", cycles, triggers);
+  bool ok = figure("noise_cycles", cycles, ">=", 3.2e6, "cycles");
+  ok &= figure("false_triggers", triggers, "<=", 5, "");
+  return ok ? "" : "false-trigger figure missed";
+}
+
+std::string test_noise(Env &env, Args &args) {
+  std::vector<std::string> records;
+  const int64_t cycles = args.cycles > 0 ? args.cycles : 3200000 / args.shards;
+  bring_up(env);
+  uint32_t before[NUM_COUNTERS];
+  env.counters(before);
+  size_t locks = env.enables.size();
+  int64_t start = env.now();
+  env.run(cycles);
+  uint32_t after[NUM_COUNTERS];
+  env.counters(after);
+  char line[160];
+  std::snprintf(line, sizeof line, "noise %lld %u %u %zu %u", (long long)(env.now() - start),
+                after[CNT_DETECT] - before[CNT_DETECT], after[CNT_RISE] - before[CNT_RISE], env.enables.size() - locks,
+                after[CNT_WATCHDOG] - before[CNT_WATCHDOG]);
+  record(records, line);
+  return finish(env, args, records, noise_merge);
+}
+
+// SIMULATION RATE, four chains, 20 MHz, enabled, with a packet every 40 us
+std::string test_rate(Env &env, Args &args) {
+  bring_up(env);
+  const int64_t cycles = args.cycles > 0 ? args.cycles : 200000;
+  double t0 = env.sim_seconds();
+  int64_t c0 = env.now();
+  while (env.now() - c0 < cycles) {
+    env.transmit(legacy(env, -50, env.now() + us(2), 2));
+    env.run(us(40));
+  }
+  double rate = (env.now() - c0) / (env.sim_seconds() - t0);
+  std::printf("FIGURE sim_rate_cycles_per_second %12.0f  (four chains, streams and APB poll running)\n", rate);
+  return "";
+}
+
+TestRegistrar lock("lock", 60000000, test_lock, lock_merge);
+TestRegistrar dsss("dsss", 20000000, test_dsss, dsss_merge);
+TestRegistrar dsss5("dsss-5g", 3000000, test_dsss_5g);
+TestRegistrar detect("detect", 60000000, test_detect, detect_merge);
+TestRegistrar noise("noise", 8000000, test_noise, noise_merge);
+TestRegistrar rate("rate", 4000000, test_rate);
+
+}  // namespace
