@@ -1,0 +1,102 @@
+#include "gdf_ctl_model.h"
+
+namespace gdf {
+namespace ctl {
+
+void EvtModel::reset() {
+  out_ = EvtOut();
+  mask_count_ = 0;
+  sat1_ = false;
+  valid1_ = false;
+  qual1_ = det1_ = full1_ = low1_ = false;
+  diff1_ = ref1_ = 0;
+  sub1_.fill(0);
+  below_ = false;
+  hold_count_ = 0;
+}
+
+void EvtModel::step(const EvtIn &in) {
+  const EvtConfig &cfg = in.cfg;
+  const bool ok = in.enable && !in.clear;
+  EvtOut next = out_;
+
+  // SATURATION
+  bool hit = false;
+  for (int n = 0; n < num_chains_; ++n)
+    if (((cfg.chain_mask >> n) & 1) && in.clip_count[n] >= cfg.sat_thresh) hit = true;
+  const bool mask = in.gain_write || in.settling || mask_count_ != 0;
+  next.sat = sat1_ && ok;
+  const bool sat1_next = hit && !mask && ok;
+
+  uint32_t mask_next;
+  if (in.clear)
+    mask_next = 0;
+  else if (in.gain_write || in.settling)
+    mask_next = cfg.clip_win + 2;
+  else
+    mask_next = mask_count_ > 0 ? mask_count_ - 1 : 0;
+
+  // DETECT, RISE AND NEIGHBOUR BLOCK, STAGE 2
+  if (!ok) {
+    next.detect = next.rise = next.nbr_block = false;
+  } else if (valid1_) {
+    bool nbr = false;
+    const int width = 1 << cfg.bw;
+    for (int k = 0; k < width && k < kLegs; ++k)
+      if (static_cast<uint32_t>(k) != cfg.primary && sub1_[k] > ref1_) nbr = true;
+    const bool rise = diff1_ >= cfg.rise_thresh;
+    next.nbr_block = nbr;
+    next.detect = det1_ && qual1_ && !nbr;
+    next.rise = rise && qual1_ && !nbr;
+  }
+
+  // LOSS
+  const bool arm = valid1_ && full1_ && low1_;
+  const bool restart = valid1_ && full1_ && !low1_;
+  bool below_next;
+  uint32_t hold_next;
+  if (!ok || restart) {
+    below_next = false;
+    hold_next = 0;
+    next.loss = false;
+  } else {
+    below_next = arm ? true : below_;
+    if (!below_)
+      hold_next = 0;
+    else if (!in.settling && in.short_full && hold_count_ < 65535)
+      hold_next = hold_count_ + 1;
+    else
+      hold_next = hold_count_;
+    next.loss = below_ && hold_count_ >= cfg.loss_hold;
+  }
+
+  // STAGE 1
+  const bool valid1_next = in.short_valid && ok;
+  if (valid1_next) {
+    qual1_ = in.short_full && !in.settling;
+    det1_ = in.p20_dbm >= cfg.det_thresh;
+    diff1_ = in.p20_dbm - in.p20_old_dbm;
+    ref1_ = in.p20_dbm + cfg.nbr_margin;
+    sub1_ = in.sub_dbm;
+    full1_ = in.short_full;
+    low1_ = in.p20_dbm < cfg.loss_thresh;
+  } else if (!ok) {
+    qual1_ = det1_ = full1_ = low1_ = false;
+    diff1_ = ref1_ = 0;
+    sub1_.fill(0);
+  }
+  valid1_ = valid1_next;
+
+  // COUNTER PULSES
+  next.cnt_inc = (next.sat && !out_.sat ? 1u : 0u) | (next.detect && !out_.detect ? 2u : 0u) |
+                 (next.rise && !out_.rise ? 4u : 0u) | (next.loss && !out_.loss ? 8u : 0u);
+
+  sat1_ = sat1_next;
+  mask_count_ = mask_next;
+  below_ = below_next;
+  hold_count_ = hold_next;
+  out_ = next;
+}
+
+}  // namespace ctl
+}  // namespace gdf

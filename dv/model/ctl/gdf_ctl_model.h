@@ -1,0 +1,416 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+
+namespace gdf {
+namespace ctl {
+
+// FIXED NUMBERS
+constexpr int kChains = 4;
+constexpr int kLegs = 8;
+constexpr int kDataLat = 1216;
+constexpr uint32_t kTsMask = 0xFFFFFF;
+
+inline int sx(uint32_t value, int bits) {
+  uint32_t m = 1u << (bits - 1);
+  value &= (bits >= 32) ? ~0u : ((1u << bits) - 1);
+  return static_cast<int>(value ^ m) - static_cast<int>(m);
+}
+
+inline int ts_diff(uint32_t a, uint32_t b) { return sx((a - b) & kTsMask, 24); }
+
+inline int sat10(int value) { return value > 511 ? 511 : (value < -512 ? -512 : value); }
+
+// EVENTS
+
+struct EvtConfig {
+  uint32_t chain_mask = 0xF;
+  uint32_t bw = 0;
+  uint32_t primary = 0;
+  uint32_t sat_thresh = 0;
+  uint32_t clip_win = 0;
+  int det_thresh = 0;
+  int rise_thresh = 0;
+  int loss_thresh = 0;
+  uint32_t loss_hold = 0;
+  int nbr_margin = 0;
+};
+
+struct EvtIn {
+  bool enable = false;
+  bool clear = false;
+  EvtConfig cfg;
+  std::array<uint32_t, kChains> clip_count{};
+  bool gain_write = false;
+  bool settling = false;
+  bool short_valid = false;
+  int p20_dbm = 0;
+  int p20_old_dbm = 0;
+  std::array<int, kLegs> sub_dbm{};
+  bool short_full = false;
+};
+
+struct EvtOut {
+  bool sat = false;
+  bool detect = false;
+  bool rise = false;
+  bool loss = false;
+  bool nbr_block = false;
+  uint32_t cnt_inc = 0;
+};
+
+class EvtModel {
+ public:
+  explicit EvtModel(int num_chains = kChains) : num_chains_(num_chains) { reset(); }
+  void reset();
+  void step(const EvtIn &in);
+  const EvtOut &out() const { return out_; }
+
+ private:
+  int num_chains_;
+  EvtOut out_;
+  uint32_t mask_count_ = 0;
+  bool sat1_ = false;
+  bool valid1_ = false;
+  bool qual1_ = false;
+  bool det1_ = false;
+  bool full1_ = false;
+  bool low1_ = false;
+  int diff1_ = 0;
+  int ref1_ = 0;
+  std::array<int, kLegs> sub1_{};
+  bool below_ = false;
+  uint32_t hold_count_ = 0;
+};
+
+// CLEAR-CHANNEL ASSESSMENT
+
+struct CcaConfig {
+  uint32_t bw = 0;
+  uint32_t primary = 0;
+  int ed_thresh = 0;
+  uint32_t hyst = 0;
+  int s20_thresh = 0;
+  int s40_thresh = 0;
+  int s80_thresh = 0;
+};
+
+struct CcaIn {
+  bool enable = false;
+  bool clear = false;
+  CcaConfig cfg;
+  bool long_valid = false;
+  std::array<int, kLegs> ed_dbm{};
+  int s40_dbm = 0;
+  int s80_dbm = 0;
+  bool long_full = false;
+  bool pd_busy = false;
+};
+
+struct CcaOut {
+  bool primary_busy = true;
+  uint32_t ed_bitmap = 0;
+  bool sec20_busy = false;
+  bool sec40_busy = false;
+  bool sec80_busy = false;
+};
+
+class CcaModel {
+ public:
+  CcaModel() { reset(); }
+  void reset();
+  void step(const CcaIn &in);
+  const CcaOut &out() const { return out_; }
+
+ private:
+  static constexpr int kStates = kLegs + 3;  // ed[0..7], s20, s40, s80
+  CcaOut out_;
+  bool valid1_ = false;
+  std::array<int, kStates> diff1_{};
+  std::array<bool, kStates> busy_{};
+  bool fresh_ = false;
+};
+
+// GAIN CONTROL
+
+struct GclConfig {
+  uint32_t chain_mask = 0xF;
+  uint32_t bw = 0;
+  uint32_t settle = 64;
+  std::array<uint32_t, 4> lna_gain{};  // whole dB per LNA state
+  std::array<uint32_t, 4> step_index{};
+  std::array<uint32_t, 4> step_lna{};
+  int ta = 0;
+  int td = 0;
+  uint32_t loop_n = 16;
+  uint32_t loop_dev = 4;
+  uint32_t loop_large = 1;
+  uint32_t loop_small = 3;
+  bool track_en = false;
+};
+
+struct GclIn {
+  bool enable = false;
+  bool clear = false;
+  GclConfig cfg;
+  uint32_t ts_now = 0;
+  bool cmd_init = false;
+  bool cmd_coarse = false;
+  bool cmd_fine = false;
+  bool cmd_hold = false;
+  bool cmd_relock = false;
+  uint32_t cmd_relock_bw = 0;
+  uint32_t cmd_stf_ts = 0;
+  uint32_t cmd_ltf_ts = 0;
+  bool short_valid = false;
+  std::array<int, kChains> adc_dbfs{};
+  std::array<int, kChains> p20_dbfs{};
+  std::array<bool, kChains> short_fill{};
+  bool hist_done = false;
+  std::array<int, kChains> hist_dbfs{};
+};
+
+struct GclOut {
+  bool hist_req = false;
+  uint32_t hist_bw = 0;
+  uint32_t hist_ts = 0;
+  std::array<uint32_t, kChains> rfic_index{};
+  std::array<uint32_t, kChains> rfic_lna{};
+  std::array<bool, kChains> rfic_strobe{};
+  std::array<bool, kChains> dc_freeze{};
+  std::array<bool, kChains> settling{};
+  std::array<bool, kChains> settle_end{};
+  std::array<uint32_t, kChains> rho{};
+  std::array<int, kChains> theta{};
+  bool relock_valid = false;
+  uint32_t relock_ts = 0;
+  uint32_t step = 0;
+  bool settle_busy = false;
+  bool settle_done = false;
+  bool settled = false;
+  bool relock_done = false;
+  bool relock_late = false;
+};
+
+class GclModel {
+ public:
+  explicit GclModel(int num_chains = kChains) : num_chains_(num_chains) { reset(); }
+  void reset();
+  void step(const GclIn &in);
+  const GclOut &out() const { return out_; }
+
+ private:
+  struct LoopSample {
+    bool valid = false;
+    int step = 0;
+    bool within = false;
+  };
+
+  bool active(const GclConfig &cfg, int n) const { return n < num_chains_ && ((cfg.chain_mask >> n) & 1); }
+  void stop_loops();
+
+  int num_chains_;
+  GclOut out_;
+
+  // settle counter, one for every chain
+  uint32_t settle_count_ = 0;
+  std::array<bool, kChains> written_{};
+
+  // fine write pipeline, stage 0 is the command cycle
+  bool fine_valid_[2] = {false, false};
+  std::array<int, kChains> fine_ca_{};
+  std::array<int, kChains> fine_cd_{};
+
+  // loop per chain
+  std::array<bool, kChains> loop_on_{};
+  std::array<bool, kChains> loop_wait_settle_{};
+  std::array<bool, kChains> chain_settled_{};
+  std::array<uint32_t, kChains> run_{};
+  std::array<std::array<LoopSample, 2>, kChains> loop_pipe_{};
+
+  // relock
+  bool relock_pending_ = false;
+  uint32_t relock_ltf_ts_ = 0;
+};
+
+// RECEIVE STATE MACHINE
+
+enum FsmState {
+  kInit = 0,
+  kSettle = 1,
+  kListen = 2,
+  kCoarse = 3,
+  kFine = 4,
+  kClassify = 5,
+  kOfdmSig = 6,
+  kRxHold = 7,
+  kDsssSfd = 8,
+  kDsssHdr = 9,
+  kRifs = 10,
+  kIgnore = 11
+};
+
+enum Reason { kEnd = 0, kLoss = 1, kObss = 2, kSigErr = 3, kTimeout = 4, kDisable = 5 };
+
+enum FbKind { kLsig = 0, kHtSig = 1, kVhtSigA = 2, kHeSigA = 3, kHeSigB = 4, kSfd = 5, kHdr = 6 };
+
+enum Format { kLegacy = 0, kHtMf = 1, kHtGf = 2, kVht = 3, kHeSu = 4, kHeErSu = 5, kHeMu = 6, kDsss = 7 };
+
+// cnt_inc bit = counter index - 4
+enum FsmCount {
+  kCntLegacy = 0,
+  kCntHt = 1,
+  kCntVht = 2,
+  kCntHe = 3,
+  kCntDsss = 4,
+  kCntDsss5g = 5,
+  kCntWatchdog = 6,
+  kCntSigFail = 7,
+  kCntTimeout = 8,
+  kCntObss = 9,
+  kCntStale = 10,
+  kCntLateRelock = 11,
+  kCntSatStep3 = 12,
+  kCntRxStart = 13,
+  kCntRxAbort = 14,
+  kCntRifs = 15
+};
+
+struct FsmConfig {
+  uint32_t band = 0;
+  uint32_t bw = 0;
+  bool dsss_en = true;
+  bool rifs_en = false;
+  bool color_en = false;
+  bool obss_en = false;
+  uint32_t bss_color = 0;
+  uint32_t wdog = 4000;
+  uint32_t sig_to = 4000;
+  uint32_t sfd_to = 4000;
+  uint32_t hdr_to = 4000;
+  uint32_t ign_max = 10000;
+  uint32_t rifs_range = 40;
+  uint32_t rifs_wait = 640;
+  uint32_t flush = 100;
+  uint32_t decode_max = 960;
+  int obss_thresh = 0;
+};
+
+struct FsmIn {
+  bool enable = false;
+  uint32_t ts_now = 0;
+  FsmConfig cfg;
+  bool evt_sat = false;
+  bool evt_detect = false;
+  bool evt_rise = false;
+  bool evt_loss = false;
+  bool evt_nbr_block = false;
+  bool ofd_detect = false;
+  bool dss_detect = false;
+  bool short_valid = false;
+  bool short_full = false;
+  int p20_dbm = 0;
+  uint32_t gcl_step = 0;
+  bool gcl_settle_busy = false;
+  bool gcl_settle_done = false;
+  bool gcl_settled = false;
+  bool gcl_relock_done = false;
+  bool gcl_relock_late = false;
+  bool fb_valid = false;
+  uint32_t fb_rx_num = 0;
+  uint32_t fb_kind = 0;
+  bool fb_ok = false;
+  uint32_t fb_format = 0;
+  uint32_t fb_bw = 0;
+  uint32_t fb_bss_color = 0;
+  uint32_t fb_ppdu_end = 0;
+  uint32_t fb_field_end = 0;
+  bool streams_idle = true;
+  bool commit_pending = false;
+};
+
+struct FsmOut {
+  bool cmd_init = false;
+  bool cmd_coarse = false;
+  bool cmd_fine = false;
+  bool cmd_hold = false;
+  bool cmd_relock = false;
+  uint32_t cmd_relock_bw = 0;
+  uint32_t cmd_stf_ts = 0;
+  uint32_t cmd_ltf_ts = 0;
+  bool corr_restart = false;
+  bool rx_lock = false;
+  bool rx_lock_kind = false;
+  uint32_t rx_lock_ts = 0;
+  uint32_t rx_lock_num = 0;
+  bool rx_close = false;
+  bool rx_close_abort = false;
+  uint32_t rx_close_ts = 0;
+  bool rx_start = false;
+  bool rx_end = false;
+  uint32_t rx_end_reason = 0;
+  bool pd_busy = false;
+  bool swap = false;
+  uint32_t state = kInit;
+  uint32_t rx_num = 0;
+  bool rx_open = false;
+  uint32_t cnt_inc = 0;
+};
+
+class FsmModel {
+ public:
+  FsmModel() { reset(); }
+  void reset();
+  // Registered outputs plus the combinational swap of this cycle.
+  FsmOut out(const FsmIn &in) const;
+  void step(const FsmIn &in);
+
+ private:
+  enum FineMode { kCount, kFull, kLoop };
+
+  bool swap_now(const FsmIn &in) const;
+  void go(uint32_t state);
+  void enter_fine(FineMode mode);
+  void enter_coarse(const FsmIn &in, bool from_coarse);
+  void close(bool abort, uint32_t ts);
+  void end_rx(uint32_t reason);
+  void abort_all(const FsmIn &in, uint32_t reason, uint32_t next);
+  void normal_end(const FsmIn &in);
+  void lock_rules(const FsmIn &in);
+  void relock(uint32_t bw, uint32_t field_end);
+  bool end_reached(const FsmIn &in) const;
+
+  FsmOut reg_;  // outputs registered at the last edge, swap unused
+  FsmOut next_;
+
+  bool stream_open_ = false;
+  bool prev_enable_ = false;
+  uint32_t flush_ = 0;
+  bool settle_seen_ = false;
+  uint32_t state_age_ = 0;  // cycles since entry, saturating
+  uint32_t timer_ = 0;
+  uint32_t wdog_ = 0;
+  bool wdog_run_ = false;
+  FineMode fine_mode_ = kCount;
+  uint32_t sv_count_ = 0;
+  bool fine_issued_ = false;
+  uint32_t hold_off_ = 0;
+  bool report_seen_ = false;
+  bool end_valid_ = false;
+  uint32_t end_minus1_ = 0;
+  bool relock_pending_ = false;  // RX_HOLD still takes relock reports
+  bool relock_done_ = false;
+  bool he_mu_wait_ = false;
+  uint32_t stored_bw_ = 0;
+  int stored_p20_ = 0;
+  uint32_t rifs_samples_ = 0;
+  bool rifs_timer_done_ = false;
+  bool prev_sat_ = false;
+  bool prev_rise_ = false;
+  bool late_pending_ = false;
+  bool is_ofdm_ = false;
+};
+
+}  // namespace ctl
+}  // namespace gdf

@@ -1,0 +1,361 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace gdf {
+
+// FIXED NUMBERS
+constexpr int kMaxChains = 4;
+constexpr int kLegs = 8;
+constexpr int kStreams = 5;
+constexpr int kAdcLat = 2;
+constexpr int kMeasLat = 192;
+constexpr int kDataLat = 1216;
+constexpr uint32_t kTsMask = 0xFFFFFF;
+constexpr int kFifoDepth = 16;
+
+enum Stream { kP20 = 0, kS20 = 1, kP40 = 2, kP80 = 3, kW160 = 4 };
+constexpr int kSpacing[kStreams] = {16, 16, 8, 4, 2};
+constexpr int kThetaOffset[kStreams] = {0, 0, 12, 24, 36};
+extern const char *const kStreamName[kStreams];
+
+// tuser bits
+constexpr int kTuserRxNum = 24;
+constexpr uint64_t kTuserStart = 1ull << 28;
+constexpr uint64_t kTuserRelock = 1ull << 29;
+constexpr uint64_t kTuserGap = 1ull << 30;
+constexpr uint64_t kTuserAbort = 1ull << 31;
+constexpr uint64_t kTuserOfdm = 1ull << 32;
+constexpr uint64_t kTuserDsss = 1ull << 33;
+
+inline int32_t sign_extend(uint64_t value, int bits) {
+  uint64_t m = 1ull << (bits - 1);
+  value &= (bits == 64) ? ~0ull : ((1ull << bits) - 1);
+  return static_cast<int32_t>(static_cast<int64_t>((value ^ m) - m));
+}
+
+// Signed 24-bit difference a - b
+inline int32_t ts_diff(uint32_t a, uint32_t b) { return sign_extend((a - b) & kTsMask, 24); }
+
+inline int sat(int64_t v, int bits) {
+  int64_t hi = (1ll << (bits - 1)) - 1, lo = -(1ll << (bits - 1));
+  return static_cast<int>(v > hi ? hi : (v < lo ? lo : v));
+}
+
+struct Cplx {
+  int32_t i = 0, q = 0;
+};
+
+// ADC CONDITIONING
+
+struct AdcConfig {
+  bool dc_en = true;
+  unsigned dc_shift = 10;
+  unsigned clip_win = 32;
+};
+
+struct AdcOut {
+  int cond_i = 0, cond_q = 0;
+  bool clip = false;
+  unsigned clip_count = 0;
+  bool clip_inc = false, invalid_inc = false;
+};
+
+class AdcModel {
+ public:
+  AdcModel() { reset(); }
+  void reset();
+  // One clock edge with the inputs of the current cycle.
+  void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze);
+  const AdcOut &out() const { return out_; }
+  int64_t accumulator(int rail) const { return acc_[rail]; }
+
+ private:
+  AdcOut out_;
+  bool s1_valid_ = false, s1_clip_ = false, s1_invalid_ = false;
+  int s1_x_[2] = {0, 0};
+  int64_t acc_[2] = {0, 0};
+  std::array<uint8_t, 256> hist_{};
+  unsigned hist_pos_ = 0;
+  unsigned count_ = 0;
+};
+
+// CHANNELIZER
+
+struct ChzConfig {
+  unsigned chain_mask = 0xF;
+  unsigned bw = 0;
+  unsigned primary = 0;
+};
+
+struct ChzIn {
+  bool enable = true;
+  bool clear = false;
+  ChzConfig cfg;
+  uint32_t ts_now = 0;
+  int adc_i[kMaxChains] = {0, 0, 0, 0};
+  int adc_q[kMaxChains] = {0, 0, 0, 0};
+  int theta[kMaxChains] = {0, 0, 0, 0};  // signed 10-bit, 0.25 dB
+  bool relock_valid = false;
+  uint32_t relock_ts = 0;
+  bool rx_lock = false;
+  bool rx_lock_kind = false;  // 1 DSSS
+  uint32_t rx_lock_ts = 0;
+  unsigned rx_lock_num = 0;
+  bool rx_close = false;
+  bool rx_close_abort = false;
+  uint32_t rx_close_ts = 0;
+  bool tready[kStreams] = {true, true, true, true, true};
+};
+
+struct Beat {
+  uint32_t lane[kMaxChains] = {0, 0, 0, 0};
+  uint64_t tuser = 0;
+  bool tlast = false;
+  uint32_t ts() const { return static_cast<uint32_t>(tuser & kTsMask); }
+};
+
+struct ChzOut {
+  bool tvalid[kStreams] = {};
+  Beat beat[kStreams];
+  bool ofdm_en = false, dsss_en = false;
+  unsigned ovf_inc = 0;
+  bool meas_valid = false;
+  Cplx meas[kMaxChains][kLegs];
+  Cplx meas_p20[kMaxChains];
+};
+
+// Half-band decimator coefficients of one stage, from the shipped table
+struct HalfBand {
+  std::string name;
+  std::vector<int32_t> side;  // pair i multiplies x[c - 2i - 1] + x[c + 2i + 1]
+  int32_t centre = 0;
+  int out_shift = 0;
+  int taps() const { return 4 * static_cast<int>(side.size()) - 1; }
+  int half() const { return 2 * static_cast<int>(side.size()) - 1; }
+};
+
+struct ChzCoefficients {
+  HalfBand stage[8];  // A B C D MA MB MC MD
+  static ChzCoefficients load(const std::string &json_path);
+};
+
+// Rotation codes of one chain: 0 none, +1 multiply by j^n (shift up), -1 by (-j)^n
+struct ChzRoute {
+  int data_b = 0, data_c = 0, data_dp = 0, data_ds = 0;
+  int meas_b[2] = {0, 0};
+  int meas_c[4] = {0, 0, 0, 0};
+  int meas_d[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  bool data_defined[kStreams] = {true, true, true, true, true};
+  bool meas_defined[kLegs] = {};
+};
+ChzRoute chz_route(unsigned bw, unsigned primary);
+
+// Theta gain of one rail, bit-exact
+int theta_apply(int x, int t);
+
+// Samples of one rate, kept by timestamp in a ring
+class ChzLine {
+ public:
+  explicit ChzLine(int spacing = 1) : spacing_(spacing), buf_(kSize) {}
+  void reset() { has_ = false; }
+  void add(uint32_t ts, Cplx v);
+  Cplx get(uint32_t ts) const;  // zero before the first sample
+  bool ready(uint32_t ts) const { return has_ && ts_diff(newest_, ts) >= 0; }
+  uint32_t newest() const { return newest_; }
+  bool has() const { return has_; }
+  int spacing() const { return spacing_; }
+
+ private:
+  static constexpr int kSize = 4096;
+  int spacing_;
+  std::vector<Cplx> buf_;
+  bool has_ = false;
+  uint32_t first_ = 0, newest_ = 0;
+};
+
+// Bit-exact data and measurement trees of one chain, in ADC time
+class ChzTree {
+ public:
+  explicit ChzTree(const ChzCoefficients &coef);
+  void reset();
+  void clear_meas(uint32_t ts);
+  // Conditioned sample of ADC time ts; route holds the rotations in force
+  void push(uint32_t ts, int i, int q, const ChzRoute &route);
+  bool data_leg(int stream, uint32_t ts, Cplx &out) const;
+  bool meas_leg(int leg, uint32_t ts, Cplx &out) const;
+
+ private:
+  void run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, int meas_node);
+  const ChzCoefficients &coef_;
+  ChzLine input_, meas_input_;
+  ChzLine a_, b_, c_, dp_, ds_;
+  ChzLine ma_, mb_[2], mc_[4], md_[8];
+  const ChzRoute *route_ = nullptr;
+};
+
+class ChzModel {
+ public:
+  ChzModel(const ChzCoefficients &coef, int num_chains = 4);
+  void reset();
+  // Outputs of the current cycle for its inputs, then the clock edge.
+  void step(const ChzIn &in, ChzOut &out);
+  uint64_t dropped(int stream) const { return dropped_[stream]; }
+  bool meas_sample(int chain, int leg, uint32_t ts, Cplx &out) const { return tree_[chain].meas_leg(leg, ts, out); }
+
+ private:
+  struct Event {
+    bool lock;
+    bool kind;
+    unsigned num;
+    bool abort;
+    uint32_t ts;
+    uint64_t arrival;
+  };
+  struct Relock {
+    uint64_t cycle;
+    uint32_t c_ts, r;
+    int new_theta[kMaxChains], old_theta[kMaxChains];
+  };
+  struct Cursor {
+    bool start, last, abort, ofdm, dsss, relock, en, fall;
+    unsigned rx_num;
+  };
+  int theta_at(int chain, uint32_t ts) const;
+  void cursor_step(uint32_t T, uint64_t cycle);
+
+  const ChzCoefficients &coef_;
+  int num_chains_;
+  std::vector<ChzTree> tree_;
+  uint64_t cycle_ = 0;
+  // ADC-time histories of the ports, indexed by ts & (kHist - 1)
+  static constexpr int kHist = 4096;
+  std::vector<std::array<int, kMaxChains>> theta_hist_;
+  std::vector<uint8_t> en_hist_;
+  std::vector<uint8_t> valid_hist_;  // port cycle after reset
+  std::vector<Relock> relocks_;
+  std::deque<Event> queue_;
+  bool open_ = false, kind_ = false;
+  unsigned num_ = 0;
+  bool prev_en_ = false;
+  int prev_theta_[kMaxChains] = {0, 0, 0, 0};
+  uint64_t relock_tag_time_valid_ = 0;
+  uint32_t relock_tag_time_ = 0;
+  std::deque<std::pair<uint32_t, Cursor>> cursor_hist_;
+  // per stream window accumulation and FIFO
+  struct StreamState {
+    uint64_t window = 0;  // OR of tag bits
+    bool window_fall = false;
+    bool have_tag_reg = false;
+    Beat tag_reg;
+    std::deque<Beat> fifo;
+    bool gap = false;
+    uint64_t pending = 0;
+    bool pending_last = false;
+    bool window_last = false;
+  } st_[kStreams];
+  uint64_t dropped_[kStreams] = {};
+  std::deque<std::pair<uint64_t, std::pair<bool, bool>>> en_out_;
+};
+
+// POWER
+
+struct PwrConfig {
+  unsigned chain_mask = 0xF;
+  unsigned bw = 0;
+  unsigned primary = 0;
+  unsigned short_win = 16;
+  unsigned long_win = 40;
+  int cal[kMaxChains] = {104, 104, 104, 104};
+};
+
+struct PwrIn {
+  bool enable = true;
+  bool clear = false;
+  PwrConfig cfg;
+  uint32_t ts_now = 0;
+  int adc_i[kMaxChains] = {}, adc_q[kMaxChains] = {};
+  bool meas_valid = false;
+  Cplx meas[kMaxChains][kLegs];
+  unsigned rho[kMaxChains] = {};
+  bool settling[kMaxChains] = {};
+  bool settle_end[kMaxChains] = {};
+  bool hist_req = false;
+  unsigned hist_bw = 0;
+  uint32_t hist_ts = 0;
+};
+
+struct PwrShort {
+  int adc_dbfs[kMaxChains];
+  int p20_dbfs[kMaxChains];
+  int p20_dbm, p20_old_dbm;
+  int sub_dbm[kLegs];
+  bool short_full;
+  unsigned short_fill;
+};
+
+struct PwrLong {
+  int ed_dbm[kLegs];
+  int s40_dbm, s80_dbm;
+  bool long_full;
+};
+
+struct PwrHist {
+  int dbfs[kMaxChains];
+};
+
+int pwr_log(uint64_t x, int64_t off_q10);
+int pwr_la(int a, bool az, int b, bool bz, bool &zero);
+
+class PwrModel {
+ public:
+  explicit PwrModel(int num_chains = 4);
+  void reset();
+  void step(const PwrIn &in);
+  std::deque<PwrShort> short_out;
+  std::deque<PwrLong> long_out;
+  std::deque<PwrHist> hist_out;
+
+ private:
+  struct Word {
+    uint64_t m;
+    int s;
+  };
+  int num_chains_;
+  uint64_t cycle_ = 0;
+  // short window
+  std::deque<uint32_t> adc_blk_samples_[kMaxChains];
+  int64_t restart_cycle_[kMaxChains];
+  std::deque<uint64_t> adc_win_[kMaxChains];
+  std::deque<uint64_t> leg_win_[kMaxChains][kLegs];
+  uint64_t adc_sum_[kMaxChains], leg_sum_[kMaxChains][kLegs];
+  std::deque<int> p20_hist_;
+  unsigned updates_since_clear_ = 0;
+  std::deque<std::array<uint64_t, kMaxChains>> adc_hist_;
+  std::deque<std::array<bool, kMaxChains>> settle_recent_;
+  // long window
+  int64_t long_restart_ = 0;
+  bool prev_enable_ = false;
+  bool half_ = false;
+  uint64_t first_p_[kMaxChains][kLegs];
+  std::deque<std::array<bool, kMaxChains>> taint_;
+  std::deque<std::array<unsigned, kMaxChains>> rho_hist_;
+  std::array<bool, kMaxChains> settle_or_{};
+  std::deque<Word> ring_[kMaxChains][kLegs];
+  bool have_clean_[kMaxChains][kLegs];
+  Word last_clean_[kMaxChains][kLegs];
+  unsigned long_count_ = 0;
+  // history
+  struct HistWord {
+    uint32_t centre;
+    uint64_t g[kMaxChains][4];
+  };
+  std::deque<HistWord> hist_;
+  unsigned hist_written_ = 0;
+};
+
+}  // namespace gdf

@@ -1,0 +1,58 @@
+#include "gdf_model.h"
+
+namespace gdf {
+
+void AdcModel::reset() {
+  out_ = AdcOut();
+  // the reset content of stage 1 is no sample at all, so it gives no invalid pulse
+  s1_valid_ = s1_clip_ = s1_invalid_ = false;
+  s1_x_[0] = s1_x_[1] = 0;
+  acc_[0] = acc_[1] = 0;
+  hist_.fill(0);
+  hist_pos_ = 0;
+  count_ = 0;
+}
+
+void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q,
+                    bool dc_freeze) {
+  // STAGE 2 FROM STAGE 1
+  AdcOut next;
+  unsigned k = cfg.dc_shift & 15;
+  for (int rail = 0; rail < 2; ++rail) {
+    int64_t a = acc_[rail];
+    int dc = cfg.dc_en ? static_cast<int>((a + (1 << 15)) >> 16) : 0;
+    int y = s1_valid_ ? sat(static_cast<int64_t>(s1_x_[rail]) - dc, 12) : 0;
+    (rail ? next.cond_q : next.cond_i) = y;
+    if (!cfg.dc_en)
+      acc_[rail] = 0;
+    else if (s1_valid_ && !dc_freeze)
+      acc_[rail] = a + (static_cast<int64_t>(s1_x_[rail]) << (16 - k)) - (a >> k);
+  }
+  next.clip = next.clip_inc = s1_clip_;
+  next.invalid_inc = s1_invalid_;
+
+  // CLIP WINDOW
+  unsigned w = cfg.clip_win & 0xFF;
+  if (w == 0) w = 1;
+  if (clear) {
+    hist_.fill(0);
+    count_ = s1_clip_ ? 1 : 0;
+  } else {
+    count_ = count_ + (s1_clip_ ? 1 : 0) - hist_[(hist_pos_ - w + 256) & 255];
+  }
+  hist_[hist_pos_] = s1_clip_;
+  hist_pos_ = (hist_pos_ + 1) & 255;
+  next.clip_count = count_ & 0xFF;
+  out_ = next;
+
+  // STAGE 1
+  int xi = sign_extend(static_cast<uint32_t>(adc_i), 12);
+  int xq = sign_extend(static_cast<uint32_t>(adc_q), 12);
+  s1_valid_ = valid;
+  s1_invalid_ = !valid;
+  s1_x_[0] = valid ? xi : 0;
+  s1_x_[1] = valid ? xq : 0;
+  s1_clip_ = valid && (xi == -2048 || xi == 2047 || xq == -2048 || xq == 2047);
+}
+
+}  // namespace gdf

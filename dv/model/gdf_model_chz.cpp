@@ -1,0 +1,238 @@
+#include <algorithm>
+#include <stdexcept>
+
+#include "gdf_model.h"
+
+namespace gdf {
+
+const char *const kStreamName[kStreams] = {"p20", "s20", "p40", "p80", "w160"};
+
+// THETA
+static const int kThetaMant[24] = {32768, 33725, 34710, 35723, 36766, 37840, 38945, 40082,
+                                   41252, 42457, 43697, 44973, 46286, 47638, 49029, 50460,
+                                   51934, 53450, 55011, 56617, 58271, 59972, 61723, 63526};
+
+int theta_apply(int x, int t) {
+  int u = t + 528;
+  int k = (u * 2731) >> 16;
+  int m = u - 24 * k;
+  int64_t p = static_cast<int64_t>(x) * kThetaMant[m];
+  int s = std::min(37 - k, 32);
+  int64_t y;
+  if (s > 0)
+    y = (p + (1ll << (s - 1))) >> s;
+  else
+    y = p * (1ll << (-s));
+  return sat(y, 16);
+}
+
+// MODEL
+ChzModel::ChzModel(const ChzCoefficients &coef, int num_chains)
+    : coef_(coef), num_chains_(num_chains) {
+  for (int n = 0; n < kMaxChains; ++n) tree_.emplace_back(coef_);
+  theta_hist_.resize(kHist);
+  en_hist_.resize(kHist);
+  valid_hist_.resize(kHist);
+  reset();
+}
+
+void ChzModel::reset() {
+  for (auto &t : tree_) t.reset();
+  cycle_ = 0;
+  for (auto &t : theta_hist_) t.fill(0);
+  std::fill(en_hist_.begin(), en_hist_.end(), 0);
+  std::fill(valid_hist_.begin(), valid_hist_.end(), 0);
+  relocks_.clear();
+  queue_.clear();
+  open_ = kind_ = false;
+  num_ = 0;
+  prev_en_ = false;
+  for (int &t : prev_theta_) t = 0;
+  relock_tag_time_valid_ = 0;
+  for (auto &s : st_) s = StreamState();
+  for (auto &d : dropped_) d = 0;
+  en_out_.clear();
+}
+
+int ChzModel::theta_at(int chain, uint32_t ts) const {
+  unsigned slot = ts & (kHist - 1);
+  int port = valid_hist_[slot] ? theta_hist_[slot][chain] : 0;
+  const Relock *active = nullptr;
+  for (const auto &r : relocks_)
+    if (ts_diff(ts, (r.c_ts - kDataLat + 19) & kTsMask) >= 0) active = &r;
+  if (!active) return port;
+  if (ts_diff(active->r, active->c_ts) < 0) {
+    if (ts_diff(ts, active->r) >= 0 && ts_diff(ts, active->c_ts) < 0) return active->new_theta[chain];
+  } else {
+    if (ts_diff(ts, active->c_ts) >= 0 && ts_diff(ts, active->r) < 0) return active->old_theta[chain];
+  }
+  return port;
+}
+
+void ChzModel::step(const ChzIn &in, ChzOut &out) {
+  const uint32_t now = in.ts_now & kTsMask;
+
+  // OUTPUTS OF THIS CYCLE
+  out = ChzOut();
+  for (int s = 0; s < kStreams; ++s) {
+    out.tvalid[s] = !st_[s].fifo.empty();
+    if (out.tvalid[s]) out.beat[s] = st_[s].fifo.front();
+  }
+  if (!en_out_.empty() && en_out_.front().first == cycle_) {
+    out.ofdm_en = en_out_.front().second.first;
+    out.dsss_en = en_out_.front().second.second;
+  }
+  while (!en_out_.empty() && en_out_.front().first <= cycle_) en_out_.pop_front();
+
+  uint32_t meas_ts = (now - kMeasLat) & kTsMask;
+  bool meas_ok = true;
+  for (int n = 0; n < num_chains_; ++n)
+    for (int k = 0; k < kLegs; ++k)
+      if (!tree_[n].meas_leg(k, meas_ts, out.meas[n][k])) meas_ok = false;
+  out.meas_valid = meas_ok && (meas_ts % 16) == 0;
+  if (!out.meas_valid)
+    for (int n = 0; n < kMaxChains; ++n)
+      for (int k = 0; k < kLegs; ++k) out.meas[n][k] = Cplx();
+  for (int n = 0; n < num_chains_; ++n) out.meas_p20[n] = out.meas[n][in.cfg.primary & 7];
+
+  // FIFO WRITE AND POP
+  for (int s = 0; s < kStreams; ++s) {
+    StreamState &ss = st_[s];
+    bool pop = out.tvalid[s] && in.tready[s];
+    if (pop) ss.fifo.pop_front();
+    if (ss.have_tag_reg) {
+      Beat b = ss.tag_reg;
+      for (int n = 0; n < kMaxChains; ++n)
+        if (!((in.cfg.chain_mask >> n) & 1) || n >= num_chains_) b.lane[n] = 0;
+      if (ss.fifo.size() >= static_cast<size_t>(kFifoDepth)) {
+        out.ovf_inc |= 1u << s;
+        ss.gap = true;
+        ss.pending |= b.tuser & (kTuserStart | kTuserRelock | kTuserAbort | kTuserOfdm | kTuserDsss);
+        ss.pending_last |= b.tlast;
+        ++dropped_[s];
+      } else {
+        b.tuser |= ss.pending | (ss.gap ? kTuserGap : 0);
+        b.tlast |= ss.pending_last;
+        ss.pending = 0;
+        ss.pending_last = false;
+        ss.gap = false;
+        ss.fifo.push_back(b);
+      }
+      ss.have_tag_reg = false;
+    }
+  }
+
+  // PORT HISTORIES IN ADC TIME
+  unsigned slot = now & (kHist - 1);
+  for (int n = 0; n < kMaxChains; ++n) theta_hist_[slot][n] = sign_extend(in.theta[n], 10);
+  en_hist_[slot] = in.enable;
+  valid_hist_[slot] = 1;
+  // invalidate the slot half a ring ahead, so stale entries read as before reset
+  valid_hist_[(now + kHist / 2) & (kHist - 1)] = 0;
+
+  // TREES
+  uint32_t adc_ts = (now - kAdcLat) & kTsMask;
+  ChzRoute route = chz_route(in.cfg.bw, in.cfg.primary);
+  for (int n = 0; n < kMaxChains; ++n) {
+    if (in.clear) tree_[n].clear_meas(adc_ts);
+    tree_[n].push(adc_ts, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12), route);
+  }
+
+  // CURSOR
+  cursor_step((now - (kDataLat - 2)) & kTsMask, cycle_);
+
+  // RELOCK REGISTER
+  if (in.relock_valid) {
+    Relock r;
+    r.cycle = cycle_;
+    r.c_ts = now;
+    r.r = in.relock_ts & kTsMask;
+    for (int n = 0; n < kMaxChains; ++n) {
+      r.new_theta[n] = sign_extend(in.theta[n], 10);
+      r.old_theta[n] = prev_theta_[n];
+    }
+    relocks_.push_back(r);
+    if (relocks_.size() > 4) relocks_.erase(relocks_.begin());
+    uint32_t first = (now - kDataLat + 19) & kTsMask;
+    relock_tag_time_ = ts_diff(r.r, first) >= 0 ? r.r : first;
+    relock_tag_time_valid_ = 1;
+  }
+  for (int n = 0; n < kMaxChains; ++n) prev_theta_[n] = sign_extend(in.theta[n], 10);
+
+  // EVENT QUEUE
+  if (in.rx_close && queue_.size() < 4)
+    queue_.push_back({false, false, 0, in.rx_close_abort, in.rx_close_ts & kTsMask, cycle_});
+  if (in.rx_lock && queue_.size() < 4)
+    queue_.push_back({true, in.rx_lock_kind, in.rx_lock_num & 15, false, in.rx_lock_ts & kTsMask, cycle_});
+
+  ++cycle_;
+}
+
+void ChzModel::cursor_step(uint32_t T, uint64_t cycle) {
+  Cursor cur{};
+  bool was_open = open_, was_kind = kind_;
+  if (!queue_.empty() && queue_.front().arrival < cycle && ts_diff(T, queue_.front().ts) >= 0) {
+    Event e = queue_.front();
+    queue_.pop_front();
+    if (e.lock) {
+      cur.start = true;
+      open_ = true;
+      kind_ = e.kind;
+      num_ = e.num;
+      if (e.kind)
+        cur.dsss = true;
+      else
+        cur.ofdm = true;
+    } else {
+      cur.last = true;
+      cur.abort = e.abort;
+      open_ = false;
+    }
+  }
+  if (was_open) {
+    if (was_kind)
+      cur.dsss = true;
+    else
+      cur.ofdm = true;
+  }
+  cur.rx_num = num_;
+  cur.relock = relock_tag_time_valid_ && relock_tag_time_ == T;
+  unsigned slot = T & (kHist - 1);
+  cur.en = valid_hist_[slot] && en_hist_[slot];
+  cur.fall = prev_en_ && !cur.en;
+  prev_en_ = cur.en;
+
+  en_out_.push_back({cycle + 2, {cur.ofdm, cur.dsss}});
+
+  uint64_t tags = (cur.start ? kTuserStart : 0) | (cur.relock ? kTuserRelock : 0) |
+                  (cur.abort ? kTuserAbort : 0) | (cur.ofdm ? kTuserOfdm : 0) |
+                  (cur.dsss ? kTuserDsss : 0);
+  for (int s = 0; s < kStreams; ++s) {
+    StreamState &ss = st_[s];
+    ss.window |= tags;
+    ss.window_last |= cur.last;
+    ss.window_fall |= cur.fall;
+    if (T % kSpacing[s] != 0) continue;
+    bool admit = cur.en || ss.window_fall;
+    if (admit) {
+      Beat b;
+      b.tuser = T | (static_cast<uint64_t>(cur.rx_num) << kTuserRxNum) | ss.window;
+      b.tlast = ss.window_last;
+      for (int n = 0; n < num_chains_; ++n) {
+        Cplx v;
+        if (!tree_[n].data_leg(s, T, v)) throw std::runtime_error("data leg sample not ready");
+        int t = theta_at(n, T) + kThetaOffset[s];
+        uint32_t yi = theta_apply(v.i, t) & 0xFFFF;
+        uint32_t yq = theta_apply(v.q, t) & 0xFFFF;
+        b.lane[n] = (yq << 16) | yi;
+      }
+      ss.tag_reg = b;
+      ss.have_tag_reg = true;
+    }
+    ss.window = 0;
+    ss.window_last = false;
+    ss.window_fall = false;
+  }
+}
+
+}  // namespace gdf

@@ -1,0 +1,430 @@
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+
+#include "Vgdf_pwr.h"
+#include "gdf_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kN = 4;
+
+uint32_t get_bits(const uint32_t *words, int lsb, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; ++b) v |= static_cast<uint64_t>((words[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1) << b;
+  return static_cast<uint32_t>(v);
+}
+
+void put_bits(uint32_t *words, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; ++b) {
+    uint32_t &w = words[(lsb + b) / 32];
+    uint32_t m = 1u << ((lsb + b) % 32);
+    w = ((value >> b) & 1) ? (w | m) : (w & ~m);
+  }
+}
+
+int s12(uint32_t v) { return gdf::sign_extend(v, 12); }
+
+struct Scenario {
+  std::string name;
+  uint64_t cycles;
+  bool gain_step;  // 30 dB coarse step with constant antenna power
+};
+
+// Floating-point estimate of a short-window leg power in dBFS
+double db(double x) { return 10.0 * std::log10(x); }
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 0x707772ull;
+  std::string mode = "random";
+  for (int a = 1; a < argc; ++a) {
+    std::sscanf(argv[a], "+seed=%" SCNu64, &seed);
+    if (std::strncmp(argv[a], "+mode=", 6) == 0) mode = argv[a] + 6;
+  }
+  const std::string test = "pwr-" + mode;
+  std::printf("seed %" PRIu64 " mode %s\n", seed, mode.c_str());
+  std::mt19937_64 rng(seed);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+
+  Vgdf_pwr dut;
+  gdf::PwrModel model(kN);
+  gdf::PwrIn in;
+
+  auto drive = [&]() {
+    dut.enable = in.enable;
+    dut.clear = in.clear;
+    dut.cfg_chain_mask = in.cfg.chain_mask;
+    dut.cfg_bw = in.cfg.bw;
+    dut.cfg_primary = in.cfg.primary;
+    dut.cfg_short_win = in.cfg.short_win;
+    dut.cfg_long_win = in.cfg.long_win;
+    uint64_t cal = 0, ai = 0, aq = 0;
+    uint32_t rho = 0, settling = 0, settle_end = 0;
+    for (int n = 0; n < kN; ++n) {
+      cal |= static_cast<uint64_t>(in.cfg.cal[n] & 0xFFF) << (12 * n);
+      ai |= static_cast<uint64_t>(in.adc_i[n] & 0xFFF) << (12 * n);
+      aq |= static_cast<uint64_t>(in.adc_q[n] & 0xFFF) << (12 * n);
+      rho |= (in.rho[n] & 0xFF) << (8 * n);
+      settling |= in.settling[n] << n;
+      settle_end |= in.settle_end[n] << n;
+      for (int k = 0; k < gdf::kLegs; ++k) {
+        put_bits(dut.meas_i.data(), 128 * n + 16 * k, 16, static_cast<uint32_t>(in.meas[n][k].i));
+        put_bits(dut.meas_q.data(), 128 * n + 16 * k, 16, static_cast<uint32_t>(in.meas[n][k].q));
+      }
+    }
+    dut.cfg_cal = cal;
+    dut.adc_i = ai;
+    dut.adc_q = aq;
+    dut.ts_now = in.ts_now;
+    dut.meas_valid = in.meas_valid;
+    dut.rho = rho;
+    dut.settling = settling;
+    dut.settle_end = settle_end;
+    dut.hist_req = in.hist_req;
+    dut.hist_bw = in.hist_bw;
+    dut.hist_ts = in.hist_ts;
+  };
+
+  // RESET
+  dut.clk = 0;
+  dut.rst_n = 0;
+  drive();
+  dut.eval();
+  for (int k = 0; k < 4; ++k) {
+    dut.clk = 1;
+    dut.eval();
+    dut.clk = 0;
+    dut.eval();
+  }
+  dut.rst_n = 1;
+  dut.eval();
+
+  const bool step_mode = mode == "gainstep";
+  const uint64_t kCycles = step_mode ? 60000 : 300000;
+  double leg_amp[kN][gdf::kLegs];
+  double adc_amp[kN];
+  auto new_levels = [&]() {
+    for (int n = 0; n < kN; ++n) {
+      adc_amp[n] = std::pow(10.0, -uni(rng) * 2.0) * 35.0;
+      for (int k = 0; k < gdf::kLegs; ++k) leg_amp[n][k] = std::pow(10.0, -uni(rng) * 3.0) * 250.0;
+    }
+  };
+  new_levels();
+  in.cfg.cal[0] = 104;
+  in.cfg.cal[1] = 96;
+  in.cfg.cal[2] = -40;
+  in.cfg.cal[3] = 130;
+  for (int n = 0; n < kN; ++n) in.rho[n] = 45 + 10 * n;
+  // rho writes land on an update cycle unless the timing mode moves them mid-period
+  const int write_phase = mode == "rhotiming" ? 8 : 0;
+
+  uint64_t mism_short = 0, mism_long = 0, mism_hist = 0, n_short = 0, n_long = 0, n_hist = 0;
+  int64_t settle_left[kN] = {0, 0, 0, 0};
+  bool end_pulse[kN] = {};
+  double gain_lin[kN];
+  for (int n = 0; n < kN; ++n) gain_lin[n] = 1.0;
+  std::deque<std::pair<uint64_t, double>> gain_sched[kN];  // centre-time gain changes of the legs
+  int64_t short_lat = -1, long_lat = -1, hist_lat = -1;
+  bool lat_const = true;
+  std::deque<uint64_t> upd_cycles, blk_cycles, req_cycles;
+  double max_fp_err_chain = 0, max_fp_err_comb = 0, max_fp_err_long = 0;
+  double ed_min = 1e9, ed_max = -1e9;
+  int64_t step_cycle = -1;
+  // floating-point estimate: leg sample powers and clean-update counts per chain
+  std::deque<double> fp_pow[kN][gdf::kLegs];
+  int64_t fp_clean[kN] = {0, 0, 0, 0};
+  int64_t fp_long_clean = 0;
+  int64_t restart_at[kN] = {-1, -1, -1, -1};
+  int64_t long_restart_at = -1;
+  bool prev_en = false;
+  uint64_t fp_short_checked = 0, fp_long_checked = 0;
+
+  for (uint64_t cyc = 0; cyc < kCycles; ++cyc) {
+    in.ts_now = static_cast<uint32_t>(cyc) & gdf::kTsMask;
+    in.clear = false;
+    in.hist_req = false;
+    int phase16 = static_cast<int>(cyc % 16);
+
+    // CONFIGURATION, WITH A CLEAR AS AT A SWAP
+    if (!step_mode && cyc % 40000 == 20008) {
+      in.clear = true;
+      in.cfg.chain_mask = 1 + rng() % 15;
+      in.cfg.bw = rng() % 4;
+      in.cfg.primary = rng() % (1u << in.cfg.bw);
+      in.cfg.short_win = rng() % 40;
+      in.cfg.long_win = rng() % 70;
+      for (int n = 0; n < kN; ++n) in.cfg.cal[n] = static_cast<int>(rng() % 601) - 200;
+      new_levels();
+    }
+    if (!step_mode && cyc % 70000 == 35008) in.enable = false;
+    if (!step_mode && cyc % 70000 == 37008) in.enable = true;
+    if (step_mode) {
+      in.cfg.chain_mask = 0xF;
+      in.cfg.short_win = 16;
+      in.cfg.long_win = 40;
+    }
+
+    // GAIN WRITES: rho and settling change together, mid-period
+    for (int n = 0; n < kN; ++n) {
+      end_pulse[n] = false;
+      if (settle_left[n] > 0 && --settle_left[n] == 0) end_pulse[n] = true;
+    }
+    bool write = false;
+      if (step_mode) {
+      write = cyc == 30000;
+    } else {
+      write = phase16 == write_phase && uni(rng) < 1.0 / 600;
+    }
+    if (write) {
+      if (step_mode) step_cycle = static_cast<int64_t>(cyc);
+      for (int n = 0; n < kN; ++n) {
+        int nr = step_mode ? static_cast<int>(in.rho[n]) - 30 : 20 + static_cast<int>(rng() % 61);
+        double g = std::pow(10.0, (nr - static_cast<int>(in.rho[n])) / 20.0);
+        in.rho[n] = static_cast<unsigned>(nr);
+        settle_left[n] = 64;
+        gain_sched[n].push_back({cyc + 64, g});
+      }
+    }
+    for (int n = 0; n < kN; ++n) {
+      in.settling[n] = settle_left[n] > 0;
+      in.settle_end[n] = end_pulse[n];
+    }
+
+    // ADC SAMPLES (port cycle = ADC time + 2)
+    for (int n = 0; n < kN; ++n) {
+      in.adc_i[n] = gdf::sat(std::lround(adc_amp[n] * gain_lin[n] * gauss(rng)), 12);
+      in.adc_q[n] = gdf::sat(std::lround(adc_amp[n] * gain_lin[n] * gauss(rng)), 12);
+    }
+
+    // MEASUREMENT LEGS: a sample leaves the tree 192 cycles after its centre tap
+    in.meas_valid = phase16 == 0;
+    if (in.meas_valid) {
+      uint64_t centre = cyc >= 192 ? cyc - 192 : 0;
+      for (int n = 0; n < kN; ++n) {
+        while (!gain_sched[n].empty() && gain_sched[n].front().first <= centre) {
+          gain_lin[n] *= gain_sched[n].front().second;
+          gain_sched[n].pop_front();
+        }
+        bool in_settle = false;
+        for (auto &g : gain_sched[n])
+          if (g.first - 64 <= centre) in_settle = true;
+        for (int k = 0; k < gdf::kLegs; ++k) {
+          double a = leg_amp[n][k] * gain_lin[n] * (in_settle ? 3.0 : 1.0);
+          in.meas[n][k].i = gdf::sat(std::lround(a * gauss(rng)), 16);
+          in.meas[n][k].q = gdf::sat(std::lround(a * gauss(rng)), 16);
+        }
+      }
+      upd_cycles.push_back(cyc);
+    }
+
+    // HISTORY REQUESTS, mid-period
+    if (phase16 == 8 && uni(rng) < 1.0 / 40) {
+      in.hist_req = true;
+      in.hist_bw = rng() % 4;
+      in.hist_ts = static_cast<uint32_t>(cyc - (rng() % 5000)) & gdf::kTsMask;
+      req_cycles.push_back(cyc);
+    }
+
+    drive();
+    dut.eval();
+
+    // COMPARE
+    if (dut.short_valid) {
+      if (model.short_out.empty()) {
+        ++mism_short;
+      } else {
+        gdf::PwrShort e = model.short_out.front();
+        model.short_out.pop_front();
+        int64_t lat = static_cast<int64_t>(cyc - upd_cycles.front());
+        upd_cycles.pop_front();
+        if (short_lat < 0) short_lat = lat;
+        lat_const = lat_const && lat == short_lat;
+        bool ok = true;
+        for (int n = 0; n < kN; ++n) {
+          ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.adc_dbfs), 12 * n, 12)) == e.adc_dbfs[n];
+          ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.p20_dbfs), 12 * n, 12)) == e.p20_dbfs[n];
+        }
+        for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)) == e.sub_dbm[k];
+        ok = ok && s12(dut.p20_dbm) == e.p20_dbm && s12(dut.p20_old_dbm) == e.p20_old_dbm;
+        ok = ok && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
+        if (!ok) {
+          if (mism_short < 8) {
+            std::printf("short mismatch at cycle %" PRIu64 " update %" PRIu64 ":\n  dut  adc", cyc, n_short);
+            for (int n = 0; n < kN; ++n) std::printf(" %d", s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.adc_dbfs), 12 * n, 12)));
+            std::printf(" p20");
+            for (int n = 0; n < kN; ++n) std::printf(" %d", s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.p20_dbfs), 12 * n, 12)));
+            std::printf(" sub");
+            for (int k = 0; k < 8; ++k) std::printf(" %d", s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)));
+            std::printf(" p20 %d old %d full %d fill %x\n  model adc", s12(dut.p20_dbm), s12(dut.p20_old_dbm), dut.short_full, dut.short_fill);
+            for (int n = 0; n < kN; ++n) std::printf(" %d", e.adc_dbfs[n]);
+            std::printf(" p20");
+            for (int n = 0; n < kN; ++n) std::printf(" %d", e.p20_dbfs[n]);
+            std::printf(" sub");
+            for (int k = 0; k < 8; ++k) std::printf(" %d", e.sub_dbm[k]);
+            std::printf(" p20 %d old %d full %d fill %x\n", e.p20_dbm, e.p20_old_dbm, e.short_full, e.short_fill);
+          }
+          ++mism_short;
+        }
+      }
+      ++n_short;
+    }
+    if (dut.long_valid) {
+      if (model.long_out.empty()) {
+        ++mism_long;
+      } else {
+        gdf::PwrLong e = model.long_out.front();
+        model.long_out.pop_front();
+        bool ok = true;
+        for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)) == e.ed_dbm[k];
+        ok = ok && s12(dut.s40_dbm) == e.s40_dbm && s12(dut.s80_dbm) == e.s80_dbm && dut.long_full == e.long_full;
+        if (!ok) {
+          if (mism_long < 8) {
+            std::printf("long mismatch at cycle %" PRIu64 " block %" PRIu64 ": dut ed", cyc, n_long);
+            for (int k = 0; k < 8; ++k) std::printf(" %d", s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)));
+            std::printf(" s40 %d s80 %d full %d, model ed", s12(dut.s40_dbm), s12(dut.s80_dbm), dut.long_full);
+            for (int k = 0; k < 8; ++k) std::printf(" %d", e.ed_dbm[k]);
+            std::printf(" s40 %d s80 %d full %d\n", e.s40_dbm, e.s80_dbm, e.long_full);
+          }
+          ++mism_long;
+        }
+        if (step_mode && e.long_full) {
+          double ed = e.ed_dbm[0] / 4.0;
+          ed_min = std::min(ed_min, ed);
+          ed_max = std::max(ed_max, ed);
+        }
+      }
+      ++n_long;
+    }
+    if (dut.hist_done) {
+      if (model.hist_out.empty()) {
+        ++mism_hist;
+      } else {
+        gdf::PwrHist e = model.hist_out.front();
+        model.hist_out.pop_front();
+        int64_t lat = static_cast<int64_t>(cyc - req_cycles.front());
+        req_cycles.pop_front();
+        if (hist_lat < 0) hist_lat = lat;
+        bool ok = true;
+        for (int n = 0; n < kN; ++n)
+          ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.hist_dbfs), 12 * n, 12)) == e.dbfs[n];
+        if (!ok) {
+          if (mism_hist < 8) {
+            std::printf("hist mismatch at cycle %" PRIu64 ": dut", cyc);
+            for (int n = 0; n < kN; ++n) std::printf(" %d", s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.hist_dbfs), 12 * n, 12)));
+            std::printf(", model");
+            for (int n = 0; n < kN; ++n) std::printf(" %d", e.dbfs[n]);
+            std::printf("\n");
+          }
+          ++mism_hist;
+        }
+      }
+      ++n_hist;
+    }
+
+    // FLOATING-POINT ESTIMATE
+    for (int n = 0; n < kN; ++n)
+      if (in.settling[n] || in.settle_end[n] || in.clear) restart_at[n] = static_cast<int64_t>(cyc);
+    if (in.clear || (in.enable && !prev_en)) long_restart_at = static_cast<int64_t>(cyc);
+    prev_en = in.enable;
+    if (in.meas_valid) {
+      bool long_ok = static_cast<int64_t>(cyc) - 192 >= long_restart_at && long_restart_at != static_cast<int64_t>(cyc);
+      fp_long_clean = long_ok ? fp_long_clean + 1 : 0;
+      for (int n = 0; n < kN; ++n) {
+        bool ok = static_cast<int64_t>(cyc) - 192 >= restart_at[n] && restart_at[n] != static_cast<int64_t>(cyc);
+        fp_clean[n] = ok ? fp_clean[n] + 1 : 0;
+        for (int k = 0; k < gdf::kLegs; ++k) {
+          double pi = in.meas[n][k].i, pq = in.meas[n][k].q;
+          fp_pow[n][k].push_back(pi * pi + pq * pq);
+          if (fp_pow[n][k].size() > 160) fp_pow[n][k].pop_front();
+        }
+      }
+    }
+    size_t short_before = model.short_out.size(), long_before = model.long_out.size();
+    model.step(in);
+    unsigned w = std::min(std::max(in.cfg.short_win, 4u), 32u);
+    unsigned r2 = 2 * (std::min(std::max(in.cfg.long_win, 8u), 63u) - 6);
+    if (model.short_out.size() > short_before) {
+      const gdf::PwrShort &e = model.short_out.back();
+      double comb = 0;
+      int count = 0;
+      bool all = true;
+      for (int n = 0; n < kN; ++n) {
+        if (!((in.cfg.chain_mask >> n) & 1)) continue;
+        if (fp_clean[n] < static_cast<int64_t>(w)) {
+          all = false;
+          continue;
+        }
+        unsigned p = in.cfg.primary;
+        double sum = 0;
+        for (unsigned j = 0; j < w; ++j) sum += fp_pow[n][p][fp_pow[n][p].size() - 1 - j];
+        double f = db(sum / w / 1073741824.0);
+        max_fp_err_chain = std::max(max_fp_err_chain, std::fabs(f - e.p20_dbfs[n] / 4.0));
+        comb += std::pow(10.0, (f - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
+        ++count;
+      }
+      if (all && count > 0 && settle_left[0] == 0) {
+        max_fp_err_comb = std::max(max_fp_err_comb, std::fabs(db(comb / count) - e.p20_dbm / 4.0));
+        ++fp_short_checked;
+      }
+    }
+    if (model.long_out.size() > long_before && fp_long_clean >= static_cast<int64_t>(r2)) {
+      bool steady = true;
+      for (int n = 0; n < kN; ++n) steady = steady && fp_clean[n] >= static_cast<int64_t>(r2) + 20;
+      if (steady) {
+        const gdf::PwrLong &e = model.long_out.back();
+        double comb = 0;
+        int count = 0;
+        for (int n = 0; n < kN; ++n) {
+          if (!((in.cfg.chain_mask >> n) & 1)) continue;
+          double sum = 0;
+          for (unsigned j = 0; j < r2; ++j) sum += fp_pow[n][0][fp_pow[n][0].size() - 1 - j];
+          comb += std::pow(10.0, (db(sum / r2 / 1073741824.0) - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
+          ++count;
+        }
+        max_fp_err_long = std::max(max_fp_err_long, std::fabs(db(comb / count) - e.ed_dbm[0] / 4.0));
+        ++fp_long_checked;
+      }
+    }
+    dut.clk = 1;
+    dut.eval();
+    dut.clk = 0;
+    dut.eval();
+    (void)long_lat;
+  }
+
+  std::printf("short updates compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles%s\n",
+              n_short, mism_short, short_lat, lat_const ? "" : " (not constant)");
+  std::printf("long blocks compared %" PRIu64 ", mismatches %" PRIu64 " (target 0)\n", n_long, mism_long);
+  std::printf("history requests compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles\n",
+              n_hist, mism_hist, hist_lat);
+  std::printf("float estimate, p20 dBFS per chain: max error %.3f dB over %" PRIu64 " updates (target <= 0.25)\n",
+              max_fp_err_chain, fp_short_checked);
+  std::printf("float estimate, combined p20 dBm: max error %.3f dB (target <= 0.50)\n", max_fp_err_comb);
+  std::printf("float estimate, combined long-window ED of leg 0: max error %.3f dB over %" PRIu64 " blocks (target <= 0.50)\n",
+              max_fp_err_long, fp_long_checked);
+  bool fp_ok = max_fp_err_chain <= 0.25 && max_fp_err_comb <= 0.5 && max_fp_err_long <= 0.5 && fp_short_checked > 100 &&
+               fp_long_checked > 10;
+  bool pass = fp_ok && mism_short == 0 && mism_long == 0 && mism_hist == 0 && n_short > 100 && n_long > 50 && n_hist > 10 &&
+              model.short_out.size() <= 4 && lat_const;
+  if (step_mode) {
+    double swing = ed_max - ed_min;
+    std::printf("ED of subchannel 0 across a 30 dB coarse step at cycle %" PRId64 ": %.2f to %.2f dBm, swing %.2f dB (target <= 1.00)\n",
+                step_cycle, ed_min, ed_max, swing);
+    pass = pass && swing <= 1.0 && ed_max > ed_min - 1;
+  }
+  if (pass)
+    std::printf("PASS %s\n", test.c_str());
+  else
+    std::printf("FAIL %s: %" PRIu64 " short, %" PRIu64 " long, %" PRIu64 " history mismatches or a figure off target\n",
+                test.c_str(), mism_short, mism_long, mism_hist);
+  return pass ? 0 : 1;
+}
