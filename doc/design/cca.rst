@@ -115,3 +115,11 @@ In reset ``primary_busy`` is 1, ``ed_bitmap`` is 0 and the secondary outputs
 are 0. The states and *fresh* reset to 0. With ``enable`` low after reset the
 outputs take their forced values from the second cycle after reset, which for
 the default 20 MHz width sets ``ed_bitmap[0]``.
+
+Verification
+------------
+
+``make unit-cca`` builds the unit with its bound checker and runs three tests
+against a cycle model of these notes: power wandering around -62 dBm with the
+default 3 dB hysteresis (one transition, no chatter), every width and primary
+with refill, clear and out-of-channel bits, and 300,000 random cycles.

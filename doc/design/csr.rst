@@ -90,3 +90,17 @@ its event pulses (``cnt_inc[i]`` for *i* < 33, a refusal for 33, a swap for
 34) and it is below 2^32 - 1. It stays at 2^32 - 1 once there. A write of
 ``CTRL.CNT_CLEAR`` in cycle *c* sets every counter to 0 from *c* + 1 and drops
 any increment of cycle *c*. Several counters may increment in one cycle.
+
+Verification
+------------
+
+``make unit-csr`` lints the unit and runs the register testbench, whose
+expected reset values and field positions are typed from the register map.
+It covers every reset value, access in the first cycle after reset and reset
+during an access, read-write, read-only and W1C behaviour with every byte
+strobe pattern, PSLVERR on unmapped addresses, every ``cfg_*`` output after a
+swap, the commit check over every width, band and primary, each meeting case,
+random counter pulses, clear against increment and the timestamp wrap. The
+same testbench runs on a two-chain build. Counter saturation is run on the
+counter bank alone at a 4-bit width, because 2^32 increments are out of reach
+in simulation.

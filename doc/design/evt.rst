@@ -70,6 +70,11 @@ The neighbour block of a sample therefore gates detect and rise of the same
 sample, not of the next one. ``nbr_block`` itself has no qualifier.
 ``cfg_bw`` and ``cfg_primary`` are read in cycle *t* + 1.
 
+Until 4 us of history exist after a clear or an enable, ``p20_old_dbm`` reads
+very negative and a full window will raise ``rise``. The unit does not hide
+this. The state machine keeps detection off for ``FLUSH`` cycles after a swap
+or an enable, which must be at least the history length.
+
 Loss
 ----
 
@@ -128,3 +133,14 @@ Reset
 -----
 
 Every level, counter pulse, stage register and the mask counter reset to 0.
+
+Verification
+------------
+
+``make unit-evt`` builds the unit with its bound checker and runs four tests.
+The testbench carries its own cycle model of these notes and compares every
+output in every cycle, over directed cases (mask timing for clip windows of 1
+to 255 and settle counts of 0 to 300, thresholds at and around each compare,
+12-bit overflow of the rise difference, neighbour exclusion of the primary and
+of out-of-channel subchannels, loss hold timing with settle and refill) and
+400,000 random cycles with random configuration, ``clear`` and ``enable``.
