@@ -32,10 +32,10 @@ module gdf_chz_hb #(
 
   function integer levels;
     input integer count;
-    integer n;
+    integer remaining;
     begin
       levels = 0;
-      for (n = count; n > 1; n = (n + 3) / 4) levels = levels + 1;
+      for (remaining = count; remaining > 1; remaining = (remaining + 3) / 4) levels = levels + 1;
     end
   endfunction
 

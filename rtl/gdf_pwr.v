@@ -368,13 +368,16 @@ module gdf_pwr #(
 
   // SHORT OUTPUTS
   reg pwr_short_valid_q;
+  // Sized for four chains; the layout build with fewer chains reads only its own lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [47:0] pwr_adc_dbfs_q;
   reg [47:0] pwr_p20_dbfs_q;
+  reg [3:0] pwr_short_fill_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [11:0] pwr_p20_dbm_q;
   reg [11:0] pwr_p20_old_q;
   reg [95:0] pwr_sub_dbm_q;
   reg pwr_short_full_q;
-  reg [3:0] pwr_short_fill_q;
 
   wire [3:0] pwr_chain_full = pwr_meas_full_stage & pwr_sco_side[11:8];
 

@@ -202,7 +202,10 @@ module gdf_pwr_hist #(
           end
           ST_LOG: begin
             hist_log_valid <= 1'b1;
+            // The two-bit chain index is wider than needed in the layout build with one chain.
+            /* verilator lint_off WIDTHTRUNC */
             hist_log_x <= hist_acc[hist_log_index[1:0]];
+            /* verilator lint_on WIDTHTRUNC */
             hist_log_off <= OFF_BASE + OFF_STEP * {19'd0, hist_bw} + {4'd0, pwr_tab_count(
                 hist_blocks
             )};
