@@ -32,8 +32,8 @@ elab:
 	@for chains in $(BUILDS); do \
 	  echo "elab: yosys read_slang, NUM_CHAINS=$$chains"; \
 	  TMPDIR=/tmp yosys -q -l build/elab/elab_$$chains.log \
-	    -p "read_slang -Irtl/include -f $(RTL_F) --top $(TOP) -G NUM_CHAINS=$$chains" \
-	    -s syn/elab.ys >/dev/null || { tail -30 build/elab/elab_$$chains.log; exit 1; }; \
+	    -p "read_slang -Irtl/include -f $(RTL_F) --top $(TOP) -G NUM_CHAINS=$$chains; script syn/elab.ys" \
+	    >/dev/null || { tail -30 build/elab/elab_$$chains.log; exit 1; }; \
 	done
 	@echo "elab: clean"
 
