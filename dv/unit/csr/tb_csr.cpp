@@ -103,7 +103,7 @@ std::vector<Field> spec_fields() {
       {0x144, "SMALL", 20, 4, RW, 4},
       {0x148, "WIN", 0, 6, RW, 16},
       {0x148, "PLATEAU", 8, 6, RW, 8},
-      {0x148, "PEAKS", 16, 4, RW, 2},
+      {0x148, "PEAKS", 16, 4, RW, 1},
       {0x148, "THRESH", 24, 8, RW, 64},
       {0x14C, "XTHRESH", 0, 8, RW, 64},
       {0x160, "THRESH", 0, 8, RW, 48},
