@@ -64,7 +64,7 @@ def main():
                         help="list run to completion before the others, such as builds")
     args = parser.parse_args()
 
-    lists = args.lists or sorted(glob.glob("dv/unit/*/tests.list")) + ["dv/tb/tests.list"]
+    lists = args.lists or sorted(glob.glob("dv/unit/*/tests.list")) + sorted(glob.glob("dv/tb/*.list"))
     tests = []
     for path in lists:
         if not os.path.exists(path):
