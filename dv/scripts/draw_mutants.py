@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import random
 import re
 import subprocess
 import sys
@@ -30,8 +31,12 @@ OPERATORS = [
     (" | ", " & "),
 ]
 
-SKIP = re.compile(r"^\s*(//|`include|module|endmodule|input|output|parameter|localparam|wire|reg|"
+SKIP = re.compile(r"^\s*(//|`include|module|endmodule|input|output|parameter|localparam|wire|reg|for\s*\(|"
                   r"end|begin|else\s*begin|always|generate|endgenerate|genvar|integer|\)|\(|case|endcase|default)")
+
+
+# Lines that only load a constant are left out, because nearly all of them are reset values.
+CONSTANT_LOAD = re.compile(r"<=\s*(\{\s*\w+\s*\{\s*1'b[01]\s*\}\s*\}|[0-9]*'[bdh][0-9a-fA-F_]+|-?[0-9]+'s?d[0-9]+|[0-9]+)\s*;")
 
 
 def candidate_lines(unit):
@@ -44,47 +49,64 @@ def candidate_lines(unit):
             for number, text in enumerate(handle, 1):
                 if SKIP.match(text) or "<=" not in text and "=" not in text and "?" not in text:
                     continue
+                if CONSTANT_LOAD.search(text):
+                    continue
                 if any(old in text.split("//")[0] for old, _ in OPERATORS):
                     lines.append("%s:%d" % (path, number))
     return lines
 
 
 def shuf(items, count, seed):
-    # A repeated seed string is the random source, so the draw is reproducible.
-    source = "build/mutant_seed_%s.txt" % seed
-    with open(source, "w") as handle:
-        handle.write((seed + "\n") * 65536)
+    # Bytes from a seeded generator are the random source, so the draw is reproducible.
+    source = "build/mutant_seed_%s.bin" % seed
+    generator = random.Random(seed)
+    with open(source, "wb") as handle:
+        handle.write(bytes(generator.getrandbits(8) for _ in range(1 << 16)))
     result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
                             input="\n".join(items), capture_output=True, text=True, check=True)
     return result.stdout.split()
 
 
+def assignment_index(code):
+    """Index of the nonblocking assignment arrow: the first '<=' outside parentheses."""
+    depth = 0
+    for index, char in enumerate(code):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and code.startswith("<=", index):
+            return index
+    return -1
+
+
 def mutate(text):
     code = text.split("//")[0]
+    arrow = assignment_index(code)
     for old, new in OPERATORS:
-        if old in code:
-            index = code.index(old)
-            if old == "<=" and re.match(r"^\s*\w[\w\[\]:+\-*]*\s*<=", code):
-                # A nonblocking assignment, not a compare.
-                later = code.find("<=", index + 2)
-                if later < 0:
-                    continue
-                index = later
+        start = 0
+        while True:
+            index = code.find(old, start)
+            if index < 0:
+                break
+            if old in ("<=", "<", " < ") and arrow >= 0 and index <= arrow < index + 2:
+                start = index + 1
+                continue
+            if old == "!" and code.startswith("!=", index):
+                start = index + 1
+                continue
             return text[:index] + new + text[index + len(old):]
     return None
 
 
-def catching_test(path, unit):
-    """The unit test folder that owns a file, and its first test."""
+def catching_tests(path, unit):
+    """The unit test folder that owns a file: its build target and its test list."""
     base = os.path.basename(path)
     folder = unit
     if unit == "chz":
         tree = ("gdf_chz_tree", "gdf_chz_meas", "gdf_chz_hb", "gdf_chz_rot")
-        folder = "chz_tree" if base.startswith(tree) else "chz"
-    list_path = os.path.join("dv/unit", folder, "tests.list")
-    with open(list_path) as handle:
-        first = next(line.split()[0] for line in handle if line.strip() and not line.startswith("#"))
-    return "unit-" + folder, first
+        folder = "chz_tree" if base.startswith(tree) else "chz_streams"
+    return "unit-" + folder, os.path.join("dv/unit", folder, "tests.list")
 
 
 def main():
@@ -121,7 +143,7 @@ def main():
         if not exists:
             handle.write("id\tfile\tline\tunit\told\tnew\tbuild\ttest\n")
         for index, (path, number, unit, old, new) in enumerate(rows, start):
-            build, test = catching_test(path, unit)
+            build, test = catching_tests(path, unit)
             handle.write("%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n" % (index, path, number, unit, old, new, build, test))
     print("drew %d mutants into %s" % (len(rows), args.table))
     return 0

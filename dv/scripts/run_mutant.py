@@ -44,17 +44,20 @@ def main():
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
-    tests = {}
-    for list_path in [os.path.join(copy, "dv/tb/tests.list")] + \
-            [os.path.join(copy, "dv/unit", unit, "tests.list") for unit in os.listdir(os.path.join(copy, "dv/unit"))]:
-        if os.path.exists(list_path):
-            with open(list_path) as handle:
-                for line in handle:
-                    test, _, command = line.strip().partition(" ")
-                    if test and not test.startswith("#"):
-                        tests[test] = command
-    if row["test"] not in tests:
-        print("FAIL %s: test %s not found" % (name, row["test"]))
+    known = set()
+    if os.path.exists("dv/known_failures.txt"):
+        with open("dv/known_failures.txt") as handle:
+            known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+    # A test that already fails on the unchanged design cannot count as a catch.
+    tests = []
+    with open(os.path.join(copy, row["test"])) as handle:
+        for line in handle:
+            test, _, command = line.strip().partition(" ")
+            if test and not test.startswith("#") and test not in known:
+                tests.append((test, command))
+    if not tests:
+        print("FAIL %s: no tests in %s" % (name, row["test"]))
         return 1
 
     env = dict(os.environ, ROOT=copy)
@@ -64,18 +67,19 @@ def main():
         print(build.stdout[-2000:] + build.stderr[-2000:])
         print("FAIL %s: mutant does not build, so it is not a kill" % name)
         return 1
-    try:
-        run = subprocess.run(tests[row["test"]], shell=True, cwd=copy, env=env,
-                             capture_output=True, text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        print("FAIL %s: wall-clock time-out, not a kill" % name)
-        return 1
-    last = (run.stdout.strip().splitlines() or [""])[-1]
-    if run.returncode != 0 or not last.startswith("PASS"):
-        print("%s caught by %s: %s" % (row["file"] + ":" + row["line"], row["test"], last))
-        print("PASS " + name)
-        return 0
-    print("FAIL %s: survived %s" % (name, row["test"]))
+    for test, command in tests:
+        try:
+            run = subprocess.run(command, shell=True, cwd=copy, env=env,
+                                 capture_output=True, text=True, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            print("%s: wall-clock time-out, not a kill" % test)
+            continue
+        last = (run.stdout.strip().splitlines() or [""])[-1]
+        if run.returncode != 0 or not last.startswith("PASS"):
+            print("%s:%s caught by %s: %s" % (row["file"], row["line"], test, last))
+            print("PASS " + name)
+            return 0
+    print("FAIL %s: survived every test of %s" % (name, row["test"]))
     return 1
 
 
