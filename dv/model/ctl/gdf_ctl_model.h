@@ -198,7 +198,9 @@ class GclModel {
   explicit GclModel(int num_chains = kChains) : num_chains_(num_chains) { reset(); }
   void reset();
   void step(const GclIn &in);
-  const GclOut &out() const { return out_; }
+  // settled is formed from the chain mask of the cycle it is read in.
+  GclOut out(const GclIn &in) const;
+  uint32_t settle_count() const { return settle_count_; }
 
  private:
   struct LoopSample {

@@ -71,6 +71,7 @@ class Result {
   }
 
   bool failed() const { return errors_ != 0; }
+  int errors() const { return errors_; }
   const std::string &name() const { return name_; }
 
  private:
