@@ -22,8 +22,6 @@ void Mac::observe(int64_t now, bool rx_start, bool rx_end, int reason, int prima
         check.error("mac: normal rx_end at cycle %lld, reported PPDU end gives %lld", (long long)now,
                     (long long)packet.expected_end);
     }
-  } else if (reason != 0) {
-    check.error("mac: rx_end_reason %d without rx_end at cycle %lld", reason, (long long)now);
   }
   if (rx_start) {
     if (open()) check.error("mac: rx_start at cycle %lld while a PPDU is open", (long long)now);

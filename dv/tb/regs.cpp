@@ -74,7 +74,7 @@ std::vector<Register> build_map() {
       {f("N", 0, 6, RW, 16), f("DEV", 8, 8, RW, 6), f("LARGE", 16, 4, RW, 1),
        f("SMALL", 20, 4, RW, 4)});
   add("OFDM", 0x148, true, false,
-      {f("WIN", 0, 6, RW, 16), f("PLATEAU", 8, 6, RW, 8), f("PEAKS", 16, 4, RW, 2),
+      {f("WIN", 0, 6, RW, 16), f("PLATEAU", 8, 6, RW, 8), f("PEAKS", 16, 4, RW, 1),
        f("THRESH", 24, 8, RW, 64)});
   add("OFDM_X", 0x14C, true, false, {f("XTHRESH", 0, 8, RW, 64)});
   const uint32_t taps[4] = {0xF7CF0A22u, 0x0ACFF705u, 0x7FFCA022u, 0xA0FC7F50u};

@@ -231,7 +231,7 @@ std::string test_regs(Env &env, Args &) {
 std::string test_commit_mid_packet(Env &env, Args &) {
   bring_up(env);
   PpduSpec spec;
-  spec.power_dbm = -50;
+  spec.power_dbm = -72;
   spec.data_symbols = 30;  // 140 us PPDU
   auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2)));
   env.transmit(ppdu);

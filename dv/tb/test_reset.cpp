@@ -55,7 +55,7 @@ std::string check_first_access(Env &env) {
 std::string normal_packet(Env &env, const char *when) {
   env.enable(true);
   wait_quiet(env, 2560 + us(5), us(200));
-  PacketResult result = receive(env, legacy(env, -55, env.now() + us(2)), us(12));
+  PacketResult result = receive(env, legacy(env, -72, env.now() + us(2)), us(12));
   if (!result.rx) env.check.error("%s: packet not locked", when);
   else if (result.lock_us > 4.8) env.check.error("%s: lock after %.2f us", when, result.lock_us);
   if (!result.rx_start || result.reason != 0) env.check.error("%s: no normal rx_start/rx_end", when);

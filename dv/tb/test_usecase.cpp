@@ -173,7 +173,7 @@ std::string test_dsss_5g(Env &env, Args &) {
   bring_up(env, [&] { env.write("MODE", field_insert("MODE", "BAND", reg("MODE").reset_value(), 1)); });
   PpduSpec spec;
   spec.format = FMT_DSSS;
-  spec.power_dbm = -50;
+  spec.power_dbm = -72;
   spec.data_symbols = 100;  // 992 us on air
   auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1)));
   size_t trace_from = env.trace.size();

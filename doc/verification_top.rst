@@ -1,0 +1,275 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``gdf_top`` through its ports only. It is a C++
+Verilator harness in ``dv/tb/``, built once by ``make tb-top`` into
+``build/tb-top/Vgdf_top`` with ``--assert`` and every bound checker of
+``dv/sva/``. One executable holds every test, selected by name
+(``--test <name>``), with a seeded generator (``--seed``, printed in the log).
+Every expected value comes from the interface specification and the design
+notes, never from the RTL.
+
+Harness
+-------
+
+Each clock cycle the harness drives the inputs of that cycle, evaluates the
+combinational outputs, lets every monitor sample them, and then takes the
+rising edge. The cycle after the second edge with ``rst_n`` high is the first
+cycle after reset, and the harness maps its own cycle count to ADC timestamps
+from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - file
+     - what it does
+   * - APB4 master
+     - ``env.cpp``
+     - register access by name from the map in ``regs.cpp``, written from the interface specification; flags wait states and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
+   * - stimulus generator
+     - ``stim.cpp``
+     - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering-power and tone sources, multipath, CFO
+   * - RFIC model
+     - ``rfic.h``
+     - gain rho = index + LNA gain with a linear ramp over the settle count, thermal noise
+   * - ADC model
+     - ``adc.h``
+     - 12-bit rounding, clipping at -2048 and 2047, DC offset, dropped ``adc_valid``
+   * - demodulator model
+     - ``demod.cpp``
+     - consumes the five streams with seeded ``tready``, checks the stream rules and returns feedback reports
+   * - MAC monitor
+     - ``mac.cpp``
+     - ``rx_start``/``rx_end`` pairing and timing, reasons, CCA transitions
+   * - test registry and shards
+     - ``tb_top.cpp``, ``dv/scripts/shard.py``
+     - runs one test, or merges the records of seeded shards
+
+Signal levels
+~~~~~~~~~~~~~
+
+The antenna signal is complex baseband at 320 Msps in units of sqrt(mW), so a
+signal of P dBm has a mean \|x\|^2 of 10^(P/10). A 20 MHz leg carries eight
+times the ADC amplitude on a 16-bit scale, which is 6.02 dB below the same
+signal on the 12-bit ADC scale. With the block's conversion dBm = dBFS(leg) -
+rho + CAL, an antenna signal of P dBm at gain rho must read
+P + rho - CAL + 6.02 dBFS at the ADC, which is P + rho - 19.98 dBFS for the
+default CAL of 26 dB. The RFIC model therefore multiplies the antenna signal by
+
+    2048 x 10^((rho - CAL + 6.0206) / 20)
+
+per chain, with the chain's CAL. Thermal noise is -174 dBm/Hz plus a noise
+figure of 6 dB over 320 MHz (-82.9 dBm), which is -95.0 dBm in a 20 MHz
+channel. The default steps then put -70, -40, -10 and +5 dBm at -15 dBFS, the
+default TA.
+
+Stimulus
+~~~~~~~~
+
+Every 20 MHz subchannel of a PPDU is built at 20 Msps and raised to 320 Msps
+by a Kaiser-windowed sinc interpolator (factor 16, 385 taps, cut at 10.5 MHz),
+then shifted to its subchannel centre. The L-STF is the 16-sample period of the
+standard's frequency-domain sequence (12 tones, 0.8 us period). L-LTF is one
+random QPSK symbol with a 1.6 us guard and two copies, and L-SIG, the later SIG
+fields, the LTFs and the data are random 4 us symbols. HT, VHT and HE STFs
+reuse the 0.8 us pattern for 4 us. Wider PPDUs duplicate each 20 MHz part
+with the pre-HT rotation. The PPDU is scaled to unit mean power, then each
+chain gets its own channel: taps 25 ns apart with an exponential profile
+(40 ns by default), a fixed first tap and Rayleigh later taps, normalised to
+unit energy, a random phase and the common CFO (uniform within +-100 kHz).
+
+The DSSS PPDU is the long preamble at 1 Mbps: 128 scrambled ones, the SFD
+0xF3A0, a random 48-bit header and the PSDU, DBPSK and Barker-11 spread at
+11 Mchip/s, shaped by a 9 MHz low-pass and sampled at 320 Msps.
+
+Field times are kept in ADC time for the demodulator model: the L-SIG end at
+20 us, HT-SIG or VHT-SIG-A at 28 us, HE-SIG-A at 32 us (40 us for HE-ER-SU),
+the following 4 us STF and the first LTF sample, the SFD end at 144 us and the
+header end at 192 us after the SYNC start.
+
+Demodulator model
+~~~~~~~~~~~~~~~~~
+
+The model decodes nothing. It knows the PPDUs the test put on air. A ``START``
+beat on ``p20`` opens a session, matched to the PPDU on air at that timestamp
+when its kind agrees and the lock came before the L-LTF (before the SFD for
+DSSS). The report of each field is sent ``decode_latency`` cycles (640 by
+default) after the ``p20`` beat that carries the field's last sample is taken,
+with the reception number of the beats and ADC timestamps. A session without a
+PPDU reports L-SIG not found 16 us after its start. ``tlast`` closes the
+session, and reports not yet triggered are dropped.
+
+On every stream it checks:
+
+- ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` hold until ``tready``;
+- ``TS`` is a multiple of the beat spacing and steps by it unless ``GAP`` is set;
+- with ``tready`` never low, each beat is offered in cycle ``TS`` + L;
+- ``START`` never comes while a reception is open, carries the next number, and exactly one enable bit;
+- every beat from ``START`` to ``tlast`` carries the enable bit of its reception, and no beat outside one does;
+- ``RX_NUM`` is the number of the latest reception, ``ABORT`` only comes with ``tlast``.
+
+Ports and invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The environment checks, in every test:
+
+- the reset values of every control output while reset is asserted and until the first cycle after reset;
+- that ``rfic_gain_index`` and ``rfic_lna_state`` change only with the strobe;
+- that no strobe falls inside a lock window, from the lock time *t0* = rise of ``ofdm_en`` or ``dsss_en`` - L to the close time *t1* = last high cycle - L;
+- that ``RX_STATUS.SETTLED`` is 1 at *t0*, from the poll trace, whose resolution is two cycles;
+- that the ``START`` and ``tlast`` beats of every stream lie within one beat spacing after *t0* and *t1* (later only across a ``GAP``) and agree on the reception kind;
+- that ``ofdm_en`` and ``dsss_en`` are never high together;
+- that ``rx_end`` never comes without ``rx_start``, ``rx_start`` comes within 32 cycles after an accepting report (L-SIG, HT-SIG of HT-GF, DSSS header), and a normal ``rx_end`` falls in the cycle the timestamp reaches the reported PPDU end, or the cycle after ``rx_start`` when that end has passed.
+
+The loss bound of the state machine notes is checked in the loss tests from
+the poll trace: 2 cycles after the loss event, whose own latency is the
+measurement latency, the short window, one block and ``LOSS_HOLD`` + 3, and
+before ``rx_start`` the hold-off of 6400 + L + ``DECODE_MAX`` + 3 cycles.
+
+Tests
+-----
+
+Commands are in ``dv/tb/tests.list`` and run from the repository root by
+``make test``. Sharded tests run through ``dv/scripts/shard.py``, which starts
+the shards with seeds base + shard, collects their ``REC`` lines and has the
+executable evaluate the merged records (``--merge``), so the pass criterion of
+a sharded test is the same code as that of a single run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks and figures
+   * - ``top-regs``
+     - register sweep with ``ENABLE`` = 0, then one swap
+     - reset value of every field and of every active copy, RW patterns and unlisted bits, ``pstrb`` per byte, RO and active copies ignore writes without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations (no chain, 80 and 160 MHz in 2.4 GHz, primary beyond the width) with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap, counter clear against a counter that increments in every cycle (reads 1 two cycles later)
+   * - ``top-commit-mid-packet``
+     - COMMIT written in RX_HOLD of a 140 us packet
+     - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards
+   * - ``top-reset-traffic``
+     - reset 10 cycles after a gain strobe of a -30 dBm packet, every ``tready`` held low
+     - outputs idle during reset, an APB read issued in reset completes in the first cycle after reset and reads TIMESTAMP 0, a clip and an invalid cycle are counted only from the first cycle after reset, registers and counters at reset values, no beat or strobe with ``ENABLE`` = 0, then a normal packet
+   * - ``top-reset-random-1``, ``-2``
+     - the same from random initial state (``+verilator+rand+reset+2``, two seeds)
+     - as above
+   * - ``top-lock``
+     - 200 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards
+     - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported
+   * - ``top-dsss``
+     - 6 DSSS packets over -80 to -20 dBm in 2.4 GHz, two shards
+     - lock within 23 us of the SYNC start, normal ``rx_start``/``rx_end``, ``tlast`` on the first beat at or after the PPDU end
+   * - ``top-dsss-5g``
+     - one 992 us DSSS packet in 5 GHz
+     - no lock, no ``rx_start``, DSSS_5G counted exactly once, IGNORE held while the signal is on air, then back to LISTEN
+   * - ``top-detect``
+     - 200 packets at 10 dB SNR in 20 MHz, OFDM and DSSS alternating, four shards
+     - fraction detected and typed correctly (target at least 0.99), misses listed
+   * - ``top-noise``
+     - noise alone, 8 shards of 400,000 cycles
+     - false triggers in 3.2 million cycles, at most 5
+   * - ``top-plus5``
+     - +5 dBm burst
+     - coarse steps 1, 2 and 3 in order, lock, normal end; lock time reported
+   * - ``top-step3``
+     - +25 dBm burst
+     - SAT_STEP3 counted, machine back to LISTEN
+   * - ``top-sig-not-found``
+     - 420 us PPDU with L-SIG reported not found
+     - SIG_FAIL once, one lock, no ``rx_start``, IGNORE held while on air, abort ``tlast``
+   * - ``top-sfd-timeout``, ``top-hdr-timeout``
+     - DSSS PPDU without the SFD, or without the header report
+     - TIMEOUT once, IGNORE, no ``rx_start``, abort ``tlast``
+   * - ``top-loss-before-start``, ``top-loss-after-start``
+     - PPDU cut at 12 us, or at 40 us after L-SIG promised 420 us
+     - no ``rx_start``, or ``rx_end`` with reason LOSS, back to INIT or IGNORE within the loss bound, abort ``tlast``
+   * - ``top-disable-hold``
+     - ``ENABLE`` = 0 in RX_HOLD, then 1
+     - ``rx_end`` DISABLE, abort ``tlast`` on the first beat at or after the fall, INIT, PD clear, no strobe until ``ENABLE`` is set, then a step 0 write
+   * - ``top-secondary-only``
+     - -40 dBm packet on the secondary 20 of a 40 MHz channel
+     - no lock, no primary detect, no PD busy, secondary 20 ED busy
+   * - ``top-ed-steps``
+     - primary steps to -61, -66, -40 dBm and back to noise
+     - ED bit 0 follows within one long window (4 us) of the step at the ADC
+   * - ``top-wander``
+     - -62 dBm +-1 dB, 23 us period, 300 us
+     - no ED change after the first 8 us
+   * - ``top-rifs``
+     - two packets 2 us apart, 4 dB apart, RIFS enabled
+     - two normal receptions, RIFS counted once
+   * - ``top-gf40``
+     - HT-GF PPDU at 40 MHz
+     - lock, HT-SIG accepted, HT counted, normal end
+   * - ``top-obss``
+     - HE-SU of color 9 at -84 dBm (OBSS-PD at -82 dBm), then one of color 5
+     - OBSS counted, ``rx_end`` reason OBSS-PD, then a normal reception with ``RELOCK`` on the first HE-LTF sample
+   * - ``top-primary-change``
+     - PRIMARY 0 to 3 at 80 MHz committed in RX_HOLD
+     - swap after ``tlast`` entered every FIFO, no detect or rise afterwards, primary CCA busy only until flush and refill
+   * - ``top-short-ack``
+     - 24 us ACK, report 2.5 us after the L-SIG left ``p20``
+     - ``rx_start`` after the ACK ended, ``rx_end`` END one cycle later, ``tlast`` without ABORT on the first beat at or after the end
+   * - ``top-overflow``
+     - every ``tready`` low for 6 us around the START beat, then around the ``tlast`` beat
+     - the tag moves to the next accepted beat with ``GAP``, receptions closed, STATUS.OVF and the five OVF counters
+   * - ``top-backpressure``
+     - six packets with ``tready`` high 55% of the cycles on every stream
+     - every stream rule above, six normal receptions
+
+The corner cases use -72 dBm where the level is not the subject of the test,
+so that the packet is found by detect without a coarse step.
+
+Definitions
+~~~~~~~~~~~
+
+- **Lock time** is *t0* (rise of ``ofdm_en`` or ``dsss_en`` minus L) minus the
+  ADC time of the first L-STF (or SYNC) sample of the PPDU. The ``START`` beat
+  of every stream is checked to lie at or up to one beat spacing after *t0*.
+- **Post-lock ADC RMS** is the mean \|x\|^2 of the quantized ADC samples of each
+  chain from the later of *t0* and the L-LTF start to the L-SIG end, in dBFS.
+- **False trigger** in noise is an increment of the DETECT or RISE counter, or a
+  lock; the figure is their sum over all shards.
+- **Detected and typed correctly** means a lock of the packet's kind between
+  the packet start and its end, not preceded by a lock of the other kind.
+
+Targeted runs outside CI
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - run
+   * - ``top-lock-full``
+     - use case 1 with 1,000 packets over the range, 8 shards
+   * - ``top-detect-full``
+     - use case 3 with 1,000 packets, 8 shards
+   * - ``top-rate``
+     - simulation rate of the full top
+
+Simulation rate and shard plan
+------------------------------
+
+``make top-rate`` measured 13,300 cycles per second for the full top with four
+chains at 20 MHz, streams running and the status poll on (one core, with other
+builds running on the machine). A CI lock packet takes about 14,500 cycles, so
+the 220 packets of ``top-lock`` are about 3.2 million cycles, 240 s of one
+core, and four shards bring it near one minute. ``top-detect`` and
+``top-noise`` are of the same size, with four and eight shards. The other
+tests are 0.1 to 0.5 million cycles each. The suite is about 1,300 core
+seconds, under three minutes of wall time on eight cores. The 1,000-packet
+runs are about 15 million cycles each and stay outside CI.
+
+Not covered
+-----------
+
+- The relock tests (HT-MF, VHT, HE-SU at the maximum decode latency, at 40, 80
+  and 160 MHz) are not written. The generator and the demodulator model carry
+  the field timing they need, and only ``top-obss`` checks a relock tag.
+- A STATUS W1C write in the same cycle as a new overflow, and the late-report
+  case across a RIFS burst, are not tested.
+- Output sample values are not checked at the top; the channelizer's bit-exact
+  model is compared in its own unit tests.
+- A counter at saturation is not reached in simulation.
