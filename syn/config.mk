@@ -1,0 +1,46 @@
+GDF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# DESIGN
+NUM_CHAINS ?= 4
+SYN_UNIT ?= gdf_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_UNIT)
+export DESIGN_NICKNAME = gdf
+export FLOW_VARIANT ?= $(SYN_UNIT)_c$(NUM_CHAINS)
+
+GDF_FILE_LIST := $(shell cat $(GDF_ROOT)/rtl/gdf.f)
+export VERILOG_FILES = $(addprefix $(GDF_ROOT)/,$(filter-out +%,$(GDF_FILE_LIST)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(GDF_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(GDF_FILE_LIST))))
+export VERILOG_DEFINES = -DGDF_SYNTH_MACROS
+
+# Units without a chain count take no top parameter.
+GDF_CHAIN_UNITS = gdf_top gdf_csr gdf_evt gdf_gcl gdf_ofd gdf_dss gdf_pwr gdf_chz
+export VERILOG_TOP_PARAMS = $(if $(filter $(SYN_UNIT),$(GDF_CHAIN_UNITS)),NUM_CHAINS $(NUM_CHAINS))
+
+export SDC_FILE = $(GDF_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export TMPDIR = /tmp
+
+# MACROS
+GDF_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x32
+export ADDITIONAL_LIBS = $(foreach macro,$(GDF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(GDF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
