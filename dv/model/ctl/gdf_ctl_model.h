@@ -362,56 +362,62 @@ struct FsmOut {
 
 class FsmModel {
  public:
-  FsmModel() { reset(); }
+  FsmModel() = default;
   void reset();
   // Registered outputs plus the combinational swap of this cycle.
   FsmOut out(const FsmIn &in) const;
   void step(const FsmIn &in);
+  bool end_stored() const { return end_valid_; }
 
  private:
   enum FineMode { kCount, kFull, kLoop };
 
   bool swap_now(const FsmIn &in) const;
   void go(uint32_t state);
+  void count(int bit) { next_.cnt_inc |= 1u << bit; }
+  void enter_coarse(const FsmIn &in, bool after_coarse);
   void enter_fine(FineMode mode);
-  void enter_coarse(const FsmIn &in, bool from_coarse);
-  void close(bool abort, uint32_t ts);
-  void end_rx(uint32_t reason);
-  void abort_all(const FsmIn &in, uint32_t reason, uint32_t next);
+  void load_watchdog(const FsmIn &in);
+  void exit_reception(const FsmIn &in, uint32_t reason, uint32_t state);
   void normal_end(const FsmIn &in);
   void lock_rules(const FsmIn &in);
-  void relock(uint32_t bw, uint32_t field_end);
+  bool relock_report(const FsmIn &in);
+  void relock(const FsmIn &in, uint32_t bw);
+  void store_end(uint32_t end);
   bool end_reached(const FsmIn &in) const;
 
-  FsmOut reg_;  // outputs registered at the last edge, swap unused
+  FsmOut reg_;
   FsmOut next_;
 
   bool stream_open_ = false;
   bool prev_enable_ = false;
+  bool prev_sat_ = false;
+  bool prev_rise_ = false;
   uint32_t flush_ = 0;
-  bool settle_seen_ = false;
-  uint32_t state_age_ = 0;  // cycles since entry, saturating
+  bool flush_load_ = false;
+  uint32_t age_ = 0;  // cycles since entry, saturating
+  bool done_seen_ = false;
   uint32_t timer_ = 0;
+  bool timer_load_ = false;
+  uint32_t timer_value_ = 0;
   uint32_t wdog_ = 0;
-  bool wdog_run_ = false;
+  bool wdog_load_ = false;
+  uint32_t wdog_value_ = 0;
   FineMode fine_mode_ = kCount;
   uint32_t sv_count_ = 0;
-  bool fine_issued_ = false;
   uint32_t hold_off_ = 0;
+  bool hold_off_load_ = false;
   bool report_seen_ = false;
   bool end_valid_ = false;
   uint32_t end_minus1_ = 0;
-  bool relock_pending_ = false;  // RX_HOLD still takes relock reports
+  bool is_ofdm_ = false;
   bool relock_done_ = false;
-  bool he_mu_wait_ = false;
+  bool sigb_wait_ = false;
   uint32_t stored_bw_ = 0;
   int stored_p20_ = 0;
   uint32_t rifs_samples_ = 0;
-  bool rifs_timer_done_ = false;
-  bool prev_sat_ = false;
-  bool prev_rise_ = false;
-  bool late_pending_ = false;
-  bool is_ofdm_ = false;
+  bool report_used_ = false;
+  bool entered_ = false;
 };
 
 }  // namespace ctl

@@ -14,7 +14,7 @@ CTLM_VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-SYNCASYNCNET \
   -I$(ROOT)/rtl/include -MAKEFLAGS "OPT_FAST=-O2" \
   -CFLAGS "-std=c++17 -O2 -I$(CTLM_MODEL_DIR) -I$(CTLM_DIR)"
 
-CTLM_UNITS := evt cca gcl
+CTLM_UNITS := evt cca gcl fsm
 
 define CTLM_RULE
 $(CTLM_BUILD)/$(1)/Vgdf_$(1): $(wildcard $(ROOT)/rtl/gdf_$(1)*.v) $(CTLM_DIR)/tb_$(1).cpp $(CTLM_DEPS) \

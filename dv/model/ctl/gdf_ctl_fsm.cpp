@@ -1,0 +1,448 @@
+#include "gdf_ctl_model.h"
+
+namespace gdf {
+namespace ctl {
+
+namespace {
+
+constexpr uint32_t kHoldOffBase = 6400 + kDataLat;
+constexpr uint32_t kCountWait = 16;
+constexpr uint32_t kRifsSamples = 28;
+constexpr uint32_t kLtfAfterStf = 1280;
+
+bool hold_state(uint32_t state) {
+  return state == kOfdmSig || state == kRxHold || state == kDsssSfd || state == kDsssHdr || state == kRifs ||
+         state == kIgnore;
+}
+
+}  // namespace
+
+void FsmModel::reset() { *this = FsmModel(); }
+
+bool FsmModel::swap_now(const FsmIn &in) const {
+  return in.enable && (reg_.state == kListen || reg_.state == kIgnore) && in.commit_pending && in.streams_idle &&
+         !stream_open_;
+}
+
+FsmOut FsmModel::out(const FsmIn &in) const {
+  FsmOut result = reg_;
+  result.swap = swap_now(in);
+  return result;
+}
+
+void FsmModel::go(uint32_t state) {
+  next_.state = state;
+  entered_ = true;
+  if (state == kInit || state == kIgnore) {
+    next_.pd_busy = false;
+  }
+  if (state == kInit) end_valid_ = false;
+}
+
+void FsmModel::load_watchdog(const FsmIn &in) {
+  wdog_load_ = true;
+  wdog_value_ = in.cfg.wdog;
+  end_valid_ = false;
+}
+
+void FsmModel::enter_fine(FineMode mode) {
+  go(kFine);
+  fine_mode_ = mode;
+}
+
+void FsmModel::enter_coarse(const FsmIn &in, bool after_coarse) {
+  if (in.gcl_step < 3) {
+    go(kCoarse);
+    next_.cmd_coarse = true;
+    next_.corr_restart = true;
+  } else {
+    count(kCntSatStep3);
+    enter_fine(after_coarse ? kFull : kCount);
+  }
+}
+
+void FsmModel::exit_reception(const FsmIn &in, uint32_t reason, uint32_t state) {
+  if (stream_open_) {
+    next_.rx_close = true;
+    next_.rx_close_abort = true;
+    next_.rx_close_ts = in.ts_now & kTsMask;
+    stream_open_ = false;
+  }
+  if (reg_.rx_open) {
+    next_.rx_end = true;
+    next_.rx_end_reason = reason;
+    next_.rx_open = false;
+    if (reason != kEnd) count(kCntRxAbort);
+  }
+  next_.pd_busy = false;
+  go(state);
+  if (state == kIgnore) {
+    timer_load_ = true;
+    timer_value_ = in.cfg.ign_max;
+  }
+}
+
+void FsmModel::normal_end(const FsmIn &in) {
+  next_.rx_end = true;
+  next_.rx_end_reason = kEnd;
+  next_.rx_open = false;
+  next_.rx_close = true;
+  next_.rx_close_abort = false;
+  next_.rx_close_ts = (end_minus1_ + 1) & kTsMask;
+  stream_open_ = false;
+  next_.pd_busy = false;
+  end_valid_ = false;
+  if (in.cfg.rifs_en) {
+    go(kRifs);
+    timer_load_ = true;
+    timer_value_ = in.cfg.rifs_wait;
+    rifs_samples_ = 0;
+    next_.corr_restart = true;
+  } else {
+    go(kInit);
+  }
+}
+
+bool FsmModel::end_reached(const FsmIn &in) const {
+  return end_valid_ && ts_diff(in.ts_now, end_minus1_) >= 0;
+}
+
+void FsmModel::store_end(uint32_t end) {
+  end_valid_ = true;
+  end_minus1_ = (end - 1) & kTsMask;
+}
+
+void FsmModel::lock_rules(const FsmIn &in) {
+  bool lock = false;
+  bool ofdm = false;
+  if (in.ofd_detect) {
+    lock = true;
+    ofdm = true;
+  } else if (in.dss_detect) {
+    if (in.cfg.band == 0 && in.cfg.dsss_en) {
+      lock = true;
+    } else {
+      if (in.cfg.band != 0) count(kCntDsss5g);
+      go(kIgnore);
+      timer_load_ = true;
+      timer_value_ = in.cfg.ign_max;
+    }
+  } else if (reg_.state == kFine) {
+    go(kClassify);
+  }
+  if (!lock) return;
+
+  const uint32_t number = (reg_.rx_num + 1) & 15;
+  next_.rx_lock = true;
+  next_.rx_lock_kind = !ofdm;
+  next_.rx_lock_ts = (in.ts_now + 1) & kTsMask;
+  next_.rx_lock_num = number;
+  next_.rx_num = number;
+  next_.pd_busy = true;
+  stream_open_ = true;
+  stored_p20_ = in.p20_dbm;
+  end_valid_ = false;
+  relock_done_ = false;
+  sigb_wait_ = false;
+  report_seen_ = false;
+  is_ofdm_ = ofdm;
+  go(ofdm ? kOfdmSig : kDsssSfd);
+  timer_load_ = true;
+  timer_value_ = ofdm ? in.cfg.sig_to : in.cfg.sfd_to;
+  if (ofdm) {
+    hold_off_load_ = true;
+  }
+}
+
+void FsmModel::relock(const FsmIn &in, uint32_t bw) {
+  next_.cmd_relock = true;
+  next_.cmd_relock_bw = bw & 3;
+  next_.cmd_stf_ts = in.fb_field_end & kTsMask;
+  next_.cmd_ltf_ts = (in.fb_field_end + kLtfAfterStf) & kTsMask;
+  relock_done_ = true;
+  sigb_wait_ = false;
+  if (reg_.state != kRxHold) go(kRxHold);
+}
+
+// Reports after the L-SIG of an HT-MF, VHT or HE reception.
+bool FsmModel::relock_report(const FsmIn &in) {
+  const uint32_t kind = in.fb_kind;
+  if (kind != kHtSig && kind != kVhtSigA && kind != kHeSigA && kind != kHeSigB) return false;
+  report_used_ = true;
+  report_seen_ = true;
+  if (!in.fb_ok) {
+    count(kCntSigFail);
+    exit_reception(in, kSigErr, kIgnore);
+    return true;
+  }
+  switch (kind) {
+    case kHtSig:
+      relock(in, in.fb_bw);
+      break;
+    case kVhtSigA:
+      count(kCntVht);
+      relock(in, in.fb_bw);
+      break;
+    case kHeSigA:
+      count(kCntHe);
+      if (in.cfg.color_en && in.cfg.obss_en && in.fb_bss_color != in.cfg.bss_color &&
+          in.p20_dbm < in.cfg.obss_thresh) {
+        count(kCntObss);
+        exit_reception(in, kObss, kIgnore);
+      } else if (in.fb_format == kHeMu) {
+        stored_bw_ = in.fb_bw & 3;
+        sigb_wait_ = true;
+        timer_load_ = true;
+        timer_value_ = in.cfg.sig_to;
+      } else {
+        relock(in, in.fb_bw);
+      }
+      break;
+    default:
+      relock(in, stored_bw_);
+      break;
+  }
+  return true;
+}
+
+void FsmModel::step(const FsmIn &in) {
+  const FsmConfig &cfg = in.cfg;
+  next_ = reg_;
+  next_.cmd_init = next_.cmd_coarse = next_.cmd_fine = next_.cmd_relock = false;
+  next_.corr_restart = false;
+  next_.rx_lock = next_.rx_close = next_.rx_start = next_.rx_end = false;
+  next_.cnt_inc = 0;
+  next_.swap = false;
+  entered_ = timer_load_ = wdog_load_ = flush_load_ = hold_off_load_ = false;
+  report_used_ = false;
+
+  const uint32_t state = reg_.state;
+  const bool accepted = in.fb_valid && stream_open_ && (in.fb_rx_num & 15) == reg_.rx_num;
+  // Open question: a settle_done acts from the cycle after its pulse (registered seen flag).
+  const bool done_now = in.gcl_settle_done && age_ > 0;
+  const bool done = done_seen_;
+
+  if (in.gcl_relock_late) count(kCntLateRelock);
+  if (in.enable && !prev_enable_) flush_load_ = true;
+
+  if (!in.enable) {
+    if (state != kInit) exit_reception(in, kDisable, kInit);
+    next_.pd_busy = false;
+  } else if (swap_now(in)) {
+    flush_load_ = true;
+    go(kInit);
+  } else {
+    switch (state) {
+      case kInit:
+        go(kSettle);
+        next_.cmd_init = true;
+        break;
+
+      case kSettle:
+        if (done && flush_ == 0) {
+          go(kListen);
+          next_.corr_restart = true;
+        }
+        break;
+
+      case kListen:
+        if (in.evt_sat) {
+          load_watchdog(in);
+          enter_coarse(in, false);
+        } else if (in.evt_detect || in.evt_rise) {
+          load_watchdog(in);
+          enter_fine(kCount);
+        }
+        break;
+
+      case kCoarse:
+        if (in.evt_loss) {
+          go(kInit);
+        } else if (wdog_ == 0) {
+          count(kCntWatchdog);
+          exit_reception(in, kTimeout, kIgnore);
+        } else if (done) {
+          if (in.evt_sat) {
+            enter_coarse(in, true);
+          } else if (in.short_full) {
+            enter_fine(kLoop);
+            next_.cmd_fine = true;
+          }
+        }
+        break;
+
+      case kFine:
+      case kClassify:
+        if (in.evt_loss) {
+          go(kInit);
+        } else if (wdog_ == 0) {
+          count(kCntWatchdog);
+          exit_reception(in, kTimeout, kIgnore);
+        } else if (in.evt_sat && in.gcl_step < 3) {
+          enter_coarse(in, false);
+        } else if (state == kClassify || fine_mode_ == kLoop) {
+          if (in.gcl_settled && !reg_.cmd_fine) lock_rules(in);
+        } else {
+          // Open question: the 16 pulses are those before the decision cycle.
+          const uint32_t seen = sv_count_;
+          if ((fine_mode_ == kFull || seen >= kCountWait) && in.short_full) {
+            fine_mode_ = kLoop;
+            next_.cmd_fine = true;
+          }
+        }
+        break;
+
+      case kOfdmSig:
+        if (reg_.rx_open && end_reached(in)) {
+          normal_end(in);
+        } else if (in.evt_loss && (hold_off_ == 0 || report_seen_)) {
+          exit_reception(in, kLoss, kInit);
+        } else if (timer_ == 0) {
+          count(kCntTimeout);
+          exit_reception(in, kTimeout, kIgnore);
+        } else if (accepted && !reg_.rx_open) {
+          const bool lsig = in.fb_kind == kLsig;
+          const bool gf = in.fb_kind == kHtSig && in.fb_format == kHtGf;
+          if (lsig || gf) {
+            report_used_ = true;
+            report_seen_ = true;
+            if (!in.fb_ok) {
+              count(kCntSigFail);
+              exit_reception(in, kSigErr, kIgnore);
+            } else {
+              next_.rx_start = true;
+              next_.rx_open = true;
+              count(kCntRxStart);
+              store_end(in.fb_ppdu_end);
+              const uint32_t f = in.fb_format;
+              if (gf) {
+                count(kCntHt);
+                go(kRxHold);
+              } else if (f == kHtMf || f == kVht || f == kHeSu || f == kHeErSu || f == kHeMu) {
+                if (f == kHtMf) count(kCntHt);
+                timer_load_ = true;
+                timer_value_ = cfg.sig_to;
+              } else {
+                count(kCntLegacy);
+                go(kRxHold);
+              }
+            }
+          }
+        } else if (accepted) {
+          relock_report(in);
+        }
+        break;
+
+      case kRxHold:
+        if (end_reached(in)) {
+          normal_end(in);
+        } else if (in.evt_loss) {
+          exit_reception(in, kLoss, kInit);
+        } else if (accepted && is_ofdm_ && !relock_done_) {
+          relock_report(in);
+        }
+        break;
+
+      case kDsssSfd:
+      case kDsssHdr:
+        if (in.evt_loss) {
+          exit_reception(in, kLoss, kInit);
+        } else if (timer_ == 0) {
+          count(kCntTimeout);
+          exit_reception(in, kTimeout, kIgnore);
+        } else if (accepted && in.fb_kind == (state == kDsssSfd ? kSfd : kHdr)) {
+          report_used_ = true;
+          if (!in.fb_ok) {
+            count(kCntSigFail);
+            exit_reception(in, kSigErr, kIgnore);
+          } else if (state == kDsssSfd) {
+            go(kDsssHdr);
+            timer_load_ = true;
+            timer_value_ = cfg.hdr_to;
+          } else {
+            next_.rx_start = true;
+            next_.rx_open = true;
+            count(kCntDsss);
+            count(kCntRxStart);
+            store_end(in.fb_ppdu_end);
+            go(kRxHold);
+          }
+        }
+        break;
+
+      case kRifs:
+        if (in.evt_loss) {
+          go(kInit);
+        } else if (timer_ == 0 && in.short_valid) {
+          const int diff = in.p20_dbm - stored_p20_;
+          if ((diff < 0 ? -diff : diff) <= static_cast<int>(cfg.rifs_range)) {
+            count(kCntRifs);
+            load_watchdog(in);
+            enter_fine(kCount);
+          } else if (++rifs_samples_ >= kRifsSamples) {
+            go(kInit);
+          }
+        }
+        break;
+
+      case kIgnore:
+        if (in.evt_loss) {
+          go(kInit);
+        } else if (end_reached(in) || timer_ == 0) {
+          go(kInit);
+        } else if (in.evt_sat && !prev_sat_ && in.gcl_step < 3) {
+          load_watchdog(in);
+          enter_coarse(in, false);
+        } else if (in.evt_rise && !prev_rise_) {
+          load_watchdog(in);
+          enter_fine(kCount);
+          next_.corr_restart = true;
+        }
+        break;
+
+      default:
+        go(kInit);
+        break;
+    }
+  }
+
+  if (in.fb_valid && !report_used_) count(kCntStale);
+
+  // TIMERS
+  if (timer_load_)
+    timer_ = timer_value_;
+  else if (timer_ > 0)
+    --timer_;
+  if (wdog_load_)
+    wdog_ = wdog_value_;
+  else if (wdog_ > 0)
+    --wdog_;
+  if (flush_load_)
+    flush_ = cfg.flush;
+  else if (flush_ > 0)
+    --flush_;
+  if (hold_off_load_)
+    hold_off_ = kHoldOffBase + cfg.decode_max;
+  else if (hold_off_ > 0)
+    --hold_off_;
+
+  // ENTRY STATE
+  if (entered_) {
+    age_ = 0;
+    done_seen_ = false;
+    sv_count_ = 0;
+  } else {
+    if (age_ < 0xFFFFFFF) ++age_;
+    if (done_now) done_seen_ = true;
+    if (in.short_valid && sv_count_ < 0xFFFF) ++sv_count_;
+  }
+
+  next_.cmd_hold = hold_state(next_.state);
+  prev_enable_ = in.enable;
+  prev_sat_ = in.evt_sat;
+  prev_rise_ = in.evt_rise;
+  reg_ = next_;
+}
+
+}  // namespace ctl
+}  // namespace gdf
