@@ -1,0 +1,226 @@
+Control path verification
+=========================
+
+The control units (``gdf_evt``, ``gdf_cca``, ``gdf_gcl`` and ``gdf_fsm``) are
+checked against an event-exact C++ model written from the design notes
+(``doc/design/evt.rst``, ``cca.rst``, ``gcl.rst``, ``fsm.rst``) and from
+``doc/interface.rst``. The model was written without reading the RTL bodies.
+Only the port lists and the include files were used.
+
+Model
+-----
+
+The model lives in ``dv/model/ctl``. Each unit is one class with the same
+shape:
+
+- an input struct holding every input port of one cycle, configuration
+  included;
+- ``step(in)``, which applies one rising edge;
+- ``out()`` (or ``out(in)`` where an output is combinational), which returns
+  the outputs seen in the current cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - file
+     - combinational outputs
+   * - ``EvtModel``
+     - ``gdf_ctl_evt.cpp``
+     - none
+   * - ``CcaModel``
+     - ``gdf_ctl_cca.cpp``
+     - none
+   * - ``GclModel``
+     - ``gdf_ctl_gcl.cpp``
+     - ``settled``, formed from the chain mask of the current cycle
+   * - ``FsmModel``
+     - ``gdf_ctl_fsm.cpp``
+     - ``swap``
+
+Every rule of the notes is coded directly: pipeline registers where the notes
+name a stage, timers that hold T in the first cycle of their state, 13- and
+14-bit signed arithmetic as plain integers, and timestamps compared as signed
+24-bit differences. No number is taken from the RTL.
+
+Testbenches
+-----------
+
+The testbenches in ``dv/unit/ctl_model`` build each unit with Verilator and
+its bound checker from ``dv/sva``, drive the DUT and the model with the same
+inputs, and compare the outputs in every cycle. A field qualified by a strobe
+(``hist_ts``, ``relock_ts``, ``rx_lock_ts``, ``rx_close_ts``,
+``rx_end_reason``, the relock times) is compared in the cycles its strobe is
+high. Each test runs on a fixed seed (printed in the log), has a cycle
+watchdog and fails on a coverage floor (for example at least 20 rises of
+every ``gdf_evt`` level) so that a quiet run cannot pass.
+
+``make -f dv/unit/ctl_model/unit.mk ROOT=$PWD unit-ctl_model`` builds all
+four testbenches into ``build/unit-ctl_model``. Setting ``CTLM_TRACE=a:b``
+prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``ctlm_evt_random_1..3``
+     - 60 segments of 4,000 cycles, each with a new random configuration (chain
+       mask, width, primary, every threshold over its full signed range,
+       ``loss_hold`` up to 65535), short samples every 16 cycles, powers
+       walking around the detect and loss thresholds, neighbour powers at the
+       margin, clip counts at the saturation threshold, gain writes with settle
+       counts of 0 to 300, window refills, ``enable`` drops, ``clear`` pulses
+       and a reset in mid-run
+   * - ``ctlm_evt_directed``
+     - settle mask and clip burst, detect with and without a neighbour block,
+       loss through a settle and through an ``enable`` drop
+   * - ``ctlm_cca_random_1..2``
+     - 80 segments with random width, primary (in and out of the width),
+       thresholds and hysteresis of 0 to 255, powers walking across each
+       threshold and its hysteresis band, regular and irregular
+       ``long_valid``, ``long_full`` refills, ``pd_busy``, ``enable``,
+       ``clear`` and a reset in mid-run
+   * - ``ctlm_cca_hyst``
+     - every width and primary with powers stepped up to, inside and below the
+       hysteresis band
+   * - ``ctlm_gcl_script_1..2``
+     - commands as the state machine issues them (init, zero to five coarse
+       steps including steps past 3, fine, loop until settled, hold, relock
+       with the history answered after 1 to 400 cycles and late and on-time
+       LTF times), random registers per segment, a timestamp wrap
+   * - ``ctlm_gcl_random_1..4``
+     - the script above with random init, coarse and fine commands added
+   * - ``ctlm_gcl_fine_cancel``
+     - a fine write followed by fine, init, coarse or hold at *c* + 1 and
+       *c* + 2
+   * - ``ctlm_fsm_random_1..4``
+     - 400,000 cycles of random event, detector, gain-control and demodulator
+       behaviour that reacts to the state machine's commands: reports with
+       right and wrong reception numbers for legacy, HT-MF, HT-GF, VHT, HE-SU,
+       HE-ER-SU, HE-MU and DSSS receptions, SIG failures, short packets, stray
+       reports, ``enable`` drops and configuration swaps with new random
+       registers
+   * - ``ctlm_fsm_stray_2``
+     - the same with stray reports more frequent and allowed to carry
+       ``ok`` = 0
+   * - ``ctlm_fsm_stray_fail``
+     - a DSSS header report with ``ok`` = 0 in RX_HOLD of a legacy reception
+       and in OFDM_SIG of a VHT reception
+   * - ``ctlm_fsm_count_full``
+     - FINE entered in count mode while the short window refills, with
+       ``short_full`` rising after the 16th ``short_valid``
+
+Results
+-------
+
+Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``ctlm_evt_*`` (4 tests)
+     - pass
+   * - ``ctlm_cca_*`` (3 tests)
+     - pass
+   * - ``ctlm_gcl_script_1``, ``_2``, ``ctlm_gcl_random_2``, ``_3``
+     - pass
+   * - ``ctlm_gcl_random_1``, ``_4``, ``ctlm_gcl_fine_cancel``
+     - fail, listed in ``dv/known_failures.txt`` (mismatch 1)
+   * - ``ctlm_fsm_random_1..4``
+     - pass
+   * - ``ctlm_fsm_stray_2``, ``ctlm_fsm_stray_fail``
+     - fail, listed (mismatch 3)
+   * - ``ctlm_fsm_count_full``
+     - fail, listed (mismatch 2)
+
+Mismatches with the notes
+-------------------------
+
+1. **Fine write not cancelled by a second cmd_fine at c + 2** (``gdf_gcl``).
+   Stimulus: ``cmd_fine`` in cycle *c* and again in *c* + 2, with an
+   ``adc_dbfs`` that moves the index. Expected from "Fine gain": the first
+   write is cancelled, so nothing changes in *c* + 3 and the second write lands
+   in *c* + 5. Seen: strobe, index and rho of the first write in *c* + 3. A
+   second ``cmd_fine`` at *c* + 1, and init, coarse or hold at *c* + 1 or
+   *c* + 2, behave as the notes say.
+2. **Count mode never issues cmd_fine if short_full rises late**
+   (``gdf_fsm``). Stimulus: FINE entered from LISTEN by ``evt_detect`` with
+   ``short_full`` low, more than 16 ``short_valid`` pulses, then ``short_full``
+   high and held. Expected from the FINE row: ``cmd_fine`` in the cycle after
+   the first decision with ``short_full`` high. Seen: no ``cmd_fine`` in the
+   following 400 cycles, so FINE waits for the watchdog. If the intent is 16
+   samples counted with the window full, the notes must say so.
+3. **A report of a kind the reception cannot take ends it when ok = 0**
+   (``gdf_fsm``). Stimulus: OFDM reception, L-SIG legacy accepted (RX_HOLD),
+   then a DSSS header report with the right number and ``ok`` = 0. The same
+   in OFDM_SIG after the L-SIG of a VHT packet. Expected from "Feedback
+   reports": the report does not act and counts STALE. Seen: SIG_FAIL and
+   RX_ABORT counted, ``rx_end`` and ``rx_close`` (abort) sent, state IGNORE.
+
+Open questions
+--------------
+
+The model takes the reading given below. Where the reading was a choice
+between two, the random stimulus avoids the distinguishing case unless noted.
+
+- ``gdf_gcl``: when a new write strobes exactly in the settle-end cycle
+  *s* + S of the previous write, do ``settle_end`` and ``settle_done`` of the
+  previous write pulse? The model pulses them. The RTL does not. Avoided.
+- ``gdf_gcl``: does ``run`` low in *c* + 1 or *c* + 2 cancel a pending fine
+  write? The model cancels it. Avoided.
+- ``gdf_gcl``: ``cmd_coarse`` at step 3 is taken as fully ignored (no loop
+  stop, no cancel of a pending fine write, ``settled`` kept).
+- ``gdf_gcl``: after a fine write restarts a settle, ``settling`` follows only
+  the chains of the new write.
+- ``gdf_gcl``: ``settled[n]`` is taken to drop in the cycle after an init,
+  coarse or fine command, and ``settled`` to follow ``cfg_chain_mask`` in the
+  same cycle.
+- ``gdf_gcl``: "a relock in *t* + 1 or *t* + 2" is taken as ``cmd_relock`` in
+  those cycles or the relock theta landing in them. A relock theta and a loop
+  sample landing in the same cycle are not ordered by the notes, and the model
+  lets the relock win.
+- ``gdf_fsm``: "once a ``gcl_settle_done`` has been seen" (SETTLE and
+  COARSE) and "once 16 ``short_valid`` pulses have been counted" are taken to
+  count pulses before the decision cycle, so the move comes one cycle after
+  the pulse. The RTL behaves the same way, and the notes should say which is
+  meant.
+- ``gdf_fsm``: HE-SIG-B without an accepted HE-SIG-A of the same reception.
+  The model relocks with the last stored bandwidth. The RTL used 0 where the
+  model had 3. Avoided.
+- ``gdf_fsm``: IGNORE reached by a watchdog of a phase that started from
+  IGNORE. Does the end stored by the earlier reception still apply? The model
+  drops it at the start of the phase. The RTL keeps it. Avoided by holding
+  ``evt_sat`` and ``evt_rise`` steady in IGNORE while an end is stored.
+- ``gdf_fsm``: the relock reports act in RX_HOLD "until a relock has been
+  done" also after a legacy or HT-GF start. The stimulus never sends them
+  there.
+- ``gdf_fsm``: a first report that is an HT-SIG with a format other than
+  HT-GF is taken as unexpected (STALE). Not sent.
+- ``gdf_fsm``: "before the first accepted report" in the loss hold-off is taken
+  as the first report that acted.
+- ``gdf_fsm``: ``evt_nbr_block``, ``gcl_settle_busy`` and ``gcl_relock_done``
+  are not used by any rule of the notes. The model ignores them and the
+  testbench drives them.
+- ``gdf_cca``: ``clear``, ``enable`` low or ``long_full`` low in the cycle
+  after a ``long_valid`` is taken to force the states idle, ahead of the
+  update.
+
+Not covered
+-----------
+
+- Detect timing models of ``gdf_ofd`` and ``gdf_dss`` are not written.
+- Only the four-chain build is run.
+- ``gdf_gcl`` and ``gdf_fsm`` are reset once, at the start. Reset in
+  mid-traffic is run for ``gdf_evt`` and ``gdf_cca`` only.
+- In the state machine test the other units are behavioural stand-ins that
+  react to the model's commands, not the RTL units. Timers are drawn from
+  short ranges (watchdog up to 6,000 cycles, IGNORE up to 30,000) to keep
+  runs short, so the 20- and 24-bit limits and the longest loss hold-off
+  (73,154 cycles) are not reached.
+- Configuration changes only with ``clear`` (``gdf_evt``, ``gdf_cca``,
+  ``gdf_gcl``) or at a swap (``gdf_fsm``), never in other cycles.
+- Coverage is judged from the counts each test prints and from its coverage
+  floors. No line or toggle coverage is collected for these benches.
