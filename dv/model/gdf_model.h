@@ -13,7 +13,8 @@ constexpr int kMaxChains = 4;
 constexpr int kLegs = 8;
 constexpr int kStreams = 5;
 constexpr int kAdcLat = 2;
-constexpr int kMeasLat = 192;
+constexpr int kMeasLat = 253;  // GDF_MEAS_LAT
+constexpr int kMeasLatTarget = 192;  // 0.6 us from the ADC port
 constexpr int kDataLat = 1216;
 constexpr uint32_t kTsMask = 0xFFFFFF;
 constexpr int kFifoDepth = 16;
@@ -185,7 +186,7 @@ class ChzTree {
   void reset();
   void clear_meas(uint32_t ts);
   // Conditioned sample of ADC time ts; route holds the rotations in force
-  void push(uint32_t ts, int i, int q, const ChzRoute &route);
+  void push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_zero = false);
   bool data_leg(int stream, uint32_t ts, Cplx &out) const;
   bool meas_leg(int leg, uint32_t ts, Cplx &out) const;
 

@@ -134,8 +134,9 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   uint32_t adc_ts = (now - kAdcLat) & kTsMask;
   ChzRoute route = chz_route(in.cfg.bw, in.cfg.primary);
   for (int n = 0; n < kMaxChains; ++n) {
+    // a clear in this cycle zeroes the measurement history up to and including this cycle's sample
     if (in.clear) tree_[n].clear_meas(adc_ts);
-    tree_[n].push(adc_ts, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12), route);
+    tree_[n].push(adc_ts, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12), route, in.clear);
   }
 
   // CURSOR

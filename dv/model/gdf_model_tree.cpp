@@ -150,22 +150,11 @@ ChzRoute chz_route(unsigned bw, unsigned primary) {
   r.data_c = bw >= 2 ? dir((p >> 1) & 1) : 0;
   r.data_dp = bw >= 1 ? dir(p & 1) : 0;
   r.data_ds = bw >= 1 ? dir(!(p & 1)) : 0;
-  r.data_defined[kS20] = bw >= 1;
-  r.data_defined[kP40] = bw >= 1;
-  r.data_defined[kP80] = bw >= 2;
-  r.data_defined[kW160] = bw == 3;
-  r.data_defined[kP20] = true;
-  unsigned nsub = 1u << bw;
-  for (unsigned k = 0; k < kLegs; ++k) {
-    r.meas_defined[k] = k < nsub;
-    if (k >= nsub) continue;
-    int b = bw == 3 ? dir((k >> 2) & 1) : 0;
-    int c = bw >= 2 ? dir((k >> 1) & 1) : 0;
-    int d = bw >= 1 ? dir(k & 1) : 0;
-    r.meas_b[k >> 2] = b;
-    r.meas_c[k >> 1] = c;
-    r.meas_d[k] = d;
-  }
+  // legs past the channel run too: at 20 MHz each carries the channel, at 40 and 80 MHz they repeat
+  for (unsigned k = 0; k < kLegs; ++k) r.meas_defined[k] = true;
+  for (unsigned g = 0; g < 2; ++g) r.meas_b[g] = bw == 3 ? dir(g) : 0;
+  for (unsigned j = 0; j < 4; ++j) r.meas_c[j] = bw >= 2 ? dir(j & 1) : 0;
+  for (unsigned k = 0; k < kLegs; ++k) r.meas_d[k] = bw >= 1 ? dir(k & 1) : 0;
   return r;
 }
 
@@ -254,9 +243,9 @@ void ChzTree::run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, 
   }
 }
 
-void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route) {
+void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_zero) {
   input_.add(ts, {i, q});
-  meas_input_.add(ts, {i, q});
+  meas_input_.add(ts, meas_zero ? Cplx() : Cplx{i, q});
   const HalfBand *st = coef_.stage;
   run(st[0], input_, a_, 0, -1);
   run(st[1], a_, b_, route.data_b, -1);

@@ -173,10 +173,10 @@ def quantize(x):
     return np.clip(np.round(x.real), -2048, 2047) + 1j * np.clip(np.round(x.imag), -2048, 2047)
 
 
-def run_capture(tag, bw, p, chains):
-    os.makedirs(WORK, exist_ok=True)
-    stim = os.path.join(WORK, tag + ".stim")
-    out = os.path.join(WORK, tag + ".out")
+def run_capture(tag, bw, p, chains, work):
+    os.makedirs(work, exist_ok=True)
+    stim = os.path.join(work, tag + ".stim")
+    out = os.path.join(work, tag + ".out")
     raw = np.zeros((CYCLES, CHAINS, 2), dtype=np.int16)
     for n, x in enumerate(chains):
         raw[:, n, 0] = x.real.astype(np.int16)
@@ -215,6 +215,7 @@ def main():
     if not os.path.exists(SIM):
         print("FAIL %s: %s is not built (make unit-chz)" % (name, SIM))
         return 1
+    work = os.path.join(WORK, args.part)
     taps = load_taps()
     cascade = Cascade(taps)
     rng = np.random.default_rng(args.seed)
@@ -245,7 +246,7 @@ def main():
                 lower = quantize(band_noise(rng, centre - leg_mhz, LSTF_HALF, rms))
                 upper = quantize(band_noise(rng, centre + leg_mhz, LSTF_HALF, rms))
                 full = quantize(band_noise(rng, 0.0, 159.0, rms))
-            beats = run_capture(tag, bw, p, [wanted, lower, upper, full])
+            beats = run_capture(tag, bw, p, [wanted, lower, upper, full], work)
 
             if args.part == "data":
                 # accuracy against the double-precision cascade
@@ -294,7 +295,7 @@ def main():
                 # the same against a neighbour that fills the HE 20 MHz occupied band
                 he_lo = quantize(band_noise(rng, centre - leg_mhz, OCCUPIED[20], rms))
                 he_hi = quantize(band_noise(rng, centre + leg_mhz, OCCUPIED[20], rms))
-                beats2 = run_capture(tag + "_he", bw, p, [wanted, he_lo, he_hi, full])
+                beats2 = run_capture(tag + "_he", bw, p, [wanted, he_lo, he_hi, full], work)
                 vals2 = np.array([beats2[8 + k][c] for c in cyc])
                 pw2 = np.mean(np.abs(vals2[:, 0]) ** 2)
                 he_acr = min(db(pw2 / np.mean(np.abs(vals2[:, 1]) ** 2)), db(pw2 / np.mean(np.abs(vals2[:, 2]) ** 2)))

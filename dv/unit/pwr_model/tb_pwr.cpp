@@ -124,7 +124,7 @@ int main(int argc, char **argv) {
   new_levels();
   if (step_mode)
     for (int n = 0; n < kN; ++n)
-      for (int k = 0; k < gdf::kLegs; ++k) leg_amp[n][k] = 3000.0;
+      for (int k = 0; k < gdf::kLegs; ++k) leg_amp[n][k] = 1200.0;
   in.cfg.cal[0] = 104;
   in.cfg.cal[1] = 96;
   in.cfg.cal[2] = -40;
