@@ -1,0 +1,431 @@
+#include <algorithm>
+#include <cmath>
+
+#include "tests.h"
+
+namespace directed {
+uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
+int64_t beat_at_or_after(const Env &env, int64_t t, int spacing);
+double lane_dbfs(Env &env, const std::vector<Beat> &beats, int chain, int64_t from, int64_t to);
+const EnableReception *first_lock(Env &env, int64_t from, int64_t to);
+void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
+std::vector<size_t> reception_marks(Env &env);
+bool idle_again(Env &env);
+double db_field(const std::string &name, const std::string &field, uint32_t word);
+void bring_up_running(Env &env, const std::function<void()> &writes);
+}  // namespace directed
+
+namespace {
+
+using namespace directed;
+
+const uint32_t RIFS_EN = 1u << 12, COLOR_EN = 1u << 14, OBSS_EN = 1u << 15;
+
+std::shared_ptr<Ppdu> ofdm_packet(Env &env, int format, int bw, double dbm, int64_t start, int data_symbols,
+                                  int color = 0) {
+  PpduSpec spec;
+  spec.format = format;
+  spec.bw = bw;
+  spec.power_dbm = dbm;
+  spec.data_symbols = data_symbols;
+  spec.color = color;
+  return std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, start));
+}
+
+// every stream: reception after `marks` starts after the tlast of the one before
+void expect_in_order(Env &env, const std::vector<size_t> &marks, const char *what) {
+  for (int s = 0; s < 5; s++) {
+    const StreamMonitor &stream = env.demod.streams[s];
+    if (marks[s] + 1 >= stream.receptions.size()) {
+      env.check.error("%s: %s has fewer than two receptions", what, stream.name.c_str());
+      continue;
+    }
+    const StreamReception &a = stream.receptions[marks[s]], &b = stream.receptions[marks[s] + 1];
+    if (!a.closed || b.start_ts <= a.last_ts)
+      env.check.error("%s: %s START at TS %lld, previous tlast at %lld", what, stream.name.c_str(),
+                      (long long)b.start_ts, (long long)a.last_ts);
+    if (b.num != ((a.num + 1) & 15)) env.check.error("%s: %s RX_NUM %d after %d", what, stream.name.c_str(), b.num, a.num);
+  }
+}
+
+int64_t first_cycle(const std::vector<std::pair<int64_t, int>> &changes, int64_t after, int value) {
+  for (auto &change : changes)
+    if (change.first > after && change.second == value) return change.first;
+  return -1;
+}
+
+// RIFS
+std::string test_rifs(Env &env, Args &) {
+  bring_up_running(env, [&] { env.write("MODE", directed_mode(0, 0, 0, RIFS_EN)); });
+  auto first = legacy(env, -72, env.now() + us(2), 3, false);
+  auto second = legacy(env, -68, first->end + us(2), 3, false);
+  std::vector<size_t> marks = reception_marks(env);
+  size_t packets = env.mac.packets.size();
+  uint32_t rifs = env.counter(CNT_RIFS);
+  env.transmit(first);
+  PacketResult result = receive(env, second, us(12));
+  if (env.mac.packets.size() != packets + 2)
+    return fail_if_errors(env, "expected two rx_start, saw " + std::to_string(env.mac.packets.size() - packets));
+  const MacPacket &a = env.mac.packets[packets], &b = env.mac.packets[packets + 1];
+  if (a.reason != 0 || b.reason != 0) env.check.error("RIFS burst rx_end reasons %d and %d", a.reason, b.reason);
+  if (!result.rx) return fail_if_errors(env, "second packet not locked");
+  note("first PPDU ends %lld (rx_end %lld), second starts %lld, locked %.3f us after its start", (long long)first->end,
+       (long long)a.end, (long long)second->start, result.lock_us);
+  figure("rifs_second_lock_us", result.lock_us, "<=", 4.8, "us");
+  if (result.lock_us > 4.8) env.check.error("second packet of the RIFS burst locked late");
+  if (env.counter(CNT_RIFS) != rifs + 1) env.check.error("RIFS counted %u times", env.counter(CNT_RIFS) - rifs);
+  const int wait = (int)field_value("RIFS", "WAIT", reg("RIFS").reset_value());
+  int held = 0, init = 0;
+  for (const Strobe &strobe : env.strobes) {
+    if (strobe.cycle > a.end && strobe.cycle < a.end + wait) held++;
+    if (strobe.cycle > a.end && strobe.cycle < result.rx->t0 && strobe.index == 30 && strobe.lna == 3) init++;
+  }
+  if (held) env.check.error("%d gain strobes inside the RIFS hold", held);
+  if (init) env.check.error("coarse step 0 written between the packets of a RIFS burst");
+  expect_in_order(env, marks, "RIFS");
+  return fail_if_errors(env);
+}
+
+// +5 DBM BURST: EVERY COARSE STEP
+std::string test_plus5(Env &env, Args &) {
+  bring_up(env);
+  size_t from = env.strobes.size();
+  auto ppdu = legacy(env, 5, env.now() + us(2), 2, false);
+  PacketResult result = receive(env, ppdu, us(10));
+  int index[4], lna[4];
+  for (int s = 0; s < 4; s++) {
+    const Register &step = reg("STEP" + std::to_string(s));
+    index[s] = (int)field_value(step.name, "INDEX", step.reset_value());
+    lna[s] = (int)field_value(step.name, "LNA", step.reset_value());
+  }
+  std::vector<int> taken;
+  std::vector<int64_t> cycles;
+  for (size_t i = from; i < env.strobes.size(); i++) {
+    const Strobe &strobe = env.strobes[i];
+    if (strobe.cycle < ppdu->start || (result.rx && strobe.cycle >= result.rx->t0)) continue;
+    for (int s = 1; s < 4; s++)
+      if (strobe.index == index[s] && strobe.lna == lna[s]) {
+        if (strobe.chain == 0) {
+          taken.push_back(s);
+          cycles.push_back(strobe.cycle);
+        }
+      }
+  }
+  std::string list;
+  for (size_t i = 0; i < taken.size(); i++)
+    list += std::to_string(taken[i]) + "@" + std::to_string((cycles[i] - ppdu->start) / 320.0).substr(0, 4) + "us ";
+  note("+5 dBm: coarse steps on chain 0: %s", list.c_str());
+  if (taken != std::vector<int>({1, 2, 3})) env.check.error("coarse steps %s, expected 1 2 3 once each", list.c_str());
+  for (int64_t cycle : cycles) {
+    int chains = 0;
+    for (const Strobe &strobe : env.strobes) chains += strobe.cycle == cycle;
+    if (chains != 4) env.check.error("coarse step at %lld written on %d chains", (long long)cycle, chains);
+  }
+  if (!result.rx) return fail_if_errors(env, "+5 dBm burst not locked");
+  figure("lock_+5dBm_us", result.lock_us, "<=", 4.8, "us");
+  if (result.lock_us > 4.8) env.check.error("+5 dBm lock %.3f us", result.lock_us);
+  if (!result.rx_start || result.reason != 0) env.check.error("no normal rx_start/rx_end");
+  return fail_if_errors(env);
+}
+
+// 40 MHZ GREENFIELD
+std::string test_greenfield40(Env &env, Args &) {
+  env.channel.bw = 1;
+  env.channel.primary = 1;
+  bring_up_running(env, [&] { env.write("MODE", directed_mode(1, 1, 1)); });
+  auto ppdu = ofdm_packet(env, FMT_HT_GF, 1, -68, env.now() + us(2), 4);
+  std::vector<size_t> marks = reception_marks(env);
+  size_t packets = env.mac.packets.size();
+  uint32_t ht = env.counter(CNT_HT), legacy_count = env.counter(CNT_LEGACY);
+  PacketResult result = receive(env, ppdu, us(12));
+  if (!result.rx) return fail_if_errors(env, "greenfield packet not locked");
+  if (env.mac.packets.size() != packets + 1) return fail_if_errors(env, "no single rx_start");
+  const MacPacket &packet = env.mac.packets.back();
+  const Report *accepting = nullptr;
+  for (const Report &sent : env.demod.sent)
+    if (sent.cycle < packet.start && packet.start - sent.cycle <= 32) accepting = &sent;
+  if (!accepting || accepting->kind != FB_HTSIG)
+    env.check.error("rx_start not on an HT-SIG report (kind %d)", accepting ? accepting->kind : -1);
+  note("HT-GF: HT-SIG ends %lld, rx_start %lld, PPDU end %lld, rx_end %lld reason %d", (long long)ppdu->reports[0].end,
+       (long long)packet.start, (long long)ppdu->end, (long long)packet.end, packet.reason);
+  if (packet.reason != 0) env.check.error("rx_end reason %d", packet.reason);
+  if (packet.end != ppdu->end) env.check.error("rx_end at %lld, PPDU end %lld", (long long)packet.end, (long long)ppdu->end);
+  if (env.counter(CNT_HT) != ht + 1 || env.counter(CNT_LEGACY) != legacy_count)
+    env.check.error("HT counted %u, LEGACY %u", env.counter(CNT_HT) - ht, env.counter(CNT_LEGACY) - legacy_count);
+  expect_closed(env, marks, false, ppdu->end, "HT-GF");
+  for (int s = 0; s < 5; s++) {
+    const StreamMonitor &stream = env.demod.streams[s];
+    if (marks[s] < stream.receptions.size() && stream.receptions[marks[s]].relock_ts >= 0)
+      env.check.error("%s: RELOCK in a greenfield reception", stream.name.c_str());
+  }
+  return fail_if_errors(env);
+}
+
+// OTHER-COLOR HE BELOW OBSS-PD, THEN OWN BSS
+std::string test_obss(Env &env, Args &) {
+  const int own = 5, other = 9;
+  bring_up_running(env, [&] {
+    env.write("MODE", directed_mode(0, 1, 0, COLOR_EN | OBSS_EN | ((uint32_t)own << 16)));
+    env.write("OBSS_PD", (uint32_t)(-62 * 4) & 0xfff);
+  });
+  auto foreign = ofdm_packet(env, FMT_HE_SU, 0, -75, env.now() + us(2), 30, other);
+  std::vector<size_t> marks = reception_marks(env);
+  size_t packets = env.mac.packets.size(), locks = env.enables.size();
+  uint32_t obss = env.counter(CNT_OBSS);
+  std::vector<std::pair<int64_t, int>> busy;
+  int previous = -1;
+  env.on_cycle = [&](Env &e) {
+    if (e.dut->cca_primary_busy != previous) busy.push_back({e.now(), e.dut->cca_primary_busy});
+    previous = e.dut->cca_primary_busy;
+  };
+  env.transmit(foreign);
+  env.run_until([&] { return env.now() > foreign->end + us(10); }, us(300));
+  env.on_cycle = nullptr;
+  env.reconcile();
+  if (env.mac.packets.size() != packets + 1) return fail_if_errors(env, "other-color packet: no single rx_start");
+  const MacPacket &terminated = env.mac.packets.back();
+  int64_t sig_a = -1;
+  for (const Report &sent : env.demod.sent)
+    if (sent.kind == FB_HESIGA && sent.cycle > foreign->start) sig_a = sent.cycle;
+  note("other color: HE-SIG-A report %lld, rx_end %lld reason %d, PPDU end %lld", (long long)sig_a,
+       (long long)terminated.end, terminated.reason, (long long)foreign->end);
+  if (terminated.reason != 2) env.check.error("rx_end reason %d, expected OBSS-PD (2)", terminated.reason);
+  if (sig_a < 0 || terminated.end < sig_a || terminated.end > sig_a + 8)
+    env.check.error("early termination at %lld, HE-SIG-A report at %lld", (long long)terminated.end, (long long)sig_a);
+  if (env.counter(CNT_OBSS) != obss + 1) env.check.error("OBSS counted %u times", env.counter(CNT_OBSS) - obss);
+  if (env.enables.size() != locks + 1) env.check.error("%zu locks on the other-color PPDU", env.enables.size() - locks);
+  expect_closed(env, marks, true, -1, "OBSS-PD");
+  int64_t idle = first_cycle(busy, terminated.end - 1, 0);
+  int64_t again = idle < 0 ? -1 : first_cycle(busy, idle, 1);
+  if (idle < 0 || idle > terminated.end + 4)
+    env.check.error("primary CCA idle at %lld, rx_end OBSS at %lld", (long long)idle, (long long)terminated.end);
+  if (again >= 0 && again < foreign->end)
+    env.check.error("primary CCA busy again at %lld while the OBSS PPDU is on air", (long long)again);
+
+  if (!idle_again(env)) return fail_if_errors(env, "machine not back in LISTEN after the OBSS PPDU");
+  auto mine = ofdm_packet(env, FMT_HE_SU, 0, -72, env.now() + us(2), 3, own);
+  marks = reception_marks(env);
+  PacketResult result = receive(env, mine, us(12));
+  if (!result.rx) return fail_if_errors(env, "own-BSS packet not locked");
+  if (!result.rx_start || result.reason != 0) env.check.error("own-BSS packet: no normal rx_start/rx_end");
+  expect_closed(env, marks, false, mine->end, "own BSS");
+  for (int s = 0; s < 5; s++) {
+    const StreamMonitor &stream = env.demod.streams[s];
+    if (marks[s] < stream.receptions.size() &&
+        stream.receptions[marks[s]].relock_ts != beat_at_or_after(env, mine->ltf2, stream.spacing))
+      env.check.error("%s: own-BSS RELOCK at TS %lld, first HE-LTF %lld", stream.name.c_str(),
+                      (long long)stream.receptions[marks[s]].relock_ts, (long long)mine->ltf2);
+  }
+  return fail_if_errors(env);
+}
+
+// POWER WANDERING AROUND -62 DBM
+std::string test_wander(Env &env, Args &) {
+  bring_up(env);
+  std::vector<double> level;
+  std::uniform_real_distribution<double> step(-0.5, 0.5);
+  double x = -60.5;
+  for (int t = 0; t < 8; t++) level.push_back(-60.5);
+  for (int t = 0; t < 150; t++) {
+    x = std::min(-60.0, std::max(-64.0, x + step(env.gen.rng())));
+    level.push_back(x);
+  }
+  const size_t quiet = level.size();
+  x = -68;
+  for (int t = 0; t < 70; t++) {
+    x = std::min(-67.0, std::max(-69.0, x + step(env.gen.rng())));
+    level.push_back(x);
+  }
+  double high = -1e9, low = 1e9;
+  for (size_t t = 0; t < quiet; t++) high = std::max(high, level[t]), low = std::min(low, level[t]);
+  note("wander: %zu us between %.2f and %.2f dBm, then %zu us between -69 and -67 dBm", quiet, low, high,
+       level.size() - quiet);
+  int64_t start = env.now() + us(2);
+  env.transmit(env.gen.wander(env.channel, 0, level, start));
+  const int64_t drop = start + us((double)quiet);
+  std::vector<std::pair<int64_t, int>> changes;
+  int previous = env.dut->cca_primary_busy;
+  int pd = 0;
+  env.run_until([&] {
+    int busy = env.dut->cca_primary_busy;
+    if (busy != previous) changes.push_back({env.now(), busy});
+    previous = busy;
+    pd |= (env.status() >> 12) & 1;
+    return env.now() > start + us((double)level.size()) + us(2);
+  }, us(400));
+  int up = 0, down_early = 0, down_late = 0, up_late = 0;
+  for (auto &change : changes) {
+    bool early = change.first < drop + us(1);
+    if (change.second == 1 && early) up++;
+    if (change.second == 0 && early && up) down_early++;
+    if (change.second == 0 && !early) down_late++;
+    if (change.second == 1 && !early) up_late++;
+  }
+  note("cca_primary_busy changes: %d to busy and %d to idle while wandering around -62 dBm, %d to idle and %d to busy "
+       "after the drop, PD seen %d", up, down_early, down_late, up_late, pd);
+  figure("cca_chatter_around_-62dBm", down_early + std::max(0, up - 1), "==", 0, "changes");
+  if (up != 1 || down_early) env.check.error("primary CCA chatter: %d busy and %d idle transitions around -62 dBm", up, down_early);
+  if (down_late != 1 || up_late) env.check.error("after the drop to -68 dBm: %d idle and %d busy transitions", down_late, up_late);
+  if (pd) env.check.error("PD busy on a signal without a preamble");
+  return fail_if_errors(env);
+}
+
+// STRONG PACKET ON THE SECONDARY 20 ONLY
+std::string test_secondary_only(Env &env, Args &) {
+  env.channel.bw = 1;
+  bring_up_running(env, [&] { env.write("MODE", directed_mode(1, 1, 0)); });
+  PpduSpec spec;
+  spec.power_dbm = -50;
+  spec.data_symbols = 30;
+  spec.subchannel = 1;
+  auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2)));
+  size_t from = env.trace.size(), locks = env.enables.size();
+  uint32_t detects = env.counter(CNT_DETECT), rises = env.counter(CNT_RISE);
+  env.transmit(ppdu);
+  int64_t sec20 = 0, bitmap = 0, primary = 0, samples = 0;
+  env.run_until([&] {
+    if (env.now() > ppdu->start + us(6) && env.now() < ppdu->end) {
+      samples++;
+      sec20 += env.dut->cca_sec20_busy;
+      bitmap += (env.dut->cca_ed_bitmap >> 1) & 1;
+      primary += env.dut->cca_primary_busy;
+    }
+    return env.now() > ppdu->end + us(10);
+  }, us(400));
+  int pd = 0;
+  for (size_t i = from; i < env.trace.size(); i++) pd |= (env.trace[i].value >> 12) & 1;
+  note("secondary-only -50 dBm: DETECT +%u RISE +%u locks %zu PD %d; busy fraction over the packet: sec20 %.3f "
+       "ED bit 1 %.3f primary %.3f", env.counter(CNT_DETECT) - detects, env.counter(CNT_RISE) - rises,
+       env.enables.size() - locks, pd, (double)sec20 / samples, (double)bitmap / samples, (double)primary / samples);
+  if (env.enables.size() != locks) env.check.error("lock on a secondary-only packet");
+  if (env.counter(CNT_DETECT) != detects || env.counter(CNT_RISE) != rises)
+    env.check.error("primary detect or rise on a secondary-only packet");
+  if (pd) env.check.error("PD busy on the primary");
+  if (sec20 != samples || bitmap != samples) env.check.error("secondary 20 ED not busy over the whole packet");
+  return fail_if_errors(env);
+}
+
+// CCA ED REACTION WITHIN ONE LONG WINDOW
+std::string test_ed_reaction(Env &env, Args &) {
+  bring_up(env);
+  const double threshold = db_field("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value());
+  const double hysteresis = field_value("CCA_ED", "HYST", reg("CCA_ED").reset_value()) / 4.0;
+  const double window_us = field_value("WINDOW", "LONG_WIN", reg("WINDOW").reset_value()) * 0.1;
+  struct Step { double dbm; int want; const char *name; } steps[] = {
+      {threshold + 1, 1, "ed_busy_step_to_threshold+1dB_us"},
+      {threshold - hysteresis - 1, 0, "ed_idle_step_to_idle_threshold-1dB_us"},
+      {-40, 1, "ed_busy_step_to_-40dBm_us"},
+      {-300, 0, "ed_idle_fall_-40dBm_to_noise_us"},
+  };
+  const int64_t hold = us(30);
+  int64_t at = env.now() + us(2);
+  bool ok = true;
+  for (const Step &step : steps) {
+    if (step.dbm > -200) env.transmit(env.gen.wander(env.channel, 0, std::vector<double>(30, step.dbm), at));
+    env.run_until([&] { return env.now() >= at; }, hold + us(2));
+    int64_t seen = -1;
+    env.run_until([&] {
+      if (seen < 0 && (env.dut->cca_ed_bitmap & 1) == step.want) seen = env.now();
+      return seen >= 0 || env.now() > at + us(window_us) + us(6);
+    }, hold + us(2));
+    double reaction = seen < 0 ? 1e9 : (double)(seen - at) / CYCLES_PER_US;
+    ok &= figure(step.name, reaction, "<=", window_us, "us");
+    at += hold;
+  }
+  env.run_until([&] { return env.now() >= at; }, hold + us(2));
+  if (!ok) env.check.error("ED reaction beyond one long window (%.1f us)", window_us);
+  return fail_if_errors(env);
+}
+
+// LATE RELOCK REPORT
+std::string test_late_relock(Env &env, Args &) {
+  bring_up(env);
+  env.demod.decode_latency = 960 + us(1);
+  auto ppdu = ofdm_packet(env, FMT_VHT, 0, -68, env.now() + us(2), 6);
+  std::vector<size_t> marks = reception_marks(env);
+  uint32_t late = env.counter(CNT_LATE_RELOCK);
+  PacketResult result = receive(env, ppdu, us(10));
+  if (!result.rx) return fail_if_errors(env, "packet not locked");
+  int64_t report = -1;
+  for (const Report &sent : env.demod.sent)
+    if (sent.kind == FB_VHTSIGA && sent.cycle > ppdu->start) report = sent.cycle;
+  const int64_t limit = ppdu->stf2 + LATENCY + 960;
+  note("VHT-SIG-A ends %lld, report at %lld, on-time limit %lld (%lld cycles late)", (long long)ppdu->stf2,
+       (long long)report, (long long)limit, (long long)(report - limit));
+  if (report <= limit) env.check.error("report is not late");
+  if (env.counter(CNT_LATE_RELOCK) != late + 1)
+    env.check.error("LATE_RELOCK counted %u times", env.counter(CNT_LATE_RELOCK) - late);
+  if (!result.rx_start || result.reason != 0) env.check.error("no normal rx_start/rx_end after a late relock");
+  for (int s = 0; s < 5; s++) {
+    const StreamMonitor &stream = env.demod.streams[s];
+    if (marks[s] >= stream.receptions.size()) continue;
+    int64_t tag = stream.receptions[marks[s]].relock_ts;
+    if (s == 0) note("p20 RELOCK at TS %lld, report - L = %lld", (long long)tag, (long long)(report - LATENCY));
+    if (tag < report - LATENCY || tag > report - LATENCY + 19 + 64 + stream.spacing)
+      env.check.error("%s: late RELOCK at TS %lld, report at %lld gives the next beat after %lld", stream.name.c_str(),
+                      (long long)tag, (long long)report, (long long)(report - LATENCY));
+  }
+  if (result.rx) {
+    int strobes = 0;
+    for (const Strobe &strobe : env.strobes) strobes += strobe.cycle >= result.rx->t0 && strobe.cycle <= result.rx->t1;
+    if (strobes) env.check.error("%d strobes inside the lock window", strobes);
+  }
+  return fail_if_errors(env);
+}
+
+// STALE FEEDBACK REPORTS
+std::string test_stale(Env &env, Args &) {
+  bring_up(env);
+  uint32_t stale = env.counter(CNT_STALE), fail = env.counter(CNT_SIG_FAIL);
+  size_t packets = env.mac.packets.size();
+
+  // outside a reception
+  Report outside;
+  outside.rx_num = ((env.status() >> 4) + 1) & 15;
+  outside.kind = FB_LSIG;
+  outside.ok = true;
+  outside.ppdu_end = env.now() + us(30);
+  outside.field_end = env.now();
+  env.demod.queue(outside);
+  env.run(us(2));
+  uint32_t after_outside = env.counter(CNT_STALE);
+  if (after_outside != stale + 1) env.check.error("report outside a reception: STALE +%u", after_outside - stale);
+  if (env.mac.packets.size() != packets || env.state() != ST_LISTEN) env.check.error("report outside a reception acted");
+
+  // wrong reception number, inside OFDM_SIG before the real L-SIG
+  auto ppdu = legacy(env, -68, env.now() + us(2), 3, false);
+  env.transmit(ppdu);
+  if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(30))) return fail_if_errors(env, "packet not locked");
+  env.run(us(1));
+  int current = (env.status() >> 4) & 15;
+  Report wrong;
+  wrong.rx_num = (current + 15) & 15;
+  wrong.kind = FB_LSIG;
+  wrong.ok = false;
+  wrong.ppdu_end = ppdu->end;
+  wrong.field_end = ppdu->start + us(20);
+  env.demod.queue(wrong);
+  env.run(us(1));
+  uint32_t after_wrong = env.counter(CNT_STALE);
+  if (after_wrong != after_outside + 1) env.check.error("report with RX_NUM %d during reception %d: STALE +%u",
+                                                       wrong.rx_num, current, after_wrong - after_outside);
+  if (env.state() != ST_OFDM_SIG) env.check.error("wrong-number report moved the machine to %s", state_name(env.state()));
+  env.run_until([&] { return env.now() > ppdu->end + us(10); }, us(200));
+  if (env.counter(CNT_SIG_FAIL) != fail) env.check.error("stale ok = 0 report counted as SIG_FAIL");
+  if (env.mac.packets.size() != packets + 1 || env.mac.packets.back().reason != 0)
+    env.check.error("packet after a stale report not received normally");
+  if (env.counter(CNT_STALE) != after_wrong) env.check.error("STALE counted the normal reports");
+  return fail_if_errors(env);
+}
+
+TestRegistrar r1("dir-rifs", 1000000, test_rifs);
+TestRegistrar r2("dir-plus5", 1000000, test_plus5);
+TestRegistrar r3("dir-greenfield40", 1000000, test_greenfield40);
+TestRegistrar r4("dir-obss", 1500000, test_obss);
+TestRegistrar r5("dir-wander", 1500000, test_wander);
+TestRegistrar r6("dir-secondary-only", 1000000, test_secondary_only);
+TestRegistrar r7("dir-ed-reaction", 1000000, test_ed_reaction);
+TestRegistrar r8("dir-late-relock", 1000000, test_late_relock);
+TestRegistrar r9("dir-stale-report", 1000000, test_stale);
+
+}  // namespace
