@@ -88,7 +88,9 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
      - commands as the state machine issues them (init, zero to five coarse
        steps including steps past 3, fine, loop until settled, hold, relock
        with the history answered after 1 to 400 cycles and late and on-time
-       LTF times), random registers per segment, a timestamp wrap
+       LTF times), random registers per segment (one in ten with
+       ``loop_n`` = 63 and every sample within), a timestamp wrap and a reset
+       in mid-run
    * - ``ctlm_gcl_random_1..4``
      - the script above with random init, coarse and fine commands added
    * - ``ctlm_gcl_fine_cancel``
@@ -99,8 +101,8 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
        behaviour that reacts to the state machine's commands: reports with
        right and wrong reception numbers for legacy, HT-MF, HT-GF, VHT, HE-SU,
        HE-ER-SU, HE-MU and DSSS receptions, SIG failures, short packets, stray
-       reports, ``enable`` drops and configuration swaps with new random
-       registers
+       reports, ``enable`` drops, configuration swaps with new random
+       registers and a reset in mid-run
    * - ``ctlm_fsm_stray_2``
      - the same with stray reports more frequent and allowed to carry
        ``ok`` = 0
@@ -213,8 +215,6 @@ Not covered
 
 - Detect timing models of ``gdf_ofd`` and ``gdf_dss`` are not written.
 - Only the four-chain build is run.
-- ``gdf_gcl`` and ``gdf_fsm`` are reset once, at the start. Reset in
-  mid-traffic is run for ``gdf_evt`` and ``gdf_cca`` only.
 - In the state machine test the other units are behavioural stand-ins that
   react to the model's commands, not the RTL units. Timers are drawn from
   short ranges (watchdog up to 6,000 cycles, IGNORE up to 30,000) to keep

@@ -395,6 +395,14 @@ struct Env {
     return in;
   }
 
+  void restart() {
+    step = 0;
+    done_in = settled_in = relock_in = -1;
+    settled = refilling = false;
+    reports.clear();
+    ts = 0;
+  }
+
   void after_swap(bool swapped) {
     if (swapped) {
       cfg = pending_cfg;
@@ -423,6 +431,10 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
     if (bench.cycle > kWatchdog) {
       result.error(bench.cycle, "cycle watchdog");
       return result.finish();
+    }
+    if (i == cycles / 2) {
+      bench.reset();
+      env.restart();
     }
     probe.cfg = env.cfg;
     const FsmOut before = bench.model.out(probe);

@@ -147,7 +147,7 @@ struct Bench {
   }
 };
 
-GclConfig random_config(std::mt19937_64 &rng) {
+GclConfig random_config(std::mt19937_64 &rng, bool long_runs) {
   GclConfig c;
   c.chain_mask = tb::chance(rng, 0.6) ? 0xF : tb::rand_int(rng, 0, 15);
   c.bw = tb::rand_int(rng, 0, 3);
@@ -165,6 +165,10 @@ GclConfig random_config(std::mt19937_64 &rng) {
   c.loop_large = tb::rand_int(rng, 0, tb::chance(rng, 0.8) ? 3 : 15);
   c.loop_small = tb::rand_int(rng, 0, tb::chance(rng, 0.8) ? 5 : 15);
   c.track_en = tb::chance(rng, 0.5);
+  if (long_runs && tb::chance(rng, 0.1)) {
+    c.loop_n = 63;  // longest run, every sample within
+    c.loop_dev = 255;
+  }
   return c;
 }
 
@@ -334,7 +338,12 @@ int run_random(const std::string &name, uint64_t seed, bool random_commands, int
   bool prev_settled = false;
 
   for (int s = 0; s < segments && !result.failed(); ++s) {
-    seq.new_config(random_config(rng));
+    if (s == segments / 2) {
+      bench.reset();
+      seq.hist_delay = -1;
+      seq.disable_left = 0;
+    }
+    seq.new_config(random_config(rng, !random_commands));
     for (int i = 0; i < segment_cycles; ++i) {
       if (bench.cycle > kWatchdog) {
         result.error(bench.cycle, "cycle watchdog");
