@@ -26,6 +26,9 @@ Env::Env(const Args &arguments, int argc, char **argv)
     : args(arguments), gen(arguments.seed * 7919 + 17), noise_rng(arguments.seed * 104729 + 3) {
   context = new VerilatedContext;
   context->commandArgs(argc, argv);
+  // Assertions start after the first edge in reset. Before it, flops that power
+  // up at 0 have seen no falling edge on the synchronized reset.
+  context->assertOn(false);
   dut = new Vgdf_top{context};
   demod.seed(arguments.seed * 31 + 5);
   verbose = arguments.number("verbose", 0) != 0;
@@ -50,6 +53,7 @@ Env::Env(const Args &arguments, int argc, char **argv)
   dut->eval();
   dut->clk = 0;
   dut->eval();
+  context->assertOn(true);
 }
 
 Env::~Env() {

@@ -389,6 +389,8 @@ std::string test_primary_change(Env &env, Args &) {
   }, us(50));
   note("swap seen by %lld, primary CCA idle from %lld (%.2f us)", (long long)swap, (long long)idle_from, (idle_from - swap) / 320.0);
   if (env.counter(CNT_DETECT) != detects || env.counter(CNT_RISE) != rises) env.check.error("false trigger after the primary change");
+  if (idle_from >= 0 && idle_from - swap < us(4) - 8)
+    env.check.error("primary CCA idle %.2f us after the swap, before the long window refilled", (idle_from - swap) / 320.0);
   if (idle_from < 0) env.check.error("primary CCA never idle after the refill");
   else if (idle_from - swap > 2560 + us(4) + us(2)) env.check.error("primary CCA busy beyond the flush and refill");
   if (changes_after) env.check.error("primary CCA busy again after the refill on a quiet channel");
