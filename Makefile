@@ -11,7 +11,7 @@ include $(wildcard dv/unit/*/unit.mk)
 
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
 
-.PHONY: all ci lint elab test build-tests formal clean
+.PHONY: all ci lint elab test build-tests formal mutants clean
 
 all: lint elab test
 
@@ -41,10 +41,16 @@ elab:
 build-tests: $(UNIT_TARGETS) tb-top
 
 test: build-tests
-	python3 dv/scripts/run_tests.py --jobs $(JOBS)
+	python3 dv/scripts/run_tests.py --jobs $(JOBS) $(TEST_LISTS)
+
+TEST_LISTS = $(sort $(wildcard dv/unit/*/tests.list)) $(sort $(wildcard dv/tb/*.list))
 
 ci:
-	@python3 dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/logs/ci --first dv/ci_checks.list
+	@python3 dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/logs/ci --first dv/ci_checks.list \
+	  $(TEST_LISTS) dv/mutants/tests.list
+
+mutants:
+	python3 dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/logs/mutants dv/mutants/tests.list
 
 clean:
 	rm -rf build

@@ -36,10 +36,15 @@ def main():
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        print("FAIL %s: line %s of %s no longer reads as the table's old text" % (name, row["line"], row["file"]))
+    # The recorded line, or the nearest line with the same text if edits above it moved it.
+    recorded = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        print("FAIL %s: the line is gone from %s" % (name, row["file"]))
         return 1
+    index = min(matches, key=lambda number: abs(number - recorded))
+    if index != recorded:
+        print("%s: line moved from %d to %d" % (name, recorded + 1, index + 1))
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -60,8 +65,14 @@ def main():
         print("FAIL %s: no tests in %s" % (name, row["test"]))
         return 1
 
+    # Prefer a build-only target where the unit's fragment has one, so a build is told from a test.
+    target = row["build"]
+    folder = row["test"].rsplit("/", 1)[0]
+    with open(os.path.join(copy, folder, "unit.mk")) as handle:
+        if (target + "-build:") in handle.read():
+            target += "-build"
     env = dict(os.environ, ROOT=copy)
-    build = subprocess.run(["make", "-s", "-C", copy, row["build"]], env=env,
+    build = subprocess.run(["make", "-s", "-C", copy, target], env=env,
                            capture_output=True, text=True, timeout=args.timeout)
     if build.returncode != 0:
         print(build.stdout[-2000:] + build.stderr[-2000:])
