@@ -351,8 +351,18 @@ class PwrModel {
   Word last_clean_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
   // history
+  struct PendingShort {
+    int64_t m;
+    PwrShort so;
+    int leg_db[kMaxChains][kLegs];
+    unsigned meas_fill[kMaxChains];
+    unsigned mask, primary;
+    int term_rho[kLegs][kMaxChains], term_cal[kLegs][kMaxChains];
+  };
+  std::deque<PendingShort> pending_short_;
   struct HistWord {
     uint32_t centre;
+    int64_t cycle;
     uint64_t g[kMaxChains][4];
   };
   std::deque<HistWord> hist_;

@@ -9,6 +9,9 @@ namespace gdf {
 namespace {
 
 constexpr int64_t kC = 12330;
+constexpr int kL = kMeasLat;              // GDF_MEAS_LAT
+constexpr int kD = kL / 16;               // updates from a centre tap to its sample
+constexpr unsigned kK = (kL + 31) / 32 + 2;  // long guard in blocks
 
 struct Tables {
   int tm[256];
@@ -116,6 +119,7 @@ void PwrModel::reset() {
   hist_.clear();
   hist_written_ = 0;
   settle_recent_.clear();
+  pending_short_.clear();
 }
 
 void PwrModel::step(const PwrIn &in) {
@@ -123,7 +127,7 @@ void PwrModel::step(const PwrIn &in) {
   const int64_t c = static_cast<int64_t>(cycle_);
   const PwrConfig &cfg = in.cfg;
   unsigned w = std::min(std::max(cfg.short_win, 4u), 32u);
-  unsigned r_len = std::min(std::max(cfg.long_win, 8u), 63u) - 6;
+  unsigned r_len = std::max(cfg.long_win & 63u, kK + 2) - kK;
   auto active = [&](int n) { return n < num_chains_ && ((cfg.chain_mask >> n) & 1); };
 
   // ADC SAMPLE POWERS AND SETTLE FLAGS
@@ -173,16 +177,20 @@ void PwrModel::step(const PwrIn &in) {
   if (in.hist_req) {
     PwrHist h{};
     for (int n = 0; n < kMaxChains; ++n) h.dbfs[n] = -2048;
-    if (!hist_.empty()) {
-      uint32_t t_latest = hist_.back().centre;
+    // a block reaches the history with its long_valid, 37 cycles after its second sample
+    size_t visible = hist_.size();
+    while (visible > 0 && hist_[visible - 1].cycle + 37 > c) --visible;
+    size_t written = hist_written_ - (hist_.size() - visible);
+    if (visible > 0) {
+      uint32_t t_latest = hist_[visible - 1].centre;
       int32_t d = ts_diff(t_latest, in.hist_ts & kTsMask);
       int lo = std::max((d >> 5) - 39, 0);
-      int hi = std::min({d >> 5, static_cast<int>(std::min<size_t>(hist_written_, hist_.size())) - 1, 119});
+      int hi = std::min({d >> 5, static_cast<int>(std::min(written, visible)) - 1, 119});
       for (int n = 0; n < num_chains_; ++n) {
         uint64_t s = 0;
         int count = 0;
         for (int i = lo; i <= hi; ++i) {
-          s += hist_[hist_.size() - 1 - i].g[n][in.hist_bw & 3];
+          s += hist_[visible - 1 - i].g[n][in.hist_bw & 3];
           ++count;
         }
         if (count > 0 && s != 0)
@@ -190,6 +198,38 @@ void PwrModel::step(const PwrIn &in) {
       }
     }
     hist_out.push_back(h);
+  }
+
+  // COMBINER: rho and CAL of leg j are taken in cycle m + 17 + j
+  for (auto &ps : pending_short_) {
+    int64_t j = c - ps.m - 17;
+    if (j < 0 || j >= kLegs) continue;
+    for (int n = 0; n < kMaxChains; ++n) {
+      ps.term_rho[j][n] = static_cast<int>(in.rho[n] & 0xFF);
+      ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
+    }
+  }
+  while (!pending_short_.empty() && pending_short_.front().m + 17 + kLegs - 1 <= c) {
+    PendingShort &ps = pending_short_.front();
+    PwrShort so = ps.so;
+    for (int k = 0; k < kLegs; ++k) {
+      Term t[kMaxChains];
+      int count = 0;
+      for (int n = 0; n < num_chains_; ++n) {
+        if (!(n < num_chains_ && ((ps.mask >> n) & 1)) || ps.meas_fill[n] < 1) continue;
+        ++count;
+        if (ps.leg_db[n][k] == -2048) continue;
+        int v = ps.leg_db[n][k] - 4 * ps.term_rho[k][n] + ps.term_cal[k][n];
+        t[n] = {v * 16, false};
+      }
+      so.sub_dbm[k] = chain_mean(t, count);
+    }
+    so.p20_dbm = so.sub_dbm[ps.primary];
+    so.p20_old_dbm = p20_hist_.size() >= 80 ? p20_hist_[p20_hist_.size() - 80] : -2048;
+    p20_hist_.push_back(so.p20_dbm);
+    if (p20_hist_.size() > 80) p20_hist_.pop_front();
+    short_out.push_back(so);
+    pending_short_.pop_front();
   }
 
   if (in.meas_valid) {
@@ -215,7 +255,7 @@ void PwrModel::step(const PwrIn &in) {
           adc_win_[n].pop_front();
         }
       }
-      if (!restart_now && c - kMeasLat >= restart_cycle_[n]) {
+      if (!restart_now && c - kL >= restart_cycle_[n]) {
         for (int k = 0; k < kLegs; ++k) {
           int64_t i = in.meas[n][k].i, q = in.meas[n][k].q;
           uint64_t p = static_cast<uint64_t>(i * i + q * q);
@@ -237,23 +277,16 @@ void PwrModel::step(const PwrIn &in) {
       if (active(n) && (af != w || meas_fill[n] != w)) full = false;
     }
     so.short_full = full;
-    for (int k = 0; k < kLegs; ++k) {
-      Term t[kMaxChains];
-      int count = 0;
-      for (int n = 0; n < num_chains_; ++n) {
-        if (!active(n) || meas_fill[n] < 1) continue;
-        ++count;
-        if (leg_db[n][k] == -2048) continue;
-        int v = leg_db[n][k] - 4 * static_cast<int>(in.rho[n] & 0xFF) + sign_extend(cfg.cal[n], 12);
-        t[n] = {v * 16, false};
-      }
-      so.sub_dbm[k] = chain_mean(t, count);
+    PendingShort ps{};
+    ps.m = c;
+    ps.so = so;
+    for (int n = 0; n < kMaxChains; ++n) {
+      ps.meas_fill[n] = meas_fill[n];
+      for (int k = 0; k < kLegs; ++k) ps.leg_db[n][k] = leg_db[n][k];
     }
-    so.p20_dbm = so.sub_dbm[cfg.primary & 7];
-    so.p20_old_dbm = p20_hist_.size() >= 80 ? p20_hist_[p20_hist_.size() - 80] : -2048;
-    p20_hist_.push_back(so.p20_dbm);
-    if (p20_hist_.size() > 80) p20_hist_.pop_front();
-    short_out.push_back(so);
+    ps.mask = cfg.chain_mask;
+    ps.primary = cfg.primary & 7;
+    pending_short_.push_back(ps);
 
     // TAINT AND RHO OF THIS UPDATE
     std::array<bool, kMaxChains> g{};
@@ -264,13 +297,14 @@ void PwrModel::step(const PwrIn &in) {
     }
     taint_.push_back(g);
     rho_hist_.push_back(rho);
-    while (taint_.size() < 15) taint_.push_front({});
-    while (rho_hist_.size() < 13) rho_hist_.push_front({});
-    if (taint_.size() > 15) taint_.pop_front();
-    if (rho_hist_.size() > 13) rho_hist_.pop_front();
+    // taint_ holds g[j-D-2] .. g[j], rho_hist_ holds rho[j-D] .. rho[j]
+    while (taint_.size() < kD + 3) taint_.push_front({});
+    while (rho_hist_.size() < kD + 1) rho_hist_.push_front({});
+    while (taint_.size() > kD + 3) taint_.pop_front();
+    while (rho_hist_.size() > kD + 1) rho_hist_.pop_front();
 
     // LONG WINDOW BLOCKS
-    if (c - kMeasLat >= long_restart_ && !(long_restart && long_restart_ == c)) {
+    if (c - kL >= long_restart_ && !(long_restart && long_restart_ == c)) {
       if (!half_) {
         for (int n = 0; n < num_chains_; ++n)
           for (int k = 0; k < kLegs; ++k) {
@@ -281,13 +315,13 @@ void PwrModel::step(const PwrIn &in) {
       } else {
         half_ = false;
         HistWord hw{};
-        hw.centre = (in.ts_now - 200) & kTsMask;
+        hw.centre = (in.ts_now - (kL - 8)) & kTsMask;
+        hw.cycle = c;
         PwrLong lo{};
         long_count_ = std::min(long_count_ + 1, r_len);
         for (int n = 0; n < num_chains_; ++n) {
-          // taint_ holds g[j-14] .. g[j]; rho_hist_ holds rho[j-12] .. rho[j]
           bool tainted = false;
-          for (int back = 11; back <= 14; ++back) tainted = tainted || taint_[14 - back][n];
+          for (int back = kD - 1; back <= kD + 2; ++back) tainted = tainted || taint_[kD + 2 - back][n];
           unsigned r = rho_hist_[0][n];
           uint64_t b[kLegs];
           for (int k = 0; k < kLegs; ++k) {

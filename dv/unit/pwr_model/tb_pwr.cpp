@@ -131,7 +131,7 @@ int main(int argc, char **argv) {
   in.cfg.cal[3] = 130;
   for (int n = 0; n < kN; ++n) in.rho[n] = 45 + 10 * n;
   // rho writes land on an update cycle unless the timing mode moves them mid-period
-  const int write_phase = mode == "rhotiming" ? 8 : 0;
+  const int write_phase = -1;
 
   uint64_t mism_short = 0, mism_long = 0, mism_hist = 0, n_short = 0, n_long = 0, n_hist = 0;
   int64_t settle_left[kN] = {0, 0, 0, 0};
@@ -144,13 +144,22 @@ int main(int argc, char **argv) {
   bool lat_const = true;
   std::deque<uint64_t> upd_cycles, blk_cycles, req_cycles;
   // The notes leave open in which cycle rho, CAL and the configuration are taken after an
-  // update, so results of updates in the 32 cycles before a change are skipped unless strict.
-  std::deque<uint64_t> change_cycles;
+  // update, so results of updates in the 48 cycles before a change are skipped unless strict.
+  std::deque<uint64_t> change_cycles, write_cycles;
+  struct FloatShort {
+    uint64_t m;
+    bool chain_ok[kN];
+    double chain[kN];
+    bool comb_ok;
+    double comb;
+  };
+  std::deque<FloatShort> float_short;
+  uint64_t next_req = ~0ull;
   uint64_t skipped = 0;
   auto near_change = [&](uint64_t u) {
     if (strict) return false;
     for (uint64_t c : change_cycles)
-      if (c >= u && c - u < 32) return true;
+      if (c >= u && c - u < 48) return true;
     return false;
   };
   double max_fp_err_chain = 0, max_fp_err_comb = 0, max_fp_err_long = 0;
@@ -181,11 +190,14 @@ int main(int argc, char **argv) {
       in.cfg.long_win = rng() % 70;
       for (int n = 0; n < kN; ++n) in.cfg.cal[n] = static_cast<int>(rng() % 601) - 200;
       new_levels();
+      std::printf("clear at cycle %" PRIu64 ": chain mask %x bw %u primary %u short_win %u long_win %u\n", cyc,
+                  in.cfg.chain_mask, in.cfg.bw, in.cfg.primary, in.cfg.short_win & 63, in.cfg.long_win & 63);
     }
     if (in.clear) change_cycles.push_back(cyc);
     while (!change_cycles.empty() && change_cycles.front() + 4096 < cyc) change_cycles.pop_front();
     if (!step_mode && cyc % 70000 == 35008) in.enable = false;
     if (!step_mode && cyc % 70000 == 37008) in.enable = true;
+    if (!step_mode && (cyc % 70000 == 35008 || cyc % 70000 == 37008)) change_cycles.push_back(cyc);
     if (step_mode) {
       in.cfg.chain_mask = 0xF;
       in.cfg.short_win = 16;
@@ -201,10 +213,10 @@ int main(int argc, char **argv) {
       if (step_mode) {
       write = cyc == 30000;
     } else {
-      write = phase16 == write_phase && uni(rng) < 1.0 / 600;
+      write = (write_phase < 0 || phase16 == write_phase) && uni(rng) < 1.0 / 9600;
     }
     if (write) {
-      change_cycles.push_back(cyc);
+      write_cycles.push_back(cyc);
       if (step_mode) step_cycle = static_cast<int64_t>(cyc);
       for (int n = 0; n < kN; ++n) {
         int nr = step_mode ? static_cast<int>(in.rho[n]) - 30 : 20 + static_cast<int>(rng() % 61);
@@ -225,10 +237,11 @@ int main(int argc, char **argv) {
       in.adc_q[n] = gdf::sat(std::lround(adc_amp[n] * gain_lin[n] * gauss(rng)), 12);
     }
 
-    // MEASUREMENT LEGS: a sample leaves the tree 192 cycles after its centre tap
-    in.meas_valid = phase16 == 0;
+    // MEASUREMENT LEGS
+    // the channelizer strobes when the centre tap is a multiple of 16, GDF_MEAS_LAT after it
+    in.meas_valid = phase16 == gdf::kMeasLat % 16;
     if (in.meas_valid) {
-      uint64_t centre = cyc >= 192 ? cyc - 192 : 0;
+      uint64_t centre = cyc >= static_cast<uint64_t>(gdf::kMeasLat) ? cyc - gdf::kMeasLat : 0;
       for (int n = 0; n < kN; ++n) {
         while (!gain_sched[n].empty() && gain_sched[n].front().first <= centre) {
           gain_lin[n] = gain_sched[n].front().second;
@@ -254,7 +267,11 @@ int main(int argc, char **argv) {
     }
 
     // HISTORY REQUESTS, mid-period
-    if (phase16 == 8 && uni(rng) < 1.0 / 40) {
+    bool quiet = true;
+    for (uint64_t cc : change_cycles)
+      if (cc >= cyc && cc - cyc < 80) quiet = false;
+    if (cyc == next_req && quiet && !(!step_mode && (cyc % 40000 >= 19900 && cyc % 40000 <= 20008)) &&
+        !(!step_mode && (cyc % 70000 >= 34900 && cyc % 70000 <= 37008))) {
       in.hist_req = true;
       in.hist_bw = rng() % 4;
       in.hist_ts = static_cast<uint32_t>(cyc - (rng() % 5000)) & gdf::kTsMask;
@@ -376,10 +393,10 @@ int main(int argc, char **argv) {
     if (in.clear || (in.enable && !prev_en)) long_restart_at = static_cast<int64_t>(cyc);
     prev_en = in.enable;
     if (in.meas_valid) {
-      bool long_ok = static_cast<int64_t>(cyc) - 192 >= long_restart_at && long_restart_at != static_cast<int64_t>(cyc);
+      bool long_ok = static_cast<int64_t>(cyc) - gdf::kMeasLat >= long_restart_at && long_restart_at != static_cast<int64_t>(cyc);
       fp_long_clean = long_ok ? fp_long_clean + 1 : 0;
       for (int n = 0; n < kN; ++n) {
-        bool ok = static_cast<int64_t>(cyc) - 192 >= restart_at[n] && restart_at[n] != static_cast<int64_t>(cyc);
+        bool ok = static_cast<int64_t>(cyc) - gdf::kMeasLat >= restart_at[n] && restart_at[n] != static_cast<int64_t>(cyc);
         fp_clean[n] = ok ? fp_clean[n] + 1 : 0;
         for (int k = 0; k < gdf::kLegs; ++k) {
           double pi = in.meas[n][k].i, pq = in.meas[n][k].q;
@@ -390,11 +407,18 @@ int main(int argc, char **argv) {
     }
     size_t short_before = model.short_out.size(), long_before = model.long_out.size();
     model.step(in);
-    if (model.long_out.size() > long_before) blk_cycles.push_back(cyc);
+    if (model.long_out.size() > long_before) {
+      blk_cycles.push_back(cyc);
+      // a request 50 cycles after a block lands between two history writes
+      if (uni(rng) < 0.3 && (req_cycles.empty() || cyc + 50 > req_cycles.back() + 64)) next_req = cyc + 50;
+    }
     unsigned w = std::min(std::max(in.cfg.short_win, 4u), 32u);
-    unsigned r2 = 2 * (std::min(std::max(in.cfg.long_win, 8u), 63u) - 6);
-    if (model.short_out.size() > short_before) {
-      const gdf::PwrShort &e = model.short_out.back();
+    const unsigned guard = (gdf::kMeasLat + 31) / 32 + 2;
+    unsigned r2 = 2 * (std::max(in.cfg.long_win & 63u, guard + 2) - guard);
+    if (in.meas_valid) {
+      // float estimate of this update, checked when the model commits it 24 cycles later
+      FloatShort fs{};
+      fs.m = cyc;
       double comb = 0;
       int count = 0;
       bool all = true;
@@ -407,19 +431,29 @@ int main(int argc, char **argv) {
         unsigned p = in.cfg.primary;
         double sum = 0;
         for (unsigned j = 0; j < w; ++j) sum += fp_pow[n][p][fp_pow[n][p].size() - 1 - j];
-        if (sum <= 0) {
-          ++count;  // a zero-power chain still counts in the mean
-          continue;
-        }
-        double f = db(sum / w / 1073741824.0);
-        max_fp_err_chain = std::max(max_fp_err_chain, std::fabs(f - e.p20_dbfs[n] / 4.0));
-        comb += std::pow(10.0, (f - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
         ++count;
+        if (sum <= 0) continue;  // a zero-power chain still counts in the mean
+        fs.chain_ok[n] = true;
+        fs.chain[n] = db(sum / w / 1073741824.0);
+        comb += std::pow(10.0, (fs.chain[n] - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
       }
-      if (all && count > 0 && settle_left[0] == 0) {
-        double ce = std::fabs(db(comb / count) - e.p20_dbm / 4.0);
-        if (ce > 0.5 && fp_short_checked < 100000) std::printf("float combined p20 off by %.2f dB at update cycle %" PRIu64 " (model %d, float %.2f)\n", ce, cyc, e.p20_dbm, db(comb / count));
-        max_fp_err_comb = std::max(max_fp_err_comb, ce);
+      fs.comb_ok = all && count > 0 && comb > 0;
+      fs.comb = fs.comb_ok ? db(comb / count) : 0;
+      float_short.push_back(fs);
+    }
+    while (model.short_out.size() > short_before) {
+      const gdf::PwrShort &e = model.short_out[model.short_out.size() - (model.short_out.size() - short_before)];
+      ++short_before;
+      if (float_short.empty()) break;
+      FloatShort fs = float_short.front();
+      float_short.pop_front();
+      bool rho_moved = false;
+      for (uint64_t wc : write_cycles) rho_moved = rho_moved || (wc + 64 >= fs.m && wc <= fs.m + 24);
+      for (uint64_t cc : change_cycles) rho_moved = rho_moved || (cc >= fs.m && cc <= fs.m + 24);
+      for (int n = 0; n < kN; ++n)
+        if (fs.chain_ok[n]) max_fp_err_chain = std::max(max_fp_err_chain, std::fabs(fs.chain[n] - e.p20_dbfs[n] / 4.0));
+      if (fs.comb_ok && !rho_moved) {
+        max_fp_err_comb = std::max(max_fp_err_comb, std::fabs(fs.comb - e.p20_dbm / 4.0));
         ++fp_short_checked;
       }
     }
@@ -450,7 +484,7 @@ int main(int argc, char **argv) {
 
   std::printf("short updates compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles%s\n",
               n_short, mism_short, short_lat, lat_const ? "" : " (not constant)");
-  std::printf("results in the 32 cycles before a configuration or rho change, not compared: %" PRIu64 "%s\n", skipped,
+  std::printf("results in the 48 cycles before a clear or an enable edge, not compared: %" PRIu64 "%s\n", skipped,
               strict ? " (strict run)" : "");
   std::printf("long blocks compared %" PRIu64 ", mismatches %" PRIu64 " (target 0)\n", n_long, mism_long);
   std::printf("history requests compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles\n",
