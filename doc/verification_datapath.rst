@@ -116,7 +116,7 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - -60 dBc or less
      - ``chz-filters-data``
    * - data-leg error, 20 to 80 MHz legs
-     - -60.4 to -66 dBc
+     - -60.15 to -65.30 dBc
      - -60 dBc or less
      - ``chz-filters-data``
    * - data-leg neighbour rejection, worst
