@@ -260,6 +260,7 @@ class ChzModel {
     bool window_last = false;
   } st_[kStreams];
   uint64_t dropped_[kStreams] = {};
+  unsigned ovf_next_ = 0;  // a drop is reported in the cycle after its write cycle
   std::deque<std::pair<uint64_t, std::pair<bool, bool>>> en_out_;
 };
 

@@ -39,6 +39,7 @@ ChzModel::ChzModel(const ChzCoefficients &coef, int num_chains)
 void ChzModel::reset() {
   for (auto &t : tree_) t.reset();
   cycle_ = 0;
+  ovf_next_ = 0;
   for (auto &t : theta_hist_) t.fill(0);
   std::fill(en_hist_.begin(), en_hist_.end(), 0);
   std::fill(valid_hist_.begin(), valid_hist_.end(), 0);
@@ -96,6 +97,8 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   for (int n = 0; n < num_chains_; ++n) out.meas_p20[n] = out.meas[n][in.cfg.primary & 7];
 
   // FIFO WRITE AND POP
+  out.ovf_inc = ovf_next_;
+  ovf_next_ = 0;
   for (int s = 0; s < kStreams; ++s) {
     StreamState &ss = st_[s];
     bool pop = out.tvalid[s] && in.tready[s];
@@ -105,7 +108,7 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
       for (int n = 0; n < kMaxChains; ++n)
         if (!((in.cfg.chain_mask >> n) & 1) || n >= num_chains_) b.lane[n] = 0;
       if (ss.fifo.size() >= static_cast<size_t>(kFifoDepth)) {
-        out.ovf_inc |= 1u << s;
+        ovf_next_ |= 1u << s;
         ss.gap = true;
         ss.pending |= b.tuser & (kTuserStart | kTuserRelock | kTuserAbort | kTuserOfdm | kTuserDsss);
         ss.pending_last |= b.tlast;
