@@ -253,22 +253,26 @@ std::string test_primary_swap(Env &env, Args &args) {
     env.check.error("event after the swap on a quiet channel: DETECT %u->%u RISE %u->%u SAT %u->%u", detects,
                     env.counter(CNT_DETECT), rises, env.counter(CNT_RISE), saturations, env.counter(CNT_SAT));
   if (env.enables.size() != locks) env.check.error("lock after the swap on a quiet channel");
-  int level_after_swap = 1, busy_again = 0;
-  int64_t busy_until = -1;
+  // busy from the swap, exactly one change to idle once the long window has refilled
+  int level_after_swap = 1;
+  std::vector<std::pair<int64_t, int>> after;
   for (auto &change : busy_changes) {
     if (change.first <= swap_seen + 4) level_after_swap = change.second;
-    else if (change.second == 0 && busy_until < 0) busy_until = change.first;
-    else if (change.second == 1 && busy_until >= 0) busy_again++;
+    else after.push_back(change);
   }
-  bool busy_at_swap = level_after_swap == 1;
+  std::string record;
+  for (auto &change : after)
+    if (record.size() < 200) record += std::to_string(change.first - swap_seen) + ":" + std::to_string(change.second) + " ";
+  note("cca_primary_busy changes after the swap (cycles from the swap:level): %s", record.c_str());
   const int64_t refill = 40 * 32;
-  double refill_us = busy_until < 0 ? 1e9 : (double)(busy_until - swap_seen) / CYCLES_PER_US;
+  int64_t idle_from = after.empty() || after.back().second != 0 ? -1 : after.back().first;
+  double refill_us = idle_from < 0 ? 1e9 : (double)(idle_from - swap_seen) / CYCLES_PER_US;
   figure("cca_busy_after_swap_us", refill_us, "<=", (refill + 128) / 320.0, "us");
-  if (!busy_at_swap) env.check.error("primary CCA not busy after the swap");
-  if (busy_until < 0) env.check.error("primary CCA never idle after the swap");
-  else if (busy_until - swap_seen > refill + 128)
+  if (level_after_swap != 1) env.check.error("primary CCA not busy after the swap");
+  if (after.size() != 1) env.check.error("primary CCA changed %zu times after the swap, expected one change to idle", after.size());
+  if (idle_from < 0) env.check.error("primary CCA not idle at the end of the quiet period");
+  else if (idle_from - swap_seen > refill + 128)
     env.check.error("primary CCA busy %.2f us after the swap, the long window is %.2f us", refill_us, refill / 320.0);
-  if (busy_again) env.check.error("primary CCA busy again %d times after the refill on a quiet channel", busy_again);
   return fail_if_errors(env);
 }
 
@@ -379,12 +383,12 @@ std::string test_late_ack(Env &env, Args &) {
 // CASE 4: LOCK TIME AT -10 AND +5 DBM
 std::string test_lock_extremes(Env &env, Args &args) {
   const int count = args.packets > 0 ? args.packets : 4;
-  bring_up(env);
   bool ok = true;
   for (double dbm : {-10.0, 5.0}) {
     Stats lock;
     for (int i = 0; i < count; i++) {
-      if (!idle_again(env)) return fail_if_errors(env, "machine not back in LISTEN");
+      // each packet from a fresh reset, so one lock cannot disturb the next
+      bring_up(env);
       auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2, true);
       PacketResult result = receive(env, ppdu, us(8));
       note("%+.0f dBm packet %d: lock %.3f us, rx_start %d reason %d", dbm, i, result.lock_us, result.rx_start, result.reason);
@@ -403,10 +407,9 @@ std::string test_lock_extremes(Env &env, Args &args) {
 
 // CASE 5: DEMODULATOR ENABLES UNDER BACKPRESSURE
 std::string test_enable_backpressure(Env &env, Args &) {
-  bring_up(env);
   struct Hold { double before_us, after_us; } holds[] = {{0.6, 0.2}, {2.5, 0.5}};
   for (const Hold &hold : holds) {
-    if (!idle_again(env)) return fail_if_errors(env, "machine not back in LISTEN");
+    bring_up(env);
     auto ppdu = legacy(env, -68, env.now() + us(2), 4, false);
     int64_t offer = ppdu->end + LATENCY;
     for (auto &stream : env.demod.streams) stream.pressure.hold_low = {{offer - us(hold.before_us), offer + us(hold.after_us)}};

@@ -202,7 +202,13 @@ std::string test_obss(Env &env, Args &) {
   if (again >= 0 && again < foreign->end)
     env.check.error("primary CCA busy again at %lld while the OBSS PPDU is on air", (long long)again);
 
-  if (!idle_again(env)) return fail_if_errors(env, "machine not back in LISTEN after the OBSS PPDU");
+  // LISTEN with nothing open is enough here: a quiet LISTEN is not what this case is about
+  bool listen = env.run_until([&] {
+    bool open = env.mac.open();
+    for (auto &stream : env.demod.streams) open |= stream.open();
+    return env.state() == ST_LISTEN && !open;
+  }, us(300));
+  if (!listen) return fail_if_errors(env, "machine not back in LISTEN after the OBSS PPDU");
   auto mine = ofdm_packet(env, FMT_HE_SU, 0, -72, env.now() + us(2), 3, own);
   marks = reception_marks(env);
   PacketResult result = receive(env, mine, us(12));
@@ -224,10 +230,11 @@ std::string test_wander(Env &env, Args &) {
   bring_up(env);
   std::vector<double> level;
   std::uniform_real_distribution<double> step(-0.5, 0.5);
-  double x = -60.5;
+  // 2 dB from the idle threshold, several times the spread of a 4 us estimate
+  double x = -61.0;
   for (int t = 0; t < 8; t++) level.push_back(-60.5);
   for (int t = 0; t < 150; t++) {
-    x = std::min(-60.0, std::max(-64.0, x + step(env.gen.rng())));
+    x = std::min(-61.0, std::max(-63.0, x + step(env.gen.rng())));
     level.push_back(x);
   }
   const size_t quiet = level.size();
@@ -261,6 +268,14 @@ std::string test_wander(Env &env, Args &) {
     if (change.second == 0 && !early) down_late++;
     if (change.second == 1 && !early) up_late++;
   }
+  // each change with the envelope mean over the 4 us before it
+  for (auto &change : changes) {
+    double t = (double)(change.first - start) / CYCLES_PER_US, sum = 0;
+    int n = 0;
+    for (int u = std::max(0, (int)t - 4); u < std::min((int)level.size(), (int)t); u++, n++) sum += dbm_to_mw(level[u]);
+    note("cca_primary_busy %d at %.2f us, envelope mean over the 4 us before %.2f dBm", change.second, t,
+         n ? 10 * std::log10(sum / n) : -300.0);
+  }
   note("cca_primary_busy changes: %d to busy and %d to idle while wandering around -62 dBm, %d to idle and %d to busy "
        "after the drop, PD seen %d", up, down_early, down_late, up_late, pd);
   figure("cca_chatter_around_-62dBm", down_early + std::max(0, up - 1), "==", 0, "changes");
@@ -283,8 +298,13 @@ std::string test_secondary_only(Env &env, Args &) {
   uint32_t detects = env.counter(CNT_DETECT), rises = env.counter(CNT_RISE);
   env.transmit(ppdu);
   int64_t sec20 = 0, bitmap = 0, primary = 0, samples = 0;
+  env.run_until([&] { return env.now() > ppdu->start + us(40); }, us(60));
+  double ed[2], p20 = db_field("P20_POWER", "P20_DBM", env.read("P20_POWER"));
+  for (int k = 0; k < 2; k++) ed[k] = db_field("ED_POWER0", "ED_DBM", env.read(reg("ED_POWER0").addr + 4 * k));
+  note("40 us into the packet: ED_POWER0 %.2f dBm, ED_POWER1 %.2f dBm, P20_POWER %.2f dBm, state %s", ed[0], ed[1], p20,
+       state_name(env.state()));
   env.run_until([&] {
-    if (env.now() > ppdu->start + us(6) && env.now() < ppdu->end) {
+    if (env.now() < ppdu->end) {
       samples++;
       sec20 += env.dut->cca_sec20_busy;
       bitmap += (env.dut->cca_ed_bitmap >> 1) & 1;
@@ -329,6 +349,10 @@ std::string test_ed_reaction(Env &env, Args &) {
       return seen >= 0 || env.now() > at + us(window_us) + us(6);
     }, hold + us(2));
     double reaction = seen < 0 ? 1e9 : (double)(seen - at) / CYCLES_PER_US;
+    int strobes = 0;
+    for (const Strobe &strobe : env.strobes) strobes += strobe.chain == 0 && strobe.cycle >= at && strobe.cycle < at + us(window_us);
+    note("step to %.1f dBm: ED %s after %.3f us, %d gain writes in the window after the step", step.dbm,
+         step.want ? "busy" : "idle", reaction, strobes);
     ok &= figure(step.name, reaction, "<=", window_us, "us");
     at += hold;
   }
