@@ -18,16 +18,46 @@ module gdf_dss_chain (
   /* verilator lint_on UNUSEDPARAM */
 
   // SETTLE MASK
-  reg  [DET_SPAN_W-1:0] dss_taint_cnt;
-  wire                  dss_taint = settling | (dss_taint_cnt != 0);
+  // Same clusters as the OFDM detector, with settling as the only event.
+  reg [DET_SPAN_W-1:0] dss_lead_cnt;
+  reg [DET_SPAN_W-1:0] dss_tail_cnt;
+  reg [3:0] dss_flush_age;  // cycles since the last flush, saturating
+  reg dss_fresh;
+  wire dss_start = settling & (dss_tail_cnt == 0);
+  wire dss_flush_near = dss_flush_age != DET_FRESH[3:0];
+  wire dss_fresh_set = (dss_start & (flush | dss_flush_near)) | (flush & (dss_lead_cnt != 0));
+  wire dss_taint = ((dss_tail_cnt != 0) & (dss_lead_cnt == 0)) | dss_fresh | (dss_start & dss_flush_near);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dss_taint_cnt <= {DET_SPAN_W{1'b0}};
-    end else if (settling) begin
-      dss_taint_cnt <= DET_SPAN[DET_SPAN_W-1:0];
-    end else if (dss_taint_cnt != 0) begin
-      dss_taint_cnt <= dss_taint_cnt - 1'b1;
+      dss_lead_cnt  <= {DET_SPAN_W{1'b0}};
+      dss_tail_cnt  <= {DET_SPAN_W{1'b0}};
+      dss_flush_age <= DET_FRESH[3:0];
+      dss_fresh     <= 1'b0;
+    end else begin
+      if (settling) begin
+        dss_tail_cnt <= DET_TAIL[DET_SPAN_W-1:0];
+      end else if (dss_tail_cnt != 0) begin
+        dss_tail_cnt <= dss_tail_cnt - 1'b1;
+      end
+
+      if (dss_start) begin
+        dss_lead_cnt <= DET_LEAD[DET_SPAN_W-1:0] - 1'b1;
+      end else if (dss_lead_cnt != 0) begin
+        dss_lead_cnt <= dss_lead_cnt - 1'b1;
+      end
+
+      if (flush) begin
+        dss_flush_age <= 4'd0;
+      end else if (dss_flush_near) begin
+        dss_flush_age <= dss_flush_age + 1'b1;
+      end
+
+      if (dss_fresh_set) begin
+        dss_fresh <= 1'b1;
+      end else if (dss_lead_cnt == 0) begin
+        dss_fresh <= 1'b0;
+      end
     end
   end
 

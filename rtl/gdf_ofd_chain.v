@@ -29,21 +29,60 @@ module gdf_ofd_chain (
   /* verilator lint_on UNUSEDPARAM */
 
   // SETTLE MASK
-  reg  [DET_SPAN_W-1:0] ofd_taint_cnt;
-  reg  [ GDF_RHO_W-1:0] ofd_rho_prev;
-  wire                  ofd_rho_step = rho != ofd_rho_prev;
-  wire                  ofd_taint = settling | ofd_rho_step | (ofd_taint_cnt != 0);
+  // Events closer than DET_TAIL cycles form one cluster, which taints arrivals from its first
+  // event plus DET_LEAD to its last event plus DET_TAIL. Arrivals before that are old-gain samples.
+  reg [DET_SPAN_W-1:0] ofd_lead_cnt;
+  reg [DET_SPAN_W-1:0] ofd_tail_cnt;
+  reg [3:0] ofd_flush_age;  // cycles since the last flush, saturating
+  reg ofd_fresh;
+  reg [GDF_RHO_W-1:0] ofd_rho_prev;
+  reg [GDF_RHO_W-1:0] ofd_rho_old;
+  wire ofd_event = settling | (rho != ofd_rho_prev);
+  wire ofd_start = ofd_event & (ofd_tail_cnt == 0);
+  wire ofd_blank = (ofd_tail_cnt != 0) & (ofd_lead_cnt == 0);
+
+  // A gain step right after a restart is a coarse step, and the samples ahead of its blank
+  // were taken at the gain that saturated, so they are left out as well.
+  wire ofd_flush_near = ofd_flush_age != DET_FRESH[3:0];
+  wire ofd_fresh_set = (ofd_start & (flush | ofd_flush_near)) | (flush & (ofd_lead_cnt != 0));
+  wire ofd_taint = ofd_blank | ofd_fresh | (ofd_start & ofd_flush_near);
+  wire [GDF_RHO_W-1:0] ofd_rho_sample = ofd_start ? ofd_rho_prev :
+      (ofd_lead_cnt != 0) ? ofd_rho_old : rho;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_taint_cnt <= {DET_SPAN_W{1'b0}};
+      ofd_lead_cnt  <= {DET_SPAN_W{1'b0}};
+      ofd_tail_cnt  <= {DET_SPAN_W{1'b0}};
+      ofd_flush_age <= DET_FRESH[3:0];
+      ofd_fresh     <= 1'b0;
       ofd_rho_prev  <= {GDF_RHO_W{1'b0}};
+      ofd_rho_old   <= {GDF_RHO_W{1'b0}};
     end else begin
       ofd_rho_prev <= rho;
-      if (settling | ofd_rho_step) begin
-        ofd_taint_cnt <= DET_SPAN[DET_SPAN_W-1:0];
-      end else if (ofd_taint_cnt != 0) begin
-        ofd_taint_cnt <= ofd_taint_cnt - 1'b1;
+
+      if (ofd_event) begin
+        ofd_tail_cnt <= DET_TAIL[DET_SPAN_W-1:0];
+      end else if (ofd_tail_cnt != 0) begin
+        ofd_tail_cnt <= ofd_tail_cnt - 1'b1;
+      end
+
+      if (ofd_start) begin
+        ofd_lead_cnt <= DET_LEAD[DET_SPAN_W-1:0] - 1'b1;
+        ofd_rho_old  <= ofd_rho_prev;
+      end else if (ofd_lead_cnt != 0) begin
+        ofd_lead_cnt <= ofd_lead_cnt - 1'b1;
+      end
+
+      if (flush) begin
+        ofd_flush_age <= 4'd0;
+      end else if (ofd_flush_near) begin
+        ofd_flush_age <= ofd_flush_age + 1'b1;
+      end
+
+      if (ofd_fresh_set) begin
+        ofd_fresh <= 1'b1;
+      end else if (ofd_lead_cnt == 0) begin
+        ofd_fresh <= 1'b0;
       end
     end
   end
@@ -55,13 +94,18 @@ module gdf_ofd_chain (
   reg ofd_armed;
   reg [GDF_RHO_W-1:0] ofd_ref;
   reg [OFD_HIST-1:0] ofd_vhist;  // bit j: term n-1-j was added
+  reg [OFD_LAG-1:0] ofd_clean;  // bit j: sample n-1-j clean and post-restart
 
   wire [DET_RUN_W-1:0] ofd_run_next = ofd_taint ? {DET_RUN_W{1'b0}} :
       (ofd_run == DET_RUN_MAX) ? DET_RUN_MAX : ofd_run + 1'b1;
-  wire ofd_term_new = ofd_run_next >= OFD_VALID_FROM[DET_RUN_W-1:0];
+  wire ofd_term_new = !ofd_taint & ofd_clean[OFD_LAG-1];
   wire ofd_term_old = ofd_vhist[ofd_win_eff-1'b1];
-  wire [GDF_RHO_W-1:0] ofd_ref_eff = (ofd_armed & !ofd_taint) ? rho : ofd_ref;
-  wire signed [GDF_RHO_W:0] ofd_diff = $signed({1'b0, ofd_ref_eff}) - $signed({1'b0, rho});
+  wire [GDF_RHO_W-1:0] ofd_ref_eff = (ofd_armed & !ofd_taint) ? ofd_rho_sample : ofd_ref;
+  wire signed [GDF_RHO_W:0] ofd_diff = $signed(
+      {1'b0, ofd_ref_eff}
+  ) - $signed(
+      {1'b0, ofd_rho_sample}
+  );
   wire signed [GDF_RHO_W:0] ofd_u_wide = ofd_diff + 9'sd48;
   wire [6:0] ofd_u = (ofd_u_wide < 9'sd0) ? 7'd0 : (ofd_u_wide > 9'sd95) ? 7'd95 : ofd_u_wide[6:0];
 
@@ -79,6 +123,7 @@ module gdf_ofd_chain (
       ofd_armed      <= 1'b1;
       ofd_ref        <= {GDF_RHO_W{1'b0}};
       ofd_vhist      <= {OFD_HIST{1'b0}};
+      ofd_clean      <= {OFD_LAG{1'b0}};
       valid_count    <= 6'd0;
       tmpl_ok        <= 1'b0;
       ofd_x_i_s0     <= {OFD_S_W{1'b0}};
@@ -93,6 +138,7 @@ module gdf_ofd_chain (
       ofd_armed   <= 1'b1;
       ofd_ref     <= {GDF_RHO_W{1'b0}};
       ofd_vhist   <= {OFD_HIST{1'b0}};
+      ofd_clean   <= {OFD_LAG{1'b0}};
       valid_count <= 6'd0;
       tmpl_ok     <= 1'b0;
     end else if (stage[0]) begin
@@ -101,9 +147,10 @@ module gdf_ofd_chain (
       ofd_p16_sub_s0 <= ofd_since >= OFD_LAG[4:0];
       if (ofd_armed & !ofd_taint) begin
         ofd_armed <= 1'b0;
-        ofd_ref   <= rho;
+        ofd_ref   <= ofd_rho_sample;
       end
       ofd_vhist   <= {ofd_vhist[OFD_HIST-2:0], ofd_term_new};
+      ofd_clean   <= {ofd_clean[OFD_LAG-2:0], !ofd_taint};
       valid_count <= valid_count + {5'd0, ofd_term_new} - {5'd0, ofd_term_old};
       tmpl_ok     <= ofd_run_next >= OFD_TAPS[DET_RUN_W-1:0];
       ofd_x_i_s0  <= in_i;

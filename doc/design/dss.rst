@@ -45,9 +45,9 @@ gain reference, this unit has no ``rho``). It is truncated to
 
 36-bit unsigned, which reads between 1 and 1.118 times abs(*z*).
 
-**Validity.** The settle mask and the clean run *run* (saturating at 127) are
-those of the OFDM detector, except that only ``settling`` loads the mask
-counter (this unit has no ``rho`` input). *z*\ [*n*] is valid when *run* >= 40 after
+**Validity.** The settle mask, with its clusters, blank and fresh flag, and the
+clean run *run* (saturating at 127) are those of the OFDM detector, except
+that only ``settling`` is an event (this unit has no ``rho`` input). *z*\ [*n*] is valid when *run* >= 40 after
 sample *n*, so that *x*\ [*n*-39..*n*] are all clean and post-restart.
 
 Bins and symbols

@@ -40,27 +40,66 @@ Active chains are those with ``c < NUM_CHAINS`` and ``cfg_chain_mask[c]`` set.
 Per-chain input
 ---------------
 
-**Settle mask.** A measurement sample leaving ``gdf_chz`` in cycle *t* has its
-centre tap at ADC time *t* - ``GDF_MEAS_LAT`` and, because its filter is
-linear phase and causal, a span inside [*t* - 2 ``GDF_MEAS_LAT``, *t*]. We
-take that whole interval. A chain is *tainted* in cycle *t* when ``settling``
-was high, or its ``rho`` field differed from its value one cycle earlier, in
-any cycle of [*t* - 384, *t*] (384 = 2 ``GDF_MEAS_LAT``). A per-chain 9-bit down
-counter loaded with 384 does this. A rho change is included so that a strobe
-with a settle count of 0 is still masked. The counter runs every cycle and is
-cleared only by reset, so a restart does not shorten the mask. The previous
-rho is 0 after reset, so a non-zero rho masks the first 384 cycles. The
-384-cycle span is a bound, not the measured span of the measurement filters,
-and can be narrowed once those are fixed.
+**Settle mask.** The mask leaves out only the samples that the gain transition
+actually disturbs. A sample arriving in cycle *t* has its centre tap at ADC
+time *t* - ``GDF_MEAS_LAT``. We computed the response of the measurement tree
+(quantized taps, rotations included, every width and leg) to a gain step at
+the ADC, driven by tones across the L-STF band (-7.5 to +7.5 MHz), with
+
+  ``python3 scripts/meas_step_span.py``
+
+An output misses the old-gain value by more than -20 dB of the step when its
+centre is at most 41 cycles before the first new-gain ADC sample, and misses
+the new-gain value by more than -20 dB when its centre is at most 40 cycles
+after it. The worst legs are the outer 20 MHz legs at 160 MHz. At 20 MHz the
+span is 22 and 21 cycles. The constants are ``DET_STEP_PRE`` = 41 and
+``DET_STEP_POST`` = 40 in ``gdf_det_defs.vh``. A monotone gain ramp inside the
+settle is a sum of such steps, so its error stays below the same bound outside
+the span.
+
+An *event* on chain *c* is a cycle with ``settling`` high or with a ``rho``
+field that differs from its value one cycle earlier. The previous rho is 0
+after reset, so a non-zero rho is an event in the first cycle. The gain at the
+ADC may change from the first event up to the cycle after the last one. Two
+9-bit down counters per chain track this:
+
+- the tail counter is loaded with ``DET_TAIL`` = ``GDF_MEAS_LAT`` + 41 = 294
+  in every event cycle;
+- an event in a cycle where the tail counter reads 0 *starts a cluster*. It
+  loads the lead counter with ``DET_LEAD`` - 1, where ``DET_LEAD`` =
+  ``GDF_MEAS_LAT`` - 41 = 212, and latches the previous cycle's rho as the
+  *old rho*.
+
+Both counters count down to 0 in cycles without a load. So a cluster with
+first event *e1* and last event *e2* blanks cycles *e1* + 212 to *e2* + 294
+(the lead counter reads 0 and the tail counter does not), and events less than
+294 cycles apart fall into one cluster. The counters run every cycle and are
+cleared only by reset.
+
+A sample arriving before the blank was taken at the old gain. It is referred
+with the old rho, that is with the previous rho in the cluster's first cycle
+and with the latched old rho while the lead counter is non-zero. Every other
+sample uses the current ``rho``. We call this rho the sample's *gain*.
+
+A restart close to a gain step marks a coarse step, and the samples before its
+blank were taken at the gain that saturated. A 4-bit counter gives the cycles
+since the last ``restart``, ``clear`` or ``enable`` low (saturating at 15, and
+15 after reset). A *fresh* flag is set when a cluster starts in a flush cycle
+or while this counter is below 15, and when a flush cycle finds the lead
+counter non-zero. It is cleared at the end of a cycle in which the lead
+counter reads 0 and it is not set again.
+
+Chain *c* is *tainted* in cycle *t* when it is blanked, when the fresh flag is
+set, or when a cluster starts in cycle *t* less than 15 cycles after a flush.
 
 **Clean run.** *run*\ :sub:`c` counts the consecutive untainted samples since
 the restart, saturating at 127. A tainted sample sets it to 0, and so does a
 restart. Sample *n* is *clean* when it is untainted.
 
-**Gain reference.** After a restart the first clean sample latches the chain's
-``rho`` into *ref*\ :sub:`c`. For every sample,
-*d* = clamp(*ref* - ``rho``, -48, 47), with *ref* taken as ``rho`` itself for
-the latching sample. With *u* = *d* + 48, *q* = (*u* x 171) >> 10 and
+**Gain reference.** After a restart the first clean sample latches its gain
+into *ref*\ :sub:`c`. For every sample with gain *g*,
+*d* = clamp(*ref* - *g*, -48, 47), with *ref* taken as *g* itself for the
+latching sample. With *u* = *d* + 48, *q* = (*u* x 171) >> 10 and
 *r* = *u* - 6 *q* (this is floor(*u*/6) and *u* mod 6 for *u* in 0 to 95). The
 mantissa is
 
@@ -101,9 +140,9 @@ Every sample is written to the chain RAM (I in bits 15:0, Q in 31:16). With
 - lag term *c*\ [*n*] = *s*\ [*n*] conj(*s*\ [*n*-16]), 33-bit I and Q;
 - *p1*\ [*n*] = abs(*s*\ [*n*])^2 and *p2*\ [*n*] = abs(*s*\ [*n*-16])^2, 32-bit unsigned.
 
-Term *n* is *valid* when *run* >= 17 after sample *n* is counted, that is
-both *s*\ [*n*] and *s*\ [*n*-16] are clean, post-restart, and nothing in
-between was tainted. A 63-bit history of valid flags is kept. The window sums
+Term *n* is *valid* when *s*\ [*n*] and *s*\ [*n*-16] are both clean and
+post-restart. Tainted samples in between do not matter, because both samples
+are referred to the same gain. A 63-bit history of valid flags is kept. The window sums
 are updated by adding term *n* if it is valid and subtracting term *n* - *We*
 (recomputed from the RAM copies of *s*\ [*n*-*We*] and *s*\ [*n*-*We*-16]) if
 its flag is set. So, exactly,
@@ -186,11 +225,12 @@ and reset also return the RAM write pointer to 0, which has no visible effect.
 
 A fine gain write on chain *c* therefore:
 
-- drops from the sums every term that touches a tainted sample (a blank of at
-  least 24 samples, longer than the lag, so no term ever mixes gains);
+- drops from the sums the terms that touch a blanked sample (the blank of a
+  64-cycle settle covers 146 cycles, 9 or 10 samples at 20 Msps), while a
+  term whose two samples lie on either side of the blank stays valid;
 - keeps the terms from before the write, which are referred to the same
   reference as the terms after it;
-- holds the plateau run and the peak chains over the blank.
+- holds the plateau run and the peak chains while too few terms are valid.
 
 A coarse step comes with a ``restart`` from the state machine and clears
 everything.
@@ -261,11 +301,26 @@ chains at one sample per 16 cycles.
      - restart, clear and ``enable`` low on a running STF
      - detect drops in the next cycle, re-detection 753 cycles after the first post-restart sample
    * - ofd_gain_down, ofd_gain_up
-     - -12 and +9 dB fine write at STF sample 8 with a 64-cycle settle
-     - 50 of 50 detected inside the STF, 1025 cycles from the first STF sample
+     - -12 and +9 dB fine write at STF sample 8 with a 64-cycle settle, leg
+       samples inside the step span random, -20 dB error 64 cycles beyond it
+     - 50 of 50 detected inside the STF, 769 cycles from the first STF sample
+       (sample 47 plus 17)
+   * - ofd_gain_down_mid, ofd_gain_up_mid
+     - the same write at STF sample 24, detection expected by sample 48
+     - fail: 50 of 50 detected, median 769, maximum 913 cycles against 786,
+       see below
+   * - ofd_coarse_restart
+     - -24 dB step one cycle after a restart at STF sample 8, every old-gain
+       sample saturated
+     - 50 of 50 detected, 769 cycles
    * - ofd_full_rate
      - 25,000 samples with random restarts
      - no assertion
+
+A blank of 9 or 10 samples makes two runs of invalid terms 16 samples apart,
+so a 16-term window holds fewer than 8 valid terms for a while and the plateau
+is not evaluated. With the write at STF sample 24 the detection falls at
+sample 47, and at sample 56 in 6 (+9 dB) and 12 (-12 dB) of the 50 trials.
 
 With the default ``PEAKS`` = 2 the template needs two peaks at the STF phase
 of the template, which come 16 samples apart. After a restart inside the STF

@@ -60,3 +60,42 @@ bind gdf_ofd gdf_ofd_sva u_ofd_sva (
     .decide    (ofd_stage[17]),
     .detect    (detect)
 );
+
+// Bound checks of the settle mask of one OFDM chain engine.
+/* verilator lint_off SYNCASYNCNET */
+module gdf_ofd_mask_sva #(
+    parameter integer TAIL = 294
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [8:0] lead_cnt,
+    input logic [8:0] tail_cnt,
+    input logic       event_now,
+    input logic       taint
+);
+
+  // The lead of a cluster ends before its tail.
+  a_lead_inside_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) (lead_cnt != 9'd0) |-> (tail_cnt > lead_cnt));
+
+  // An event never shortens the tail.
+  a_event_reloads_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) event_now |=> (tail_cnt == TAIL[8:0]));
+
+  // Once the lead has run out, every cycle up to the end of the tail is tainted.
+  a_blank_tainted :
+  assert property (@(posedge clk) disable iff (!rst_n) ((lead_cnt == 9'd0) && (tail_cnt != 9'd0)) |-> taint);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind gdf_ofd_chain gdf_ofd_mask_sva #(
+    .TAIL(DET_TAIL)
+) u_ofd_mask_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .lead_cnt (ofd_lead_cnt),
+    .tail_cnt (ofd_tail_cnt),
+    .event_now(ofd_event),
+    .taint    (ofd_taint)
+);

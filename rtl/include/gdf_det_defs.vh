@@ -2,9 +2,13 @@
 // Included inside module bodies, so it carries no include guard.
 
 // SETTLE MASK
-// A measurement sample leaving in cycle t spans ADC time t - 2 GDF_MEAS_LAT to t.
-localparam integer DET_SPAN = 2 * GDF_MEAS_LAT;
+// Step error of the measurement legs above -20 dB of the step, from scripts/meas_step_span.py.
+localparam integer DET_STEP_PRE = 41;  // output centre before the first new-gain sample
+localparam integer DET_STEP_POST = 40;  // output centre after it
+localparam integer DET_LEAD = GDF_MEAS_LAT - DET_STEP_PRE;  // first event to first tainted arrival
+localparam integer DET_TAIL = GDF_MEAS_LAT + DET_STEP_POST + 1;  // last event to last tainted arrival
 localparam integer DET_SPAN_W = 9;
+localparam integer DET_FRESH = 15;  // restart to first event, cycles, that blanks the lead
 localparam integer DET_RUN_W = 7;
 localparam [DET_RUN_W-1:0] DET_RUN_MAX = 7'd127;
 
@@ -27,7 +31,6 @@ localparam integer OFD_RAM_AW = 7;
 localparam integer OFD_RAM_DEPTH = 128;
 localparam integer OFD_SCALE_W = 16;  // mantissa operand
 localparam integer OFD_SHIFT_W = 5;
-localparam integer OFD_VALID_FROM = OFD_LAG + 1;  // clean run for a valid term
 
 // OFDM COMBINE
 localparam integer OFD_CS_W = 41;

@@ -16,7 +16,10 @@ namespace {
 
 constexpr int kChains = 4;
 constexpr int kPeriod = 16;
-constexpr int kMeasLat = 192;
+constexpr int kMeasLat = 253;  // GDF_MEAS_LAT
+// Output centres disturbed by a gain step at the ADC, from scripts/meas_step_span.py
+constexpr int kStepPre = 41;
+constexpr int kStepPost = 40;
 constexpr int kPipe = 18;  // meas_valid to detect, from the design notes
 constexpr uint64_t kWatchdog = 60000000;
 
@@ -355,14 +358,18 @@ int test_restart(const char* name) {
   return pass(name);
 }
 
-// Fine gain write during the STF: settle pulse and rho change on every chain.
-int test_gain_step(const char* name, int step_db, int write_sample) {
+// Gain write during the STF: settle pulse and rho change on every chain. The leg samples whose
+// centre falls inside the step span around the settle are garbage, and the 64 cycles beyond it on
+// either side carry an error of -20 dB of the step. With `coarse` a restart comes one cycle ahead
+// of the strobe and every sample taken at the old gain is garbage, as after a saturation.
+int test_gain_step(const char* name, int step_db, int write_sample, bool coarse, double budget) {
   Sim sim;
-  Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100));
+  Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100) + (coarse ? 7 : 0) + 31 * write_sample);
   wave stf = det::legacy_stf();
   const int trials = 50;
   const int settle = 64;
-  int missed = 0;
+  const int64_t edge = 64;
+  int missed = 0, late = 0;
   std::vector<double> lat;
   for (int p = 0; p < trials; ++p) {
     sc.draw(1500);
@@ -376,38 +383,46 @@ int test_gain_step(const char* name, int step_db, int write_sample) {
     build(sc, sig, lead, 0, 10.0, w);
     sim.restart();
     int r0 = sim.rises;
-    uint64_t base = sim.cyc;
-    // The strobe falls at the ADC time of STF sample write_sample.
-    uint64_t strobe = base + static_cast<uint64_t>((lead + write_sample) * kPeriod) - kMeasLat;
+    int64_t base = static_cast<int64_t>(sim.cyc);
+    // The strobe falls at the ADC time of the centre of STF sample write_sample.
+    int64_t strobe = base + static_cast<int64_t>((lead + write_sample) * kPeriod) - kMeasLat;
+    int64_t span_lo = strobe - kStepPre;
+    int64_t span_hi = strobe + settle + kStepPost;
     uint64_t stf_start = 0;
     double g = std::pow(10.0, step_db / 20.0);
+    double err = 0.1 * std::fabs(g - 1.0);
     std::uniform_real_distribution<double> junk(-20000, 20000);
+    std::uniform_real_distribution<double> turn(0, 2 * det::kPi);
     for (size_t n = 0; n < w[0].size(); ++n) {
-      uint64_t t = sim.cyc;
+      int64_t t = static_cast<int64_t>(sim.cyc);
+      int64_t centre = t - kMeasLat;
       cplx x[kChains];
       for (int c = 0; c < kChains; ++c) {
-        if (t >= strobe && t < strobe + settle + 2 * kMeasLat) {
-          x[c] = cplx(junk(sc.rng), junk(sc.rng));  // filter span overlaps the settle
-        } else if (t >= strobe + settle + 2 * kMeasLat) {
+        if (centre >= span_lo && centre <= span_hi) {
+          x[c] = cplx(junk(sc.rng), junk(sc.rng));
+        } else if (centre > span_hi) {
           x[c] = w[c][n] * g;
+          if (centre <= span_hi + edge) x[c] += std::abs(w[c][n]) * err * std::polar(1.0, turn(sc.rng));
+        } else if (coarse) {
+          x[c] = cplx(junk(sc.rng) > 0 ? 32767 : -32767, junk(sc.rng) > 0 ? 32767 : -32767);
         } else {
           x[c] = w[c][n];
+          if (centre >= span_lo - edge) x[c] += std::abs(w[c][n]) * err * std::polar(1.0, turn(sc.rng));
         }
       }
       // Strobe and rho change when the cycle count reaches the strobe.
       if (t <= strobe && strobe < t + kPeriod) {
-        uint64_t d = strobe - t;
-        cplx copy[kChains];
-        for (int c = 0; c < kChains; ++c) copy[c] = x[c];
+        int64_t d = strobe - t;
         uint64_t vi = 0, vq = 0;
         for (int c = 0; c < kChains; ++c) {
-          vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(copy[c].real()))) << (16 * c);
-          vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(copy[c].imag()))) << (16 * c);
+          vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].real()))) << (16 * c);
+          vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].imag()))) << (16 * c);
         }
         sim.m->meas_p20_i = vi;
         sim.m->meas_p20_q = vq;
-        for (uint64_t k = 0; k < kPeriod; ++k) {
+        for (int64_t k = 0; k < kPeriod; ++k) {
           sim.m->meas_valid = (k == 0);
+          sim.m->restart = (coarse && k + 1 == d) ? 1 : 0;
           if (k == d) {
             for (int c = 0; c < kChains; ++c) sim.rho[c] = 60 + step_db;
             sim.drive_rho();
@@ -416,22 +431,26 @@ int test_gain_step(const char* name, int step_db, int write_sample) {
           sim.tick();
         }
         sim.m->meas_valid = 0;
+        sim.m->restart = 0;
       } else {
-        sim.sample(x);
+        sim.sample(x, coarse && t + kPeriod - 1 == strobe);
       }
-      if (static_cast<int>(n) == lead) stf_start = t;
+      if (static_cast<int>(n) == lead) stf_start = static_cast<uint64_t>(t);
     }
     if (sim.rises == r0 || sim.last_rise - 1 >= static_cast<int64_t>(stf_start + 160 * kPeriod)) {
       ++missed;
       continue;
     }
-    lat.push_back(static_cast<double>(sim.last_rise - 1) - static_cast<double>(stf_start));
+    double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(stf_start);
+    if (l > budget) ++late;
+    lat.push_back(l);
   }
-  std::printf("%s: %+d dB write at STF sample %d, trials %d, not detected inside the STF %d\n", name, step_db,
-              write_sample, trials, missed);
+  std::printf("%s: %+d dB write at STF sample %d%s, trials %d, not detected inside the STF %d, beyond %.0f cycles %d\n",
+              name, step_db, write_sample, coarse ? " with a restart" : "", trials, missed, budget, late);
   std::printf("%s: latency from first STF sample, cycles: min %.0f median %.0f max %.0f\n", name, pct(lat, 0),
               pct(lat, 0.5), pct(lat, 1.0));
-  if (missed > trials / 50) return fail(name, "detection lost across the fine gain write");
+  if (missed > trials / 50) return fail(name, "detection lost across the gain write");
+  if (late > trials / 50) return fail(name, "detection later than the budget");
   return pass(name);
 }
 
@@ -465,8 +484,11 @@ int main(int argc, char** argv) {
   if (t == "ofd_noise_k1") return test_noise(t.c_str(), 3200000, 1);
   if (t == "ofd_dsss_reject") return test_dsss_reject(t.c_str());
   if (t == "ofd_restart") return test_restart(t.c_str());
-  if (t == "ofd_gain_down") return test_gain_step(t.c_str(), -12, 8);
-  if (t == "ofd_gain_up") return test_gain_step(t.c_str(), 9, 8);
+  if (t == "ofd_gain_down") return test_gain_step(t.c_str(), -12, 8, false, 160 * kPeriod);
+  if (t == "ofd_gain_up") return test_gain_step(t.c_str(), 9, 8, false, 160 * kPeriod);
+  if (t == "ofd_gain_down_mid") return test_gain_step(t.c_str(), -12, 24, false, 48 * kPeriod + kPipe);
+  if (t == "ofd_gain_up_mid") return test_gain_step(t.c_str(), 9, 24, false, 48 * kPeriod + kPipe);
+  if (t == "ofd_coarse_restart") return test_gain_step(t.c_str(), -24, 8, true, 160 * kPeriod);
   if (t == "ofd_full_rate") return test_full_rate(t.c_str());
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
