@@ -156,6 +156,8 @@ module gdf_evt #(
   wire evt_nbr_d = evt_valid_s1 ? evt_nbr : evt_nbr_s2;
 
   // LOSS HOLD
+  // A gain write restarts the measurement, because a low verdict taken at the old gain says nothing
+  // about the signal at the new one.
   reg evt_below;
   reg [HOLD_W-1:0] evt_hold_cnt;
   reg evt_loss_s2;
@@ -163,13 +165,13 @@ module gdf_evt #(
   wire evt_arm = evt_valid_s1 & evt_full_s1 & evt_low_s1;
   wire evt_restart = evt_valid_s1 & evt_full_s1 & ~evt_low_s1;
   wire evt_count_en = ~settling & short_full & (evt_hold_cnt != HOLD_MAX);
-  wire evt_loss_d = ~evt_restart & evt_below & (evt_hold_cnt >= cfg_loss_hold);
+  wire evt_loss_d = ~evt_restart & ~gain_write & evt_below & (evt_hold_cnt >= cfg_loss_hold);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_below    <= 1'b0;
       evt_hold_cnt <= {HOLD_W{1'b0}};
-    end else if (!evt_ok | evt_restart) begin
+    end else if (!evt_ok | evt_restart | gain_write) begin
       evt_below    <= 1'b0;
       evt_hold_cnt <= {HOLD_W{1'b0}};
     end else begin

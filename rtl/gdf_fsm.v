@@ -121,6 +121,7 @@ module gdf_fsm (
   reg [15:0] fsm_flush_q;
   reg [SAMPLE_W-1:0] fsm_samples_q;
   reg fsm_settle_seen_q;
+  reg fsm_loss_low_q;  // loss seen low since the detect phase began
   reg fsm_enable_q;
   reg fsm_stream_open_q;
   reg fsm_rx_open_q;
@@ -186,6 +187,9 @@ module gdf_fsm (
       ~fsm_relocked_q);
   wire loss_armed = evt_loss & ~((fsm_state_q == GDF_ST_OFDM_SIG) & ~fsm_rx_open_q &
       (fsm_holdoff_q != {HOLDOFF_W{1'b0}}));
+  wire detect_phase = (fsm_state_q == GDF_ST_COARSE) | (fsm_state_q == GDF_ST_FINE) |
+      (fsm_state_q == GDF_ST_CLASSIFY);
+  wire loss_fresh = evt_loss & fsm_loss_low_q;
   wire [HOLDOFF_W-1:0] holdoff_load = LSIG_END + GDF_DATA_LAT[HOLDOFF_W-1:0] + {1'b0, cfg_decode_max};
 
   // NEXT STATE
@@ -389,7 +393,7 @@ module gdf_fsm (
         end
 
         GDF_ST_COARSE: begin
-          if (evt_loss) begin
+          if (loss_fresh) begin
             nxt_state = GDF_ST_INIT;
           end else if (timer_done) begin
             nxt_cnt[C_WATCHDOG] = 1'b1;
@@ -404,7 +408,7 @@ module gdf_fsm (
         end
 
         GDF_ST_FINE, GDF_ST_CLASSIFY: begin
-          if (evt_loss) begin
+          if (loss_fresh) begin
             nxt_state = GDF_ST_INIT;
           end else if (timer_done) begin
             nxt_cnt[C_WATCHDOG] = 1'b1;
@@ -564,6 +568,7 @@ module gdf_fsm (
       fsm_flush_q       <= 16'd0;
       fsm_samples_q     <= {SAMPLE_W{1'b0}};
       fsm_settle_seen_q <= 1'b0;
+      fsm_loss_low_q    <= 1'b0;
       fsm_enable_q      <= 1'b0;
       fsm_stream_open_q <= 1'b0;
       fsm_rx_open_q     <= 1'b0;
@@ -606,6 +611,10 @@ module gdf_fsm (
       // settle seen after the latest init or coarse command
       if (nxt_init | nxt_coarse) fsm_settle_seen_q <= 1'b0;
       else if (gcl_settle_done & ~fsm_cmd_init_q & ~fsm_cmd_coarse_q) fsm_settle_seen_q <= 1'b1;
+
+      // A loss level that was already high when the detect phase began is stale.
+      if (!evt_loss) fsm_loss_low_q <= 1'b1;
+      else if (!detect_phase) fsm_loss_low_q <= 1'b0;
 
       // reception bits
       if (nxt_lock) begin

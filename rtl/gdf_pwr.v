@@ -58,6 +58,7 @@ module gdf_pwr #(
   localparam integer OLD_LAST_N = OLD_DEPTH - 1;
   localparam [6:0] OLD_LAST = OLD_LAST_N[6:0];
   localparam [11:0] DB_FLOOR = 12'h800;
+  localparam [11:0] DB_CEIL = 12'h7FF;
   localparam integer CHAIN_ALL_N = (1 << NUM_CHAINS) - 1;
   localparam [3:0] CHAIN_ALL = CHAIN_ALL_N[3:0];
   localparam integer SIDE_SHORT_W = 4 + 8 + 48;
@@ -351,6 +352,11 @@ module gdf_pwr #(
   reg [6:0] pwr_old_count;
   wire [11:0] pwr_old_rd_data;
   wire pwr_old_rd = pwr_sco_valid && (pwr_sco_index == 4'd0);
+  wire pwr_update_full;
+
+  // An update from a window that is not full is stored as the largest value, so that no rise can
+  // be taken against it 4 us later.
+  wire [11:0] pwr_old_wr_data = pwr_update_full ? pwr_p20_stage : DB_CEIL;
 
   gdf_ram_1r1w #(
       .DEPTH (128),
@@ -360,7 +366,7 @@ module gdf_pwr #(
       .clk    (clk),
       .wr_en  (pwr_commit),
       .wr_addr(pwr_old_ptr),
-      .wr_data(pwr_p20_stage),
+      .wr_data(pwr_old_wr_data),
       .rd_en  (pwr_old_rd),
       .rd_addr(pwr_old_ptr),
       .rd_data(pwr_old_rd_data)
@@ -380,6 +386,7 @@ module gdf_pwr #(
   reg pwr_short_full_q;
 
   wire [3:0] pwr_chain_full = pwr_meas_full_stage & pwr_sco_side[11:8];
+  assign pwr_update_full = ((pwr_chain_full & pwr_active) == pwr_active) && !clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,7 +396,7 @@ module gdf_pwr #(
       pwr_adc_dbfs_q <= {4{DB_FLOOR}};
       pwr_p20_dbfs_q <= {4{DB_FLOOR}};
       pwr_p20_dbm_q <= DB_FLOOR;
-      pwr_p20_old_q <= DB_FLOOR;
+      pwr_p20_old_q <= DB_CEIL;
       pwr_sub_dbm_q <= {8{DB_FLOOR}};
       pwr_short_full_q <= 1'b0;
       pwr_short_fill_q <= 4'd0;
@@ -405,12 +412,12 @@ module gdf_pwr #(
         pwr_adc_dbfs_q <= pwr_adc_stage;
         pwr_p20_dbfs_q <= pwr_p20_dbfs_stage;
         pwr_p20_dbm_q <= pwr_p20_stage;
-        pwr_p20_old_q <= (pwr_old_count == OLD_DEPTH[6:0]) ? pwr_old_rd_data : DB_FLOOR;
+        pwr_p20_old_q <= (pwr_old_count == OLD_DEPTH[6:0]) ? pwr_old_rd_data : DB_CEIL;
         for (k = 0; k < GDF_LEGS; k = k + 1) begin
           pwr_sub_dbm_q[12*k+:12] <= pwr_sub_stage[k];
         end
         pwr_short_fill_q <= pwr_fill_stage;
-        pwr_short_full_q <= ((pwr_chain_full & pwr_active) == pwr_active) && !clear;
+        pwr_short_full_q <= pwr_update_full;
       end else if (clear) begin
         pwr_short_full_q <= 1'b0;
       end

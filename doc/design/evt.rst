@@ -70,10 +70,10 @@ The neighbour block of a sample therefore gates detect and rise of the same
 sample, not of the next one. ``nbr_block`` itself has no qualifier.
 ``cfg_bw`` and ``cfg_primary`` are read in cycle *t* + 1.
 
-Until 4 us of history exist after a clear or an enable, ``p20_old_dbm`` reads
-very negative and a full window will raise ``rise``. The unit does not hide
-this. The state machine keeps detection off for ``FLUSH`` cycles after a swap
-or an enable, which must be at least the history length.
+``gdf_pwr`` gives ``p20_old_dbm`` = +2047 while it has no full reference 4 us
+back (after a clear, and for 4 us after a settle). *d* is then at most 0 and
+``rise`` stays low for any ``cfg_rise_thresh`` above 0, so the unit needs no
+history check of its own.
 
 Loss
 ----
@@ -83,13 +83,15 @@ Loss uses the same stage 1 registers with *low* = ``p20_dbm`` <
 ``short_full`` low is ignored by loss. With *arm* a stage 1 sample that is full
 and low and *restart* one that is full and not low, in cycle *c*:
 
-- *below*\ (*c*\ +1) = 0 on !*ok*\ (*c*) or *restart*; 1 on *arm*; else *below*\ (*c*);
-- *n*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart* or !*below*\ (*c*); else *n*\ (*c*) + 1 when ``settling`` is low, ``short_full`` is high and *n*\ (*c*) < 65535 in *c*; else *n*\ (*c*);
-- ``loss``\ (*c*\ +1) = 0 on !*ok*\ (*c*) or *restart*; else *below*\ (*c*) & (*n*\ (*c*) >= ``cfg_loss_hold``).
+- *below*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart* or ``gain_write``; 1 on *arm*; else *below*\ (*c*);
+- *n*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart*, ``gain_write`` or !*below*\ (*c*); else *n*\ (*c*) + 1 when ``settling`` is low, ``short_full`` is high and *n*\ (*c*) < 65535 in *c*; else *n*\ (*c*);
+- ``loss``\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart* or ``gain_write``; else *below*\ (*c*) & (*n*\ (*c*) >= ``cfg_loss_hold``).
 
-The hold count stops while a gain write is settling or the short window is
-refilling, and counts on afterwards, so a settle neither starts nor cancels a
-loss. For a first low sample at *t* with no settling, ``below`` rises at
+A gain write restarts the loss measurement, because a low verdict taken at
+the old gain is stale. Loss can only rise again from a low sample of the
+refilled window, at ``cfg_loss_hold`` + 3 cycles after it at the earliest.
+Without a write, the hold count stops while the chain is settling or the short
+window is refilling, and counts on afterwards. For a first low sample at *t* with no settling, ``below`` rises at
 *t* + 2 and ``loss`` at *t* + 3 + ``cfg_loss_hold``. A full sample at or above
 the threshold drops ``loss`` at *t* + 2, the same latency as detect.
 
@@ -127,6 +129,9 @@ Latency summary
      - 0
    * - ``clear`` or ``enable`` low in *c*
      - every level low
+     - 1
+   * - ``gain_write`` in *c*
+     - ``loss`` low
      - 1
 
 Reset

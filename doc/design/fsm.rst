@@ -58,9 +58,9 @@ the first cycle with ``enable`` high after it was low (or after reset).
    * - LISTEN
      - ``evt_sat``: COARSE (see below). ``evt_detect`` or ``evt_rise``: FINE, count mode. Both load the watchdog with ``cfg_wdog``
    * - COARSE
-     - loss: INIT. Watchdog 0: IGNORE, WATCHDOG. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
+     - fresh loss: INIT. Watchdog 0: IGNORE, WATCHDOG. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
    * - FINE
-     - loss: INIT. Watchdog: IGNORE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` once 16 ``short_valid`` pulses have been counted since entry and ``short_full`` is high. Full mode: ``cmd_fine`` when ``short_full``
+     - fresh loss: INIT. Watchdog: IGNORE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` once 16 ``short_valid`` pulses have been counted since entry and ``short_full`` is high. Full mode: ``cmd_fine`` when ``short_full``
    * - CLASSIFY
      - as FINE, with the lock rules on ``gcl_settled``
    * - OFDM_SIG
@@ -150,11 +150,25 @@ entered it.
 Loss bound
 ----------
 
-In COARSE, FINE, CLASSIFY, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and OFDM_SIG
+Loss is armed after detect, so a loss level carried in from LISTEN is stale.
+The machine keeps a bit that is set in every cycle with ``evt_loss`` low and
+cleared in every cycle with ``evt_loss`` high outside COARSE, FINE and
+CLASSIFY. In those three states only a fresh loss (``evt_loss`` with the bit
+set) is acted on. In practice a stale loss ends at the first gain write,
+because ``gdf_evt`` restarts the loss measurement there. The later states act
+on ``evt_loss`` directly, since the fine write always precedes a lock.
+
+In COARSE, FINE, CLASSIFY (fresh loss), RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and OFDM_SIG
 outside the hold-off, loss reaches INIT or IGNORE within 2 cycles (one, or a
 normal end through RIFS and then INIT). With the hold-off, a loss that stays
 high in a state after detect for more than 6400 + 1216 + ``cfg_decode_max`` + 3
 cycles never occurs, at most 73154 cycles for the largest ``DECODE_MAX``.
+The run is counted from the later of the lock and the first cycle of a fresh
+loss. A stale loss that never falls keeps the machine in COARSE, FINE or
+CLASSIFY for at most ``cfg_wdog`` + 1 cycles (2^20 for the largest
+watchdog), after which the watchdog sends it to IGNORE and the loss to INIT.
+``make formal`` proves both bounds (``dv/formal/fsm_loss.sby``, k-induction of
+depth 4), and the bound checker carries them as assertions.
 
 Counters
 --------

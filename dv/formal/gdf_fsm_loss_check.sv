@@ -7,6 +7,8 @@ module gdf_fsm_loss_check (
     input wire        evt_loss,
     input wire        rx_open,
     input wire [16:0] holdoff,
+    input wire [23:0] timer,
+    input wire        loss_low,
     input wire [15:0] cfg_decode_max
 );
   // The shared include holds constants that this checker does not use.
@@ -15,6 +17,7 @@ module gdf_fsm_loss_check (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [17:0] BOUND_MAX = 18'd6400 + GDF_DATA_LAT[17:0] + 18'd65535 + 18'd3;
+  localparam [20:0] STALE_MAX = 21'h100000;  // largest watchdog plus one
   wire [17:0] load = 18'd6400 + GDF_DATA_LAT[17:0] + {2'b00, cfg_decode_max};
   wire post_detect = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
       (state == GDF_ST_CLASSIFY) || (state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD) ||
@@ -23,11 +26,33 @@ module gdf_fsm_loss_check (
   wire short_state = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
       (state == GDF_ST_CLASSIFY) || (state == GDF_ST_DSSS_SFD) || (state == GDF_ST_DSSS_HDR);
 
+  wire pre_lock = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) || (state == GDF_ST_CLASSIFY);
+
+  // loss low at least once since the detect phase began
+  reg low_seen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) low_seen_q <= 1'b0;
+    else if (!evt_loss) low_seen_q <= 1'b1;
+    else if (!pre_lock) low_seen_q <= 1'b0;
+  end
+
+  // Before lock only a loss that rose inside the detect phase counts. A loss carried in from
+  // LISTEN is bounded by the watchdog instead.
+  wire fresh = evt_loss && post_detect && (low_seen_q || !pre_lock);
+  wire stale = evt_loss && pre_lock && !low_seen_q;
+
   reg [17:0] loss_run_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) loss_run_q <= 18'd0;
-    else if (evt_loss && post_detect && (loss_run_q != 18'h3FFFF)) loss_run_q <= loss_run_q + 18'd1;
-    else if (!(evt_loss && post_detect)) loss_run_q <= 18'd0;
+    else if (fresh && (loss_run_q != 18'h3FFFF)) loss_run_q <= loss_run_q + 18'd1;
+    else if (!fresh) loss_run_q <= 18'd0;
+  end
+
+  reg [20:0] stale_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale_run_q <= 21'd0;
+    else if (stale && (stale_run_q != 21'h1FFFFF)) stale_run_q <= stale_run_q + 21'd1;
+    else if (!stale) stale_run_q <= 21'd0;
   end
 
   always @(posedge clk) begin
@@ -35,6 +60,7 @@ module gdf_fsm_loss_check (
       // proven target
       p_loss_bound : assert (loss_run_q <= BOUND_MAX);
       p_loss_bound_cfg : assert (loss_run_q <= load + 18'd3);
+      p_stale_bound : assert (stale_run_q <= STALE_MAX);
       // helper invariants, proven with the target
       h_holdoff : assert ({1'b0, holdoff} <= load);
       h_deferred : assert (!deferred || (loss_run_q + {1'b0, holdoff} <= load));
@@ -43,6 +69,11 @@ module gdf_fsm_loss_check (
       assert (!((state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD)) || (loss_run_q <= load + 18'd1));
       h_rifs : assert (!(state == GDF_ST_RIFS) || (loss_run_q <= load + 18'd2));
       h_idle : assert (post_detect || (loss_run_q <= load + 18'd3));
+      h_stale : assert (!pre_lock || (stale_run_q == 21'd0) ||
+                        ({3'd0, stale_run_q} + timer <= 24'h0FFFFF));
+      h_timer : assert (!pre_lock || (timer <= 24'h0FFFFF));
+      h_low : assert (!pre_lock || (low_seen_q == loss_low));
+      h_stale_idle : assert (pre_lock || (stale_run_q <= STALE_MAX));
     end
   end
 
@@ -60,5 +91,7 @@ bind gdf_fsm gdf_fsm_loss_check u_loss_check (
     .evt_loss      (evt_loss),
     .rx_open       (fsm_rx_open_q),
     .holdoff       (fsm_holdoff_q),
+    .timer         (fsm_timer_q),
+    .loss_low      (fsm_loss_low_q),
     .cfg_decode_max(cfg_decode_max)
 );

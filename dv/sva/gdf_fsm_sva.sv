@@ -33,13 +33,32 @@ module gdf_fsm_sva (
   wire post_detect = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
       (state == GDF_ST_CLASSIFY) || (state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD) ||
       (state == GDF_ST_DSSS_SFD) || (state == GDF_ST_DSSS_HDR) || (state == GDF_ST_RIFS);
+  wire pre_lock = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) || (state == GDF_ST_CLASSIFY);
   wire fast_loss = post_detect && !((state == GDF_ST_OFDM_SIG) && !rx_open && (holdoff != 17'd0));
   wire idle_state = (state == GDF_ST_INIT) || (state == GDF_ST_IGNORE);
-  reg [17:0] loss_run_q;
+
+  // loss low at least once since the detect phase began
+  reg low_seen_q;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) loss_run_q <= 18'd0;
-    else if (evt_loss && post_detect) loss_run_q <= loss_run_q + 18'd1;
-    else loss_run_q <= 18'd0;
+    if (!rst_n) low_seen_q <= 1'b0;
+    else if (!evt_loss) low_seen_q <= 1'b1;
+    else if (!pre_lock) low_seen_q <= 1'b0;
+  end
+  wire fresh = evt_loss && post_detect && (low_seen_q || !pre_lock);
+  wire stale = evt_loss && pre_lock && !low_seen_q;
+
+  // a loss carried in from LISTEN lasts at most the largest watchdog
+  localparam [20:0] STALE_BOUND = 21'h100000;
+  reg [17:0] loss_run_q;
+  reg [20:0] stale_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_run_q  <= 18'd0;
+      stale_run_q <= 21'd0;
+    end else begin
+      loss_run_q  <= fresh ? loss_run_q + 18'd1 : 18'd0;
+      stale_run_q <= stale ? stale_run_q + 21'd1 : 21'd0;
+    end
   end
 
   // LOCK ONLY WHEN SETTLED
@@ -100,10 +119,13 @@ module gdf_fsm_sva (
 
   // LOSS BOUND
   a_loss_fast :
-  assert property (@(posedge clk) disable iff (!rst_n) (evt_loss && fast_loss) |-> ##[1:2] idle_state);
+  assert property (@(posedge clk) disable iff (!rst_n) (fresh && fast_loss) |-> ##[1:2] idle_state);
 
   a_loss_bound :
   assert property (@(posedge clk) disable iff (!rst_n) loss_run_q <= LOSS_BOUND);
+
+  a_stale_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_run_q <= STALE_BOUND);
 
   // SWAP GATING
   a_swap_gate :

@@ -61,10 +61,10 @@ struct Model {
     bool n_detect = v1 ? (det1 && q1 && !nbr_hit) : detect;
     bool n_rise = v1 ? (rise_hit && q1 && !nbr_hit) : rise;
     bool n_nbr = v1 ? nbr_hit : nbr;
-    bool n_loss = !restart && below && n >= x.hold;
+    bool n_loss = !restart && !x.gain_write && below && n >= x.hold;
     bool n_below = below;
     uint32_t n_n = n;
-    if (!ok || restart) {
+    if (!ok || restart || x.gain_write) {
       n_below = false;
       n_n = 0;
       n_loss = false;
@@ -386,6 +386,31 @@ void test_loss() {
   for (int i = 0; i < 400 && !rise_at; ++i)
     if (cycle(x).loss) rise_at = g_cycle;
   check(rise_at == t + 3 + 200 + 30 + 10, "loss hold count did not stop for settle and refill");
+
+  // A gain write drops a standing loss in the next cycle and restarts the measurement.
+  reset();
+  x = In();
+  x.hold = 20;
+  x.p20 = x.loss - 8;
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  for (int i = 0; i < 40; ++i) cycle(x);
+  check(dut->loss, "loss not up before the gain write");
+  x.gain_write = true;
+  check(dut->loss, "loss dropped in the write cycle");
+  cycle(x);
+  x.gain_write = false;
+  check(!dut->loss, "loss still up after the gain write");
+  for (int i = 0; i < 200; ++i) check(!cycle(x).loss, "loss back without a new low sample");
+  x.short_valid = true;
+  cycle(x);
+  t = g_cycle - 1;
+  x.short_valid = false;
+  rise_at = 0;
+  for (int i = 0; i < 100 && !rise_at; ++i)
+    if (cycle(x).loss) rise_at = g_cycle;
+  check(rise_at == t + 3 + 20, "loss after the write not at t + 3 + hold");
 }
 
 void test_random() {

@@ -586,6 +586,129 @@ static int t_swap_coarse() {
   return f.finish();
 }
 
+// a loss level carried in from LISTEN is stale until it has been low once
+static int t_stale_loss() {
+  Fsm f("fsm_stale_loss");
+  f.listen();
+  f.m->short_full = 1;
+  f.m->evt_loss = 1;
+  f.run(50);
+  f.check(f.m->state == LISTEN, "loss alone does not leave LISTEN");
+  f.m->evt_sat = 1;
+  f.tick();
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE with loss high");
+  f.run(5);
+  f.check(f.m->state == COARSE, "stale loss ignored in COARSE");
+  f.m->evt_loss = 0;
+  f.tick();
+  f.m->evt_loss = 1;
+  f.tick();
+  f.check(f.m->state == INIT, "loss that rose in COARSE goes to INIT");
+  f.m->evt_loss = 0;
+  f.until_state(LISTEN, 2000);
+  // detect with loss already high: FINE waits, the fine command is issued
+  f.m->evt_loss = 1;
+  f.run(20);
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.check(f.m->state == FINE, "detect to FINE with loss high");
+  int fines = f.n_fine;
+  for (int i = 0; i < 600 && f.n_fine == fines; i++) f.tick();
+  f.check(f.n_fine == fines + 1 && f.m->state == FINE, "stale loss ignored in FINE");
+  f.m->evt_loss = 0;
+  f.run(3);
+  f.m->evt_loss = 1;
+  f.tick();
+  f.check(f.m->state == INIT, "loss that rose in FINE goes to INIT");
+  f.m->evt_loss = 0;
+  f.until_state(LISTEN, 2000);
+  // a stale loss that never falls ends at the watchdog, then IGNORE takes the loss
+  f.auto_settled = false;
+  f.m->evt_loss = 1;
+  f.m->evt_detect = 1;
+  uint32_t t0 = f.ts;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.until_state(IGNORE, 10000);
+  f.check(f.ts - 1 - (t0 + 1) == 7680, "watchdog ends a stale loss", f.ts - 1 - (t0 + 1), 7680);
+  f.check(f.cnt[C_WDOG] == 1, "watchdog counted");
+  f.tick();
+  f.check(f.m->state == INIT, "loss leaves IGNORE");
+  f.m->evt_loss = 0;
+  return f.finish();
+}
+
+// the RIFS capture loads the watchdog for the new detect phase
+static int t_rifs_wdog() {
+  Fsm f("fsm_rifs_wdog");
+  f.m->cfg_rifs_en = 1;
+  f.listen();
+  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
+  f.lock();
+  f.run(1000);
+  uint32_t end = f.ts + 3000;
+  f.report(K_LSIG, 1, F_LEG, end);
+  while (f.ts < end + 1) f.tick();
+  f.check(f.m->state == RIFS, "RIFS after the end");
+  f.auto_settled = false;
+  f.until_state(FINE, 2000);
+  uint32_t entry = f.ts;  // first FINE cycle
+  f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
+  f.until_state(IGNORE, 10000);
+  f.check(f.ts - 1 == entry + 7680, "watchdog from the RIFS capture", f.ts - 1 - entry, 7680);
+  f.check(f.cnt[C_WDOG] == 1, "watchdog counted once");
+  return f.finish();
+}
+
+// an L-SIG announcing more SIG fields reloads the SIG timer
+static int t_sig_reload() {
+  Fsm f("fsm_sig_reload");
+  f.listen();
+  f.lock();
+  uint32_t lock_ts = f.last_lock_ts;
+  while (f.ts < lock_ts + 10240 - 200) f.tick();
+  f.report(K_LSIG, 1, F_HTMF, f.ts + 60000, f.ts - 100);
+  uint32_t entry = f.ts;  // first cycle with the reloaded timer
+  f.check(f.m->rx_start == 1 && f.m->state == OFDM_SIG, "rx_start, waiting for HT-SIG");
+  f.check(f.cnt[C_HT] == 1, "HT-MF counted at the L-SIG");
+  f.until_state(IGNORE, 12000);
+  f.check(f.ts - 1 == entry + 10240, "SIG timeout from the L-SIG", f.ts - 1 - entry, 10240);
+  f.check(f.cnt[C_TIMEOUT] == 1 && f.n_end == 1 && f.last_reason == R_TIMEOUT, "timeout ends the reception");
+  return f.finish();
+}
+
+// cmd_hold only in the lock-window states
+static int t_hold() {
+  Fsm f("fsm_hold");
+  f.m->enable = 1;
+  f.tick();
+  f.check(f.m->cmd_hold == 0, "no hold in SETTLE");
+  f.until_state(LISTEN, 2000);
+  f.run(10);
+  f.check(f.m->cmd_hold == 0, "no hold in LISTEN");
+  f.m->short_full = 1;
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  bool held = false;
+  for (int i = 0; i < 600 && f.m->state == FINE; i++) {
+    held |= f.m->cmd_hold != 0;
+    f.tick();
+  }
+  f.check(!held, "no hold in FINE");
+  f.m->ofd_detect = 1;
+  f.until_state(OFDM_SIG, 400);
+  f.m->ofd_detect = 0;
+  f.check(f.m->cmd_hold == 1, "hold in OFDM_SIG");
+  f.run(100);
+  f.m->enable = 0;
+  f.tick();
+  f.check(f.m->cmd_hold == 0 && f.m->state == INIT, "no hold after disable");
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -607,6 +730,10 @@ int main(int argc, char **argv) {
   if (w == "stale") return t_stale();
   if (w == "short_ack") return t_short_ack();
   if (w == "swap_coarse") return t_swap_coarse();
+  if (w == "stale_loss") return t_stale_loss();
+  if (w == "rifs_wdog") return t_rifs_wdog();
+  if (w == "sig_reload") return t_sig_reload();
+  if (w == "hold") return t_hold();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
