@@ -298,16 +298,19 @@ struct PwrShort {
   int sub_dbm[kLegs];
   bool short_full;
   unsigned short_fill;
+  int64_t update_cycle;
 };
 
 struct PwrLong {
   int ed_dbm[kLegs];
   int s40_dbm, s80_dbm;
-  bool long_full;
+  bool long_full;  // final only from the step of the long_valid cycle, block_cycle + 37
+  int64_t block_cycle;
 };
 
 struct PwrHist {
   int dbfs[kMaxChains];
+  int blocks;  // counted blocks, hist_done comes 19 + blocks cycles after the request
 };
 
 int pwr_log(uint64_t x, int64_t off_q10);
@@ -351,6 +354,7 @@ class PwrModel {
   bool have_clean_[kMaxChains][kLegs];
   Word last_clean_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
+  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, count equal to R at the block
   // history
   struct PendingShort {
     int64_t m;

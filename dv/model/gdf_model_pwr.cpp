@@ -120,13 +120,14 @@ void PwrModel::reset() {
   hist_written_ = 0;
   settle_recent_.clear();
   pending_short_.clear();
+  long_full_due_.clear();
 }
 
 void PwrModel::step(const PwrIn &in) {
   const Tables &tab = tables();
   const int64_t c = static_cast<int64_t>(cycle_);
   const PwrConfig &cfg = in.cfg;
-  unsigned w = std::min(std::max(cfg.short_win, 4u), 32u);
+  unsigned w = std::min(std::max(cfg.short_win & 63u, 4u), 32u);
   unsigned r_len = std::max(cfg.long_win & 63u, kK + 2) - kK;
   auto active = [&](int n) { return n < num_chains_ && ((cfg.chain_mask >> n) & 1); };
 
@@ -143,6 +144,19 @@ void PwrModel::step(const PwrIn &in) {
   settle_recent_.push_back(s_now);
   if (settle_recent_.size() > 16) settle_recent_.pop_front();
 
+  // LONG_FULL IN THE LONG_VALID CYCLE
+  // The flag is cleared from the cycle after enable low or a long restart and set in the long_valid
+  // cycle from the block count of that cycle, so a restart between a block and its long_valid
+  // leaves the block's flag low.
+  while (!long_full_due_.empty() && long_full_due_.front().first + 37 <= c) {
+    auto due = long_full_due_.front();
+    long_full_due_.pop_front();
+    if (due.first + 37 < c) continue;
+    bool full = due.second && in.enable && long_restart_ <= due.first;
+    for (auto &lo : long_out)
+      if (lo.block_cycle == due.first) lo.long_full = full;
+  }
+
   // RESTARTS
   for (int n = 0; n < num_chains_; ++n)
     if (in.settling[n] || in.settle_end[n] || in.clear) {
@@ -157,6 +171,11 @@ void PwrModel::step(const PwrIn &in) {
   if (in.clear) {
     p20_hist_.clear();
     updates_since_clear_ = 0;
+
+    // clear drops short_full at once, also for updates still on their way to short_valid
+    for (auto &ps : pending_short_) ps.so.short_full = false;
+    for (auto &so : short_out)
+      if (so.update_cycle + 27 > c) so.short_full = false;
   }
   bool long_restart = in.clear || (in.enable && !prev_enable_);
   prev_enable_ = in.enable;
@@ -186,6 +205,7 @@ void PwrModel::step(const PwrIn &in) {
       int32_t d = ts_diff(t_latest, in.hist_ts & kTsMask);
       int lo = std::max((d >> 5) - 39, 0);
       int hi = std::min({d >> 5, static_cast<int>(std::min(written, visible)) - 1, 119});
+      h.blocks = std::max(hi - lo + 1, 0);
       for (int n = 0; n < num_chains_; ++n) {
         uint64_t s = 0;
         int count = 0;
@@ -277,6 +297,7 @@ void PwrModel::step(const PwrIn &in) {
       if (active(n) && (af != w || meas_fill[n] != w)) full = false;
     }
     so.short_full = full;
+    so.update_cycle = c;
     PendingShort ps{};
     ps.m = c;
     ps.so = so;
@@ -315,7 +336,7 @@ void PwrModel::step(const PwrIn &in) {
       } else {
         half_ = false;
         HistWord hw{};
-        hw.centre = (in.ts_now - (kL - 8)) & kTsMask;
+        hw.centre = (in.ts_now - kL - 8) & kTsMask;  // midway between the two centre taps
         hw.cycle = c;
         PwrLong lo{};
         long_count_ = std::min(long_count_ + 1, r_len);
@@ -395,7 +416,9 @@ void PwrModel::step(const PwrIn &in) {
         unsigned b40 = (p ^ 2) & 6, b80 = (p ^ 4) & 4;
         lo.s40_dbm = round_q4(la(term(b40), term(b40 + 1)));
         lo.s80_dbm = round_q4(la(la(term(b80), term(b80 + 1)), la(term(b80 + 2), term(b80 + 3))));
-        lo.long_full = in.enable && long_count_ == r_len;
+        lo.block_cycle = c;
+        lo.long_full = false;
+        long_full_due_.push_back({c, long_count_ == r_len});
         long_out.push_back(lo);
       }
     }

@@ -50,8 +50,15 @@ int main(int argc, char **argv) {
     if (std::strncmp(argv[a], "+mode=", 6) == 0) mode = argv[a] + 6;
   }
   bool strict = false;
-  for (int a = 1; a < argc; ++a)
+  uint64_t trace_from = ~0ull, trace_to = 0, req_offset = 40;
+  unsigned force_mask = 0;
+  for (int a = 1; a < argc; ++a) {
     if (std::strcmp(argv[a], "+strict=1") == 0) strict = true;
+    std::sscanf(argv[a], "+trace_from=%" SCNu64, &trace_from);
+    std::sscanf(argv[a], "+trace_to=%" SCNu64, &trace_to);
+    std::sscanf(argv[a], "+req_offset=%" SCNu64, &req_offset);
+    std::sscanf(argv[a], "+mask=%u", &force_mask);
+  }
   const std::string test = strict ? std::string("pwr-change-timing") : "pwr-" + mode;
   std::printf("seed %" PRIu64 " mode %s\n", seed, mode.c_str());
   std::mt19937_64 rng(seed);
@@ -68,8 +75,9 @@ int main(int argc, char **argv) {
     dut.cfg_chain_mask = in.cfg.chain_mask;
     dut.cfg_bw = in.cfg.bw;
     dut.cfg_primary = in.cfg.primary;
-    dut.cfg_short_win = in.cfg.short_win;
-    dut.cfg_long_win = in.cfg.long_win;
+    // Verilator keeps bits above a port's width, so values past 63 are cut here as the port would
+    dut.cfg_short_win = in.cfg.short_win & 63;
+    dut.cfg_long_win = in.cfg.long_win & 63;
     uint64_t cal = 0, ai = 0, aq = 0;
     uint32_t rho = 0, settling = 0, settle_end = 0;
     for (int n = 0; n < kN; ++n) {
@@ -112,7 +120,8 @@ int main(int argc, char **argv) {
   dut.eval();
 
   const bool step_mode = mode == "gainstep";
-  const uint64_t kCycles = step_mode ? 60000 : 300000;
+  const bool sweep_mode = mode == "winsweep";  // every short and long window setting in turn
+  const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : 300000;
   double leg_amp[kN][gdf::kLegs];
   double adc_amp[kN];
   auto new_levels = [&]() {
@@ -133,6 +142,8 @@ int main(int argc, char **argv) {
   // rho writes land on an update cycle unless the timing mode moves them mid-period
   const int write_phase = -1;
 
+  const uint64_t kLongLat = 37;
+  uint64_t missing_long = 0, extra_long = 0;
   uint64_t mism_short = 0, mism_long = 0, mism_hist = 0, n_short = 0, n_long = 0, n_hist = 0;
   int64_t settle_left[kN] = {0, 0, 0, 0};
   bool end_pulse[kN] = {};
@@ -181,13 +192,18 @@ int main(int argc, char **argv) {
     int phase16 = static_cast<int>(cyc % 16);
 
     // CONFIGURATION, WITH A CLEAR AS AT A SWAP
-    if (!step_mode && cyc % 40000 == 20008) {
+    if ((!step_mode && !sweep_mode && cyc % 40000 == 20008) || (sweep_mode && cyc % 3000 == 2008)) {
       in.clear = true;
       in.cfg.chain_mask = 1 + rng() % 15;
       in.cfg.bw = rng() % 4;
       in.cfg.primary = rng() % (1u << in.cfg.bw);
       in.cfg.short_win = rng() % 40;
       in.cfg.long_win = rng() % 70;
+      if (force_mask) in.cfg.chain_mask = force_mask;
+      if (sweep_mode) {
+        in.cfg.short_win = static_cast<unsigned>(cyc / 3000);
+        in.cfg.long_win = static_cast<unsigned>(cyc / 3000);
+      }
       for (int n = 0; n < kN; ++n) in.cfg.cal[n] = static_cast<int>(rng() % 601) - 200;
       new_levels();
       std::printf("clear at cycle %" PRIu64 ": chain mask %x bw %u primary %u short_win %u long_win %u\n", cyc,
@@ -195,9 +211,10 @@ int main(int argc, char **argv) {
     }
     if (in.clear) change_cycles.push_back(cyc);
     while (!change_cycles.empty() && change_cycles.front() + 4096 < cyc) change_cycles.pop_front();
-    if (!step_mode && cyc % 70000 == 35008) in.enable = false;
-    if (!step_mode && cyc % 70000 == 37008) in.enable = true;
-    if (!step_mode && (cyc % 70000 == 35008 || cyc % 70000 == 37008)) change_cycles.push_back(cyc);
+    const bool toggles = !step_mode && !sweep_mode;
+    if (toggles && cyc % 70000 == 35008) in.enable = false;
+    if (toggles && cyc % 70000 == 37008) in.enable = true;
+    if (toggles && (cyc % 70000 == 35008 || cyc % 70000 == 37008)) change_cycles.push_back(cyc);
     if (step_mode) {
       in.cfg.chain_mask = 0xF;
       in.cfg.short_win = 16;
@@ -217,6 +234,7 @@ int main(int argc, char **argv) {
     }
     if (write) {
       write_cycles.push_back(cyc);
+      if (cyc >= trace_from && cyc <= trace_to) std::printf("trace %" PRIu64 ": gain write\n", cyc);
       if (step_mode) step_cycle = static_cast<int64_t>(cyc);
       for (int n = 0; n < kN; ++n) {
         int nr = step_mode ? static_cast<int>(in.rho[n]) - 30 : 20 + static_cast<int>(rng() % 61);
@@ -270,8 +288,8 @@ int main(int argc, char **argv) {
     bool quiet = true;
     for (uint64_t cc : change_cycles)
       if (cc >= cyc && cc - cyc < 80) quiet = false;
-    if (cyc == next_req && quiet && !(!step_mode && (cyc % 40000 >= 19900 && cyc % 40000 <= 20008)) &&
-        !(!step_mode && (cyc % 70000 >= 34900 && cyc % 70000 <= 37008))) {
+    if (cyc == next_req && quiet && !(toggles && (cyc % 40000 >= 19900 && cyc % 40000 <= 20008)) &&
+        !(toggles && (cyc % 70000 >= 34900 && cyc % 70000 <= 37008)) && !(sweep_mode && cyc % 3000 >= 1900 && cyc % 3000 <= 2008)) {
       in.hist_req = true;
       in.hist_bw = rng() % 4;
       in.hist_ts = static_cast<uint32_t>(cyc - (rng() % 5000)) & gdf::kTsMask;
@@ -282,6 +300,12 @@ int main(int argc, char **argv) {
     dut.eval();
 
     // COMPARE
+    if (cyc >= trace_from && cyc <= trace_to) {
+      if (in.meas_valid || in.clear || in.hist_req || dut.long_valid || dut.hist_done || dut.short_valid)
+        std::printf("trace %" PRIu64 ":%s%s%s%s%s%s en %d\n", cyc, in.meas_valid ? " meas_valid" : "", in.clear ? " clear" : "",
+                    in.hist_req ? " hist_req" : "", dut.short_valid ? " short_valid" : "", dut.long_valid ? " long_valid" : "",
+                    dut.hist_done ? " hist_done" : "", in.enable);
+    }
     if (dut.short_valid) {
       if (model.short_out.empty()) {
         ++mism_short;
@@ -324,58 +348,25 @@ int main(int argc, char **argv) {
       }
       ++n_short;
     }
-    if (dut.long_valid) {
-      if (model.long_out.empty()) {
-        ++mism_long;
-      } else {
-        gdf::PwrLong e = model.long_out.front();
-        model.long_out.pop_front();
-        uint64_t bcyc = blk_cycles.empty() ? cyc : blk_cycles.front();
-        if (!blk_cycles.empty()) blk_cycles.pop_front();
-        bool skip = near_change(bcyc);
-        skipped += skip;
-        bool ok = true;
-        for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)) == e.ed_dbm[k];
-        ok = ok && s12(dut.s40_dbm) == e.s40_dbm && s12(dut.s80_dbm) == e.s80_dbm && dut.long_full == e.long_full;
-        if (!ok && !skip) {
-          if (mism_long < 8) {
-            std::printf("long mismatch at cycle %" PRIu64 " block %" PRIu64 ": dut ed", cyc, n_long);
-            for (int k = 0; k < 8; ++k) std::printf(" %d", s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)));
-            std::printf(" s40 %d s80 %d full %d, model ed", s12(dut.s40_dbm), s12(dut.s80_dbm), dut.long_full);
-            for (int k = 0; k < 8; ++k) std::printf(" %d", e.ed_dbm[k]);
-            std::printf(" s40 %d s80 %d full %d\n", e.s40_dbm, e.s80_dbm, e.long_full);
-          }
-          ++mism_long;
-        }
-        if (step_mode && e.long_full) {
-          model_ed_min = std::min(model_ed_min, e.ed_dbm[0] / 4.0);
-          model_ed_max = std::max(model_ed_max, e.ed_dbm[0] / 4.0);
-        }
-        if (step_mode && dut.long_full) {
-          double ed = s12(get_bits(dut.ed_dbm.data(), 0, 12)) / 4.0;
-          ed_min = std::min(ed_min, ed);
-          ed_max = std::max(ed_max, ed);
-        }
-      }
-      ++n_long;
-    }
     if (dut.hist_done) {
       if (model.hist_out.empty()) {
         ++mism_hist;
       } else {
         gdf::PwrHist e = model.hist_out.front();
         model.hist_out.pop_front();
-        int64_t lat = static_cast<int64_t>(cyc - req_cycles.front());
+        uint64_t qcyc = req_cycles.front();
+        int64_t lat = static_cast<int64_t>(cyc - qcyc);
         bool skip = near_change(req_cycles.front());
         skipped += skip;
         req_cycles.pop_front();
         if (hist_lat < 0) hist_lat = lat;
-        bool ok = true;
+        bool ok = lat == 19 + e.blocks;
         for (int n = 0; n < kN; ++n)
           ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.hist_dbfs), 12 * n, 12)) == e.dbfs[n];
         if (!ok && !skip) {
           if (mism_hist < 8) {
-            std::printf("hist mismatch at cycle %" PRIu64 ": dut", cyc);
+            std::printf("hist mismatch at cycle %" PRIu64 " for the request of cycle %" PRIu64 " (due %" PRIu64 "): dut", cyc, qcyc,
+                        qcyc + 19 + e.blocks);
             for (int n = 0; n < kN; ++n) std::printf(" %d", s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.hist_dbfs), 12 * n, 12)));
             std::printf(", model");
             for (int n = 0; n < kN; ++n) std::printf(" %d", e.dbfs[n]);
@@ -408,11 +399,14 @@ int main(int argc, char **argv) {
     size_t short_before = model.short_out.size(), long_before = model.long_out.size();
     model.step(in);
     if (model.long_out.size() > long_before) {
+      if (cyc >= trace_from && cyc <= trace_to) std::printf("trace %" PRIu64 ": model block\n", cyc);
       blk_cycles.push_back(cyc);
-      // a request 50 cycles after a block lands between two history writes
-      if (uni(rng) < 0.3 && (req_cycles.empty() || cyc + 50 > req_cycles.back() + 64)) next_req = cyc + 50;
+      // The notes do not give the cycle in which a block becomes visible to a request. A request
+      // 40 cycles after the block's second sample comes after its long_valid (m + 37) and before
+      // the next block's second sample is 13 cycles old, so either reading counts the same blocks.
+      if (uni(rng) < 0.3 && (req_cycles.empty() || cyc + req_offset > req_cycles.back() + 64)) next_req = cyc + req_offset;
     }
-    unsigned w = std::min(std::max(in.cfg.short_win, 4u), 32u);
+    unsigned w = std::min(std::max(in.cfg.short_win & 63u, 4u), 32u);
     const unsigned guard = (gdf::kMeasLat + 31) / 32 + 2;
     unsigned r2 = 2 * (std::max(in.cfg.long_win & 63u, guard + 2) - guard);
     if (in.meas_valid) {
@@ -468,12 +462,64 @@ int main(int argc, char **argv) {
           if (!((in.cfg.chain_mask >> n) & 1)) continue;
           double sum = 0;
           for (unsigned j = 0; j < r2; ++j) sum += fp_pow[n][0][fp_pow[n][0].size() - 1 - j];
-          comb += std::pow(10.0, (db(sum / r2 / 1073741824.0) - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
+          if (sum > 0)
+            comb += std::pow(10.0, (db(sum / r2 / 1073741824.0) - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
           ++count;
         }
-        max_fp_err_long = std::max(max_fp_err_long, std::fabs(db(comb / count) - e.ed_dbm[0] / 4.0));
-        ++fp_long_checked;
+        // every leg sample rounded to zero leaves no float figure, and the model reads -2048
+        if (comb > 0) {
+          max_fp_err_long = std::max(max_fp_err_long, std::fabs(db(comb / count) - e.ed_dbm[0] / 4.0));
+          ++fp_long_checked;
+        } else if (e.ed_dbm[0] != -2048) {
+          max_fp_err_long = 1e9;
+        }
       }
+    }
+    // LONG WINDOW, compared after the model step so it sees enable in the long_valid cycle
+    // a block is due at m + 37, so a missing or extra long_valid costs one mismatch and no realignment
+    while (!blk_cycles.empty() && blk_cycles.front() + kLongLat < cyc) {
+      if (missing_long < 8)
+        std::printf("long_valid missing at cycle %" PRIu64 " for the block of cycle %" PRIu64 "\n", blk_cycles.front() + kLongLat,
+                    blk_cycles.front());
+      ++missing_long;
+      ++mism_long;
+      blk_cycles.pop_front();
+      model.long_out.pop_front();
+    }
+    if (dut.long_valid && (blk_cycles.empty() || blk_cycles.front() + kLongLat != cyc)) {
+      if (extra_long < 8) std::printf("long_valid at cycle %" PRIu64 " with no block due\n", cyc);
+      ++extra_long;
+      ++mism_long;
+    } else if (dut.long_valid) {
+      gdf::PwrLong e = model.long_out.front();
+      model.long_out.pop_front();
+      uint64_t bcyc = blk_cycles.front();
+      blk_cycles.pop_front();
+      bool skip = near_change(bcyc);
+      skipped += skip;
+      bool ok = true;
+      for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)) == e.ed_dbm[k];
+      ok = ok && s12(dut.s40_dbm) == e.s40_dbm && s12(dut.s80_dbm) == e.s80_dbm && dut.long_full == e.long_full;
+      if (!ok && !skip) {
+        if (mism_long < 8) {
+          std::printf("long mismatch at cycle %" PRIu64 " block %" PRIu64 ": dut ed", cyc, n_long);
+          for (int k = 0; k < 8; ++k) std::printf(" %d", s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)));
+          std::printf(" s40 %d s80 %d full %d, model ed", s12(dut.s40_dbm), s12(dut.s80_dbm), dut.long_full);
+          for (int k = 0; k < 8; ++k) std::printf(" %d", e.ed_dbm[k]);
+          std::printf(" s40 %d s80 %d full %d\n", e.s40_dbm, e.s80_dbm, e.long_full);
+        }
+        ++mism_long;
+      }
+      if (step_mode && e.long_full) {
+        model_ed_min = std::min(model_ed_min, e.ed_dbm[0] / 4.0);
+        model_ed_max = std::max(model_ed_max, e.ed_dbm[0] / 4.0);
+      }
+      if (step_mode && dut.long_full) {
+        double ed = s12(get_bits(dut.ed_dbm.data(), 0, 12)) / 4.0;
+        ed_min = std::min(ed_min, ed);
+        ed_max = std::max(ed_max, ed);
+      }
+      ++n_long;
     }
     dut.clk = 1;
     dut.eval();
@@ -486,7 +532,8 @@ int main(int argc, char **argv) {
               n_short, mism_short, short_lat, lat_const ? "" : " (not constant)");
   std::printf("results in the 48 cycles before a clear or an enable edge, not compared: %" PRIu64 "%s\n", skipped,
               strict ? " (strict run)" : "");
-  std::printf("long blocks compared %" PRIu64 ", mismatches %" PRIu64 " (target 0)\n", n_long, mism_long);
+  std::printf("long blocks compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), of which long_valid missing %" PRIu64
+              ", long_valid with no block due %" PRIu64 "\n", n_long, mism_long, missing_long, extra_long);
   std::printf("history requests compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles\n",
               n_hist, mism_hist, hist_lat);
   std::printf("float estimate, p20 dBFS per chain: max error %.3f dB over %" PRIu64 " updates (target <= 0.25)\n",
