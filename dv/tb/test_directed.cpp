@@ -465,6 +465,12 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
   env.demod.streams[leg].history.clear();
   env.demod.streams[0].keep = true;
   auto ppdu = make_ofdm(env, format, bw, -68, env.now() + us(2), 12);
+
+  // The part from the STF on is 4 dB stronger, as with a beamformed HT, VHT or HE portion,
+  // so a relock that left theta alone would miss the target by 4 dB.
+  const float boost = (float)std::pow(10.0, 4.0 / 20.0);
+  for (auto &chain : ppdu->wave.chain)
+    for (size_t n = (size_t)(ppdu->stf2 - ppdu->start); n < chain.size(); n++) chain[n] *= boost;
   std::vector<size_t> marks = reception_marks(env);
   uint32_t late = env.counter(CNT_LATE_RELOCK);
   PacketResult result = receive(env, ppdu, us(10));
@@ -500,10 +506,12 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
   const double limit = 1.5;
   for (int c = 0; c < 4; c++) {
     double before = lane_dbfs(env, stream.history, c, result.rx->t0 + us(6), ppdu->stf2);
+    double stf = lane_dbfs(env, stream.history, c, ppdu->stf2 + us(0.5), ppdu->ltf2);
     double after = lane_dbfs(env, stream.history, c, ppdu->ltf2, ppdu->end);
     double p20_after = lane_dbfs(env, env.demod.streams[0].history, c, ppdu->ltf2, ppdu->end);
-    std::printf("%s chain %d: RMS before relock %.2f dBFS, after %.2f dBFS (p20 %.2f), target %.2f\n",
-                stream.name.c_str(), c, before, after, p20_after, target);
+    std::printf("%s chain %d: RMS before relock %.2f dBFS, boosted STF at the old theta %.2f, after %.2f dBFS "
+                "(p20 %.2f), target %.2f\n", stream.name.c_str(), c, before, stf, after, p20_after, target);
+    if (!(stf > target + 2.5)) env.check.error("%s chain %d: the 4 dB boost is not seen before the relock", stream.name.c_str(), c);
     char name[64];
     std::snprintf(name, sizeof name, "relock_%dmhz_chain%d_rms_error_db", 20 << bw, c);
     if (!figure(name, std::isnan(after) ? 99 : std::fabs(after - target), "<=", limit, "dB"))
