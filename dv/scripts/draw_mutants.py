@@ -114,16 +114,32 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="gigue-dfe")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--groups", default="control,datapath",
+                        help="which halves to draw from; a later draw that replaces rows names one")
     args = parser.parse_args()
     os.makedirs("build", exist_ok=True)
 
+    taken = set()
+    last_id = 0
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if fields[0] != "id" and len(fields) > 2:
+                    last_id = max(last_id, int(fields[0]))
+                    taken.add(fields[1] + ":" + fields[2])
+
+    groups = {"control": CONTROL_UNITS, "datapath": DATAPATH_UNITS}
+    chosen = [groups[name] for name in args.groups.split(",")]
     rows = []
-    for group in (CONTROL_UNITS, DATAPATH_UNITS):
+    for group in chosen:
         pool = []
         for unit in group:
             pool += candidate_lines(unit)
         for place in shuf(pool, 4 * args.count, args.seed + "-" + group[0]):
             path, number = place.rsplit(":", 1)
+            if place in taken:
+                continue
             with open(path) as handle:
                 text = handle.read().splitlines()[int(number) - 1]
             new = mutate(text)
@@ -131,14 +147,11 @@ def main():
                 continue
             unit = re.match(r"rtl/gdf_([a-z]+)", path).group(1)
             rows.append((path, number, unit, text.strip(), new.strip()))
-            if sum(1 for r in rows if r[2] in group) >= args.count // 2:
+            if sum(1 for r in rows if r[2] in group) >= args.count // len(chosen):
                 break
 
     exists = os.path.exists(args.table)
-    start = 1
-    if exists:
-        with open(args.table) as handle:
-            start = sum(1 for line in handle if line.strip() and not line.startswith("id\t"))  + 1
+    start = last_id + 1
     with open(args.table, "a") as handle:
         if not exists:
             handle.write("id\tfile\tline\tunit\told\tnew\tbuild\ttest\n")
