@@ -338,7 +338,7 @@ class PwrModel {
   std::deque<uint64_t> adc_win_[kMaxChains];
   std::deque<uint64_t> leg_win_[kMaxChains][kLegs];
   uint64_t adc_sum_[kMaxChains], leg_sum_[kMaxChains][kLegs];
-  std::deque<int> p20_hist_;
+  std::deque<std::pair<int, bool>> p20_hist_;  // p20_dbm and short_full of each committed update
   unsigned updates_since_clear_ = 0;
   std::deque<std::array<uint64_t, kMaxChains>> adc_hist_;
   std::deque<std::array<bool, kMaxChains>> settle_recent_;

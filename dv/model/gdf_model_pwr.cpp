@@ -245,8 +245,10 @@ void PwrModel::step(const PwrIn &in) {
       so.sub_dbm[k] = chain_mean(t, count);
     }
     so.p20_dbm = so.sub_dbm[ps.primary];
-    so.p20_old_dbm = p20_hist_.size() >= 80 ? p20_hist_[p20_hist_.size() - 80] : -2048;
-    p20_hist_.push_back(so.p20_dbm);
+    // +2047 stands for no full reference 80 updates back
+    so.p20_old_dbm = 2047;
+    if (p20_hist_.size() >= 80 && p20_hist_[p20_hist_.size() - 80].second) so.p20_old_dbm = p20_hist_[p20_hist_.size() - 80].first;
+    p20_hist_.push_back({so.p20_dbm, so.short_full});
     if (p20_hist_.size() > 80) p20_hist_.pop_front();
     short_out.push_back(so);
     pending_short_.pop_front();
