@@ -1,9 +1,10 @@
 Control path verification
 =========================
 
-The control units (``gdf_evt``, ``gdf_cca``, ``gdf_gcl`` and ``gdf_fsm``) are
-checked against an event-exact C++ model written from the design notes
-(``doc/design/evt.rst``, ``cca.rst``, ``gcl.rst``, ``fsm.rst``) and from
+The control units (``gdf_evt``, ``gdf_cca``, ``gdf_gcl`` and ``gdf_fsm``) and
+the two detectors (``gdf_ofd``, ``gdf_dss``) are checked against an
+event-exact C++ model written from the design notes (``doc/design/evt.rst``,
+``cca.rst``, ``gcl.rst``, ``fsm.rst``, ``ofd.rst``, ``dss.rst``) and from
 ``doc/interface.rst``. The model was written without reading the RTL bodies.
 Only the port lists and the include files were used.
 
@@ -37,11 +38,18 @@ shape:
    * - ``FsmModel``
      - ``gdf_ctl_fsm.cpp``
      - ``swap``
+   * - ``OfdModel``, ``DssModel``
+     - ``gdf_ctl_det.cpp``
+     - none
 
 Every rule of the notes is coded directly: pipeline registers where the notes
 name a stage, timers that hold T in the first cycle of their state, 13- and
 14-bit signed arithmetic as plain integers, and timestamps compared as signed
-24-bit differences. No number is taken from the RTL.
+24-bit differences. The detector models are bit-exact per sample (referred samples, window sums,
+normalized compares, peak chains, leaky bins) and place ``detect`` at the
+cycle the notes give (18 cycles after ``meas_valid`` for ``gdf_ofd``, 14 for
+``gdf_dss``). The settle mask follows the cluster rules of the notes with the
+constants of ``gdf_det_defs.vh``. No number is taken from the RTL.
 
 Testbenches
 -----------
@@ -56,7 +64,7 @@ watchdog and fails on a coverage floor (for example at least 20 rises of
 every ``gdf_evt`` level) so that a quiet run cannot pass.
 
 ``make -f dv/unit/ctl_model/unit.mk ROOT=$PWD unit-ctl_model`` builds all
-four testbenches into ``build/unit-ctl_model``. Setting ``CTLM_TRACE=a:b``
+six testbenches into ``build/unit-ctl_model``. Setting ``CTLM_TRACE=a:b``
 prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
 
 .. list-table::
@@ -112,11 +120,30 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
    * - ``ctlm_fsm_count_full``
      - FINE entered in count mode while the short window refills, with
        ``short_full`` rising after the 16th ``short_valid``
+   * - ``ctlm_ofd_random_1..3``, ``ctlm_dss_random_1..3``
+     - 40 segments of 20,000 cycles with random registers (window, plateau,
+       peaks, thresholds, template matched to the field or random, DSSS
+       threshold and symbols), noise, a 16-sample periodic training field and
+       Barker-spread symbols on four chains with random gains and phases,
+       samples 16 to 40 cycles apart, gain writes with settles of 1 to 80
+       cycles and rho steps, restarts, clears, ``enable`` drops and a reset in
+       mid-run
+   * - ``ctlm_ofd_nogain_1..3``, ``ctlm_dss_nogain_1..3``
+     - the same with no gain write
+   * - ``ctlm_ofd_rho_only_1``
+     - the same with rho steps that come without a settle cycle
+   * - ``ctlm_ofd_settle``
+     - a training field with one rho step of -12 to +9 dB on chain 0, with no
+       settle and with a 20-cycle settle
+   * - ``ctlm_ofd_coarse``
+     - a rho step 0 to 20 cycles after a restart, and a restart inside the
+       lead of a step
 
 Results
 -------
 
-Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list``:
+Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list``,
+run on the committed RTL:
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +164,8 @@ Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list``:
      - fail, listed (mismatch 3)
    * - ``ctlm_fsm_count_full``
      - fail, listed (mismatch 2)
+   * - ``ctlm_ofd_*`` (9 tests), ``ctlm_dss_*`` (6 tests)
+     - pass
 
 Mismatches with the notes
 -------------------------
@@ -209,11 +238,17 @@ between two, the random stimulus avoids the distinguishing case unless noted.
 - ``gdf_cca``: ``clear``, ``enable`` low or ``long_full`` low in the cycle
   after a ``long_valid`` is taken to force the states idle, ahead of the
   update.
+- ``gdf_ofd``, ``gdf_dss``: the flush counter is taken to read 1 in the cycle
+  after a ``restart``, ``clear`` or ``enable`` low, so "less than 15 cycles
+  after a flush" is a reading below 15. ``gdf_dss`` ``detect`` is taken to
+  stay high until a restart, as in ``gdf_ofd``.
 
 Not covered
 -----------
 
-- Detect timing models of ``gdf_ofd`` and ``gdf_dss`` are not written.
+- The detector tests use synthetic fields (a random 16-sample period, an
+  ideal Barker symbol), not the standard L-STF or 802.11b waveforms. They
+  check the model against the RTL, not the detection figures.
 - Only the four-chain build is run.
 - In the state machine test the other units are behavioural stand-ins that
   react to the model's commands, not the RTL units. Timers are drawn from

@@ -420,5 +420,151 @@ class FsmModel {
   bool entered_ = false;
 };
 
+// DETECTORS
+
+struct DetIn {
+  bool enable = false;
+  bool clear = false;
+  bool restart = false;
+  uint32_t chain_mask = 0xF;
+  // OFDM registers
+  uint32_t ofd_win = 16;
+  uint32_t ofd_plateau = 8;
+  uint32_t ofd_peaks = 2;
+  uint32_t ofd_thresh = 64;
+  uint32_t ofd_xthresh = 64;
+  std::array<uint8_t, 16> ofd_tmpl{};  // tap k: I in bits 3:0, Q in bits 7:4
+  // DSSS registers
+  uint32_t dss_thresh = 48;
+  uint32_t dss_syms = 4;
+  bool meas_valid = false;
+  std::array<int, kChains> meas_i{};
+  std::array<int, kChains> meas_q{};
+  std::array<uint32_t, kChains> rho{};
+  std::array<bool, kChains> settling{};
+};
+
+// Per-chain settle mask, which runs every cycle and is cleared only by reset.
+class SettleMask {
+ public:
+  struct Result {
+    bool tainted = false;
+    uint32_t gain = 0;  // rho the sample is referred with
+  };
+  void reset();
+  Result update(bool settling, uint32_t rho, bool flush);
+
+ private:
+  uint32_t prev_rho_ = 0;
+  uint32_t lead_ = 0;
+  uint32_t tail_ = 0;
+  uint32_t old_rho_ = 0;
+  uint32_t since_flush_ = 15;
+  bool fresh_ = false;
+};
+
+class OfdModel {
+ public:
+  explicit OfdModel(int num_chains = kChains) : num_chains_(num_chains) { reset(); }
+  void reset();
+  void step(const DetIn &in);
+  bool detect() const { return detect_; }
+  uint64_t samples() const { return processed_; }
+
+  // internal values of the last processed sample, for traces
+  struct Trace {
+    uint64_t n = 0;
+    bool plateau_eval = false, plateau = false, template_eval = false, peak = false;
+    uint32_t run = 0, entry = 0, age = 0, valid_terms = 0, chain_run0 = 0;
+    double plateau_margin = 0, peak_margin = 0;  // left side over right side
+    int64_t cs_i = 0, cs_q = 0;
+    uint64_t p1s = 0, p2s = 0;
+  };
+  Trace trace;
+
+ private:
+  struct Captured {
+    uint64_t due;
+    std::array<int, kChains> x_i, x_q;
+    std::array<uint32_t, kChains> gain;
+    std::array<bool, kChains> tainted;
+  };
+  struct Chain {
+    uint32_t run = 0;
+    bool ref_valid = false;
+    uint32_t ref = 0;
+    std::array<int, 64> s_i{}, s_q{};          // referred samples by n mod 64
+    std::array<int64_t, 64> c_i{}, c_q{}, p1{}, p2{};
+    std::array<bool, 64> valid{};
+    std::array<bool, 64> clean{};
+  };
+
+  void clear_state();
+  void process(const Captured &sample, const DetIn &in);
+
+  int num_chains_;
+  uint64_t cycle_ = 0;
+  uint64_t processed_ = 0;
+  std::array<SettleMask, kChains> mask_;
+  std::array<Chain, kChains> chain_;
+  std::array<Captured, 4> pending_{};
+  int pending_count_ = 0;
+  uint64_t n_ = 0;  // samples since restart
+  uint32_t plateau_run_ = 0;
+  std::array<uint32_t, 16> peak_chain_{};
+  uint32_t peak_age_ = 31;
+  bool detect_ = false;
+};
+
+class DssModel {
+ public:
+  explicit DssModel(int num_chains = kChains) : num_chains_(num_chains) { reset(); }
+  void reset();
+  void step(const DetIn &in);
+  bool detect() const { return detect_; }
+
+  // last symbol end, for traces
+  struct Trace {
+    uint64_t n = 0;
+    bool evaluated = false, pass = false;
+    uint32_t index = 0, symbols = 0;
+    uint64_t sum = 0, peak = 0;
+  };
+  Trace trace;
+  uint64_t symbol_ends = 0;
+
+ private:
+  struct Captured {
+    uint64_t due;
+    std::array<int, kChains> x_i, x_q;
+    std::array<bool, kChains> tainted;
+  };
+  struct Chain {
+    uint32_t run = 0;
+    std::array<int, 20> x_i{}, x_q{};    // raw samples by n mod 20
+    std::array<int, 20> yt_i{}, yt_q{};  // filter outputs by n mod 20
+  };
+
+  void clear_state();
+  void process(const Captured &sample, const DetIn &in);
+
+  int num_chains_;
+  uint64_t cycle_ = 0;
+  std::array<SettleMask, kChains> mask_;
+  std::array<Chain, kChains> chain_;
+  std::array<Captured, 4> pending_{};
+  int pending_count_ = 0;
+  uint64_t n_ = 0;
+  std::array<uint64_t, 20> bin_{};
+  uint64_t sum_ = 0;
+  uint64_t peak_ = 0;
+  uint32_t peak_index_ = 0;
+  bool symbol_ok_ = true;
+  bool prev_valid_ = false;
+  uint32_t prev_index_ = 0;
+  uint32_t symbols_ = 0;
+  bool detect_ = false;
+};
+
 }  // namespace ctl
 }  // namespace gdf

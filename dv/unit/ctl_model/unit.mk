@@ -5,7 +5,7 @@ CTLM_BUILD := $(ROOT)/build/unit-ctl_model
 CTLM_DIR := $(ROOT)/dv/unit/ctl_model
 CTLM_MODEL_DIR := $(ROOT)/dv/model/ctl
 CTLM_MODEL := $(wildcard $(CTLM_MODEL_DIR)/*.cpp)
-CTLM_DEPS := $(CTLM_MODEL) $(CTLM_MODEL_DIR)/gdf_ctl_model.h $(CTLM_DIR)/tb_common.h \
+CTLM_DEPS := $(CTLM_MODEL) $(CTLM_MODEL_DIR)/gdf_ctl_model.h $(CTLM_DIR)/tb_common.h $(CTLM_DIR)/det_traffic.h \
   $(wildcard $(ROOT)/rtl/include/*.vh)
 
 # The bound checkers sample rst_n in disable iff, which Verilator reports as
@@ -14,7 +14,7 @@ CTLM_VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-SYNCASYNCNET \
   -I$(ROOT)/rtl/include -MAKEFLAGS "OPT_FAST=-O2" \
   -CFLAGS "-std=c++17 -O2 -I$(CTLM_MODEL_DIR) -I$(CTLM_DIR)"
 
-CTLM_UNITS := evt cca gcl fsm
+CTLM_UNITS := evt cca gcl fsm ofd dss
 
 define CTLM_RULE
 $(CTLM_BUILD)/$(1)/Vgdf_$(1): $(wildcard $(ROOT)/rtl/gdf_$(1)*.v) $(CTLM_DIR)/tb_$(1).cpp $(CTLM_DEPS) \
