@@ -7,18 +7,20 @@ module gdf_chz_hb #(
     parameter integer SHIFT = 16,
     parameter integer COEF_W = 18,
     parameter integer COEF_FRAC = 17,
-    parameter [2*K*COEF_W-1:0] COEF = {2 * K * COEF_W{1'b0}}
+    parameter [2*K*COEF_W-1:0] COEF = {2 * K * COEF_W{1'b0}},
+    parameter integer WORDS = 1,  // output words per rail, word 1 above word 0
+    parameter integer FINE = 0  // extra fraction bits of word 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   clear,
-    input  wire                   in_valid,
-    input  wire                   in_centre,
-    input  wire signed [IN_W-1:0] in_i,
-    input  wire signed [IN_W-1:0] in_q,
-    output reg                    out_valid,
-    output reg signed  [    15:0] out_i,
-    output reg signed  [    15:0] out_q
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       clear,
+    input  wire                       in_valid,
+    input  wire                       in_centre,
+    input  wire signed [    IN_W-1:0] in_i,
+    input  wire signed [    IN_W-1:0] in_q,
+    output reg                        out_valid,
+    output wire        [16*WORDS-1:0] out_i,
+    output wire        [16*WORDS-1:0] out_q
 );
 
   function integer clog2;
@@ -361,15 +363,59 @@ module gdf_chz_hb #(
   // ROUND AND SATURATE
   wire signed [ACC_W-SHIFT-1:0] hb_res_i = hb_acc_i[ACC_W-1:SHIFT];
   wire signed [ACC_W-SHIFT-1:0] hb_res_q = hb_acc_q[ACC_W-1:SHIFT];
+  reg signed  [           15:0] hb_out_i;
+  reg signed  [           15:0] hb_out_q;
 
   always @(posedge clk) begin
     if (clear) begin
-      out_i <= 16'sd0;
-      out_q <= 16'sd0;
+      hb_out_i <= 16'sd0;
+      hb_out_q <= 16'sd0;
     end else if (hb_done) begin
-      out_i <= (hb_res_i > SAT_HI) ? 16'sd32767 : (hb_res_i < SAT_LO) ? -16'sd32767 : hb_res_i[15:0];
-      out_q <= (hb_res_q > SAT_HI) ? 16'sd32767 : (hb_res_q < SAT_LO) ? -16'sd32767 : hb_res_q[15:0];
+      hb_out_i <= (hb_res_i > SAT_HI) ? 16'sd32767 : (hb_res_i < SAT_LO) ? -16'sd32767 : hb_res_i[15:0];
+      hb_out_q <= (hb_res_q > SAT_HI) ? 16'sd32767 : (hb_res_q < SAT_LO) ? -16'sd32767 : hb_res_q[15:0];
     end
   end
+
+  // FINE WORD
+  generate
+    if (WORDS == 1) begin : g_one
+      assign out_i = hb_out_i;
+      assign out_q = hb_out_q;
+    end else begin : g_fine
+      // The accumulator was loaded with the rounding constant of word 0, so
+      // the difference to the constant of word 1 is taken out before the shift.
+      localparam integer FINE_SHIFT = SHIFT - FINE;
+      localparam signed [ACC_W-1:0] FINE_ADJ = ROUND - ({{(ACC_W - 1) {1'b0}}, 1'b1} <<< (FINE_SHIFT - 1));
+      localparam signed [ACC_W-FINE_SHIFT-1:0] FINE_HI = {
+        {(ACC_W - FINE_SHIFT - 16) {1'b0}}, 16'h7fff
+      };
+      localparam signed [ACC_W-FINE_SHIFT-1:0] FINE_LO = {
+        {(ACC_W - FINE_SHIFT - 16) {1'b1}}, 16'h8001
+      };
+
+      // The bits below the shift only carry the rounding.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [ACC_W-1:0] fine_acc_i = hb_acc_i - FINE_ADJ;
+      wire signed [ACC_W-1:0] fine_acc_q = hb_acc_q - FINE_ADJ;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [ACC_W-FINE_SHIFT-1:0] fine_res_i = fine_acc_i[ACC_W-1:FINE_SHIFT];
+      wire signed [ACC_W-FINE_SHIFT-1:0] fine_res_q = fine_acc_q[ACC_W-1:FINE_SHIFT];
+      reg signed [15:0] fine_out_i;
+      reg signed [15:0] fine_out_q;
+
+      always @(posedge clk) begin
+        if (clear) begin
+          fine_out_i <= 16'sd0;
+          fine_out_q <= 16'sd0;
+        end else if (hb_done) begin
+          fine_out_i <= (fine_res_i > FINE_HI) ? 16'sd32767 : (fine_res_i < FINE_LO) ? -16'sd32767 : fine_res_i[15:0];
+          fine_out_q <= (fine_res_q > FINE_HI) ? 16'sd32767 : (fine_res_q < FINE_LO) ? -16'sd32767 : fine_res_q[15:0];
+        end
+      end
+
+      assign out_i = {fine_out_i, hb_out_i};
+      assign out_q = {fine_out_q, hb_out_q};
+    end
+  endgenerate
 
 endmodule

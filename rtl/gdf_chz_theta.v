@@ -32,7 +32,9 @@ module gdf_chz_theta (
   localparam integer OCTAVE_BIAS = 22;  // keeps the index positive
   localparam integer OFFSET_40 = 12;
   localparam integer OFFSET_80 = 24;
-  localparam integer OFFSET_160 = 36;
+  // The w160 word is four times the ADC scale. Its offset is 48 steps, exactly
+  // two octaves of the table, below the +36 that a word at ADC scale would take.
+  localparam integer OFFSET_160 = -12;
   localparam integer SHIFT_BASE = 53;  // 15 fraction bits + bias + 16 headroom
   localparam integer SHIFT_MAX = 48;  // every larger shift rounds to 0
   localparam signed [WIDE_W-1:0] SAMPLE_MAX = 50'sd32767;

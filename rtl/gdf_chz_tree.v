@@ -64,6 +64,15 @@ module gdf_chz_tree (
       (cfg_primary[0] ? GDF_CHZ_ROT_UP : GDF_CHZ_ROT_DOWN) : GDF_CHZ_ROT_NONE;
 
   // STAGE A, 320 TO 160
+  // Word 0 at unit gain feeds stage B, and word 1 keeps two more bits for w160.
+  wire [31:0] tree_a_i;
+  wire [31:0] tree_a_q;
+  wire [15:0] tree_unit_i = tree_a_i[15:0];
+  wire [15:0] tree_unit_q = tree_a_q[15:0];
+
+  assign w160_i = tree_a_i[31:16];
+  assign w160_q = tree_a_q[31:16];
+
   gdf_chz_hb #(
       .K        (GDF_CHZ_A_K),
       .PERIOD   (2),
@@ -72,7 +81,9 @@ module gdf_chz_tree (
       .SHIFT    (GDF_CHZ_COEF_FRAC),
       .COEF_W   (GDF_CHZ_COEF_W),
       .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-      .COEF     (GDF_CHZ_A_COEF)
+      .COEF     (GDF_CHZ_A_COEF),
+      .WORDS    (2),
+      .FINE     (GDF_CHZ_A_FINE)
   ) u_stage_a (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -82,8 +93,8 @@ module gdf_chz_tree (
       .in_i     (in_i),
       .in_q     (in_q),
       .out_valid(w160_valid),
-      .out_i    (w160_i),
-      .out_q    (w160_q)
+      .out_i    (tree_a_i),
+      .out_q    (tree_a_q)
   );
 
   // STAGE B, 160 TO 80
@@ -93,8 +104,8 @@ module gdf_chz_tree (
   gdf_chz_rot u_rot_b (
       .shift(tree_rot_b),
       .index(tree_ts_b[2:1]),
-      .in_i (w160_i),
-      .in_q (w160_q),
+      .in_i (tree_unit_i),
+      .in_q (tree_unit_q),
       .out_i(tree_b_in_i),
       .out_q(tree_b_in_q)
   );

@@ -26,6 +26,10 @@ localparam integer GDF_MEAS_TREE_LAT_C = GDF_MEAS_TREE_LAT_B + GDF_CHZ_LAT_MB;
 localparam integer GDF_MEAS_TREE_LAT_D = GDF_MEAS_TREE_LAT_C + GDF_CHZ_LAT_MC;
 localparam integer GDF_MEAS_TREE_LAT = GDF_MEAS_TREE_LAT_D + GDF_CHZ_LAT_MD;
 
+// LEG SCALE
+// Fraction bits below the ADC LSB on the w160 word (stage A word 1)
+localparam integer GDF_CHZ_A_FINE = 2;
+
 // ROTATION CODES (shift ahead of a stage, in quarters of its input rate)
 localparam [1:0] GDF_CHZ_ROT_NONE = 2'b00;
 localparam [1:0] GDF_CHZ_ROT_UP = 2'b01;

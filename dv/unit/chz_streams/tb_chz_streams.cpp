@@ -1,6 +1,7 @@
 // Control-behaviour testbench of the channelizer output stage.
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -22,7 +23,7 @@ constexpr int64_t kLatency = 1216;
 constexpr int kStreams = 5;
 constexpr int kChains = 4;
 constexpr int kSpacing[kStreams] = {16, 16, 8, 4, 2};  // p20 s20 p40 p80 w160
-constexpr int kOffset[kStreams] = {0, 0, 12, 24, 36};  // theta offset, quarter dB
+constexpr int kOffset[kStreams] = {0, 0, 12, 24, -12};  // theta offset, quarter dB
 const char* const kName[kStreams] = {"p20", "s20", "p40", "p80", "w160"};
 constexpr int64_t kRelockReach = kLatency - 19;  // relock reaches ts >= c - kRelockReach
 constexpr int64_t kWatchdog = 200000;
@@ -454,6 +455,15 @@ int64_t gain_model(int64_t x, int t) {
 }
 
 int test_theta() {
+  // The w160 word is four times the ADC scale, and its offset keeps the gain of
+  // +36 on a word at ADC scale for every theta.
+  for (int theta = -512; theta < 512; ++theta)
+    for (int64_t x : {-8192, -4095, -1, 1, 2047, 8191}) {
+      if (gain_model(4 * x, theta + kOffset[4]) != gain_model(x, theta + 36)) {
+        fail("w160 theta %d: gain of the offset differs from +36 at ADC scale", theta);
+        break;
+      }
+    }
   Dut ref, dut;
   defaults(ref);
   defaults(dut);
@@ -461,7 +471,7 @@ int test_theta() {
   dut.reset();
   // Chain n sees gain 1 on the leg of stream kExact[n] in the reference.
   const int kExactChain[kStreams] = {0, 0, 1, 2, 3};
-  const int base[kChains] = {0, -12, -24, -36};
+  const int base[kChains] = {0, -12, -24, 12};
   struct Step {
     int64_t cycle;
     int theta[kChains];
@@ -532,6 +542,51 @@ int test_theta() {
   return failures;
 }
 
+// GAIN
+// Linear theta gain of index t, 2^(k - 22) x M[m] / 2^15.
+double theta_gain(int t) {
+  const int u = t + 528;
+  const int k = u / 24, m = u % 24;
+  return std::ldexp(std::llround(32768.0 * std::pow(10.0, m / 80.0)) / 32768.0, k - 22);
+}
+
+int test_gain() {
+  // Leg scale over the ADC, from the overview: w160 carries two bits below the ADC LSB.
+  const int kScale[kStreams] = {8, 8, 4, 2, 4};
+  const double amp = 1000.0, f_mhz = 2.5;
+  const int64_t from = 3000, to = 5000, end = to + kLatency + 64;
+  Dut d;
+  defaults(d);
+  d.reset();
+  while (d.cycle < end) {
+    d.m->enable = d.cycle >= 100;
+    // The ADC sample of timestamp ts reaches gdf_chz in cycle ts + 2.
+    const double ph = 2.0 * M_PI * f_mhz * (d.cycle - 2) / 320.0;
+    const int si = static_cast<int>(std::lround(amp * std::cos(ph)));
+    const int sq = static_cast<int>(std::lround(amp * std::sin(ph)));
+    for (int n = 0; n < kChains; ++n) d.set_adc(n, si, sq);
+    d.step();
+  }
+  for (int s = 0; s < kStreams; ++s) {
+    std::complex<double> acc = 0;
+    int count = 0;
+    for (const auto& b : d.beats[s]) {
+      if (b.ts < from || b.ts >= to) continue;
+      const double ph = -2.0 * M_PI * f_mhz * b.ts / 320.0;
+      acc += std::complex<double>(b.i[0], b.q[0]) * std::polar(1.0, ph);
+      ++count;
+    }
+    if (count < (to - from) / kSpacing[s]) {
+      fail("%s: %d beats in the window", kName[s], count);
+      continue;
+    }
+    const double expected = amp * kScale[s] * theta_gain(kOffset[s]);
+    const double dev = 20.0 * std::log10(std::abs(acc) / count / expected);
+    if (std::fabs(dev) > 0.2) fail("%s: tone amplitude %.1f, expected %.1f", kName[s], std::abs(acc) / count, expected);
+  }
+  return failures;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -544,6 +599,7 @@ int main(int argc, char** argv) {
   if (name == "backpressure") fn = test_backpressure;
   if (name == "enable") fn = test_enable;
   if (name == "theta") fn = test_theta;
+  if (name == "gain") fn = test_gain;
   if (name == "wrap") {
     // The timestamp wraps in the middle of the tag schedule.
     ts_offset = (1u << 24) - 8000;

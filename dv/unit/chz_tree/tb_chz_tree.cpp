@@ -21,7 +21,11 @@ struct Stage {
     int pairs = 0;
     int gain = 1;
     std::vector<double> side;
+    std::vector<long> side_int;
 };
+
+// The w160 word keeps two bits below the ADC LSB, and stage B takes the unit-gain word.
+static const int W160_GAIN = 4;
 
 static std::map<std::string, Stage> g_stage;
 static std::map<std::string, int> g_lat;
@@ -41,7 +45,10 @@ static bool load_coefs(const char *path) {
         Stage s;
         ss >> name >> s.pairs >> s.gain;
         long v;
-        while (ss >> v) s.side.push_back(v / 131072.0);
+        while (ss >> v) {
+            s.side.push_back(v / 131072.0);
+            s.side_int.push_back(v);
+        }
         if ((int)s.side.size() != s.pairs) return false;
         g_stage[name] = s;
     }
@@ -102,8 +109,10 @@ static void model(const std::vector<cd> &x, int bw, int p, Legs &out) {
     int tb = (bw == 160) ? ((p < 4) ? 1 : -1) : 0;
     int tc = (bw >= 80) ? (((p >> 1) & 1) ? -1 : 1) : 0;
     int td = (bw >= 40) ? ((p & 1) ? -1 : 1) : 0;
-    out.w160 = halfband(x, g_stage["A"]);
-    out.p80 = halfband(rotate(out.w160, tb), g_stage["B"]);
+    std::vector<cd> unit = halfband(x, g_stage["A"]);
+    out.w160.resize(unit.size());
+    for (size_t n = 0; n < unit.size(); n++) out.w160[n] = unit[n] * (double)W160_GAIN;
+    out.p80 = halfband(rotate(unit, tb), g_stage["B"]);
     out.p40 = halfband(rotate(out.p80, tc), g_stage["C"]);
     out.p20 = halfband(rotate(out.p40, td), g_stage["D"]);
     out.s20 = halfband(rotate(out.p40, -td), g_stage["D"]);
@@ -258,19 +267,52 @@ static std::vector<cd> tone(long n, double f_mhz, double a) {
     return x;
 }
 
+// Integer stage A with the w160 rounding of the tree notes: 2^14 added, 15 bits
+// shifted off, symmetric saturation. Returns the number of beats that differ.
+static long w160_exact(const std::vector<cd> &x, const std::map<long, cd> &rtl, long ts_lo, long ts_hi) {
+    const Stage &a = g_stage["A"];
+    auto at = [&](long t, bool q) -> int64_t {
+        if (t < 0 || t >= (long)x.size()) return 0;
+        return (int64_t)(q ? x[t].imag() : x[t].real());
+    };
+    auto round_sat = [](int64_t acc) {
+        int64_t y = acc >= 0 ? acc / 32768 : -((-acc + 32767) / 32768);
+        return (double)std::max<int64_t>(-32767, std::min<int64_t>(32767, y));
+    };
+    long bad = 0;
+    for (long ts = ts_lo; ts < ts_hi; ts += 2) {
+        int64_t acc[2];
+        for (int q = 0; q < 2; q++) {
+            acc[q] = 65536 * at(ts, q) + 16384;
+            for (int i = 0; i < a.pairs; i++)
+                acc[q] += (int64_t)a.side_int[i] * (at(ts - 2 * i - 1, q) + at(ts + 2 * i + 1, q));
+        }
+        auto it = rtl.find(ts);
+        if (it == rtl.end() || it->second != cd(round_sat(acc[0]), round_sat(acc[1]))) {
+            if (bad == 0)
+                std::printf("  w160 at ts %ld: expected (%.0f, %.0f)\n", ts, round_sat(acc[0]), round_sat(acc[1]));
+            bad++;
+        }
+    }
+    return bad;
+}
+
 static const long N_SAMPLES = 6144;
 static const int WINDOW = 128;
+
+static double g_worst_w160 = -1e9;
 
 static void compare_all(const Capture &cap, const Legs &ref, double &worst) {
     long end = N_SAMPLES - 2048;  // far from the end of the stimulus
     end -= end % 16;
-    double e[6] = {error_dbfs(cap.w160, ref.w160, 2, 1, end, WINDOW * 4),
+    double e[6] = {error_dbfs(cap.w160, ref.w160, 2, W160_GAIN, end, WINDOW * 4),
                    error_dbfs(cap.p80, ref.p80, 4, 2, end, WINDOW * 2),
                    error_dbfs(cap.p40, ref.p40, 8, 4, end, WINDOW),
                    error_dbfs(cap.p20, ref.p20, 16, 8, end, WINDOW / 2),
                    error_dbfs(cap.s20, ref.s20, 16, 8, end, WINDOW / 2), -1e9};
     for (int k = 0; k < 8; k++) e[5] = std::max(e[5], error_dbfs(cap.meas[k], ref.meas[k], 16, 8, end, WINDOW / 2));
     for (double v : e) worst = std::max(worst, v);
+    g_worst_w160 = std::max(g_worst_w160, e[0]);
 }
 
 int main(int argc, char **argv) {
@@ -299,12 +341,16 @@ int main(int argc, char **argv) {
             compare_all(cap, ref, worst_err);
             long end = N_SAMPLES - 2048;
             end -= end % 16;
+            if (w160_exact(x, cap.w160, 1024, end) != 0) {
+                std::snprintf(msg, sizeof msg, "W=%d p=%d w160 differs from the integer stage A", bw, p);
+                fail(msg);
+            }
             struct {
                 const std::map<long, cd> *leg;
                 int step, gain;
                 double f_out;
                 const char *name;
-            } legs[4] = {{&cap.w160, 2, 1, f0, "w160"},
+            } legs[4] = {{&cap.w160, 2, W160_GAIN, f0, "w160"},
                          {&cap.p80, 4, 2, f0 - ((bw == 160) ? ((p < 4) ? -40 : 40) : 0), "p80"},
                          {&cap.p40, 8, 4, 0, "p40"},
                          {&cap.p20, 16, 8, 2.5, "p20"}};
@@ -381,6 +427,7 @@ int main(int argc, char **argv) {
         run_rtl(xr, bw, bw / 20 - 1, cap);
         model(xr, bw, bw / 20 - 1, ref);
         compare_all(cap, ref, worst_err);
+        if (w160_exact(xr, cap.w160, 1024, N_SAMPLES - 1024) != 0) fail("w160 differs from the integer stage A");
     }
 
     // Clear of the measurement tree: later outputs see a zero input history up to
@@ -414,7 +461,8 @@ int main(int argc, char **argv) {
             fail("measurement output before the clear differs from the uncleared model");
     }
 
-    std::printf("worst error against the double-precision model %.1f dBFS\n", worst_err);
+    std::printf("worst error against the double-precision model %.1f dBFS, w160 %.1f dBFS\n", worst_err,
+                g_worst_w160);
     std::printf("worst data tone gain error %.3f dB, measurement %.3f dB\n", worst_gain_data, worst_gain_meas);
     std::printf("worst p20 neighbour rejection %.2f dB, measurement leg neighbour rejection %.2f dB\n",
                 worst_rej_data, worst_rej_meas);
