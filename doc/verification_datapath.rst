@@ -22,7 +22,11 @@ Expected values
 - ``gdf_pwr`` is modelled per update from the power note: window sums, the log
   converter and log-add tables computed from their formulas, the deferred
   rho and ``CAL`` capture of the combiner, the long-window pseudo-floats and
-  the relock history.
+  the relock history. We read the block centre of the note as ``ts_now`` - *L*
+  - 8, midway between the two centre taps. ``long_full`` is decided in the
+  ``long_valid`` cycle from ``enable`` and the block count of that cycle, and a
+  ``clear`` drops ``short_full`` of the updates still on their way to
+  ``short_valid``.
 - The floating-point references are independent of the model. The filter
   script runs the quantized taps in double precision with NumPy, and the power
   testbench forms 10log10 of the mean sample power of the very samples it
@@ -63,11 +67,16 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
        counts and the settled DC residual
    * - ``pwr-random`` (``unit-pwr_model``)
      - every short update, long block and history request against the model,
-       and the float estimate, with swaps, soft stops and gain writes
+       each in the cycle the power note gives it (*m* + 27, *m* + 37 and
+       *q* + 19 + *n*), and the float estimate, with swaps, soft stops and gain
+       writes at random phases
    * - ``pwr-gainstep`` (``unit-pwr_model``)
      - the same, and ED of a constant-envelope input across a 30 dB coarse step
    * - ``pwr-change-timing`` (``unit-pwr_model``)
      - ``pwr-random`` without the exclusion of results in flight across a swap
+   * - ``pwr-winsweep`` (``unit-pwr_model``)
+     - the same checks with a swap every 3,000 cycles that steps
+       ``cfg_short_win`` and ``cfg_long_win`` together through 0 to 63
 
 Filter figures are measured as follows:
 
@@ -148,11 +157,11 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 0.25 dB or less
      - ``pwr-random``
    * - combined short-window power against float
-     - 0.262 dB
+     - 0.249 dB
      - 0.5 dB or less
      - ``pwr-random``
    * - combined long-window ED against float
-     - 0.253 dB
+     - 0.244 dB
      - 0.5 dB or less
      - ``pwr-random``
    * - ED swing across a 30 dB coarse step (RTL)
@@ -160,9 +169,23 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 1 dB or less
      - ``pwr-gainstep``
    * - ``gdf_pwr`` outputs against the model
-     - short 33 of 18,748, long 7,385 of 9,271, history 805 of 1,545 differ
+     - short 42 of 18,748, long 6 of 9,277 (six ``long_valid`` missing),
+       history 14 of 1,600 differ
      - 0
      - ``pwr-random``
+   * - ``gdf_pwr`` outputs against the model
+     - short 1 of 3,748, long 0 of 1,866, history 0 of 343 differ
+     - 0
+     - ``pwr-gainstep``
+   * - ``gdf_pwr`` outputs against the model, no exclusion at swaps
+     - short 44 of 18,748, long 11 of 9,277, history 10 of 1,636 differ
+     - 0
+     - ``pwr-change-timing``
+   * - ``gdf_pwr`` outputs against the model, window sweep
+     - short 81 of 12,123, long 64 of 5,557 (all ``long_valid`` missing),
+       history 141 of 1,063 differ
+     - 0
+     - ``pwr-winsweep``
 
 The chz tests take about 25 s of simulation and 85 s of filter checks on one
 core each.
@@ -179,12 +202,41 @@ Each is listed in ``dv/known_failures.txt``.
 - ``gdf_adc`` gives an ``invalid_inc`` pulse in the second cycle after reset for
   the reset content of stage 1, which counts a cycle spent in reset in
   ``ADC_INVALID``.
-- ``gdf_pwr``: after a swap to one active chain (seed 31, cycle 60,008, mask 2,
-  160 MHz, primary 2, ``LONG_WIN`` 40), ``ed_dbm`` differs by up to 9 q-dB from
-  the first block on; ``hist_dbfs`` differs by 1 to 3 q-dB in about half of the
-  requests, which points at the edges of the counted block range; in one update
-  ``sub_dbm`` of leg 7 used the rho of the cycle before the one the note gives
-  (*m* + 24).
+- ``gdf_pwr`` differs from the power note in four cases. Each was reproduced
+  by the named test and is given with the section of the note it departs from.
+
+  1. **rho and CAL of ``sub_dbm``.** In ``pwr-random`` (seed 31) ``meas_valid``
+     comes in cycle *m* = 5,085 and every chain's rho is written in cycle 5,098
+     (*m* + 13), with steady leg powers. The note (Power measurement, Schedule
+     and port timing) takes rho and ``CAL`` of leg *j* in cycle *m* + 17 + *j*,
+     so all eight ``sub_dbm`` of the update (``short_valid`` in 5,112) use the
+     new rho. The RTL uses the old rho for legs 0 to 3 and the new rho for legs
+     4 to 7. Every short mismatch of ``pwr-random`` and ``pwr-gainstep`` fits
+     rho taken in cycle *m* + 9 + *j*: a copy of the model with that cycle
+     leaves none in either test.
+  2. **``long_valid`` of a block in flight across a long restart.** The block
+     whose second sample comes in cycle 59,997 gets no ``long_valid`` in 60,034
+     after a ``clear`` in 60,008 (``pwr-random``). The same happens for a block
+     of cycle *t* - 35 at an ``enable`` rise in *t* (106,973 and 107,008). The
+     note gives ``long_valid`` in *m* + 37 for every block (Schedule and port
+     timing) and lets an update in the pipeline reach the outputs (Special
+     cases, Clear). A block of cycle *t* - 3 does get its ``long_valid``.
+  3. **History after a long restart.** The block of cycle 107,005 is written to
+     the history after the ``enable`` rise in 107,008 emptied it, and stays
+     there as its oldest block (``pwr-random``, and after the ``clear`` in 5,008
+     of ``pwr-winsweep``). A request in 108,213 whose interval holds no block
+     written since the restart should read -2048 with ``hist_done`` in *q* + 19
+     (Relock history: the history is emptied by a long restart, and Long window,
+     Blocks: samples with a centre tap before the restart are ignored). The RTL
+     reads the old block (-238, -200, -236, -230) in *q* + 20. The old block is
+     indexed as if it directly preceded the first new one, so it is counted as
+     0.1 us older than that block while its samples are about 0.9 us older.
+  4. **``long_full`` after an ``enable`` rise.** In ``pwr-change-timing``
+     (seed 33) ``enable`` rises in 37,008 and the block of 36,989 has its
+     ``long_valid`` in 37,026 with ``long_full`` high. The note sets the flag in
+     the ``long_valid`` cycle only when the block count equals *R*, and the
+     restart set the count to 0 (Schedule and port timing, ``long_full``). After
+     a ``clear`` the RTL keeps the flag low in the same position.
 
 Weaknesses and questions
 ------------------------
@@ -198,14 +250,35 @@ Weaknesses and questions
   which were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.
 - For full-band noise at -15 dBFS the 20 MHz legs carry only 1/8 of the power,
   and their error rises to about -53 dB of the leg power.
-- The power notes do not say which chain mask, primary and window length an
-  update in flight across a swap uses, nor the cycle in which a block becomes
-  visible to a history request. The power testbench skips results in the 48
-  cycles before a swap or an ``enable`` edge, and places requests 50 cycles
-  after a block. ``pwr-change-timing`` runs without the exclusion.
+- The power note does not say which chain mask, primary, window length and
+  ``CAL`` an update in flight across a swap uses. The RTL takes the new primary
+  for ``s40_dbm`` and ``s80_dbm`` of the block in flight at the ``clear`` in
+  260,008 (``pwr-change-timing``), and the model the primary of the block's
+  second sample. The power testbench does not compare results of updates in
+  the 48 cycles before a swap or an ``enable`` edge, and
+  ``pwr-change-timing`` runs without that exclusion.
+- The note does not say whether ``p20_old_dbm`` 80 updates after a ``clear``
+  uses the ``short_full`` of the update in flight before or after the
+  ``clear`` dropped it. The model reads +2047. The RTL reads +2047 in
+  ``pwr-random`` but the old ``p20_dbm`` after every ``clear`` of
+  ``pwr-winsweep`` (cycles 6,296 and 9,304, for example). These are the only
+  short mismatches of ``pwr-winsweep`` besides case 1, and they are not
+  excluded.
+- The note does not give the cycle in which a block becomes visible to a
+  history request. The RTL counts a block in a request 14 cycles after its
+  second sample, and the model from its ``long_valid`` (*m* + 37). The
+  testbench places each request 40 cycles after a block, where both readings
+  count the same blocks, so this difference is not tested.
+- ``long_full`` set and cleared in the same cycle (``enable`` low in the cycle
+  before a ``long_valid`` and high in it) is not reached, because
+  ``long_valid`` and the ``enable`` edges of the testbench fall on different
+  phases of the 16-cycle period.
 - The output stage note asks for relock pulses at least L apart. For a relock
   time after the pulse, the window stays open until the cursor passes it, so
   the testbench spaces pulses L after the later of the two times.
 - ``streams_idle`` is not checked, because the note gives only a bound.
 - ``gdf_pwr`` is not tested with ``enable`` low for long, nor with a history
   request abandoned by a new one.
+- Verilator keeps the bits of a C++ value above a port's width, so the power
+  testbench cuts ``cfg_short_win`` and ``cfg_long_win`` to six bits before
+  driving them (a drawn ``LONG_WIN`` of 68 reaches the RTL and the model as 4).
