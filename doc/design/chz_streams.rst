@@ -111,13 +111,13 @@ before the first cycle after reset read theta 0 and ``enable`` 0.
 For a beat of chain *n* with timestamp *ts* the gain index is
 
     *t* = theta\ :sub:`n`\ (*ts*) + *off*, with *off* = 0 for ``p20`` and
-    ``s20``, 12 for ``p40``, 24 for ``p80`` and 36 for ``w160``,
+    ``s20``, 12 for ``p40``, 24 for ``p80`` and -12 for ``w160``,
 
 an 11-bit signed value in 0.25 dB, where theta\ :sub:`n`\ (*ts*) is the port
 value in cycle *ts* unless a relock overrides it (below). The gain is
 2^(*k* - 22) x *M*\ [*m*] / 2^15, from
 
-- *u* = *t* + 528 (16 to 1075);
+- *u* = *t* + 528 (4 to 1063);
 - *k* = floor(*u* / 24), computed as (*u* x 2731) >> 16, which is exact for
   *u* < 2048;
 - *m* = *u* - 24 *k*;
@@ -141,6 +141,15 @@ Theta 0 is a gain of exactly 1. Each 24 steps of *t* double the gain, so one
 octave is 6.02 dB instead of 6.00 dB, and the gain of index *t* differs from
 10^(*t* / 80) by 0.0206 dB x floor(*t* / 24). The table is in
 ``rtl/include/gdf_chz_theta_tab.vh``, written by ``scripts/gen_chz_theta.py``.
+
+The ``w160`` word carries two bits below the ADC LSB and is four times the
+ADC scale. Its offset of -12 is 48 steps, two octaves of the table, below the
++36 that a word at ADC scale would take. Index *t* - 48 has the same *m* and a
+*k* smaller by two, so its gain is exactly a quarter of the gain of index *t*
+and its shift *s* is larger by two. The ``w160`` stream therefore has exactly
+the gain of a unit-scale word with offset +36, and only its rounding is
+finer. A tone of *A* LSB at the ADC gives 4\ *A* x 0.70627 on ``w160`` at
+theta 0.
 
 Each rail *x* (16-bit signed) of the leg sample becomes
 
@@ -309,7 +318,7 @@ Unit tests
 ----------
 
 ``make -f dv/unit/chz_streams/unit.mk unit-chz_streams`` builds ``gdf_chz``
-with the trees and the bound checkers and runs six tests. The expected values
+with the trees and the bound checkers and runs seven tests. The expected values
 come from the interface rules and the formulas above, computed in the
 testbench.
 
@@ -338,5 +347,8 @@ testbench.
    * - ``chz_streams_theta``
      - theta steps, saturation and the zero region, and both relock windows,
        sample by sample against a second instance held at unit gain
+   * - ``chz_streams_gain``
+     - amplitude of a 2.5 MHz tone on every stream at theta 0 within 0.2 dB
+       of the leg scale times the theta gain of the leg offset
    * - ``chz_streams_wrap``
      - the tags test with the timestamp wrapping in the middle

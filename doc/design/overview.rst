@@ -22,11 +22,16 @@ These are fixed for the whole block, and each unit's notes build on them.
 - **Leg scale.** Every leg sample is a 16-bit two's complement word. Stage A
   has unit passband gain and each later half-band stage has a passband gain of
   2, so an ADC tone of amplitude *A* LSB inside a leg's passband appears with
-  amplitude *A* on ``w160``, 2\ *A* on ``p80``, 4\ *A* on ``p40`` and 8\ *A*
-  on ``p20``, ``s20`` and every measurement 20 MHz leg. A flat signal then has
-  the same power per sample on every leg once theta has added 3 dB per
-  doubling of bandwidth, and the relock rule Cd = P_bw - 10log10(BW/20) on the
-  sum of 20 MHz powers brings the reported leg to its target.
+  amplitude 2\ *A* on ``p80``, 4\ *A* on ``p40`` and 8\ *A* on ``p20``,
+  ``s20`` and every measurement 20 MHz leg. The ``w160`` word is a second
+  rounding of the stage A sum that keeps two bits below the ADC LSB, so it
+  carries 4\ *A*, and stage B takes the unit-gain word. A flat signal then
+  has the same power per sample on every leg once theta has added 3 dB per
+  doubling of bandwidth. For ``w160`` the theta offset is lowered by two
+  octaves of the theta table (48 steps) for its two extra bits, which leaves
+  the gain of the stream exactly as for a unit-scale word. The relock rule
+  Cd = P_bw - 10log10(BW/20) on the sum of 20 MHz powers brings the reported
+  leg to its target.
 - **dBFS.** Power in dB is 10log10 of the mean of I^2 + Q^2 over the window,
   relative to a full-scale complex tone (2^22 for a 12-bit ADC word, 2^30 for a
   16-bit leg word), in two's complement 0.25 dB units (12 bits). A window with
