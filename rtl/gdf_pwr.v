@@ -579,7 +579,9 @@ module gdf_pwr #(
       if (!enable || pwr_long_restart) begin
         pwr_long_full_q <= 1'b0;
       end else if (pwr_sec_delay[5]) begin
-        pwr_long_full_q <= (pwr_count_stage == pwr_ring);
+        // A block closed before a long restart is still in flight for up to 37 cycles after it and
+        // carries the old count, so the live count must be full as well.
+        pwr_long_full_q <= (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring);
       end
     end
   end
