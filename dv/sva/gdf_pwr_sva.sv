@@ -82,6 +82,7 @@ module gdf_pwr_engine_sva (
     input logic [8:0] long_wr_addr,
     input logic       long_rd,
     input logic [8:0] long_rd_addr,
+    input logic       long_restart,
     input logic [5:0] fill,
     input logic [5:0] win
 );
@@ -92,11 +93,12 @@ module gdf_pwr_engine_sva (
   a_long_rw :
   assert property (@(posedge clk) disable iff (!rst_n)
       long_wr && long_rd |-> long_wr_addr != long_rd_addr);
+  // A long restart in the read cycle or the next one drops the sample, so no write follows.
   a_long_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      long_rd |=> long_wr && (long_wr_addr[8:6] == $past(
+      long_rd && !long_restart |=> long_restart || (long_wr && (long_wr_addr[8:6] == $past(
       long_rd_addr[8:6]
-  )));
+  ))));
   a_fill :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= win);
 
@@ -130,6 +132,7 @@ bind gdf_pwr_engine gdf_pwr_engine_sva u_engine_sva (
     .long_wr_addr ({eng_lindex_s6, long_ptr}),
     .long_rd      (eng_lvalid_s5),
     .long_rd_addr ({eng_lindex_s5, eng_long_old_ptr}),
+    .long_restart (long_restart),
     .fill         (eng_meas_fill),
     .win          (cfg_win)
 );
