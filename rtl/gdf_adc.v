@@ -35,6 +35,7 @@ module gdf_adc (
   reg signed [GDF_ADC_W-1:0] adc_q_s1;
   reg adc_valid_s1;
   reg adc_clip_s1;
+  reg adc_taken_s1;  // stage 1 holds a sample, not the reset value
 
   wire adc_rail_clip = (adc_i == ADC_MAX) || (adc_i == ADC_MIN) ||
       (adc_q == ADC_MAX) || (adc_q == ADC_MIN);
@@ -45,11 +46,13 @@ module gdf_adc (
       adc_q_s1 <= {GDF_ADC_W{1'b0}};
       adc_valid_s1 <= 1'b0;
       adc_clip_s1 <= 1'b0;
+      adc_taken_s1 <= 1'b0;
     end else begin
       adc_i_s1 <= adc_valid ? adc_i : {GDF_ADC_W{1'b0}};
       adc_q_s1 <= adc_valid ? adc_q : {GDF_ADC_W{1'b0}};
       adc_valid_s1 <= adc_valid;
       adc_clip_s1 <= adc_valid && adc_rail_clip;
+      adc_taken_s1 <= 1'b1;
     end
   end
 
@@ -139,7 +142,7 @@ module gdf_adc (
       adc_cond_i_s2 <= adc_valid_s1 ? adc_sat(adc_sub_i) : {GDF_ADC_W{1'b0}};
       adc_cond_q_s2 <= adc_valid_s1 ? adc_sat(adc_sub_q) : {GDF_ADC_W{1'b0}};
       adc_clip_s2 <= adc_clip_s1;
-      adc_invalid_s2 <= !adc_valid_s1;
+      adc_invalid_s2 <= adc_taken_s1 && !adc_valid_s1;
     end
   end
 

@@ -88,7 +88,10 @@ bit and the count go to 0 in the cycle after the pulse, so the sample in stage
 1 during the pulse is the first one counted after it. The DC accumulator is
 not cleared by the swap, because the offset belongs to the analog chain and not
 to the configuration. Reset clears the accumulators, the history, the count
-and both pipeline stages (outputs read 0, no pulses).
+and both pipeline stages (outputs read 0, no pulses). Stage 1 carries a bit
+that is 0 in reset and 1 from the first clock edge after it, so the reset
+value of stage 1 in the first cycle after reset is not counted as an invalid
+sample and ``invalid_inc`` stays low in the first two cycles after reset.
 
 A change of ``cfg_clip_win`` is only meaningful with a ``clear`` in the same
 cycle, which is what the shadow swap does.

@@ -230,6 +230,30 @@ int test_clip(bool invalid_case) {
   return b.finish();
 }
 
+// adc_valid high through reset: no invalid pulse for the reset value of stage 1.
+int test_reset_valid() {
+  Bench b("adc_reset_valid");
+  b.reset(1, 6, 32);
+  In in;
+  in.valid = 1;
+  for (int t = 0; t < 8; t++) {
+    b.step(in);
+    b.check(b.dut.invalid_inc == 0, "invalid_inc after reset", b.dut.invalid_inc, 0);
+  }
+  // One invalid sample still gives exactly one pulse, two edges later.
+  in.valid = 0;
+  b.step(in);
+  in.valid = 1;
+  int pulses = 0;
+  for (int t = 0; t < 6; t++) {
+    if (t == 1) b.check(b.dut.invalid_inc == 1, "invalid_inc of the gap", b.dut.invalid_inc, 1);
+    pulses += b.dut.invalid_inc;
+    b.step(in);
+  }
+  b.check(pulses == 1, "invalid pulses for one gap", pulses, 1);
+  return b.finish();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -240,6 +264,7 @@ int main(int argc, char **argv) {
   if (t == "adc_dc_off") return test_dc_off();
   if (t == "adc_clip_window") return test_clip(false);
   if (t == "adc_invalid") return test_clip(true);
+  if (t == "adc_reset_valid") return test_reset_valid();
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }
