@@ -16,8 +16,12 @@ proc gdf_summary { title } {
   report_worst_slack -max -digits 1 >> $report
   report_tns -digits 1 >> $report
   report_checks -path_delay max -corner $corner -group_path_count 10 \
-    -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} \
-    -digits 1 >> $report
+    -endpoint_path_count 1 -fields {fanout} -digits 1 >> $report
+
+  gdf_report_line "== $title, register to register"
+  report_checks -path_delay max -corner $corner -group_path_count 10 \
+    -endpoint_path_count 1 -fields {fanout} -digits 1 \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins] >> $report
 }
 
 proc gdf_report_line { text } {
