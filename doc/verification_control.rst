@@ -42,7 +42,10 @@ shape:
      - ``gdf_ctl_det.cpp``
      - none
 
-Every rule of the notes is coded directly: pipeline registers where the notes
+The model follows the notes as committed, including the revised loss rules
+(a gain write restarts the loss measurement in ``gdf_evt``, and COARSE, FINE
+and CLASSIFY act only on a fresh loss) and the cluster settle mask of the
+detectors. Every rule of the notes is coded directly: pipeline registers where the notes
 name a stage, timers that hold T in the first cycle of their state, 13- and
 14-bit signed arithmetic as plain integers, and timestamps compared as signed
 24-bit differences. The detector models are bit-exact per sample (referred samples, window sums,
@@ -232,6 +235,8 @@ between two, the random stimulus avoids the distinguishing case unless noted.
   HT-GF is taken as unexpected (STALE). Not sent.
 - ``gdf_fsm``: "before the first accepted report" in the loss hold-off is taken
   as the first report that acted.
+- ``gdf_fsm``: the bit that marks a fresh loss is taken to reset to 0 and to
+  act from the cycle after the ``evt_loss`` value that sets or clears it.
 - ``gdf_fsm``: ``evt_nbr_block``, ``gcl_settle_busy`` and ``gcl_relock_done``
   are not used by any rule of the notes. The model ignores them and the
   testbench drives them.

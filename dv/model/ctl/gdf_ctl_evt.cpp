@@ -55,7 +55,7 @@ void EvtModel::step(const EvtIn &in) {
   const bool restart = valid1_ && full1_ && !low1_;
   bool below_next;
   uint32_t hold_next;
-  if (!ok || restart) {
+  if (!ok || restart || in.gain_write) {
     below_next = false;
     hold_next = 0;
     next.loss = false;

@@ -217,6 +217,7 @@ void FsmModel::step(const FsmIn &in) {
   report_used_ = false;
 
   const uint32_t state = reg_.state;
+  const bool fresh_loss = in.evt_loss && loss_armed_;
   const bool accepted = in.fb_valid && stream_open_ && (in.fb_rx_num & 15) == reg_.rx_num;
   // Open question: a settle_done acts from the cycle after its pulse (registered seen flag).
   const bool done_now = in.gcl_settle_done && age_ > 0;
@@ -256,7 +257,7 @@ void FsmModel::step(const FsmIn &in) {
         break;
 
       case kCoarse:
-        if (in.evt_loss) {
+        if (fresh_loss) {
           go(kInit);
         } else if (wdog_ == 0) {
           count(kCntWatchdog);
@@ -273,7 +274,7 @@ void FsmModel::step(const FsmIn &in) {
 
       case kFine:
       case kClassify:
-        if (in.evt_loss) {
+        if (fresh_loss) {
           go(kInit);
         } else if (wdog_ == 0) {
           count(kCntWatchdog);
@@ -436,6 +437,11 @@ void FsmModel::step(const FsmIn &in) {
     if (done_now) done_seen_ = true;
     if (in.short_valid && sv_count_ < 0xFFFF) ++sv_count_;
   }
+
+  if (!in.evt_loss)
+    loss_armed_ = true;
+  else if (state != kCoarse && state != kFine && state != kClassify)
+    loss_armed_ = false;
 
   next_.cmd_hold = hold_state(next_.state);
   prev_enable_ = in.enable;

@@ -418,6 +418,7 @@ class FsmModel {
   uint32_t rifs_samples_ = 0;
   bool report_used_ = false;
   bool entered_ = false;
+  bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
 };
 
 // DETECTORS
