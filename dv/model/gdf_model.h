@@ -21,7 +21,8 @@ constexpr int kFifoDepth = 16;
 
 enum Stream { kP20 = 0, kS20 = 1, kP40 = 2, kP80 = 3, kW160 = 4 };
 constexpr int kSpacing[kStreams] = {16, 16, 8, 4, 2};
-constexpr int kThetaOffset[kStreams] = {0, 0, 12, 24, 36};
+constexpr int kThetaOffset[kStreams] = {0, 0, 12, 24, -12};
+constexpr int kAFine = 2;  // GDF_CHZ_A_FINE, bits below the ADC LSB on the w160 word
 extern const char *const kStreamName[kStreams];
 
 // tuser bits
@@ -191,10 +192,10 @@ class ChzTree {
   bool meas_leg(int leg, uint32_t ts, Cplx &out) const;
 
  private:
-  void run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, int meas_node);
+  void run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, ChzLine *fine = nullptr);
   const ChzCoefficients &coef_;
   ChzLine input_, meas_input_;
-  ChzLine a_, b_, c_, dp_, ds_;
+  ChzLine a_, w160_, b_, c_, dp_, ds_;
   ChzLine ma_, mb_[2], mc_[4], md_[8];
   const ChzRoute *route_ = nullptr;
 };

@@ -175,7 +175,7 @@ Cplx ChzLine::get(uint32_t ts) const {
 
 // TREES
 ChzTree::ChzTree(const ChzCoefficients &coef)
-    : coef_(coef), input_(1), meas_input_(1), a_(2), b_(4), c_(8), dp_(16), ds_(16), ma_(2) {
+    : coef_(coef), input_(1), meas_input_(1), a_(2), w160_(2), b_(4), c_(8), dp_(16), ds_(16), ma_(2) {
   for (auto &l : mb_) l = ChzLine(4);
   for (auto &l : mc_) l = ChzLine(8);
   for (auto &l : md_) l = ChzLine(16);
@@ -183,7 +183,7 @@ ChzTree::ChzTree(const ChzCoefficients &coef)
 }
 
 void ChzTree::reset() {
-  for (ChzLine *l : {&input_, &meas_input_, &a_, &b_, &c_, &dp_, &ds_, &ma_}) l->reset();
+  for (ChzLine *l : {&input_, &meas_input_, &a_, &w160_, &b_, &c_, &dp_, &ds_, &ma_}) l->reset();
   for (auto &l : mb_) l.reset();
   for (auto &l : mc_) l.reset();
   for (auto &l : md_) l.reset();
@@ -209,7 +209,7 @@ static Cplx rotate(Cplx x, int rot, uint32_t n) {
   }
 }
 
-void ChzTree::run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, int) {
+void ChzTree::run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, ChzLine *fine) {
   if (!in.has()) return;
   const int isp = in.spacing(), osp = out.spacing();
   const int reach = hb.half() * isp;
@@ -233,12 +233,14 @@ void ChzTree::run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, 
       acc_i += static_cast<int64_t>(hb.side[k]) * (l.i + r.i);
       acc_q += static_cast<int64_t>(hb.side[k]) * (l.q + r.q);
     }
-    int64_t half = 1ll << (hb.out_shift - 1);
-    auto fin = [&](int64_t a) {
-      int64_t y = (a + half) >> hb.out_shift;
+    auto fin = [](int64_t a, int shift) {
+      int64_t y = (a + (1ll << (shift - 1))) >> shift;
       return static_cast<int32_t>(y > 32767 ? 32767 : (y < -32767 ? -32767 : y));
     };
-    out.add(next, {fin(acc_i), fin(acc_q)});
+    out.add(next, {fin(acc_i, hb.out_shift), fin(acc_q, hb.out_shift)});
+
+    // second rounding of the same sum, kAFine bits finer
+    if (fine) fine->add(next, {fin(acc_i, hb.out_shift - kAFine), fin(acc_q, hb.out_shift - kAFine)});
     next = (next + osp) & kTsMask;
   }
 }
@@ -247,15 +249,15 @@ void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_z
   input_.add(ts, {i, q});
   meas_input_.add(ts, meas_zero ? Cplx() : Cplx{i, q});
   const HalfBand *st = coef_.stage;
-  run(st[0], input_, a_, 0, -1);
-  run(st[1], a_, b_, route.data_b, -1);
-  run(st[2], b_, c_, route.data_c, -1);
-  run(st[3], c_, dp_, route.data_dp, -1);
-  run(st[3], c_, ds_, route.data_ds, -1);
-  run(st[4], meas_input_, ma_, 0, -1);
-  for (int h = 0; h < 2; ++h) run(st[5], ma_, mb_[h], route.meas_b[h], h);
-  for (int f = 0; f < 4; ++f) run(st[6], mb_[f >> 1], mc_[f], route.meas_c[f], f);
-  for (int k = 0; k < 8; ++k) run(st[7], mc_[k >> 1], md_[k], route.meas_d[k], k);
+  run(st[0], input_, a_, 0, &w160_);
+  run(st[1], a_, b_, route.data_b);
+  run(st[2], b_, c_, route.data_c);
+  run(st[3], c_, dp_, route.data_dp);
+  run(st[3], c_, ds_, route.data_ds);
+  run(st[4], meas_input_, ma_, 0);
+  for (int h = 0; h < 2; ++h) run(st[5], ma_, mb_[h], route.meas_b[h]);
+  for (int f = 0; f < 4; ++f) run(st[6], mb_[f >> 1], mc_[f], route.meas_c[f]);
+  for (int k = 0; k < 8; ++k) run(st[7], mc_[k >> 1], md_[k], route.meas_d[k]);
 }
 
 bool ChzTree::data_leg(int stream, uint32_t ts, Cplx &out) const {
@@ -265,7 +267,7 @@ bool ChzTree::data_leg(int stream, uint32_t ts, Cplx &out) const {
     case kS20: l = &ds_; break;
     case kP40: l = &c_; break;
     case kP80: l = &b_; break;
-    default: l = &a_; break;
+    default: l = &w160_; break;
   }
   if (!l->ready(ts)) return false;
   out = l->get(ts);

@@ -23,7 +23,9 @@ MARGIN = 1400  # beats this close to either end see the start or end of the reco
 STREAMS = ["p20", "s20", "p40", "p80", "w160"]
 SPACING = [16, 16, 8, 4, 2]
 LEG_MHZ = [20, 20, 40, 80, 160]
-THETA_OFF = [0, 0, 12, 24, 36]
+THETA_OFF = [0, 0, 12, 24, -12]
+# the w160 word keeps two bits below the ADC LSB, four times the ADC scale
+LEG_SCALE = [1, 1, 1, 1, 4]
 # HE occupied half-width of each leg width, and the legacy preamble half-width
 OCCUPIED = {20: 9.53, 40: 19.06, 80: 39.06, 160: 79.06}
 LSTF_HALF = 7.5
@@ -143,7 +145,7 @@ class Cascade:
                 w = 2 * np.pi * freq / fs
                 g *= np.sum(h * np.exp(-1j * w * (np.arange(len(h)) - half)))
             out.append(g)
-        return np.array(out) * theta_gain(THETA_OFF[stream])
+        return np.array(out) * LEG_SCALE[stream] * theta_gain(THETA_OFF[stream])
 
 
 # STIMULUS
@@ -252,7 +254,7 @@ def main():
                 # accuracy against the double-precision cascade
                 ts, rtl = leg_series(beats, stream, SPACING[stream])
                 ref_legs = cascade.data_legs(full.astype(complex), bw, p)
-                ref = ref_legs[stream][ts // SPACING[stream]] * theta_gain(THETA_OFF[stream])
+                ref = ref_legs[stream][ts // SPACING[stream]] * LEG_SCALE[stream] * theta_gain(THETA_OFF[stream])
                 err = rtl[:, 3] - ref
                 err_dbc = db(np.mean(np.abs(err) ** 2) / np.mean(np.abs(ref) ** 2))
                 # rejection of an equal-width neighbour at equal power
