@@ -15,7 +15,9 @@ Expected values
 - ``gdf_adc`` is modelled register by register from the ADC conditioning note.
 - ``gdf_chz`` is modelled in ADC time. The trees compute every leg sample from
   the shipped integer coefficients (``dv/tests/cases/chz_coef.json``) with the
-  rotations, rounding and saturation of the tree note. The output stage keeps
+  rotations, rounding and saturation of the tree note, including the second
+  rounding of the stage A sum that gives the ``w160`` word two bits below the
+  ADC LSB. The output stage keeps
   the port histories of theta and ``enable`` by timestamp, applies the relock
   register, walks the event cursor L - 2 behind ``ts_now`` and fills a 16-beat
   FIFO per stream, as the output stage note describes.
@@ -120,16 +122,16 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 0 mismatches (65,616 cycles at 160 MHz, all legs)
      - 0
      - ``chz-bitexact-*``
-   * - data-leg error, worst (``w160``)
-     - -58.25 dBc
+   * - data-leg error, ``w160``
+     - -66.16 to -66.48 dBc
      - -60 dBc or less
      - ``chz-filters-data``
-   * - data-leg error, 20 to 80 MHz legs
-     - -60.15 to -65.30 dBc
+   * - data-leg error, 20 to 80 MHz legs (worst ``p80``)
+     - -60.15 to -65.54 dBc
      - -60 dBc or less
      - ``chz-filters-data``
    * - data-leg neighbour rejection, worst
-     - 51.37 dB
+     - 52.20 dB
      - 45 dB or more
      - ``chz-filters-data``
    * - ``p20`` ripple over +/-9.53 MHz, channel-edge primary at 160 MHz
@@ -197,8 +199,6 @@ Each is listed in ``dv/known_failures.txt``.
 
 - The measurement tree delay is 0.79 us against 0.6 us. The tree note states
   that linear phase at 35 dB cannot meet it, and ``GDF_MEAS_LAT`` is 253.
-- ``w160`` shows -58.3 dBc at -15 dBFS. Stage A rounds to one ADC LSB at unit
-  gain, so its rounding noise sits about 59 dB below a -15 dBFS signal.
 - ``gdf_adc`` gives an ``invalid_inc`` pulse in the second cycle after reset for
   the reset content of stage 1, which counts a cycle spent in reset in
   ``ADC_INVALID``.
