@@ -1,0 +1,357 @@
+Directed top-level tests
+========================
+
+The directed tests drive ``gdf_top`` through its ports on the top-level
+harness described in the top-level verification notes. They take the corner
+cases of the requirements, the cases of the design review and the
+configuration sweep, one test each, and they measure every figure against the
+requirement's target. Expected values come from the interface specification
+and the design notes. The RTL bodies were not read while writing them.
+
+The tests are in ``dv/tb/test_directed.cpp`` (second-review cases),
+``dv/tb/test_directed_corner.cpp`` (requirement and architecture corner
+cases) and ``dv/tb/test_directed_sweep.cpp`` (configuration sweep). They are
+listed in ``dv/tb/directed.list`` under names starting with ``top-dir-``, each
+with a fixed seed, and ``make test`` runs them with the other lists. One test
+runs alone with::
+
+    make tb-top
+    build/tb-top/Vgdf_top --test dir-relock-80 --name top-dir-relock-80 --seed 49
+
+Every figure below was measured by ``make test`` (list ``dv/tb/directed.list``)
+on the RTL of the commit named in the results.
+
+Conventions
+-----------
+
+Times are ADC times in ``clk`` cycles, 320 per microsecond, and L = 1216. "The
+first beat at or after *t*" on a stream of beat spacing *s* is the beat whose
+``TS`` is the smallest multiple of *s* that is not below *t*. It is where the
+interface specification puts ``START``, ``tlast`` and ``RELOCK``.
+
+Beside its own checks, every test runs under the monitors of the harness:
+the AXI4-Stream handshake and ``TS`` steps, tag order and ``RX_NUM`` on every
+stream, the enable bits inside and outside a reception, ``rx_start`` and
+``rx_end`` pairing and the normal end cycle, no RFIC strobe inside a lock
+window, and every bound checker of ``dv/sva``. An assertion stops the
+simulation and fails the test.
+
+Most tests enable the front end first and then commit their configuration,
+so the swap is taken from LISTEN (``bring_up_running``). The commit made
+before ``ENABLE`` is set has its own test.
+
+Second-review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - test
+     - stimulus
+     - checks
+   * - ``dir-primary-swap``
+     - 80 MHz, primary 0, a duplicated legacy packet at -68 dBm of 100 us.
+       ``MODE.PRIMARY`` = 3 is committed 40 us into the packet (RX_HOLD). A
+       second model runs the same seed and schedule without the commit.
+     - The swap (``STATUS.SWAPPED`` polled every 3 cycles) comes at or after
+       the cycle the last ``tlast`` beat entered its FIFO (``TS`` + L) and
+       within 40 cycles of it. Every ``p20`` and ``p80`` beat up to ``tlast``
+       equals the reference run (data, tags, ``RX_NUM``). On the quiet channel
+       that follows, no DETECT, RISE or SAT count and no lock. The primary CCA
+       is busy from the swap and changes once, to idle, within the long
+       window plus 0.4 us.
+   * - ``dir-sig-not-ok``, ``dir-sig-timeout``, ``dir-loss-before-sig``
+     - A -78 dBm legacy packet that locks and then fails before ``rx_start``:
+       L-SIG report with ok = 0, no report at all (an 80 us PPDU, so the SIG
+       timer expires first), or the signal cut at 12 us. A -66 dBm packet
+       starts 0.5 us after the machine leaves OFDM_SIG, while the aborted
+       ``tlast`` is still in the delay line.
+     - No ``rx_start`` for the first packet. ``ABORT`` and ``tlast`` on every
+       stream, at ``SIG_TO`` after the lock for the timeout. The next
+       reception's ``START`` comes after that ``tlast`` on every stream with
+       the next ``RX_NUM``, and it ends normally. SIG_FAIL or TIMEOUT counted
+       once, LOSS at least once.
+   * - ``dir-late-ack``
+     - A 24 us legacy ACK at -70 dBm, demodulator decode latency 2 us, so the
+       L-SIG report arrives after the PPDU ended.
+     - ``rx_start``, then ``rx_end`` with reason 0 in the next cycle. On every
+       stream ``tlast`` without ``ABORT`` on the first beat at or after the
+       PPDU end.
+   * - ``dir-lock-extremes``
+     - Four legacy packets at -10 dBm and four at +5 dBm with multipath and
+       CFO, each from a fresh reset.
+     - Lock time from the first L-STF sample to the lock (``ofdm_en`` rise
+       minus L), each packet received normally. The worst packet of each
+       level is printed against 4.8 us.
+   * - ``dir-enable-backpressure``
+     - A -68 dBm legacy packet with ``tready`` low on every stream from
+       0.6 us before to 0.2 us after the cycle the ``tlast`` beat is offered,
+       then a second packet with a 3 us hold, each from a fresh reset.
+     - ``OFDM_EN`` on every accepted beat from ``START`` to ``tlast`` and on no
+       other beat. ``ofdm_en`` is one interval, rising within one ``w160``
+       beat of the ``START`` beat's ``TS`` + L and last high at PPDU end + L.
+       The long hold drops beats on every stream and ``tlast`` still arrives
+       on the first accepted beat at or after the PPDU end.
+   * - ``dir-relock-40``, ``dir-relock-80``, ``dir-relock-160``
+     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2) and VHT 160 MHz
+       (primary 5) at -68 dBm, demodulator decode latency 3.0 us. From its
+       STF on, the packet is 4 dB stronger, as a beamformed portion would be.
+     - ``RELOCK`` on the first beat at or after the first LTF sample on every
+       stream, no LATE_RELOCK, no strobe in the lock window, normal end. The
+       STF at the old theta must read at least 2.5 dB over TD, which shows
+       the boost reached the leg. After relock the RMS of the reported leg
+       (``p40``, ``p80``, ``w160``) is within 1.5 dB of TD on every chain.
+
+Requirement corner cases
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - test
+     - stimulus
+     - checks
+   * - ``dir-rifs``
+     - ``RIFS_EN`` = 1, legacy packets at -72 and -68 dBm, the second 2 us
+       after the first ends.
+     - Two ``rx_start`` with reason 0, RIFS counted once, no strobe inside the
+       2 us hold, no coarse step 0 between the packets, the second lock within
+       4.8 us of its start, and its ``START`` after the first ``tlast`` with
+       the next ``RX_NUM`` on every stream.
+   * - ``dir-plus5``
+     - A +5 dBm legacy burst without multipath.
+     - Coarse steps 1, 2 and 3 written once each, in order, on all four chains
+       in one cycle, then a lock within 4.8 us and a normal reception.
+   * - ``dir-greenfield40``
+     - HT-GF 40 MHz at -68 dBm, 40 MHz channel with primary 1.
+     - ``rx_start`` on the HT-SIG report, ``rx_end`` reason 0 at the PPDU end,
+       HT counted and LEGACY not, ``tlast`` at the PPDU end on every stream and
+       no ``RELOCK``.
+   * - ``dir-obss``
+     - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` = -62 dBm. An
+       HE-SU packet of color 9 at -75 dBm and 160 us, then an own-color HE-SU
+       packet at -72 dBm.
+     - ``rx_end`` reason 2 within 8 cycles of the HE-SIG-A report, OBSS
+       counted once, one lock on the PPDU, ``ABORT`` and ``tlast`` on every
+       stream, the primary CCA idle within 4 cycles of the termination and
+       not busy again while the PPDU is on air. The own-color packet ends
+       normally with ``RELOCK`` on the first HE-LTF beat.
+   * - ``dir-wander``
+     - A continuous OFDM-like signal on the primary, 8 us at -60.5 dBm and
+       150 us of a seeded random walk between -63 and -61 dBm, then 70 us
+       between -69 and -67 dBm.
+     - The primary CCA goes busy once and never idle while the power wanders
+       around -62 dBm, goes idle once after the drop, and PD never sets.
+
+The primary-channel change requested mid-packet is ``dir-primary-swap``.
+
+Architecture review cases
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - test
+     - stimulus
+     - checks
+   * - ``dir-secondary-only``
+     - 40 MHz channel, primary 0, a -50 dBm 20 MHz packet on subchannel 1.
+     - No lock, DETECT and RISE not counted, PD never set, ``cca_sec20_busy``
+       and ED bit 1 busy from 40 us into the packet to its end.
+   * - ``dir-ed-reaction``
+     - Steps on the primary at the ADC: noise to -61 dBm, -61 to -66 dBm,
+       -66 to -40 dBm and -40 dBm to noise, 30 us apart.
+     - ED bit 0 follows each step within one long window (4 us), measured
+       from the step to the output.
+   * - ``dir-late-relock``
+     - VHT 20 MHz at -68 dBm with a decode latency 1 us beyond the on-time
+       limit.
+     - LATE_RELOCK counted once, ``RELOCK`` on every stream no earlier than
+       the report cycle - L and no later than 83 cycles plus one beat after
+       it (the history read takes at most 59 cycles), a normal end and no
+       strobe in the lock window.
+   * - ``dir-stale-report``
+     - An L-SIG report in LISTEN, then an L-SIG report with ok = 0 and the
+       previous ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet.
+     - STALE +1 for each, no state change, no SIG_FAIL, and the packet is
+       then received normally with no further STALE count.
+   * - ``dir-commit-before-enable``
+     - 40 MHz, primary 1, committed while ``ENABLE`` is 0, then enabled, then a
+       -70 dBm packet.
+     - The swap takes the program copy, SWAP counts once, the packet is
+       received normally.
+
+Configuration sweep
+-------------------
+
+``dir-sweep`` takes every valid (BW, BAND, PRIMARY) with the chain masks 0xF,
+0x1, 0x5 and 0x8, which is 72 combinations. Each is committed with the front
+end running, then a legacy packet of 24 us at -70 dBm on the antenna,
+duplicated over the width, is sent on the primary 20. The checks are the
+swap (SWAP count and the active ``MODE``), a lock, ``rx_start`` and a normal
+``rx_end``, no strobe on an inactive chain, ``START`` on the first ``p20`` beat
+at or after the lock, the OFDM tag, ``RX_NUM`` against ``RX_STATUS``, ``tlast`` at
+the PPDU end on every stream, and ``p20`` lanes that are zero exactly for the
+inactive chains. Four list lines take every fourth combination each.
+
+``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
+chain on, and ``CHAIN_MASK`` = 0, and expects each to be refused
+(``STATUS.REFUSED``, REFUSED +1, no pending request, active ``MODE`` kept and
+no swap). A valid commit must then go through.
+
+Results
+-------
+
+The figures below come from ``make tb-top`` and ``dv/tb/directed.list`` run
+with two jobs on a clean export of commit 600f384. The 25 lines took 1 min
+46 s of wall time and 2 min 10 s of CPU. The sweep lines stop early there
+(failure 1). In an earlier run of the same tests on that commit with
+uncommitted changes to ``gdf_adc.v`` and ``gdf_pwr.v``, all 72 combinations
+passed, each sweep line took 42 to 57 s and the whole list 3 min 49 s of CPU.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - test
+     - result
+     - figures
+   * - ``dir-primary-swap``
+     - fail
+     - swap 1 cycle after the last ``tlast`` entered its FIFO, 2001 ``p20`` and
+       8001 ``p80`` beats equal to the reference run, no event on the quiet
+       channel, primary CCA idle 20 to 306 cycles after the swap and finally
+       idle from 3.86 us (limit 4.4 us)
+   * - ``dir-sig-not-ok``
+     - pass
+     - abort ``tlast`` at the decision, next ``START`` 6.1 us later
+   * - ``dir-sig-timeout``
+     - pass
+     - abort ``tlast`` 10242 cycles after entering OFDM_SIG (``SIG_TO`` 10240)
+   * - ``dir-loss-before-sig``
+     - pass
+     - abort 27.8 us after the lock (loss hold-off), next ``START`` 4.5 us later
+   * - ``dir-late-ack``
+     - pass
+     - L-SIG report 1.76 us after the ACK ended
+   * - ``dir-lock-extremes``
+     - fail
+     - -10 dBm: 3.04 to 4.32 us, target met. +5 dBm: 4.41 to 4.80 us, one
+       packet at 4.803 us against 4.8 us
+   * - ``dir-enable-backpressure``
+     - pass
+     - ``ofdm_en`` exactly from ``START`` ``TS`` + L to PPDU end + L in both holds
+   * - ``dir-relock-40``
+     - pass
+     - RMS error after relock at most 0.02 dB (target 1.5 dB), STF at the old
+       theta 4.2 to 4.5 dB over TD
+   * - ``dir-relock-80``
+     - pass
+     - RMS error at most 0.04 dB, report at field end + L + 952
+   * - ``dir-relock-160``
+     - pass
+     - RMS error at most 0.03 dB
+   * - ``dir-rifs``
+     - pass
+     - second lock 3.66 us after its start (target 4.8 us)
+   * - ``dir-plus5``
+     - pass
+     - steps 1, 2 and 3 at 0.02, 0.34 and 0.66 us, lock at 3.36 us
+   * - ``dir-greenfield40``
+     - pass
+     - ``rx_start`` 5.8 us after the HT-SIG end, ``rx_end`` at the PPDU end
+   * - ``dir-obss``
+     - pass
+     - ``rx_end`` OBSS one cycle after the HE-SIG-A report
+   * - ``dir-wander``
+     - pass
+     - one change to busy (2.38 us after the start), one to idle after the
+       drop, no chatter (target 0)
+   * - ``dir-secondary-only``
+     - fail
+     - DETECT +1, RISE +1, lock, PD set, ``ED_POWER1`` -50.25 dBm and the
+       secondary 20 busy over the whole packet
+   * - ``dir-ed-reaction``
+     - pass
+     - busy after 3.68 us at -61 dBm, idle after 3.18 us at -66 dBm, busy
+       after 1.28 us at -40 dBm, idle after 3.88 us on the fall to noise
+       (target 4.0 us each)
+   * - ``dir-late-relock``
+     - pass
+     - report 308 cycles past the limit, ``RELOCK`` 96 cycles after report - L
+   * - ``dir-stale-report``
+     - pass
+     - STALE +1 for each stale report
+   * - ``dir-commit-before-enable``
+     - fail
+     - assertion at the swap
+   * - ``dir-sweep`` (4 lines)
+     - fail
+     - 15 combinations pass (2, 8, 2 and 3 per line) with no error, then an
+       assertion at the next swap
+   * - ``dir-sweep-invalid``
+     - fail
+     - 47 of 47 refused, then an assertion at the valid swap
+
+The failing tests are listed in ``dv/known_failures.txt``.
+
+Open failures
+-------------
+
+Each case gives the stimulus, what the specification expects and what was
+seen on commit 600f384.
+
+#. **Long-window assertion at a swap** (``dir-commit-before-enable``,
+   ``dir-sweep``, ``dir-sweep-invalid``). A commit made while ``ENABLE`` is 0
+   and then ``ENABLE`` = 1, a second commit in the sweep, or a valid commit
+   after 47 refused ones. Expected: a swap and normal operation. Seen:
+   ``a_long_order`` of ``gdf_pwr_sva`` fails and stops the simulation
+   shortly after the swap. In the sweep it fired at the second to ninth
+   swap of a line.
+#. **CCA idle right after a swap** (``dir-primary-swap``). A swap at 80 MHz,
+   primary 0 to 3, then a quiet channel. Expected: busy until the long window
+   has refilled, then idle. Seen: busy at the swap, idle 20 cycles later,
+   busy again at 306 cycles and idle from 1236 cycles (3.86 us).
+#. **Secondary-only packet taken on the primary** (``dir-secondary-only``).
+   40 MHz channel, primary 0, -50 dBm on subchannel 1 only. Expected: no
+   primary detect or rise (the neighbour is 36 dB stronger than the primary,
+   over the 25 dB margin), no lock, no PD. Seen: DETECT +1, RISE +1, a lock
+   and PD busy. The demodulator model then decodes the packet, because it
+   does not check on which subchannel a PPDU lies, so ``rx_start`` follows.
+#. **+5 dBm lock time** (``dir-lock-extremes``). A +5 dBm legacy packet with
+   multipath and CFO. Expected: lock within 4.8 us. Seen: 4.803 us on one of
+   four packets, the others at 4.41 to 4.76 us.
+
+Limits of these tests
+---------------------
+
+- The swap cycle is known only between two ``STATUS`` reads, 3 cycles apart.
+  The reference comparison covers ``p20`` and ``p80``, not the other legs.
+- The bound on the CCA refill after a swap (long window plus 0.4 us) is our
+  reading of "until the long window has refilled". The specification gives
+  no cycle.
+- ``dir-lock-extremes`` takes four packets per level, so its figures are
+  worst cases of a small sample, not a 99% figure.
+- Relock RMS is measured without multipath, on the beats from the first LTF
+  to the PPDU end.
+- ED reaction is timed from the first sample of the new waveform. The
+  stimulus interpolator ramps the new level in over about 0.3 us, and that
+  time counts against the design.
+- The first version of ``dir-wander`` let the random walk reach -64 dBm,
+  1 dB from the idle threshold, and saw one change to idle at 146 us. The
+  spread of a 4 us estimate of this signal (about 0.5 dB) makes that
+  expectation unsound, so the walk now stays 2 dB away. The test therefore
+  does not show whether the design chatters within 1 dB of the threshold.
+- Greenfield, OBSS, RIFS, stale, relock and sweep packets are kept below
+  about -66 dBm so that they do not saturate at coarse step 0. Saturating
+  packets are the subject of ``dir-lock-extremes``, ``dir-plus5``,
+  ``dir-wander`` and ``dir-ed-reaction``.
+- The sweep sends OFDM only. DSSS in every 2.4 GHz combination is not swept.
+- ``dir-late-relock`` allows 83 cycles plus one beat from report - L to the
+  ``RELOCK`` tag. That allowance is ours and is not in the specification.
+- While failure 1 is open, the sweep stops early, so 57 of the 72
+  combinations and the valid commit after the refusals are not checked on
+  this commit.
