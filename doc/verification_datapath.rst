@@ -147,7 +147,7 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 0.6 us or less
      - ``chz-filters-meas``, ``chz-meas-latency``
    * - ``gdf_adc`` outputs against the model
-     - 1 mismatch (cycle 1 after reset)
+     - 0 mismatches (400,000 cycles)
      - 0
      - ``adc-bitexact``
    * - DC residual, ``DC_SHIFT`` 8, after eight time constants
@@ -180,7 +180,7 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 0
      - ``pwr-gainstep``
    * - ``gdf_pwr`` outputs against the model, no exclusion at swaps
-     - short 44 of 18,748, long 11 of 9,277, history 10 of 1,636 differ
+     - short 44 of 18,748, long 8 of 9,277, history 10 of 1,636 differ
      - 0
      - ``pwr-change-timing``
    * - ``gdf_pwr`` outputs against the model, window sweep
@@ -199,10 +199,7 @@ Each is listed in ``dv/known_failures.txt``.
 
 - The measurement tree delay is 0.79 us against 0.6 us. The tree note states
   that linear phase at 35 dB cannot meet it, and ``GDF_MEAS_LAT`` is 253.
-- ``gdf_adc`` gives an ``invalid_inc`` pulse in the second cycle after reset for
-  the reset content of stage 1, which counts a cycle spent in reset in
-  ``ADC_INVALID``.
-- ``gdf_pwr`` differs from the power note in four cases. Each was reproduced
+- ``gdf_pwr`` differs from the power note in three cases. Each was reproduced
   by the named test and is given with the section of the note it departs from.
 
   1. **rho and CAL of ``sub_dbm``.** In ``pwr-random`` (seed 31) ``meas_valid``
@@ -219,8 +216,10 @@ Each is listed in ``dv/known_failures.txt``.
      after a ``clear`` in 60,008 (``pwr-random``). The same happens for a block
      of cycle *t* - 35 at an ``enable`` rise in *t* (106,973 and 107,008). The
      note gives ``long_valid`` in *m* + 37 for every block (Schedule and port
-     timing) and lets an update in the pipeline reach the outputs (Special
-     cases, Clear). A block of cycle *t* - 3 does get its ``long_valid``.
+     timing), lets an update in the pipeline reach the outputs (Special
+     cases, Clear) and describes the ``long_full`` of a block that leaves the
+     pipeline after the restart. A block of cycle *t* - 3 does get its
+     ``long_valid``.
   3. **History after a long restart.** The block of cycle 107,005 is written to
      the history after the ``enable`` rise in 107,008 emptied it, and stays
      there as its oldest block (``pwr-random``, and after the ``clear`` in 5,008
@@ -231,12 +230,6 @@ Each is listed in ``dv/known_failures.txt``.
      reads the old block (-238, -200, -236, -230) in *q* + 20. The old block is
      indexed as if it directly preceded the first new one, so it is counted as
      0.1 us older than that block while its samples are about 0.9 us older.
-  4. **``long_full`` after an ``enable`` rise.** In ``pwr-change-timing``
-     (seed 33) ``enable`` rises in 37,008 and the block of 36,989 has its
-     ``long_valid`` in 37,026 with ``long_full`` high. The note sets the flag in
-     the ``long_valid`` cycle only when the block count equals *R*, and the
-     restart set the count to 0 (Schedule and port timing, ``long_full``). After
-     a ``clear`` the RTL keeps the flag low in the same position.
 
 Weaknesses and questions
 ------------------------
@@ -254,7 +247,8 @@ Weaknesses and questions
   ``CAL`` an update in flight across a swap uses. The RTL takes the new primary
   for ``s40_dbm`` and ``s80_dbm`` of the block in flight at the ``clear`` in
   260,008 (``pwr-change-timing``), and the model the primary of the block's
-  second sample. The power testbench does not compare results of updates in
+  second sample. For the block of cycle 107,005, three cycles before an
+  ``enable`` rise, ``ed_dbm`` of leg 0 differs by 1 q-dB. The power testbench does not compare results of updates in
   the 48 cycles before a swap or an ``enable`` edge, and
   ``pwr-change-timing`` runs without that exclusion.
 - The note does not say whether ``p20_old_dbm`` 80 updates after a ``clear``
