@@ -121,7 +121,8 @@ int main(int argc, char **argv) {
 
   const bool step_mode = mode == "gainstep";
   const bool sweep_mode = mode == "winsweep";  // every short and long window setting in turn
-  const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : 300000;
+  const bool phase_mode = mode == "rhophase";  // rho steps without a settle at every offset from an update
+  const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : 300000;
   double leg_amp[kN][gdf::kLegs];
   double adc_amp[kN];
   auto new_levels = [&]() {
@@ -144,6 +145,7 @@ int main(int argc, char **argv) {
 
   const uint64_t kLongLat = 37;
   uint64_t missing_long = 0, extra_long = 0;
+  uint64_t offsets_shown = 0;  // write offsets already reported in the rho phase mode
   uint64_t mism_short = 0, mism_long = 0, mism_hist = 0, n_short = 0, n_long = 0, n_hist = 0;
   int64_t settle_left[kN] = {0, 0, 0, 0};
   bool end_pulse[kN] = {};
@@ -192,7 +194,8 @@ int main(int argc, char **argv) {
     int phase16 = static_cast<int>(cyc % 16);
 
     // CONFIGURATION, WITH A CLEAR AS AT A SWAP
-    if ((!step_mode && !sweep_mode && cyc % 40000 == 20008) || (sweep_mode && cyc % 3000 == 2008)) {
+    const bool toggles = !step_mode && !sweep_mode && !phase_mode;
+    if ((toggles && cyc % 40000 == 20008) || (sweep_mode && cyc % 3000 == 2008)) {
       in.clear = true;
       in.cfg.chain_mask = 1 + rng() % 15;
       in.cfg.bw = rng() % 4;
@@ -211,7 +214,6 @@ int main(int argc, char **argv) {
     }
     if (in.clear) change_cycles.push_back(cyc);
     while (!change_cycles.empty() && change_cycles.front() + 4096 < cyc) change_cycles.pop_front();
-    const bool toggles = !step_mode && !sweep_mode;
     if (toggles && cyc % 70000 == 35008) in.enable = false;
     if (toggles && cyc % 70000 == 37008) in.enable = true;
     if (toggles && (cyc % 70000 == 35008 || cyc % 70000 == 37008)) change_cycles.push_back(cyc);
@@ -227,8 +229,12 @@ int main(int argc, char **argv) {
       if (settle_left[n] > 0 && --settle_left[n] == 0) end_pulse[n] = true;
     }
     bool write = false;
-      if (step_mode) {
+    if (step_mode) {
       write = cyc == 30000;
+    } else if (phase_mode) {
+      // write k lands k mod 32 cycles after an update, one write every 1,024 cycles
+      uint64_t k = cyc / 1024;
+      write = cyc > 2048 && cyc % 1024 == (gdf::kMeasLat % 16) + k % 32;
     } else {
       write = (write_phase < 0 || phase16 == write_phase) && uni(rng) < 1.0 / 9600;
     }
@@ -239,7 +245,12 @@ int main(int argc, char **argv) {
       for (int n = 0; n < kN; ++n) {
         int nr = step_mode ? static_cast<int>(in.rho[n]) - 30 : 20 + static_cast<int>(rng() % 61);
         double g = std::pow(10.0, (nr - 50.0) / 20.0);
+        if (phase_mode) nr = (cyc / 1024) % 2 ? 40 + 5 * n : 60 - 5 * n;
         in.rho[n] = static_cast<unsigned>(nr);
+        if (phase_mode) {
+          gain_lin[n] = std::pow(10.0, (nr - 50.0) / 20.0);
+          continue;
+        }
         settle_left[n] = 64;
         gain_sched[n].push_back({cyc + 64, g});
       }
@@ -327,6 +338,15 @@ int main(int argc, char **argv) {
         for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)) == e.sub_dbm[k];
         ok = ok && s12(dut.p20_dbm) == e.p20_dbm && s12(dut.p20_old_dbm) == e.p20_old_dbm;
         ok = ok && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
+        if (!ok && !skip && phase_mode && !write_cycles.empty() && write_cycles.back() > ucyc &&
+            write_cycles.back() - ucyc < 64 && !((offsets_shown >> (write_cycles.back() - ucyc)) & 1)) {
+          offsets_shown |= 1ull << (write_cycles.back() - ucyc);
+          unsigned legs = 0;
+          for (int k = 0; k < gdf::kLegs; ++k)
+            if (s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)) != e.sub_dbm[k]) legs |= 1u << k;
+          std::printf("rho written %" PRIu64 " cycles after the update of cycle %" PRIu64 ": sub_dbm legs differing %02x\n",
+                      write_cycles.back() - ucyc, ucyc, legs);
+        }
         if (!ok && !skip) {
           if (mism_short < 8) {
             std::printf("short mismatch at cycle %" PRIu64 " update %" PRIu64 ":\n  dut  adc", cyc, n_short);
@@ -443,6 +463,9 @@ int main(int argc, char **argv) {
       float_short.pop_front();
       bool rho_moved = false;
       for (uint64_t wc : write_cycles) rho_moved = rho_moved || (wc + 64 >= fs.m && wc <= fs.m + 24);
+      // without a settle the window of an update still holds samples taken at the old gain
+      if (phase_mode)
+        for (uint64_t wc : write_cycles) rho_moved = rho_moved || (wc + 16 * w + gdf::kMeasLat + 64 >= fs.m && wc <= fs.m + 24);
       for (uint64_t cc : change_cycles) rho_moved = rho_moved || (cc >= fs.m && cc <= fs.m + 24);
       for (int n = 0; n < kN; ++n)
         if (fs.chain_ok[n]) max_fp_err_chain = std::max(max_fp_err_chain, std::fabs(fs.chain[n] - e.p20_dbfs[n] / 4.0));
@@ -454,6 +477,8 @@ int main(int argc, char **argv) {
     if (model.long_out.size() > long_before && fp_long_clean >= static_cast<int64_t>(r2)) {
       bool steady = true;
       for (int n = 0; n < kN; ++n) steady = steady && fp_clean[n] >= static_cast<int64_t>(r2) + 20;
+      if (phase_mode)
+        for (uint64_t wc : write_cycles) steady = steady && wc + 16 * r2 + gdf::kMeasLat + 64 < cyc;
       if (steady) {
         const gdf::PwrLong &e = model.long_out.back();
         double comb = 0;
