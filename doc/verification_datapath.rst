@@ -79,6 +79,10 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
    * - ``pwr-winsweep`` (``unit-pwr_model``)
      - the same checks with a swap every 3,000 cycles that steps
        ``cfg_short_win`` and ``cfg_long_win`` together through 0 to 63
+   * - ``pwr-rhophase`` (``unit-pwr_model``)
+     - the same checks with a rho step of every chain, without a settle, *d*
+       cycles after an update for *d* = 0 to 31 in turn, and the ``sub_dbm``
+       legs that differ for each *d*
 
 Filter figures are measured as follows:
 
@@ -183,6 +187,10 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - short 44 of 18,748, long 8 of 9,277, history 10 of 1,636 differ
      - 0
      - ``pwr-change-timing``
+   * - ``gdf_pwr`` outputs against the model, rho steps at every offset
+     - short 95 of 4,373, long 0 of 2,178, history 0 of 381 differ
+     - 0
+     - ``pwr-rhophase``
    * - ``gdf_pwr`` outputs against the model, window sweep
      - short 81 of 12,123, long 64 of 5,557 (all ``long_valid`` missing),
        history 141 of 1,063 differ
@@ -208,9 +216,11 @@ Each is listed in ``dv/known_failures.txt``.
      and port timing) takes rho and ``CAL`` of leg *j* in cycle *m* + 17 + *j*,
      so all eight ``sub_dbm`` of the update (``short_valid`` in 5,112) use the
      new rho. The RTL uses the old rho for legs 0 to 3 and the new rho for legs
-     4 to 7. Every short mismatch of ``pwr-random`` and ``pwr-gainstep`` fits
-     rho taken in cycle *m* + 9 + *j*: a copy of the model with that cycle
-     leaves none in either test.
+     4 to 7. ``pwr-rhophase`` steps rho *d* cycles after an update without a
+     settle. For *d* = 0 to 9 and 25 to 31 nothing differs, for *d* = 10 to
+     17 legs 0 to *d* - 10 differ and for *d* = 18 to 24 legs *d* - 17 to 7.
+     This is rho taken in cycle *m* + 9 + *j*. A copy of the model with that
+     cycle leaves no short mismatch in ``pwr-random`` and ``pwr-gainstep``.
   2. **``long_valid`` of a block in flight across a long restart.** The block
      whose second sample comes in cycle 59,997 gets no ``long_valid`` in 60,034
      after a ``clear`` in 60,008 (``pwr-random``). The same happens for a block
