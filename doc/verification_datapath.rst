@@ -258,9 +258,9 @@ Weaknesses and questions
   for ``s40_dbm`` and ``s80_dbm`` of the block in flight at the ``clear`` in
   260,008 (``pwr-change-timing``), and the model the primary of the block's
   second sample. For the block of cycle 107,005, three cycles before an
-  ``enable`` rise, ``ed_dbm`` of leg 0 differs by 1 q-dB. The power testbench does not compare results of updates in
-  the 48 cycles before a swap or an ``enable`` edge, and
-  ``pwr-change-timing`` runs without that exclusion.
+  ``enable`` rise, ``ed_dbm`` of leg 0 differs by 1 q-dB. The power testbench
+  does not compare results of updates in the 48 cycles before a swap or an
+  ``enable`` edge, and ``pwr-change-timing`` runs without that exclusion.
 - The note does not say whether ``p20_old_dbm`` 80 updates after a ``clear``
   uses the ``short_full`` of the update in flight before or after the
   ``clear`` dropped it. The model reads +2047. The RTL reads +2047 in
@@ -270,9 +270,11 @@ Weaknesses and questions
   excluded.
 - The note does not give the cycle in which a block becomes visible to a
   history request. The RTL counts a block in a request 14 cycles after its
-  second sample, and the model from its ``long_valid`` (*m* + 37). The
-  testbench places each request 40 cycles after a block, where both readings
-  count the same blocks, so this difference is not tested.
+  second sample but not in one 13 cycles after it, and the model counts it
+  from its ``long_valid`` (*m* + 37). The testbench places each request 40
+  cycles after a block, where both readings count the same blocks, so this
+  difference is not tested. ``+req_offset=46`` moves the requests into the
+  window where the two differ (651 of 1,517 requests in ``pwr-random``).
 - ``long_full`` set and cleared in the same cycle (``enable`` low in the cycle
   before a ``long_valid`` and high in it) is not reached, because
   ``long_valid`` and the ``enable`` edges of the testbench fall on different
