@@ -276,7 +276,9 @@ module gdf_fsm (
   // lock on a classified packet
   task try_lock;
     begin
-      if (ofd_detect) begin
+      if (evt_nbr_block) begin
+        go_ignore;
+      end else if (ofd_detect) begin
         nxt_state      = GDF_ST_OFDM_SIG;
         nxt_lock       = 1'b1;
         nxt_lock_kind  = GDF_KIND_OFDM;
@@ -714,9 +716,9 @@ module gdf_fsm (
   assign rx_open        = fsm_rx_open_q;
   assign cnt_inc        = fsm_cnt_q;
 
-  // Bandwidth, the neighbour block, the relock done pulse and the settle level are not needed here.
+  // Bandwidth, the relock done pulse and the settle level are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, cfg_bw, evt_nbr_block, gcl_settle_busy, gcl_relock_done};
+  wire unused_ok = &{1'b0, cfg_bw, gcl_settle_busy, gcl_relock_done};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

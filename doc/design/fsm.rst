@@ -83,8 +83,11 @@ from LISTEN, IGNORE or RIFS through COARSE, FINE and CLASSIFY, and is not
 reloaded inside that phase. The count-mode wait of 16 samples (the default
 short window) lets the window after a detect hold only packet samples.
 
-Lock rules, with ``gcl_settled`` high: ``ofd_detect`` locks OFDM (OFDM_SIG,
-kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
+Lock rules, with ``gcl_settled`` high: ``evt_nbr_block`` goes to IGNORE
+without a count, because a neighbouring subchannel is stronger than the
+primary by more than the margin and the packet is not ours. A packet that
+saturates the ADC reaches FINE through COARSE, where the neighbour block has
+not gated it yet. Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
 DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,
 and in 2.4 GHz with ``cfg_dsss_en`` clear it goes to IGNORE without a count.
 FINE without a detector goes to CLASSIFY. The ``p20_dbm`` of the lock cycle

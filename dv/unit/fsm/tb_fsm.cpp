@@ -709,6 +709,36 @@ static int t_hold() {
   return f.finish();
 }
 
+// a saturating packet on a stronger neighbour is not locked on the primary
+static int t_nbr_lock() {
+  Fsm f("fsm_nbr_lock");
+  f.listen();
+  f.m->short_full = 1;
+  f.m->evt_nbr_block = 1;
+  f.m->evt_sat = 1;
+  f.tick();
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE, "saturation to COARSE");
+  f.until_state(FINE, 500);
+  f.m->ofd_detect = 1;
+  f.until_state(IGNORE, 2000);
+  f.m->ofd_detect = 0;
+  f.check(f.n_lock == 0 && f.m->pd_busy == 0, "no lock and no PD with the neighbour block");
+  f.check(f.n_fine == 1, "fine write done before the lock rules");
+  int counted = 0;
+  for (int j = 0; j < 16; j++) counted += f.cnt[j];
+  f.check(counted == 0, "nothing counted", counted, 0);
+  // without the block the same packet locks
+  f.m->evt_nbr_block = 0;
+  f.m->evt_loss = 1;
+  f.tick();
+  f.m->evt_loss = 0;
+  f.until_state(LISTEN, 2000);
+  f.lock();
+  f.check(f.n_lock == 1 && f.m->state == OFDM_SIG, "lock without the block");
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -734,6 +764,7 @@ int main(int argc, char **argv) {
   if (w == "rifs_wdog") return t_rifs_wdog();
   if (w == "sig_reload") return t_sig_reload();
   if (w == "hold") return t_hold();
+  if (w == "nbr_lock") return t_nbr_lock();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
