@@ -6,11 +6,8 @@
 namespace directed {
 uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
 int64_t beat_at_or_after(const Env &env, int64_t t, int spacing);
-double lane_dbfs(Env &env, const std::vector<Beat> &beats, int chain, int64_t from, int64_t to);
-const EnableReception *first_lock(Env &env, int64_t from, int64_t to);
 void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
 std::vector<size_t> reception_marks(Env &env);
-bool idle_again(Env &env);
 double db_field(const std::string &name, const std::string &field, uint32_t word);
 void bring_up_running(Env &env, const std::function<void()> &writes);
 }  // namespace directed
@@ -61,9 +58,29 @@ std::string test_rifs(Env &env, Args &) {
   auto second = legacy(env, -68, first->end + us(2), 3, false);
   std::vector<size_t> marks = reception_marks(env);
   size_t packets = env.mac.packets.size();
-  uint32_t rifs = env.counter(CNT_RIFS);
+  uint32_t rifs = env.counter(CNT_RIFS), stale_before = env.counter(CNT_STALE);
   env.transmit(first);
+
+  // a late L-SIG report of the first packet during the second
+  size_t locks = env.enables.size();
+  uint32_t stale = 0;
+  Report late;
+  late.kind = FB_LSIG;
+  late.ok = false;
+  late.ppdu_end = first->end;
+  late.field_end = first->start + us(20);
+  int64_t injected = -1;
+  env.on_cycle = [&](Env &e) {
+    if (injected < 0 && e.enables.size() >= locks + 2 && e.state() == ST_OFDM_SIG) {
+      late.rx_num = (int)((e.status() >> 4) + 15) & 15;
+      e.demod.queue(late);
+      injected = e.now();
+    }
+  };
   PacketResult result = receive(env, second, us(12));
+  env.on_cycle = nullptr;
+  if (injected < 0) env.check.error("second packet never in OFDM_SIG, late report not sent");
+  else stale = env.counter(CNT_STALE) - stale_before;
   if (env.mac.packets.size() != packets + 2)
     return fail_if_errors(env, "expected two rx_start, saw " + std::to_string(env.mac.packets.size() - packets));
   const MacPacket &a = env.mac.packets[packets], &b = env.mac.packets[packets + 1];
@@ -83,6 +100,8 @@ std::string test_rifs(Env &env, Args &) {
   if (held) env.check.error("%d gain strobes inside the RIFS hold", held);
   if (init) env.check.error("coarse step 0 written between the packets of a RIFS burst");
   expect_in_order(env, marks, "RIFS");
+  note("late report of reception %d sent at %lld, STALE %u", late.rx_num, (long long)injected, stale);
+  if (injected >= 0 && stale != 1) env.check.error("late report of the first packet: STALE %u, expected 1", stale);
   return fail_if_errors(env);
 }
 
