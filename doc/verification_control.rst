@@ -67,7 +67,11 @@ watchdog and fails on a coverage floor (for example at least 20 rises of
 every ``gdf_evt`` level) so that a quiet run cannot pass.
 
 ``make -f dv/unit/ctl_model/unit.mk ROOT=$PWD unit-ctl_model`` builds all
-six testbenches into ``build/unit-ctl_model``. Setting ``CTLM_TRACE=a:b``
+six testbenches into ``build/unit-ctl_model``, and the units that take
+``NUM_CHAINS`` (``gdf_evt``, ``gdf_gcl``, ``gdf_ofd``, ``gdf_dss``) a second
+time with ``NUM_CHAINS`` = 1. Tests of the one-chain build are named
+``ctlm1_*`` and rerun a subset of the same stimulus, where the chain mask
+still draws all four bits. Setting ``CTLM_TRACE=a:b``
 prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
 
 .. list-table::
@@ -169,6 +173,8 @@ run on the committed RTL:
      - fail, listed (mismatch 2)
    * - ``ctlm_ofd_*`` (9 tests), ``ctlm_dss_*`` (6 tests)
      - pass
+   * - ``ctlm1_*`` (11 tests)
+     - pass, except ``ctlm1_gcl_fine_cancel`` (mismatch 1), listed
 
 Mismatches with the notes
 -------------------------
@@ -212,6 +218,13 @@ between two, the random stimulus avoids the distinguishing case unless noted.
 - ``gdf_gcl``: ``settled[n]`` is taken to drop in the cycle after an init,
   coarse or fine command, and ``settled`` to follow ``cfg_chain_mask`` in the
   same cycle.
+- ``gdf_gcl``: a ``hist_done`` that answers a pending relock in the same
+  cycle as a new ``cmd_relock`` or as a ``cmd_fine`` is not ordered by the
+  notes. The model applies the answer and registers the new request. The RTL
+  differs in both cases (one-chain ``random 2`` at cycle 66814, four-chain
+  stimulus with the relock request kept unanswered). The state machine never
+  makes these meet, and the random-command tests that hit them are only run
+  where they also hit mismatch 1, so they are not listed separately.
 - ``gdf_gcl``: "a relock in *t* + 1 or *t* + 2" is taken as ``cmd_relock`` in
   those cycles or the relock theta landing in them. A relock theta and a loop
   sample landing in the same cycle are not ordered by the notes, and the model
@@ -254,7 +267,9 @@ Not covered
 - The detector tests use synthetic fields (a random 16-sample period, an
   ideal Barker symbol), not the standard L-STF or 802.11b waveforms. They
   check the model against the RTL, not the detection figures.
-- Only the four-chain build is run.
+- The one-chain build runs a subset. Its random-command tests of ``gdf_gcl``
+  are not in the list, because they fail on mismatch 1 and on the relock
+  question above.
 - In the state machine test the other units are behavioural stand-ins that
   react to the model's commands, not the RTL units. Timers are drawn from
   short ranges (watchdog up to 6,000 cycles, IGNORE up to 30,000) to keep

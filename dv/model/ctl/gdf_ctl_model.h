@@ -201,6 +201,7 @@ class GclModel {
   // settled is formed from the chain mask of the cycle it is read in.
   GclOut out(const GclIn &in) const;
   uint32_t settle_count() const { return settle_count_; }
+  bool relock_pending() const { return relock_pending_; }
 
  private:
   struct LoopSample {

@@ -8,6 +8,13 @@
 
 #include "verilated.h"
 
+#ifndef CTLM_CHAINS
+#define CTLM_CHAINS 4
+#endif
+
+// NUM_CHAINS of the build under test
+constexpr int kChainsBuilt = CTLM_CHAINS;
+
 namespace tb {
 
 // WIDE PORT ACCESS
@@ -30,6 +37,12 @@ inline uint32_t get_field(const W &word, int lsb, int bits) {
   return value;
 }
 
+// Keeps the bits of a packed per-chain port that the build has.
+inline uint64_t chains_only(uint64_t value, int bits_per_chain) {
+  const int bits = kChainsBuilt * bits_per_chain;
+  return bits >= 64 ? value : (value & ((1ull << bits) - 1));
+}
+
 inline uint64_t put64(uint64_t word, int lsb, int bits, uint64_t value) {
   uint64_t mask = ((bits >= 64) ? ~0ull : ((1ull << bits) - 1)) << lsb;
   return (word & ~mask) | ((value << lsb) & mask);
@@ -42,7 +55,9 @@ inline uint32_t get64(uint64_t word, int lsb, int bits) {
 // RESULT
 class Result {
  public:
-  explicit Result(std::string name) : name_(std::move(name)) {}
+  // Tests of the one-chain build are named ctlm1_*.
+  explicit Result(const std::string &name)
+      : name_(kChainsBuilt == 1 && name.rfind("ctlm_", 0) == 0 ? "ctlm1_" + name.substr(5) : name) {}
 
   void error(uint64_t cycle, const std::string &what) {
     if (errors_ < 20) std::printf("cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());

@@ -18,7 +18,7 @@ const uint64_t kWatchdog = 3000000;
 struct Bench {
   std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   std::unique_ptr<Vgdf_dss> dut{new Vgdf_dss(context.get())};
-  DssModel model;
+  DssModel model{kChainsBuilt};
   uint64_t cycle = 0;
   uint64_t trace_from = ~0ull, trace_to = 0;
 
@@ -43,9 +43,9 @@ struct Bench {
       mq = tb::put64(mq, 16 * c, 16, static_cast<uint32_t>(in.meas_q[c]) & 0xFFFF);
       settling |= (in.settling[c] ? 1u : 0u) << c;
     }
-    d.meas_p20_i = mi;
-    d.meas_p20_q = mq;
-    d.settling = settling;
+    d.meas_p20_i = tb::chains_only(mi, 16);
+    d.meas_p20_q = tb::chains_only(mq, 16);
+    d.settling = tb::chains_only(settling, 1);
   }
 
   void reset() {

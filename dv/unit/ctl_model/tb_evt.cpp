@@ -20,7 +20,7 @@ const uint64_t kWatchdog = 2000000;
 struct Bench {
   std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   std::unique_ptr<Vgdf_evt> dut{new Vgdf_evt(context.get())};
-  EvtModel model;
+  EvtModel model{kChainsBuilt};
   uint64_t cycle = 0;
 
   void drive(const EvtIn &in) {
@@ -39,7 +39,7 @@ struct Bench {
     d.cfg_nbr_margin = in.cfg.nbr_margin & 0xFFF;
     uint32_t clips = 0;
     for (int n = 0; n < 4; ++n) clips |= (in.clip_count[n] & 0xFF) << (8 * n);
-    d.clip_count = clips;
+    d.clip_count = tb::chains_only(clips, 8);
     d.gain_write = in.gain_write;
     d.settling = in.settling;
     d.short_valid = in.short_valid;

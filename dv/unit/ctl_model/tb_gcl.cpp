@@ -20,7 +20,7 @@ const uint64_t kWatchdog = 3000000;
 struct Bench {
   std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   std::unique_ptr<Vgdf_gcl> dut{new Vgdf_gcl(context.get())};
-  GclModel model;
+  GclModel model{kChainsBuilt};
   uint64_t cycle = 0;
 
   void drive(const GclIn &in) {
@@ -65,10 +65,10 @@ struct Bench {
       hist = tb::put64(hist, 12 * n, 12, in.hist_dbfs[n] & 0xFFF);
       fill |= (in.short_fill[n] ? 1u : 0u) << n;
     }
-    d.adc_dbfs = adc;
-    d.p20_dbfs = p20;
-    d.hist_dbfs = hist;
-    d.short_fill = fill;
+    d.adc_dbfs = tb::chains_only(adc, 12);
+    d.p20_dbfs = tb::chains_only(p20, 12);
+    d.hist_dbfs = tb::chains_only(hist, 12);
+    d.short_fill = tb::chains_only(fill, 1);
     d.hist_done = in.hist_done;
   }
 

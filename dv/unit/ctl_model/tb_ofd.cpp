@@ -18,7 +18,7 @@ const uint64_t kWatchdog = 3000000;
 struct Bench {
   std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   std::unique_ptr<Vgdf_ofd> dut{new Vgdf_ofd(context.get())};
-  OfdModel model;
+  OfdModel model{kChainsBuilt};
   uint64_t cycle = 0;
   uint64_t trace_from = ~0ull, trace_to = 0;
 
@@ -48,10 +48,10 @@ struct Bench {
       rho |= (in.rho[c] & 0xFF) << (8 * c);
       settling |= (in.settling[c] ? 1u : 0u) << c;
     }
-    d.meas_p20_i = mi;
-    d.meas_p20_q = mq;
-    d.rho = rho;
-    d.settling = settling;
+    d.meas_p20_i = tb::chains_only(mi, 16);
+    d.meas_p20_q = tb::chains_only(mq, 16);
+    d.rho = tb::chains_only(rho, 8);
+    d.settling = tb::chains_only(settling, 1);
   }
 
   void reset() {

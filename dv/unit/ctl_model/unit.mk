@@ -31,5 +31,23 @@ endef
 
 $(foreach u,$(CTLM_UNITS),$(eval $(call CTLM_RULE,$(u))))
 
+# One-chain build of the units that take NUM_CHAINS.
+CTLM_UNITS_1 := evt gcl ofd dss
+
+define CTLM_RULE_1
+$(CTLM_BUILD)/$(1)_1/Vgdf_$(1): $(wildcard $(ROOT)/rtl/gdf_$(1)*.v) $(CTLM_DIR)/tb_$(1).cpp $(CTLM_DEPS) \
+    $(wildcard $(ROOT)/dv/sva/gdf_$(1)_sva.sv)
+	mkdir -p $(CTLM_BUILD)/$(1)_1
+	verilator $(CTLM_VFLAGS) -GNUM_CHAINS=1 -CFLAGS -DCTLM_CHAINS=1 --top-module gdf_$(1) -y $(ROOT)/rtl \
+	  -Mdir $(CTLM_BUILD)/$(1)_1 $(ROOT)/rtl/gdf_$(1).v $(wildcard $(ROOT)/dv/sva/gdf_$(1)_sva.sv) \
+	  $(CTLM_DIR)/tb_$(1).cpp $(CTLM_MODEL) -o Vgdf_$(1) >$(CTLM_BUILD)/$(1)_1/build.log 2>&1 \
+	  || { tail -30 $(CTLM_BUILD)/$(1)_1/build.log; exit 1; }
+
+.PHONY: unit-ctl_model-$(1)_1
+unit-ctl_model-$(1)_1: $(CTLM_BUILD)/$(1)_1/Vgdf_$(1)
+endef
+
+$(foreach u,$(CTLM_UNITS_1),$(eval $(call CTLM_RULE_1,$(u))))
+
 .PHONY: unit-ctl_model
-unit-ctl_model: $(addprefix unit-ctl_model-,$(CTLM_UNITS))
+unit-ctl_model: $(addprefix unit-ctl_model-,$(CTLM_UNITS)) $(addprefix unit-ctl_model-,$(addsuffix _1,$(CTLM_UNITS_1)))
