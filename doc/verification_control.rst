@@ -44,15 +44,16 @@ shape:
 
 The model follows the notes as committed, including the revised loss rules
 (a gain write restarts the loss measurement in ``gdf_evt``, and COARSE, FINE
-and CLASSIFY act only on a fresh loss) and the cluster settle mask of the
-detectors. Every rule of the notes is coded directly: pipeline registers where the notes
-name a stage, timers that hold T in the first cycle of their state, 13- and
-14-bit signed arithmetic as plain integers, and timestamps compared as signed
-24-bit differences. The detector models are bit-exact per sample (referred samples, window sums,
+and CLASSIFY act only on a fresh loss). Every rule is coded directly:
+pipeline registers where the notes name a stage, timers that hold T in the
+first cycle of their state, 13- and 14-bit signed arithmetic as plain
+integers, and timestamps compared as signed 24-bit differences.
+
+The detector models are bit-exact per sample (referred samples, window sums,
 normalized compares, peak chains, leaky bins) and place ``detect`` at the
-cycle the notes give (18 cycles after ``meas_valid`` for ``gdf_ofd``, 14 for
-``gdf_dss``). The settle mask follows the cluster rules of the notes with the
-constants of ``gdf_det_defs.vh``. No number is taken from the RTL.
+cycle the notes give, 18 cycles after ``meas_valid`` for ``gdf_ofd`` and 14
+for ``gdf_dss``. The settle mask follows the cluster rules of the notes with
+the constants of ``gdf_det_defs.vh``. No number is taken from the RTL.
 
 Testbenches
 -----------
@@ -221,10 +222,10 @@ between two, the random stimulus avoids the distinguishing case unless noted.
 - ``gdf_gcl``: a ``hist_done`` that answers a pending relock in the same
   cycle as a new ``cmd_relock`` or as a ``cmd_fine`` is not ordered by the
   notes. The model applies the answer and registers the new request. The RTL
-  differs in both cases (one-chain ``random 2`` at cycle 66814, four-chain
-  stimulus with the relock request kept unanswered). The state machine never
-  makes these meet, and the random-command tests that hit them are only run
-  where they also hit mismatch 1, so they are not listed separately.
+  does something else in both cases. They were found by the one-chain
+  random-command stimulus (``Vgdf_gcl random 2``, cycle 66814) and by a
+  variant of the four-chain one, neither of which is in the test list. The
+  state machine never makes these meet.
 - ``gdf_gcl``: "a relock in *t* + 1 or *t* + 2" is taken as ``cmd_relock`` in
   those cycles or the relock theta landing in them. A relock theta and a loop
   sample landing in the same cycle are not ordered by the notes, and the model
