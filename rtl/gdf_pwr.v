@@ -553,6 +553,21 @@ module gdf_pwr #(
   reg [11:0] pwr_s40_q;
   reg [11:0] pwr_s80_q;
   reg pwr_long_full_q;
+  reg [11:0] pwr_refill_cnt;  // cycles since the last long restart, saturating
+
+  // The ring is shorter than the window by the measurement latency, so the ring refills before a
+  // whole window of samples under the new configuration exists. Full also waits for that window.
+  wire pwr_refill_done = pwr_refill_cnt >= {1'b0, pwr_long_win, 5'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_refill_cnt <= 12'd0;
+    end else if (pwr_long_restart) begin
+      pwr_refill_cnt <= 12'd0;
+    end else if (pwr_refill_cnt != 12'hFFF) begin
+      pwr_refill_cnt <= pwr_refill_cnt + 12'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -581,7 +596,8 @@ module gdf_pwr #(
       end else if (pwr_sec_delay[5]) begin
         // A block closed before a long restart is still in flight for up to 37 cycles after it and
         // carries the old count, so the live count must be full as well.
-        pwr_long_full_q <= (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring);
+        pwr_long_full_q <= (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring) &&
+            pwr_refill_done;
       end
     end
   end
