@@ -206,11 +206,9 @@ Results
 -------
 
 The figures below come from ``make tb-top`` and ``dv/tb/directed.list`` run
-with two jobs on a clean export of commit 600f384. The 25 lines took 1 min
-46 s of wall time and 2 min 10 s of CPU. The sweep lines stop early there
-(failure 1). In an earlier run of the same tests on that commit with
-uncommitted changes to ``gdf_adc.v`` and ``gdf_pwr.v``, all 72 combinations
-passed, each sweep line took 42 to 57 s and the whole list 3 min 49 s of CPU.
+with two jobs on a clean export of commit 0bdac51. The 25 lines took 1 min
+46 s of wall time and 3 min 14 s of CPU. The sweep lines took 24 to 28 s
+each and the other lines 2 to 16 s.
 
 .. list-table::
    :header-rows: 1
@@ -220,11 +218,11 @@ passed, each sweep line took 42 to 57 s and the whole list 3 min 49 s of CPU.
      - result
      - figures
    * - ``dir-primary-swap``
-     - fail
+     - pass
      - swap 1 cycle after the last ``tlast`` entered its FIFO, 2001 ``p20`` and
        8001 ``p80`` beats equal to the reference run, no event on the quiet
-       channel, primary CCA idle 20 to 306 cycles after the swap and finally
-       idle from 3.86 us (limit 4.4 us)
+       channel, primary CCA busy from the swap and idle from 3.86 us (limit
+       4.4 us)
    * - ``dir-sig-not-ok``
      - pass
      - abort ``tlast`` at the decision, next ``START`` 6.1 us later
@@ -256,7 +254,8 @@ passed, each sweep line took 42 to 57 s and the whole list 3 min 49 s of CPU.
      - RMS error at most 0.03 dB
    * - ``dir-rifs``
      - pass
-     - second lock 3.66 us after its start (target 4.8 us)
+     - second lock 3.66 us after its start (target 4.8 us), the late report
+       of the first packet counted in STALE
    * - ``dir-plus5``
      - pass
      - steps 1, 2 and 3 at 0.02, 0.34 and 0.66 us, lock at 3.36 us
@@ -272,8 +271,8 @@ passed, each sweep line took 42 to 57 s and the whole list 3 min 49 s of CPU.
        drop, no chatter (target 0)
    * - ``dir-secondary-only``
      - fail
-     - DETECT +1, RISE +1, lock, PD set, ``ED_POWER1`` -50.25 dBm and the
-       secondary 20 busy over the whole packet
+     - no lock and no PD, secondary 20 busy over the whole packet
+       (``ED_POWER1`` -50.25 dBm), but DETECT +1 and RISE +2
    * - ``dir-ed-reaction``
      - pass
      - busy after 3.68 us at -61 dBm, idle after 3.18 us at -66 dBm, busy
@@ -286,15 +285,14 @@ passed, each sweep line took 42 to 57 s and the whole list 3 min 49 s of CPU.
      - pass
      - STALE +1 for each stale report
    * - ``dir-commit-before-enable``
-     - fail
-     - assertion at the swap
+     - pass
+     - one swap, packet received
    * - ``dir-sweep`` (4 lines)
-     - fail
-     - 15 combinations pass (2, 8, 2 and 3 per line) with no error, then an
-       assertion at the next swap
+     - pass
+     - 72 of 72 combinations locked and received
    * - ``dir-sweep-invalid``
-     - fail
-     - 47 of 47 refused, then an assertion at the valid swap
+     - pass
+     - 47 of 47 refused with the active copy kept, then a valid swap
 
 The failing tests are listed in ``dv/known_failures.txt``.
 
@@ -302,28 +300,31 @@ Open failures
 -------------
 
 Each case gives the stimulus, what the specification expects and what was
-seen on commit 600f384.
+seen on commit 0bdac51.
 
-#. **Long-window assertion at a swap** (``dir-commit-before-enable``,
-   ``dir-sweep``, ``dir-sweep-invalid``). A commit made while ``ENABLE`` is 0
-   and then ``ENABLE`` = 1, a second commit in the sweep, or a valid commit
-   after 47 refused ones. Expected: a swap and normal operation. Seen:
-   ``a_long_order`` of ``gdf_pwr_sva`` fails and stops the simulation
-   shortly after the swap. In the sweep it fired at the second to ninth
-   swap of a line.
-#. **CCA idle right after a swap** (``dir-primary-swap``). A swap at 80 MHz,
-   primary 0 to 3, then a quiet channel. Expected: busy until the long window
-   has refilled, then idle. Seen: busy at the swap, idle 20 cycles later,
-   busy again at 306 cycles and idle from 1236 cycles (3.86 us).
-#. **Secondary-only packet taken on the primary** (``dir-secondary-only``).
-   40 MHz channel, primary 0, -50 dBm on subchannel 1 only. Expected: no
-   primary detect or rise (the neighbour is 36 dB stronger than the primary,
-   over the 25 dB margin), no lock, no PD. Seen: DETECT +1, RISE +1, a lock
-   and PD busy. The demodulator model then decodes the packet, because it
-   does not check on which subchannel a PPDU lies, so ``rx_start`` follows.
+#. **Events on a secondary-only packet** (``dir-secondary-only``). 40 MHz
+   channel, primary 0, a -50 dBm packet of 140 us on subchannel 1 only.
+   Expected: no primary detect or rise while the neighbour is stronger than
+   the primary by more than the 25 dB margin (here 36 dB), and no false
+   trigger on the noise after it. Seen: DETECT +1 and RISE +2 between the
+   packet start and 10 us after its end. The machine goes COARSE, FINE and
+   IGNORE without a lock, returns to LISTEN 5.7 us after the packet ends,
+   and enters FINE from LISTEN 3.9 us later on noise.
 #. **+5 dBm lock time** (``dir-lock-extremes``). A +5 dBm legacy packet with
    multipath and CFO. Expected: lock within 4.8 us. Seen: 4.803 us on one of
-   four packets, the others at 4.41 to 4.76 us.
+   four packets, the others at 4.41 to 4.76 us. The requirement's
+   acceptance range ends at -10 dBm, and the architecture budgets 3.6 us to
+   settled at +5 dBm.
+
+Runs on earlier builds (commit 600f384 and the working tree before it)
+failed more of these tests, with the same stimulus: a saturating packet sent COARSE to INIT on the loss left high by
+the noise before it (``dir-lock-extremes``, ``dir-plus5``), the primary CCA
+read idle 20 to 306 cycles after a swap and RISE fired on the quiet channel
+(``dir-primary-swap``), ``a_long_order`` of ``gdf_pwr_sva`` stopped the
+simulation at a swap (``dir-commit-before-enable``, ``dir-sweep``,
+``dir-sweep-invalid``), ``ED_POWER1`` read 30 dB low after a coarse step
+(``dir-secondary-only``), the ED took 5.18 us to go busy (``dir-ed-reaction``)
+and the RIFS lock took 4.875 us (``dir-rifs``). These pass on 0bdac51.
 
 Limits of these tests
 ---------------------
@@ -352,6 +353,3 @@ Limits of these tests
 - The sweep sends OFDM only. DSSS in every 2.4 GHz combination is not swept.
 - ``dir-late-relock`` allows 83 cycles plus one beat from report - L to the
   ``RELOCK`` tag. That allowance is ours and is not in the specification.
-- While failure 1 is open, the sweep stops early, so 57 of the 72
-  combinations and the valid commit after the refusals are not checked on
-  this commit.

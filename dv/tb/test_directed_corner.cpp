@@ -331,8 +331,16 @@ std::string test_secondary_only(Env &env, Args &) {
     }
     return env.now() > ppdu->end + us(10);
   }, us(400));
-  int pd = 0;
-  for (size_t i = from; i < env.trace.size(); i++) pd |= (env.trace[i].value >> 12) & 1;
+  int pd = 0, last_state = -1;
+  std::string states;
+  for (size_t i = from; i < env.trace.size(); i++) {
+    pd |= (env.trace[i].value >> 12) & 1;
+    int state = env.trace[i].value & 15;
+    if (state != last_state && states.size() < 400)
+      states += std::to_string((env.trace[i].cycle - ppdu->start) / 320.0).substr(0, 5) + "us:" + state_name(state) + " ";
+    last_state = state;
+  }
+  note("states from the packet start: %s", states.c_str());
   note("secondary-only -50 dBm: DETECT +%u RISE +%u locks %zu PD %d; busy fraction over the packet: sec20 %.3f "
        "ED bit 1 %.3f primary %.3f", env.counter(CNT_DETECT) - detects, env.counter(CNT_RISE) - rises,
        env.enables.size() - locks, pd, (double)sec20 / samples, (double)bitmap / samples, (double)primary / samples);
