@@ -313,18 +313,19 @@ seen on commit 0bdac51.
 #. **+5 dBm lock time** (``dir-lock-extremes``). A +5 dBm legacy packet with
    multipath and CFO. Expected: lock within 4.8 us. Seen: 4.803 us on one of
    four packets, the others at 4.41 to 4.76 us. The requirement's
-   acceptance range ends at -10 dBm, and the architecture budgets 3.6 us to
-   settled at +5 dBm.
+   acceptance range ends at -10 dBm, and the lock budget of the receive
+   state machine notes gives 4.0 us at +5 dBm.
 
-Runs on earlier builds (commit 600f384 and the working tree before it)
-failed more of these tests, with the same stimulus: a saturating packet sent COARSE to INIT on the loss left high by
-the noise before it (``dir-lock-extremes``, ``dir-plus5``), the primary CCA
-read idle 20 to 306 cycles after a swap and RISE fired on the quiet channel
-(``dir-primary-swap``), ``a_long_order`` of ``gdf_pwr_sva`` stopped the
-simulation at a swap (``dir-commit-before-enable``, ``dir-sweep``,
-``dir-sweep-invalid``), ``ED_POWER1`` read 30 dB low after a coarse step
-(``dir-secondary-only``), the ED took 5.18 us to go busy (``dir-ed-reaction``)
-and the RIFS lock took 4.875 us (``dir-rifs``). These pass on 0bdac51.
+Runs on earlier builds (commit 600f384 and the working tree before it) failed
+more of these tests, with the same stimulus: a saturating packet sent COARSE
+to INIT on the loss left high by the noise before it (``dir-lock-extremes``,
+``dir-plus5``), the primary CCA read idle 20 to 306 cycles after a swap and
+RISE fired on the quiet channel (``dir-primary-swap``), ``a_long_order`` of
+``gdf_pwr_sva`` stopped the simulation at a swap
+(``dir-commit-before-enable``, ``dir-sweep``, ``dir-sweep-invalid``),
+``ED_POWER1`` read 30 dB low after a coarse step (``dir-secondary-only``), the
+ED took 5.18 us to go busy (``dir-ed-reaction``) and the RIFS lock took 4.875
+us (``dir-rifs``). These pass on 0bdac51.
 
 Limits of these tests
 ---------------------
