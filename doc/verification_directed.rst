@@ -316,6 +316,11 @@ seen on commit 0bdac51.
    acceptance range ends at -10 dBm, and the lock budget of the receive
    state machine notes gives 4.0 us at +5 dBm.
 
+We also ran the 20 tests other than the sweep with every seed raised by
+1000, on the same RTL with one uncommitted change to ``gdf_pwr.v``. The same
+two tests failed in the same way (+5 dBm reached 4.91 us) and the others
+passed.
+
 Runs on earlier builds (commit 600f384 and the working tree before it) failed
 more of these tests, with the same stimulus: a saturating packet sent COARSE
 to INIT on the loss left high by the noise before it (``dir-lock-extremes``,
