@@ -30,3 +30,81 @@ Results
 -------
 
 @MUTANT_RESULTS@
+
+Survivors
+---------
+
+Eleven rows survived the test lists they were drawn against. The rows of
+``gdf_fsm`` (4, 7 and 15) are handled with the state machine tests. The others
+stand as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - outcome
+   * - 22, 27, 28
+     - ``gdf_dss_chain.v`` lag product and Barker adder tree, ``gdf_dss.v`` threshold product
+     - caught by ``dssx_sync`` (``unit-dss_exact``)
+   * - 20
+     - ``gdf_chz_hb.v`` pad term of the Q adder tree
+     - caught by ``chz-bitexact-bw20`` (``unit-chz``)
+   * - 18
+     - ``gdf_ofd.v`` p2 sum of a chain outside the build
+     - equivalence run written, not yet completed
+   * - 31
+     - ``gdf_chz_hb.v`` third-level pad of the I adder tree
+     - equivalence run written, not yet completed
+   * - 24, 29
+     - ``gdf_pwr.v`` dB rounding, ``gdf_pwr_hist.v`` history step
+     - survive, no power model test passes yet
+
+The DSSS detector tests in ``dv/unit/dss_exact/`` compare ``detect`` cycle by
+cycle against a C++ model written from the DSSS detector notes (per-chain
+datapath, bins and symbols, timing). The model predicts the rise in cycle 14
+after the ``meas_valid`` of the last sample of the detecting symbol and the
+fall in the cycle after a restart. Thresholds, symbol counts and chain masks
+are drawn at random, and ``dssx_thresh`` replays one SYNC over a threshold
+sweep. ``settling`` is held low, because the notes do not give the blanked
+visits and frozen symbols of a gain write exactly enough to predict a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - dssx_sync
+     - 400 Barker SYNCs at -6 to 16 dB SNR, one in 20 near full scale
+   * - dssx_thresh
+     - 12 SYNCs, each at thresholds 0 to 252 in steps of 9
+   * - dssx_noise
+     - 300 noise bursts of 240 samples at thresholds 0 to 40
+   * - dssx_restart
+     - 200 restarts 0 to 16 cycles after a sample, including the sample's own cycle
+
+The pad of row 20 is elaborated in the product, so it is no equivalence
+case. Stages with 14 or 2 multipliers sum two pad terms into the Q
+accumulator, which moves an output by one LSB only near a rounding boundary.
+The bit-exact channelizer test sees 12 such words, while the tolerance checks
+of ``unit-chz_tree`` do not.
+
+The line of row 18 is elaborated only for chains at or above ``NUM_CHAINS``,
+so not in the product build. In the one-chain build it is elaborated, but the
+chain's enable is 0 there and the combine stage zeroes its p2 sum. The line of
+row 31 is never elaborated, because the only tree with three adder levels
+(stage A, 56 multipliers) has exactly four second-level sums. Both are to be
+proved with ``dv/mutants/eqy/run_eqy.sh <row>``, which applies the row to a
+copy under ``build/mutant-verif/eqy/`` and runs every ``<row>*.eqy`` against
+the product RTL (``18.eqy`` at four chains, ``18_one_chain.eqy`` at one). A
+run passes only when eqy proves every partition. Neither run has completed
+yet. eqy splits ``gdf_ofd`` into 39,004 partitions, about 8 a second at two
+jobs, and grouping each module into one partition left the SAT step undecided
+after 500 s. So rows 18 and 31 still count as survivors.
+
+Rows 24 and 29 are changes that the bit-exact power model tests see. With
+mutant 24 the long-window mismatches of ``pwr-random`` rise from 6 to 9,264,
+and with mutant 29 the history mismatches rise from 14 to 1,593. All four of
+those tests still fail on the product and are listed as known failures, so
+they cannot count as a catch. The rows keep ``unit-pwr`` until one of them
+passes.

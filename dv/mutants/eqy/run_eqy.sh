@@ -1,0 +1,45 @@
+#!/bin/bash
+# Usage: dv/mutants/eqy/run_eqy.sh ID, from the repository root
+set -u
+id=$1
+copy=build/mutant-verif/eqy/$id
+rm -rf "$copy"
+mkdir -p "$copy"
+cp -r rtl "$copy/"
+
+# MUTATED COPY
+python3 - "$id" "$copy" <<'PY' || exit 1
+import csv, sys
+rows = {row["id"]: row for row in csv.DictReader(open("dv/mutants/mutants.tsv"), delimiter="\t")}
+row = rows[sys.argv[1]]
+path = sys.argv[2] + "/" + row["file"]
+lines = open(path).read().split("\n")
+hits = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+if len(hits) != 1:
+    sys.exit("FAIL eqy-%s: the old text is on %d lines of %s" % (sys.argv[1], len(hits), row["file"]))
+lines[hits[0]] = lines[hits[0]].replace(row["old"], row["new"])
+open(path, "w").write("\n".join(lines))
+PY
+if diff -q "rtl/$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/mutants.tsv | sed 's|^rtl/||')" \
+     "$copy/$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/mutants.tsv)" > /dev/null; then
+  echo "FAIL eqy-$id: the mutated copy does not differ from the product"
+  exit 1
+fi
+
+# PROOFS
+status=0
+for config in dv/mutants/eqy/$id.eqy dv/mutants/eqy/${id}_*.eqy; do
+  [ -e "$config" ] || continue
+  name=$(basename "$config" .eqy)
+  work=build/mutant-verif/eqy/run-$name
+  TMPDIR=/tmp eqy -f -j 2 -d "$work" "$config" > "$work.log" 2>&1
+  code=$?
+  if [ $code -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work.log"; then
+    echo "PASS eqy-$name"
+  else
+    echo "FAIL eqy-$name: eqy exit code $code, see $work.log"
+    tail -n 5 "$work.log"
+    status=1
+  fi
+done
+exit $status
