@@ -856,7 +856,7 @@ are in ``clk`` cycles (320 per microsecond).
      - NBR_MARGIN
      - 11:0
      - RW
-     - 100
+     - 80
      - primary detection blocked while a neighbour is stronger by more than this, dB
    * - 0x140
      - TARGET
@@ -1077,7 +1077,10 @@ are in ``clk`` cycles (320 per microsecond).
      - 32-bit saturating counter *i* (table below)
 
 Default gains follow the four coarse steps aimed at -70, -40, -10 and +5 dBm:
-rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS.
+rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
+default neighbour margin of 20 dB sits below the measurement legs' worst
+rejection of a neighbour that fills its whole 20 MHz subchannel (about 22 dB),
+so such a neighbour's leakage onto the primary is always blocked.
 
 .. list-table:: Receive states (``RX_STATUS.STATE``)
    :header-rows: 1
