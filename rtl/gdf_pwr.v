@@ -457,7 +457,7 @@ module gdf_pwr #(
       pwr_count_stage <= 6'd0;
       pwr_sec_start   <= 1'b0;
     end else begin
-      pwr_sec_start <= pwr_lco_valid && (pwr_lco_side[2:0] == 3'd7) && !pwr_long_restart;
+      pwr_sec_start <= pwr_lco_valid && (pwr_lco_side[2:0] == 3'd7);
       if (pwr_lco_valid) begin
         pwr_ed_stage[pwr_lco_side[2:0]] <= pwr_lco_db;
         if (pwr_lco_side[2:0] == 3'd7) begin
@@ -579,7 +579,7 @@ module gdf_pwr #(
       pwr_s80_q <= DB_FLOOR;
       pwr_long_full_q <= 1'b0;
     end else begin
-      pwr_sec_delay <= pwr_long_restart ? 6'd0 : {pwr_sec_delay[4:0], pwr_sec_start};
+      pwr_sec_delay <= {pwr_sec_delay[4:0], pwr_sec_start};
       if (pwr_sec_delay[2]) begin
         pwr_s40_hold <= pwr_round(pwr_s40_sum, pwr_s40_nz);
       end

@@ -176,10 +176,14 @@ module gdf_pwr_engine (
   end
 
   // TAINT AND RHO AT CAPTURE
+  reg [21:0] eng_prev[0:GDF_LEGS-1];
+  reg eng_prev_ok;
   reg eng_settle_seen;
   reg [TAINT_N-1:0] eng_taint_line;
   reg [7:0] eng_rho_line[0:RHO_N-1];
   reg eng_per_taint;
+  reg eng_per_prev_ok;
+  reg eng_block_live;  // no long restart since the block closed
   reg [15:0] eng_per_gain_mant;
   reg [6:0] eng_per_gain_exp;
 
@@ -193,6 +197,8 @@ module gdf_pwr_engine (
         eng_rho_line[k] <= 8'd0;
       end
       eng_per_taint <= 1'b0;
+      eng_per_prev_ok <= 1'b0;
+      eng_block_live <= 1'b0;
       eng_per_gain_mant <= 16'd0;
       eng_per_gain_exp <= 7'd0;
     end else begin
@@ -206,8 +212,14 @@ module gdf_pwr_engine (
       end else if (settling) begin
         eng_settle_seen <= 1'b1;
       end
+      if (long_restart) begin
+        eng_block_live <= 1'b0;
+      end else if (meas_valid) begin
+        eng_block_live <= 1'b1;
+      end
       if (eng_meas_valid_d) begin
         eng_per_taint <= eng_taint_now;
+        eng_per_prev_ok <= eng_prev_ok;
         eng_per_gain_mant <= pwr_tab_gain_mant(eng_rho_line[RHO_N-1]);
         eng_per_gain_exp <= pwr_tab_gain_exp(eng_rho_line[RHO_N-1]);
       end
@@ -342,18 +354,23 @@ module gdf_pwr_engine (
   );
 
   // S2: ANTENNA REFERENCE
+  // A block closed before a long restart still runs to its output (lpass), but only a block
+  // with no restart since its close (lvalid) may update the last clean word or the history.
   wire eng_long_s2 = eng_valid_s2 && !eng_is_adc_s2 && long_close;
+  reg eng_lpass_s3;
   reg eng_lvalid_s3;
   reg [2:0] eng_lindex_s3;
   reg [48:0] eng_prod_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eng_lpass_s3  <= 1'b0;
       eng_lvalid_s3 <= 1'b0;
       eng_lindex_s3 <= 3'd0;
       eng_prod_s3   <= 49'd0;
     end else begin
-      eng_lvalid_s3 <= eng_long_s2 && !long_restart;
+      eng_lpass_s3  <= eng_long_s2;
+      eng_lvalid_s3 <= eng_long_s2 && eng_block_live && !long_restart;
       eng_lindex_s3 <= eng_index_s2[2:0];
       eng_prod_s3   <= eng_block_s2 * eng_per_gain_mant;
     end
@@ -370,6 +387,7 @@ module gdf_pwr_engine (
     end
   end
 
+  reg eng_lpass_s4;
   reg eng_lvalid_s4;
   reg [2:0] eng_lindex_s4;
   reg [48:0] eng_prod_s4;
@@ -377,11 +395,13 @@ module gdf_pwr_engine (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eng_lpass_s4 <= 1'b0;
       eng_lvalid_s4 <= 1'b0;
       eng_lindex_s4 <= 3'd0;
       eng_prod_s4 <= 49'd0;
       eng_prod_exp_s4 <= 6'd0;
     end else begin
+      eng_lpass_s4 <= eng_lpass_s3;
       eng_lvalid_s4 <= eng_lvalid_s3 && !long_restart;
       eng_lindex_s4 <= eng_lindex_s3;
       eng_prod_s4 <= eng_prod_s3;
@@ -400,6 +420,7 @@ module gdf_pwr_engine (
       {2'd0, eng_per_gain_exp}
   );
 
+  reg eng_lpass_s5;
   reg eng_lvalid_s5;
   reg [2:0] eng_lindex_s5;
   reg [15:0] eng_mant_s5;
@@ -407,11 +428,13 @@ module gdf_pwr_engine (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eng_lpass_s5  <= 1'b0;
       eng_lvalid_s5 <= 1'b0;
       eng_lindex_s5 <= 3'd0;
       eng_mant_s5   <= 16'd0;
       eng_shift_s5  <= 9'sd0;
     end else begin
+      eng_lpass_s5  <= eng_lpass_s4;
       eng_lvalid_s5 <= eng_lvalid_s4 && !long_restart;
       eng_lindex_s5 <= eng_lindex_s4;
       eng_mant_s5   <= eng_prod_shift[15:0];
@@ -425,16 +448,19 @@ module gdf_pwr_engine (
   wire [5:0] eng_long_old_ptr = long_ptr - cfg_ring;
   wire [21:0] eng_long_rd_data;
 
+  reg eng_lpass_s6;
   reg eng_lvalid_s6;
   reg [2:0] eng_lindex_s6;
   reg [21:0] eng_word_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eng_lpass_s6  <= 1'b0;
       eng_lvalid_s6 <= 1'b0;
       eng_lindex_s6 <= 3'd0;
       eng_word_s6   <= 22'd0;
     end else begin
+      eng_lpass_s6  <= eng_lpass_s5;
       eng_lvalid_s6 <= eng_lvalid_s5 && !long_restart;
       eng_lindex_s6 <= eng_lindex_s5;
       if (eng_shift_s5 < 9'sd0) begin
@@ -446,15 +472,13 @@ module gdf_pwr_engine (
   end
 
   // S6: TAINT REPLACEMENT AND RING WRITE
-  reg [21:0] eng_prev[0:GDF_LEGS-1];
-  reg eng_prev_ok;
-  reg eng_lvalid_s7;
+  reg eng_lpass_s7;
   reg [2:0] eng_lindex_s7;
   reg [LSUM_W-1:0] eng_new_s7;
   reg [LSUM_W-1:0] eng_old_s7;
 
   wire [21:0] eng_stored = !eng_per_taint ? eng_word_s6 :
-      eng_prev_ok ? eng_prev[eng_lindex_s6] : 22'd0;
+      eng_per_prev_ok ? eng_prev[eng_lindex_s6] : 22'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,12 +486,12 @@ module gdf_pwr_engine (
         eng_prev[k] <= 22'd0;
       end
       eng_prev_ok <= 1'b0;
-      eng_lvalid_s7 <= 1'b0;
+      eng_lpass_s7 <= 1'b0;
       eng_lindex_s7 <= 3'd0;
       eng_new_s7 <= {LSUM_W{1'b0}};
       eng_old_s7 <= {LSUM_W{1'b0}};
     end else begin
-      eng_lvalid_s7 <= eng_lvalid_s6 && !long_restart;
+      eng_lpass_s7 <= eng_lpass_s6;
       eng_lindex_s7 <= eng_lindex_s6;
       eng_new_s7 <= {{(LSUM_W - 16) {1'b0}}, eng_stored[21:6]} << eng_stored[5:0];
       eng_old_s7 <= {{(LSUM_W - 16) {1'b0}}, eng_long_rd_data[21:6]} << eng_long_rd_data[5:0];
@@ -486,10 +510,10 @@ module gdf_pwr_engine (
       .ADDR_W(9)
   ) u_long_ring (
       .clk    (clk),
-      .wr_en  (eng_lvalid_s6 && !long_restart),
+      .wr_en  (eng_lpass_s6),
       .wr_addr({eng_lindex_s6, long_ptr}),
       .wr_data(eng_stored),
-      .rd_en  (eng_lvalid_s5),
+      .rd_en  (eng_lpass_s5),
       .rd_addr({eng_lindex_s5, eng_long_old_ptr}),
       .rd_data(eng_long_rd_data)
   );
@@ -515,8 +539,8 @@ module gdf_pwr_engine (
       eng_llog_off_s8 <= 21'd0;
       eng_llog_tag_s8 <= 3'd0;
     end else begin
-      eng_llog_valid_s8 <= eng_lvalid_s7 && !long_restart;
-      if (eng_lvalid_s7) begin
+      eng_llog_valid_s8 <= eng_lpass_s7;
+      if (eng_lpass_s7) begin
         eng_lsum[eng_lindex_s7] <= eng_lsum_next;
         eng_llog_x_s8 <= eng_lsum_next;
         eng_llog_off_s8 <= OFF_LONG + {4'd0, pwr_tab_count(long_count_new)};
@@ -578,7 +602,7 @@ module gdf_pwr_engine (
       hist_wr <= 1'b0;
       hist_word <= 84'd0;
     end else begin
-      eng_group_done <= eng_long_s2 && (eng_index_s2 == 4'd7) && !long_restart;
+      eng_group_done <= eng_long_s2 && (eng_index_s2 == 4'd7);
       if (eng_long_s2) begin
         eng_group[0] <= (eng_group_first ? 37'd0 : eng_group[0]) +
             (eng_in20 ? eng_block_ext : 37'd0);
@@ -588,14 +612,14 @@ module gdf_pwr_engine (
             (eng_in80 ? eng_block_ext : 37'd0);
         eng_group[3] <= (eng_group_first ? 37'd0 : eng_group[3]) + eng_block_ext;
       end
-      eng_hist_norm <= eng_group_done && !long_restart;
+      eng_hist_norm <= eng_group_done;
       if (eng_group_done) begin
         for (group = 0; group < 4; group = group + 1) begin
           eng_hist_val[group] <= eng_group[group];
           eng_hist_exp[group] <= eng_group_lead[group];
         end
       end
-      hist_wr <= eng_hist_norm && !long_restart;
+      hist_wr <= eng_hist_norm && eng_block_live && !long_restart;
       if (eng_hist_norm) begin
         for (group = 0; group < 4; group = group + 1) begin
           hist_word[21*group+:21] <= {

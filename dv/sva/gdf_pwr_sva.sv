@@ -82,7 +82,6 @@ module gdf_pwr_engine_sva (
     input logic [8:0] long_wr_addr,
     input logic       long_rd,
     input logic [8:0] long_rd_addr,
-    input logic       long_restart,
     input logic [5:0] fill,
     input logic [5:0] win
 );
@@ -93,12 +92,12 @@ module gdf_pwr_engine_sva (
   a_long_rw :
   assert property (@(posedge clk) disable iff (!rst_n)
       long_wr && long_rd |-> long_wr_addr != long_rd_addr);
-  // A long restart in the read cycle or the next one drops the sample, so no write follows.
+  // A block in flight across a long restart still completes, so every read has its write.
   a_long_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      long_rd && !long_restart |=> long_restart || (long_wr && (long_wr_addr[8:6] == $past(
+      long_rd |=> long_wr && (long_wr_addr[8:6] == $past(
       long_rd_addr[8:6]
-  ))));
+  )));
   a_fill :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= win);
 
@@ -128,11 +127,10 @@ bind gdf_pwr_engine gdf_pwr_engine_sva u_engine_sva (
     .short_wr_addr({eng_index_s2, short_ptr}),
     .short_rd     (seq_valid),
     .short_rd_addr({seq_index, eng_old_ptr}),
-    .long_wr      (eng_lvalid_s6 && !long_restart),
+    .long_wr      (eng_lpass_s6),
     .long_wr_addr ({eng_lindex_s6, long_ptr}),
-    .long_rd      (eng_lvalid_s5),
+    .long_rd      (eng_lpass_s5),
     .long_rd_addr ({eng_lindex_s5, eng_long_old_ptr}),
-    .long_restart (long_restart),
     .fill         (eng_meas_fill),
     .win          (cfg_win)
 );
