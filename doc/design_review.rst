@@ -1,0 +1,174 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a failing case.
+The table keeps the case, its severity, the fix now in the design, and the test
+or run in this repository that covers it. A second review of the plan added
+the rows marked R2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 34 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - HT-MF or VHT packet: the last SIG report leaves the data tree and the
+       decoder after the STF has started, so an analog relock lands in the LTF.
+       HE-SU the same 4 us later.
+     - high
+     - Relock is digital. A 12 us relock history lets the STF be measured
+       after the report arrives, and the new theta applies from the first LTF
+       sample through the common latency. Analog gain is frozen for the whole
+       lock window. A report later than the on-time limit is counted.
+     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160``, ``top-dir-late-relock``, ``fsm_relock_htmf``, ``fsm_relock_vht``, ``fsm_relock_hesu``, ``fsm_relock_hemu``, ``gcl_relock``, proof ``agc_lock`` and the block checker ``no_strobe_in_window``
+   * - 2
+     - Legacy packet: the enable rises while the beat leaving p20 is still
+       noise, and drops while the last 3.4 us of the packet are still in the
+       tree.
+     - high
+     - Every leg is delayed to one latency L. The level enables are the state
+       machine's enables delayed by L, and the tuser enable bits travel with
+       the beats.
+     - ``top-dir-enable-backpressure``, ``chz_streams_timing``, ``chz_streams_tags``, ``chz-bitexact-bw20`` to ``-bw160``
+   * - 3
+     - Other-color HE packet terminated early re-triggers absolute detect on
+       the same PPDU. A +10 dBm burst saturates at step 3 forever. A 5 GHz DSSS
+       signal loops and is counted many times.
+     - high
+     - Watchdog on every state between LISTEN and lock. IGNORE after early
+       termination, SIG failure, timeouts and 5 GHz DSSS, with absolute detect
+       off and exits on loss, PPDU end, maximum duration, saturation or rise.
+       Saturation at step 3 goes on to FINE and is counted.
+     - ``fsm_watchdog``, ``fsm_dsss_5g``, ``fsm_obss``, ``top-step3``, ``top-dsss-5g``, ``top-obss``, ``top-dir-obss``, ``top-sig-not-found``
+   * - 4
+     - DSSS packet whose SFD is missed leaves PD-CCA set. ENABLE = 0 in
+       RX_HOLD leaves rx_start without rx_end. Loss before rx_start emits
+       rx_end without rx_start.
+     - high
+     - An rx-open bit set at rx_start. Every exit with it set emits rx_end
+       with a reason code, and every started stream reception gets an abort
+       tag and tlast. PD-CCA clears on every entry to INIT or IGNORE and on
+       disable.
+     - ``fsm_loss``, ``fsm_disable``, ``fsm_sig_fail``, ``top-sfd-timeout``, ``top-hdr-timeout``, ``top-loss-before-start``, ``top-loss-after-start``, ``top-disable-hold``, block checkers ``end_after_start`` and ``start_when_closed``
+   * - 5
+     - The demodulator holds tready low for 0.5 us, the FIFO drops the start
+       beat, and times counted from start are off. A late report of packet N
+       is taken during packet N+1.
+     - high
+     - tuser carries a 24-bit ADC timestamp and a reception number. Reports
+       echo both and mismatches are dropped and counted. FIFOs hold 16 beats.
+       Tags and tlast are sticky across drops.
+     - ``chz_streams_backpressure``, ``chz-bitexact-bw20`` to ``-bw160`` (forced drops of the start and tlast beats), ``top-overflow``, ``top-backpressure``, ``top-dir-stale-report``, ``top-dir-rifs`` (a late report during the next packet), ``fsm_stale``
+   * - 6
+     - VHT80 relock measured on the 80 MHz leg lowers the 80 leg by 6 dB (9 dB
+       at 160).
+     - medium
+     - Relock uses the power per 20 MHz, Cd = P_bw - 10log10(BW/20), on the
+       sum of the 20 MHz measurement legs.
+     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160`` (output RMS against TD after relock), ``gcl_relock``, ``pwr_hist``
+   * - 7
+     - 40 MHz BSS with a -50 dBm OBSS packet only on the secondary: the
+       measurement leg leaks it onto the primary and detect fires.
+     - medium
+     - Measurement tree at 35 dB, passband only the L-STF tones. Primary
+       detection and lock are blocked while a neighbouring subchannel is
+       stronger by more than a programmable margin. The margin resets to
+       20 dB, because the legs reject a neighbour that fills its whole
+       subchannel by only about 22 dB.
+     - ``top-secondary-only``, ``top-dir-secondary-only``, ``fsm_nbr_lock``, ``evt_detect``, ``chz-filters-meas``
+   * - 8
+     - Lock budget: saturation judged on the 0.8 us window and the digital
+       loop without the tree delay put +5 dBm at 4.9 us or more.
+     - high
+     - COARSE uses its own 0.1 us clip window, windows restart when a settle
+       ends, and the correlator runs through the fine write.
+     - ``top-lock``, ``top-plus5``, ``top-dir-plus5``, ``top-dir-lock-extremes``, ``ofd_gain_down``, ``ofd_gain_up``, ``ofd_coarse_restart``
+   * - 9
+     - The correlators need about 21 (OFDM) and 22 (DSSS) operations per
+       20 Msps sample against 16 cycles on one MAC.
+     - high
+     - Barker taps and small template coefficients are adder trees per chain,
+       and the MAC keeps the rest.
+     - ``ofd_full_rate``, ``dss_full_rate`` with the schedule checkers of ``gdf_ofd_sva`` and ``gdf_dss_sva``
+   * - 10
+     - CCA release from -40 dBm takes 4.4 us on a 4 us window, and a 30 dB
+       coarse step moves a secondary's reading for 3.9 us.
+     - high
+     - Long-window blocks are stored antenna-referred with the rho at capture,
+       settle blocks are dropped, and the ring is the window less the
+       measurement latency.
+     - ``pwr_ed_rho_step``, ``pwr_ed_react_up``, ``pwr_ed_react_down``, ``top-ed-steps``, ``top-dir-ed-reaction``
+   * - 11
+     - CI time: the acceptance runs are about 24 million cycles with 2,000
+       multiplies per cycle.
+     - medium
+     - Runs are sharded across processes with fixed seeds and packets end soon
+       after their SIG. The simulation rate is measured and CI is planned from
+       it.
+     - ``make top-rate`` and the CI time in the README
+   * - 12
+     - Primary moved from 0 to 3 at 80 MHz: the rise history still holds the
+       old primary and fires at once, and hysteresis keeps a moved secondary
+       busy.
+     - medium
+     - The swap clears the measurement tree, power rings and histories,
+       correlators and hysteresis states. Detection stays off for the flush
+       time and CCA reads busy until the long window refills.
+     - ``top-primary-change``, ``top-dir-primary-swap``, ``cca_refill``, ``fsm_swap_coarse``, ``top-commit-mid-packet``
+   * - R2-1
+     - A new primary committed in mid-packet: the swap at about the end plus
+       0.2 us changes the rotations under the last 3 us of the packet still in
+       the data tree.
+     - high
+     - The swap also waits until the last reception's tlast has entered every
+       stream FIFO (streams idle), so the old configuration applies up to
+       tlast.
+     - ``top-dir-primary-swap`` (beats up to tlast equal to a run without the commit), ``top-commit-mid-packet``, ``chz_streams_tags``
+   * - R2-2
+     - A reception that locks and then fails before rx_start (SIG not found,
+       SIG, SFD or header timeout, loss) never gets abort or tlast, so the
+       demodulator's stream packet stays open.
+     - high
+     - A stream-open bit set with the start tag. Every exit with it set sends
+       abort and tlast. rx-open stays for rx_end only.
+     - ``top-dir-sig-not-ok``, ``top-dir-sig-timeout``, ``top-dir-loss-before-sig``, ``fsm_sig_fail``, ``fsm_timeouts``
+   * - R2-3
+     - A 24 us ACK: the L-SIG report arrives after the packet has ended, so
+       loss fires first, or RX_HOLD waits for an end in the past.
+     - high
+     - Loss is held off in OFDM_SIG for the report latency, an end already
+       past gives rx_start then a normal rx_end at once, and tlast is placed
+       by timestamp within L.
+     - ``top-dir-late-ack``, ``top-short-ack``, ``fsm_short_ack``
+   * - R2-4
+     - OFDM detection at -10 dBm: blanking the windows that straddle the fine
+       write delays detection to about 4.5 us, and a 0.4 us measurement tree
+       is too short for 35 dB.
+     - high
+     - The correlator drops only the products that touch samples disturbed by
+       the gain step (the span is computed from the tree's step response) and
+       refers older samples to one gain. The measurement tree is budgeted at
+       0.6 us and measures 0.79 us, a missed target in the known issues.
+     - ``top-dir-lock-extremes``, ``top-lock``, ``ofd_gain_down``, ``ofd_gain_up``, ``ofd_gain_down_mid``, ``ofd_gain_up_mid``, ``chz-meas-latency``
+   * - R2-5
+     - A level enable delayed by L falls before the demodulator takes the last
+       beats held in a back-pressured FIFO.
+     - medium
+     - The OFDM and DSSS enables travel through each FIFO as tuser bits that
+       qualify the beats. The level outputs are defined in ADC time plus L
+       only.
+     - ``top-dir-enable-backpressure``, ``chz_streams_tags``
+   * - R2-6
+     - 160 MHz HE relock: with unity-gain half-bands, Cd = P_bw - 9 dB and the
+       +9 dB on w160 drive the leg 18 dB over target.
+     - medium
+     - The leg scale is fixed so that each half-band below w160 has a passband
+       gain of 2. With that scale the +3 dB per doubling and Cd = P_bw -
+       10log10(BW/20) bring the reported leg to its target, and the
+       specification states the scale.
+     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160``, ``chz_streams_gain``
