@@ -385,8 +385,23 @@ module gdf_pwr #(
   reg [95:0] pwr_sub_dbm_q;
   reg pwr_short_full_q;
 
+  reg [4:0] pwr_clear_age;  // cycles since the last clear, saturating
+
+  // An update committed up to 26 cycles after a clear had its meas_valid before the clear, so
+  // it is stored and reported as not full.
+  wire pwr_clear_recent = clear || (pwr_clear_age < 5'd26);
   wire [3:0] pwr_chain_full = pwr_meas_full_stage & pwr_sco_side[11:8];
-  assign pwr_update_full = ((pwr_chain_full & pwr_active) == pwr_active) && !clear;
+  assign pwr_update_full = ((pwr_chain_full & pwr_active) == pwr_active) && !pwr_clear_recent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_clear_age <= 5'h1F;
+    end else if (clear) begin
+      pwr_clear_age <= 5'd0;
+    end else if (pwr_clear_age != 5'h1F) begin
+      pwr_clear_age <= pwr_clear_age + 5'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
