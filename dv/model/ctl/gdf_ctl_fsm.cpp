@@ -115,7 +115,11 @@ void FsmModel::store_end(uint32_t end) {
 void FsmModel::lock_rules(const FsmIn &in) {
   bool lock = false;
   bool ofdm = false;
-  if (in.ofd_detect) {
+  if (in.evt_nbr_block) {
+    go(kIgnore);
+    timer_load_ = true;
+    timer_value_ = in.cfg.ign_max;
+  } else if (in.ofd_detect) {
     lock = true;
     ofdm = true;
   } else if (in.dss_detect) {

@@ -331,7 +331,9 @@ struct Env {
     in.evt_detect = episode(det_left, 1.0 / 900, 2, 300);
     in.evt_rise = episode(rise_left, 1.0 / 1500, 2, 100);
     in.evt_loss = episode(loss_left, 1.0 / 5000, 1, tb::chance(rng, 0.5) ? 40 : 3000);
-    in.evt_nbr_block = episode(nbr_left, 1.0 / 2000, 1, 200);
+    // Neighbour blocks start more often in the gain phase, where the lock rules read them.
+    const bool gain_phase = o.state == kFine || o.state == kClassify;
+    in.evt_nbr_block = episode(nbr_left, gain_phase ? 1.0 / 300 : 1.0 / 2000, 1, 200);
     in.ofd_detect = episode(ofd_left, 1.0 / 900, 1, 600);
     in.dss_detect = episode(dss_left, 1.0 / 1200, 1, 2000);
     in.short_valid = cycle % 16 == 9;
@@ -425,6 +427,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   std::array<uint64_t, 8> reasons{};
   std::array<uint64_t, 12> states{};
   uint64_t swaps = 0, locks = 0;
+  uint64_t nbr_ignores = 0, nbr_over_detect = 0;
 
   FsmIn probe;
   for (int i = 0; i < cycles; ++i) {
@@ -440,7 +443,13 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
     const FsmOut before = bench.model.out(probe);
     FsmIn in = env.next(bench.cycle, before, bench.model.end_stored());
     const FsmOut now = bench.model.out(in);
+    const bool nbr_case = in.enable && !now.swap && in.evt_nbr_block && in.gcl_settled &&
+                          (now.state == kFine || now.state == kClassify);
     bench.cycle_step(in, result);
+    if (nbr_case && bench.model.out(in).state == kIgnore) {
+      ++nbr_ignores;
+      if (in.ofd_detect || in.dss_detect) ++nbr_over_detect;
+    }
     env.after_swap(now.swap);
     if (now.swap) ++swaps;
     if (now.rx_lock) ++locks;
@@ -457,8 +466,11 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   for (int b = 0; b < 16; ++b) std::printf(" %llu", (unsigned long long)counts[b]);
   std::printf("\nstate cycles:");
   for (int s = 0; s < 12; ++s) std::printf(" %llu", (unsigned long long)states[s]);
-  std::printf("\n");
+  std::printf("\nneighbour blocks to IGNORE %llu, with a detector high %llu\n", (unsigned long long)nbr_ignores,
+              (unsigned long long)nbr_over_detect);
   result.require(locks >= 20, "fewer than 20 locks");
+  result.require(nbr_ignores >= 10, "fewer than 10 neighbour blocks in the lock rules");
+  result.require(nbr_over_detect >= 5, "fewer than 5 neighbour blocks over a detector");
   result.require(counts[kCntRxStart] >= 10, "fewer than 10 rx_start");
   result.require(counts[kCntStale] >= 10, "fewer than 10 stale reports");
   result.require(reasons[kEnd] >= 1, "no normal end");
@@ -545,6 +557,80 @@ int run_stray_fail(const std::string &name) {
   return result.finish();
 }
 
+// Neighbour block in the lock rules: over an OFDM and a DSSS detect, in CLASSIFY, after a saturating
+// start through COARSE, and a clean lock as control.
+int run_nbr_block(const std::string &name) {
+  tb::Result result(name);
+  Bench bench;
+  bench.reset();
+  FsmIn base;
+  base.cfg.flush = 0;
+  base.cfg.band = 0;
+  base.cfg.dsss_en = true;
+  base.cfg.wdog = 100000;
+  base.cfg.ign_max = 300;
+  base.cfg.sig_to = 500;
+  base.enable = true;
+  base.p20_dbm = -300;
+  base.short_full = true;
+  uint32_t ts = 0;
+
+  struct Case {
+    const char *what;
+    bool sat, ofd, dss, nbr, lock;
+  };
+  const Case cases[] = {
+      {"nbr over ofd_detect", false, true, false, true, false},
+      {"nbr over dss_detect", false, false, true, true, false},
+      {"nbr in CLASSIFY", false, false, false, true, false},
+      {"nbr after COARSE", true, true, false, true, false},
+      {"no nbr, ofd_detect", false, true, false, false, true},
+  };
+  for (const Case &c : cases) {
+    int done_in = -1, settled_in = -1, step = 0;
+    bool settled = false, reached = false, locked = false;
+    uint32_t counts = 0;
+    for (int i = 0; i < 2000; ++i) {
+      FsmIn in = base;
+      in.ts_now = ts++;
+      in.short_valid = i % 16 == 4;
+      const FsmOut o = bench.model.out(in);
+      if (o.cmd_init || o.cmd_coarse) {
+        step = o.cmd_init ? 0 : step + 1;
+        done_in = 30;
+        settled = false;
+      }
+      if (o.cmd_fine) {
+        done_in = 10;
+        settled_in = 100;
+        settled = false;
+      }
+      if (done_in >= 0 && done_in-- == 0) in.gcl_settle_done = true;
+      if (settled_in >= 0 && settled_in-- == 0) settled = true;
+      in.gcl_settled = settled;
+      in.gcl_step = step;
+      const bool gain = o.state == kCoarse || o.state == kFine || o.state == kClassify;
+      in.evt_sat = c.sat && i >= 200 && i < 210 && o.state == kListen;
+      in.evt_detect = !c.sat && i == 200;
+      in.ofd_detect = c.ofd && gain && i > 300;
+      in.dss_detect = c.dss && gain && i > 300;
+      // in CLASSIFY the block comes after the first settled decision
+      in.evt_nbr_block = c.nbr && i > 210 && (o.state != kFine || c.ofd || c.dss);
+      in.enable = i < 1950;
+      const bool decide = (o.state == kFine || o.state == kClassify) && settled && !o.cmd_fine && in.evt_nbr_block;
+      bench.cycle_step(in, result);
+      const FsmOut next = bench.model.out(in);
+      if (decide && next.state == kIgnore && !next.rx_lock) reached = true;
+      if (next.rx_lock) locked = true;
+      counts |= next.cnt_inc;
+    }
+    result.require(c.lock ? locked : (reached && !locked), std::string(c.what) + ": path not taken");
+    if (!c.lock) result.require(counts == 0, std::string(c.what) + ": counter pulse");
+    std::printf("%s: %d mismatches so far\n", c.what, result.errors());
+  }
+  return result.finish();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -554,6 +640,7 @@ int main(int argc, char **argv) {
   if (mode == "random") return run_random("ctlm_fsm_random_" + std::to_string(seed), seed, 400000, false);
   if (mode == "stray") return run_random("ctlm_fsm_stray_" + std::to_string(seed), seed, 400000, true);
   if (mode == "stray_fail") return run_stray_fail("ctlm_fsm_stray_fail");
+  if (mode == "nbr_block") return run_nbr_block("ctlm_fsm_nbr_block");
   if (mode == "count_full") return run_count_full("ctlm_fsm_count_full");
   std::printf("FAIL ctlm_fsm: unknown mode %s\n", mode.c_str());
   return 2;
