@@ -93,13 +93,19 @@ compile. They return the old word on a read during a write and drive X
 after an edge without a read, so a wrapper that relied on a held macro
 output would show it.
 
+The mapping was compared with the behavioural model in a random Icarus
+simulation (20,000 cycles each at eight depth and width pairs, including
+487 by 128, 1198 by 41 and 128 by 12), with no mismatch, and the
+comparison did catch a wrapper that dropped the hold copy. That bench is
+not in the repository, so no regression covers the mapping yet.
+
 Unit results
 ------------
 
 Each unit was synthesized alone with ``NUM_CHAINS=1`` by
 ``make synth-unit-<unit>``. Cells counts the mapped standard cells and
 macros. Slack is the worst setup slack at 3125 ps, over every path. The
-last column is the worst path that starts and ends on a flop or macro. A
+last column is the worst path that starts and ends on a flop. A
 level is one mapped cell on the path.
 
 .. list-table::
@@ -107,7 +113,7 @@ level is one mapped cell on the path.
 
    * - Unit
      - Make target
-     - RTL at
+     - RTL commit
      - Cells
      - Macros
      - Worst slack (ps)
@@ -175,8 +181,8 @@ level is one mapped cell on the path.
      - 11
      - +862
      - 39 levels, 1737 ps
-CHZ_ROW
-Every unit run so far meets 3125 ps at the slow corner. The paths with the
+
+Every unit run listed meets 3125 ps at the slow corner. The paths with the
 least slack are these:
 
 - ``gdf_pwr``: ``cfg_primary`` to the long-window group sums
@@ -201,6 +207,9 @@ input port, so 625 ps of each is the port budget.
 Not yet measured
 ----------------
 
+- ``make synth-unit-chz`` did not finish. The channelizer tree with one
+  chain was still in technology mapping (abc) after 38 minutes and the run
+  was stopped, so ``gdf_chz`` has no figure.
 - ``make synth`` (the full design, ``NUM_CHAINS=4``) was not run to the
   end, because a unit as large as ``gdf_ofd`` already spends about 12
   minutes in technology mapping. The full design was elaborated with
@@ -212,5 +221,5 @@ Not yet measured
   only checked after placement.
 - No netlist simulation was run. The macro models in ``syn/models`` are
   ready for it.
-- Several units changed after their run (the RTL column gives the last
+- Several units changed after their run (the RTL commit column gives the last
   commit the run read). Their figures must be taken again before sign-off.
