@@ -89,6 +89,12 @@ void Env::assert_reset() {
   for (auto &session : demod.sessions) session.closed = true;
   demod.scheduled_.clear();
   demod.queue_.clear();
+  // The status poll is dropped like any master reset with the block, so a test
+  // transfer issued during reset owns the first cycle after it.
+  if (apb_current_ && apb_current_->poll) {
+    apb_current_.reset();
+    apb_phase_ = 0;
+  }
 }
 
 void Env::release_reset() {
