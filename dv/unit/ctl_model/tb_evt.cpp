@@ -120,6 +120,8 @@ struct Traffic {
   int settle_left = 0;
   int refill_left = 0;
   int disable_left = 0;
+  int no_ref_left = 0;  // gdf_pwr reads +2047 for p20_old_dbm without a full reference
+  uint64_t no_ref_samples = 0;
   bool garbage = false;
   bool irregular = false;
   std::array<int, 4> clip_base{};
@@ -150,11 +152,16 @@ struct Traffic {
       disable_left = tb::rand_int(rng, 1, 60);
     }
     if (tb::chance(rng, 1.0 / 6000)) in.clear = true;
+    if (in.clear) no_ref_left = tb::rand_int(rng, 0, 1280);
+    if (no_ref_left > 0) --no_ref_left;
 
     // gain writes and settling
     if (settle_left > 0) {
       in.settling = true;
-      if (--settle_left == 0) refill_left = tb::chance(rng, 0.8) ? tb::rand_int(rng, 16, 400) : 0;
+      if (--settle_left == 0) {
+        refill_left = tb::chance(rng, 0.8) ? tb::rand_int(rng, 16, 400) : 0;
+        if (tb::chance(rng, 0.5)) no_ref_left = tb::rand_int(rng, 0, 1280);
+      }
     } else if (tb::chance(rng, 1.0 / write_gap)) {
       in.gain_write = true;
       settle_left = tb::rand_int(rng, 0, 300);
@@ -185,6 +192,10 @@ struct Traffic {
       const int rise_step = tb::chance(rng, 0.5) ? cfg.rise_thresh + tb::rand_int(rng, -2, 2)
                                                  : tb::rand_int(rng, -100, 100);
       in.p20_old_dbm = tb::chance(rng, 0.03) ? tb::rand_int(rng, -2048, 2047) : tb::clamp12(level - rise_step);
+      if (no_ref_left > 0) {
+        in.p20_old_dbm = 2047;
+        if (in.short_valid && in.short_full && !in.settling) ++no_ref_samples;
+      }
       for (int k = 0; k < 8; ++k) {
         const int margin_ref = level + cfg.nbr_margin;
         in.sub_dbm[k] = tb::chance(rng, 0.04) ? tb::clamp12(margin_ref + tb::rand_int(rng, -2, 2))
@@ -230,7 +241,9 @@ int run_random(const std::string &name, uint64_t seed, int segments, int segment
               (unsigned long long)seen[0], (unsigned long long)seen[1], (unsigned long long)seen[2],
               (unsigned long long)seen[3], (unsigned long long)seen[4]);
   const char *labels[5] = {"sat", "detect", "rise", "loss", "nbr_block"};
+  std::printf("qualified samples without a reference: %llu\n", (unsigned long long)traffic.no_ref_samples);
   for (int b = 0; b < 5; ++b) result.require(seen[b] >= 20, std::string(labels[b]) + " rose fewer than 20 times");
+  result.require(traffic.no_ref_samples >= 100, "fewer than 100 qualified samples without a reference");
   return result.finish();
 }
 
