@@ -93,11 +93,11 @@ compile. They return the old word on a read during a write and drive X
 after an edge without a read, so a wrapper that relied on a held macro
 output would show it.
 
-The mapping was compared with the behavioural model in a random Icarus
-simulation (20,000 cycles each at eight depth and width pairs, including
-487 by 128, 1198 by 41 and 128 by 12), with no mismatch, and the
-comparison did catch a wrapper that dropped the hold copy. That bench is
-not in the repository, so no regression covers the mapping yet.
+The mapping was compared once with the behavioural model in a random
+Icarus simulation at the depth and width pairs the design uses, with no
+mismatch, and the comparison did catch a wrapper that dropped the hold
+copy. That bench is not in the repository, so no regression covers the
+mapping yet.
 
 Unit results
 ------------
@@ -201,7 +201,7 @@ least slack are these:
   multiplies the 45-bit sum in one stage. Inside the chain engine the
   complex products (``dss_ac``, ``dss_bd``) take 35 levels.
 
-The rest have more than 1.5 ns of slack. Their worst paths start at an
+The other units have at least 1.3 ns of slack. Their worst paths start at an
 input port, so 625 ps of each is the port budget.
 
 Not yet measured
@@ -212,10 +212,9 @@ Not yet measured
   was stopped, so ``gdf_chz`` has no figure.
 - ``make synth`` (the full design, ``NUM_CHAINS=4``) was not run to the
   end, because a unit as large as ``gdf_ofd`` already spends about 12
-  minutes in technology mapping. The full design was elaborated with
-  ``GDF_SYNTH_MACROS`` instead. It holds 69 macros (67
-  ``fakeregfile_128x64`` and 2 ``fakeregfile_64x64``) and no array over
-  4,096 bits, which is the flow's memory check.
+  minutes in technology mapping. Instead, the full design was elaborated
+  once by hand with ``GDF_SYNTH_MACROS`` and passed the flow's check for
+  arrays over 4,096 bits. No make target runs that check yet.
 - ``make pnr`` was not run, so there are no placed or routed figures, no
   hold figures and no fast-corner figures. Reset recovery and removal are
   only checked after placement.
