@@ -15,6 +15,8 @@ UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk
 
 all: lint elab test
 
+include syn/syn.mk
+
 # LINT
 lint:
 	@for chains in $(BUILDS); do \
