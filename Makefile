@@ -5,6 +5,7 @@ JOBS ?= $(shell nproc)
 TOP := gdf_top
 RTL_F := rtl/gdf.f
 BUILDS := 4 1
+.DEFAULT_GOAL := all
 
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
