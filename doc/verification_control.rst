@@ -44,7 +44,11 @@ shape:
 
 The model follows the notes as committed, including the revised loss rules
 (a gain write restarts the loss measurement in ``gdf_evt``, and COARSE, FINE
-and CLASSIFY act only on a fresh loss). Every rule is coded directly:
+and CLASSIFY act only on a fresh loss) and the neighbour block in the lock
+rules of ``gdf_fsm`` (``evt_nbr_block`` with ``gcl_settled`` goes to IGNORE
+without a count, ahead of both detectors). ``gdf_evt`` has no history check of
+its own, because ``gdf_pwr`` gives ``p20_old_dbm`` = +2047 while it has no full
+reference. Every rule is coded directly:
 pipeline registers where the notes name a stage, timers that hold T in the
 first cycle of their state, 13- and 14-bit signed arithmetic as plain
 integers, and timestamps compared as signed 24-bit differences.
@@ -64,8 +68,11 @@ inputs, and compare the outputs in every cycle. A field qualified by a strobe
 (``hist_ts``, ``relock_ts``, ``rx_lock_ts``, ``rx_close_ts``,
 ``rx_end_reason``, the relock times) is compared in the cycles its strobe is
 high. Each test runs on a fixed seed (printed in the log), has a cycle
-watchdog and fails on a coverage floor (for example at least 20 rises of
-every ``gdf_evt`` level) so that a quiet run cannot pass.
+watchdog and fails on a coverage floor so that a quiet run cannot pass. The
+floors include at least 20 rises of every ``gdf_evt`` level, 100 qualified
+samples with ``p20_old_dbm`` = +2047, and in each random state machine test 20
+locks and 10 neighbour blocks taken by the lock rules, 5 of them with a
+detector high.
 
 ``make -f dv/unit/ctl_model/unit.mk ROOT=$PWD unit-ctl_model`` builds all
 six testbenches into ``build/unit-ctl_model``, and the units that take
@@ -86,8 +93,9 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
        ``loss_hold`` up to 65535), short samples every 16 cycles, powers
        walking around the detect and loss thresholds, neighbour powers at the
        margin, clip counts at the saturation threshold, gain writes with settle
-       counts of 0 to 300, window refills, ``enable`` drops, ``clear`` pulses
-       and a reset in mid-run
+       counts of 0 to 300, window refills, ``p20_old_dbm`` held at +2047 for up
+       to 1,280 cycles after a clear or a settle, ``enable`` drops, ``clear``
+       pulses and a reset in mid-run
    * - ``ctlm_evt_directed``
      - settle mask and clip burst, detect with and without a neighbour block,
        loss through a settle and through an ``enable`` drop
@@ -117,14 +125,20 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
        behaviour that reacts to the state machine's commands: reports with
        right and wrong reception numbers for legacy, HT-MF, HT-GF, VHT, HE-SU,
        HE-ER-SU, HE-MU and DSSS receptions, SIG failures, short packets, stray
-       reports, ``enable`` drops, configuration swaps with new random
-       registers and a reset in mid-run
+       reports, neighbour blocks (more frequent in FINE and CLASSIFY),
+       ``enable`` drops, configuration swaps with new random registers and a
+       reset in mid-run
    * - ``ctlm_fsm_stray_2``
      - the same with stray reports more frequent and allowed to carry
        ``ok`` = 0
    * - ``ctlm_fsm_stray_fail``
      - a DSSS header report with ``ok`` = 0 in RX_HOLD of a legacy reception
        and in OFDM_SIG of a VHT reception
+   * - ``ctlm_fsm_nbr_block``
+     - ``evt_nbr_block`` at the settled decision of FINE over ``ofd_detect``,
+       over ``dss_detect`` (2.4 GHz, DSSS enabled), in CLASSIFY, after a
+       saturating start through COARSE, and a lock without the block as a
+       control
    * - ``ctlm_fsm_count_full``
      - FINE entered in count mode while the short window refills, with
        ``short_full`` rising after the 16th ``short_valid``
@@ -150,8 +164,9 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
 Results
 -------
 
-Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list``,
-run on the committed RTL:
+Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list
+--jobs 2`` on commit ``0ca7b23`` (48 tests, 41 pass, 7 fail and are listed in
+``dv/known_failures.txt``):
 
 .. list-table::
    :header-rows: 1
@@ -165,41 +180,70 @@ run on the committed RTL:
    * - ``ctlm_gcl_script_1``, ``_2``, ``ctlm_gcl_random_2``, ``_3``
      - pass
    * - ``ctlm_gcl_random_1``, ``_4``, ``ctlm_gcl_fine_cancel``
-     - fail, listed in ``dv/known_failures.txt`` (mismatch 1)
-   * - ``ctlm_fsm_random_1..4``
+     - fail, mismatch 1
+   * - ``ctlm_fsm_random_1..4``, ``ctlm_fsm_nbr_block``
      - pass
-   * - ``ctlm_fsm_stray_2``, ``ctlm_fsm_stray_fail``
-     - fail, listed (mismatch 3)
    * - ``ctlm_fsm_count_full``
-     - fail, listed (mismatch 2)
+     - fail, mismatch 2
+   * - ``ctlm_fsm_stray_fail``
+     - fail, mismatch 3
+   * - ``ctlm_fsm_stray_2``
+     - fail, first at cycle 44381 on mismatch 2 (the window drops after the
+       16th sample, so FINE waits in count mode). Mismatch 3 is not reached
+       before the divergence.
    * - ``ctlm_ofd_*`` (9 tests), ``ctlm_dss_*`` (6 tests)
      - pass
    * - ``ctlm1_*`` (11 tests)
-     - pass, except ``ctlm1_gcl_fine_cancel`` (mismatch 1), listed
+     - pass, except ``ctlm1_gcl_fine_cancel`` (mismatch 1)
+
+The neighbour-block rule was added to the state machine notes after the model
+was written. Before the model followed it, ``ctlm_fsm_random_1..4`` failed on
+the RTL with the state reading IGNORE where the model expected CLASSIFY
+(seeds 2 to 4) or OFDM_SIG (seed 1), at the first settled decision with
+``evt_nbr_block`` high. The RTL
+followed the notes there, and the model was out of date.
 
 Mismatches with the notes
 -------------------------
 
+The three cases below were checked again against the current notes. The
+sections they rest on have not changed since they were found, so the RTL
+still differs from the notes in each.
+
 1. **Fine write not cancelled by a second cmd_fine at c + 2** (``gdf_gcl``).
-   Stimulus: ``cmd_fine`` in cycle *c* and again in *c* + 2, with an
-   ``adc_dbfs`` that moves the index. Expected from "Fine gain": the first
-   write is cancelled, so nothing changes in *c* + 3 and the second write lands
-   in *c* + 5. Seen: strobe, index and rho of the first write in *c* + 3. A
-   second ``cmd_fine`` at *c* + 1, and init, coarse or hold at *c* + 1 or
-   *c* + 2, behave as the notes say.
+
+   - Stimulus: ``cmd_fine`` in cycle *c* and again in *c* + 2, with an
+     ``adc_dbfs`` that moves the index.
+   - Expected ("Fine gain" in ``gcl.rst``): a new ``cmd_fine`` in *c* + 1 or
+     *c* + 2 cancels the write, so nothing changes in *c* + 3 and the second
+     write lands in *c* + 5.
+   - Seen: strobe, index and rho of the first write in *c* + 3. A second
+     ``cmd_fine`` at *c* + 1, and init, coarse or hold at *c* + 1 or *c* + 2,
+     behave as the notes say.
+
 2. **Count mode never issues cmd_fine if short_full rises late**
-   (``gdf_fsm``). Stimulus: FINE entered from LISTEN by ``evt_detect`` with
-   ``short_full`` low, more than 16 ``short_valid`` pulses, then ``short_full``
-   high and held. Expected from the FINE row: ``cmd_fine`` in the cycle after
-   the first decision with ``short_full`` high. Seen: no ``cmd_fine`` in the
-   following 400 cycles, so FINE waits for the watchdog. If the intent is 16
-   samples counted with the window full, the notes must say so.
+   (``gdf_fsm``).
+
+   - Stimulus: FINE entered from LISTEN by ``evt_detect`` with ``short_full``
+     low, more than 16 ``short_valid`` pulses, then ``short_full`` high and
+     held.
+   - Expected (FINE row of "States" in ``fsm.rst``): ``cmd_fine`` once 16
+     pulses have been counted since entry and ``short_full`` is high, so in the
+     cycle after the first decision with ``short_full`` high.
+   - Seen: no ``cmd_fine`` in the following 400 cycles, so FINE waits for the
+     watchdog. If the intent is 16 samples counted with the window full, the
+     notes must say so.
+
 3. **A report of a kind the reception cannot take ends it when ok = 0**
-   (``gdf_fsm``). Stimulus: OFDM reception, L-SIG legacy accepted (RX_HOLD),
-   then a DSSS header report with the right number and ``ok`` = 0. The same
-   in OFDM_SIG after the L-SIG of a VHT packet. Expected from "Feedback
-   reports": the report does not act and counts STALE. Seen: SIG_FAIL and
-   RX_ABORT counted, ``rx_end`` and ``rx_close`` (abort) sent, state IGNORE.
+   (``gdf_fsm``).
+
+   - Stimulus: OFDM reception with the L-SIG of a legacy packet accepted
+     (RX_HOLD), then a DSSS header report with the right number and ``ok`` = 0.
+     The same in OFDM_SIG after the L-SIG of a VHT packet.
+   - Expected ("Feedback reports" in ``fsm.rst``): a report of a kind the
+     state does not expect does not act and counts STALE.
+   - Seen: SIG_FAIL and RX_ABORT counted, ``rx_end`` and ``rx_close`` (abort)
+     sent, state IGNORE.
 
 Open questions
 --------------
@@ -251,9 +295,13 @@ between two, the random stimulus avoids the distinguishing case unless noted.
   as the first report that acted.
 - ``gdf_fsm``: the bit that marks a fresh loss is taken to reset to 0 and to
   act from the cycle after the ``evt_loss`` value that sets or clears it.
-- ``gdf_fsm``: ``evt_nbr_block``, ``gcl_settle_busy`` and ``gcl_relock_done``
-  are not used by any rule of the notes. The model ignores them and the
-  testbench drives them.
+- ``gdf_fsm``: the neighbour block is read only by the lock rules, so only at
+  a decision with ``gcl_settled`` high outside the ``cmd_fine`` cycle. In FINE
+  the fresh loss, the watchdog and ``evt_sat`` at step < 3 come first, as in
+  the FINE row. IGNORE entered by the block loads ``cfg_ign_max`` like every
+  other entry. The RTL agrees over the random tests.
+- ``gdf_fsm``: ``gcl_settle_busy`` and ``gcl_relock_done`` are not used by any
+  rule of the notes. The model ignores them and the testbench drives them.
 - ``gdf_cca``: ``clear``, ``enable`` low or ``long_full`` low in the cycle
   after a ``long_valid`` is taken to force the states idle, ahead of the
   update.
