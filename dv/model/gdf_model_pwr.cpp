@@ -63,6 +63,15 @@ int chain_mean(const Term t[kMaxChains], int count) {
   return sat((s.v - tables().tc[count] + 8) >> 4, 12);
 }
 
+bool same_config(const PwrConfig &a, const PwrConfig &b) {
+  if (a.chain_mask != b.chain_mask || a.primary != b.primary || (a.short_win & 63) != (b.short_win & 63) ||
+      (a.long_win & 63) != (b.long_win & 63))
+    return false;
+  for (int n = 0; n < kMaxChains; ++n)
+    if ((a.cal[n] & 0xFFF) != (b.cal[n] & 0xFFF)) return false;
+  return true;
+}
+
 int round_q4(Term s) {
   if (s.zero) return -2048;
   return sat((s.v + 8) >> 4, 12);
@@ -116,6 +125,7 @@ void PwrModel::reset() {
   rho_hist_.clear();
   settle_or_.fill(false);
   long_count_ = 0;
+  have_prev_cfg_ = false;
   hist_.clear();
   hist_written_ = 0;
   settle_recent_.clear();
@@ -144,15 +154,22 @@ void PwrModel::step(const PwrIn &in) {
   settle_recent_.push_back(s_now);
   if (settle_recent_.size() > 16) settle_recent_.pop_front();
 
+  // CONFIGURATION CHANGE
+  bool changed = in.clear && have_prev_cfg_ && !same_config(in.cfg, prev_cfg_);
+  prev_cfg_ = in.cfg;
+  have_prev_cfg_ = true;
+
   // LONG_FULL IN THE LONG_VALID CYCLE
   // The flag is cleared from the cycle after enable low or a long restart and set in the long_valid
   // cycle from the block count of that cycle, so a restart between a block and its long_valid
-  // leaves the block's flag low.
+  // leaves the block's flag low. It also waits for a whole long window since the restart, and a
+  // configuration change keeps it low for the blocks of the 37 cycles before it.
+  unsigned long_wait = 32 * std::max(cfg.long_win & 63u, kK + 2);
   while (!long_full_due_.empty() && long_full_due_.front().first + 37 <= c) {
     auto due = long_full_due_.front();
     long_full_due_.pop_front();
     if (due.first + 37 < c) continue;
-    bool full = due.second && in.enable && long_restart_ <= due.first;
+    bool full = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait && !changed;
     for (auto &lo : long_out)
       if (lo.block_cycle == due.first) lo.long_full = full;
   }
@@ -172,10 +189,11 @@ void PwrModel::step(const PwrIn &in) {
     p20_hist_.clear();
     updates_since_clear_ = 0;
 
-    // clear drops short_full at once, also for updates still on their way to short_valid
+    // clear drops short_full at once, also for updates still on their way to short_valid, and a
+    // configuration change also for the update whose short_valid falls in the clear cycle
     for (auto &ps : pending_short_) ps.so.short_full = false;
     for (auto &so : short_out)
-      if (so.update_cycle + 27 > c) so.short_full = false;
+      if (so.update_cycle + 27 > c || (changed && so.update_cycle + 27 == c)) so.short_full = false;
   }
   bool long_restart = in.clear || (in.enable && !prev_enable_);
   prev_enable_ = in.enable;
@@ -196,9 +214,9 @@ void PwrModel::step(const PwrIn &in) {
   if (in.hist_req) {
     PwrHist h{};
     for (int n = 0; n < kMaxChains; ++n) h.dbfs[n] = -2048;
-    // a block reaches the history with its long_valid, 37 cycles after its second sample
+    // a block is written in m + 13, so a request counts it from m + 14
     size_t visible = hist_.size();
-    while (visible > 0 && hist_[visible - 1].cycle + 37 > c) --visible;
+    while (visible > 0 && hist_[visible - 1].cycle + 14 > c) --visible;
     size_t written = hist_written_ - (hist_.size() - visible);
     if (visible > 0) {
       uint32_t t_latest = hist_[visible - 1].centre;
@@ -220,16 +238,18 @@ void PwrModel::step(const PwrIn &in) {
     hist_out.push_back(h);
   }
 
-  // COMBINER: rho and CAL of leg j are taken in cycle m + 17 + j
+  // COMBINER: rho and CAL of leg j are taken in cycle m + 9 + j
   for (auto &ps : pending_short_) {
-    int64_t j = c - ps.m - 17;
+    int64_t j = c - ps.m - 9;
     if (j < 0 || j >= kLegs) continue;
     for (int n = 0; n < kMaxChains; ++n) {
       ps.term_rho[j][n] = static_cast<int>(in.rho[n] & 0xFF);
       ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
     }
   }
-  while (!pending_short_.empty() && pending_short_.front().m + 17 + kLegs - 1 <= c) {
+  // Commit one cycle before short_valid, after the clear above, so an update in flight across a
+  // clear enters the emptied p20_old_dbm ring as not full.
+  while (!pending_short_.empty() && pending_short_.front().m + 26 <= c) {
     PendingShort &ps = pending_short_.front();
     PwrShort so = ps.so;
     for (int k = 0; k < kLegs; ++k) {

@@ -156,9 +156,9 @@ int main(int argc, char **argv) {
   int64_t short_lat = -1, long_lat = -1, hist_lat = -1;
   bool lat_const = true;
   std::deque<uint64_t> upd_cycles, blk_cycles, req_cycles;
-  // The notes leave open in which cycle rho, CAL and the configuration are taken after an
-  // update, so results of updates in the 48 cycles before a change are skipped unless strict.
-  std::deque<uint64_t> change_cycles, write_cycles;
+  // Updates of the 27 cycles and blocks of the 37 cycles before a configuration change have no
+  // defined dB values, so only their flags are compared.
+  std::deque<uint64_t> change_cycles, cfg_changes, write_cycles;
   struct FloatShort {
     uint64_t m;
     bool chain_ok[kN];
@@ -169,10 +169,9 @@ int main(int argc, char **argv) {
   std::deque<FloatShort> float_short;
   uint64_t next_req = ~0ull;
   uint64_t skipped = 0;
-  auto near_change = [&](uint64_t u) {
-    if (strict) return false;
-    for (uint64_t c : change_cycles)
-      if (c >= u && c - u < 48) return true;
+  auto before_change = [&](uint64_t u, uint64_t span) {
+    for (uint64_t c : cfg_changes)
+      if (c > u && c - u <= span) return true;
     return false;
   };
   double max_fp_err_chain = 0, max_fp_err_comb = 0, max_fp_err_long = 0;
@@ -195,7 +194,10 @@ int main(int argc, char **argv) {
 
     // CONFIGURATION, WITH A CLEAR AS AT A SWAP
     const bool toggles = !step_mode && !sweep_mode && !phase_mode;
-    if ((toggles && cyc % 40000 == 20008) || (sweep_mode && cyc % 3000 == 2008)) {
+    gdf::PwrConfig old_cfg = in.cfg;
+    // the change timing run moves every clear to another offset from the updates and blocks
+    const uint64_t clear_shift = strict ? (cyc / 40000 * 7) % 32 : 0;
+    if ((toggles && cyc % 40000 == 20008 + clear_shift) || (sweep_mode && cyc % 3000 == 2008)) {
       in.clear = true;
       in.cfg.chain_mask = 1 + rng() % 15;
       in.cfg.bw = rng() % 4;
@@ -214,6 +216,11 @@ int main(int argc, char **argv) {
     }
     if (in.clear) change_cycles.push_back(cyc);
     while (!change_cycles.empty() && change_cycles.front() + 4096 < cyc) change_cycles.pop_front();
+    bool cfg_moved = old_cfg.chain_mask != in.cfg.chain_mask || old_cfg.primary != in.cfg.primary ||
+                     (old_cfg.short_win & 63) != (in.cfg.short_win & 63) || (old_cfg.long_win & 63) != (in.cfg.long_win & 63);
+    for (int n = 0; n < kN; ++n) cfg_moved = cfg_moved || (old_cfg.cal[n] & 0xFFF) != (in.cfg.cal[n] & 0xFFF);
+    if (in.clear && cfg_moved) cfg_changes.push_back(cyc);
+    while (!cfg_changes.empty() && cfg_changes.front() + 4096 < cyc) cfg_changes.pop_front();
     if (toggles && cyc % 70000 == 35008) in.enable = false;
     if (toggles && cyc % 70000 == 37008) in.enable = true;
     if (toggles && (cyc % 70000 == 35008 || cyc % 70000 == 37008)) change_cycles.push_back(cyc);
@@ -299,7 +306,7 @@ int main(int argc, char **argv) {
     bool quiet = true;
     for (uint64_t cc : change_cycles)
       if (cc >= cyc && cc - cyc < 80) quiet = false;
-    if (cyc == next_req && quiet && !(toggles && (cyc % 40000 >= 19900 && cyc % 40000 <= 20008)) &&
+    if (cyc == next_req && quiet && !(toggles && (cyc % 40000 >= 19900 && cyc % 40000 <= 20008 + clear_shift)) &&
         !(toggles && (cyc % 70000 >= 34900 && cyc % 70000 <= 37008)) && !(sweep_mode && cyc % 3000 >= 1900 && cyc % 3000 <= 2008)) {
       in.hist_req = true;
       in.hist_bw = rng() % 4;
@@ -329,7 +336,7 @@ int main(int argc, char **argv) {
         if (short_lat < 0) short_lat = lat;
         lat_const = lat_const && lat == short_lat;
         bool ok = true;
-        bool skip = near_change(ucyc);
+        bool skip = before_change(ucyc, 27);
         skipped += skip;
         for (int n = 0; n < kN; ++n) {
           ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.adc_dbfs), 12 * n, 12)) == e.adc_dbfs[n];
@@ -337,8 +344,9 @@ int main(int argc, char **argv) {
         }
         for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)) == e.sub_dbm[k];
         ok = ok && s12(dut.p20_dbm) == e.p20_dbm && s12(dut.p20_old_dbm) == e.p20_old_dbm;
+        if (skip) ok = true;
         ok = ok && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
-        if (!ok && !skip && phase_mode && !write_cycles.empty() && write_cycles.back() > ucyc &&
+        if (!ok && phase_mode && !write_cycles.empty() && write_cycles.back() > ucyc &&
             write_cycles.back() - ucyc < 64 && !((offsets_shown >> (write_cycles.back() - ucyc)) & 1)) {
           offsets_shown |= 1ull << (write_cycles.back() - ucyc);
           unsigned legs = 0;
@@ -347,7 +355,7 @@ int main(int argc, char **argv) {
           std::printf("rho written %" PRIu64 " cycles after the update of cycle %" PRIu64 ": sub_dbm legs differing %02x\n",
                       write_cycles.back() - ucyc, ucyc, legs);
         }
-        if (!ok && !skip) {
+        if (!ok) {
           if (mism_short < 8) {
             std::printf("short mismatch at cycle %" PRIu64 " update %" PRIu64 ":\n  dut  adc", cyc, n_short);
             for (int n = 0; n < kN; ++n) std::printf(" %d", s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.adc_dbfs), 12 * n, 12)));
@@ -376,14 +384,12 @@ int main(int argc, char **argv) {
         model.hist_out.pop_front();
         uint64_t qcyc = req_cycles.front();
         int64_t lat = static_cast<int64_t>(cyc - qcyc);
-        bool skip = near_change(req_cycles.front());
-        skipped += skip;
         req_cycles.pop_front();
         if (hist_lat < 0) hist_lat = lat;
         bool ok = lat == 19 + e.blocks;
         for (int n = 0; n < kN; ++n)
           ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.hist_dbfs), 12 * n, 12)) == e.dbfs[n];
-        if (!ok && !skip) {
+        if (!ok) {
           if (mism_hist < 8) {
             std::printf("hist mismatch at cycle %" PRIu64 " for the request of cycle %" PRIu64 " (due %" PRIu64 "): dut", cyc, qcyc,
                         qcyc + 19 + e.blocks);
@@ -520,12 +526,14 @@ int main(int argc, char **argv) {
       model.long_out.pop_front();
       uint64_t bcyc = blk_cycles.front();
       blk_cycles.pop_front();
-      bool skip = near_change(bcyc);
+      bool skip = before_change(bcyc, 37);
       skipped += skip;
       bool ok = true;
       for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)) == e.ed_dbm[k];
-      ok = ok && s12(dut.s40_dbm) == e.s40_dbm && s12(dut.s80_dbm) == e.s80_dbm && dut.long_full == e.long_full;
-      if (!ok && !skip) {
+      ok = ok && s12(dut.s40_dbm) == e.s40_dbm && s12(dut.s80_dbm) == e.s80_dbm;
+      if (skip) ok = true;
+      ok = ok && dut.long_full == e.long_full;
+      if (!ok) {
         if (mism_long < 8) {
           std::printf("long mismatch at cycle %" PRIu64 " block %" PRIu64 ": dut ed", cyc, n_long);
           for (int k = 0; k < 8; ++k) std::printf(" %d", s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)));
@@ -555,8 +563,7 @@ int main(int argc, char **argv) {
 
   std::printf("short updates compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles%s\n",
               n_short, mism_short, short_lat, lat_const ? "" : " (not constant)");
-  std::printf("results in the 48 cycles before a clear or an enable edge, not compared: %" PRIu64 "%s\n", skipped,
-              strict ? " (strict run)" : "");
+  std::printf("results before a configuration change with dB values not compared, flags compared: %" PRIu64 "\n", skipped);
   std::printf("long blocks compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), of which long_valid missing %" PRIu64
               ", long_valid with no block due %" PRIu64 "\n", n_long, mism_long, missing_long, extra_long);
   std::printf("history requests compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles\n",
