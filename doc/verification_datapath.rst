@@ -26,9 +26,11 @@ Expected values
   rho and ``CAL`` capture of the combiner, the long-window pseudo-floats and
   the relock history. We read the block centre of the note as ``ts_now`` - *L*
   - 8, midway between the two centre taps. ``long_full`` is decided in the
-  ``long_valid`` cycle from ``enable`` and the block count of that cycle, and a
-  ``clear`` drops ``short_full`` of the updates still on their way to
-  ``short_valid``.
+  ``long_valid`` cycle from ``enable``, the block count and the cycles since
+  the long restart. A ``clear`` drops ``short_full`` of the updates still on
+  their way to ``short_valid``, and those updates enter the emptied
+  ``p20_old_dbm`` ring as not full. A block is visible to a history request
+  from *m* + 14.
 - The floating-point references are independent of the model. The filter
   script runs the quantized taps in double precision with NumPy, and the power
   testbench forms 10log10 of the mean sample power of the very samples it
@@ -75,7 +77,8 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
    * - ``pwr-gainstep`` (``unit-pwr_model``)
      - the same, and ED of a constant-envelope input across a 30 dB coarse step
    * - ``pwr-change-timing`` (``unit-pwr_model``)
-     - ``pwr-random`` without the exclusion of results in flight across a swap
+     - ``pwr-random`` with each ``clear`` at another offset from the updates and
+       blocks, for the flags of results in flight across a configuration change
    * - ``pwr-winsweep`` (``unit-pwr_model``)
      - the same checks with a swap every 3,000 cycles that steps
        ``cfg_short_win`` and ``cfg_long_win`` together through 0 to 63
@@ -175,25 +178,25 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 1 dB or less
      - ``pwr-gainstep``
    * - ``gdf_pwr`` outputs against the model
-     - short 42 of 18,748, long 6 of 9,277 (six ``long_valid`` missing),
-       history 14 of 1,600 differ
+     - short 0 of 18,748, long 0 of 9,277, history 0 of 1,600 differ
      - 0
      - ``pwr-random``
    * - ``gdf_pwr`` outputs against the model
-     - short 1 of 3,748, long 0 of 1,866, history 0 of 343 differ
+     - short 0 of 3,748, long 0 of 1,866, history 0 of 343 differ
      - 0
      - ``pwr-gainstep``
-   * - ``gdf_pwr`` outputs against the model, no exclusion at swaps
-     - short 44 of 18,748, long 8 of 9,277, history 10 of 1,636 differ
+   * - ``gdf_pwr`` outputs against the model, clears at eight offsets from the
+       updates
+     - short 0 of 18,748, long 2 of 9,278 (``long_full``), history 0 of
+       1,612 differ
      - 0
      - ``pwr-change-timing``
    * - ``gdf_pwr`` outputs against the model, rho steps at every offset
-     - short 95 of 4,373, long 0 of 2,178, history 0 of 381 differ
+     - short 0 of 4,373, long 0 of 2,178, history 0 of 381 differ
      - 0
      - ``pwr-rhophase``
    * - ``gdf_pwr`` outputs against the model, window sweep
-     - short 81 of 12,123, long 64 of 5,557 (all ``long_valid`` missing),
-       history 141 of 1,063 differ
+     - short 0 of 12,123, long 0 of 5,557, history 0 of 1,064 differ
      - 0
      - ``pwr-winsweep``
 
@@ -207,39 +210,28 @@ Each is listed in ``dv/known_failures.txt``.
 
 - The measurement tree delay is 0.79 us against 0.6 us. The tree note states
   that linear phase at 35 dB cannot meet it, and ``GDF_MEAS_LAT`` is 253.
-- ``gdf_pwr`` differs from the power note in three cases. Each was reproduced
-  by the named test and is given with the section of the note it departs from.
+- ``gdf_pwr`` differs from the power note in two cases, both in
+  ``pwr-change-timing`` (seed 33) at the ``clear`` in cycle 260,018, which
+  changes the configuration to ``cfg_long_win`` 21 (*R* = 11). Updates come
+  in cycles 16 *i* + 13 and ``long_valid`` in cycles 16 *i* + 2, so this
+  ``clear`` falls on a ``long_valid`` cycle.
 
-  1. **rho and CAL of ``sub_dbm``.** In ``pwr-random`` (seed 31) ``meas_valid``
-     comes in cycle *m* = 5,085 and every chain's rho is written in cycle 5,098
-     (*m* + 13), with steady leg powers. The note (Power measurement, Schedule
-     and port timing) takes rho and ``CAL`` of leg *j* in cycle *m* + 17 + *j*,
-     so all eight ``sub_dbm`` of the update (``short_valid`` in 5,112) use the
-     new rho. The RTL uses the old rho for legs 0 to 3 and the new rho for legs
-     4 to 7. ``pwr-rhophase`` steps rho *d* cycles after an update without a
-     settle. For *d* = 0 to 9 and 25 to 31 nothing differs, for *d* = 10 to
-     17 legs 0 to *d* - 10 differ and for *d* = 18 to 24 legs *d* - 17 to 7.
-     This is rho taken in cycle *m* + 9 + *j*. A copy of the model with that
-     cycle leaves no short mismatch in ``pwr-random`` and ``pwr-gainstep``.
-  2. **``long_valid`` of a block in flight across a long restart.** The block
-     whose second sample comes in cycle 59,997 gets no ``long_valid`` in 60,034
-     after a ``clear`` in 60,008 (``pwr-random``). The same happens for a block
-     of cycle *t* - 35 at an ``enable`` rise in *t* (106,973 and 107,008). The
-     note gives ``long_valid`` in *m* + 37 for every block (Schedule and port
-     timing), lets an update in the pipeline reach the outputs (Special
-     cases, Clear) and describes the ``long_full`` of a block that leaves the
-     pipeline after the restart. A block of cycle *t* - 3 does get its
-     ``long_valid``.
-  3. **History after a long restart.** The block of cycle 107,005 is written to
-     the history after the ``enable`` rise in 107,008 emptied it, and stays
-     there as its oldest block (``pwr-random``, and after the ``clear`` in 5,008
-     of ``pwr-winsweep``). A request in 108,213 whose interval holds no block
-     written since the restart should read -2048 with ``hist_done`` in *q* + 19
-     (Relock history: the history is emptied by a long restart, and Long window,
-     Blocks: samples with a centre tap before the restart are ignored). The RTL
-     reads the old block (-238, -200, -236, -230) in *q* + 20. The old block is
-     indexed as if it directly preceded the first new one, so it is counted as
-     0.1 us older than that block while its samples are about 0.9 us older.
+  1. **``long_full`` of the block in the clear cycle.** The block whose second
+     sample comes in 259,981 (37 cycles before the change) has its
+     ``long_valid`` in 260,018. The note (Power measurement, Special cases,
+     Configuration change) gives ``long_full`` low for every block whose second
+     sample comes in the 37 cycles before a change. The RTL gives 1. Its dB
+     values are not compared, and they equal the model's. The update of cycle
+     *c* - 27 at the ``clear`` in 20,008 does get ``short_full`` low, as the
+     same rule asks.
+  2. **``long_full`` one block late after the restart.** With the restart in
+     260,018 the note (Schedule and port timing, ``long_full``) sets the flag
+     when 32 x 21 = 672 cycles have passed and the count equals *R*. The
+     count reaches *R* at the ``long_valid`` in 260,658, and 672 cycles have
+     passed at the ``long_valid`` in 260,690. The RTL gives 0 there and 1 from
+     the next block, so it waits at least one cycle more than the note.
+
+  The other clears of the run fall on other phases and match.
 
 Weaknesses and questions
 ------------------------
@@ -253,28 +245,19 @@ Weaknesses and questions
   which were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.
 - For full-band noise at -15 dBFS the 20 MHz legs carry only 1/8 of the power,
   and their error rises to about -53 dB of the leg power.
-- The power note does not say which chain mask, primary, window length and
-  ``CAL`` an update in flight across a swap uses. The RTL takes the new primary
-  for ``s40_dbm`` and ``s80_dbm`` of the block in flight at the ``clear`` in
-  260,008 (``pwr-change-timing``), and the model the primary of the block's
-  second sample. For the block of cycle 107,005, three cycles before an
-  ``enable`` rise, ``ed_dbm`` of leg 0 differs by 1 q-dB. The power testbench
-  does not compare results of updates in the 48 cycles before a swap or an
-  ``enable`` edge, and ``pwr-change-timing`` runs without that exclusion.
-- The note does not say whether ``p20_old_dbm`` 80 updates after a ``clear``
-  uses the ``short_full`` of the update in flight before or after the
-  ``clear`` dropped it. The model reads +2047. The RTL reads +2047 in
-  ``pwr-random`` but the old ``p20_dbm`` after every ``clear`` of
-  ``pwr-winsweep`` (cycles 6,296 and 9,304, for example). These are the only
-  short mismatches of ``pwr-winsweep`` besides case 1, and they are not
-  excluded.
-- The note does not give the cycle in which a block becomes visible to a
-  history request. The RTL counts a block in a request 14 cycles after its
-  second sample but not in one 13 cycles after it, and the model counts it
-  from its ``long_valid`` (*m* + 37). The testbench places each request 40
-  cycles after a block, where both readings count the same blocks, so this
-  difference is not tested. ``+req_offset=46`` moves the requests into the
-  window where the two differ (651 of 1,517 requests in ``pwr-random``).
+- Updates whose ``meas_valid`` comes in the 27 cycles before a configuration
+  change and blocks whose second sample comes in the 37 cycles before it have
+  no defined dB values (Special cases, Configuration change). The power
+  testbench does not compare their dB values, ``p20_old_dbm`` included, and
+  compares their ``short_full``, ``short_fill`` and ``long_full``. A change is
+  a ``clear`` with a different ``cfg_chain_mask``, ``cfg_primary``,
+  ``cfg_short_win``, ``cfg_long_win`` or ``cfg_cal``. Nothing else is excluded,
+  and ``enable`` edges are compared in full. Such results are counted in the
+  log (21 in ``pwr-random``, 224 in ``pwr-winsweep``).
+- The testbench places each history request 40 cycles after a block. Runs of
+  ``pwr-random`` by hand with ``+req_offset=13`` and ``+req_offset=14`` put
+  the requests on both sides of the write in *m* + 13 (Relock history) and
+  pass, but they are not in the test list.
 - ``long_full`` set and cleared in the same cycle (``enable`` low in the cycle
   before a ``long_valid`` and high in it) is not reached, because
   ``long_valid`` and the ``enable`` edges of the testbench fall on different
