@@ -27,7 +27,7 @@ def main():
     copy = os.path.abspath(os.path.join("build", "mutants", args.id))
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for item in ("rtl", "dv", "scripts", "Makefile"):
+    for item in ("rtl", "dv", "scripts", "syn", "Makefile"):
         if os.path.isdir(item):
             shutil.copytree(item, os.path.join(copy, item))
         elif os.path.exists(item):
