@@ -71,6 +71,8 @@ module gdf_gcl_chain (
   reg signed [DIFF_W-1:0] gcl_cd_s1;  // TD - Cd
   reg gcl_fine_s2;
   reg [GDF_GAIN_W-1:0] gcl_index_s2;
+  reg [GDF_LNA_W-1:0] gcl_lna_s2;
+  reg signed [GDF_GAIN_W+2:0] gcl_lna_step_s2;  // LNA_GAIN[lna'] - LNA_GAIN[lna]
   reg signed [DIFF_W-1:0] gcl_cd_s2;
 
   wire signed [DIFF_W-1:0] ta_ext = $signed({{(DIFF_W - GDF_DB_W) {cfg_ta[GDF_DB_W-1]}}, cfg_ta});
@@ -92,20 +94,61 @@ module gdf_gcl_chain (
   wire signed [DIFF_W-2:0] index_sum = $signed({6'd0, gcl_index_q}) + gcl_delta_s1;
   wire [GDF_GAIN_W-1:0] index_clamp = index_sum[DIFF_W-2] ? {GDF_GAIN_W{1'b0}} :
       (|index_sum[DIFF_W-3:GDF_GAIN_W]) ? {GDF_GAIN_W{1'b1}} : index_sum[GDF_GAIN_W-1:0];
+  wire index_under = index_sum[DIFF_W-2];
+  wire index_over = ~index_sum[DIFF_W-2] & (|index_sum[DIFF_W-3:GDF_GAIN_W]);
 
-  // theta = TD - Cd - 4 (index' - index)
+  // LNA change when the index range cannot reach rho' = rho + delta
+  wire [7:0] lna_gain_now = cfg_lna_gain[8*gcl_lna_q+:8];
+  wire signed [DIFF_W-2:0] rho_goal = index_sum + $signed({5'd0, lna_gain_now});
+  reg [GDF_LNA_W-1:0] lna_pick;
+  reg signed [DIFF_W-2:0] index_pick;
+  reg signed [DIFF_W-2:0] lna_cand;
+  integer state;
+  always @(*) begin
+    lna_pick = gcl_lna_q;
+    lna_cand = {(DIFF_W - 1) {1'b0}};
+    if (index_under) begin
+      lna_pick = 2'd0;
+      for (state = 0; state < 4; state = state + 1) begin
+        lna_cand = rho_goal - $signed({5'd0, cfg_lna_gain[8*state+:8]});
+        if ((state < gcl_lna_q) && !lna_cand[DIFF_W-2]) lna_pick = state[GDF_LNA_W-1:0];
+      end
+    end else if (index_over) begin
+      lna_pick = 2'd3;
+      for (state = 3; state >= 0; state = state - 1) begin
+        lna_cand = rho_goal - $signed({5'd0, cfg_lna_gain[8*state+:8]});
+        if ((state > gcl_lna_q) && (lna_cand < 13'sd128)) lna_pick = state[GDF_LNA_W-1:0];
+      end
+    end
+    index_pick = rho_goal - $signed({5'd0, cfg_lna_gain[8*lna_pick+:8]});
+  end
+  wire [GDF_GAIN_W-1:0] index_fine = (index_under | index_over) ? (index_pick[DIFF_W-2] ?
+      {GDF_GAIN_W{1'b0}} : (|index_pick[DIFF_W-3:GDF_GAIN_W]) ? {GDF_GAIN_W{1'b1}} :
+      index_pick[GDF_GAIN_W-1:0]) : index_clamp;
+  wire signed [GDF_GAIN_W+2:0] lna_step = $signed(
+      {2'b00, cfg_lna_gain[8*lna_pick+:8]}
+  ) - $signed(
+      {2'b00, lna_gain_now}
+  );
+
+  // theta = TD - Cd - 4 (rho' - rho)
   wire signed [GDF_GAIN_W:0] index_step = $signed(
       {1'b0, gcl_index_s2}
   ) - $signed(
       {1'b0, gcl_index_q}
   );
+  wire signed [GDF_GAIN_W+3:0] rho_step = $signed(
+      {{3{index_step[GDF_GAIN_W]}}, index_step}
+  ) + $signed(
+      {gcl_lna_step_s2[GDF_GAIN_W+2], gcl_lna_step_s2}
+  );
   wire signed [DIFF_W-1:0] fine_theta_raw = gcl_cd_s2 - $signed(
-      {{(DIFF_W - GDF_GAIN_W - 3) {index_step[GDF_GAIN_W]}}, index_step, 2'b00}
+      {{(DIFF_W - GDF_GAIN_W - 6) {rho_step[GDF_GAIN_W+3]}}, rho_step, 2'b00}
   );
   wire [GDF_THETA_W-1:0] fine_theta = theta_sat(fine_theta_raw);
 
   wire fine_apply = gcl_fine_s2 & active & ~hold;
-  assign strobe_next = fine_apply & (gcl_index_s2 != gcl_index_q);
+  assign strobe_next = fine_apply & ((gcl_index_s2 != gcl_index_q) | (gcl_lna_s2 != gcl_lna_q));
 
   // LOOP PIPELINE
   reg gcl_loop_s1;
@@ -157,7 +200,7 @@ module gdf_gcl_chain (
   // GAIN AND RHO
   wire coarse_take = coarse_write & active;
   wire [GDF_GAIN_W-1:0] index_next = coarse_take ? coarse_index : gcl_index_s2;
-  wire [GDF_LNA_W-1:0] lna_next = coarse_take ? coarse_lna : gcl_lna_q;
+  wire [GDF_LNA_W-1:0] lna_next = coarse_take ? coarse_lna : gcl_lna_s2;
   wire [7:0] lna_gain = cfg_lna_gain[8*lna_next+:8];
   wire [8:0] rho_sum = {2'b00, index_next} + {1'b0, lna_gain};
   wire [GDF_RHO_W-1:0] rho_next = rho_sum[8] ? 8'hFF : rho_sum[7:0];
@@ -187,6 +230,8 @@ module gdf_gcl_chain (
       gcl_cd_s1    <= {DIFF_W{1'b0}};
       gcl_fine_s2  <= 1'b0;
       gcl_index_s2 <= {GDF_GAIN_W{1'b0}};
+      gcl_lna_s2   <= {GDF_LNA_W{1'b0}};
+      gcl_lna_step_s2 <= {(GDF_GAIN_W + 3) {1'b0}};
       gcl_cd_s2    <= {DIFF_W{1'b0}};
     end else begin
       gcl_fine_s1 <= run & fine_start & ~coarse_write;
@@ -196,7 +241,9 @@ module gdf_gcl_chain (
         gcl_cd_s1    <= td_ext - cd_ext;
       end
       if (gcl_fine_s1) begin
-        gcl_index_s2 <= index_clamp;
+        gcl_index_s2 <= index_fine;
+        gcl_lna_s2   <= lna_pick;
+        gcl_lna_step_s2 <= lna_step;
         gcl_cd_s2    <= gcl_cd_s1;
       end
     end

@@ -32,7 +32,7 @@ ignored (no strobe, no settle).
    * - ``cmd_coarse`` (step < 3)
      - cycle *c*\ +1: strobe on every active chain with step + 1, theta = 0
    * - ``cmd_fine``
-     - cycle *c*\ +3: new index (strobe only on chains whose index changed) and new theta on every active chain
+     - cycle *c*\ +3: new index and LNA state (strobe only on chains where either changed) and new theta on every active chain
    * - ``cmd_relock``
      - cycle *c*\ +1: ``hist_req`` pulse, theta at ``hist_done`` + 1
 
@@ -66,11 +66,18 @@ Cd = ``p20_dbfs[n]`` in cycle *c*. With TA = ``cfg_ta`` and TD = ``cfg_td``
 
 1. d = floor((TA - Ca + 2) / 4), the change in whole dB rounded half up
    (14-bit sum, arithmetic shift by 2).
-2. index' = clamp(index + d, 0, 127). The LNA state is kept.
-3. theta = sat10(TD - Cd - 4 (index' - index)).
+2. When 0 <= index + d <= 127, index' = index + d and the LNA state is kept.
+3. Otherwise the LNA state moves so that rho' = index + d + G(lna) can be
+   reached, with G(s) = ``LNA_GAIN[s]``. Below 0, lna' is the highest state
+   s < lna with G(s) <= rho', or 0 when there is none. Above 127, lna' is the
+   lowest state s > lna with rho' - G(s) <= 127, or 3 when there is none. Then
+   index' = clamp(rho' - G(lna'), 0, 127).
+4. theta = sat10(TD - Cd - 4 (index' + G(lna') - index - G(lna))).
 
-sat10 saturates to -512..511. Index, rho, the strobe (if index' differs from
-index) and theta all change in cycle *c* + 3. An init or coarse command, or a
+sat10 saturates to -512..511. Index, LNA state, rho, the strobe (if index' or
+lna' differs) and theta all change in cycle *c* + 3. The LNA change matters
+after a coarse step, because the step tables end at index 0 and the index
+alone then cannot lower the gain. An init or coarse command, or a
 new ``cmd_fine``, in cycles *c* + 1 or *c* + 2 cancels the write, and so does
 ``cmd_hold`` high in cycle *c* + 2.
 

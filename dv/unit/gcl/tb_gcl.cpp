@@ -190,6 +190,12 @@ static int test_fine() {
     t.m->cfg_td = td & 0xFFF;
     pulse(t, t.m->cmd_init);
     for (int k = 0; k < 12; k++) t.tick();
+    // start from every coarse step, so the LNA change is reached both ways
+    const int steps = (int)(rng() % 4);
+    for (int c = 0; c < steps; c++) {
+      pulse(t, t.m->cmd_coarse);
+      for (int k = 0; k < 12; k++) t.tick();
+    }
     int idx0[NCH], l0[NCH], ca[NCH], cd[NCH], th0[NCH];
     uint64_t adc = 0, p20 = 0;
     for (int n = 0; n < NCH; n++) {
@@ -222,12 +228,26 @@ static int test_fine() {
     for (int n = 0; n < NCH; n++) {
       int delta = floordiv4(ta - ca[n] + 2);
       int ix = idx0[n] + delta;
+      int ln = l0[n];
+      const int goal = ix + lna_gain(t.m->cfg_lna_gain, l0[n]);
+      if (ix < 0) {
+        ln = 0;
+        for (int s = 0; s < l0[n]; s++)
+          if (goal - lna_gain(t.m->cfg_lna_gain, s) >= 0) ln = s;
+        ix = goal - lna_gain(t.m->cfg_lna_gain, ln);
+      } else if (ix > 127) {
+        ln = 3;
+        for (int s = 3; s > l0[n]; s--)
+          if (goal - lna_gain(t.m->cfg_lna_gain, s) <= 127) ln = s;
+        ix = goal - lna_gain(t.m->cfg_lna_gain, ln);
+      }
       ix = ix < 0 ? 0 : (ix > 127 ? 127 : ix);
-      int th = sat10(td - cd[n] - 4 * (ix - idx0[n]));
-      if (ix != idx0[n]) want_strobe |= 1u << n;
+      const int step = ix + lna_gain(t.m->cfg_lna_gain, ln) - idx0[n] - lna_gain(t.m->cfg_lna_gain, l0[n]);
+      int th = sat10(td - cd[n] - 4 * step);
+      if (ix != idx0[n] || ln != l0[n]) want_strobe |= 1u << n;
       t.check(t.index(n) == ix, "fine index", t.index(n), ix);
-      t.check(t.lna(n) == l0[n], "lna kept");
-      int r = ix + lna_gain(t.m->cfg_lna_gain, l0[n]);
+      t.check(t.lna(n) == ln, "fine lna", t.lna(n), ln);
+      int r = ix + lna_gain(t.m->cfg_lna_gain, ln);
       r = r > 255 ? 255 : r;
       t.check(t.rho(n) == r, "fine rho", t.rho(n), r);
       t.check(t.theta(n) == th, "fine theta", t.theta(n), th);
