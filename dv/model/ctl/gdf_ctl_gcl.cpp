@@ -7,6 +7,8 @@ namespace {
 
 int clamp_index(int value) { return value < 0 ? 0 : (value > 127 ? 127 : value); }
 
+int lna_gain(const GclConfig &cfg, int lna) { return static_cast<int>(cfg.lna_gain[lna & 3] & 0xFF); }
+
 uint32_t rho_of(const GclConfig &cfg, uint32_t index, uint32_t lna) {
   uint32_t rho = index + (cfg.lna_gain[lna & 3] & 0xFF);
   return rho > 255 ? 255 : rho;
@@ -128,11 +130,38 @@ void GclModel::step(const GclIn &in) {
       if (!active(cfg, n)) continue;
       const int d = (cfg.ta - fine_ca_[n] + 2) >> 2;
       const int index = static_cast<int>(out_.rfic_index[n]);
-      const int index_new = clamp_index(index + d);
-      next.theta[n] = sat10(cfg.td - fine_cd_[n] - 4 * (index_new - index));
-      if (index_new != index) {
+      const int lna = static_cast<int>(out_.rfic_lna[n] & 3);
+      int index_new = index + d;
+      int lna_new = lna;
+
+      // index range exceeded, move the LNA state
+      if (index_new < 0 || index_new > 127) {
+        const int rho_target = index + d + lna_gain(cfg, lna);
+        if (index_new < 0) {
+          lna_new = 0;
+          for (int s = lna - 1; s >= 0; --s)
+            if (lna_gain(cfg, s) <= rho_target) {
+              lna_new = s;
+              break;
+            }
+        } else {
+          lna_new = 3;
+          for (int s = lna + 1; s <= 3; ++s)
+            if (rho_target - lna_gain(cfg, s) <= 127) {
+              lna_new = s;
+              break;
+            }
+        }
+        index_new = clamp_index(rho_target - lna_gain(cfg, lna_new));
+      }
+
+      next.theta[n] =
+          sat10(cfg.td - fine_cd_[n] - 4 * (index_new + lna_gain(cfg, lna_new) - index - lna_gain(cfg, lna)));
+      if (index_new != index || lna_new != lna) {
         next.rfic_index[n] = index_new;
-        next.rho[n] = rho_of(cfg, index_new, out_.rfic_lna[n]);
+        next.rfic_lna[n] = lna_new;
+        if (lna_new != lna) ++fine_lna_moves_;
+        next.rho[n] = rho_of(cfg, index_new, lna_new);
         next.rfic_strobe[n] = true;
         strobe_mask[n] = true;
         write_now = true;

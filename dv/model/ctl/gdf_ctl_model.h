@@ -202,8 +202,10 @@ class GclModel {
   GclOut out(const GclIn &in) const;
   uint32_t settle_count() const { return settle_count_; }
   bool relock_pending() const { return relock_pending_; }
+  uint64_t fine_lna_moves() const { return fine_lna_moves_; }
 
  private:
+  uint64_t fine_lna_moves_ = 0;  // fine writes that changed the LNA state, for coverage
   struct LoopSample {
     bool valid = false;
     int step = 0;

@@ -130,6 +130,12 @@ struct Bench {
     dut->eval();
     if (cycle >= trace_from && cycle <= trace_to) {
       const GclOut e = model.out(in);
+      if (cycle == trace_from)
+        std::printf("cfg ta %d td %d lna_gain %u %u %u %u\n", in.cfg.ta, in.cfg.td, in.cfg.lna_gain[0],
+                    in.cfg.lna_gain[1], in.cfg.lna_gain[2], in.cfg.lna_gain[3]);
+      std::printf("%llu adc0 %d index0 %d/%d lna0 %d/%d | ", (unsigned long long)cycle, in.adc_dbfs[0],
+                  (int)tb::get64(dut->rfic_index, 0, 7), (int)e.rfic_index[0], (int)tb::get64(dut->rfic_lna, 0, 2),
+                  (int)e.rfic_lna[0]);
       std::printf("%llu run %d%d cmd i%d c%d f%d h%d r%d sv %d hd %d | strobe %x/%x settling %x/%x end %x/%x done %d/%d step %d/%d settled %d/%d theta0 %d/%d\n",
                   (unsigned long long)cycle, in.enable, !in.clear, in.cmd_init, in.cmd_coarse, in.cmd_fine, in.cmd_hold,
                   in.cmd_relock, in.short_valid, in.hist_done, dut->rfic_strobe,
@@ -369,7 +375,9 @@ int run_random(const std::string &name, uint64_t seed, bool random_commands, int
   std::printf("strobe cycles %llu, settle_done %llu, settled rises %llu, relocks %llu (late %llu), step 3 cycles %llu\n",
               (unsigned long long)seen[0], (unsigned long long)seen[1], (unsigned long long)seen[2],
               (unsigned long long)seen[4], (unsigned long long)seen[5], (unsigned long long)seen[6]);
+  std::printf("fine writes that moved the LNA state %llu\n", (unsigned long long)bench.model.fine_lna_moves());
   result.require(seen[0] >= 50, "fewer than 50 strobe cycles");
+  result.require(bench.model.fine_lna_moves() >= 10, "fewer than 10 fine writes that moved the LNA state");
   result.require(seen[2] >= 10, "settled rose fewer than 10 times");
   if (!random_commands) {
     result.require(seen[4] >= 10, "fewer than 10 relocks");
