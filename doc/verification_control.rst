@@ -34,7 +34,8 @@ shape:
      - none
    * - ``GclModel``
      - ``gdf_ctl_gcl.cpp``
-     - ``settled``, formed from the chain mask of the current cycle
+     - ``settled``, and the hold part of ``dc_freeze``, formed from the chain
+       mask of the current cycle
    * - ``FsmModel``
      - ``gdf_ctl_fsm.cpp``
      - ``swap``
@@ -46,7 +47,10 @@ The model follows the notes as committed, including the revised loss rules
 (a gain write restarts the loss measurement in ``gdf_evt``, and COARSE, FINE
 and CLASSIFY act only on a fresh loss) and the neighbour block in the lock
 rules of ``gdf_fsm`` (``evt_nbr_block`` with ``gcl_settled`` goes to IGNORE
-without a count, ahead of both detectors). ``gdf_evt`` has no history check of
+without a count, ahead of both detectors). In ``gdf_gcl`` a fine write that
+takes the index below 0 or above 127 moves the LNA state as "Fine gain" gives
+it, and ``dc_freeze`` carries the DC hold bit, set by a coarse or fine command
+and cleared by init. ``gdf_evt`` has no history check of
 its own, because ``gdf_pwr`` gives ``p20_old_dbm`` = +2047 while it has no full
 reference. Every rule is coded directly:
 pipeline registers where the notes name a stage, timers that hold T in the
@@ -72,7 +76,9 @@ watchdog and fails on a coverage floor so that a quiet run cannot pass. The
 floors include at least 20 rises of every ``gdf_evt`` level, 100 qualified
 samples with ``p20_old_dbm`` = +2047, and in each random state machine test 20
 locks and 10 neighbour blocks taken by the lock rules, 5 of them with a
-detector high.
+detector high. Every gain control random and script test needs 10 fine writes
+that move the LNA state and 1,000 chain cycles with the DC loop held outside a
+settle.
 
 ``make -f dv/unit/ctl_model/unit.mk ROOT=$PWD unit-ctl_model`` builds all
 six testbenches into ``build/unit-ctl_model``, and the units that take
@@ -165,7 +171,7 @@ Results
 -------
 
 Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list
---jobs 2`` on commit ``0ca7b23`` (48 tests, 41 pass, 7 fail and are listed in
+--jobs 2`` on commit ``bbaa01e`` (48 tests, 40 pass, 8 fail and are listed in
 ``dv/known_failures.txt``):
 
 .. list-table::
@@ -177,10 +183,15 @@ Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list
      - pass
    * - ``ctlm_cca_*`` (3 tests)
      - pass
-   * - ``ctlm_gcl_script_1``, ``_2``, ``ctlm_gcl_random_2``, ``_3``
+   * - ``ctlm_gcl_script_1``, ``_2``, ``ctlm_gcl_random_2``
      - pass
-   * - ``ctlm_gcl_random_1``, ``_4``, ``ctlm_gcl_fine_cancel``
-     - fail, mismatch 1
+   * - ``ctlm_gcl_random_3``, ``_4``, ``ctlm_gcl_fine_cancel``
+     - fail, mismatch 1. ``ctlm_gcl_random_3`` passed before the LNA rule,
+       which changes the gains the random commands react to, so its stream
+       now reaches the case.
+   * - ``ctlm_gcl_random_1``
+     - fail, first at cycle 553276 on ``hist_done`` in the same cycle as
+       ``cmd_init`` (open question below), ahead of mismatch 1
    * - ``ctlm_fsm_random_1..4``, ``ctlm_fsm_nbr_block``
      - pass
    * - ``ctlm_fsm_count_full``
@@ -207,8 +218,9 @@ Mismatches with the notes
 -------------------------
 
 The three cases below were checked again against the current notes. The
-sections they rest on have not changed since they were found, so the RTL
-still differs from the notes in each.
+sentences they rest on have not changed since they were found ("Fine gain"
+gained the LNA rule, but its cancel rule is the same), so the RTL still
+differs from the notes in each.
 
 1. **Fine write not cancelled by a second cmd_fine at c + 2** (``gdf_gcl``).
 
@@ -270,6 +282,17 @@ between two, the random stimulus avoids the distinguishing case unless noted.
   random-command stimulus (``Vgdf_gcl random 2``, cycle 66814) and by a
   variant of the four-chain one, neither of which is in the test list. The
   state machine never makes these meet.
+- ``gdf_gcl``: a ``hist_done`` answering a pending relock in the same cycle
+  as ``cmd_init`` is not ordered either. The model applies the relock theta,
+  the RTL the init theta of 0 (``ctlm_gcl_random_1``, cycle 553276).
+- ``gdf_gcl``: the DC hold bit is taken as a register cleared at the edge
+  after a cycle with ``enable`` low or ``clear`` high, so ``dc_freeze`` can
+  still read it in that cycle, while "an active chain" uses the chain mask of
+  the current cycle. A ``cmd_coarse`` at step 3 is ignored and does not set
+  the bit. The RTL agrees over the listed tests.
+- ``gdf_gcl``: the LNA search of a fine write uses ``LNA_GAIN`` as written,
+  without assuming the gains rise with the state. The random registers draw
+  gains in any order.
 - ``gdf_gcl``: "a relock in *t* + 1 or *t* + 2" is taken as ``cmd_relock`` in
   those cycles or the relock theta landing in them. A relock theta and a loop
   sample landing in the same cycle are not ordered by the notes, and the model
