@@ -95,7 +95,9 @@ module gdf_adc (
   ) + adc_in_q - adc_leak_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire adc_dc_hold = dc_freeze || !adc_valid_s1;
+  // A clipped sample is not taken into the estimate, because the mean of a
+  // clipped packet at too high a gain is far from the offset.
+  wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

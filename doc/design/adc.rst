@@ -61,7 +61,15 @@ the sample sits in stage 1:
 - ``dc_freeze`` is high (gdf_gcl holds it from a gain strobe until that write's
   settle count ends);
 - the sample is invalid, so a gap in the ADC stream does not pull the estimate
-  towards zero.
+  towards zero;
+- the sample is a clip (either rail at -2048 or 2047), because the mean of a
+  packet clipped at too high a gain is far from the offset and would stay in
+  the estimate after the gain steps down.
+
+``dc_freeze`` is high while a gain write settles and, for an active chain,
+from the first coarse or fine command of a packet until the next init write
+(doc/design/gcl.rst, "Settle sequencer"), so the loop learns only at the init
+gain.
 
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
 subtraction is made (*dc* = 0). When the loop is turned on again it starts
