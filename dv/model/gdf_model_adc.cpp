@@ -25,7 +25,7 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
     (rail ? next.cond_q : next.cond_i) = y;
     if (!cfg.dc_en)
       acc_[rail] = 0;
-    else if (s1_valid_ && !dc_freeze)
+    else if (s1_valid_ && !s1_clip_ && !dc_freeze)  // held on freeze, invalid, clip
       acc_[rail] = a + (static_cast<int64_t>(s1_x_[rail]) << (16 - k)) - (a >> k);
   }
   next.clip = next.clip_inc = s1_clip_;
