@@ -110,18 +110,6 @@ module gdf_gcl #(
   end
 
   wire [NUM_CHAINS-1:0] settling_int = gcl_written_q & {NUM_CHAINS{gcl_settle_q != {SETTLE_W{1'b0}}}};
-
-  // DC LOOP HOLD
-  // The DC loop learns only at the init gain. The short-term mean of a strong
-  // packet is not the offset, and an estimate taken before a 30 dB step down
-  // would stay far too large for the weaker samples after it.
-  reg gcl_dc_hold_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gcl_dc_hold_q <= 1'b0;
-    else if (!run || do_init) gcl_dc_hold_q <= 1'b0;
-    else if (do_coarse || do_fine) gcl_dc_hold_q <= 1'b1;
-  end
   wire [NUM_CHAINS-1:0] settle_end_int = gcl_written_q & {NUM_CHAINS{gcl_settle_done_q}};
 
   // RELOCK
@@ -217,7 +205,7 @@ module gdf_gcl #(
   assign hist_req     = gcl_hist_req_q;
   assign hist_bw      = gcl_hist_bw_q;
   assign hist_ts      = gcl_hist_ts_q;
-  assign dc_freeze    = settling_int | (active & {NUM_CHAINS{gcl_dc_hold_q}});
+  assign dc_freeze    = settling_int;
   assign settling     = settling_int;
   assign settle_end   = settle_end_int;
   assign relock_valid = gcl_relock_valid_q;

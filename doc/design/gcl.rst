@@ -52,15 +52,7 @@ An init or coarse write runs the counter even when no chain is active.
 - ``settling[n]`` is high in cycles *s* to *s* + S - 1 for each chain written.
 - ``settle_end[n]`` and ``settle_done`` pulse in cycle *s* + S, the first
   cycle with the new gain at the ADC.
-- ``settle_busy`` = OR of ``settling``.
-- ``dc_freeze[n]`` = ``settling[n]``, or, for an active chain, the DC hold
-  bit. The bit is set in the cycle after a coarse or fine command is taken
-  (``cmd_coarse`` or ``cmd_fine`` in cycle *c*, the bit is high from *c* + 1),
-  cleared in the cycle after an init command is taken, and cleared while
-  ``enable`` is low or ``clear`` is high. The DC loop therefore learns only
-  at the init gain, while listening. The short-term mean of a strong packet
-  is not the offset, and an estimate learned before a 30 dB coarse step would
-  stay far too large for the weaker samples after it.
+- ``dc_freeze`` = ``settling``, ``settle_busy`` = OR of ``settling``.
 
 A new write during a settle restarts the count. ``settle_done`` is a single
 pulse per write and is not issued for a fine command without a strobe.

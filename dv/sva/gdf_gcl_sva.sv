@@ -43,9 +43,8 @@ module gdf_gcl_sva #(
       settling
   ) & settle_end) == settle_end) && ((settling & settle_end) == '0));
 
-  // A settling chain always holds its DC loop; the hold bit may add more.
   a_freeze :
-  assert property (@(posedge clk) disable iff (!rst_n) (settling & ~dc_freeze) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) dc_freeze == settling);
 
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n) settle_busy == (settling != '0));

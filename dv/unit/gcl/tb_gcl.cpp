@@ -163,9 +163,6 @@ static int test_coarse() {
     t.check(t.m->settling == 0, "settling over", t.m->settling, 0);
     t.check(t.m->settle_end == 0xB, "settle_end", t.m->settle_end, 0xB);
     t.check(t.m->settle_done == 1, "settle_done");
-    // the DC loop runs again after an init write, and stays held after a coarse one
-    t.check(t.m->dc_freeze == (s == 0 ? 0u : 0xBu), "dc_freeze after the settle", t.m->dc_freeze,
-            s == 0 ? 0 : 0xB);
     t.tick();
     t.check(t.m->settle_end == 0 && t.m->settle_done == 0, "end is one cycle");
     t.check(t.theta(0) == 0, "theta zero after coarse");
