@@ -25,7 +25,6 @@ void GclModel::reset() {
   out_ = GclOut();
   settle_count_ = 0;
   written_.fill(false);
-  dc_hold_ = false;
   fine_valid_[0] = fine_valid_[1] = false;
   fine_ca_.fill(0);
   fine_cd_.fill(0);
@@ -62,7 +61,6 @@ void GclModel::step(const GclIn &in) {
     next.theta.fill(0);
     next.settling.fill(false);
     next.dc_freeze.fill(false);
-    dc_hold_ = false;
     next.settle_busy = false;
     settle_count_ = 0;
     written_.fill(false);
@@ -80,12 +78,6 @@ void GclModel::step(const GclIn &in) {
   const bool coarse = coarse_cmd && out_.step < 3;
   const bool fine = take && !in.cmd_init && !in.cmd_coarse && in.cmd_fine;
   const bool any_cmd = init || coarse || fine;
-
-  // DC HOLD
-  if (init)
-    dc_hold_ = false;
-  else if (coarse || fine)
-    dc_hold_ = true;
 
   // SETTLE COUNTER
   if (settle_count_ == 1) {
@@ -253,9 +245,6 @@ GclOut GclModel::out(const GclIn &in) const {
     all = all && chain_settled_[n];
   }
   result.settled = any && all;
-
-  // The hold bit is a register cleared at the edge after enable low or clear, but the chain mask is read live.
-  for (int n = 0; n < kChains; ++n) result.dc_freeze[n] = out_.settling[n] || (dc_hold_ && active(in.cfg, n));
   return result;
 }
 

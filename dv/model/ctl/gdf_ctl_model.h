@@ -198,7 +198,7 @@ class GclModel {
   explicit GclModel(int num_chains = kChains) : num_chains_(num_chains) { reset(); }
   void reset();
   void step(const GclIn &in);
-  // settled and the DC hold part of dc_freeze are formed from the inputs of the cycle they are read in.
+  // settled is formed from the chain mask of the cycle it is read in.
   GclOut out(const GclIn &in) const;
   uint32_t settle_count() const { return settle_count_; }
   bool relock_pending() const { return relock_pending_; }
@@ -221,7 +221,6 @@ class GclModel {
   // settle counter, one for every chain
   uint32_t settle_count_ = 0;
   std::array<bool, kChains> written_{};
-  bool dc_hold_ = false;  // set by a coarse or fine command, cleared by init
 
   // fine write pipeline, stage 0 is the command cycle
   bool fine_valid_[2] = {false, false};

@@ -341,7 +341,6 @@ int run_random(const std::string &name, uint64_t seed, bool random_commands, int
   Sequencer seq(rng, random_commands);
   uint32_t ts = 0xFFFFFF - 20000;  // wraps inside the run
   std::array<uint64_t, 7> seen{};  // strobes, settle_done, settled, fine without strobe, relock, late, step 3
-  uint64_t dc_held = 0;
   bool prev_settled = false;
 
   for (int s = 0; s < segments && !result.failed(); ++s) {
@@ -366,8 +365,6 @@ int run_random(const std::string &name, uint64_t seed, bool random_commands, int
       const GclOut o = bench.model.out(in);
       if (o.rfic_strobe[0] || o.rfic_strobe[1] || o.rfic_strobe[2] || o.rfic_strobe[3]) ++seen[0];
       if (o.settle_done) ++seen[1];
-      for (int n = 0; n < 4; ++n)
-        if (o.dc_freeze[n] && !o.settling[n]) ++dc_held;
       if (o.settled && !prev_settled) ++seen[2];
       prev_settled = o.settled;
       if (o.relock_valid) ++seen[4];
@@ -379,9 +376,7 @@ int run_random(const std::string &name, uint64_t seed, bool random_commands, int
               (unsigned long long)seen[0], (unsigned long long)seen[1], (unsigned long long)seen[2],
               (unsigned long long)seen[4], (unsigned long long)seen[5], (unsigned long long)seen[6]);
   std::printf("fine writes that moved the LNA state %llu\n", (unsigned long long)bench.model.fine_lna_moves());
-  std::printf("chain cycles with the DC loop held outside a settle %llu\n", (unsigned long long)dc_held);
   result.require(seen[0] >= 50, "fewer than 50 strobe cycles");
-  result.require(dc_held >= 1000, "fewer than 1000 chain cycles with the DC loop held outside a settle");
   result.require(bench.model.fine_lna_moves() >= 10, "fewer than 10 fine writes that moved the LNA state");
   result.require(seen[2] >= 10, "settled rose fewer than 10 times");
   if (!random_commands) {
