@@ -49,8 +49,7 @@ and CLASSIFY act only on a fresh loss) and the neighbour block in the lock
 rules of ``gdf_fsm`` (``evt_nbr_block`` with ``gcl_settled`` goes to IGNORE
 without a count, ahead of both detectors). In ``gdf_gcl`` a fine write that
 takes the index below 0 or above 127 moves the LNA state as "Fine gain" gives
-it, and ``dc_freeze`` carries the DC hold bit, set by a coarse or fine command
-and cleared by init. ``gdf_evt`` has no history check of
+it, and ``dc_freeze`` equals ``settling``. ``gdf_evt`` has no history check of
 its own, because ``gdf_pwr`` gives ``p20_old_dbm`` = +2047 while it has no full
 reference. Every rule is coded directly:
 pipeline registers where the notes name a stage, timers that hold T in the
@@ -285,11 +284,6 @@ between two, the random stimulus avoids the distinguishing case unless noted.
 - ``gdf_gcl``: a ``hist_done`` answering a pending relock in the same cycle
   as ``cmd_init`` is not ordered either. The model applies the relock theta,
   the RTL the init theta of 0 (``ctlm_gcl_random_1``, cycle 553276).
-- ``gdf_gcl``: the DC hold bit is taken as a register cleared at the edge
-  after a cycle with ``enable`` low or ``clear`` high, so ``dc_freeze`` can
-  still read it in that cycle, while "an active chain" uses the chain mask of
-  the current cycle. A ``cmd_coarse`` at step 3 is ignored and does not set
-  the bit. The RTL agrees over the listed tests.
 - ``gdf_gcl``: the LNA search of a fine write uses ``LNA_GAIN`` as written,
   without assuming the gains rise with the state. The random registers draw
   gains in any order.

@@ -66,11 +66,6 @@ the sample sits in stage 1:
   packet clipped at too high a gain is far from the offset and would stay in
   the estimate after the gain steps down.
 
-``dc_freeze`` is high while a gain write settles and, for an active chain,
-from the first coarse or fine command of a packet until the next init write
-(doc/design/gcl.rst, "Settle sequencer"), so the loop learns only at the init
-gain.
-
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
 subtraction is made (*dc* = 0). When the loop is turned on again it starts
 from 0.
