@@ -1,0 +1,131 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets, weaknesses and work
+not yet done. Every failing test kept in the suite is also named in
+``dv/known_failures.txt``, which the test runner reads so that a listed test
+is reported apart and does not fail CI.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``ofd_at_restart``
+     - STF already on the air at restart: with PEAKS=2 the second aligned template peak comes up to 15 samples after 1.6 us
+   * - ``ctlm_gcl_fine_cancel``
+     - gdf_gcl: a second cmd_fine two cycles after the first does not cancel the first fine write
+   * - ``ctlm_gcl_random_1``
+     - gdf_gcl: hist_done and cmd_init in the same cycle apply the init theta where the model applies the relock theta (the notes leave the order open)
+   * - ``ctlm_gcl_random_3``
+     - gdf_gcl: random commands hit cmd_fine at c and c+2 once the fine write moves the LNA state, the first fine write is not cancelled
+   * - ``ctlm_gcl_random_4``
+     - gdf_gcl: random commands hit cmd_fine at c and c+2, the first fine write is not cancelled
+   * - ``ctlm1_gcl_fine_cancel``
+     - gdf_gcl one-chain build: a second cmd_fine two cycles after the first does not cancel the first fine write
+   * - ``ctlm_fsm_count_full``
+     - gdf_fsm: FINE in count mode never issues cmd_fine when short_full rises after the 16th short_valid
+   * - ``ctlm_fsm_stray_2``
+     - gdf_fsm: FINE in count mode never issues cmd_fine when short_full rises after the 16th short_valid
+   * - ``ctlm_fsm_stray_fail``
+     - gdf_fsm: a DSSS header report with ok = 0 in OFDM_SIG or RX_HOLD of an OFDM reception ends it as a SIG failure instead of counting STALE
+   * - ``chz-meas-latency``
+     - gdf_chz: measurement legs leave 253 cycles (0.79 us) after the ADC port against the 0.6 us target
+   * - ``chz-filters-meas``
+     - gdf_chz: measurement-leg delay 0.79 us against the 0.6 us target (rejection meets 35 dB)
+   * - ``pwr-change-timing``
+     - gdf_pwr: long_full high for the block whose long_valid falls in a configuration-change clear, and one block late after the 32 x cfg_long_win wait
+   * - ``ofd_gain_down_mid``
+     - gdf_ofd: a fine write at STF sample 24 leaves fewer than 8 valid lag terms for a while, detection up to 913 cycles against the 786-cycle unit budget
+   * - ``ofd_gain_up_mid``
+     - gdf_ofd: a fine write at STF sample 24 leaves fewer than 8 valid lag terms for a while, detection up to 913 cycles against the 786-cycle unit budget
+   * - ``mutant-18``
+     - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
+   * - ``mutant-31``
+     - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
+   * - ``top-lock``
+     - 800 packets: lock within 4.8 us and the -10 dBm figure are met, but some packets near the coarse step 0 saturation level end more than 1.5 dB from TA after lock
+   * - ``top-dir-lock-extremes``
+     - +5 dBm: one packet of four locks 4.806 us after its start against 4.8 us
+   * - ``top-secondary-only``
+     - a -40 dBm packet only on the secondary 20 of a 40 MHz channel raises the DETECT counter on the primary (no lock follows; the cause is not yet analysed)
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - best figure
+     - make target
+     - reason
+   * - measurement 20 MHz legs at most 0.6 us from the ADC (rebudget of the
+       second design review)
+     - 253 cycles, 0.79 us
+     - ``make unit-chz`` (``chz-meas-latency``)
+     - linear-phase half-bands at 35 dB per level need about 215 cycles of
+       filter delay alone. One design was tried. A minimum-phase tree is the
+       next candidate.
+   * - OFDM lock within 4.8 us at +5 dBm (reported on its own, outside the
+       acceptance range)
+     - 4.96 us, 8 of 10 packets within 4.8 us
+     - ``top-dir-lock-extremes``
+     - three coarse steps, the full short window after the last one and the
+       digital loop leave no margin
+   * - post-lock ADC RMS within 1.5 dB of TA
+     - 35 of 1,010 packets outside, worst 2.78 dB
+     - ``make top-lock-full``
+     - the outliers sit at -24.7 to -30.5 dBm and -56.7 to -59.9 dBm, just
+       below the saturation level of a coarse step, where the fine
+       measurement is taken on a lightly clipped window. Holding the DC loop
+       for the whole packet cut them to 22 but broke the CCA step test and was
+       withdrawn.
+   * - 30 mutants with at most two waived
+     - 28 caught, 2 waived
+     - ``make mutants``
+     - rows 18 and 31 are waived (lines that no output can see); their eqy
+       runs did not finish
+
+Weaknesses found by tests, probes or reasoning
+----------------------------------------------
+
+- The measurement legs reject a neighbour that fills its whole 20 MHz
+  subchannel by only about 22 dB, and a non-adjacent subchannel that aliases
+  onto a leg by about 33 dB. The neighbour margin resets to 20 dB for this
+  reason.
+- The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
+- The power unit's log converter adds three operands and a constant in one
+  stage, more than the two-adds rule allows. Unit synthesis still met
+  3125 ps.
+- The DSSS detector has no rho input, so its bins keep the old scale across a
+  gain write (detection is delayed, the peak does not move).
+- The detectors' settle span assumes a monotone gain change inside the
+  settle count. An RFIC transient that overshoots would disturb more
+  samples.
+- The stream event queue holds four events. A push into a full queue is lost
+  (an assertion flags it), and two relock pulses must be at least L apart.
+- gdf_gcl has no time-out on a missing ``hist_done``. A pending relock is
+  cleared only by a swap or ``ENABLE`` = 0.
+- The IGNORE state keeps the DC loop held for as long as it lasts.
+- Verilator 5.052 reads the first instance's signal for ``$past()`` inside a
+  generate loop. The checkers keep explicit previous-value registers instead.
+- Counter saturation is tested at 4 bits on the counter bank, not on the
+  32-bit counters of the register block.
+
+Not yet done
+------------
+
+- ``make synth`` of the full design and ``make synth-unit-chz`` did not
+  finish (technology mapping of the channelizer ran past 38 minutes). Unit
+  figures for the other nine units are in ``doc/timing.rst``.
+- ``make pnr``, the slow and fast corners after routing, hold and reset
+  recovery checks, and the gate-level simulation from X in Icarus were not
+  run.
+- The coverage target (90% of lines and branches with the test plan's cover
+  points) is not built.
+- The eqy proofs of mutant rows 18 and 31 (``dv/mutants/eqy/``) did not
+  finish in the time tried.

@@ -1,0 +1,128 @@
+# Gigue-DFE
+
+Gigue-DFE is the receive digital front end of a four-chain 802.11ax access
+point. It takes 12-bit I/Q from four 320 Msps ADCs, channelizes the 160 MHz band
+into 160, 80, 40 and 20 MHz legs, runs the AGC that drives the RFIC gain,
+detects and classifies OFDM and DSSS packets, runs the receive state machine,
+reports CCA for every 20 MHz subchannel and rx_start/rx_end to the MAC, and
+delivers five AXI4-Stream sample streams to the demodulators. It is written in
+Verilog-2005 with bound SystemVerilog checkers and targets ASAP7 at 320 MHz,
+one complex sample per chain per cycle, with APB4 on the same clock.
+
+```
+ ADC x4 --> gdf_adc x4 --> gdf_chz data tree (A 320>160, B >80, C >40, D >20 x2)
+                 |            |  fs/4 rotations, delay to L, theta, 5 FIFOs
+                 |            +--> p20  s20  p40  p80  w160  (AXI4-Stream, tuser tags)
+                 |            |
+                 |            +--> measurement tree, 8 x 20 MHz legs per chain
+                 |                      |
+                 +-- clips, samples --> gdf_pwr --> gdf_evt --+
+                                        gdf_ofd -------------+--> gdf_fsm <-- demodulator feedback
+                                        gdf_dss -------------+      |   |
+                                                    gdf_cca <-------+   +--> rx_start, rx_end
+                                                    gdf_gcl <-----------+--> RFIC gain x4, theta
+                                                    gdf_csr (APB4, shadow copies, counters)
+```
+
+## Features
+
+- Four chains at 320 Msps, one sample per chain per cycle, no stall anywhere
+  but the stream `tready`.
+- Linear-phase polyphase half-band data tree with exact fs/4 rotations for
+  every width (20, 40, 80, 160 MHz) and primary index, and a short
+  measurement tree to all eight 20 MHz legs per chain.
+- One common latency L (1216 cycles, 3.8 us) on every leg, so theta, tags and
+  demodulator enables line up on every stream. `tuser` carries the ADC
+  timestamp, the reception number, start, relock, gap and abort tags, and the
+  OFDM and DSSS enable bits. 16-beat FIFOs with sticky tags.
+- Sliding-window power in 0.25 dB, per chain and chain-combined,
+  antenna-referred, with a long CCA window stored at the gain of capture.
+- Saturation, absolute detect, relative rise, loss and neighbour blocking.
+- L-STF delay-and-correlate plus template detector and Barker-11 detector,
+  each on one shared multiplier per chain.
+- Four coarse gain steps, fine gain, the settle-and-track digital loop of
+  "Adaptive automatic gain control for OFDM receivers" (section 3.3) with its
+  settled flag, digital relock on HT, VHT and HE STFs, RFIC sequencer with
+  settle timing.
+- Receive state machine with greenfield, RIFS, OBSS-PD early termination,
+  IGNORE, watchdogs, loss and timeouts, rx-open and stream-open bits.
+- Per-20 MHz ED bitmap with hysteresis, preamble CCA, secondary 20/40/80 CCA.
+- APB4 registers with program and active copies swapped at idle, 35 counters,
+  and a C header (`sw/gdf_regs.h`).
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design, `rtl/gdf.f` lists the shipped build, `rtl/include/` holds the localparam include files |
+| `dv/sva/` | bound SystemVerilog checkers |
+| `dv/unit/` | unit testbenches, one folder a unit or a model comparison |
+| `dv/tb/` | top-level C++ Verilator harness and tests |
+| `dv/model/` | C++ reference models (datapath bit-exact, control event-exact) |
+| `dv/formal/` | SymbiYosys proofs of gdf_fsm and gdf_gcl |
+| `dv/mutants/` | the mutant table and its test list |
+| `dv/tests/cases/` | test inputs the project writes itself |
+| `doc/` | interface specification, design notes, verification notes, design review, known issues |
+| `scripts/` | generators of the constant tables |
+| `syn/` | elaboration script and synthesis set-up |
+| `sw/` | register header |
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Python 3 with NumPy and SciPy, and a C++17 compiler. The CI command is
+
+```
+make ci
+```
+
+which runs, in one summary ending with `N passed, N failed`:
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and the one-chain build, every waiver in the source with its reason |
+| `make elab` | Yosys `read_slang` of both builds, then `check -assert` and no latch |
+| `make formal` | the two SymbiYosys proofs |
+| `make test` | every unit and top-level test (builds first) |
+| `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+
+Tests that fail and are kept are listed with a reason in
+`dv/known_failures.txt`; the runner reports them apart and does not count them
+as failed. `doc/known_issues.rst` is the one list of failing tests, missed
+targets and features not yet built.
+
+## Measured results
+
+Figures from the runs of this revision. Each names the make target or test
+that measured it. Targets are the requirements' figures.
+
+| figure | measured | target | measured by |
+|---|---|---|---|
+| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.0% (median 4.03 us, 99th percentile 4.79 us) | at least 99% | `make top-lock-full` |
+| lock at -10 dBm / +5 dBm | max 4.57 us / max 4.96 us (8 of 10 within 4.8 us) | 4.8 us | `make top-lock-full` |
+| post-lock ADC RMS within 1.5 dB of TA | 35 of 1,010 packets outside (max 2.78 dB), at -24.7 to -30.5 and -56.7 to -59.9 dBm | every packet | `make top-lock-full` |
+| DSSS lock from SYNC start, 2.4 GHz | max 9.35 us | 23 us | `top-dsss` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 200 of 200 | at least 99% | `top-detect` |
+| false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
+| every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
+| data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
+| adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
+| measurement-leg rejection of an equal-bandwidth neighbour | 41.0 dB | at least 35 dB | `chz-filters-meas` |
+| measurement-leg delay from the ADC | 0.79 us | 0.6 us | `chz-meas-latency` |
+| common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
+| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 3.68, 3.18, 1.28, 3.88 us | one 4 us window | `top-dir-ed-reaction` |
+| relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
+| settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
+| return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
+| unit synthesis at 3125 ps, slow corner, before placement | every unit but gdf_chz meets, least slack +808 ps (gdf_ofd) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
+| mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
+| simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s | | `make top-rate` |
+| CI time (`make ci` on 8 cores: lint, elab, formal, builds, 217 tests and mutants) | 10 min 46 s | about 10 minutes | `.ci/run` |
+
+The DSSS and detection figures come from the CI shards (6 DSSS packets, 200
+detection packets); the 1,000-packet detection run is `make top-detect-full`.
+
+
+## Known issues
+
+See `doc/known_issues.rst`.
