@@ -53,6 +53,9 @@ Failing tests
    * - ``top-secondary-only``
      - a -40 dBm packet only on the secondary 20 of a 40 MHz channel raises the DETECT counter on the primary (no lock follows; the cause is not yet analysed)
 
+   * - ``top-dir-secondary-only``
+     - a -50 dBm packet only on the secondary 20: no lock, no PD and the secondary busy throughout, but the RISE counter counts one primary rise (it passed while the DC loop was held for the whole packet, a change withdrawn because it broke top-ed-steps)
+
 Missed targets
 --------------
 

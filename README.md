@@ -102,7 +102,7 @@ that measured it. Targets are the requirements' figures.
 | lock at -10 dBm / +5 dBm | max 4.57 us / max 4.96 us (8 of 10 within 4.8 us) | 4.8 us | `make top-lock-full` |
 | post-lock ADC RMS within 1.5 dB of TA | 35 of 1,010 packets outside (max 2.78 dB), at -24.7 to -30.5 and -56.7 to -59.9 dBm | every packet | `make top-lock-full` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.35 us | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 200 of 200 | at least 99% | `top-detect` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 (200 of 200 in CI) | at least 99% | `make top-detect-full` (`top-detect`) |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
@@ -117,10 +117,11 @@ that measured it. Targets are the requirements' figures.
 | unit synthesis at 3125 ps, slow corner, before placement | every unit but gdf_chz meets, least slack +808 ps (gdf_ofd) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s | | `make top-rate` |
-| CI time (`make ci` on 8 cores: lint, elab, formal, builds, 217 tests and mutants) | 10 min 46 s | about 10 minutes | `.ci/run` |
+| CI time (`make ci` on 8 cores: lint, elab, formal, builds, every test and the mutants) | 11 min 31 s | about 10 minutes | `.ci/run` |
 
-The DSSS and detection figures come from the CI shards (6 DSSS packets, 200
-detection packets); the 1,000-packet detection run is `make top-detect-full`.
+The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
+and detection runs are `make top-lock-full` and `make top-detect-full`,
+outside CI.
 
 
 ## Known issues
