@@ -1,7 +1,7 @@
 .PHONY: unit-dss
 
 DSS_BUILD  := $(ROOT)/build/unit-dss
-DSS_TB     := $(ROOT)/dv/unit/dss/tb_dss.cpp $(ROOT)/dv/unit/ofd/det_stim.h
+DSS_TB     := $(ROOT)/dv/unit/dss/tb_dss.cpp $(ROOT)/dv/unit/ofd/det_stim.h $(ROOT)/dv/unit/ofd/det_bench.h
 DSS_RTL    := $(ROOT)/rtl/gdf_dss_chain.v $(ROOT)/rtl/gdf_dss.v
 DSS_SVA    := $(ROOT)/dv/sva/gdf_dss_sva.sv
 DSS_VFLAGS := --cc --exe --build --assert -Wall -Wno-DECLFILENAME -j 2 --top-module gdf_dss \

@@ -1,7 +1,7 @@
 .PHONY: unit-ofd
 
 OFD_BUILD  := $(ROOT)/build/unit-ofd
-OFD_TB     := $(ROOT)/dv/unit/ofd/tb_ofd.cpp $(ROOT)/dv/unit/ofd/det_stim.h
+OFD_TB     := $(ROOT)/dv/unit/ofd/tb_ofd.cpp $(ROOT)/dv/unit/ofd/det_stim.h $(ROOT)/dv/unit/ofd/det_bench.h
 OFD_RTL    := $(ROOT)/rtl/gdf_ram_1r1w.v $(ROOT)/rtl/gdf_ofd_chain.v $(ROOT)/rtl/gdf_ofd.v
 OFD_SVA    := $(ROOT)/dv/sva/gdf_ofd_sva.sv
 OFD_VFLAGS := --cc --exe --build --assert -Wall -Wno-DECLFILENAME -j 2 --top-module gdf_ofd \
