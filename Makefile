@@ -9,10 +9,12 @@ BUILDS := 4 1
 
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
+-include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
 
-.PHONY: all ci lint elab test build-tests formal mutants clean
+.PHONY: all ci lint elab test build-tests mutants clean
 
 all: lint elab test
 
@@ -57,15 +59,3 @@ mutants:
 
 clean:
 	rm -rf build
-
-# FORMAL
-FORMAL_JOBS := agc_lock fsm_loss
-
-formal:
-	@mkdir -p build/formal
-	@for job in $(FORMAL_JOBS); do \
-	  (cd dv/formal && sby -f -d $(ROOT)/build/formal/$$job $$job.sby >/dev/null) ; \
-	  status=$$(cat build/formal/$$job/status 2>/dev/null | cut -d' ' -f1); \
-	  echo "formal $$job: $${status:-ERROR}"; \
-	  [ "$$status" = "PASS" ] || exit 1; \
-	done
