@@ -36,8 +36,6 @@ Failing tests
      - gdf_chz: measurement legs leave 253 cycles (0.79 us) after the ADC port against the 0.6 us target
    * - ``chz-filters-meas``
      - gdf_chz: measurement-leg delay 0.79 us against the 0.6 us target (rejection meets 35 dB)
-   * - ``pwr-change-timing``
-     - gdf_pwr: long_full high for the block whose long_valid falls in a configuration-change clear, and one block late after the 32 x cfg_long_win wait
    * - ``ofd_gain_down_mid``
      - gdf_ofd: a fine write at STF sample 24 leaves fewer than 8 valid lag terms for a while, detection up to 913 cycles against the 786-cycle unit budget
    * - ``ofd_gain_up_mid``

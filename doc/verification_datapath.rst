@@ -187,8 +187,7 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - ``pwr-gainstep``
    * - ``gdf_pwr`` outputs against the model, clears at eight offsets from the
        updates
-     - short 0 of 18,748, long 2 of 9,278 (``long_full``), history 0 of
-       1,612 differ
+     - short 0 of 18,748, long 0 of 9,278, history 0 of 1,612 differ
      - 0
      - ``pwr-change-timing``
    * - ``gdf_pwr`` outputs against the model, rho steps at every offset
@@ -210,28 +209,6 @@ Each is listed in ``dv/known_failures.txt``.
 
 - The measurement tree delay is 0.79 us against 0.6 us. The tree note states
   that linear phase at 35 dB cannot meet it, and ``GDF_MEAS_LAT`` is 253.
-- ``gdf_pwr`` differs from the power note in two cases, both in
-  ``pwr-change-timing`` (seed 33) at the ``clear`` in cycle 260,018, which
-  changes the configuration to ``cfg_long_win`` 21 (*R* = 11). Updates come
-  in cycles 16 *i* + 13 and ``long_valid`` in cycles 16 *i* + 2, so this
-  ``clear`` falls on a ``long_valid`` cycle.
-
-  1. **``long_full`` of the block in the clear cycle.** The block whose second
-     sample comes in 259,981 (37 cycles before the change) has its
-     ``long_valid`` in 260,018. The note (Power measurement, Special cases,
-     Configuration change) gives ``long_full`` low for every block whose second
-     sample comes in the 37 cycles before a change. The RTL gives 1. Its dB
-     values are not compared, and they equal the model's. The update of cycle
-     *c* - 27 at the ``clear`` in 20,008 does get ``short_full`` low, as the
-     same rule asks.
-  2. **``long_full`` one block late after the restart.** With the restart in
-     260,018 the note (Schedule and port timing, ``long_full``) sets the flag
-     when 32 x 21 = 672 cycles have passed and the count equals *R*. The
-     count reaches *R* at the ``long_valid`` in 260,658, and 672 cycles have
-     passed at the ``long_valid`` in 260,690. The RTL gives 0 there and 1 from
-     the next block, so it waits at least one cycle more than the note.
-
-  The other clears of the run fall on other phases and match.
 
 Weaknesses and questions
 ------------------------

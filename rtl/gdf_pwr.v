@@ -572,13 +572,15 @@ module gdf_pwr #(
 
   // The ring is shorter than the window by the measurement latency, so the ring refills before a
   // whole window of samples under the new configuration exists. Full also waits for that window.
+  // The count reads the cycles since the restart as of the long_valid cycle, one ahead of the
+  // cycle that decides the flag, so a restart loads 2 and reset loads 1.
   wire pwr_refill_done = pwr_refill_cnt >= {1'b0, pwr_long_win, 5'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwr_refill_cnt <= 12'd0;
+      pwr_refill_cnt <= 12'd1;
     end else if (pwr_long_restart) begin
-      pwr_refill_cnt <= 12'd0;
+      pwr_refill_cnt <= 12'd2;
     end else if (pwr_refill_cnt != 12'hFFF) begin
       pwr_refill_cnt <= pwr_refill_cnt + 12'd1;
     end

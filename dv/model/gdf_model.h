@@ -355,8 +355,6 @@ class PwrModel {
   bool have_clean_[kMaxChains][kLegs];
   Word last_clean_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
-  PwrConfig prev_cfg_;
-  bool have_prev_cfg_ = false;
   std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, count equal to R at the block
   // history
   struct PendingShort {

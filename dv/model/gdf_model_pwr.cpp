@@ -63,15 +63,6 @@ int chain_mean(const Term t[kMaxChains], int count) {
   return sat((s.v - tables().tc[count] + 8) >> 4, 12);
 }
 
-bool same_config(const PwrConfig &a, const PwrConfig &b) {
-  if (a.chain_mask != b.chain_mask || a.primary != b.primary || (a.short_win & 63) != (b.short_win & 63) ||
-      (a.long_win & 63) != (b.long_win & 63))
-    return false;
-  for (int n = 0; n < kMaxChains; ++n)
-    if ((a.cal[n] & 0xFFF) != (b.cal[n] & 0xFFF)) return false;
-  return true;
-}
-
 int round_q4(Term s) {
   if (s.zero) return -2048;
   return sat((s.v + 8) >> 4, 12);
@@ -125,7 +116,6 @@ void PwrModel::reset() {
   rho_hist_.clear();
   settle_or_.fill(false);
   long_count_ = 0;
-  have_prev_cfg_ = false;
   hist_.clear();
   hist_written_ = 0;
   settle_recent_.clear();
@@ -154,22 +144,17 @@ void PwrModel::step(const PwrIn &in) {
   settle_recent_.push_back(s_now);
   if (settle_recent_.size() > 16) settle_recent_.pop_front();
 
-  // CONFIGURATION CHANGE
-  bool changed = in.clear && have_prev_cfg_ && !same_config(in.cfg, prev_cfg_);
-  prev_cfg_ = in.cfg;
-  have_prev_cfg_ = true;
-
   // LONG_FULL IN THE LONG_VALID CYCLE
   // The flag is cleared from the cycle after enable low or a long restart and set in the long_valid
   // cycle from the block count of that cycle, so a restart between a block and its long_valid
-  // leaves the block's flag low. It also waits for a whole long window since the restart, and a
-  // configuration change keeps it low for the blocks of the 37 cycles before it.
+  // leaves the block's flag low. It also waits for a whole long window since the restart. A block
+  // whose long_valid falls in the clear cycle was computed before it and keeps its flag.
   unsigned long_wait = 32 * std::max(cfg.long_win & 63u, kK + 2);
   while (!long_full_due_.empty() && long_full_due_.front().first + 37 <= c) {
     auto due = long_full_due_.front();
     long_full_due_.pop_front();
     if (due.first + 37 < c) continue;
-    bool full = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait && !changed;
+    bool full = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait;
     for (auto &lo : long_out)
       if (lo.block_cycle == due.first) lo.long_full = full;
   }
@@ -189,11 +174,10 @@ void PwrModel::step(const PwrIn &in) {
     p20_hist_.clear();
     updates_since_clear_ = 0;
 
-    // clear drops short_full at once, also for updates still on their way to short_valid, and a
-    // configuration change also for the update whose short_valid falls in the clear cycle
+    // clear drops short_full at once for updates still on their way to short_valid
     for (auto &ps : pending_short_) ps.so.short_full = false;
     for (auto &so : short_out)
-      if (so.update_cycle + 27 > c || (changed && so.update_cycle + 27 == c)) so.short_full = false;
+      if (so.update_cycle + 27 > c) so.short_full = false;
   }
   bool long_restart = in.clear || (in.enable && !prev_enable_);
   prev_enable_ = in.enable;

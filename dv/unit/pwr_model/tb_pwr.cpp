@@ -156,8 +156,8 @@ int main(int argc, char **argv) {
   int64_t short_lat = -1, long_lat = -1, hist_lat = -1;
   bool lat_const = true;
   std::deque<uint64_t> upd_cycles, blk_cycles, req_cycles;
-  // Updates of the 27 cycles and blocks of the 37 cycles before a configuration change have no
-  // defined dB values, so only their flags are compared.
+  // Updates whose short_valid and blocks whose long_valid come after a configuration change have
+  // no defined dB values, so only their flags are compared.
   std::deque<uint64_t> change_cycles, cfg_changes, write_cycles;
   struct FloatShort {
     uint64_t m;
@@ -336,7 +336,7 @@ int main(int argc, char **argv) {
         if (short_lat < 0) short_lat = lat;
         lat_const = lat_const && lat == short_lat;
         bool ok = true;
-        bool skip = before_change(ucyc, 27);
+        bool skip = before_change(ucyc, 26);
         skipped += skip;
         for (int n = 0; n < kN; ++n) {
           ok = ok && s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.adc_dbfs), 12 * n, 12)) == e.adc_dbfs[n];
@@ -526,7 +526,7 @@ int main(int argc, char **argv) {
       model.long_out.pop_front();
       uint64_t bcyc = blk_cycles.front();
       blk_cycles.pop_front();
-      bool skip = before_change(bcyc, 37);
+      bool skip = before_change(bcyc, 36);
       skipped += skip;
       bool ok = true;
       for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.ed_dbm.data(), 12 * k, 12)) == e.ed_dbm[k];
