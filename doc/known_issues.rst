@@ -99,9 +99,6 @@ Weaknesses found by tests, probes or reasoning
   onto a leg by about 33 dB. The neighbour margin resets to 20 dB for this
   reason.
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
-- The power unit's log converter adds three operands and a constant in one
-  stage, more than the two-adds rule allows. Unit synthesis still met
-  3125 ps.
 - The DSSS detector has no rho input, so its bins keep the old scale across a
   gain write (detection is delayed, the peak does not move).
 - The detectors' settle span assumes a monotone gain change inside the

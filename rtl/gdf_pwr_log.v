@@ -25,7 +25,7 @@ module gdf_pwr_log #(
   localparam signed [SUM_W-1:0] DB_MAX = 2047;
   localparam signed [SUM_W-1:0] DB_MIN = -2048;
 
-  // STAGE 1: LEADING ONE
+  // STAGE 1: LEADING ONE AND BIAS
   reg [EXP_W-1:0] log_lead;
   integer bit_index;
   always @(*) begin
@@ -37,12 +37,12 @@ module gdf_pwr_log #(
     end
   end
 
-  reg             log_valid_s1;
-  reg [ IN_W-1:0] log_x_s1;
-  reg [EXP_W-1:0] log_exp_s1;
-  reg             log_zero_s1;
-  reg [     20:0] log_off_s1;
-  reg [TAG_W-1:0] log_tag_s1;
+  reg                    log_valid_s1;
+  reg        [ IN_W-1:0] log_x_s1;
+  reg        [EXP_W-1:0] log_exp_s1;
+  reg                    log_zero_s1;
+  reg signed [SUM_W-1:0] log_bias_s1;  // rounding half minus the offset
+  reg        [TAG_W-1:0] log_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,14 +50,14 @@ module gdf_pwr_log #(
       log_x_s1 <= {IN_W{1'b0}};
       log_exp_s1 <= {EXP_W{1'b0}};
       log_zero_s1 <= 1'b0;
-      log_off_s1 <= 21'd0;
+      log_bias_s1 <= {SUM_W{1'b0}};
       log_tag_s1 <= {TAG_W{1'b0}};
     end else begin
       log_valid_s1 <= in_valid;
       log_x_s1 <= in_x;
       log_exp_s1 <= log_lead;
       log_zero_s1 <= (in_x == {IN_W{1'b0}});
-      log_off_s1 <= in_off;
+      log_bias_s1 <= 23'sd512 - $signed({2'b00, in_off});
       log_tag_s1 <= in_tag;
     end
   end
@@ -65,15 +65,15 @@ module gdf_pwr_log #(
   // STAGE 2: NORMALIZE
   // Only the eight bits below the leading one are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ IN_W-1:0] log_norm = log_x_s1 << (IN_W[EXP_W-1:0] - 1'b1 - log_exp_s1);
+  wire       [ IN_W-1:0] log_norm = log_x_s1 << (IN_W[EXP_W-1:0] - 1'b1 - log_exp_s1);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg              log_valid_s2;
-  reg  [      7:0] log_frac_s2;
-  reg  [EXP_W-1:0] log_exp_s2;
-  reg              log_zero_s2;
-  reg  [     20:0] log_off_s2;
-  reg  [TAG_W-1:0] log_tag_s2;
+  reg                    log_valid_s2;
+  reg        [      7:0] log_frac_s2;
+  reg        [EXP_W-1:0] log_exp_s2;
+  reg                    log_zero_s2;
+  reg signed [SUM_W-1:0] log_bias_s2;
+  reg        [TAG_W-1:0] log_tag_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,27 +81,27 @@ module gdf_pwr_log #(
       log_frac_s2  <= 8'd0;
       log_exp_s2   <= {EXP_W{1'b0}};
       log_zero_s2  <= 1'b0;
-      log_off_s2   <= 21'd0;
+      log_bias_s2  <= {SUM_W{1'b0}};
       log_tag_s2   <= {TAG_W{1'b0}};
     end else begin
       log_valid_s2 <= log_valid_s1;
       log_frac_s2  <= log_norm[IN_W-2-:8];
       log_exp_s2   <= log_exp_s1;
       log_zero_s2  <= log_zero_s1;
-      log_off_s2   <= log_off_s1;
+      log_bias_s2  <= log_bias_s1;
       log_tag_s2   <= log_tag_s1;
     end
   end
 
   // STAGE 3: MANTISSA TABLE AND OCTAVES
-  reg              log_valid_s3;
-  reg  [     13:0] log_mant_s3;
-  reg  [     20:0] log_oct_s3;
-  reg              log_zero_s3;
-  reg  [     20:0] log_off_s3;
-  reg  [TAG_W-1:0] log_tag_s3;
+  reg                    log_valid_s3;
+  reg        [     13:0] log_mant_s3;
+  reg        [     20:0] log_oct_s3;
+  reg                    log_zero_s3;
+  reg signed [SUM_W-1:0] log_bias_s3;
+  reg        [TAG_W-1:0] log_tag_s3;
 
-  wire [     20:0] log_oct_full = {15'd0, log_exp_s2} * PWR_LOG2_Q10[20:0];
+  wire       [     20:0] log_oct_full = {15'd0, log_exp_s2} * PWR_LOG2_Q10[20:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,14 +109,14 @@ module gdf_pwr_log #(
       log_mant_s3  <= 14'd0;
       log_oct_s3   <= 21'd0;
       log_zero_s3  <= 1'b0;
-      log_off_s3   <= 21'd0;
+      log_bias_s3  <= {SUM_W{1'b0}};
       log_tag_s3   <= {TAG_W{1'b0}};
     end else begin
       log_valid_s3 <= log_valid_s2;
       log_mant_s3  <= pwr_tab_mant(log_frac_s2);
       log_oct_s3   <= log_oct_full;
       log_zero_s3  <= log_zero_s2;
-      log_off_s3   <= log_off_s2;
+      log_bias_s3  <= log_bias_s2;
       log_tag_s3   <= log_tag_s2;
     end
   end
@@ -135,15 +135,9 @@ module gdf_pwr_log #(
       log_tag_s4   <= {TAG_W{1'b0}};
     end else begin
       log_valid_s4 <= log_valid_s3;
-      log_sum_s4 <= $signed(
-          {2'b00, log_oct_s3}
-      ) + $signed(
-          {9'd0, log_mant_s3}
-      ) - $signed(
-          {2'b00, log_off_s3}
-      ) + 23'sd512;
-      log_zero_s4 <= log_zero_s3;
-      log_tag_s4 <= log_tag_s3;
+      log_sum_s4   <= $signed({2'b00, log_oct_s3}) + $signed({9'd0, log_mant_s3}) + log_bias_s3;
+      log_zero_s4  <= log_zero_s3;
+      log_tag_s4   <= log_tag_s3;
     end
   end
 
