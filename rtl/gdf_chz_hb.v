@@ -44,8 +44,6 @@ module gdf_chz_hb #(
   localparam integer SLOTS = (K + MULS - 1) / MULS;
   localparam integer LEVELS = levels(MULS);
   localparam integer SLOT_W = clog2(PERIOD);
-  localparam integer PAIR_W = clog2((MULS - 1) * SLOTS + PERIOD) + 1;
-  localparam integer TAP_W = clog2(2 * K);
   localparam integer PRE_W = IN_W + 1;
   localparam integer PROD_W = PRE_W + COEF_W;
   localparam integer ACC_W = PROD_W + clog2(K) + 2;
@@ -56,11 +54,6 @@ module gdf_chz_hb #(
   localparam integer FLAG_DEPTH = 2 + LEVELS;
   localparam integer SLOT_LAST_I = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_I[SLOT_W-1:0];
-  localparam integer PAIR_LAST_I = K - 1;
-  localparam [PAIR_W-1:0] PAIR_LAST = PAIR_LAST_I[PAIR_W-1:0];
-  localparam [TAP_W-1:0] TAP_MID_NEW = PAIR_LAST_I[TAP_W-1:0];
-  localparam integer TAP_MID_OLD_I = K;
-  localparam [TAP_W-1:0] TAP_MID_OLD = TAP_MID_OLD_I[TAP_W-1:0];
   localparam signed [ACC_W-1:0] ROUND = {{(ACC_W - 1) {1'b0}}, 1'b1} <<< (SHIFT - 1);
   localparam signed [ACC_W-SHIFT-1:0] SAT_HI = {{(ACC_W - SHIFT - 16) {1'b0}}, 16'h7fff};
   localparam signed [ACC_W-SHIFT-1:0] SAT_LO = {{(ACC_W - SHIFT - 16) {1'b1}}, 16'h8001};
@@ -160,29 +153,43 @@ module gdf_chz_hb #(
   wire signed [ ACC_W-1:0] hb_term_q   [0:4*N1-1];
 
   genvar m;
+  genvar s;
   generate
     for (m = 0; m < MULS; m = m + 1) begin : g_mul
-      localparam [SLOTS*COEF_W-1:0] MUL_COEF = COEF[m*SLOTS*COEF_W+:SLOTS*COEF_W];
-      localparam integer PAIR_BASE_I = m * SLOTS;
-      localparam [PAIR_W-1:0] PAIR_BASE = PAIR_BASE_I[PAIR_W-1:0];
-      wire [PAIR_W-1:0] pair = PAIR_BASE + {{(PAIR_W - SLOT_W) {1'b0}}, hb_slot};
-      // Pairs past K carry a zero coefficient and read a valid tap.
-      wire [ TAP_W-1:0] pair_used = (pair > PAIR_LAST) ? TAP_MID_NEW : pair[TAP_W-1:0];
-      wire [ TAP_W-1:0] tap_new = TAP_MID_NEW - pair_used;
-      wire [ TAP_W-1:0] tap_old = TAP_MID_OLD + pair_used;
+      // Each slot reads two fixed taps, so the read is a PERIOD-way select of
+      // named taps instead of an index into the whole line. Pairs past K carry
+      // a zero coefficient and read a valid tap. Slots past SLOTS are idle.
+      wire signed [  IN_W-1:0] tap_new_i[0:PERIOD-1];
+      wire signed [  IN_W-1:0] tap_new_q[0:PERIOD-1];
+      wire signed [  IN_W-1:0] tap_old_i[0:PERIOD-1];
+      wire signed [  IN_W-1:0] tap_old_q[0:PERIOD-1];
+      wire signed [COEF_W-1:0] slot_coef[0:PERIOD-1];
+
+      for (s = 0; s < PERIOD; s = s + 1) begin : g_slot
+        localparam integer PAIR = m * SLOTS + ((s < SLOTS) ? s : 0);
+        localparam integer PAIR_USED = (PAIR > K - 1) ? K - 1 : PAIR;
+        localparam integer TAP_NEW = K - 1 - PAIR_USED;
+        localparam integer TAP_OLD = K + PAIR_USED;
+
+        assign tap_new_i[s] = hb_side_i[TAP_NEW];
+        assign tap_new_q[s] = hb_side_q[TAP_NEW];
+        assign tap_old_i[s] = hb_side_i[TAP_OLD];
+        assign tap_old_q[s] = hb_side_q[TAP_OLD];
+        assign slot_coef[s] = (s < SLOTS) ? COEF[PAIR*COEF_W+:COEF_W] : {COEF_W{1'b0}};
+      end
 
       always @(posedge clk) begin
         if (clear) begin
           hb_pre_i_s1[m] <= {PRE_W{1'b0}};
           hb_pre_q_s1[m] <= {PRE_W{1'b0}};
         end else if (hb_active) begin
-          hb_pre_i_s1[m] <= hb_side_i[tap_new] + hb_side_i[tap_old];
-          hb_pre_q_s1[m] <= hb_side_q[tap_new] + hb_side_q[tap_old];
+          hb_pre_i_s1[m] <= tap_new_i[hb_slot] + tap_old_i[hb_slot];
+          hb_pre_q_s1[m] <= tap_new_q[hb_slot] + tap_old_q[hb_slot];
         end
       end
 
       always @(posedge clk) begin
-        if (hb_active) hb_coef_s1[m] <= MUL_COEF[hb_slot*COEF_W+:COEF_W];
+        if (hb_active) hb_coef_s1[m] <= slot_coef[hb_slot];
       end
 
       always @(posedge clk) begin

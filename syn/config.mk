@@ -23,6 +23,10 @@ export SDC_FILE = $(GDF_ROOT)/syn/constraint.sdc
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Each module above about 1000 NAND2 equivalents keeps its own hierarchy, so
+# abc maps one half-band stage at a time and a stage repeated in every chain
+# is mapped once. A flat channelizer did not leave abc in 38 minutes.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 export TMPDIR = /tmp
 
