@@ -395,6 +395,38 @@ the new configuration, the CCA outputs read busy: ``cca_primary_busy`` is 1,
 the in-channel bits of ``cca_ed_bitmap`` are 1 and each secondary the width has
 reads busy.
 
+**Measurement legs.** Power, events, detection and CCA are taken on one 20 MHz
+measurement leg per subchannel and chain. Two figures of a leg are specified,
+both for a single chain with every other chain idle:
+
+- Rejection is the leg's output power for noise that fills its own L-STF band
+  (+/-7.5 MHz from its centre), divided by its output power for noise of equal
+  power that fills the occupied band (+/-9.53 MHz) of another 20 MHz
+  subchannel. It is at least 35 dB for the subchannels adjacent to the leg,
+  inside or outside the operating channel, and for every other subchannel of
+  the operating channel.
+- Delay is the largest group delay of the leg over its L-STF band, from the ADC
+  input port to the leg, in cycles: the slope of the phase of the leg output
+  against the tone frequency, for tones within +/-7.5 MHz of the leg centre. It
+  is at most 0.6 us (192 cycles). The legs need not have linear phase.
+
+**Neighbour guard.** For each short-window update, the primary is blocked when
+the chain-combined short-window power of any other subchannel of the operating
+channel exceeds the primary's by more than ``NBR_MARGIN`` (default 25 dB).
+While it is blocked:
+
+- no detect or relative-rise event is raised on the primary, so the DETECT and
+  RISE counters do not count;
+- the state machine does not lock. A lock decision taken while blocked goes to
+  IGNORE, so PD stays idle and no ``rx_start`` follows.
+
+A packet on another subchannel leaks onto the primary leg at least 35 dB below
+its own level, so with a margin below the rejection it never leads to a lock,
+a PD busy or a DETECT or RISE count on the primary. This holds at every width
+and input level up to ADC saturation. Saturation events and ED CCA are not
+blocked. A primary packet with a neighbour more than ``NBR_MARGIN`` stronger is
+not received.
+
 APB4 register port
 ------------------
 
@@ -856,8 +888,8 @@ are in ``clk`` cycles (320 per microsecond).
      - NBR_MARGIN
      - 11:0
      - RW
-     - 80
-     - primary detection blocked while a neighbour is stronger by more than this, dB
+     - 100
+     - neighbour guard margin, dB (see Neighbour guard)
    * - 0x140
      - TARGET
      - TA
@@ -1078,9 +1110,8 @@ are in ``clk`` cycles (320 per microsecond).
 
 Default gains follow the four coarse steps aimed at -70, -40, -10 and +5 dBm:
 rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
-default neighbour margin of 20 dB sits below the measurement legs' worst
-rejection of a neighbour that fills its whole 20 MHz subchannel (about 22 dB),
-so such a neighbour's leakage onto the primary is always blocked.
+default neighbour margin of 25 dB leaves 10 dB between the margin and the
+35 dB rejection of the measurement legs.
 
 .. list-table:: Receive states (``RX_STATUS.STATE``)
    :header-rows: 1

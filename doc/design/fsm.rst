@@ -186,8 +186,10 @@ Lock budget
 -----------
 
 Defaults: settle 0.2 us, clip window 0.1 us, short window 0.8 us, measurement
-latency 0.6 us (``GDF_MEAS_LAT`` = 192), N = 16. Figures are derived from the
-rules above, not measured.
+leg delay 0.59 us (188.5 cycles, the delay of the interface specification,
+Measurement legs), N = 16. The leg delay enters twice, once for the fine
+measurement and once for the digital loop. Figures are derived from the rules
+above, not measured.
 
 .. list-table::
    :header-rows: 1
