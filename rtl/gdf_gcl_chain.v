@@ -147,7 +147,8 @@ module gdf_gcl_chain (
   );
   wire [GDF_THETA_W-1:0] fine_theta = theta_sat(fine_theta_raw);
 
-  wire fine_apply = gcl_fine_s2 & active & ~hold;
+  // A command in the write cycle itself cancels the write, as one a cycle earlier does.
+  wire fine_apply = gcl_fine_s2 & active & ~hold & ~fine_start & ~coarse_write;
   assign strobe_next = fine_apply & ((gcl_index_s2 != gcl_index_q) | (gcl_lna_s2 != gcl_lna_q));
 
   // LOOP PIPELINE
