@@ -180,6 +180,8 @@ module gdf_fsm (
   wire fmt_he = (fb_format == GDF_FMT_HE_SU) | (fb_format == GDF_FMT_HE_ER_SU) |
       (fb_format == GDF_FMT_HE_MU);
   wire fmt_more = (fb_format == GDF_FMT_HT_MF) | (fb_format == GDF_FMT_VHT) | fmt_he;
+  wire relock_kind = (fb_kind == GDF_FB_HTSIG) | (fb_kind == GDF_FB_VHTSIGA) |
+      (fb_kind == GDF_FB_HESIGA) | (fb_kind == GDF_FB_HESIGB);
   wire lock_ready = gcl_settled & ((fsm_state_q == GDF_ST_CLASSIFY) |
       ((fsm_state_q == GDF_ST_FINE) & (fsm_fine_mode_q == FINE_LOOP) & ~fsm_cmd_fine_q));
   wire wait_sig = (fsm_state_q == GDF_ST_OFDM_SIG) & fsm_rx_open_q;
@@ -303,7 +305,9 @@ module gdf_fsm (
   task relock_report;
     begin
       nxt_report_used = 1'b1;
-      if (!fb_ok) begin
+      if (~relock_kind) begin
+        nxt_report_used = 1'b0;
+      end else if (!fb_ok) begin
         nxt_cnt[C_SIG_FAIL] = 1'b1;
         abort_rx(GDF_REASON_SIG_ERR);
         go_ignore;
@@ -325,11 +329,9 @@ module gdf_fsm (
         end else begin
           nxt_relock = 1'b1;
         end
-      end else if (fb_kind == GDF_FB_HESIGB) begin
+      end else begin
         nxt_relock    = 1'b1;
         nxt_relock_bw = fsm_sig_bw_q;
-      end else begin
-        nxt_report_used = 1'b0;
       end
       if (nxt_relock) begin
         nxt_relocked = 1'b1;
@@ -420,7 +422,7 @@ module gdf_fsm (
           end else if (lock_ready) begin
             try_lock;
           end else if (fsm_state_q == GDF_ST_FINE) begin
-            if ((fsm_fine_mode_q == FINE_COUNT) & (fsm_samples_q == FINE_WAIT) & short_full) begin
+            if ((fsm_fine_mode_q == FINE_COUNT) & (fsm_samples_q >= FINE_WAIT) & short_full) begin
               nxt_fine_mode = FINE_LOOP;
               nxt_fine      = 1'b1;
             end else if ((fsm_fine_mode_q == FINE_FULL) & short_full) begin

@@ -60,7 +60,7 @@ the first cycle with ``enable`` high after it was low (or after reset).
    * - COARSE
      - fresh loss: INIT. Watchdog 0: IGNORE, WATCHDOG. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
    * - FINE
-     - fresh loss: INIT. Watchdog: IGNORE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` once 16 ``short_valid`` pulses have been counted since entry and ``short_full`` is high. Full mode: ``cmd_fine`` when ``short_full``
+     - fresh loss: INIT. Watchdog: IGNORE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` high once at least 16 ``short_valid`` pulses have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
    * - CLASSIFY
      - as FINE, with the lock rules on ``gcl_settled``
    * - OFDM_SIG
@@ -81,7 +81,10 @@ already 3, it instead counts SAT_STEP3 and goes to FINE, in full mode after a
 coarse step and in count mode from LISTEN or IGNORE. The watchdog runs once
 from LISTEN, IGNORE or RIFS through COARSE, FINE and CLASSIFY, and is not
 reloaded inside that phase. The count-mode wait of 16 samples (the default
-short window) lets the window after a detect hold only packet samples.
+short window) lets the window after a detect hold only packet samples. The
+wait is a lower bound, because ``short_full`` can still be low after the 16th
+sample (a window restarted by a settle), and the fine command then follows
+the rise of ``short_full``.
 
 Lock rules, with ``gcl_settled`` high: ``evt_nbr_block`` goes to IGNORE
 without a count, because a neighbouring subchannel is stronger than the
@@ -108,7 +111,9 @@ The first report must be an L-SIG or an HT-SIG with format HT-GF:
 - L-SIG with any other format: ``rx_start``, LEGACY, end stored, RX_HOLD.
 
 With the rx-open bit set (and in RX_HOLD until a relock has been done on an
-OFDM reception) the relock reports act:
+OFDM reception) the relock reports (HT-SIG, VHT-SIG-A, HE-SIG-A and HE-SIG-B)
+act. A report of any other kind, such as a DSSS header, does not act and counts
+STALE whatever its ok bit.
 
 - ok = 0: SIG_FAIL, ``rx_end`` SIG error, close abort, IGNORE.
 - HT-SIG: relock with ``fb_bw``.
