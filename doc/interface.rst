@@ -327,7 +327,9 @@ HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock: its
 A relock report that arrives no later than cycle ``field_end`` + L + 960
 (3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
 digital gain land on the first LTF sample. A later report relocks at the next
-beat and increments ``LATE_RELOCK``.
+beat and increments ``LATE_RELOCK``. A relock whose history read has not
+completed 256 cycles after the report is dropped: the digital gain is kept, no
+``RELOCK`` tag is sent, and ``LATE_RELOCK`` increments.
 
 A report and a state change in the same cycle: an exit of the reception caused
 in that cycle by ``ENABLE`` = 0, loss, a timeout or a watchdog takes precedence,
@@ -1196,7 +1198,7 @@ default neighbour margin of 25 dB leaves 10 dB between the margin and the
      - a dropped feedback report
    * - 15
      - LATE_RELOCK
-     - a relock report after its on-time limit
+     - a relock report after its on-time limit, or a dropped relock
    * - 16
      - SAT_STEP3
      - saturation still present at coarse step 3

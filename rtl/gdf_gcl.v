@@ -60,6 +60,8 @@ module gdf_gcl #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SETTLE_W = 10;
+  localparam integer HIST_WAIT = 255;  // cycles after hist_req
+  localparam integer HIST_WAIT_W = 8;
 
   wire [NUM_CHAINS-1:0] active = cfg_chain_mask[NUM_CHAINS-1:0];
   wire                  run = enable & ~clear;
@@ -118,11 +120,19 @@ module gdf_gcl #(
   reg [GDF_TS_W-1:0] gcl_hist_ts_q;
   reg [GDF_TS_W-1:0] gcl_ltf_ts_q;
   reg gcl_relock_wait_q;
+  reg [HIST_WAIT_W-1:0] gcl_hist_wait_q;
   reg gcl_relock_valid_q;
   reg [GDF_TS_W-1:0] gcl_relock_ts_q;
   reg gcl_relock_late_q;
   wire do_relock = run & cmd_relock;
-  wire relock_apply = run & gcl_relock_wait_q & hist_done & ~cmd_relock;
+  wire relock_cancel = coarse_write | do_fine;
+  wire relock_apply = run & gcl_relock_wait_q & hist_done & ~cmd_relock & ~relock_cancel;
+
+  // The history answers within 59 cycles, so a request still open after
+  // HIST_WAIT cycles has been abandoned by a restart of the power unit. The
+  // margin is kept wide because nothing is gained by dropping the relock early.
+  wire relock_drop = run & gcl_relock_wait_q & ~hist_done & ~cmd_relock & ~relock_cancel &
+      (gcl_hist_wait_q == {HIST_WAIT_W{1'b0}});
 
   // late when the LTF beat entered the FIFOs before the cycle theta appears
   wire [GDF_TS_W-1:0] beat_next = ts_now - (GDF_DATA_LAT[GDF_TS_W-1:0] - 24'd1);
@@ -136,25 +146,30 @@ module gdf_gcl #(
       gcl_hist_ts_q      <= {GDF_TS_W{1'b0}};
       gcl_ltf_ts_q       <= {GDF_TS_W{1'b0}};
       gcl_relock_wait_q  <= 1'b0;
+      gcl_hist_wait_q    <= {HIST_WAIT_W{1'b0}};
       gcl_relock_valid_q <= 1'b0;
       gcl_relock_ts_q    <= {GDF_TS_W{1'b0}};
       gcl_relock_late_q  <= 1'b0;
     end else if (!run) begin
       gcl_hist_req_q     <= 1'b0;
       gcl_relock_wait_q  <= 1'b0;
+      gcl_hist_wait_q    <= {HIST_WAIT_W{1'b0}};
       gcl_relock_valid_q <= 1'b0;
       gcl_relock_late_q  <= 1'b0;
     end else begin
       gcl_hist_req_q     <= do_relock;
       gcl_relock_valid_q <= relock_apply;
-      gcl_relock_late_q  <= relock_apply & relock_is_late;
+      gcl_relock_late_q  <= (relock_apply & relock_is_late) | relock_drop;
       if (do_relock) begin
         gcl_hist_bw_q     <= cmd_relock_bw;
         gcl_hist_ts_q     <= cmd_stf_ts;
         gcl_ltf_ts_q      <= cmd_ltf_ts;
         gcl_relock_wait_q <= 1'b1;
-      end else if (relock_apply) begin
+        gcl_hist_wait_q   <= HIST_WAIT[HIST_WAIT_W-1:0];
+      end else if (relock_apply | relock_drop | relock_cancel) begin
         gcl_relock_wait_q <= 1'b0;
+      end else if (gcl_relock_wait_q) begin
+        gcl_hist_wait_q <= gcl_hist_wait_q - {{(HIST_WAIT_W - 1) {1'b0}}, 1'b1};
       end
       if (relock_apply) gcl_relock_ts_q <= relock_is_late ? beat_next : gcl_ltf_ts_q;
     end

@@ -78,8 +78,10 @@ sat10 saturates to -512..511. Index, LNA state, rho, the strobe (if index' or
 lna' differs) and theta all change in cycle *c* + 3. The LNA change matters
 after a coarse step, because the step tables end at index 0 and the index
 alone then cannot lower the gain. An init or coarse command, or a
-new ``cmd_fine``, in cycles *c* + 1 or *c* + 2 cancels the write, and so does
-``cmd_hold`` high in cycle *c* + 2.
+new ``cmd_fine``, taken in cycle *c* + 1 or *c* + 2 cancels the whole write
+(index, LNA state, rho, strobe and theta), and so does ``cmd_hold`` high in
+cycle *c* + 2. A second ``cmd_fine`` then starts its own write, which lands
+three cycles after it.
 
 Digital loop
 ------------
@@ -127,6 +129,24 @@ greater than zero (L = ``GDF_DATA_LAT`` = 1216). Then ``relock_late`` pulses in
 cycle *v* and ``relock_ts`` = *v* - L, else ``relock_ts`` = ltf_ts. A
 ``hist_done`` without a pending request is ignored.
 
+A pending relock ends without effect in these cases:
+
+- An init, coarse or fine command is taken, in any cycle from *r* + 1 on,
+  including the ``hist_done`` cycle. The command wins, so an init in the
+  ``hist_done`` cycle gives theta = 0 and no ``relock_valid``. The history was
+  measured for the reception that the command leaves.
+- A new ``cmd_relock`` arrives, in the ``hist_done`` cycle or before it. The
+  new request replaces the old one, and a ``hist_done`` in that cycle belongs
+  to the old one and is not taken.
+- No ``hist_done`` has come by cycle *r* + 256. The relock is dropped in that
+  cycle, theta is kept, no ``relock_valid`` is given, and ``relock_late``
+  pulses alone in cycle *r* + 257, so the state machine counts LATE_RELOCK.
+
+The power unit answers within 59 cycles of ``hist_req`` or abandons the read
+at a long restart, which also stops this unit, so the wait limit is only
+reached when the history is lost. It keeps a lost answer from applying a
+stale theta much later.
+
 Latencies
 ---------
 
@@ -154,5 +174,8 @@ Latencies
    * - ``hist_done``
      - theta, ``relock_valid``, ``relock_done``, ``relock_late``
      - 1
+   * - ``cmd_relock`` without ``hist_done``
+     - ``relock_late`` alone
+     - 257
 
 ``cfg_bw`` is not used by the unit.

@@ -30,9 +30,11 @@ module gdf_gcl_sva #(
   a_off_no_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) (!enable || clear) |=> (rfic_strobe == '0));
 
+  // The strobe is registered, so it is checked against the mask it was formed
+  // from. A swap may change the mask in the cycle after a strobe.
   a_strobe_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rfic_strobe & ~cfg_chain_mask[NUM_CHAINS-1:0]) == '0);
+      (rfic_strobe & ~$past(cfg_chain_mask[NUM_CHAINS-1:0])) == '0);
 
   // SETTLE SEQUENCE
   a_strobe_settling :
@@ -75,8 +77,10 @@ module gdf_gcl_sva #(
   a_relock_done :
   assert property (@(posedge clk) disable iff (!rst_n) relock_valid == relock_done);
 
-  a_late_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) relock_late |-> relock_done);
+  // A late pulse without relock_done is a relock dropped for want of hist_done.
+  a_late_drop_waited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (relock_late && !relock_done) |-> !$past(hist_req));
 
   a_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hist_req |=> !hist_req);

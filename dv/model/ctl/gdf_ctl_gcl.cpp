@@ -5,6 +5,9 @@ namespace ctl {
 
 namespace {
 
+// hist_done is taken up to cycle r + kRelockWait for a cmd_relock in cycle r
+const uint32_t kRelockWait = 256;
+
 int clamp_index(int value) { return value < 0 ? 0 : (value > 127 ? 127 : value); }
 
 int lna_gain(const GclConfig &cfg, int lna) { return static_cast<int>(cfg.lna_gain[lna & 3] & 0xFF); }
@@ -34,6 +37,7 @@ void GclModel::reset() {
   run_.fill(0);
   for (auto &pipe : loop_pipe_) pipe = {};
   relock_pending_ = false;
+  relock_age_ = 0;
   relock_ltf_ts_ = 0;
 }
 
@@ -89,9 +93,15 @@ void GclModel::step(const GclIn &in) {
   std::array<bool, kChains> strobe_mask{};
   const uint32_t settle_load = cfg.settle == 0 ? 1 : cfg.settle;
 
+  // RELOCK OUTCOME
+  // A taken init, coarse or fine command and a new cmd_relock each end the pending relock.
+  const bool relock_end = relock_pending_ && (any_cmd || in.cmd_relock);
+  const bool relock_apply = relock_pending_ && !relock_end && in.hist_done;
+  const uint32_t relock_age = relock_age_ + 1;
+  const bool relock_drop = relock_pending_ && !relock_end && !in.hist_done && relock_age >= kRelockWait;
+
   // LOOP PIPELINE
   // A relock theta lands next cycle, so the two samples still short of their third cycle are dropped.
-  const bool relock_apply = relock_pending_ && in.hist_done;
   for (int n = 0; n < kChains; ++n) {
     LoopSample &last = loop_pipe_[n][1];
     if (last.valid && !in.cmd_hold && !in.cmd_relock && !any_cmd) {
@@ -210,7 +220,14 @@ void GclModel::step(const GclIn &in) {
   }
 
   // RELOCK
-  if (relock_pending_ && in.hist_done) {
+  if (relock_end) relock_pending_ = false;
+  if (relock_drop) {
+    next.relock_late = true;
+    ++relock_drops_;
+    relock_pending_ = false;
+  }
+  if (relock_pending_) relock_age_ = relock_age;
+  if (relock_apply) {
     for (int n = 0; n < kChains; ++n)
       if (active(cfg, n)) next.theta[n] = sat10(cfg.td - in.hist_dbfs[n]);
     next.relock_valid = next.relock_done = true;
@@ -230,6 +247,7 @@ void GclModel::step(const GclIn &in) {
     next.hist_ts = in.cmd_stf_ts & kTsMask;
     relock_ltf_ts_ = in.cmd_ltf_ts & kTsMask;
     relock_pending_ = true;
+    relock_age_ = 0;
   }
 
   out_ = next;

@@ -203,6 +203,7 @@ class GclModel {
   uint32_t settle_count() const { return settle_count_; }
   bool relock_pending() const { return relock_pending_; }
   uint64_t fine_lna_moves() const { return fine_lna_moves_; }
+  uint64_t relock_drops() const { return relock_drops_; }
 
  private:
   uint64_t fine_lna_moves_ = 0;  // fine writes that changed the LNA state, for coverage
@@ -236,7 +237,9 @@ class GclModel {
 
   // relock
   bool relock_pending_ = false;
+  uint32_t relock_age_ = 0;  // cycles since cmd_relock
   uint32_t relock_ltf_ts_ = 0;
+  uint64_t relock_drops_ = 0;
 };
 
 // RECEIVE STATE MACHINE

@@ -314,7 +314,9 @@ struct Sequencer {
           const int before = 1216 + tb::rand_int(rng, 0, 1400);
           in.cmd_stf_ts = (ts - before) & 0xFFFFFF;
           in.cmd_ltf_ts = (in.cmd_stf_ts + 1280) & 0xFFFFFF;
-          hist_delay = tb::rand_int(rng, 1, 400);
+          // mostly within the power unit's 60 cycles, some around the wait limit, some never
+          const int kind = tb::rand_int(rng, 0, 9);
+          hist_delay = kind < 7 ? tb::rand_int(rng, 1, 60) : kind < 9 ? tb::rand_int(rng, 252, 260) : -1;
         }
         if (tb::chance(rng, 0.002)) {
           in.cmd_init = tb::chance(rng, 0.5);  // refused under hold
@@ -378,10 +380,12 @@ int run_random(const std::string &name, uint64_t seed, bool random_commands, int
   std::printf("fine writes that moved the LNA state %llu\n", (unsigned long long)bench.model.fine_lna_moves());
   result.require(seen[0] >= 50, "fewer than 50 strobe cycles");
   result.require(bench.model.fine_lna_moves() >= 10, "fewer than 10 fine writes that moved the LNA state");
+  std::printf("relocks dropped without hist_done %llu\n", (unsigned long long)bench.model.relock_drops());
   result.require(seen[2] >= 10, "settled rose fewer than 10 times");
   if (!random_commands) {
     result.require(seen[4] >= 10, "fewer than 10 relocks");
     result.require(seen[5] >= 2, "fewer than 2 late relocks");
+    result.require(bench.model.relock_drops() >= 2, "fewer than 2 relocks dropped without hist_done");
   }
   return result.finish();
 }
@@ -434,6 +438,88 @@ int run_fine_cancel(const std::string &name) {
   return result.finish();
 }
 
+// Relock outcomes: history answer at the wait limit and one cycle past it, and a
+// command or a new request in the hist_done cycle. Each case also checks the
+// outputs named in the notes directly.
+int run_relock_wait(const std::string &name) {
+  tb::Result result(name);
+  Bench bench;
+  bench.reset();
+  GclIn base;
+  base.enable = true;
+  base.cfg.chain_mask = 0xF;
+  base.cfg.settle = 20;
+  base.cfg.lna_gain = {0, 10, 20, 30};
+  base.cfg.step_index = {60, 40, 20, 5};
+  base.cfg.step_lna = {3, 2, 1, 0};
+  base.cfg.ta = -60;
+  base.cfg.td = -80;
+  for (int n = 0; n < 4; ++n) {
+    base.adc_dbfs[n] = -70;
+    base.p20_dbfs[n] = -90;
+    base.short_fill[n] = true;
+    base.hist_dbfs[n] = -200 + 10 * n;
+  }
+  const int kRelockTheta0 = -80 - (-200);
+  uint32_t ts = 5000;
+  auto theta0 = [&]() { return gdf::ctl::sx(tb::get64(bench.dut->theta, 0, 10), 10); };
+
+  // init, fine, loop to settled, then hold and a relock request
+  auto lock = [&]() {
+    for (int i = 0; i < 600; ++i) {
+      GclIn in = base;
+      in.ts_now = ts++;
+      in.cmd_init = i == 0;
+      in.cmd_fine = i == 100;
+      in.short_valid = bench.cycle % 16 == 3;
+      bench.cycle_step(in, result);
+    }
+  };
+
+  enum Case { kAtLimit, kPastLimit, kInit, kFine, kNewRequest, kCases };
+  const char *names[] = {"hist_done at r+256", "hist_done at r+257", "init with hist_done", "fine with hist_done",
+                         "cmd_relock with hist_done"};
+  for (int which = 0; which < kCases; ++which) {
+    lock();
+    const int done_at = which == kAtLimit ? 256 : which == kPastLimit ? 257 : 40;
+    int theta_before = 0, relock_seen = 0, late_seen = 0, late_at = -1;
+    for (int i = 0; i < 400; ++i) {
+      GclIn in = base;
+      in.ts_now = ts++;
+      in.cmd_hold = which != kInit && which != kFine;
+      in.cmd_relock = i == 0 || (which == kNewRequest && i == done_at);
+      in.cmd_stf_ts = (in.ts_now - 1300) & 0xFFFFFF;
+      in.cmd_ltf_ts = (in.cmd_stf_ts + 1280) & 0xFFFFFF;
+      in.hist_done = i == done_at || (which == kNewRequest && i == done_at + 30);
+      in.cmd_init = which == kInit && i == done_at;
+      in.cmd_fine = which == kFine && i == done_at;
+      if (i == done_at) theta_before = theta0();
+      bench.cycle_step(in, result);
+      if (bench.dut->relock_valid) ++relock_seen;
+      if (bench.dut->relock_late) {
+        ++late_seen;
+        late_at = i;
+      }
+      if ((i == done_at && which == kAtLimit) || (i == done_at + 30 && which == kNewRequest))
+        result.compare(bench.cycle, "theta[0] after hist_done", theta0(), kRelockTheta0);
+      if (i == done_at && (which == kPastLimit || which == kNewRequest))
+        result.compare(bench.cycle, "theta[0] after a hist_done that is not taken", theta0(), theta_before);
+      if (i == done_at && which == kInit) result.compare(bench.cycle, "theta[0] after init", theta0(), 0);
+    }
+    const int relocks_expected = which == kAtLimit ? 1 : which == kNewRequest ? 1 : 0;
+    result.compare(bench.cycle, (std::string(names[which]) + ": relock_valid pulses").c_str(), relock_seen,
+                   relocks_expected);
+    if (which == kPastLimit) {
+      result.compare(bench.cycle, "dropped relock: relock_late pulses", late_seen, 1);
+      result.compare(bench.cycle, "dropped relock: relock_late cycle", late_at, 256);
+    } else if (which != kAtLimit) {
+      result.compare(bench.cycle, (std::string(names[which]) + ": relock_late pulses").c_str(), late_seen, 0);
+    }
+    std::printf("%s: %d mismatches so far\n", names[which], result.errors());
+  }
+  return result.finish();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -443,6 +529,7 @@ int main(int argc, char **argv) {
   if (mode == "script") return run_random("ctlm_gcl_script_" + std::to_string(seed), seed, false, 60, 10000);
   if (mode == "random") return run_random("ctlm_gcl_random_" + std::to_string(seed), seed, true, 60, 10000);
   if (mode == "fine_cancel") return run_fine_cancel("ctlm_gcl_fine_cancel");
+  if (mode == "relock_wait") return run_relock_wait("ctlm_gcl_relock_wait");
   std::printf("FAIL ctlm_gcl: unknown mode %s\n", mode.c_str());
   return 2;
 }
