@@ -16,22 +16,6 @@ Failing tests
      - reason
    * - ``ofd_at_restart``
      - STF already on the air at restart: with PEAKS=2 the second aligned template peak comes up to 15 samples after 1.6 us
-   * - ``ctlm_gcl_fine_cancel``
-     - gdf_gcl: a second cmd_fine two cycles after the first does not cancel the first fine write
-   * - ``ctlm_gcl_random_1``
-     - gdf_gcl: hist_done and cmd_init in the same cycle apply the init theta where the model applies the relock theta (the notes leave the order open)
-   * - ``ctlm_gcl_random_3``
-     - gdf_gcl: random commands hit cmd_fine at c and c+2 once the fine write moves the LNA state, the first fine write is not cancelled
-   * - ``ctlm_gcl_random_4``
-     - gdf_gcl: random commands hit cmd_fine at c and c+2, the first fine write is not cancelled
-   * - ``ctlm1_gcl_fine_cancel``
-     - gdf_gcl one-chain build: a second cmd_fine two cycles after the first does not cancel the first fine write
-   * - ``ctlm_fsm_count_full``
-     - gdf_fsm: FINE in count mode never issues cmd_fine when short_full rises after the 16th short_valid
-   * - ``ctlm_fsm_stray_2``
-     - gdf_fsm: FINE in count mode never issues cmd_fine when short_full rises after the 16th short_valid
-   * - ``ctlm_fsm_stray_fail``
-     - gdf_fsm: a DSSS header report with ok = 0 in OFDM_SIG or RX_HOLD of an OFDM reception ends it as a SIG failure instead of counting STALE
    * - ``chz-meas-latency``
      - gdf_chz: measurement legs leave 253 cycles (0.79 us) after the ADC port against the 0.6 us target
    * - ``chz-filters-meas``
@@ -106,8 +90,6 @@ Weaknesses found by tests, probes or reasoning
   samples.
 - The stream event queue holds four events. A push into a full queue is lost
   (an assertion flags it), and two relock pulses must be at least L apart.
-- gdf_gcl has no time-out on a missing ``hist_done``. A pending relock is
-  cleared only by a swap or ``ENABLE`` = 0.
 - The IGNORE state keeps the DC loop held for as long as it lasts.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a
   generate loop. The checkers keep explicit previous-value registers instead.
