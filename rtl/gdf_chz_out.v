@@ -168,8 +168,10 @@ module gdf_chz_out #(
   );
 
   // AXI4-STREAM MASTER
+  // The FIFO words are not reset, so tlast is qualified by tvalid to keep it
+  // known from reset on.
   assign tvalid = ~fifo_empty;
-  assign tlast  = word_out[WORD_W-1];
+  assign tlast  = ~fifo_empty & word_out[WORD_W-1];
   assign tuser  = word_out[DATA_W+:GDF_TUSER_W];
   generate
     if (NUM_CHAINS < GDF_MAX_CHAINS) begin : g_pad
