@@ -21,7 +21,14 @@ module gdf_chz_sva #(
     input wire [NC-1:0] p80_valid,
     input wire [NC-1:0] p40_valid,
     input wire [NC-1:0] p20_valid,
-    input wire [NC-1:0] meas_chain_valid
+    input wire [NC-1:0] meas_chain_valid,
+    input wire          rx_lock,
+    input wire          rx_close,
+    input wire          cursor_start,
+    input wire          cursor_last,
+    input wire          cursor_enable,
+    input wire          cursor_fall,
+    input wire [   4:0] beat_valid
 );
 
   // DELAY BUDGET
@@ -51,6 +58,48 @@ module gdf_chz_sva #(
   a_idle_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) streams_idle |-> queue_empty && !rx_open);
 
+  // DRAINED AT IDLE
+  // Entries are counted from the queue ports, and an applied close is followed
+  // through the window of the next beat and the tag register of every stream.
+  reg [3:0] entries;
+  reg applied_open;
+  reg [4:0] last_window;
+  reg [4:0] fall_window;
+  reg [4:0] last_offer;
+  wire [3:0] entries_next = entries + {3'd0, rx_lock} + {3'd0, rx_close} -
+      {3'd0, cursor_start || cursor_last};
+  integer stream;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries      <= 4'd0;
+      applied_open <= 1'b0;
+      last_window  <= 5'd0;
+      fall_window  <= 5'd0;
+      last_offer   <= 5'd0;
+    end else begin
+      entries <= (entries_next > 4'd4) ? 4'd4 : entries_next;
+      if (cursor_start) applied_open <= 1'b1;
+      else if (cursor_last) applied_open <= 1'b0;
+      for (stream = 0; stream < 5; stream = stream + 1) begin
+        last_offer[stream] <= beat_valid[stream] && (last_window[stream] || cursor_last) &&
+            (cursor_enable || cursor_fall || fall_window[stream]);
+        if (beat_valid[stream]) begin
+          last_window[stream] <= 1'b0;
+          fall_window[stream] <= 1'b0;
+        end else begin
+          last_window[stream] <= last_window[stream] || cursor_last;
+          fall_window[stream] <= fall_window[stream] || cursor_fall;
+        end
+      end
+    end
+  end
+
+  a_idle_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      streams_idle |-> (entries == 4'd0) && !applied_open && (last_window == 5'd0) &&
+      (last_offer == 5'd0) && !cursor_last && !rx_lock && !rx_close);
+
 endmodule
 
 bind gdf_chz gdf_chz_sva #(
@@ -72,7 +121,14 @@ bind gdf_chz gdf_chz_sva #(
     .p80_valid       (p80_valid),
     .p40_valid       (p40_valid),
     .p20_valid       (p20_valid),
-    .meas_chain_valid(meas_chain_valid)
+    .meas_chain_valid(meas_chain_valid),
+    .rx_lock         (rx_lock),
+    .rx_close        (rx_close),
+    .cursor_start    (cursor_start),
+    .cursor_last     (cursor_last),
+    .cursor_enable   (cursor_enable),
+    .cursor_fall     (cursor_fall),
+    .beat_valid      (beat_valid)
 );
 
 // STREAM
@@ -91,10 +147,19 @@ module gdf_chz_out_sva #(
     input wire              write,
     input wire              drop,
     input wire              ovf_inc,
-    input wire [WORD_W-1:0] word_in
+    input wire [WORD_W-1:0] word_in,
+    input wire              beat_valid,
+    input wire [       5:0] cursor_tags,
+    input wire              cursor_enable,
+    input wire              cursor_fall
 );
 
   localparam integer START = 28;
+  localparam integer RELOCK = 29;
+  localparam integer GAP = 30;
+  localparam integer ABORT = 31;
+  localparam integer OFDM = 32;
+  localparam integer DSSS = 33;
   localparam integer LAST = WORD_W - 1;
   localparam integer TUSER_LSB = WORD_W - 35;
 
@@ -143,32 +208,113 @@ module gdf_chz_out_sva #(
   a_start_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) write && word_start && !word_last |-> !open_written);
 
+  // TAGS OF EVERY BEAT
+  // A model of the window, admission, drop and pending rules gives the tags of
+  // each written beat, kept in order of writing.
+  localparam integer DEPTH = 16;
+  reg [5:0] seen_tags;
+  reg seen_fall;
+  reg offer;
+  reg [5:0] offer_tags;
+  reg [4:0] held;
+  reg [5:0] pend_tags;
+  reg pend_gap;
+  reg dropped_q;
+  reg [6:0] model_tags[0:DEPTH-1];
+  wire pop = tvalid && tready;
+  wire room = (held != DEPTH[4:0]) || pop;
+  wire offer_written = offer && room;
+  wire offer_dropped = offer && !room;
+  wire [6:0] word_tags = {pend_gap, offer_tags | pend_tags};
+  wire [4:0] write_slot = held - {4'd0, pop};
+  wire [6:0] out_tags = {
+    tuser[GAP], tuser[DSSS], tuser[OFDM], tuser[RELOCK], tuser[ABORT], tlast, tuser[START]
+  };
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_tags  <= 6'd0;
+      seen_fall  <= 1'b0;
+      offer      <= 1'b0;
+      offer_tags <= 6'd0;
+      held       <= 5'd0;
+      pend_tags  <= 6'd0;
+      pend_gap   <= 1'b0;
+      dropped_q  <= 1'b0;
+      for (slot = 0; slot < DEPTH; slot = slot + 1) model_tags[slot] <= 7'd0;
+    end else begin
+      if (beat_valid) begin
+        seen_tags <= 6'd0;
+        seen_fall <= 1'b0;
+      end else begin
+        seen_tags <= seen_tags | cursor_tags;
+        seen_fall <= seen_fall | cursor_fall;
+      end
+      offer      <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
+      offer_tags <= seen_tags | cursor_tags;
+      held       <= held + {4'd0, offer_written} - {4'd0, pop};
+      dropped_q  <= offer_dropped;
+      if (offer_dropped) begin
+        pend_tags <= pend_tags | offer_tags;
+        pend_gap  <= 1'b1;
+      end else if (offer_written) begin
+        pend_tags <= 6'd0;
+        pend_gap  <= 1'b0;
+      end
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (offer_written && (slot[4:0] == write_slot)) model_tags[slot] <= word_tags;
+        else if (pop && (slot < DEPTH - 1)) model_tags[slot] <= model_tags[slot+1];
+      end
+    end
+  end
+
+  a_valid_held_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid == (held != 5'd0));
+
+  a_beat_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_tags == model_tags[0]);
+
+  a_drop_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ovf_inc == dropped_q);
+
 endmodule
 
 bind gdf_chz_out gdf_chz_out_sva #(
     .WORD_W(WORD_W)
 ) u_chz_out_sva (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .tvalid (tvalid),
-    .tready (tready),
-    .tdata  (tdata),
-    .tuser  (tuser),
-    .tlast  (tlast),
-    .write  (write),
-    .drop   (drop),
+    .clk(clk),
+    .rst_n(rst_n),
+    .tvalid(tvalid),
+    .tready(tready),
+    .tdata(tdata),
+    .tuser(tuser),
+    .tlast(tlast),
+    .write(write),
+    .drop(drop),
     .ovf_inc(ovf_inc),
-    .word_in(word_in)
+    .word_in(word_in),
+    .beat_valid(beat_valid),
+    .cursor_tags({
+      cursor_dsss, cursor_ofdm, cursor_relock, cursor_abort, cursor_last, cursor_start
+    }),
+    .cursor_enable(cursor_enable),
+    .cursor_fall(cursor_fall)
 );
 
 // FIFO
-module gdf_chz_fifo_sva (
-    input wire clk,
-    input wire rst_n,
-    input wire wr_en,
-    input wire rd_en,
-    input wire empty,
-    input wire full
+module gdf_chz_fifo_sva #(
+    parameter integer WIDTH = 163,
+    parameter integer DEPTH = 16
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             wr_en,
+    input wire [WIDTH-1:0] wr_data,
+    input wire             rd_en,
+    input wire [WIDTH-1:0] rd_data,
+    input wire             empty,
+    input wire             full
 );
 
   a_no_write_full :
@@ -180,14 +326,135 @@ module gdf_chz_fifo_sva (
   a_not_both :
   assert property (@(posedge clk) disable iff (!rst_n) !(empty && full));
 
+  // WORD ORDER
+  // A shift-register model holds the words in order of writing.
+  reg     [WIDTH-1:0] model[0:DEPTH-1];
+  reg     [     31:0] held;
+  integer             slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 32'd0;
+    end else begin
+      held <= held + {31'd0, wr_en} - {31'd0, rd_en};
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (wr_en && (slot == held - {31'd0, rd_en})) model[slot] <= wr_data;
+        else if (rd_en && (slot < DEPTH - 1)) model[slot] <= model[slot+1];
+      end
+    end
+  end
+
+  a_words_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (empty == (held == 32'd0)) && (full == (held == DEPTH)));
+
+  a_word_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_data == model[0]);
+
 endmodule
 
-bind gdf_chz_fifo gdf_chz_fifo_sva u_chz_fifo_sva (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .wr_en(wr_en),
-    .rd_en(rd_en),
-    .empty(empty),
-    .full (full)
+bind gdf_chz_fifo gdf_chz_fifo_sva #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_chz_fifo_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (wr_en),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_data(rd_data),
+    .empty  (empty),
+    .full   (full)
+);
+
+// EVENT QUEUE
+module gdf_chz_evq_sva #(
+    parameter integer DEPTH = 4
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       rx_lock,
+    input wire       rx_lock_kind,
+    input wire [3:0] rx_lock_num,
+    input wire       rx_close,
+    input wire       rx_close_abort,
+    input wire       cursor_start,
+    input wire       cursor_last,
+    input wire       cursor_abort,
+    input wire       cursor_ofdm,
+    input wire       cursor_dsss,
+    input wire [3:0] cursor_rx_num,
+    input wire       queue_empty,
+    input wire       rx_open
+);
+
+  // ENTRY ORDER
+  // Entries are {lock, abort, kind, number}. A close is queued ahead of a lock
+  // of the same cycle, and a push into a full queue is lost.
+  reg     [ 6:0] model                                 [0:DEPTH];
+  reg     [31:0] held;
+  reg            open_model;
+  wire           applied = cursor_start || cursor_last;
+  wire    [31:0] base = held - {31'd0, applied};
+  wire    [31:0] lock_slot = base + {31'd0, rx_close};
+  wire    [ 6:0] head = model[0];
+  integer        slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held       <= 32'd0;
+      open_model <= 1'b0;
+    end else begin
+      if (lock_slot + {31'd0, rx_lock} > DEPTH) held <= DEPTH;
+      else held <= lock_slot + {31'd0, rx_lock};
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (rx_close && (slot == base)) model[slot] <= {1'b0, rx_close_abort, 5'd0};
+        else if (rx_lock && (slot == lock_slot)) model[slot] <= {2'b10, rx_lock_kind, rx_lock_num};
+        else if (applied) model[slot] <= model[slot+1];
+      end
+      if (cursor_start) open_model <= 1'b1;
+      else if (cursor_last) open_model <= 1'b0;
+    end
+  end
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_empty == (held == 32'd0));
+
+  a_one_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cursor_start && cursor_last));
+
+  a_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) applied |-> cursor_start == head[6]);
+
+  a_lock_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cursor_start |-> (cursor_rx_num == head[3:0]) && (head[4] ? cursor_dsss : cursor_ofdm));
+
+  a_close_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) cursor_last |-> cursor_abort == head[5]);
+
+  a_cursor_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_open == open_model);
+
+endmodule
+
+bind gdf_chz_evq gdf_chz_evq_sva #(
+    .DEPTH(DEPTH)
+) u_chz_evq_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rx_lock       (rx_lock),
+    .rx_lock_kind  (rx_lock_kind),
+    .rx_lock_num   (rx_lock_num),
+    .rx_close      (rx_close),
+    .rx_close_abort(rx_close_abort),
+    .cursor_start  (cursor_start),
+    .cursor_last   (cursor_last),
+    .cursor_abort  (cursor_abort),
+    .cursor_ofdm   (cursor_ofdm),
+    .cursor_dsss   (cursor_dsss),
+    .cursor_rx_num (cursor_rx_num),
+    .queue_empty   (queue_empty),
+    .rx_open       (rx_open)
 );
 /* verilator lint_on DECLFILENAME */

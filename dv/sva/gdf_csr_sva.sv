@@ -1,6 +1,7 @@
 // Bound checks of the APB4 port, the commit handshake and the counters.
 module gdf_csr_sva #(
-    parameter integer COUNT = 35
+    parameter integer COUNT = 35,
+    parameter integer WORDS = 37
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -13,7 +14,9 @@ module gdf_csr_sva #(
     input wire                refused,
     input wire                cnt_clear,
     input wire [        23:0] ts_now,
-    input wire [COUNT*32-1:0] count
+    input wire [COUNT*32-1:0] count,
+    input wire [WORDS*32-1:0] program_copy,
+    input wire [WORDS*32-1:0] active_copy
 );
 
   // APB4
@@ -53,6 +56,23 @@ module gdf_csr_sva #(
   endproperty
   a_pending_ends :
   assert property (p_pending_ends);
+
+  // ACTIVE COPY
+  property p_active_only_on_swap;
+    @(posedge clk) disable iff (!rst_n) !swap |=> $stable(
+        active_copy
+    );
+  endproperty
+  a_active_only_on_swap :
+  assert property (p_active_only_on_swap);
+
+  property p_swap_copies_program;
+    @(posedge clk) disable iff (!rst_n) swap |=> active_copy == $past(
+        program_copy
+    );
+  endproperty
+  a_swap_copies_program :
+  assert property (p_swap_copies_program);
 
   // TIMESTAMP
   property p_ts_step;
@@ -104,7 +124,8 @@ module gdf_csr_sva #(
 endmodule
 
 bind gdf_csr gdf_csr_sva #(
-    .COUNT(GDF_COUNTERS)
+    .COUNT(GDF_COUNTERS),
+    .WORDS(CW)
 ) u_csr_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -117,5 +138,7 @@ bind gdf_csr gdf_csr_sva #(
     .refused       (csr_refused),
     .cnt_clear     (csr_cnt_clear),
     .ts_now        (ts_now),
-    .count         (csr_count)
+    .count         (csr_count),
+    .program_copy  (csr_prog),
+    .active_copy   (csr_act)
 );

@@ -1,5 +1,5 @@
 FSM_BUILD := $(ROOT)/build/unit-fsm
-FSM_SRCS := $(ROOT)/rtl/gdf_fsm.v $(ROOT)/dv/sva/gdf_fsm_sva.sv
+FSM_SRCS := $(ROOT)/rtl/gdf_fsm.v $(ROOT)/dv/sva/gdf_fsm_sva.sv $(ROOT)/dv/sva/gdf_fsm_pair_sva.sv
 
 .PHONY: unit-fsm
 unit-fsm: $(FSM_BUILD)/Vgdf_fsm

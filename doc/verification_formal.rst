@@ -1,0 +1,226 @@
+Formal verification
+===================
+
+Every proof has its own formal top in ``dv/formal``. The top instantiates
+the RTL unchanged at a small size, leaves every other input free, holds
+reset for the first two cycles and states its properties as immediate
+assertions in one clocked block. Targets are named ``p_*``. Helper
+invariants that make an induction go through are named ``h_*`` and are
+proven with the targets. Where a property needs history, the top keeps
+it in its own counters and flags (a tracked word, an occupancy count, a
+reception that is open), so each assertion is a single expression.
+
+A tracked word stands for every word. A free input ``watch`` picks one
+write, the top records what the word must carry and how many words are
+ahead of it, and asserts what leaves when that count reaches zero.
+Because the solver may pick any write, the proof covers every word: none
+is lost, duplicated or reordered.
+
+Jobs
+----
+
+``make formal`` runs every job and reports each on its own line.
+``make formal-<job>`` runs one, and CI runs each job as its own entry
+of ``dv/ci_checks.list``. Every proof is unbounded. The pdr jobs need
+no helpers. The k-induction jobs pass both the base case and the
+induction step, and the base-case depth is set so that the deliberate
+test faults below give a counterexample rather than an undecided
+induction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - RTL and size
+     - engine
+     - proven
+   * - ``agc_lock``
+     - ``gdf_gcl`` (two chains) and ``gdf_fsm``, configuration held constant
+     - k-induction, depth 10
+     - lock only when settled, no gain strobe while a stream reception is open
+   * - ``fsm_loss``
+     - ``gdf_fsm``
+     - k-induction, depth 4
+     - return from a loss within the bound of the decode limit
+   * - ``chz_fifo``
+     - ``gdf_chz_fifo``, 4 words of 4 bits
+     - abc pdr
+     - ``empty`` and ``full`` match the words held, every word leaves in order of writing with its data
+   * - ``chz_out``
+     - ``gdf_chz_out``, one chain, its 16-word FIFO
+     - k-induction, depth 24
+     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with exactly the tags of the stream rules (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
+   * - ``chz_evq``
+     - ``gdf_chz_evq``, 4 entries
+     - abc pdr
+     - every lock and close is applied once, in order of arrival (a close ahead of a lock of the same cycle), with its number, kind and abort flag, and the cursor state follows the applied entries
+   * - ``csr_swap``
+     - ``gdf_csr``, one chain, free ``swap``
+     - k-induction, depth 6
+     - no active field changes except in the cycle after a swap
+   * - ``fsm_pair``
+     - ``gdf_fsm``
+     - abc pdr
+     - ``rx_lock`` and ``rx_close`` alternate, ``rx_start`` and ``rx_end`` alternate, ``rx_start`` falls inside an open stream reception, and a stream close while the MAC reception is open carries ``rx_end``
+   * - ``swap_idle``
+     - ``gdf_fsm``, ``gdf_chz_evq`` and one ``gdf_chz_out``, free ``commit_pending``
+     - abc pdr
+     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO
+
+The k-induction jobs use yices through yosys-smtbmc, and the pdr jobs use
+yosys-abc. A job that ends in anything but PASS fails, an undecided
+induction and a time-out (``FORMAL_TIMEOUT``, 900 s) included. A missing
+tool fails the job with ``missing tool``.
+
+.. list-table:: proof times, ``make formal-<job>`` on one core
+   :header-rows: 1
+
+   * - job
+     - wall time
+   * - ``agc_lock``
+     - 6 s
+   * - ``fsm_loss``
+     - 5 s
+   * - ``chz_fifo``
+     - 3 s
+   * - ``chz_out``
+     - 15 s
+   * - ``chz_evq``
+     - 2 s
+   * - ``csr_swap``
+     - 4 s
+   * - ``fsm_pair``
+     - 7 s
+   * - ``swap_idle``
+     - 13 s
+
+Reception tags end to end
+-------------------------
+
+That every reception with a ``START`` beat gets exactly one ``tlast`` beat
+is proven in three parts, split at the unit ports:
+
+- ``fsm_pair`` guarantees that ``rx_lock`` and ``rx_close`` alternate, a
+  close first when both come in one cycle;
+- ``chz_evq`` assumes that alternation and a queue that never overflows,
+  and guarantees that ``cursor_start`` and ``cursor_last`` come once per
+  lock and close, in the same order, and alternate;
+- ``chz_out`` assumes nothing of the cursor, and guarantees that the
+  tags in the window of every admitted beat reach exactly one word, the
+  beat itself or the next written beat after a drop.
+
+These parts do not make every reception show as its own ``START`` and
+``tlast`` pair on a stream. The stream rules merge tags in two places.
+Two cursor events in the window of one beat fall on that beat, and the
+tags of dropped beats are ORed into the next written beat. A reception
+whose lock and close both fall inside the window of one beat, or whose
+beats are all dropped, therefore shares its ``START`` and ``tlast`` with
+the beat that carries the neighbouring reception's tags.
+
+Assumptions and limits
+----------------------
+
+- ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. A push into
+  a full queue is lost by design, and the bound checker flags it in
+  simulation (``a_queue_never_lost``). No proof shows that the state
+  machine keeps the queue from filling.
+- ``swap_idle`` forms ``streams_idle`` from one stream as ``gdf_chz``
+  forms it from five. The five streams are instances of the same module,
+  but the expression in ``gdf_chz`` itself is checked only in simulation
+  (``a_idle_drained``).
+- ``fsm_pair`` proves safety only. A reception ends at the reported PPDU
+  end, which the demodulator may put up to 2^23 cycles ahead, so there is
+  no bound in cycles to prove. An open reception is closed by a loss
+  within the bound that ``fsm_loss`` proves.
+- ``chz_fifo`` runs at 4 words. The 16-word FIFO is covered only by the
+  tag bits of ``chz_out``. The data, ``TS`` and ``RX_NUM`` fields of a
+  stream word are not tracked there.
+- ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
+  is proven in ``swap_idle``, where the state machine drives it.
+
+Known failures
+--------------
+
+A job that is expected to fail is listed in ``dv/known_failures.txt`` as
+``formal-<job>`` with its reason, and in the known issues. ``make formal``
+then reports it as ``KNOWN`` and does not fail, and the CI runner does
+the same for the job's own entry. No job is listed today.
+
+Concurrent checkers
+-------------------
+
+Each proven property is also written as concurrent SVA in a bound
+checker, which runs with ``--assert`` in the unit tests named and in
+every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - checker and assertions
+     - unit tests
+   * - ``chz_fifo``
+     - ``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)
+     - ``chz``, ``chz_streams``
+   * - ``chz_out``
+     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``
+     - ``chz``, ``chz_streams``
+   * - ``chz_evq``
+     - ``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``
+     - ``chz``, ``chz_streams``
+   * - ``csr_swap``
+     - ``gdf_csr_sva``: ``a_active_only_on_swap``, ``a_swap_copies_program``, ``a_swap_needs_request``
+     - ``csr``
+   * - ``fsm_pair``
+     - ``gdf_fsm_pair_sva``: ``a_lock_after_close``, ``a_close_after_lock``, ``a_start_after_end``, ``a_end_after_start``, ``a_start_in_stream``, ``a_end_with_close``, ``a_mac_in_stream``
+     - ``fsm``
+   * - ``swap_idle``
+     - ``gdf_fsm_sva``: ``a_swap_gate``, and ``gdf_chz_sva``: ``a_idle_drained`` over all five streams
+     - ``fsm``, ``chz``, ``chz_streams``
+
+Deliberate test faults
+----------------------
+
+These are deliberate test bugs, one line each, listed in
+``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of
+the tree under ``build/formal_faults/<id>/``, never to the product, and
+runs the job named. A fault counts as caught only when the job ends in
+FAIL with a counterexample. The last run caught all seven. A helper
+that fails in the base case is a real trace that breaks an invariant
+written from the stream rules, so it counts as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - job
+     - change
+     - failed assertions
+   * - 1
+     - ``chz_fifo``
+     - ``gdf_chz_fifo`` writes the slot at the read pointer
+     - ``p_token_order``
+   * - 2
+     - ``chz_out``
+     - ``gdf_chz_out`` keeps the tags of a written beat pending
+     - ``h_pending``
+   * - 3
+     - ``chz_out``
+     - ``gdf_chz_out`` drops a beat into a full FIFO that pops in the same cycle
+     - ``p_drop_counted``, ``h_count``, ``h_pointers``, ``h_slot``, ``h_pending``
+   * - 4
+     - ``chz_evq``
+     - ``gdf_chz_evq`` writes a lock into the slot of a close of the same cycle
+     - ``p_last_open``
+   * - 5
+     - ``csr_swap``
+     - ``gdf_csr`` copies program to active on any configuration write
+     - ``p_active_on_swap``
+   * - 6
+     - ``fsm_pair``
+     - ``gdf_fsm`` gives ``rx_end`` on every abnormal end
+     - ``p_end_open``
+   * - 7
+     - ``swap_idle``
+     - ``gdf_chz_out`` no longer counts a close in the tag register as waiting
+     - ``p_swap_drained``

@@ -1,0 +1,297 @@
+// Formal top of the swap gate: state machine, event queue and one stream, with a free commit request.
+module gdf_swap_idle_formal (
+    input wire        clk,
+    input wire        enable,
+    input wire [23:0] ts_now,
+    input wire        cfg_band,
+    input wire [ 1:0] cfg_bw,
+    input wire        cfg_dsss_en,
+    input wire        cfg_rifs_en,
+    input wire        cfg_color_en,
+    input wire        cfg_obss_en,
+    input wire [ 5:0] cfg_bss_color,
+    input wire [19:0] cfg_wdog,
+    input wire [19:0] cfg_sig_to,
+    input wire [19:0] cfg_sfd_to,
+    input wire [19:0] cfg_hdr_to,
+    input wire [23:0] cfg_ign_max,
+    input wire [11:0] cfg_rifs_range,
+    input wire [11:0] cfg_rifs_wait,
+    input wire [15:0] cfg_flush,
+    input wire [11:0] cfg_obss_thresh,
+    input wire        evt_sat,
+    input wire        evt_detect,
+    input wire        evt_rise,
+    input wire        evt_loss,
+    input wire        evt_nbr_block,
+    input wire        ofd_detect,
+    input wire        dss_detect,
+    input wire        short_valid,
+    input wire        short_full,
+    input wire [11:0] p20_dbm,
+    input wire [ 1:0] gcl_step,
+    input wire        gcl_settle_busy,
+    input wire        gcl_settle_done,
+    input wire        gcl_settled,
+    input wire        gcl_relock_done,
+    input wire        gcl_relock_late,
+    input wire        fb_valid,
+    input wire [ 3:0] fb_rx_num,
+    input wire [ 2:0] fb_kind,
+    input wire        fb_ok,
+    input wire [ 2:0] fb_format,
+    input wire [ 1:0] fb_bw,
+    input wire [ 5:0] fb_bss_color,
+    input wire [23:0] fb_ppdu_end,
+    input wire [23:0] fb_field_end,
+    input wire        commit_pending,
+    input wire [15:0] cfg_decode_max,
+    input wire        cursor_enable,
+    input wire        cursor_relock,
+    input wire        beat_valid,
+    input wire        tready
+);
+  // reset over the first two cycles
+  reg [1:0] reset_count = 2'd0;
+  wire rst_n = (reset_count == 2'd2);
+  always @(posedge clk) if (!rst_n) reset_count <= reset_count + 2'd1;
+
+  wire        rx_lock;
+  wire        rx_lock_kind;
+  wire [23:0] rx_lock_ts;
+  wire [ 3:0] rx_lock_num;
+  wire        rx_close;
+  wire        rx_close_abort;
+  wire [23:0] rx_close_ts;
+  wire        rx_start;
+  wire        rx_end;
+  wire        swap;
+  wire [ 3:0] state;
+  wire        streams_idle;
+
+  gdf_fsm u_fsm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .ts_now         (ts_now),
+      .cfg_band       (cfg_band),
+      .cfg_bw         (cfg_bw),
+      .cfg_dsss_en    (cfg_dsss_en),
+      .cfg_rifs_en    (cfg_rifs_en),
+      .cfg_color_en   (cfg_color_en),
+      .cfg_obss_en    (cfg_obss_en),
+      .cfg_bss_color  (cfg_bss_color),
+      .cfg_wdog       (cfg_wdog),
+      .cfg_sig_to     (cfg_sig_to),
+      .cfg_sfd_to     (cfg_sfd_to),
+      .cfg_hdr_to     (cfg_hdr_to),
+      .cfg_ign_max    (cfg_ign_max),
+      .cfg_rifs_range (cfg_rifs_range),
+      .cfg_rifs_wait  (cfg_rifs_wait),
+      .cfg_flush      (cfg_flush),
+      .cfg_decode_max (cfg_decode_max),
+      .cfg_obss_thresh(cfg_obss_thresh),
+      .evt_sat        (evt_sat),
+      .evt_detect     (evt_detect),
+      .evt_rise       (evt_rise),
+      .evt_loss       (evt_loss),
+      .evt_nbr_block  (evt_nbr_block),
+      .ofd_detect     (ofd_detect),
+      .dss_detect     (dss_detect),
+      .short_valid    (short_valid),
+      .short_full     (short_full),
+      .p20_dbm        (p20_dbm),
+      .gcl_step       (gcl_step),
+      .gcl_settle_busy(gcl_settle_busy),
+      .gcl_settle_done(gcl_settle_done),
+      .gcl_settled    (gcl_settled),
+      .gcl_relock_done(gcl_relock_done),
+      .gcl_relock_late(gcl_relock_late),
+      .cmd_init       (),
+      .cmd_coarse     (),
+      .cmd_fine       (),
+      .cmd_hold       (),
+      .cmd_relock     (),
+      .cmd_relock_bw  (),
+      .cmd_stf_ts     (),
+      .cmd_ltf_ts     (),
+      .corr_restart   (),
+      .fb_valid       (fb_valid),
+      .fb_rx_num      (fb_rx_num),
+      .fb_kind        (fb_kind),
+      .fb_ok          (fb_ok),
+      .fb_format      (fb_format),
+      .fb_bw          (fb_bw),
+      .fb_bss_color   (fb_bss_color),
+      .fb_ppdu_end    (fb_ppdu_end),
+      .fb_field_end   (fb_field_end),
+      .rx_lock        (rx_lock),
+      .rx_lock_kind   (rx_lock_kind),
+      .rx_lock_ts     (rx_lock_ts),
+      .rx_lock_num    (rx_lock_num),
+      .rx_close       (rx_close),
+      .rx_close_abort (rx_close_abort),
+      .rx_close_ts    (rx_close_ts),
+      .streams_idle   (streams_idle),
+      .rx_start       (rx_start),
+      .rx_end         (rx_end),
+      .rx_end_reason  (),
+      .pd_busy        (),
+      .commit_pending (commit_pending),
+      .swap           (swap),
+      .state          (state),
+      .rx_num         (),
+      .rx_open        (),
+      .cnt_inc        ()
+  );
+
+  // EVENT QUEUE AND ONE STREAM
+  wire [23:0] cursor_ts;
+  wire        cursor_start;
+  wire        cursor_last;
+  wire        cursor_abort;
+  wire        cursor_ofdm;
+  wire        cursor_dsss;
+  wire [ 3:0] cursor_rx_num;
+  wire        queue_empty;
+  wire        queue_lost;
+  wire        cursor_open;
+  wire        close_wait;
+  reg         cursor_enable_q;
+  wire        cursor_fall = cursor_enable_q && !cursor_enable;
+
+  always @(posedge clk) begin
+    if (!rst_n) cursor_enable_q <= 1'b0;
+    else cursor_enable_q <= cursor_enable;
+  end
+
+  gdf_chz_evq u_evq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ts_now        (ts_now),
+      .rx_lock       (rx_lock),
+      .rx_lock_kind  (rx_lock_kind),
+      .rx_lock_ts    (rx_lock_ts),
+      .rx_lock_num   (rx_lock_num),
+      .rx_close      (rx_close),
+      .rx_close_abort(rx_close_abort),
+      .rx_close_ts   (rx_close_ts),
+      .cursor_ts     (cursor_ts),
+      .cursor_start  (cursor_start),
+      .cursor_last   (cursor_last),
+      .cursor_abort  (cursor_abort),
+      .cursor_ofdm   (cursor_ofdm),
+      .cursor_dsss   (cursor_dsss),
+      .cursor_rx_num (cursor_rx_num),
+      .queue_empty   (queue_empty),
+      .queue_lost    (queue_lost),
+      .rx_open       (cursor_open),
+      .ofdm_en       (),
+      .dsss_en       ()
+  );
+
+  gdf_chz_out #(
+      .NUM_CHAINS(1)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_chain_mask(4'b0001),
+      .beat_valid    (beat_valid),
+      .beat_data     (32'd0),
+      .cursor_ts     (cursor_ts),
+      .cursor_rx_num (cursor_rx_num),
+      .cursor_start  (cursor_start),
+      .cursor_last   (cursor_last),
+      .cursor_abort  (cursor_abort),
+      .cursor_relock (cursor_relock),
+      .cursor_ofdm   (cursor_ofdm),
+      .cursor_dsss   (cursor_dsss),
+      .cursor_enable (cursor_enable),
+      .cursor_fall   (cursor_fall),
+      .close_wait    (close_wait),
+      .tvalid        (),
+      .tready        (tready),
+      .tdata         (),
+      .tuser         (),
+      .tlast         (),
+      .ovf_inc       ()
+  );
+
+  // The idle term as gdf_chz forms it from its five streams, here with one.
+  assign streams_idle = queue_empty && !cursor_open && !close_wait && !rx_lock && !rx_close;
+
+  // A push into a full queue is lost by design and flagged, so the proof
+  // covers the traffic that never fills it.
+  always @(*) begin
+    if (rst_n) assume (!queue_lost);
+  end
+
+  // STREAM RECEPTIONS
+  reg stream_open;
+  always @(posedge clk) begin
+    if (!rst_n) stream_open <= 1'b0;
+    else if (rx_lock) stream_open <= 1'b1;
+    else if (rx_close) stream_open <= 1'b0;
+  end
+
+  // MAC RECEPTIONS
+  reg mac_open;
+  always @(posedge clk) begin
+    if (!rst_n) mac_open <= 1'b0;
+    else if (rx_start) mac_open <= 1'b1;
+    else if (rx_end) mac_open <= 1'b0;
+  end
+
+  // QUEUED ENTRIES
+  reg [3:0] held;
+  always @(posedge clk) begin
+    if (!rst_n) held <= 4'd0;
+    else held <= held + {3'd0, rx_lock} + {3'd0, rx_close} - {3'd0, cursor_start || cursor_last};
+  end
+
+  // RECEPTION AT THE CURSOR
+  reg applied_open;
+  always @(posedge clk) begin
+    if (!rst_n) applied_open <= 1'b0;
+    else if (cursor_start) applied_open <= 1'b1;
+    else if (cursor_last) applied_open <= 1'b0;
+  end
+
+  // CLOSE NOT YET OFFERED TO THE FIFO
+  // An applied close waits in the window of the next beat, then one cycle in
+  // the tag register. A beat that is not admitted discards it.
+  reg last_window;
+  reg fall_window;
+  reg last_offer;
+  always @(posedge clk) begin
+    if (!rst_n || beat_valid) begin
+      last_window <= 1'b0;
+      fall_window <= 1'b0;
+    end else begin
+      last_window <= last_window || cursor_last;
+      fall_window <= fall_window || cursor_fall;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) last_offer <= 1'b0;
+    else
+      last_offer <= beat_valid && (last_window || cursor_last) &&
+        (cursor_enable || cursor_fall || fall_window);
+  end
+
+  wire last_waiting = last_window || last_offer || cursor_last;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      p_swap_pending : assert (!swap || commit_pending);
+      p_swap_enable : assert (!swap || enable);
+      p_swap_state : assert (!swap || (state == 4'd2) || (state == 4'd11));
+      p_swap_closed : assert (!swap || (!stream_open && !mac_open && !rx_lock && !rx_close));
+      p_swap_queue : assert (!swap || (held == 4'd0));
+      p_swap_cursor : assert (!swap || !applied_open);
+      p_swap_drained : assert (!swap || !last_waiting);
+    end
+  end
+
+endmodule
