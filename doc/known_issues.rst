@@ -90,6 +90,17 @@ Weaknesses found by tests, probes or reasoning
   samples.
 - The stream event queue holds four events. A push into a full queue is lost
   (an assertion flags it), and two relock pulses must be at least L apart.
+- The proofs that take the event queue (``chz_evq``, ``swap_idle``) assume
+  that it never fills. No proof shows that the state machine keeps it from
+  filling, so that part rests on the simulation assertion alone.
+- The stream rules merge tags. A reception whose lock and close fall in the
+  window of one beat, or whose beats are all dropped under backpressure,
+  shares its ``START`` and ``tlast`` beat with the tags of the neighbouring
+  reception, and a demodulator cannot tell the two apart on that beat. This
+  follows from the interface rules, not from an RTL fault.
+- The pairing of ``rx_start`` and ``rx_end`` is proven as safety only
+  (``fsm_pair``). That an open reception ends is not proven, because the
+  reported PPDU end has no bound in cycles.
 - The IGNORE state keeps the DC loop held for as long as it lasts.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a
   generate loop. The checkers keep explicit previous-value registers instead.
