@@ -207,6 +207,8 @@ class ChzModel {
   // Outputs of the current cycle for its inputs, then the clock edge.
   void step(const ChzIn &in, ChzOut &out);
   uint64_t dropped(int stream) const { return dropped_[stream]; }
+  // streams_idle from the registers, before rx_lock and rx_close of the cycle are applied
+  bool streams_idle_registers() const;
   bool meas_sample(int chain, int leg, uint32_t ts, Cplx &out) const { return tree_[chain].meas_leg(leg, ts, out); }
 
  private:

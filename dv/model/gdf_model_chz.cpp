@@ -172,6 +172,13 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   ++cycle_;
 }
 
+bool ChzModel::streams_idle_registers() const {
+  if (!queue_.empty() || open_) return false;
+  for (const auto &ss : st_)
+    if (ss.window_last || (ss.have_tag_reg && ss.tag_reg.tlast)) return false;
+  return true;
+}
+
 void ChzModel::cursor_step(uint32_t T, uint64_t cycle) {
   Cursor cur{};
   bool was_open = open_, was_kind = kind_;
