@@ -34,6 +34,7 @@ Env::Env(const Args &arguments, int argc, char **argv)
   verbose = arguments.number("verbose", 0) != 0;
   adc_power_.assign(1 << 16, {0, 0, 0, 0});
   polled_.assign(4096, -1);
+  if (arguments.number("scoreboard", 1) != 0) scoreboard.reset(new Scoreboard(check));
   rfic.reset();
   start_time_ = now_seconds();
 
@@ -426,6 +427,10 @@ void Env::reconcile() {
 
 void Env::sample_outputs() {
   if (in_reset()) check_reset_outputs();
+  else if (scoreboard) {
+    if (now_ == ts0_) scoreboard->restart();
+    scoreboard->cycle(*dut, now_);
+  }
 
   // APB COMPLETION
   if (apb_phase_ == 2 && apb_current_) {
@@ -549,4 +554,23 @@ void Env::sample_outputs() {
     note("%lld report kind %d ok %d num %d", (long long)now_, demod.fb().kind, demod.fb().ok, demod.fb().rx_num);
   mac.observe(now_, dut->rx_start, dut->rx_end, dut->rx_end_reason, dut->cca_primary_busy,
               dut->cca_ed_bitmap, dut->cca_sec20_busy, dut->cca_sec40_busy, dut->cca_sec80_busy, check);
+}
+
+// Every counter is read once at the end, so the scoreboard compares the totals of the run.
+void Env::final_checks(bool body_completed) {
+  if (!scoreboard) {
+    std::printf("scoreboard: off (--scoreboard=0)\n");
+    return;
+  }
+  if (body_completed && !in_reset() && scoreboard->ready()) {
+    polling = false;
+    uint32_t totals[NUM_COUNTERS];
+    counters(totals);
+  } else if (body_completed) {
+    check.error("scoreboard: final counter read not made, the test ended in reset");
+  }
+  scoreboard->summary();
+  if (scoreboard->ready() && scoreboard->divergences() == 0 && body_completed && now_ > 0 &&
+      scoreboard->beats_compared() == 0 && !in_reset())
+    check.error("scoreboard: no stream beat was compared");
 }

@@ -16,6 +16,7 @@
 #include "mac.h"
 #include "regs.h"
 #include "rfic.h"
+#include "scoreboard.h"
 #include "stim.h"
 #include "verilated.h"
 
@@ -138,6 +139,10 @@ class Env {
   std::function<void(Env &)> on_cycle;  // test hook, called before each edge
 
   void reconcile();
+
+  // REFERENCE MODEL, on unless the run gives --scoreboard=0
+  std::unique_ptr<Scoreboard> scoreboard;
+  void final_checks(bool body_completed);
 
   // FIGURES
   double sim_seconds() const;

@@ -2,13 +2,15 @@
 
 TB_TOP_BUILD := $(ROOT)/build/tb-top
 TB_TOP_BIN   := $(TB_TOP_BUILD)/Vgdf_top
-TB_TOP_SRC   := $(wildcard $(ROOT)/dv/tb/*.cpp)
-TB_TOP_HDR   := $(wildcard $(ROOT)/dv/tb/*.h)
+TB_TOP_SRC   := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp) \
+                $(wildcard $(ROOT)/dv/model/ctl/*.cpp)
+TB_TOP_HDR   := $(wildcard $(ROOT)/dv/tb/*.h) $(wildcard $(ROOT)/dv/model/*.h) \
+                $(wildcard $(ROOT)/dv/model/ctl/*.h)
 TB_TOP_SVA   ?= $(wildcard $(ROOT)/dv/sva/*.sv)
 TB_TOP_RTL   := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/gdf.f)
 TB_TOP_FLAGS := --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                 -j 2 --top-module gdf_top -I$(ROOT)/rtl/include -I$(ROOT)/dv/sva \
-                -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/tb" \
+                -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/tb -I$(ROOT)/dv/model" \
                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 
 tb-top: $(TB_TOP_BIN)
@@ -27,5 +29,7 @@ top-detect-full: tb-top
 	python3 $(ROOT)/dv/scripts/shard.py --name top-detect-full --shards 8 --bin $(TB_TOP_BIN) \
 	  --test detect --seed 2000 -- --packets 1000
 
+# Rate with the scoreboard, as every test runs, and of the design alone
 top-rate: tb-top
 	$(TB_TOP_BIN) --test rate --name top-rate
+	$(TB_TOP_BIN) --test rate --name top-rate-bare --scoreboard=0

@@ -156,10 +156,14 @@ int main(int argc, char **argv) {
   Env env(args, argc, argv);
   env.watchdog_cycles = args.cycles > 0 ? args.cycles * 2 + 2000000 : entry->watchdog;
   std::string reason;
+  bool completed = false;
   try {
     reason = entry->body(env, args);
+    completed = true;
+    env.final_checks(true);
   } catch (const std::exception &error) {
-    reason = error.what();
+    if (reason.empty()) reason = error.what();
+    if (!completed) env.final_checks(false);
   }
   if (reason.empty()) env.reconcile();
   reason = fail_if_errors(env, reason);
