@@ -76,6 +76,7 @@ void TopModel::reset() {
   prev_enable_ = false;
   fsm_state_ = ctl::kInit;
   drop_long_full_ = false;
+  last_swap_ = -1;
   decode();
   route_now_ = chz_route(chz_cfg_.bw, chz_cfg_.primary);
   for (bool &defined : route_before_.data_defined) defined = false;
@@ -489,6 +490,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   }
 
   if (swap) {
+    last_swap_ = static_cast<int64_t>(c);
     active_ = program_;
     pulse[kCntSwap] = true;
   }

@@ -68,6 +68,7 @@ class TopModel {
   uint32_t counter(int index) const { return counter_[index]; }
   bool enabled() const { return enable_; }
   uint64_t cycle() const { return cycle_; }
+  int64_t last_swap() const { return last_swap_; }
 
  private:
   // CONFIGURATION DECODE
@@ -130,6 +131,7 @@ class TopModel {
 
   uint32_t fsm_state_ = ctl::kInit;
   bool drop_long_full_ = false;
+  int64_t last_swap_ = -1;
 
   // Lanes are compared from this many cycles after a reset or a new route, because the
   // filter memory before it is not specified, and up to this many cycles before a new route.

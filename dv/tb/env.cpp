@@ -34,7 +34,8 @@ Env::Env(const Args &arguments, int argc, char **argv)
   verbose = arguments.number("verbose", 0) != 0;
   adc_power_.assign(1 << 16, {0, 0, 0, 0});
   polled_.assign(4096, -1);
-  if (arguments.number("scoreboard", 1) != 0) scoreboard.reset(new Scoreboard(check));
+  if (arguments.number("scoreboard", 1) != 0)
+    scoreboard.reset(new Scoreboard(check, arguments.number("scoreboard-all", 0) != 0));
   rfic.reset();
   start_time_ = now_seconds();
 

@@ -33,7 +33,7 @@ uint32_t chain_field(uint64_t word, int chain, int width) {
 
 }  // namespace
 
-Scoreboard::Scoreboard(Checker &check) : check_(check) {
+Scoreboard::Scoreboard(Checker &check, bool every) : check_(check), every_(every) {
   try {
     coefficients_.reset(new gdf::ChzCoefficients(gdf::ChzCoefficients::load(kCoefficients)));
     model_.reset(new gdf::TopModel(*coefficients_, config_shape()));
@@ -56,15 +56,23 @@ uint64_t Scoreboard::divergences() const {
 }
 
 void Scoreboard::diverge(Port port, int64_t now, const char *format, ...) {
-  if (count_[port]++ > 0) return;
+  const bool first = count_[port]++ == 0;
+  if (!first && !every_) return;
   char detail[320];
   va_list args;
   va_start(args, format);
   vsnprintf(detail, sizeof detail, format, args);
   va_end(args);
-  check_.error("scoreboard: %s at cycle %lld (TS 0x%06llx): %s; model MODE 0x%08x, state %s, ENABLE %d",
-               kPortName[port], (long long)now, (unsigned long long)(model_->cycle() & 0xffffff), detail,
-               model_->mode(), state_name((int)model_->state()), model_->enabled());
+  if (!first) {
+    if (count_[port] <= 200) std::printf("scoreboard: %s at cycle %lld: %s\n", kPortName[port], (long long)now, detail);
+    return;
+  }
+  const int64_t swap = model_->last_swap();
+  char since[48] = "no swap since reset";
+  if (swap >= 0) std::snprintf(since, sizeof since, "swap %lld cycles before", (long long)(model_->cycle() - 1 - swap));
+  check_.error("scoreboard: %s at cycle %lld (TS 0x%06llx): %s; model MODE 0x%08x (%s), state %s, ENABLE %d",
+               kPortName[port], (long long)now, (unsigned long long)((model_->cycle() - 1) & 0xffffff), detail,
+               model_->mode(), since, state_name((int)model_->state()), model_->enabled());
 }
 
 void Scoreboard::compare_stream(int s, const Vgdf_top &dut, const gdf::TopOut &expected, int64_t now) {

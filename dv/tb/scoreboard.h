@@ -29,7 +29,7 @@ class Scoreboard {
     NUM_PORTS
   };
 
-  explicit Scoreboard(Checker &check);
+  explicit Scoreboard(Checker &check, bool every = false);
   bool ready() const { return model_ != nullptr; }
 
   // First cycle after reset
@@ -51,6 +51,7 @@ class Scoreboard {
   std::unique_ptr<gdf::ChzCoefficients> coefficients_;
   std::unique_ptr<gdf::TopModel> model_;
   bool running_ = false;
+  bool every_ = false;  // print every divergence, not only the first of each port
   std::array<uint64_t, NUM_PORTS> count_{};
   uint64_t beats_ = 0, lane_beats_ = 0, reads_ = 0, cycles_ = 0;
 };
