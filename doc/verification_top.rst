@@ -127,6 +127,88 @@ the poll trace: 2 cycles after the loss event, whose own latency is the
 measurement latency, the short window, one block and ``LOSS_HOLD`` + 3, and
 before ``rx_start`` the hold-off of 6400 + L + ``DECODE_MAX`` + 3 cycles.
 
+Reference model and scoreboard
+------------------------------
+
+Every top-level test runs the whole-block reference model (``gdf::TopModel``
+in ``dv/model/gdf_top_model.cpp``) beside the design and compares the two at
+the ports in every cycle (``dv/tb/scoreboard.cpp``, created by the
+environment). The model is built from the unit models of ``dv/model/``, each
+written from its design note and compared with its unit in the unit benches:
+
+- ``AdcModel`` per chain, ``ChzModel`` (both trees, theta, the reception
+  cursor, tags and the five FIFOs), ``PwrModel``, and the control models
+  ``EvtModel``, ``OfdModel``, ``DssModel``, ``GclModel``, ``FsmModel`` and
+  ``CcaModel``;
+- a register block written from the interface specification and the register
+  notes: program and active copies, the commit check and withdrawal, the swap,
+  sticky status bits, 35 saturating counters with clear against increment, and
+  the read-back timing (status sources of the previous cycle).
+
+The model takes the inputs of the design in the same cycle, read from the pins
+the harness drives: ADC samples and ``adc_valid``, the APB signals, the
+feedback port and the ``tready`` of every stream. It is reset in the first
+cycle after each reset and does not run while reset is asserted, where the
+environment checks the reset values instead.
+
+Between units the model uses the port timing of the design notes, with every
+input taken from the other unit's output in the same cycle. The swap is the
+``clear`` of every unit in the swap cycle, and the new active copy is seen from
+the next cycle. Both choices were confirmed by the runs below, because any
+other timing shows up at the CCA outputs after the first swap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - compared
+   * - ``p20``, ``s20``, ``p40``, ``p80``, ``w160``
+     - ``tvalid`` in every cycle; on every valid cycle ``tuser`` (all fields) and ``tlast``, and ``tdata`` bit-exact on every lane, with the ``tready`` the harness drove, so a lost, duplicated or late beat is a divergence
+   * - ``rfic_gain_strobe``, ``rfic_gain_index``, ``rfic_lna_state``
+     - every chain in every cycle
+   * - ``rx_start``, ``rx_end``, ``ofdm_en``, ``dsss_en``
+     - every cycle, and ``rx_end_reason`` in every cycle with ``rx_end``
+   * - ``cca_primary_busy``, ``cca_ed_bitmap``, secondary busy outputs
+     - every cycle
+   * - ``pready``, ``pslverr``, ``prdata``
+     - every access phase, and ``prdata`` on every read, including the background ``RX_STATUS`` poll, so the receive state is compared every two cycles
+   * - counters
+     - all 35 are read at the end of every test that ends out of reset
+
+Not compared:
+
+- ``tdata`` of a leg outside the operating channel, which carries no meaning;
+- ``tdata`` of beats with ``TS`` less than 1300 cycles after the first cycle
+  after reset or after a swap that changes the route, or less than 1300 cycles
+  before such a swap, because the filters then hold samples the specification
+  does not define (``tvalid``, ``tuser`` and ``tlast`` are still compared);
+- ``rx_end_reason`` while ``rx_end`` is low;
+- the one-chain build, which the harness does not run.
+
+A divergence fails the test. The first one on each port is printed once as an
+``ERROR`` line with the cycle, the expected and seen values, the active
+``MODE``, the cycles since the last swap, and the state and ``ENABLE`` as the
+model has them. Later divergences are only counted, and the ``scoreboard:``
+summary line gives the counts per port. ``--scoreboard-all=1`` prints up to 200
+divergences a port. The model does not resynchronise after a divergence, so
+everything after the first one is a consequence and only the first is a case.
+``--scoreboard=0`` turns the model off, and only ``make top-rate`` uses it, to
+give the rate of the design alone.
+
+We checked that the comparisons can fail with three rows of the mutant table
+applied to copies of the tree (deliberate test bugs, never in the product):
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutant
+     - fault
+     - first divergence
+   * - 13 (``gdf_evt``, saturation compare ``>=`` made ``>``)
+     - ``top-plus5``: ``rfic`` in cycle 7387, coarse step 1 expected on every chain and not written; the test's own checks pass
+   * - 30 (``gdf_chz_out``, FIFO written only when the beat is dropped)
+     - ``top-plus5``: ``p40``, ``p80`` and ``w160`` ``tvalid`` in cycle 1230, the first beat never offered
+
 Tests
 -----
 
@@ -270,6 +352,4 @@ Not covered
   the field timing they need, and only ``top-obss`` checks a relock tag.
 - A STATUS W1C write in the same cycle as a new overflow, and the late-report
   case across a RIFS burst, are not tested.
-- Output sample values are not checked at the top; the channelizer's bit-exact
-  model is compared in its own unit tests.
 - A counter at saturation is not reached in simulation.

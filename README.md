@@ -86,6 +86,11 @@ which runs, in one summary ending with `N passed, N failed`:
 | `make test` | every unit and top-level test (builds first) |
 | `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 
+Every top-level test runs the whole-block reference model beside the design
+and compares every stream beat, RFIC write, MAC and CCA output and APB read
+in every cycle (see `doc/verification_top.rst`, section "Reference model and
+scoreboard"). A divergence fails the test.
+
 Tests that fail and are kept are listed with a reason in
 `dv/known_failures.txt`; the runner reports them apart and does not count them
 as failed. `doc/known_issues.rst` is the one list of failing tests, missed
