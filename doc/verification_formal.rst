@@ -49,7 +49,7 @@ induction.
    * - ``chz_out``
      - ``gdf_chz_out``, one chain, its 16-word FIFO
      - k-induction, depth 24
-     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with exactly the tags of the stream rules (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
+     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
    * - ``chz_evq``
      - ``gdf_chz_evq``, 4 entries
      - abc pdr
@@ -84,7 +84,7 @@ tool fails the job with ``missing tool``.
    * - ``chz_fifo``
      - 3 s
    * - ``chz_out``
-     - 15 s
+     - 40 s
    * - ``chz_evq``
      - 2 s
    * - ``csr_swap``
@@ -132,9 +132,8 @@ Assumptions and limits
   end, which the demodulator may put up to 2^23 cycles ahead, so there is
   no bound in cycles to prove. An open reception is closed by a loss
   within the bound that ``fsm_loss`` proves.
-- ``chz_fifo`` runs at 4 words. The 16-word FIFO is covered only by the
-  tag bits of ``chz_out``. The data, ``TS`` and ``RX_NUM`` fields of a
-  stream word are not tracked there.
+- ``chz_fifo`` runs at 4 words. The 16-word FIFO of the product is
+  covered through ``chz_out``, with one chain.
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
   is proven in ``swap_idle``, where the state machine drives it.
 
@@ -224,3 +223,23 @@ written from the stream rules, so it counts as well.
      - ``swap_idle``
      - ``gdf_chz_out`` no longer counts a close in the tag register as waiting
      - ``p_swap_drained``
+
+Three of the faults were also applied by hand to copies of the tree and
+run in simulation, to show that the concurrent checkers fail on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - test
+     - failed assertion
+   * - 2
+     - ``chz_streams_backpressure``
+     - ``a_beat_tags``
+   * - 5
+     - ``csr_commit``
+     - ``a_active_only_on_swap``
+   * - 6
+     - ``fsm_loss``, built without ``gdf_fsm_sva`` (its ``a_abort_count`` fails first otherwise)
+     - ``a_end_after_start``
+

@@ -1,4 +1,4 @@
-// Formal top of one output stream: every written beat leaves in order with the tags the stream rules give it.
+// Formal top of one output stream: every written beat leaves in order with its own fields and the tags the stream rules give it.
 module gdf_chz_out_formal (
     input wire        clk,
     input wire [ 3:0] cfg_chain_mask,
@@ -82,8 +82,11 @@ module gdf_chz_out_formal (
   end
 
   // OFFERED BEAT
-  reg       offer;
-  reg [5:0] offer_tags;
+  reg        offer;
+  reg [ 5:0] offer_tags;
+  reg [23:0] offer_ts;
+  reg [ 3:0] offer_num;
+  reg [31:0] offer_data;
   always @(posedge clk) begin
     if (!rst_n) begin
       offer      <= 1'b0;
@@ -91,6 +94,9 @@ module gdf_chz_out_formal (
     end else begin
       offer      <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
       offer_tags <= seen_tags | cursor_tags;
+      offer_ts   <= cursor_ts;
+      offer_num  <= cursor_rx_num;
+      offer_data <= beat_data;
     end
   end
 
@@ -103,6 +109,7 @@ module gdf_chz_out_formal (
   reg [5:0] pend_tags;
   reg pend_gap;
   wire [6:0] word_tags = {pend_gap, offer_tags | pend_tags};
+  wire [31:0] word_data = cfg_chain_mask[0] ? offer_data : 32'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -124,6 +131,9 @@ module gdf_chz_out_formal (
   // TRACKED WORD
   reg armed;
   reg [6:0] token;
+  reg [23:0] token_ts;
+  reg [3:0] token_num;
+  reg [31:0] token_data;
   reg [4:0] ahead;
   wire take = written && watch && !armed;
   wire token_out = armed && pop && (ahead == 5'd0);
@@ -139,6 +149,9 @@ module gdf_chz_out_formal (
     end else if (take) begin
       armed <= 1'b1;
       token <= word_tags;
+      token_ts <= offer_ts;
+      token_num <= offer_num;
+      token_data <= word_data;
       ahead <= held - {4'd0, pop};
     end else if (token_out) begin
       armed <= 1'b0;
@@ -163,14 +176,22 @@ module gdf_chz_out_formal (
       p_valid : assert (tvalid == (held != 5'd0));
       p_drop_counted : assert (ovf_inc == $past(dropped));
       p_token_tags : assert (!token_out || (out_tags == token));
+      p_token_fields :
+      assert (!token_out || ((tuser[23:0] == token_ts) && (tuser[27:24] == token_num) &&
+          (tdata == {96'd0, token_data})));
       h_token_held : assert (!armed || (ahead < held));
       h_held : assert (held <= DEPTH[4:0]);
       // induction helpers on the stage registers
       h_count : assert (u_out.u_fifo.count == held);
       h_pointers : assert (u_out.u_fifo.wr_ptr == u_out.u_fifo.rd_ptr + held[3:0]);
-      h_slot : assert (!armed || (slot_tags == token));
+      h_slot :
+      assert (!armed || ((slot_tags == token) && (slot_word[31:0] == token_data) &&
+          (slot_word[55:32] == token_ts) && (slot_word[59:56] == token_num)));
       h_window : assert ((u_out.window_acc == seen_tags) && (u_out.fall_acc == seen_fall));
       h_offer : assert ((u_out.tag_valid == offer) && (!offer || (u_out.tag_flags == offer_tags)));
+      h_offer_fields :
+      assert (!offer || ((u_out.tag_ts == offer_ts) && (u_out.tag_rx_num == offer_num) &&
+          (u_out.tag_data == offer_data)));
       h_pending : assert ((u_out.pend_flags == pend_tags) && (u_out.pend_gap == pend_gap));
     end
   end
