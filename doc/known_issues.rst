@@ -20,10 +20,6 @@ Failing tests
      - gdf_chz: measurement legs leave 253 cycles (0.79 us) after the ADC port against the 0.6 us target
    * - ``chz-filters-meas``
      - gdf_chz: measurement-leg delay 0.79 us against the 0.6 us target (rejection meets 35 dB)
-   * - ``ofd_gain_down_mid``
-     - gdf_ofd: a fine write at STF sample 24 leaves fewer than 8 valid lag terms for a while, detection up to 913 cycles against the 786-cycle unit budget
-   * - ``ofd_gain_up_mid``
-     - gdf_ofd: a fine write at STF sample 24 leaves fewer than 8 valid lag terms for a while, detection up to 913 cycles against the 786-cycle unit budget
    * - ``mutant-18``
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
@@ -85,6 +81,10 @@ Weaknesses found by tests, probes or reasoning
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
 - The DSSS detector has no rho input, so its bins keep the old scale across a
   gain write (detection is delayed, the peak does not move).
+- Through a settle blank the OFDM plateau test runs on as few as a quarter of
+  its window terms (4 of 16 at the defaults). Its noise rejection is weaker
+  there than on a half-valid window, and the template test and the plateau
+  length are what keep a settle from adding up to a false detection.
 - The detectors' settle span assumes a monotone gain change inside the
   settle count. An RFIC transient that overshoots would disturb more
   samples.

@@ -52,6 +52,7 @@ module gdf_ofd #(
   wire [  GDF_MAX_CHAINS*OFD_P_W-1:0] ofd_p2;
   wire [GDF_MAX_CHAINS*OFD_P16_W-1:0] ofd_p16;
   wire [GDF_MAX_CHAINS*OFD_WIN_W-1:0] ofd_nvalid;
+  wire [GDF_MAX_CHAINS*OFD_WIN_W-1:0] ofd_nexist;
   wire [  GDF_MAX_CHAINS*OFD_X_W-1:0] ofd_x_i;
   wire [  GDF_MAX_CHAINS*OFD_X_W-1:0] ofd_x_q;
 
@@ -79,6 +80,7 @@ module gdf_ofd #(
             .sum_p2     (ofd_p2[OFD_P_W*c+:OFD_P_W]),
             .sum_p16    (ofd_p16[OFD_P16_W*c+:OFD_P16_W]),
             .valid_count(ofd_nvalid[OFD_WIN_W*c+:OFD_WIN_W]),
+            .exist_count(ofd_nexist[OFD_WIN_W*c+:OFD_WIN_W]),
             .tmpl_ok    (ofd_tmpl_ok[c]),
             .xc_i       (ofd_x_i[OFD_X_W*c+:OFD_X_W]),
             .xc_q       (ofd_x_q[OFD_X_W*c+:OFD_X_W])
@@ -92,6 +94,7 @@ module gdf_ofd #(
         assign ofd_p2[OFD_P_W*c+:OFD_P_W]         = {OFD_P_W{1'b0}};
         assign ofd_p16[OFD_P16_W*c+:OFD_P16_W]    = {OFD_P16_W{1'b0}};
         assign ofd_nvalid[OFD_WIN_W*c+:OFD_WIN_W] = {OFD_WIN_W{1'b0}};
+        assign ofd_nexist[OFD_WIN_W*c+:OFD_WIN_W] = {OFD_WIN_W{1'b0}};
         assign ofd_x_i[OFD_X_W*c+:OFD_X_W]        = {OFD_X_W{1'b0}};
         assign ofd_x_q[OFD_X_W*c+:OFD_X_W]        = {OFD_X_W{1'b0}};
       end
@@ -239,6 +242,7 @@ module gdf_ofd #(
   reg [OFD_PS_W-1:0] ofd_p2s;
   reg [OFD_P16S_W-1:0] ofd_p16s;
   reg [7:0] ofd_vs;
+  reg [7:0] ofd_es;
   reg [2:0] ofd_nact;
   reg ofd_tmpl_eval;
 
@@ -250,6 +254,7 @@ module gdf_ofd #(
       ofd_p2s       <= {OFD_PS_W{1'b0}};
       ofd_p16s      <= {OFD_P16S_W{1'b0}};
       ofd_vs        <= 8'd0;
+      ofd_es        <= 8'd0;
       ofd_nact      <= 3'd0;
       ofd_tmpl_eval <= 1'b0;
     end else if (ofd_stage[11]) begin
@@ -307,6 +312,15 @@ module gdf_ofd #(
       ) + ofd_zext_n(
           ofd_nvalid[3*OFD_WIN_W+:OFD_WIN_W], ofd_on[3]
       ));
+      ofd_es <= (ofd_zext_n(
+          ofd_nexist[0+:OFD_WIN_W], ofd_on[0]
+      ) + ofd_zext_n(
+          ofd_nexist[OFD_WIN_W+:OFD_WIN_W], ofd_on[1]
+      )) + (ofd_zext_n(
+          ofd_nexist[2*OFD_WIN_W+:OFD_WIN_W], ofd_on[2]
+      ) + ofd_zext_n(
+          ofd_nexist[3*OFD_WIN_W+:OFD_WIN_W], ofd_on[3]
+      ));
       ofd_nact <= ({2'b00, ofd_on[0]} + {2'b00, ofd_on[1]}) + ({2'b00, ofd_on[2]} + {2'b00, ofd_on[3]});
       ofd_tmpl_eval <= (ofd_on != 4'd0) & ((ofd_tmpl_ok & ofd_on) == ofd_on);
     end
@@ -348,7 +362,8 @@ module gdf_ofd #(
     end else if (ofd_stage[12]) begin
       ofd_sp <= (ofd_len_p > OFD_NORM_P[5:0]) ? ofd_len_p - OFD_NORM_P[5:0] : 6'd0;
       ofd_sx <= (ofd_len_x > OFD_NORM_X[5:0]) ? ofd_len_x - OFD_NORM_X[5:0] : 6'd0;
-      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ({ofd_vs, 1'b0} >= ofd_win_need);
+      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ({ofd_es, 1'b0} >= ofd_win_need) &
+          ({ofd_vs, 2'b00} >= {1'b0, ofd_win_need});
       ofd_tmpl_eval_s12 <= ofd_tmpl_eval;
       ofd_nonzero_p_s12 <= (ofd_p1s != 0) & (ofd_p2s != 0);
       ofd_nonzero_x_s12 <= ofd_p16s != 0;

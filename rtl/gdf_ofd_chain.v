@@ -17,6 +17,7 @@ module gdf_ofd_chain (
     output reg  [ 36:0] sum_p2,
     output reg  [ 35:0] sum_p16,
     output reg  [  5:0] valid_count,
+    output reg  [  5:0] exist_count,
     output reg          tmpl_ok,
     output reg  [ 24:0] xc_i,
     output reg  [ 24:0] xc_q
@@ -95,11 +96,14 @@ module gdf_ofd_chain (
   reg [GDF_RHO_W-1:0] ofd_ref;
   reg [OFD_HIST-1:0] ofd_vhist;  // bit j: term n-1-j was added
   reg [OFD_LAG-1:0] ofd_clean;  // bit j: sample n-1-j clean and post-restart
+  reg [OFD_LAG-1:0] ofd_after;  // bit j: sample n-1-j at or after the first clean sample
 
   wire [DET_RUN_W-1:0] ofd_run_next = ofd_taint ? {DET_RUN_W{1'b0}} :
       (ofd_run == DET_RUN_MAX) ? DET_RUN_MAX : ofd_run + 1'b1;
   wire ofd_term_new = !ofd_taint & ofd_clean[OFD_LAG-1];
   wire ofd_term_old = ofd_vhist[ofd_win_eff-1'b1];
+  wire ofd_here = !ofd_armed | !ofd_taint;
+  wire ofd_term_exists = ofd_after[OFD_LAG-1];
   wire [GDF_RHO_W-1:0] ofd_ref_eff = (ofd_armed & !ofd_taint) ? ofd_rho_sample : ofd_ref;
   wire signed [GDF_RHO_W:0] ofd_diff = $signed(
       {1'b0, ofd_ref_eff}
@@ -124,7 +128,9 @@ module gdf_ofd_chain (
       ofd_ref        <= {GDF_RHO_W{1'b0}};
       ofd_vhist      <= {OFD_HIST{1'b0}};
       ofd_clean      <= {OFD_LAG{1'b0}};
+      ofd_after      <= {OFD_LAG{1'b0}};
       valid_count    <= 6'd0;
+      exist_count    <= 6'd0;
       tmpl_ok        <= 1'b0;
       ofd_x_i_s0     <= {OFD_S_W{1'b0}};
       ofd_x_q_s0     <= {OFD_S_W{1'b0}};
@@ -139,7 +145,9 @@ module gdf_ofd_chain (
       ofd_ref     <= {GDF_RHO_W{1'b0}};
       ofd_vhist   <= {OFD_HIST{1'b0}};
       ofd_clean   <= {OFD_LAG{1'b0}};
+      ofd_after   <= {OFD_LAG{1'b0}};
       valid_count <= 6'd0;
+      exist_count <= 6'd0;
       tmpl_ok     <= 1'b0;
     end else if (stage[0]) begin
       ofd_run        <= ofd_run_next;
@@ -151,13 +159,17 @@ module gdf_ofd_chain (
       end
       ofd_vhist   <= {ofd_vhist[OFD_HIST-2:0], ofd_term_new};
       ofd_clean   <= {ofd_clean[OFD_LAG-2:0], !ofd_taint};
+      ofd_after   <= {ofd_after[OFD_LAG-2:0], ofd_here};
       valid_count <= valid_count + {5'd0, ofd_term_new} - {5'd0, ofd_term_old};
-      tmpl_ok     <= ofd_run_next >= OFD_TAPS[DET_RUN_W-1:0];
-      ofd_x_i_s0  <= in_i;
-      ofd_x_q_s0  <= in_q;
-      ofd_u_s0    <= ofd_u;
-      ofd_add_s0  <= ofd_term_new;
-      ofd_sub_s0  <= ofd_term_old;
+      if (ofd_term_exists & (exist_count < ofd_win_eff)) begin
+        exist_count <= exist_count + 1'b1;
+      end
+      tmpl_ok    <= ofd_run_next >= OFD_TAPS[DET_RUN_W-1:0];
+      ofd_x_i_s0 <= in_i;
+      ofd_x_q_s0 <= in_q;
+      ofd_u_s0   <= ofd_u;
+      ofd_add_s0 <= ofd_term_new;
+      ofd_sub_s0 <= ofd_term_old;
     end
   end
 

@@ -141,7 +141,9 @@ Every sample is written to the chain RAM (I in bits 15:0, Q in 31:16). With
 - *p1*\ [*n*] = abs(*s*\ [*n*])^2 and *p2*\ [*n*] = abs(*s*\ [*n*-16])^2, 32-bit unsigned.
 
 Term *n* is *valid* when *s*\ [*n*] and *s*\ [*n*-16] are both clean and
-post-restart. Tainted samples in between do not matter, because both samples
+post-restart. It *exists* when *s*\ [*n*-16] comes at or after the chain's
+first clean sample since the restart, whether or not either sample is
+tainted. Tainted samples in between do not matter, because both samples
 are referred to the same gain. A 63-bit history of valid flags is kept. The window sums
 are updated by adding term *n* if it is valid and subtracting term *n* - *We*
 (recomputed from the RAM copies of *s*\ [*n*-*We*] and *s*\ [*n*-*We*-16]) if
@@ -149,7 +151,10 @@ its flag is set. So, exactly,
 
 - *C* = sum of valid terms *c*\ [*j*] over *j* in [*n*-*We*+1, *n*], 39-bit signed I and Q;
 - *P1*, *P2* likewise, 37-bit unsigned;
-- *V* = number of valid terms in the window, 6 bits.
+- *V* = number of valid terms in the window, 6 bits;
+- *E* = number of existing terms in the window, 6 bits. Once a term exists
+  every later one does, so *E* is a count of existing terms saturating at
+  *We*.
 
 Because *C*, *P1* and *P2* cover the same terms, abs(*C*)^2 <= *P1* *P2* always.
 
@@ -167,7 +172,7 @@ Combining and comparison
 ------------------------
 
 Over active chains we form *Cs* (41-bit), *P1s*, *P2s* (39-bit), *P16s*
-(38-bit), *Vs* and *X2s* = sum of *XI*\ ^2 + *XQ*\ ^2 (49-bit unsigned).
+(38-bit), *Vs*, *Es* and *X2s* = sum of *XI*\ ^2 + *XQ*\ ^2 (49-bit unsigned).
 
 **Plateau test.** *B* is the bit length of (*P1s* | *P2s*) (0 for zero) and
 *sp* = max(*B* - 16, 0). Then *P1'* = *P1s* >> *sp*, *P2'* = *P2s* >> *sp*,
@@ -177,8 +182,13 @@ a plateau sample when
   256 (*CI'*\ ^2 + *CQ'*\ ^2) >= ``cfg_ofd_thresh`` x *P1'* x *P2'*
 
 and *P1s* and *P2s* are both non-zero. Both sides are exact (42 bits). The
-plateau test is *evaluated* only when *A* > 0 and 2 *Vs* >= *We* x *A*, that is
-when at least half of the combined window holds valid terms.
+plateau test is *evaluated* only when *A* > 0, 2 *Es* >= *We* x *A* and
+4 *Vs* >= *We* x *A*. The first condition waits until the combined window is
+half filled after the first clean sample, as a fresh window must be. The
+second lets the test run through a settle blank as long as a quarter of the
+window is valid. A window of one or two terms meets any threshold, so a
+floor is needed. Without a taint *Vs* = *Es* and the rule reduces to
+2 *Vs* >= *We* x *A*.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18, 0).
 With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, the sample is a peak
@@ -230,7 +240,12 @@ A fine gain write on chain *c* therefore:
   term whose two samples lie on either side of the blank stays valid;
 - keeps the terms from before the write, which are referred to the same
   reference as the terms after it;
-- holds the plateau run and the peak chains while too few terms are valid.
+- keeps evaluating the plateau while a quarter of the window is valid. A
+  blank of 9 or 10 samples leaves 6 or 7 valid terms of 16 between its two
+  runs of invalid terms, so at the defaults the plateau runs on through the
+  write;
+- holds the template test while any of its 16 samples is tainted, with the
+  peak chains bridged as described above.
 
 A coarse step comes with a ``restart`` from the state machine and clears
 everything.
@@ -307,8 +322,8 @@ chains at one sample per 16 cycles.
        (sample 47 plus 17)
    * - ofd_gain_down_mid, ofd_gain_up_mid
      - the same write at STF sample 24, detection expected by sample 48
-     - fail: 50 of 50 detected, median 769, maximum 913 cycles against 786,
-       see below
+     - 50 of 50 detected, 769 cycles in every trial (sample 47 plus 17)
+       against 786
    * - ofd_coarse_restart
      - -24 dB step one cycle after a restart at STF sample 8, every old-gain
        sample saturated
@@ -317,10 +332,8 @@ chains at one sample per 16 cycles.
      - 25,000 samples with random restarts
      - no assertion
 
-A blank of 9 or 10 samples makes two runs of invalid terms 16 samples apart,
-so a 16-term window holds fewer than 8 valid terms for a while and the plateau
-is not evaluated. With the write at STF sample 24 the detection falls at
-sample 47, and at sample 56 in 6 (+9 dB) and 12 (-12 dB) of the 50 trials.
+With the write at STF sample 24 the template, whose 16-sample window must be
+clean, gives its next hit at sample 47, and that sets the detection time.
 
 With the default ``PEAKS`` = 2 the template needs two peaks at the STF phase
 of the template, which come 16 samples apart. After a restart inside the STF

@@ -101,7 +101,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   int active = 0;
   int64_t cs_i = 0, cs_q = 0;
   uint64_t p1s = 0, p2s = 0, p16s = 0, x2s = 0;
-  uint32_t vs = 0;
+  uint32_t vs = 0, es = 0;
   bool evaluable_all = true;
 
   int64_t energy = 0;
@@ -136,6 +136,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
 
     // lag term, valid when both samples are clean whatever lies between
     ch.clean[slot] = clean;
+    ch.after[slot] = ch.ref_valid;
     const bool valid = n >= 16 && clean && ch.clean[(n - 16) % 64];
     ch.valid[slot] = valid;
     if (n >= 16) {
@@ -152,9 +153,10 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
     if (!(c < num_chains_ && ((in.chain_mask >> c) & 1))) continue;
     ++active;
 
-    // window sums over valid terms
+    // window sums over valid terms, and the terms whose lag sample is at or after the first clean one
     for (uint32_t j = 0; j < win && j <= n; ++j) {
       const int idx = static_cast<int>((n - j) % 64);
+      if (n - j >= 16 && ch.after[(n - j - 16) % 64]) ++es;
       if (!ch.valid[idx]) continue;
       cs_i += ch.c_i[idx];
       cs_q += ch.c_q[idx];
@@ -179,7 +181,8 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   }
 
   // plateau test
-  const bool plateau_eval = active > 0 && 2 * vs >= win * static_cast<uint32_t>(active);
+  const uint32_t need = win * static_cast<uint32_t>(active);
+  const bool plateau_eval = active > 0 && 2 * es >= need && 4 * vs >= need;
   bool plateau = false;
   double plateau_margin = 0, peak_margin = 0;
   if (plateau_eval) {
