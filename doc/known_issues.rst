@@ -79,8 +79,6 @@ Weaknesses found by tests, probes or reasoning
   onto a leg by about 33 dB. The neighbour margin resets to 20 dB for this
   reason.
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
-- The DSSS detector has no rho input, so its bins keep the old scale across a
-  gain write (detection is delayed, the peak does not move).
 - Through a settle blank the OFDM plateau test runs on as few as a quarter of
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker
   there than on a half-valid window, and the template test and the plateau

@@ -193,12 +193,12 @@ stand as follows.
 
 The DSSS detector tests in ``dv/unit/dss_exact/`` compare ``detect`` cycle by
 cycle against a C++ model written from the DSSS detector notes (per-chain
-datapath, bins and symbols, timing). The model predicts the rise in cycle 14
-after the ``meas_valid`` of the last sample of the detecting symbol and the
-fall in the cycle after a restart. Thresholds, symbol counts and chain masks
-are drawn at random, and ``dssx_thresh`` replays one SYNC over a threshold
-sweep. ``settling`` is held low, because the notes do not give the blanked
-visits and frozen symbols of a gain write exactly enough to predict a cycle.
+datapath, settle mask, gain reference, bins and symbols, timing). The model
+predicts the rise in cycle 17 after the ``meas_valid`` of the last sample of
+the detecting symbol and the fall in the cycle after a restart. Thresholds,
+symbol counts and chain masks are drawn at random, and ``dssx_thresh``
+replays one SYNC over a threshold sweep. ``dssx_gain`` drives rho steps and
+settle pulses on random chains at random times.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +213,9 @@ visits and frozen symbols of a gain write exactly enough to predict a cycle.
      - 300 noise bursts of 240 samples at thresholds 0 to 40
    * - dssx_restart
      - 200 restarts 0 to 16 cycles after a sample, including the sample's own cycle
+   * - dssx_gain
+     - 300 SYNCs with one to three rho steps of -24 to +18 dB on random chains, half
+       with a settle pulse of up to 80 cycles, some close to the restart
 
 The pad of row 20 is elaborated in the product, so it is no equivalence
 case. Stages with 14 or 2 multipliers sum two pad terms into the Q

@@ -13,6 +13,7 @@ module gdf_dss #(
     input  wire                     meas_valid,
     input  wire [NUM_CHAINS*16-1:0] meas_p20_i,
     input  wire [NUM_CHAINS*16-1:0] meas_p20_q,
+    input  wire [ NUM_CHAINS*8-1:0] rho,
     input  wire [   NUM_CHAINS-1:0] settling,
     output wire                     detect
 );
@@ -23,7 +24,7 @@ module gdf_dss #(
   `include "gdf_det_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer DSS_STAGES = 14;  // cycles 0 to 13 after meas_valid
+  localparam integer DSS_STAGES = 17;  // cycles 0 to 16 after meas_valid
   localparam [DSS_BIN_IW-1:0] DSS_LAST_BIN = 5'd19;
 
   // SAMPLE SCHEDULE
@@ -56,9 +57,10 @@ module gdf_dss #(
             .clk     (clk),
             .rst_n   (rst_n),
             .flush   (dss_flush),
-            .stage   (dss_stage[8:0]),
+            .stage   (dss_stage[11:0]),
             .in_i    (meas_p20_i[16*c+:16]),
             .in_q    (meas_p20_q[16*c+:16]),
+            .rho     (rho[8*c+:8]),
             .settling(settling[c]),
             .mag     (dss_mag[DSS_M_W*c+:DSS_M_W]),
             .mag_ok  (dss_mag_ok[c])
@@ -76,7 +78,7 @@ module gdf_dss #(
   wire [3:0] dss_mask_unused = cfg_chain_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // CHAIN SUM (cycle 9)
+  // CHAIN SUM (cycle 12)
   function automatic [DSS_MT_W-1:0] dss_zext;
     input [DSS_M_W-1:0] value;
     input on;
@@ -93,7 +95,7 @@ module gdf_dss #(
     if (!rst_n) begin
       dss_mt       <= {DSS_MT_W{1'b0}};
       dss_visit_ok <= 1'b0;
-    end else if (dss_stage[9]) begin
+    end else if (dss_stage[12]) begin
       dss_mt <= (dss_zext(
           dss_mag[0+:DSS_M_W], dss_on[0]
       ) + dss_zext(
@@ -107,12 +109,12 @@ module gdf_dss #(
     end
   end
 
-  // BINS (cycle 10)
+  // BINS (cycle 13)
   reg [DSS_BIN_W-1:0] dss_bin[0:DSS_BINS-1];
   reg [DSS_BIN_IW-1:0] dss_index;
   reg [DSS_BIN_W-1:0] dss_visit;
   reg [DSS_BIN_IW-1:0] dss_visit_index;
-  reg dss_visit_ok_s10;
+  reg dss_visit_ok_s13;
   wire [DSS_BIN_W-1:0] dss_bin_old = dss_bin[dss_index];
   wire [DSS_BIN_W-1:0] dss_bin_new = (dss_bin_old - (dss_bin_old >> DSS_LEAK))
       + {{(DSS_BIN_W - DSS_MT_W) {1'b0}}, dss_mt};
@@ -126,24 +128,24 @@ module gdf_dss #(
       dss_index        <= {DSS_BIN_IW{1'b0}};
       dss_visit        <= {DSS_BIN_W{1'b0}};
       dss_visit_index  <= {DSS_BIN_IW{1'b0}};
-      dss_visit_ok_s10 <= 1'b0;
+      dss_visit_ok_s13 <= 1'b0;
     end else if (dss_flush) begin
       for (b = 0; b < DSS_BINS; b = b + 1) begin
         dss_bin[b] <= {DSS_BIN_W{1'b0}};
       end
       dss_index <= {DSS_BIN_IW{1'b0}};
-    end else if (dss_stage[10]) begin
+    end else if (dss_stage[13]) begin
       if (dss_visit_ok) begin
         dss_bin[dss_index] <= dss_bin_new;
       end
       dss_visit        <= dss_visit_ok ? dss_bin_new : dss_bin_old;
       dss_visit_index  <= dss_index;
-      dss_visit_ok_s10 <= dss_visit_ok;
+      dss_visit_ok_s13 <= dss_visit_ok;
       dss_index        <= (dss_index == DSS_LAST_BIN) ? {DSS_BIN_IW{1'b0}} : dss_index + 1'b1;
     end
   end
 
-  // RUNNING PEAK AND SUM (cycle 11)
+  // RUNNING PEAK AND SUM (cycle 14)
   wire dss_first = dss_visit_index == {DSS_BIN_IW{1'b0}};
   reg [DSS_BIN_W-1:0] dss_peak;
   reg [DSS_BIN_IW-1:0] dss_peak_index;
@@ -158,24 +160,24 @@ module gdf_dss #(
       dss_sum        <= {DSS_SUM_W{1'b0}};
       dss_sym_ok     <= 1'b0;
       dss_sym_end    <= 1'b0;
-    end else if (dss_stage[11]) begin
+    end else if (dss_stage[14]) begin
       if (dss_first | (dss_visit > dss_peak)) begin
         dss_peak       <= dss_visit;
         dss_peak_index <= dss_visit_index;
       end
       dss_sum <= (dss_first ? {DSS_SUM_W{1'b0}} : dss_sum)
           + {{(DSS_SUM_W - DSS_BIN_W) {1'b0}}, dss_visit};
-      dss_sym_ok <= (dss_first | dss_sym_ok) & dss_visit_ok_s10;
+      dss_sym_ok <= (dss_first | dss_sym_ok) & dss_visit_ok_s13;
       dss_sym_end <= dss_visit_index == DSS_LAST_BIN;
     end
   end
 
-  // THRESHOLD (cycle 12)
+  // THRESHOLD (cycle 15)
   reg [DSS_BIN_W+8:0] dss_lhs;
   reg [DSS_SUM_W+7:0] dss_rhs;
   reg dss_nonzero;
   reg dss_eval;
-  reg [DSS_BIN_IW-1:0] dss_peak_index_s12;
+  reg [DSS_BIN_IW-1:0] dss_peak_index_s15;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,24 +185,24 @@ module gdf_dss #(
       dss_rhs            <= {(DSS_SUM_W + 8) {1'b0}};
       dss_nonzero        <= 1'b0;
       dss_eval           <= 1'b0;
-      dss_peak_index_s12 <= {DSS_BIN_IW{1'b0}};
-    end else if (dss_stage[12]) begin
+      dss_peak_index_s15 <= {DSS_BIN_IW{1'b0}};
+    end else if (dss_stage[15]) begin
       dss_lhs            <= {1'b0, dss_peak, 8'd0} + {3'd0, dss_peak, 6'd0};
       dss_rhs            <= cfg_dss_thresh * dss_sum;
       dss_nonzero        <= dss_sum != 0;
       dss_eval           <= dss_sym_end & dss_sym_ok;
-      dss_peak_index_s12 <= dss_peak_index;
+      dss_peak_index_s15 <= dss_peak_index;
     end
   end
 
-  // DECISION (cycle 13)
+  // DECISION (cycle 16)
   wire [DSS_RUN_W-1:0] dss_syms_eff = (cfg_dss_syms == 0) ? 4'd1 : cfg_dss_syms;
   reg [DSS_RUN_W-1:0] dss_run;
   reg [DSS_BIN_IW-1:0] dss_prev_index;
   reg dss_detect;
   wire dss_pass = dss_nonzero & ({4'd0, dss_lhs} >= dss_rhs);
-  wire [DSS_BIN_IW-1:0] dss_step = (dss_peak_index_s12 >= dss_prev_index) ?
-      dss_peak_index_s12 - dss_prev_index : dss_prev_index - dss_peak_index_s12;
+  wire [DSS_BIN_IW-1:0] dss_step = (dss_peak_index_s15 >= dss_prev_index) ?
+      dss_peak_index_s15 - dss_prev_index : dss_prev_index - dss_peak_index_s15;
   wire dss_stable = (dss_step <= 5'd1) | (dss_step == DSS_LAST_BIN);
   wire [DSS_RUN_W-1:0] dss_run_next = !dss_pass ? {DSS_RUN_W{1'b0}} :
       !(dss_stable & (dss_run != 0)) ? {{(DSS_RUN_W - 1) {1'b0}}, 1'b1} :
@@ -215,10 +217,10 @@ module gdf_dss #(
       dss_run        <= {DSS_RUN_W{1'b0}};
       dss_prev_index <= {DSS_BIN_IW{1'b0}};
       dss_detect     <= 1'b0;
-    end else if (dss_stage[13] & dss_eval) begin
+    end else if (dss_stage[16] & dss_eval) begin
       dss_run <= dss_run_next;
       if (dss_pass) begin
-        dss_prev_index <= dss_peak_index_s12;
+        dss_prev_index <= dss_peak_index_s15;
       end
       if (dss_run_next >= dss_syms_eff) begin
         dss_detect <= 1'b1;

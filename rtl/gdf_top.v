@@ -449,6 +449,7 @@ module gdf_top #(
       .meas_valid     (chz_meas_valid),
       .meas_p20_i     (chz_meas_p20_i),
       .meas_p20_q     (chz_meas_p20_q),
+      .rho            (gcl_rho),
       .settling       (gcl_settling),
       .detect         (dss_detect)
   );

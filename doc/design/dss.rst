@@ -12,7 +12,9 @@ rises when the strongest bin stands above the mean of the bins by
 at most one bin from symbol to symbol.
 
 Each chain has its own engine (``gdf_dss_chain``) with one complex multiplier,
-used once per sample. The bins, the peak tracking and the decision are shared.
+used twice per sample: once to refer the new sample to the gain reference and
+once for the lag product. The bins, the peak tracking and the decision are
+shared.
 
 Notation
 --------
@@ -22,6 +24,15 @@ notes. *Ke* = max(``cfg_dss_syms``, 1).
 
 Per-chain datapath
 ------------------
+
+**Settle mask and gain reference.** The settle mask, with its clusters,
+blank, old rho and fresh flag, the sample's gain, the clean run *run*
+(saturating at 127) and the gain reference are those of the OFDM detector
+(OFDM short-training detector, Per-chain input). Every sample *x* is referred
+to the gain latched by the first clean sample after the restart, with the
+same mantissa table and rounding, before it enters the filter. Samples of
+one restart are therefore on one scale whatever gain writes fall between
+them, and so are the bins.
 
 **Matched filter.** The 11 chips of 1/11 us are resampled to 20 taps by taking,
 for tap *j* = 0..19, chip floor((2 *j* + 1) x 11 / 40) of the Barker sequence
@@ -34,9 +45,8 @@ and the filter output is
 
   *y*\ [*n*] = sum over *j* = 0..19 of *h*\ [*j*] *x*\ [*n*-19+*j*]
 
-in I and Q separately, 21-bit signed. The filter uses the raw leg samples (no
-gain reference, this unit has no ``rho``). It is truncated to
-*yt* = *y* >>> 3, 18-bit signed.
+in I and Q separately, 21-bit signed, over the referred samples. It is
+truncated to *yt* = *y* >>> 3, 18-bit signed.
 
 **Differential product.** *z*\ [*n*] = *yt*\ [*n*] conj(*yt*\ [*n*-20]), I and Q
 37-bit signed. Its magnitude is the cheap estimate
@@ -45,10 +55,8 @@ gain reference, this unit has no ``rho``). It is truncated to
 
 36-bit unsigned, which reads between 1 and 1.118 times abs(*z*).
 
-**Validity.** The settle mask, with its clusters, blank and fresh flag, and the
-clean run *run* (saturating at 127) are those of the OFDM detector, except
-that only ``settling`` is an event (this unit has no ``rho`` input). *z*\ [*n*] is valid when *run* >= 40 after
-sample *n*, so that *x*\ [*n*-39..*n*] are all clean and post-restart.
+**Validity.** *z*\ [*n*] is valid when *run* >= 40 after sample *n*, so that
+*x*\ [*n*-39..*n*] are all clean and post-restart.
 
 Bins and symbols
 ----------------
@@ -94,20 +102,24 @@ filters' histories, the bins, the symbol state and ``detect``, and drop any
 sample in flight. A sample whose ``meas_valid`` falls in such a cycle is
 discarded. A gain write during a SYNC blanks the bins for the visits whose
 products touch a tainted sample and freezes the symbol run over the affected
-symbols. Bins keep the old scale across the write, which can delay the
-detection by a few symbols after a large step but cannot move the peak.
+symbols. A 64-cycle settle taints at most 10 samples, so at most 49 visits in
+a row are invalid and at most four symbols are not evaluated. The samples
+after the write are referred to the gain before it, so the bins keep one
+scale and the write costs no more than those symbols.
 
 Timing
 ------
 
-From the ``meas_valid`` cycle (cycle 0), the filter tree is registered in
-cycles 1 to 3, the filter output enters the lag line in cycle 4, the multiplier
-is used in cycle 5, the magnitude is final at the end of cycle 8, the chains
-are summed in cycle 9, the bin is written at the end of cycle 10, the running
-peak and sum at the end of cycle 11, and the threshold products at the end of
-cycle 12. *N* and ``detect`` update at the end of cycle 13, so ``detect`` rises
-in cycle 14 after the ``meas_valid`` of the last sample of the detecting
-symbol.
+From the ``meas_valid`` cycle (cycle 0), the mantissa is looked up in
+cycle 1, the multiplier scales the sample in cycle 2 and the referred sample
+enters the filter line in cycle 3. The filter tree is registered in cycles 4
+to 6, the filter output enters the lag line in cycle 7, the multiplier forms
+the lag product in cycle 8, the magnitude is final at the end of cycle 11,
+the chains are summed in cycle 12, the bin is written at the end of cycle 13,
+the running peak and sum at the end of cycle 14, and the threshold products
+at the end of cycle 15. *N* and ``detect`` update at the end of cycle 16, so
+``detect`` rises in cycle 17 after the ``meas_valid`` of the last sample of
+the detecting symbol.
 
 As in the OFDM detector, a bound checker asserts that ``meas_valid`` never
 arrives within 15 cycles of the previous one.
@@ -135,7 +147,7 @@ a random chip phase, CFO up to 60 kHz, four chains with gains spread over
      - result (``unit-dss``)
    * - dss_detect_10db
      - 200 SYNCs at 10 dB SNR after 10 to 60 noise samples
-     - 200 detected, 3.04 to 5.89 us from the SYNC start, median 4.64 us
+     - 200 detected, 3.05 to 5.90 us from the SYNC start, median 4.65 us
    * - dss_noise
      - 3.2 million cycles of noise at 600 and then 20 LSB rms
      - 0 false detects
@@ -144,10 +156,18 @@ a random chip phase, CFO up to 60 kHz, four chains with gains spread over
      - 0 detects
    * - dss_restart
      - restart, ``enable`` low and clear on a running SYNC
-     - re-detection 5.99 us after the first post-restart sample
+     - re-detection 6.00 us after the first post-restart sample
    * - dss_gain_down, dss_gain_up
-     - -12 and +9 dB gain write 3 us into the SYNC, 64-cycle settle
-     - 30 of 30 detected, 8.99 us from the SYNC start
+     - -12 and +9 dB gain write 3 us into the SYNC, 64-cycle settle, leg
+       samples inside the step span random, -20 dB error 64 cycles beyond it,
+       each trial also run without the write
+     - 30 of 30 detected, 9.00 us from the SYNC start, 4.00 us later than
+       without the write against the four-symbol allowance
+   * - dss_gain_cut20, dss_gain_cut30
+     - -20 and -30 dB write 1 us into the SYNC after 5 us of noise, the bins
+       holding noise taken at the old gain
+     - 30 of 30 detected, 3.00 to 4.00 us later than without the write
+       against the four-symbol allowance
    * - dss_full_rate
      - 25,000 samples with random restarts
      - no assertion

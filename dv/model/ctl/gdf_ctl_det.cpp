@@ -10,7 +10,7 @@ constexpr uint32_t kLead = kMeasLat - 41;  // DET_LEAD
 constexpr uint32_t kTail = kMeasLat + 41;  // DET_TAIL
 constexpr uint32_t kFresh = 15;  // DET_FRESH
 constexpr int kOfdLatency = 17;  // decision registers update at the end of cycle 17
-constexpr int kDssLatency = 13;
+constexpr int kDssLatency = 16;
 constexpr int kGain[6] = {4096, 4596, 5157, 5786, 6492, 7284};
 constexpr int kBarkerTaps[20] = {1, 1, -1, -1, 1, 1, 1, -1, -1, 1, 1, 1, 1, 1, 1, -1, -1, -1, -1, -1};
 
@@ -28,6 +28,17 @@ int sat16(int64_t value) { return value > 32767 ? 32767 : (value < -32768 ? -327
 int nibble(uint32_t value) { return sx(value & 0xF, 4); }
 
 int64_t abs64(int64_t value) { return value < 0 ? -value : value; }
+
+// Sample taken at gain g referred to gain ref: 10^((ref - g)/20) with 6 dB as exactly 2.
+int refer(int x, uint32_t ref, uint32_t g) {
+  int d = static_cast<int>(ref) - static_cast<int>(g);
+  d = d < -48 ? -48 : (d > 47 ? 47 : d);
+  const int u = d + 48;
+  const int q = (u * 171) >> 10;
+  const int r = u - 6 * q;
+  const int k = 20 - q;
+  return sat16((int64_t(x) * kGain[r] + (int64_t(1) << (k - 1))) >> k);
+}
 
 }  // namespace
 
@@ -286,9 +297,14 @@ void DssModel::process(const Captured &sample, const DetIn &in) {
   uint64_t total = 0;
   for (int c = 0; c < num_chains_; ++c) {
     Chain &ch = chain_[c];
-    ch.run = sample.tainted[c] ? 0 : (ch.run < 127 ? ch.run + 1 : 127);
-    ch.x_i[slot] = sample.x_i[c];
-    ch.x_q[slot] = sample.x_q[c];
+    const bool clean = !sample.tainted[c];
+    ch.run = clean ? (ch.run < 127 ? ch.run + 1 : 127) : 0;
+    if (clean && !ch.ref_valid) {
+      ch.ref_valid = true;
+      ch.ref = sample.gain[c];
+    }
+    ch.x_i[slot] = refer(sample.x_i[c], ch.ref_valid ? ch.ref : sample.gain[c], sample.gain[c]);
+    ch.x_q[slot] = refer(sample.x_q[c], ch.ref_valid ? ch.ref : sample.gain[c], sample.gain[c]);
 
     // matched filter over x[n-19..n], zero before the restart
     int64_t yi = 0, yq = 0;
@@ -353,7 +369,12 @@ void DssModel::process(const Captured &sample, const DetIn &in) {
 void DssModel::step(const DetIn &in) {
   const bool flush = !in.enable || in.clear || in.restart;
   std::array<bool, kChains> tainted{};
-  for (int c = 0; c < kChains; ++c) tainted[c] = mask_[c].update(in.settling[c], 0, flush).tainted;
+  std::array<uint32_t, kChains> gain{};
+  for (int c = 0; c < kChains; ++c) {
+    const SettleMask::Result r = mask_[c].update(in.settling[c], in.rho[c], flush);
+    tainted[c] = r.tainted;
+    gain[c] = r.gain;
+  }
 
   if (!in.enable || in.clear || in.restart) {
     clear_state();
@@ -368,6 +389,7 @@ void DssModel::step(const DetIn &in) {
       sample.due = cycle_ + kDssLatency;
       sample.x_i = in.meas_i;
       sample.x_q = in.meas_q;
+      sample.gain = gain;
       sample.tainted = tainted;
     }
   }

@@ -545,11 +545,14 @@ class DssModel {
   struct Captured {
     uint64_t due;
     std::array<int, kChains> x_i, x_q;
+    std::array<uint32_t, kChains> gain;
     std::array<bool, kChains> tainted;
   };
   struct Chain {
     uint32_t run = 0;
-    std::array<int, 20> x_i{}, x_q{};    // raw samples by n mod 20
+    bool ref_valid = false;
+    uint32_t ref = 0;
+    std::array<int, 20> x_i{}, x_q{};    // referred samples by n mod 20
     std::array<int, 20> yt_i{}, yt_q{};  // filter outputs by n mod 20
   };
 

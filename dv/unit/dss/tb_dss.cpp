@@ -16,11 +16,16 @@ namespace {
 
 constexpr int kChains = 4;
 constexpr int kPeriod = 16;
-constexpr int kMeasLat = 192;
+constexpr int kMeasLat = 253;  // GDF_MEAS_LAT
+// Output centres disturbed by a gain step at the ADC, from scripts/meas_step_span.py
+constexpr int kStepPre = 41;
+constexpr int kStepPost = 40;
 constexpr uint64_t kWatchdog = 60000000;
 constexpr double kLockLimit = 23.0 * 320;  // DSSS lock limit of the requirements, cycles
 
 struct Sim : det::Bench<Vgdf_dss, kChains, kPeriod, kWatchdog> {
+  int rho[kChains] = {60, 60, 60, 60};
+
   Sim() {
     m->clk = 0;
     m->rst_n = 0;
@@ -32,9 +37,16 @@ struct Sim : det::Bench<Vgdf_dss, kChains, kPeriod, kWatchdog> {
     m->cfg_dss_syms = 4;
     m->meas_valid = 0;
     m->settling = 0;
+    drive_rho();
     for (int i = 0; i < 4; ++i) tick();
     m->rst_n = 1;
     for (int i = 0; i < 4; ++i) tick();
+  }
+
+  void drive_rho() {
+    uint32_t r = 0;
+    for (int c = 0; c < kChains; ++c) r |= static_cast<uint32_t>(rho[c] & 0xFF) << (8 * c);
+    m->rho = r;
   }
 };
 
@@ -220,57 +232,108 @@ int test_restart(const char* name) {
   return pass(name);
 }
 
-// Gain write during the SYNC: settle pulse on every chain and a gain change at the ADC.
-int test_gain_step(const char* name, int step_db) {
+// Gain write during the SYNC: settle pulse and rho change on every chain, leg samples inside the
+// step span random and -20 dB error 64 cycles beyond it. Each trial also runs without the write,
+// and the write may cost no more than the symbols its blank keeps from being evaluated.
+int test_gain_step(const char* name, int step_db, int lead, int write_sample) {
   Sim sim;
   Scene sc(0xd555 + static_cast<uint64_t>(step_db + 100));
   const int trials = 30;
   const int settle = 64;
-  int bad = 0;
-  std::vector<double> lat;
+  const int64_t edge = 64;
+  // A 146-cycle blank taints at most 10 samples, and a product needs the 39 samples before it
+  // clean, so at most 49 visits in a row are invalid and they touch at most four symbols.
+  const double allowance = 4 * 20 * kPeriod;
+  int bad = 0, late = 0;
+  std::vector<double> lat, cost;
   for (int p = 0; p < trials; ++p) {
     sc.draw(1500);
     wave sig = det::dsss_dbpsk(60, sc.rng);
     wave w[kChains];
-    build(sc, sig, 20, 10.0, w);
-    sim.restart();
-    int r0 = sim.rises;
-    uint64_t start = sim.cyc + 20 * kPeriod;
-    uint64_t strobe = start + 60 * kPeriod;  // 3 us into the SYNC, measurement time
-    double g = std::pow(10.0, step_db / 20.0);
-    std::uniform_real_distribution<double> junk(-20000, 20000);
-    bool fired = false;
-    for (size_t n = 0; n < w[0].size(); ++n) {
-      uint64_t t = sim.cyc;
-      if (!fired && t + kPeriod > strobe) {
-        sim.settle_end = strobe + settle;
-        fired = true;
-      }
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) {
-        if (t >= strobe && t < strobe + settle + 2 * kMeasLat) {
-          x[c] = cplx(junk(sc.rng), junk(sc.rng));
-        } else if (t >= strobe + settle + 2 * kMeasLat) {
-          x[c] = w[c][n] * g;
-        } else {
+    build(sc, sig, lead, 10.0, w);
+    uint64_t seed = sc.rng();
+    double l_ref = 0, l_step = 0;
+    bool ok = true;
+    for (int with_step = 0; with_step < 2; ++with_step) {
+      std::mt19937_64 rng(seed);
+      // Back to the starting gain well before the restart, so the settle mask is idle.
+      for (int c = 0; c < kChains; ++c) sim.rho[c] = 60;
+      sim.drive_rho();
+      for (int k = 0; k < 400; ++k) sim.tick();
+      sim.restart();
+      int r0 = sim.rises;
+      int64_t base = static_cast<int64_t>(sim.cyc);
+      int64_t start = base + lead * kPeriod;
+      // The strobe falls at the ADC time of the centre of SYNC sample write_sample.
+      int64_t strobe = start + write_sample * kPeriod - kMeasLat;
+      int64_t span_lo = strobe - kStepPre;
+      int64_t span_hi = strobe + settle + kStepPost;
+      double g = std::pow(10.0, step_db / 20.0);
+      double err = 0.1 * std::fabs(g - 1.0);
+      std::uniform_real_distribution<double> junk(-20000, 20000);
+      std::uniform_real_distribution<double> turn(0, 2 * det::kPi);
+      for (size_t n = 0; n < w[0].size(); ++n) {
+        int64_t t = static_cast<int64_t>(sim.cyc);
+        int64_t centre = t - kMeasLat;
+        cplx x[kChains];
+        for (int c = 0; c < kChains; ++c) {
           x[c] = w[c][n];
+          if (!with_step) continue;
+          if (centre >= span_lo && centre <= span_hi) {
+            x[c] = cplx(junk(rng), junk(rng));
+          } else if (centre > span_hi) {
+            x[c] = w[c][n] * g;
+            if (centre <= span_hi + edge) x[c] += std::abs(w[c][n]) * err * std::polar(1.0, turn(rng));
+          } else if (centre >= span_lo - edge) {
+            x[c] += std::abs(w[c][n]) * err * std::polar(1.0, turn(rng));
+          }
+        }
+        if (with_step && t <= strobe && strobe < t + kPeriod) {
+          // Rho and settling change in the cycle of the strobe, inside this sample period.
+          uint64_t vi = 0, vq = 0;
+          for (int c = 0; c < kChains; ++c) {
+            vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].real()))) << (16 * c);
+            vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].imag()))) << (16 * c);
+          }
+          sim.m->meas_p20_i = vi;
+          sim.m->meas_p20_q = vq;
+          for (int64_t k = 0; k < kPeriod; ++k) {
+            sim.m->meas_valid = (k == 0);
+            if (k == strobe - t) {
+              for (int c = 0; c < kChains; ++c) sim.rho[c] = 60 + step_db;
+              sim.drive_rho();
+              sim.settle_end = sim.cyc + settle;
+            }
+            sim.tick();
+          }
+          sim.m->meas_valid = 0;
+        } else {
+          sim.sample(x);
         }
       }
-      sim.sample(x);
+      if (sim.rises == r0 || sim.last_rise - 1 < start) {
+        ok = false;
+        break;
+      }
+      double l = static_cast<double>(sim.last_rise - 1 - start);
+      (with_step ? l_step : l_ref) = l;
     }
-    if (sim.rises == r0) {
+    if (!ok || l_step > kLockLimit) {
       ++bad;
       continue;
     }
-    double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(start);
-    if (l > kLockLimit) ++bad;
-    lat.push_back(l);
+    lat.push_back(l_step);
+    cost.push_back(l_step - l_ref);
+    if (l_step - l_ref > allowance) ++late;
   }
-  std::printf("%s: %+d dB write 3 us into the SYNC, trials %d, missed or beyond 23 us %d\n", name, step_db, trials,
-              bad);
+  std::printf("%s: %+d dB write %.2f us into the SYNC after %.2f us of noise, trials %d, missed or beyond 23 us %d\n",
+              name, step_db, write_sample / 20.0, lead / 20.0, trials, bad);
   std::printf("%s: latency from SYNC start, us: min %.2f median %.2f max %.2f\n", name, pct(lat, 0) / 320,
               pct(lat, 0.5) / 320, pct(lat, 1.0) / 320);
+  std::printf("%s: delay against the same SYNC without the write, us: min %.2f median %.2f max %.2f, beyond %.2f us %d\n",
+              name, pct(cost, 0) / 320, pct(cost, 0.5) / 320, pct(cost, 1.0) / 320, allowance / 320, late);
   if (bad > 0) return fail(name, "detection lost across the gain write");
+  if (late > 0) return fail(name, "detection delayed by more than the blanked symbols");
   return pass(name);
 }
 
@@ -299,8 +362,10 @@ int main(int argc, char** argv) {
   if (t == "dss_noise") return test_noise(t.c_str(), 3200000);
   if (t == "dss_ofdm_reject") return test_ofdm_reject(t.c_str());
   if (t == "dss_restart") return test_restart(t.c_str());
-  if (t == "dss_gain_down") return test_gain_step(t.c_str(), -12);
-  if (t == "dss_gain_up") return test_gain_step(t.c_str(), 9);
+  if (t == "dss_gain_down") return test_gain_step(t.c_str(), -12, 20, 60);
+  if (t == "dss_gain_up") return test_gain_step(t.c_str(), 9, 20, 60);
+  if (t == "dss_gain_cut20") return test_gain_step(t.c_str(), -20, 100, 20);
+  if (t == "dss_gain_cut30") return test_gain_step(t.c_str(), -30, 100, 20);
   if (t == "dss_full_rate") return test_full_rate(t.c_str());
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;

@@ -14,6 +14,68 @@ constexpr int kBins = 20;
 // Barker-11 chips resampled to 20 taps, h[0..19]
 constexpr int kTap[kTaps] = {1, 1, -1, -1, 1, 1, 1, -1, -1, 1, 1, 1, 1, 1, 1, -1, -1, -1, -1, -1};
 
+// Settle mask of the detector notes
+constexpr int kMeasLat = 253;            // GDF_MEAS_LAT
+constexpr int kLead = kMeasLat - 41;     // first event to first tainted arrival
+constexpr int kTail = kMeasLat + 41;     // last event to last tainted arrival
+constexpr int kFresh = 15;               // restart to first event that blanks the lead
+constexpr int kGain[6] = {4096, 4596, 5157, 5786, 6492, 7284};  // round(4096 x 10^(r/20))
+
+// One chain's mask, run every cycle: whether a sample arriving now is tainted, and its gain.
+class SettleMask {
+ public:
+  struct Result {
+    bool tainted = false;
+    int gain = 0;
+  };
+
+  Result cycle(bool settling, int rho, bool flush) {
+    Result out;
+    bool event = settling || rho != prev_rho_;
+    bool start = event && tail_ == 0;
+    bool near_flush = since_flush_ < kFresh;
+    bool blank = tail_ != 0 && lead_ == 0;
+    out.gain = start ? prev_rho_ : (lead_ != 0 ? old_rho_ : rho);
+    out.tainted = blank || fresh_ || (start && near_flush);
+    if ((start && (flush || near_flush)) || (flush && lead_ != 0))
+      fresh_ = true;
+    else if (lead_ == 0)
+      fresh_ = false;
+    if (start) {
+      old_rho_ = prev_rho_;
+      lead_ = kLead - 1;
+    } else if (lead_ > 0) {
+      --lead_;
+    }
+    if (event)
+      tail_ = kTail;
+    else if (tail_ > 0)
+      --tail_;
+    since_flush_ = flush ? 0 : std::min(since_flush_ + 1, kFresh);
+    prev_rho_ = rho;
+    return out;
+  }
+
+ private:
+  int lead_ = 0;
+  int tail_ = 0;
+  int since_flush_ = kFresh;
+  bool fresh_ = false;
+  int prev_rho_ = 0;
+  int old_rho_ = 0;
+};
+
+// Sample x taken at gain g referred to gain ref, 6 dB taken as exactly 2
+inline int refer(int x, int ref, int g) {
+  int d = std::min(std::max(ref - g, -48), 47);
+  int u = d + 48;
+  int q = (u * 171) >> 10;
+  int r = u - 6 * q;
+  int k = 20 - q;
+  int64_t v = (static_cast<int64_t>(x) * kGain[r] + (int64_t(1) << (k - 1))) >> k;
+  return static_cast<int>(std::min<int64_t>(std::max<int64_t>(v, -32768), 32767));
+}
+
 struct Config {
   int mask = 0xF;
   int thresh = 48;
@@ -32,7 +94,11 @@ class DssModel {
     }
     for (auto& b : bin_) b = 0;
     count_ = 0;
-    run_ = 0;
+    for (int c = 0; c < kChains; ++c) {
+      run_[c] = 0;
+      ref_valid_[c] = false;
+      ref_[c] = 0;
+    }
     sum_ = 0;
     peak_ = 0;
     peak_index_ = 0;
@@ -42,22 +108,33 @@ class DssModel {
     detect_ = false;
   }
 
-  // One sample of every chain, with settling low throughout
-  void sample(const int16_t* in_i, const int16_t* in_q) {
+  // One sample of every chain with the gain and taint its mask gave in the sample's cycle
+  void sample(const int16_t* in_i, const int16_t* in_q, const SettleMask::Result* mask) {
     int active = 0;
-    for (int c = 0; c < cfg.num_chains; ++c) active += (cfg.mask >> c) & 1;
-    if (run_ < 127) ++run_;
-    bool z_valid = run_ >= 40;
+    bool z_valid = true;
+    for (int c = 0; c < cfg.num_chains; ++c) {
+      bool on = (cfg.mask >> c) & 1;
+      active += on;
+      run_[c] = mask[c].tainted ? 0 : std::min(run_[c] + 1, 127);
+      if (on && run_[c] < 40) z_valid = false;
+    }
 
     uint64_t total = 0;
     for (int c = 0; c < kChains; ++c) {
-      // filter history, newest last
+      // gain reference from the first clean sample since the restart
+      if (!mask[c].tainted && !ref_valid_[c]) {
+        ref_valid_[c] = true;
+        ref_[c] = mask[c].gain;
+      }
+      int ref = ref_valid_[c] ? ref_[c] : mask[c].gain;
+
+      // filter history of referred samples, newest last
       for (int k = 0; k < kTaps - 1; ++k) {
         x_i_[c][k] = x_i_[c][k + 1];
         x_q_[c][k] = x_q_[c][k + 1];
       }
-      x_i_[c][kTaps - 1] = in_i[c];
-      x_q_[c][kTaps - 1] = in_q[c];
+      x_i_[c][kTaps - 1] = refer(in_i[c], ref, mask[c].gain);
+      x_q_[c][kTaps - 1] = refer(in_q[c], ref, mask[c].gain);
       int64_t y_i = 0, y_q = 0;
       for (int j = 0; j < kTaps; ++j) {
         y_i += kTap[j] * x_i_[c][j];
@@ -137,7 +214,9 @@ class DssModel {
   int64_t yt_q_[kChains][kLag + 1] = {};
   uint64_t bin_[kBins] = {};
   long count_ = 0;
-  int run_ = 0;
+  int run_[kChains] = {};
+  bool ref_valid_[kChains] = {};
+  int ref_[kChains] = {};
   uint64_t sum_ = 0;
   uint64_t peak_ = 0;
   int peak_index_ = 0;

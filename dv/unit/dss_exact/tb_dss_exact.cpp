@@ -17,7 +17,7 @@ using det::wave;
 using dssx::kChains;
 
 constexpr uint64_t kWatchdog = 40000000;
-constexpr int kDetectLatency = 14;  // detect rises in cycle 14 after the last sample's meas_valid
+constexpr int kDetectLatency = 17;  // detect rises in cycle 17 after the last sample's meas_valid
 
 struct Frame {
   int16_t i[kChains];
@@ -27,6 +27,10 @@ struct Frame {
 struct Bench {
   Vgdf_dss* dut = new Vgdf_dss;
   dssx::DssModel model;
+  dssx::SettleMask mask[kChains];
+  int rho[kChains] = {};
+  int settle_left[kChains] = {};
+  const Frame* pending = nullptr;  // sample presented in this cycle
   uint64_t cyc = 0;
   int64_t last_sample = -1000;
   int64_t rise = -1;  // expected first cycle of detect, -1 while none is due
@@ -45,6 +49,7 @@ struct Bench {
     dut->cfg_dss_syms = 4;
     dut->meas_valid = 0;
     dut->settling = 0;
+    dut->rho = 0;
     dut->meas_p20_i = 0;
     dut->meas_p20_q = 0;
     for (int k = 0; k < 4; ++k) edge();
@@ -80,6 +85,29 @@ struct Bench {
       // one report per trial, the model takes the design's level so the trial can end
       rise = seen ? static_cast<int64_t>(cyc) : -1;
     }
+
+    // settle masks run every cycle, the model takes a sample that no flush drops
+    uint32_t settling = 0, rho_word = 0;
+    for (int c = 0; c < kChains; ++c) {
+      settling |= (settle_left[c] > 0 ? 1u : 0u) << c;
+      rho_word |= static_cast<uint32_t>(rho[c] & 0xFF) << (8 * c);
+    }
+    dut->settling = settling;
+    dut->rho = rho_word;
+    dut->eval();
+    bool flush = dut->restart || dut->clear || !dut->enable;
+    dssx::SettleMask::Result now[kChains];
+    for (int c = 0; c < kChains; ++c) {
+      now[c] = mask[c].cycle(settle_left[c] > 0, rho[c], flush);
+      if (settle_left[c] > 0) --settle_left[c];
+    }
+    if (pending && dut->meas_valid && !flush) {
+      bool before = model.detect();
+      model.sample(pending->i, pending->q, now);
+      if (model.detect() && !before && rise < 0) rise = static_cast<int64_t>(cyc) + kDetectLatency;
+    }
+    pending = nullptr;
+
     dut->clk = 1;
     dut->eval();
     ++cyc;
@@ -130,9 +158,7 @@ struct Bench {
   // A sample in this cycle, then gap - 1 idle cycles
   void sample(const Frame& f, int gap) {
     drive(f);
-    bool before = model.detect();
-    model.sample(f.i, f.q);
-    if (model.detect() && !before && rise < 0) rise = static_cast<int64_t>(cyc) + kDetectLatency;
+    pending = &f;
     last_sample = static_cast<int64_t>(cyc);
     tick();
     dut->meas_valid = 0;
@@ -305,6 +331,51 @@ int test_restart(const char* name, std::mt19937_64& rng) {
   return finish(name, bench, trials, 50);
 }
 
+// Gain writes at random times on random chains: rho steps, with or without a settle pulse,
+// also close to the restart, and the input scaled by the step as the RFIC would
+int test_gain(const char* name, std::mt19937_64& rng) {
+  Bench bench;
+  std::uniform_real_distribution<double> u(0, 1);
+  const int trials = 300;
+  for (int t = 0; t < trials; ++t) {
+    dssx::Config cfg = random_config(rng, 8, 120, 5);
+    if (cfg.mask == 0) cfg.mask = 0xF;
+    int base[kChains];
+    for (int c = 0; c < kChains; ++c) {
+      base[c] = 20 + static_cast<int>(rng() % 70);
+      bench.rho[c] = base[c];
+    }
+    auto frames = sync_burst(rng, static_cast<int>(rng() % 60), 16, 800.0 + u(rng) * 3000.0, 3.0 + u(rng) * 12.0);
+    bench.begin(cfg, label(t, cfg));
+    std::uniform_int_distribution<int> gap(16, 20);
+    int writes = 1 + static_cast<int>(rng() % 3);
+    std::vector<size_t> at;
+    for (int k = 0; k < writes; ++k) at.push_back(rng() % frames.size());
+    for (size_t n = 0; n < frames.size(); ++n) {
+      for (size_t a : at)
+        if (a == n)
+          for (int c = 0; c < kChains; ++c) {
+            if (rng() % 3 == 0) continue;
+            bench.rho[c] = std::min(std::max(bench.rho[c] + static_cast<int>(rng() % 43) - 24, 0), 127);
+            if (rng() % 2) bench.settle_left[c] = 1 + static_cast<int>(rng() % 80);
+          }
+      // the leg carries the step at the current gain against the trial's starting gain
+      Frame f = frames[n];
+      for (int c = 0; c < kChains; ++c) {
+        double g = std::pow(10.0, (bench.rho[c] - base[c]) / 20.0);
+        f.i[c] = static_cast<int16_t>(det::sat16(f.i[c] * g));
+        f.q[c] = static_cast<int16_t>(det::sat16(f.q[c] * g));
+      }
+      frames[n] = f;
+      bench.sample(frames[n], gap(rng));
+      if (bench.rise >= 0 && static_cast<int64_t>(bench.cyc) > bench.rise + 20) break;
+    }
+    bench.idle(kDetectLatency + 4);
+    if (bench.rise >= 0) ++bench.detections;
+  }
+  return finish(name, bench, trials, 60);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -317,6 +388,7 @@ int main(int argc, char** argv) {
   if (name == "dssx_thresh") return test_thresh(name.c_str(), rng);
   if (name == "dssx_noise") return test_noise(name.c_str(), rng);
   if (name == "dssx_restart") return test_restart(name.c_str(), rng);
+  if (name == "dssx_gain") return test_gain(name.c_str(), rng);
   std::printf("FAIL %s: unknown test\n", name.c_str());
   return 1;
 }
