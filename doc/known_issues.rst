@@ -15,7 +15,7 @@ Failing tests
    * - test
      - reason
    * - ``ofd_at_restart``
-     - STF already on the air at restart: with PEAKS=2 the second aligned template peak comes up to 15 samples after 1.6 us
+     - STF already on the air at restart with PEAKS = 2 (reset value 1): two full template windows at the STF phase end at samples 31 to 46, 12 of 100 trials within 530 cycles, median 657, maximum 881; partial windows after the restart reached 68 of 100 (8-sample floor) and were not kept
    * - ``chz-meas-latency``
      - gdf_chz: measurement legs leave 253 cycles (0.79 us) after the ADC port against the 0.6 us target
    * - ``chz-filters-meas``

@@ -267,14 +267,15 @@ the condition for no sample being skipped or overlapped.
 Defaults and figures
 --------------------
 
-Registers at their reset values: *W* = 16, *M* = 8, *K* = 2, ``THRESH`` = 64
+Registers at their reset values: *W* = 16, *M* = 8, *K* = 1, ``THRESH`` = 64
 (0.25), ``XTHRESH`` = 64 (0.25), template the first 16 samples of the legacy
 STF quantized to 4 bits, *Et* = 478.
 
 In an STF that is already on the air at the restart, terms become valid at
 sample 16, the plateau test is first evaluated at sample 23 and *R* reaches 8
-at sample 30. The second template peak falls at sample 31, so detection is
-expected at sample 31, 1.6 us after the first clean sample, plus 18 cycles.
+at sample 30. The first full template window at the STF phase ends between
+samples 15 and 30, so with *K* = 1 detection is expected at sample 30
+(497 cycles after the first clean sample), within 1.6 us plus the pipeline.
 The measured figures are in the test section below.
 
 Verification
@@ -302,7 +303,8 @@ chains at one sample per 16 cycles.
      - 100 detected, 513 cycles
    * - ofd_at_restart
      - restart with the STF already on the air, random phase
-     - fails: median 657, maximum 1137 cycles against 530 (1.6 us plus pipeline), see below
+     - fails with ``PEAKS`` = 2: 12 of 100 within 530 cycles (1.6 us plus
+       pipeline), median 657, maximum 881, see below
    * - ofd_at_restart_k1
      - the same with ``PEAKS`` = 1
      - 99 of 100 within 530 cycles, median 497
@@ -335,9 +337,15 @@ chains at one sample per 16 cycles.
 With the write at STF sample 24 the template, whose 16-sample window must be
 clean, gives its next hit at sample 47, and that sets the detection time.
 
-With the default ``PEAKS`` = 2 the template needs two peaks at the STF phase
-of the template, which come 16 samples apart. After a restart inside the STF
-the first aligned window ends anywhere from sample 15 to 30, so the detection
-falls between samples 31 and 46 (1.6 to 2.35 us). With ``PEAKS`` = 1 the
-plateau decides at sample 30 and the false-detect count in our noise run was
-still 0, so we propose 1 as the default.
+With ``PEAKS`` = 2 the template needs two peaks at the STF phase of the
+template, which come 16 samples apart. After a restart inside the STF the
+first full aligned window ends anywhere from sample 15 to 30, so the detection
+falls between samples 31 and 46 (1.6 to 2.35 us) and ``ofd_at_restart``
+cannot meet 1.6 us for most STF phases. We tried letting a template window
+count while it is still filling after the restart, normalized by the energy
+of the taps that cover post-restart samples. With at least 8 samples in the
+window 68 of 100 trials met 530 cycles. With at least 2 samples 99 of 100 did,
+but a window of two samples passes the template test for about three
+quarters of random inputs, so *K* = 2 would act as *K* = 1 after every
+restart. Neither change is in the design. With ``PEAKS`` = 1, the reset value, the plateau decides at sample 30
+and the false-detect count of the noise run is 0.
