@@ -58,7 +58,7 @@ integers, and timestamps compared as signed 24-bit differences.
 
 The detector models are bit-exact per sample (referred samples, window sums,
 normalized compares, peak chains, leaky bins) and place ``detect`` at the
-cycle the notes give, 18 cycles after ``meas_valid`` for ``gdf_ofd`` and 14
+cycle the notes give, 18 cycles after ``meas_valid`` for ``gdf_ofd`` and 17
 for ``gdf_dss``. The settle mask follows the cluster rules of the notes with
 the constants of ``gdf_det_defs.vh``. No number is taken from the RTL.
 
