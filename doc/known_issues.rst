@@ -96,9 +96,10 @@ Weaknesses found by tests, probes or reasoning
   shares its ``START`` and ``tlast`` beat with the tags of the neighbouring
   reception, and a demodulator cannot tell the two apart on that beat. This
   follows from the interface rules, not from an RTL fault.
-- The pairing of ``rx_start`` and ``rx_end`` is proven as safety only
-  (``fsm_pair``). That an open reception ends is not proven, because the
-  reported PPDU end has no bound in cycles.
+- The pairing of ``rx_start`` and ``rx_end`` is proven as safety, and an
+  open reception is proven to end when ``ENABLE`` falls (``fsm_pair``).
+  That it ends at the reported PPDU end is not proven, because that end has
+  no bound in cycles.
 - The IGNORE state keeps the DC loop held for as long as it lasts.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a
   generate loop. The checkers keep explicit previous-value registers instead.

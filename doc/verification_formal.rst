@@ -61,7 +61,7 @@ induction.
    * - ``fsm_pair``
      - ``gdf_fsm``
      - abc pdr
-     - ``rx_lock`` and ``rx_close`` alternate, ``rx_start`` and ``rx_end`` alternate, ``rx_start`` falls inside an open stream reception, and a stream close while the MAC reception is open carries ``rx_end``
+     - ``rx_lock`` and ``rx_close`` alternate, ``rx_start`` and ``rx_end`` alternate, ``rx_start`` falls inside an open stream reception, a stream close while the MAC reception is open carries ``rx_end``, and ``ENABLE`` low ends an open reception in the next cycle (``rx_end`` with reason disable, and ``rx_close``)
    * - ``swap_idle``
      - ``gdf_fsm``, ``gdf_chz_evq`` and one ``gdf_chz_out``, free ``commit_pending``
      - abc pdr
@@ -128,10 +128,10 @@ Assumptions and limits
   forms it from five. The five streams are instances of the same module,
   but the expression in ``gdf_chz`` itself is checked only in simulation
   (``a_idle_drained``).
-- ``fsm_pair`` proves safety only. A reception ends at the reported PPDU
-  end, which the demodulator may put up to 2^23 cycles ahead, so there is
-  no bound in cycles to prove. An open reception is closed by a loss
-  within the bound that ``fsm_loss`` proves.
+- ``fsm_pair`` proves that a reception ends only for ``ENABLE`` low. A
+  normal end comes at the reported PPDU end, which the demodulator may put
+  up to 2^23 cycles ahead, so there is no bound in cycles to prove. A loss
+  ends it within the bound that ``fsm_loss`` proves.
 - ``chz_fifo`` runs at 4 words. The 16-word FIFO of the product is
   covered through ``chz_out``, with one chain.
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
@@ -171,7 +171,7 @@ every top-level test.
      - ``gdf_csr_sva``: ``a_active_only_on_swap``, ``a_swap_copies_program``, ``a_swap_needs_request``
      - ``csr``
    * - ``fsm_pair``
-     - ``gdf_fsm_pair_sva``: ``a_lock_after_close``, ``a_close_after_lock``, ``a_start_after_end``, ``a_end_after_start``, ``a_start_in_stream``, ``a_end_with_close``, ``a_mac_in_stream``
+     - ``gdf_fsm_pair_sva``: ``a_lock_after_close``, ``a_close_after_lock``, ``a_start_after_end``, ``a_end_after_start``, ``a_start_in_stream``, ``a_end_with_close``, ``a_mac_in_stream``, ``a_disable_ends``, ``a_disable_closes``
      - ``fsm``
    * - ``swap_idle``
      - ``gdf_fsm_sva``: ``a_swap_gate``, and ``gdf_chz_sva``: ``a_idle_drained`` over all five streams

@@ -57,6 +57,7 @@ module gdf_fsm_pair_formal (
   wire rx_close;
   wire rx_start;
   wire rx_end;
+  wire [2:0] rx_end_reason;
 
   gdf_fsm u_fsm (
       .clk            (clk),
@@ -124,7 +125,7 @@ module gdf_fsm_pair_formal (
       .streams_idle   (streams_idle),
       .rx_start       (rx_start),
       .rx_end         (rx_end),
-      .rx_end_reason  (),
+      .rx_end_reason  (rx_end_reason),
       .pd_busy        (),
       .commit_pending (commit_pending),
       .swap           (),
@@ -150,8 +151,23 @@ module gdf_fsm_pair_formal (
     else if (rx_end) mac_open <= 1'b0;
   end
 
+  // ENABLE LOW ENDS AN OPEN RECEPTION
+  reg disable_mac_q;
+  reg disable_stream_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disable_mac_q    <= 1'b0;
+      disable_stream_q <= 1'b0;
+    end else begin
+      disable_mac_q    <= !enable && (mac_open || rx_start) && !rx_end;
+      disable_stream_q <= !enable && (stream_open || rx_lock) && !rx_close;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      p_disable_ends : assert (!disable_mac_q || (rx_end && (rx_end_reason == 3'd5)));
+      p_disable_closes : assert (!disable_stream_q || rx_close);
       p_lock_closed : assert (!rx_lock || !stream_open || rx_close);
       p_close_open : assert (!rx_close || stream_open);
       p_start_closed : assert (!rx_start || !mac_open);

@@ -5,7 +5,9 @@ module gdf_fsm_pair_sva (
     input wire rx_lock,
     input wire rx_close,
     input wire rx_start,
-    input wire rx_end
+    input wire rx_end,
+    input wire enable,
+    input wire [2:0] rx_end_reason
 );
 
   // STREAM AND MAC RECEPTIONS
@@ -48,13 +50,24 @@ module gdf_fsm_pair_sva (
   a_mac_in_stream :
   assert property (@(posedge clk) disable iff (!rst_n) mac_open |-> stream_open || rx_end);
 
+  // ENABLE LOW ENDS AN OPEN RECEPTION
+  a_disable_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enable && (mac_open || rx_start) && !rx_end |=> rx_end && (rx_end_reason == 3'd5));
+
+  a_disable_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enable && (stream_open || rx_lock) && !rx_close |=> rx_close);
+
 endmodule
 
 bind gdf_fsm gdf_fsm_pair_sva u_fsm_pair_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .rx_lock (rx_lock),
-    .rx_close(rx_close),
-    .rx_start(rx_start),
-    .rx_end  (rx_end)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_lock      (rx_lock),
+    .rx_close     (rx_close),
+    .rx_start     (rx_start),
+    .rx_end       (rx_end),
+    .enable       (enable),
+    .rx_end_reason(rx_end_reason)
 );
