@@ -46,6 +46,10 @@ induction.
      - ``gdf_chz_fifo``, 4 words of 4 bits
      - abc pdr
      - ``empty`` and ``full`` match the words held, every word leaves in order of writing with its data
+   * - ``chz_fifo16``
+     - ``gdf_chz_fifo``, 16 words of 8 bits (the stream depth)
+     - k-induction, depth 40
+     - the same, with helpers on the pointers and the slot of the tracked word
    * - ``chz_out``
      - ``gdf_chz_out``, one chain, its 16-word FIFO
      - k-induction, depth 24
@@ -83,6 +87,8 @@ tool fails the job with ``missing tool``.
      - 5 s
    * - ``chz_fifo``
      - 3 s
+   * - ``chz_fifo16``
+     - 28 s
    * - ``chz_out``
      - 40 s
    * - ``chz_evq``
@@ -132,8 +138,8 @@ Assumptions and limits
   normal end comes at the reported PPDU end, which the demodulator may put
   up to 2^23 cycles ahead, so there is no bound in cycles to prove. A loss
   ends it within the bound that ``fsm_loss`` proves.
-- ``chz_fifo`` runs at 4 words. The 16-word FIFO of the product is
-  covered through ``chz_out``, with one chain.
+- The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
+  handled alike, so the width is not expected to matter.
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
   is proven in ``swap_idle``, where the state machine drives it.
 
@@ -184,7 +190,7 @@ These are deliberate test bugs, one line each, listed in
 ``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of
 the tree under ``build/formal_faults/<id>/``, never to the product, and
 runs the job named. A fault counts as caught only when the job ends in
-FAIL with a counterexample. The last run caught all seven. A helper
+FAIL with a counterexample. The last run caught all eight. A helper
 that fails in the base case is a real trace that breaks an invariant
 written from the stream rules, so it counts as well.
 
@@ -223,6 +229,10 @@ written from the stream rules, so it counts as well.
      - ``swap_idle``
      - ``gdf_chz_out`` no longer counts a close in the tag register as waiting
      - ``p_swap_drained``
+   * - 8
+     - ``chz_fifo16``
+     - as fault 1
+     - ``h_slot``
 
 Three of the faults were also applied by hand to copies of the tree and
 run in simulation, to show that the concurrent checkers fail on them.

@@ -1,14 +1,15 @@
 // Formal top of the stream FIFO: one tracked word must leave at its place in the order.
-module gdf_chz_fifo_formal (
-    input wire       clk,
-    input wire       wr_en,
-    input wire [3:0] wr_data,
-    input wire       rd_en,
-    input wire       watch
+module gdf_chz_fifo_formal #(
+    parameter integer WIDTH  = 4,
+    parameter integer DEPTH  = 4,
+    parameter integer ADDR_W = 2
+) (
+    input wire             clk,
+    input wire             wr_en,
+    input wire [WIDTH-1:0] wr_data,
+    input wire             rd_en,
+    input wire             watch
 );
-  localparam integer WIDTH = 4;
-  localparam integer DEPTH = 4;
-  localparam integer ADDR_W = 2;
 
   // reset over the first two cycles
   reg [1:0] reset_count = 2'd0;
@@ -77,6 +78,11 @@ module gdf_chz_fifo_formal (
       p_full : assert (full == (held == DEPTH[ADDR_W:0]));
       p_token_order : assert (!token_out || (rd_data == token));
       p_token_held : assert (!armed || (ahead < held));
+      // induction helpers on the FIFO registers, for a power-of-two depth
+      h_count : assert (u_fifo.count == held);
+      h_held : assert (held <= DEPTH[ADDR_W:0]);
+      h_pointers : assert (u_fifo.wr_ptr == u_fifo.rd_ptr + held[ADDR_W-1:0]);
+      h_slot : assert (!armed || (u_fifo.mem[u_fifo.rd_ptr+ahead[ADDR_W-1:0]] == token));
     end
   end
 

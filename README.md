@@ -82,7 +82,7 @@ which runs, in one summary ending with `N passed, N failed`:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and the one-chain build, every waiver in the source with its reason |
 | `make elab` | Yosys `read_slang` of both builds, then `check -assert` and no latch |
-| `make formal` | the eight SymbiYosys proofs of `doc/verification_formal.rst`, each also a CI entry of its own (`formal-<job>`) |
+| `make formal` | the nine SymbiYosys proofs of `doc/verification_formal.rst`, each also a CI entry of its own (`formal-<job>`) |
 | `make test` | every unit and top-level test (builds first) |
 | `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 
@@ -119,7 +119,7 @@ that measured it. Targets are the requirements' figures.
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
-| stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_out`, `chz_evq`) |
+| stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement | every unit but gdf_chz meets, least slack +808 ps (gdf_ofd) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
