@@ -61,7 +61,7 @@ induction.
    * - ``csr_swap``
      - ``gdf_csr``, one chain, free ``swap``
      - k-induction, depth 6
-     - no active field changes except in the cycle after a swap
+     - no active field changes except in the cycle after a swap, and a swap copies every program word as it was before a write of the same cycle
    * - ``fsm_pair``
      - ``gdf_fsm``
      - abc pdr
@@ -190,7 +190,7 @@ These are deliberate test bugs, one line each, listed in
 ``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of
 the tree under ``build/formal_faults/<id>/``, never to the product, and
 runs the job named. A fault counts as caught only when the job ends in
-FAIL with a counterexample. The last run caught all eight. A helper
+FAIL with a counterexample. The last run caught all nine. A helper
 that fails in the base case is a real trace that breaks an invariant
 written from the stream rules, so it counts as well.
 
@@ -233,6 +233,10 @@ written from the stream rules, so it counts as well.
      - ``chz_fifo16``
      - as fault 1
      - ``h_slot``
+   * - 9
+     - ``csr_swap``
+     - ``gdf_csr`` copies a program write of the swap cycle
+     - ``p_swap_copies``
 
 Three of the faults were also applied by hand to copies of the tree and
 run in simulation, to show that the concurrent checkers fail on them.

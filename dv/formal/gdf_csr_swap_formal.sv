@@ -255,16 +255,19 @@ module gdf_csr_swap_formal (
 
   reg [ACTIVE_W-1:0] active_q;
   reg swap_q;
+  reg [37*32-1:0] program_q;  // every program word, before a same-cycle write
   reg primed;
   always @(posedge clk) begin
     active_q <= active;
-    swap_q   <= swap;
-    primed   <= rst_n;
+    swap_q <= swap;
+    program_q <= u_csr.csr_prog;
+    primed <= rst_n;
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       p_active_on_swap : assert (!primed || swap_q || (active == active_q));
+      p_swap_copies : assert (!primed || !swap_q || (u_csr.csr_act == program_q));
     end
   end
 
