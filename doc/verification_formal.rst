@@ -76,35 +76,37 @@ yosys-abc. A job that ends in anything but PASS fails, an undecided
 induction and a time-out (``FORMAL_TIMEOUT``, 900 s) included. A missing
 tool fails the job with ``missing tool``.
 
-.. list-table:: proof times, ``make formal-<job>`` on one core
+.. list-table:: proof times, one ``make formal`` run, jobs one after another
    :header-rows: 1
 
    * - job
      - wall time
    * - ``agc_lock``
-     - 6 s
-   * - ``fsm_loss``
-     - 5 s
-   * - ``chz_fifo``
-     - 3 s
-   * - ``chz_fifo16``
-     - 28 s
-   * - ``chz_out``
-     - 40 s
-   * - ``chz_evq``
      - 2 s
-   * - ``csr_swap``
-     - 4 s
-   * - ``fsm_pair``
-     - 7 s
-   * - ``swap_idle``
+   * - ``fsm_loss``
+     - 2 s
+   * - ``chz_fifo``
+     - 1 s
+   * - ``chz_fifo16``
+     - 32 s
+   * - ``chz_out``
      - 13 s
+   * - ``chz_evq``
+     - 1 s
+   * - ``csr_swap``
+     - 5 s
+   * - ``fsm_pair``
+     - 4 s
+   * - ``swap_idle``
+     - 7 s
+
+The whole ``make formal`` took 75 s.
 
 Reception tags end to end
 -------------------------
 
-That every reception with a ``START`` beat gets exactly one ``tlast`` beat
-is proven in three parts, split at the unit ports:
+The delivery of the ``START`` and ``tlast`` tags of every reception is
+proven in three parts, split at the unit ports:
 
 - ``fsm_pair`` guarantees that ``rx_lock`` and ``rx_close`` alternate, a
   close first when both come in one cycle;
@@ -134,8 +136,8 @@ Assumptions and limits
   forms it from five. The five streams are instances of the same module,
   but the expression in ``gdf_chz`` itself is checked only in simulation
   (``a_idle_drained``).
-- ``fsm_pair`` proves that a reception ends only for ``ENABLE`` low. A
-  normal end comes at the reported PPDU end, which the demodulator may put
+- Of the ways a reception ends, ``fsm_pair`` proves only the one for
+  ``ENABLE`` low. A normal end comes at the reported PPDU end, which the demodulator may put
   up to 2^23 cycles ahead, so there is no bound in cycles to prove. A loss
   ends it within the bound that ``fsm_loss`` proves.
 - The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
