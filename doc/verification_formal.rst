@@ -67,7 +67,7 @@ induction.
      - abc pdr
      - ``rx_lock`` and ``rx_close`` alternate, ``rx_start`` and ``rx_end`` alternate, ``rx_start`` falls inside an open stream reception, a stream close while the MAC reception is open carries ``rx_end``, and ``ENABLE`` low ends an open reception in the next cycle (``rx_end`` with reason disable, and ``rx_close``)
    * - ``swap_idle``
-     - ``gdf_fsm``, ``gdf_chz_evq`` and one ``gdf_chz_out``, free ``commit_pending``
+     - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
      - abc pdr
      - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO
 
@@ -132,10 +132,10 @@ Assumptions and limits
   a full queue is lost by design, and the bound checker flags it in
   simulation (``a_queue_never_lost``). No proof shows that the state
   machine keeps the queue from filling.
-- ``swap_idle`` forms ``streams_idle`` from one stream as ``gdf_chz``
-  forms it from five. The five streams are instances of the same module,
-  but the expression in ``gdf_chz`` itself is checked only in simulation
-  (``a_idle_drained``).
+- ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz``
+  over its own five streams, because ``gdf_chz`` with its trees is too
+  large for the proof. The expression in ``gdf_chz`` itself is checked
+  only in simulation (``a_idle_drained``).
 - Of the ways a reception ends, ``fsm_pair`` proves only the one for
   ``ENABLE`` low. A normal end comes at the reported PPDU end, which the demodulator may put
   up to 2^23 cycles ahead, so there is no bound in cycles to prove. A loss

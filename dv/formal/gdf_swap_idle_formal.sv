@@ -1,4 +1,4 @@
-// Formal top of the swap gate: state machine, event queue and one stream, with a free commit request.
+// Formal top of the swap gate: state machine, event queue and five streams, with a free commit request.
 module gdf_swap_idle_formal (
     input wire        clk,
     input wire        enable,
@@ -48,8 +48,8 @@ module gdf_swap_idle_formal (
     input wire [15:0] cfg_decode_max,
     input wire        cursor_enable,
     input wire        cursor_relock,
-    input wire        beat_valid,
-    input wire        tready
+    input wire [ 4:0] beat_valid,
+    input wire [ 4:0] tready
 );
   // reset over the first two cycles
   reg [1:0] reset_count = 2'd0;
@@ -156,7 +156,7 @@ module gdf_swap_idle_formal (
   wire        queue_empty;
   wire        queue_lost;
   wire        cursor_open;
-  wire        close_wait;
+  wire [ 4:0] close_wait;
   reg         cursor_enable_q;
   wire        cursor_fall = cursor_enable_q && !cursor_enable;
 
@@ -190,35 +190,40 @@ module gdf_swap_idle_formal (
       .dsss_en       ()
   );
 
-  gdf_chz_out #(
-      .NUM_CHAINS(1)
-  ) u_out (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_chain_mask(4'b0001),
-      .beat_valid    (beat_valid),
-      .beat_data     (32'd0),
-      .cursor_ts     (cursor_ts),
-      .cursor_rx_num (cursor_rx_num),
-      .cursor_start  (cursor_start),
-      .cursor_last   (cursor_last),
-      .cursor_abort  (cursor_abort),
-      .cursor_relock (cursor_relock),
-      .cursor_ofdm   (cursor_ofdm),
-      .cursor_dsss   (cursor_dsss),
-      .cursor_enable (cursor_enable),
-      .cursor_fall   (cursor_fall),
-      .close_wait    (close_wait),
-      .tvalid        (),
-      .tready        (tready),
-      .tdata         (),
-      .tuser         (),
-      .tlast         (),
-      .ovf_inc       ()
-  );
+  genvar stream;
+  generate
+    for (stream = 0; stream < 5; stream = stream + 1) begin : g_out
+      gdf_chz_out #(
+          .NUM_CHAINS(1)
+      ) u_out (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .cfg_chain_mask(4'b0001),
+          .beat_valid    (beat_valid[stream]),
+          .beat_data     (32'd0),
+          .cursor_ts     (cursor_ts),
+          .cursor_rx_num (cursor_rx_num),
+          .cursor_start  (cursor_start),
+          .cursor_last   (cursor_last),
+          .cursor_abort  (cursor_abort),
+          .cursor_relock (cursor_relock),
+          .cursor_ofdm   (cursor_ofdm),
+          .cursor_dsss   (cursor_dsss),
+          .cursor_enable (cursor_enable),
+          .cursor_fall   (cursor_fall),
+          .close_wait    (close_wait[stream]),
+          .tvalid        (),
+          .tready        (tready[stream]),
+          .tdata         (),
+          .tuser         (),
+          .tlast         (),
+          .ovf_inc       ()
+      );
+    end
+  endgenerate
 
-  // The idle term as gdf_chz forms it from its five streams, here with one.
-  assign streams_idle = queue_empty && !cursor_open && !close_wait && !rx_lock && !rx_close;
+  // The idle term restated as gdf_chz forms it.
+  assign streams_idle = queue_empty && !cursor_open && !(|close_wait) && !rx_lock && !rx_close;
 
   // A push into a full queue is lost by design and flagged, so the proof
   // covers the traffic that never fills it.
@@ -260,27 +265,27 @@ module gdf_swap_idle_formal (
   // CLOSE NOT YET OFFERED TO THE FIFO
   // An applied close waits in the window of the next beat, then one cycle in
   // the tag register. A beat that is not admitted discards it.
-  reg last_window;
-  reg fall_window;
-  reg last_offer;
+  reg [4:0] last_window;
+  reg [4:0] fall_window;
+  reg [4:0] last_offer;
+  integer index;
   always @(posedge clk) begin
-    if (!rst_n || beat_valid) begin
-      last_window <= 1'b0;
-      fall_window <= 1'b0;
-    end else begin
-      last_window <= last_window || cursor_last;
-      fall_window <= fall_window || cursor_fall;
+    for (index = 0; index < 5; index = index + 1) begin
+      if (!rst_n || beat_valid[index]) begin
+        last_window[index] <= 1'b0;
+        fall_window[index] <= 1'b0;
+      end else begin
+        last_window[index] <= last_window[index] || cursor_last;
+        fall_window[index] <= fall_window[index] || cursor_fall;
+      end
+      if (!rst_n) last_offer[index] <= 1'b0;
+      else
+        last_offer[index] <= beat_valid[index] && (last_window[index] || cursor_last) &&
+            (cursor_enable || cursor_fall || fall_window[index]);
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) last_offer <= 1'b0;
-    else
-      last_offer <= beat_valid && (last_window || cursor_last) &&
-        (cursor_enable || cursor_fall || fall_window);
-  end
-
-  wire last_waiting = last_window || last_offer || cursor_last;
+  wire last_waiting = (|last_window) || (|last_offer) || cursor_last;
 
   always @(posedge clk) begin
     if (rst_n) begin
