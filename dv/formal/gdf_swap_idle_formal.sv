@@ -296,6 +296,9 @@ module gdf_swap_idle_formal (
       p_swap_queue : assert (!swap || (held == 4'd0));
       p_swap_cursor : assert (!swap || !applied_open);
       p_swap_drained : assert (!swap || !last_waiting);
+      p_swap_taken :
+      assert (!(enable && commit_pending && ((state == 4'd2) || (state == 4'd11)) && streams_idle &&
+          !stream_open) || swap);
     end
   end
 
