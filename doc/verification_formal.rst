@@ -69,7 +69,7 @@ induction.
    * - ``swap_idle``
      - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
      - abc pdr
-     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO, and a pending swap is taken in the first cycle in which the state machine is in LISTEN or IGNORE with ``streams_idle`` high
+     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO, and a pending swap is taken in the first cycle in which all of these hold
 
 The k-induction jobs use yices through yosys-smtbmc, and the pdr jobs use
 yosys-abc. A job that ends in anything but PASS fails, an undecided
