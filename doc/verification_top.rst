@@ -208,6 +208,8 @@ applied to copies of the tree (deliberate test bugs, never in the product):
      - ``top-plus5``: ``rfic`` in cycle 7387, coarse step 1 expected on every chain and not written; the test's own checks pass
    * - 30 (``gdf_chz_out``, FIFO written only when the beat is dropped)
      - ``top-plus5``: ``p40``, ``p80`` and ``w160`` ``tvalid`` in cycle 1230, the first beat never offered
+   * - 32 (``gdf_chz_theta``, sign bit of the theta mantissa set)
+     - ``top-plus5``: ``p80`` ``tdata`` of the first compared beat (TS 0x514), every lane wrong; the test's own checks pass
 
 Tests
 -----

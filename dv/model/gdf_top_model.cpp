@@ -496,7 +496,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   }
   pulse[kCntRefused] = refuse;
 
-  // sticky status: a set and a clear in one cycle leave the bit set
+  // STICKY STATUS AND COUNTERS
   refused_ = refuse || (refused_ && !clear_refused);
   swapped_ = swap || (swapped_ && !clear_swapped);
   ovf_status_ = (chz_out.ovf_inc & 0x1F) | (ovf_status_ & ~clear_ovf & 0x1F);

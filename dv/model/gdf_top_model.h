@@ -2,9 +2,6 @@
 
 #include <array>
 #include <cstdint>
-#include <deque>
-#include <memory>
-#include <vector>
 
 #include "ctl/gdf_ctl_model.h"
 #include "gdf_model.h"
@@ -47,7 +44,6 @@ struct TopOut {
 
 // Register shape of one configuration word, typed from the register map
 struct ConfigWord {
-  bool mapped = false;
   uint32_t writable = 0;
   uint32_t reset = 0;
 };
@@ -80,7 +76,6 @@ class TopModel {
   // REGISTERS
   bool mapped(uint32_t word_addr) const;
   uint32_t read(uint32_t word_addr) const;
-  void write(uint32_t word_addr, uint32_t data, uint8_t strb, bool swap);
 
   int num_chains_;
   std::array<ConfigWord, kConfigWords> shape_;
@@ -97,7 +92,7 @@ class TopModel {
   uint64_t cycle_ = 0;
   uint32_t ts_ = 0;
 
-  // csr
+  // REGISTER BLOCK
   std::array<uint32_t, kConfigWords> program_{}, active_{};
   bool enable_ = false;
   bool commit_pending_ = false;

@@ -20,7 +20,6 @@ std::array<gdf::ConfigWord, gdf::kConfigWords> config_shape() {
     if (!entry.shadowed) continue;
     const uint32_t word = (entry.addr - gdf::kConfigBase) >> 2;
     if (entry.addr < gdf::kConfigBase || word >= (uint32_t)gdf::kConfigWords) continue;
-    shape[word].mapped = true;
     shape[word].writable = entry.mask(Access::RW);
     shape[word].reset = entry.reset_value();
   }

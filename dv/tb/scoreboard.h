@@ -8,7 +8,6 @@
 #include "check.h"
 #include "gdf_top_model.h"
 
-// Port-level comparison of gdf_top against the whole-block reference model.
 class Scoreboard {
  public:
   enum Port {
