@@ -346,6 +346,20 @@ tests are 0.1 to 0.5 million cycles each. The suite is about 1,300 core
 seconds, under three minutes of wall time on eight cores. The 1,000-packet
 runs are about 15 million cycles each and stay outside CI.
 
+With the scoreboard on, the reference model runs in the same process as the
+design. A perf profile of ``make top-rate`` puts about 16% of the run time in
+the model, most of it in the bit-exact trees (``ChzLine::get`` and
+``ChzTree::run``). The model allocates nothing per cycle beyond the short
+queues of the power and stream models. On a machine with a load of about 20 on
+its eight cores, ``make top-rate`` gave 7,500 cycles per second with the
+scoreboard and 6,800 without it (``top-rate-bare``), so under that load the
+difference is inside the noise and only the profile share separates them.
+``top-plus5`` ran at 9,200 cycles per second with the scoreboard at a lower
+load. In the same loaded state the single top-level tests of ``tests.list``
+and ``directed.list`` took 1,280 core seconds (4.0 million cycles), and the
+four sharded tests 1,060 s of wall time at two shards at a time, about 2,100
+core seconds for 10 million cycles.
+
 Not covered
 -----------
 
