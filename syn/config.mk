@@ -21,12 +21,21 @@ export VERILOG_TOP_PARAMS = $(if $(filter $(SYN_UNIT),$(GDF_CHAIN_UNITS)),NUM_CH
 export SDC_FILE = $(GDF_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
-export SYNTH_HDL_FRONTEND = slang
+# The yosys Verilog frontend derives one module per parameter set, where slang
+# derives one per instance. With hierarchical synthesis below, a half-band
+# stage or a chain tree that repeats is then mapped once instead of once per
+# instance. make elab and make lint still read every file with slang.
+export SYNTH_HDL_FRONTEND =
 export SYNTH_ARGS = -noabc
 # Each module above about 1000 NAND2 equivalents keeps its own hierarchy, so
 # abc maps one half-band stage at a time and a stage repeated in every chain
 # is mapped once. A flat channelizer did not leave abc in 38 minutes.
 export SYNTH_HIERARCHICAL = 1
+# abc maps with the area script, a single delay-targeted mapping pass. The
+# speed script repeats its restructuring five times and spent several minutes
+# on each half-band stage alone, while every path of the pipelined design
+# already has about a third of the period to spare.
+export ABC_AREA = 1
 export ADDER_MAP_FILE =
 export TMPDIR = /tmp
 

@@ -2,6 +2,7 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_WORK := $(ROOT)/build/syn
 SYN_CORES ?= 2
 SYN_CHAINS ?= 4
+UNIT_CHAINS ?= 1
 
 SYN_ORFS = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
@@ -15,10 +16,10 @@ synth:
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) synth
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
 
-# ONE UNIT, ONE CHAIN
+# ONE UNIT, ONE CHAIN UNLESS UNIT_CHAINS IS GIVEN
 synth-unit-%:
-	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=1 synth
-	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=1 $(SYN_TIMING) run
+	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=$(UNIT_CHAINS) synth
+	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=$(UNIT_CHAINS) $(SYN_TIMING) run
 
 # LAYOUT, ONE CHAIN WITH THE SHARED CONTROL
 pnr:
@@ -52,3 +53,34 @@ gate-rtl:
 	  -o $(GATE_DIR)/rtl_c$(GATE_CHAINS).vvp $(ROOT)/dv/gate/tb_gate.v $(GATE_RTL_FILES)
 	vvp -n $(GATE_DIR)/rtl_c$(GATE_CHAINS).vvp | tee $(GATE_DIR)/rtl_c$(GATE_CHAINS).log
 	@tail -n 1 $(GATE_DIR)/rtl_c$(GATE_CHAINS).log | grep -q "^PASS gate"
+
+# FRONTEND CHECK
+# The channelizer as read by the yosys Verilog frontend (the synthesis
+# frontend) is written back after proc and run through the bit-exact tests of
+# make unit-chz, so a reading that differs from slang and Verilator shows up as
+# a mismatch. It runs outside CI, because the generated C++ takes about 20
+# minutes to compile.
+FEQ_DIR := $(ROOT)/build/feq
+FEQ_RTL = $(sort $(wildcard $(ROOT)/rtl/gdf_chz*.v)) $(ROOT)/rtl/gdf_ram_1r1w.v $(ROOT)/rtl/gdf_ram_sp.v
+FEQ_TESTS = chz-bitexact-bw20 chz-bitexact-bw40 chz-bitexact-bw80 chz-bitexact-bw160 chz-ovf-cycle
+
+.PHONY: synth-frontend-check
+
+$(FEQ_DIR)/gdf_chz_native.v: $(FEQ_RTL)
+	mkdir -p $(FEQ_DIR)
+	TMPDIR=/tmp yosys -q -l $(FEQ_DIR)/read.log -p "read_verilog -sv -I$(ROOT)/rtl/include $(FEQ_RTL); \
+	  hierarchy -check -top gdf_chz; proc; opt_clean; write_verilog -noattr $@"
+
+$(FEQ_DIR)/Vgdf_chz: $(FEQ_DIR)/gdf_chz_native.v $(CHZ_SRC) $(ROOT)/dv/model/gdf_model.h
+	verilator --cc --exe --build -O2 -Wno-fatal -Wno-lint -Wno-style -j 2 --top-module gdf_chz \
+	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
+	  --Mdir $(FEQ_DIR)/obj -o $@ $(FEQ_DIR)/gdf_chz_native.v $(CHZ_SRC)
+
+synth-frontend-check: $(FEQ_DIR)/Vgdf_chz
+	@for test in $(FEQ_TESTS); do \
+	  grep "^$$test " $(ROOT)/dv/unit/chz/tests.list | cut -d' ' -f3- | \
+	    sed "s|^|$(FEQ_DIR)/Vgdf_chz |" > $(FEQ_DIR)/$$test.cmd; \
+	  sh $(FEQ_DIR)/$$test.cmd > $(FEQ_DIR)/$$test.log 2>&1; \
+	  tail -n 1 $(FEQ_DIR)/$$test.log; \
+	  tail -n 1 $(FEQ_DIR)/$$test.log | grep -q "^PASS $$test" || exit 1; \
+	done
