@@ -111,6 +111,17 @@ Weaknesses found by tests, probes or reasoning
   generate loop. The checkers keep explicit previous-value registers instead.
 - Counter saturation is tested at 4 bits on the counter bank, not on the
   32-bit counters of the register block.
+- The top-level scoreboard does not compare ``tdata`` of legs outside the
+  operating channel, nor of beats within 1300 cycles of a reset or a change of
+  width or primary, because the specification leaves those samples undefined.
+  It runs on the four-chain build only.
+- The whole-block model is composed from the unit models and shares their
+  reading of the design notes. A fault that a unit note and its unit model
+  share is not caught at the top. ``top-secondary-only`` and
+  ``top-dir-secondary-only`` are such cases: the model predicts the same
+  DETECT and RISE counts as the design, so those failures come from the notes
+  (measurement-leg rejection and neighbour block), not from a unit that
+  departs from its note.
 
 Not yet done
 ------------
