@@ -3,6 +3,7 @@
 #include <cinttypes>
 #include <cstdarg>
 #include <stdexcept>
+#include <string>
 
 #include "regs.h"
 
@@ -35,7 +36,8 @@ uint32_t chain_field(uint64_t word, int chain, int width) {
 Scoreboard::Scoreboard(Checker &check, bool every) : check_(check), every_(every) {
   try {
     coefficients_.reset(new gdf::ChzCoefficients(gdf::ChzCoefficients::load(kCoefficients)));
-    model_.reset(new gdf::TopModel(*coefficients_, config_shape()));
+    shape_ = config_shape();
+    model_.reset(new gdf::TopModel(*coefficients_, shape_));
   } catch (const std::exception &error) {
     model_.reset();
     check_.error("scoreboard: reference model not built (%s)", error.what());
@@ -66,12 +68,22 @@ void Scoreboard::diverge(Port port, int64_t now, const char *format, ...) {
     if (count_[port] <= 200) std::printf("scoreboard: %s at cycle %lld: %s\n", kPortName[port], (long long)now, detail);
     return;
   }
+  std::string config;
+  for (int w = 1; w < gdf::kConfigWords; w++) {
+    const uint32_t addr = gdf::kConfigBase + 4 * w;
+    if (model_->active(addr) == shape_[w].reset) continue;
+    char word[32];
+    std::snprintf(word, sizeof word, " 0x%03x=0x%08x", addr, model_->active(addr));
+    config += word;
+  }
+  if (config.empty()) config = " none";
   const int64_t swap = model_->last_swap();
   char since[48] = "no swap since reset";
   if (swap >= 0) std::snprintf(since, sizeof since, "swap %lld cycles before", (long long)(model_->cycle() - 1 - swap));
   check_.error("scoreboard: %s at cycle %lld (TS 0x%06llx): %s; model MODE 0x%08x (%s), state %s, ENABLE %d",
                kPortName[port], (long long)now, (unsigned long long)((model_->cycle() - 1) & 0xffffff), detail,
                model_->mode(), since, state_name((int)model_->state()), model_->enabled());
+  std::printf("scoreboard: active words other than their reset value:%s\n", config.c_str());
 }
 
 void Scoreboard::compare_stream(int s, const Vgdf_top &dut, const gdf::TopOut &expected, int64_t now) {

@@ -49,6 +49,7 @@ class Scoreboard {
   Checker &check_;
   std::unique_ptr<gdf::ChzCoefficients> coefficients_;
   std::unique_ptr<gdf::TopModel> model_;
+  std::array<gdf::ConfigWord, gdf::kConfigWords> shape_{};
   bool running_ = false;
   bool every_ = false;  // print every divergence, not only the first of each port
   std::array<uint64_t, NUM_PORTS> count_{};
