@@ -1,4 +1,4 @@
-// Per-chain engine of the DSSS detector: Barker matched filter and symbol-lag product magnitude.
+// Per-chain engine of the DSSS detector: referred samples, Barker matched filter and lag product magnitude.
 module gdf_dss_chain (
     input  wire        clk,
     input  wire        rst_n,
@@ -275,18 +275,28 @@ module gdf_dss_chain (
 
   // COMPLEX MULTIPLIER (cycles 2 and 8)
   // Shared by the gain scaling of the new sample and the lag product.
-  wire signed [DSS_YT_W-1:0] dss_a = stage[2] ? {{(DSS_YT_W - 16) {dss_x_i_s0[15]}}, dss_x_i_s0} :
-      $signed(
-      dss_yl_i[0]
-  );
-  wire signed [DSS_YT_W-1:0] dss_b = stage[2] ? {{(DSS_YT_W - 16) {dss_x_q_s0[15]}}, dss_x_q_s0} :
-      $signed(
-      dss_yl_q[0]
-  );
-  wire signed [DSS_YT_W-1:0] dss_c = stage[2] ? {{(DSS_YT_W - 16) {1'b0}}, dss_mant_s1} : $signed(
-      dss_yl_i[DSS_LAG]
-  );
-  wire signed [DSS_YT_W-1:0] dss_d = stage[2] ? {DSS_YT_W{1'b0}} : $signed(dss_yl_q[DSS_LAG]);
+  reg [DSS_YT_W-1:0] dss_mul_a;
+  reg [DSS_YT_W-1:0] dss_mul_b;
+  reg [DSS_YT_W-1:0] dss_mul_c;
+  reg [DSS_YT_W-1:0] dss_mul_d;
+
+  always @* begin
+    dss_mul_a = dss_yl_i[0];
+    dss_mul_b = dss_yl_q[0];
+    dss_mul_c = dss_yl_i[DSS_LAG];
+    dss_mul_d = dss_yl_q[DSS_LAG];
+    if (stage[2]) begin
+      dss_mul_a = {{(DSS_YT_W - 16) {dss_x_i_s0[15]}}, dss_x_i_s0};
+      dss_mul_b = {{(DSS_YT_W - 16) {dss_x_q_s0[15]}}, dss_x_q_s0};
+      dss_mul_c = {{(DSS_YT_W - 16) {1'b0}}, dss_mant_s1};
+      dss_mul_d = {DSS_YT_W{1'b0}};
+    end
+  end
+
+  wire signed [DSS_YT_W-1:0] dss_a = $signed(dss_mul_a);
+  wire signed [DSS_YT_W-1:0] dss_b = $signed(dss_mul_b);
+  wire signed [DSS_YT_W-1:0] dss_c = $signed(dss_mul_c);
+  wire signed [DSS_YT_W-1:0] dss_d = $signed(dss_mul_d);
   wire signed [2*DSS_YT_W-1:0] dss_ac_full = dss_a * dss_c;
   wire signed [2*DSS_YT_W-1:0] dss_bd_full = dss_b * dss_d;
   wire signed [2*DSS_YT_W-1:0] dss_bc_full = dss_b * dss_c;
