@@ -176,6 +176,7 @@ void Env::drive_adc() {
     }
     if (noise) x += cplx(normal(noise_rng), normal(noise_rng)) * sigma;
     x *= rfic.scale(c, now_);
+    x += rfic.dc(c, now_);
     int i, q;
     adc.convert(c, x, i, q);
     bool ok = !((adc_force_invalid >> c) & 1) && (adc.drop_probability <= 0.0 ||

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <complex>
 #include <cstdint>
+#include <random>
 
 // Per-chain analog gain with settling. The antenna-to-ADC scale makes the
 // block's dBm conversion exact: an antenna signal of P dBm at gain rho reads
@@ -19,6 +20,11 @@ class Rfic {
   Settle mode = LINEAR_RAMP;
   double nf_db = 6.0;
 
+  // DC OFFSET at the ADC, LSB per rail
+  double dc_max_lsb = 10.0;       // a new offset uniform in +-dc_max_lsb at every gain write
+  double dc_overshoot = 1.0;      // transient peak over the step, as a fraction of the step
+  void seed_dc(uint64_t seed) { dc_rng_.seed(seed); }
+
   void reset() {
     for (int c = 0; c < 4; c++) {
       index_[c] = 0;
@@ -26,6 +32,7 @@ class Rfic {
       from_[c] = to_[c] = rho_of(0, 0);
       begin_[c] = end_[c] = 0;
       strobes_[c] = 0;
+      dc_from_[c] = dc_to_[c] = draw_dc();
     }
   }
 
@@ -40,6 +47,17 @@ class Rfic {
     begin_[chain] = now + 1;
     end_[chain] = now + settle_cycles + 1;
     strobes_[chain]++;
+    dc_from_[chain] = dc_to_[chain];
+    dc_to_[chain] = draw_dc();
+  }
+
+  // The offset ramps to its new value over the settle count with a half-sine
+  // bump on top, so a DC loop that is not frozen while settling learns a wrong value.
+  std::complex<double> dc(int chain, int64_t now) const {
+    if (now >= end_[chain] || now < begin_[chain]) return now >= end_[chain] ? dc_to_[chain] : dc_from_[chain];
+    double frac = (double)(now - begin_[chain] + 1) / (double)(end_[chain] - begin_[chain] + 1);
+    std::complex<double> step = dc_to_[chain] - dc_from_[chain];
+    return dc_from_[chain] + step * (frac + dc_overshoot * std::sin(3.14159265358979 * frac));
   }
 
   double rho_db(int chain, int64_t now) const {
@@ -70,4 +88,13 @@ class Rfic {
   double from_[4] = {}, to_[4] = {};
   int64_t begin_[4] = {}, end_[4] = {};
   uint64_t strobes_[4] = {};
+  std::complex<double> dc_from_[4] = {}, dc_to_[4] = {};
+  std::mt19937_64 dc_rng_{0x5eed};
+
+  std::complex<double> draw_dc() {
+    if (dc_max_lsb <= 0.0) return 0.0;
+    std::uniform_real_distribution<double> uniform(-dc_max_lsb, dc_max_lsb);
+    double i = uniform(dc_rng_);
+    return {i, uniform(dc_rng_)};
+  }
 };

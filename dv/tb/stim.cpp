@@ -220,6 +220,7 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   // BASEBAND PER 20 MHZ SUBCHANNEL
   int block = spec.subchannel >= 0 ? spec.subchannel : (op.primary / subs) * subs;
   const size_t total = (size_t)t * us;
+  const bool per_sub = (int)spec.sub_dbm.size() >= subs;
   std::vector<cplx> baseband(total, 0);
   for (int j = 0; j < subs; j++) {
     std::vector<cplx> seq;
@@ -235,12 +236,22 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
       seq.insert(seq.end(), part.begin(), part.end());
     }
     std::vector<cplx> up = upsample(seq, 16);
+    double gain = 1.0;
+    if (per_sub) {
+      double energy = 0.0;
+      for (size_t n = 0; n < total && n < up.size(); n++) energy += std::norm(up[n]);
+      gain = std::sqrt(dbm_to_mw(spec.sub_dbm[j]) * (double)total / energy);
+    }
     const double fc = op.sub_center_hz(block + j);
     for (size_t n = 0; n < total && n < up.size(); n++)
-      baseband[n] += up[n] * std::polar(1.0, 2.0 * PI * fc * (double)n / SAMPLE_RATE);
+      baseband[n] += gain * up[n] * std::polar(1.0, 2.0 * PI * fc * (double)n / SAMPLE_RATE);
   }
 
-  // unit mean power over the PPDU
+  // unit mean power over the PPDU, or each part at its own power
+  if (per_sub) {
+    place(ppdu, baseband, 0.0, spec.channel);
+    return ppdu;
+  }
   double energy = 0.0;
   for (auto &x : baseband) energy += std::norm(x);
   const double scale = 1.0 / std::sqrt(energy / (double)total);
@@ -355,6 +366,29 @@ Waveform Generator::tone(double freq_hz, double power_dbm, int64_t start, int64_
     const double phase = uniform(0.0, 2.0 * PI);
     for (int64_t n = 0; n < cycles; n++) {
       cplx x = std::polar(amplitude, phase + 2.0 * PI * freq_hz * (double)n / SAMPLE_RATE);
+      wave.chain[c][n] = std::complex<float>((float)x.real(), (float)x.imag());
+    }
+  }
+  return wave;
+}
+
+Waveform Generator::interferer(const Interferer &spec, int64_t start, int64_t cycles) {
+  if (spec.kind == Interferer::CW) return tone(spec.freq_hz, spec.power_dbm, start, cycles);
+  const int factor = std::max(16, (int)std::lround(SAMPLE_RATE / spec.rate_hz));
+  std::uniform_int_distribution<int> bit(0, 1);
+  Waveform wave;
+  wave.start = start;
+  wave.chain.assign(chains_, std::vector<std::complex<float>>(cycles));
+  std::vector<cplx> symbols((size_t)(cycles / factor + 2));
+  for (auto &x : symbols) x = cplx(bit(rng_) ? 1 : -1, bit(rng_) ? 1 : -1) / std::sqrt(2.0);
+  std::vector<cplx> up = upsample(symbols, factor);
+  double energy = 0.0;
+  for (int64_t n = 0; n < cycles; n++) energy += std::norm(up[n]);
+  const double amplitude = std::sqrt(dbm_to_mw(spec.power_dbm) * (double)cycles / energy);
+  for (int c = 0; c < chains_; c++) {
+    const cplx phase = std::polar(amplitude, uniform(0.0, 2.0 * PI));
+    for (int64_t n = 0; n < cycles; n++) {
+      cplx x = phase * up[n] * std::polar(1.0, 2.0 * PI * spec.freq_hz * (double)n / SAMPLE_RATE);
       wave.chain[c][n] = std::complex<float>((float)x.real(), (float)x.imag());
     }
   }

@@ -43,6 +43,17 @@ struct PpduSpec {
   int subchannel = -1;      // 20 MHz subchannel the PPDU's block starts at, -1 for the primary
   Channel channel;
   int dsss_rate_mbps = 1;
+  std::vector<double> sub_dbm;  // power of each 20 MHz part in dBm, overrides power_dbm when set
+};
+
+// Interferer on air, not a PPDU. A modulated one is random QPSK at `rate_hz`
+// through a Kaiser low-pass, so its occupied width is about the symbol rate.
+struct Interferer {
+  enum Kind { CW, MODULATED };
+  Kind kind = CW;
+  double freq_hz = 0.0;    // centre offset from the LO
+  double power_dbm = -60.0;
+  double rate_hz = 5e6;    // 20, 10, 5 or 2.5 MHz, MODULATED only
 };
 
 // A waveform on air, antenna referred, sqrt(mW) per sample, per chain.
@@ -71,6 +82,12 @@ struct OperatingChannel {
   int primary = 0;  // subchannel index
   int width_mhz() const { return 20 << bw; }
   double sub_center_hz(int k) const { return (-width_mhz() / 2.0 + 10.0 + 20.0 * k) * 1e6; }
+  // centre of a 20 MHz slot outside the channel, `slot` 0 just above it, 1 just below
+  double outside_center_hz(int slot) const {
+    double edge = width_mhz() / 2.0 + 10.0;
+    if (bw == 3) edge = 100.0;  // 160 MHz leaves 60 MHz of the ADC band on each side
+    return (slot ? -edge : edge) * 1e6;
+  }
 };
 
 class Generator {
@@ -85,6 +102,7 @@ class Generator {
                   int64_t start);
   // Tone at an offset from the LO, constant power per chain.
   Waveform tone(double freq_hz, double power_dbm, int64_t start, int64_t cycles);
+  Waveform interferer(const Interferer &spec, int64_t start, int64_t cycles);
 
   std::mt19937_64 &rng() { return rng_; }
   double uniform(double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng_); }
