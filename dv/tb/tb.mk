@@ -33,3 +33,5 @@ top-detect-full: tb-top
 top-rate: tb-top
 	$(TB_TOP_BIN) --test rate --name top-rate
 	$(TB_TOP_BIN) --test rate --name top-rate-bare --scoreboard=0
+
+-include $(ROOT)/dv/tb/sweep.mk
