@@ -31,6 +31,10 @@ Failing tests
    * - ``top-secondary-only``
      - a -40 dBm packet only on the secondary 20 of a 40 MHz channel raises the DETECT counter on the primary (no lock follows; the cause is not yet analysed)
 
+   * - ``top-cca-reaction``
+     - gdf_cca or the long window of gdf_pwr: on 3 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
+   * - ``top-cca-release``
+     - gdf_cca or the long window of gdf_pwr: after a reception that ends with ``rx_end`` and the INIT gain write, every CCA output is idle 3.68 to 4.19 us after the PPDU end (17 of 18 channels beyond 4 us), about one settle count late
    * - ``top-dir-secondary-only``
      - a -50 dBm packet only on the secondary 20: no lock, no PD and the secondary busy throughout, but the RISE counter counts one primary rise (it passed while the DC loop was held for the whole packet, a change withdrawn because it broke top-ed-steps)
 
@@ -122,6 +126,23 @@ Weaknesses found by tests, probes or reasoning
   DETECT and RISE counts as the design, so those failures come from the notes
   (measurement-leg rejection and neighbour block), not from a unit that
   departs from its note.
+
+- ``top-sweep`` starts its idle checks after a reception or a secondary-only
+  packet one settle count and one 32-cycle block past one long window, because
+  of the release delay of ``top-cca-release``. Its busy checks and the refill
+  check use the plain window.
+- At 20 MHz the sweep's packet on the slot outside the channel is only checked
+  for an idle ED bitmap and idle secondaries. The neighbour block covers only
+  in-channel subchannels, and the specification says nothing about a
+  preamble that leaks through from outside the channel.
+- The random test keeps ``ENABLE`` low for at least L + 1 us, because the
+  stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
+  ``ENABLE`` pulses are not drawn.
+- The RFIC model draws a new DC offset at every gain write, whether or not the
+  gain setting changed, rather than one offset per gain setting.
+- The sweep, CCA and random tests compare ports against the whole-block model
+  only through the scoreboard of the environment. Without it they check the
+  rules listed in the top-level verification notes.
 
 Not yet done
 ------------

@@ -29,10 +29,10 @@ from it.
      - register access by name from the map in ``regs.cpp``, written from the interface specification; flags wait states and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
    * - stimulus generator
      - ``stim.cpp``
-     - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering-power and tone sources, multipath, CFO
+     - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering-power sources, CW and modulated interferers, a power per 20 MHz part, multipath, CFO
    * - RFIC model
      - ``rfic.h``
-     - gain rho = index + LNA gain with a linear ramp over the settle count, thermal noise
+     - gain rho = index + LNA gain with a linear ramp over the settle count, a DC offset that steps at every gain write, thermal noise
    * - ADC model
      - ``adc.h``
      - 12-bit rounding, clipping at -2048 and 2047, DC offset, dropped ``adc_valid``
@@ -302,6 +302,18 @@ a sharded test is the same code as that of a single run.
    * - ``top-backpressure``
      - six packets with ``tready`` high 55% of the cycles on every stream
      - every stream rule above, six normal receptions
+   * - ``top-sweep``
+     - the 270 allowed combinations of chain mask, band, width and primary, 8 shards
+     - per combination: swap and refill, noise, a full-width PPDU with a power per subchannel, a PPDU on one other subchannel alone (below)
+   * - ``top-cca-reaction``
+     - steps around the ED threshold and hysteresis on every width and primary
+     - ED reaction within one long window, no change inside the hysteresis (below)
+   * - ``top-cca-release``
+     - one full-width PPDU per width and primary
+     - every CCA output idle within one long window of the PPDU end
+   * - ``top-random-1``, ``-2``, ``-3``
+     - 40 random events on each of three seeds
+     - below
 
 The corner cases use -72 dBm where the level is not the subject of the test,
 so that the packet is found by detect without a coarse step.
@@ -333,6 +345,214 @@ Targeted runs outside CI
      - use case 3 with 1,000 packets, 8 shards
    * - ``top-rate``
      - simulation rate of the full top
+   * - ``top-sweep-full``
+     - the 270 combinations with relock formats, interferers outside the channel and 40 us of noise each, 8 shards
+   * - ``top-random-full``
+     - the random test on 20 seeds of 80 events
+
+Configuration sweep, stimulus and random test
+---------------------------------------------
+
+Analog impairments
+~~~~~~~~~~~~~~~~~~
+
+The RFIC model adds a DC offset per chain and rail at the ADC input, after the
+gain. Every gain write draws a new offset, uniform within +-10 LSB on each
+rail, and the offset moves to it over the settle count along the same ramp as
+the gain, with a half-sine bump of one step on top. A DC loop that kept
+learning while the gain settles would therefore take up a wrong estimate, and
+the top-level tests see the offset step at every coarse, fine and INIT write.
+The offset is on by default in every test. ``--dc=<lsb>`` sets its range in the
+sweep, CCA and random tests (``--dc=0`` turns it off).
+
+The generator also makes interferers that are not PPDUs:
+
+- a CW tone at any offset from the LO;
+- a modulated interferer, random QPSK at 20, 10, 5 or 2.5 Msym/s through the
+  same Kaiser interpolator as the PPDUs, so its width is about the symbol rate,
+  with one symbol stream on all chains and a random phase per chain.
+
+``OperatingChannel::outside_center_hz`` places an interferer on the 20 MHz slot
+just above or below the operating channel (at +-100 MHz for 160 MHz). A PPDU
+can also be built with its own power in each 20 MHz part (``sub_dbm``).
+
+The DC offset moves the CI figures of use cases 1 and 3 a little, because the
+loop (time constant 2^10 cycles, 3.2 us) has not removed the new offset when
+the fine measurement starts after a coarse step. Both columns come from the
+same design revision and seeds, run with the offset off and on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (CI run)
+     - offset off
+     - offset on
+     - target
+   * - lock within 4.8 us, -82 to -10 dBm (``top-lock``)
+     - 0.990, 99th percentile 4.58 us
+     - 0.990, 99th percentile 4.77 us
+     - at least 0.99
+   * - lock at -10 dBm (``top-lock``)
+     - max 4.52 us
+     - max 4.52 us
+     - 4.8 us
+   * - lock at +5 dBm, reported only (``top-lock``)
+     - max 4.79 us, 10 of 10 within 4.8 us
+     - max 4.91 us, 9 of 10
+     - 4.8 us
+   * - post-lock ADC RMS more than 1.5 dB from TA (``top-lock``)
+     - 9 of 210, max 2.20 dB
+     - 12 of 210, max 2.94 dB
+     - none
+   * - detected and typed at 10 dB SNR (``top-detect``)
+     - 200 of 200
+     - 200 of 200
+     - at least 0.99
+   * - false triggers in 3.2 million cycles (``top-noise``)
+     - 0
+     - 0
+     - at most 5
+
+``top-lock`` was a known failure on the post-lock RMS before the offset and
+stays one. The 1,000-packet figures in the README were measured without it.
+
+Interferers are used only where the test allows them. Use cases 1 and 3 keep
+multipath, CFO and AWGN only. ``top-cca-reaction`` has a modulated interferer
+outside the channel, the long sweep has a CW and a modulated one outside the
+channel, and the random test puts them inside and outside the channel.
+
+Configuration sweep
+~~~~~~~~~~~~~~~~~~~
+
+``sweep`` runs every combination the specification allows: the 15 chain masks
+with the 3 (BW, PRIMARY) pairs of 2.4 GHz and the 15 of 5 GHz, 270 in all. The
+masks vary fastest, so every shard sees every mask. Each combination runs:
+
+#. the commit, with ``SWAP`` counted once and the active ``MODE`` equal to the
+   written one;
+#. the refill, where every CCA output of the width reads busy over the first
+   long window after the swap;
+#. a stretch of noise from the swap plus ``FLUSH``, one long window and 2 us,
+   where every CCA output is idle and no DETECT, RISE or lock comes;
+#. one PPDU of the full width (non-HT duplicate in CI, HT-MF in 2.4 GHz and
+   VHT or HE-SU in 5 GHz in the long run) with its own power in every 20 MHz
+   subchannel. The primary is 4 dB or more above the ED threshold, each other
+   subchannel is either 3 dB or more above it or below it, none is more than
+   6 dB above the primary, and every ED, secondary 20, 40 and 80 decision lies
+   2 dB or more from its threshold. The PPDU must lock, give ``rx_start`` and a
+   normal ``rx_end``, put ``START`` on the first ``p20`` beat at or after the
+   lock and ``tlast`` on the first beat at or after the end on every stream,
+   keep the lanes of inactive chains zero on every stream and strobe no
+   inactive chain. With a relock format, ``RELOCK`` must fall on the first LTF
+   sample. From one long window after its start to its end the CCA word must
+   be exactly the one the powers give (primary busy through PD), and idle again
+   after the end;
+#. one 20 MHz PPDU on a random other subchannel alone, 2 dB or more above the
+   secondary 80 threshold. It must give no lock, no ``rx_start`` and no PD, and
+   the ED bit of its subchannel and the secondaries that contain it must be
+   busy. At 20 MHz it sits on the slot just outside the channel, where the
+   neighbour block does not apply, so only the ED bitmap and the secondaries
+   are checked (all idle).
+
+The CCA word is checked in every cycle of each interval from the transitions
+the MAC monitor records. After a reception or a gain write the idle check
+starts one settle count and one long-window block (32 cycles) after one long
+window, because the release waits out the INIT gain write (see
+``top-cca-release`` in the known issues).
+
+Each shard records one line per combination, and the merge step requires all
+270 combinations to be present and passed. ``top-sweep`` in CI runs the short
+form in 8 shards. ``make top-sweep-full`` runs the relock formats with
+interferers outside the channel and 40 us of noise per combination.
+``dir-sweep`` and ``dir-sweep-invalid`` remain as they are, and
+``dir-sweep-invalid`` is the check of the 46 refused combinations.
+
+CCA reaction (use case 5)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cca-reaction`` takes every width and primary of both bands (18 channels).
+After the swap and refill, the primary and the secondary 20 (where the width
+has one) step together through six levels held for three long windows each,
+while a modulated interferer at -75 dBm sits outside the channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - ED state required
+   * - threshold + 1 dB, from noise
+     - busy within one long window
+   * - threshold - 1 dB
+     - stays busy (inside the hysteresis)
+   * - threshold - hysteresis - 1 dB
+     - idle within one long window
+   * - threshold - 1 dB
+     - stays idle
+   * - -40 dBm
+     - busy within one long window
+   * - noise
+     - idle within one long window
+
+The threshold, hysteresis and window are the reset values of ``CCA_ED`` and
+``WINDOW``. The reaction is taken from the step at the ADC to the first cycle
+the ED bit holds the new state, and a second change inside a step counts as
+chatter. ``cca_primary_busy`` and ``cca_sec20_busy`` must agree with the ED
+state at the end of each step, the primary only while the poll shows no PD.
+The test prints the median and the maximum of every step kind and checks
+the maximum against the window.
+
+``cca-release`` sends one full-width PPDU at -55 to -45 dBm per subchannel on
+each of the 18 channels and measures the time from its end to the cycle in
+which every CCA output is idle again. Its end is followed by ``rx_end`` and
+the INIT gain write, which the wandering-power steps never see.
+
+Random test
+~~~~~~~~~~~
+
+``random`` draws a sequence of events from its seed (40 by default,
+``--packets`` sets the count):
+
+- a PPDU (55%): legacy, HT-MF, HT-GF, VHT (5 GHz), HE-SU, HE-MU or DSSS, of
+  any width up to the operating one, at -88 to 0 dBm, with 1 to 6 multipath
+  taps, CFO within +-100 kHz and 1 to 6 data symbols. 40% of them carry one
+  disturbance at a random point inside the PPDU: a commit (30%, valid in four
+  of five), ``ENABLE`` cleared for L + 1 us to L + 11 us and set again (15%), a
+  reset of 1 to 40 cycles (10%), a report with a wrong reception number (20%),
+  or a SIG failure on one of its reports (25%);
+- a RIFS pair (10%), HT-MF or VHT then HT-GF 2 us later within +-10 dB;
+- a refused commit (10%) and a valid commit at idle (10%), with RIFS_EN set
+  in 70% of the configurations;
+- an interferer (10%), CW or modulated, on another subchannel of the channel
+  or outside it, at -85 to -55 dBm for 20 to 120 us;
+- noise alone (5%).
+
+Before each PPDU every stream gets its own ``tready`` probability (always high
+in 40% of cases, else 0.4 to 1) and sometimes a window with ``tready`` low, and
+the demodulator model a decode latency of 100 to 960 cycles, or 961 to 1400
+(late relock) in one case of five.
+
+The test checks:
+
+- every invariant of the environment, and the scoreboard once it is in the
+  environment;
+- a refused commit sets ``STATUS.REFUSED``, counts once, leaves no request
+  pending and keeps the active copy, and a valid one is not refused and
+  swaps in exactly the value written;
+- ``ENABLE`` cleared with ``rx_start`` open gives ``rx_end`` with reason disable;
+- a wrong-number report alone on the port counts once in ``STALE``;
+- ``RX_START`` equals the ``rx_start`` pulses seen since the last reset;
+- the machine is back in LISTEN within ``IGN_MAX`` plus 400 us after every
+  event;
+- a clean PPDU (no interferer on air, no disturbance, on-time reports,
+  -72 to -20 dBm) locks with the right kind and ends normally.
+
+``top-random-1`` to ``-3`` run three seeds in CI, and ``make top-random-full``
+runs 20 seeds of 80 events.
+
+A short ``ENABLE`` pulse (low for less than L) is not drawn, because the stream
+monitor allows one ``TS`` jump per fall of ``ENABLE`` and would flag the
+resumed beats. A reset in mid-reception closes the monitor's open reception
+without a ``tlast`` beat.
 
 Simulation rate and shard plan
 ------------------------------

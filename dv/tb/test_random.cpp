@@ -263,7 +263,11 @@ void RandomRun::packet() {
   bool quiet = true;
   for (const Waveform &wave : interferers_) quiet &= wave.end() < env_.now();
   Disturbance kind = NONE;
-  if (chance(0.35)) kind = (Disturbance)gen().pick(COMMIT, SIG_FAILURE);
+  if (chance(0.4)) {
+    const int weight = gen().pick(0, 99);
+    kind = weight < 30 ? COMMIT : weight < 45 ? TOGGLE_ENABLE : weight < 55 ? RESET : weight < 75 ? WRONG_NUMBER
+                                                                                      : SIG_FAILURE;
+  }
   const bool clean = quiet && kind == NONE && env_.demod.decode_latency <= 960 && chance(0.6);
   double dbm = clean ? gen().uniform(-72, -20) : gen().uniform(-88, 0);
   auto ppdu = random_packet(env_.now() + us(1) + gen().pick(0, 319), dbm, clean);
