@@ -526,6 +526,9 @@ Random test
   or outside it, at -85 to -55 dBm for 20 to 120 us;
 - noise alone (5%).
 
+``IGN_MAX`` is programmed to 100 to 400 us at the start and after every reset,
+because a weak detection without a loss holds IGNORE for the whole of it.
+
 Before each PPDU every stream gets its own ``tready`` probability (always high
 in 40% of cases, else 0.4 to 1) and sometimes a window with ``tready`` low, and
 the demodulator model a decode latency of 100 to 960 cycles, or 961 to 1400
@@ -541,8 +544,8 @@ The test checks:
 - ``ENABLE`` cleared with ``rx_start`` open gives ``rx_end`` with reason disable;
 - a wrong-number report alone on the port counts once in ``STALE``;
 - ``RX_START`` equals the ``rx_start`` pulses seen since the last reset;
-- the machine is back in LISTEN within ``IGN_MAX`` plus 400 us after every
-  event;
+- the machine is back in LISTEN within the programmed ``IGN_MAX`` plus 400 us
+  after every event;
 - a clean PPDU (no interferer on air, no disturbance, on-time reports,
   -72 to -20 dBm) locks with the right kind and ends normally.
 

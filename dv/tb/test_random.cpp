@@ -36,6 +36,7 @@ class RandomRun {
   uint32_t pending_mode_ = 0;
   std::vector<Waveform> interferers_;
   bool verbose_ = false;
+  int64_t ignore_max_ = 0;
 
   Generator &gen() { return env_.gen; }
   bool chance(double p) { return gen().uniform(0.0, 1.0) < p; }
@@ -71,13 +72,17 @@ uint32_t RandomRun::random_mode(bool valid) {
   return field_insert("MODE", "RIFS_EN", mode, chance(0.7) ? 1 : 0);
 }
 
+// IGN_MAX is drawn short (100 to 400 us), because a weak detection without a
+// loss holds IGNORE for all of it and the 5.5 ms default would dominate the run.
 void RandomRun::start(bool after_reset) {
+  ignore_max_ = us(gen().uniform(100, 400));
+  auto writes = [&] { env_.write("IGNORE_MAX", (uint32_t)ignore_max_); };
   if (after_reset) {
     env_.run(4);
-    env_.enable(true);
+    env_.configure(writes);
     wait_quiet(env_, 2560 + us(5), us(200));
   } else {
-    bring_up(env_);
+    bring_up(env_, writes);
   }
   active_mode_ = env_.read(reg("MODE").addr + 0x200);
   pending_ = false;
@@ -167,7 +172,7 @@ std::shared_ptr<Ppdu> RandomRun::random_packet(int64_t start, double dbm, bool c
 bool RandomRun::back_to_listen(const char *after) {
   if (!(env_.read("CTRL") & 1u)) env_.enable(true);
   // A weak detection with no loss in sight may hold IGNORE for the whole IGN_MAX.
-  const int64_t limit = field_value("IGNORE_MAX", "IGN_MAX", reg("IGNORE_MAX").reset_value()) + us(400);
+  const int64_t limit = ignore_max_ + us(400);
   if (wait_quiet(env_, us(2), limit)) return true;
   env_.check.error("random: machine not back in LISTEN after %s (state %s)", after, state_name(env_.state()));
   return false;
