@@ -219,6 +219,8 @@ std::vector<Waveform> outside_interferers(Env &env, const OperatingChannel &op, 
   modulated.rate_hz = 10e6;
   modulated.power_dbm = env.gen.uniform(-80, -70);
   waves.push_back(env.gen.interferer(modulated, start, cycles));
+  note("interferers: CW at %.2f MHz %.1f dBm, modulated %.0f Msym/s at %.2f MHz %.1f dBm", tone.freq_hz / 1e6,
+       tone.power_dbm, modulated.rate_hz / 1e6, modulated.freq_hz / 1e6, modulated.power_dbm);
   return waves;
 }
 
