@@ -137,6 +137,11 @@ Weaknesses found by tests, probes or reasoning
   for an idle ED bitmap and idle secondaries. The neighbour block covers only
   in-channel subchannels, and the specification says nothing about a
   preamble that leaks through from outside the channel.
+- An interferer just outside the operating channel at -80 to -70 dBm (CW 7 to
+  12 MHz past the edge, or QPSK at 10 Msym/s centred 10 MHz past it) raised
+  DETECT on the primary on noise, and once a lock, although DET_THRESH is
+  -85 dBm. The leg rejection of such a signal looks nearer 10 to 15 dB than the
+  22 dB above. The long sweep keeps its interferers at -88 to -83 dBm.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.

@@ -418,8 +418,12 @@ stays one. The 1,000-packet figures in the README were measured without it.
 
 Interferers are used only where the test allows them. Use cases 1 and 3 keep
 multipath, CFO and AWGN only. ``top-cca-reaction`` has a modulated interferer
-outside the channel, the long sweep has a CW and a modulated one outside the
-channel, and the random test puts them inside and outside the channel.
+at -75 dBm outside the channel. The long sweep has a CW and a modulated one
+outside the channel at -88 to -83 dBm, because the measurement legs reject a
+whole-subchannel neighbour by only about 22 dB and a stronger one next to the
+channel edge is detected on the primary (a trial at -80 to -70 dBm gave DETECT
+and one lock on noise). The random test puts them inside and outside the
+channel at -85 to -55 dBm, where only the scoreboard judges the outcome.
 
 Configuration sweep
 ~~~~~~~~~~~~~~~~~~~
