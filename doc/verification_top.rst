@@ -432,10 +432,12 @@ Configuration sweep
 with the 3 (BW, PRIMARY) pairs of 2.4 GHz and the 15 of 5 GHz, 270 in all. The
 masks vary fastest, so every shard sees every mask. Each combination runs:
 
-#. the commit, with ``SWAP`` counted once and the active ``MODE`` equal to the
-   written one;
-#. the refill, where every CCA output of the width reads busy over the first
-   long window after the swap;
+#. the commit, with ``STATUS`` read back to back until ``SWAPPED`` so that the
+   swap cycle is known to within one read, ``SWAP`` counted once and the active
+   ``MODE`` equal to the written one;
+#. the refill, where every CCA output of the width reads busy from the swap to
+   two 32-cycle blocks short of one long window. The ring refills block by
+   block, so the exact release cycle is left to the scoreboard;
 #. a stretch of noise from the swap plus ``FLUSH``, one long window and 2 us,
    where every CCA output is idle and no DETECT, RISE or lock comes;
 #. one PPDU of the full width (non-HT duplicate in CI, HT-MF in 2.4 GHz and

@@ -155,19 +155,33 @@ std::vector<double> draw_sub_powers(Env &env, const OperatingChannel &op, const 
   return dbm;
 }
 
-// The swap sends the machine from LISTEN or IGNORE to INIT, and INIT lasts a
-// cycle or two, so the poll may see only the SETTLE after it. The first such
-// change after `after` bounds the swap cycle to within the poll spacing.
-int64_t swap_cycle(Env &env, int64_t after) {
-  int previous = -1;
-  for (const StatusSample &sample : env.trace) {
-    int state = (int)(sample.value & 15);
-    if (sample.cycle > after && (previous == ST_LISTEN || previous == ST_IGNORE) &&
-        (state == ST_INIT || state == ST_SETTLE))
-      return sample.cycle;
-    previous = state;
+// Commit and read STATUS back to back until SWAPPED, so that the swap cycle is
+// known to within one read: after `before` and no later than `at`.
+struct SwapTime {
+  int64_t before = -1, at = -1;
+};
+
+bool commit_timed(Env &env, uint32_t mode, SwapTime &swap, const char *what) {
+  env.write("STATUS", 0x6);
+  env.write("MODE", mode);
+  env.commit();
+  swap.before = env.now() - 1;
+  const int64_t deadline = env.now() + us(400);
+  while (env.now() < deadline) {
+    uint32_t status = env.read("STATUS");
+    if (status & 2u) {
+      env.check.error("%s: commit refused, STATUS 0x%x", what, status);
+      return false;
+    }
+    if (status & 4u) {
+      swap.at = env.now() - 1;
+      env.write("STATUS", 0x4);
+      return true;
+    }
+    swap.before = env.now() - 1;
   }
-  return -1;
+  env.check.error("%s: no swap within 400 us of the commit", what);
+  return false;
 }
 
 void keep_history(Env &env, bool on) {
@@ -246,11 +260,8 @@ bool run_combination(Env &env, const Combination &combo, const SweepOptions &opt
   // SWAP AND REFILL
   uint32_t mode = directed_mode(combo.bw, combo.band, combo.primary, 0, combo.mask);
   uint32_t swaps = env.counter(CNT_SWAP);
-  int64_t asked = env.now();
-  if (!env.configure([&] { env.write("MODE", mode); })) {
-    env.check.error("%s: configuration not swapped in", what);
-    return false;
-  }
+  SwapTime swap;
+  if (!commit_timed(env, mode, swap, what)) return false;
   if (env.counter(CNT_SWAP) != swaps + 1) env.check.error("%s: SWAP counted %u times", what, env.counter(CNT_SWAP) - swaps);
   uint32_t active = env.read(reg("MODE").addr + 0x200);
   if (active != mode) env.check.error("%s: active MODE 0x%08x, written 0x%08x", what, active, mode);
@@ -264,13 +275,11 @@ bool run_combination(Env &env, const Combination &combo, const SweepOptions &opt
   refill.sec20 = combo.bw >= 1;
   refill.sec40 = combo.bw >= 2;
   refill.sec80 = combo.bw >= 3;
-  env.run(us(1));
-  int64_t swapped = swap_cycle(env, asked);
-  const int64_t settled = (swapped >= 0 ? swapped : env.now()) + flush + window + us(2);
+  const int64_t settled = swap.at + flush + window + us(2);
   const int64_t noise_end = settled + options.noise_cycles;
   env.run_until([&] { return env.now() >= noise_end; }, noise_end - env.now() + 1);
-  if (swapped < 0) env.check.error("%s: no INIT or SETTLE in the status trace after the commit", what);
-  else expect_cca(env, swapped + 4, swapped + window, refill, (std::string(what) + ", refill").c_str());
+  // The ring refills in 32-cycle blocks, so the exact release is left to the scoreboard.
+  expect_cca(env, swap.at + 4, swap.before + window - 64, refill, (std::string(what) + ", refill").c_str());
   expect_cca(env, settled, noise_end, CcaWord(), (std::string(what) + ", noise").c_str());
   if (env.counter(CNT_DETECT) != detects || env.counter(CNT_RISE) != rises || env.enables.size() != locks)
     env.check.error("%s: DETECT +%u RISE +%u locks +%zu on noise", what, env.counter(CNT_DETECT) - detects,
@@ -397,11 +406,13 @@ std::string test_sweep_all(Env &env, Args &args) {
   std::vector<std::string> records;
   env.rfic.dc_max_lsb = args.number("dc", env.rfic.dc_max_lsb);
   env.rfic.seed_dc(args.seed * 977 + 1);
+  const int only = (int)args.number("only", -1);  // one combination, to reproduce it
   note("%zu valid combinations, shard %d of %d", list.size(), args.shard, args.shards);
   bring_up(env);
   int done = 0;
   for (size_t i = 0; i < list.size(); i++) {
     if ((int)(i % args.shards) != args.shard) continue;
+    if (only >= 0 && (int)i != only) continue;
     bool ok = run_combination(env, list[i], options);
     done++;
     record(records, "sweep " + std::to_string(i) + (ok ? " ok" : " fail"));
@@ -409,7 +420,7 @@ std::string test_sweep_all(Env &env, Args &args) {
   note("%d combinations run", done);
   if (!done) return "no combination in this shard";
   std::string reason = fail_if_errors(env);
-  if (!reason.empty() || args.shards > 1) return reason;
+  if (!reason.empty() || args.shards > 1 || only >= 0) return reason;
   return sweep_merge(records, args);
 }
 

@@ -91,6 +91,12 @@ and compares every stream beat, RFIC write, MAC and CCA output and APB read
 in every cycle (see `doc/verification_top.rst`, section "Reference model and
 scoreboard"). A divergence fails the test.
 
+The top-level suite also sweeps the 270 allowed combinations of chain mask,
+band, width and primary (`top-sweep`), measures the CCA reaction and release
+on every width and primary, and runs a random test on three seeds. Their long
+runs are `make top-sweep-full` and `make top-random-full`, outside CI. The RFIC
+model of every test steps a DC offset at each gain write.
+
 Tests that fail and are kept are listed with a reason in
 `dv/known_failures.txt`; the runner reports them apart and does not count them
 as failed. `doc/known_issues.rst` is the one list of failing tests, missed
@@ -116,6 +122,8 @@ that measured it. Targets are the requirements' figures.
 | measurement-leg delay from the ADC | 0.79 us | 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 3.68, 3.18, 1.28, 3.88 us | one 4 us window | `top-dir-ed-reaction` |
+| CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.56, 3.66, 1.36, 3.96 us, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold | one 4 us window, no change | `top-cca-reaction` |
+| CCA release after a reception, all 18 widths and primaries | max 4.19 us, 17 of 18 beyond 4 us | one 4 us window | `top-cca-release` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
