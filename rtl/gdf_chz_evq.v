@@ -31,8 +31,9 @@ module gdf_chz_evq #(
   `include "gdf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer DEPTH = 4;
-  localparam integer COUNT_W = 3;
+  // Eleven events can be pending within L, see the stream notes.
+  localparam integer DEPTH = 11;
+  localparam integer COUNT_W = 4;
   localparam integer ENTRY_W = 3 + GDF_RXNUM_W + GDF_TS_W;
   // ENTRY FIELDS
   localparam integer E_TS = 0;

@@ -187,11 +187,41 @@ relock pulses must be at least L cycles apart.
 Reception events
 ----------------
 
-``rx_lock`` and ``rx_close`` are written to an event queue of four entries, in
-arrival order, a close before a lock of the same cycle. A lock entry holds its
-kind, number and time (``rx_lock_ts``), a close entry its abort flag and time
-(``rx_close_ts``). A push to a full queue is lost and is flagged by the bound
-checker.
+``rx_lock`` and ``rx_close`` are written to an event queue of eleven entries,
+in arrival order, a close before a lock of the same cycle. A lock entry holds
+its kind, number and time (``rx_lock_ts``), a close entry its abort flag and
+time (``rx_close_ts``). A push to a full queue is lost and is flagged by the
+bound checker (``a_queue_never_lost``).
+
+**Queue depth.** The depth is set by the number of events that can be pending
+at once, which we bound from the state machine and the detectors:
+
+- An entry is pushed in the cycle after the state machine decides the event,
+  with a time at or before the push. It is applied once the cursor reaches
+  that time, so it stays at most L - 1 = 1215 cycles. Two entries are pending
+  together only when their decision cycles are less than 1215 cycles apart.
+- Locks and closes alternate. A lock opens the stream, and a close is only
+  issued while the stream is open.
+- Every path from a close to the next lock restarts the correlators: ``enable``
+  low or INIT and LISTEN after a disable or loss, ``corr_restart`` on the way to
+  RIFS, and COARSE or FINE from IGNORE. A lock needs ``ofd_detect`` or
+  ``dss_detect``. The OFDM detector has no valid term before sample 16 after a
+  restart, so it rises no earlier than 16 x 16 + 18 = 274 cycles after it, and
+  the DSSS detector needs 39 samples. Two lock decisions are therefore at least
+  275 cycles apart.
+- Within 1215 cycles there are then at most five lock decisions
+  (4 x 275 = 1100). Around them there are at most six closes, the close of the
+  lock before the first one and one after each lock.
+
+So at most eleven events can be pending. This holds for every register
+setting, because the bound uses only the correlator restart and L. ENABLE
+toggled right after each lock, back-to-back aborts, RIFS and short packets only
+move events inside this pattern. A short packet gives a close whose time lies
+before the push, and it is applied one cursor step after its lock, so it leaves
+the queue sooner. The directed test ``top-evq-burst`` drives receptions that
+are closed by ``ENABLE`` = 0 as soon as they lock, with the settle, flush,
+window and loop registers at their fastest, and checks that every reception
+gets its ``START`` and its ``tlast``.
 
 A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
 each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0 (signed
@@ -304,7 +334,8 @@ Limits
 These follow from the rules above and are checked by the bound checker where
 noted:
 
-- the event queue holds four entries, and a push into a full queue is lost
+- the event queue holds eleven entries, the most that can be pending (see
+  the queue depth above), and a push into a full queue would be lost
   (``a_queue_never_lost``);
 - a relock pulse replaces a relock window that is still open;
 - entries whose times are not in increasing order are applied one cursor step
