@@ -222,6 +222,7 @@ module gdf_top #(
   wire [23:0] fsm_cmd_stf_ts;
   wire [23:0] fsm_cmd_ltf_ts;
   wire fsm_corr_restart;
+  wire fsm_dc_hold;
   wire fsm_rx_lock;
   wire fsm_rx_lock_kind;
   wire [23:0] fsm_rx_lock_ts;
@@ -261,7 +262,7 @@ module gdf_top #(
           .adc_valid      (adc_valid[chain]),
           .adc_i          (adc_i[chain*12+:12]),
           .adc_q          (adc_q[chain*12+:12]),
-          .dc_freeze      (gcl_dc_freeze[chain]),
+          .dc_freeze      (gcl_dc_freeze[chain] | fsm_dc_hold),
           .cond_i         (adc_cond_i[chain*12+:12]),
           .cond_q         (adc_cond_q[chain*12+:12]),
           .clip           (),
@@ -559,6 +560,7 @@ module gdf_top #(
       .cmd_stf_ts       (fsm_cmd_stf_ts),
       .cmd_ltf_ts       (fsm_cmd_ltf_ts),
       .corr_restart     (fsm_corr_restart),
+      .dc_hold          (fsm_dc_hold),
       .fb_valid         (fb_valid),
       .fb_rx_num        (fb_rx_num),
       .fb_kind          (fb_kind),

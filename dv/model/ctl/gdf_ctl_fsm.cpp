@@ -448,6 +448,11 @@ void FsmModel::step(const FsmIn &in) {
     loss_armed_ = false;
 
   next_.cmd_hold = hold_state(next_.state);
+
+  // DC loop held while a packet is acquired, up to two cycles after cmd_fine
+  const bool acquire = next_.state == kCoarse || (next_.state == kFine && fine_mode_ != kLoop);
+  next_.dc_hold = in.enable && (acquire || next_.cmd_fine || reg_.cmd_fine || fine_tail_);
+  fine_tail_ = reg_.cmd_fine;
   prev_enable_ = in.enable;
   prev_sat_ = in.evt_sat;
   prev_rise_ = in.evt_rise;

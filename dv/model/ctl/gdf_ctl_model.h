@@ -364,6 +364,7 @@ struct FsmOut {
   uint32_t rx_num = 0;
   bool rx_open = false;
   uint32_t cnt_inc = 0;
+  bool dc_hold = false;
 };
 
 class FsmModel {
@@ -410,6 +411,7 @@ class FsmModel {
   bool wdog_load_ = false;
   uint32_t wdog_value_ = 0;
   FineMode fine_mode_ = kCount;
+  bool fine_tail_ = false;  // cmd_fine was high in the previous cycle
   uint32_t sv_count_ = 0;
   uint32_t hold_off_ = 0;
   bool hold_off_load_ = false;

@@ -88,6 +88,7 @@ struct Bench {
       r.compare(cycle, "cmd_ltf_ts", (long long)d.cmd_ltf_ts, (long long)e.cmd_ltf_ts);
     }
     r.compare(cycle, "corr_restart", (int)d.corr_restart, (int)e.corr_restart);
+    r.compare(cycle, "dc_hold", (int)d.dc_hold, (int)e.dc_hold);
     r.compare(cycle, "rx_lock", (int)d.rx_lock, (int)e.rx_lock);
     if (e.rx_lock) {
       r.compare(cycle, "rx_lock_kind", (int)d.rx_lock_kind, (int)e.rx_lock_kind);
