@@ -11,6 +11,7 @@ module gdf_adc (
     input  wire [11:0] adc_i,
     input  wire [11:0] adc_q,
     input  wire        dc_freeze,
+    input  wire        dc_restore,
     output wire [11:0] cond_i,
     output wire [11:0] cond_q,
     output wire        clip,
@@ -27,6 +28,7 @@ module gdf_adc (
   localparam integer ADC_FRAC_W = 16;
   localparam integer ADC_ACC_W = GDF_ADC_W + ADC_FRAC_W;
   localparam integer ADC_HIST_N = 256;
+  localparam integer ADC_SNAP_W = 9;  // one saved estimate every 512 cycles
   localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
   localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
 
@@ -99,6 +101,39 @@ module gdf_adc (
   // clipped packet at too high a gain is far from the offset.
   wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1;
 
+  // SAVED ESTIMATES
+  // The estimate follows the low tones of a strong packet while its detection
+  // is still under way. A restore at the start of an acquisition takes the
+  // older of two saved estimates, 512 to 1023 cycles old, which predates the
+  // packet.
+  reg [ADC_SNAP_W-1:0] adc_snap_count;
+  reg signed [ADC_ACC_W-1:0] adc_snap_new_i;
+  reg signed [ADC_ACC_W-1:0] adc_snap_new_q;
+  reg signed [ADC_ACC_W-1:0] adc_snap_old_i;
+  reg signed [ADC_ACC_W-1:0] adc_snap_old_q;
+  wire adc_snap_take = (adc_snap_count == {ADC_SNAP_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_snap_count <= {ADC_SNAP_W{1'b0}};
+      adc_snap_new_i <= {ADC_ACC_W{1'b0}};
+      adc_snap_new_q <= {ADC_ACC_W{1'b0}};
+      adc_snap_old_i <= {ADC_ACC_W{1'b0}};
+      adc_snap_old_q <= {ADC_ACC_W{1'b0}};
+    end else begin
+      adc_snap_count <= adc_snap_count + {{(ADC_SNAP_W - 1) {1'b0}}, 1'b1};
+      if (dc_restore) begin
+        adc_snap_new_i <= adc_snap_old_i;
+        adc_snap_new_q <= adc_snap_old_q;
+      end else if (adc_snap_take) begin
+        adc_snap_new_i <= adc_acc_i;
+        adc_snap_new_q <= adc_acc_q;
+        adc_snap_old_i <= adc_snap_new_i;
+        adc_snap_old_q <= adc_snap_new_q;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adc_acc_i <= {ADC_ACC_W{1'b0}};
@@ -106,6 +141,9 @@ module gdf_adc (
     end else if (!cfg_dc_en) begin
       adc_acc_i <= {ADC_ACC_W{1'b0}};
       adc_acc_q <= {ADC_ACC_W{1'b0}};
+    end else if (dc_restore) begin
+      adc_acc_i <= adc_snap_old_i;
+      adc_acc_q <= adc_snap_old_q;
     end else if (!adc_dc_hold) begin
       adc_acc_i <= adc_next_i[ADC_ACC_W-1:0];
       adc_acc_q <= adc_next_q[ADC_ACC_W-1:0];

@@ -73,7 +73,8 @@ module gdf_fsm (
     output wire [ 3:0] rx_num,
     output wire        rx_open,
     output wire [15:0] cnt_inc,
-    output wire        dc_hold
+    output wire        dc_hold,
+    output wire        dc_restore
 );
   // The shared include holds constants that this module does not use.
   /* verilator lint_off UNUSEDPARAM */
@@ -148,6 +149,7 @@ module gdf_fsm (
   reg [GDF_TS_W-1:0] fsm_stf_ts_q;
   reg fsm_corr_restart_q;
   reg fsm_dc_hold_q;
+  reg fsm_dc_restore_q;
   reg fsm_fine_tail_q;
   reg fsm_lock_q;
   reg [GDF_TS_W-1:0] fsm_lock_ts_q;
@@ -564,9 +566,11 @@ module gdf_fsm (
   // write lands two cycles after cmd_fine, where the settle freeze of gdf_gcl
   // takes over. The short-term mean of a strong packet is not the offset, and
   // an estimate learned on it before a coarse step stays far too large for the
-  // weaker samples that the fine measurement is taken on.
+  // weaker samples that the fine measurement is taken on. The first cycle of a
+  // hold also restores the estimate saved before the packet in gdf_adc.
   wire acquire_next = (nxt_state == GDF_ST_COARSE) | ((nxt_state == GDF_ST_FINE) &
       (nxt_fine_mode != FINE_LOOP));
+  wire dc_hold_next = enable & (acquire_next | nxt_fine | fsm_cmd_fine_q | fsm_fine_tail_q);
   wire lock_entry = nxt_lock;
   wire idle_entry = (nxt_state == GDF_ST_INIT) | (nxt_state == GDF_ST_IGNORE);
   wire lock_state_next = (nxt_state == GDF_ST_OFDM_SIG) | (nxt_state == GDF_ST_RX_HOLD) |
@@ -672,6 +676,7 @@ module gdf_fsm (
       fsm_stf_ts_q       <= {GDF_TS_W{1'b0}};
       fsm_corr_restart_q <= 1'b0;
       fsm_dc_hold_q      <= 1'b0;
+      fsm_dc_restore_q   <= 1'b0;
       fsm_fine_tail_q    <= 1'b0;
       fsm_lock_q         <= 1'b0;
       fsm_lock_ts_q      <= {GDF_TS_W{1'b0}};
@@ -689,7 +694,8 @@ module gdf_fsm (
       fsm_cmd_hold_q     <= enable & lock_state_next;
       fsm_cmd_relock_q   <= nxt_relock;
       fsm_corr_restart_q <= nxt_restart;
-      fsm_dc_hold_q      <= enable & (acquire_next | nxt_fine | fsm_cmd_fine_q | fsm_fine_tail_q);
+      fsm_dc_hold_q      <= dc_hold_next;
+      fsm_dc_restore_q   <= dc_hold_next & ~fsm_dc_hold_q;
       fsm_fine_tail_q    <= fsm_cmd_fine_q;
       fsm_lock_q         <= nxt_lock;
       fsm_close_q        <= nxt_close;
@@ -718,6 +724,7 @@ module gdf_fsm (
   assign cmd_ltf_ts     = fsm_stf_ts_q + LTF_OFFSET;
   assign corr_restart   = fsm_corr_restart_q;
   assign dc_hold        = fsm_dc_hold_q;
+  assign dc_restore     = fsm_dc_restore_q;
   assign rx_lock        = fsm_lock_q;
   assign rx_lock_kind   = fsm_kind_q;
   assign rx_lock_ts     = fsm_lock_ts_q;

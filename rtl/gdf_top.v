@@ -223,6 +223,7 @@ module gdf_top #(
   wire [23:0] fsm_cmd_ltf_ts;
   wire fsm_corr_restart;
   wire fsm_dc_hold;
+  wire fsm_dc_restore;
   wire fsm_rx_lock;
   wire fsm_rx_lock_kind;
   wire [23:0] fsm_rx_lock_ts;
@@ -263,6 +264,7 @@ module gdf_top #(
           .adc_i          (adc_i[chain*12+:12]),
           .adc_q          (adc_q[chain*12+:12]),
           .dc_freeze      (gcl_dc_freeze[chain] | fsm_dc_hold),
+          .dc_restore     (fsm_dc_restore),
           .cond_i         (adc_cond_i[chain*12+:12]),
           .cond_q         (adc_cond_q[chain*12+:12]),
           .clip           (),
@@ -561,6 +563,7 @@ module gdf_top #(
       .cmd_ltf_ts       (fsm_cmd_ltf_ts),
       .corr_restart     (fsm_corr_restart),
       .dc_hold          (fsm_dc_hold),
+      .dc_restore       (fsm_dc_restore),
       .fb_valid         (fb_valid),
       .fb_rx_num        (fb_rx_num),
       .fb_kind          (fb_kind),

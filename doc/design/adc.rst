@@ -59,12 +59,19 @@ The accumulator is held (not updated) when any of these is true in the cycle
 the sample sits in stage 1:
 
 - ``dc_freeze`` is high (gdf_gcl holds it from a gain strobe until that write's
-  settle count ends);
+  settle count ends, and gdf_fsm holds it while a packet is acquired);
 - the sample is invalid, so a gap in the ADC stream does not pull the estimate
   towards zero;
 - the sample is a clip (either rail at -2048 or 2047), because the mean of a
   packet clipped at too high a gain is far from the offset and would stay in
   the estimate after the gain steps down.
+
+Two saved estimates are kept. Every 512 cycles from reset (counter at 0) the
+newer one moves to the older one and the accumulator is saved as the newer
+one. A ``dc_restore`` pulse from gdf_fsm loads the accumulator with the older
+one, which is 512 to 1023 cycles old and so predates the packet being
+acquired, and copies it into the newer one. The restore takes precedence over
+the hold and over the update, and has no effect while ``cfg_dc_en`` is 0.
 
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
 subtraction is made (*dc* = 0). When the loop is turned on again it starts

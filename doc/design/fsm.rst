@@ -145,6 +145,32 @@ reported end. The end test comes before loss in OFDM_SIG and RX_HOLD.
 **Normal end.** ``rx_end`` END, ``rx_close`` normal, then RIFS (timer
 ``cfg_rifs_wait``, ``corr_restart``) if ``cfg_rifs_en``, else INIT.
 
+DC loop hold
+------------
+
+``dc_hold`` holds the DC-offset loop of every chain while a packet is
+acquired. It is high in the cycle after a decision whose next state is COARSE
+or FINE in count or full mode, in the cycle after ``nxt_fine`` is decided, and
+in the two cycles after ``cmd_fine``. In the cycle after that the fine write
+lands, and its strobe brings the settle freeze of gdf_gcl. ``dc_hold`` is 0
+while ``enable`` is low. gdf_top ORs it into the ``dc_freeze`` of every chain.
+``dc_restore`` pulses in the first cycle of every hold, and every gdf_adc then
+returns its estimate to the one it saved before the packet.
+
+We hold the loop because the short-term mean of a strong packet is not the
+offset. The loop (time constant 1024 cycles at ``DC_SHIFT`` = 10) follows the
+lowest L-STF tones at 1.25 MHz about 28 dB down, so an estimate learned on a
+packet near the saturation level before a 30 dB coarse step stays far too
+large for the weaker samples after it, and the fine measurement then reads the
+residual offset as signal. The hold alone does not help, because the estimate
+has already followed the packet while it was being detected. That is why the
+estimate is restored. With the loop free, 35
+of 1,010 packets of ``make top-lock-full`` ended more than 1.5 dB from TA. We
+ran the shards of seeds 1000 and 1001 again with ``ADC.DC_EN`` = 0, and every
+packet of them was then within 1.2 dB (worst 2.25 dB with the loop free). The
+loop runs again from the fine write on, so IGNORE and a long reception track
+the offset as before.
+
 Feedback reports
 ----------------
 

@@ -72,7 +72,8 @@ class AdcModel {
   AdcModel() { reset(); }
   void reset();
   // One clock edge with the inputs of the current cycle.
-  void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze);
+  void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze,
+            bool dc_restore = false);
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
 
@@ -81,6 +82,9 @@ class AdcModel {
   bool s1_valid_ = false, s1_clip_ = false, s1_invalid_ = false;
   int s1_x_[2] = {0, 0};
   int64_t acc_[2] = {0, 0};
+  std::array<int64_t, 2> snap_new_{};  // saved DC estimates, see gdf_adc
+  std::array<int64_t, 2> snap_old_{};
+  unsigned snap_count_ = 0;
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;

@@ -8,13 +8,28 @@ void AdcModel::reset() {
   s1_valid_ = s1_clip_ = s1_invalid_ = false;
   s1_x_[0] = s1_x_[1] = 0;
   acc_[0] = acc_[1] = 0;
+  snap_new_[0] = snap_new_[1] = snap_old_[0] = snap_old_[1] = 0;
+  snap_count_ = 0;
   hist_.fill(0);
   hist_pos_ = 0;
   count_ = 0;
 }
 
 void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q,
-                    bool dc_freeze) {
+                    bool dc_freeze, bool dc_restore) {
+  // SAVED ESTIMATES, one every 512 cycles, the older one restored
+  const bool snap_take = snap_count_ == 0;
+  snap_count_ = (snap_count_ + 1) & 511;
+  std::array<int64_t, 2> saved = snap_old_;
+  for (int rail = 0; rail < 2; ++rail) {
+    if (dc_restore) {
+      snap_new_[rail] = snap_old_[rail];
+    } else if (snap_take) {
+      snap_old_[rail] = snap_new_[rail];
+      snap_new_[rail] = acc_[rail];
+    }
+  }
+
   // STAGE 2 FROM STAGE 1
   AdcOut next;
   unsigned k = cfg.dc_shift & 15;
@@ -25,6 +40,8 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
     (rail ? next.cond_q : next.cond_i) = y;
     if (!cfg.dc_en)
       acc_[rail] = 0;
+    else if (dc_restore)
+      acc_[rail] = saved[rail];
     else if (s1_valid_ && !s1_clip_ && !dc_freeze)  // held on freeze, invalid, clip
       acc_[rail] = a + (static_cast<int64_t>(s1_x_[rail]) << (16 - k)) - (a >> k);
   }

@@ -86,7 +86,11 @@ std::string test_lock(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 200);
   const int fixed = (int)args.number("fixed", 10);
-  bring_up(env);
+  // --dc_off=1 runs the same packets with the DC-offset loop off
+  if (args.number("dc_off", 0) > 0)
+    bring_up(env, [&] { env.write_field("ADC", "DC_EN", 0); });
+  else
+    bring_up(env);
   struct Case { const char *group; int count; double lo, hi; } cases[] = {
       {"range", packets, args.number("lo", -82), args.number("hi", -10)}, {"m10", fixed, -10, -10}, {"p5", fixed, 5, 5}};
   int index = 0;

@@ -452,6 +452,7 @@ void FsmModel::step(const FsmIn &in) {
   // DC loop held while a packet is acquired, up to two cycles after cmd_fine
   const bool acquire = next_.state == kCoarse || (next_.state == kFine && fine_mode_ != kLoop);
   next_.dc_hold = in.enable && (acquire || next_.cmd_fine || reg_.cmd_fine || fine_tail_);
+  next_.dc_restore = next_.dc_hold && !reg_.dc_hold;
   fine_tail_ = reg_.cmd_fine;
   prev_enable_ = in.enable;
   prev_sat_ = in.evt_sat;

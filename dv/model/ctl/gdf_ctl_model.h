@@ -365,6 +365,7 @@ struct FsmOut {
   bool rx_open = false;
   uint32_t cnt_inc = 0;
   bool dc_hold = false;
+  bool dc_restore = false;
 };
 
 class FsmModel {

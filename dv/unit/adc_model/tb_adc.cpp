@@ -12,7 +12,7 @@ namespace {
 struct Stim {
   bool valid = true;
   int i = 0, q = 0;
-  bool freeze = false, clear = false;
+  bool freeze = false, clear = false, restore = false;
   gdf::AdcConfig cfg;
 };
 
@@ -52,7 +52,8 @@ int main(int argc, char **argv) {
   dut.eval();
 
   const int64_t kCycles = 400000;
-  int64_t mismatches = 0, invalid_seen = 0, invalid_pulses = 0, clips_driven = 0, clip_pulses = 0;
+  int64_t mismatches = 0, invalid_seen = 0, invalid_pulses = 0, clips_driven = 0, clip_pulses = 0, restores = 0;
+  bool prev_freeze = false;
   Stim s;
   int dc_i = 300, dc_q = -150;
   double amp = 40.0;
@@ -96,9 +97,18 @@ int main(int argc, char **argv) {
     } else {
       s.clear = (rng() % 5000) == 0;
     }
+    // offset steps while freezes and restores come, so the saved estimates differ
+    if ((phase == 0 || phase == 3) && cyc % 1500 == 0) {
+      dc_i = static_cast<int>(rng() % 1601) - 800;
+      dc_q = static_cast<int>(rng() % 1601) - 800;
+    }
     --phase_len;
     if (freeze_rate > 0 && uni(rng) < freeze_rate) s.freeze = !s.freeze;
     if (freeze_rate == 0) s.freeze = (phase == 0) && ((cyc / 3000) % 4 == 3);
+    // a restore at every rising freeze, as the state machine gives one
+    s.restore = s.freeze && !prev_freeze;
+    prev_freeze = s.freeze;
+    restores += s.restore;
     s.valid = !(uni(rng) < invalid_rate);
     int xi = static_cast<int>(std::lround(dc_i + amp * noise(rng)));
     int xq = static_cast<int>(std::lround(dc_q + amp * noise(rng)));
@@ -120,6 +130,7 @@ int main(int argc, char **argv) {
     dut.adc_i = static_cast<uint32_t>(xi) & 0xFFF;
     dut.adc_q = static_cast<uint32_t>(xq) & 0xFFF;
     dut.dc_freeze = s.freeze;
+    dut.dc_restore = s.restore;
     dut.enable = (rng() % 8) != 0;
     dut.eval();
 
@@ -143,7 +154,7 @@ int main(int argc, char **argv) {
       ++settle_n;
     }
 
-    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze);
+    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore);
     dut.clk = 1;
     dut.eval();
     dut.clk = 0;
@@ -158,7 +169,8 @@ int main(int argc, char **argv) {
               clips_driven, clip_pulses);
   std::printf("DC loop k=8, offset (300,-150): residual mean after 8 time constants %.2f, %.2f LSB (target |x| <= 1)\n",
               resid_i, resid_q);
-  bool pass = mismatches == 0 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
+  std::printf("DC estimate restores %" PRId64 " (target at least 10)\n", restores);
+  bool pass = mismatches == 0 && restores >= 10 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)

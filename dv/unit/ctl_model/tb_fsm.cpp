@@ -89,6 +89,7 @@ struct Bench {
     }
     r.compare(cycle, "corr_restart", (int)d.corr_restart, (int)e.corr_restart);
     r.compare(cycle, "dc_hold", (int)d.dc_hold, (int)e.dc_hold);
+    r.compare(cycle, "dc_restore", (int)d.dc_restore, (int)e.dc_restore);
     r.compare(cycle, "rx_lock", (int)d.rx_lock, (int)e.rx_lock);
     if (e.rx_lock) {
       r.compare(cycle, "rx_lock_kind", (int)d.rx_lock_kind, (int)e.rx_lock_kind);
