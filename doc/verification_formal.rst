@@ -55,7 +55,7 @@ induction.
      - k-induction, depth 24
      - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
    * - ``chz_evq``
-     - ``gdf_chz_evq``, 4 entries
+     - ``gdf_chz_evq``, 11 entries
      - abc pdr
      - every lock and close is applied once, in order of arrival (a close ahead of a lock of the same cycle), with its number, kind and abort flag, and the cursor state follows the applied entries
    * - ``csr_swap``
@@ -131,7 +131,8 @@ Assumptions and limits
 - ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. A push into
   a full queue is lost by design, and the bound checker flags it in
   simulation (``a_queue_never_lost``). No proof shows that the state
-  machine keeps the queue from filling.
+  machine keeps the queue from filling. The depth of eleven comes from the
+  bound derived in the stream notes (Reception events, queue depth).
 - ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz``
   over its own five streams, because ``gdf_chz`` with its trees is too
   large for the proof. The expression in ``gdf_chz`` itself is checked

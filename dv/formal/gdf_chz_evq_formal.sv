@@ -12,7 +12,7 @@ module gdf_chz_evq_formal (
     input wire        watch,
     input wire        watch_lock
 );
-  localparam integer DEPTH = 4;
+  localparam integer DEPTH = 11;
 
   // reset over the first two cycles
   reg [1:0] reset_count = 2'd0;

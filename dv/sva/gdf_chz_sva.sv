@@ -78,7 +78,7 @@ module gdf_chz_sva #(
       fall_window  <= 5'd0;
       last_offer   <= 5'd0;
     end else begin
-      entries <= (entries_next > 4'd4) ? 4'd4 : entries_next;
+      entries <= (entries_next > 4'd11) ? 4'd11 : entries_next;
       if (cursor_start) applied_open <= 1'b1;
       else if (cursor_last) applied_open <= 1'b0;
       for (stream = 0; stream < 5; stream = stream + 1) begin

@@ -78,14 +78,17 @@ void StreamMonitor::observe(int64_t now, bool valid, bool ready, const uint32_t 
   const int64_t ts_abs = abs_of_ts(beat.ts);
 
   if (beat.ts % spacing) check.error("%s: TS %u not a multiple of %d", n, beat.ts, spacing);
-  if (last_ts_ >= 0 && !allow_jump) {
+  // Beats taken before ENABLE fell still drain after it, so the skip is allowed
+  // on the first beat at or after the fall.
+  const bool jump_now = allow_jump && ts_abs >= jump_from;
+  if (last_ts_ >= 0 && !jump_now) {
     int64_t step = ts_abs - last_ts_;
     if (!beat.gap && step != spacing)
       check.error("%s: TS step %lld without GAP at TS %u", n, (long long)step, beat.ts);
     if (beat.gap && (step <= spacing || step % spacing))
       check.error("%s: GAP beat with TS step %lld at TS %u", n, (long long)step, beat.ts);
   }
-  allow_jump = false;
+  if (jump_now) allow_jump = false;
   last_ts_ = ts_abs;
 
   // RECEPTION TAGS

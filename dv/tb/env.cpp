@@ -293,7 +293,10 @@ void Env::enable(bool on) {
   uint32_t ctrl = read("CTRL") & 1u;
   write("CTRL", on ? (ctrl | 1u) : 0u);
   if (!on)
-    for (auto &stream : demod.streams) stream.allow_jump = true;
+    for (auto &stream : demod.streams) {
+      stream.allow_jump = true;
+      stream.jump_from = now_;
+    }
 }
 
 void Env::commit() {

@@ -9,7 +9,8 @@ namespace {
 const double PI = 3.14159265358979323846;
 const int64_t LATENCY = 1216;
 
-// Continuous L-STF on every chain, 0.8 us periodic, at `dbm` per chain.
+// Continuous L-STF on every chain at `dbm` per chain. Its tones sit on every
+// fourth 312.5 kHz subcarrier, so it repeats every 256 cycles (0.8 us).
 Waveform endless_stf(Env &env, double dbm, int64_t start, int64_t cycles) {
   const auto &tones = lstf_tones();
   double energy = 0;
@@ -18,7 +19,7 @@ Waveform endless_stf(Env &env, double dbm, int64_t start, int64_t cycles) {
   std::vector<std::complex<float>> period(256);
   for (int n = 0; n < 256; n++) {
     cplx x = 0;
-    for (int k = -26; k <= 26; k++) x += tones[k + 26] * std::polar(1.0, 2.0 * PI * k * n / 256.0);
+    for (int k = -26; k <= 26; k++) x += tones[k + 26] * std::polar(1.0, 2.0 * PI * k * n / 1024.0);
     x *= amplitude;
     period[n] = std::complex<float>((float)x.real(), (float)x.imag());
   }
@@ -66,19 +67,23 @@ std::string test_evq_burst(Env &env, Args &args) {
   env.transmit(endless_stf(env, dbm, env.now() + us(1), us(30) * wanted));
   int locks = 0;
   std::vector<int64_t> lock_cycles;
+  int64_t since = env.now();
   for (int i = 0; i < wanted; i++) {
-    if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(20))) {
+    // only a poll taken after ENABLE returned can show the next lock
+    bool locked = env.run_until([&] {
+      return !env.trace.empty() && env.trace.back().cycle > since && (env.trace.back().value & 15) == ST_OFDM_SIG;
+    }, us(20));
+    if (!locked) {
       env.check.error("reception %d: no OFDM lock within 20 us (state %s)", i, state_name(env.state()));
       break;
     }
     locks++;
     lock_cycles.push_back(env.now());
     env.enable(false);
-    env.enable(true);
+    if (i + 1 < wanted) env.enable(true);
+    since = env.now();
   }
-  env.run(LATENCY + us(4));
-  env.enable(false);
-  env.run(LATENCY + us(4));
+  env.run(2 * LATENCY + us(4));
   env.reconcile();
 
   // every lock gets START and tlast on every stream, in order
@@ -105,8 +110,12 @@ std::string test_evq_burst(Env &env, Args &args) {
     }
   }
 
+  int64_t spacing = -1;
+  for (size_t k = 1; k < lock_cycles.size(); k++)
+    if (spacing < 0 || lock_cycles[k] - lock_cycles[k - 1] < spacing) spacing = lock_cycles[k] - lock_cycles[k - 1];
   const int pending = most_pending(events);
-  std::printf("receptions %d, most lock and close events within L - 1 cycles %d\n", locks, pending);
+  std::printf("receptions %d, closest locks %lld cycles apart, most lock and close events within L - 1 cycles %d\n",
+              locks, (long long)spacing, pending);
   figure("evq_events_pending_at_once", pending, ">", 4, "");
   if (locks < wanted) env.check.error("only %d of %d receptions locked", locks, wanted);
   if (pending <= 4) env.check.error("the burst kept at most %d events pending, not past the old depth of four", pending);
