@@ -20,10 +20,14 @@ $(TB_TOP_BIN): $(TB_TOP_RTL) $(TB_TOP_SVA) $(TB_TOP_SRC) $(TB_TOP_HDR) $(ROOT)/r
 	verilator $(TB_TOP_FLAGS) --Mdir $(TB_TOP_BUILD)/obj -o $@ \
 	  $(filter %.v,$(TB_TOP_RTL)) $(TB_TOP_SVA) $(TB_TOP_SRC)
 
-# Full acceptance runs, outside CI
+# Full acceptance runs, outside CI. LOCK_SEED picks another fixed seed set
+# (shard k runs seed LOCK_SEED + k) and LOCK_JOBS caps the shards run at once.
+LOCK_SEED ?= 1000
+LOCK_JOBS ?= 8
+
 top-lock-full: tb-top
-	python3 $(ROOT)/dv/scripts/shard.py --name top-lock-full --shards 8 --bin $(TB_TOP_BIN) \
-	  --test lock --seed 1000 -- --packets 1000
+	python3 $(ROOT)/dv/scripts/shard.py --name top-lock-full --shards 8 --jobs $(LOCK_JOBS) --bin $(TB_TOP_BIN) \
+	  --test lock --seed $(LOCK_SEED) -- --packets 1000
 
 top-detect-full: tb-top
 	python3 $(ROOT)/dv/scripts/shard.py --name top-detect-full --shards 8 --bin $(TB_TOP_BIN) \
