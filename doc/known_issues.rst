@@ -24,8 +24,6 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
-   * - ``top-lock``
-     - 800 packets: lock within 4.8 us and the -10 dBm figure are met, but some packets near the coarse step 0 saturation level end more than 1.5 dB from TA after lock
    * - ``top-dir-lock-extremes``
      - +5 dBm: one packet of four locks 4.806 us after its start against 4.8 us
    * - ``top-secondary-only``
@@ -63,14 +61,6 @@ Missed targets
      - ``top-dir-lock-extremes``
      - three coarse steps, the full short window after the last one and the
        digital loop leave no margin
-   * - post-lock ADC RMS within 1.5 dB of TA
-     - 35 of 1,010 packets outside, worst 2.78 dB
-     - ``make top-lock-full``
-     - the outliers sit at -24.7 to -30.5 dBm and -56.7 to -59.9 dBm, just
-       below the saturation level of a coarse step, where the fine
-       measurement is taken on a lightly clipped window. Holding the DC loop
-       for the whole packet cut them to 22 but broke the CCA step test and was
-       withdrawn.
    * - 30 mutants with at most two waived
      - 28 caught, 2 waived
      - ``make mutants``
@@ -92,8 +82,13 @@ Weaknesses found by tests, probes or reasoning
 - The detectors' settle span assumes a monotone gain change inside the
   settle count. An RFIC transient that overshoots would disturb more
   samples.
-- The stream event queue holds four events. A push into a full queue is lost
-  (an assertion flags it), and two relock pulses must be at least L apart.
+- Two relock pulses must be at least L apart, because a relock pulse replaces
+  a relock window that is still open.
+- The stream event queue holds eleven events, the bound derived in the stream
+  notes. No proof shows that the state machine keeps within it. The
+  directed burst (``top-evq-burst``) reaches fewer pending events than the
+  bound, because a lock through real detection takes longer than the
+  correlator restart that the bound assumes.
 - The proofs that take the event queue (``chz_evq``, ``swap_idle``) assume
   that it never fills. No proof shows that the state machine keeps it from
   filling, so that part rests on the simulation assertion alone. A cover
@@ -112,7 +107,6 @@ Weaknesses found by tests, probes or reasoning
   open reception is proven to end when ``ENABLE`` falls (``fsm_pair``).
   That it ends at the reported PPDU end is not proven, because that end has
   no bound in cycles.
-- The IGNORE state keeps the DC loop held for as long as it lasts.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a
   generate loop. The checkers keep explicit previous-value registers instead.
 - Counter saturation is tested at 4 bits on the counter bank, not on the
