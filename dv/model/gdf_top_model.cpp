@@ -515,7 +515,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   for (int n = 0; n < kMaxChains; ++n) {
     const bool valid = n < num_chains_ && ((in.adc_valid >> n) & 1);
     adc_[n].step(adc_cfg_, clear, valid, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12),
-                 gcl_out.dc_freeze[n]);
+                 gcl_out.dc_freeze[n] || fsm_out.dc_hold, fsm_out.dc_restore);
   }
   gcl_.step(gcl_in);
   fsm_.step(fsm_in);
