@@ -79,16 +79,15 @@ void StreamMonitor::observe(int64_t now, bool valid, bool ready, const uint32_t 
 
   if (beat.ts % spacing) check.error("%s: TS %u not a multiple of %d", n, beat.ts, spacing);
   // Beats taken before ENABLE fell still drain after it, so the skip is allowed
-  // on the first beat at or after the fall.
-  const bool jump_now = allow_jump && ts_abs >= jump_from;
-  if (last_ts_ >= 0 && !jump_now) {
+  // on every beat up to the first one at or after the rise.
+  if (last_ts_ >= 0 && !allow_jump) {
     int64_t step = ts_abs - last_ts_;
     if (!beat.gap && step != spacing)
       check.error("%s: TS step %lld without GAP at TS %u", n, (long long)step, beat.ts);
     if (beat.gap && (step <= spacing || step % spacing))
       check.error("%s: GAP beat with TS step %lld at TS %u", n, (long long)step, beat.ts);
   }
-  if (jump_now) allow_jump = false;
+  if (allow_jump && (jump_until < 0 || ts_abs >= jump_until)) allow_jump = false;
   last_ts_ = ts_abs;
 
   // RECEPTION TAGS

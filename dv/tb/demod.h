@@ -55,7 +55,7 @@ class StreamMonitor {
   uint64_t beats = 0, gaps = 0;
   bool exact_latency = true;  // tready never low so far: every beat offered at TS + L
   bool allow_jump = false;    // next beat may skip TS (ENABLE toggled or reset)
-  int64_t jump_from = -1;     // the skip comes at or after this ADC time, -1 for the next beat
+  int64_t jump_until = -1;    // the skip may come up to the first beat at or after this ADC time, -1 the next beat
   void restart() { held_ = false; last_ts_ = -1; current_num_ = 0; any_ = false; exact_latency = true; }
 
   bool drive_ready(int64_t now, std::mt19937_64 &rng);

@@ -292,11 +292,14 @@ void Env::counters(uint32_t out[NUM_COUNTERS]) {
 void Env::enable(bool on) {
   uint32_t ctrl = read("CTRL") & 1u;
   write("CTRL", on ? (ctrl | 1u) : 0u);
-  if (!on)
-    for (auto &stream : demod.streams) {
+  for (auto &stream : demod.streams) {
+    if (!on) {
       stream.allow_jump = true;
-      stream.jump_from = now_;
+      stream.jump_until = INT64_MAX;
+    } else if (stream.allow_jump) {
+      stream.jump_until = now_;
     }
+  }
 }
 
 void Env::commit() {

@@ -190,7 +190,10 @@ std::string test_disable_hold(Env &env, Args &) {
   off.addr = reg("CTRL").addr;
   off.write = true;
   off.data = 0;
-  for (auto &stream : env.demod.streams) stream.allow_jump = true;
+  for (auto &stream : env.demod.streams) {
+    stream.allow_jump = true;
+    stream.jump_until = -1;
+  }
   int64_t d = env.issue(off)->access_cycle + 1;
   env.run(us(12));
   if (env.mac.packets.empty() || env.mac.packets.back().reason != 5)
