@@ -24,6 +24,8 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
+   * - ``top-evq-burst``
+     - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but locks come 924 cycles apart at ``SHORT_WIN`` = 16, so at most 4 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
    * - ``top-dir-lock-extremes``
      - +5 dBm: one packet of four locks 4.806 us after its start against 4.8 us
    * - ``top-secondary-only``
@@ -82,6 +84,11 @@ Weaknesses found by tests, probes or reasoning
 - The detectors' settle span assumes a monotone gain change inside the
   settle count. An RFIC transient that overshoots would disturb more
   samples.
+- ``a_fill`` of the power engine checker fails after a swap to a shorter
+  ``SHORT_WIN``, because the fill counts restart only at the next
+  ``meas_valid`` while the new window length applies at once. The engine
+  itself restarts its windows, so this looks like a checker fault. It was
+  seen from ``top-evq-burst`` with ``--short_win=8`` and ``--short_win=4``.
 - Two relock pulses must be at least L apart, because a relock pulse replaces
   a relock window that is still open.
 - The stream event queue holds eleven events, the bound derived in the stream
