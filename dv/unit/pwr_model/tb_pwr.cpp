@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -169,6 +170,9 @@ int main(int argc, char **argv) {
   std::deque<FloatShort> float_short;
   uint64_t next_req = ~0ull;
   uint64_t skipped = 0;
+  // results whose valid pulse falls in a configuration-change clear, with the flag the model gives high
+  uint64_t full_at_change_short = 0, full_at_change_long = 0;
+  auto at_change = [&](uint64_t c) { return std::find(cfg_changes.begin(), cfg_changes.end(), c) != cfg_changes.end(); };
   auto before_change = [&](uint64_t u, uint64_t span) {
     for (uint64_t c : cfg_changes)
       if (c > u && c - u <= span) return true;
@@ -346,6 +350,7 @@ int main(int argc, char **argv) {
         ok = ok && s12(dut.p20_dbm) == e.p20_dbm && s12(dut.p20_old_dbm) == e.p20_old_dbm;
         if (skip) ok = true;
         ok = ok && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
+        full_at_change_short += at_change(cyc) && e.short_full;
         if (!ok && phase_mode && !write_cycles.empty() && write_cycles.back() > ucyc &&
             write_cycles.back() - ucyc < 64 && !((offsets_shown >> (write_cycles.back() - ucyc)) & 1)) {
           offsets_shown |= 1ull << (write_cycles.back() - ucyc);
@@ -533,6 +538,7 @@ int main(int argc, char **argv) {
       ok = ok && s12(dut.s40_dbm) == e.s40_dbm && s12(dut.s80_dbm) == e.s80_dbm;
       if (skip) ok = true;
       ok = ok && dut.long_full == e.long_full;
+      full_at_change_long += at_change(cyc) && e.long_full;
       if (!ok) {
         if (mism_long < 8) {
           std::printf("long mismatch at cycle %" PRIu64 " block %" PRIu64 ": dut ed", cyc, n_long);
@@ -564,6 +570,8 @@ int main(int argc, char **argv) {
   std::printf("short updates compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles%s\n",
               n_short, mism_short, short_lat, lat_const ? "" : " (not constant)");
   std::printf("results before a configuration change with dB values not compared, flags compared: %" PRIu64 "\n", skipped);
+  std::printf("results with their valid pulse in a configuration-change clear and the flag high: short %" PRIu64
+              ", long %" PRIu64 "\n", full_at_change_short, full_at_change_long);
   std::printf("long blocks compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), of which long_valid missing %" PRIu64
               ", long_valid with no block due %" PRIu64 "\n", n_long, mism_long, missing_long, extra_long);
   std::printf("history requests compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles\n",
