@@ -186,8 +186,9 @@ plateau test is *evaluated* only when *A* > 0, 2 *Es* >= *We* x *A* and
 4 *Vs* >= *We* x *A*. The first condition waits until the combined window is
 half filled after the first clean sample, as a fresh window must be. The
 second lets the test run through a settle blank as long as a quarter of the
-window is valid. A window of one or two terms meets any threshold, so a
-floor is needed. Without a taint *Vs* = *Es* and the rule reduces to
+window is valid. A window of one term meets any ``THRESH`` up to 256 and a
+window of a few terms meets it often, so a floor is needed. When no sample
+after the first clean one is tainted, *Vs* = *Es* and the rule reduces to
 2 *Vs* >= *We* x *A*.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18, 0).
