@@ -154,8 +154,11 @@ environment checks the reset values instead.
 Between units the model uses the port timing of the design notes, with every
 input taken from the other unit's output in the same cycle. The swap is the
 ``clear`` of every unit in the swap cycle, and the new active copy is seen from
-the next cycle. Both choices were confirmed by the runs below, because any
-other timing shows up at the CCA outputs after the first swap.
+the next cycle. The first version of the model gave the units the swap one
+cycle later, together with the new copy, and every test with a swap then
+diverged on ``cca_primary_busy`` in one cycle after it. The power and ADC notes
+describe the configuration as changing in the ``clear`` cycle, which is one
+cycle earlier than the design and the register notes have it.
 
 .. list-table::
    :header-rows: 1
@@ -202,13 +205,12 @@ applied to copies of the tree (deliberate test bugs, never in the product):
 .. list-table::
    :header-rows: 1
 
-   * - mutant
-     - fault
+   * - mutant and fault
      - first divergence
    * - 13 (``gdf_evt``, saturation compare ``>=`` made ``>``)
      - ``top-plus5``: ``rfic`` in cycle 7387, coarse step 1 expected on every chain and not written; the test's own checks pass
    * - 30 (``gdf_chz_out``, FIFO written only when the beat is dropped)
-     - ``top-plus5``: ``p40``, ``p80`` and ``w160`` ``tvalid`` in cycle 1230, the first beat never offered
+     - ``top-plus5``: ``p40``, ``p80`` and ``w160`` ``tvalid`` in cycle 1230, no beat ever written to a FIFO; the test also fails on its own checks
    * - 32 (``gdf_chz_theta``, sign bit of the theta mantissa set)
      - ``top-plus5``: ``p80`` ``tdata`` of the first compared beat (TS 0x514), every lane wrong; the test's own checks pass
 
