@@ -9,12 +9,16 @@ SYN_ORFS = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing
 
-.PHONY: synth pnr
+.PHONY: synth synth-area pnr
 
 # FULL DESIGN
 synth:
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) synth
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
+
+# CELLS BY MODULE OF THE LAST FULL RUN
+synth-area:
+	python3 $(ROOT)/syn/stat_summary.py $(SYN_WORK)/reports/asap7/gdf/gdf_top_c$(SYN_CHAINS)/synth_stat.txt
 
 # ONE UNIT, ONE CHAIN UNLESS UNIT_CHAINS IS GIVEN
 synth-unit-%:
