@@ -141,7 +141,7 @@ def parse_user_points(path):
 
 
 # Units whose make target also runs their tests have a separate build target.
-def build_targets(names):
+def build_targets(names, selected):
     targets = []
     for path in sorted(glob.glob("dv/unit/*/unit.mk")):
         folder = os.path.dirname(path)
@@ -152,7 +152,9 @@ def build_targets(names):
             text = handle.read()
         targets.append(unit + "-build" if re.search(r"^%s-build\s*:" % re.escape(unit), text, re.M)
                        else unit)
-    return targets + ["tb-top"]
+    if any("Vgdf_top" in command for name, command in selected if name in names):
+        targets.append("tb-top")
+    return targets
 
 
 def source_lines(path, cache={}):
@@ -227,7 +229,7 @@ def main():
             os.makedirs(os.path.join(tree, "build"))
             with open(stamp, "w") as handle:
                 handle.write(digest.hexdigest())
-        build = subprocess.run(["make", "-s", "-j%d" % max(1, min(args.jobs, 4))] + build_targets(names),
+        build = subprocess.run(["make", "-s", "-j%d" % max(1, min(args.jobs, 4))] + build_targets(names, commands.items()),
                                cwd=tree, env=env)
         if build.returncode != 0:
             print("FAIL coverage: coverage build failed")
@@ -241,14 +243,17 @@ def main():
                 directory = os.path.join(data_dir, name)
                 handle.write("%s mkdir -p %s && export GDF_COVERAGE_DIR=%s && %s\n"
                              % (name, directory, directory, commands[name]))
-        run = subprocess.run([sys.executable, os.path.join(root, "dv/scripts/run_tests.py"),
-                              "--jobs", str(args.jobs), "--timeout", str(args.timeout),
-                              "--log-dir", os.path.join(out, "logs"),
-                              "--known", os.path.join(root, args.known), list_path],
-                             cwd=tree, env=env, stdout=subprocess.PIPE, text=True)
-        sys.stdout.write(run.stdout)
+        run = subprocess.Popen([sys.executable, os.path.join(root, "dv/scripts/run_tests.py"),
+                                "--jobs", str(args.jobs), "--timeout", str(args.timeout),
+                                "--log-dir", os.path.join(out, "logs"),
+                                "--known", os.path.join(root, args.known), list_path],
+                               cwd=tree, env=env, stdout=subprocess.PIPE, text=True)
         with open(os.path.join(out, "run.txt"), "w") as handle:
-            handle.write(run.stdout)
+            for line in run.stdout:
+                sys.stdout.write(line)
+                sys.stdout.flush()
+                handle.write(line)
+        run.wait()
         print("coverage build and tests %.0f s" % (time.time() - start))
 
     with open(os.path.join(out, "run.txt")) as handle:
