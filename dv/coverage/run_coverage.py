@@ -108,36 +108,37 @@ def parse_info(path):
         for line in handle:
             line = line.strip()
             if line.startswith("SF:"):
-                current = files.setdefault(line[3:], {"lines": {}, "branches": []})
+                current = files.setdefault(line[3:], {"lines": {}})
             elif line.startswith("DA:") and current is not None:
                 number, count = line[3:].split(",")[:2]
                 number = int(number)
                 current["lines"][number] = max(current["lines"].get(number, 0), int(count))
-            elif line.startswith("BRDA:") and current is not None:
-                number, _block, comment, count = line[5:].split(",", 3)
-                count = 0 if count == "-" else int(count)
-                current["branches"].append((int(number), comment, count))
             elif line == "end_of_record":
                 current = None
     return files
 
 
-def parse_user_points(path):
-    points = {}
+# Points of one file, line, column and kind are summed over every instance and
+# every parameter set of the module (Verilator keeps one page per set).
+def parse_points(path):
+    user = {}
+    branches = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path) as handle:
+    with open(path, errors="replace") as handle:
         for line in handle:
             match = pattern.match(line.strip())
             if not match:
                 continue
             fields = dict(re.findall(r"\x01([a-zA-Z]+)\x02([^\x01]*)", match.group(1)))
-            if fields.get("t") != "user":
-                continue
             base = os.path.basename(fields.get("f", ""))
-            name = fields.get("o", "")
-            key = (base, name)
-            points[key] = points.get(key, 0) + int(match.group(2))
-    return points
+            kind = fields.get("o", "")
+            count = int(match.group(2))
+            if fields.get("t") == "user":
+                user[(base, kind)] = user.get((base, kind), 0) + count
+            elif fields.get("t") in ("line", "branch") and kind != "block":
+                key = (base, int(fields.get("l", "0")), int(fields.get("n", "0")), kind)
+                branches[key] = branches.get(key, 0) + count
+    return user, branches
 
 
 # Units whose make target also runs their tests have a separate build target.
@@ -145,7 +146,10 @@ def build_targets(names, selected):
     targets = []
     for path in sorted(glob.glob("dv/unit/*/unit.mk")):
         folder = os.path.dirname(path)
-        if not set(name for name, _ in read_list(os.path.join(folder, "tests.list"))) & set(names):
+        chosen = [command for name, command in read_list(os.path.join(folder, "tests.list"))
+                  if name in names]
+        # benches whose tests build under a lock are left to their tests
+        if not chosen or all("flock" in command for command in chosen):
             continue
         unit = "unit-" + os.path.basename(folder)
         with open(path) as handle:
@@ -299,6 +303,7 @@ def main():
             if line.endswith(".v"):
                 shipped[os.path.basename(line)] = line
     files = parse_info(info)
+    points, branch_points = parse_points(merged)
     by_base = {}
     for path, record in files.items():
         base = os.path.basename(path)
@@ -330,8 +335,8 @@ def main():
                 counts[0] += 1
             else:
                 holes.append("%s:%d line: %s" % (base, number, source.strip()))
-        for number, comment, count in record["branches"]:
-            if comment == "block":
+        for (point_base, number, _column, comment), count in sorted(branch_points.items()):
+            if point_base != base:
                 continue
             source = text[number - 1] if number <= len(text) else ""
             if excluded(entries, base, comment, source):
@@ -372,7 +377,6 @@ def main():
         grand[4] + grand[5], mark))
 
     # COVER POINTS
-    points = parse_user_points(merged)
     cover_lines = []
     misses = []
     cover_total = 0
