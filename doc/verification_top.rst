@@ -544,8 +544,7 @@ the demodulator model a decode latency of 100 to 960 cycles, or 961 to 1400
 
 The test checks:
 
-- every invariant of the environment, and the scoreboard once it is in the
-  environment;
+- every invariant of the environment, and the scoreboard;
 - a refused commit sets ``STATUS.REFUSED``, counts once, leaves no request
   pending and keeps the active copy, and a valid one is not refused and
   swaps in exactly the value written;
@@ -582,15 +581,25 @@ With the scoreboard on, the reference model runs in the same process as the
 design. A perf profile of ``make top-rate`` puts about 16% of the run time in
 the model, most of it in the bit-exact trees (``ChzLine::get`` and
 ``ChzTree::run``). The model allocates nothing per cycle beyond the short
-queues of the power and stream models. On a machine with a load of about 20 on
-its eight cores, ``make top-rate`` gave 7,500 cycles per second with the
-scoreboard and 6,800 without it (``top-rate-bare``), so under that load the
-difference is inside the noise and only the profile share separates them.
-``top-plus5`` ran at 9,200 cycles per second with the scoreboard at a lower
-load. In the same loaded state the single top-level tests of ``tests.list``
-and ``directed.list`` took 1,280 core seconds (4.0 million cycles), and the
-four sharded tests 1,060 s of wall time at two shards at a time, about 2,100
-core seconds for 10 million cycles.
+queues of the power and stream models. ``make top-rate`` runs the rate test
+twice, back to back:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cycles per second
+   * - ``top-rate``, scoreboard on
+     - 10,338
+   * - ``top-rate-bare``, ``--scoreboard=0``
+     - 12,733
+
+Both were measured on a machine loaded at about 25 on its eight cores, so the
+absolute figures are low and the ratio (0.81) is the useful one. In a loaded
+state (about 17) the single top-level tests of ``tests.list`` and
+``directed.list`` took 442 core seconds for 4.0 million cycles, and the four
+sharded tests 730 s of wall time at two shards at a time, about 1,460 core
+seconds for 10 million cycles.
 
 Not covered
 -----------

@@ -132,7 +132,7 @@ that measured it. Targets are the requirements' figures.
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement | every unit but gdf_chz meets, least slack +808 ps (gdf_ofd) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
-| simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; with it, 7,500 cycles/s on a machine loaded about 20 on 8 cores (the model takes about 16% of the run time) | | `make top-rate` |
+| simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
 | CI time (`make ci` on 8 cores: lint, elab, formal, builds, every test and the mutants) | 11 min 31 s | about 10 minutes | `.ci/run` |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
