@@ -124,11 +124,12 @@ Weaknesses found by tests, probes or reasoning
   It runs on the four-chain build only.
 - The whole-block model is composed from the unit models and shares their
   reading of the design notes. A fault that a unit note and its unit model
-  share is not caught at the top. ``top-secondary-only`` and
-  ``top-dir-secondary-only`` are such cases: the model predicts the same
-  DETECT and RISE counts as the design, so those failures come from the notes
-  (measurement-leg rejection and neighbour block), not from a unit that
-  departs from its note.
+  share is not caught at the top. ``top-secondary-only``,
+  ``top-dir-secondary-only``, ``top-cca-release`` and ``top-cca-reaction``
+  are such cases: the model predicts the same DETECT and RISE counts and the
+  same CCA transitions as the design, so those failures come from the notes
+  (measurement-leg rejection, neighbour block, long-window timing), not from
+  a unit that departs from its note.
 
 - ``top-sweep`` starts its idle checks after a reception or a secondary-only
   packet one settle count and one 32-cycle block past one long window, because
