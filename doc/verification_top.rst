@@ -191,8 +191,8 @@ Not compared:
 A divergence fails the test. The first one on each port is printed once as an
 ``ERROR`` line with the cycle, the expected and seen values, the active
 ``MODE``, the cycles since the last swap, and the state and ``ENABLE`` as the
-model has them, followed by the active configuration words that differ from
-their reset values. Later divergences are only counted, and the ``scoreboard:``
+model has them. The first case of a test is followed by the active
+configuration words that differ from their reset values. Later divergences are only counted, and the ``scoreboard:``
 summary line gives the counts per port. ``--scoreboard-all=1`` prints up to 200
 divergences a port. The model does not resynchronise after a divergence, so
 everything after the first one is a consequence and only the first is a case.

@@ -83,7 +83,7 @@ void Scoreboard::diverge(Port port, int64_t now, const char *format, ...) {
   check_.error("scoreboard: %s at cycle %lld (TS 0x%06llx): %s; model MODE 0x%08x (%s), state %s, ENABLE %d",
                kPortName[port], (long long)now, (unsigned long long)((model_->cycle() - 1) & 0xffffff), detail,
                model_->mode(), since, state_name((int)model_->state()), model_->enabled());
-  std::printf("scoreboard: active words other than their reset value:%s\n", config.c_str());
+  if (divergences() == 1) std::printf("scoreboard: active words other than their reset value:%s\n", config.c_str());
 }
 
 void Scoreboard::compare_stream(int s, const Vgdf_top &dut, const gdf::TopOut &expected, int64_t now) {
