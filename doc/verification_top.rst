@@ -199,6 +199,18 @@ everything after the first one is a consequence and only the first is a case.
 ``--scoreboard=0`` turns the model off, and only ``make top-rate`` uses it, to
 give the rate of the design alone.
 
+On the current revision every single test of ``tests.list`` and
+``directed.list`` (55 tests, 7.1 million cycles, 7.7 million stream beats
+and 3.5 million register reads compared) runs without a divergence, except
+``top-random-2``, whose first divergence is a state machine case listed in the
+known issues (IGNORE entered by the watchdog leaves at an end stored by an
+earlier reception). The sharded tests (``top-lock``, ``top-dsss``,
+``top-detect``, ``top-noise``) ran without a divergence on the revision
+before the configuration sweep was added. The failures of
+``top-secondary-only``, ``top-dir-secondary-only``, ``top-cca-release`` and
+``top-cca-reaction`` come with no divergence, so the model built from the
+notes predicts them too.
+
 We checked that the comparisons can fail with three rows of the mutant table
 applied to copies of the tree (deliberate test bugs, never in the product):
 
