@@ -88,7 +88,7 @@ which runs, in one summary ending with `N passed, N failed`:
 
 Every top-level test runs the whole-block reference model beside the design
 and compares every stream beat, RFIC write, MAC and CCA output and APB read
-in every cycle (see `doc/verification_top.rst`, section "Reference model and
+in every cycle (see "Top-level verification", section "Reference model and
 scoreboard"). A divergence fails the test.
 
 The top-level suite also sweeps the 270 allowed combinations of chain mask,
