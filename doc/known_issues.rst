@@ -143,7 +143,11 @@ Weaknesses found by tests, probes or reasoning
   12 MHz past the edge, or QPSK at 10 Msym/s centred 10 MHz past it) raised
   DETECT on the primary on noise, and once a lock, although DET_THRESH is
   -85 dBm. The leg rejection of such a signal looks nearer 10 to 15 dB than the
-  22 dB above. The long sweep keeps its interferers at -88 to -83 dBm.
+  22 dB above. The long sweep keeps its interferers at -88 to -83 dBm, and
+  even there one combination of nine tried (80 MHz, primary 0, QPSK at
+  -50 MHz and -83.4 dBm with a CW at +51.49 MHz) counted DETECT three times on
+  noise and never settled in LISTEN, so ``make top-sweep-full`` fails there.
+  The model agrees with the design in both cases.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.

@@ -452,8 +452,13 @@ masks vary fastest, so every shard sees every mask. Each combination runs:
 #. the refill, where every CCA output of the width reads busy from the swap to
    two 32-cycle blocks short of one long window. The ring refills block by
    block, so the exact release cycle is left to the scoreboard;
-#. a stretch of noise from the swap plus ``FLUSH``, one long window and 2 us,
-   where every CCA output is idle and no DETECT, RISE or lock comes;
+#. noise, where nothing may count DETECT or RISE or lock inside ``FLUSH``
+   after the swap, and every CCA output must be idle from the swap plus
+   ``FLUSH``, one long window and 2 us for 3 us. DETECT and RISE after the
+   flush are tallied, and the merge step prints the total with the noise
+   cycles. The rate of use case 3 is measured by ``top-noise`` on four chains,
+   while half of the sweep runs on one or two chains, where a single short
+   window is noisier;
 #. one PPDU of the full width (non-HT duplicate in CI, HT-MF in 2.4 GHz and
    VHT or HE-SU in 5 GHz in the long run) with its own power in every 20 MHz
    subchannel. The primary is 4 dB or more above the ED threshold, each other
@@ -486,6 +491,12 @@ form in 8 shards. ``make top-sweep-full`` runs the relock formats with
 interferers outside the channel and 40 us of noise per combination.
 ``dir-sweep`` and ``dir-sweep-invalid`` remain as they are, and
 ``dir-sweep-invalid`` is the check of the 46 refused combinations.
+
+A combination takes about 27,000 cycles, so ``top-sweep`` is 7.2 million
+cycles in 8 shards of about 900,000. With the scoreboard on and the machine
+shared with other builds it ran at 6,000 to 6,600 cycles/s, 1,170 core seconds
+in all. That is above the 8 core minutes planned for it, and the share of
+the scoreboard in it has not been measured on a quiet machine.
 
 CCA reaction (use case 5)
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,7 +2,6 @@
 #include <cmath>
 
 #include "tests.h"
-#include "test_sweep.h"
 
 namespace directed {
 uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
@@ -64,7 +63,9 @@ uint32_t RandomRun::random_mode(bool valid) {
       switch (gen().pick(0, 2)) {
         case 0: mask = 0; break;
         case 1: band = 0; bw = gen().pick(2, 3); break;
-        default: primary = gen().pick(1 << bw, 7);
+        default:
+          bw = std::min(bw, 2);
+          primary = gen().pick(1 << bw, 7);
       }
     }
   } while (valid && band == 0 && bw >= 2);

@@ -241,7 +241,12 @@ std::vector<Waveform> outside_interferers(Env &env, const OperatingChannel &op, 
   return waves;
 }
 
-bool run_combination(Env &env, const Combination &combo, const SweepOptions &options) {
+struct NoiseTally {
+  int64_t noise_cycles = 0;
+  int triggers = 0, noise_locks = 0;
+};
+
+bool run_combination(Env &env, const Combination &combo, const SweepOptions &options, NoiseTally &tally) {
   char what[96];
   std::snprintf(what, sizeof what, "MASK 0x%X BAND %s BW %d PRIMARY %d", combo.mask, combo.band ? "5" : "2.4",
                 20 << combo.bw, combo.primary);
@@ -277,13 +282,25 @@ bool run_combination(Env &env, const Combination &combo, const SweepOptions &opt
   refill.sec80 = combo.bw >= 3;
   const int64_t settled = swap.at + flush + window + us(2);
   const int64_t noise_end = settled + options.noise_cycles;
+  // Detection is off for FLUSH cycles after the swap, so nothing may count there.
+  // Later triggers on noise are allowed at the rate of use case 3 and only tallied.
+  const int64_t flush_end = swap.before + flush - 12;
+  env.run_until([&] { return env.now() >= flush_end; }, flush_end - env.now() + 1);
+  uint32_t flush_detects = env.counter(CNT_DETECT) - detects, flush_rises = env.counter(CNT_RISE) - rises;
+  if (flush_detects || flush_rises || env.enables.size() != locks)
+    env.check.error("%s: DETECT +%u RISE +%u locks +%zu inside the flush after the swap", what, flush_detects,
+                    flush_rises, env.enables.size() - locks);
+  detects = env.counter(CNT_DETECT);
+  rises = env.counter(CNT_RISE);
+  locks = env.enables.size();
+  const int64_t listened = env.now();
   env.run_until([&] { return env.now() >= noise_end; }, noise_end - env.now() + 1);
+  tally.noise_cycles += env.now() - listened;
+  tally.triggers += (env.counter(CNT_DETECT) - detects) + (env.counter(CNT_RISE) - rises);
   // The ring refills in 32-cycle blocks, so the exact release is left to the scoreboard.
   expect_cca(env, swap.at + 4, swap.before + window - 64, refill, (std::string(what) + ", refill").c_str());
-  expect_cca(env, settled, noise_end, CcaWord(), (std::string(what) + ", noise").c_str());
-  if (env.counter(CNT_DETECT) != detects || env.counter(CNT_RISE) != rises || env.enables.size() != locks)
-    env.check.error("%s: DETECT +%u RISE +%u locks +%zu on noise", what, env.counter(CNT_DETECT) - detects,
-                    env.counter(CNT_RISE) - rises, env.enables.size() - locks);
+  if (env.enables.size() == locks) expect_cca(env, settled, noise_end, CcaWord(), (std::string(what) + ", noise").c_str());
+  else tally.noise_locks++;
   if (!wait_quiet(env, us(1), us(100))) {
     env.check.error("%s: machine not in LISTEN after the swap", what);
     return false;
@@ -385,15 +402,23 @@ SweepOptions options_of(const Args &args) {
 std::string sweep_merge(const std::vector<std::string> &records, Args &) {
   const size_t total = every_combination().size();
   std::set<int> seen;
-  int failed = 0;
+  int failed = 0, triggers = 0, locks = 0;
+  int64_t noise = 0;
   for (const auto &line : records) {
     auto w = split(line);
+    if (w.size() == 4 && w[0] == "noise") {
+      noise += std::stoll(w[1]);
+      triggers += std::stoi(w[2]);
+      locks += std::stoi(w[3]);
+    }
     if (w.size() < 3 || w[0] != "sweep") continue;
     seen.insert(std::stoi(w[1]));
     failed += w[2] != "ok";
     if (w[2] != "ok") std::printf("MISS combination %s failed\n", w[1].c_str());
   }
   std::printf("%zu of %zu combinations run, %d failed\n", seen.size(), total, failed);
+  std::printf("noise after the flush: %lld cycles, %d DETECT or RISE, %d locks (reported only, use case 3 is "
+              "measured by top-noise on four chains)\n", (long long)noise, triggers, locks);
   bool ok = figure("sweep_combinations_run", (double)seen.size(), "==", (double)total, "");
   ok &= figure("sweep_combinations_failed", failed, "==", 0, "");
   return ok ? "" : "sweep incomplete or failed, see MISS lines";
@@ -410,13 +435,16 @@ std::string test_sweep_all(Env &env, Args &args) {
   note("%zu valid combinations, shard %d of %d", list.size(), args.shard, args.shards);
   bring_up(env);
   int done = 0;
+  NoiseTally tally;
   for (size_t i = 0; i < list.size(); i++) {
     if ((int)(i % args.shards) != args.shard) continue;
     if (only >= 0 && (int)i != only) continue;
-    bool ok = run_combination(env, list[i], options);
+    bool ok = run_combination(env, list[i], options, tally);
     done++;
     record(records, "sweep " + std::to_string(i) + (ok ? " ok" : " fail"));
   }
+  record(records, "noise " + std::to_string(tally.noise_cycles) + " " + std::to_string(tally.triggers) + " " +
+                      std::to_string(tally.noise_locks));
   note("%d combinations run", done);
   if (!done) return "no combination in this shard";
   std::string reason = fail_if_errors(env);

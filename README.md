@@ -123,6 +123,7 @@ that measured it. Targets are the requirements' figures.
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 3.68, 3.18, 1.28, 3.88 us | one 4 us window | `top-dir-ed-reaction` |
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.56, 3.66, 1.36, 3.96 us, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold | one 4 us window, no change | `top-cca-reaction` |
+| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 270 of 270 passed, 7.2 million cycles | every allowed combination | `top-sweep` |
 | CCA release after a reception, all 18 widths and primaries | max 4.19 us, 17 of 18 beyond 4 us | one 4 us window | `top-cca-release` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
