@@ -1,4 +1,4 @@
-// Measurement half-band tree of one chain: all eight 20 MHz legs at short delay.
+// Measurement tree of one chain: all eight 20 MHz legs at short delay.
 module gdf_chz_meas (
     input  wire         clk,
     input  wire         rst_n,
@@ -58,7 +58,7 @@ module gdf_chz_meas (
   gdf_chz_hb #(
       .K        (GDF_CHZ_MA_K),
       .PERIOD   (2),
-      .MULS     (14),
+      .MULS     (10),
       .IN_W     (GDF_ADC_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC),
       .COEF_W   (GDF_CHZ_COEF_W),
@@ -108,21 +108,20 @@ module gdf_chz_meas (
           .out_q(rot_q)
       );
 
-      gdf_chz_hb #(
-          .K        (GDF_CHZ_MB_K),
-          .PERIOD   (4),
-          .MULS     (4),
-          .IN_W     (GDF_LEG_W),
-          .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
-          .COEF_W   (GDF_CHZ_COEF_W),
-          .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-          .COEF     (GDF_CHZ_MB_COEF)
+      gdf_chz_meas_fir #(
+          .N     (GDF_CHZ_MB_N),
+          .PERIOD(4),
+          .MULS  (15),
+          .IN_W  (GDF_LEG_W),
+          .SHIFT (GDF_CHZ_COEF_FRAC - 1),
+          .COEF_W(GDF_CHZ_COEF_W),
+          .COEF  (GDF_CHZ_MB_COEF)
       ) u_stage (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),
           .in_valid (meas_a_valid),
-          .in_centre(~meas_ts_b[1]),
+          .in_last  (~meas_ts_b[1]),
           .in_i     (rot_i),
           .in_q     (rot_q),
           .out_valid(meas_b_valid[g]),
@@ -144,21 +143,20 @@ module gdf_chz_meas (
           .out_q(rot_q)
       );
 
-      gdf_chz_hb #(
-          .K        (GDF_CHZ_MC_K),
-          .PERIOD   (8),
-          .MULS     (1),
-          .IN_W     (GDF_LEG_W),
-          .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
-          .COEF_W   (GDF_CHZ_COEF_W),
-          .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-          .COEF     (GDF_CHZ_MC_COEF)
+      gdf_chz_meas_fir #(
+          .N     (GDF_CHZ_MC_N),
+          .PERIOD(8),
+          .MULS  (4),
+          .IN_W  (GDF_LEG_W),
+          .SHIFT (GDF_CHZ_COEF_FRAC - 1),
+          .COEF_W(GDF_CHZ_COEF_W),
+          .COEF  (GDF_CHZ_MC_COEF)
       ) u_stage (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),
           .in_valid (meas_b_valid[g/2]),
-          .in_centre(~meas_ts_c[2]),
+          .in_last  (~meas_ts_c[2]),
           .in_i     (rot_i),
           .in_q     (rot_q),
           .out_valid(meas_c_valid[g]),
@@ -180,21 +178,20 @@ module gdf_chz_meas (
           .out_q(rot_q)
       );
 
-      gdf_chz_hb #(
-          .K        (GDF_CHZ_MD_K),
-          .PERIOD   (16),
-          .MULS     (1),
-          .IN_W     (GDF_LEG_W),
-          .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
-          .COEF_W   (GDF_CHZ_COEF_W),
-          .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-          .COEF     (GDF_CHZ_MD_COEF)
+      gdf_chz_meas_fir #(
+          .N     (GDF_CHZ_MD_N),
+          .PERIOD(16),
+          .MULS  (4),
+          .IN_W  (GDF_LEG_W),
+          .SHIFT (GDF_CHZ_COEF_FRAC - 1),
+          .COEF_W(GDF_CHZ_COEF_W),
+          .COEF  (GDF_CHZ_MD_COEF)
       ) u_stage (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),
           .in_valid (meas_c_valid[g/2]),
-          .in_centre(~meas_ts_d[3]),
+          .in_last  (~meas_ts_d[3]),
           .in_i     (rot_i),
           .in_q     (rot_q),
           .out_valid(meas_d_valid[g]),

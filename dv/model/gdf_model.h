@@ -13,7 +13,7 @@ constexpr int kMaxChains = 4;
 constexpr int kLegs = 8;
 constexpr int kStreams = 5;
 constexpr int kAdcLat = 2;
-constexpr int kMeasLat = 253;  // GDF_MEAS_LAT
+constexpr int kMeasLat = 81;  // GDF_MEAS_LAT
 constexpr int kMeasLatTarget = 192;  // 0.6 us from the ADC port
 constexpr int kDataLat = 1216;
 constexpr uint32_t kTsMask = 0xFFFFFF;
@@ -145,8 +145,16 @@ struct HalfBand {
   int half() const { return 2 * static_cast<int>(side.size()) - 1; }
 };
 
+// Minimum-phase decimator: tap k multiplies x[tau - k s]
+struct MeasFir {
+  std::string name;
+  std::vector<int32_t> taps;
+  int out_shift = 0;
+};
+
 struct ChzCoefficients {
-  HalfBand stage[8];  // A B C D MA MB MC MD
+  HalfBand stage[5];  // A B C D MA
+  MeasFir meas[3];  // MB MC MD
   static ChzCoefficients load(const std::string &json_path);
 };
 
@@ -197,6 +205,7 @@ class ChzTree {
 
  private:
   void run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, ChzLine *fine = nullptr);
+  void run(const MeasFir &fir, const ChzLine &in, ChzLine &out, int rot);
   const ChzCoefficients &coef_;
   ChzLine input_, meas_input_;
   ChzLine a_, w160_, b_, c_, dp_, ds_;

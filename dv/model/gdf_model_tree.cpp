@@ -124,9 +124,9 @@ ChzCoefficients ChzCoefficients::load(const std::string &path) {
   ss << f.rdbuf();
   std::string text = ss.str();
   Json root = Parser(text).value();
-  const char *names[8] = {"A", "B", "C", "D", "MA", "MB", "MC", "MD"};
+  const char *names[5] = {"A", "B", "C", "D", "MA"};
   ChzCoefficients c;
-  for (int s = 0; s < 8; ++s) {
+  for (int s = 0; s < 5; ++s) {
     const Json &st = root.at("stages").at(names[s]);
     HalfBand &hb = c.stage[s];
     hb.name = names[s];
@@ -135,6 +135,16 @@ ChzCoefficients ChzCoefficients::load(const std::string &path) {
     hb.out_shift = static_cast<int>(st.at("out_shift").num);
     if (static_cast<int>(hb.side.size()) != static_cast<int>(st.at("pairs").num))
       throw std::runtime_error("coefficient file: pair count of stage " + hb.name);
+  }
+  const char *fir_names[3] = {"MB", "MC", "MD"};
+  for (int s = 0; s < 3; ++s) {
+    const Json &st = root.at("stages").at(fir_names[s]);
+    MeasFir &fir = c.meas[s];
+    fir.name = fir_names[s];
+    for (const Json &v : st.at("taps_int").arr) fir.taps.push_back(static_cast<int32_t>(v.num));
+    fir.out_shift = static_cast<int>(st.at("out_shift").num);
+    if (static_cast<int>(fir.taps.size()) != static_cast<int>(st.at("taps").num))
+      throw std::runtime_error("coefficient file: tap count of stage " + fir.name);
   }
   return c;
 }
@@ -245,6 +255,35 @@ void ChzTree::run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, 
   }
 }
 
+// Output tau takes the newest input at tau and the N - 1 before it.
+void ChzTree::run(const MeasFir &fir, const ChzLine &in, ChzLine &out, int rot) {
+  if (!in.has()) return;
+  const int isp = in.spacing(), osp = out.spacing();
+  uint32_t next;
+  if (out.has())
+    next = (out.newest() + osp) & kTsMask;
+  else {
+    // start as far back as the taps reach, so that outputs over a zero history exist
+    uint32_t base = (in.newest() - static_cast<uint32_t>((fir.taps.size() - 1) * isp)) & kTsMask;
+    next = (base + (osp - base % osp) % osp) & kTsMask;
+  }
+  while (ts_diff(in.newest(), next) >= 0) {
+    int64_t acc_i = 0, acc_q = 0;
+    for (size_t k = 0; k < fir.taps.size(); ++k) {
+      uint32_t t = (next - static_cast<uint32_t>(k * isp)) & kTsMask;
+      Cplx x = rotate(in.get(t), rot, t / isp);
+      acc_i += static_cast<int64_t>(fir.taps[k]) * x.i;
+      acc_q += static_cast<int64_t>(fir.taps[k]) * x.q;
+    }
+    auto fin = [](int64_t a, int shift) {
+      int64_t y = (a + (1ll << (shift - 1))) >> shift;
+      return static_cast<int32_t>(y > 32767 ? 32767 : (y < -32767 ? -32767 : y));
+    };
+    out.add(next, {fin(acc_i, fir.out_shift), fin(acc_q, fir.out_shift)});
+    next = (next + osp) & kTsMask;
+  }
+}
+
 void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_zero) {
   input_.add(ts, {i, q});
   meas_input_.add(ts, meas_zero ? Cplx() : Cplx{i, q});
@@ -255,9 +294,9 @@ void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_z
   run(st[3], c_, dp_, route.data_dp);
   run(st[3], c_, ds_, route.data_ds);
   run(st[4], meas_input_, ma_, 0);
-  for (int h = 0; h < 2; ++h) run(st[5], ma_, mb_[h], route.meas_b[h]);
-  for (int f = 0; f < 4; ++f) run(st[6], mb_[f >> 1], mc_[f], route.meas_c[f]);
-  for (int k = 0; k < 8; ++k) run(st[7], mc_[k >> 1], md_[k], route.meas_d[k]);
+  for (int h = 0; h < 2; ++h) run(coef_.meas[0], ma_, mb_[h], route.meas_b[h]);
+  for (int f = 0; f < 4; ++f) run(coef_.meas[1], mb_[f >> 1], mc_[f], route.meas_c[f]);
+  for (int k = 0; k < 8; ++k) run(coef_.meas[2], mc_[k >> 1], md_[k], route.meas_d[k]);
 }
 
 bool ChzTree::data_leg(int stream, uint32_t ts, Cplx &out) const {

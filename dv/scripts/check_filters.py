@@ -8,6 +8,7 @@ import subprocess
 import sys
 
 import numpy as np
+from scipy import signal
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 COEF = os.path.join(ROOT, "dv", "tests", "cases", "chz_coef.json")
@@ -40,6 +41,12 @@ def load_taps():
     with open(COEF) as f:
         doc = json.load(f)
     return {name: np.array(st["taps_quantized"], dtype=float) * st["gain"] for name, st in doc["stages"].items()}
+
+
+def load_kinds():
+    with open(COEF) as f:
+        doc = json.load(f)
+    return {name: st.get("kind", "halfband") for name, st in doc["stages"].items()}
 
 
 def theta_gain(t):
@@ -91,16 +98,20 @@ def leg_centre(bw, p, stream):
 
 # DOUBLE-PRECISION CASCADE
 class Cascade:
-    def __init__(self, taps):
+    def __init__(self, taps, kinds=None):
         self.taps = taps
+        self.kinds = kinds or {}
 
     def stage(self, x, ts_spacing, name, rot):
-        """Half-band on a sequence at spacing ts_spacing (index i is TS i * spacing)."""
+        """Decimator on a sequence at spacing ts_spacing (index i is TS i * spacing).
+
+        A half-band output sits at its centre tap, a minimum-phase output at its newest input.
+        """
         n = np.arange(len(x))
         if rot:
             x = x * (1j ** (rot * (n % 4)))
         h = self.taps[name]
-        half = (len(h) - 1) // 2
+        half = (len(h) - 1) // 2 if self.kinds.get(name, "halfband") == "halfband" else 0
         y = np.convolve(x, h)[half:half + len(x)]
         return y[0::2]
 
@@ -203,6 +214,113 @@ def leg_series(beats, stream, spacing):
     return ts, vals
 
 
+# MEASUREMENT LEGS
+def meas_composite(cascade, bw, leg):
+    """Taps at 320 Msps of one leg with its centre at DC, and the index of the beat timestamp."""
+    _, meas = routes(bw, 0)
+    centre = subchannel_centre(20 * (1 << bw), leg)
+    freq = centre
+    taps = np.array([1.0 + 0j])
+    origin = 0
+    for (name, spacing), rot in zip((("MA", 1), ("MB", 2), ("MC", 4), ("MD", 8)), (0,) + meas[leg]):
+        freq += rot * 80.0 / spacing
+        h = cascade.taps[name] / (1.0 if name == "MA" else 2.0)
+        if cascade.kinds.get(name, "halfband") == "halfband":
+            origin += (len(h) - 1) // 2 * spacing
+        n = np.arange(len(h)) * spacing
+        up = np.zeros((len(h) - 1) * spacing + 1, dtype=complex)
+        up[::spacing] = h * np.exp(-2j * np.pi * freq * n / FS)
+        taps = np.convolve(taps, up)
+    return taps, origin
+
+
+def check_meas(name, cascade, rng, rms, work):
+    """Rejection by power from RTL captures, delay from the stamp latency and the cascade."""
+    failures = []
+    worst = {"adj": 999.0, "inch": 999.0, "out": 999.0, "delay": 0.0}
+    for bw in range(4):
+        width = 20 * (1 << bw)
+        legs = 1 << bw
+        positions = [subchannel_centre(width, 0) + 20.0 * j for j in range(-8, 8)]
+        positions = [np.mod(c + 160.0, 320.0) - 160.0 for c in positions]
+        # chain 0 carries L-STF band noise on every position, the wanted signal of every leg, and
+        # each interferer has the power of one of them
+        per_position = rms / np.sqrt(len(positions))
+        wanted = quantize(sum(band_noise(rng, c, LSTF_HALF, per_position) for c in positions))
+        leg_power = {}
+        own_series = {}
+        leak = {}
+        for first in range(0, len(positions), 3):
+            group = positions[first:first + 3]
+            chains = [wanted] + [quantize(band_noise(rng, c, OCCUPIED[20], per_position)) for c in group]
+            while len(chains) < CHAINS:
+                chains.append(np.zeros(CYCLES, dtype=complex))
+            tag = "meas_bw%d_%d" % (width, first)
+            beats = run_capture(tag, bw, 0, chains, work)
+            for k in range(legs):
+                cyc = np.array([c for c in sorted(beats[8 + k]) if 2 * MARGIN <= c < CYCLES])
+                vals = np.array([beats[8 + k][c] for c in cyc])
+                leg_power[k] = np.mean(np.abs(vals[:, 0]) ** 2)
+                for i, c in enumerate(group):
+                    leak[(k, c)] = np.mean(np.abs(vals[:, 1 + i]) ** 2)
+                if first == 0:
+                    own_series[k] = (cyc, vals[:, 0])
+        for k in range(legs):
+            centre = subchannel_centre(width, k)
+            adj = inch = out = 999.0
+            for c in positions:
+                offset = np.mod(c - centre + 160.0, 320.0) - 160.0
+                if abs(offset) < 1.0:
+                    continue
+                rej = db(leg_power[k] / max(leak[(k, c)], 1e-30))
+                if abs(abs(offset) - 20.0) < 1.0:
+                    adj = min(adj, rej)
+                elif abs(c) < width / 2.0:
+                    inch = min(inch, rej)
+                else:
+                    out = min(out, rej)
+            # stamp latency: lag that aligns the RTL leg with the double-precision cascade
+            cyc, rtl = own_series[k]
+            ref_legs = cascade.meas_legs(wanted.astype(complex), bw, 0)
+            best = None
+            for lat in range(16, 420):
+                stamps = cyc - lat
+                if np.any(stamps % 16):
+                    continue
+                ref = ref_legs[k][stamps // 16]
+                e = db(np.mean(np.abs(rtl - ref) ** 2) / np.mean(np.abs(ref) ** 2))
+                if best is None or e < best[1]:
+                    best = (lat, e)
+            lat, err_dbc = best
+            taps, origin = meas_composite(cascade, bw, k)
+            f = np.linspace(-LSTF_HALF, LSTF_HALF, 301)
+            w = 2.0 * np.pi * f / FS
+            _, resp = signal.freqz(taps, worN=w)
+            group = -np.gradient(np.unwrap(np.angle(resp)), w)
+            delay = lat - origin + group.max()
+            ok = adj >= MEAS_ACR_DB and (inch >= MEAS_ACR_DB) and delay <= MEAS_DELAY_US * FS
+            print("meas W=%3d leg %d  rejection adjacent %6.2f  in-channel %6s  outside %6s dB (target >= %.0f,"
+                  " outside no target)  stamp latency %d  delay %.1f cycles %.3f us (target <= %.1f us)"
+                  "  noise error %7.2f dBc%s"
+                  % (width, k, adj, "%.2f" % inch if inch < 999.0 else "none", "%.2f" % out if out < 999.0 else "none",
+                     MEAS_ACR_DB, lat, delay, delay / FS, MEAS_DELAY_US, err_dbc, "" if ok else "  FAIL"))
+            worst["adj"] = min(worst["adj"], adj)
+            worst["inch"] = min(worst["inch"], inch)
+            worst["out"] = min(worst["out"], out)
+            worst["delay"] = max(worst["delay"], delay)
+            if not ok:
+                failures.append("W%d_leg%d" % (width, k))
+    print("worst meas-leg rejection: adjacent %.2f dB, other in-channel %.2f dB (target >= %.0f),"
+          " outside the channel %.2f dB (no target); delay %.1f cycles, %.3f us (target <= %.1f us)"
+          % (worst["adj"], worst["inch"], MEAS_ACR_DB, worst["out"], worst["delay"], worst["delay"] / FS,
+             MEAS_DELAY_US))
+    if failures:
+        print("FAIL %s: %d legs off target: %s" % (name, len(failures), " ".join(failures)))
+        return 1
+    print("PASS %s" % name)
+    return 0
+
+
 def db(x):
     return 10.0 * np.log10(x)
 
@@ -219,12 +337,14 @@ def main():
         return 1
     work = os.path.join(WORK, args.part)
     taps = load_taps()
-    cascade = Cascade(taps)
+    cascade = Cascade(taps, load_kinds())
     rng = np.random.default_rng(args.seed)
     print("seed %d, record %d cycles, signal level %.1f dBFS" % (args.seed, CYCLES, LEVEL_DBFS))
     rms = 2048.0 * 10.0 ** (LEVEL_DBFS / 20.0)
     configs = [(0, 0), (1, 1), (2, 2), (3, 0), (3, 3), (3, 5), (3, 7)]
     failures = []
+    if args.part == "meas":
+        return check_meas(name, cascade, rng, rms, work)
     worst = {"err": -999.0, "acr": 999.0, "macr": 999.0}
 
     for bw, p in configs:
@@ -243,11 +363,7 @@ def main():
                 # carrier for the error figure: four tones inside the leg at the ADC target level
                 full = quantize(tones(rng, centre, half, rms))
             else:
-                # the measurement legs pass the L-STF band, and the neighbours have the same width
-                wanted = quantize(band_noise(rng, centre, LSTF_HALF, rms))
-                lower = quantize(band_noise(rng, centre - leg_mhz, LSTF_HALF, rms))
-                upper = quantize(band_noise(rng, centre + leg_mhz, LSTF_HALF, rms))
-                full = quantize(band_noise(rng, 0.0, 159.0, rms))
+                continue
             beats = run_capture(tag, bw, p, [wanted, lower, upper, full], work)
 
             if args.part == "data":
@@ -273,52 +389,9 @@ def main():
                 worst["acr"] = min(worst["acr"], acr_lo, acr_hi)
                 if not ok:
                     failures.append(tag)
-            else:
-                # measurement leg of the same subchannel
-                k = p if stream == 0 else p ^ 1
-                legs = sorted(beats[8 + k])
-                cyc = np.array([c for c in legs if 2 * MARGIN <= c < CYCLES])
-                vals = np.array([beats[8 + k][c] for c in cyc])
-                ref_legs = cascade.meas_legs(full.astype(complex), bw, p)
-                best = None
-                for lat in range(150, 420):
-                    centres = cyc - lat
-                    if np.any(centres % 16):
-                        continue
-                    ref = ref_legs[k][centres // 16]
-                    e = db(np.mean(np.abs(vals[:, 3] - ref) ** 2) / np.mean(np.abs(ref) ** 2))
-                    if best is None or e < best[1]:
-                        best = (lat, e)
-                lat, err_dbc = best
-                delay_us = lat / FS
-                pw = np.mean(np.abs(vals[:, 0]) ** 2)
-                acr_lo = db(pw / np.mean(np.abs(vals[:, 1]) ** 2))
-                acr_hi = db(pw / np.mean(np.abs(vals[:, 2]) ** 2))
-                # the same against a neighbour that fills the HE 20 MHz occupied band
-                he_lo = quantize(band_noise(rng, centre - leg_mhz, OCCUPIED[20], rms))
-                he_hi = quantize(band_noise(rng, centre + leg_mhz, OCCUPIED[20], rms))
-                beats2 = run_capture(tag + "_he", bw, p, [wanted, he_lo, he_hi, full], work)
-                vals2 = np.array([beats2[8 + k][c] for c in cyc])
-                pw2 = np.mean(np.abs(vals2[:, 0]) ** 2)
-                he_acr = min(db(pw2 / np.mean(np.abs(vals2[:, 1]) ** 2)), db(pw2 / np.mean(np.abs(vals2[:, 2]) ** 2)))
-                ok = min(acr_lo, acr_hi) >= MEAS_ACR_DB and delay_us <= MEAS_DELAY_US
-                print("meas leg %d %-13s delay %.3f us (%d cycles, target <= %.1f us)  rejection lower %6.2f upper %6.2f dB"
-                      " (target >= %.0f)  against HE20 neighbours %6.2f dB, noise error %7.2f dBc (no target)%s"
-                      % (k, tag, delay_us, lat, MEAS_DELAY_US, acr_lo, acr_hi, MEAS_ACR_DB, he_acr, err_dbc,
-                         "" if ok else "  FAIL"))
-                worst["he"] = min(worst.get("he", 999.0), he_acr)
-                worst["macr"] = min(worst["macr"], acr_lo, acr_hi)
-                worst["delay"] = max(worst.get("delay", 0.0), delay_us)
-                if not ok:
-                    failures.append(tag)
-
-    if args.part == "data":
+    if True:
         print("worst data-leg error %.2f dBc (target <= %.0f), worst ACR %.2f dB (target >= %.0f)"
               % (worst["err"], DATA_ERR_DBC, worst["acr"], DATA_ACR_DB))
-    else:
-        print("worst meas-leg rejection %.2f dB (target >= %.0f), delay %.3f us (target <= %.1f),"
-              " against HE20 neighbours %.2f dB (no target)"
-              % (worst["macr"], MEAS_ACR_DB, worst["delay"], MEAS_DELAY_US, worst["he"]))
     if failures:
         print("FAIL %s: %d legs off target: %s" % (name, len(failures), " ".join(failures)))
         return 1

@@ -11,10 +11,10 @@ localparam integer GDF_CHZ_LAT_A = 232;
 localparam integer GDF_CHZ_LAT_B = 232;
 localparam integer GDF_CHZ_LAT_C = 241;
 localparam integer GDF_CHZ_LAT_D = 476;
-localparam integer GDF_CHZ_LAT_MA = 61;
-localparam integer GDF_CHZ_LAT_MB = 63;
-localparam integer GDF_CHZ_LAT_MC = 63;
-localparam integer GDF_CHZ_LAT_MD = 64;
+localparam integer GDF_CHZ_LAT_MA = 47;
+localparam integer GDF_CHZ_LAT_MB = 9;  // minimum phase, newest input to output
+localparam integer GDF_CHZ_LAT_MC = 12;
+localparam integer GDF_CHZ_LAT_MD = 11;
 
 // TREE LATENCIES (cycles, tree input at the centre tap to the leg output)
 localparam integer GDF_TREE_LAT_W160 = GDF_CHZ_LAT_A;

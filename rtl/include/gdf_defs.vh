@@ -30,8 +30,8 @@ localparam integer GDF_CLIPCNT_W = 8;
 // FIXED LATENCIES (cycles)
 // ADC port to the conditioned sample out of gdf_adc
 localparam integer GDF_ADC_LAT = 2;
-// ADC port to the output of a measurement 20 MHz leg, at the centre tap
-localparam integer GDF_MEAS_LAT = 253;
+// ADC port to the output of a measurement 20 MHz leg, for the sample at its timestamp
+localparam integer GDF_MEAS_LAT = 81;
 // ADC port to the FIFO input of every data leg: the common latency L
 localparam integer GDF_DATA_LAT = 1216;
 

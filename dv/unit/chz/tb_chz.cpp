@@ -1,4 +1,5 @@
 #include <cinttypes>
+#include <complex>
 #include <cstdarg>
 #include <cmath>
 #include <cstdio>
@@ -221,7 +222,7 @@ class Bench {
       matches(gdf::kMeasLat, true);
       // the latency figure comes from the first strobe with a long nonzero input history
       if (meas_lat_ < 0 && cycle_ > 1000) {
-        for (int64_t lat = 150; lat <= 420 && meas_lat_ < 0; ++lat)
+        for (int64_t lat = 16; lat <= 420 && meas_lat_ < 0; ++lat)
           if (((cycle_ - lat) & 15) == 0 && matches(lat, false)) meas_lat_ = lat;
         if (meas_lat_ < 0) meas_lat_ = 9999;
       }
@@ -477,10 +478,9 @@ int run_bitexact(const Options &opt, const gdf::ChzCoefficients &coef) {
     coverage = drops > 0;
   }
   // the tree input is two cycles behind the ADC port
-  bool meas_lat_ok = b.meas_lat_ >= 0 && b.meas_lat_ <= gdf::kMeasLatTarget;
-  std::printf("measurement leg latency from the ADC port %" PRId64 " cycles, %.3f us (target <= %d cycles, 0.600 us;"
-              " GDF_MEAS_LAT %d)\n",
-              b.meas_lat_, b.meas_lat_ / 320.0, gdf::kMeasLatTarget, gdf::kMeasLat);
+  bool meas_lat_ok = b.meas_lat_ == gdf::kMeasLat;
+  std::printf("measurement leg timestamp latency from the ADC port %" PRId64 " cycles (GDF_MEAS_LAT %d)\n",
+              b.meas_lat_, gdf::kMeasLat);
 
   if (!meas_lat_ok && opt.meas_lat_check) ++b.errors_;
   for (auto &kv : b.error_kinds_) std::printf("mismatch kind %-20s %" PRIu64 "\n", kv.first.c_str(), kv.second);
@@ -560,6 +560,98 @@ int run_capture(const Options &opt, const gdf::ChzCoefficients &coef) {
   return 0;
 }
 
+// Leg delay as the interface specification defines it: the largest group delay
+// over the L-STF band, ADC port to leg, measured on the RTL with tone pairs.
+int run_delay(const Options &opt, const gdf::ChzCoefficients &coef) {
+  constexpr double kPi = 3.14159265358979323846;
+  constexpr double kHalfStep = 0.125;  // MHz either side of each offset
+  constexpr double kAmp = 1500.0;
+  constexpr int kSettle = 800;
+  constexpr int kBeats = 64;
+  Bench b(opt, coef);
+  b.reset();
+  double worst = -1.0;
+  unsigned worst_bw = 0;
+  int worst_leg = 0;
+  double worst_offset = 0.0;
+  bool ok = true;
+  for (unsigned bw = 0; bw < 4; ++bw) {
+    const int legs = 1 << bw;
+    double leg_worst = -1.0;
+    for (int k = 0; k < legs; ++k) {
+      const double centre = -10.0 * legs + 10.0 + 20.0 * k;
+      std::vector<double> freqs;
+      for (int i = 0; i <= 30; ++i) {
+        freqs.push_back(centre - 7.5 + 0.5 * i - kHalfStep);
+        freqs.push_back(centre - 7.5 + 0.5 * i + kHalfStep);
+      }
+      std::vector<std::complex<double>> resp(freqs.size());
+      for (size_t first = 0; first < freqs.size(); first += kN) {
+        gdf::ChzIn in;
+        in.cfg.bw = bw;
+        in.cfg.primary = 0;
+        std::complex<double> acc[kN];
+        int beats = 0;
+        for (int c = 0; beats < kBeats; ++c) {
+          const uint64_t cyc = b.cycle_;
+          for (int n = 0; n < kN; ++n) {
+            // the sample of ADC time t is on the tree input in cycle t + 2
+            double f = first + n < freqs.size() ? freqs[first + n] : 0.0;
+            double a = 2.0 * kPi * f * (static_cast<double>(cyc) - 2.0) / 320.0;
+            in.adc_i[n] = gdf::sat(std::lround(kAmp * std::cos(a)), 12);
+            in.adc_q[n] = gdf::sat(std::lround(kAmp * std::sin(a)), 12);
+          }
+          b.apply(in);
+          b.dut_.ts_now = static_cast<uint32_t>(cyc) & gdf::kTsMask;
+          b.dut_.eval();
+          if (c >= kSettle && b.dut_.meas_valid) {
+            for (int n = 0; n < kN; ++n) {
+              double f = first + n < freqs.size() ? freqs[first + n] : 0.0;
+              double yi = gdf::sign_extend(get_bits(b.dut_.meas_i.data(), 128 * n + 16 * k, 16), 16);
+              double yq = gdf::sign_extend(get_bits(b.dut_.meas_q.data(), 128 * n + 16 * k, 16), 16);
+              double a = 2.0 * kPi * (f - centre) * static_cast<double>(cyc) / 320.0;
+              acc[n] += std::complex<double>(yi, yq) * std::polar(1.0, -a);
+            }
+            ++beats;
+          }
+          b.tick_dut();
+          ++b.cycle_;
+        }
+        for (int n = 0; n < kN && first + n < freqs.size(); ++n) resp[first + n] = acc[n];
+      }
+      for (size_t i = 0; i < freqs.size(); i += 2) {
+        double dphi = std::arg(resp[i + 1] / resp[i]);
+        double delay = -dphi / (2.0 * kPi * 2.0 * kHalfStep / 320.0);
+        double gain = std::abs(resp[i]) / (kBeats * kAmp * 8.0);
+        if (gain < 0.5 || gain > 2.0) {
+          std::printf("width %d leg %d offset %+.2f MHz: leg gain %.3f of nominal, tone lost\n", 20 << bw, k,
+                      freqs[i] + kHalfStep - centre, gain);
+          ok = false;
+        }
+        if (delay > leg_worst) leg_worst = delay;
+        if (delay > worst) {
+          worst = delay;
+          worst_bw = bw;
+          worst_leg = k;
+          worst_offset = freqs[i] + kHalfStep - centre;
+        }
+      }
+    }
+    std::printf("width %3d MHz: largest group delay over +/-7.5 MHz %.1f cycles (%.3f us)\n", 20 << bw, leg_worst,
+                leg_worst / 320.0);
+  }
+  std::printf("measurement leg delay from the ADC port %.1f cycles, %.3f us, width %d leg %d offset %+.2f MHz"
+              " (target <= %d cycles, 0.600 us)\n",
+              worst, worst / 320.0, 20 << worst_bw, worst_leg, worst_offset, gdf::kMeasLatTarget);
+  if (ok && worst >= 0.0 && worst <= gdf::kMeasLatTarget) {
+    std::printf("PASS %s\n", opt.test.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s: delay %.1f cycles against %d%s\n", opt.test.c_str(), worst, gdf::kMeasLatTarget,
+              ok ? "" : ", a tone was lost");
+  return 1;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -588,6 +680,7 @@ int main(int argc, char **argv) {
   try {
     gdf::ChzCoefficients coef = gdf::ChzCoefficients::load(opt.coef);
     if (opt.mode == "capture") return run_capture(opt, coef);
+    if (opt.mode == "delay") return run_delay(opt, coef);
     return run_bitexact(opt, coef);
   } catch (const std::exception &e) {
     std::printf("FAIL %s: %s\n", opt.test.c_str(), e.what());
