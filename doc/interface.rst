@@ -414,7 +414,8 @@ both for a single chain with every other chain idle:
 
 **Neighbour guard.** For each short-window update, the primary is blocked when
 the chain-combined short-window power of any other subchannel of the operating
-channel exceeds the primary's by more than ``NBR_MARGIN`` (default 25 dB).
+channel exceeds the primary's by more than ``NBR_MARGIN`` (default 25 dB), and
+it stays blocked for the 24 updates (1.2 us) after the last such update.
 While it is blocked:
 
 - no detect or relative-rise event is raised on the primary, so the DETECT and

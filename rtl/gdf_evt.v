@@ -42,6 +42,8 @@ module gdf_evt #(
   localparam integer MASK_W = 9;  // clip window + ADC lag
   localparam integer HOLD_W = 16;
   localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
+  localparam integer NBR_HOLD = 24;  // short updates, 1.2 us
+  localparam integer NBR_HOLD_W = 5;
 
   wire              evt_ok = enable & ~clear;
 
@@ -144,7 +146,28 @@ module gdf_evt #(
   end
 
   wire signed [SUM_W-1:0] rise_thresh = {cfg_rise_thresh[DB_W-1], cfg_rise_thresh};
-  wire evt_nbr = |evt_nbr_hit;
+  wire evt_nbr_now = |evt_nbr_hit;
+
+  // NEIGHBOUR HOLD
+  // The block outlasts the neighbour by NBR_HOLD updates, because the primary window still
+  // holds the neighbour's leakage and edge splatter after the neighbour's own window has emptied.
+  reg [NBR_HOLD_W-1:0] evt_nbr_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_nbr_hold <= {NBR_HOLD_W{1'b0}};
+    end else if (!evt_ok) begin
+      evt_nbr_hold <= {NBR_HOLD_W{1'b0}};
+    end else if (evt_valid_s1) begin
+      if (evt_nbr_now) begin
+        evt_nbr_hold <= NBR_HOLD[NBR_HOLD_W-1:0];
+      end else if (evt_nbr_hold != {NBR_HOLD_W{1'b0}}) begin
+        evt_nbr_hold <= evt_nbr_hold - 1'b1;
+      end
+    end
+  end
+
+  wire evt_nbr = evt_nbr_now | (evt_nbr_hold != {NBR_HOLD_W{1'b0}});
   wire evt_rise_hit = evt_diff_s1 >= rise_thresh;
 
   reg evt_detect_s2;

@@ -57,17 +57,30 @@ Stage 1 registers, from the values in cycle *t*:
 
 Stage 2 forms, in cycle *t* + 1:
 
-- *nbr* = OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
-- *rise* = *d* >= ``cfg_rise_thresh`` (sign-extended to 13 bits).
+- *rise* = *d* >= ``cfg_rise_thresh`` (sign-extended to 13 bits);
+- *over* = OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
+- *nbr* = *over* | (*h* != 0), where *h* is a 5-bit hold count;
 
-and updates the levels:
+and updates the levels and the count:
 
 - ``nbr_block`` = *nbr*;
 - ``detect`` = *det* & *q* & !*nbr*;
-- ``rise`` = *rise* & *q* & !*nbr*.
+- ``rise`` = *rise* & *q* & !*nbr*;
+- *h* = 24 when *over*, else *h* - 1 when *h* > 0.
 
-The neighbour block of a sample therefore gates detect and rise of the same
-sample, not of the next one. ``nbr_block`` itself has no qualifier.
+*h* is cleared in every cycle without *ok*, so the block holds for the 24
+updates (1.2 us) after the last update over the margin. The hold covers the
+neighbour's leakage and edge splatter that reach the primary window after the
+neighbour's own window has emptied at the end of its packet.
+
+The neighbour block of a sample gates detect and rise of the same sample, not
+of the next one. This is the neighbour guard of the interface
+specification. A neighbour leaks onto the primary leg at least 35 dB below its
+own level, so with the default margin of 25 dB its own sample crosses the margin
+before its leakage can cross the detect threshold or a rise threshold, as long
+as the leakage does not fill the primary window ahead of the neighbour's own
+power. The directed tests ``top-dir-neighbour-40``, ``-80`` and ``-160`` check
+the rule at the top level. ``nbr_block`` itself has no qualifier.
 ``cfg_bw`` and ``cfg_primary`` are read in cycle *t* + 1.
 
 ``gdf_pwr`` gives ``p20_old_dbm`` = +2047 while it has no full reference 4 us

@@ -85,7 +85,7 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   }
   while (!en_out_.empty() && en_out_.front().first <= cycle_) en_out_.pop_front();
 
-  uint32_t meas_ts = (now - kMeasLat) & kTsMask;
+  uint32_t meas_ts = (now - kMeasStampLat) & kTsMask;
   bool meas_ok = true;
   for (int n = 0; n < num_chains_; ++n)
     for (int k = 0; k < kLegs; ++k)

@@ -3,6 +3,10 @@
 namespace gdf {
 namespace ctl {
 
+namespace {
+constexpr uint32_t kNbrHold = 24;  // short updates after the last one over the margin
+}  // namespace
+
 void EvtModel::reset() {
   out_ = EvtOut();
   mask_count_ = 0;
@@ -13,6 +17,7 @@ void EvtModel::reset() {
   sub1_.fill(0);
   below_ = false;
   hold_count_ = 0;
+  nbr_hold_ = 0;
 }
 
 void EvtModel::step(const EvtIn &in) {
@@ -37,13 +42,17 @@ void EvtModel::step(const EvtIn &in) {
     mask_next = mask_count_ > 0 ? mask_count_ - 1 : 0;
 
   // DETECT, RISE AND NEIGHBOUR BLOCK, STAGE 2
+  uint32_t nbr_hold_next = nbr_hold_;
   if (!ok) {
     next.detect = next.rise = next.nbr_block = false;
+    nbr_hold_next = 0;
   } else if (valid1_) {
-    bool nbr = false;
+    bool over = false;
     const int width = 1 << cfg.bw;
     for (int k = 0; k < width && k < kLegs; ++k)
-      if (static_cast<uint32_t>(k) != cfg.primary && sub1_[k] > ref1_) nbr = true;
+      if (static_cast<uint32_t>(k) != cfg.primary && sub1_[k] > ref1_) over = true;
+    const bool nbr = over || nbr_hold_ != 0;
+    nbr_hold_next = over ? kNbrHold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : 0);
     const bool rise = diff1_ >= cfg.rise_thresh;
     next.nbr_block = nbr;
     next.detect = det1_ && qual1_ && !nbr;
@@ -95,6 +104,7 @@ void EvtModel::step(const EvtIn &in) {
   mask_count_ = mask_next;
   below_ = below_next;
   hold_count_ = hold_next;
+  nbr_hold_ = nbr_hold_next;
   out_ = next;
 }
 

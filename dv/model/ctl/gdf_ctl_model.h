@@ -82,6 +82,7 @@ class EvtModel {
   std::array<int, kLegs> sub1_{};
   bool below_ = false;
   uint32_t hold_count_ = 0;
+  uint32_t nbr_hold_ = 0;  // short updates the neighbour block still holds
 };
 
 // CLEAR-CHANNEL ASSESSMENT

@@ -195,10 +195,10 @@ class Bench {
 
     // measurement strobe every 16 cycles, at a centre tap that is a multiple of 16
     if (cycle_ > 400) {
-      bool want = ((cycle_ - gdf::kMeasLat) & 15) == 0;
+      bool want = ((cycle_ - gdf::kMeasStampLat) & 15) == 0;
       if (static_cast<bool>(dut_.meas_valid) != want) report(6, "meas_valid", "dut %d model %d", dut_.meas_valid, want);
     }
-    // measurement legs, compared by centre timestamp at GDF_MEAS_LAT
+    // measurement legs, compared by beat timestamp
     if (dut_.meas_valid && gdf::ts_diff(static_cast<uint32_t>(cycle_) & gdf::kTsMask, meas_from_) >= 0) {
       auto matches = [&](int64_t lat, bool log) {
         uint32_t centre = static_cast<uint32_t>(cycle_ - lat) & gdf::kTsMask;
@@ -219,7 +219,7 @@ class Bench {
         return all;
       };
       ++meas_checks_;
-      matches(gdf::kMeasLat, true);
+      matches(gdf::kMeasStampLat, true);
       // the latency figure comes from the first strobe with a long nonzero input history
       if (meas_lat_ < 0 && cycle_ > 1000) {
         for (int64_t lat = 16; lat <= 420 && meas_lat_ < 0; ++lat)
@@ -478,9 +478,9 @@ int run_bitexact(const Options &opt, const gdf::ChzCoefficients &coef) {
     coverage = drops > 0;
   }
   // the tree input is two cycles behind the ADC port
-  bool meas_lat_ok = b.meas_lat_ == gdf::kMeasLat;
-  std::printf("measurement leg timestamp latency from the ADC port %" PRId64 " cycles (GDF_MEAS_LAT %d)\n",
-              b.meas_lat_, gdf::kMeasLat);
+  bool meas_lat_ok = b.meas_lat_ == gdf::kMeasStampLat;
+  std::printf("measurement leg timestamp latency from the ADC port %" PRId64 " cycles (expected %d)\n",
+              b.meas_lat_, gdf::kMeasStampLat);
 
   if (!meas_lat_ok && opt.meas_lat_check) ++b.errors_;
   for (auto &kv : b.error_kinds_) std::printf("mismatch kind %-20s %" PRIu64 "\n", kv.first.c_str(), kv.second);

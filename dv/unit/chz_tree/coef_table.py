@@ -8,5 +8,8 @@ with open(sys.argv[1]) as src:
     doc = json.load(src)
 with open(sys.argv[2], "w") as out:
     for name, stage in doc["stages"].items():
-        out.write("%s %d %d %s\n" % (name, stage["pairs"], stage["gain"],
-                                     " ".join(str(v) for v in stage["side_int"])))
+        if stage.get("kind") == "fir":
+            values = stage["taps_int"]
+        else:
+            values = stage["side_int"]
+        out.write("%s %d %d %s\n" % (name, len(values), stage["gain"], " ".join(str(v) for v in values)))

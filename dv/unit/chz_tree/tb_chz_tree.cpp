@@ -17,6 +17,7 @@
 
 typedef std::complex<double> cd;
 
+// A half-band stage lists its side pairs, a minimum-phase stage (MB, MC, MD) its taps.
 struct Stage {
     int pairs = 0;
     int gain = 1;
@@ -86,6 +87,19 @@ static std::vector<cd> halfband(const std::vector<cd> &x, const Stage &s) {
     return y;
 }
 
+// Minimum-phase stage: y[m] takes x[2m] and the samples before it.
+static std::vector<cd> min_phase(const std::vector<cd> &x, const Stage &s) {
+    size_t outs = x.size() / 2;
+    std::vector<cd> y(outs);
+    auto at = [&](long n) { return (n >= 0 && n < (long)x.size()) ? x[n] : cd(0, 0); };
+    for (size_t m = 0; m < outs; m++) {
+        cd acc = 0;
+        for (int k = 0; k < s.pairs; k++) acc += s.side[k] * at(2 * (long)m - k);
+        y[m] = acc * (double)s.gain;
+    }
+    return y;
+}
+
 // Multiplies sample n by j^(turn*n): a shift by turn quarters of the rate.
 static std::vector<cd> rotate(const std::vector<cd> &x, int turn) {
     std::vector<cd> y(x.size());
@@ -121,9 +135,9 @@ static void model(const std::vector<cd> &x, int bw, int p, Legs &out) {
         int mb = (bw == 160) ? ((k < 4) ? 1 : -1) : 0;
         int mc = (bw >= 80) ? (((k >> 1) & 1) ? -1 : 1) : 0;
         int md = (bw >= 40) ? ((k & 1) ? -1 : 1) : 0;
-        std::vector<cd> b = halfband(rotate(a, mb), g_stage["MB"]);
-        std::vector<cd> c = halfband(rotate(b, mc), g_stage["MC"]);
-        out.meas[k] = halfband(rotate(c, md), g_stage["MD"]);
+        std::vector<cd> b = min_phase(rotate(a, mb), g_stage["MB"]);
+        std::vector<cd> c = min_phase(rotate(b, mc), g_stage["MC"]);
+        out.meas[k] = min_phase(rotate(c, md), g_stage["MD"]);
     }
 }
 

@@ -45,15 +45,18 @@ struct Model {
   int d1 = 0, r1 = 0, sub1[8] = {};
   bool detect = false, rise = false, nbr = false, loss = false, below = false;
   uint32_t n = 0;
+  uint32_t nbr_hold = 0;  // updates the neighbour block still holds after the last one over the margin
   uint32_t inc = 0;
 
   void step(const In &x) {
     bool ok = x.enable && !x.clear;
     // Stage 2 decisions from the stage 1 registers and this cycle's configuration.
     uint32_t inch = (1u << (1u << x.bw)) - 1u;
-    bool nbr_hit = false;
+    bool over = false;
     for (int k = 0; k < 8; ++k)
-      if (((inch >> k) & 1u) && (uint32_t)k != x.primary && sub1[k] > r1) nbr_hit = true;
+      if (((inch >> k) & 1u) && (uint32_t)k != x.primary && sub1[k] > r1) over = true;
+    bool nbr_hit = over || nbr_hold != 0;
+    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : over ? 24u : (nbr_hold ? nbr_hold - 1 : 0);
     bool rise_hit = d1 >= x.rise;
     bool arm = v1 && full1 && low1;
     bool restart = v1 && full1 && !low1;
@@ -96,6 +99,7 @@ struct Model {
     }
     below = n_below;
     n = n_n;
+    nbr_hold = n_hold;
     sat_s1 = ok && hit && !mask;
     m = n_m;
 
@@ -292,17 +296,24 @@ void test_detect_rise_nbr() {
   x.sub[0] = x.p20 + x.margin + 1;
   o = sample(x);
   check(o.nbr && !o.detect && !o.rise, "neighbour above margin did not block");
+  // The block holds for 24 more updates after the last one over the margin.
   x.sub[0] = -400;
   x.sub[1] = 2047;  // the primary itself
   x.sub[2] = 2047;  // outside a 40 MHz channel
+  for (int i = 0; i < 24; ++i) {
+    o = sample(x);
+    check(o.nbr && !o.detect, "neighbour block released before its hold ended");
+  }
   o = sample(x);
-  check(!o.nbr && o.detect, "primary or out-of-channel subchannel blocked");
+  check(!o.nbr && o.detect, "primary or out-of-channel subchannel blocked, or the hold too long");
   x.bw = 3;
   o = sample(x);
   check(o.nbr && !o.detect, "in-channel subchannel 2 at 160 MHz did not block");
   x.sub[1] = x.sub[2] = -400;
   x.bw = 0;
   x.primary = 0;
+  for (int i = 0; i < 24; ++i) sample(x);
+  check(!sample(x).nbr, "neighbour block still held after 25 updates");
 
   // Relative rise, with extremes that would overflow 12 bits.
   x.p20 = -300;
@@ -326,6 +337,7 @@ void test_detect_rise_nbr() {
   check(sample(x).nbr, "negative margin");
   x.margin = 100;
   x.bw = 0;
+  for (int i = 0; i < 24; ++i) sample(x);
   // Enable low clears the levels within a cycle.
   x.p20 = 0;
   check(sample(x).detect, "detect before disable");
