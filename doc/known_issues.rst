@@ -16,10 +16,6 @@ Failing tests
      - reason
    * - ``ofd_at_restart``
      - STF already on the air at restart with PEAKS = 2 (reset value 1): two full template windows at the STF phase end at samples 31 to 46, 12 of 100 trials within 530 cycles, median 657, maximum 881; partial windows after the restart reached 68 of 100 (8-sample floor) and were not kept
-   * - ``chz-meas-latency``
-     - gdf_chz: measurement legs leave 253 cycles (0.79 us) after the ADC port against the 0.6 us target
-   * - ``chz-filters-meas``
-     - gdf_chz: measurement-leg delay 0.79 us against the 0.6 us target (rejection meets 35 dB)
    * - ``mutant-18``
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
@@ -27,10 +23,7 @@ Failing tests
    * - ``top-evq-burst``
      - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but locks come 924 cycles apart at ``SHORT_WIN`` = 16, so at most 4 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
    * - ``top-dir-lock-extremes``
-     - +5 dBm: one packet of four locks 4.806 us after its start against 4.8 us
-   * - ``top-secondary-only``
-     - a -40 dBm packet only on the secondary 20 of a 40 MHz channel raises the DETECT counter on the primary (no lock follows; the cause is not yet analysed)
-
+     - +5 dBm: one packet of four locks 4.938 us after its start against 4.8 us
    * - ``top-cca-reaction``
      - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
    * - ``top-cca-release``
@@ -38,7 +31,13 @@ Failing tests
    * - ``top-random-2``
      - seed 82, scoreboard divergence in gdf_fsm: a rise inside a PPDU whose HE-SIG-A failed leads through FINE and CLASSIFY to a watchdog entry into IGNORE, which the design leaves two cycles later (as if the failed PPDU's stored end still applied) while the model stays. The state machine notes only give the end stored by the reception that entered IGNORE
    * - ``top-dir-secondary-only``
-     - a -50 dBm packet only on the secondary 20: no lock, no PD and the secondary busy throughout, but the RISE counter counts one primary rise (it passed while the DC loop was held for the whole packet, a change withdrawn because it broke top-ed-steps)
+     - a -50 dBm packet only on the secondary 20: no lock, no PD, no DETECT and the secondary busy throughout, but one primary RISE 3.9 us after the return to LISTEN that follows INIT, when no signal is on the air (see the weaknesses below)
+   * - ``top-dir-neighbour-40``
+     - packets on the secondary 20 at -82 to -20 dBm: no lock or PD, but one primary RISE after INIT at -62 to -32 dBm and two DETECT counts at -20 dBm
+   * - ``top-dir-neighbour-80``
+     - packets on each other subchannel at -82 to -20 dBm: no lock, PD or DETECT, but one to three primary RISE counts in 12 of 21 packets from -62 dBm up
+   * - ``top-dir-neighbour-160``
+     - packets on each other subchannel at -82 to -20 dBm: no lock or PD, but one or two primary RISE counts in 20 of 49 packets from -62 dBm up and one DETECT (subchannel 4 at -62 dBm)
 
 Missed targets
 --------------
@@ -50,13 +49,6 @@ Missed targets
      - best figure
      - make target
      - reason
-   * - measurement 20 MHz legs at most 0.6 us from the ADC (rebudget of the
-       second design review)
-     - 253 cycles, 0.79 us
-     - ``make unit-chz`` (``chz-meas-latency``)
-     - linear-phase half-bands at 35 dB per level need about 215 cycles of
-       filter delay alone. One design was tried. A minimum-phase tree is the
-       next candidate.
    * - OFDM lock within 4.8 us at +5 dBm (reported on its own, outside the
        acceptance range)
      - 4.96 us, 8 of 10 packets within 4.8 us
@@ -72,10 +64,28 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
-- The measurement legs reject a neighbour that fills its whole 20 MHz
-  subchannel by only about 22 dB, and a non-adjacent subchannel that aliases
-  onto a leg by about 33 dB. The neighbour margin resets to 20 dB for this
-  reason.
+- A neighbour-only packet leaves primary RISE counts and a few DETECT counts
+  (``top-dir-neighbour-40``, ``-80``, ``-160``). In one 40 MHz run with the
+  counters polled during each packet (a build before the neighbour hold), the
+  RISE counts at -42 and -32 dBm came 3.9 us after the state machine returned
+  from INIT to LISTEN, about 10 us after the packet had ended. That is when the
+  rise reference of ``gdf_pwr`` becomes valid after the settle, and the
+  neighbour guard no longer applies. The cause in the power history is not yet
+  analysed, and the timing of the other counts was not recorded. Lock and PD
+  never followed a neighbour-only packet in these runs.
+- The measurement legs reject subchannels outside the operating channel that
+  are not adjacent to the leg by 29.7 dB at worst (``chz-filters-meas``). The
+  specification sets no target for them. They are 160 MHz from the leg, where
+  only stage A' rejects them.
+- The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
+  so the tree has under three cycles of margin. Another pipeline stage in B',
+  C' or D' would miss the target.
+- A transmitter at the 802.11 spectral mask puts roughly -29 dB of its power
+  into the adjacent 20 MHz (an estimate from the mask, not a run). The guard
+  then sees the neighbour about 29 dB above the primary, 4 dB above the default
+  margin. The test stimulus has no spectral shaping beyond its subcarriers.
+- The measurement tree uses 88 multipliers per rail and chain, against 34 for
+  the half-band tree it replaced. Synthesis of ``gdf_chz`` was not rerun.
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
 - Through a settle blank the OFDM plateau test runs on as few as a quarter of
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker

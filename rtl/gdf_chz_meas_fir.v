@@ -12,7 +12,7 @@ module gdf_chz_meas_fir #(
     input  wire                   rst_n,
     input  wire                   clear,
     input  wire                   in_valid,
-    input  wire                   in_last,   // newest sample of an output
+    input  wire                   in_last,    // newest sample of an output
     input  wire signed [IN_W-1:0] in_i,
     input  wire signed [IN_W-1:0] in_q,
     output reg                    out_valid,
@@ -141,8 +141,8 @@ module gdf_chz_meas_fir #(
         localparam integer TAP = m * SLOTS + ((s < SLOTS) ? s : 0);
         localparam integer TAP_USED = (TAP > N - 1) ? N - 1 : TAP;
 
-        assign tap_i[2*s]   = fir_line_i[TAP_USED];
-        assign tap_q[2*s]   = fir_line_q[TAP_USED];
+        assign tap_i[2*s] = fir_line_i[TAP_USED];
+        assign tap_q[2*s] = fir_line_q[TAP_USED];
         assign tap_i[2*s+1] = fir_line_i[TAP_USED+1];
         assign tap_q[2*s+1] = fir_line_q[TAP_USED+1];
         assign slot_coef[s] = (s < SLOTS && TAP < N) ? COEF[TAP_USED*COEF_W+:COEF_W] : {COEF_W{1'b0}};
@@ -201,8 +201,8 @@ module gdf_chz_meas_fir #(
         assign fir_tree_i = lvl1_i[0];
         assign fir_tree_q = lvl1_q[0];
       end else begin : g_up2
-        wire signed [ACC_W-1:0] pad1_i[0:4*N2-1];
-        wire signed [ACC_W-1:0] pad1_q[0:4*N2-1];
+        wire signed [ACC_W-1:0] pad1_i [0:4*N2-1];
+        wire signed [ACC_W-1:0] pad1_q [0:4*N2-1];
         reg signed  [ACC_W-1:0] lvl2_i;
         reg signed  [ACC_W-1:0] lvl2_q;
 
@@ -264,8 +264,8 @@ module gdf_chz_meas_fir #(
   // ROUND AND SATURATE
   /* verilator lint_off UNUSEDSIGNAL */
   // The bits below the shift only carry the rounding.
-  wire signed [ACC_W-1:0] fir_acc_i_w = fir_acc_i;
-  wire signed [ACC_W-1:0] fir_acc_q_w = fir_acc_q;
+  wire signed [      ACC_W-1:0] fir_acc_i_w = fir_acc_i;
+  wire signed [      ACC_W-1:0] fir_acc_q_w = fir_acc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [ACC_W-SHIFT-1:0] fir_res_i = fir_acc_i_w[ACC_W-1:SHIFT];
   wire signed [ACC_W-SHIFT-1:0] fir_res_q = fir_acc_q_w[ACC_W-1:SHIFT];

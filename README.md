@@ -30,7 +30,7 @@ one complex sample per chain per cycle, with APB4 on the same clock.
   but the stream `tready`.
 - Linear-phase polyphase half-band data tree with exact fs/4 rotations for
   every width (20, 40, 80, 160 MHz) and primary index, and a short
-  measurement tree to all eight 20 MHz legs per chain.
+  minimum-phase measurement tree to all eight 20 MHz legs per chain.
 - One common latency L (1216 cycles, 3.8 us) on every leg, so theta, tags and
   demodulator enables line up on every stream. `tuser` carries the ADC
   timestamp, the reception number, start, relock, gap and abort tags, and the
@@ -118,8 +118,8 @@ that measured it. Targets are the requirements' figures.
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
 | adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
-| measurement-leg rejection of an equal-bandwidth neighbour | 41.0 dB | at least 35 dB | `chz-filters-meas` |
-| measurement-leg delay from the ADC | 0.79 us | 0.6 us | `chz-meas-latency` |
+| measurement-leg rejection by power of a 20 MHz neighbour, adjacent / other subchannels of the channel | 40.76 dB / 36.13 dB | at least 35 dB | `chz-filters-meas` |
+| measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.592 us (189.3 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 3.68, 3.18, 1.28, 3.88 us | one 4 us window | `top-dir-ed-reaction` |
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.56, 3.66, 1.36, 3.96 us, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold | one 4 us window, no change | `top-cca-reaction` |
