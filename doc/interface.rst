@@ -423,12 +423,12 @@ While it is blocked:
 - the state machine does not lock. A lock decision taken while blocked goes to
   IGNORE, so PD stays idle and no ``rx_start`` follows.
 
-A packet on another subchannel leaks onto the primary leg at least 35 dB below
-its own level, so with a margin below the rejection it never leads to a lock,
-a PD busy or a DETECT or RISE count on the primary. This holds at every width
-and input level up to ADC saturation. Saturation events and ED CCA are not
-blocked. A primary packet with a neighbour more than ``NBR_MARGIN`` stronger is
-not received.
+A packet on another subchannel shows on the primary leg at least 35 dB below
+its own level, 10 dB beyond the default margin, so while it is on the air and
+for the hold after it, it must not lead to a lock, a PD busy or a DETECT or
+RISE count on the primary. Saturation events and ED CCA are not blocked. A
+primary packet with a neighbour more than ``NBR_MARGIN`` stronger is not
+received.
 
 APB4 register port
 ------------------
