@@ -77,10 +77,10 @@ the rows marked R2.
      - medium
      - Measurement tree at 35 dB, passband only the L-STF tones. Primary
        detection and lock are blocked while a neighbouring subchannel is
-       stronger by more than a programmable margin. The margin resets to
-       20 dB, because the legs reject a neighbour that fills its whole
-       subchannel by only about 22 dB.
-     - ``top-secondary-only``, ``top-dir-secondary-only``, ``fsm_nbr_lock``, ``evt_detect``, ``chz-filters-meas``
+       stronger by more than a programmable margin (25 dB), held for 1.2 us.
+       The minimum-phase legs reject a neighbour that fills its whole
+       subchannel by at least 40 dB.
+     - ``top-secondary-only``, ``top-dir-secondary-only``, ``top-dir-neighbour-40``, ``-80``, ``-160``, ``fsm_nbr_lock``, ``evt_detect``, ``chz-filters-meas``
    * - 8
      - Lock budget: saturation judged on the 0.8 us window and the digital
        loop without the tree delay put +5 dBm at 4.9 us or more.
@@ -153,7 +153,7 @@ the rows marked R2.
      - The correlator drops only the products that touch samples disturbed by
        the gain step (the span is computed from the tree's step response) and
        refers older samples to one gain. The measurement tree is budgeted at
-       0.6 us and measures 0.79 us, a missed target in the known issues.
+       0.6 us and measures 0.592 us with minimum-phase levels.
      - ``top-dir-lock-extremes``, ``top-lock``, ``ofd_gain_down``, ``ofd_gain_up``, ``ofd_gain_down_mid``, ``ofd_gain_up_mid``, ``chz-meas-latency``
    * - R2-5
      - A level enable delayed by L falls before the demodulator takes the last

@@ -16,6 +16,10 @@ Failing tests
      - reason
    * - ``ofd_at_restart``
      - STF already on the air at restart with PEAKS = 2 (reset value 1): two full template windows at the STF phase end at samples 31 to 46, 12 of 100 trials within 530 cycles, median 657, maximum 881; partial windows after the restart reached 68 of 100 (8-sample floor) and were not kept
+   * - ``ofd_gain_down_mid``
+     - gdf_ofd with the minimum-phase measurement tree: the settle blank spans 173 cycles (82 with the half-band tree), so a fine write at STF sample 24 delays detection to 1,025 cycles against the 786-cycle unit budget. The test passed with the half-band tree.
+   * - ``ofd_gain_up_mid``
+     - the same for the +9 dB write
    * - ``mutant-18``
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``

@@ -99,9 +99,14 @@ Filter figures are measured as follows:
   noise of equal power and width centred one leg width below and above. The
   figure is the output power of chain 0 over that of chain 1 or 2. The
   neighbours of ``w160`` lie at the band edge and are cut at +/-160 MHz.
-- **Measurement legs.** The same with the L-STF band (+/-7.5 MHz) for the wanted
-  signal and the neighbours. The delay is the lag that aligns the RTL leg with
-  the double-precision leg for full-band noise.
+- **Measurement legs.** Chain 0 carries L-STF band noise (+/-7.5 MHz) on every
+  20 MHz position and each other chain noise over the occupied band of one
+  position, at the power of one wanted position. The figure is the output power
+  of chain 0 over that of the interferer, for the adjacent positions and every
+  other subchannel of the channel. The delay is the lag that aligns the RTL leg
+  with the double-precision leg, less the A' centre tap, plus the largest group
+  delay of the leg cascade over the L-STF band. ``chz-meas-latency`` measures
+  the same delay on the RTL alone from the phase of tone pairs.
 - **Ripple** is the peak-to-peak gain of the leg cascade over its occupied band.
   The specification has no ripple target, so it is printed only.
 
@@ -145,12 +150,12 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 2.02 dB p-p
      - none given
      - ``chz-filters-data``
-   * - measurement-leg rejection, worst
-     - 41.01 dB
+   * - measurement-leg rejection, worst, adjacent / other subchannels of the channel
+     - 40.76 dB / 36.13 dB
      - 35 dB or more
      - ``chz-filters-meas``
    * - measurement-leg delay from the ADC port
-     - 253 cycles, 0.79 us
+     - 188.5 cycles by the cascade, 189.3 cycles (0.592 us) on the RTL
      - 0.6 us or less
      - ``chz-filters-meas``, ``chz-meas-latency``
    * - ``gdf_adc`` outputs against the model
@@ -205,18 +210,14 @@ core each.
 Open mismatches
 ---------------
 
-Each is listed in ``dv/known_failures.txt``.
-
-- The measurement tree delay is 0.79 us against 0.6 us. The tree note states
-  that linear phase at 35 dB cannot meet it, and ``GDF_MEAS_LAT`` is 253.
+None of the tests of these lists fails at present.
 
 Weaknesses and questions
 ------------------------
 
-- With a neighbour that fills the HE 20 MHz band (+/-9.53 MHz), the
-  measurement legs reject only 21.8 dB. The default ``NBR_MARGIN`` of 25 dB is
-  larger, so the data part of a strong 20 MHz neighbour can show on the
-  primary without the neighbour block.
+- Subchannels outside the operating channel that are not adjacent to a
+  measurement leg are rejected by 29.7 dB at worst. The specification gives no
+  target for them.
 - A ``p20`` leg on a subchannel at the edge of a wider channel has its outer
   HE tones (9.53 MHz from its centre) in the transition band of stage A, B or C,
   which were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.

@@ -49,11 +49,10 @@ the ADC, driven by tones across the L-STF band (-7.5 to +7.5 MHz), with
   ``python3 scripts/meas_step_span.py``
 
 An output misses the old-gain value by more than -20 dB of the step when its
-centre is at most 41 cycles before the first new-gain ADC sample, and misses
-the new-gain value by more than -20 dB when its centre is at most 40 cycles
-after it. The worst legs are the outer 20 MHz legs at 160 MHz. At 20 MHz the
-span is 22 and 21 cycles. The constants are ``DET_STEP_PRE`` = 41 and
-``DET_STEP_POST`` = 40 in ``gdf_det_defs.vh``. A monotone gain ramp inside the
+centre is at most 160 cycles before the first new-gain ADC sample, and misses
+the new-gain value by more than -20 dB when its centre is at most 12 cycles
+after it. The worst legs are the outer 20 MHz legs at 160 MHz. The constants
+are ``DET_STEP_PRE`` = 160 and ``DET_STEP_POST`` = 12 in ``gdf_det_defs.vh``. A monotone gain ramp inside the
 settle is a sum of such steps, so its error stays below the same bound outside
 the span.
 
