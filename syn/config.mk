@@ -31,6 +31,7 @@ export SYNTH_ARGS = -noabc
 # abc maps one half-band stage at a time and a stage repeated in every chain
 # is mapped once. A flat channelizer did not leave abc in 38 minutes.
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(GDF_ROOT)/syn/keep_hierarchy.tcl
 # abc maps with the area script, a single delay-targeted mapping pass. The
 # speed script repeats its restructuring five times and spent several minutes
 # on each half-band stage alone, while every path of the pipelined design
