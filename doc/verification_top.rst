@@ -457,7 +457,7 @@ masks vary fastest, so every shard sees every mask. Each combination runs:
    ``FLUSH``, one long window and 2 us for 3 us. DETECT and RISE after the
    flush are tallied, and the merge step prints the total with the noise
    cycles. The rate of use case 3 is measured by ``top-noise`` on four chains,
-   while half of the sweep runs on one or two chains, where a single short
+   while ten of the fifteen masks have one or two chains, where the short
    window is noisier;
 #. one PPDU of the full width (non-HT duplicate in CI, HT-MF in 2.4 GHz and
    VHT or HE-SU in 5 GHz in the long run) with its own power in every 20 MHz
@@ -586,6 +586,39 @@ A short ``ENABLE`` pulse (low for less than L) is not drawn, because the stream
 monitor allows one ``TS`` jump per fall of ``ENABLE`` and would flag the
 resumed beats. A reset in mid-reception closes the monitor's open reception
 without a ``tlast`` beat.
+
+Results
+~~~~~~~
+
+Results of the last runs, with the scoreboard on. A long run that was only
+partly made says so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test or target
+     - result
+   * - ``top-sweep``
+     - 270 of 270 combinations passed, 0 divergences. After the flush, 1 RISE
+       in 778,950 cycles of noise (mask 0x4, one chain, 160 MHz) and no lock
+   * - ``top-cca-reaction``
+     - known failure. Busy at threshold + 1 dB: median 3.56 us, max 4.56 us
+       (4 of 34 steps beyond 4 us). Idle at threshold - hysteresis - 1 dB:
+       max 3.66 us. Busy at -40 dBm: max 1.36 us. Idle to noise: max 3.96 us.
+       2 ED changes in 68 steps that must hold. No chatter
+   * - ``top-cca-release``
+     - known failure. Idle 3.68 to 4.19 us after the PPDU end, median 4.17 us
+   * - ``top-random-1``, ``-3``
+     - passed (seeds 81 and 83)
+   * - ``top-random-2``
+     - known failure (seed 82, IGNORE after a watchdog entry, see the known
+       issues)
+   * - ``make top-sweep-full``
+     - only 9 combinations were run (``--seed 3000 --shard 5 --shards 30``
+       with the same options). 8 passed. At 80 MHz, primary 0, the outside interferers
+       raised DETECT on noise and the machine did not settle in LISTEN
+   * - ``make top-random-full``
+     - not run
 
 Simulation rate and shard plan
 ------------------------------
