@@ -113,12 +113,14 @@ Weaknesses found by tests, probes or reasoning
 - The proofs that take the event queue (``chz_evq``, ``swap_idle``) assume
   that it never fills. No proof shows that the state machine keeps it from
   filling, so that part rests on the simulation assertion alone. A cover
-  run of the ``swap_idle`` top with free inputs, done by hand, filled the
-  queue 24 cycles after reset: lock, close, lock, close and a fifth push,
-  with the detectors firing at once and the SFD timeout and IGNORE exits
-  taken within a cycle. Whether real detector timing and the smallest
-  allowed timeouts keep five pushes more than L - 2 cycles apart is not
-  shown.
+  run of the ``swap_idle`` top with free inputs, done by hand, fills the
+  eleven-entry queue 48 cycles after reset. There the detectors fire at
+  once and the timeouts are free, which the detector notes rule out, so
+  this is no RTL fault, only the reason the bound needs the detector
+  timing.
+- The queue bound as a proof (``evq_bound``, detectors assumed silent for
+  274 cycles after a restart) did not decide in 20 minutes of pdr, so it
+  is kept out of CI.
 - The stream rules merge tags. A reception whose lock and close fall in the
   window of one beat, or whose beats are all dropped under backpressure,
   shares its ``START`` and ``tlast`` beat with the tags of the neighbouring

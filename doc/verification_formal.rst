@@ -133,6 +133,11 @@ Assumptions and limits
   simulation (``a_queue_never_lost``). No proof shows that the state
   machine keeps the queue from filling. The depth of eleven comes from the
   bound derived in the stream notes (Reception events, queue depth).
+  ``evq_bound`` states that bound as a proof: the state machine and the
+  queue, a timestamp that counts, and detectors that stay low for 274
+  cycles after ``corr_restart``, ``ENABLE`` low or a swap. Its pdr run
+  was stopped undecided after 20 minutes, so it is not in ``FORMAL_JOBS``
+  or CI and proves nothing yet (``make formal-evq_bound`` runs it).
 - ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz``
   over its own five streams, because ``gdf_chz`` with its trees is too
   large for the proof. The expression in ``gdf_chz`` itself is checked
