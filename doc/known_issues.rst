@@ -115,9 +115,9 @@ Weaknesses found by tests, probes or reasoning
   filling, so that part rests on the simulation assertion alone. A cover
   run of the ``swap_idle`` top with free inputs, done by hand, fills the
   eleven-entry queue 48 cycles after reset. There the detectors fire at
-  once and the timeouts are free, which the detector notes rule out, so
-  this is no RTL fault, only the reason the bound needs the detector
-  timing.
+  once after a restart, which the detector notes rule out (274 cycles at
+  the least), so this is no RTL fault, only the reason the bound needs
+  the detector timing.
 - The queue bound as a proof (``evq_bound``, detectors assumed silent for
   274 cycles after a restart) did not decide in 20 minutes of pdr, so it
   is kept out of CI.
