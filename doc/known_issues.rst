@@ -17,7 +17,7 @@ Failing tests
    * - ``ofd_at_restart``
      - STF already on the air at restart with PEAKS = 2 (reset value 1): two full template windows at the STF phase end at samples 31 to 46, 12 of 100 trials within 530 cycles, median 657, maximum 881; partial windows after the restart reached 68 of 100 (8-sample floor) and were not kept
    * - ``ofd_gain_down_mid``
-     - gdf_ofd with the minimum-phase measurement tree: the settle blank spans 173 cycles (82 with the half-band tree), so a fine write at STF sample 24 delays detection to 1,025 cycles against the 786-cycle unit budget. The test passed with the half-band tree.
+     - gdf_ofd with the minimum-phase measurement tree: the settle blank spans 173 cycles (82 with the half-band tree), so a fine write at STF sample 24 with a 64-cycle settle blanks STF samples 14 to 28. No lag term pairs two clean STF samples before sample 45 except term 29, so the plateau run reaches 8 at sample 54 or 55 (881 or 897 cycles) at the earliest, and the template windows ending at samples 15 and 31 are tainted, so the PEAKS = 2 hit comes at sample 63. Detection at 1,025 cycles against the 786-cycle unit budget. A template window counted with up to four zeroed tainted samples gave 881 to 897 cycles and was not kept (OFDM note, section Verification). The test passed with the half-band tree.
    * - ``ofd_gain_up_mid``
      - the same for the +9 dB write
    * - ``mutant-18``
@@ -95,6 +95,13 @@ Weaknesses found by tests, probes or reasoning
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker
   there than on a half-valid window, and the template test and the plateau
   length are what keep a settle from adding up to a false detection.
+- The settle span generator starts the span no later than the gain step,
+  while with the minimum-phase tree the error first exceeds -20 dB 14 to 17
+  cycles after it. The detectors therefore blank up to 14 cycles, at most one
+  sample, ahead of the disturbance. Worked through by hand rather than run, a
+  span starting at the disturbance would not change the mid-STF write results,
+  because STF sample 15 is disturbed as well and one more valid lag term does
+  not bring the plateau back above its floor.
 - The detectors' settle span assumes a monotone gain change inside the
   settle count. An RFIC transient that overshoots would disturb more
   samples.

@@ -48,13 +48,19 @@ the ADC, driven by tones across the L-STF band (-7.5 to +7.5 MHz), with
 
   ``python3 scripts/meas_step_span.py``
 
-An output misses the old-gain value by more than -20 dB of the step when its
-centre is at most 160 cycles before the first new-gain ADC sample, and misses
-the new-gain value by more than -20 dB when its centre is at most 12 cycles
-after it. The worst legs are the outer 20 MHz legs at 160 MHz. The constants
+An output is taken to miss the old-gain value by more than -20 dB of the step
+when its centre is at most 160 cycles before the first new-gain ADC sample,
+and it misses the new-gain value by more than -20 dB when its centre is at
+most 12 cycles after it. The worst legs are the outer legs at 80 MHz. The constants
 are ``DET_STEP_PRE`` = 160 and ``DET_STEP_POST`` = 12 in ``gdf_det_defs.vh``. A monotone gain ramp inside the
 settle is a sum of such steps, so its error stays below the same bound outside
 the span.
+
+Note that with the minimum-phase tree the error against the old gain first
+exceeds -20 dB 14 to 17 cycles after the step (the per-leg table of the
+script), but the generator starts the span no later than the step itself. The
+blank therefore begins up to 14 cycles, at most one sample, ahead of the
+disturbance.
 
 An *event* on chain *c* is a cycle with ``settling`` high or with a ``rho``
 field that differs from its value one cycle earlier. The previous rho is 0
@@ -62,17 +68,17 @@ after reset, so a non-zero rho is an event in the first cycle. The gain at the
 ADC may change from the first event up to the cycle after the last one. Two
 9-bit down counters per chain track this:
 
-- the tail counter is loaded with ``DET_TAIL`` = ``GDF_MEAS_LAT`` + 41 = 294
+- the tail counter is loaded with ``DET_TAIL`` = ``GDF_MEAS_LAT`` + 13 = 254
   in every event cycle;
 - an event in a cycle where the tail counter reads 0 *starts a cluster*. It
   loads the lead counter with ``DET_LEAD`` - 1, where ``DET_LEAD`` =
-  ``GDF_MEAS_LAT`` - 41 = 212, and latches the previous cycle's rho as the
+  ``GDF_MEAS_LAT`` - 160 = 81, and latches the previous cycle's rho as the
   *old rho*.
 
 Both counters count down to 0 in cycles without a load. So a cluster with
-first event *e1* and last event *e2* blanks cycles *e1* + 212 to *e2* + 294
+first event *e1* and last event *e2* blanks cycles *e1* + 81 to *e2* + 254
 (the lead counter reads 0 and the tail counter does not), and events less than
-294 cycles apart fall into one cluster. The counters run every cycle and are
+254 cycles apart fall into one cluster. The counters run every cycle and are
 cleared only by reset.
 
 A sample arriving before the blank was taken at the old gain. It is referred
@@ -236,14 +242,14 @@ and reset also return the RAM write pointer to 0, which has no visible effect.
 A fine gain write on chain *c* therefore:
 
 - drops from the sums the terms that touch a blanked sample (the blank of a
-  64-cycle settle covers 146 cycles, 9 or 10 samples at 20 Msps), while a
+  64-cycle settle covers 237 cycles, 14 or 15 samples at 20 Msps), while a
   term whose two samples lie on either side of the blank stays valid;
 - keeps the terms from before the write, which are referred to the same
   reference as the terms after it;
 - keeps evaluating the plateau while a quarter of the window is valid. A
-  blank of 9 or 10 samples leaves 6 or 7 valid terms of 16 between its two
-  runs of invalid terms, so at the defaults the plateau runs on through the
-  write;
+  blank of 14 or 15 samples leaves 1 or 2 valid terms of 16 between its two
+  runs of invalid terms, so at the defaults the plateau run is held until
+  4 terms after the second run are valid;
 - holds the template test while any of its 16 samples is tainted, with the
   peak chains bridged as described above.
 
@@ -324,8 +330,8 @@ chains at one sample per 16 cycles.
        (sample 47 plus 17)
    * - ofd_gain_down_mid, ofd_gain_up_mid
      - the same write at STF sample 24, detection expected by sample 48
-     - 50 of 50 detected, 769 cycles in every trial (sample 47 plus 17)
-       against 786
+     - fails: 50 of 50 detected, 1,025 cycles in every trial (sample 63
+       plus 17) against 786, see below
    * - ofd_coarse_restart
      - -24 dB step one cycle after a restart at STF sample 8, every old-gain
        sample saturated
@@ -334,8 +340,24 @@ chains at one sample per 16 cycles.
      - 25,000 samples with random restarts
      - no assertion
 
-With the write at STF sample 24 the template, whose 16-sample window must be
-clean, gives its next hit at sample 47, and that sets the detection time.
+With the write at STF sample 24 the blank takes in STF samples 14 to 28, and
+the 786-cycle budget cannot be met under the present rules:
+
+- The only lag terms with two clean STF samples are term 29 (paired with
+  sample 13) and the terms from 45 on. The plateau is evaluated again at
+  sample 48, when four of them are in the window, so *R* reaches 8 at sample
+  55 (897 cycles), or at 54 when a window before the blank passed by chance.
+- Both template windows at the STF phase that end at samples 15 and 31 hold
+  tainted samples, so with ``PEAKS`` = 2 the two aligned peaks come at samples
+  47 and 63. Detection falls at sample 63 (1,025 cycles).
+
+We tried two relaxations on a copy of the design, measured with
+``unit-ofd``. Counting a template window with up to four tainted samples, set
+to zero and still normalized by the full template energy, gave 881 to 897
+cycles, where the plateau sets the time. Lowering the plateau floor to an
+eighth of the window on top of that gave 817 to 865 cycles, partly from chance
+plateau samples in windows of two or three terms before the blank. Neither
+meets the budget, and neither is in the design.
 
 With ``PEAKS`` = 2 the template needs two peaks at the STF phase of the
 template, which come 16 samples apart. After a restart inside the STF the
