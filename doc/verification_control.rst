@@ -116,7 +116,8 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
    * - ``ctlm_gcl_script_1..2``
      - commands as the state machine issues them (init, zero to five coarse
        steps including steps past 3, fine, loop until settled, hold, relock
-       with the history answered after 1 to 400 cycles and late and on-time
+       with the history answered after 1 to 60 cycles, around the 256-cycle
+       wait limit or never, and late and on-time
        LTF times), random registers per segment (one in ten with
        ``loop_n`` = 63 and every sample within), a timestamp wrap and a reset
        in mid-run
@@ -125,6 +126,10 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
    * - ``ctlm_gcl_fine_cancel``
      - a fine write followed by fine, init, coarse or hold at *c* + 1 and
        *c* + 2
+   * - ``ctlm_gcl_relock_wait``
+     - ``hist_done`` at the last cycle of the wait and one cycle later, and a
+       relock answered in the cycle of ``cmd_init``, ``cmd_fine`` or a new
+       ``cmd_relock``, each also checked against values from the notes
    * - ``ctlm_fsm_random_1..4``
      - 400,000 cycles of random event, detector, gain-control and demodulator
        behaviour that reacts to the state machine's commands: reports with
@@ -182,29 +187,19 @@ Results of ``python3 dv/scripts/run_tests.py dv/unit/ctl_model/tests.list
      - pass
    * - ``ctlm_cca_*`` (3 tests)
      - pass
-   * - ``ctlm_gcl_script_1``, ``_2``, ``ctlm_gcl_random_2``
-     - pass
-   * - ``ctlm_gcl_random_3``, ``_4``, ``ctlm_gcl_fine_cancel``
-     - fail, mismatch 1. ``ctlm_gcl_random_3`` passed before the LNA rule,
-       which changes the gains the random commands react to, so its stream
-       now reaches the case.
-   * - ``ctlm_gcl_random_1``
-     - fail, first at cycle 553276 on ``hist_done`` in the same cycle as
-       ``cmd_init`` (open question below), ahead of mismatch 1
+   * - ``ctlm_gcl_script_1``, ``_2``, ``ctlm_gcl_random_1..4``,
+       ``ctlm_gcl_fine_cancel``, ``ctlm_gcl_relock_wait``
+     - pass, after the RTL fix of mismatch 1 and the relock rules that the
+       gain control notes now settle (a command in the ``hist_done`` cycle
+       wins, and a relock without ``hist_done`` is dropped after 256 cycles)
    * - ``ctlm_fsm_random_1..4``, ``ctlm_fsm_nbr_block``
      - pass
-   * - ``ctlm_fsm_count_full``
-     - fail, mismatch 2
-   * - ``ctlm_fsm_stray_fail``
-     - fail, mismatch 3
-   * - ``ctlm_fsm_stray_2``
-     - fail, first at cycle 44381 on mismatch 2 (the window drops after the
-       16th sample, so FINE waits in count mode). Mismatch 3 is not reached
-       before the divergence.
+   * - ``ctlm_fsm_count_full``, ``ctlm_fsm_stray_fail``, ``ctlm_fsm_stray_2``
+     - pass, after the RTL fixes of mismatches 2 and 3
    * - ``ctlm_ofd_*`` (9 tests), ``ctlm_dss_*`` (6 tests)
      - pass
-   * - ``ctlm1_*`` (11 tests)
-     - pass, except ``ctlm1_gcl_fine_cancel`` (mismatch 1)
+   * - ``ctlm1_*`` (12 tests)
+     - pass
 
 The neighbour-block rule was added to the state machine notes after the model
 was written. Before the model followed it, ``ctlm_fsm_random_1..4`` failed on
@@ -274,16 +269,11 @@ between two, the random stimulus avoids the distinguishing case unless noted.
 - ``gdf_gcl``: ``settled[n]`` is taken to drop in the cycle after an init,
   coarse or fine command, and ``settled`` to follow ``cfg_chain_mask`` in the
   same cycle.
-- ``gdf_gcl``: a ``hist_done`` that answers a pending relock in the same
-  cycle as a new ``cmd_relock`` or as a ``cmd_fine`` is not ordered by the
-  notes. The model applies the answer and registers the new request. The RTL
-  does something else in both cases. They were found by the one-chain
-  random-command stimulus (``Vgdf_gcl random 2``, cycle 66814) and by a
-  variant of the four-chain one, neither of which is in the test list. The
-  state machine never makes these meet.
-- ``gdf_gcl``: a ``hist_done`` answering a pending relock in the same cycle
-  as ``cmd_init`` is not ordered either. The model applies the relock theta,
-  the RTL the init theta of 0 (``ctlm_gcl_random_1``, cycle 553276).
+- ``gdf_gcl``: a ``hist_done`` in the same cycle as a new ``cmd_relock``,
+  ``cmd_fine``, ``cmd_coarse`` or ``cmd_init`` is now ordered by the gain
+  control notes (Relock): the command or the new request wins and the answer
+  is not taken. The model follows them, and ``ctlm_gcl_relock_wait`` checks
+  these cases directly.
 - ``gdf_gcl``: the LNA search of a fine write uses ``LNA_GAIN`` as written,
   without assuming the gains rise with the state. The random registers draw
   gains in any order.
