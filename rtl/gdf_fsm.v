@@ -658,7 +658,7 @@ module gdf_fsm (
         fsm_end_q       <= fb_ppdu_end;
         fsm_end_m1_q    <= fb_end_m1;
         fsm_end_known_q <= 1'b1;
-      end else if (nxt_end_clear | (nxt_state == GDF_ST_INIT)) begin
+      end else if (nxt_end_clear | nxt_load_wdog | (nxt_state == GDF_ST_INIT)) begin
         fsm_end_known_q <= 1'b0;
       end
     end

@@ -179,7 +179,9 @@ A report is accepted when the stream-open bit is set and ``fb_rx_num`` equals
 not expect, or in a cycle with another exit, including ``enable`` low, loss,
 a timeout, a watchdog, a normal end or a swap) counts STALE. IGNORE leaves at
 the end stored from an accepted L-SIG, HT-SIG or header of the reception that
-entered it.
+entered it. The stored end is forgotten whenever the watchdog is loaded, so
+an IGNORE entered by the watchdog after a capture from IGNORE does not leave at
+the end of the reception before the capture.
 
 Loss bound
 ----------
