@@ -204,9 +204,8 @@ On the current revision every single test of ``tests.list`` and
 and 3.5 million register reads compared) runs without a divergence, except
 ``top-random-2``, whose first divergence is a state machine case listed in the
 known issues (IGNORE entered by the watchdog leaves at an end stored by an
-earlier reception). The sharded tests (``top-lock``, ``top-dsss``,
-``top-detect``, ``top-noise``) ran without a divergence on the revision
-before the configuration sweep was added. The failures of
+earlier reception). The sharded tests ``top-lock``, ``top-dsss``,
+``top-detect`` and ``top-noise`` pass without a divergence. The failures of
 ``top-secondary-only``, ``top-dir-secondary-only``, ``top-cca-release`` and
 ``top-cca-reaction`` come with no divergence, so the model built from the
 notes predicts them too.
@@ -652,10 +651,10 @@ twice, back to back:
 
 Both were measured on a machine loaded at about 25 on its eight cores, so the
 absolute figures are low and the ratio (0.81) is the useful one. In a loaded
-state (about 17) the single top-level tests of ``tests.list`` and
-``directed.list`` took 442 core seconds for 4.0 million cycles, and the four
-sharded tests 730 s of wall time at two shards at a time, about 1,460 core
-seconds for 10 million cycles.
+state (about 25) the 55 single top-level tests of ``tests.list`` and
+``directed.list`` took 1,185 core seconds for 7.1 million cycles, and the
+sharded ``top-lock``, ``top-dsss``, ``top-detect`` and ``top-noise`` 871 s of
+wall time at two shards at a time, about 1,740 core seconds.
 
 Not covered
 -----------
