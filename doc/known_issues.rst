@@ -26,8 +26,6 @@ Failing tests
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-evq-burst``
      - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but locks come 924 cycles apart at ``SHORT_WIN`` = 16, so at most 4 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
-   * - ``top-dir-lock-extremes``
-     - +5 dBm: one packet of four locks 4.938 us after its start against 4.8 us
    * - ``top-cca-reaction``
      - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
    * - ``top-cca-release``
@@ -37,7 +35,7 @@ Failing tests
    * - ``top-dir-secondary-only``
      - a -50 dBm packet only on the secondary 20: no lock, no PD, no DETECT and the secondary busy throughout, but one primary RISE 3.9 us after the return to LISTEN that follows INIT, when no signal is on the air (see the weaknesses below)
    * - ``top-dir-neighbour-40``
-     - packets on the secondary 20 at -82 to -20 dBm: no lock or PD, but one primary RISE after INIT at -62 to -32 dBm and two DETECT counts at -20 dBm
+     - packets on the secondary 20 at -82 to -20 dBm: no lock or PD, but one or two primary RISE counts at -62 to -32 dBm and five DETECT counts at -20 dBm
    * - ``top-dir-neighbour-80``
      - packets on each other subchannel at -82 to -20 dBm: no lock, PD or DETECT, but one to three primary RISE counts in 12 of 21 packets from -62 dBm up
    * - ``top-dir-neighbour-160``
