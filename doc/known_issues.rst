@@ -30,8 +30,6 @@ Failing tests
      - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
    * - ``top-cca-release``
      - gdf_cca or the long window of gdf_pwr: after a reception that ends with ``rx_end`` and the INIT gain write, every CCA output is idle 3.68 to 4.19 us after the PPDU end (17 of 18 channels beyond 4 us), about one settle count late
-   * - ``top-random-2``
-     - seed 82, scoreboard divergence in gdf_fsm: a rise inside a PPDU whose HE-SIG-A failed leads through FINE and CLASSIFY to a watchdog entry into IGNORE, which the design leaves two cycles later (as if the failed PPDU's stored end still applied) while the model stays. The state machine notes only give the end stored by the reception that entered IGNORE
    * - ``top-dir-secondary-only``
      - a -50 dBm packet only on the secondary 20: no lock, no PD, no DETECT and the secondary busy throughout, but one primary RISE 3.9 us after the return to LISTEN that follows INIT, when no signal is on the air (see the weaknesses below)
    * - ``top-dir-neighbour-40``
