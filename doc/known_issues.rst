@@ -30,6 +30,8 @@ Failing tests
      - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
    * - ``top-cca-release``
      - gdf_cca or the long window of gdf_pwr: after a reception that ends with ``rx_end`` and the INIT gain write, every CCA output is idle 3.68 to 4.19 us after the PPDU end (17 of 18 channels beyond 4 us), about one settle count late
+   * - ``top-obss``
+     - the HE-SU of color 9 at -84 dBm (OBSS-PD at -82 dBm) is no longer terminated early and OBSS is not counted since the minimum-phase measurement tree. The scoreboard reports no divergence, so the measurement-tree model and the design agree and the primary power compared with OBSS_THRESH reads at or above it. ``top-dir-obss`` passes
    * - ``top-dir-secondary-only``
      - a -50 dBm packet only on the secondary 20: no lock, no PD, no DETECT and the secondary busy throughout, but one primary RISE 3.9 us after the return to LISTEN that follows INIT, when no signal is on the air (see the weaknesses below)
    * - ``top-dir-neighbour-40``
