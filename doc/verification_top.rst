@@ -199,15 +199,21 @@ everything after the first one is a consequence and only the first is a case.
 ``--scoreboard=0`` turns the model off, and only ``make top-rate`` uses it, to
 give the rate of the design alone.
 
-On the current revision every single test of ``tests.list`` and
-``directed.list`` (55 tests, 7.1 million cycles, 7.7 million stream beats
-and 3.5 million register reads compared) runs without a divergence, except
-``top-random-2``, whose first divergence is a state machine case listed in the
-known issues (IGNORE entered by the watchdog leaves at an end stored by an
-earlier reception). The sharded tests ``top-lock``, ``top-dsss``,
-``top-detect`` and ``top-noise`` pass without a divergence. The failures of
+Every single test of ``tests.list`` and ``directed.list`` (55 tests, 7.1
+million cycles, 7.7 million stream beats and 3.5 million register reads
+compared) ran without a divergence on the revision before the minimum-phase
+measurement tree, except ``top-random-2``. Its divergence (IGNORE entered by
+the watchdog left at an end stored by an earlier reception) was fixed in the
+state machine, and the test now passes. The sharded ``top-lock``,
+``top-dsss``, ``top-detect`` and ``top-noise`` passed without a divergence on
+that revision too. After the measurement tree change we reran ten of the tests
+(``top-plus5``, ``top-gf40``, ``top-regs``, ``top-primary-change``,
+``top-backpressure``, ``top-dir-relock-160``, ``top-obss``,
+``top-random-1``, ``top-random-2``, ``top-dsss-5g``) and ``top-dir-obss``,
+all without a divergence. ``top-obss`` fails on its own checks there, with
+the model predicting the same outcome. The failures of
 ``top-secondary-only``, ``top-dir-secondary-only``, ``top-cca-release`` and
-``top-cca-reaction`` come with no divergence, so the model built from the
+``top-cca-reaction`` also come with no divergence, so the model built from the
 notes predicts them too.
 
 We checked that the comparisons can fail with three rows of the mutant table
