@@ -25,7 +25,7 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-evq-burst``
-     - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but locks come 924 cycles apart at ``SHORT_WIN`` = 16, so at most 4 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
+     - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but with ``SHORT_WIN`` = 16 the locks come 1252 cycles apart, so at most 2 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
    * - ``top-cca-reaction``
      - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
    * - ``top-cca-release``
@@ -53,9 +53,10 @@ Missed targets
      - reason
    * - OFDM lock within 4.8 us at +5 dBm (reported on its own, outside the
        acceptance range)
-     - 4.806 us, 3 of 4 packets within 4.8 us (``top-dir-lock-extremes``),
-       4.96 us, 8 of 10 (``make top-lock-full``, seed 1000)
-     - ``top-dir-lock-extremes``
+     - 4.96 us, 8 of 10 packets within 4.8 us (``make top-lock-full``, seed
+       1000, earlier measurement tree). With the minimum-phase tree
+       ``top-dir-lock-extremes`` locks all four packets within 4.425 us.
+     - ``make top-lock-full``
      - three coarse steps, the full short window after the last one and the
        digital loop leave no margin. The measurement-tree delay enters twice
        after the last coarse step, before the fine write and before the loop
