@@ -29,138 +29,175 @@ were drawn from the datapath units to replace them.
 Results
 -------
 
-The last full run (``make ci``) caught 28 of the 30 rows. Rows 18 and 31
-survive and are the two waivers: no output of the product build can see
-either line (see the Survivors section). Each run names the catching test
-in its log under ``build/logs``.
+The run of ``make mutants`` with ``JOBS=3`` on the current RTL caught 28 of
+the 30 rows. Rows 18 and 31 survive and are the two waivers: no output of the
+product build can see either line (see the Survivors section). Fixes made
+since the draw moved many lines. Each row keeps its old text, and the runner
+applies it to the line with the same text nearest the recorded number, which
+is the line the row was drawn on in every case. The text of rows 2, 7 and 8
+occurs more than once in ``gdf_fsm.v``, and for these the lines around the
+chosen one were compared with those at the draw. No row failed to build and no line is gone, so every
+row stays in the table. Each log under ``build/logs/mutants`` names the
+catching test.
 
 .. list-table::
    :header-rows: 1
 
    * - row
      - file
+     - line now
      - tests run
      - outcome
    * - 1
      - ``rtl/gdf_gcl_chain.v``
+     - 238
      - ``dv/unit/gcl/tests.list``
-     - caught
+     - caught by ``gcl_fine``
    * - 2
      - ``rtl/gdf_fsm.v``
+     - 512
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_timeouts``
    * - 3
      - ``rtl/gdf_cca.v``
+     - 152
      - ``dv/unit/cca/tests.list``
-     - caught
+     - caught by ``cca_wander``
    * - 4
      - ``rtl/gdf_fsm.v``
+     - 532
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_rifs_wdog``
    * - 5
      - ``rtl/gdf_fsm.v``
+     - 468
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_relock_htmf``
    * - 6
      - ``rtl/gdf_csr.v``
+     - 180
      - ``dv/unit/csr/tests.list``
-     - caught
+     - caught by ``csr_commit``
    * - 7
      - ``rtl/gdf_fsm.v``
+     - 469
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_sig_reload``
    * - 8
      - ``rtl/gdf_fsm.v``
+     - 278
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_swap_coarse``
    * - 9
      - ``rtl/gdf_fsm.v``
+     - 463
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_legacy``
    * - 10
      - ``rtl/gdf_gcl.v``
+     - 109
      - ``dv/unit/gcl/tests.list``
-     - caught
+     - caught by ``gcl_coarse``
    * - 11
      - ``rtl/gdf_evt.v``
+     - 239
      - ``dv/unit/evt/tests.list``
-     - caught
+     - caught by ``evt_sat``
    * - 12
      - ``rtl/gdf_fsm.v``
+     - 355
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_legacy``
    * - 13
      - ``rtl/gdf_evt.v``
+     - 72
      - ``dv/unit/evt/tests.list``
-     - caught
+     - caught by ``evt_sat``
    * - 14
      - ``rtl/gdf_csr.v``
+     - 243
      - ``dv/unit/csr/tests.list``
-     - caught
+     - caught by ``csr_reset``
    * - 15
      - ``rtl/gdf_fsm.v``
+     - 694
      - ``dv/unit/fsm/tests.list``
-     - caught
+     - caught by ``fsm_hold``
    * - 16
      - ``rtl/gdf_ofd_chain.v``
+     - 409
      - ``dv/unit/ofd/tests.list``
-     - caught
+     - caught by ``ofd_detect_10db``
    * - 17
      - ``rtl/gdf_pwr_hist.v``
+     - 308
      - ``dv/unit/pwr/tests.list``
-     - caught
+     - caught by ``pwr_hist``
    * - 18
      - ``rtl/gdf_ofd.v``
+     - 94
      - ``dv/unit/ofd/tests.list``
      - waived
    * - 20
      - ``rtl/gdf_chz_hb.v``
+     - 212
      - ``dv/unit/chz/tests.list``
-     - caught
+     - caught by ``chz-bitexact-bw20``
    * - 21
      - ``rtl/gdf_pwr_engine.v``
+     - 405
      - ``dv/unit/pwr_model/tests.list``
-     - caught
+     - caught by ``pwr-random``
    * - 22
      - ``rtl/gdf_dss_chain.v``
+     - 325
      - ``dv/unit/dss_exact/tests.list``
-     - caught
+     - caught by ``dssx_sync``
    * - 23
      - ``rtl/gdf_pwr_hist.v``
+     - 187
      - ``dv/unit/pwr/tests.list``
-     - caught
+     - caught by ``pwr_hist``
    * - 24
      - ``rtl/gdf_pwr.v``
+     - 552
      - ``dv/unit/pwr_model/tests.list``
-     - caught
+     - caught by ``pwr-random``
    * - 25
      - ``rtl/gdf_pwr.v``
+     - 339
      - ``dv/unit/pwr/tests.list``
-     - caught
+     - caught by ``pwr_settle``
    * - 27
      - ``rtl/gdf_dss_chain.v``
+     - 244
      - ``dv/unit/dss_exact/tests.list``
-     - caught
+     - caught by ``dssx_sync``
    * - 28
      - ``rtl/gdf_dss.v``
+     - 190
      - ``dv/unit/dss_exact/tests.list``
-     - caught
+     - caught by ``dssx_sync``
    * - 29
      - ``rtl/gdf_pwr_hist.v``
+     - 197
      - ``dv/unit/pwr_model/tests.list``
-     - caught
+     - caught by ``pwr-random``
    * - 30
      - ``rtl/gdf_chz_out.v``
+     - 113
      - ``dv/unit/chz_streams/tests.list``
-     - caught
+     - caught by ``chz_streams_timing``
    * - 31
      - ``rtl/gdf_chz_hb.v``
+     - 288
      - ``dv/unit/chz_tree/tests.list``
      - waived
    * - 32
      - ``rtl/gdf_chz_theta.v``
+     - 180
      - ``dv/unit/chz_streams/tests.list``
-     - caught
+     - caught by ``chz_streams_theta``
 
 Survivors
 ---------
