@@ -11,8 +11,16 @@ SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing
 
 .PHONY: synth synth-area pnr
 
+# The yosys frontend keeps signed ports in the netlist, which the OpenSTA
+# netlist reader refuses, so the keyword is dropped between the yosys step and
+# the database step. Every net of the mapped netlist is a plain connection.
+SYN_NETLIST = $(SYN_WORK)/results/asap7/gdf/$(1)_c$(2)/1_2_yosys.v
+SYN_UNSIGN = sed -i -E 's/^( *(input|output|inout|wire|reg)) signed /\1 /'
+
 # FULL DESIGN
 synth:
+	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
+	$(SYN_UNSIGN) $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) synth
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
 
@@ -22,6 +30,8 @@ synth-area:
 
 # ONE UNIT, ONE CHAIN UNLESS UNIT_CHAINS IS GIVEN
 synth-unit-%:
+	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=$(UNIT_CHAINS) $(call SYN_NETLIST,gdf_$*,$(UNIT_CHAINS))
+	$(SYN_UNSIGN) $(call SYN_NETLIST,gdf_$*,$(UNIT_CHAINS))
 	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=$(UNIT_CHAINS) synth
 	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=$(UNIT_CHAINS) $(SYN_TIMING) run
 
