@@ -212,7 +212,7 @@ written from the stream rules, so it counts as well.
    * - 1
      - ``chz_fifo``
      - ``gdf_chz_fifo`` writes the slot at the read pointer
-     - ``p_token_order``
+     - ``p_token_order``, ``h_slot``
    * - 2
      - ``chz_out``
      - ``gdf_chz_out`` keeps the tags of a written beat pending
@@ -220,7 +220,7 @@ written from the stream rules, so it counts as well.
    * - 3
      - ``chz_out``
      - ``gdf_chz_out`` drops a beat into a full FIFO that pops in the same cycle
-     - ``p_drop_counted``, ``h_count``, ``h_pointers``, ``h_slot``, ``h_pending``
+     - ``p_drop_counted``, ``h_count``, ``h_pointers``, ``h_pending``
    * - 4
      - ``chz_evq``
      - ``gdf_chz_evq`` writes a lock into the slot of a close of the same cycle
