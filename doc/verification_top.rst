@@ -210,8 +210,10 @@ that revision too. After the measurement tree change we reran ten of the tests
 (``top-plus5``, ``top-gf40``, ``top-regs``, ``top-primary-change``,
 ``top-backpressure``, ``top-dir-relock-160``, ``top-obss``,
 ``top-random-1``, ``top-random-2``, ``top-dsss-5g``) and ``top-dir-obss``,
-all without a divergence. ``top-obss`` fails on its own checks there, with
-the model predicting the same outcome. The failures of
+all without a divergence, and the eight shards of ``top-sweep``. ``top-obss``
+and ``top-sweep`` fail on their own checks there (OBSS-PD not applied, and ED
+bits of a neighbouring subchannel busy), with no divergence, so the model
+predicts the same outcome. The failures of
 ``top-secondary-only``, ``top-dir-secondary-only``, ``top-cca-release`` and
 ``top-cca-reaction`` also come with no divergence, so the model built from the
 notes predicts them too.
