@@ -78,8 +78,28 @@ def read_exclusions(path):
     return entries
 
 
+# A "function" entry takes every line from the matching line to its endfunction.
+def function_lines(entries, base, text):
+    lines = set()
+    for entry in entries:
+        if entry["kind"] != "function" or entry["file"] != base:
+            continue
+        inside = False
+        for number, source in enumerate(text, 1):
+            if not inside and entry["text"] in source:
+                inside = True
+                entry["used"] += 1
+            if inside:
+                lines.add(number)
+                if "endfunction" in source:
+                    inside = False
+    return lines
+
+
 def excluded(entries, base, kind, source, cover_name=None):
     for entry in entries:
+        if entry["kind"] == "function":
+            continue
         if entry["kind"] == "cover":
             pattern = "^" + ".*".join(re.escape(part) for part in entry["text"].split("*")) + "$"
             if cover_name is not None and entry["file"] == base and re.match(pattern, cover_name):
@@ -180,6 +200,8 @@ def main():
     parser.add_argument("--branch-target", type=float, default=90.0)
     parser.add_argument("--skip-run", action="store_true", help="report on the data of the last run")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the builds and results of an interrupted run, run the rest")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -216,10 +238,15 @@ def main():
     env["PATH"] = os.path.join(root, "dv/coverage/bin") + os.pathsep + env["PATH"]
     env["TMPDIR"] = env.get("TMPDIR", "/tmp")
 
+    done = set()
+    if args.resume and os.path.exists(os.path.join(out, "run.txt")):
+        with open(os.path.join(out, "run.txt")) as handle:
+            done = {line.split()[1] for line in handle if line.split()[:1] in (["PASS"], ["FAIL"], ["KNOWN"])}
     if not args.skip_run:
         # BUILD
-        shutil.rmtree(data_dir, ignore_errors=True)
-        os.makedirs(data_dir)
+        if not args.resume:
+            shutil.rmtree(data_dir, ignore_errors=True)
+        os.makedirs(data_dir, exist_ok=True)
 
         # The unit makefiles do not know the wrapper or the cover file, so a
         # change to either starts the coverage builds from scratch.
@@ -244,7 +271,10 @@ def main():
         list_path = os.path.join(out, "run.list")
         with open(list_path, "w") as handle:
             for name in names:
+                if name in done:
+                    continue
                 directory = os.path.join(data_dir, name)
+                shutil.rmtree(directory, ignore_errors=True)
                 handle.write("%s mkdir -p %s && export GDF_COVERAGE_DIR=%s && %s\n"
                              % (name, directory, directory, commands[name]))
         run = subprocess.Popen([sys.executable, os.path.join(root, "dv/scripts/run_tests.py"),
@@ -252,11 +282,12 @@ def main():
                                 "--log-dir", os.path.join(out, "logs"),
                                 "--known", os.path.join(root, args.known), list_path],
                                cwd=tree, env=env, stdout=subprocess.PIPE, text=True)
-        with open(os.path.join(out, "run.txt"), "w") as handle:
+        with open(os.path.join(out, "run.txt"), "a" if args.resume else "w") as handle:
             for line in run.stdout:
                 sys.stdout.write(line)
                 sys.stdout.flush()
                 handle.write(line)
+                handle.flush()
         run.wait()
         print("coverage build and tests %.0f s" % (time.time() - start))
 
@@ -304,13 +335,18 @@ def main():
                 shipped[os.path.basename(line)] = line
     files = parse_info(info)
     points, branch_points = parse_points(merged)
+    # Benches name a file by a relative or an absolute path, so records are
+    # joined by file name.
     by_base = {}
     for path, record in files.items():
         base = os.path.basename(path)
         if base in shipped:
-            if base in by_base:
-                problems.append("%s appears under two paths" % base)
-            by_base[base] = record
+            joined = by_base.setdefault(base, {"lines": {}})
+            for number, count in record["lines"].items():
+                joined["lines"][number] = max(joined["lines"].get(number, 0), count)
+
+    sources = {base: "\n".join(source_lines(path)) for base, path in shipped.items()}
+    notes = []
 
     totals = {}
     holes = []
@@ -322,12 +358,21 @@ def main():
         counts = totals.setdefault(unit, [0, 0, 0, 0, 0, 0])
         record = by_base.get(base)
         if record is None:
-            problems.append("%s has no coverage points (not run)" % base)
+            module = base[:-2]
+            used = any(re.search(r"^\s*%s\b" % re.escape(module), text, re.M)
+                       for other, text in sources.items() if other != base)
+            if not used and module != "gdf_top":
+                notes.append("%s is listed in rtl/gdf.f but no shipped module instantiates it" % base)
+            elif not re.search(r"\b(always|initial)\b", sources[base]):
+                notes.append("%s has no procedural code, so it carries no points" % base)
+            else:
+                problems.append("%s has no coverage points (not run)" % base)
             continue
         text = source_lines(shipped[base])
+        constant = function_lines(entries, base, text)
         for number, count in sorted(record["lines"].items()):
             source = text[number - 1] if number <= len(text) else ""
-            if excluded(entries, base, "line", source):
+            if number in constant or excluded(entries, base, "line", source):
                 counts[4] += 1
                 continue
             counts[1] += 1
@@ -339,7 +384,7 @@ def main():
             if point_base != base:
                 continue
             source = text[number - 1] if number <= len(text) else ""
-            if excluded(entries, base, comment, source):
+            if number in constant or excluded(entries, base, comment, source):
                 counts[5] += 1
                 continue
             counts[3] += 1
@@ -357,7 +402,10 @@ def main():
         if counts is None:
             continue
         grand = [a + b for a, b in zip(grand, counts)]
-        line_pct = 100.0 * counts[0] / counts[1] if counts[1] else 0.0
+        if counts[1] == 0 and counts[3] == 0:
+            report.append("%-10s %18s %8s %18s %8s %6s" % (unit, "no points", "", "", "", ""))
+            continue
+        line_pct = 100.0 * counts[0] / counts[1] if counts[1] else 100.0
         branch_pct = 100.0 * counts[2] / counts[3] if counts[3] else 100.0
         mark = ""
         if line_pct < args.line_target or branch_pct < args.branch_target:
@@ -415,6 +463,8 @@ def main():
     for name in misses:
         print("MISS cover point " + name)
     print("holes listed in %s" % os.path.join(args.out, "holes.txt"))
+    for note in notes:
+        print("NOTE " + note)
     for problem in problems:
         print("ERROR " + problem)
     print("coverage total %.0f s" % (time.time() - start))
