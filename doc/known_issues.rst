@@ -40,6 +40,8 @@ Failing tests
      - packets on each other subchannel at -82 to -20 dBm: no lock, PD or DETECT, but one to three primary RISE counts in 12 of 21 packets from -62 dBm up
    * - ``top-dir-neighbour-160``
      - packets on each other subchannel at -82 to -20 dBm: no lock or PD, but one or two primary RISE counts in 20 of 49 packets from -62 dBm up and one DETECT (subchannel 4 at -62 dBm)
+   * - ``coverage``
+     - six cover points of gdf_fsm missed (see Missed targets); the line and branch targets are met
 
 Missed targets
 --------------
@@ -88,6 +90,15 @@ Missed targets
      - ``make mutants``
      - rows 18 and 31 are waived (lines that no output can see); their eqy
        runs did not finish
+   * - every cover point of the test plan hit
+     - 236 of 270 hit, 28 excluded, 6 missed: ``c_report_RX_HOLD_HTSIG``,
+       ``c_report_RX_HOLD_VHTSIGA``, ``c_report_RX_HOLD_HESIGA``,
+       ``c_report_RX_HOLD_HESIGB``, ``c_arc_RX_HOLD_IGNORE``,
+       ``c_report_hdr_not_ok``
+     - ``make coverage``
+     - no test sends a relock report in RX_HOLD before the relock of an OFDM
+       reception, or a DSSS header report with ok = 0. Lines (99.7%) and
+       branches (98.5%) meet 90% in every unit.
 
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
@@ -164,7 +175,13 @@ Weaknesses found by tests, probes or reasoning
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a
   generate loop. The checkers keep explicit previous-value registers instead.
 - Counter saturation is tested at 4 bits on the counter bank, not on the
-  32-bit counters of the register block.
+  32-bit counters of the register block, which have no preset path. Their
+  saturation cover points are excluded.
+- The cover point for a swap held by an open reception (``c_swap_held_rx``)
+  is written on LISTEN and IGNORE with the stream open, which never occurs,
+  so it is excluded and that case is not covered until it is rewritten.
+- ``gdf_ram_sp`` is listed in ``rtl/gdf.f`` but no shipped module
+  instantiates it.
 - The top-level scoreboard does not compare ``tdata`` of legs outside the
   operating channel, nor of beats within 1300 cycles of a reset or a change of
   width or primary, because the specification leaves those samples undefined.
@@ -213,7 +230,9 @@ Not yet done
 - ``make pnr``, the slow and fast corners after routing, hold and reset
   recovery checks, and the gate-level simulation from X in Icarus were not
   run.
-- The coverage target (90% of lines and branches with the test plan's cover
-  points) is not built.
+- ``make coverage`` was measured on main at ``8152571`` on a loaded machine
+  (build 29 minutes with two jobs, tests about 35 minutes). Its aim of about
+  8 minutes on 8 cores was not shown, and the cover tests of
+  ``dv/tb/cover.list`` were not rerun on the later RTL.
 - The eqy proofs of mutant rows 18 and 31 (``dv/mutants/eqy/``) did not
   finish in the time tried.

@@ -84,6 +84,7 @@ which runs, in one summary ending with `N passed, N failed`:
 | `make elab` | Yosys `read_slang` of both builds, then `check -assert` and no latch |
 | `make formal` | the nine SymbiYosys proofs of `doc/verification_formal.rst`, each also a CI entry of its own (`formal-<job>`) |
 | `make test` | every unit and top-level test (builds first) |
+| `make coverage` | Verilator line and branch coverage of `rtl/gdf.f` over the unit and top-level tests of `dv/coverage/tests.list`, with the cover points of `dv/sva/gdf_cover.sv`, see `doc/verification_coverage.rst` |
 | `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 
 Every top-level test runs the whole-block reference model beside the design
@@ -133,6 +134,8 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement | every unit but gdf_chz meets, least slack +808 ps (gdf_ofd) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
+| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.5% of branches (least: gdf_pwr 96.4% of branches), at main 8152571 | 90% | `make coverage` |
+| cover points of the test plan | 236 of 270 hit, 28 excluded, 6 missed | every point | `make coverage` |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
 | CI time (`make ci` on 8 cores: lint, elab, formal, builds, every test and the mutants) | 11 min 31 s | about 10 minutes | `.ci/run` |
