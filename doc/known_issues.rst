@@ -221,18 +221,44 @@ Weaknesses found by tests, probes or reasoning
   only through the scoreboard of the environment. Without it they check the
   rules listed in the top-level verification notes.
 
+- Synthesis reads the design with the yosys Verilog frontend, while lint,
+  elaboration and every simulation read it with slang and Verilator. Only the
+  channelizer's reading was compared bit-exact (``make
+  synth-frontend-check``). The other units are covered only by the netlist
+  check. The yosys frontend reports a latch on the loop variable ``state`` of
+  ``gdf_gcl_chain``, which nothing reads after the loop.
+- The netlist check (``make gate``) checks zero lanes on a zero ADC input, so
+  it catches unknown or stuck lanes in the netlist but not a wrong
+  coefficient. It runs on the one-chain netlist only.
+- Timing before placement sees nets between kept modules unbuffered. A high
+  fan-out net at the top level (the swap strobe, the configuration fields)
+  carries its full load on one driver until placement buffers it.
+- No unit instantiates ``gdf_ram_sp``. Its macro mapping is tested on three
+  shapes of its own in ``dv/unit/ram_map``.
+
 Not yet done
 ------------
 
-- ``make synth`` of the full design and ``make synth-unit-chz`` did not
-  finish (technology mapping of the channelizer ran past 38 minutes). Unit
-  figures for the other nine units are in ``doc/timing.rst``.
+- ``make synth`` (four chains, 3,428,820 cells) and ``make synth
+  SYN_CHAINS=1`` (952,065 cells) wrote their netlists, but their timing step
+  had not finished when these notes were written. The full design has no
+  slack figure, by unit or across units, and the netlist check (``make
+  gate``) has no result yet.
+- The four-chain design is 3.4 million cells against the architecture's
+  estimate of several hundred thousand. The data and measurement trees are
+  70% of it (see the synthesis and timing notes, section "Area").
 - ``make pnr``, the slow and fast corners after routing, hold and reset
-  recovery checks, and the gate-level simulation from X in Icarus were not
-  run.
+  recovery checks were not run.
 - ``make coverage`` was measured on main at ``8152571`` on a loaded machine
   (build 29 minutes with two jobs, tests about 35 minutes). Its aim of about
   8 minutes on 8 cores was not shown, and the cover tests of
   ``dv/tb/cover.list`` were not rerun on the later RTL.
+- ``make synth-unit-chz`` with the current settings was stopped before it
+  finished, to free the cores for the full-design runs. The channelizer has
+  no one-unit figure.
+- The arithmetic of ``gdf_ofd``, ``gdf_dss`` and ``gdf_pwr`` is not yet
+  time-shared over the 16 cycles of a sample. The analysis and the estimated
+  savings are in the synthesis and timing notes, section "Time-shared
+  arithmetic in the detectors and the power unit".
 - The eqy proofs of mutant rows 18 and 31 (``dv/mutants/eqy/``) did not
   finish in the time tried.

@@ -2,11 +2,10 @@ Synthesis and timing
 ====================
 
 The block is synthesized for ASAP7 with the stock OpenROAD flow scripts
-(yosys with the slang frontend, then OpenSTA) at the product clock of
-320 MHz. ASAP7 libraries work in picoseconds, so the clock is 3125 ps. Every
-figure below was taken at the slow corner (SS, 0.63 V, 100 C, RVT cells)
-on the synthesized netlist, before placement, with ideal clocks and no wire
-parasitics.
+(yosys, then OpenSTA) at the product clock of 320 MHz. ASAP7 libraries work
+in picoseconds, so the clock is 3125 ps. Every figure below was taken at the
+slow corner (SS, 0.63 V, 100 C, RVT cells) on the synthesized netlist, before
+placement, with ideal clocks and no wire parasitics.
 
 Setup
 -----
@@ -20,19 +19,65 @@ One configuration serves every run:
   delays on every port.
 - ``syn/syn.mk`` holds the make targets.
 - ``syn/timing.tcl`` loads the synthesized design and writes the timing
-  report.
+  report, with the worst path into each unit and on the paths that cross
+  units.
+- ``syn/stat_summary.py`` condenses the cell statistics by module.
 
-The make targets are:
+.. list-table::
+   :header-rows: 1
 
-- ``make synth`` synthesizes the full design (``NUM_CHAINS=4``) and reports
-  its timing;
-- ``make synth-unit-<unit>`` (for example ``make synth-unit-pwr``)
-  synthesizes one unit alone with ``NUM_CHAINS=1``;
-- ``make pnr`` runs the full flow on ``gdf_top`` with ``NUM_CHAINS=1``.
+   * - Target
+     - What it runs
+   * - ``make synth``
+     - the full design (``NUM_CHAINS=4``, or ``SYN_CHAINS``) and its timing report
+   * - ``make synth-unit-<unit>``
+     - one unit alone, ``NUM_CHAINS=1`` unless ``UNIT_CHAINS`` is given
+   * - ``make synth-area``
+     - the cell summary by module of the last ``make synth``
+   * - ``make gate``
+     - the netlist check in Icarus (see below), after ``make synth SYN_CHAINS=1``
+   * - ``make gate-rtl``
+     - the same bench on the RTL
+   * - ``make synth-frontend-check``
+     - the channelizer as read by the synthesis frontend against the bit-exact tests
+   * - ``make pnr``
+     - the full flow on ``gdf_top`` with ``NUM_CHAINS=1``
 
-Results land under ``build/syn``. The timing report of a run is
-``build/syn/reports/asap7/gdf/<unit>_c<chains>/gdf_timing.rpt`` and the
-cell statistics are in ``synth_stat.txt`` next to it.
+None of these run in CI. Results land under ``build/syn``. The timing report
+of a run is ``build/syn/reports/asap7/gdf/<design>_c<chains>/gdf_timing.rpt``
+and the cell statistics are in ``synth_stat.txt`` next to it.
+
+Synthesis strategy
+------------------
+
+Three settings in ``syn/config.mk`` let the four-chain design map in 38
+minutes (``make synth``, two cores):
+
+- ``SYNTH_HIERARCHICAL = 1`` with ``syn/keep_hierarchy.tcl``, which marks
+  every design module to keep its hierarchy, so abc maps one module at a
+  time instead of one flat netlist of several hundred multipliers. The
+  flow's own size rule kept no module with parameters.
+- The yosys Verilog frontend (``SYNTH_HDL_FRONTEND`` empty). It derives one
+  module per parameter set, where the slang frontend derives one per
+  instance. A half-band stage that repeats in every chain, or the eight
+  identical 20 MHz stages of a measurement tree, is then mapped once.
+- ``ABC_AREA = 1``. The area script maps once against the clock target. The
+  speed script repeats its restructuring five times and spent over a minute
+  on each small half-band stage.
+
+``make lint`` and ``make elab`` keep reading the design with slang. Because
+synthesis reads it with another frontend, ``make synth-frontend-check`` reads
+the channelizer with the yosys frontend, writes it back as Verilog and runs
+the five bit-exact tests of ``make unit-chz`` on it. All five passed on RTL
+commit 9b595b3, before the new measurement tree. The other units are only
+covered through the netlist check.
+
+The half-band stages used to read their delay lines with an index computed
+from the slot counter (``hb_side_i[tap_new]``), a 2K-way select of the whole
+line per multiplier (224 taps in stage A). Each slot of a multiplier reads two
+fixed taps, so the select is now a PERIOD-way choice among named taps, and
+the coefficient likewise. The outputs are bit-identical (``make unit-chz``,
+``unit-chz_tree``, ``unit-chz_streams``).
 
 Port budgets
 ------------
@@ -52,7 +97,123 @@ only seen in ``make synth``.
 
 Before placement the reset nets are unbuffered and drive every flop from
 one pin. The report therefore leaves recovery and removal checks to the
-placed design and times data pins only.
+placed design and times data pins only. Nets between kept modules are not
+buffered by abc either, so a high fan-out net at the top level (the swap
+strobe, the configuration fields) is timed with its full load on one driver
+and reads pessimistic until placement buffers it.
+
+Full design
+-----------
+
+``make synth`` maps ``gdf_top`` with four chains. Before the changes above,
+the flat run (slang frontend, speed script, RTL commit 03af850) spent 44
+minutes in generic synthesis and was stopped after 18 minutes of technology
+mapping, 62 minutes in all, without a netlist. A flat run with the yosys
+frontend and the area script (RTL commit 9b595b3) reached technology mapping
+after 54 minutes and was stopped there, because no parameterized module had
+kept its hierarchy. ``syn/keep_hierarchy.tcl`` fixes that. Neither flat run
+gives a before figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - RTL commit
+     - Cells
+     - RAM macros
+     - Worst setup slack (ps)
+     - Synthesis time
+   * - ``make synth`` (four chains)
+     - 61daad4
+     - 3,428,820
+     - 69
+     - not finished
+     - 38 minutes
+   * - ``make synth SYN_CHAINS=1``
+     - 1da3991
+     - 952,065
+     - 28
+     - not finished
+     - 38 minutes
+
+Both netlists were written. The timing step of each (``syn/timing.tcl`` on
+the synthesized database) was still running at the time of writing, so
+neither run has a slack figure, no path by unit and no crossing path is
+reported here, and no timing exception was added. The netlists of both
+runs carry signed port declarations from the yosys frontend, which the
+OpenSTA reader refused on the first attempt. ``make synth`` now drops the
+keyword before the database step.
+
+Area
+----
+
+The channelizer is most of the design. In the one-chain run the data tree
+takes 396,271 cells and the measurement tree 270,570, together 70% of the
+952,065 cells, and each further chain adds both again. The architecture's
+estimate of several hundred thousand cells for four chains is exceeded
+several times over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (one chain)
+     - Cells
+     - Flops
+     - What dominates
+   * - data stage A (``u_stage_a`` of ``gdf_chz_tree``)
+     - 220,124
+     - 14,557
+     - 112 multipliers of 13 by 18 bits (two a multiplier slot, I and Q), the adder tree, and the 224-tap delay lines in flops
+   * - data stage B
+     - 75,669
+     - 7,487
+     - 28 multipliers of 17 by 18 bits and the 112-tap delay lines
+   * - data stages C, D (primary), D (secondary)
+     - 41,390 and 2 x 29,544
+     - 3,543 and 2 x 3,319
+     - 8 and 4 multipliers, delay lines and the slot selects
+   * - measurement stage A
+     - 56,380
+     - 3,732
+     - multipliers and delay lines, as in the data tree
+   * - measurement stages B, C, D (2, 4 and 8 instances)
+     - 33,399, 13,322, 11,763 each
+     - 2,072, 980, 685 each
+     - one stage per 40 and 20 MHz leg, mostly multipliers and delay lines
+   * - ``gdf_ofd_chain``
+     - 51,744
+     - 2,063
+     - the 16-tap template tree (64 small products every cycle) and the shared complex multiplier
+   * - ``gdf_ofd``
+     - 33,712
+     - 1,090
+     - normalizing shifters and four wide products of the decision
+   * - ``gdf_dss_chain``
+     - 34,022
+     - 2,167
+     - four parallel 18 by 18 products, the Barker tree, the sample and lag lines
+   * - ``gdf_pwr_engine``
+     - 29,477
+     - 2,831
+     - window sums, captured legs and group sums in flops, two squarer pairs
+   * - ``gdf_csr`` with its counter bank
+     - 9,948 and 10,740
+     - 1,598 and 1,120
+     - program and active copies and the read multiplexer; 35 counters of 32 bits with their incrementers
+   * - ``gdf_chz_delay`` (p20 line), stream FIFOs, ``gdf_chz_theta``
+     - 11,106, 6,153, 7,931
+     - 2,063, 1,085, 414
+     - delay lines and FIFO words in flops (arrays under 4,096 bits stay in flops); the theta multipliers
+
+Arith counts full adders, half adders, XOR and majority cells. The per-module
+counts, flops, arithmetic cells and flop share of every module come from
+``make synth-area`` (``syn/stat_summary.py`` over ``synth_stat.txt``).
+
+The stage A time-sharing factor is only two (``PERIOD = 2``), because stage A
+runs at the full sample rate. The largest area lever is therefore the
+measurement tree (a 35 dB tree per 20 MHz leg, eight D stages a chain) and
+the polyphase stage A structure, not the flops. The measurement tree is
+being redesigned by its owner and was not changed here.
 
 RAM macros
 ----------
@@ -93,132 +254,189 @@ compile. They return the old word on a read during a write and drive X
 after an edge without a read, so a wrapper that relied on a held macro
 output would show it.
 
-The mapping was compared once with the behavioural model in a random
-Icarus simulation at the depth and width pairs the design uses, with no
-mismatch, and the comparison did catch a wrapper that dropped the hold
-copy. That bench is not in the repository, so no regression covers the
-mapping yet.
+The unit folder ``dv/unit/ram_map`` runs in CI and compares the mapping with
+the behavioural model in Icarus. Each test builds one shape twice, once with
+``GDF_SYNTH_MACROS`` and the macro models and once with the behavioural
+model, drives both with the same 20,000 cycles of random traffic (a fill,
+then random accesses with a quarter of the reads on the address written in
+the same cycle, then sparse reads so that ``rd_data`` must hold), checks each
+against a reference memory in the bench, and compares the two read-data
+traces cycle by cycle. The shapes are every depth and width pair that the
+four-chain and the one-chain builds instantiate (1198x41, 1198x11, 128x12,
+128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128),
+one shape on the 32-word tile (20x60) and three shapes of ``gdf_ram_sp``
+(256x32, 600x40, 100x16), which no unit instantiates today. The bench caught
+each of three faults applied to copies of the wrapper and of a macro model
+(the hold copy dropped, a macro returning the new word on a collision, the
+single-port wrapper loading its hold copy on a write).
+
+Netlist check
+-------------
+
+``make gate`` simulates the synthesized netlist of the one-chain build
+(``make synth SYN_CHAINS=1``, the ``make pnr`` size) in Icarus with the
+platform's RVT cell models, its ``empty.v`` and the macro models of
+``syn/models``. The four-chain netlist is too slow for Icarus. Every flop
+starts at X. The bench (``dv/gate/tb_gate.v``) checks:
+
+- while reset is asserted, every output that the interface specification
+  gives a reset value;
+- from the first cycle after reset on, that every control output is known in
+  every cycle (``tvalid`` and ``tlast`` of all five streams, the RFIC
+  strobe, ``rx_start``, ``rx_end`` and its reason, the CCA outputs,
+  ``ofdm_en``, ``dsss_en``, ``pready`` and ``pslverr``);
+- APB accesses from the first cycle after reset: ``ID``, ``VERSION`` and
+  reset values, ``PSLVERR`` and a zero read on an unmapped address, a write to
+  a read-only register, ``TIMESTAMP`` counting cycles, byte strobes on a
+  program copy, and a ``COMMIT`` that swaps the program copy into the active
+  copy;
+- on every stream, with ``tready`` high, that each beat is offered exactly
+  L = 1216 cycles after its ``TS``, that ``TS`` steps by the beat spacing and
+  never precedes ``ENABLE``, that no tag or ``tlast`` appears without a
+  reception, and that every beat whose filters hold only post-reset samples
+  (``TS`` from 2600 on) carries zero lanes for the zero ADC input.
+
+The expected values come from the interface specification. The data check
+is weak (zero in, zero out) and catches unknown or stuck lanes, not a wrong
+coefficient. ``make gate-rtl`` runs the same bench on the RTL in about 15
+seconds. The target needs a synthesis run first and therefore stays out of CI.
+
+``make gate`` was started on the one-chain netlist of RTL commit 1da3991 and
+had not finished at the time of writing, so the netlist check has no result
+yet. ``make gate-rtl`` passes on the RTL (RTL commit 4cd3913).
 
 Unit results
 ------------
 
 Each unit was synthesized alone with ``NUM_CHAINS=1`` by
-``make synth-unit-<unit>``. Cells counts the mapped standard cells and
-macros. Slack is the worst setup slack at 3125 ps, over every path. The
-last column is the worst path that starts and ends on a flop. A
-level is one mapped cell on the path.
+``make synth-unit-<unit>`` with the settings above. Cells counts the mapped
+standard cells and macros. Slack is the worst setup slack at 3125 ps over
+every path, ports included, and the last two columns give the worst path that
+starts and ends on a flop. These figures replace those of the earlier flat
+runs with the slang frontend and the speed script, which are not comparable
+cell for cell.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Make target
      - RTL commit
      - Cells
      - Macros
      - Worst slack (ps)
+     - Register to register (ps)
      - Worst register-to-register path
    * - ``gdf_csr``
-     - ``make synth-unit-csr``
-     - a105806
-     - 15,756
+     - 1da3991
+     - 19,387
      - 0
-     - +1343
-     - 12 levels, 641 ps
+     - +1412
+     - +2519
+     - counter bank increment
    * - ``gdf_evt``
-     - ``make synth-unit-evt``
-     - 600f384
-     - 1,310
+     - 1da3991
+     - 1,513
      - 0
-     - +2051
-     - 15 levels, 631 ps
+     - +2130
+     - +2630
+     - hold counter
    * - ``gdf_cca``
-     - ``make synth-unit-cca``
-     - 7f2c1c9
-     - 1,790
+     - 86b0fe7
+     - 2,173
      - 0
-     - +1979
-     - 15 levels, 495 ps
+     - +2075
+     - +2742
+     - threshold difference
    * - ``gdf_fsm``
-     - ``make synth-unit-fsm``
-     - 600f384
-     - 2,294
+     - 1da3991
+     - 2,729
      - 0
-     - +1706
-     - 19 levels, 859 ps
+     - +1707
+     - +2228
+     - lock level to the state timer
    * - ``gdf_gcl``
-     - ``make synth-unit-gcl``
-     - 7f2c1c9
-     - 2,508
+     - 1da3991
+     - 3,290
      - 0
-     - +1678
-     - 22 levels, 876 ps
-   * - ``gdf_ofd``
-     - ``make synth-unit-ofd``
-     - 4b46207
-     - 66,739
-     - 1
-     - +808
-     - 43 levels, 1766 ps
-   * - ``gdf_dss``
-     - ``make synth-unit-dss``
-     - ed081b3
-     - 28,989
-     - 0
-     - +1148
-     - 35 levels, 1485 ps
+     - +1294
+     - +1770
+     - LNA state to the fine index
    * - ``gdf_adc``
-     - ``make synth-unit-adc``
-     - 00d1d6d
-     - 4,031
+     - 1da3991
+     - 5,283
      - 0
-     - +1593
-     - 22 levels, 939 ps
+     - +1768
+     - +2282
+     - DC accumulator to the conditioned sample
+   * - ``gdf_ofd``
+     - 1da3991
+     - 85,608
+     - 1
+     - +1483
+     - +1732
+     - stage select to the correlator product ``ofd_bd``
+   * - ``gdf_dss``
+     - 1da3991
+     - 46,228
+     - 0
+     - +1623
+     - +1864
+     - stage select to the complex product ``dss_bc``
    * - ``gdf_pwr``
-     - ``make synth-unit-pwr``
-     - a5594cb
-     - 41,124
+     - 1da3991
+     - 49,132
      - 11
-     - +862
-     - 39 levels, 1737 ps
+     - +1353
+     - +1577
+     - leg schedule index to the square ``eng_sq_q_s1``
 
-Every unit run listed meets 3125 ps at the slow corner. The paths with the
-least slack are these:
+The make target of each row is ``make synth-unit-<unit>`` (for example
+``make synth-unit-pwr``). Every unit meets 3125 ps at the slow corner. The
+worst path of each unit starts at an input port, so 625 ps of it is the port
+budget: ``paddr`` to ``prdata`` in ``gdf_csr``, ``cfg_lna_gain`` to the fine
+index in ``gdf_gcl`` (32 levels), ``cfg_long_win`` to the long-window sums in
+``gdf_pwr`` (31 levels) and ``cfg_ofd_thresh`` to ``ofd_rhs_p`` in
+``gdf_ofd`` (24 levels).
 
-- ``gdf_pwr``: ``cfg_primary`` to the long-window group sums
-  (``eng_group``), 38 levels. The primary-channel decode selects which
-  blocks enter the 40 and 80 MHz groups, and the 37-bit accumulate follows
-  in the same cycle.
-- ``gdf_pwr``: the schedule index (``pwr_seq_index``) to the squares
-  (``eng_sq_i_s1``, ``eng_sq_q_s1``), 39 to 41 levels. An 8-to-1 leg select
-  feeds a 16 by 16 square in one stage.
-- ``gdf_ofd``: ``cfg_ofd_thresh`` to ``ofd_rhs_p``, 41 levels. The 8-bit
-  threshold multiplies the 32-bit power product in one stage.
-- ``gdf_ofd``: the stage select (``ofd_stage_q``) to the correlator
-  products (``ofd_ac``, ``ofd_bd``), 43 levels. The operand select and the
-  signed multiply share one stage.
-- ``gdf_dss``: ``cfg_dss_thresh`` to ``dss_rhs``, 32 levels. The threshold
-  multiplies the 45-bit sum in one stage. Inside the chain engine the
-  complex products (``dss_ac``, ``dss_bd``) take 35 levels.
+``make synth-unit-chz`` was started with these settings and stopped to free
+the cores for the one-chain netlist of ``make gate``, so the channelizer's
+figures are taken from the full-design runs below.
 
-The other units have at least 1.3 ns of slack. Their worst paths start at an
-input port, so 625 ps of each is the port budget.
 
-Not yet measured
-----------------
+Time-shared arithmetic in the detectors and the power unit
+----------------------------------------------------------
 
-- ``make synth-unit-chz`` did not finish. The channelizer tree with one
-  chain was still in technology mapping (abc) after 38 minutes and the run
-  was stopped, so ``gdf_chz`` has no figure.
-- ``make synth`` (the full design, ``NUM_CHAINS=4``) was not run to the
-  end, because a unit as large as ``gdf_ofd`` already spends about 12
-  minutes in technology mapping. Instead, the full design was elaborated
-  once by hand with ``GDF_SYNTH_MACROS`` and passed the flow's check for
-  arrays over 4,096 bits. No make target runs that check yet.
-- ``make pnr`` was not run, so there are no placed or routed figures, no
-  hold figures and no fast-corner figures. Reset recovery and removal are
-  only checked after placement.
-- No netlist simulation was run. The macro models in ``syn/models`` are
-  ready for it.
-- Several units changed after their run (the RTL commit column gives the last
-  commit the run read). Their figures must be taken again before sign-off.
+A referred sample reaches ``gdf_ofd`` and ``gdf_dss`` once every 16 cycles
+(20 Msps per chain), so arithmetic that runs in parallel on operands that
+change once per sample can be spread over the 16 cycles of a sample. The
+cell counts below are from the one-chain unit runs (``make
+synth-unit-<unit>``, RTL commit 1da3991). The savings are our estimates from
+the operator sizes in the RTL, taking 150 to 200 cells for a 4 by 16 bit
+product and 1,000 to 1,500 cells for an 18 by 18 bit product. No reworked
+unit was synthesized. The rework belongs to the owners of these units and is
+listed in the known issues.
+
+- ``gdf_ofd`` (85,608 cells, 52,102 of them in ``gdf_ofd_chain``, flops 12%
+  of the area). The template tree of each chain forms 16 taps of 4 by 16 bit
+  complex products (64 real products), their pairwise sums and a 16-term
+  sum in every cycle, while the template line shifts once per sample. With
+  the 32 tap registers of 21 bits this is about 17,000 cells, a third of
+  the chain. One complex tap on a 16-cycle schedule does the same work. The
+  decision stages of ``gdf_ofd`` (33,506 cells) hold four wide products
+  (``ofd_kx``, ``ofd_pp``, ``ofd_rhs_x``, ``ofd_rhs_p``) that are each used
+  once per sample and could share one multiplier.
+- ``gdf_dss`` (46,228 cells, 32,739 in ``gdf_dss_chain``, flops 23% of the
+  area). The chain forms its four 18 by 18 bit products in parallel, and
+  they are used in two cycles of each sample (gain scaling and lag
+  product). One real multiplier over four cycles per use saves three of
+  them, about 3,000 to 4,500 cells a chain. The 20-tap Barker sum is enabled
+  once per sample but built as a full tree of about 40 adders of 21 bits,
+  which a sign-and-accumulate over the sample would replace.
+- ``gdf_pwr`` (49,132 cells and 11 RAM macros, 31,948 in ``gdf_pwr_engine``,
+  flops 24% of the area). The engine is already scheduled over the eight
+  legs, with one squarer pair for the legs and one for the ADC sample, which
+  arrives in every cycle. Time-sharing saves little here. The largest item
+  is the 3,342 flops of each engine (window sums, captured legs, group
+  sums), part of which could move into the RAMs that already hold the
+  rings.
+

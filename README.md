@@ -64,7 +64,8 @@ one complex sample per chain per cycle, with APB4 on the same clock.
 | `dv/tests/cases/` | test inputs the project writes itself |
 | `doc/` | interface specification, design notes, verification notes, design review, known issues |
 | `scripts/` | generators of the constant tables |
-| `syn/` | elaboration script and synthesis set-up |
+| `syn/` | elaboration script, synthesis set-up, timing script and the RAM macro simulation models |
+| `dv/gate/` | netlist check bench (Icarus) |
 | `sw/` | register header |
 
 ## Build and test
@@ -97,6 +98,11 @@ band, width and primary (`top-sweep`), measures the CCA reaction and release
 on every width and primary, and runs a random test on three seeds. Their long
 runs are `make top-sweep-full` and `make top-random-full`, outside CI. The RFIC
 model of every test steps a DC offset at each gain write.
+
+Synthesis, timing and the netlist check run outside CI: `make synth` (four
+chains), `make synth-unit-<unit>`, `make gate` on the one-chain netlist of
+`make synth SYN_CHAINS=1`, and `make synth-frontend-check`. The synthesis
+and timing notes (`doc/timing.rst`) give their figures.
 
 Tests that fail and are kept are listed with a reason in
 `dv/known_failures.txt`; the runner reports them apart and does not count them
@@ -133,9 +139,12 @@ that measured it. Targets are the requirements' figures.
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
-| unit synthesis at 3125 ps, slow corner, before placement | every unit but gdf_chz meets, least slack +808 ps (gdf_ofd) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
+| unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.5% of branches (least: gdf_pwr 96.4% of branches), at main 8152571 | 90% | `make coverage` |
 | cover points of the test plan | 236 of 270 hit, 28 excluded, 6 missed | every point | `make coverage` |
+| full design synthesis, four chains | 3,428,820 cells, 69 RAM macros, in 38 minutes; timing step not finished | 3125 ps | `make synth` |
+| one-chain design synthesis for the netlist check | 952,065 cells, 28 RAM macros; timing step and `make gate` not finished | | `make synth SYN_CHAINS=1`, `make gate` |
+| RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
 | CI time (`make ci` on 8 cores: lint, elab, formal, builds, every test and the mutants) | 11 min 31 s | about 10 minutes | `.ci/run` |
