@@ -239,11 +239,15 @@ Weaknesses found by tests, probes or reasoning
 Not yet done
 ------------
 
-- ``make synth`` (four chains, 3,428,820 cells) and ``make synth
-  SYN_CHAINS=1`` (952,065 cells) wrote their netlists, but their timing step
-  had not finished when these notes were written. The full design has no
-  slack figure, by unit or across units, and the netlist check (``make
-  gate``) has no result yet.
+- ``make synth`` (four chains, 3,428,820 cells) wrote its netlist, but its
+  timing step had not finished when these notes were written. The full
+  design has no slack figure, by unit or across units, and the netlist check
+  (``make gate``) has no result yet.
+- ``make synth SYN_CHAINS=1`` misses 3125 ps by 30,435 ps. The path starts
+  at the reset synchronizer, whose output drives 17,970 loads unbuffered, and
+  ends in data logic of ``gdf_csr`` that is gated by the synchronized reset.
+  ``gdf_csr`` needs a registered copy of the reset for its data logic. One
+  attempt at the path (none in the RTL yet), best figure -30,435 ps.
 - The four-chain design is 3.4 million cells against the architecture's
   estimate of several hundred thousand. The data and measurement trees are
   70% of it (see the synthesis and timing notes, section "Area").

@@ -133,16 +133,27 @@ gives a before figure.
      - 1da3991
      - 952,065
      - 28
-     - not finished
+     - -30435
      - 38 minutes
 
-Both netlists were written. The timing step of each (``syn/timing.tcl`` on
-the synthesized database) was still running at the time of writing, so
-neither run has a slack figure, no path by unit and no crossing path is
-reported here, and no timing exception was added. The netlists of both
-runs carry signed port declarations from the yosys frontend, which the
-OpenSTA reader refused on the first attempt. ``make synth`` now drops the
-keyword before the database step.
+Both netlists were written. The timing step of the four-chain run was still
+running at the time of writing, so it has no slack figure, and the paths by
+unit and across units are not reported here. The netlists carry signed port
+declarations from the yosys frontend, which the OpenSTA reader refused on
+the first attempt. ``make synth`` now drops the keyword before the database
+step.
+
+The one-chain run fails setup by 30,435 ps. Its worst path, and the worst
+register-to-register path (-30,069 ps), start at the reset synchronizer
+output. That net drives 17,970 loads from one INVx3 and takes 27,308 ps
+before it enters data logic of ``gdf_csr`` (the gating of ``prdata``,
+``pready`` and the counter bank by the synchronized reset). No timing
+exception was added. The fix is in the RTL, and it was not made in time:
+``gdf_csr`` must take a registered copy of the synchronized reset for its data
+logic, so that the reset tree only drives reset pins, which placement
+buffers and which are timed as recovery and removal. The per-unit lines of
+``gdf_timing.rpt`` for this run were not yet written when these notes were
+written.
 
 Area
 ----

@@ -143,7 +143,7 @@ that measured it. Targets are the requirements' figures.
 | line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.5% of branches (least: gdf_pwr 96.4% of branches), at main 8152571 | 90% | `make coverage` |
 | cover points of the test plan | 236 of 270 hit, 28 excluded, 6 missed | every point | `make coverage` |
 | full design synthesis, four chains | 3,428,820 cells, 69 RAM macros, in 38 minutes; timing step not finished | 3125 ps | `make synth` |
-| one-chain design synthesis for the netlist check | 952,065 cells, 28 RAM macros; timing step and `make gate` not finished | | `make synth SYN_CHAINS=1`, `make gate` |
+| one-chain design synthesis for the netlist check | 952,065 cells, 28 RAM macros, worst setup slack -30,435 ps (unbuffered reset net into `gdf_csr` data logic); `make gate` not finished | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
