@@ -246,8 +246,8 @@ Not yet done
 - ``make synth SYN_CHAINS=1`` misses 3125 ps by 30,435 ps. The path starts
   at the reset synchronizer, whose output drives 17,970 loads unbuffered, and
   ends in data logic of ``gdf_csr`` that is gated by the synchronized reset.
-  ``gdf_csr`` needs a registered copy of the reset for its data logic. One
-  attempt at the path (none in the RTL yet), best figure -30,435 ps.
+  ``gdf_csr`` needs a registered copy of the reset for its data logic. No
+  fix has been tried yet, so -30,435 ps is the only figure.
 - The four-chain design is 3.4 million cells against the architecture's
   estimate of several hundred thousand. The data and measurement trees are
   70% of it (see the synthesis and timing notes, section "Area").
