@@ -151,9 +151,96 @@ before it enters data logic of ``gdf_csr`` (the gating of ``prdata``,
 exception was added. The fix is in the RTL, and it was not made in time:
 ``gdf_csr`` must take a registered copy of the synchronized reset for its data
 logic, so that the reset tree only drives reset pins, which placement
-buffers and which are timed as recovery and removal. The per-unit lines of
-``gdf_timing.rpt`` for this run were not yet written when these notes were
-written.
+buffers and which are timed as recovery and removal.
+
+Apart from that net every unit meets 3125 ps in the one-chain run. The
+figures are the worst path ending in each unit and on the crossing paths
+that ``gdf_timing.rpt`` had written when these notes were written (``make
+synth SYN_CHAINS=1``, RTL commit 1da3991). The configuration fan-out
+starts at ``csr_enable`` in most units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Levels
+     - Start
+   * - into ``u_adc`` and top-level flops
+     - +2019
+     - 9
+     - ``u_csr/csr_enable``
+   * - into ``u_cca``
+     - +2004
+     - 12
+     - ``u_csr/csr_enable``
+   * - into ``u_chz``
+     - +1935
+     - 12
+     - ``u_csr/csr_enable``
+   * - into ``u_csr``
+     - -30069
+     - 18
+     - ``u_reset_sync/sync_q[1]``
+   * - into ``u_dss``
+     - +1630
+     - 17
+     - ``u_csr/csr_enable``
+   * - into ``u_evt``
+     - +1932
+     - 13
+     - ``u_csr/csr_enable``
+   * - into ``u_fsm``
+     - +1788
+     - 17
+     - ``fb_rx_num`` (port)
+   * - into ``u_gcl``
+     - +1389
+     - 27
+     - ``u_csr/csr_enable``
+   * - into ``u_ofd``
+     - +1744
+     - 16
+     - ``u_csr/csr_enable``
+   * - into ``u_pwr``
+     - +1522
+     - 36
+     - ``u_pwr/pwr_seq_index``
+   * - to output ports
+     - -30435
+     - 13
+     - ``u_reset_sync/sync_q[1]``
+   * - ``u_fsm`` to ``u_gcl`` (state machine to gain control)
+     - +1722
+     - 31
+     - ``u_fsm/fsm_state_q``
+   * - ``u_pwr`` to ``u_evt`` (power to events)
+     - +2619
+     - 11
+     - ``u_pwr/pwr_p20_dbm_q``
+   * - ``u_evt`` to ``u_fsm`` (events to state machine)
+     - +2376
+     - 15
+     - ``u_evt/evt_loss_s2``
+   * - ``u_ofd`` to ``u_fsm``
+     - +2421
+     - 15
+     - ``u_ofd/ofd_detect``
+   * - ``u_dss`` to ``u_fsm``
+     - +2489
+     - 13
+     - ``u_dss/dss_detect``
+   * - ``u_fsm`` to ``u_chz``, ``u_pwr``, ``u_cca``
+     - +2268, +1979, +2337
+     - 16, 20, 16
+     - ``u_fsm/fsm_state_q``
+   * - ``u_gcl`` to ``u_chz`` (theta)
+     - +2440
+     - 4
+     - ``u_gcl/gcl_theta_q``
+
+The gain control to RFIC port path, the ``u_csr`` fan-out rows by unit and
+the swap fan-out row of the report were not yet written.
 
 Area
 ----
