@@ -53,38 +53,16 @@ Missed targets
      - best figure
      - make target
      - reason
-   * - OFDM lock within 4.8 us at +5 dBm (reported on its own, outside the
-       acceptance range)
-     - 4.96 us, 8 of 10 packets within 4.8 us (``make top-lock-full``, seed
-       1000, earlier measurement tree). With the minimum-phase tree
-       ``top-dir-lock-extremes`` locks all four packets within 4.425 us.
-     - ``make top-lock-full``
-     - three coarse steps, the full short window after the last one and the
-       digital loop leave no margin. The measurement-tree delay enters twice
-       after the last coarse step, before the fine write and before the loop
-       samples.
-   * - OFDM lock within 4.8 us for at least 99% of 1,000 packets (-82 to
-       -10 dBm)
-     - 98.8% on seed 1000 (12 packets late, median 4.03 us, 99th percentile
-       4.81 us). Seed 5000 met it with 99.2%. Seed 6000 was not run.
-     - ``make top-lock-full``
-     - the late packets sit at -24 to -31 dBm and -58 to -60 dBm, where the
-       first or second coarse step is taken. After the last coarse step the
-       machine waits for the measurement window through the tree delay before
-       the fine write, and the loop waits for it again after the write. This
-       run used the earlier measurement tree (0.79 us).
    * - post-lock ADC RMS within 1.5 dB of TA
-     - 5 of 1,010 packets outside on seed 1000, worst 2.31 dB, all at -24.4
-       to -29.9 dBm. 3 of 1,010 on seed 5000, worst 1.75 dB, at -27.3 to
-       -29.9 dBm and -59.0 dBm
+     - 4 of 1,010 packets outside on seed 1000, worst 3.03 dB, all at -24.4
+       to -29.9 dBm (3 of 1,010 on seed 5000 with the earlier tree)
      - ``make top-lock-full``
      - the DC loop error that caused most outliers (35 of 1,010 before) is
        removed by the hold and restore of the DC estimate. These packets take
        their fine measurement at coarse step 1, where the ADC level sits a few
        dB below full scale. The probable cause is clipping below the
        saturation threshold inside the fine window, which reads the power
-       low. It was not confirmed on these packets. Both runs used the earlier
-       measurement tree.
+       low. It was not confirmed on these packets. Seed 6000 was not run.
    * - 30 mutants with at most two waived
      - 28 caught, 2 waived
      - ``make mutants``

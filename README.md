@@ -116,10 +116,10 @@ that measured it. Targets are the requirements' figures.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 98.8% on seed 1000 (median 4.03 us, 99th percentile 4.81 us), 99.2% on seed 5000 (median 4.04 us, 99th percentile 4.74 us), both with the earlier measurement tree; seed 6000 not run | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `LOCK_SEED=5000`) |
-| lock at -10 dBm / +5 dBm | max 4.57 us / max 4.96 us (8 of 10 within 4.8 us) on seed 1000, max 4.41 us / max 5.00 us (9 of 10) on seed 5000, earlier measurement tree | 4.8 us | `make top-lock-full` |
-| lock at -10 dBm / +5 dBm, four packets each from reset, minimum-phase measurement tree | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| post-lock ADC RMS within 1.5 dB of TA | 5 of 1,010 packets outside (max 2.31 dB) on seed 1000, 3 of 1,010 (max 1.75 dB) on seed 5000; 0 of 210 (max 1.20 dB) in CI | every packet | `make top-lock-full`, `top-lock` |
+| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.87 us, 99th percentile 4.64 us) with the minimum-phase measurement tree; earlier tree: 98.8% on seed 1000, 99.2% on seed 5000; seed 6000 not run | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `LOCK_SEED=5000`) |
+| lock at -10 dBm / +5 dBm | max 4.37 us / max 4.72 us (10 of 10 within 4.8 us) on seed 1000 | 4.8 us | `make top-lock-full` |
+| lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
+| post-lock ADC RMS within 1.5 dB of TA | 4 of 1,010 packets outside (max 3.03 dB, -24.4 to -29.9 dBm) on seed 1000; earlier tree: 3 of 1,010 (max 1.75 dB) on seed 5000; 0 of 210 (max 1.20 dB) in CI | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 (200 of 200 in CI) | at least 99% | `make top-detect-full` (`top-detect`) |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
