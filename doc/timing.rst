@@ -239,8 +239,12 @@ starts at ``csr_enable`` in most units.
      - 4
      - ``u_gcl/gcl_theta_q``
 
-The gain control to RFIC port path, the ``u_csr`` fan-out rows by unit and
-the swap fan-out row of the report were not yet written.
+The ``u_csr`` fan-out rows of the report give the same paths as the rows
+above, plus +1913 ps into ``u_fsm`` and +1646 ps into ``u_pwr``. Its
+``u_csr`` to ``u_adc`` row reads "unit not in this design", because the ADC
+instances sit in a generate block and ``syn/timing.tcl`` groups them with the
+top-level flops (first row). The gain control to RFIC port row and the swap
+fan-out row were not yet written.
 
 Area
 ----
