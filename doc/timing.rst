@@ -243,8 +243,10 @@ The ``u_csr`` fan-out rows of the report give the same paths as the rows
 above, plus +1913 ps into ``u_fsm`` and +1646 ps into ``u_pwr``. Its
 ``u_csr`` to ``u_adc`` row reads "unit not in this design", because the ADC
 instances sit in a generate block and ``syn/timing.tcl`` groups them with the
-top-level flops (first row). The gain control to RFIC port row and the swap
-fan-out row were not yet written.
+top-level flops (first row). The gain control to RFIC port path has
++2303 ps (4 levels, ``gcl_lna_q`` to ``rfic_lna_state``), the state machine
+to MAC port path +2403 ps, and the worst path through the swap strobe
+``fsm_swap`` +1389 ps (27 levels, into ``u_gcl``).
 
 Area
 ----
