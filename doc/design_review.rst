@@ -5,7 +5,11 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case.
 The table keeps the case, its severity, the fix now in the design, and the test
 or run in this repository that covers it. A second review of the plan added
-the rows marked R2.
+the rows marked R2. The rows marked R3 come from a review of the
+minimum-phase measurement tree, given only the requirements and the changed
+notes. The reviewer rebuilt the levels in SciPy from the band edges and tap
+counts in the notes, so its figures are close to, but not taken from, the
+shipped table.
 
 .. list-table::
    :header-rows: 1
@@ -172,3 +176,53 @@ the rows marked R2.
        10log10(BW/20) bring the reported leg to its target, and the
        specification states the scale.
      - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160``, ``chz_streams_gain``
+   * - R3-1
+     - A strong neighbour packet with a 100 ns ramp at 160 MHz: at its onset and its end the neighbour leads the primary leg by only 18.7 to 22.9 dB while the primary reads -79 to -66 dBm, so the guard opens for up to 0.75 us and DETECT and RISE fire on the primary.
+     - high
+     - The neighbour block is held for 24 short-window updates (1.2 us) after the last blocking sample. The second proposal, blocking while a neighbour's 4 us rise beats the primary's by 10 dB, was not built, so onset events remain possible and RISE counts remain.
+     - ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``top-dir-secondary-only`` (listed as failing on RISE counts), ``evt`` unit tests
+   * - R3-2
+     - 160 MHz channel, a -40 dBm BSS 90 MHz from the LO: stage A' passes it and it aliases onto leg 0 about 30 dB down, reads -70 dBm, keeps its 0.8 us STF period and can lead to a lock. The guard looks only inside the operating channel.
+     - high
+     - Not fixed. A longer A' half-band would add about 20 cycles against under three cycles of delay margin. The figure (29.7 dB) is reported by the check and listed as a weakness.
+     - ``chz-filters-meas`` reports the figure; no test drives this case
+   * - R3-3
+     - Content at a subchannel edge (a 26-tone unit next to the primary, or a CW 1 MHz outside a 40 MHz channel) leaks at 24 to 28 dB, below the 35 dB band-average figure and the 25 dB guard margin.
+     - medium
+     - Not fixed. Listed as a weakness. Rejection is specified for a full 20 MHz neighbour only.
+     - none yet
+   * - R3-4
+     - The minimum-phase passband weights the HE STF tones at +/-8.75 MHz lower than the L-STF tones, so an HE relock reads 0.45 to 0.7 dB differently from the initial lock at the same power.
+     - medium
+     - Not fixed. Listed as a weakness. The relock tests measure output RMS within 0.04 dB on the model's own stimulus.
+     - ``top-dir-relock-40``, ``-80``, ``-160``
+   * - R3-5
+     - The lock budget was not in the notes given to the reviewer. Worked through from them, a packet with one coarse step locks at 4.85 us.
+     - medium
+     - The budget term by term is in the state machine notes (3.7 us and 4.0 us with the 0.59 us tree). The measured figures disagree with the worked case: 99.6% within 4.8 us on seed 1000 and +5 dBm at 4.43 us at most.
+     - ``make top-lock-full``, ``top-dir-lock-extremes``
+   * - R3-6
+     - A flat 20 MHz signal reads 0.41 to 0.53 dB low on the new legs, so a step to threshold + 1 dB may cross after 3.8 to 3.95 us of the 4 us window.
+     - medium
+     - Not fixed. The ED reaction misses one window on 4 of 34 steps, listed as a failing test.
+     - ``top-cca-reaction`` (listed as failing)
+   * - R3-7
+     - The 16-tap template correlation loses 0.5 to 1.0 dB on an outer 160 MHz leg, because the template has no leg phase built in.
+     - low
+     - Not fixed. Listed as a weakness. Detection at 10 dB SNR still measures 100% at 20 MHz.
+     - ``top-detect``
+   * - R3-8
+     - After a -30 dB coarse step the leg error stays above -20 dB for 249 cycles, against a blank span derived from a turn-on step.
+     - low
+     - Not fixed. Listed as a weakness together with the early start of the span.
+     - ``ofd_gain_down``, ``ofd_gain_up``
+   * - R3-9
+     - The notes still place the beat timestamp at the filter's centre tap, while the minimum-phase energy lies 27 to 108 cycles before it. A relock window read from a field end can read 1.6 dB low when the STF is 6 dB above the field before it.
+     - low
+     - The channelizer notes now define the measurement output centre (241 cycles from the ADC, 160 cycles before the beat timestamp). The overview wording and the relock-window offset were not reworked. Listed as a weakness.
+     - ``chz-meas-stamp``
+   * - R3-10
+     - With a 40 ppm offset at 5.8 GHz the outer L-STF tone sees 196.5 cycles of delay, over the 192-cycle target.
+     - low
+     - Not fixed. The target is specified over +/-7.5 MHz. Listed as a weakness.
+     - ``chz-meas-latency``

@@ -216,6 +216,19 @@ Weaknesses found by tests, probes or reasoning
 - No unit instantiates ``gdf_ram_sp``. Its macro mapping is tested on three
   shapes of its own in ``dv/unit/ram_map``.
 
+- The measurement-tree review found cases that are not fixed (design review
+  rows R3-2 to R3-4 and R3-6 to R3-10): content at a subchannel edge leaks at
+  24 to 28 dB, an HE relock reads 0.45 to 0.7 dB differently from the initial
+  lock, flat signals read about 0.5 dB low on the legs, the template loses 0.5
+  to 1.0 dB on outer 160 MHz legs, the settle blank is derived from a turn-on
+  step, the relock window is not offset for the minimum-phase energy, and the
+  leg delay exceeds 192 cycles under a 40 ppm offset at 5.8 GHz. These
+  figures come from a rebuild of the levels, not from runs of the shipped
+  table.
+- The neighbour guard can open at the onset of a strong neighbour packet,
+  because only the end is covered by the 1.2 us hold (design review row
+  R3-1).
+
 Not yet done
 ------------
 
