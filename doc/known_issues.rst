@@ -30,6 +30,8 @@ Failing tests
      - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
    * - ``top-cca-release``
      - gdf_cca or the long window of gdf_pwr: after a reception that ends with ``rx_end`` and the INIT gain write, every CCA output is idle 3.68 to 4.19 us after the PPDU end (17 of 18 channels beyond 4 us), about one settle count late
+   * - ``top-cover-cca``
+     - since the minimum-phase measurement tree, the ED bitmap leaves its expected busy pattern during a burst on one subchannel (80 MHz subchannel 3, 160 MHz subchannels 3 and 6), the same kind of error as ``top-sweep``. The scoreboard reports no divergence.
    * - ``top-sweep``
      - since the minimum-phase measurement tree, 105 check errors in the eight shards and no scoreboard divergence, so the model written from the notes predicts the same ports. An ED bit next to a lone -51 dBm packet reads busy (MASK 0x6, 5 GHz, 40 MHz, PRIMARY 1, bitmap 0x03 where 0x01 is expected), and one RISE falls inside the flush after a swap. The cause is not yet found. The sweep passed all 270 combinations with the half-band measurement tree.
    * - ``top-obss``
