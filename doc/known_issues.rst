@@ -27,9 +27,7 @@ Failing tests
    * - ``top-evq-burst``
      - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but with ``SHORT_WIN`` = 16 the locks come 1252 cycles apart, so at most 2 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
    * - ``top-cca-reaction``
-     - gdf_cca or the long window of gdf_pwr: on 4 of 34 steps from noise to ED_THRESH + 1 dB the ED bit turns busy 4.06 to 4.56 us after the step against one 4 us window, and on 2 of 34 steps from ED_THRESH - HYST - 1 dB to ED_THRESH - 1 dB it turns busy. The same comes with the DC offset and the interferer off. The steps come with a rise and a fine gain write
-   * - ``top-cca-release``
-     - gdf_cca or the long window of gdf_pwr: after a reception that ends with ``rx_end`` and the INIT gain write, every CCA output is idle 3.68 to 4.19 us after the PPDU end (17 of 18 channels beyond 4 us), about one settle count late
+     - gdf_cca or the long window of gdf_pwr: with the minimum-phase measurement tree every reaction is within one 4 us window (busy at ED_THRESH + 1 dB at most 3.56 us, idle to noise at most 3.66 us), but 9 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (2 of 68 with the half-band tree). The scoreboard reports no divergence
    * - ``top-cover-cca``
      - since the minimum-phase measurement tree, the ED bitmap leaves its expected busy pattern during a burst on one subchannel (80 MHz subchannel 3, 160 MHz subchannels 3 and 6), the same kind of error as ``top-sweep``. The scoreboard reports no divergence.
    * - ``top-sweep``
@@ -67,6 +65,13 @@ Missed targets
        dB below full scale. The probable cause is clipping below the
        saturation threshold inside the fine window, which reads the power
        low. It was not confirmed on these packets. Seed 6000 was not run.
+   * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
+       first figure, which the second design review rebudgeted to 0.6 us)
+     - 0.592 us (189.3 cycles)
+     - ``chz-meas-latency``
+     - two designs were tried, half-band levels (0.79 us) and the minimum-phase
+       levels now shipped (0.592 us). At 35 dB of rejection per level the
+       filter delay alone exceeds 0.4 us, so the lock budget is kept at 0.6 us.
    * - 30 mutants with at most two waived
      - 28 caught, 2 waived
      - ``make mutants``
@@ -171,15 +176,17 @@ Weaknesses found by tests, probes or reasoning
 - The whole-block model is composed from the unit models and shares their
   reading of the design notes. A fault that a unit note and its unit model
   share is not caught at the top. ``top-secondary-only``,
-  ``top-dir-secondary-only``, ``top-cca-release`` and ``top-cca-reaction``
-  are such cases: the model predicts the same DETECT and RISE counts and the
+  ``top-dir-secondary-only``, ``top-cca-reaction``, ``top-sweep`` and
+  ``top-cover-cca`` are such cases: the model predicts the same DETECT and RISE counts and the
   same CCA transitions as the design, so those failures come from the notes
   (measurement-leg rejection, neighbour block, long-window timing), not from
   a unit that departs from its note.
 
 - ``top-sweep`` starts its idle checks after a reception or a secondary-only
   packet one settle count and one 32-cycle block past one long window, because
-  of the release delay of ``top-cca-release``. Its busy checks and the refill
+  of a release delay that ``top-cca-release`` showed with the half-band
+  measurement tree. With the minimum-phase tree ``top-cca-release`` passes
+  (at most 3.55 us), and the sweep check was not tightened again. Its busy checks and the refill
   check use the plain window.
 - At 20 MHz the sweep's packet on the slot outside the channel is only checked
   for an idle ED bitmap and idle secondaries. The neighbour block covers only

@@ -214,8 +214,8 @@ all without a divergence, and the eight shards of ``top-sweep``. ``top-obss``
 and ``top-sweep`` fail on their own checks there (OBSS-PD not applied, and ED
 bits of a neighbouring subchannel busy), with no divergence, so the model
 predicts the same outcome. The failures of
-``top-secondary-only``, ``top-dir-secondary-only``, ``top-cca-release`` and
-``top-cca-reaction`` also come with no divergence, so the model built from the
+``top-secondary-only``, ``top-dir-secondary-only``, ``top-cca-release`` (with
+the half-band tree) and ``top-cca-reaction`` also come with no divergence, so the model built from the
 notes predicts them too.
 
 We checked that the comparisons can fail with three rows of the mutant table
@@ -611,15 +611,23 @@ partly made says so.
    * - test or target
      - result
    * - ``top-sweep``
-     - 270 of 270 combinations passed, 0 divergences. After the flush, 1 RISE
-       in 778,950 cycles of noise (mask 0x4, one chain, 160 MHz) and no lock
+     - with the half-band measurement tree, 270 of 270 combinations passed, 0
+       divergences, and after the flush 1 RISE in 778,950 cycles of noise
+       (mask 0x4, one chain, 160 MHz) and no lock. With the minimum-phase
+       tree it is a known failure: 105 check errors in the eight shards
+       (ED bits next to a lone packet read busy), still with 0 divergences
    * - ``top-cca-reaction``
-     - known failure. Busy at threshold + 1 dB: median 3.56 us, max 4.56 us
-       (4 of 34 steps beyond 4 us). Idle at threshold - hysteresis - 1 dB:
-       max 3.66 us. Busy at -40 dBm: max 1.36 us. Idle to noise: max 3.96 us.
-       2 ED changes in 68 steps that must hold. No chatter
+     - known failure. With the half-band measurement tree: busy at threshold
+       + 1 dB max 4.56 us (4 of 34 steps beyond 4 us), idle at threshold -
+       hysteresis - 1 dB max 3.66 us, busy at -40 dBm max 1.36 us, idle to
+       noise max 3.96 us, 2 ED changes in 68 steps that must hold. With the
+       minimum-phase tree in the last ``.ci/run``: 3.56, 3.16, 1.26 and
+       3.66 us, all within the window, but 9 ED changes in the 68 steps.
+       No chatter
    * - ``top-cca-release``
-     - known failure. Idle 3.68 to 4.19 us after the PPDU end, median 4.17 us
+     - failed with the half-band measurement tree (idle 3.68 to 4.19 us after
+       the PPDU end). Passes with the minimum-phase tree in the last
+       ``.ci/run``, at most 3.55 us
    * - ``top-random-1``, ``-3``
      - passed (seeds 81 and 83)
    * - ``top-random-2``

@@ -119,9 +119,9 @@ that measured it. Targets are the requirements' figures.
 | OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.87 us, 99th percentile 4.64 us) with the minimum-phase measurement tree; earlier tree: 98.8% on seed 1000, 99.2% on seed 5000; seed 6000 not run | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `LOCK_SEED=5000`) |
 | lock at -10 dBm / +5 dBm | max 4.37 us / max 4.72 us (10 of 10 within 4.8 us) on seed 1000 | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| post-lock ADC RMS within 1.5 dB of TA | 4 of 1,010 packets outside (max 3.03 dB, -24.4 to -29.9 dBm) on seed 1000; earlier tree: 3 of 1,010 (max 1.75 dB) on seed 5000; 0 of 210 (max 1.20 dB) in CI | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA | 4 of 1,010 packets outside (max 3.03 dB, -24.4 to -29.9 dBm) on seed 1000; earlier tree: 3 of 1,010 (max 1.75 dB) on seed 5000; 0 of 210 (max 1.28 dB) in the last `.ci/run` | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 (200 of 200 in CI) | at least 99% | `make top-detect-full` (`top-detect`) |
+| OFDM and DSSS detected and typed at 10 dB SNR | 200 of 200 in the last `.ci/run`; 1,000 of 1,000 with the half-band measurement tree (`make top-detect-full` not rerun on the minimum-phase tree) | at least 99% | `top-detect` (`make top-detect-full`) |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
@@ -129,10 +129,10 @@ that measured it. Targets are the requirements' figures.
 | measurement-leg rejection by power of a 20 MHz neighbour, adjacent / other subchannels of the channel | 40.76 dB / 36.13 dB | at least 35 dB | `chz-filters-meas` |
 | measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.592 us (189.3 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
-| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 3.68, 3.18, 1.28, 3.88 us | one 4 us window | `top-dir-ed-reaction` |
-| CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.56, 3.66, 1.36, 3.96 us, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold | one 4 us window, no change | `top-cca-reaction` |
-| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 270 of 270 passed, 7.2 million cycles | every allowed combination | `top-sweep` |
-| CCA release after a reception, all 18 widths and primaries | max 4.19 us, 17 of 18 beyond 4 us | one 4 us window | `top-cca-release` |
+| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
+| CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 3.56, 3.16, 1.26, 3.66 us, but 9 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure) | one 4 us window, no change | `top-cca-reaction` |
+| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 0 divergences from the model; 105 check errors on ED bits next to a lone packet since the minimum-phase measurement tree (known failure); 270 of 270 passed with the half-band tree | every allowed combination | `top-sweep` |
+| CCA release after a reception, all 18 widths and primaries | max 3.55 us | one 4 us window | `top-cca-release` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
@@ -140,14 +140,14 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.5% of branches (least: gdf_pwr 96.4% of branches), at main 8152571 | 90% | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.4% of lines, 98.6% of branches (least: gdf_chz 97.1% of lines, gdf_pwr 96.4% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 236 of 270 hit, 28 excluded, 6 missed | every point | `make coverage` |
 | full design synthesis, four chains | 3,428,820 cells, 69 RAM macros, in 38 minutes; timing step not finished | 3125 ps | `make synth` |
 | one-chain design synthesis for the netlist check | 952,065 cells, 28 RAM macros, worst setup slack -30,435 ps (unbuffered reset net into `gdf_csr` data logic); `make gate` not finished | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
-| CI time (`make ci` on 8 cores: lint, elab, formal, builds, every test and the mutants) | 11 min 31 s | about 10 minutes | `.ci/run` |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 25 min 51 s, 268 passed, 1 failed (`top-cover-cca`, listed since), 14 known failures | about 30 minutes | `.ci/run` |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full` and `make top-detect-full`,
