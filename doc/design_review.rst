@@ -7,7 +7,7 @@ The table keeps the case, its severity, the fix now in the design, and the test
 or run in this repository that covers it. A second review of the plan added
 the rows marked R2. The rows marked R3 come from a review of the
 minimum-phase measurement tree, given only the requirements and the changed
-notes. The reviewer rebuilt the levels in SciPy from the band edges and tap
+notes. The review rebuilt the levels in SciPy from the band edges and tap
 counts in the notes, so its figures are close to, but not taken from, the
 shipped table.
 
