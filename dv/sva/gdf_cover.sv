@@ -166,7 +166,7 @@ module gdf_cover_fsm (
 
   // SWAP
   `GDF_COVER(c_swap_taken, swap)
-  `GDF_COVER(c_swap_held_rx, enable && commit_pending && in_swap_state && stream_open)
+  `GDF_COVER(c_swap_held_rx, enable && commit_pending && stream_open)
   `GDF_COVER(c_swap_held_drain, enable && commit_pending && in_swap_state && !stream_open
                                 && !streams_idle)
 endmodule

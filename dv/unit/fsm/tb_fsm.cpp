@@ -1,5 +1,6 @@
 // Directed tests of gdf_fsm with scripted events and a small gain-control stand-in.
 #include "Vgdf_fsm.h"
+#include "gdf_ctl_model.h"
 #include "verilated.h"
 #include <cstdint>
 #include <cstdio>
@@ -739,6 +740,372 @@ static int t_nbr_lock() {
   return f.finish();
 }
 
+// MODEL-CHECKED CASES
+// Every registered output and the swap are compared with the control model in
+// every cycle, so the expected values of these cases come from the model. The
+// scenario checks only make sure that the intended path was taken.
+namespace checked {
+
+using namespace gdf::ctl;
+
+struct Bench {
+  Vgdf_fsm *m;
+  FsmModel model;
+  FsmIn in;
+  std::string test;
+  long cycle = 0;
+  int errors = 0;
+  // gain control stand-in
+  int done_in = -1, settled_in = -1;
+  bool settled = false;
+  uint32_t step = 0;
+  // observed pulses
+  int cnt[16] = {0};
+  int state_cycles[16] = {0};
+  int locks = 0, relocks = 0, starts = 0, ends = 0, closes = 0, swaps = 0;
+  int relock_bw = -1, last_reason = -1, last_abort = -1;
+  uint32_t relock_stf = 0, relock_ltf = 0;
+
+  explicit Bench(const std::string &name) : test(name) {
+    m = new Vgdf_fsm;
+    in.cfg.band = 1;
+    in.cfg.color_en = true;
+    in.cfg.obss_en = true;
+    in.cfg.bss_color = 5;
+    in.cfg.obss_thresh = -328;
+    in.cfg.wdog = 7680;
+    in.cfg.sig_to = 10240;
+    in.cfg.sfd_to = 51200;
+    in.cfg.hdr_to = 20480;
+    in.cfg.ign_max = 30000;
+    in.cfg.decode_max = 1280;
+    in.p20_dbm = -200;
+    in.short_full = true;
+    drive();
+    m->clk = 0;
+    m->rst_n = 1;
+    m->eval();
+    m->rst_n = 0;
+    m->eval();
+    for (int i = 0; i < 3; i++) {
+      m->clk = 1;
+      m->eval();
+      m->clk = 0;
+      m->eval();
+    }
+    m->rst_n = 1;
+    m->eval();
+    model.reset();
+  }
+  ~Bench() {
+    m->final();
+    delete m;
+  }
+
+  void drive() {
+    const FsmConfig &c = in.cfg;
+    m->enable = in.enable;
+    m->ts_now = in.ts_now & kTsMask;
+    m->cfg_band = c.band;
+    m->cfg_bw = c.bw;
+    m->cfg_dsss_en = c.dsss_en;
+    m->cfg_rifs_en = c.rifs_en;
+    m->cfg_color_en = c.color_en;
+    m->cfg_obss_en = c.obss_en;
+    m->cfg_bss_color = c.bss_color;
+    m->cfg_wdog = c.wdog;
+    m->cfg_sig_to = c.sig_to;
+    m->cfg_sfd_to = c.sfd_to;
+    m->cfg_hdr_to = c.hdr_to;
+    m->cfg_ign_max = c.ign_max;
+    m->cfg_rifs_range = c.rifs_range;
+    m->cfg_rifs_wait = c.rifs_wait;
+    m->cfg_flush = c.flush;
+    m->cfg_decode_max = c.decode_max;
+    m->cfg_obss_thresh = c.obss_thresh & 0xFFF;
+    m->evt_sat = in.evt_sat;
+    m->evt_detect = in.evt_detect;
+    m->evt_rise = in.evt_rise;
+    m->evt_loss = in.evt_loss;
+    m->evt_nbr_block = in.evt_nbr_block;
+    m->ofd_detect = in.ofd_detect;
+    m->dss_detect = in.dss_detect;
+    m->short_valid = in.short_valid;
+    m->short_full = in.short_full;
+    m->p20_dbm = in.p20_dbm & 0xFFF;
+    m->gcl_step = in.gcl_step;
+    m->gcl_settle_busy = in.gcl_settle_busy;
+    m->gcl_settle_done = in.gcl_settle_done;
+    m->gcl_settled = in.gcl_settled;
+    m->gcl_relock_done = in.gcl_relock_done;
+    m->gcl_relock_late = in.gcl_relock_late;
+    m->fb_valid = in.fb_valid;
+    m->fb_rx_num = in.fb_rx_num;
+    m->fb_kind = in.fb_kind;
+    m->fb_ok = in.fb_ok;
+    m->fb_format = in.fb_format;
+    m->fb_bw = in.fb_bw;
+    m->fb_bss_color = in.fb_bss_color;
+    m->fb_ppdu_end = in.fb_ppdu_end & kTsMask;
+    m->fb_field_end = in.fb_field_end & kTsMask;
+    m->streams_idle = in.streams_idle;
+    m->commit_pending = in.commit_pending;
+  }
+
+  void same(const char *what, long got, long want) {
+    if (got == want) return;
+    if (errors < 10) printf("  mismatch at cycle %ld: %s (rtl %ld model %ld)\n", cycle, what, got, want);
+    errors++;
+  }
+
+  void require(bool ok, const char *what) {
+    if (ok) return;
+    printf("  scenario not reached at cycle %ld: %s\n", cycle, what);
+    errors++;
+  }
+
+  void compare(const FsmOut &e) {
+    same("state", m->state, e.state);
+    same("cmd_init", m->cmd_init, e.cmd_init);
+    same("cmd_coarse", m->cmd_coarse, e.cmd_coarse);
+    same("cmd_fine", m->cmd_fine, e.cmd_fine);
+    same("cmd_hold", m->cmd_hold, e.cmd_hold);
+    same("cmd_relock", m->cmd_relock, e.cmd_relock);
+    if (e.cmd_relock) {
+      same("cmd_relock_bw", m->cmd_relock_bw, e.cmd_relock_bw);
+      same("cmd_stf_ts", m->cmd_stf_ts, e.cmd_stf_ts);
+      same("cmd_ltf_ts", m->cmd_ltf_ts, e.cmd_ltf_ts);
+    }
+    same("corr_restart", m->corr_restart, e.corr_restart);
+    same("dc_hold", m->dc_hold, e.dc_hold);
+    same("dc_restore", m->dc_restore, e.dc_restore);
+    same("rx_lock", m->rx_lock, e.rx_lock);
+    if (e.rx_lock) {
+      same("rx_lock_kind", m->rx_lock_kind, e.rx_lock_kind);
+      same("rx_lock_ts", m->rx_lock_ts, e.rx_lock_ts);
+      same("rx_lock_num", m->rx_lock_num, e.rx_lock_num);
+    }
+    same("rx_close", m->rx_close, e.rx_close);
+    if (e.rx_close) {
+      same("rx_close_abort", m->rx_close_abort, e.rx_close_abort);
+      same("rx_close_ts", m->rx_close_ts, e.rx_close_ts);
+    }
+    same("rx_start", m->rx_start, e.rx_start);
+    same("rx_end", m->rx_end, e.rx_end);
+    if (e.rx_end) same("rx_end_reason", m->rx_end_reason, e.rx_end_reason);
+    same("pd_busy", m->pd_busy, e.pd_busy);
+    same("swap", m->swap, e.swap);
+    same("rx_num", m->rx_num, e.rx_num);
+    same("rx_open", m->rx_open, e.rx_open);
+    same("cnt_inc", m->cnt_inc, e.cnt_inc);
+  }
+
+  void record(const FsmOut &e) {
+    for (int j = 0; j < 16; j++)
+      if ((e.cnt_inc >> j) & 1) cnt[j]++;
+    state_cycles[e.state & 15]++;
+    locks += e.rx_lock;
+    starts += e.rx_start;
+    swaps += e.swap;
+    if (e.cmd_relock) {
+      relocks++;
+      relock_bw = e.cmd_relock_bw;
+      relock_stf = e.cmd_stf_ts;
+      relock_ltf = e.cmd_ltf_ts;
+    }
+    if (e.rx_end) {
+      ends++;
+      last_reason = e.rx_end_reason;
+    }
+    if (e.rx_close) {
+      closes++;
+      last_abort = e.rx_close_abort;
+    }
+  }
+
+  // one cycle; a report or an event pulse set by the caller lasts this cycle only
+  void tick() {
+    in.ts_now = cycle & kTsMask;
+    const FsmOut o = model.out(in);
+    if (o.cmd_init || o.cmd_coarse) {
+      step = o.cmd_init ? 0 : (step < 3 ? step + 1 : 3);
+      done_in = 30;
+      settled = false;
+      settled_in = -1;
+    }
+    if (o.cmd_fine) {
+      done_in = 10;
+      settled_in = 100;
+      settled = false;
+    }
+    in.gcl_settle_done = false;
+    if (done_in >= 0 && done_in-- == 0) in.gcl_settle_done = true;
+    in.gcl_settle_busy = done_in > 0;
+    if (settled_in >= 0 && settled_in-- == 0) settled = true;
+    in.gcl_settled = settled;
+    in.gcl_step = step;
+    in.short_valid = (cycle % 16) == 4;
+    drive();
+    m->clk = 0;
+    m->eval();
+    const FsmOut e = model.out(in);
+    compare(e);
+    record(e);
+    m->clk = 1;
+    m->eval();
+    model.step(in);
+    cycle++;
+    in.fb_valid = false;
+    in.evt_detect = false;
+    if (cycle > WATCHDOG) {
+      printf("FAIL %s: cycle watchdog\n", test.c_str());
+      exit(1);
+    }
+  }
+
+  FsmOut now() const { return model.out(in); }
+  uint32_t ts() const { return cycle & kTsMask; }
+
+  void run(long n) {
+    for (long i = 0; i < n; i++) tick();
+  }
+
+  bool until_state(uint32_t s, long max) {
+    for (long i = 0; i < max && now().state != s; i++) tick();
+    require(now().state == s, "state reached");
+    return now().state == s;
+  }
+
+  void report(uint32_t kind, bool ok, uint32_t format, uint32_t ppdu_end, uint32_t field_end, uint32_t bw = 0,
+              uint32_t color = 5) {
+    in.fb_valid = true;
+    in.fb_rx_num = now().rx_num;
+    in.fb_kind = kind;
+    in.fb_ok = ok;
+    in.fb_format = format;
+    in.fb_bw = bw;
+    in.fb_bss_color = color;
+    in.fb_ppdu_end = ppdu_end & kTsMask;
+    in.fb_field_end = field_end & kTsMask;
+    tick();
+    // record the pulses of the decision, which come out in the next cycle
+    tick();
+  }
+
+  // enable, detect, fine write, lock on the given detector
+  void lock(bool dsss) {
+    in.enable = true;
+    until_state(kListen, 3000);
+    in.evt_detect = true;
+    tick();
+    require(now().state == kFine, "detect to FINE");
+    if (dsss) in.dss_detect = true;
+    else in.ofd_detect = true;
+    for (int i = 0; i < 2000 && !now().rx_lock; i++) tick();
+    require(now().rx_lock, "lock");
+    in.ofd_detect = false;
+    in.dss_detect = false;
+    tick();
+  }
+
+  int finish() {
+    if (errors) {
+      printf("FAIL %s: %d mismatches\n", test.c_str(), errors);
+      return 1;
+    }
+    printf("PASS %s after %ld cycles\n", test.c_str(), cycle);
+    return 0;
+  }
+};
+
+enum HoldCase { kHoldHtSig, kHoldVhtSigA, kHoldHeSigA, kHoldHeSigB, kHoldFail };
+
+// An OFDM reception whose L-SIG was reported as legacy (the format the
+// demodulator had found so far) waits in RX_HOLD with no relock done, so a
+// relock report of the same reception still acts there.
+int hold_relock(HoldCase which) {
+  const char *names[] = {"fsm_hold_htsig", "fsm_hold_vhtsiga", "fsm_hold_hesiga", "fsm_hold_hesigb", "fsm_hold_fail"};
+  Bench f(names[which]);
+  f.lock(false);
+  f.require(f.now().state == kOfdmSig, "OFDM_SIG after the lock");
+  // a commit requested while the reception is open must wait for its close
+  if (which == kHoldFail) f.in.commit_pending = true;
+  f.run(2000);
+  const uint32_t end = f.ts() + 40000;
+  f.report(kLsig, true, kLegacy, end, f.ts() - 100);
+  f.require(f.now().state == kRxHold && f.now().rx_open, "legacy L-SIG to RX_HOLD");
+  f.require(f.cnt[kCntLegacy] == 1 && f.cnt[kCntRxStart] == 1, "LEGACY and RX_START counted");
+  f.run(1500);
+  const uint32_t stf = f.ts() - 1300;
+  int want_bw = -1;
+  switch (which) {
+    case kHoldHtSig:
+      f.report(kHtSig, true, kHtMf, 0, stf, 1);
+      want_bw = 1;
+      break;
+    case kHoldVhtSigA:
+      f.report(kVhtSigA, true, kVht, 0, stf, 2);
+      want_bw = 2;
+      f.require(f.cnt[kCntVht] == 1, "VHT counted");
+      break;
+    case kHoldHeSigA:
+      f.report(kHeSigA, true, kHeSu, 0, stf, 3, 5);
+      want_bw = 3;
+      f.require(f.cnt[kCntHe] == 1, "HE counted");
+      break;
+    case kHoldHeSigB:
+      f.report(kHeSigA, true, kHeMu, 0, stf - 2000, 2, 5);
+      f.require(f.cnt[kCntHe] == 1 && f.relocks == 0 && f.now().state == kRxHold, "HE-SIG-A of HE-MU waits for HE-SIG-B");
+      f.run(600);
+      f.report(kHeSigB, true, kHeMu, 0, stf, 0);
+      want_bw = 2;
+      break;
+    case kHoldFail:
+      f.require(f.swaps == 0 && f.now().state == kRxHold, "swap held while the reception is open");
+      f.report(kHtSig, false, kHtMf, 0, stf, 1);
+      f.require(f.state_cycles[kIgnore] == 1 && f.now().state == kInit,
+                "relock report with ok = 0 to IGNORE, left at once by the swap");
+      f.require(f.ends == 1 && f.last_reason == kSigErr, "rx_end with SIG error");
+      f.require(f.closes == 1 && f.last_abort == 1 && !f.now().pd_busy, "abort close and PD cleared");
+      f.require(f.cnt[kCntSigFail] == 1 && f.cnt[kCntRxAbort] == 1, "SIG_FAIL and RX_ABORT counted");
+      f.require(f.relocks == 0, "no relock");
+      f.require(f.swaps == 1, "swap taken in IGNORE once the reception is closed");
+      f.in.commit_pending = false;
+      f.until_state(kListen, 3000);
+      return f.finish();
+  }
+  f.require(f.relocks == 1 && f.relock_bw == want_bw, "relock from RX_HOLD with the reported bandwidth");
+  f.require(f.relock_stf == (stf & kTsMask) && f.now().state == kRxHold, "relock at the reported STF");
+  // the reception has relocked, so a second relock report is stale
+  const int stale = f.cnt[kCntStale];
+  f.run(200);
+  f.report(kHtSig, true, kHtMf, 0, f.ts() - 1300, 0);
+  f.require(f.cnt[kCntStale] == stale + 1 && f.relocks == 1, "no second relock");
+  while (f.ts() < end + 5) f.tick();
+  f.require(f.ends == 1 && f.last_reason == kEnd && f.last_abort == 0, "normal end");
+  return f.finish();
+}
+
+// DSSS header report with ok = 0
+int hdr_fail() {
+  Bench f("fsm_hdr_fail");
+  f.in.cfg.band = 0;
+  f.lock(true);
+  f.require(f.now().state == kDsssSfd, "DSSS_SFD after the lock");
+  f.run(500);
+  f.report(kSfd, true, kDsss, 0, 0);
+  f.require(f.now().state == kDsssHdr, "SFD to DSSS_HDR");
+  f.run(300);
+  f.report(kHdr, false, kDsss, f.ts() + 20000, 0);
+  f.require(f.now().state == kIgnore, "header with ok = 0 to IGNORE");
+  f.require(f.cnt[kCntSigFail] == 1 && f.starts == 0 && f.ends == 0, "SIG_FAIL, no rx_start or rx_end");
+  f.require(f.closes == 1 && f.last_abort == 1 && !f.now().pd_busy, "abort close and PD cleared");
+  f.until_state(kInit, 31000);
+  return f.finish();
+}
+
+}  // namespace checked
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -765,6 +1132,12 @@ int main(int argc, char **argv) {
   if (w == "sig_reload") return t_sig_reload();
   if (w == "hold") return t_hold();
   if (w == "nbr_lock") return t_nbr_lock();
+  if (w == "hold_htsig") return checked::hold_relock(checked::kHoldHtSig);
+  if (w == "hold_vhtsiga") return checked::hold_relock(checked::kHoldVhtSigA);
+  if (w == "hold_hesiga") return checked::hold_relock(checked::kHoldHeSigA);
+  if (w == "hold_hesigb") return checked::hold_relock(checked::kHoldHeSigB);
+  if (w == "hold_fail") return checked::hold_relock(checked::kHoldFail);
+  if (w == "hdr_fail") return checked::hdr_fail();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
