@@ -2,13 +2,15 @@
 module gdf_reset_sync (
     input  wire clk,
     input  wire rst_n_in,
-    output wire rst_n_out
+    output wire rst_n_out,
+    output wire rst_done
 );
 
   // The second stage drives every asynchronous reset, which is the purpose of this cell.
   /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */
+  reg       done_q;  // data copy of the second stage
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
@@ -18,6 +20,19 @@ module gdf_reset_sync (
     end
   end
 
+  // DATA COPY
+  // Logic that must see the release in the same cycle as the reset pins takes
+  // this flop, so the reset tree drives reset pins only. It holds itself once
+  // set, which keeps synthesis from merging it into the second stage.
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= sync_q[0] | done_q;
+    end
+  end
+
   assign rst_n_out = sync_q[1];
+  assign rst_done  = done_q;
 
 endmodule

@@ -84,11 +84,13 @@ module gdf_top #(
 
   // RESET
   wire rst_n_sync;
+  wire rst_done;
 
   gdf_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n_in  (rst_n),
-      .rst_n_out (rst_n_sync)
+      .rst_n_out (rst_n_sync),
+      .rst_done  (rst_done)
   );
 
   // ACTIVE CONFIGURATION
@@ -645,6 +647,7 @@ module gdf_top #(
   ) u_csr (
       .clk              (clk),
       .rst_n            (rst_n_sync),
+      .rst_done         (rst_done),
       .psel             (psel),
       .penable          (penable),
       .pwrite           (pwrite),

@@ -102,6 +102,7 @@ module gdf_csr_swap_formal (
   ) u_csr (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_done       (rst_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),

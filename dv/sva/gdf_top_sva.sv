@@ -4,6 +4,7 @@ module gdf_top_sva #(
 ) (
     input wire                  clk,
     input wire                  rst_n_sync,
+    input wire                  rst_done,
     input wire                  fsm_rx_lock,
     input wire                  fsm_rx_close,
     input wire                  gcl_settled,
@@ -69,6 +70,9 @@ module gdf_top_sva #(
   strobes_quiet_in_reset :
   assert property (@(posedge clk) !rst_n_sync |-> rfic_gain_strobe == '0 && !rx_start && !rx_end);
 
+  release_copy_matches :
+  assert property (@(posedge clk) rst_done == rst_n_sync);
+
 endmodule
 
 bind gdf_top gdf_top_sva #(
@@ -76,6 +80,7 @@ bind gdf_top gdf_top_sva #(
 ) u_top_sva (
     .clk             (clk),
     .rst_n_sync      (rst_n_sync),
+    .rst_done        (rst_done),
     .fsm_rx_lock     (fsm_rx_lock),
     .fsm_rx_close    (fsm_rx_close),
     .gcl_settled     (gcl_settled),

@@ -179,12 +179,14 @@ Vgdf_csr *dut = nullptr;
 
 void eval_low() {
   dut->clk = 0;
+  dut->rst_done = dut->rst_n;
   dut->eval();
 }
 
 void tick() {
   Verilated::threadContextp()->timeInc(1);
   dut->clk = 1;
+  dut->rst_done = dut->rst_n;
   dut->eval();
   Verilated::threadContextp()->timeInc(1);
   dut->clk = 0;
