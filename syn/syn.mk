@@ -7,9 +7,11 @@ UNIT_CHAINS ?= 1
 SYN_ORFS = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
 
-SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing
+# The timing report reads the slow corner only (CORNERS empty, so the flow
+# reads LIB_FILES of CORNER), which halves the timing update of the full design.
+SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing CORNERS=
 
-.PHONY: synth synth-area pnr
+.PHONY: synth synth-timing synth-area pnr
 
 # The yosys frontend keeps signed ports in the netlist, which the OpenSTA
 # netlist reader refuses, so the keyword is dropped between the yosys step and
@@ -22,6 +24,11 @@ synth:
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
 	$(SYN_UNSIGN) $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) synth
+	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
+
+# TIMING REPORT ALONE
+# Reruns the report on the netlist of the last make synth.
+synth-timing:
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
 
 # CELLS BY MODULE OF THE LAST FULL RUN
