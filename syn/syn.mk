@@ -7,8 +7,8 @@ UNIT_CHAINS ?= 1
 SYN_ORFS = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
 
-# The timing report reads the slow corner only (CORNERS empty, so the flow
-# reads LIB_FILES of CORNER), which halves the timing update of the full design.
+# The timing report reads the slow corner only. With CORNERS empty the flow
+# reads the LIB_FILES of CORNER, so no fast-corner arrivals are computed.
 SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing CORNERS=
 
 .PHONY: synth synth-timing synth-area pnr
