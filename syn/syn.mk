@@ -49,31 +49,40 @@ pnr:
 # NETLIST CHECK
 # Runs outside CI, on a netlist that make synth has already written. The
 # one-chain netlist (make synth SYN_CHAINS=1) is the default because the
-# four-chain one is too slow in Icarus. make gate-rtl runs the same bench on
-# the RTL with the behavioural RAM models.
+# four-chain one is too slow in Icarus. make gate-short runs the same bench
+# with a stream phase of GATE_SHORT_CYCLES and without the beat counts. make
+# gate-rtl runs the bench on the RTL with the behavioural RAM models.
 GATE_CHAINS ?= 1
+GATE_SHORT_CYCLES ?= 300
 GATE_DIR := $(ROOT)/build/gate
 GATE_NETLIST ?= $(SYN_WORK)/results/asap7/gdf/gdf_top_c$(GATE_CHAINS)/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_RTL_FILES = $(addprefix $(ROOT)/,$(filter-out +%,$(shell cat $(ROOT)/rtl/gdf.f)))
+GATE_VVP := $(GATE_DIR)/gate_c$(GATE_CHAINS).vvp
 
-.PHONY: gate gate-rtl
+.PHONY: gate gate-short gate-rtl
 
-gate:
+$(GATE_VVP): $(ROOT)/dv/gate/tb_gate.v $(wildcard $(GATE_NETLIST))
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist at $(GATE_NETLIST), run make synth SYN_CHAINS=$(GATE_CHAINS) first"; exit 1; }
 	mkdir -p $(GATE_DIR)
-	iverilog -g2005 -s tb_gate -Ptb_gate.NUM_CHAINS=$(GATE_CHAINS) -o $(GATE_DIR)/gate_c$(GATE_CHAINS).vvp \
+	iverilog -g2005 -s tb_gate -Ptb_gate.NUM_CHAINS=$(GATE_CHAINS) -o $@ \
 	  $(ROOT)/dv/gate/tb_gate.v $(GATE_NETLIST) $(GATE_CELLS) $(wildcard $(ROOT)/syn/models/*.v)
-	vvp -n $(GATE_DIR)/gate_c$(GATE_CHAINS).vvp | tee $(GATE_DIR)/gate_c$(GATE_CHAINS).log
-	@tail -n 1 $(GATE_DIR)/gate_c$(GATE_CHAINS).log | grep -q "^PASS gate"
+
+gate: $(GATE_VVP)
+	vvp -n $(GATE_VVP) +progress | tee $(GATE_DIR)/gate_c$(GATE_CHAINS).log
+	@tail -n 1 $(GATE_DIR)/gate_c$(GATE_CHAINS).log | grep -qx "PASS gate"
+
+gate-short: $(GATE_VVP)
+	vvp -n $(GATE_VVP) +progress +run_cycles=$(GATE_SHORT_CYCLES) | tee $(GATE_DIR)/gate_short_c$(GATE_CHAINS).log
+	@tail -n 1 $(GATE_DIR)/gate_short_c$(GATE_CHAINS).log | grep -qx "PASS gate-short"
 
 gate-rtl:
 	mkdir -p $(GATE_DIR)
 	iverilog -g2005 -DGATE_RTL -I$(ROOT)/rtl/include -s tb_gate -Ptb_gate.NUM_CHAINS=$(GATE_CHAINS) \
 	  -o $(GATE_DIR)/rtl_c$(GATE_CHAINS).vvp $(ROOT)/dv/gate/tb_gate.v $(GATE_RTL_FILES)
 	vvp -n $(GATE_DIR)/rtl_c$(GATE_CHAINS).vvp | tee $(GATE_DIR)/rtl_c$(GATE_CHAINS).log
-	@tail -n 1 $(GATE_DIR)/rtl_c$(GATE_CHAINS).log | grep -q "^PASS gate"
+	@tail -n 1 $(GATE_DIR)/rtl_c$(GATE_CHAINS).log | grep -qx "PASS gate"
 
 # FRONTEND CHECK
 # The channelizer as read by the yosys Verilog frontend (the synthesis

@@ -135,6 +135,24 @@ module tb_gate;
   integer cycle;
   integer errors;
   reg out_of_reset;
+  integer run_cycles;
+  reg short_run;
+  reg progress;
+
+  // RUN LENGTH
+  // +run_cycles=N shortens the run after ENABLE for a slow netlist simulation.
+  // A run shorter than RUN_CYCLES skips the wait for the swap and the beat
+  // counts, keeps every other check and reports PASS gate-short. +progress
+  // prints the cycle every 100 cycles.
+  initial begin
+    if (!$value$plusargs("run_cycles=%d", run_cycles)) run_cycles = RUN_CYCLES;
+    short_run = run_cycles < RUN_CYCLES;
+    progress  = $test$plusargs("progress");
+  end
+
+  always @(posedge clk) begin
+    if (progress && cycle % 100 == 0) $display("cycle %0d at %0t", cycle, $realtime);
+  end
 
   initial begin
     clk = 1'b0;
@@ -387,18 +405,20 @@ module tb_gate;
     apb_write(ADDR_CTRL, 32'h3, 4'hF, 1'b0);
     wait_cycles = 0;
     read_data = 32'd0;
-    while (read_data[2] !== 1'b1 && wait_cycles < SWAP_WAIT_MAX) begin
+    while (!short_run && read_data[2] !== 1'b1 && wait_cycles < SWAP_WAIT_MAX) begin
       apb_access(1'b0, ADDR_STATUS, 32'd0, 4'd0);
       wait_cycles = wait_cycles + 3;
     end
-    if (read_data[2] !== 1'b1) fail("no swap after COMMIT");
-    apb_read(ADDR_ACTIVE_MODE, 32'h00000801, 1'b0);
-    apb_write(ADDR_STATUS, 32'h4, 4'hF, 1'b0);
-    apb_read(ADDR_STATUS, 32'h0, 1'b0);
+    if (!short_run) begin
+      if (read_data[2] !== 1'b1) fail("no swap after COMMIT");
+      apb_read(ADDR_ACTIVE_MODE, 32'h00000801, 1'b0);
+      apb_write(ADDR_STATUS, 32'h4, 4'hF, 1'b0);
+      apb_read(ADDR_STATUS, 32'h0, 1'b0);
+    end
 
     // Streams past the common latency
-    while (cycle < enable_cycle + RUN_CYCLES) @(negedge clk);
-    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+    while (cycle < enable_cycle + run_cycles) @(negedge clk);
+    for (stream = 0; stream < STREAMS && !short_run; stream = stream + 1) begin
       if (beats[stream] < (RUN_CYCLES - LATENCY) / spacing(stream) - 2 || data_beats[stream] < 4) begin
         $display("FAIL stream %0d gave %0d beats, %0d after the filters filled", stream,
                  beats[stream], data_beats[stream]);
@@ -409,7 +429,10 @@ module tb_gate;
     $display("beats p20 %0d s20 %0d p40 %0d p80 %0d w160 %0d, zero lanes checked on %0d %0d %0d %0d %0d",
              beats[0], beats[1], beats[2], beats[3], beats[4], data_beats[0], data_beats[1],
              data_beats[2], data_beats[3], data_beats[4]);
-    if (errors == 0) begin
+    if (errors == 0 && short_run) begin
+      $display("swap and beat counts not checked, %0d cycles after ENABLE", run_cycles);
+      $display("PASS gate-short");
+    end else if (errors == 0) begin
       $display("PASS gate");
     end else begin
       $display("FAIL %0d errors", errors);
@@ -419,7 +442,8 @@ module tb_gate;
 
   // WATCHDOG
   initial begin
-    #((RUN_CYCLES + 2000) * 10);
+    #1;
+    #((run_cycles + 2000) * 10);
     $display("FAIL watchdog");
     $finish(0);
   end
