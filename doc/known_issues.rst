@@ -24,8 +24,6 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
-   * - ``top-evq-burst``
-     - every one of 12 receptions closed by ``ENABLE`` = 0 gets ``START`` and ``tlast``, but with ``SHORT_WIN`` = 16 the locks come 1252 cycles apart, so at most 2 events are pending, not past the old depth of four. A shorter window would bring the locks closer, but a swap to a shorter ``SHORT_WIN`` trips ``a_fill`` of the power checker (see the weaknesses)
    * - ``top-cca-reaction``
      - gdf_cca or the long window of gdf_pwr: with the minimum-phase measurement tree every reaction is within one 4 us window (busy at ED_THRESH + 1 dB at most 3.56 us, idle to noise at most 3.66 us), but 9 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (2 of 68 with the half-band tree). The scoreboard reports no divergence
    * - ``top-cover-cca``
@@ -135,10 +133,11 @@ Weaknesses found by tests, probes or reasoning
 - Two relock pulses must be at least L apart, because a relock pulse replaces
   a relock window that is still open.
 - The stream event queue holds eleven events, the bound derived in the stream
-  notes. No proof shows that the state machine keeps within it. The
-  directed burst (``top-evq-burst``) reaches fewer pending events than the
-  bound, because a lock through real detection takes longer than the
-  correlator restart that the bound assumes.
+  notes. No proof shows that the state machine keeps within it. The RIFS
+  burst of ``top-evq-burst`` keeps ten events within L - 1 cycles, locks
+  288 cycles apart. Ten is also the most the notes' premises allow, because
+  the correlator restart lies between every close and the next lock, so the
+  close before the first of five locks cannot fall in the same window.
 - The proofs that take the event queue (``chz_evq``, ``swap_idle``) assume
   that it never fills. No proof shows that the state machine keeps it from
   filling, so that part rests on the simulation assertion alone. A cover

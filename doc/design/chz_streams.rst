@@ -218,10 +218,11 @@ setting, because the bound uses only the correlator restart and L. ENABLE
 toggled right after each lock, back-to-back aborts, RIFS and short packets only
 move events inside this pattern. A short packet gives a close whose time lies
 before the push, and it is applied one cursor step after its lock, so it leaves
-the queue sooner. The directed test ``top-evq-burst`` drives receptions that
-are closed by ``ENABLE`` = 0 as soon as they lock, with the settle, flush,
-window and loop registers at their fastest, and checks that every reception
-gets its ``START`` and its ``tlast``.
+the queue sooner. The directed test ``top-evq-burst`` closes receptions by
+``ENABLE`` = 0 as soon as they lock, then runs a RIFS burst in which every
+lock gets the L-SIG report of a PPDU that has already ended. The burst locks
+every 288 cycles and keeps ten events within L - 1 cycles, and every
+reception must get its ``START`` and its ``tlast``.
 
 A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
 each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0 (signed

@@ -19,6 +19,7 @@ constexpr int kMeasLatTarget = 192;  // 0.6 us from the ADC port
 constexpr int kDataLat = 1216;
 constexpr uint32_t kTsMask = 0xFFFFFF;
 constexpr int kFifoDepth = 16;
+constexpr size_t kEventDepth = 11;  // reception event queue
 
 enum Stream { kP20 = 0, kS20 = 1, kP40 = 2, kP80 = 3, kW160 = 4 };
 constexpr int kSpacing[kStreams] = {16, 16, 8, 4, 2};

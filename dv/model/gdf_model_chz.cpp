@@ -164,9 +164,9 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   for (int n = 0; n < kMaxChains; ++n) prev_theta_[n] = sign_extend(in.theta[n], 10);
 
   // EVENT QUEUE
-  if (in.rx_close && queue_.size() < 4)
+  if (in.rx_close && queue_.size() < kEventDepth)
     queue_.push_back({false, false, 0, in.rx_close_abort, in.rx_close_ts & kTsMask, cycle_});
-  if (in.rx_lock && queue_.size() < 4)
+  if (in.rx_lock && queue_.size() < kEventDepth)
     queue_.push_back({true, in.rx_lock_kind, in.rx_lock_num & 15, false, in.rx_lock_ts & kTsMask, cycle_});
 
   ++cycle_;

@@ -184,29 +184,41 @@ module gdf_chz_out_sva #(
 
   // RECEPTION ORDER
   // A START that is not also a tlast must find the previous reception closed.
+  // Locks are at least 275 cycles apart, so a beat with START and tlast and no
+  // GAP holds either a close and the next lock or one whole short reception,
+  // and the open state is the same after it. With GAP the merged window can
+  // hold more events, so the order is not known until the next beat with only
+  // one of the two tags.
   reg  open_written;
+  reg  open_known;
   wire word_start;
   wire word_last;
+  wire word_gap;
 
   assign word_start = word_in[TUSER_LSB+START];
   assign word_last  = word_in[LAST];
+  assign word_gap   = word_in[TUSER_LSB+GAP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_written <= 1'b0;
+      open_known   <= 1'b1;
     end else if (write) begin
       if (word_start && word_last) begin
-        open_written <= !open_written;
+        open_known <= open_known && !word_gap;
       end else if (word_start) begin
         open_written <= 1'b1;
+        open_known   <= 1'b1;
       end else if (word_last) begin
         open_written <= 1'b0;
+        open_known   <= 1'b1;
       end
     end
   end
 
   a_start_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) write && word_start && !word_last |-> !open_written);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && word_start && !word_last && open_known |-> !open_written);
 
   // TAGS OF EVERY BEAT
   // A model of the window, admission, drop and pending rules gives the tags of
