@@ -6,6 +6,7 @@ import glob
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -199,7 +200,7 @@ def main():
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
     parser.add_argument("--skip-run", action="store_true", help="report on the data of the last run")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--resume", action="store_true",
                         help="keep the builds and results of an interrupted run, run the rest")
     args = parser.parse_args()
@@ -260,12 +261,15 @@ def main():
             os.makedirs(os.path.join(tree, "build"))
             with open(stamp, "w") as handle:
                 handle.write(digest.hexdigest())
+        children = resource.getrusage(resource.RUSAGE_CHILDREN)
         build = subprocess.run(["make", "-s", "-j%d" % max(1, min(args.jobs, 4))] + build_targets(names, commands.items()),
                                cwd=tree, env=env)
         if build.returncode != 0:
             print("FAIL coverage: coverage build failed")
             return 1
-        print("coverage build %.0f s" % (time.time() - start))
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        print("coverage build %.0f s, cpu %.0f s" % (
+            time.time() - start, after.ru_utime + after.ru_stime - children.ru_utime - children.ru_stime))
 
         # RUN
         list_path = os.path.join(out, "run.list")

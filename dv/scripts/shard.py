@@ -32,7 +32,8 @@ def main():
     parser.add_argument("extra", nargs=argparse.REMAINDER)
     args = parser.parse_args()
     extra = [word for word in args.extra if word != "--"]
-    jobs = args.jobs or args.shards
+    # keep to the job count of the test runner when there is one
+    jobs = args.jobs or min(args.shards, int(os.environ.get("GDF_JOBS") or args.shards))
 
     if not os.path.exists(args.bin):
         print("FAIL %s: missing %s" % (args.name, args.bin))
