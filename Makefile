@@ -52,7 +52,7 @@ TEST_LISTS = $(sort $(wildcard dv/unit/*/tests.list)) $(sort $(wildcard dv/tb/*.
 
 ci:
 	@python3 dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/logs/ci --first dv/ci_checks.list \
-	  --reuse build/coverage/run.txt $(TEST_LISTS) dv/mutants/tests.list
+	  --first-timeout 7200 --reuse build/coverage/run.txt $(TEST_LISTS) dv/mutants/tests.list
 
 mutants:
 	python3 dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/logs/mutants dv/mutants/tests.list

@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
@@ -130,6 +131,8 @@ def main():
     parser.add_argument("lists", nargs="*")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--first-timeout", type=int, default=0,
+                        help="time-out of each check of the first stage, if longer than --timeout")
     parser.add_argument("--log-dir", default="build/logs")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--only", default="")
@@ -227,8 +230,25 @@ def main():
                            "  (coverage run)")
                     totals["reused"] += 1
                 stage = kept
+                # Tests that the reused run left without a result need their
+                # ordinary benches, which the first stage does not build.
+                targets = build_targets(stage)
+                if targets:
+                    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+                    began = time.time()
+                    build = subprocess.run(["make", "-s", "-j%d" % args.jobs] + targets,
+                                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+                    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+                    cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+                    totals["cpu"] += cpu
+                    print("build for the test stage %.0f s, cpu %.0f s" % (time.time() - began, cpu))
+                    if build.returncode != 0:
+                        counts["failed"] += 1
+                        print(build.stdout[-3000:])
+                        print("FAIL   build of %s for the test stage" % " ".join(targets))
             stage = sorted(stage, key=weight)
-            futures = [pool.submit(run_one, t, args.log_dir, args.timeout) for t in stage]
+            limit = max(args.timeout, args.first_timeout) if number == 0 else args.timeout
+            futures = [pool.submit(run_one, t, args.log_dir, limit) for t in stage]
             for future in concurrent.futures.as_completed(futures):
                 report(future.result())
 

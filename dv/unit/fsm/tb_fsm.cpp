@@ -1104,6 +1104,22 @@ int hdr_fail() {
   return f.finish();
 }
 
+// A relock report in RX_HOLD after the HT-SIG of an HT-GF reception, which
+// took no relock.
+int hold_after_gf() {
+  Bench f("fsm_hold_gf_relock");
+  f.lock(false);
+  f.run(2000);
+  const uint32_t end = f.ts() + 40000;
+  f.report(kHtSig, true, kHtGf, end, f.ts() - 100, 1);
+  f.require(f.now().state == kRxHold && f.cnt[kCntHt] == 1, "HT-GF HT-SIG to RX_HOLD");
+  f.run(1500);
+  f.report(kVhtSigA, true, kVht, 0, f.ts() - 1300, 2);
+  while (f.ts() < end + 5) f.tick();
+  f.require(f.ends == 1 && f.last_reason == kEnd, "normal end");
+  return f.finish();
+}
+
 }  // namespace checked
 
 int main(int argc, char **argv) {
@@ -1138,6 +1154,7 @@ int main(int argc, char **argv) {
   if (w == "hold_hesigb") return checked::hold_relock(checked::kHoldHeSigB);
   if (w == "hold_fail") return checked::hold_relock(checked::kHoldFail);
   if (w == "hdr_fail") return checked::hdr_fail();
+  if (w == "hold_gf_relock") return checked::hold_after_gf();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
