@@ -145,7 +145,48 @@ module gdf_dss_chain (
     end
   end
 
-  // REFERRED SAMPLE LINE (cycle 3)
+  // MULTIPLIER
+  // One real product a cycle: the gain scaling in cycles 2 and 3, the lag product in cycles 5 to 8.
+  reg  [DSS_YT_W-1:0] dss_yt_i;
+  reg  [DSS_YT_W-1:0] dss_yt_q;
+  reg  [DSS_YT_W-1:0] dss_yl_i          [0:DSS_LAG-1];
+  reg  [DSS_YT_W-1:0] dss_yl_q          [0:DSS_LAG-1];
+  reg  [DSS_YT_W-1:0] dss_mul_a;
+  reg  [DSS_YT_W-1:0] dss_mul_b;
+  wire                dss_mul_go = stage[2] | stage[3] | stage[5] | stage[6] | stage[7] | stage[8];
+
+  always @* begin
+    dss_mul_a = {{(DSS_YT_W - 16) {dss_x_i_s0[15]}}, dss_x_i_s0};
+    dss_mul_b = {{(DSS_YT_W - 16) {1'b0}}, dss_mant_s1};
+    if (stage[3]) begin
+      dss_mul_a = {{(DSS_YT_W - 16) {dss_x_q_s0[15]}}, dss_x_q_s0};
+    end else if (stage[5]) begin
+      dss_mul_a = dss_yt_i;
+      dss_mul_b = dss_yl_i[DSS_LAG-1];
+    end else if (stage[6]) begin
+      dss_mul_a = dss_yt_q;
+      dss_mul_b = dss_yl_q[DSS_LAG-1];
+    end else if (stage[7]) begin
+      dss_mul_a = dss_yt_q;
+      dss_mul_b = dss_yl_i[DSS_LAG-1];
+    end else if (stage[8]) begin
+      dss_mul_a = dss_yt_i;
+      dss_mul_b = dss_yl_q[DSS_LAG-1];
+    end
+  end
+
+  wire signed [2*DSS_YT_W-1:0] dss_prod_full = $signed(dss_mul_a) * $signed(dss_mul_b);
+  reg         [2*DSS_YT_W-1:0] dss_prod;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dss_prod <= {(2 * DSS_YT_W) {1'b0}};
+    end else if (dss_mul_go) begin
+      dss_prod <= $unsigned(dss_prod_full);
+    end
+  end
+
+  // REFERRED SAMPLE LINE (cycles 3 and 4)
   function automatic [15:0] dss_scale;
     input [2*DSS_YT_W-1:0] product;
     input [4:0] shift;
@@ -164,12 +205,22 @@ module gdf_dss_chain (
     end
   endfunction
 
-  reg [15:0] dss_x_i[0:DSS_TAPS-1];
-  reg [15:0] dss_x_q[0:DSS_TAPS-1];
-  reg [2*DSS_YT_W-1:0] dss_ac;
-  reg [2*DSS_YT_W-1:0] dss_bc;
-  reg dss_ok_s3;
-  integer k;
+  wire [15:0] dss_scaled = dss_scale(dss_prod, dss_shift_s1);
+  reg  [15:0] dss_s_i;  // referred I, one cycle ahead of Q
+  reg  [15:0] dss_x_i   [0:DSS_TAPS-1];
+  reg  [15:0] dss_x_q   [0:DSS_TAPS-1];
+  reg         dss_ok_s3;
+  integer     k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dss_s_i   <= 16'd0;
+      dss_ok_s3 <= 1'b0;
+    end else if (stage[3]) begin
+      dss_s_i   <= dss_scaled;
+      dss_ok_s3 <= dss_ok_s0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,153 +228,164 @@ module gdf_dss_chain (
         dss_x_i[k] <= 16'd0;
         dss_x_q[k] <= 16'd0;
       end
-      dss_ok_s3 <= 1'b0;
-    end else if (stage[3]) begin
-      dss_x_i[0] <= dss_scale(dss_ac, dss_shift_s1);
-      dss_x_q[0] <= dss_scale(dss_bc, dss_shift_s1);
+    end else if (stage[4]) begin
+      dss_x_i[0] <= dss_s_i;
+      dss_x_q[0] <= dss_scaled;
       for (k = 1; k < DSS_TAPS; k = k + 1) begin
         dss_x_i[k] <= dss_x_i[k-1];
         dss_x_q[k] <= dss_x_q[k-1];
       end
-      dss_ok_s3 <= dss_ok_s0;
     end
   end
 
-  // BARKER TREE (cycles 4 to 6)
-  // Tap j weights x[n-19+j], which sits at line index 19 - j.
-  wire [DSS_Y_W-1:0] dss_term_i[0:DSS_TAPS-1];
-  wire [DSS_Y_W-1:0] dss_term_q[0:DSS_TAPS-1];
-  reg [DSS_Y_W-1:0] dss_part4_i[0:4];
-  reg [DSS_Y_W-1:0] dss_part4_q[0:4];
-  reg [DSS_Y_W-1:0] dss_part2_i[0:1];
-  reg [DSS_Y_W-1:0] dss_part2_q[0:1];
-  // The low bits of the filter output are truncated before the lag line.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [DSS_Y_W-1:0] dss_y_i;
-  reg [DSS_Y_W-1:0] dss_y_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // BARKER FILTER (cycles 4 to 11)
+  // The filter is updated in place. After a line shift the accumulator holds the taps 0 to 18 of
+  // the new sample's window, and the new sample at tap 19 completes y (I in cycle 4, Q in cycle 5).
+  // Steps 2 to 7 then add the difference to the next window, that is the old sample at tap 0 and
+  // the samples where the tap sign changes (taps 1/2, 3/4, 6/7, 8/9 and 14/15), each twice.
+  // The step counter is started by the line shift and ignores flush, so every shift is followed by
+  // its full update and the accumulator never drifts from the line.
+  localparam [DSS_Y_W-1:0] DSS_Y_ZERO = {DSS_Y_W{1'b0}};
 
-  genvar t;
-  generate
-    for (t = 0; t < DSS_TAPS; t = t + 1) begin : g_tap
-      wire [DSS_Y_W-1:0] ext_i = {
-        {(DSS_Y_W - 16) {dss_x_i[DSS_TAPS-1-t][15]}}, dss_x_i[DSS_TAPS-1-t]
-      };
-      wire [DSS_Y_W-1:0] ext_q = {
-        {(DSS_Y_W - 16) {dss_x_q[DSS_TAPS-1-t][15]}}, dss_x_q[DSS_TAPS-1-t]
-      };
-      assign dss_term_i[t] = DSS_BARKER20[t] ? ext_i : {DSS_Y_W{1'b0}} - ext_i;
-      assign dss_term_q[t] = DSS_BARKER20[t] ? ext_q : {DSS_Y_W{1'b0}} - ext_q;
-    end
-    for (t = 0; t < 5; t = t + 1) begin : g_part4
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          dss_part4_i[t] <= {DSS_Y_W{1'b0}};
-          dss_part4_q[t] <= {DSS_Y_W{1'b0}};
-        end else if (stage[4]) begin
-          dss_part4_i[t] <= (dss_term_i[4*t] + dss_term_i[4*t+1]) + (dss_term_i[4*t+2] + dss_term_i[4*t+3]);
-          dss_part4_q[t] <= (dss_term_q[4*t] + dss_term_q[4*t+1]) + (dss_term_q[4*t+2] + dss_term_q[4*t+3]);
+  reg  [        2:0] dss_step;
+  reg  [DSS_Y_W-1:0] dss_acc_i;
+  reg  [DSS_Y_W-1:0] dss_acc_q;
+  reg  [       15:0] dss_term_i;
+  reg  [       15:0] dss_term_q;
+  reg                dss_term_add;
+  reg                dss_term_double;
+
+  always @* begin
+    dss_term_i      = dss_x_i[0];
+    dss_term_q      = dss_x_q[0];
+    dss_term_add    = DSS_BARKER20[DSS_TAPS-1];
+    dss_term_double = 1'b0;
+    case (dss_step)
+      3'd2: begin
+        dss_term_i   = dss_x_i[DSS_TAPS-1];
+        dss_term_q   = dss_x_q[DSS_TAPS-1];
+        dss_term_add = !DSS_BARKER20[0];
+      end
+      3'd3: begin
+        dss_term_i      = dss_x_i[17];
+        dss_term_q      = dss_x_q[17];
+        dss_term_add    = DSS_BARKER20[1];
+        dss_term_double = 1'b1;
+      end
+      3'd4: begin
+        dss_term_i      = dss_x_i[15];
+        dss_term_q      = dss_x_q[15];
+        dss_term_add    = DSS_BARKER20[3];
+        dss_term_double = 1'b1;
+      end
+      3'd5: begin
+        dss_term_i      = dss_x_i[12];
+        dss_term_q      = dss_x_q[12];
+        dss_term_add    = DSS_BARKER20[6];
+        dss_term_double = 1'b1;
+      end
+      3'd6: begin
+        dss_term_i      = dss_x_i[10];
+        dss_term_q      = dss_x_q[10];
+        dss_term_add    = DSS_BARKER20[8];
+        dss_term_double = 1'b1;
+      end
+      3'd7: begin
+        dss_term_i      = dss_x_i[4];
+        dss_term_q      = dss_x_q[4];
+        dss_term_add    = DSS_BARKER20[14];
+        dss_term_double = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // The new sample's I comes straight from the scaling, as the line takes it in the same cycle.
+  wire [DSS_Y_W-1:0] dss_new_i = {{(DSS_Y_W - 16) {dss_s_i[15]}}, dss_s_i};
+  wire [DSS_Y_W-1:0] dss_ext_i = dss_term_double ? {{(DSS_Y_W - 17) {dss_term_i[15]}}, dss_term_i, 1'b0} :
+      {{(DSS_Y_W - 16) {dss_term_i[15]}}, dss_term_i};
+  wire [DSS_Y_W-1:0] dss_ext_q = dss_term_double ? {{(DSS_Y_W - 17) {dss_term_q[15]}}, dss_term_q, 1'b0} :
+      {{(DSS_Y_W - 16) {dss_term_q[15]}}, dss_term_q};
+  wire [DSS_Y_W-1:0] dss_tap19_i = DSS_BARKER20[DSS_TAPS-1] ? dss_acc_i + dss_new_i : dss_acc_i - dss_new_i;
+  wire [DSS_Y_W-1:0] dss_step_i = dss_term_add ? dss_acc_i + dss_ext_i : dss_acc_i - dss_ext_i;
+  wire [DSS_Y_W-1:0] dss_step_q = dss_term_add ? dss_acc_q + dss_ext_q : dss_acc_q - dss_ext_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dss_step  <= 3'd0;
+      dss_acc_i <= DSS_Y_ZERO;
+      dss_acc_q <= DSS_Y_ZERO;
+      dss_yt_i  <= {DSS_YT_W{1'b0}};
+      dss_yt_q  <= {DSS_YT_W{1'b0}};
+    end else begin
+      if (stage[4]) begin
+        dss_step  <= 3'd1;
+        dss_acc_i <= dss_tap19_i;
+        dss_yt_i  <= dss_tap19_i[DSS_Y_W-1:DSS_YT_SHIFT];
+      end else if (dss_step != 3'd0) begin
+        dss_step <= dss_step + 1'b1;
+        if (dss_step != 3'd1) begin
+          dss_acc_i <= dss_step_i;
         end
       end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dss_part2_i[0] <= {DSS_Y_W{1'b0}};
-      dss_part2_i[1] <= {DSS_Y_W{1'b0}};
-      dss_part2_q[0] <= {DSS_Y_W{1'b0}};
-      dss_part2_q[1] <= {DSS_Y_W{1'b0}};
-      dss_y_i        <= {DSS_Y_W{1'b0}};
-      dss_y_q        <= {DSS_Y_W{1'b0}};
-    end else begin
-      if (stage[5]) begin
-        dss_part2_i[0] <= (dss_part4_i[0] + dss_part4_i[1]) + dss_part4_i[2];
-        dss_part2_i[1] <= dss_part4_i[3] + dss_part4_i[4];
-        dss_part2_q[0] <= (dss_part4_q[0] + dss_part4_q[1]) + dss_part4_q[2];
-        dss_part2_q[1] <= dss_part4_q[3] + dss_part4_q[4];
+      if (dss_step == 3'd1) begin
+        dss_yt_q <= dss_step_q[DSS_Y_W-1:DSS_YT_SHIFT];
       end
-      if (stage[6]) begin
-        dss_y_i <= dss_part2_i[0] + dss_part2_i[1];
-        dss_y_q <= dss_part2_q[0] + dss_part2_q[1];
+      if (dss_step != 3'd0) begin
+        dss_acc_q <= dss_step_q;
       end
     end
   end
 
-  // LAG LINE (cycle 7)
-  reg [DSS_YT_W-1:0] dss_yl_i  [0:DSS_LAG];
-  reg [DSS_YT_W-1:0] dss_yl_q  [0:DSS_LAG];
-  reg                dss_ok_s7;
+  // LAG LINE (cycle 8)
+  // Written after the last lag product has read the entry of sample n - 20.
+  reg dss_ok_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k <= DSS_LAG; k = k + 1) begin
+      for (k = 0; k < DSS_LAG; k = k + 1) begin
         dss_yl_i[k] <= {DSS_YT_W{1'b0}};
         dss_yl_q[k] <= {DSS_YT_W{1'b0}};
       end
-      dss_ok_s7 <= 1'b0;
-    end else if (stage[7]) begin
-      dss_yl_i[0] <= dss_y_i[DSS_Y_W-1:DSS_YT_SHIFT];
-      dss_yl_q[0] <= dss_y_q[DSS_Y_W-1:DSS_YT_SHIFT];
-      for (k = 1; k <= DSS_LAG; k = k + 1) begin
+    end else if (stage[8]) begin
+      dss_yl_i[0] <= dss_yt_i;
+      dss_yl_q[0] <= dss_yt_q;
+      for (k = 1; k < DSS_LAG; k = k + 1) begin
         dss_yl_i[k] <= dss_yl_i[k-1];
         dss_yl_q[k] <= dss_yl_q[k-1];
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dss_ok_s7 <= 1'b0;
+    end else if (stage[7]) begin
       dss_ok_s7 <= dss_ok_s3;
     end
   end
 
-  // COMPLEX MULTIPLIER (cycles 2 and 8)
-  // Shared by the gain scaling of the new sample and the lag product.
-  reg [DSS_YT_W-1:0] dss_mul_a;
-  reg [DSS_YT_W-1:0] dss_mul_b;
-  reg [DSS_YT_W-1:0] dss_mul_c;
-  reg [DSS_YT_W-1:0] dss_mul_d;
-
-  always @* begin
-    dss_mul_a = dss_yl_i[0];
-    dss_mul_b = dss_yl_q[0];
-    dss_mul_c = dss_yl_i[DSS_LAG];
-    dss_mul_d = dss_yl_q[DSS_LAG];
-    if (stage[2]) begin
-      dss_mul_a = {{(DSS_YT_W - 16) {dss_x_i_s0[15]}}, dss_x_i_s0};
-      dss_mul_b = {{(DSS_YT_W - 16) {dss_x_q_s0[15]}}, dss_x_q_s0};
-      dss_mul_c = {{(DSS_YT_W - 16) {1'b0}}, dss_mant_s1};
-      dss_mul_d = {DSS_YT_W{1'b0}};
-    end
-  end
-
-  wire signed [DSS_YT_W-1:0] dss_a = $signed(dss_mul_a);
-  wire signed [DSS_YT_W-1:0] dss_b = $signed(dss_mul_b);
-  wire signed [DSS_YT_W-1:0] dss_c = $signed(dss_mul_c);
-  wire signed [DSS_YT_W-1:0] dss_d = $signed(dss_mul_d);
-  wire signed [2*DSS_YT_W-1:0] dss_ac_full = dss_a * dss_c;
-  wire signed [2*DSS_YT_W-1:0] dss_bd_full = dss_b * dss_d;
-  wire signed [2*DSS_YT_W-1:0] dss_bc_full = dss_b * dss_c;
-  wire signed [2*DSS_YT_W-1:0] dss_ad_full = dss_a * dss_d;
-  reg [2*DSS_YT_W-1:0] dss_bd;
-  reg [2*DSS_YT_W-1:0] dss_ad;
-  reg [DSS_Z_W-1:0] dss_z_i;
-  reg [DSS_Z_W-1:0] dss_z_q;
+  // LAG PRODUCT (cycles 6 to 9)
+  wire [DSS_Z_W-1:0] dss_prod_wide = {dss_prod[2*DSS_YT_W-1], dss_prod};
+  reg  [DSS_Z_W-1:0] dss_z_i;
+  reg  [DSS_Z_W-1:0] dss_z_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dss_ac  <= {(2 * DSS_YT_W) {1'b0}};
-      dss_bd  <= {(2 * DSS_YT_W) {1'b0}};
-      dss_bc  <= {(2 * DSS_YT_W) {1'b0}};
-      dss_ad  <= {(2 * DSS_YT_W) {1'b0}};
       dss_z_i <= {DSS_Z_W{1'b0}};
       dss_z_q <= {DSS_Z_W{1'b0}};
     end else begin
-      if (stage[2] | stage[8]) begin
-        dss_ac <= $unsigned(dss_ac_full);
-        dss_bd <= $unsigned(dss_bd_full);
-        dss_bc <= $unsigned(dss_bc_full);
-        dss_ad <= $unsigned(dss_ad_full);
+      if (stage[6]) begin
+        dss_z_i <= dss_prod_wide;
+      end
+      if (stage[7]) begin
+        dss_z_i <= dss_z_i + dss_prod_wide;
+      end
+      if (stage[8]) begin
+        dss_z_q <= dss_prod_wide;
       end
       if (stage[9]) begin
-        dss_z_i <= {dss_ac[2*DSS_YT_W-1], dss_ac} + {dss_bd[2*DSS_YT_W-1], dss_bd};
-        dss_z_q <= {dss_bc[2*DSS_YT_W-1], dss_bc} - {dss_ad[2*DSS_YT_W-1], dss_ad};
+        dss_z_q <= dss_z_q - dss_prod_wide;
       end
     end
   end

@@ -414,79 +414,105 @@ module gdf_ofd_chain (
     end
   end
 
-  // TEMPLATE TREE
-  // Free running on the template line, X is read from cycle 7 to cycle 22.
-  reg signed [OFD_TAP_W-1:0] ofd_tap_i [0:OFD_TAPS-1];
-  reg signed [OFD_TAP_W-1:0] ofd_tap_q [0:OFD_TAPS-1];
-  reg        [  OFD_X_W-1:0] ofd_part_i[         0:3];
-  reg        [  OFD_X_W-1:0] ofd_part_q[         0:3];
-
-  genvar t;
-  generate
-    for (t = 0; t < OFD_TAPS; t = t + 1) begin : g_tap
-      wire signed [3:0] coef_i = $signed(cfg_tmpl[8*t+:4]);
-      wire signed [3:0] coef_q = $signed(cfg_tmpl[8*t+4+:4]);
-      wire signed [OFD_S_W-1:0] smp_i = $signed(ofd_tsr_i[OFD_TAPS-1-t]);
-      wire signed [OFD_S_W-1:0] smp_q = $signed(ofd_tsr_q[OFD_TAPS-1-t]);
-      wire signed [OFD_TAP_W-1:0] prod_i = coef_i * smp_i + coef_q * smp_q;
-      wire signed [OFD_TAP_W-1:0] prod_q = coef_i * smp_q - coef_q * smp_i;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ofd_tap_i[t] <= {OFD_TAP_W{1'b0}};
-          ofd_tap_q[t] <= {OFD_TAP_W{1'b0}};
-        end else begin
-          ofd_tap_i[t] <= prod_i;
-          ofd_tap_q[t] <= prod_q;
-        end
-      end
-    end
-
-    for (t = 0; t < 4; t = t + 1) begin : g_part
-      wire [OFD_X_W-1:0] tap_i0 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t][OFD_TAP_W-1]}}, ofd_tap_i[4*t]
-      };
-      wire [OFD_X_W-1:0] tap_i1 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t+1][OFD_TAP_W-1]}}, ofd_tap_i[4*t+1]
-      };
-      wire [OFD_X_W-1:0] tap_i2 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t+2][OFD_TAP_W-1]}}, ofd_tap_i[4*t+2]
-      };
-      wire [OFD_X_W-1:0] tap_i3 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_i[4*t+3][OFD_TAP_W-1]}}, ofd_tap_i[4*t+3]
-      };
-      wire [OFD_X_W-1:0] tap_q0 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t][OFD_TAP_W-1]}}, ofd_tap_q[4*t]
-      };
-      wire [OFD_X_W-1:0] tap_q1 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t+1][OFD_TAP_W-1]}}, ofd_tap_q[4*t+1]
-      };
-      wire [OFD_X_W-1:0] tap_q2 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t+2][OFD_TAP_W-1]}}, ofd_tap_q[4*t+2]
-      };
-      wire [OFD_X_W-1:0] tap_q3 = {
-        {(OFD_X_W - OFD_TAP_W) {ofd_tap_q[4*t+3][OFD_TAP_W-1]}}, ofd_tap_q[4*t+3]
-      };
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ofd_part_i[t] <= {OFD_X_W{1'b0}};
-          ofd_part_q[t] <= {OFD_X_W{1'b0}};
-        end else begin
-          ofd_part_i[t] <= (tap_i0 + tap_i1) + (tap_i2 + tap_i3);
-          ofd_part_q[t] <= (tap_q0 + tap_q1) + (tap_q2 + tap_q3);
-        end
-      end
-    end
-  endgenerate
+  // TEMPLATE CORRELATION
+  // One complex tap a cycle for 16 cycles after every line shift. Step 0 takes tap 15 on the new
+  // sample and completes X. Steps 1 to 15 take taps 0 to 14 on the same line, which the next sample
+  // shifts down by one, so they form the next sample's X without its newest sample. Step 15 can
+  // fall in the cycle of the next shift, which still reads the old line. The steps are started by
+  // the shift itself and ignore flush, so the partial sum always belongs to the line.
+  reg  [3:0] ofd_tmpl_step;
+  reg        ofd_tmpl_run;
+  reg  [3:0] ofd_tmpl_tap;
+  reg  [3:0] ofd_tmpl_pos;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xc_i <= {OFD_X_W{1'b0}};
-      xc_q <= {OFD_X_W{1'b0}};
+      ofd_tmpl_step <= 4'd0;
+      ofd_tmpl_run  <= 1'b0;
+    end else if (stage[3]) begin
+      ofd_tmpl_step <= 4'd0;
+      ofd_tmpl_run  <= 1'b1;
+    end else if (ofd_tmpl_run) begin
+      ofd_tmpl_step <= ofd_tmpl_step + 1'b1;
+      ofd_tmpl_run  <= ofd_tmpl_step != 4'd15;
+    end
+  end
+
+  always @* begin
+    ofd_tmpl_tap = ofd_tmpl_step - 1'b1;
+    ofd_tmpl_pos = 4'd15 - ofd_tmpl_step;
+    if (ofd_tmpl_step == 4'd0) begin
+      ofd_tmpl_pos = 4'd0;
+    end
+  end
+
+  wire [7:0] ofd_coef = cfg_tmpl[8*ofd_tmpl_tap+:8];
+  wire signed [3:0] ofd_coef_i = $signed(ofd_coef[3:0]);
+  wire signed [3:0] ofd_coef_q = $signed(ofd_coef[7:4]);
+  wire signed [OFD_S_W-1:0] ofd_smp_i = $signed(ofd_tsr_i[{1'b0, ofd_tmpl_pos}]);
+  wire signed [OFD_S_W-1:0] ofd_smp_q = $signed(ofd_tsr_q[{1'b0, ofd_tmpl_pos}]);
+  wire signed [OFD_TAP_W-2:0] ofd_tp_ii = ofd_coef_i * ofd_smp_i;
+  wire signed [OFD_TAP_W-2:0] ofd_tp_qq = ofd_coef_q * ofd_smp_q;
+  wire signed [OFD_TAP_W-2:0] ofd_tp_iq = ofd_coef_i * ofd_smp_q;
+  wire signed [OFD_TAP_W-2:0] ofd_tp_qi = ofd_coef_q * ofd_smp_i;
+  reg signed [OFD_TAP_W-2:0] ofd_tprod_ii;
+  reg signed [OFD_TAP_W-2:0] ofd_tprod_qq;
+  reg signed [OFD_TAP_W-2:0] ofd_tprod_iq;
+  reg signed [OFD_TAP_W-2:0] ofd_tprod_qi;
+  reg ofd_tprod_go;
+  reg ofd_tprod_last;  // tap 15 on the new sample
+  reg ofd_tprod_first;  // tap 0, the start of the next partial sum
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_tprod_ii    <= {(OFD_TAP_W - 1) {1'b0}};
+      ofd_tprod_qq    <= {(OFD_TAP_W - 1) {1'b0}};
+      ofd_tprod_iq    <= {(OFD_TAP_W - 1) {1'b0}};
+      ofd_tprod_qi    <= {(OFD_TAP_W - 1) {1'b0}};
+      ofd_tprod_go    <= 1'b0;
+      ofd_tprod_last  <= 1'b0;
+      ofd_tprod_first <= 1'b0;
     end else begin
-      xc_i <= (ofd_part_i[0] + ofd_part_i[1]) + (ofd_part_i[2] + ofd_part_i[3]);
-      xc_q <= (ofd_part_q[0] + ofd_part_q[1]) + (ofd_part_q[2] + ofd_part_q[3]);
+      ofd_tprod_go    <= ofd_tmpl_run;
+      ofd_tprod_last  <= ofd_tmpl_run & (ofd_tmpl_step == 4'd0);
+      ofd_tprod_first <= ofd_tmpl_run & (ofd_tmpl_step == 4'd1);
+      if (ofd_tmpl_run) begin
+        ofd_tprod_ii <= ofd_tp_ii;
+        ofd_tprod_qq <= ofd_tp_qq;
+        ofd_tprod_iq <= ofd_tp_iq;
+        ofd_tprod_qi <= ofd_tp_qi;
+      end
+    end
+  end
+
+  wire [OFD_X_W-1:0] ofd_tterm_i = $unsigned(
+      $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_ii[OFD_TAP_W-2]}}, ofd_tprod_ii})
+      + $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_qq[OFD_TAP_W-2]}}, ofd_tprod_qq})
+  );
+  wire [OFD_X_W-1:0] ofd_tterm_q = $unsigned(
+      $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_iq[OFD_TAP_W-2]}}, ofd_tprod_iq})
+      - $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_qi[OFD_TAP_W-2]}}, ofd_tprod_qi})
+  );
+  reg [OFD_X_W-1:0] ofd_xacc_i;
+  reg [OFD_X_W-1:0] ofd_xacc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_xacc_i <= {OFD_X_W{1'b0}};
+      ofd_xacc_q <= {OFD_X_W{1'b0}};
+      xc_i       <= {OFD_X_W{1'b0}};
+      xc_q       <= {OFD_X_W{1'b0}};
+    end else if (ofd_tprod_go) begin
+      if (ofd_tprod_last) begin
+        xc_i <= ofd_xacc_i + ofd_tterm_i;
+        xc_q <= ofd_xacc_q + ofd_tterm_q;
+      end else if (ofd_tprod_first) begin
+        ofd_xacc_i <= ofd_tterm_i;
+        ofd_xacc_q <= ofd_tterm_q;
+      end else begin
+        ofd_xacc_i <= ofd_xacc_i + ofd_tterm_i;
+        ofd_xacc_q <= ofd_xacc_q + ofd_tterm_q;
+      end
     end
   end
 
