@@ -110,14 +110,17 @@ module gdf_dss #(
   end
 
   // BINS (cycle 13)
+  // The bins rotate by one at every visit, so the bin of the visit is always in place 0. A flush
+  // zeroes every bin along with the index, so the ring needs no position of its own.
   reg [DSS_BIN_W-1:0] dss_bin[0:DSS_BINS-1];
   reg [DSS_BIN_IW-1:0] dss_index;
   reg [DSS_BIN_W-1:0] dss_visit;
   reg [DSS_BIN_IW-1:0] dss_visit_index;
   reg dss_visit_ok_s13;
-  wire [DSS_BIN_W-1:0] dss_bin_old = dss_bin[dss_index];
+  wire [DSS_BIN_W-1:0] dss_bin_old = dss_bin[0];
   wire [DSS_BIN_W-1:0] dss_bin_new = (dss_bin_old - (dss_bin_old >> DSS_LEAK))
       + {{(DSS_BIN_W - DSS_MT_W) {1'b0}}, dss_mt};
+  wire [DSS_BIN_W-1:0] dss_bin_next = dss_visit_ok ? dss_bin_new : dss_bin_old;
   integer b;
 
   always @(posedge clk or negedge rst_n) begin
@@ -135,13 +138,14 @@ module gdf_dss #(
       end
       dss_index <= {DSS_BIN_IW{1'b0}};
     end else if (dss_stage[13]) begin
-      if (dss_visit_ok) begin
-        dss_bin[dss_index] <= dss_bin_new;
+      for (b = 0; b < DSS_BINS - 1; b = b + 1) begin
+        dss_bin[b] <= dss_bin[b+1];
       end
-      dss_visit        <= dss_visit_ok ? dss_bin_new : dss_bin_old;
-      dss_visit_index  <= dss_index;
-      dss_visit_ok_s13 <= dss_visit_ok;
-      dss_index        <= (dss_index == DSS_LAST_BIN) ? {DSS_BIN_IW{1'b0}} : dss_index + 1'b1;
+      dss_bin[DSS_BINS-1] <= dss_bin_next;
+      dss_visit           <= dss_bin_next;
+      dss_visit_index     <= dss_index;
+      dss_visit_ok_s13    <= dss_visit_ok;
+      dss_index           <= (dss_index == DSS_LAST_BIN) ? {DSS_BIN_IW{1'b0}} : dss_index + 1'b1;
     end
   end
 
