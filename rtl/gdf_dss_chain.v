@@ -147,13 +147,13 @@ module gdf_dss_chain (
 
   // MULTIPLIER
   // One real product a cycle: the gain scaling in cycles 2 and 3, the lag product in cycles 5 to 8.
-  reg  [DSS_YT_W-1:0] dss_yt_i;
-  reg  [DSS_YT_W-1:0] dss_yt_q;
-  reg  [DSS_YT_W-1:0] dss_yl_i          [0:DSS_LAG-1];
-  reg  [DSS_YT_W-1:0] dss_yl_q          [0:DSS_LAG-1];
-  reg  [DSS_YT_W-1:0] dss_mul_a;
-  reg  [DSS_YT_W-1:0] dss_mul_b;
-  wire                dss_mul_go = stage[2] | stage[3] | stage[5] | stage[6] | stage[7] | stage[8];
+  reg [DSS_YT_W-1:0] dss_yt_i;
+  reg [DSS_YT_W-1:0] dss_yt_q;
+  reg [DSS_YT_W-1:0] dss_yl_i[0:DSS_LAG-1];
+  reg [DSS_YT_W-1:0] dss_yl_q[0:DSS_LAG-1];
+  reg [DSS_YT_W-1:0] dss_mul_a;
+  reg [DSS_YT_W-1:0] dss_mul_b;
+  wire dss_mul_go = stage[2] | stage[3] | stage[5] | stage[6] | stage[7] | stage[8];
 
   always @* begin
     dss_mul_a = {{(DSS_YT_W - 16) {dss_x_i_s0[15]}}, dss_x_i_s0};
@@ -205,12 +205,12 @@ module gdf_dss_chain (
     end
   endfunction
 
+  reg [15:0] dss_x_i[0:DSS_TAPS-1];
+  reg [15:0] dss_x_q[0:DSS_TAPS-1];
+  reg [15:0] dss_s_i;  // referred I, one cycle ahead of Q
+  reg dss_ok_s3;
   wire [15:0] dss_scaled = dss_scale(dss_prod, dss_shift_s1);
-  reg  [15:0] dss_s_i;  // referred I, one cycle ahead of Q
-  reg  [15:0] dss_x_i   [0:DSS_TAPS-1];
-  reg  [15:0] dss_x_q   [0:DSS_TAPS-1];
-  reg         dss_ok_s3;
-  integer     k;
+  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,13 +247,13 @@ module gdf_dss_chain (
   // its full update and the accumulator never drifts from the line.
   localparam [DSS_Y_W-1:0] DSS_Y_ZERO = {DSS_Y_W{1'b0}};
 
-  reg  [        2:0] dss_step;
-  reg  [DSS_Y_W-1:0] dss_acc_i;
-  reg  [DSS_Y_W-1:0] dss_acc_q;
-  reg  [       15:0] dss_term_i;
-  reg  [       15:0] dss_term_q;
-  reg                dss_term_add;
-  reg                dss_term_double;
+  reg [        2:0] dss_step;
+  reg [DSS_Y_W-1:0] dss_acc_i;
+  reg [DSS_Y_W-1:0] dss_acc_q;
+  reg [       15:0] dss_term_i;
+  reg [       15:0] dss_term_q;
+  reg               dss_term_add;
+  reg               dss_term_double;
 
   always @* begin
     dss_term_i      = dss_x_i[0];
@@ -300,7 +300,7 @@ module gdf_dss_chain (
     endcase
   end
 
-  // The new sample's I comes straight from the scaling, as the line takes it in the same cycle.
+  // The new I is taken from its holding register, as the line takes it in the same cycle.
   wire [DSS_Y_W-1:0] dss_new_i = {{(DSS_Y_W - 16) {dss_s_i[15]}}, dss_s_i};
   wire [DSS_Y_W-1:0] dss_ext_i = dss_term_double ? {{(DSS_Y_W - 17) {dss_term_i[15]}}, dss_term_i, 1'b0} :
       {{(DSS_Y_W - 16) {dss_term_i[15]}}, dss_term_i};

@@ -420,10 +420,10 @@ module gdf_ofd_chain (
   // shifts down by one, so they form the next sample's X without its newest sample. Step 15 can
   // fall in the cycle of the next shift, which still reads the old line. The steps are started by
   // the shift itself and ignore flush, so the partial sum always belongs to the line.
-  reg  [3:0] ofd_tmpl_step;
-  reg        ofd_tmpl_run;
-  reg  [3:0] ofd_tmpl_tap;
-  reg  [3:0] ofd_tmpl_pos;
+  reg [3:0] ofd_tmpl_step;
+  reg       ofd_tmpl_run;
+  reg [3:0] ofd_tmpl_tap;
+  reg [3:0] ofd_tmpl_pos;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,14 +485,20 @@ module gdf_ofd_chain (
     end
   end
 
-  wire [OFD_X_W-1:0] ofd_tterm_i = $unsigned(
-      $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_ii[OFD_TAP_W-2]}}, ofd_tprod_ii})
-      + $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_qq[OFD_TAP_W-2]}}, ofd_tprod_qq})
-  );
-  wire [OFD_X_W-1:0] ofd_tterm_q = $unsigned(
-      $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_iq[OFD_TAP_W-2]}}, ofd_tprod_iq})
-      - $signed({{(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_qi[OFD_TAP_W-2]}}, ofd_tprod_qi})
-  );
+  wire [OFD_X_W-1:0] ofd_tx_ii = {
+    {(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_ii[OFD_TAP_W-2]}}, ofd_tprod_ii
+  };
+  wire [OFD_X_W-1:0] ofd_tx_qq = {
+    {(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_qq[OFD_TAP_W-2]}}, ofd_tprod_qq
+  };
+  wire [OFD_X_W-1:0] ofd_tx_iq = {
+    {(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_iq[OFD_TAP_W-2]}}, ofd_tprod_iq
+  };
+  wire [OFD_X_W-1:0] ofd_tx_qi = {
+    {(OFD_X_W - OFD_TAP_W + 1) {ofd_tprod_qi[OFD_TAP_W-2]}}, ofd_tprod_qi
+  };
+  wire [OFD_X_W-1:0] ofd_tterm_i = ofd_tx_ii + ofd_tx_qq;
+  wire [OFD_X_W-1:0] ofd_tterm_q = ofd_tx_iq - ofd_tx_qi;
   reg [OFD_X_W-1:0] ofd_xacc_i;
   reg [OFD_X_W-1:0] ofd_xacc_q;
 

@@ -3,7 +3,7 @@ DSSS detector (gdf_dss)
 
 ``gdf_dss`` finds the 1 Mbps Barker-11 SYNC of an 802.11b preamble on the
 measurement primary 20 MHz leg. Every active chain runs a 20-tap matched
-filter (an adder tree of +/-1 taps) and a differential product at the symbol
+filter of +/-1 taps and a differential product at the symbol
 lag of 20 samples, which removes both the DBPSK data and the carrier phase.
 The magnitudes of the products are summed over active chains and accumulated
 into 20 leaky bins, one per sample position in the 1 us symbol. ``detect``
@@ -11,10 +11,11 @@ rises when the strongest bin stands above the mean of the bins by
 ``DSSS.THRESH``/16 for ``DSSS.SYMS`` symbols in a row, with the peak moving by
 at most one bin from symbol to symbol.
 
-Each chain has its own engine (``gdf_dss_chain``) with one complex multiplier,
-used twice per sample: once to refer the new sample to the gain reference and
-once for the lag product. The bins, the peak tracking and the decision are
-shared.
+Each chain has its own engine (``gdf_dss_chain``) with one real 18 by 18 bit
+multiplier, used in six cycles of every sample: twice to refer the I and Q of
+the new sample to the gain reference and four times for the lag product. The
+matched filter is updated in place by one adder per part. The bins, the peak
+tracking and the decision are shared.
 
 Notation
 --------
@@ -47,6 +48,20 @@ and the filter output is
 
 in I and Q separately, 21-bit signed, over the referred samples. It is
 truncated to *yt* = *y* >>> 3, 18-bit signed.
+
+The engine does not add the 20 taps for every sample. From one sample to the
+next,
+
+  *y*\ [*n*\ +1] - *y*\ [*n*] = *h*\ [19] *x*\ [*n*\ +1] - *h*\ [0] *x*\ [*n*-19]
+  + sum over *j* = 0..18 of (*h*\ [*j*] - *h*\ [*j*\ +1]) *x*\ [*n*-18+*j*]
+
+and *h*\ [*j*] - *h*\ [*j*\ +1] is non-zero (+2 or -2) only at the five sign
+changes of the taps (*j* = 1, 3, 6, 8 and 14). An accumulator per part holds
+*y*, and after every shift of the sample line it takes the new sample and then
+the six terms that prepare the next sample, one term a cycle. The sums are
+exact modulo 2^21, so the accumulator equals the tap sum over the line as long
+as every shift is followed by all seven steps. The steps are therefore started
+by the shift itself and run through a flush.
 
 **Differential product.** *z*\ [*n*] = *yt*\ [*n*] conj(*yt*\ [*n*-20]), I and Q
 37-bit signed. Its magnitude is the cheap estimate
@@ -98,9 +113,14 @@ Restart, clear, enable and settling
 -----------------------------------
 
 ``restart``, ``clear`` and ``enable`` low clear, in the next cycle, the
-filters' histories, the bins, the symbol state and ``detect``, and drop any
-sample in flight. A sample whose ``meas_valid`` falls in such a cycle is
-discarded. A gain write during a SYNC blanks the bins for the visits whose
+clean runs, the gain references, the bins, the symbol state and ``detect``,
+and drop any sample in flight. A sample whose ``meas_valid`` falls in such a
+cycle is discarded. The sample line, the filter accumulator and the lag line
+keep their contents. The filter above takes the samples before the restart as
+zero, which makes no difference to a valid product, because *z*\ [*n*] is
+valid only once *x*\ [*n*-39..*n*] are all post-restart.
+
+A gain write during a SYNC blanks the bins for the visits whose
 products touch a tainted sample and freezes the symbol run over the affected
 symbols. A 64-cycle settle taints at most 10 samples, so at most 49 visits in
 a row are invalid and at most four symbols are not evaluated. The samples
@@ -111,15 +131,22 @@ Timing
 ------
 
 From the ``meas_valid`` cycle (cycle 0), the mantissa is looked up in
-cycle 1, the multiplier scales the sample in cycle 2 and the referred sample
-enters the filter line in cycle 3. The filter tree is registered in cycles 4
-to 6, the filter output enters the lag line in cycle 7, the multiplier forms
-the lag product in cycle 8, the magnitude is final at the end of cycle 11,
-the chains are summed in cycle 12, the bin is written at the end of cycle 13,
-the running peak and sum at the end of cycle 14, and the threshold products
-at the end of cycle 15. *N* and ``detect`` update at the end of cycle 16, so
-``detect`` rises in cycle 17 after the ``meas_valid`` of the last sample of
-the detecting symbol.
+cycle 1 and the multiplier scales I in cycle 2 and Q in cycle 3. The referred
+sample enters the sample line at the end of cycle 4, when *y* of I is final,
+and *y* of Q is final at the end of cycle 5. The filter steps for the next
+sample run in cycles 6 to 11. The multiplier forms the four real parts of the
+lag product in cycles 5 to 8, *zI* is final at the end of cycle 7 and *zQ* at
+the end of cycle 9, and *yt* enters the lag line at the end of cycle 8, after
+the last product has read *yt*\ [*n*-20]. The magnitude is final at the end of
+cycle 11, the chains are summed in cycle 12, the bin is written at the end of
+cycle 13, the running peak and sum at the end of cycle 14, and the threshold
+products at the end of cycle 15. *N* and ``detect`` update at the end of cycle
+16, so ``detect`` rises in cycle 17 after the ``meas_valid`` of the last sample
+of the detecting symbol.
+
+The bins form a ring that rotates by one place at every visit, so the bin of
+the visit is always read and written in the same place. A flush zeroes the
+ring along with the bin index.
 
 As in the OFDM detector, a bound checker asserts that ``meas_valid`` never
 arrives within 15 cycles of the previous one.
