@@ -150,7 +150,7 @@ catching test.
      - caught by ``pwr-random``
    * - 22
      - ``rtl/gdf_dss_chain.v``
-     - 325
+     - 382
      - ``dv/unit/dss_exact/tests.list``
      - caught by ``dssx_sync``
    * - 23
@@ -170,12 +170,12 @@ catching test.
      - caught by ``pwr_settle``
    * - 27
      - ``rtl/gdf_dss_chain.v``
-     - 244
+     - 311
      - ``dv/unit/dss_exact/tests.list``
      - caught by ``dssx_sync``
    * - 28
      - ``rtl/gdf_dss.v``
-     - 190
+     - 194
      - ``dv/unit/dss_exact/tests.list``
      - caught by ``dssx_sync``
    * - 29
@@ -213,7 +213,7 @@ stand as follows.
      - line
      - outcome
    * - 22, 27, 28
-     - ``gdf_dss_chain.v`` lag product and Barker adder tree, ``gdf_dss.v`` threshold product
+     - ``gdf_dss_chain.v`` lag product and Barker filter, ``gdf_dss.v`` threshold product
      - caught by ``dssx_sync`` (``unit-dss_exact``)
    * - 20
      - ``gdf_chz_hb.v`` pad term of the Q adder tree
