@@ -151,6 +151,13 @@ ring along with the bin index.
 As in the OFDM detector, a bound checker asserts that ``meas_valid`` never
 arrives within 15 cycles of the previous one.
 
+A second bound checker (``gdf_dss_chain_sva``) holds the filter to the tap
+sum. It asserts that a line shift never comes before the seven steps of the
+previous one have ended, that the accumulator equals the sum of taps 0 to 18
+over the line in every cycle between the steps, and that *yt* of I and Q
+equals the full tap sum over the line after every sample. It is built into
+``unit-dss``, ``unit-dss_exact`` and the top-level testbench.
+
 Defaults
 --------
 

@@ -273,7 +273,10 @@ old line. The steps are started by the line shift itself and run through a
 flush, so the accumulator always belongs to the line. The taps are read at
 every step, so a change of ``TEMPLATE0..3`` is complete from the second sample
 after it. In the block the template changes only at a configuration swap,
-which restarts the detector. The shared combine works in cycles 7 to 16 and
+which restarts the detector. A bound checker (``gdf_ofd_chain_sva``) asserts that a line
+shift never comes before the 16 steps of the previous one have ended, and
+compares *X* with the template sum over the line after every sample whose
+template has stood since the shift before it. The shared combine works in cycles 7 to 16 and
 the decision registers update at the end of cycle 17. ``detect`` therefore
 rises in cycle 18 after the ``meas_valid`` of the sample that completes the
 detection.

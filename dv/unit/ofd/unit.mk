@@ -3,7 +3,7 @@
 OFD_BUILD  := $(ROOT)/build/unit-ofd
 OFD_TB     := $(ROOT)/dv/unit/ofd/tb_ofd.cpp $(ROOT)/dv/unit/ofd/det_stim.h $(ROOT)/dv/unit/ofd/det_bench.h
 OFD_RTL    := $(ROOT)/rtl/gdf_ram_1r1w.v $(ROOT)/rtl/gdf_ofd_chain.v $(ROOT)/rtl/gdf_ofd.v
-OFD_SVA    := $(ROOT)/dv/sva/gdf_ofd_sva.sv
+OFD_SVA    := $(ROOT)/dv/sva/gdf_ofd_sva.sv $(ROOT)/dv/sva/gdf_ofd_chain_sva.sv
 OFD_VFLAGS := --cc --exe --build --assert -Wall -Wno-DECLFILENAME -j 2 --top-module gdf_ofd \
               -I$(ROOT)/rtl/include -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/unit/ofd" \
               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
