@@ -3,8 +3,8 @@ DSSS detector (gdf_dss)
 
 ``gdf_dss`` finds the 1 Mbps Barker-11 SYNC of an 802.11b preamble on the
 measurement primary 20 MHz leg. Every active chain runs a 20-tap matched
-filter of +/-1 taps and a differential product at the symbol
-lag of 20 samples, which removes both the DBPSK data and the carrier phase.
+filter of +/-1 taps and a differential product at the symbol lag of 20
+samples, which removes both the DBPSK data and the carrier phase.
 The magnitudes of the products are summed over active chains and accumulated
 into 20 leaky bins, one per sample position in the 1 us symbol. ``detect``
 rises when the strongest bin stands above the mean of the bins by

@@ -17,8 +17,8 @@ the same sample, and falls only on ``restart``, ``clear`` or ``enable`` low.
 Every chain has its own engine (``gdf_ofd_chain``): one complex multiplier,
 time-shared over the 16 cycles of a 20 Msps sample, a 128-word sample RAM
 behind ``gdf_ram_1r1w``, and one complex template tap of 4 by 16 bits that
-steps through the 16 taps. The combine stage
-and the decision logic are shared. A fine gain write does not restart the
+steps through the 16 taps. The combine stage and the decision logic are
+shared. A fine gain write does not restart the
 detector. Samples touched by the settle are left out of the window sums, and
 every sample is referred to the gain in force at the first clean sample after
 the restart, so a window can span the write.
@@ -262,24 +262,28 @@ Timing
 
 The engine runs a fixed schedule from the ``meas_valid`` cycle (cycle 0 of a
 sample). The multiplier is busy in cycles 2 and 4 to 9 and the last sum is
-final at the end of cycle 10. The referred sample enters the template line at
-the end of cycle 3, and the template tap then runs one step a cycle for 16
-cycles. The first step multiplies tap 15 with the new sample and *X* is final
-at the end of cycle 5. The other 15 steps multiply taps 0 to 14 with the
-samples that the next sample's window shares with this one, and their sum waits
-in an accumulator for the next sample's first step. The last of them can fall
-in the cycle in which the next sample enters the line, which still reads the
-old line. The steps are started by the line shift itself and run through a
-flush, so the accumulator always belongs to the line. The taps are read at
-every step, so a change of ``TEMPLATE0..3`` is complete from the second sample
-after it. In the block the template changes only at a configuration swap,
-which restarts the detector. A bound checker (``gdf_ofd_chain_sva``) asserts that a line
-shift never comes before the 16 steps of the previous one have ended, and
-compares *X* with the template sum over the line after every sample whose
-template has stood since the shift before it. The shared combine works in cycles 7 to 16 and
+final at the end of cycle 10. The shared combine works in cycles 7 to 16 and
 the decision registers update at the end of cycle 17. ``detect`` therefore
 rises in cycle 18 after the ``meas_valid`` of the sample that completes the
 detection.
+
+The referred sample enters the template line at the end of cycle 3, and the
+template tap then runs one step a cycle for 16 cycles. The first step
+multiplies tap 15 with the new sample, and *X* is final at the end of cycle 5.
+The other 15 steps multiply taps 0 to 14 with the samples that the next
+sample's window shares with this one, and their sum waits in an accumulator
+for the next sample's first step. The last of them can fall in the cycle in
+which the next sample enters the line, which still reads the old line. The
+steps are started by the line shift itself and run through a flush, so the
+accumulator always belongs to the line. The taps are read at every step, so a
+change of ``TEMPLATE0..3`` is complete from the second sample after it. In the
+block the template changes only at a configuration swap, which restarts the
+detector.
+
+A bound checker (``gdf_ofd_chain_sva``) asserts that a line shift never comes
+before the 16 steps of the previous one have ended. It also compares *X* with
+the template sum over the line after every sample whose template has stood
+since the shift before it.
 
 Samples must be at least 16 cycles apart. A bound checker asserts that
 ``meas_valid`` never arrives within 15 cycles of the previous one, which is
