@@ -261,9 +261,17 @@ Not yet done
 - ``make synth-unit-chz`` with the current settings was stopped before it
   finished, to free the cores for the full-design runs. The channelizer has
   no one-unit figure.
-- The arithmetic of ``gdf_ofd``, ``gdf_dss`` and ``gdf_pwr`` is not yet
-  time-shared over the 16 cycles of a sample. The analysis and the estimated
-  savings are in the synthesis and timing notes, section "Time-shared
-  arithmetic in the detectors and the power unit".
+- The decision products of ``gdf_ofd`` and the arithmetic of ``gdf_pwr`` are
+  not yet time-shared over the 16 cycles of a sample. The analysis and the
+  estimated savings are in the synthesis and timing notes, section
+  "Time-shared arithmetic in the detectors and the power unit". The
+  template correlation of ``gdf_ofd_chain`` and the multiplier and Barker
+  filter of ``gdf_dss_chain`` are time-shared.
+- Two multipliers of the detectors stay parallel. The complex multiplier of
+  ``gdf_ofd_chain`` keeps four real 16 by 16 bit products, because its 18
+  real products a sample must end in cycle 9 for the window sums. Three
+  multipliers would fit that schedule and two would not, and three were not
+  tried. The 8 by 45 bit threshold product of ``gdf_dss`` is used once a
+  symbol but falls one cycle after the symbol sum is final.
 - The eqy proofs of mutant rows 18 and 31 (``dv/mutants/eqy/``) did not
   finish in the time tried.
