@@ -107,11 +107,10 @@ module gdf_ofd #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // TEMPLATE ENERGY
-  // Free running on the configuration, settled long before the first sample reaches cycle 14.
+  // Free running on the configuration, settled long before the first sample reaches cycle 10.
   reg [7:0] ofd_tap_energy[0:OFD_TAPS-1];
   reg [9:0] ofd_energy_part[0:3];
   reg [OFD_ET_W-1:0] ofd_energy;
-  reg [OFD_KX_W-1:0] ofd_kx;
 
   genvar t;
   generate
@@ -146,22 +145,19 @@ module gdf_ofd #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ofd_energy <= {OFD_ET_W{1'b0}};
-      ofd_kx     <= {OFD_KX_W{1'b0}};
     end else begin
       ofd_energy <= ({2'd0, ofd_energy_part[0]} + {2'd0, ofd_energy_part[1]})
           + ({2'd0, ofd_energy_part[2]} + {2'd0, ofd_energy_part[3]});
-      ofd_kx <= cfg_ofd_xthresh * ofd_energy;
     end
   end
 
-  // TEMPLATE POWER (cycles 7 to 11)
-  // One squarer pair walks the chains, chain c in cycle 7 + c.
+  // SQUARER PAIR
+  // Cycles 7 to 10 square the template output of chain c in cycle 7 + c. The normalized lag sum
+  // takes the I squarer in cycle 14 and the Q squarer in cycle 15.
   reg [1:0] ofd_sq_sel;
-  reg       ofd_sq_go;
   reg       ofd_sq_first;
 
   always @* begin
-    ofd_sq_go  = |ofd_stage[10:7];
     ofd_sq_sel = 2'd0;
     if (ofd_stage[8]) begin
       ofd_sq_sel = 2'd1;
@@ -172,14 +168,21 @@ module gdf_ofd #(
     end
   end
 
-  wire signed [  OFD_X_W-1:0] ofd_sq_in_i = $signed(ofd_x_i[OFD_X_W*ofd_sq_sel+:OFD_X_W]);
-  wire signed [  OFD_X_W-1:0] ofd_sq_in_q = $signed(ofd_x_q[OFD_X_W*ofd_sq_sel+:OFD_X_W]);
+  reg [16:0] ofd_cn;  // normalized lag sum, I then Q
+  wire ofd_sq_walk = |ofd_stage[10:7];
+  wire signed [OFD_X_W-1:0] ofd_cn_ext = {{(OFD_X_W - 17) {ofd_cn[16]}}, ofd_cn};
+  wire signed [OFD_X_W-1:0] ofd_sq_in_i = ofd_stage[14] ? ofd_cn_ext : $signed(
+      ofd_x_i[OFD_X_W*ofd_sq_sel+:OFD_X_W]
+  );
+  wire signed [OFD_X_W-1:0] ofd_sq_in_q = ofd_stage[15] ? ofd_cn_ext : $signed(
+      ofd_x_q[OFD_X_W*ofd_sq_sel+:OFD_X_W]
+  );
   wire signed [2*OFD_X_W-1:0] ofd_sq_full_i = ofd_sq_in_i * ofd_sq_in_i;
   wire signed [2*OFD_X_W-1:0] ofd_sq_full_q = ofd_sq_in_q * ofd_sq_in_q;
-  reg         [2*OFD_X_W-1:0] ofd_sq_i;
-  reg         [2*OFD_X_W-1:0] ofd_sq_q;
-  reg                         ofd_sq_act;
-  reg         [2*OFD_X_W+1:0] ofd_x2s;
+  reg [2*OFD_X_W-1:0] ofd_sq_i;
+  reg [2*OFD_X_W-1:0] ofd_sq_q;
+  reg ofd_sq_act;
+  reg [2*OFD_X_W+1:0] ofd_x2s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,9 +192,13 @@ module gdf_ofd #(
       ofd_sq_first <= 1'b0;
       ofd_x2s      <= {(2 * OFD_X_W + 2) {1'b0}};
     end else begin
-      if (ofd_sq_go) begin
-        ofd_sq_i     <= $unsigned(ofd_sq_full_i);
-        ofd_sq_q     <= $unsigned(ofd_sq_full_q);
+      if (ofd_sq_walk | ofd_stage[14]) begin
+        ofd_sq_i <= $unsigned(ofd_sq_full_i);
+      end
+      if (ofd_sq_walk | ofd_stage[15]) begin
+        ofd_sq_q <= $unsigned(ofd_sq_full_q);
+      end
+      if (ofd_sq_walk) begin
         ofd_sq_act   <= ofd_active[ofd_sq_sel];
         ofd_sq_first <= ofd_stage[7];
       end
@@ -202,7 +209,7 @@ module gdf_ofd #(
     end
   end
 
-  // CHAIN SUMS (cycle 11)
+  // CHAIN SUMS (cycle 8 for the template power, cycle 11 for the rest)
   function automatic [OFD_CS_W-1:0] ofd_sext_c;
     input [OFD_C_W-1:0] value;
     input on;
@@ -246,13 +253,24 @@ module gdf_ofd #(
   reg [2:0] ofd_nact;
   reg ofd_tmpl_eval;
 
+  // The chain template power is final at the end of cycle 7.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_p16s <= {OFD_P16S_W{1'b0}};
+    end else if (ofd_stage[8]) begin
+      ofd_p16s <= (ofd_zext_p16(ofd_p16[0+:OFD_P16_W], ofd_on[0]) +
+                   ofd_zext_p16(ofd_p16[OFD_P16_W+:OFD_P16_W], ofd_on[1])) +
+          (ofd_zext_p16(ofd_p16[2*OFD_P16_W+:OFD_P16_W], ofd_on[2]) +
+           ofd_zext_p16(ofd_p16[3*OFD_P16_W+:OFD_P16_W], ofd_on[3]));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ofd_cs_i      <= {OFD_CS_W{1'b0}};
       ofd_cs_q      <= {OFD_CS_W{1'b0}};
       ofd_p1s       <= {OFD_PS_W{1'b0}};
       ofd_p2s       <= {OFD_PS_W{1'b0}};
-      ofd_p16s      <= {OFD_P16S_W{1'b0}};
       ofd_vs        <= 8'd0;
       ofd_es        <= 8'd0;
       ofd_nact      <= 3'd0;
@@ -294,15 +312,6 @@ module gdf_ofd #(
       ) + ofd_zext_p(
           ofd_p2[3*OFD_P_W+:OFD_P_W], ofd_on[3]
       ));
-      ofd_p16s <= (ofd_zext_p16(
-          ofd_p16[0+:OFD_P16_W], ofd_on[0]
-      ) + ofd_zext_p16(
-          ofd_p16[OFD_P16_W+:OFD_P16_W], ofd_on[1]
-      )) + (ofd_zext_p16(
-          ofd_p16[2*OFD_P16_W+:OFD_P16_W], ofd_on[2]
-      ) + ofd_zext_p16(
-          ofd_p16[3*OFD_P16_W+:OFD_P16_W], ofd_on[3]
-      ));
       ofd_vs <= (ofd_zext_n(
           ofd_nvalid[0+:OFD_WIN_W], ofd_on[0]
       ) + ofd_zext_n(
@@ -326,7 +335,7 @@ module gdf_ofd #(
     end
   end
 
-  // NORMALIZE (cycles 12 and 13)
+  // NORMALIZE SHIFTS (cycle 9 for the template, cycle 12 for the plateau)
   function automatic [5:0] ofd_bitlen;
     input [OFD_PS_W-1:0] value;
     integer i;
@@ -341,118 +350,115 @@ module gdf_ofd #(
   endfunction
 
   wire [OFD_WIN_W-1:0] ofd_win_eff = (cfg_ofd_win == 0) ? 6'd1 : cfg_ofd_win;
-  wire [5:0] ofd_len_p = ofd_bitlen(ofd_p1s | ofd_p2s);
-  wire [5:0] ofd_len_x = ofd_bitlen({1'b0, ofd_p16s});
+  wire [OFD_PS_W-1:0] ofd_bits_in = ofd_stage[9] ? {{(OFD_PS_W - OFD_P16S_W) {1'b0}}, ofd_p16s} :
+      (ofd_p1s | ofd_p2s);
+  wire [5:0] ofd_bits = ofd_bitlen(ofd_bits_in);
   wire [8:0] ofd_win_need = ofd_win_eff * ofd_nact;
   reg [5:0] ofd_sp;
   reg [5:0] ofd_sx;
   reg ofd_plat_eval_s12;
   reg ofd_tmpl_eval_s12;
   reg ofd_nonzero_p_s12;
-  reg ofd_nonzero_x_s12;
+  reg ofd_nonzero_x;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_sx        <= 6'd0;
+      ofd_nonzero_x <= 1'b0;
+    end else if (ofd_stage[9]) begin
+      ofd_sx        <= (ofd_bits > OFD_NORM_X[5:0]) ? ofd_bits - OFD_NORM_X[5:0] : 6'd0;
+      ofd_nonzero_x <= ofd_p16s != 0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ofd_sp            <= 6'd0;
-      ofd_sx            <= 6'd0;
       ofd_plat_eval_s12 <= 1'b0;
       ofd_tmpl_eval_s12 <= 1'b0;
       ofd_nonzero_p_s12 <= 1'b0;
-      ofd_nonzero_x_s12 <= 1'b0;
     end else if (ofd_stage[12]) begin
-      ofd_sp <= (ofd_len_p > OFD_NORM_P[5:0]) ? ofd_len_p - OFD_NORM_P[5:0] : 6'd0;
-      ofd_sx <= (ofd_len_x > OFD_NORM_X[5:0]) ? ofd_len_x - OFD_NORM_X[5:0] : 6'd0;
+      ofd_sp <= (ofd_bits > OFD_NORM_P[5:0]) ? ofd_bits - OFD_NORM_P[5:0] : 6'd0;
       ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ({ofd_es, 1'b0} >= ofd_win_need) &
           ({ofd_vs, 2'b00} >= {1'b0, ofd_win_need});
       ofd_tmpl_eval_s12 <= ofd_tmpl_eval;
       ofd_nonzero_p_s12 <= (ofd_p1s != 0) & (ofd_p2s != 0);
-      ofd_nonzero_x_s12 <= ofd_p16s != 0;
     end
   end
 
+  // NORMALIZED OPERANDS
+  // One logical shifter takes P16 in cycle 10, X2 in cycle 12, P1 in cycle 13 and P2 in cycle 14.
+  // One arithmetic shifter takes CI in cycle 13 and CQ in cycle 14.
+  localparam integer OFD_SHU_W = 2 * OFD_X_W + 2;
+  wire ofd_use_sx = ofd_stage[10] | ofd_stage[12];
+  wire [OFD_SHU_W-1:0] ofd_shu_in = ofd_stage[10] ? {{(OFD_SHU_W - OFD_P16S_W) {1'b0}}, ofd_p16s} :
+      ofd_stage[12] ? ofd_x2s :
+      ofd_stage[13] ? {{(OFD_SHU_W - OFD_PS_W) {1'b0}}, ofd_p1s} :
+      {{(OFD_SHU_W - OFD_PS_W) {1'b0}}, ofd_p2s};
+  wire [OFD_CS_W-1:0] ofd_shs_in = ofd_stage[13] ? ofd_cs_i : ofd_cs_q;
+
   // Only the low bits survive the shift, the bounds are in the design notes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OFD_CS_W-1:0] ofd_cn_i_full = $unsigned($signed(ofd_cs_i) >>> ofd_sp);
-  wire [OFD_CS_W-1:0] ofd_cn_q_full = $unsigned($signed(ofd_cs_q) >>> ofd_sp);
-  wire [OFD_PS_W-1:0] ofd_p1n_full = ofd_p1s >> ofd_sp;
-  wire [OFD_PS_W-1:0] ofd_p2n_full = ofd_p2s >> ofd_sp;
-  wire [OFD_P16S_W-1:0] ofd_p16n_full = ofd_p16s >> ofd_sx;
-  wire [2*OFD_X_W+1:0] ofd_x2n_full = ofd_x2s >> ofd_sx;
+  wire [OFD_SHU_W-1:0] ofd_shu_full = ofd_shu_in >> (ofd_use_sx ? ofd_sx : ofd_sp);
+  wire [OFD_CS_W-1:0] ofd_shs_full = $unsigned($signed(ofd_shs_in) >>> ofd_sp);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [16:0] ofd_cn_i;
-  reg [16:0] ofd_cn_q;
-  reg [15:0] ofd_p1n;
-  reg [15:0] ofd_p2n;
-  reg [17:0] ofd_p16n;
+  reg [17:0] ofd_norm;  // P16 in cycle 11, P1 in cycle 14, P2 in cycle 15
   reg [29:0] ofd_x2n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_cn_i <= 17'd0;
-      ofd_cn_q <= 17'd0;
-      ofd_p1n  <= 16'd0;
-      ofd_p2n  <= 16'd0;
-      ofd_p16n <= 18'd0;
+      ofd_norm <= 18'd0;
       ofd_x2n  <= 30'd0;
-    end else if (ofd_stage[13]) begin
-      ofd_cn_i <= ofd_cn_i_full[16:0];
-      ofd_cn_q <= ofd_cn_q_full[16:0];
-      ofd_p1n  <= ofd_p1n_full[15:0];
-      ofd_p2n  <= ofd_p2n_full[15:0];
-      ofd_p16n <= ofd_p16n_full[17:0];
-      ofd_x2n  <= ofd_x2n_full[29:0];
+      ofd_cn   <= 17'd0;
+    end else begin
+      if (ofd_stage[10]) begin
+        ofd_norm <= ofd_shu_full[17:0];
+      end
+      if (ofd_stage[13] | ofd_stage[14]) begin
+        ofd_norm <= {2'b00, ofd_shu_full[15:0]};
+        ofd_cn   <= ofd_shs_full[16:0];
+      end
+      if (ofd_stage[12]) begin
+        ofd_x2n <= ofd_shu_full[29:0];
+      end
     end
   end
 
-  // PRODUCTS (cycle 14)
-  wire signed [16:0] ofd_cn_i_s = $signed(ofd_cn_i);
-  wire signed [16:0] ofd_cn_q_s = $signed(ofd_cn_q);
-  wire signed [33:0] ofd_cr2_full = ofd_cn_i_s * ofd_cn_i_s;
-  wire signed [33:0] ofd_ci2_full = ofd_cn_q_s * ofd_cn_q_s;
-  reg [33:0] ofd_cr2;
-  reg [33:0] ofd_ci2;
-  reg [31:0] ofd_pp;
+  // SHARED MULTIPLIER
+  // Cycle 10 forms XTHRESH x Et, cycle 11 that product x P16', cycle 14 THRESH x P1' and cycle 15
+  // that product x P2', so each threshold side is exact.
+  localparam integer OFD_MA_W = 24;
+  localparam integer OFD_MB_W = 18;
+  reg [39:0] ofd_prod;
   reg [OFD_KX_W+17:0] ofd_rhs_x;
-  reg [29:0] ofd_x2n_s14;
+  wire [OFD_MA_W-1:0] ofd_mul_a = ofd_stage[10] ? {16'd0, cfg_ofd_xthresh} :
+      ofd_stage[11] ? {{(OFD_MA_W - OFD_KX_W) {1'b0}}, ofd_prod[OFD_KX_W-1:0]} :
+      ofd_stage[14] ? {16'd0, cfg_ofd_thresh} : ofd_prod[OFD_MA_W-1:0];
+  wire [OFD_MB_W-1:0] ofd_mul_b = ofd_stage[10] ? {{(OFD_MB_W - OFD_ET_W) {1'b0}}, ofd_energy} :
+      ofd_norm;
+
+  // The widest use, THRESH x P1' x P2', fits in 40 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OFD_MA_W+OFD_MB_W-1:0] ofd_mul_full = ofd_mul_a * ofd_mul_b;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_cr2     <= 34'd0;
-      ofd_ci2     <= 34'd0;
-      ofd_pp      <= 32'd0;
-      ofd_rhs_x   <= {(OFD_KX_W + 18) {1'b0}};
-      ofd_x2n_s14 <= 30'd0;
-    end else if (ofd_stage[14]) begin
-      ofd_cr2     <= $unsigned(ofd_cr2_full);
-      ofd_ci2     <= $unsigned(ofd_ci2_full);
-      ofd_pp      <= ofd_p1n * ofd_p2n;
-      ofd_rhs_x   <= ofd_kx * ofd_p16n;
-      ofd_x2n_s14 <= ofd_x2n;
-    end
-  end
-
-  // THRESHOLDS (cycle 15)
-  reg [42:0] ofd_lhs_p;
-  reg [39:0] ofd_rhs_p;
-  reg [37:0] ofd_lhs_x;
-  reg [OFD_KX_W+17:0] ofd_rhs_x_s15;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ofd_lhs_p     <= 43'd0;
-      ofd_rhs_p     <= 40'd0;
-      ofd_lhs_x     <= 38'd0;
-      ofd_rhs_x_s15 <= {(OFD_KX_W + 18) {1'b0}};
-    end else if (ofd_stage[15]) begin
-      ofd_lhs_p     <= {({1'b0, ofd_cr2} + {1'b0, ofd_ci2}), 8'd0};
-      ofd_rhs_p     <= cfg_ofd_thresh * ofd_pp;
-      ofd_lhs_x     <= {ofd_x2n_s14, 8'd0};
-      ofd_rhs_x_s15 <= ofd_rhs_x;
+      ofd_prod  <= 40'd0;
+      ofd_rhs_x <= {(OFD_KX_W + 18) {1'b0}};
+    end else begin
+      if (ofd_stage[10] | ofd_stage[11] | ofd_stage[14] | ofd_stage[15]) begin
+        ofd_prod <= ofd_mul_full[39:0];
+      end
+      if (ofd_stage[12]) begin
+        ofd_rhs_x <= ofd_prod[OFD_KX_W+17:0];
+      end
     end
   end
 
   // COMPARE (cycle 16)
+  wire [34:0] ofd_c2 = {1'b0, ofd_sq_i[33:0]} + {1'b0, ofd_sq_q[33:0]};
   reg ofd_plat_eval;
   reg ofd_plat_hit;
   reg ofd_peak_eval;
@@ -466,9 +472,9 @@ module gdf_ofd #(
       ofd_peak_hit  <= 1'b0;
     end else if (ofd_stage[16]) begin
       ofd_plat_eval <= ofd_plat_eval_s12;
-      ofd_plat_hit  <= ofd_nonzero_p_s12 & (ofd_lhs_p >= {3'd0, ofd_rhs_p});
+      ofd_plat_hit  <= ofd_nonzero_p_s12 & ({ofd_c2, 8'd0} >= {3'd0, ofd_prod});
       ofd_peak_eval <= ofd_tmpl_eval_s12;
-      ofd_peak_hit  <= ofd_nonzero_x_s12 & (ofd_lhs_x >= ofd_rhs_x_s15);
+      ofd_peak_hit  <= ofd_nonzero_x & ({ofd_x2n, 8'd0} >= ofd_rhs_x);
     end
   end
 

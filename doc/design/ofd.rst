@@ -285,6 +285,49 @@ before the 16 steps of the previous one have ended. It also compares *X* with
 the template sum over the line after every sample whose template has stood
 since the shift before it.
 
+The combine has one squarer pair, one unsigned multiplier of 24 by 18 bits,
+one bit-length encoder, one logical and one arithmetic shifter, each used in
+the cycles below. Every result is registered at the end of its cycle. The
+threshold products are formed as (``XTHRESH`` x *Et*) x *P16'* and
+(``THRESH`` x *P1'*) x *P2'*, which are the exact values of the comparisons
+above. Both comparisons are made in cycle 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - squarer pair
+     - encoder and shifters
+     - multiplier
+   * - 7 to 10
+     - *XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycle 7 + *c*
+     - *P16s* formed in cycle 8, *sx* in cycle 9
+     -
+   * - 10
+     -
+     - *P16'*
+     - ``XTHRESH`` x *Et*
+   * - 11
+     -
+     - *Cs*, *P1s*, *P2s*, *Vs*, *Es* formed
+     - x *P16'*
+   * - 12
+     -
+     - *sp*, *X2'*
+     -
+   * - 13
+     -
+     - *CI'*, *P1'*
+     -
+   * - 14
+     - *CI'*\ ^2 (I)
+     - *CQ'*, *P2'*
+     - ``THRESH`` x *P1'*
+   * - 15
+     - *CQ'*\ ^2 (Q)
+     -
+     - x *P2'*
+
 Samples must be at least 16 cycles apart. A bound checker asserts that
 ``meas_valid`` never arrives within 15 cycles of the previous one, which is
 the condition for no sample being skipped or overlapped.
