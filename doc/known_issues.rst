@@ -17,7 +17,7 @@ Failing tests
    * - ``ofd_at_restart``
      - STF already on the air at restart with PEAKS = 2 (reset value 1): two full template windows at the STF phase end at samples 31 to 46, 12 of 100 trials within 530 cycles, median 657, maximum 881; partial windows after the restart reached 68 of 100 (8-sample floor) and were not kept
    * - ``ofd_gain_down_mid``
-     - gdf_ofd with the minimum-phase measurement tree: the settle blank spans 173 cycles (82 with the half-band tree), so a fine write at STF sample 24 with a 64-cycle settle blanks STF samples 14 to 28. No lag term pairs two clean STF samples before sample 45 except term 29, so the plateau run reaches 8 at sample 54 or 55 (881 or 897 cycles) at the earliest, and the template windows ending at samples 15 and 31 are tainted, so the PEAKS = 2 hit comes at sample 63. Detection at 1,025 cycles against the 786-cycle unit budget. A template window counted with up to four zeroed tainted samples gave 881 to 897 cycles and was not kept (OFDM note, section Verification). The test passed with the half-band tree.
+     - gdf_ofd with the minimum-phase measurement tree: a fine write at STF sample 24 with a 64-cycle settle blanks STF samples 14 to 28, so only 14 clean STF samples precede the blank. No lag term pairs two clean STF samples before sample 45 except term 29, so the plateau run reaches 8 at sample 55 at the earliest, and the aligned template windows ending at samples 15 and 31 are tainted, so the PEAKS = 2 hit comes at sample 63. Detection at 1,025 cycles against the 786-cycle unit budget, and at sample 63 for every write sample tried from 24 to 40. The blank is not longer than the -20 dB step error (it starts 14 cycles early on the 20 MHz leg), the plateau run and peak chains already carry over unevaluated samples, and the budget is counted at the detector input. On a copy of the design, template windows with up to four tainted samples entered as zero, together with lag terms that pair with *s*\ [*n*-32] when *s*\ [*n*-16] is tainted, gave 769 cycles in every trial and left the other unit tests unchanged. It needs a change of the chain engine and the model together (OFDM note, section Verification). The test passed with the half-band tree.
    * - ``ofd_gain_up_mid``
      - the same for the +9 dB write
    * - ``mutant-18``
@@ -261,12 +261,13 @@ Not yet done
 - ``make synth-unit-chz`` with the current settings was stopped before it
   finished, to free the cores for the full-design runs. The channelizer has
   no one-unit figure.
-- The decision products of ``gdf_ofd`` and the arithmetic of ``gdf_pwr`` are
-  not yet time-shared over the 16 cycles of a sample. The analysis and the
-  estimated savings are in the synthesis and timing notes, section
-  "Time-shared arithmetic in the detectors and the power unit". The
-  template correlation of ``gdf_ofd_chain`` and the multiplier and Barker
-  filter of ``gdf_dss_chain`` are time-shared.
+- The arithmetic of ``gdf_pwr`` is not yet time-shared over the 16 cycles of
+  a sample. The analysis and the estimated savings are in the synthesis and
+  timing notes, section "Time-shared arithmetic in the detectors and the
+  power unit". The template correlation of ``gdf_ofd_chain``, the multiplier
+  and Barker filter of ``gdf_dss_chain`` and the decision stages of
+  ``gdf_ofd`` are time-shared (``gdf_ofd`` from 33,506 to 26,344 cells at one
+  chain, ``make synth-unit-ofd``, measured before the chain rework).
 - Two multipliers of the detectors stay parallel. The complex multiplier of
   ``gdf_ofd_chain`` keeps four real 16 by 16 bit products, because its 18
   real products a sample must end in cycle 9 for the window sums. Three

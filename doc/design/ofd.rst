@@ -403,23 +403,47 @@ chains at one sample per 16 cycles.
      - no assertion
 
 With the write at STF sample 24 the blank takes in STF samples 14 to 28, and
-the 786-cycle budget cannot be met under the present rules:
+the 786-cycle budget cannot be met under the present rules. We checked the
+three ways in which the blank could cost less.
 
-- The only lag terms with two clean STF samples are term 29 (paired with
+- The blank is not longer than the disturbance. On the primary leg at 20 MHz
+  the step error first exceeds -20 dB 14 cycles after the blank starts, so a
+  shorter lead would free sample 14 and no more. Sample 15 already carries
+  -16 dB of the step. The end of the blank is set by the outer legs at 80 and
+  160 MHz.
+- The plateau run and the peak chains already carry over samples that are not
+  evaluated. Only 14 clean STF samples precede the blank, fewer than the lag,
+  so there is no plateau and no aligned template window before it to carry.
+  The only lag terms with two clean STF samples are term 29 (paired with
   sample 13) and the terms from 45 on. The plateau is evaluated again at
-  sample 48, when four of them are in the window, so *R* reaches 8 at sample
-  55 (897 cycles), or at 54 when a window before the blank passed by chance.
-- Both template windows at the STF phase that end at samples 15 and 31 hold
-  tainted samples, so with ``PEAKS`` = 2 the two aligned peaks come at samples
-  47 and 63. Detection falls at sample 63 (1,025 cycles).
+  sample 48, so *R* reaches 8 at sample 55 (897 cycles) at the earliest. Both
+  aligned template windows ending at samples 15 and 31 hold tainted samples,
+  so with ``PEAKS`` = 2 the two aligned peaks come at samples 47 and 63, and
+  detection falls at sample 63 (1,025 cycles).
+- The budget is counted from the first STF sample at the detector input, so
+  the delay of the measurement tree is outside it already.
 
-We tried two relaxations on a copy of the design, measured with
-``unit-ofd``. Counting a template window with up to four tainted samples, set
-to zero and still normalized by the full template energy, gave 881 to 897
-cycles, where the plateau sets the time. Lowering the plateau floor to an
-eighth of the window on top of that gave 817 to 865 cycles, partly from chance
-plateau samples in windows of two or three terms before the blank. Neither
-meets the budget, and neither is in the design.
+A 15-sample blank taints two neighbouring aligned template windows wherever
+it falls. With the write moved on a copy of the testbench, writes at STF
+samples 24, 28, 30, 32, 34, 36 and 40 all detect at sample 63, and a write at
+sample 44 comes after the detection at sample 31.
+
+We tried three changes on a copy of the design, measured with ``unit-ofd``:
+
+- A template window with up to four tainted samples, which enter the
+  template line as zero, is evaluated and still normalized by the full
+  template energy. This gave 881 to 897 cycles, where the plateau sets the
+  time.
+- A lag term whose older sample is tainted pairs the new sample with
+  *s*\ [*n*-32] when that one is clean. Alone this gave 1,025 cycles, where
+  the template sets the time.
+- Both together gave 769 cycles in every trial of both tests, with the other
+  unit tests unchanged (0 false detects in both noise runs, 0 DSSS detects).
+
+Lowering the plateau floor to an eighth of the window on top of the first
+change gave 817 to 865 cycles, partly from chance plateau samples in windows
+of two or three terms before the blank. None of these is in the design. The
+third changes the chain engine and the model together.
 
 With ``PEAKS`` = 2 the template needs two peaks at the STF phase of the
 template, which come 16 samples apart. After a restart inside the STF the
