@@ -236,6 +236,14 @@ Weaknesses found by tests, probes or reasoning
 - The neighbour guard can open at the onset of a strong neighbour packet,
   because only the end is covered by the 1.2 us hold (design review row
   R3-1).
+- The settle mask of ``gdf_ofd_chain`` and ``gdf_dss_chain`` treats a gain
+  event exactly 15 cycles after a restart as near the restart, so the samples
+  ahead of its blank are tainted. The OFDM note and the control model stop
+  one cycle earlier ("less than 15 cycles after a flush"), because the flush
+  loads the age counter with 0 where 1 would count that cycle. No test sees a
+  different ``detect`` today. On a copy of the design with partial template
+  windows, ``ctlm_ofd_coarse`` (variant 0, gap 15) gave 64 detect mismatches,
+  and loading 1 removed them.
 
 Not yet done
 ------------
