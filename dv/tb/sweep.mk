@@ -1,4 +1,4 @@
-.PHONY: top-sweep-full top-random-full
+.PHONY: top-sweep-full top-random-full top-neighbour-full
 
 # Long variants of the configuration sweep and the random test, outside CI
 top-sweep-full: tb-top
@@ -13,3 +13,8 @@ top-random-full: tb-top
 	  tail -n 1 $$log; \
 	done; \
 	echo "top-random-full: $$failed of 20 seeds failed"; test $$failed -eq 0
+
+# Neighbour guard at 40, 80 and 160 MHz with every primary, one placement a shard
+top-neighbour-full: tb-top
+	python3 $(ROOT)/dv/scripts/shard.py --name top-neighbour-full --shards 14 --jobs $(JOBS) --bin $(TB_TOP_BIN) \
+	  --test neighbour-all --seed 4000

@@ -1,5 +1,8 @@
+#include <cstdio>
+#include <map>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "tests.h"
 
@@ -15,17 +18,28 @@ uint32_t neighbour_mode(int bw, int primary) {
 
 // A legacy packet on every other subchannel in turn, at every level. None may
 // lock, set PD or count a primary DETECT or RISE.
-std::string run_neighbours(Env &env, int bw, int primary) {
+std::string run_neighbours(Env &env, int bw, int primary, std::vector<std::string> *records = nullptr,
+                           int ignore_max = 0) {
   const double levels[] = {-82.0, -72.0, -62.0, -52.0, -42.0, -32.0, -20.0};
   // ED_THRESH is 12-bit two's complement in 0.25 dB
   int ed_raw = static_cast<int>(field_value("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value()));
   const double ed_thresh = (ed_raw >= 2048 ? ed_raw - 4096 : ed_raw) / 4.0;
   env.channel.bw = bw;
-  bring_up(env, [&] { env.write("MODE", neighbour_mode(bw, primary)); });
+  bring_up(env, [&] {
+    env.write("MODE", neighbour_mode(bw, primary));
+    if (ignore_max > 0) env.write_field("IGNORE_MAX", "IGN_MAX", ignore_max);
+  });
   int packets = 0, ed_missing = 0;
   for (int sub = 0; sub < (1 << bw); sub++) {
     if (sub == primary) continue;
     for (double dbm : levels) {
+      if (env.state() == ST_IGNORE) {
+        const uint32_t p20_word = env.read("P20_POWER"), gain = env.read("CHAIN_GAIN0");
+        const int raw = static_cast<int>(field_value("P20_POWER", "P20_DBM", p20_word));
+        note("W=%d primary %d sub %d: IGNORE before the %.0f dBm packet, primary %.2f dBm, chain 0 index %u LNA %u",
+             20 << bw, primary, sub, dbm, (raw >= 2048 ? raw - 4096 : raw) / 4.0,
+             field_value("CHAIN_GAIN0", "INDEX", gain), field_value("CHAIN_GAIN0", "LNA", gain));
+      }
       if (!wait_quiet(env, us(5), us(600))) {
         env.check.error("W=%d sub %d %.0f dBm: no quiet LISTEN before the packet, state %s", 20 << bw, sub, dbm,
                         state_name(env.state()));
@@ -69,9 +83,16 @@ std::string run_neighbours(Env &env, int bw, int primary) {
       if (detect_inc || rise_inc)
         env.check.error("W=%d sub %d %.0f dBm: primary DETECT +%u RISE +%u", 20 << bw, sub, dbm, detect_inc, rise_inc);
       // a packet 3 dB over the ED threshold must show on its own subchannel, or it never reached the block
-      if (dbm >= ed_thresh + 3.0 && !ed) {
+      const bool ed_wanted = dbm >= ed_thresh + 3.0;
+      if (ed_wanted && !ed) {
         env.check.error("W=%d sub %d %.0f dBm: ED bit of the subchannel never set", 20 << bw, sub, dbm);
         ed_missing++;
+      }
+      if (records) {
+        char line[160];
+        std::snprintf(line, sizeof line, "nbr %d %d %d %.0f %u %u %zu %d %d %d", 20 << bw, primary, sub, dbm, detect_inc,
+                      rise_inc, lock_inc, pd, (int)ed_wanted, (int)ed);
+        record(*records, line);
       }
       packets++;
     }
@@ -84,8 +105,77 @@ std::string test_neighbour_40(Env &env, Args &) { return run_neighbours(env, 1, 
 std::string test_neighbour_80(Env &env, Args &) { return run_neighbours(env, 2, 2); }
 std::string test_neighbour_160(Env &env, Args &) { return run_neighbours(env, 3, 5); }
 
+// EVERY PRIMARY
+// Every width with a non-primary subchannel (40, 80 and 160 MHz) and every
+// primary index, one configuration per shard in turn. A 20 MHz channel has no
+// other subchannel, so the guard has nothing to act on there. IGNORE_MAX is
+// cut to 300 us because a strong neighbour can leave the machine in IGNORE
+// with no loss, and the next packet must start from a quiet LISTEN.
+struct Placement {
+  int bw, primary;
+};
+
+std::vector<Placement> placements() {
+  std::vector<Placement> all;
+  for (int bw = 1; bw <= 3; bw++)
+    for (int primary = 0; primary < (1 << bw); primary++) all.push_back({bw, primary});
+  return all;
+}
+
+std::string neighbour_all_merge(const std::vector<std::string> &records, Args &) {
+  struct Tally {
+    int packets = 0, locks = 0, pd = 0, detect = 0, rise = 0, ed_missing = 0;
+    std::map<int, int> primaries;
+  };
+  std::map<int, Tally> tally;
+  std::vector<std::string> misses;
+  for (const auto &line : records) {
+    auto w = split(line);
+    if (w.size() < 11 || w[0] != "nbr") continue;
+    const int width = std::stoi(w[1]), primary = std::stoi(w[2]);
+    const int detect = std::stoi(w[5]), rise = std::stoi(w[6]), locks = std::stoi(w[7]), pd = std::stoi(w[8]);
+    const bool ed_missing = w[9] == "1" && w[10] == "0";
+    Tally &t = tally[width];
+    t.packets++;
+    t.primaries[primary]++;
+    t.locks += locks > 0;
+    t.pd += pd;
+    t.detect += detect > 0;
+    t.rise += rise > 0;
+    t.ed_missing += ed_missing;
+    if (locks || pd || detect || rise || ed_missing)
+      misses.push_back("W=" + w[1] + " primary " + w[2] + " sub " + w[3] + " at " + w[4] + " dBm: DETECT +" + w[5] +
+                       " RISE +" + w[6] + " locks " + w[7] + " PD " + w[8] + (ed_missing ? " ED bit never set" : ""));
+  }
+  int expected = 0, seen = 0;
+  for (const Placement &place : placements()) expected += ((1 << place.bw) - 1) * 7;
+  for (auto &entry : tally) {
+    const Tally &t = entry.second;
+    seen += t.packets;
+    std::printf("W=%d: %d packets over %zu primaries, with a lock %d, PD %d, DETECT %d, RISE %d, ED bit missing %d\n",
+                entry.first, t.packets, t.primaries.size(), t.locks, t.pd, t.detect, t.rise, t.ed_missing);
+  }
+  for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
+  if (seen != expected) return std::to_string(seen) + " packet records of " + std::to_string(expected);
+  if (!misses.empty()) return std::to_string(misses.size()) + " of " + std::to_string(seen) + " packets reached the primary";
+  return "";
+}
+
+std::string test_neighbour_all(Env &env, Args &args) {
+  std::vector<std::string> records;
+  const std::vector<Placement> all = placements();
+  for (size_t i = 0; i < all.size(); i++) {
+    if ((int)(i % args.shards) != args.shard) continue;
+    run_neighbours(env, all[i].bw, all[i].primary, &records, (int)args.number("ignore_max", us(300)));
+  }
+  std::string reason = fail_if_errors(env);
+  if (!reason.empty() || args.shards > 1) return reason;
+  return neighbour_all_merge(records, args);
+}
+
 TestRegistrar r1("neighbour-40", 4000000, test_neighbour_40);
 TestRegistrar r2("neighbour-80", 8000000, test_neighbour_80);
 TestRegistrar r3("neighbour-160", 16000000, test_neighbour_160);
+TestRegistrar r4("neighbour-all", 200000000, test_neighbour_all, neighbour_all_merge);
 
 }  // namespace
