@@ -455,5 +455,11 @@ of the taps that cover post-restart samples. With at least 8 samples in the
 window 68 of 100 trials met 530 cycles. With at least 2 samples 99 of 100 did,
 but a window of two samples passes the template test for about three
 quarters of random inputs, so *K* = 2 would act as *K* = 1 after every
-restart. Neither change is in the design. With ``PEAKS`` = 1, the reset value, the plateau decides at sample 30
+restart. Neither change is in the design. On the copy with the far partner
+and partial template windows of the mid-training tests, we also cleared the
+template line at the restart and let the windows that still hold 4, 6 or 8
+pre-restart samples count, taken as zero and normalized by the full template
+energy. Then 46, 57 and 68 of 100 trials met 530 cycles, so the partial
+window does not reach the budget after a restart either. With ``PEAKS`` = 1,
+the reset value, the plateau decides at sample 30
 and the false-detect count of the noise run is 0.
