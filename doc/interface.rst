@@ -385,6 +385,12 @@ one long window. The secondary 20, 40 and 80 busy outputs use the same rule on
 the secondary 20 power, the sum of the secondary 40's two subchannels and the
 sum of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
 ``S80_THRESH`` and the same ``HYST``.
+The long window is kept in 0.1 us blocks. A block is left out of a chain's
+window when a settle of that chain falls within the span of ADC samples that
+carry its measurement (all but -60 dB of the leg's impulse response, about
+1.2 us around the block), so a gain write neither moves the ED state nor holds
+the power from before it. A window with no block left on any active chain
+reads idle.
 
 **Preamble detect.** PD busy is set when the state machine classifies a packet
 (OFDM or DSSS detected on the primary) and cleared at ``rx_end``, at SIG

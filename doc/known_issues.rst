@@ -25,11 +25,9 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-cca-reaction``
-     - gdf_cca or the long window of gdf_pwr: with the minimum-phase measurement tree every reaction is within one 4 us window (busy at ED_THRESH + 1 dB at most 3.56 us, idle to noise at most 3.66 us), but 9 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (2 of 68 with the half-band tree). The scoreboard reports no divergence
-   * - ``top-cover-cca``
-     - since the minimum-phase measurement tree, the ED bitmap leaves its expected busy pattern during a burst on one subchannel (80 MHz subchannel 3, 160 MHz subchannels 3 and 6), the same kind of error as ``top-sweep``. The scoreboard reports no divergence.
+     - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.32 us median but up to 5.06 us, and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.66 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-sweep``
-     - since the minimum-phase measurement tree, 105 check errors in the eight shards and no scoreboard divergence, so the model written from the notes predicts the same ports. An ED bit next to a lone -51 dBm packet reads busy (MASK 0x6, 5 GHz, 40 MHz, PRIMARY 1, bitmap 0x03 where 0x01 is expected), and one RISE falls inside the flush after a swap. The cause is not yet found. The sweep passed all 270 combinations with the half-band measurement tree.
+     - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
    * - ``top-obss``
      - the HE-SU of color 9 at -84 dBm (OBSS-PD at -82 dBm) is no longer terminated early and OBSS is not counted since the minimum-phase measurement tree. The scoreboard reports no divergence, so the measurement-tree model and the design agree and the primary power compared with OBSS_THRESH reads at or above it. ``top-dir-obss`` passes
    * - ``top-dir-secondary-only``
@@ -87,6 +85,22 @@ Missed targets
 
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
+
+- The long window drops every block whose measurement reaches a settle, and
+  the span comes from the leg taps (all but -60 dB of the energy). One gain
+  write drops about 13 of the 30 blocks of the default ring, so a step that
+  triggers two writes keeps the blocks from before the step in the mean for
+  up to the whole ring (``top-cca-reaction``). Counting each dropped slot at
+  the latest clean block instead was built and run once: the reaction met the
+  window, but one block of two samples then weighs up to 13 slots, and the test
+  gave 25 errors, chatter after a step or changes inside the hysteresis. It was not kept.
+- When every block of every active chain in the ring is dropped (settles
+  following each other for 3 us), ``ed_dbm`` reads -2048 and gdf_cca reads
+  the subchannel idle until a block is counted again. No test reaches it.
+- The drop span is generated from the taps in
+  ``dv/tests/cases/chz_coef.json`` by ``scripts/gen_pwr_tab.py``. A change of
+  the measurement-tree taps needs that script rerun, and nothing checks that
+  ``gdf_pwr_tab.vh`` and the model constants follow.
 
 - A neighbour-only packet leaves primary RISE counts and a few DETECT counts
   (``top-dir-neighbour-40``, ``-80``, ``-160``). In one 40 MHz run with the
@@ -175,11 +189,14 @@ Weaknesses found by tests, probes or reasoning
 - The whole-block model is composed from the unit models and shares their
   reading of the design notes. A fault that a unit note and its unit model
   share is not caught at the top. ``top-secondary-only``,
-  ``top-dir-secondary-only``, ``top-cca-reaction``, ``top-sweep`` and
-  ``top-cover-cca`` are such cases: the model predicts the same DETECT and RISE counts and the
-  same CCA transitions as the design, so those failures come from the notes
+  ``top-dir-secondary-only``, ``top-cca-reaction`` and ``top-sweep`` are such
+  cases: the model predicts the same DETECT and RISE counts and the same CCA
+  transitions as the design, so those failures come from the notes
   (measurement-leg rejection, neighbour block, long-window timing), not from
-  a unit that departs from its note.
+  a unit that departs from its note. The ED errors of ``top-sweep`` and
+  ``top-cover-cca`` were of this kind. The power notes dropped only the blocks
+  whose centre lay within about two groups of a settle, while the
+  minimum-phase legs see a gain write up to 190 cycles before their centre.
 
 - ``top-sweep`` starts its idle checks after a reception or a secondary-only
   packet one settle count and one 32-cycle block past one long window, because

@@ -170,6 +170,7 @@ module gdf_pwr #(
   wire [NUM_CHAINS*3-1:0] eng_long_index;
   wire [NUM_CHAINS*12-1:0] eng_long_db;
   wire [NUM_CHAINS-1:0] eng_long_zero;
+  wire [NUM_CHAINS-1:0] eng_long_empty;
   wire [NUM_CHAINS-1:0] eng_hist_wr;
   wire [NUM_CHAINS*84-1:0] eng_hist_word;
 
@@ -199,7 +200,6 @@ module gdf_pwr #(
           .long_close    (pwr_per_close),
           .long_ptr      (pwr_long_ptr),
           .long_count    (pwr_per_count),
-          .long_count_new(pwr_per_count_new),
           .short_valid   (eng_short_valid[gchain]),
           .short_index   (eng_short_index[4*gchain+:4]),
           .short_db      (eng_short_db[12*gchain+:12]),
@@ -210,6 +210,7 @@ module gdf_pwr #(
           .long_index    (eng_long_index[3*gchain+:3]),
           .long_db       (eng_long_db[12*gchain+:12]),
           .long_zero     (eng_long_zero[gchain]),
+          .long_empty    (eng_long_empty[gchain]),
           .hist_wr       (eng_hist_wr[gchain]),
           .hist_word     (eng_hist_word[84*gchain+:84])
       );
@@ -280,7 +281,7 @@ module gdf_pwr #(
             eng_long_db[12*k+:12], rho[8*k+:8], cfg_cal[12*k+:12], 1'b0
         );
         pwr_lc_nz[k] <= !eng_long_zero[k];
-        pwr_lc_include[k] <= pwr_active[k];
+        pwr_lc_include[k] <= pwr_active[k] && !eng_long_empty[k];
       end
     end
   end

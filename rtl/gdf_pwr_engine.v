@@ -22,7 +22,6 @@ module gdf_pwr_engine (
     input  wire         long_close,
     input  wire [  5:0] long_ptr,
     input  wire [  5:0] long_count,
-    input  wire [  5:0] long_count_new,
     output wire         short_valid,
     output wire [  3:0] short_index,
     output wire [ 11:0] short_db,
@@ -33,6 +32,7 @@ module gdf_pwr_engine (
     output wire [  2:0] long_index,
     output wire [ 11:0] long_db,
     output wire         long_zero,
+    output wire         long_empty,
     output reg          hist_wr,
     output reg  [ 83:0] hist_word
 );
@@ -42,6 +42,7 @@ module gdf_pwr_engine (
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off VARHIDDEN */
   `include "gdf_defs.vh"
+  `include "gdf_chz_lat.vh"
   `include "gdf_pwr_tab.vh"
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDPARAM */
@@ -54,8 +55,18 @@ module gdf_pwr_engine (
   localparam [7:0] MEAS_GUARD = MEAS_GUARD_N[7:0];
   localparam [4:0] ADC_GUARD = ADC_GUARD_N[4:0];
   localparam integer LAG = GDF_MEAS_LAT / GDF_CYCLES_PER_S20;  // updates to the centre tap
-  localparam integer TAINT_N = LAG + 3;
   localparam integer RHO_N = LAG + 1;
+
+  // A block is dropped when a settle group reaches any ADC sample that carries weight in either of
+  // its two samples, from the oldest tap of the first to the newest tap of the second. The
+  // minimum-phase legs put most of their energy up to 190 cycles after the output centre and keep
+  // a tail well before it, so the span is taken from the taps and not from the centre alone.
+  localparam integer STAMP_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT;
+  localparam integer TAINT_FIRST = (STAMP_LAT - PWR_SPAN_NEW) / GDF_CYCLES_PER_S20;
+  localparam integer TAINT_LAST = (GDF_CYCLES_PER_S20 + STAMP_LAT + PWR_SPAN_OLD) /
+      GDF_CYCLES_PER_S20;
+  localparam integer TAINT_N = TAINT_LAST + 1;
+  localparam [21:0] DROP_WORD = {16'd0, 6'd63};  // no clean block produces it
   localparam integer OFF_ADC_N = 26 * PWR_LOG2_Q10;
   localparam integer OFF_LEG_N = 30 * PWR_LOG2_Q10;
   localparam integer OFF_LONG_N = 53 * PWR_LOG2_Q10;
@@ -176,18 +187,15 @@ module gdf_pwr_engine (
   end
 
   // TAINT AND RHO AT CAPTURE
-  reg [21:0] eng_prev[0:GDF_LEGS-1];
-  reg eng_prev_ok;
   reg eng_settle_seen;
   reg [TAINT_N-1:0] eng_taint_line;
   reg [7:0] eng_rho_line[0:RHO_N-1];
   reg eng_per_taint;
-  reg eng_per_prev_ok;
   reg eng_block_live;  // no long restart since the block closed
   reg [15:0] eng_per_gain_mant;
   reg [6:0] eng_per_gain_exp;
 
-  wire eng_taint_now = |eng_taint_line[LAG+2:LAG-1];
+  wire eng_taint_now = |eng_taint_line[TAINT_LAST:TAINT_FIRST];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,7 +205,6 @@ module gdf_pwr_engine (
         eng_rho_line[k] <= 8'd0;
       end
       eng_per_taint <= 1'b0;
-      eng_per_prev_ok <= 1'b0;
       eng_block_live <= 1'b0;
       eng_per_gain_mant <= 16'd0;
       eng_per_gain_exp <= 7'd0;
@@ -219,7 +226,6 @@ module gdf_pwr_engine (
       end
       if (eng_meas_valid_d) begin
         eng_per_taint <= eng_taint_now;
-        eng_per_prev_ok <= eng_prev_ok;
         eng_per_gain_mant <= pwr_tab_gain_mant(eng_rho_line[RHO_N-1]);
         eng_per_gain_exp <= pwr_tab_gain_exp(eng_rho_line[RHO_N-1]);
       end
@@ -355,7 +361,7 @@ module gdf_pwr_engine (
 
   // S2: ANTENNA REFERENCE
   // A block closed before a long restart still runs to its output (lpass), but only a block
-  // with no restart since its close (lvalid) may update the last clean word or the history.
+  // with no restart since its close (lvalid) may write the history.
   wire eng_long_s2 = eng_valid_s2 && !eng_is_adc_s2 && long_close;
   reg eng_lpass_s3;
   reg eng_lvalid_s3;
@@ -421,7 +427,6 @@ module gdf_pwr_engine (
   );
 
   reg eng_lpass_s5;
-  reg eng_lvalid_s5;
   reg [2:0] eng_lindex_s5;
   reg [15:0] eng_mant_s5;
   reg signed [8:0] eng_shift_s5;
@@ -429,13 +434,11 @@ module gdf_pwr_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_lpass_s5  <= 1'b0;
-      eng_lvalid_s5 <= 1'b0;
       eng_lindex_s5 <= 3'd0;
       eng_mant_s5   <= 16'd0;
       eng_shift_s5  <= 9'sd0;
     end else begin
       eng_lpass_s5  <= eng_lpass_s4;
-      eng_lvalid_s5 <= eng_lvalid_s4 && !long_restart;
       eng_lindex_s5 <= eng_lindex_s4;
       eng_mant_s5   <= eng_prod_shift[15:0];
       eng_shift_s5  <= eng_word_shift;
@@ -449,19 +452,16 @@ module gdf_pwr_engine (
   wire [21:0] eng_long_rd_data;
 
   reg eng_lpass_s6;
-  reg eng_lvalid_s6;
   reg [2:0] eng_lindex_s6;
   reg [21:0] eng_word_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_lpass_s6  <= 1'b0;
-      eng_lvalid_s6 <= 1'b0;
       eng_lindex_s6 <= 3'd0;
       eng_word_s6   <= 22'd0;
     end else begin
       eng_lpass_s6  <= eng_lpass_s5;
-      eng_lvalid_s6 <= eng_lvalid_s5 && !long_restart;
       eng_lindex_s6 <= eng_lindex_s5;
       if (eng_shift_s5 < 9'sd0) begin
         eng_word_s6 <= {eng_mant_den, 6'd0};
@@ -471,36 +471,33 @@ module gdf_pwr_engine (
     end
   end
 
-  // S6: TAINT REPLACEMENT AND RING WRITE
+  // S6: DROP AND RING WRITE
+  // A dropped block keeps its ring slot as a zero word that is not counted, so the window still
+  // spans exactly R blocks of time.
   reg eng_lpass_s7;
   reg [2:0] eng_lindex_s7;
   reg [LSUM_W-1:0] eng_new_s7;
   reg [LSUM_W-1:0] eng_old_s7;
+  reg eng_new_live_s7;
+  reg eng_old_live_s7;
 
-  wire [21:0] eng_stored = !eng_per_taint ? eng_word_s6 :
-      eng_per_prev_ok ? eng_prev[eng_lindex_s6] : 22'd0;
+  wire [21:0] eng_stored = eng_per_taint ? DROP_WORD : eng_word_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k < GDF_LEGS; k = k + 1) begin
-        eng_prev[k] <= 22'd0;
-      end
-      eng_prev_ok <= 1'b0;
       eng_lpass_s7 <= 1'b0;
       eng_lindex_s7 <= 3'd0;
       eng_new_s7 <= {LSUM_W{1'b0}};
       eng_old_s7 <= {LSUM_W{1'b0}};
+      eng_new_live_s7 <= 1'b0;
+      eng_old_live_s7 <= 1'b0;
     end else begin
       eng_lpass_s7 <= eng_lpass_s6;
       eng_lindex_s7 <= eng_lindex_s6;
       eng_new_s7 <= {{(LSUM_W - 16) {1'b0}}, eng_stored[21:6]} << eng_stored[5:0];
       eng_old_s7 <= {{(LSUM_W - 16) {1'b0}}, eng_long_rd_data[21:6]} << eng_long_rd_data[5:0];
-      if (long_restart) begin
-        eng_prev_ok <= 1'b0;
-      end else if (eng_lvalid_s6 && !eng_per_taint) begin
-        eng_prev[eng_lindex_s6] <= eng_word_s6;
-        eng_prev_ok <= 1'b1;
-      end
+      eng_new_live_s7 <= !eng_per_taint;
+      eng_old_live_s7 <= eng_long_rd_data != DROP_WORD;
     end
   end
 
@@ -518,40 +515,50 @@ module gdf_pwr_engine (
       .rd_data(eng_long_rd_data)
   );
 
-  // S7: LONG WINDOW SUM
+  // S7: LONG WINDOW SUM AND COUNT
   reg [LSUM_W-1:0] eng_lsum[0:GDF_LEGS-1];
+  reg [5:0] eng_lcount;  // blocks counted in the ring, the same for every leg
   reg eng_llog_valid_s8;
   reg [LSUM_W-1:0] eng_llog_x_s8;
   reg [20:0] eng_llog_off_s8;
-  reg [2:0] eng_llog_tag_s8;
+  reg [3:0] eng_llog_tag_s8;
 
+  wire eng_ring_full = (long_count == cfg_ring);
   wire [LSUM_W-1:0] eng_lsum_base = (long_count == 6'd0) ? {LSUM_W{1'b0}} : eng_lsum[eng_lindex_s7];
   wire [LSUM_W-1:0] eng_lsum_next = eng_lsum_base + eng_new_s7 -
-      ((long_count == cfg_ring) ? eng_old_s7 : {LSUM_W{1'b0}});
+      (eng_ring_full ? eng_old_s7 : {LSUM_W{1'b0}});
+
+  // Leg 0 counts the block and the other legs of the same block reuse its count.
+  wire [5:0] eng_lcount_base = (long_count == 6'd0) ? 6'd0 : eng_lcount;
+  wire [5:0] eng_lcount_block = eng_lcount_base + {5'd0, eng_new_live_s7} -
+      {5'd0, eng_ring_full && eng_old_live_s7};
+  wire [5:0] eng_lcount_leg = (eng_lindex_s7 == 3'd0) ? eng_lcount_block : eng_lcount;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (k = 0; k < GDF_LEGS; k = k + 1) begin
         eng_lsum[k] <= {LSUM_W{1'b0}};
       end
+      eng_lcount <= 6'd0;
       eng_llog_valid_s8 <= 1'b0;
       eng_llog_x_s8 <= {LSUM_W{1'b0}};
       eng_llog_off_s8 <= 21'd0;
-      eng_llog_tag_s8 <= 3'd0;
+      eng_llog_tag_s8 <= 4'd0;
     end else begin
       eng_llog_valid_s8 <= eng_lpass_s7;
       if (eng_lpass_s7) begin
         eng_lsum[eng_lindex_s7] <= eng_lsum_next;
+        eng_lcount <= eng_lcount_leg;
         eng_llog_x_s8 <= eng_lsum_next;
-        eng_llog_off_s8 <= OFF_LONG + {4'd0, pwr_tab_count(long_count_new)};
-        eng_llog_tag_s8 <= eng_lindex_s7;
+        eng_llog_off_s8 <= OFF_LONG + {4'd0, pwr_tab_count(eng_lcount_leg)};
+        eng_llog_tag_s8 <= {eng_lcount_leg == 6'd0, eng_lindex_s7};
       end
     end
   end
 
   gdf_pwr_log #(
       .IN_W (LSUM_W),
-      .TAG_W(3)
+      .TAG_W(4)
   ) u_long_log (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -562,7 +569,7 @@ module gdf_pwr_engine (
       .out_valid(long_valid),
       .out_db   (long_db),
       .out_zero (long_zero),
-      .out_tag  (long_index)
+      .out_tag  ({long_empty, long_index})
   );
 
   // HISTORY GROUP SUMS
@@ -619,7 +626,8 @@ module gdf_pwr_engine (
           eng_hist_exp[group] <= eng_group_lead[group];
         end
       end
-      hist_wr <= eng_hist_norm && eng_block_live && !long_restart;
+      // The group sums leave with leg 7, whose live flag is in s4 in this cycle.
+      hist_wr <= eng_hist_norm && eng_lvalid_s4 && !long_restart;
       if (eng_hist_norm) begin
         for (group = 0; group < 4; group = group + 1) begin
           hist_word[21*group+:21] <= {

@@ -15,6 +15,8 @@ constexpr int kStreams = 5;
 constexpr int kAdcLat = 2;
 constexpr int kMeasLat = 241;  // GDF_MEAS_LAT
 constexpr int kMeasStampLat = 81;  // GDF_ADC_LAT + GDF_MEAS_TREE_LAT, to the beat timestamp
+constexpr int kPwrSpanNew = 31;    // PWR_SPAN_NEW, leg response after the beat timestamp
+constexpr int kPwrSpanOld = 302;   // PWR_SPAN_OLD, leg response before the beat timestamp
 constexpr int kMeasLatTarget = 192;  // 0.6 us from the ADC port
 constexpr int kDataLat = 1216;
 constexpr uint32_t kTsMask = 0xFFFFFF;
@@ -347,6 +349,7 @@ class PwrModel {
   struct Word {
     uint64_t m;
     int s;
+    bool live;  // false for a dropped block
   };
   int num_chains_;
   uint64_t cycle_ = 0;
@@ -369,8 +372,6 @@ class PwrModel {
   std::deque<std::array<unsigned, kMaxChains>> rho_hist_;
   std::array<bool, kMaxChains> settle_or_{};
   std::deque<Word> ring_[kMaxChains][kLegs];
-  bool have_clean_[kMaxChains][kLegs];
-  Word last_clean_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
   std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, count equal to R at the block
   // history

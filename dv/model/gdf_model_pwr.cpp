@@ -12,6 +12,9 @@ constexpr int64_t kC = 12330;
 constexpr int kL = kMeasLat;              // GDF_MEAS_LAT
 constexpr int kD = kL / 16;               // updates from a centre tap to its sample
 constexpr unsigned kK = (kL + 31) / 32 + 2;  // long guard in blocks
+// settle groups that reach a block: g[j - kTaintLast] .. g[j - kTaintFirst]
+constexpr int kTaintFirst = (kMeasStampLat - kPwrSpanNew) / 16;
+constexpr int kTaintLast = (16 + kMeasStampLat + kPwrSpanOld) / 16;
 
 struct Tables {
   int tm[256];
@@ -101,8 +104,6 @@ void PwrModel::reset() {
       leg_win_[n][k].clear();
       leg_sum_[n][k] = 0;
       ring_[n][k].clear();
-      have_clean_[n][k] = false;
-      last_clean_[n][k] = {0, 0};
       first_p_[n][k] = 0;
     }
   }
@@ -186,10 +187,7 @@ void PwrModel::step(const PwrIn &in) {
     half_ = false;
     long_count_ = 0;
     for (int n = 0; n < kMaxChains; ++n)
-      for (int k = 0; k < kLegs; ++k) {
-        ring_[n][k].clear();
-        have_clean_[n][k] = false;
-      }
+      for (int k = 0; k < kLegs; ++k) ring_[n][k].clear();
     hist_.clear();
     hist_written_ = 0;
   }
@@ -324,10 +322,10 @@ void PwrModel::step(const PwrIn &in) {
     }
     taint_.push_back(g);
     rho_hist_.push_back(rho);
-    // taint_ holds g[j-D-2] .. g[j], rho_hist_ holds rho[j-D] .. rho[j]
-    while (taint_.size() < kD + 3) taint_.push_front({});
+    // taint_ holds g[j-kTaintLast] .. g[j], rho_hist_ holds rho[j-D] .. rho[j]
+    while (taint_.size() < kTaintLast + 1) taint_.push_front({});
     while (rho_hist_.size() < kD + 1) rho_hist_.push_front({});
-    while (taint_.size() > kD + 3) taint_.pop_front();
+    while (taint_.size() > kTaintLast + 1) taint_.pop_front();
     while (rho_hist_.size() > kD + 1) rho_hist_.pop_front();
 
     // LONG WINDOW BLOCKS
@@ -348,15 +346,15 @@ void PwrModel::step(const PwrIn &in) {
         long_count_ = std::min(long_count_ + 1, r_len);
         for (int n = 0; n < num_chains_; ++n) {
           bool tainted = false;
-          for (int back = kD - 1; back <= kD + 2; ++back) tainted = tainted || taint_[kD + 2 - back][n];
+          for (int back = kTaintFirst; back <= kTaintLast; ++back) tainted = tainted || taint_[kTaintLast - back][n];
           unsigned r = rho_hist_[0][n];
           uint64_t b[kLegs];
           for (int k = 0; k < kLegs; ++k) {
             int64_t i = in.meas[n][k].i, q = in.meas[n][k].q;
             b[k] = first_p_[n][k] + static_cast<uint64_t>(i * i + q * q);
-            Word word{0, 0};
+            Word word{0, 0, true};
             if (tainted) {
-              if (have_clean_[n][k]) word = last_clean_[n][k];
+              word = {0, 63, false};
             } else {
               unsigned __int128 z = static_cast<unsigned __int128>(b[k]) * tab.gm[r];
               uint64_t z64 = static_cast<uint64_t>(z);
@@ -366,12 +364,10 @@ void PwrModel::step(const PwrIn &in) {
                 uint64_t m = z64 >> sh;
                 int s = sh + 7 - static_cast<int>(tab.ge[r]);
                 if (s >= 0)
-                  word = {m, s};
+                  word = {m, s, true};
                 else
-                  word = {-s >= 16 ? 0 : (m >> -s), 0};
+                  word = {-s >= 16 ? 0 : (m >> -s), 0, true};
               }
-              have_clean_[n][k] = true;
-              last_clean_[n][k] = word;
             }
             ring_[n][k].push_back(word);
             while (ring_[n][k].size() > r_len) ring_[n][k].pop_front();
@@ -398,17 +394,25 @@ void PwrModel::step(const PwrIn &in) {
         if (hist_.size() > 128) hist_.pop_front();
         ++hist_written_;
 
+        // A dropped block is not counted, and a chain whose ring holds no counted block is left out
+        // of the mean.
         for (int k = 0; k < kLegs; ++k) {
           Term t[kMaxChains];
           int count = 0;
           for (int n = 0; n < num_chains_; ++n) {
             if (!active(n)) continue;
-            ++count;
             unsigned __int128 s = 0;
-            for (auto &wd : ring_[n][k]) s += static_cast<unsigned __int128>(wd.m) << wd.s;
+            unsigned live = 0;
+            for (auto &wd : ring_[n][k]) {
+              if (!wd.live) continue;
+              s += static_cast<unsigned __int128>(wd.m) << wd.s;
+              ++live;
+            }
+            if (live == 0) continue;
+            ++count;
             uint64_t s64 = static_cast<uint64_t>(s);
-            if (s64 == 0 || long_count_ == 0) continue;
-            int v = pwr_log(s64, 53 * kC + tab.tn[long_count_]) + sign_extend(cfg.cal[n], 12);
+            if (s64 == 0) continue;
+            int v = pwr_log(s64, 53 * kC + tab.tn[live]) + sign_extend(cfg.cal[n], 12);
             t[n] = {v * 16, false};
           }
           lo.ed_dbm[k] = chain_mean(t, count);
