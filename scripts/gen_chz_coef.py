@@ -38,6 +38,16 @@ MEAS_NEIGHBOUR_DB = 35.0
 LSTF_HALF = 7.5
 OCCUPIED_HALF = 9.53
 MEAS_SPACING = {"MA": 1, "MB": 2, "MC": 4, "MD": 8}
+# pipeline and centre-tap cycles of the shipped A' that a minimum-phase A' would not have
+GDF_A_PRIME_SAVED = 47 - 8
+
+# Leg power readings: tone sets and a filled subchannel, offsets in MHz from the leg centre
+READING_SETS = [
+    ("L-STF", np.array([1.25 * i for i in range(-6, 7) if i])),
+    ("HE-STF", np.array([1.25 * i for i in range(-7, 8) if i])),
+    ("legacy", np.array([0.3125 * i for i in range(-26, 27) if i])),
+    ("occupied", np.linspace(-OCCUPIED_HALF, OCCUPIED_HALF, 1001)),
+]
 
 
 def design_halfband(k, f_pass, f_s):
@@ -197,8 +207,6 @@ def meas_leg_figures(taps, width, leg):
         late = np.nonzero(tail > 0.1)[0]
         settle = max(settle, int(late.max()) + 1 if late.size else 0)
 
-    tones = np.array([1.25 * i for i in range(-6, 7) if i])
-    _, resp = signal.freqz(taps, worN=2.0 * np.pi * tones / 320.0)
     return {
         "adjacent_db": adjacent,
         "in_channel_db": inside,
@@ -206,8 +214,37 @@ def meas_leg_figures(taps, width, leg):
         "group_delay_max_cycles": float(delay.max()),
         "group_delay_centre_cycles": float(delay[len(f) // 2]),
         "settle_cycles": settle,
-        "lstf_gain_db": float(10 * np.log10(np.mean(np.abs(resp) ** 2))),
+        "readings_db": leg_readings(taps),
     }
+
+
+def leg_readings(taps):
+    """Leg power gain in dB for each reading set, levels at unit gain (the 8 x of the leg scale left out)."""
+    out = {}
+    for name, freqs in READING_SETS:
+        _, resp = signal.freqz(taps, worN=2.0 * np.pi * freqs / 320.0)
+        out[name] = float(10 * np.log10(np.mean(np.abs(resp) ** 2)))
+    return out
+
+
+def search_a_prime(meas):
+    """Out-of-channel rejection of the 160 MHz legs and delay change for other A' designs."""
+    def figures(h):
+        levels = [(np.round(h * 2**COEF_FRAC) / 2**COEF_FRAC, 1)] + meas[1:]
+        figs = [meas_leg_figures(meas_leg_taps(levels, 160, leg), 160, leg) for leg in range(4)]
+        return min(f["out_of_channel_db"] for f in figs), max(f["group_delay_max_cycles"] for f in figs)
+
+    _, base_delay = figures(meas[0][0])
+    print("A' search, 160 MHz legs: out-of-channel rejection dB, delay change cycles")
+    for k in (20, 24, 28, 32, 36, 40):
+        rej, delay = figures(design_halfband(k, 77.5, 320.0))
+        print("  half-band K=%2d        %6.2f  %+6.1f" % (k, rej, delay - base_delay))
+    # A minimum-phase A' drops the 39-cycle centre tap and the half-band slots, leaving 8 cycles.
+    for n in (64, 96, 112, 128, 144):
+        lin = signal.remez(2 * n - 1, [0.0, 77.5, 82.0, 160.0], [1.0, 0.0], weight=[1.0, 8.0], fs=320.0)
+        h = signal.minimum_phase(lin, method="homomorphic", n_fft=2**16)
+        rej, delay = figures(h / np.sum(h))
+        print("  minimum phase N=%3d   %6.2f  %+6.1f" % (n, rej, delay - base_delay - GDF_A_PRIME_SAVED))
 
 
 def pack(values, width):
@@ -310,7 +347,7 @@ def main():
     # Measurement legs by power: L-STF band of the leg against a 20 MHz neighbour of equal power.
     meas = [(np.array(results[n]["taps_quantized"]), MEAS_SPACING[n]) for n in ("MA", "MB", "MC", "MD")]
     print("measurement legs (quantized): rejection dB (adjacent, in-channel, out-of-channel),"
-          " group delay cycles (max, centre), settle cycles, L-STF gain dB")
+          " group delay cycles (max, centre), settle cycles")
     for bw in (20, 40, 80, 160):
         figs = [meas_leg_figures(meas_leg_taps(meas, bw, leg), bw, leg) for leg in range(bw // 20)]
         worst = {
@@ -320,20 +357,26 @@ def main():
             "group_delay_max_cycles": max(f["group_delay_max_cycles"] for f in figs),
             "group_delay_centre_cycles": max(f["group_delay_centre_cycles"] for f in figs),
             "settle_cycles": max(f["settle_cycles"] for f in figs),
-            "lstf_gain_min_db": min(f["lstf_gain_db"] for f in figs),
-            "lstf_gain_max_db": max(f["lstf_gain_db"] for f in figs),
         }
+        for name, _ in READING_SETS:
+            worst["reading_%s_db" % name] = [min(f["readings_db"][name] for f in figs),
+                                             max(f["readings_db"][name] for f in figs)]
         cascade["meas"][str(bw)] = worst
         ok = worst["adjacent_db"] >= MEAS_NEIGHBOUR_DB and worst["in_channel_db"] >= MEAS_NEIGHBOUR_DB
         failed |= not ok
         if worst["in_channel_db"] > 999.0:
             worst["in_channel_db"] = None
-        print("  W=%3d  %6.2f %6s %6.2f   %6.1f %6.1f   %4d   %+.2f to %+.2f  %s"
+        print("  W=%3d  %6.2f %6s %6.2f   %6.1f %6.1f   %4d  %s"
               % (bw, worst["adjacent_db"],
                  "none" if worst["in_channel_db"] is None else "%.2f" % worst["in_channel_db"],
                  worst["out_of_channel_db"],
                  worst["group_delay_max_cycles"], worst["group_delay_centre_cycles"], worst["settle_cycles"],
-                 worst["lstf_gain_min_db"], worst["lstf_gain_max_db"], "ok" if ok else "FAIL"))
+                 "ok" if ok else "FAIL"))
+        print("         power gain against 8 x, dB: " + ", ".join(
+            "%s %+.2f to %+.2f" % (name, *worst["reading_%s_db" % name]) for name, _ in READING_SETS))
+
+    if "--search-a" in sys.argv:
+        search_a_prime(meas)
 
     with open(os.path.join(root, "rtl/include/gdf_chz_coef.vh"), "w") as vh:
         vh.write("// Generated by scripts/gen_chz_coef.py, do not edit.\n")

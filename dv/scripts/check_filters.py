@@ -215,6 +215,53 @@ def leg_series(beats, stream, spacing):
 
 
 # MEASUREMENT LEGS
+# Tone sets of a leg for the power reading, offsets from the leg centre in MHz. Every tone is a
+# multiple of 320/4096 MHz, so a 4096-cycle window holds whole periods of all of them.
+READING_SETS = [
+    ("L-STF", [1.25 * i for i in range(-6, 7) if i]),
+    ("HE-STF", [1.25 * i for i in range(-7, 8) if i]),
+    ("legacy", [0.3125 * i for i in range(-26, 27) if i]),
+    ("HE 242-tone", [0.078125 * i for i in range(-122, 123) if abs(i) > 1]),
+]
+READING_WINDOW = 4096
+READING_TOL_DB = 0.02  # rounding in the tree and at the 12-bit input
+
+
+def tone_set(rng, centres, offsets, rms):
+    t = np.arange(CYCLES)
+    x = np.zeros(CYCLES, dtype=complex)
+    for c in centres:
+        for f in offsets:
+            x += np.exp(1j * (2.0 * np.pi * (c + f) / FS * t + 2.0 * np.pi * rng.random()))
+    return x * rms / np.sqrt(len(offsets))
+
+
+def meas_readings(cascade, rng, rms, work):
+    """Leg power for each tone set over 64 times its power at the ADC, in dB, with the largest
+    distance from the double-precision cascade. One leg is driven per capture, because the tones
+    of the other legs would alias onto the same frequencies and add to the reading."""
+    out = {name: [] for name, _ in READING_SETS}
+    worst = 0.0
+    for bw in range(4):
+        width = 20 * (1 << bw)
+        for k in range(1 << bw):
+            centre = subchannel_centre(width, k)
+            chains = [quantize(tone_set(rng, [centre], offsets, rms)) for _, offsets in READING_SETS]
+            beats = run_capture("reading_bw%d_%d" % (width, k), bw, 0, chains, work)
+            # beats in the last 512 cycles already see the zeros after the record
+            cyc = [c for c in sorted(beats[8 + k]) if CYCLES - READING_WINDOW - 512 <= c < CYCLES - 512]
+            if len(cyc) != READING_WINDOW // 16:
+                raise RuntimeError("reading capture W=%d leg %d: %d beats in the window" % (width, k, len(cyc)))
+            vals = np.array([beats[8 + k][c] for c in cyc])
+            taps, _ = meas_composite(cascade, bw, k)
+            for n, (name, offsets) in enumerate(READING_SETS):
+                got = db(np.mean(np.abs(vals[:, n]) ** 2) / (64.0 * rms ** 2))
+                _, resp = signal.freqz(taps, worN=2.0 * np.pi * np.array(offsets) / FS)
+                worst = max(worst, abs(got - db(np.mean(np.abs(resp) ** 2))))
+                out[name].append(got)
+    return out, worst
+
+
 def meas_composite(cascade, bw, leg):
     """Taps at 320 Msps of one leg with its centre at DC, and the index of the beat timestamp."""
     _, meas = routes(bw, 0)
@@ -314,6 +361,13 @@ def check_meas(name, cascade, rng, rms, work):
           " outside the channel %.2f dB (no target); delay %.1f cycles, %.3f us (target <= %.1f us)"
           % (worst["adj"], worst["inch"], MEAS_ACR_DB, worst["out"], worst["delay"], worst["delay"] / FS,
              MEAS_DELAY_US))
+    readings, off = meas_readings(cascade, rng, rms, work)
+    print("leg power reading against 8 x the subchannel power at the ADC, every width and leg (no target): "
+          + ", ".join("%s %+.2f to %+.2f dB" % (n, min(v), max(v)) for n, v in readings.items()))
+    print("largest reading difference from the double-precision cascade %.3f dB (limit %.2f dB)"
+          % (off, READING_TOL_DB))
+    if off > READING_TOL_DB:
+        failures.append("readings")
     if failures:
         print("FAIL %s: %d legs off target: %s" % (name, len(failures), " ".join(failures)))
         return 1
