@@ -184,7 +184,7 @@ shipped table.
    * - R3-2
      - 160 MHz channel, a -40 dBm BSS 90 MHz from the LO: stage A' passes it and it aliases onto leg 0 about 30 dB down, reads -70 dBm, keeps its 0.8 us STF period and can lead to a lock. The guard looks only inside the operating channel.
      - high
-     - Not fixed. A longer A' half-band would add about 20 cycles against under three cycles of delay margin. The figure (29.7 dB) is reported by the check and listed as a weakness.
+     - Not fixed after two attempts. The first, the minimum-phase redesign, kept A' a 79-tap half-band. In the second, A' designs were evaluated against the shipped B', C' and D' (cascade of the quantized levels). A half-band has its transition centred on 80 MHz and the alias band starts 0.47 MHz past it, so only a longer one helps: K = 28 reaches 34.9 dB and K = 32 36.6 dB, for 16 and 24 more cycles of delay against under three cycles of margin. A minimum-phase A' of 128 taps reaches 36.5 dB and would shorten the delay by about 54 cycles (with an 8-cycle pipeline), but it takes 64 multipliers per rail instead of 10, a third adder level in the minimum-phase stage, a new A' timestamp and new values of ``GDF_MEAS_LAT`` and the detector spans, so it was not built in this revision. The figures come from ``scripts/gen_chz_coef.py --search-a``. The shipped figure (29.7 dB) is reported by the check and listed as a missed target.
      - ``chz-filters-meas`` reports the figure; no test drives this case
    * - R3-3
      - Content at a subchannel edge (a 26-tone unit next to the primary, or a CW 1 MHz outside a 40 MHz channel) leaks at 24 to 28 dB, below the 35 dB band-average figure and the 25 dB guard margin.
@@ -194,8 +194,8 @@ shipped table.
    * - R3-4
      - The minimum-phase passband weights the HE STF tones at +/-8.75 MHz lower than the L-STF tones, so an HE relock reads 0.45 to 0.7 dB differently from the initial lock at the same power.
      - medium
-     - Not fixed. Listed as a weakness. The relock tests measure output RMS within 0.04 dB on the model's own stimulus.
-     - ``top-dir-relock-40``, ``-80``, ``-160``
+     - Not fixed, because no leg gain changes the ratio. On the shipped table the L-STF tone set reads 0.46 to 0.52 dB above the HE-STF set on every leg. A D' pass edge at 8.75 MHz narrows the spread only to 0.48 dB and drops the adjacent rejection to 27 dB. The testbench builds every STF from the L-STF tones, so the relock tests cannot show the difference. Listed as a weakness.
+     - ``top-dir-relock-40``, ``-80``, ``-160`` and the figure of ``scripts/gen_chz_coef.py``
    * - R3-5
      - The lock budget was not in the notes given to the reviewer. Worked through from them, a packet with one coarse step locks at 4.85 us.
      - medium
@@ -204,8 +204,8 @@ shipped table.
    * - R3-6
      - A flat 20 MHz signal reads 0.41 to 0.53 dB low on the new legs, so a step to threshold + 1 dB may cross after 3.8 to 3.95 us of the 4 us window.
      - medium
-     - Not fixed. The ED reaction misses one window on 4 of 34 steps, listed as a failing test.
-     - ``top-cca-reaction`` (listed as failing)
+     - Not changed, and not the cause of the failing CCA and OBSS tests. On the shipped table a filled HE subchannel reads -0.36 to -0.49 dB and HE-STF tones -0.28 to -0.44 dB, while legacy OFDM reads +0.00 to +0.10 dB and L-STF tones +0.08 to +0.18 dB. The testbench sends only legacy tones, so its ED steps were never read low. In ``top-cca-reaction`` every busy reaction is within the window (3.56 us at most), and its failures are ED bits set while the level is held 1 dB below the threshold. A D' gain of +0.154 dB, which centres every reading within +/-0.34 dB, raised those from 9 to 19 and was not kept. ``top-obss`` fails on the spread of the 0.8 us power at the HE-SIG-A decision, not on the leg scale (the packet reads -83.7 to -83.9 dBm on average). Listed as a weakness.
+     - ``chz-filters-meas`` (readings on the RTL), ``top-cca-reaction`` and ``top-obss`` (listed as failing)
    * - R3-7
      - The 16-tap template correlation loses 0.5 to 1.0 dB on an outer 160 MHz leg, because the template has no leg phase built in.
      - low

@@ -29,7 +29,12 @@ Failing tests
    * - ``top-sweep``
      - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
    * - ``top-obss``
-     - the HE-SU of color 9 at -84 dBm (OBSS-PD at -82 dBm) is no longer terminated early and OBSS is not counted since the minimum-phase measurement tree. The scoreboard reports no divergence, so the measurement-tree model and the design agree and the primary power compared with OBSS_THRESH reads at or above it. ``top-dir-obss`` passes
+     - the HE-SU of color 9 at -84 dBm (OBSS-PD at -82 dBm) is not terminated
+       early on seed 7. The decision compares the 0.8 us short-window power at
+       the HE-SIG-A report, which spans about -87 to -81 dBm over this packet
+       while its mean reads -83.7 to -83.9 dBm. On seed 7 it reads -82.00 at
+       the decision, and seeds 1 to 6 and 8 of the same stimulus terminate.
+       Model and design agree. ``top-dir-obss`` passes
    * - ``top-dir-secondary-only``
      - a -50 dBm packet only on the secondary 20: no lock, no PD, no DETECT and the secondary busy throughout, but one primary RISE 3.9 us after the return to LISTEN that follows INIT, when no signal is on the air (see the weaknesses below)
    * - ``top-dir-neighbour-40``
@@ -68,6 +73,21 @@ Missed targets
      - two designs were tried, half-band levels (0.79 us) and the minimum-phase
        levels now shipped (0.592 us). At 35 dB of rejection per level the
        filter delay alone exceeds 0.4 us, so the lock budget is kept at 0.6 us.
+   * - 35 dB rejection of aliasing subchannels outside the operating channel
+       (design review row R3-2, where the interface specification sets a
+       target only for adjacent subchannels and those inside the channel)
+     - 29.7 dB at 160 MHz (legs 0 and 7, alias 160 MHz away through A',
+       ``chz-filters-meas``), 32.2 to 32.3 dB at 20 to 80 MHz (aliases
+       through C' and B', cascade figures of the generator)
+     - ``chz-filters-meas``, ``scripts/gen_chz_coef.py``
+     - two designs were tried. The minimum-phase redesign kept A' a 79-tap
+       half-band. A search of A' designs against the shipped later levels
+       (``scripts/gen_chz_coef.py --search-a``) found half-bands at 34.9 dB
+       (K = 28) and 36.6 dB (K = 32) for 16 and 24 more cycles of delay,
+       against under three cycles of margin. A 128-tap minimum-phase A'
+       reaches 36.5 dB with about 54 cycles less delay, but needs 64
+       multipliers per rail instead of 10 and new measurement timing in
+       every control unit, and was not built.
    * - 30 mutants with at most two waived
      - 28 caught, 2 waived
      - ``make mutants``
@@ -111,10 +131,6 @@ Weaknesses found by tests, probes or reasoning
   neighbour guard no longer applies. The cause in the power history is not yet
   analysed, and the timing of the other counts was not recorded. Lock and PD
   never followed a neighbour-only packet in these runs.
-- The measurement legs reject subchannels outside the operating channel that
-  are not adjacent to the leg by 29.7 dB at worst (``chz-filters-meas``). The
-  specification sets no target for them. They are 160 MHz from the leg, where
-  only stage A' rejects them.
 - The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
   so the tree has under three cycles of margin. Another pipeline stage in B',
   C' or D' would miss the target.
@@ -242,14 +258,19 @@ Weaknesses found by tests, probes or reasoning
   shapes of its own in ``dv/unit/ram_map``.
 
 - The measurement-tree review found cases that are not fixed (design review
-  rows R3-2 to R3-4 and R3-6 to R3-10): content at a subchannel edge leaks at
-  24 to 28 dB, an HE relock reads 0.45 to 0.7 dB differently from the initial
-  lock, flat signals read about 0.5 dB low on the legs, the template loses 0.5
-  to 1.0 dB on outer 160 MHz legs, the settle blank is derived from a turn-on
-  step, the relock window is not offset for the minimum-phase energy, and the
-  leg delay exceeds 192 cycles under a 40 ppm offset at 5.8 GHz. These
-  figures come from a rebuild of the levels, not from runs of the shipped
-  table.
+  rows R3-3, R3-4 and R3-6 to R3-10): content at a subchannel edge leaks at
+  24 to 28 dB, the template loses 0.5 to 1.0 dB on outer 160 MHz legs, the
+  settle blank is derived from a turn-on step, the relock window is not offset
+  for the minimum-phase energy, and the leg delay exceeds 192 cycles under a
+  40 ppm offset at 5.8 GHz. These figures come from a rebuild of the levels,
+  not from runs of the shipped table.
+- The leg power reading depends on the spectrum (``scripts/gen_chz_coef.py``
+  and ``chz-filters-meas``, rows R3-4 and R3-6). Legacy OFDM reads +0.00 to
+  +0.10 dB and L-STF tones +0.08 to +0.18 dB, but HE-STF tones read -0.28 to
+  -0.44 dB and a filled HE subchannel -0.36 to -0.49 dB. An HE relock therefore
+  reads 0.46 to 0.52 dB differently from the L-STF lock at the same power, and
+  an HE step to the ED threshold plus 1 dB reads about 0.45 dB short. The
+  testbench sends no HE tone set, so no test shows either.
 - The neighbour guard can open at the onset of a strong neighbour packet,
   because only the end is covered by the 1.2 us hold (design review row
   R3-1).
