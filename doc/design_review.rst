@@ -204,7 +204,7 @@ shipped table.
    * - R3-6
      - A flat 20 MHz signal reads 0.41 to 0.53 dB low on the new legs, so a step to threshold + 1 dB may cross after 3.8 to 3.95 us of the 4 us window.
      - medium
-     - Not changed, and not the cause of the failing CCA and OBSS tests. On the shipped table a filled HE subchannel reads -0.36 to -0.49 dB and HE-STF tones -0.28 to -0.44 dB, while legacy OFDM reads +0.00 to +0.10 dB and L-STF tones +0.08 to +0.18 dB. The testbench sends only legacy tones, so its ED steps were never read low. In ``top-cca-reaction`` every busy reaction is within the window (3.56 us at most), and its failures are ED bits set while the level is held 1 dB below the threshold. A D' gain of +0.154 dB, which centres every reading within +/-0.34 dB, raised those from 9 to 19 and was not kept. ``top-obss`` fails on the spread of the 0.8 us power at the HE-SIG-A decision, not on the leg scale (the packet reads -83.7 to -83.9 dBm on average). Listed as a weakness.
+     - Not changed, and not the cause of the failing CCA and OBSS tests. On the shipped table a filled HE subchannel reads -0.36 to -0.49 dB and HE-STF tones -0.28 to -0.44 dB, while legacy OFDM reads +0.00 to +0.10 dB and L-STF tones +0.08 to +0.18 dB. The testbench sends only legacy tones, so its ED steps were never read low. With the earlier long-window drop span, the failures of ``top-cca-reaction`` were ED bits set while the level was held 1 dB below the threshold (9 of 68 steps), and a D' gain of +0.154 dB, which centres every reading within +/-0.34 dB, raised them to 19. It was not kept. ``top-obss`` fails on the spread of the 0.8 us power at the HE-SIG-A decision, not on the leg scale (the packet reads -83.7 to -83.9 dBm on average). Listed as a weakness.
      - ``chz-filters-meas`` (readings on the RTL), ``top-cca-reaction`` and ``top-obss`` (listed as failing)
    * - R3-7
      - The 16-tap template correlation loses 0.5 to 1.0 dB on an outer 160 MHz leg, because the template has no leg phase built in.
