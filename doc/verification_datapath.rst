@@ -107,6 +107,12 @@ Filter figures are measured as follows:
   with the double-precision leg, less the A' centre tap, plus the largest group
   delay of the leg cascade over the L-STF band. ``chz-meas-latency`` measures
   the same delay on the RTL alone from the phase of tone pairs.
+- **Measurement-leg readings.** One leg at a time carries, on four chains, the
+  L-STF tones, the HE-STF tones (+/-8.75 MHz), 52 legacy tones and 242 HE
+  tones, every tone a multiple of 320/4096 MHz. The reading is the leg power
+  over a 4096-cycle window against 8 x the power at the ADC. It has no target
+  and is printed. It must lie within 0.02 dB of the double-precision cascade,
+  which covers the rounding in the tree.
 - **Ripple** is the peak-to-peak gain of the leg cascade over its occupied band.
   The specification has no ripple target, so it is printed only.
 
@@ -153,6 +159,12 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
    * - measurement-leg rejection, worst, adjacent / other subchannels of the channel
      - 40.76 dB / 36.13 dB
      - 35 dB or more
+     - ``chz-filters-meas``
+   * - measurement-leg power reading against 8 x the input, L-STF / legacy /
+       HE-STF / 242 HE tones
+     - +0.08 to +0.18 / +0.00 to +0.10 / -0.44 to -0.28 / -0.51 to -0.37 dB,
+       within 0.002 dB of the cascade
+     - none given, 0.02 dB from the cascade
      - ``chz-filters-meas``
    * - measurement-leg delay from the ADC port
      - 188.5 cycles by the cascade, 189.3 cycles (0.592 us) on the RTL
