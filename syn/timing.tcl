@@ -1,5 +1,3 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-
 set report $::env(REPORTS_DIR)/gdf_timing.rpt
 set start_ms [clock milliseconds]
 file delete -force $report
@@ -22,7 +20,22 @@ proc gdf_step { text } {
   gdf_line [format "step %s at %.1f s" $text [expr { ([clock milliseconds] - $start_ms) / 1000.0 }]]
 }
 
-load_design 1_synth.odb 1_synth.sdc
+# DESIGN
+# The report runs in the standalone OpenSTA on the yosys netlist. The
+# four-chain database in OpenROAD took 15 GB before the first timing update,
+# which this machine cannot hold next to other runs. In OpenROAD the flow's
+# database is loaded as before.
+if { [namespace exists ::ord] } {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_synth.odb 1_synth.sdc
+} else {
+  foreach lib_file $::env(LIB_FILES) {
+    read_liberty $lib_file
+  }
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+}
 if { [info exists ::env(NUM_CORES)] } {
   sta::set_thread_count $::env(NUM_CORES)
 }
@@ -113,6 +126,7 @@ report_worst_slack -max -digits 1 >> $report
 report_tns -digits 1 >> $report
 set worst [sta::time_sta_ui [sta::worst_slack_cmd max]]
 gdf_step "timing updated"
+gdf_line "tags [sta::tag_count], tag groups [sta::tag_group_count], paths [sta::path_count]"
 gdf_line [format "worst setup slack %.1f ps" $worst]
 gdf_report_line "== worst path of each start group"
 report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
