@@ -9,7 +9,8 @@ SYN_ORFS = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 # The timing report reads the slow corner only. With CORNERS empty the flow
 # reads the LIB_FILES of CORNER, so no fast-corner arrivals are computed.
-SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing CORNERS=
+SYN_STA = $(shell command -v sta)
+SYN_TIMING = RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=gdf_timing CORNERS= OPENROAD_EXE=$(SYN_STA)
 
 .PHONY: synth synth-timing synth-area pnr
 
@@ -20,16 +21,52 @@ SYN_NETLIST = $(SYN_WORK)/results/asap7/gdf/$(1)_c$(2)/1_2_yosys.v
 SYN_UNSIGN = sed -i -E 's/^( *(input|output|inout|wire|reg)) signed /\1 /'
 
 # FULL DESIGN
+# One chain is timed flat. Four chains do not fit in memory flat, so the
+# report replaces the channelizer trees by timing models (synth-timing-hier).
 synth:
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
 	$(SYN_UNSIGN) $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) synth
-	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
+	$(MAKE) --no-print-directory $(if $(filter 1,$(SYN_CHAINS)),synth-timing,synth-timing-hier)
 
 # TIMING REPORT ALONE
-# Reruns the report on the netlist of the last make synth.
+# Reruns the flat report on the netlist of the last make synth.
 synth-timing:
 	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) run
+
+# HIERARCHICAL TIMING REPORT
+# Each module of ETM_MODULES is timed alone (its paths from register to
+# register) and written as a timing model, which replaces the module in a copy
+# of the netlist for the top-level report. A first top-level run records the
+# slew at every model input, and the models are extracted again with those
+# slews before the second run, whose report is gdf_timing_hier.rpt.
+ETM_MODULES ?= gdf_chz_meas gdf_chz_tree
+ETM_DIR = $(SYN_WORK)/etm/gdf_top_c$(SYN_CHAINS)
+ETM_NETLIST = $(call SYN_NETLIST,gdf_top,$(SYN_CHAINS))
+ETM_REPORT = $(SYN_WORK)/reports/asap7/gdf/gdf_top_c$(SYN_CHAINS)/gdf_timing_hier.rpt
+SYN_LIB_FILES = $(shell $(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) CORNERS= print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+ETM_EXTRACT = for module in $(ETM_MODULES); do \
+	  LIB_FILES="$(SYN_LIB_FILES)" GDF_NETLIST=$(ETM_NETLIST) GDF_ETM_MODULE=$$module GDF_ETM_DIR=$(ETM_DIR) \
+	    NUM_CORES=$(SYN_CORES) $(SYN_STA) -no_init -no_splash -exit $(ROOT)/syn/etm.tcl \
+	    > $(ETM_DIR)/$$module.log 2>&1 || { tail -5 $(ETM_DIR)/$$module.log; exit 1; }; \
+	  grep "^gdf_etm" $(ETM_DIR)/$$module.log; \
+	  grep -q "^gdf_etm $$module: model written" $(ETM_DIR)/$$module.log || exit 1; \
+	done
+ETM_TOP = $(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=$(SYN_CHAINS) $(SYN_TIMING) GDF_NETLIST=$(ETM_DIR)/top.v \
+  GDF_EXTRA_LIBS="$(addprefix $(ETM_DIR)/,$(addsuffix .lib,$(ETM_MODULES)))" GDF_ETM_MODULES="$(ETM_MODULES)"
+
+.PHONY: synth-timing-hier
+
+synth-timing-hier:
+	rm -rf $(ETM_DIR)
+	mkdir -p $(ETM_DIR)
+	python3 $(ROOT)/syn/strip_modules.py $(ETM_NETLIST) $(ETM_DIR)/top.v $(ETM_MODULES)
+	$(ETM_EXTRACT)
+	$(ETM_TOP) GDF_SLEW_DIR=$(ETM_DIR) GDF_REPORT_NAME=gdf_timing_hier_first.rpt \
+	  RUN_LOG_NAME_STEM=gdf_timing_hier_first run
+	$(ETM_EXTRACT)
+	$(ETM_TOP) GDF_REPORT_NAME=gdf_timing_hier.rpt RUN_LOG_NAME_STEM=gdf_timing_hier run
+	grep -h "^gdf_etm" $(addprefix $(ETM_DIR)/,$(addsuffix .log,$(ETM_MODULES))) >> $(ETM_REPORT)
 
 # CELLS BY MODULE OF THE LAST FULL RUN
 synth-area:

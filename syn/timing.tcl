@@ -1,4 +1,8 @@
-set report $::env(REPORTS_DIR)/gdf_timing.rpt
+set report_name gdf_timing.rpt
+if { [info exists ::env(GDF_REPORT_NAME)] } {
+  set report_name $::env(GDF_REPORT_NAME)
+}
+set report $::env(REPORTS_DIR)/$report_name
 set start_ms [clock milliseconds]
 file delete -force $report
 
@@ -24,7 +28,8 @@ proc gdf_step { text } {
 # The report runs in the standalone OpenSTA on the yosys netlist. The
 # four-chain database in OpenROAD took 15 GB before the first timing update,
 # which this machine cannot hold next to other runs. In OpenROAD the flow's
-# database is loaded as before.
+# database is loaded as before. GDF_NETLIST and GDF_EXTRA_LIBS name a netlist
+# whose largest modules are replaced by timing models (syn/etm.tcl).
 if { [namespace exists ::ord] } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
@@ -32,7 +37,14 @@ if { [namespace exists ::ord] } {
   foreach lib_file $::env(LIB_FILES) {
     read_liberty $lib_file
   }
-  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  set netlist $::env(RESULTS_DIR)/1_2_yosys.v
+  if { [info exists ::env(GDF_NETLIST)] } {
+    set netlist $::env(GDF_NETLIST)
+    foreach lib_file $::env(GDF_EXTRA_LIBS) {
+      read_liberty $lib_file
+    }
+  }
+  read_verilog $netlist
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 }
@@ -210,6 +222,32 @@ foreach end_unit [lsort [dict keys $end_sets]] {
   }
 }
 gdf_step "worst path of every pair found"
+
+# MODEL INPUT SLEWS
+# The worst slew at each input of a modelled module is written for the next
+# extraction of its model.
+if { [info exists ::env(GDF_SLEW_DIR)] } {
+  foreach module $::env(GDF_ETM_MODULES) {
+    set slews [dict create]
+    foreach cell [get_cells -hierarchical -quiet -filter "ref_name == $module"] {
+      foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
+        set port [get_property $pin lib_pin_name]
+        set slew [get_property $pin slew_max]
+        if { $slew != "" && (![dict exists $slews $port] || $slew > [dict get $slews $port]) } {
+          dict set slews $port $slew
+        }
+      }
+    }
+    set channel [open $::env(GDF_SLEW_DIR)/$module.slew.tcl w]
+    dict for {port slew} $slews {
+      if { $port != "clk" && $port != "rst_n" } {
+        puts $channel [format "set_input_transition %.1f \[get_ports {%s}\]" $slew $port]
+      }
+    }
+    close $channel
+    gdf_line "input slews of $module written, [dict size $slews] pins"
+  }
+}
 
 # BY UNIT
 gdf_report_line "== worst setup path ending in each unit or port set"
