@@ -162,8 +162,8 @@ proc gdf_start_group { path_end } {
   global start_sets
   set start [get_property $path_end startpoint]
   if { [$start is_top_level_port] } {
-    if { [dict exists $start_sets APB_port]
-         && [lsearch -exact [dict get $start_sets APB_port] $start] >= 0 } {
+    set base [lindex [split [get_full_name $start] "\["] 0]
+    if { [lsearch -exact {psel penable pwrite paddr pwdata pstrb pprot} $base] >= 0 } {
       return APB_port
     }
     return other_inputs
@@ -293,9 +293,17 @@ if { $::env(DESIGN_NAME) == "gdf_top" } {
     {u_fsm u_gcl} {u_gcl RFIC_port} {u_pwr u_evt} {u_evt u_fsm} {u_ofd u_fsm} {u_dss u_fsm}
     {u_fsm u_chz} {u_fsm u_pwr} {u_fsm u_cca} {u_fsm MAC_port} {u_gcl u_chz} {u_gcl u_pwr}
     {u_csr u_adc} {u_csr u_chz} {u_csr u_pwr} {u_csr u_evt} {u_csr u_ofd} {u_csr u_dss}
-    {u_csr u_gcl} {u_csr u_fsm} {u_csr u_cca} {u_csr top} {APB_port u_csr} {u_csr APB_port}
+    {u_csr u_gcl} {u_csr u_fsm} {u_csr u_cca} {APB_port u_csr} {u_csr APB_port}
   } {
     gdf_cross [lindex $pair 0] [lindex $pair 1]
+  }
+
+  # Slacks within 0.05 ps, false for an unconstrained (infinite) slack.
+  proc gdf_near { first second } {
+    if { [catch { expr { abs($first - $second) <= 0.05 } } near] } {
+      return 0
+    }
+    return $near
   }
 
   # SWAP AND CLEAR FAN-OUT
@@ -309,14 +317,18 @@ if { $::env(DESIGN_NAME) == "gdf_top" } {
     set swap_name [get_full_name $swap_driver]
     set swap_slack [get_property $swap_driver slack_max]
     set found {}
-    foreach pin [sta::endpoints] {
-      set slack [get_property $pin slack_max]
-      if { $slack == "" || abs($slack - $swap_slack) > 0.05 } {
+    set swap_timed [expr { [string is double -strict $swap_slack] && $swap_slack < 1e20 }]
+    set candidates {}
+    if { $swap_timed } {
+      set candidates [sta::endpoints]
+    }
+    foreach pin $candidates {
+      if { ![gdf_near [get_property $pin slack_max] $swap_slack] } {
         continue
       }
       foreach path_end [find_timing_paths -path_delay max -group_path_count 1 \
                           -endpoint_path_count 1 -to $pin] {
-        if { abs([get_property $path_end slack] - $swap_slack) > 0.05 } {
+        if { ![gdf_near [get_property $path_end slack] $swap_slack] } {
           continue
         }
         foreach point [get_property $path_end points] {
@@ -333,7 +345,9 @@ if { $::env(DESIGN_NAME) == "gdf_top" } {
         break
       }
     }
-    if { $found == {} } {
+    if { !$swap_timed } {
+      gdf_line "path swap and clear fan-out: no path"
+    } elseif { $found == {} } {
       gdf_line [format "path swap and clear fan-out: slack %.1f ps at %s, endpoint not resolved" \
         $swap_slack $swap_name]
     } else {
