@@ -310,7 +310,29 @@ if { $::env(DESIGN_NAME) == "gdf_top" } {
   # The slack of the pin that drives fsm_swap is the worst slack of every path
   # through the net. The endpoint is one of equal slack whose worst path passes
   # that pin. A -through query would repeat the whole arrival search.
-  set swap_driver [get_pins -quiet -of_objects [get_nets -quiet fsm_swap] -filter "direction == output"]
+  # The top-level net meets the unit at a hierarchical pin, so the cell that
+  # drives it is looked up on the net of the same name inside the unit.
+  proc gdf_leaf_driver { net } {
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+      if { [$pin is_leaf] } {
+        return $pin
+      }
+      set inner [get_nets -quiet [get_full_name $pin]]
+      if { [llength $inner] == 1 && [get_full_name $inner] != [get_full_name $net] } {
+        set driver [gdf_leaf_driver $inner]
+        if { $driver != {} } {
+          return $driver
+        }
+      }
+    }
+    return {}
+  }
+
+  set swap_net [get_nets -quiet fsm_swap]
+  set swap_driver {}
+  if { [llength $swap_net] == 1 } {
+    set swap_driver [gdf_leaf_driver $swap_net]
+  }
   if { [llength $swap_driver] != 1 } {
     gdf_line "path swap and clear fan-out: driver of net fsm_swap not found"
   } else {
