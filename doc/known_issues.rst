@@ -43,6 +43,8 @@ Failing tests
      - packets on each other subchannel at -82 to -20 dBm: no lock, PD or DETECT, but one to three primary RISE counts in 12 of 21 packets from -62 dBm up
    * - ``top-dir-neighbour-160``
      - packets on each other subchannel at -82 to -20 dBm: no lock or PD, but one or two primary RISE counts in 20 of 49 packets from -62 dBm up and one DETECT (subchannel 4 at -62 dBm)
+   * - ``top-neighbour-full``
+     - outside CI. At 40 and 80 MHz with every primary (98 packets on every other subchannel at -82 to -20 dBm): no lock and no PD, but a primary DETECT or RISE count in 52 packets (RISE in 45, DETECT in 8, up to 11 DETECT counts on one -20 dBm packet), all from -62 dBm up. The eight 160 MHz placements were not run with the final test
    * - ``coverage``
      - six cover points of gdf_fsm missed (see Missed targets); the line and branch targets are met
 
@@ -58,14 +60,16 @@ Missed targets
      - reason
    * - post-lock ADC RMS within 1.5 dB of TA
      - 4 of 1,010 packets outside on seed 1000, worst 3.03 dB, all at -24.4
-       to -29.9 dBm (3 of 1,010 on seed 5000 with the earlier tree)
+       to -29.9 dBm; 5 of 1,010 on seed 5000, worst 2.62 dB, and 6 of 1,010
+       on seed 6000, worst 2.78 dB, at -26.9 to -30.1 dBm except one at
+       -54.8 dBm and one at -59.1 dBm (commit a52cb3f)
      - ``make top-lock-full``
      - the DC loop error that caused most outliers (35 of 1,010 before) is
        removed by the hold and restore of the DC estimate. These packets take
        their fine measurement at coarse step 1, where the ADC level sits a few
        dB below full scale. The probable cause is clipping below the
        saturation threshold inside the fine window, which reads the power
-       low. It was not confirmed on these packets. Seed 6000 was not run.
+       low. It was not confirmed on these packets.
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
        first figure, which the second design review rebudgeted to 0.6 us)
      - 0.592 us (189.3 cycles)
@@ -105,6 +109,15 @@ Missed targets
 
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
+
+- After a -20 dBm packet on a non-primary subchannel, the machine can stay in
+  IGNORE on noise until ``IGNORE_MAX`` (5.5 ms at reset). The coarse steps
+  leave the gain at index 10, LNA 1, where the primary reads -90.00 to
+  -85.50 dBm on noise, at or above ``LOSS_THRESH`` (-90 dBm), so loss never
+  ends IGNORE. ``top-neighbour-full`` saw it 8 times in 98 packets at 40 and
+  80 MHz and once at 160 MHz, and programs ``IGNORE_MAX`` = 300 us so that
+  every packet starts from a quiet LISTEN. No test checks how long IGNORE
+  lasts.
 
 - The long window drops every block whose measurement reaches a settle, and
   the span comes from the leg taps (all but -60 dB of the energy). One gain

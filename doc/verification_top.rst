@@ -370,6 +370,38 @@ Targeted runs outside CI
      - the 270 combinations with relock formats, interferers outside the channel and 40 us of noise each, 8 shards
    * - ``top-random-full``
      - the random test on 20 seeds of 80 events
+   * - ``top-neighbour-full``
+     - the neighbour guard at 40, 80 and 160 MHz with every primary index, a legacy packet on every other subchannel at -82 to -20 dBm, one placement in each of 14 shards
+
+A 20 MHz channel has no subchannel other than the primary, so the neighbour
+guard has no case there. We ran the 1,000-packet lock runs with two shards at
+a time, each on its own seed set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - within 4.8 us
+     - median, 99th percentile, max
+     - -10 dBm / +5 dBm max
+     - post-lock RMS outside 1.5 dB
+   * - ``top-lock-full``, ``LOCK_SEED=5000``
+     - a52cb3f
+     - 995 of 1,000
+     - 3.87, 4.57, 5.17 us
+     - 4.35 / 4.79 us
+     - 5 of 1,010, worst 2.62 dB
+   * - ``top-lock-full``, ``LOCK_SEED=6000``
+     - a52cb3f
+     - 993 of 1,000
+     - 3.85, 4.64, 5.48 us
+     - 4.36 / 4.69 us
+     - 6 of 1,010, worst 2.78 dB
+
+Every late lock of the two runs falls at -30.4 to -27.9 dBm or at -60.2 to
+-59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
+scoreboard divergence.
 
 Configuration sweep, stimulus and random test
 ---------------------------------------------

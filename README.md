@@ -116,10 +116,10 @@ that measured it. Targets are the requirements' figures.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.87 us, 99th percentile 4.64 us) with the minimum-phase measurement tree; earlier tree: 98.8% on seed 1000, 99.2% on seed 5000; seed 6000 not run | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `LOCK_SEED=5000`) |
-| lock at -10 dBm / +5 dBm | max 4.37 us / max 4.72 us (10 of 10 within 4.8 us) on seed 1000 | 4.8 us | `make top-lock-full` |
+| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | with the minimum-phase measurement tree: 99.6% on seed 1000 (median 3.87 us, 99th percentile 4.64 us); 99.5% on seed 5000 (median 3.87 us, 99th percentile 4.57 us, max 5.17 us) and 99.3% on seed 6000 (median 3.85 us, 99th percentile 4.64 us, max 5.48 us), both at commit a52cb3f | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| lock at -10 dBm / +5 dBm | max 4.37 us / max 4.72 us on seed 1000; 4.35 / 4.79 us on seed 5000; 4.36 / 4.69 us on seed 6000 (10 of 10 within 4.8 us each) | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| post-lock ADC RMS within 1.5 dB of TA | 4 of 1,010 packets outside (max 3.03 dB, -24.4 to -29.9 dBm) on seed 1000; earlier tree: 3 of 1,010 (max 1.75 dB) on seed 5000; 0 of 210 (max 1.28 dB) in the last `.ci/run` | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA | outside: 4 of 1,010 on seed 1000 (max 3.03 dB), 5 of 1,010 on seed 5000 (max 2.62 dB), 6 of 1,010 on seed 6000 (max 2.78 dB), most at -24 to -30 dBm; 0 of 210 (max 1.28 dB) in the last `.ci/run` | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 200 of 200 in the last `.ci/run`; 1,000 of 1,000 with the half-band measurement tree (`make top-detect-full` not rerun on the minimum-phase tree) | at least 99% | `top-detect` (`make top-detect-full`) |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
@@ -136,6 +136,7 @@ that measured it. Targets are the requirements' figures.
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
+| lock and close events pending at once in the event queue, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast, no divergence | | `top-evq-burst` |
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
