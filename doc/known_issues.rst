@@ -271,7 +271,7 @@ Weaknesses found by tests, probes or reasoning
   shapes of its own in ``dv/unit/ram_map``.
 
 - The measurement-tree review found cases that are not fixed (design review
-  rows R3-3, R3-4 and R3-6 to R3-10): content at a subchannel edge leaks at
+  rows R3-3 and R3-7 to R3-10): content at a subchannel edge leaks at
   24 to 28 dB, the template loses 0.5 to 1.0 dB on outer 160 MHz legs, the
   settle blank is derived from a turn-on step, the relock window is not offset
   for the minimum-phase energy, and the leg delay exceeds 192 cycles under a
