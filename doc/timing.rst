@@ -18,10 +18,11 @@ One configuration serves every run:
 - ``syn/constraint.sdc`` sets the clock and separate minimum and maximum
   delays on every port.
 - ``syn/syn.mk`` holds the make targets.
-- ``syn/timing.tcl`` loads the synthesized design and writes the timing
-  report, with the worst path into each unit and on the paths that cross
-  units.
-- ``syn/stat_summary.py`` condenses the cell statistics by module.
+- ``syn/timing.tcl`` writes the timing report (see "Timing report" below),
+  ``syn/etm.tcl`` times one module alone and writes its timing model, and
+  ``syn/strip_modules.py`` copies a netlist without the modelled modules.
+- ``syn/stat_summary.py`` condenses the cell statistics, by unit of the top
+  with every instance counted, then by module.
 
 .. list-table::
    :header-rows: 1
@@ -29,13 +30,19 @@ One configuration serves every run:
    * - Target
      - What it runs
    * - ``make synth``
-     - the full design (``NUM_CHAINS=4``, or ``SYN_CHAINS``) and its timing report
+     - the full design (``NUM_CHAINS=4``, or ``SYN_CHAINS``) and its timing report, flat for one chain and hierarchical otherwise
+   * - ``make synth-timing``
+     - the flat timing report alone, on the netlist of the last ``make synth``
+   * - ``make synth-timing-hier``
+     - the hierarchical timing report alone (channelizer trees as timing models)
    * - ``make synth-unit-<unit>``
      - one unit alone, ``NUM_CHAINS=1`` unless ``UNIT_CHAINS`` is given
    * - ``make synth-area``
-     - the cell summary by module of the last ``make synth``
+     - the cell summary of the last ``make synth``
    * - ``make gate``
      - the netlist check in Icarus (see below), after ``make synth SYN_CHAINS=1``
+   * - ``make gate-short``
+     - the same check with a short run after ``ENABLE`` (``GATE_SHORT_CYCLES``)
    * - ``make gate-rtl``
      - the same bench on the RTL
    * - ``make synth-frontend-check``
@@ -43,15 +50,16 @@ One configuration serves every run:
    * - ``make pnr``
      - the full flow on ``gdf_top`` with ``NUM_CHAINS=1``
 
-None of these run in CI. Results land under ``build/syn``. The timing report
-of a run is ``build/syn/reports/asap7/gdf/<design>_c<chains>/gdf_timing.rpt``
-and the cell statistics are in ``synth_stat.txt`` next to it.
+None of these run in CI. Results land under ``build/syn``. The flat timing
+report of a run is ``build/syn/reports/asap7/gdf/<design>_c<chains>/gdf_timing.rpt``,
+the hierarchical one ``gdf_timing_hier.rpt``, and the cell statistics are in
+``synth_stat.txt`` next to them.
 
 Synthesis strategy
 ------------------
 
-Three settings in ``syn/config.mk`` let the four-chain design map in 38
-minutes (``make synth``, two cores):
+Three settings in ``syn/config.mk`` let the four-chain design map in 25
+minutes (yosys step of ``make synth``, four cores, RTL commit a52cb3f):
 
 - ``SYNTH_HIERARCHICAL = 1`` with ``syn/keep_hierarchy.tcl``, which marks
   every design module to keep its hierarchy, so abc maps one module at a
@@ -79,8 +87,64 @@ fixed taps, so the select is now a PERIOD-way choice among named taps, and
 the coefficient likewise. The outputs are bit-identical (``make unit-chz``,
 ``unit-chz_tree``, ``unit-chz_streams``).
 
-Port budgets
-------------
+Timing report
+-------------
+
+``syn/timing.tcl`` runs in the standalone OpenSTA on the yosys netlist and
+reads the slow-corner libraries only. One timing update gives every figure:
+
+- Every startpoint is placed in one path group, by the unit that holds it
+  (``u_csr``, ``u_fsm``, ``u_chz`` and so on, the ADC of every chain as
+  ``u_adc``), by the APB inputs or by the other input ports. The groups sort
+  the paths and change no slack.
+- The endpoints are sorted the same way, with the output ports split into
+  the RFIC, MAC and APB ports and the others.
+- For each endpoint set one query returns the worst path of every start
+  group, which gives the worst path between every pair of units. The
+  worst path into a unit is the worst over its pairs.
+- The worst path through the swap strobe ``fsm_swap`` (the ``clear`` of every
+  unit) is the slack of the cell that drives it, and the endpoint is found
+  among the endpoints of equal slack.
+
+A pair without a path is written as ``no path``, and a unit that is not in
+the design as ``not in this design``. The log gives the wall-clock time of
+every step.
+
+The earlier script asked for each unit pair with ``-from`` the unit's
+registers, and for the swap strobe with ``-through``, each twice (once for the
+line and once for the full report), and once for the register-to-register
+summary. Every such filtered query repeats the arrival search over the fan-out
+of its start set, and the next plain query repeats the full search again. On
+the OFDM unit alone (86,135 cells) one filtered query took 6 s and the search
+after it 11.5 s, against 20 s for the first update, so about 45 such queries
+on the four-chain design came to many hours. Its cell count also listed every
+instance (``get_cells -hierarchical *``).
+
+The four-chain design (5,194,205 cells) does not fit in memory flat. In
+OpenROAD the loaded database alone took 15 GB before the first update. The
+standalone OpenSTA reached 16.8 GB during the update and was stopped before
+it ran the machine out of memory. ``make synth-timing-hier``, which ``make
+synth`` runs for more than one chain, therefore times the design in two
+levels:
+
+- The measurement tree (``gdf_chz_meas``) and the data tree (``gdf_chz_tree``)
+  of the channelizer, 4,453,928 of the 5,194,205 cells, are each timed alone.
+  Their paths from register to register are reported from that run, and each
+  is written as a timing model (``write_timing_model``).
+- A copy of the netlist without the two modules takes the models in their
+  place, and the top-level report above runs on it (740,285 cells).
+- The models hold setup values that do not depend on the input slew. A first
+  top-level run records the worst slew at every model input, the models are
+  extracted again with those slews, and the second top-level run gives the
+  figures.
+
+We checked the method on the OFDM unit with its chain as a model. The path
+from the stage select into the chain read 1749.3 ps with a model at zero input
+slew, 1733.5 ps after the second extraction and 1735.6 ps flat. The input port
+paths were equal to 0.1 ps.
+
+Port budgets and reset
+----------------------
 
 Every port other than the clock gets a maximum delay of 625 ps (a fifth of
 the period) and a minimum delay of 20 ps, on inputs and outputs alike. The
@@ -102,17 +166,21 @@ buffered by abc either, so a high fan-out net at the top level (the swap
 strobe, the configuration fields) is timed with its full load on one driver
 and reads pessimistic until placement buffers it.
 
+The synchronized reset drives reset pins only. ``gdf_csr`` used to gate its
+APB logic (``prdata``, ``pready``, ``pslverr`` and every write enable,
+the counter clear among them) with it, which put the whole reset net, 17,970
+loads on one driver in the one-chain netlist, in front of data logic. The
+synchronizer now also drives ``rst_done``, a flop beside its second stage that
+rises on the same edge, and ``gdf_csr`` gates its APB logic with that flop.
+APB therefore behaves as before: no transfer completes during reset, and an
+access in the first cycle after reset completes. The copy holds itself once
+set, which keeps yosys from merging it into the second stage, and the
+block-level checker asserts that it equals the synchronized reset in every
+cycle. No other unit uses the synchronized reset as data (search of
+``rtl/``).
+
 Full design
 -----------
-
-``make synth`` maps ``gdf_top`` with four chains. Before the changes above,
-the flat run (slang frontend, speed script, RTL commit 03af850) spent 44
-minutes in generic synthesis and was stopped after 18 minutes of technology
-mapping, 62 minutes in all, without a netlist. A flat run with the yosys
-frontend and the area script (RTL commit 9b595b3) reached technology mapping
-after 54 minutes and was stopped there, because no parameterized module had
-kept its hierarchy. ``syn/keep_hierarchy.tcl`` fixes that. Neither flat run
-gives a before figure.
 
 .. list-table::
    :header-rows: 1
@@ -123,203 +191,273 @@ gives a before figure.
      - RAM macros
      - Worst setup slack (ps)
      - Synthesis time
-   * - ``make synth`` (four chains)
-     - 61daad4
-     - 3,428,820
+     - Timing report time
+   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
+     - a52cb3f
+     - 5,194,205
      - 69
-     - not finished
-     - 38 minutes
-   * - ``make synth SYN_CHAINS=1``
-     - 1da3991
-     - 952,065
+     - -86,459 (+340 apart from the reset net)
+     - 25 minutes (four cores)
+     - about 28 minutes
+   * - ``make synth SYN_CHAINS=1``, report by ``make synth-timing``
+     - 480ebe1
+     - 1,394,287
      - 28
-     - -30435
-     - 38 minutes
+     - +1261
+     - 54 minutes (two cores)
+     - 9 minutes
+   * - ``make synth`` (four chains), cell count only
+     - AFTER_COMMIT
+     - AFTER_CELLS
+     - AFTER_MACROS
+     - not run
+     - AFTER_TIME
+     -
 
-Both netlists were written. The timing step of the four-chain run was still
-running at the time of writing, so it has no slack figure, and the paths by
-unit and across units are not reported here. The netlists carry signed port
-declarations from the yosys frontend, which the OpenSTA reader refused on
-the first attempt. ``make synth`` now drops the keyword before the database
-step.
+The machine ran other builds during every run, so the times are wall-clock
+times under load. The earlier figures (3,428,820 cells at RTL commit 61daad4,
+952,065 cells at one chain at RTL commit 1da3991) predate the measurement tree
+redesign. The timing report time of the four-chain run adds the two model
+extractions of each tree (6 and 3 minutes) and the two top-level runs (5
+minutes each).
 
-The one-chain run fails setup by 30,435 ps. Its worst path, and the worst
-register-to-register path (-30,069 ps), start at the reset synchronizer
-output. That net drives 17,970 loads from one INVx3 and takes 27,308 ps
-before it enters data logic of ``gdf_csr`` (the gating of ``prdata``,
-``pready`` and the counter bank by the synchronized reset). No timing
-exception was added. The fix is in the RTL, and it was not made in time:
-``gdf_csr`` must take a registered copy of the synchronized reset for its data
-logic, so that the reset tree only drives reset pins, which placement
-buffers and which are timed as recovery and removal.
+The four-chain netlist predates the reset fix above. Its worst path, -86,459
+ps, starts at the reset synchronizer, whose output drives every flop of the
+design, and ends at ``prdata`` through the APB gating of ``gdf_csr``. The
+worst register-to-register path (-86,032 ps) is the same net into the counter
+bank. The one-chain netlist carries the fix, and its worst path is +1261 ps.
+No four-chain netlist with the fix was timed.
 
-Apart from that net every unit meets 3125 ps in the one-chain run. The
-figures are the worst path ending in each unit and on the crossing paths
-that ``gdf_timing.rpt`` had written when these notes were written (``make
-synth SYN_CHAINS=1``, RTL commit 1da3991). The configuration fan-out
-starts at ``csr_enable`` in most units.
+Slack by unit and across units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row is the worst setup path ending in the unit, or the worst path
+between the two named ends. Levels count the cells on the path. The
+one-chain column is flat (RTL commit 480ebe1). The four-chain column is the
+hierarchical report (RTL commit a52cb3f), where a path into a tree ends at the
+tree's model, and the trees' own paths are the last two rows.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Slack (ps)
-     - Levels
-     - Start
-   * - into ``u_adc`` and top-level flops
-     - +2019
-     - 9
+     - One chain (ps, levels)
+     - Four chains (ps, levels)
+     - Start of the worst path
+   * - into ``u_adc``
+     - +1894, 11
+     - +1264, 11
      - ``u_csr/csr_enable``
    * - into ``u_cca``
-     - +2004
-     - 12
+     - +1922, 13
+     - +1354, 13
      - ``u_csr/csr_enable``
    * - into ``u_chz``
-     - +1935
-     - 12
-     - ``u_csr/csr_enable``
+     - +1637, 38
+     - +1154, 5
+     - a measurement stage D' (one chain), ``u_csr/csr_enable`` to the measurement tree's ``clear`` (four chains)
    * - into ``u_csr``
-     - -30069
-     - 18
-     - ``u_reset_sync/sync_q[1]``
+     - +1809, 15
+     - -86,032, 18
+     - ``u_csr/csr_enable`` (one chain), ``u_reset_sync/sync_q[1]`` (four chains)
    * - into ``u_dss``
-     - +1630
-     - 17
+     - +1508, 17
+     - +866, 18
      - ``u_csr/csr_enable``
    * - into ``u_evt``
-     - +1932
-     - 13
+     - +1843, 13
+     - +1100, 15
      - ``u_csr/csr_enable``
    * - into ``u_fsm``
-     - +1788
-     - 17
-     - ``fb_rx_num`` (port)
-   * - into ``u_gcl``
-     - +1389
-     - 27
+     - +1740, 16
+     - +1100, 16
      - ``u_csr/csr_enable``
+   * - into ``u_gcl``
+     - +1261, 28
+     - +340, 28
+     - ``u_csr/csr_enable``, through ``fsm_swap``
    * - into ``u_ofd``
-     - +1744
-     - 16
+     - +1665, 17
+     - +990, 15
      - ``u_csr/csr_enable``
    * - into ``u_pwr``
-     - +1522
-     - 36
-     - ``u_pwr/pwr_seq_index``
-   * - to output ports
-     - -30435
-     - 13
-     - ``u_reset_sync/sync_q[1]``
+     - +1490, 17
+     - +844, 20
+     - ``u_csr/csr_enable``
+   * - to the APB outputs
+     - +1448, 14
+     - -86,459, 13
+     - ``paddr`` (one chain), ``u_reset_sync/sync_q[1]`` (four chains)
+   * - to the stream and other outputs
+     - +2111, 13
+     - +2094, 13
+     - stream FIFO read pointer to ``p20_tlast``
    * - ``u_fsm`` to ``u_gcl`` (state machine to gain control)
-     - +1722
-     - 31
+     - +1613, 31
+     - +716, 31
      - ``u_fsm/fsm_state_q``
+   * - ``u_gcl`` to the RFIC port
+     - +2303, 4
+     - +2303, 4
+     - ``u_gcl/.../gcl_lna_q``
    * - ``u_pwr`` to ``u_evt`` (power to events)
-     - +2619
-     - 11
+     - +2595, 15
+     - +2577, 14
      - ``u_pwr/pwr_p20_dbm_q``
    * - ``u_evt`` to ``u_fsm`` (events to state machine)
-     - +2376
-     - 15
-     - ``u_evt/evt_loss_s2``
-   * - ``u_ofd`` to ``u_fsm``
-     - +2421
-     - 15
-     - ``u_ofd/ofd_detect``
-   * - ``u_dss`` to ``u_fsm``
-     - +2489
-     - 13
-     - ``u_dss/dss_detect``
+     - +2463, 15
+     - +2463, 15
+     - ``u_evt/evt_sat_s2``
+   * - ``u_ofd`` and ``u_dss`` to ``u_fsm``
+     - +2519, +2470
+     - +2519, +2470
+     - ``ofd_detect``, ``dss_detect``
    * - ``u_fsm`` to ``u_chz``, ``u_pwr``, ``u_cca``
-     - +2268, +1979, +2337
-     - 16, 20, 16
+     - +2193, +1842, +2273
+     - +1530, +1220, +1730
      - ``u_fsm/fsm_state_q``
-   * - ``u_gcl`` to ``u_chz`` (theta)
-     - +2440
-     - 4
-     - ``u_gcl/gcl_theta_q``
+   * - ``u_fsm`` to the MAC port
+     - +2407, 3
+     - +2407, 3
+     - ``u_fsm/fsm_reason_q``
+   * - ``u_gcl`` to ``u_chz`` (theta) and to ``u_pwr``
+     - +2440, +2232
+     - +2440, +2254
+     - ``gcl_theta_q``, ``gcl_settle_q``
+   * - ``u_csr`` to ``u_adc``, ``u_chz``, ``u_pwr``, ``u_evt``
+     - +1894, +1842, +1490, +1843
+     - +1264, +1154, +844, +1100
+     - ``u_csr/csr_enable``
+   * - ``u_csr`` to ``u_ofd``, ``u_dss``, ``u_gcl``, ``u_fsm``, ``u_cca``
+     - +1665, +1508, +1261, +1740, +1922
+     - +990, +866, +340, +1100, +1354
+     - ``u_csr/csr_enable``
+   * - APB inputs to ``u_csr``
+     - +1832, 15
+     - +1394, 16
+     - ``paddr`` (one chain), ``penable`` (four chains)
+   * - swap and clear fan-out (through ``fsm_swap``)
+     - +1261, 28
+     - +340, 28
+     - ``u_csr/csr_enable`` to ``gcl_rho_q``
+   * - measurement tree, register to register
+     - inside ``u_chz`` above
+     - +1637
+     - stage D' slot counter to its product register
+   * - data tree, register to register
+     - inside ``u_chz`` above
+     - +1966
+     - stage B pre-add to its product register
 
-The ``u_csr`` fan-out rows of the report give the same paths as the rows
-above, plus +1913 ps into ``u_fsm`` and +1646 ps into ``u_pwr``. Its
-``u_csr`` to ``u_adc`` row reads "unit not in this design", because the ADC
-instances sit in a generate block and ``syn/timing.tcl`` groups them with the
-top-level flops (first row). The gain control to RFIC port path has
-+2303 ps (4 levels, ``gcl_lna_q`` to ``rfic_lna_state``), the state machine
-to MAC port path +2403 ps, and the worst path through the swap strobe
-``fsm_swap`` +1389 ps (27 levels, into ``u_gcl``).
+Apart from the reset net of the four-chain netlist, every path meets 3125 ps.
+The configuration fan-out starts at ``csr_enable`` in nearly every unit. It
+drives every unit of every chain from one flop, and before placement that net
+is timed unbuffered with its full load, which is where most of the margin
+between one and four chains goes. The worst of these, +340 ps, goes from
+``csr_enable`` through the swap strobe of the state machine into the gain
+control of a chain.
 
 Area
 ----
 
-The channelizer is most of the design. In the one-chain run the data tree
-takes 396,271 cells and the measurement tree 270,570, together 70% of the
-952,065 cells, and each further chain adds both again. The architecture's
-estimate of several hundred thousand cells for four chains is exceeded
-several times over.
+The channelizer is most of the design, and its measurement tree is now
+the larger of its two trees. The table gives each unit of the four-chain
+netlist with all its instances (``make synth-area``, RTL commit a52cb3f).
+Arith counts full adders, half adders, XOR and majority cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (four chains)
+     - Cells
+     - Flops
+     - Macros
+     - Arith
+     - What dominates
+   * - ``gdf_chz``
+     - 4,578,419
+     - 254,937
+     - 24
+     - 440,413
+     - the four measurement trees (2,863,628) and the four data trees (1,590,300), then the five stream outputs (71,535)
+   * - ``gdf_ofd``
+     - 244,982
+     - 9,490
+     - 4
+     - 63,173
+     - four correlator chains of 51,909 cells (template tree and complex multiplier), then the decision stages (36,786)
+   * - ``gdf_pwr``
+     - 160,972
+     - 17,185
+     - 41
+     - 15,937
+     - four engines of 29,695 cells (window sums, captured legs and group sums in flops, two squarer pairs)
+   * - ``gdf_dss``
+     - 147,162
+     - 9,779
+     - 0
+     - 17,698
+     - four chains of 33,224 cells (four parallel 18 by 18 products, the Barker tree, sample and lag lines)
+   * - ``gdf_adc`` (four)
+     - 25,312
+     - 2,008
+     - 0
+     - 576
+     - DC accumulator, clip window history
+   * - ``gdf_csr``
+     - 20,940
+     - 2,838
+     - 0
+     - 576
+     - program and active copies with the read multiplexer (10,200), the 35 counters of 32 bits (10,740)
+   * - ``gdf_gcl``
+     - 9,822
+     - 607
+     - 0
+     - 1,161
+     - four gain chains of 2,156 cells
+   * - ``gdf_fsm``, ``gdf_cca``, ``gdf_evt``
+     - 2,647, 2,174, 1,763
+     - 253, 168, 168
+     - 0
+     - 148, 237, 224
+     - control logic
+   * - whole design
+     - 5,194,205
+     - 297,435
+     - 69
+     - 540,143
+     -
+
+One chain of the channelizer holds:
 
 .. list-table::
    :header-rows: 1
 
    * - Module (one chain)
      - Cells
-     - Flops
      - What dominates
-   * - data stage A (``u_stage_a`` of ``gdf_chz_tree``)
-     - 220,124
-     - 14,557
-     - 112 multipliers of 13 by 18 bits (two a multiplier slot, I and Q), the adder tree, and the 224-tap delay lines in flops
-   * - data stage B
-     - 75,669
-     - 7,487
-     - 28 multipliers of 17 by 18 bits and the 112-tap delay lines
-   * - data stages C, D (primary), D (secondary)
-     - 41,390 and 2 x 29,544
-     - 3,543 and 2 x 3,319
-     - 8 and 4 multipliers, delay lines and the slot selects
-   * - measurement stage A
-     - 56,380
-     - 3,732
-     - multipliers and delay lines, as in the data tree
-   * - measurement stages B, C, D (2, 4 and 8 instances)
-     - 33,399, 13,322, 11,763 each
-     - 2,072, 980, 685 each
-     - one stage per 40 and 20 MHz leg, mostly multipliers and delay lines
-   * - ``gdf_ofd_chain``
-     - 51,744
-     - 2,063
-     - the 16-tap template tree (64 small products every cycle) and the shared complex multiplier
-   * - ``gdf_ofd``
-     - 33,712
-     - 1,090
-     - normalizing shifters and four wide products of the decision
-   * - ``gdf_dss_chain``
-     - 34,022
-     - 2,167
-     - four parallel 18 by 18 products, the Barker tree, the sample and lag lines
-   * - ``gdf_pwr_engine``
-     - 29,477
-     - 2,831
-     - window sums, captured legs and group sums in flops, two squarer pairs
-   * - ``gdf_csr`` with its counter bank
-     - 9,948 and 10,740
-     - 1,598 and 1,120
-     - program and active copies and the read multiplexer; 35 counters of 32 bits with their incrementers
-   * - ``gdf_chz_delay`` (p20 line), stream FIFOs, ``gdf_chz_theta``
-     - 11,106, 6,153, 7,931
-     - 2,063, 1,085, 414
-     - delay lines and FIFO words in flops (arrays under 4,096 bits stay in flops); the theta multipliers
+   * - measurement tree (``gdf_chz_meas``)
+     - 715,907
+     - eight 20 MHz stages D' of 36,666 cells, two stages B' of 110,547 (15 multipliers a rail), four stages C' of 37,561, the half-band stage A' of 46,799 (10 multipliers a rail)
+   * - data tree (``gdf_chz_tree``)
+     - 397,575
+     - stage A 220,124 (112 multipliers of 13 by 18 bits, the adder tree, the 224-tap delay lines in flops), stage B 75,669, stage C 41,390, two stages D of 29,544
+   * - theta line and rotator (``gdf_chz_theta``)
+     - 7,931
+     - the theta multipliers
 
-Arith counts full adders, half adders, XOR and majority cells. The per-module
-counts, flops, arithmetic cells and flop share of every module come from
-``make synth-area`` (``syn/stat_summary.py`` over ``synth_stat.txt``).
+Against the one-chain figures of the last notes (RTL commit 1da3991) the
+measurement tree grew from 270,570 to 715,907 cells a chain with its
+minimum-phase redesign, while the data tree kept its count. The measurement
+tree belongs to its own notes, and its area was not changed here. The four
+chains of trees hold 86% of the 5,194,205 cells, far above the architecture's
+estimate of several hundred thousand cells for four chains.
 
 The stage A time-sharing factor is only two (``PERIOD = 2``), because stage A
-runs at the full sample rate. The largest area lever is therefore the
-measurement tree (a 35 dB tree per 20 MHz leg, eight D stages a chain) and
-the polyphase stage A structure, not the flops. The measurement tree is
-being redesigned by its owner and was not changed here.
+runs at the full sample rate. The largest area levers are therefore the
+measurement tree and the polyphase stage A structure, not the flops.
 
-RAM macros
 ----------
 
 With ``GDF_SYNTH_MACROS`` defined, the RAM wrappers map onto the ASAP7 fake
@@ -380,7 +518,7 @@ Netlist check
 ``make gate`` simulates the synthesized netlist of the one-chain build
 (``make synth SYN_CHAINS=1``, the ``make pnr`` size) in Icarus with the
 platform's RVT cell models, its ``empty.v`` and the macro models of
-``syn/models``. The four-chain netlist is too slow for Icarus. Every flop
+``syn/models``. The four-chain netlist is too large for Icarus. Every flop
 starts at X. The bench (``dv/gate/tb_gate.v``) checks:
 
 - while reset is asserted, every output that the interface specification
@@ -405,9 +543,13 @@ is weak (zero in, zero out) and catches unknown or stuck lanes, not a wrong
 coefficient. ``make gate-rtl`` runs the same bench on the RTL in about 15
 seconds. The target needs a synthesis run first and therefore stays out of CI.
 
-``make gate`` was started on the one-chain netlist of RTL commit 1da3991 and
-had not finished at the time of writing, so the netlist check has no result
-yet. ``make gate-rtl`` passes on the RTL (RTL commit 4cd3913).
+
+``make gate-short`` runs the same bench with ``+run_cycles=300``: it skips the
+wait for the swap after ``COMMIT`` and the beat counts, keeps every other
+check, and ends with ``PASS gate-short``. ``+progress`` prints the cycle every
+100 cycles.
+
+GATE_RESULT
 
 Unit results
 ------------
@@ -504,7 +646,7 @@ index in ``gdf_gcl`` (32 levels), ``cfg_long_win`` to the long-window sums in
 
 ``make synth-unit-chz`` was started with these settings and stopped to free
 the cores for the one-chain netlist of ``make gate``, so the channelizer's
-figures are taken from the full-design runs below.
+figures are taken from the full-design runs above.
 
 
 Time-shared arithmetic in the detectors and the power unit
@@ -543,4 +685,5 @@ listed in the known issues.
   is the 3,342 flops of each engine (window sums, captured legs, group
   sums), part of which could move into the RAMs that already hold the
   rings.
+
 
