@@ -179,8 +179,8 @@ shipped table.
    * - R3-1
      - A strong neighbour packet with a 100 ns ramp at 160 MHz: at its onset and its end the neighbour leads the primary leg by only 18.7 to 22.9 dB while the primary reads -79 to -66 dBm, so the guard opens for up to 0.75 us and DETECT and RISE fire on the primary.
      - high
-     - The neighbour block is held for 24 short-window updates (1.2 us) after the last blocking sample. The second proposal, blocking while a neighbour's 4 us rise beats the primary's by 10 dB, was not built, so onset events remain possible and RISE counts remain.
-     - ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``top-dir-secondary-only`` (listed as failing on RISE counts), ``evt`` unit tests
+     - The end is covered by a hold of 24 full short-window updates (1.2 us) after the last blocking sample, which refilling windows after a gain write do not count down. The onset is covered on the rise, which the leakage produces first: a neighbour that exceeds the primary's 4 us reference by the margin blocks the rise, and one within 15 dB of that blocks the first four updates. A rise also waits 82 updates after every gain write or settle. An IGNORE entered on the block is left once the neighbour has been under the margin for eight updates, so the gain is restored before the guard opens. Detect keeps the level rule.
+     - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``top-dir-secondary-only``, ``evt`` unit tests (``evt_rise_wait``, ``evt_nbr_quiet``, ``evt_nbr_rise``), ``fsm_nbr_quiet``
    * - R3-2
      - 160 MHz channel, a -40 dBm BSS 90 MHz from the LO: stage A' passes it and it aliases onto leg 0 about 30 dB down, reads -70 dBm, keeps its 0.8 us STF period and can lead to a lock. The guard looks only inside the operating channel.
      - high

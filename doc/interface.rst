@@ -418,23 +418,42 @@ both for a single chain with every other chain idle:
   against the tone frequency, for tones within +/-7.5 MHz of the leg centre. It
   is at most 0.6 us (192 cycles). The legs need not have linear phase.
 
-**Neighbour guard.** For each short-window update, the primary is blocked when
-the chain-combined short-window power of any other subchannel of the operating
-channel exceeds the primary's by more than ``NBR_MARGIN`` (default 25 dB), and
-it stays blocked for the 24 updates (1.2 us) after the last such update.
-While it is blocked:
+**Neighbour guard.** The guard compares, on each short-window update, the
+chain-combined short-window power of every other subchannel of the operating
+channel with the primary's. It acts on the events of the primary as follows:
+
+- **Level.** The primary is blocked while a subchannel exceeds the primary by
+  more than ``NBR_MARGIN`` (default 25 dB), and for 24 more updates with a
+  full short window (1.2 us at the default window) after the last such update.
+  Updates of a refilling window after a gain change do not count toward the
+  24.
+- **Reference.** A relative rise is also blocked while a subchannel exceeds the
+  primary's power of 4 us earlier (the rise reference) by more than
+  ``NBR_MARGIN``.
+- **Onset.** While a subchannel exceeds the rise reference by more than
+  ``NBR_MARGIN`` - 15 dB, a relative rise is taken only from the fifth
+  consecutive such update without a level or reference block.
+- **Settle.** A relative rise is taken only from the 83rd update after the last
+  gain write or settle, so that its reference was measured at the current gain.
+
+While the primary is blocked:
 
 - no detect or relative-rise event is raised on the primary, so the DETECT and
   RISE counters do not count;
 - the state machine does not lock. A lock decision taken while blocked goes to
-  IGNORE, so PD stays idle and no ``rx_start`` follows.
+  IGNORE, so PD stays idle and no ``rx_start`` follows. That IGNORE is left
+  for INIT once the subchannels have stayed within the margin for eight
+  updates, so the gain is restored before the level block ends.
 
 A packet on another subchannel shows on the primary leg at least 35 dB below
-its own level, 10 dB beyond the default margin, so while it is on the air and
-for the hold after it, it must not lead to a lock, a PD busy or a DETECT or
-RISE count on the primary. Saturation events and ED CCA are not blocked. A
-primary packet with a neighbour more than ``NBR_MARGIN`` stronger is not
-received.
+its own level, 10 dB beyond the default margin. The reference and onset rules
+cover its turn-on, whose splatter reaches the primary window before the
+subchannel's own window has filled, and the level hold covers its end. While
+it is on the air and up to 10 us after it ends, it must not lead to a lock, a
+PD busy or a DETECT or RISE count on the primary. Saturation events and ED CCA
+are not blocked. A primary packet with a neighbour more than ``NBR_MARGIN``
+stronger is not received, and one whose neighbour exceeds the rise reference by
+more than ``NBR_MARGIN`` is taken by absolute detect only.
 
 APB4 register port
 ------------------

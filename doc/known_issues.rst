@@ -35,14 +35,6 @@ Failing tests
        while its mean reads -83.7 to -83.9 dBm. On seed 7 it reads -82.00 at
        the decision, and seeds 1 to 6 and 8 of the same stimulus terminate.
        Model and design agree. ``top-dir-obss`` passes
-   * - ``top-dir-secondary-only``
-     - a -50 dBm packet only on the secondary 20: no lock, no PD, no DETECT and the secondary busy throughout, but one primary RISE 3.9 us after the return to LISTEN that follows INIT, when no signal is on the air (see the weaknesses below)
-   * - ``top-dir-neighbour-40``
-     - packets on the secondary 20 at -82 to -20 dBm: no lock or PD, but one or two primary RISE counts at -62 to -32 dBm and five DETECT counts at -20 dBm
-   * - ``top-dir-neighbour-80``
-     - packets on each other subchannel at -82 to -20 dBm: no lock, PD or DETECT, but one to three primary RISE counts in 12 of 21 packets from -62 dBm up
-   * - ``top-dir-neighbour-160``
-     - packets on each other subchannel at -82 to -20 dBm: no lock or PD, but one or two primary RISE counts in 20 of 49 packets from -62 dBm up and one DETECT (subchannel 4 at -62 dBm)
    * - ``top-neighbour-full``
      - outside CI. At 40 and 80 MHz with every primary (98 packets on every other subchannel at -82 to -20 dBm): no lock and no PD, but a primary DETECT or RISE count in 52 packets (RISE in 45, DETECT in 8, up to 11 DETECT counts on one -20 dBm packet), all from -62 dBm up. The eight 160 MHz placements were not run with the final test
    * - ``coverage``
@@ -135,15 +127,27 @@ Weaknesses found by tests, probes or reasoning
   the measurement-tree taps needs that script rerun, and nothing checks that
   ``gdf_pwr_tab.vh`` and the model constants follow.
 
-- A neighbour-only packet leaves primary RISE counts and a few DETECT counts
-  (``top-dir-neighbour-40``, ``-80``, ``-160``). In one 40 MHz run with the
-  counters polled during each packet (a build before the neighbour hold), the
-  RISE counts at -42 and -32 dBm came 3.9 us after the state machine returned
-  from INIT to LISTEN, about 10 us after the packet had ended. That is when the
-  rise reference of ``gdf_pwr`` becomes valid after the settle, and the
-  neighbour guard no longer applies. The cause in the power history is not yet
-  analysed, and the timing of the other counts was not recorded. Lock and PD
-  never followed a neighbour-only packet in these runs.
+- The onset rules of the neighbour guard act on the rise only. A neighbour
+  turn-on whose splatter alone lifts the primary window above the detect
+  threshold while the neighbour still leads by less than the margin would
+  count a DETECT. The directed neighbour tests at -82 to -20 dBm did not show
+  it, and no test drives a turn-on steeper than the generator's.
+- The adjacent measurement leg leaks a full OFDM neighbour about 28 dB down
+  (``top-dir-neighbour-160``, subchannel 4 at -62 dBm, lead 24 dB on the
+  primary), not the 35 dB of the band-noise figure, so the level guard alone
+  does not block it. The rise reference rule does, as long as the neighbour
+  started after the primary's reference.
+- With ``SHORT_WIN`` above 24, the neighbour hold (24 full updates) ends
+  before the first post-settle samples have left the window. Only the default
+  window (16) was run.
+- The update in flight in ``gdf_pwr`` at a gain write is referred with the new
+  rho, so ``sub_dbm`` and ``p20_dbm`` of that one update read low by the gain
+  step while ``short_full`` is high. ``gdf_evt`` waits it out for the rise. Loss
+  can arm on it, and no test checks that.
+- At coarse steps 2 and 3 the primary noise floor reads about -83 to -85 dBm,
+  above the default detect and loss thresholds. An IGNORE entered other than on
+  the neighbour block (watchdog, SIG failure, 5 GHz DSSS) after a strong packet
+  without a reported end cannot end on loss and stays until ``IGN_MAX``.
 - The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
   so the tree has under three cycles of margin. Another pipeline stage in B',
   C' or D' would miss the target.

@@ -29,6 +29,7 @@ module gdf_evt #(
     output wire                    rise,
     output wire                    loss,
     output wire                    nbr_block,
+    output wire                    nbr_quiet,
     output wire [             3:0] cnt_inc
 );
 
@@ -44,6 +45,17 @@ module gdf_evt #(
   localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
   localparam integer NBR_HOLD = 24;  // short updates, 1.2 us
   localparam integer NBR_HOLD_W = 5;
+  localparam integer NBR_QUIET = 8;  // short updates below the margin before nbr_quiet
+  localparam integer QUIET_LEVEL_N = NBR_HOLD - NBR_QUIET;
+  localparam [NBR_HOLD_W-1:0] QUIET_LEVEL = QUIET_LEVEL_N[NBR_HOLD_W-1:0];
+  // An update in flight in gdf_pwr at a gain write leaves it after the write with samples of the
+  // old gain referred with the new rho, so the rise waits two updates beyond the 4 us history.
+  localparam integer RISE_WAIT = 82;
+  localparam integer RISE_WAIT_W = 7;
+  localparam integer NEAR_W = GDF_DB_W + 2;
+  localparam integer NEAR_DROP = 60;  // q-dB, near a neighbour onset 15 dB under the margin
+  localparam integer ONSET_WAIT = 4;  // short updates a rise waits out near an onset
+  localparam integer ONSET_W = 3;
 
   wire              evt_ok = enable & ~clear;
 
@@ -84,42 +96,67 @@ module gdf_evt #(
     end
   end
 
-  // SHORT-WINDOW SAMPLE, STAGE 1
-  reg                     evt_valid_s1;
-  reg                     evt_full_s1;
-  reg                     evt_qual_s1;
-  reg                     evt_det_s1;
-  reg                     evt_low_s1;
-  reg signed  [SUM_W-1:0] evt_diff_s1;
-  reg signed  [SUM_W-1:0] evt_ref_s1;
-  reg         [     95:0] evt_sub_s1;
+  // RISE WAIT
+  // The reference 4 us back must be a window taken after the last gain write and settle, or a
+  // settle transient and the gain step itself read as a rise.
+  reg [RISE_WAIT_W-1:0] evt_rise_wait;
 
-  wire signed [ DB_W-1:0] p20_now = p20_dbm;
-  wire signed [ DB_W-1:0] p20_old = p20_old_dbm;
-  wire signed [ DB_W-1:0] det_thresh = cfg_det_thresh;
-  wire signed [ DB_W-1:0] loss_thresh = cfg_loss_thresh;
-  wire signed [ DB_W-1:0] nbr_margin = cfg_nbr_margin;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_rise_wait <= RISE_WAIT[RISE_WAIT_W-1:0];
+    end else if (!evt_ok | gain_write | settling) begin
+      evt_rise_wait <= RISE_WAIT[RISE_WAIT_W-1:0];
+    end else if (short_valid & (evt_rise_wait != {RISE_WAIT_W{1'b0}})) begin
+      evt_rise_wait <= evt_rise_wait - 1'b1;
+    end
+  end
+
+  // SHORT-WINDOW SAMPLE, STAGE 1
+  reg                      evt_valid_s1;
+  reg                      evt_full_s1;
+  reg                      evt_qual_s1;
+  reg                      evt_ready_s1;
+  reg                      evt_det_s1;
+  reg                      evt_low_s1;
+  reg signed  [ SUM_W-1:0] evt_diff_s1;
+  reg signed  [ SUM_W-1:0] evt_ref_s1;
+  reg signed  [ SUM_W-1:0] evt_old_ref_s1;
+  reg signed  [NEAR_W-1:0] evt_near_ref_s1;
+  reg         [      95:0] evt_sub_s1;
+
+  wire signed [  DB_W-1:0] p20_now = p20_dbm;
+  wire signed [  DB_W-1:0] p20_old = p20_old_dbm;
+  wire signed [  DB_W-1:0] det_thresh = cfg_det_thresh;
+  wire signed [  DB_W-1:0] loss_thresh = cfg_loss_thresh;
+  wire signed [  DB_W-1:0] nbr_margin = cfg_nbr_margin;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_valid_s1 <= 1'b0;
-      evt_full_s1  <= 1'b0;
-      evt_qual_s1  <= 1'b0;
-      evt_det_s1   <= 1'b0;
-      evt_low_s1   <= 1'b0;
-      evt_diff_s1  <= {SUM_W{1'b0}};
-      evt_ref_s1   <= {SUM_W{1'b0}};
-      evt_sub_s1   <= 96'd0;
+      evt_full_s1 <= 1'b0;
+      evt_qual_s1 <= 1'b0;
+      evt_ready_s1 <= 1'b0;
+      evt_det_s1 <= 1'b0;
+      evt_low_s1 <= 1'b0;
+      evt_diff_s1 <= {SUM_W{1'b0}};
+      evt_ref_s1 <= {SUM_W{1'b0}};
+      evt_old_ref_s1 <= {SUM_W{1'b0}};
+      evt_near_ref_s1 <= {NEAR_W{1'b0}};
+      evt_sub_s1 <= 96'd0;
     end else begin
       evt_valid_s1 <= short_valid & evt_ok;
       if (short_valid) begin
         evt_full_s1 <= short_full;
         evt_qual_s1 <= short_full & ~settling;
-        evt_det_s1  <= p20_now >= det_thresh;
-        evt_low_s1  <= p20_now < loss_thresh;
+        evt_ready_s1 <= ~gain_write & ~settling & (evt_rise_wait == {RISE_WAIT_W{1'b0}});
+        evt_det_s1 <= p20_now >= det_thresh;
+        evt_low_s1 <= p20_now < loss_thresh;
         evt_diff_s1 <= {p20_now[DB_W-1], p20_now} - {p20_old[DB_W-1], p20_old};
-        evt_ref_s1  <= {p20_now[DB_W-1], p20_now} + {nbr_margin[DB_W-1], nbr_margin};
-        evt_sub_s1  <= sub_dbm;
+        evt_ref_s1 <= {p20_now[DB_W-1], p20_now} + {nbr_margin[DB_W-1], nbr_margin};
+        evt_old_ref_s1 <= {p20_old[DB_W-1], p20_old} + {nbr_margin[DB_W-1], nbr_margin};
+        evt_near_ref_s1 <= {{2{p20_old[DB_W-1]}}, p20_old} +
+            {{2{nbr_margin[DB_W-1]}}, nbr_margin} - NEAR_DROP[NEAR_W-1:0];
+        evt_sub_s1 <= sub_dbm;
       end
     end
   end
@@ -127,6 +164,9 @@ module gdf_evt #(
   // NEIGHBOUR COMPARE, STAGE 2
   reg [GDF_LEGS-1:0] evt_in_channel;
   reg [GDF_LEGS-1:0] evt_nbr_hit;
+  reg [GDF_LEGS-1:0] evt_old_hit;
+  reg [GDF_LEGS-1:0] evt_near_hit;
+  reg signed [NEAR_W-1:0] evt_sub_wide;
   integer k;
 
   always @* begin
@@ -140,8 +180,13 @@ module gdf_evt #(
 
   always @* begin
     for (k = 0; k < GDF_LEGS; k = k + 1) begin
+      evt_sub_wide = {{2{evt_sub_s1[12*k+11]}}, evt_sub_s1[12*k+:12]};
       evt_nbr_hit[k] = evt_in_channel[k] & (cfg_primary != k[2:0]) &
-          ($signed({evt_sub_s1[12*k+11], evt_sub_s1[12*k+:12]}) > evt_ref_s1);
+          ($signed(evt_sub_wide[SUM_W-1:0]) > evt_ref_s1);
+      evt_old_hit[k] = evt_in_channel[k] & (cfg_primary != k[2:0]) &
+          ($signed(evt_sub_wide[SUM_W-1:0]) > evt_old_ref_s1);
+      evt_near_hit[k] = evt_in_channel[k] & (cfg_primary != k[2:0]) &
+          (evt_sub_wide > evt_near_ref_s1);
     end
   end
 
@@ -149,8 +194,9 @@ module gdf_evt #(
   wire evt_nbr_now = |evt_nbr_hit;
 
   // NEIGHBOUR HOLD
-  // The block outlasts the neighbour by NBR_HOLD updates, because the primary window still
+  // The block outlasts the neighbour by NBR_HOLD full updates, because the primary window still
   // holds the neighbour's leakage and edge splatter after the neighbour's own window has emptied.
+  // A refilling window cannot show the neighbour, so it does not count.
   reg [NBR_HOLD_W-1:0] evt_nbr_hold;
 
   always @(posedge clk or negedge rst_n) begin
@@ -161,22 +207,51 @@ module gdf_evt #(
     end else if (evt_valid_s1) begin
       if (evt_nbr_now) begin
         evt_nbr_hold <= NBR_HOLD[NBR_HOLD_W-1:0];
-      end else if (evt_nbr_hold != {NBR_HOLD_W{1'b0}}) begin
+      end else if (evt_full_s1 & (evt_nbr_hold != {NBR_HOLD_W{1'b0}})) begin
         evt_nbr_hold <= evt_nbr_hold - 1'b1;
       end
     end
   end
 
   wire evt_nbr = evt_nbr_now | (evt_nbr_hold != {NBR_HOLD_W{1'b0}});
+  wire evt_quiet = ~evt_nbr_now & (evt_nbr_hold <= QUIET_LEVEL);
   wire evt_rise_hit = evt_diff_s1 >= rise_thresh;
+  wire evt_old_now = |evt_old_hit;
+  wire evt_near_now = |evt_near_hit;
+
+  // ONSET WAIT
+  // A neighbour's turn-on splatters into the primary window before its own window has filled,
+  // so a rise next to a neighbour that has risen over the primary's reference waits ONSET_WAIT
+  // updates, and any guard hit in that time drops it.
+  reg [ONSET_W-1:0] evt_onset_cnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_onset_cnt <= {ONSET_W{1'b0}};
+    end else if (!evt_ok) begin
+      evt_onset_cnt <= {ONSET_W{1'b0}};
+    end else if (evt_valid_s1) begin
+      if (evt_nbr | evt_old_now | ~evt_near_now) begin
+        evt_onset_cnt <= {ONSET_W{1'b0}};
+      end else if (evt_onset_cnt != ONSET_WAIT[ONSET_W-1:0]) begin
+        evt_onset_cnt <= evt_onset_cnt + 1'b1;
+      end
+    end
+  end
+
+  wire evt_rise_guard = evt_nbr | evt_old_now |
+      (evt_near_now & (evt_onset_cnt != ONSET_WAIT[ONSET_W-1:0]));
 
   reg evt_detect_s2;
   reg evt_rise_s2;
   reg evt_nbr_s2;
+  reg evt_quiet_s2;
 
   wire evt_detect_d = evt_valid_s1 ? evt_det_s1 & evt_qual_s1 & ~evt_nbr : evt_detect_s2;
-  wire evt_rise_d = evt_valid_s1 ? evt_rise_hit & evt_qual_s1 & ~evt_nbr : evt_rise_s2;
+  wire evt_rise_d = evt_valid_s1 ? evt_rise_hit & evt_qual_s1 & evt_ready_s1 & ~evt_rise_guard :
+      evt_rise_s2;
   wire evt_nbr_d = evt_valid_s1 ? evt_nbr : evt_nbr_s2;
+  wire evt_quiet_d = evt_valid_s1 ? evt_quiet : evt_quiet_s2;
 
   // LOSS HOLD
   // A gain write restarts the measurement, because a low verdict taken at the old gain says nothing
@@ -221,6 +296,7 @@ module gdf_evt #(
       evt_detect_s2 <= 1'b0;
       evt_rise_s2   <= 1'b0;
       evt_nbr_s2    <= 1'b0;
+      evt_quiet_s2  <= 1'b0;
       evt_loss_s2   <= 1'b0;
       evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
     end else if (!evt_ok) begin
@@ -228,6 +304,7 @@ module gdf_evt #(
       evt_detect_s2 <= 1'b0;
       evt_rise_s2   <= 1'b0;
       evt_nbr_s2    <= 1'b0;
+      evt_quiet_s2  <= 1'b0;
       evt_loss_s2   <= 1'b0;
       evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
     end else begin
@@ -235,6 +312,7 @@ module gdf_evt #(
       evt_detect_s2 <= evt_detect_d;
       evt_rise_s2   <= evt_rise_d;
       evt_nbr_s2    <= evt_nbr_d;
+      evt_quiet_s2  <= evt_quiet_d;
       evt_loss_s2   <= evt_loss_d;
       evt_inc_s2    <= evt_level_d & ~evt_level;
     end
@@ -245,6 +323,7 @@ module gdf_evt #(
   assign rise = evt_rise_s2;
   assign loss = evt_loss_s2;
   assign nbr_block = evt_nbr_s2;
+  assign nbr_quiet = evt_quiet_s2;
   assign cnt_inc = evt_inc_s2;
 
 endmodule

@@ -26,6 +26,7 @@ module gdf_fsm (
     input  wire        evt_rise,
     input  wire        evt_loss,
     input  wire        evt_nbr_block,
+    input  wire        evt_nbr_quiet,
     input  wire        ofd_detect,
     input  wire        dss_detect,
     input  wire        short_valid,
@@ -131,6 +132,7 @@ module gdf_fsm (
   reg fsm_kind_q;
   reg fsm_relocked_q;
   reg fsm_end_known_q;
+  reg fsm_nbr_ignore_q;  // IGNORE entered on the neighbour block
   reg [GDF_TS_W-1:0] fsm_end_m1_q;  // reported PPDU end minus one
   reg [GDF_TS_W-1:0] fsm_end_q;
   reg [1:0] fsm_sig_bw_q;
@@ -223,6 +225,7 @@ module gdf_fsm (
   reg nxt_relocked;
   reg nxt_store_bw;
   reg nxt_end_clear;
+  reg nxt_nbr_ignore;
   reg [GDF_FSM_CNT_N-1:0] nxt_cnt;
 
   // close an open reception, abnormal
@@ -284,6 +287,7 @@ module gdf_fsm (
   task try_lock;
     begin
       if (evt_nbr_block) begin
+        nxt_nbr_ignore = 1'b1;
         go_ignore;
       end else if (ofd_detect) begin
         nxt_state      = GDF_ST_OFDM_SIG;
@@ -369,6 +373,7 @@ module gdf_fsm (
     nxt_relocked           = fsm_relocked_q;
     nxt_store_bw           = 1'b0;
     nxt_end_clear          = 1'b0;
+    nxt_nbr_ignore         = 1'b0;
     nxt_cnt                = {GDF_FSM_CNT_N{1'b0}};
     nxt_cnt[C_LATE_RELOCK] = gcl_relock_late;
 
@@ -541,6 +546,8 @@ module gdf_fsm (
             nxt_state = GDF_ST_INIT;
           end else if ((fsm_end_known_q & end_reached) | timer_done) begin
             nxt_state = GDF_ST_INIT;
+          end else if (fsm_nbr_ignore_q & evt_nbr_quiet) begin
+            nxt_state = GDF_ST_INIT;
           end else if (sat_edge & ~step_last) begin
             go_coarse(1'b1);
           end else if (rise_edge) begin
@@ -596,6 +603,7 @@ module gdf_fsm (
       fsm_kind_q        <= GDF_KIND_OFDM;
       fsm_relocked_q    <= 1'b0;
       fsm_end_known_q   <= 1'b0;
+      fsm_nbr_ignore_q  <= 1'b0;
       fsm_end_m1_q      <= {GDF_TS_W{1'b0}};
       fsm_end_q         <= {GDF_TS_W{1'b0}};
       fsm_sig_bw_q      <= 2'd0;
@@ -609,6 +617,11 @@ module gdf_fsm (
       fsm_sat_q    <= evt_sat;
       fsm_rise_q   <= evt_rise;
       fsm_fine_mode_q <= nxt_fine_mode;
+
+      // The gain of a neighbour's packet is restored once the neighbour has gone, because at
+      // coarse steps 2 and 3 the primary noise floor reads above the detect and loss thresholds.
+      if (nxt_nbr_ignore) fsm_nbr_ignore_q <= 1'b1;
+      else if (nxt_state != GDF_ST_IGNORE) fsm_nbr_ignore_q <= 1'b0;
 
       // flush after enable rise or swap
       if (swap_now | enable_rise) fsm_flush_q <= cfg_flush;

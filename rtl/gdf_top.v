@@ -193,6 +193,7 @@ module gdf_top #(
   wire evt_rise;
   wire evt_loss;
   wire evt_nbr_block;
+  wire evt_nbr_quiet;
   wire [3:0] evt_cnt_inc;
 
   wire ofd_detect;
@@ -412,6 +413,7 @@ module gdf_top #(
       .rise            (evt_rise),
       .loss            (evt_loss),
       .nbr_block       (evt_nbr_block),
+      .nbr_quiet       (evt_nbr_quiet),
       .cnt_inc         (evt_cnt_inc)
   );
 
@@ -544,6 +546,7 @@ module gdf_top #(
       .evt_rise         (evt_rise),
       .evt_loss         (evt_loss),
       .evt_nbr_block    (evt_nbr_block),
+      .evt_nbr_quiet    (evt_nbr_quiet),
       .ofd_detect       (ofd_detect),
       .dss_detect       (dss_detect),
       .short_valid      (pwr_short_valid),

@@ -2,8 +2,9 @@ Events (gdf_evt)
 ================
 
 ``gdf_evt`` turns the clip counts of ``gdf_adc`` and the short-window powers of
-``gdf_pwr`` into the five levels the state machine acts on: saturation,
-absolute detect, relative rise, loss and the neighbour block. It also pulses
+``gdf_pwr`` into the six levels the state machine acts on: saturation,
+absolute detect, relative rise, loss, the neighbour block and neighbour quiet.
+It also pulses
 the four event counters. Everything is a compare on 8-bit counts or 12-bit
 two's complement dB values, so each path is one add and one compare deep and
 the unit has two pipeline stages.
@@ -43,50 +44,109 @@ so ``sat`` follows ``clip_count`` two cycles later.
 Detect, rise and neighbour block
 --------------------------------
 
-These three levels change only on a ``short_valid`` sample. For a sample in
+These four levels change only on a ``short_valid`` sample. For a sample in
 cycle *t* with *ok*\ (*t*) and *ok*\ (*t*\ +1), the levels take their new value
 in cycle *t* + 2. A sample in a cycle without *ok*, or followed by one, is lost.
 
 Stage 1 registers, from the values in cycle *t*:
 
 - the qualifier *q* = ``short_full`` & !``settling``;
+- the rise qualifier *a* = (*w* = 0) & !``gain_write`` & !``settling``, with
+  *w* the rise wait count of cycle *t* (see Rise wait);
 - *det* = ``p20_dbm`` >= ``cfg_det_thresh``;
 - the 13-bit difference *d* = ``p20_dbm`` - ``p20_old_dbm``;
 - the 13-bit reference *r* = ``p20_dbm`` + ``cfg_nbr_margin`` (the margin is signed);
-- the eight ``sub_dbm`` values.
+- the 13-bit rise reference *r*\ :sub:`o` = ``p20_old_dbm`` + ``cfg_nbr_margin``;
+- the 14-bit near reference *r*\ :sub:`n` = ``p20_old_dbm`` + ``cfg_nbr_margin`` - 60;
+- the eight ``sub_dbm`` values and *f* = ``short_full``.
 
 Stage 2 forms, in cycle *t* + 1:
 
 - *rise* = *d* >= ``cfg_rise_thresh`` (sign-extended to 13 bits);
 - *over* = OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
+- *over*\ :sub:`o` and *near*, the same OR against *r*\ :sub:`o` and *r*\ :sub:`n`;
 - *nbr* = *over* | (*h* != 0), where *h* is a 5-bit hold count;
+- *quiet* = !*over* & (*h* <= 16);
+- *guard* = *nbr* | *over*\ :sub:`o` | (*near* & (*o* != 4)), where *o* is a
+  3-bit onset count;
 
 and updates the levels and the count:
 
 - ``nbr_block`` = *nbr*;
 - ``detect`` = *det* & *q* & !*nbr*;
-- ``rise`` = *rise* & *q* & !*nbr*;
-- *h* = 24 when *over*, else *h* - 1 when *h* > 0.
+- ``rise`` = *rise* & *q* & *a* & !*guard*;
+- ``nbr_quiet`` = *quiet*;
+- *h* = 24 when *over*, else *h* - 1 when *h* > 0 and *f*;
+- *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* < 4.
 
-*h* is cleared in every cycle without *ok*, so the block holds for the 24
-updates (1.2 us) after the last update over the margin. The hold covers the
-neighbour's leakage and edge splatter that reach the primary window after the
-neighbour's own window has emptied at the end of its packet.
+*h* and *o* are cleared in every cycle without *ok*. The block holds for the
+24 full updates (1.2 us at the default window) after the last update over the
+margin. The hold covers the neighbour's leakage and edge splatter that reach
+the primary window after the neighbour's own window has emptied at the end of
+its packet. It does not count updates of a refilling window, because after a
+gain write the first full primary windows still carry the settle transient
+while the neighbour's lead is still below the margin (a DETECT 35 updates
+after a write at 80 and 160 MHz, neighbour at -62 and -52 dBm, lead 14 to
+21 dB).
 
 The neighbour block of a sample gates detect and rise of the same sample, not
 of the next one. This is the neighbour guard of the interface
-specification. A neighbour leaks onto the primary leg at least 35 dB below its
-own level, so with the default margin of 25 dB its own sample crosses the margin
-before its leakage can cross the detect threshold or a rise threshold, as long
-as the leakage does not fill the primary window ahead of the neighbour's own
-power. The directed tests ``top-dir-neighbour-40``, ``-80`` and ``-160`` check
-the rule at the top level. ``nbr_block`` itself has no qualifier.
-``cfg_bw`` and ``cfg_primary`` are read in cycle *t* + 1.
+specification. ``nbr_block`` itself has no qualifier. ``cfg_bw`` and
+``cfg_primary`` are read in cycle *t* + 1.
 
-``gdf_pwr`` gives ``p20_old_dbm`` = +2047 while it has no full reference 4 us
-back (after a clear, and for 4 us after a settle). *d* is then at most 0 and
-``rise`` stays low for any ``cfg_rise_thresh`` above 0, so the unit needs no
-history check of its own.
+The level rule alone does not hold at a neighbour's turn-on. The turn-on
+splatters into the primary window at once, while the neighbour's own window
+fills over one window length. In ``top-dir-neighbour-160`` (subchannel 4 next to
+primary 5, -62 dBm) the primary rose 6.25 dB on the first update while the
+neighbour led it by only 7.75 dB, and the adjacent leg leaks the OFDM packet
+about 28 dB down, so the lead stays near 24 dB for the whole packet. Two rules
+act on the rise only, because a rise is what the leakage produces first:
+
+- *over*\ :sub:`o` compares the neighbour with the rise reference, that is,
+  with the primary before the neighbour started. A neighbour that has risen
+  more than the margin above it blocks the rise for as long as the reference
+  predates the neighbour;
+- *near* marks a neighbour that exceeds the rise reference by more than the
+  margin less 15 dB. The first four such updates in a row cannot raise a
+  rise, so the splatter of the first updates is dropped, and the neighbour
+  crosses *r*\ :sub:`o` before the wait ends (three updates later in the run
+  above).
+
+Detect keeps the level rule alone, so that a primary packet up to the margin
+below a neighbour is still received. A primary packet whose neighbour has
+risen above the rise reference by the margin is detected by the absolute
+threshold only, and one near an onset has its rise four updates (0.2 us) late.
+The directed tests ``top-dir-neighbour-40``, ``-80`` and ``-160`` check the rules
+at the top level.
+
+``nbr_quiet`` rises with the ninth update below the margin, while the block
+still holds for 16 more updates. The state machine uses it to leave an IGNORE
+entered on the block and restore the gain before the guard opens (see the
+state machine notes).
+
+Rise wait
+---------
+
+A rise compares the window with the one 80 updates (4 us) back. Both must be
+taken at one gain and after the last settle, or the gain step and the settle
+transient read as a rise. ``gdf_pwr`` marks a refilling window with
+``p20_old_dbm`` = +2047, but two other cases reach the comparison:
+
+- the update in flight at a gain write leaves ``gdf_pwr`` after the write with
+  samples of the old gain referred with the new rho. After the INIT write it
+  reads 20 to 30 dB low, and 80 updates later it is the reference;
+- the first full windows after a settle still hold the settle transient
+  through the tail of the measurement filter and read several dB high.
+
+A 7-bit count *w* therefore holds the rise off:
+
+- *w*\ (*c*\ +1) = 82 when !*ok*\ (*c*), ``gain_write`` or ``settling`` is high in *c*;
+- otherwise *w*\ (*c*\ +1) = *w*\ (*c*) - 1 on ``short_valid`` when *w*\ (*c*) > 0.
+
+*w* resets to 82. The first 82 samples after the last cycle with a write or a
+settle have *a* = 0, so the first sample that can raise ``rise`` has its
+reference at least two updates after that cycle, past the update in flight.
+Detect and loss do not wait.
 
 Loss
 ----
@@ -129,7 +189,7 @@ Latency summary
      - ``sat``
      - 2
    * - ``short_valid`` sample in *t*
-     - ``detect``, ``rise``, ``nbr_block``
+     - ``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``
      - 2
    * - ``short_valid`` sample in *t*, first low sample
      - ``loss``
@@ -151,14 +211,19 @@ Reset
 -----
 
 Every level, counter pulse, stage register and the mask counter reset to 0.
+The rise wait count resets to 82 and the onset count to 0.
 
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs four tests.
+``make unit-evt`` builds the unit with its bound checker and runs seven tests.
 The testbench carries its own cycle model of these notes and compares every
 output in every cycle, over directed cases (mask timing for clip windows of 1
 to 255 and settle counts of 0 to 300, thresholds at and around each compare,
 12-bit overflow of the rise difference, neighbour exclusion of the primary and
-of out-of-channel subchannels, loss hold timing with settle and refill) and
+of out-of-channel subchannels, the rise wait after reset, writes, settles of 0
+to 300 cycles, ``enable`` low and ``clear``, ``nbr_quiet`` against the hold,
+the rise reference and near levels at and around their compare, the onset
+wait, a hold that skips refilling updates,
+loss hold timing with settle and refill) and
 400,000 random cycles with random configuration, ``clear`` and ``enable``.

@@ -74,7 +74,7 @@ the first cycle with ``enable`` high after it was low (or after reset).
    * - RIFS
      - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). After 28 samples without a match: INIT
    * - IGNORE
-     - loss: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of ``evt_rise``: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
+     - loss: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of ``evt_rise``: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
 Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. When the step is
 already 3, it instead counts SAT_STEP3 and goes to FINE, in full mode after a
@@ -88,7 +88,15 @@ the rise of ``short_full``.
 
 Lock rules, with ``gcl_settled`` high: ``evt_nbr_block`` goes to IGNORE
 without a count, because a neighbouring subchannel is stronger than the
-primary by more than the margin and the packet is not ours. A packet that
+primary by more than the margin and the packet is not ours. A bit records
+this entry and is cleared when the state leaves IGNORE. Such an IGNORE is left
+for INIT when ``evt_nbr_quiet`` is high, that is, eight updates after the
+neighbour fell below the margin and 16 updates before the guard opens. A strong
+neighbour leaves the gain at coarse step 2 or 3, where the primary noise floor
+reads about -83 dBm (above the default detect and loss thresholds), so without
+this exit the machine stays deaf until ``cfg_ign_max`` and counts DETECT on its
+own noise once the guard opens. The INIT write and the refill of the short
+window cover the rest of the hold. A packet that
 saturates the ADC reaches FINE through COARSE, where the neighbour block has
 not gated it yet. Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
 DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,

@@ -9,6 +9,7 @@ module gdf_evt_sva (
     input wire       rise,
     input wire       loss,
     input wire       nbr_block,
+    input wire       nbr_quiet,
     input wire [3:0] cnt_inc
 );
 
@@ -17,7 +18,8 @@ module gdf_evt_sva (
   // OFF WHEN DISABLED OR CLEARED
   property p_off;
     @(posedge clk) disable iff (!rst_n)
-      !enable || clear |=> !sat && !detect && !rise && !loss && !nbr_block && cnt_inc == 4'd0;
+      !enable || clear |=> !sat && !detect && !rise && !loss && !nbr_block && !nbr_quiet &&
+          cnt_inc == 4'd0;
   endproperty
   a_off :
   assert property (p_off);
@@ -61,5 +63,6 @@ bind gdf_evt gdf_evt_sva u_evt_sva (
     .rise     (rise),
     .loss     (loss),
     .nbr_block(nbr_block),
+    .nbr_quiet(nbr_quiet),
     .cnt_inc  (cnt_inc)
 );

@@ -5,6 +5,10 @@ namespace ctl {
 
 namespace {
 constexpr uint32_t kNbrHold = 24;  // short updates after the last one over the margin
+constexpr uint32_t kNbrQuiet = 8;  // short updates below the margin before nbr_quiet
+constexpr uint32_t kRiseWait = 82;  // short updates after a settle before a rise can be taken
+constexpr int kNearDrop = 60;  // q-dB under the margin at which a neighbour is near an onset
+constexpr uint32_t kOnsetWait = 4;  // near updates a rise waits out
 }  // namespace
 
 void EvtModel::reset() {
@@ -12,12 +16,15 @@ void EvtModel::reset() {
   mask_count_ = 0;
   sat1_ = false;
   valid1_ = false;
-  qual1_ = det1_ = full1_ = low1_ = false;
+  qual1_ = ready1_ = det1_ = full1_ = low1_ = false;
   diff1_ = ref1_ = 0;
   sub1_.fill(0);
   below_ = false;
   hold_count_ = 0;
   nbr_hold_ = 0;
+  rise_wait_ = kRiseWait;
+  onset_count_ = 0;
+  old_ref1_ = near_ref1_ = 0;
 }
 
 void EvtModel::step(const EvtIn &in) {
@@ -43,20 +50,32 @@ void EvtModel::step(const EvtIn &in) {
 
   // DETECT, RISE AND NEIGHBOUR BLOCK, STAGE 2
   uint32_t nbr_hold_next = nbr_hold_;
+  uint32_t onset_next = onset_count_;
   if (!ok) {
-    next.detect = next.rise = next.nbr_block = false;
+    next.detect = next.rise = next.nbr_block = next.nbr_quiet = false;
     nbr_hold_next = 0;
+    onset_next = 0;
   } else if (valid1_) {
-    bool over = false;
+    bool over = false, over_old = false, near = false;
     const int width = 1 << cfg.bw;
-    for (int k = 0; k < width && k < kLegs; ++k)
-      if (static_cast<uint32_t>(k) != cfg.primary && sub1_[k] > ref1_) over = true;
+    for (int k = 0; k < width && k < kLegs; ++k) {
+      if (static_cast<uint32_t>(k) == cfg.primary) continue;
+      if (sub1_[k] > ref1_) over = true;
+      if (sub1_[k] > old_ref1_) over_old = true;
+      if (sub1_[k] > near_ref1_) near = true;
+    }
     const bool nbr = over || nbr_hold_ != 0;
-    nbr_hold_next = over ? kNbrHold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : 0);
+    nbr_hold_next = over ? kNbrHold : (nbr_hold_ != 0 && full1_ ? nbr_hold_ - 1 : nbr_hold_);
+    const bool rise_guard = nbr || over_old || (near && onset_count_ != kOnsetWait);
+    if (nbr || over_old || !near)
+      onset_next = 0;
+    else if (onset_count_ != kOnsetWait)
+      onset_next = onset_count_ + 1;
     const bool rise = diff1_ >= cfg.rise_thresh;
     next.nbr_block = nbr;
+    next.nbr_quiet = !over && nbr_hold_ <= kNbrHold - kNbrQuiet;
     next.detect = det1_ && qual1_ && !nbr;
-    next.rise = rise && qual1_ && !nbr;
+    next.rise = rise && qual1_ && ready1_ && !rise_guard;
   }
 
   // LOSS
@@ -83,15 +102,18 @@ void EvtModel::step(const EvtIn &in) {
   const bool valid1_next = in.short_valid && ok;
   if (valid1_next) {
     qual1_ = in.short_full && !in.settling;
+    ready1_ = !in.gain_write && !in.settling && rise_wait_ == 0;
     det1_ = in.p20_dbm >= cfg.det_thresh;
     diff1_ = in.p20_dbm - in.p20_old_dbm;
     ref1_ = in.p20_dbm + cfg.nbr_margin;
+    old_ref1_ = in.p20_old_dbm + cfg.nbr_margin;
+    near_ref1_ = in.p20_old_dbm + cfg.nbr_margin - kNearDrop;
     sub1_ = in.sub_dbm;
     full1_ = in.short_full;
     low1_ = in.p20_dbm < cfg.loss_thresh;
   } else if (!ok) {
-    qual1_ = det1_ = full1_ = low1_ = false;
-    diff1_ = ref1_ = 0;
+    qual1_ = ready1_ = det1_ = full1_ = low1_ = false;
+    diff1_ = ref1_ = old_ref1_ = near_ref1_ = 0;
     sub1_.fill(0);
   }
   valid1_ = valid1_next;
@@ -100,11 +122,17 @@ void EvtModel::step(const EvtIn &in) {
   next.cnt_inc = (next.sat && !out_.sat ? 1u : 0u) | (next.detect && !out_.detect ? 2u : 0u) |
                  (next.rise && !out_.rise ? 4u : 0u) | (next.loss && !out_.loss ? 8u : 0u);
 
+  if (!ok || in.gain_write || in.settling)
+    rise_wait_ = kRiseWait;
+  else if (in.short_valid && rise_wait_ > 0)
+    --rise_wait_;
+
   sat1_ = sat1_next;
   mask_count_ = mask_next;
   below_ = below_next;
   hold_count_ = hold_next;
   nbr_hold_ = nbr_hold_next;
+  onset_count_ = onset_next;
   out_ = next;
 }
 

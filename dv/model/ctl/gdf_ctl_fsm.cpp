@@ -116,6 +116,7 @@ void FsmModel::lock_rules(const FsmIn &in) {
   bool lock = false;
   bool ofdm = false;
   if (in.evt_nbr_block) {
+    nbr_entry_ = true;
     go(kIgnore);
     timer_load_ = true;
     timer_value_ = in.cfg.ign_max;
@@ -219,6 +220,7 @@ void FsmModel::step(const FsmIn &in) {
   next_.swap = false;
   entered_ = timer_load_ = wdog_load_ = flush_load_ = hold_off_load_ = false;
   report_used_ = false;
+  nbr_entry_ = false;
 
   const uint32_t state = reg_.state;
   const bool fresh_loss = in.evt_loss && loss_armed_;
@@ -395,6 +397,8 @@ void FsmModel::step(const FsmIn &in) {
           go(kInit);
         } else if (end_reached(in) || timer_ == 0) {
           go(kInit);
+        } else if (nbr_ignore_ && in.evt_nbr_quiet) {
+          go(kInit);
         } else if (in.evt_sat && !prev_sat_ && in.gcl_step < 3) {
           load_watchdog(in);
           enter_coarse(in, false);
@@ -457,6 +461,7 @@ void FsmModel::step(const FsmIn &in) {
   prev_enable_ = in.enable;
   prev_sat_ = in.evt_sat;
   prev_rise_ = in.evt_rise;
+  nbr_ignore_ = nbr_entry_ || (nbr_ignore_ && next_.state == kIgnore);
   reg_ = next_;
 }
 

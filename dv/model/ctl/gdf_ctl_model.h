@@ -57,6 +57,7 @@ struct EvtOut {
   bool rise = false;
   bool loss = false;
   bool nbr_block = false;
+  bool nbr_quiet = false;
   uint32_t cnt_inc = 0;
 };
 
@@ -74,15 +75,20 @@ class EvtModel {
   bool sat1_ = false;
   bool valid1_ = false;
   bool qual1_ = false;
+  bool ready1_ = false;  // rise wait over for the sample in stage 1
   bool det1_ = false;
   bool full1_ = false;
   bool low1_ = false;
   int diff1_ = 0;
   int ref1_ = 0;
+  int old_ref1_ = 0;   // p20_old_dbm plus the margin
+  int near_ref1_ = 0;  // the same, 15 dB lower
   std::array<int, kLegs> sub1_{};
   bool below_ = false;
   uint32_t hold_count_ = 0;
   uint32_t nbr_hold_ = 0;  // short updates the neighbour block still holds
+  uint32_t rise_wait_ = 0;  // short updates before the 4 us reference follows the last settle
+  uint32_t onset_count_ = 0;  // near updates without a guard hit, up to the onset wait
 };
 
 // CLEAR-CHANNEL ASSESSMENT
@@ -315,6 +321,7 @@ struct FsmIn {
   bool evt_rise = false;
   bool evt_loss = false;
   bool evt_nbr_block = false;
+  bool evt_nbr_quiet = false;
   bool ofd_detect = false;
   bool dss_detect = false;
   bool short_valid = false;
@@ -429,6 +436,8 @@ class FsmModel {
   bool report_used_ = false;
   bool entered_ = false;
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
+  bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
+  bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
 };
 
 // DETECTORS

@@ -80,6 +80,7 @@ struct Bench {
     result.compare(cycle, "rise", (int)dut->rise, (int)expect.rise);
     result.compare(cycle, "loss", (int)dut->loss, (int)expect.loss);
     result.compare(cycle, "nbr_block", (int)dut->nbr_block, (int)expect.nbr_block);
+    result.compare(cycle, "nbr_quiet", (int)dut->nbr_quiet, (int)expect.nbr_quiet);
     result.compare(cycle, "cnt_inc", (int)dut->cnt_inc, (int)expect.cnt_inc);
     dut->clk = 1;
     dut->eval();

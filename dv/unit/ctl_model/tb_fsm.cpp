@@ -49,6 +49,7 @@ struct Bench {
     d.evt_rise = in.evt_rise;
     d.evt_loss = in.evt_loss;
     d.evt_nbr_block = in.evt_nbr_block;
+    d.evt_nbr_quiet = in.evt_nbr_quiet;
     d.ofd_detect = in.ofd_detect;
     d.dss_detect = in.dss_detect;
     d.short_valid = in.short_valid;
@@ -336,6 +337,7 @@ struct Env {
     // Neighbour blocks start more often in the gain phase, where the lock rules read them.
     const bool gain_phase = o.state == kFine || o.state == kClassify;
     in.evt_nbr_block = episode(nbr_left, gain_phase ? 1.0 / 300 : 1.0 / 2000, 1, 200);
+    in.evt_nbr_quiet = !in.evt_nbr_block || nbr_left < 100;
     in.ofd_detect = episode(ofd_left, 1.0 / 900, 1, 600);
     in.dss_detect = episode(dss_left, 1.0 / 1200, 1, 2000);
     in.short_valid = cycle % 16 == 9;

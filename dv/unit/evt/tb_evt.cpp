@@ -41,29 +41,40 @@ struct In {
 struct Model {
   uint32_t m = 0;
   bool sat_s1 = false, sat = false;
-  bool v1 = false, full1 = false, q1 = false, det1 = false, low1 = false;
-  int d1 = 0, r1 = 0, sub1[8] = {};
-  bool detect = false, rise = false, nbr = false, loss = false, below = false;
+  bool v1 = false, full1 = false, q1 = false, ready1 = false, det1 = false, low1 = false;
+  int d1 = 0, r1 = 0, r_old1 = 0, r_near1 = 0, sub1[8] = {};
+  bool detect = false, rise = false, nbr = false, quiet = false, loss = false, below = false;
   uint32_t n = 0;
   uint32_t nbr_hold = 0;  // updates the neighbour block still holds after the last one over the margin
+  uint32_t wait = 82;     // updates before a rise may be taken after a settle
+  uint32_t onset = 0;     // near updates without a guard hit, up to 4
   uint32_t inc = 0;
 
   void step(const In &x) {
     bool ok = x.enable && !x.clear;
     // Stage 2 decisions from the stage 1 registers and this cycle's configuration.
     uint32_t inch = (1u << (1u << x.bw)) - 1u;
-    bool over = false;
-    for (int k = 0; k < 8; ++k)
-      if (((inch >> k) & 1u) && (uint32_t)k != x.primary && sub1[k] > r1) over = true;
+    bool over = false, over_old = false, near = false;
+    for (int k = 0; k < 8; ++k) {
+      if (!((inch >> k) & 1u) || (uint32_t)k == x.primary) continue;
+      over |= sub1[k] > r1;
+      over_old |= sub1[k] > r_old1;
+      near |= sub1[k] > r_near1;
+    }
     bool nbr_hit = over || nbr_hold != 0;
-    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : over ? 24u : (nbr_hold ? nbr_hold - 1 : 0);
+    bool quiet_hit = !over && nbr_hold <= 16;
+    // the hold counts full updates only
+    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : over ? 24u : (nbr_hold && full1 ? nbr_hold - 1 : nbr_hold);
+    bool rise_guard = nbr_hit || over_old || (near && onset != 4);
+    uint32_t n_onset = !ok ? 0 : !v1 ? onset : (nbr_hit || over_old || !near) ? 0 : (onset != 4 ? onset + 1 : 4);
     bool rise_hit = d1 >= x.rise;
     bool arm = v1 && full1 && low1;
     bool restart = v1 && full1 && !low1;
 
     bool n_detect = v1 ? (det1 && q1 && !nbr_hit) : detect;
-    bool n_rise = v1 ? (rise_hit && q1 && !nbr_hit) : rise;
+    bool n_rise = v1 ? (rise_hit && q1 && ready1 && !rise_guard) : rise;
     bool n_nbr = v1 ? nbr_hit : nbr;
+    bool n_quiet = v1 ? quiet_hit : quiet;
     bool n_loss = !restart && !x.gain_write && below && n >= x.hold;
     bool n_below = below;
     uint32_t n_n = n;
@@ -87,19 +98,21 @@ struct Model {
     uint32_t level_d = (sat_s1 ? 1u : 0u) | (n_detect ? 2u : 0u) | (n_rise ? 4u : 0u) | (n_loss ? 8u : 0u);
 
     if (!ok) {
-      sat = detect = rise = nbr = loss = false;
+      sat = detect = rise = nbr = quiet = loss = false;
       inc = 0;
     } else {
       sat = sat_s1;
       detect = n_detect;
       rise = n_rise;
       nbr = n_nbr;
+      quiet = n_quiet;
       loss = n_loss;
       inc = level_d & ~level;
     }
     below = n_below;
     n = n_n;
     nbr_hold = n_hold;
+    onset = n_onset;
     sat_s1 = ok && hit && !mask;
     m = n_m;
 
@@ -107,12 +120,19 @@ struct Model {
     if (x.short_valid) {
       full1 = x.short_full;
       q1 = x.short_full && !x.settling;
+      ready1 = !x.gain_write && !x.settling && wait == 0;
       det1 = x.p20 >= x.det;
       low1 = x.p20 < x.loss;
       d1 = x.p20 - x.old;
       r1 = x.p20 + x.margin;
+      r_old1 = x.old + x.margin;
+      r_near1 = x.old + x.margin - 60;
       for (int k = 0; k < 8; ++k) sub1[k] = x.sub[k];
     }
+    if (!ok || x.gain_write || x.settling)
+      wait = 82;
+    else if (x.short_valid && wait > 0)
+      --wait;
   }
 };
 
@@ -150,7 +170,7 @@ void apply(const In &x) {
 }
 
 struct Out {
-  bool sat, detect, rise, loss, nbr;
+  bool sat, detect, rise, loss, nbr, quiet;
   uint32_t inc;
 };
 
@@ -168,13 +188,15 @@ Out cycle(const In &x) {
     std::printf("FAIL %s: cycle watchdog\n", g_test);
     std::exit(1);
   }
-  Out o{dut->sat != 0, dut->detect != 0, dut->rise != 0, dut->loss != 0, dut->nbr_block != 0, dut->cnt_inc};
+  Out o{dut->sat != 0,       dut->detect != 0,    dut->rise != 0, dut->loss != 0,
+        dut->nbr_block != 0, dut->nbr_quiet != 0, dut->cnt_inc};
   if (g_compare) {
     check(o.sat == model.sat, "sat differs from model");
     check(o.detect == model.detect, "detect differs from model");
     check(o.rise == model.rise, "rise differs from model");
     check(o.loss == model.loss, "loss differs from model");
     check(o.nbr == model.nbr, "nbr_block differs from model");
+    check(o.quiet == model.quiet, "nbr_quiet differs from model");
     check(o.inc == model.inc, "cnt_inc differs from model");
   }
   return o;
@@ -306,6 +328,7 @@ void test_detect_rise_nbr() {
   }
   o = sample(x);
   check(!o.nbr && o.detect, "primary or out-of-channel subchannel blocked, or the hold too long");
+  check(o.quiet, "nbr_quiet low after the hold");
   x.bw = 3;
   o = sample(x);
   check(o.nbr && !o.detect, "in-channel subchannel 2 at 160 MHz did not block");
@@ -315,7 +338,8 @@ void test_detect_rise_nbr() {
   for (int i = 0; i < 24; ++i) sample(x);
   check(!sample(x).nbr, "neighbour block still held after 25 updates");
 
-  // Relative rise, with extremes that would overflow 12 bits.
+  // Relative rise, with extremes that would overflow 12 bits, once the rise wait after reset is over.
+  for (int i = 0; i < 82; ++i) sample(x);
   x.p20 = -300;
   x.old = x.p20 - x.rise + 1;
   check(!sample(x).rise, "rise below threshold");
@@ -345,6 +369,140 @@ void test_detect_rise_nbr() {
   check(!cycle(x).detect, "detect after disable");
   x.enable = true;
   check(sample(x).detect, "detect after enable");
+}
+
+// Rise wait: 82 updates after reset, a gain write, a settle or enable low.
+void test_rise_wait() {
+  reset();
+  In x;
+  x.p20 = -300;
+  x.old = -400;
+  for (int i = 1; i <= 82; ++i) check(!sample(x).rise, "rise inside the wait after reset");
+  check(sample(x).rise, "no rise on update 83 after reset");
+  // A write alone, then a 40-cycle settle: the count restarts after the last settling cycle.
+  for (int settle : {0, 40, 300}) {
+    x.gain_write = true;
+    x.settling = settle > 0;
+    cycle(x);
+    x.gain_write = false;
+    // The level of the last sample before the settle stands until the first sample inside it.
+    for (int i = 1; i < settle; ++i) {
+      x.short_valid = (i % 16) == 0;
+      Out o = cycle(x);
+      if (i > 17) check(!o.rise, "rise while settling");
+    }
+    x.short_valid = false;
+    x.settling = false;
+    cycle(x);
+    for (int i = 1; i <= 82; ++i) check(!sample(x).rise, "rise inside the wait after a settle");
+    check(sample(x).rise, "no rise on update 83 after a settle");
+  }
+  // A settling cycle at the sample itself restarts the wait as well.
+  x.settling = true;
+  check(!sample(x).rise, "rise with settling high at the sample");
+  x.settling = false;
+  for (int i = 1; i <= 82; ++i) check(!sample(x).rise, "rise inside the wait after a settle at the sample");
+  check(sample(x).rise, "no rise once the wait after a settle at the sample is over");
+  // Enable low and clear restart the wait.
+  for (int which = 0; which < 2; ++which) {
+    if (which == 0) x.enable = false;
+    else x.clear = true;
+    cycle(x);
+    x.enable = true;
+    x.clear = false;
+    for (int i = 1; i <= 82; ++i) check(!sample(x).rise, "rise inside the wait after enable low or clear");
+    check(sample(x).rise, "no rise after the wait that follows enable low or clear");
+  }
+  // Detect does not wait.
+  x.gain_write = true;
+  cycle(x);
+  x.gain_write = false;
+  x.p20 = x.det;
+  Out o = sample(x);
+  check(o.detect && !o.rise, "detect held by the rise wait, or rise not held");
+}
+
+// Neighbour quiet: high from the ninth update below the margin, while the block still holds.
+void test_nbr_quiet() {
+  reset();
+  In x;
+  x.bw = 2;
+  x.primary = 3;
+  x.p20 = -380;
+  check(sample(x).quiet, "nbr_quiet low without a neighbour");
+  x.sub[1] = x.p20 + x.margin + 4;
+  Out o = sample(x);
+  check(o.nbr && !o.quiet, "nbr_quiet high with a neighbour over the margin");
+  x.sub[1] = -400;
+  for (int i = 1; i <= 24; ++i) {
+    o = sample(x);
+    check(o.nbr, "block released inside its hold");
+    check(o.quiet == (i >= 9), "nbr_quiet not high from the ninth update below the margin");
+  }
+  o = sample(x);
+  check(!o.nbr && o.quiet, "block or quiet wrong after the hold");
+  // A neighbour back over the margin inside the hold clears quiet at once.
+  x.sub[1] = x.p20 + x.margin + 1;
+  sample(x);
+  x.sub[1] = -400;
+  for (int i = 1; i <= 12; ++i) sample(x);
+  x.sub[1] = x.p20 + x.margin + 1;
+  o = sample(x);
+  check(o.nbr && !o.quiet, "neighbour back over the margin did not clear nbr_quiet");
+  // Levels are cleared by enable low.
+  x.enable = false;
+  o = cycle(x);
+  check(!o.nbr && !o.quiet, "nbr levels not cleared by enable low");
+}
+
+// Rise guards against the 4 us reference, the onset wait, and a hold that counts full updates.
+void test_nbr_rise() {
+  reset();
+  In x;
+  x.bw = 1;
+  x.primary = 0;
+  x.p20 = -300;
+  x.old = -330;
+  for (int i = 0; i < 82; ++i) sample(x);
+  check(sample(x).rise, "no rise once the wait after reset is over");
+  // A neighbour over the reference plus the margin blocks the rise but not detect.
+  x.det = -310;
+  x.sub[1] = x.old + x.margin + 1;
+  Out o = sample(x);
+  check(!o.rise && o.detect && !o.nbr, "neighbour over the 4 us reference did not block only the rise");
+  // At the reference plus the margin, a near neighbour holds the rise off for four updates.
+  x.sub[1] = x.old + x.margin;
+  for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait");
+  check(sample(x).rise, "no rise after the onset wait");
+  // Just under the near level there is no wait, just over it the wait starts again.
+  x.sub[1] = x.old + x.margin - 60;
+  check(sample(x).rise, "rise held with a neighbour at the near level");
+  x.sub[1] = x.old + x.margin - 59;
+  for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait after the near level");
+  check(sample(x).rise, "no rise after the second onset wait");
+  // A level guard hit inside the wait restarts it.
+  x.sub[1] = x.old + x.margin - 20;
+  sample(x);
+  sample(x);
+  x.sub[1] = x.p20 + x.margin + 1;
+  check(sample(x).nbr, "level guard not hit");
+  x.sub[1] = x.old + x.margin - 20;
+  for (int i = 1; i <= 24; ++i) check(!sample(x).rise, "rise inside the hold");
+  for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait after the hold");
+  check(sample(x).rise, "no rise after the hold and the onset wait");
+  // Refilling updates do not count down the hold.
+  x.sub[1] = x.p20 + x.margin + 1;
+  sample(x);
+  x.sub[1] = -2048;
+  x.short_full = false;
+  for (int i = 1; i <= 40; ++i) check(sample(x).nbr, "hold counted down on a refilling update");
+  x.short_full = true;
+  for (int i = 1; i <= 24; ++i) {
+    o = sample(x);
+    check(o.nbr && !o.detect, "hold of full updates released early");
+  }
+  o = sample(x);
+  check(!o.nbr && o.detect && o.rise, "hold of full updates too long");
 }
 
 void test_loss() {
@@ -479,6 +637,9 @@ int main(int argc, char **argv) {
   bool all = which == "all";
   if (all || which == "sat") test_sat_mask();
   if (all || which == "detect") test_detect_rise_nbr();
+  if (all || which == "rise_wait") test_rise_wait();
+  if (all || which == "nbr_quiet") test_nbr_quiet();
+  if (all || which == "nbr_rise") test_nbr_rise();
   if (all || which == "loss") test_loss();
   if (all || which == "random") test_random();
   dut->final();

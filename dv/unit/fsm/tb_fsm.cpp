@@ -1122,6 +1122,44 @@ int hold_after_gf() {
 
 }  // namespace checked
 
+// IGNORE entered on the neighbour block is left once the neighbour is quiet
+static int t_nbr_quiet() {
+  Fsm f("fsm_nbr_quiet");
+  f.listen();
+  f.m->short_full = 1;
+  f.m->evt_nbr_block = 1;
+  f.m->evt_nbr_quiet = 0;
+  f.m->evt_sat = 1;
+  f.tick();
+  f.m->evt_sat = 0;
+  f.until_state(FINE, 500);
+  f.m->ofd_detect = 1;
+  f.until_state(IGNORE, 2000);
+  f.m->ofd_detect = 0;
+  f.run(300);
+  f.check(f.m->state == IGNORE, "IGNORE left while the neighbour is over the margin");
+  int inits = f.n_init;
+  f.m->evt_nbr_quiet = 1;
+  f.tick();
+  f.check(f.m->state == INIT, "IGNORE not left for INIT in the cycle after nbr_quiet");
+  f.m->evt_nbr_block = 0;
+  f.until_state(LISTEN, 2000);
+  f.check(f.n_init == inits + 1, "no init write after the neighbour went quiet", f.n_init, inits + 1);
+  int counted = 0;
+  for (int j = 0; j < 16; j++) counted += f.cnt[j];
+  f.check(counted == 0, "nothing counted", counted, 0);
+  // IGNORE entered by the watchdog does not leave on nbr_quiet
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.auto_settled = false;
+  f.until_state(IGNORE, 20000);
+  f.check(f.cnt[C_WDOG] == 1, "watchdog not counted", f.cnt[C_WDOG], 1);
+  f.run(300);
+  f.check(f.m->state == IGNORE, "watchdog IGNORE left on nbr_quiet");
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -1155,6 +1193,7 @@ int main(int argc, char **argv) {
   if (w == "hold_fail") return checked::hold_relock(checked::kHoldFail);
   if (w == "hdr_fail") return checked::hdr_fail();
   if (w == "hold_gf_relock") return checked::hold_after_gf();
+  if (w == "nbr_quiet") return t_nbr_quiet();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
