@@ -331,6 +331,13 @@ beat and increments ``LATE_RELOCK``. A relock whose history read has not
 completed 256 cycles after the report is dropped: the digital gain is kept, no
 ``RELOCK`` tag is sent, and ``LATE_RELOCK`` increments.
 
+**OBSS-PD.** An accepted HE-SIG-A with ``COLOR_EN`` and ``OBSS_EN`` set, a
+BSS color other than ``BSS_COLOR``, and a primary power below
+``OBSS_THRESH`` ends the reception early: ``rx_end`` with reason 2, ``OBSS``
+counted, PD cleared and the state machine in IGNORE. The power compared
+is the chain-combined primary 20 short-window power in the cycle of the lock,
+which is taken on the L-STF, not the power at the report.
+
 A report and a state change in the same cycle: an exit of the reception caused
 in that cycle by ``ENABLE`` = 0, loss, a timeout or a watchdog takes precedence,
 and the report is dropped and counted in ``STALE``.

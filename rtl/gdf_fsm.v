@@ -178,8 +178,10 @@ module gdf_fsm (
   wire [12:0] rifs_diff = {p20_dbm[GDF_DB_W-1], p20_dbm} - {fsm_lock_dbm_q[GDF_DB_W-1], fsm_lock_dbm_q};
   wire [12:0] rifs_abs = rifs_diff[12] ? (13'd0 - rifs_diff) : rifs_diff;
   wire rifs_match = (rifs_abs <= {1'b0, cfg_rifs_range});
+  // OBSS-PD compares the L-STF power of the lock, because a 0.8 us window of data at the
+  // HE-SIG-A report spreads by +/-3 dB.
   wire obss_hit = cfg_color_en & cfg_obss_en & (fb_bss_color != cfg_bss_color) & ($signed(
-      p20_dbm
+      fsm_lock_dbm_q
   ) < $signed(
       cfg_obss_thresh
   ));

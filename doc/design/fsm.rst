@@ -102,7 +102,10 @@ not gated it yet. Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Oth
 DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,
 and in 2.4 GHz with ``cfg_dsss_en`` clear it goes to IGNORE without a count.
 FINE without a detector goes to CLASSIFY. The ``p20_dbm`` of the lock cycle
-is stored for RIFS.
+is stored for RIFS and OBSS-PD. It is a window of L-STF taken after the fine
+write, so it is steady to a few tenths of a dB. The window at the HE-SIG-A
+report holds data or HE-STF samples and spreads by about +/-3 dB over 0.8 us,
+which decided ``top-obss`` (HE-SU 2 dB under ``OBSS_THRESH``) by chance.
 
 OFDM_SIG
 --------
@@ -127,8 +130,8 @@ STALE whatever its ok bit.
 - HT-SIG: relock with ``fb_bw``.
 - VHT-SIG-A: VHT, relock with ``fb_bw``.
 - HE-SIG-A: HE. OBSS-PD when ``cfg_color_en``, ``cfg_obss_en``,
-  ``fb_bss_color`` != ``cfg_bss_color`` and ``p20_dbm`` < ``cfg_obss_thresh``
-  (signed): OBSS, ``rx_end`` OBSS, close abort, IGNORE. Else HE-MU stores
+  ``fb_bss_color`` != ``cfg_bss_color`` and the ``p20_dbm`` stored at the lock
+  < ``cfg_obss_thresh`` (signed): OBSS, ``rx_end`` OBSS, close abort, IGNORE. Else HE-MU stores
   ``fb_bw`` and waits for HE-SIG-B (SIG timer reloaded), other formats relock.
 - HE-SIG-B: relock with the stored bandwidth.
 

@@ -191,7 +191,7 @@ bool FsmModel::relock_report(const FsmIn &in) {
     case kHeSigA:
       count(kCntHe);
       if (in.cfg.color_en && in.cfg.obss_en && in.fb_bss_color != in.cfg.bss_color &&
-          in.p20_dbm < in.cfg.obss_thresh) {
+          stored_p20_ < in.cfg.obss_thresh) {
         count(kCntObss);
         exit_reception(in, kObss, kIgnore);
       } else if (in.fb_format == kHeMu) {

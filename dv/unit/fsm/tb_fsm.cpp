@@ -400,12 +400,14 @@ static int t_watchdog() {
 static int t_obss() {
   Fsm f("fsm_obss");
   f.listen();
+  // the power of the lock cycle is compared, not the one at the report
+  f.m->p20_dbm = (uint16_t)(-328 - 1) & 0xFFF;
   f.lock();
+  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
   f.run(4000);
   uint32_t end = f.ts + 9000;
   f.report(K_LSIG, 1, F_HESU, end);
   f.run(2000);
-  f.m->p20_dbm = (uint16_t)(-300 - 40) & 0xFFF;
   f.report(K_HESIGA, 1, F_HESU, 0, f.ts, 0, 9);
   f.check(f.m->state == IGNORE && f.n_relock == 0, "IGNORE, no relock");
   f.check(f.n_end == 1 && f.last_reason == R_OBSS, "rx_end OBSS");
@@ -421,6 +423,23 @@ static int t_obss() {
   f.run(3);
   f.check(f.m->state == INIT || f.m->state == SETTLE, "leaves at the PPDU end");
   f.m->evt_detect = 0;
+  return f.finish();
+}
+
+// OBSS-PD not taken when the lock power is at the threshold, whatever the power at the report
+static int t_obss_level() {
+  Fsm f("fsm_obss_level");
+  f.listen();
+  f.m->p20_dbm = (uint16_t)(-328) & 0xFFF;
+  f.lock();
+  f.m->p20_dbm = (uint16_t)(-400) & 0xFFF;
+  f.run(4000);
+  uint32_t end = f.ts + 9000;
+  f.report(K_LSIG, 1, F_HESU, end);
+  f.run(2000);
+  f.report(K_HESIGA, 1, F_HESU, 0, f.ts, 0, 9);
+  f.check(f.m->state == RX_HOLD && f.n_relock == 1, "relock at the threshold");
+  f.check(f.cnt[C_OBSS] == 0 && f.cnt[C_HE] == 1, "counts");
   return f.finish();
 }
 
@@ -1175,6 +1194,7 @@ int main(int argc, char **argv) {
   if (w == "timeouts") return t_timeouts();
   if (w == "watchdog") return t_watchdog();
   if (w == "obss") return t_obss();
+  if (w == "obss_level") return t_obss_level();
   if (w == "rifs") return t_rifs();
   if (w == "loss") return t_loss();
   if (w == "disable") return t_disable();
