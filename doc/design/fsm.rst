@@ -116,7 +116,9 @@ Priority: reported end reached (rx-open only) gives a normal end. Then loss
 The first report must be an L-SIG or an HT-SIG with format HT-GF:
 
 - ok = 0: SIG_FAIL, close abort, IGNORE.
-- HT-SIG (HT-GF): ``rx_start``, HT, end stored, RX_HOLD (no relock).
+- HT-SIG (HT-GF): ``rx_start``, HT, end stored, RX_HOLD. No STF follows an
+  HT-GF HT-SIG, so the reception counts as relocked and a later relock report
+  in RX_HOLD is stale.
 - L-SIG with format HT-MF, VHT, HE-SU, HE-ER-SU or HE-MU: ``rx_start`` (HT
   counted for HT-MF), end stored, SIG timer reloaded, stay in OFDM_SIG.
 - L-SIG with any other format: ``rx_start``, LEGACY, end stored, RX_HOLD.

@@ -324,6 +324,7 @@ void FsmModel::step(const FsmIn &in) {
               const uint32_t f = in.fb_format;
               if (gf) {
                 count(kCntHt);
+                relock_done_ = true;  // no STF follows an HT-GF HT-SIG
                 go(kRxHold);
               } else if (f == kHtMf || f == kVht || f == kHeSu || f == kHeErSu || f == kHeMu) {
                 if (f == kHtMf) count(kCntHt);
