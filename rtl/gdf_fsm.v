@@ -70,6 +70,7 @@ module gdf_fsm (
     output wire        pd_busy,
     input  wire        commit_pending,
     output wire        swap,
+    output wire        flushing,
     output wire [ 3:0] state,
     output wire [ 3:0] rx_num,
     output wire        rx_open,
@@ -122,6 +123,7 @@ module gdf_fsm (
   reg [TIMER_W-1:0] fsm_timer_q;
   reg [HOLDOFF_W-1:0] fsm_holdoff_q;
   reg [15:0] fsm_flush_q;
+  reg fsm_flushing_q;  // flush count not 0
   reg [SAMPLE_W-1:0] fsm_samples_q;
   reg fsm_settle_seen_q;
   reg fsm_loss_low_q;  // loss seen low since the detect phase began
@@ -595,6 +597,7 @@ module gdf_fsm (
       fsm_timer_q       <= {TIMER_W{1'b0}};
       fsm_holdoff_q     <= {HOLDOFF_W{1'b0}};
       fsm_flush_q       <= 16'd0;
+      fsm_flushing_q    <= 1'b0;
       fsm_samples_q     <= {SAMPLE_W{1'b0}};
       fsm_settle_seen_q <= 1'b0;
       fsm_loss_low_q    <= 1'b0;
@@ -628,6 +631,8 @@ module gdf_fsm (
       // flush after enable rise or swap
       if (swap_now | enable_rise) fsm_flush_q <= cfg_flush;
       else if (fsm_flush_q != 16'd0) fsm_flush_q <= fsm_flush_q - 16'd1;
+      if (swap_now | enable_rise) fsm_flushing_q <= (cfg_flush != 16'd0);
+      else fsm_flushing_q <= (fsm_flush_q > 16'd1);
 
       // state timer, shared by the watchdog phase and the waits
       if (nxt_load_wdog) fsm_timer_q <= {4'd0, cfg_wdog};
@@ -752,6 +757,7 @@ module gdf_fsm (
   assign rx_end_reason  = fsm_reason_q;
   assign pd_busy        = fsm_pd_q;
   assign swap           = swap_now;
+  assign flushing       = fsm_flushing_q;
   assign state          = fsm_state_q;
   assign rx_num         = fsm_rx_num_q;
   assign rx_open        = fsm_rx_open_q;

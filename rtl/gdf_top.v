@@ -194,6 +194,9 @@ module gdf_top #(
   wire evt_loss;
   wire evt_nbr_block;
   wire evt_nbr_quiet;
+  wire fsm_flushing;
+  // Events stay off while the state machine flushes after a swap or enable.
+  wire evt_enable = cfg_enable & ~fsm_flushing;
   wire [3:0] evt_cnt_inc;
 
   wire ofd_detect;
@@ -388,7 +391,7 @@ module gdf_top #(
   ) u_evt (
       .clk             (clk),
       .rst_n           (rst_n_sync),
-      .enable          (cfg_enable),
+      .enable          (evt_enable),
       .clear           (fsm_swap),
       .cfg_chain_mask  (cfg_chain_mask),
       .cfg_bw          (cfg_bw),
@@ -592,6 +595,7 @@ module gdf_top #(
       .pd_busy          (fsm_pd_busy),
       .commit_pending   (csr_commit_pending),
       .swap             (fsm_swap),
+      .flushing         (fsm_flushing),
       .state            (fsm_state),
       .rx_num           (fsm_rx_num),
       .rx_open          (fsm_rx_open),

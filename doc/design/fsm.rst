@@ -44,7 +44,11 @@ Global rules come first in every state: ``enable`` low goes to INIT (abort
 with reason DISABLE), then the swap. The swap is taken in LISTEN or IGNORE
 when ``commit_pending``, ``streams_idle`` and the stream-open bit is clear. It
 goes to INIT. The flush counter is loaded with ``cfg_flush`` at a swap and in
-the first cycle with ``enable`` high after it was low (or after reset).
+the first cycle with ``enable`` high after it was low (or after reset). The
+registered output ``flushing`` is high exactly while the counter is not 0.
+``gdf_top`` drives the ``enable`` of ``gdf_evt`` low with it, so no event is
+raised or counted during the flush. The state machine waits in SETTLE for the
+flush to end and reads no event before that.
 
 .. list-table::
    :header-rows: 1

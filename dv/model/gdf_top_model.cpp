@@ -412,7 +412,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
 
   // EVENTS, DETECTORS AND CCA INPUTS
   ctl::EvtIn evt_in;
-  evt_in.enable = enable_;
+  evt_in.enable = enable_ && !fsm_out.flushing;
   evt_in.clear = clear;
   evt_in.cfg = evt_cfg_;
   for (int n = 0; n < kMaxChains; ++n) evt_in.clip_count[n] = adc_out[n].clip_count;

@@ -27,6 +27,7 @@ bool FsmModel::swap_now(const FsmIn &in) const {
 FsmOut FsmModel::out(const FsmIn &in) const {
   FsmOut result = reg_;
   result.swap = swap_now(in);
+  result.flushing = flush_ != 0;
   return result;
 }
 

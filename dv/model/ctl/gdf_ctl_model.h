@@ -368,6 +368,7 @@ struct FsmOut {
   uint32_t rx_end_reason = 0;
   bool pd_busy = false;
   bool swap = false;
+  bool flushing = false;
   uint32_t state = kInit;
   uint32_t rx_num = 0;
   bool rx_open = false;

@@ -107,6 +107,7 @@ struct Bench {
     if (e.rx_end) r.compare(cycle, "rx_end_reason", (int)d.rx_end_reason, (int)e.rx_end_reason);
     r.compare(cycle, "pd_busy", (int)d.pd_busy, (int)e.pd_busy);
     r.compare(cycle, "swap", (int)d.swap, (int)e.swap);
+    r.compare(cycle, "flushing", (int)d.flushing, (int)e.flushing);
     r.compare(cycle, "rx_num", (int)d.rx_num, (int)e.rx_num);
     r.compare(cycle, "rx_open", (int)d.rx_open, (int)e.rx_open);
     r.compare(cycle, "cnt_inc", (int)d.cnt_inc, (int)e.cnt_inc);

@@ -914,6 +914,7 @@ struct Bench {
     if (e.rx_end) same("rx_end_reason", m->rx_end_reason, e.rx_end_reason);
     same("pd_busy", m->pd_busy, e.pd_busy);
     same("swap", m->swap, e.swap);
+    same("flushing", m->flushing, e.flushing);
     same("rx_num", m->rx_num, e.rx_num);
     same("rx_open", m->rx_open, e.rx_open);
     same("cnt_inc", m->cnt_inc, e.cnt_inc);
