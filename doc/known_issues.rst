@@ -95,14 +95,16 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
-- After a -20 dBm packet on a non-primary subchannel, the machine can stay in
-  IGNORE on noise until ``IGNORE_MAX`` (5.5 ms at reset). The coarse steps
-  leave the gain at index 10, LNA 1, where the primary reads -90.00 to
-  -85.50 dBm on noise, at or above ``LOSS_THRESH`` (-90 dBm), so loss never
-  ends IGNORE. ``top-neighbour-full`` saw it 8 times in 98 packets at 40 and
-  80 MHz and once at 160 MHz, and programs ``IGNORE_MAX`` = 300 us so that
-  every packet starts from a quiet LISTEN. No test checks how long IGNORE
-  lasts.
+- After a -20 dBm packet the coarse steps leave the gain at index 10, LNA 1,
+  where the primary reads -90.00 to -85.50 dBm on noise, at or above
+  ``LOSS_THRESH`` (-90 dBm), so loss cannot end IGNORE. An IGNORE entered on
+  the neighbour block is left once the neighbour has been under the margin for
+  eight updates. One entered otherwise (watchdog, SIG failure, 5 GHz DSSS)
+  after a strong packet without a reported end stays until ``IGNORE_MAX``
+  (5.5 ms at reset). Before that exit was built, ``top-neighbour-full`` saw the
+  long stay 8 times in 98 packets at 40 and 80 MHz and once at 160 MHz. It
+  programs ``IGNORE_MAX`` = 300 us so that every packet starts from a quiet
+  LISTEN. No test checks how long IGNORE lasts.
 
 - The long window drops every block whose measurement reaches a settle, and
   the span comes from the leg taps (all but -60 dB of the energy). One gain
@@ -137,10 +139,6 @@ Weaknesses found by tests, probes or reasoning
   rho, so ``sub_dbm`` and ``p20_dbm`` of that one update read low by the gain
   step while ``short_full`` is high. ``gdf_evt`` waits it out for the rise. Loss
   can arm on it, and no test checks that.
-- At coarse steps 2 and 3 the primary noise floor reads about -83 to -85 dBm,
-  above the default detect and loss thresholds. An IGNORE entered other than on
-  the neighbour block (watchdog, SIG failure, 5 GHz DSSS) after a strong packet
-  without a reported end cannot end on loss and stays until ``IGN_MAX``.
 - The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
   so the tree has under three cycles of margin. Another pipeline stage in B',
   C' or D' would miss the target.
