@@ -151,60 +151,65 @@ module gdf_ofd #(
     end
   end
 
-  // SQUARER PAIR
-  // Cycles 7 to 10 square the template output of chain c in cycle 7 + c. The normalized lag sum
-  // takes the I squarer in cycle 14 and the Q squarer in cycle 15.
-  reg [1:0] ofd_sq_sel;
-  reg       ofd_sq_first;
+  // SQUARER
+  // One squarer takes XI and XQ of chain c in cycles 6 + 2c and 7 + 2c, then CI' in cycle 14 and
+  // CQ' in cycle 15. The template output is final from cycle 6 to cycle 21.
+  reg [2:0] ofd_sq_slot;  // chain and I or Q of the template output
 
   always @* begin
-    ofd_sq_sel = 2'd0;
-    if (ofd_stage[8]) begin
-      ofd_sq_sel = 2'd1;
+    ofd_sq_slot = 3'd0;
+    if (ofd_stage[7]) begin
+      ofd_sq_slot = 3'd1;
+    end else if (ofd_stage[8]) begin
+      ofd_sq_slot = 3'd2;
     end else if (ofd_stage[9]) begin
-      ofd_sq_sel = 2'd2;
+      ofd_sq_slot = 3'd3;
     end else if (ofd_stage[10]) begin
-      ofd_sq_sel = 2'd3;
+      ofd_sq_slot = 3'd4;
+    end else if (ofd_stage[11]) begin
+      ofd_sq_slot = 3'd5;
+    end else if (ofd_stage[12]) begin
+      ofd_sq_slot = 3'd6;
+    end else if (ofd_stage[13]) begin
+      ofd_sq_slot = 3'd7;
     end
   end
 
   reg [16:0] ofd_cn;  // normalized lag sum, I then Q
-  wire ofd_sq_walk = |ofd_stage[10:7];
+  wire [1:0] ofd_sq_chain = ofd_sq_slot[2:1];
+  wire ofd_sq_walk = |ofd_stage[13:6];
+  wire [OFD_X_W-1:0] ofd_sq_x = ofd_sq_slot[0] ? ofd_x_q[OFD_X_W*ofd_sq_chain+:OFD_X_W] :
+      ofd_x_i[OFD_X_W*ofd_sq_chain+:OFD_X_W];
   wire signed [OFD_X_W-1:0] ofd_cn_ext = {{(OFD_X_W - 17) {ofd_cn[16]}}, ofd_cn};
-  wire signed [OFD_X_W-1:0] ofd_sq_in_i = ofd_stage[14] ? ofd_cn_ext : $signed(
-      ofd_x_i[OFD_X_W*ofd_sq_sel+:OFD_X_W]
-  );
-  wire signed [OFD_X_W-1:0] ofd_sq_in_q = ofd_stage[15] ? ofd_cn_ext : $signed(
-      ofd_x_q[OFD_X_W*ofd_sq_sel+:OFD_X_W]
-  );
-  wire signed [2*OFD_X_W-1:0] ofd_sq_full_i = ofd_sq_in_i * ofd_sq_in_i;
-  wire signed [2*OFD_X_W-1:0] ofd_sq_full_q = ofd_sq_in_q * ofd_sq_in_q;
-  reg [2*OFD_X_W-1:0] ofd_sq_i;
-  reg [2*OFD_X_W-1:0] ofd_sq_q;
+  wire signed [OFD_X_W-1:0] ofd_sq_in = ofd_sq_walk ? $signed(ofd_sq_x) : ofd_cn_ext;
+  wire signed [2*OFD_X_W-1:0] ofd_sq_full = ofd_sq_in * ofd_sq_in;
+  reg [2*OFD_X_W-1:0] ofd_sq;
   reg ofd_sq_act;
+  reg ofd_sq_first;
   reg [2*OFD_X_W+1:0] ofd_x2s;
+  reg [33:0] ofd_cr2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_sq_i     <= {(2 * OFD_X_W) {1'b0}};
-      ofd_sq_q     <= {(2 * OFD_X_W) {1'b0}};
+      ofd_sq       <= {(2 * OFD_X_W) {1'b0}};
       ofd_sq_act   <= 1'b0;
       ofd_sq_first <= 1'b0;
       ofd_x2s      <= {(2 * OFD_X_W + 2) {1'b0}};
+      ofd_cr2      <= 34'd0;
     end else begin
-      if (ofd_sq_walk | ofd_stage[14]) begin
-        ofd_sq_i <= $unsigned(ofd_sq_full_i);
-      end
-      if (ofd_sq_walk | ofd_stage[15]) begin
-        ofd_sq_q <= $unsigned(ofd_sq_full_q);
+      if (|ofd_stage[15:6]) begin
+        ofd_sq <= $unsigned(ofd_sq_full);
       end
       if (ofd_sq_walk) begin
-        ofd_sq_act   <= ofd_active[ofd_sq_sel];
-        ofd_sq_first <= ofd_stage[7];
+        ofd_sq_act   <= ofd_active[ofd_sq_chain];
+        ofd_sq_first <= ofd_stage[6];
       end
-      if (|ofd_stage[11:8]) begin
+      if (|ofd_stage[14:7]) begin
         ofd_x2s <= (ofd_sq_first ? {(2 * OFD_X_W + 2) {1'b0}} : ofd_x2s)
-            + (ofd_sq_act ? ({2'b00, ofd_sq_i} + {2'b00, ofd_sq_q}) : {(2 * OFD_X_W + 2) {1'b0}});
+            + (ofd_sq_act ? {2'b00, ofd_sq} : {(2 * OFD_X_W + 2) {1'b0}});
+      end
+      if (ofd_stage[15]) begin
+        ofd_cr2 <= ofd_sq[33:0];
       end
     end
   end
@@ -387,12 +392,12 @@ module gdf_ofd #(
   end
 
   // NORMALIZED OPERANDS
-  // One logical shifter takes P16 in cycle 10, X2 in cycle 12, P1 in cycle 13 and P2 in cycle 14.
+  // One logical shifter takes P16 in cycle 10, P1 in cycle 13, P2 in cycle 14 and X2 in cycle 15.
   // One arithmetic shifter takes CI in cycle 13 and CQ in cycle 14.
   localparam integer OFD_SHU_W = 2 * OFD_X_W + 2;
-  wire ofd_use_sx = ofd_stage[10] | ofd_stage[12];
+  wire ofd_use_sx = ofd_stage[10] | ofd_stage[15];
   wire [OFD_SHU_W-1:0] ofd_shu_in = ofd_stage[10] ? {{(OFD_SHU_W - OFD_P16S_W) {1'b0}}, ofd_p16s} :
-      ofd_stage[12] ? ofd_x2s :
+      ofd_stage[15] ? ofd_x2s :
       ofd_stage[13] ? {{(OFD_SHU_W - OFD_PS_W) {1'b0}}, ofd_p1s} :
       {{(OFD_SHU_W - OFD_PS_W) {1'b0}}, ofd_p2s};
   wire [OFD_CS_W-1:0] ofd_shs_in = ofd_stage[13] ? ofd_cs_i : ofd_cs_q;
@@ -419,7 +424,7 @@ module gdf_ofd #(
         ofd_norm <= {2'b00, ofd_shu_full[15:0]};
         ofd_cn   <= ofd_shs_full[16:0];
       end
-      if (ofd_stage[12]) begin
+      if (ofd_stage[15]) begin
         ofd_x2n <= ofd_shu_full[29:0];
       end
     end
@@ -458,7 +463,7 @@ module gdf_ofd #(
   end
 
   // COMPARE (cycle 16)
-  wire [34:0] ofd_c2 = {1'b0, ofd_sq_i[33:0]} + {1'b0, ofd_sq_q[33:0]};
+  wire [34:0] ofd_c2 = {1'b0, ofd_cr2} + {1'b0, ofd_sq[33:0]};
   reg ofd_plat_eval;
   reg ofd_plat_hit;
   reg ofd_peak_eval;

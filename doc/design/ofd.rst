@@ -262,7 +262,7 @@ Timing
 
 The engine runs a fixed schedule from the ``meas_valid`` cycle (cycle 0 of a
 sample). The multiplier is busy in cycles 2 and 4 to 9 and the last sum is
-final at the end of cycle 10. The shared combine works in cycles 7 to 16 and
+final at the end of cycle 10. The shared combine works in cycles 6 to 16 and
 the decision registers update at the end of cycle 17. ``detect`` therefore
 rises in cycle 18 after the ``meas_valid`` of the sample that completes the
 detection.
@@ -285,7 +285,7 @@ before the 16 steps of the previous one have ended. It also compares *X* with
 the template sum over the line after every sample whose template has stood
 since the shift before it.
 
-The combine has one squarer pair, one unsigned multiplier of 24 by 18 bits,
+The combine has one squarer, one unsigned multiplier of 24 by 18 bits,
 one bit-length encoder, one logical and one arithmetic shifter, each used in
 the cycles below. Every result is registered at the end of its cycle. The
 threshold products are formed as (``XTHRESH`` x *Et*) x *P16'* and
@@ -296,11 +296,11 @@ above. Both comparisons are made in cycle 16.
    :header-rows: 1
 
    * - cycle
-     - squarer pair
+     - squarer
      - encoder and shifters
      - multiplier
-   * - 7 to 10
-     - *XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycle 7 + *c*
+   * - 6 to 13
+     - *XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycles 6 + 2\ *c* and 7 + 2\ *c*
      - *P16s* formed in cycle 8, *sx* in cycle 9
      -
    * - 10
@@ -313,19 +313,19 @@ above. Both comparisons are made in cycle 16.
      - x *P16'*
    * - 12
      -
-     - *sp*, *X2'*
+     - *sp*
      -
    * - 13
      -
      - *CI'*, *P1'*
      -
    * - 14
-     - *CI'*\ ^2 (I)
+     - *CI'*\ ^2
      - *CQ'*, *P2'*
      - ``THRESH`` x *P1'*
    * - 15
-     - *CQ'*\ ^2 (Q)
-     -
+     - *CQ'*\ ^2
+     - *X2'*
      - x *P2'*
 
 Samples must be at least 16 cycles apart. A bound checker asserts that
