@@ -320,8 +320,8 @@ Not yet done
   timing notes, section "Time-shared arithmetic in the detectors and the
   power unit". The template correlation of ``gdf_ofd_chain``, the multiplier
   and Barker filter of ``gdf_dss_chain`` and the decision stages of
-  ``gdf_ofd`` are time-shared (``gdf_ofd`` from 33,506 to 26,344 cells at one
-  chain, ``make synth-unit-ofd``, measured before the chain rework).
+  ``gdf_ofd`` are time-shared (``gdf_ofd`` from 33,506 to 17,339 cells at one
+  chain, ``make synth-unit-ofd``, the whole unit from 86,135 to 46,852).
 - Two multipliers of the detectors stay parallel. The complex multiplier of
   ``gdf_ofd_chain`` keeps four real 16 by 16 bit products, because its 18
   real products a sample must end in cycle 9 for the window sums. Three
