@@ -151,7 +151,10 @@ module tb_gate;
   end
 
   always @(posedge clk) begin
-    if (progress && cycle % 100 == 0) $display("cycle %0d at %0t", cycle, $realtime);
+    if (progress && cycle % 100 == 0) begin
+      $display("cycle %0d at %0t", cycle, $realtime);
+      $fflush;
+    end
   end
 
   initial begin
