@@ -294,18 +294,22 @@ Weaknesses found by tests, probes or reasoning
 Not yet done
 ------------
 
-- ``make synth`` (four chains, 3,428,820 cells) wrote its netlist, but its
-  timing step had not finished when these notes were written. The full
-  design has no slack figure, by unit or across units, and the netlist check
-  (``make gate``) has no result yet.
-- ``make synth SYN_CHAINS=1`` misses 3125 ps by 30,435 ps. The path starts
-  at the reset synchronizer, whose output drives 17,970 loads unbuffered, and
-  ends in data logic of ``gdf_csr`` that is gated by the synchronized reset.
-  ``gdf_csr`` needs a registered copy of the reset for its data logic. No
-  fix has been tried yet, so -30,435 ps is the only figure.
-- The four-chain design is 3.4 million cells against the architecture's
-  estimate of several hundred thousand. The data and measurement trees are
-  70% of it (see the synthesis and timing notes, section "Area").
+- The four-chain design is not timed flat, because it does not fit in the
+  machine's memory (the standalone OpenSTA was stopped at 16.8 GB in the
+  timing update). ``make synth-timing-hier`` times the two channelizer trees
+  alone and the rest of the design with timing models in their place. The
+  models take one input slew per pin, the worst seen in the top. On the
+  one-chain netlist the method gave the flat figures to within 1.6 ps, but
+  a path into a tree whose input sees a better slew than the worst one is
+  read slightly pessimistic.
+- The four-chain netlist that was timed (RTL commit a52cb3f) predates the
+  fix of the reset net in ``gdf_csr`` and misses 3125 ps by 86,459 ps on that
+  net. No four-chain netlist with the fix was timed. The one-chain netlist
+  with the fix (RTL commit 480ebe1) has +1261 ps, and every other
+  four-chain path +340 ps.
+- The four-chain design is 5.2 million cells against the architecture's
+  estimate of several hundred thousand. The measurement and data trees are
+  86% of it (see the synthesis and timing notes, section "Area").
 - ``make pnr``, the slow and fast corners after routing, hold and reset
   recovery checks were not run.
 - ``make coverage`` was measured on main at ``8152571`` on a loaded machine

@@ -138,10 +138,37 @@ levels:
   extracted again with those slews, and the second top-level run gives the
   figures.
 
-We checked the method on the OFDM unit with its chain as a model. The path
-from the stage select into the chain read 1749.3 ps with a model at zero input
-slew, 1733.5 ps after the second extraction and 1735.6 ps flat. The input port
-paths were equal to 0.1 ps.
+We checked the method against flat runs of the same netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Flat (ps)
+     - Models at zero slew (ps)
+     - Models after the second extraction (ps)
+   * - OFDM unit, stage select into the chain (``make synth-unit-ofd`` netlist)
+     - +1735.6
+     - +1749.3
+     - +1733.5
+   * - one chain, ``u_csr`` into ``u_chz`` (``make synth SYN_CHAINS=1``, RTL commit 480ebe1)
+     - +1841.8
+     - +1917.4
+     - +1841.8
+   * - one chain, ``u_fsm`` into ``u_chz``
+     - +2193.3
+     - +2269.0
+     - +2191.7
+   * - one chain, worst path of the design
+     - +1261.2
+     - +1261.2
+     - +1261.2
+
+The paths that do not enter a tree, and the trees' own register-to-register
+paths, equal the flat figures. A model at zero input slew reads up to 76 ps
+optimistic, so only figures after the second extraction are used. The
+one-chain hierarchical report took 25 minutes on the loaded machine, against
+9 minutes flat.
 
 Port budgets and reset
 ----------------------
@@ -207,11 +234,11 @@ Full design
      - 54 minutes (two cores)
      - 9 minutes
    * - ``make synth`` (four chains), cell count only
-     - AFTER_COMMIT
-     - AFTER_CELLS
-     - AFTER_MACROS
+     - d810f34
+     - not finished
+     - not finished
      - not run
-     - AFTER_TIME
+     - started 20:19 UTC
      -
 
 The machine ran other builds during every run, so the times are wall-clock
@@ -549,7 +576,13 @@ wait for the swap after ``COMMIT`` and the beat counts, keeps every other
 check, and ends with ``PASS gate-short``. ``+progress`` prints the cycle every
 100 cycles.
 
-GATE_RESULT
+In Icarus the one-chain netlist (1,394,287 cells, RTL commit 480ebe1) took
+11 minutes and 15 GB to compile, about 20 minutes to load and then ran at
+about 100 cycles in 5 to 10 minutes on the loaded machine. The full run of
+``make gate`` (about 4,100 cycles) would take several hours, so it was not
+run to the end. ``make gate-short`` passed the reset checks, and was past
+cycle 200 without a failure when these notes were written. ``make gate-rtl``
+passes on the RTL (RTL commit 480ebe1).
 
 Unit results
 ------------

@@ -100,8 +100,9 @@ runs are `make top-sweep-full` and `make top-random-full`, outside CI. The RFIC
 model of every test steps a DC offset at each gain write.
 
 Synthesis, timing and the netlist check run outside CI: `make synth` (four
-chains), `make synth-unit-<unit>`, `make gate` on the one-chain netlist of
-`make synth SYN_CHAINS=1`, and `make synth-frontend-check`. The synthesis
+chains, timed with the channelizer trees as timing models), `make
+synth-unit-<unit>`, `make gate` and `make gate-short` on the one-chain netlist
+of `make synth SYN_CHAINS=1`, and `make synth-frontend-check`. The synthesis
 and timing notes (`doc/timing.rst`) give their figures.
 
 Tests that fail and are kept are listed with a reason in
@@ -143,8 +144,8 @@ that measured it. Targets are the requirements' figures.
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.4% of lines, 98.6% of branches (least: gdf_chz 97.1% of lines, gdf_pwr 96.4% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 236 of 270 hit, 28 excluded, 6 missed | every point | `make coverage` |
-| full design synthesis, four chains | 3,428,820 cells, 69 RAM macros, in 38 minutes; timing step not finished | 3125 ps | `make synth` |
-| one-chain design synthesis for the netlist check | 952,065 cells, 28 RAM macros, worst setup slack -30,435 ps (unbuffered reset net into `gdf_csr` data logic); `make gate` not finished | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
+| full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f); worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic (fixed since, not retimed at four chains), +340 ps on every other path; timing report in about 28 minutes | 3125 ps | `make synth`, `make synth-timing-hier` |
+| one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passed reset (every output at its reset value, no FAIL) and was past cycle 200 when this was written; `make gate` not run to the end | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
