@@ -30,8 +30,6 @@ Failing tests
      - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
    * - ``top-neighbour-full``
      - outside CI. At 40 and 80 MHz with every primary (98 packets on every other subchannel at -82 to -20 dBm): no lock and no PD, but a primary DETECT or RISE count in 52 packets (RISE in 45, DETECT in 8, up to 11 DETECT counts on one -20 dBm packet), all from -62 dBm up. The eight 160 MHz placements were not run with the final test
-   * - ``coverage``
-     - six cover points of gdf_fsm missed (see Missed targets); the line and branch targets are met
 
 Missed targets
 --------------
@@ -82,15 +80,6 @@ Missed targets
      - ``make mutants``
      - rows 18 and 31 are waived (lines that no output can see); their eqy
        runs did not finish
-   * - every cover point of the test plan hit
-     - 236 of 270 hit, 28 excluded, 6 missed: ``c_report_RX_HOLD_HTSIG``,
-       ``c_report_RX_HOLD_VHTSIGA``, ``c_report_RX_HOLD_HESIGA``,
-       ``c_report_RX_HOLD_HESIGB``, ``c_arc_RX_HOLD_IGNORE``,
-       ``c_report_hdr_not_ok``
-     - ``make coverage``
-     - no test sends a relock report in RX_HOLD before the relock of an OFDM
-       reception, or a DSSS header report with ok = 0. Lines (99.7%) and
-       branches (98.5%) meet 90% in every unit.
 
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
@@ -201,11 +190,13 @@ Weaknesses found by tests, probes or reasoning
 - Counter saturation is tested at 4 bits on the counter bank, not on the
   32-bit counters of the register block, which have no preset path. Their
   saturation cover points are excluded.
-- The cover point for a swap held by an open reception (``c_swap_held_rx``)
-  is written on LISTEN and IGNORE with the stream open, which never occurs,
-  so it is excluded and that case is not covered until it is rewritten.
 - ``gdf_ram_sp`` is listed in ``rtl/gdf.f`` but no shipped module
   instantiates it.
+- ``make ci`` runs the tests of the coverage set only in the coverage build,
+  which is compiled at ``-O1`` with coverage counters. A fault that shows only
+  in the ``-O2`` ordinary build, such as a compiler or Verilator optimisation
+  fault, would not be seen there. ``make test`` still runs every test on the
+  ordinary builds.
 - The top-level scoreboard does not compare ``tdata`` of legs outside the
   operating channel, nor of beats within 1300 cycles of a reset or a change of
   width or primary, because the specification leaves those samples undefined.
@@ -312,10 +303,10 @@ Not yet done
   86% of it (see the synthesis and timing notes, section "Area").
 - ``make pnr``, the slow and fast corners after routing, hold and reset
   recovery checks were not run.
-- ``make coverage`` was measured on main at ``8152571`` on a loaded machine
-  (build 29 minutes with two jobs, tests about 35 minutes). Its aim of about
-  8 minutes on 8 cores was not shown, and the cover tests of
-  ``dv/tb/cover.list`` were not rerun on the later RTL.
+- ``make coverage`` and ``make ci`` were not run from a clean tree on 8 cores
+  after the CI changes. The CI time of the README is an estimate from the CPU
+  time of each stage, measured with two jobs on a loaded machine (see the
+  coverage notes, section "CI time").
 - ``make synth-unit-chz`` with the current settings was stopped before it
   finished, to free the cores for the full-design runs. The channelizer has
   no one-unit figure.

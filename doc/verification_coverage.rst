@@ -118,7 +118,10 @@ every bench that binds it.
 
 "Busy" and "idle" at a width are the rising and falling edges of the output
 while ``ENABLE`` is set with that width active. RIFS refused is the
-return from RIFS to INIT without loss or disable.
+return from RIFS to INIT without loss or disable. A swap held by an open
+reception is a commit pending while the stream-open bit is set, in any state,
+and a swap held by the drain is one pending in LISTEN or IGNORE with the
+reception closed and the streams not yet idle.
 
 Counters at saturation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -149,6 +152,37 @@ is every unit and top-level test except:
 - the ``ram_map_*`` cases, which compare the macro mapping in Icarus and
   carry no Verilator coverage.
 
+Six cases of the state machine bench were added for points that only a
+report sequence outside the demodulator model's reaches. They run the control
+model (``FsmModel``) beside gdf_fsm and compare every registered output and
+``swap`` in every cycle, so their expected values come from the model. Each
+also checks that its path was taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - ``fsm_hold_htsig``, ``fsm_hold_vhtsiga``, ``fsm_hold_hesiga``
+     - an L-SIG reported with format legacy (the format found so far), so the
+       reception waits in RX_HOLD with no relock done, then an HT-SIG,
+       VHT-SIG-A or HE-SIG-A (HE-SU) of the same reception: relock with the
+       reported bandwidth and STF, then a second relock report counts STALE
+   * - ``fsm_hold_hesigb``
+     - the same with an HE-SIG-A of HE-MU, which waits in RX_HOLD, then an
+       HE-SIG-B that relocks with the stored bandwidth
+   * - ``fsm_hold_fail``
+     - a commit requested after the lock, then an HT-SIG with ok = 0 in
+       RX_HOLD: SIG_FAIL, ``rx_end`` SIG error, IGNORE, and the swap held for
+       the whole reception is taken in the first IGNORE cycle
+   * - ``fsm_hdr_fail``
+     - a DSSS lock, an SFD with ok = 1 and a header with ok = 0: SIG_FAIL,
+       abort close without ``rx_start`` or ``rx_end``, IGNORE
+
+A seventh case, ``fsm_hold_gf_relock``, sends a VHT-SIG-A in RX_HOLD after the
+HT-SIG of an HT-GF reception, which counts as relocked, so the report must not
+relock and counts STALE.
+
 The cover tests of ``dv/tb/cover.list`` (``dv/tb/test_cover.cpp``) were
 written for points that no other test reached. They check what they do
 against the interface specification, not only reach it.
@@ -169,17 +203,36 @@ against the interface specification, not only reach it.
    * - ``top-cover-watchdog``
      - ``WDOG`` = 200 with a detected packet (FINE) and a saturating one (COARSE): WATCHDOG counted, IGNORE entered, no ``rx_start``
 
+Use in CI
+---------
+
+``make ci`` makes the coverage run in its first stage, and the results of the
+tests of ``dv/coverage/tests.list`` in that run are their CI results. The
+runner does not run them again on the ordinary builds. This holds because the
+coverage build compiles the same RTL, the same bound checkers and the same
+testbench as the ordinary build. The wrapper only adds the coverage counters,
+the cover points of the bench's own units (the top-level build reads them
+already) and the data dump at model deletion, and it compiles at ``-O1``. A
+cover point never fails a test. A test that fails in the coverage run is a CI
+failure, and one listed in ``dv/known_failures.txt`` is reported as known, as
+it would be on the ordinary build.
+
+``make ci`` deletes ``build/coverage/run.txt`` when it starts, so results left
+by an earlier run never stand for this one. A test that the coverage run
+leaves without a result, because the run was cut or a coverage build failed,
+is run on the ordinary build in the second stage, and its bench is built
+there first.
+
 Results
 -------
 
-Measured by ``make coverage`` on the RTL and tests of main at commit
-``8152571`` with the coverage changes on top. The run was made on a shared,
-heavily loaded machine: the coverage builds took 29 minutes with two jobs and
-the tests about 35 minutes with two and later six jobs. The aim of about
-8 minutes on 8 cores was not shown. ``top-random-1`` to ``-3`` were in the set
-for that run, ran for more than 9 minutes each without finishing and were cut,
-so they left no data and were taken out of the list. ``csr_timestamp`` alone
-runs 5 minutes (24-bit wrap).
+Measured by ``make coverage`` with two jobs on a shared, heavily loaded
+machine, on the RTL and tests of commit ``23cc1af``, with the figures read
+again (``make coverage-report``) after the constant functions of
+``gdf_chz_meas_fir`` were excluded. The 185 tests passed or failed as listed
+(8 known failures, which leave no data). The coverage builds of that run were
+incremental, so its build time is not a from-scratch figure (see the CI time
+below).
 
 .. list-table::
    :header-rows: 1
@@ -193,24 +246,24 @@ runs 5 minutes (24-bit wrap).
      - 32 of 32, 100.0%
      - 0
    * - gdf_chz (``gdf_chz*``)
-     - 468 of 474, 98.7%
-     - 209 of 212, 98.6%
-     - 18
+     - 545 of 551, 98.9%
+     - 245 of 248, 98.8%
+     - 28
    * - gdf_pwr (``gdf_pwr*``)
      - 748 of 751, 99.6%
      - 264 of 274, 96.4%
      - 0
    * - gdf_evt
-     - 85 of 85, 100.0%
-     - 32 of 32, 100.0%
+     - 95 of 95, 100.0%
+     - 39 of 39, 100.0%
      - 0
    * - gdf_ofd (``gdf_ofd*``)
      - 477 of 477, 100.0%
-     - 180 of 182, 98.9%
+     - 181 of 182, 99.5%
      - 0
    * - gdf_dss (``gdf_dss*``)
      - 275 of 275, 100.0%
-     - 131 of 132, 99.2%
+     - 132 of 132, 100.0%
      - 0
    * - gdf_gcl (``gdf_gcl*``)
      - 170 of 170, 100.0%
@@ -229,17 +282,17 @@ runs 5 minutes (24-bit wrap).
      - 55 of 55, 100.0%
      - 0
    * - RAM wrappers and reset synchronizer
-     - 11 of 11, 100.0%
-     - 6 of 6, 100.0%
+     - 16 of 16, 100.0%
+     - 8 of 8, 100.0%
      - 0
    * - gdf_top
      - no points (no procedural code)
      -
      -
    * - design
-     - 2862 of 2871, 99.7%
-     - 1160 of 1178, 98.5%
-     - 20
+     - 2954 of 2963, 99.7%
+     - 1207 of 1223, 98.7%
+     - 30
 
 Every unit and the design meet both targets. ``gdf_ram_sp`` is listed in
 ``rtl/gdf.f`` but no shipped module instantiates it, so it has no points and
@@ -247,41 +300,27 @@ is not counted. The remaining holes are saturation arms of the dB converters
 (``gdf_pwr``, ``gdf_pwr_comb``, ``gdf_pwr_log`` above 2047), empty or
 negative history spans in ``gdf_pwr_hist``, the ``clear`` arms of the third
 adder level and the fine output of ``gdf_chz_hb``, the lost-event arm of
-``gdf_chz_evq``, the clamps below 0 of the detector scale index, and two arms
-of ``gdf_fsm`` (saturation at step 3 on entry from LISTEN or IGNORE, and the CLASSIFY
-arm below the lock rules). ``build/coverage/holes.txt`` lists them by line.
+``gdf_chz_evq``, the clamp below 0 of the detector scale index, and two arms
+of ``gdf_fsm`` (saturation at step 3 on entry from LISTEN or IGNORE, and the
+CLASSIFY arm below the lock rules). ``build/coverage/holes.txt`` lists them by
+line.
 
-Of the 270 cover points, 236 were hit, 28 are excluded and 6 were missed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - missed point
-     - reason
-   * - ``c_report_RX_HOLD_HTSIG``, ``c_report_RX_HOLD_VHTSIGA``, ``c_report_RX_HOLD_HESIGA``, ``c_report_RX_HOLD_HESIGB``
-     - no test sends a relock report while an OFDM reception waits in RX_HOLD before its relock; the demodulator model sends them only in OFDM_SIG
-   * - ``c_arc_RX_HOLD_IGNORE``
-     - follows from the above: only a relock report with ok = 0 in RX_HOLD leads there
-   * - ``c_report_hdr_not_ok``
-     - no test returns a DSSS header report with ok = 0
-
-The misses fail ``make coverage``, which is therefore listed in
-``dv/known_failures.txt``. A gdf_fsm unit case is the natural place for
-them.
+Of the 270 cover points, 243 were hit, 27 are excluded and none was missed.
+The six state machine points missed before (the relock reports in RX_HOLD,
+RX_HOLD to IGNORE and the DSSS header with ok = 0) are hit by the
+``fsm_hold_*`` and ``fsm_hdr_fail`` cases, and ``c_swap_held_rx`` by
+``fsm_hold_fail`` and by top-level tests (211,028 cycles in all).
 
 Exclusions
 ----------
 
 ``dv/coverage/exclusions.txt`` is the one list, each entry with its reason:
 
-- the constant functions ``clog2`` and ``levels`` of ``gdf_chz_delay`` and
-  ``gdf_chz_hb``, evaluated only at elaboration (18 line points);
+- the constant functions ``clog2`` and ``levels`` of ``gdf_chz_delay``,
+  ``gdf_chz_hb`` and ``gdf_chz_meas_fir``, evaluated only at elaboration
+  (28 line points);
 - the ``default`` arm of the state machine's case, which only recovers the
   four unused state codes (a line and an arm);
 - the saturation points of the 35 counters, except the eight reached at
   4 bits (27 points);
-- ``c_swap_held_rx``, written on LISTEN and IGNORE with the stream-open bit
-  set, which cannot occur because every exit to those states closes the
-  stream in the same cycle. The point must be rewritten as a commit pending
-  while a reception is open. Until then a swap held by an open reception is
-  not covered.
+

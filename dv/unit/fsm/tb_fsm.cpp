@@ -1125,7 +1125,7 @@ int hdr_fail() {
 }
 
 // A relock report in RX_HOLD after the HT-SIG of an HT-GF reception, which
-// took no relock.
+// counts as relocked.
 int hold_after_gf() {
   Bench f("fsm_hold_gf_relock");
   f.lock(false);
@@ -1134,7 +1134,9 @@ int hold_after_gf() {
   f.report(kHtSig, true, kHtGf, end, f.ts() - 100, 1);
   f.require(f.now().state == kRxHold && f.cnt[kCntHt] == 1, "HT-GF HT-SIG to RX_HOLD");
   f.run(1500);
+  const int stale = f.cnt[kCntStale];
   f.report(kVhtSigA, true, kVht, 0, f.ts() - 1300, 2);
+  f.require(f.relocks == 0 && f.cnt[kCntStale] == stale + 1 && f.cnt[kCntVht] == 0, "report after HT-GF is stale");
   while (f.ts() < end + 5) f.tick();
   f.require(f.ends == 1 && f.last_reason == kEnd, "normal end");
   return f.finish();
