@@ -223,6 +223,65 @@ leaves without a result, because the run was cut or a coverage build failed,
 is run on the ordinary build in the second stage, and its bench is built
 there first.
 
+CI time
+-------
+
+The CI must pass within 120 minutes on two cores. We measured the CPU time
+(user and system, the check and every process it waited for) of each part of
+``make ci`` with ``JOBS=2`` on a shared, heavily loaded 8-core machine, so
+the wall times of these runs say little and the CPU times are, if anything,
+high. The coverage builds and the first-stage checks come from one run of
+``.ci/run`` from a clean tree, whose coverage check was cut by the old
+30-minute limit of the first stage (now 2 hours). The coverage tests come
+from the ``make coverage`` run of the results below, and the second stage
+from one run of its tests and mutants. That run counts for its CPU time
+only, because its top-level binary was built before the last RTL changes of
+the detectors and the power unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - part
+     - CPU seconds
+   * - 1
+     - coverage builds of the benches of the coverage set and the top, from a clean tree
+     - 1,454
+   * - 1
+     - the 185 tests of the coverage set in the coverage build
+     - 1,813
+   * - 1
+     - ordinary builds of ``tb-top``, ``chz``, ``chz_tree``, ``pwr_model`` and ``ram_map``, from a clean tree
+     - 606
+   * - 1
+     - elab, the nine proofs, lint
+     - 80, 74, 17
+   * - 2
+     - ``top-lock``, ``top-detect``, ``top-noise``, ``top-sweep`` (4, 4, 8 and 8 shards)
+     - 1,707
+   * - 2
+     - ``top-random-1`` to ``-3`` and the three ``top-dir-neighbour-*`` tests
+     - 316
+   * - 2
+     - the thirty mutants, each built in its own copy
+     - 1,236
+   * - 2
+     - 52 unit tests outside the coverage set, with the detector builds of ``ctl_model``
+     - 237
+   * - both
+     - total
+     - 7,540
+
+On two cores both workers stay busy through each stage. In the first stage
+the coverage run keeps two jobs of its own while the other checks run beside
+it, and its longest test starts first. In the second stage the sharded runs
+start first and the last jobs are mutants of at most two minutes. So each
+stage takes about half its CPU time, 34 and 29 minutes, about 65 minutes in
+all. By the same reckoning the flow before this change, which ran the 185
+tests again on ordinary builds of every bench (1,036 s of tests in the last
+8-core run, builds not measured apart), took at least 72 minutes on two
+cores.
+
 Results
 -------
 

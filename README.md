@@ -110,6 +110,34 @@ Tests that fail and are kept are listed with a reason in
 as failed. `doc/known_issues.rst` is the one list of failing tests, missed
 targets and features not yet built.
 
+### CI stages and time
+
+`make ci` runs on `JOBS` workers (`nproc` unless set), and `.ci/run` calls it
+after installing NumPy and SciPy and checking the tools. It has two stages:
+
+1. The checks of `dv/ci_checks.list`, the coverage run first: the coverage
+   run, the ordinary builds that the remaining tests need (`tb-top` and the
+   benches of `chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the nine
+   proofs and lint.
+2. Every test without a result from stage 1 (the sharded runs `top-lock`,
+   `top-detect`, `top-noise` and `top-sweep`, the three random seeds, the
+   neighbour tests and the datapath model benches) and the thirty mutants,
+   the sharded runs first.
+
+The 185 tests of the coverage set run once, in the coverage build, and that
+run gives their pass or fail (see "Coverage", section "Use in CI"). A sharded
+run keeps to `JOBS` processes. The runner prints the wall and CPU seconds of
+every check.
+
+| run | stage 1 | stage 2 | whole CI |
+|---|---|---|---|
+| before these changes, every coverage-set test run twice, `.ci/run` on 8 cores | | | 25 min 51 s wall, 131.8 CPU minutes |
+| CPU measured with `JOBS=2` on a loaded 8-core machine | 4,044 s | 3,496 s | 7,540 s (126 CPU minutes) |
+| estimate for 2 cores, CPU time over two | 34 min | 29 min | about 65 min, against 120 |
+
+The new flow has not been run whole on 8 cores. The parts of each stage are
+listed in "Coverage", section "CI time".
+
 ## Measured results
 
 Figures from the runs of this revision. Each names the make target or test
@@ -142,14 +170,15 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.4% of lines, 98.6% of branches (least: gdf_chz 97.1% of lines, gdf_pwr 96.4% of branches) | 90% | `make coverage` |
-| cover points of the test plan | 236 of 270 hit, 28 excluded, 6 missed | every point | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 23cc1af (least: gdf_chz 98.9% of lines, gdf_pwr 96.4% of branches) | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 23cc1af | every point | `make coverage` |
 | full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f); worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic (fixed since, not retimed at four chains), +340 ps on every other path; timing report in about 28 minutes | 3125 ps | `make synth`, `make synth-timing-hier` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passed reset (every output at its reset value, no FAIL) and was past cycle 200 when this was written; `make gate` not run to the end | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
-| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 25 min 51 s, 268 passed, 1 failed (`top-cover-cca`, listed since), 14 known failures | about 30 minutes | `.ci/run` |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 25 min 51 s, 268 passed, 1 failed (`top-cover-cca`, listed since), 14 known failures, before the coverage-set tests were taken from the coverage run; not run whole since | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 65 minutes, estimated from 7,540 CPU seconds measured stage by stage with `JOBS=2` | 120 minutes | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full` and `make top-detect-full`,
