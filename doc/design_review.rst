@@ -10,6 +10,10 @@ minimum-phase measurement tree, given only the requirements and the changed
 notes. The review rebuilt the levels in SciPy from the band edges and tap
 counts in the notes, so its figures are close to, but not taken from, the
 shipped table.
+The rows marked R4 come from a review of the later RTL changes: the
+long-window drop span of the power unit, the time-shared detector chains, the
+shared multiplier of the OFDM decision and the registered reset release. The
+R4 cases were run on the top-level testbench where a row names a test.
 
 .. list-table::
    :header-rows: 1
@@ -96,9 +100,12 @@ shipped table.
      - The correlators need about 21 (OFDM) and 22 (DSSS) operations per
        20 Msps sample against 16 cycles on one MAC.
      - high
-     - Barker taps and small template coefficients are adder trees per chain,
-       and the MAC keeps the rest.
-     - ``ofd_full_rate``, ``dss_full_rate`` with the schedule checkers of ``gdf_ofd_sva`` and ``gdf_dss_sva``
+     - Each chain engine keeps one multiplier time-shared over the 16 cycles
+       of a sample. The OFDM template sum runs as one stepped complex tap with
+       an accumulator, 16 steps a sample, and the Barker filter is updated in
+       place by one adder per part in eight steps. The OFDM decision stages
+       share one 24 by 18 bit multiplier.
+     - ``ofd_full_rate``, ``dss_full_rate`` with the schedule checkers of ``gdf_ofd_sva`` and ``gdf_dss_sva`` and the sum checkers of ``gdf_ofd_chain_sva`` and ``gdf_dss_chain_sva``
    * - 10
      - CCA release from -40 dBm takes 4.4 us on a 4 us window, and a 30 dB
        coarse step moves a secondary's reading for 3.9 us.
@@ -226,3 +233,23 @@ shipped table.
      - low
      - Not fixed. The target is specified over +/-7.5 MHz. Listed as a weakness.
      - ``chz-meas-latency``
+   * - R4-1
+     - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023: the gain writes at 0.05 and 4.87 us drop every block of the long window on every chain, ``ed_dbm`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle 4.00 to 4.65 us and 8.05 to 9.45 us after the PPDU start. With ``RFIC.SETTLE`` = 640 the same gap lasts 0.2 us. A refilling window is forced busy, an emptied one reads idle.
+     - high
+     - Not fixed. Listed.
+     - ``top-review-ed-settle1023``, ``top-review-ed-settle640`` (listed as failing)
+   * - R4-2
+     - A 40 MHz PPDU at +5 dBm with ``RFIC.SETTLE`` = 300: gain writes at 0.03, 1.08 and 2.14 us drop every packet block until the last span ends, the noise blocks leave the ring first, and the ED bits turn busy 4.55 us after the PPDU start, past the 4 us window. At the reset settle count (64) the same packet is busy within the window.
+     - medium
+     - Not fixed. Listed.
+     - ``top-review-ed-settle300-plus5`` (listed as failing), ``top-review-ed-plus5``
+   * - R4-3
+     - ``gdf_reset_sync`` feeds the second stage and the ``rst_done`` copy from the first stage, the flop that can go metastable at the reset release. If the copy resolves a cycle early, an APB access completes while the CSR flops are still in reset (write lost, read 0). If it resolves late, ``pready`` is low in the first cycle after reset.
+     - medium
+     - Not fixed. Listed. The bound checker, the CSR unit bench and the formal wrapper take the copy equal to the reset.
+     - none, simulation cannot show it
+   * - R4-4
+     - After a run of settles the long-window reading rests on one or two blocks of two samples per chain. The OFDM envelope over 0.1 us is common to the chains, so with one counted block a level 1 dB above ``ED_THRESH`` reads below ``ED_THRESH`` - ``HYST`` (4 dB low) in about one case of five.
+     - low
+     - Not fixed. Listed. Worked from the drop rule, not measured on its own.
+     - ``top-cca-reaction`` (listed as failing) shows ED changes inside the hysteresis

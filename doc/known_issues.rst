@@ -30,6 +30,12 @@ Failing tests
      - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
    * - ``top-neighbour-full``
      - outside CI. At 40 and 80 MHz with every primary (98 packets on every other subchannel at -82 to -20 dBm): no lock and no PD, but a primary DETECT or RISE count in 52 packets (RISE in 45, DETECT in 8, up to 11 DETECT counts on one -20 dBm packet), all from -62 dBm up. The eight 160 MHz placements were not run with the final test
+   * - ``top-review-ed-settle1023``
+     - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm with gain writes at 0.05 and 4.87 us. Each write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle 4.00 to 4.65 us and 8.05 to 9.45 us after the PPDU start, where they must be busy
+   * - ``top-review-ed-settle640``
+     - ``RFIC.SETTLE`` = 640 and a 40 MHz PPDU at -50 dBm with gain writes at 0.05 and 3.67 us. The long window empties for a moment (``ED_POWER1`` reads -2048 at 6.9 and 7.0 us) and both ED bits and ``cca_sec20_busy`` read idle for 0.2 us from 6.85 us after the PPDU start
+   * - ``top-review-ed-settle300-plus5``
+     - ``RFIC.SETTLE`` = 300 and a 40 MHz PPDU at +5 dBm with gain writes at 0.03, 1.08 and 2.14 us. No packet block is counted before the last drop span ends and the noise blocks have left the ring, so ``ED_POWER1`` reads -2048 from 4.0 us and the ED bits turn busy 4.55 us after the PPDU start, past the 4 us window
 
 Missed targets
 --------------
@@ -83,6 +89,26 @@ Missed targets
 
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
+
+- A long window whose blocks are all dropped is read as idle, while a window
+  that is still refilling is forced busy. ``long_full`` counts ring slots, not
+  counted blocks, so gdf_cca compares -2048 with the thresholds. At the
+  default window a settle count of about 640 cycles or more drops the whole
+  ring with one gain write (``top-review-ed-settle1023``,
+  ``top-review-ed-settle640``).
+- ``gdf_reset_sync`` feeds both the second stage and the ``rst_done`` copy
+  from the first stage, which is the flop that can go metastable at the
+  reset release. The two can resolve one cycle apart. If the copy is early,
+  an APB access completes while every CSR flop is still in reset (the write
+  is lost, a read returns 0). If it is late, ``pready`` is low in the first
+  cycle after reset. The bound checker, the CSR unit bench and the formal
+  wrapper all take the copy equal to the reset, so nothing can show it.
+- With few counted blocks the long-window reading rests on one or two blocks
+  of two samples per chain. The OFDM envelope over 0.1 us is common to the
+  chains, so the reading spreads by several dB (one block: 10% below
+  -5.8 dB), more than the 3 dB hysteresis. This is worked from the drop rule
+  and not measured on its own; ``top-cca-reaction`` shows ED changes inside
+  the hysteresis.
 
 - After a -20 dBm packet the coarse steps leave the gain at index 10, LNA 1,
   where the primary reads -90.00 to -85.50 dBm on noise, at or above
