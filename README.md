@@ -150,7 +150,7 @@ that measured it. Targets are the requirements' figures.
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | post-lock ADC RMS within 1.5 dB of TA | outside: 4 of 1,010 on seed 1000 (max 3.03 dB), 5 of 1,010 on seed 5000 (max 2.62 dB), 6 of 1,010 on seed 6000 (max 2.78 dB), most at -24 to -30 dBm; 0 of 210 (max 1.28 dB) in the last `.ci/run` | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 200 of 200 in the last `.ci/run`; 1,000 of 1,000 with the half-band measurement tree (`make top-detect-full` not rerun on the minimum-phase tree) | at least 99% | `top-detect` (`make top-detect-full`) |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at commit ae38a22 (minimum-phase measurement tree, time-shared detectors); 200 of 200 in the last `.ci/run` | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
