@@ -399,13 +399,13 @@ a time, each on its own seed set:
      - 4.36 / 4.69 us
      - 6 of 1,010, worst 2.78 dB
 
-``top-detect-full`` (seed 2000, two shards at a time) detected and typed
-1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
-DSSS detectors.
-
 Every late lock of the two runs falls at -30.4 to -27.9 dBm or at -60.2 to
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
+
+``top-detect-full`` (seed 2000, two shards at a time) detected and typed
+1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
+DSSS detectors.
 
 Configuration sweep, stimulus and random test
 ---------------------------------------------
