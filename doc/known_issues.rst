@@ -28,8 +28,6 @@ Failing tests
      - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.32 us median but up to 5.06 us, and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.66 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-sweep``
      - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
-   * - ``top-neighbour-full``
-     - outside CI. At 40 and 80 MHz with every primary (98 packets on every other subchannel at -82 to -20 dBm): no lock and no PD, but a primary DETECT or RISE count in 52 packets (RISE in 45, DETECT in 8, up to 11 DETECT counts on one -20 dBm packet), all from -62 dBm up. The eight 160 MHz placements were not run with the final test
    * - ``top-review-ed-settle1023``
      - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm with gain writes at 0.05 and 4.87 us. Each write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle 4.00 to 4.65 us and 8.05 to 9.45 us after the PPDU start, where they must be busy
    * - ``top-review-ed-settle640``
