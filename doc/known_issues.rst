@@ -273,7 +273,10 @@ Weaknesses found by tests, probes or reasoning
   ``gdf_gcl_chain``, which nothing reads after the loop.
 - The netlist check (``make gate``) checks zero lanes on a zero ADC input, so
   it catches unknown or stuck lanes in the netlist but not a wrong
-  coefficient. It runs on the one-chain netlist only.
+  coefficient. It runs on the one-chain netlist only. Only its short form
+  (``make gate-short``, 390 cycles after reset) was run on the netlist, so the
+  swap after ``COMMIT`` and the stream beats were not checked at gate level.
+  The full run would take several hours in Icarus.
 - Timing before placement sees nets between kept modules unbuffered. A high
   fan-out net at the top level (the swap strobe, the configuration fields)
   carries its full load on one driver until placement buffers it.

@@ -576,13 +576,19 @@ wait for the swap after ``COMMIT`` and the beat counts, keeps every other
 check, and ends with ``PASS gate-short``. ``+progress`` prints the cycle every
 100 cycles.
 
-In Icarus the one-chain netlist (1,394,287 cells, RTL commit 480ebe1) took
-11 minutes and 15 GB to compile, about 20 minutes to load and then ran at
-about 100 cycles in 5 to 10 minutes on the loaded machine. The full run of
-``make gate`` (about 4,100 cycles) would take several hours, so it was not
-run to the end. ``make gate-short`` passed the reset checks, and was past
-cycle 200 without a failure when these notes were written. ``make gate-rtl``
-passes on the RTL (RTL commit 480ebe1).
+``make gate-short`` passes on the one-chain netlist (1,394,287 cells, RTL
+commit 480ebe1). Every output held its reset value during reset, every
+control output was known in each of the 390 cycles after reset, and the APB
+checks and the ``ENABLE`` and ``COMMIT`` writes passed. No stream beat falls
+in a run this short (L = 1216 cycles), so the stream checks saw none, and the
+swap and the zero lanes were not checked on the netlist.
+
+Icarus is slow here because it interprets every cell instance. The netlist
+took 11 minutes and 15 GB to compile, the run 45 minutes and 6.1 GB, of which
+about 20 minutes went to loading, and then about 100 cycles took 5 to 10
+minutes on the loaded machine. The full ``make gate`` (about 4,100 cycles)
+would take several hours and was not run. ``make gate-rtl`` passes on the
+RTL (RTL commit 480ebe1).
 
 Unit results
 ------------
