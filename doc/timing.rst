@@ -116,8 +116,9 @@ line and once for the full report), and once for the register-to-register
 summary. Every such filtered query repeats the arrival search over the fan-out
 of its start set, and the next plain query repeats the full search again. On
 the OFDM unit alone (86,135 cells) one filtered query took 6 s and the search
-after it 11.5 s, against 20 s for the first update, so about 45 such queries
-on the four-chain design came to many hours. Its cell count also listed every
+after it 11.5 s, against 20 s for the first update. With about 45 such
+queries the four-chain design would need many times the time of one update,
+which is why the step never finished. Its cell count also listed every
 instance (``get_cells -hierarchical *``).
 
 The four-chain design (5,194,205 cells) does not fit in memory flat. In
@@ -246,7 +247,8 @@ times under load. The earlier figures (3,428,820 cells at RTL commit 61daad4,
 952,065 cells at one chain at RTL commit 1da3991) predate the measurement tree
 redesign. The timing report time of the four-chain run adds the two model
 extractions of each tree (6 and 3 minutes) and the two top-level runs (5
-minutes each).
+minutes each). Its steps ran in two parts, because the first top-level run
+stopped on a script fault that was then fixed.
 
 The four-chain netlist predates the reset fix above. Its worst path, -86,459
 ps, starts at the reset synchronizer, whose output drives every flop of the
