@@ -87,10 +87,10 @@ module gdf_top #(
   wire rst_done;
 
   gdf_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n_in  (rst_n),
-      .rst_n_out (rst_n_sync),
-      .rst_done  (rst_done)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_sync),
+      .rst_done (rst_done)
   );
 
   // ACTIVE CONFIGURATION
