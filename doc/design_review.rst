@@ -234,10 +234,10 @@ R4 cases were run on the top-level testbench where a row names a test.
      - Not fixed. The target is specified over +/-7.5 MHz. Listed as a weakness.
      - ``chz-meas-latency``
    * - R4-1
-     - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023: the gain writes at 0.05 and 4.87 us drop every block of the long window on every chain, ``ed_dbm`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle 4.00 to 4.65 us and 8.05 to 9.45 us after the PPDU start. With ``RFIC.SETTLE`` = 640 the same gap lasts 0.2 us. A refilling window is forced busy, an emptied one reads idle.
+     - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023: each gain write drops every block of the long window on every chain, ``ed_dbm`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps inside the PPDU. With ``RFIC.SETTLE`` = 640 the gaps add up to 7.8 us, and a -20 dBm interferer with no PD leaves ``cca_primary_busy`` idle 4.00 to 7.95 us after it starts. A refilling window is forced busy, an emptied one reads idle.
      - high
      - Not fixed. Listed.
-     - ``top-review-ed-settle1023``, ``top-review-ed-settle640`` (listed as failing)
+     - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-review-ed-interferer-settle1023`` (listed as failing), ``top-review-ed-interferer``
    * - R4-2
      - A 40 MHz PPDU at +5 dBm with ``RFIC.SETTLE`` = 300: gain writes at 0.03, 1.08 and 2.14 us drop every packet block until the last span ends, the noise blocks leave the ring first, and the ED bits turn busy 4.55 us after the PPDU start, past the 4 us window. At the reset settle count (64) the same packet is busy within the window.
      - medium
@@ -253,3 +253,8 @@ R4 cases were run on the top-level testbench where a row names a test.
      - low
      - Not fixed. Listed. Worked from the drop rule, not measured on its own.
      - ``top-cca-reaction`` (listed as failing) shows ED changes inside the hysteresis
+   * - R4-5
+     - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023 is never locked: the machine goes from FINE back to INIT 4.8 to 5.3 us after entering it, twice in the 68 us PPDU, and from FINE only a loss event leads there. Before the neighbour-guard, flush, OBSS-PD and one-squarer changes the same test locked at 10.17 us, and with ``RFIC.SETTLE`` = 640 the lock moved from 7.53 to 35.7 us. The cause was not found.
+     - medium
+     - Not fixed. Listed.
+     - ``top-review-ed-settle1023``, ``top-review-ed-settle640`` (listed as failing, the lock is reported but not checked)

@@ -29,11 +29,13 @@ Failing tests
    * - ``top-sweep``
      - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
    * - ``top-review-ed-settle1023``
-     - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm with gain writes at 0.05 and 4.87 us. Each write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle 4.00 to 4.65 us and 8.05 to 9.45 us after the PPDU start, where they must be busy
+     - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm. Each gain write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps from 4.00 to 35.95 us after the PPDU start, where they must be busy. The machine also leaves FINE for INIT at 10.2 and 23.2 us, which only a loss event does, and the PPDU is never locked
    * - ``top-review-ed-settle640``
-     - ``RFIC.SETTLE`` = 640 and a 40 MHz PPDU at -50 dBm with gain writes at 0.05 and 3.67 us. The long window empties for a moment (``ED_POWER1`` reads -2048 at 6.9 and 7.0 us) and both ED bits and ``cca_sec20_busy`` read idle for 0.2 us from 6.85 us after the PPDU start
+     - ``RFIC.SETTLE`` = 640 and a 40 MHz PPDU at -50 dBm. The long window empties again and again (``ED_POWER1`` reads -2048 with ``long_full`` high), and both ED bits and ``cca_sec20_busy`` read idle for 7.8 us in seven gaps from 6.85 us after the PPDU start. The PPDU is locked only at 35.7 us
    * - ``top-review-ed-settle300-plus5``
      - ``RFIC.SETTLE`` = 300 and a 40 MHz PPDU at +5 dBm with gain writes at 0.03, 1.08 and 2.14 us. No packet block is counted before the last drop span ends and the noise blocks have left the ring, so ``ED_POWER1`` reads -2048 from 4.0 us and the ED bits turn busy 4.55 us after the PPDU start, past the 4 us window
+   * - ``top-review-ed-interferer-settle1023``
+     - ``RFIC.SETTLE`` = 1023 and a -20 dBm in-band interferer on a 20 MHz channel, which sets no PD. The drops empty the long window, so the ED bit and ``cca_primary_busy`` read idle 4.00 to 7.95 us and 11.35 to 12.75 us after the interferer starts
 
 Missed targets
 --------------
@@ -94,6 +96,14 @@ Weaknesses found by tests, probes or reasoning
   default window a settle count of about 640 cycles or more drops the whole
   ring with one gain write (``top-review-ed-settle1023``,
   ``top-review-ed-settle640``).
+- With ``RFIC.SETTLE`` = 1023 a 40 MHz PPDU at -50 dBm is never locked on
+  the current design: the machine goes LISTEN, COARSE, FINE and back to INIT
+  4.8 to 5.3 us after entering FINE, twice in the 68 us PPDU, and from FINE
+  only a loss event leads to INIT. The same test locked at 10.17 us on the design
+  before the neighbour-guard, flush and OBSS-PD changes of the state machine
+  and event unit and the one-squarer change of the OFDM detector. With
+  ``RFIC.SETTLE`` = 640 the lock moved from 7.53 us to 35.7 us. The cause was
+  not found (``top-review-ed-settle1023``, ``top-review-ed-settle640``).
 - ``gdf_reset_sync`` feeds both the second stage and the ``rst_done`` copy
   from the first stage, which is the flop that can go metastable at the
   reset release. The two can resolve one cycle apart. If the copy is early,

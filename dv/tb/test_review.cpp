@@ -92,9 +92,25 @@ std::string test_review_ed_agc(Env &env, Args &args) {
   int64_t floor_first = -1, floor_last = -1;
   double low = 1e9;
   int64_t low_at = -1;
+  int last_state = -1;
+  double p20_low = 1e9;
+  int64_t p20_low_at = -1;
+  std::string states;  // receive states seen, us from the PPDU start
   while (env.now() < ppdu->end + us(2 * limits.window_us)) {
     const int64_t at = env.now();
     const double ed = db_field("ED_POWER1", "ED_DBM", env.read("ED_POWER1"));
+    const int state = (int)field_value("RX_STATUS", "STATE", env.read("RX_STATUS"));
+    const double p20 = db_field("P20_POWER", "P20_DBM", env.read("P20_POWER"));
+    if (at >= ppdu->start && at < ppdu->end && p20 < p20_low) {
+      p20_low = p20;
+      p20_low_at = at;
+    }
+    if (state != last_state && at < ppdu->end) {
+      char text[48];
+      std::snprintf(text, sizeof text, "%s@%.2f ", state_name(state), (double)(at - ppdu->start) / CYCLES_PER_US);
+      states += text;
+      last_state = state;
+    }
     if (at >= ppdu->start + us(limits.window_us) && at < ppdu->end && ed > -512 && ed < low) {
       low = ed;
       low_at = at;
@@ -124,6 +140,15 @@ std::string test_review_ed_agc(Env &env, Args &args) {
       writes += text;
     }
   note("gain writes on chain 0, us from the PPDU start: %s", writes.c_str());
+  note("receive states read every 0.1 us: %s", states.c_str());
+  note("lowest P20_POWER inside the PPDU: %.2f dBm at %.2f us after its start", p20_low,
+       (double)(p20_low_at - ppdu->start) / CYCLES_PER_US);
+  std::string counts;
+  for (int i = 0; i < NUM_COUNTERS; i++) {
+    const uint32_t count = env.read(std::string("COUNTER_") + counter_name(i));
+    if (count && i < 25) counts += std::string(counter_name(i)) + " " + std::to_string(count) + " ";
+  }
+  note("event and packet counters since reset: %s", counts.c_str());
   const int64_t from = ppdu->start + us(limits.window_us);
   const int64_t to = ppdu->end;
   note("RFIC.SETTLE %u cycles", settle);
@@ -150,18 +175,22 @@ std::string test_review_ed_agc(Env &env, Args &args) {
 }
 
 // STRONG INTERFERER THAT IS NOT A PPDU
-// A modulated in-band interferer at `dbm` on a 20 MHz channel for 60 us. Nothing decodes it, so
-// PD stays clear and the primary busy output rests on ED alone. After one long window the ED bit
-// and cca_primary_busy must read busy until the interferer ends.
+// A modulated in-band interferer at `dbm` on a 20 MHz channel for 60 us, with RFIC.SETTLE at
+// `settle`. Nothing decodes it, so PD stays clear and the primary busy output rests on ED alone.
+// After one long window the ED bit and cca_primary_busy must read busy until the interferer ends.
 std::string test_review_ed_interferer(Env &env, Args &args) {
   bring_up(env);
   const CcaLimits limits = cca_limits();
   const double dbm = args.number("dbm", -20);
+  const uint32_t settle = (uint32_t)args.number("settle", 64);
   OperatingChannel op;
   op.bw = 0;
   op.primary = 0;
   env.channel = op;
-  if (!env.configure([&] { env.write("MODE", directed_mode(0, 1, 0)); }))
+  if (!env.configure([&] {
+        env.write("MODE", directed_mode(0, 1, 0));
+        env.write("RFIC", settle);
+      }))
     return fail_if_errors(env, "configuration refused");
   wait_quiet(env, 2560 + us(5), us(200));
 
@@ -178,7 +207,7 @@ std::string test_review_ed_interferer(Env &env, Args &args) {
   int writes = 0;
   for (size_t i = strobes; i < env.strobes.size(); i++)
     writes += env.strobes[i].chain == 0 && env.strobes[i].cycle >= start && env.strobes[i].cycle < start + length;
-  note("interferer %.1f dBm for 60 us: %d gain writes on chain 0", dbm, writes);
+  note("interferer %.1f dBm for 60 us, RFIC.SETTLE %u: %d gain writes on chain 0", dbm, settle, writes);
 
   const int64_t from = start + us(limits.window_us);
   const int64_t to = start + length;
