@@ -25,9 +25,9 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-cca-reaction``
-     - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.32 us median but up to 5.06 us, and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.66 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
+     - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.24 us median but up to 4.84 us on hub 44ef11f (5.06 us on ae38a22), and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.72 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-sweep``
-     - 1 check error in the eight shards (105 with the earlier narrow drop span, all of them ED bits). One RISE falls inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, chain 3 only): the short window read 4.5 dB below the noise level for about 0.4 us just after it refilled from the INIT settle, and 4 us later a reading 1.5 dB above it made a 6 dB rise. The power unit follows its notes there (the reference is full and comes after the settle), and the event is counted although detection is meant to be off for ``FLUSH`` cycles. The gating of the event counters during the flush lies outside the power unit and was not changed.
+     - on hub 44ef11f 35 of 270 combinations fail, each a full-width legacy packet that is not locked (34 at 80 or 160 MHz, one at 40 MHz). They came with the event and state-machine changes after ae38a22 (neighbour guard at a neighbour's turn-on and end, events held off during the flush, OBSS-PD on the lock power, HT-GF relock), which were not bisected. No ED error is left: the 105 ED errors went with the long-window drop span taken from the leg taps, and on ae38a22 269 of 270 combinations passed. The last one counted a RISE inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, a noise rise of 6 dB against a reference taken 0.75 us after the INIT settle), which the flush gating now holds off.
    * - ``top-review-ed-settle1023``
      - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm. Each gain write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps from 4.00 to 35.95 us after the PPDU start, where they must be busy. The machine also leaves FINE for INIT at 10.2 and 23.2 us, which only a loss event does, and the PPDU is never locked
    * - ``top-review-ed-settle640``

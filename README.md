@@ -159,8 +159,8 @@ that measured it. Targets are the requirements' figures.
 | measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.592 us (189.3 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
-| CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 5.06, 3.16, 1.66, 3.66 us, with 4 of 34 steps to ED_THRESH + 1 dB past 4 us, and 5 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure) | one 4 us window, no change | `top-cca-reaction` |
-| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 0 divergences from the model; 269 of 270 passed, the other with one RISE counted inside the flush after a swap (known failure) | every allowed combination | `top-sweep` |
+| CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.84, 3.14, 1.66, 3.72 us, with 4 of 34 steps to ED_THRESH + 1 dB past 4 us, and 5 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure) | one 4 us window, no change | `top-cca-reaction` |
+| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 0 divergences from the model, no ED error; 269 of 270 passed on ae38a22 and 235 of 270 on 44ef11f, where full-width legacy packets are not locked (known failure) | every allowed combination | `top-sweep` |
 | CCA release after a reception, all 18 widths and primaries | max 3.55 us | one 4 us window | `top-cca-release` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
