@@ -335,9 +335,10 @@ Not yet done
   net. No four-chain netlist with the fix was timed. The one-chain netlist
   with the fix (RTL commit 480ebe1) has +1261 ps, and every other
   four-chain path +340 ps.
-- The four-chain design is 5.2 million cells against the architecture's
-  estimate of several hundred thousand. The measurement and data trees are
-  86% of it (see the synthesis and timing notes, section "Area").
+- The four-chain design is 5.0 million cells (5,019,773 at main commit
+  d810f34) against the architecture's estimate of several hundred thousand.
+  The measurement and data trees are 4.45 million of them (see the synthesis
+  and timing notes, section "Area").
 - ``make pnr``, the slow and fast corners after routing, hold and reset
   recovery checks were not run.
 - ``make coverage`` and ``make ci`` were not run from a clean tree on 8 cores

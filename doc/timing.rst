@@ -234,13 +234,13 @@ Full design
      - +1261
      - 54 minutes (two cores)
      - 9 minutes
-   * - ``make synth`` (four chains), cell count only
+   * - ``make synth`` (four chains), yosys step only
      - d810f34
-     - not finished
-     - not finished
+     - 5,019,773
+     - 69
      - not run
-     - started 20:19 UTC
-     -
+     - 40 minutes (two cores)
+     - not run
 
 The machine ran other builds during every run, so the times are wall-clock
 times under load. The earlier figures (3,428,820 cells at RTL commit 61daad4,
@@ -457,6 +457,43 @@ Arith counts full adders, half adders, XOR and majority cells.
      - 69
      - 540,143
      -
+
+The detector and power rework (time-shared correlator, multiplier and
+Barker filter, shared decision multiplier, RTL at main commit d810f34, which
+also carries the reset fix) took the four-chain design from 5,194,205 to
+5,019,773 cells (yosys step of ``make synth``, then ``make synth-area``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (four chains)
+     - Cells at a52cb3f
+     - Cells at d810f34
+     - Change
+   * - ``gdf_ofd``
+     - 244,982
+     - 148,742
+     - -96,240
+   * - ``gdf_dss``
+     - 147,162
+     - 73,470
+     - -73,692
+   * - ``gdf_pwr``
+     - 160,972
+     - 156,304
+     - -4,668
+   * - ``gdf_chz``
+     - 4,578,419
+     - 4,578,419
+     - 0
+   * - other units
+     - 62,670
+     - 62,838
+     - +168
+   * - whole design
+     - 5,194,205
+     - 5,019,773
+     - -174,432 (-3.4%)
 
 One chain of the channelizer holds:
 
