@@ -170,7 +170,8 @@ Weaknesses found by tests, probes or reasoning
   then sees the neighbour about 29 dB above the primary, 4 dB above the default
   margin. The test stimulus has no spectral shaping beyond its subcarriers.
 - The measurement tree uses 88 multipliers per rail and chain, against 34 for
-  the half-band tree it replaced. Synthesis of ``gdf_chz`` was not rerun.
+  the half-band tree it replaced. It maps to 715,907 cells a chain, against
+  270,570 before (``make synth``, RTL commit a52cb3f).
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
 - Through a settle blank the OFDM plateau test runs on as few as a quarter of
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker
