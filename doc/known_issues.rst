@@ -102,8 +102,12 @@ Weaknesses found by tests, probes or reasoning
   only a loss event leads to INIT. The same test locked at 10.17 us on the design
   before the neighbour-guard, flush and OBSS-PD changes of the state machine
   and event unit and the one-squarer change of the OFDM detector. With
-  ``RFIC.SETTLE`` = 640 the lock moved from 7.53 us to 35.7 us. The cause was
-  not found (``top-review-ed-settle1023``, ``top-review-ed-settle640``).
+  ``RFIC.SETTLE`` = 640 the lock moved from 7.53 us to 35.7 us. The outcome
+  depends on the packet phase: one more register write before the PPDU, which
+  moves its start by 2 cycles, gives a lock at 10.96 us. The design with the
+  one-squarer change of the OFDM detector taken out behaves the same. The
+  cause was not found (``top-review-ed-settle1023``,
+  ``top-review-ed-settle640``).
 - ``gdf_reset_sync`` feeds both the second stage and the ``rst_done`` copy
   from the first stage, which is the flop that can go metastable at the
   reset release. The two can resolve one cycle apart. If the copy is early,
