@@ -254,7 +254,7 @@ R4 cases were run on the top-level testbench where a row names a test.
      - Not fixed. Listed. Worked from the drop rule, not measured on its own.
      - ``top-cca-reaction`` (listed as failing) shows ED changes inside the hysteresis
    * - R4-5
-     - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023 is never locked: the machine goes from FINE back to INIT 4.8 to 5.3 us after entering it, twice in the 68 us PPDU, and from FINE only a loss event leads there. Before the neighbour-guard, flush, OBSS-PD and one-squarer changes the same test locked at 10.17 us, and with ``RFIC.SETTLE`` = 640 the lock moved from 7.53 to 35.7 us. A PPDU start 2 cycles later locks at 10.96 us, and taking out the one-squarer change of the OFDM detector changes nothing. The cause was not found.
+     - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023 is never locked: the machine goes from FINE back to INIT 4.8 to 5.3 us after entering it, twice in the 68 us PPDU. Before the neighbour-guard, flush, OBSS-PD and one-squarer changes the same test locked at 10.17 us, and with ``RFIC.SETTLE`` = 640 the lock moved from 7.53 to 35.7 us. A PPDU start 2 cycles later locks at 10.96 us, and taking out the one-squarer change of the OFDM detector changes nothing. ``P20_POWER`` reads -53.75 dBm just before the first return to INIT, so a loss is unlikely, and a short IGNORE on the neighbour block left at once on ``nbr_quiet`` was not ruled out. The cause was not found.
      - medium
      - Not fixed. Listed.
      - ``top-review-ed-settle1023``, ``top-review-ed-settle640`` (listed as failing, the lock is reported but not checked)

@@ -29,7 +29,7 @@ Failing tests
    * - ``top-sweep``
      - on hub 44ef11f 35 of 270 combinations fail, each a full-width legacy packet that is not locked (34 at 80 or 160 MHz, one at 40 MHz). They came with the event and state-machine changes after ae38a22 (neighbour guard at a neighbour's turn-on and end, events held off during the flush, OBSS-PD on the lock power, HT-GF relock), which were not bisected. No ED error is left: the 105 ED errors went with the long-window drop span taken from the leg taps, and on ae38a22 269 of 270 combinations passed. The last one counted a RISE inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, a noise rise of 6 dB against a reference taken 0.75 us after the INIT settle), which the flush gating now holds off.
    * - ``top-review-ed-settle1023``
-     - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm. Each gain write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps from 4.00 to 35.95 us after the PPDU start, where they must be busy. The machine also leaves FINE for INIT at 10.2 and 23.2 us, which only a loss event does, and the PPDU is never locked
+     - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm. Each gain write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps from 4.00 to 35.95 us after the PPDU start, where they must be busy. The machine also returns from FINE to INIT at 10.2 and 23.2 us, and the PPDU is never locked
    * - ``top-review-ed-settle640``
      - ``RFIC.SETTLE`` = 640 and a 40 MHz PPDU at -50 dBm. The long window empties again and again (``ED_POWER1`` reads -2048 with ``long_full`` high), and both ED bits and ``cca_sec20_busy`` read idle for 7.8 us in seven gaps from 6.85 us after the PPDU start. The PPDU is locked only at 35.7 us
    * - ``top-review-ed-settle300-plus5``
@@ -98,14 +98,16 @@ Weaknesses found by tests, probes or reasoning
   ``top-review-ed-settle640``).
 - With ``RFIC.SETTLE`` = 1023 a 40 MHz PPDU at -50 dBm is never locked on
   the current design: the machine goes LISTEN, COARSE, FINE and back to INIT
-  4.8 to 5.3 us after entering FINE, twice in the 68 us PPDU, and from FINE
-  only a loss event leads to INIT. The same test locked at 10.17 us on the design
+  4.8 to 5.3 us after entering FINE, twice in the 68 us PPDU. The same test locked at 10.17 us on the design
   before the neighbour-guard, flush and OBSS-PD changes of the state machine
   and event unit and the one-squarer change of the OFDM detector. With
   ``RFIC.SETTLE`` = 640 the lock moved from 7.53 us to 35.7 us. The outcome
   depends on the packet phase: one more register write before the PPDU, which
   moves its start by 2 cycles, gives a lock at 10.96 us. The design with the
-  one-squarer change of the OFDM detector taken out behaves the same. The
+  one-squarer change of the OFDM detector taken out behaves the same. Just
+  before the first return to INIT, at 10.1 us, ``P20_POWER`` reads -53.75 dBm,
+  far above ``LOSS_THRESH``. A short IGNORE entered on the neighbour block and
+  left at once on ``nbr_quiet`` also ends in INIT and was not ruled out. The
   cause was not found (``top-review-ed-settle1023``,
   ``top-review-ed-settle640``).
 - ``gdf_reset_sync`` feeds both the second stage and the ``rst_done`` copy
