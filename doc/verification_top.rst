@@ -403,6 +403,12 @@ Every late lock of the two runs falls at -30.4 to -27.9 dBm or at -60.2 to
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
 
+``top-neighbour-full`` on commit ae38a22, before the neighbour guard acted at
+a neighbour's turn-on and end, gave no lock, no PD and every ED bit in its 490
+packets, but a primary DETECT or RISE count in 220 of them (9 of 14 at 40 MHz,
+43 of 84 at 80 MHz, 168 of 392 at 160 MHz), all from -62 dBm up. The machine
+was still in IGNORE before 56 of the packets (see the known issues).
+
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
 DSSS detectors.
