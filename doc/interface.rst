@@ -430,10 +430,10 @@ chain-combined short-window power of every other subchannel of the operating
 channel with the primary's. It acts on the events of the primary as follows:
 
 - **Level.** The primary is blocked while a subchannel exceeds the primary by
-  more than ``NBR_MARGIN`` (default 25 dB), and for 24 more updates with a
-  full short window (1.2 us at the default window) after the last such update.
-  Updates of a refilling window after a gain change do not count toward the
-  24.
+  more than ``NBR_MARGIN`` (default 25 dB) on an update with a full short
+  window, and for 24 more updates with a full short window (1.2 us at the
+  default window) after the last such update. Updates of a refilling window
+  after a gain change neither start the block nor count toward the 24.
 - **Reference.** A relative rise is also blocked while a subchannel exceeds the
   primary's power of 4 us earlier (the rise reference) by more than
   ``NBR_MARGIN``.

@@ -191,7 +191,7 @@ module gdf_evt #(
   end
 
   wire signed [SUM_W-1:0] rise_thresh = {cfg_rise_thresh[DB_W-1], cfg_rise_thresh};
-  wire evt_nbr_now = |evt_nbr_hit;
+  wire evt_nbr_now = evt_full_s1 & (|evt_nbr_hit);
 
   // NEIGHBOUR HOLD
   // The block outlasts the neighbour by NBR_HOLD full updates, because the primary window still

@@ -63,8 +63,8 @@ Stage 1 registers, from the values in cycle *t*:
 Stage 2 forms, in cycle *t* + 1:
 
 - *rise* = *d* >= ``cfg_rise_thresh`` (sign-extended to 13 bits);
-- *over* = OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
-- *over*\ :sub:`o` and *near*, the same OR against *r*\ :sub:`o` and *r*\ :sub:`n`;
+- *over* = *f* & OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
+- *over*\ :sub:`o` and *near*, the OR alone against *r*\ :sub:`o` and *r*\ :sub:`n`;
 - *nbr* = *over* | (*h* != 0), where *h* is a 5-bit hold count;
 - *quiet* = !*over* & (*h* <= 16);
 - *guard* = *nbr* | *over*\ :sub:`o` | (*near* & (*o* != 4)), where *o* is a
@@ -87,7 +87,11 @@ its packet. It does not count updates of a refilling window, because after a
 gain write the first full primary windows still carry the settle transient
 while the neighbour's lead is still below the margin (a DETECT 35 updates
 after a write at 80 and 160 MHz, neighbour at -62 and -52 dBm, lead 14 to
-21 dB).
+21 dB). A refilling window never starts a hold either. With holds started on
+refilling windows, five full-width packets of one ``top-sweep`` shard at 80
+and 160 MHz, the primary the strongest or within 3 dB of the strongest
+subchannel, met ``nbr_block`` at the lock decision and were not locked. Which
+refill update crossed the margin there was not traced.
 
 The neighbour block of a sample gates detect and rise of the same sample, not
 of the next one. This is the neighbour guard of the interface

@@ -60,7 +60,7 @@ void EvtModel::step(const EvtIn &in) {
     const int width = 1 << cfg.bw;
     for (int k = 0; k < width && k < kLegs; ++k) {
       if (static_cast<uint32_t>(k) == cfg.primary) continue;
-      if (sub1_[k] > ref1_) over = true;
+      if (full1_ && sub1_[k] > ref1_) over = true;
       if (sub1_[k] > old_ref1_) over_old = true;
       if (sub1_[k] > near_ref1_) near = true;
     }

@@ -57,7 +57,7 @@ struct Model {
     bool over = false, over_old = false, near = false;
     for (int k = 0; k < 8; ++k) {
       if (!((inch >> k) & 1u) || (uint32_t)k == x.primary) continue;
-      over |= sub1[k] > r1;
+      over |= full1 && sub1[k] > r1;
       over_old |= sub1[k] > r_old1;
       near |= sub1[k] > r_near1;
     }
@@ -503,6 +503,13 @@ void test_nbr_rise() {
   }
   o = sample(x);
   check(!o.nbr && o.detect && o.rise, "hold of full updates too long");
+  // A refilling window over the margin does not block.
+  x.short_full = false;
+  x.sub[1] = x.p20 + x.margin + 40;
+  check(!sample(x).nbr, "refilling update over the margin blocked");
+  x.short_full = true;
+  x.sub[1] = -2048;
+  check(!sample(x).nbr, "refilling update over the margin started a hold");
 }
 
 void test_loss() {
