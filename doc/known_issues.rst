@@ -27,7 +27,7 @@ Failing tests
    * - ``top-cca-reaction``
      - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.24 us median but up to 4.84 us on hub 44ef11f (5.06 us on ae38a22), and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.72 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-sweep``
-     - on hub 44ef11f 35 of 270 combinations fail, each a full-width legacy packet that is not locked (34 at 80 or 160 MHz, one at 40 MHz). They came with the event and state-machine changes after ae38a22 (neighbour guard at a neighbour's turn-on and end, events held off during the flush, OBSS-PD on the lock power, HT-GF relock), which were not bisected. No ED error is left: the 105 ED errors went with the long-window drop span taken from the leg taps, and on ae38a22 269 of 270 combinations passed. The last one counted a RISE inside the flush after a swap (MASK 0x8, 2.4 GHz, 40 MHz, PRIMARY 1, a noise rise of 6 dB against a reference taken 0.75 us after the INIT settle), which the flush gating now holds off.
+     - 35 of 270 combinations fail, every one on a full-width legacy packet at 40, 80 or 160 MHz in 5 GHz that is not locked, with no scoreboard divergence. In a traced case (80 MHz, primary 0, subchannels at -54, -76, -80 and -71 dBm) ``nbr_block`` was high at the lock decision after the coarse step, although the primary was the strongest subchannel, so the lock rules went to IGNORE. The IGNORE exit on a quiet neighbour then looped through INIT, and the rise wait after each gain write left no capture from IGNORE before the window ended. Which subchannel crossed the margin was not traced (a DC offset at the LO, at the edge of the legs next to it, is suspected). Before the neighbour guard rules of this revision the sweep had one error, a RISE counted in the flush after a swap, which the flush gating of the events removes. No ED error is left in the sweep.
    * - ``top-review-ed-settle1023``
      - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm. Each gain write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps from 4.00 to 35.95 us after the PPDU start, where they must be busy. The machine also returns from FINE to INIT at 10.2 and 23.2 us, and the PPDU is never locked
    * - ``top-review-ed-settle640``
