@@ -337,11 +337,10 @@ Not yet done
   one-chain netlist the method gave the flat figures to within 1.6 ps, but
   a path into a tree whose input sees a better slew than the worst one is
   read slightly pessimistic.
-- The four-chain netlist that was timed (RTL commit a52cb3f) predates the
-  fix of the reset net in ``gdf_csr`` and misses 3125 ps by 86,459 ps on that
-  net. No four-chain netlist with the fix was timed. The one-chain netlist
-  with the fix (RTL commit 480ebe1) has +1261 ps, and every other
-  four-chain path +340 ps.
+- The least four-chain margin after the reset fix is +325 ps (main commit
+  d810f34, ``make synth-timing-hier``), from ``csr_enable`` through the swap
+  strobe into the gain control of a chain, with both nets unbuffered before
+  placement. It was not checked after placement.
 - The four-chain design is 5.0 million cells (5,019,773 at main commit
   d810f34) against the architecture's estimate of several hundred thousand.
   The measurement and data trees are 4.45 million of them (see the synthesis

@@ -234,13 +234,13 @@ Full design
      - +1261
      - 54 minutes (two cores)
      - 9 minutes
-   * - ``make synth`` (four chains), yosys step only
+   * - ``make synth`` (four chains), yosys step, then ``make synth-timing-hier``
      - d810f34
      - 5,019,773
      - 69
-     - not run
+     - +325
      - 40 minutes (two cores)
-     - not run
+     - 9 minutes
 
 The machine ran other builds during every run, so the times are wall-clock
 times under load. The earlier figures (3,428,820 cells at RTL commit 61daad4,
@@ -255,7 +255,15 @@ ps, starts at the reset synchronizer, whose output drives every flop of the
 design, and ends at ``prdata`` through the APB gating of ``gdf_csr``. The
 worst register-to-register path (-86,032 ps) is the same net into the counter
 bank. The one-chain netlist carries the fix, and its worst path is +1261 ps.
-No four-chain netlist with the fix was timed.
+The four-chain netlist of main commit d810f34 carries it too, and its worst
+path is +325 ps (29 levels, ``u_csr/csr_enable`` through ``fsm_swap`` into
+``gcl_rho_q`` of a chain). Its report ran as one ``make
+synth-timing-hier`` on a quieter machine. On that netlist the other
+requested figures are +2319 ps from the gain control to the RFIC port, +729
+ps from the state machine to the gain control, +2577 ps from power to
+events, +2405 ps from events to the state machine, +1147 ps into the
+channelizer and +325 ps for the swap and clear fan-out. The table below is
+from the a52cb3f netlist.
 
 Slack by unit and across units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
