@@ -236,13 +236,13 @@ R4 cases were run on the top-level testbench where a row names a test.
    * - R4-1
      - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023: each gain write drops every block of the long window on every chain, ``ed_dbm`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps inside the PPDU. With ``RFIC.SETTLE`` = 640 the gaps add up to 7.8 us, and a -20 dBm interferer with no PD leaves ``cca_primary_busy`` idle 4.00 to 7.95 us after it starts. A refilling window is forced busy, an emptied one reads idle.
      - high
-     - Not fixed. Listed.
-     - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-review-ed-interferer-settle1023`` (listed as failing), ``top-review-ed-interferer``
+     - Fixed: long_full needs a counted block. ``long_full`` is set only when an active chain has a counted block in the window, so gdf_cca forces an emptied window busy as it does a refilling one.
+     - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-review-ed-interferer-settle1023``, ``top-review-ed-interferer``
    * - R4-2
      - A 40 MHz PPDU at +5 dBm with ``RFIC.SETTLE`` = 300: gain writes at 0.03, 1.08 and 2.14 us drop every packet block until the last span ends, the noise blocks leave the ring first, and the ED bits turn busy 4.55 us after the PPDU start, past the 4 us window. At the reset settle count (64) the same packet is busy within the window.
      - medium
-     - Not fixed. Listed.
-     - ``top-review-ed-settle300-plus5`` (listed as failing), ``top-review-ed-plus5``
+     - Fixed: long_full needs a counted block. The window that holds only dropped packet blocks from 4.0 us is forced busy.
+     - ``top-review-ed-settle300-plus5``, ``top-review-ed-plus5``
    * - R4-3
      - ``gdf_reset_sync`` feeds the second stage and the ``rst_done`` copy from the first stage, the flop that can go metastable at the reset release. If the copy resolves a cycle early, an APB access completes while the CSR flops are still in reset (write lost, read 0). If it resolves late, ``pready`` is low in the first cycle after reset.
      - medium

@@ -28,14 +28,6 @@ Failing tests
      - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.24 us median but up to 4.84 us on hub 44ef11f (5.06 us on ae38a22), and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.72 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-sweep``
      - 35 of 270 combinations fail, every one on a full-width legacy packet at 40, 80 or 160 MHz in 5 GHz that is not locked, with no scoreboard divergence. In a traced case (80 MHz, primary 0, subchannels at -54, -76, -80 and -71 dBm) ``nbr_block`` was high at the lock decision after the coarse step, although the primary was the strongest subchannel, so the lock rules went to IGNORE. The IGNORE exit on a quiet neighbour then looped through INIT, and the rise wait after each gain write left no capture from IGNORE before the window ended. Which subchannel crossed the margin was not traced (a DC offset at the LO, at the edge of the legs next to it, is suspected). Before the neighbour guard rules of this revision the sweep had one error, a RISE counted in the flush after a swap, which the flush gating of the events removes. No ED error is left in the sweep.
-   * - ``top-review-ed-settle1023``
-     - ``RFIC.SETTLE`` = 1023 and a 40 MHz PPDU at -50 dBm. Each gain write drops every block of the long window on every chain, so ``ED_POWER1`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps from 4.00 to 35.95 us after the PPDU start, where they must be busy. The machine also returns from FINE to INIT at 10.2 and 23.2 us, and the PPDU is never locked
-   * - ``top-review-ed-settle640``
-     - ``RFIC.SETTLE`` = 640 and a 40 MHz PPDU at -50 dBm. The long window empties again and again (``ED_POWER1`` reads -2048 with ``long_full`` high), and both ED bits and ``cca_sec20_busy`` read idle for 7.8 us in seven gaps from 6.85 us after the PPDU start. The PPDU is locked only at 35.7 us
-   * - ``top-review-ed-settle300-plus5``
-     - ``RFIC.SETTLE`` = 300 and a 40 MHz PPDU at +5 dBm with gain writes at 0.03, 1.08 and 2.14 us. No packet block is counted before the last drop span ends and the noise blocks have left the ring, so ``ED_POWER1`` reads -2048 from 4.0 us and the ED bits turn busy 4.55 us after the PPDU start, past the 4 us window
-   * - ``top-review-ed-interferer-settle1023``
-     - ``RFIC.SETTLE`` = 1023 and a -20 dBm in-band interferer on a 20 MHz channel, which sets no PD. The drops empty the long window, so the ED bit and ``cca_primary_busy`` read idle 4.00 to 7.95 us and 11.35 to 12.75 us after the interferer starts
 
 Missed targets
 --------------
@@ -90,12 +82,6 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
-- A long window whose blocks are all dropped is read as idle, while a window
-  that is still refilling is forced busy. ``long_full`` counts ring slots, not
-  counted blocks, so gdf_cca compares -2048 with the thresholds. At the
-  default window a settle count of about 640 cycles or more drops the whole
-  ring with one gain write (``top-review-ed-settle1023``,
-  ``top-review-ed-settle640``).
 - With ``RFIC.SETTLE`` = 1023 a 40 MHz PPDU at -50 dBm is never locked on
   the current design: the machine goes LISTEN, COARSE, FINE and back to INIT
   4.8 to 5.3 us after entering FINE, twice in the 68 us PPDU. The same test locked at 10.17 us on the design

@@ -62,7 +62,7 @@ module gdf_pwr #(
   localparam integer CHAIN_ALL_N = (1 << NUM_CHAINS) - 1;
   localparam [3:0] CHAIN_ALL = CHAIN_ALL_N[3:0];
   localparam integer SIDE_SHORT_W = 4 + 8 + 48;
-  localparam integer SIDE_LONG_W = 3 + 6;
+  localparam integer SIDE_LONG_W = 3 + 6 + 1;
 
   integer k;
 
@@ -268,6 +268,7 @@ module gdf_pwr #(
       pwr_sc_side[3:0] <= eng_short_index[3:0];
       pwr_lc_side[2:0] <= eng_long_index[2:0];
       pwr_lc_side[8:3] <= pwr_per_count_new;
+      pwr_lc_side[9] <= |(pwr_active[NUM_CHAINS-1:0] & ~eng_long_empty);
       for (k = 0; k < NUM_CHAINS; k = k + 1) begin
         pwr_sc_term[18*k+:18] <= pwr_term(
             eng_short_db[12*k+:12], rho[8*k+:8], cfg_cal[12*k+:12], 1'b1
@@ -463,6 +464,7 @@ module gdf_pwr #(
   // LONG STAGING
   reg [11:0] pwr_ed_stage[0:GDF_LEGS-1];
   reg [5:0] pwr_count_stage;
+  reg pwr_counted_stage;  // an active chain has a counted block
   reg pwr_sec_start;
 
   always @(posedge clk or negedge rst_n) begin
@@ -471,6 +473,7 @@ module gdf_pwr #(
         pwr_ed_stage[k] <= DB_FLOOR;
       end
       pwr_count_stage <= 6'd0;
+      pwr_counted_stage <= 1'b0;
       pwr_sec_start   <= 1'b0;
     end else begin
       pwr_sec_start <= pwr_lco_valid && (pwr_lco_side[2:0] == 3'd7);
@@ -478,6 +481,7 @@ module gdf_pwr #(
         pwr_ed_stage[pwr_lco_side[2:0]] <= pwr_lco_db;
         if (pwr_lco_side[2:0] == 3'd7) begin
           pwr_count_stage <= pwr_lco_side[8:3];
+          pwr_counted_stage <= pwr_lco_side[9];
         end
       end
     end
@@ -613,9 +617,10 @@ module gdf_pwr #(
         pwr_long_full_q <= 1'b0;
       end else if (pwr_sec_delay[5]) begin
         // A block closed before a long restart is still in flight for up to 37 cycles after it and
-        // carries the old count, so the live count must be full as well.
+        // carries the old count, so the live count must be full as well. A window whose every
+        // block was dropped reads -2048 and is not full, so CCA holds it busy like a refilling one.
         pwr_long_full_q <= (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring) &&
-            pwr_refill_done;
+            pwr_counted_stage && pwr_refill_done;
       end
     end
   end

@@ -373,7 +373,7 @@ class PwrModel {
   std::array<bool, kMaxChains> settle_or_{};
   std::deque<Word> ring_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
-  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, count equal to R at the block
+  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, n = R with a counted block
   // history
   struct PendingShort {
     int64_t m;

@@ -149,7 +149,8 @@ void PwrModel::step(const PwrIn &in) {
   // The flag is cleared from the cycle after enable low or a long restart and set in the long_valid
   // cycle from the block count of that cycle, so a restart between a block and its long_valid
   // leaves the block's flag low. It also waits for a whole long window since the restart. A block
-  // whose long_valid falls in the clear cycle was computed before it and keeps its flag.
+  // whose long_valid falls in the clear cycle was computed before it and keeps its flag. A window
+  // with no counted block on any active chain is not full.
   unsigned long_wait = 32 * std::max(cfg.long_win & 63u, kK + 2);
   while (!long_full_due_.empty() && long_full_due_.front().first + 37 <= c) {
     auto due = long_full_due_.front();
@@ -396,6 +397,7 @@ void PwrModel::step(const PwrIn &in) {
 
         // A dropped block is not counted, and a chain whose ring holds no counted block is left out
         // of the mean.
+        bool counted = false;
         for (int k = 0; k < kLegs; ++k) {
           Term t[kMaxChains];
           int count = 0;
@@ -410,6 +412,7 @@ void PwrModel::step(const PwrIn &in) {
             }
             if (live == 0) continue;
             ++count;
+            counted = true;
             uint64_t s64 = static_cast<uint64_t>(s);
             if (s64 == 0) continue;
             int v = pwr_log(s64, 53 * kC + tab.tn[live]) + sign_extend(cfg.cal[n], 12);
@@ -428,7 +431,7 @@ void PwrModel::step(const PwrIn &in) {
         lo.s80_dbm = round_q4(la(la(term(b80), term(b80 + 1)), la(term(b80 + 2), term(b80 + 3))));
         lo.block_cycle = c;
         lo.long_full = false;
-        long_full_due_.push_back({c, long_count_ == r_len});
+        long_full_due_.push_back({c, long_count_ == r_len && counted});
         long_out.push_back(lo);
       }
     }
