@@ -275,12 +275,12 @@ the detectors and the power unit.
 On two cores both workers stay busy through each stage. In the first stage
 the coverage run keeps two jobs of its own while the other checks run beside
 it, and its longest test starts first. In the second stage the sharded runs
-start first and the last jobs are mutants of at most two minutes. So each
+start first and short unit tests come last. So each
 stage takes about half its CPU time, 34 and 29 minutes, about 65 minutes in
 all. By the same reckoning the flow before this change, which ran the 185
 tests again on ordinary builds of every bench (1,036 s of tests in the last
-8-core run, builds not measured apart), took at least 72 minutes on two
-cores.
+8-core run, builds not measured apart), would take at least 72 minutes on
+two cores.
 
 Results
 -------
@@ -290,8 +290,8 @@ machine, on the RTL and tests of commit ``23cc1af``, with the figures read
 again (``make coverage-report``) after the constant functions of
 ``gdf_chz_meas_fir`` were excluded. The 185 tests passed or failed as listed
 (8 known failures, which leave no data). The coverage builds of that run were
-incremental, so its build time is not a from-scratch figure (see the CI time
-below).
+incremental, so its build time is not a from-scratch figure (see "CI time"
+above).
 
 .. list-table::
    :header-rows: 1
