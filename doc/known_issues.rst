@@ -28,6 +28,8 @@ Failing tests
      - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.24 us median but up to 4.84 us on hub 44ef11f (5.06 us on ae38a22), and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.72 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-sweep``
      - 35 of 270 combinations fail, every one on a full-width legacy packet at 40, 80 or 160 MHz in 5 GHz that is not locked, with no scoreboard divergence. In a traced case (80 MHz, primary 0, subchannels at -54, -76, -80 and -71 dBm) ``nbr_block`` was high at the lock decision after the coarse step, although the primary was the strongest subchannel, so the lock rules went to IGNORE. The IGNORE exit on a quiet neighbour then looped through INIT, and the rise wait after each gain write left no capture from IGNORE before the window ended. Which subchannel crossed the margin was not traced (a DC offset at the LO, at the edge of the legs next to it, is suspected). Before the neighbour guard rules of this revision the sweep had one error, a RISE counted in the flush after a swap, which the flush gating of the events removes. No ED error is left in the sweep.
+   * - ``top-cca-release``
+     - since the detector, power and neighbour-guard changes made after commit ``23cc1af``, the -50.8 dBm full-width packet at 5 GHz, 160 MHz, PRIMARY 3 locks but no ``rx_end`` follows, so its CCA release is not measured. The other 17 widths and primaries release within 3.26 us and the scoreboard reports no divergence, so the model predicts the same ports. Seen in the coverage build of commit ``4c793f1``
 
 Missed targets
 --------------

@@ -233,7 +233,8 @@ the wall times of these runs say little and the CPU times are, if anything,
 high. The coverage builds and the first-stage checks come from one run of
 ``.ci/run`` from a clean tree, whose coverage check was cut by the old
 30-minute limit of the first stage (now 2 hours). The coverage tests come
-from the ``make coverage`` run of the results below, and the second stage
+from the ``make coverage`` run on commit ``23cc1af`` (the run of the results
+below took 1,513 s after the detector rework), and the second stage
 from one run of its tests and mutants. That run counts for its CPU time
 only, because its top-level binary was built before the last RTL changes of
 the detectors and the power unit.
@@ -286,12 +287,16 @@ Results
 -------
 
 Measured by ``make coverage`` with two jobs on a shared, heavily loaded
-machine, on the RTL and tests of commit ``23cc1af``, with the figures read
-again (``make coverage-report``) after the constant functions of
-``gdf_chz_meas_fir`` were excluded. The 185 tests passed or failed as listed
-(8 known failures, which leave no data). The coverage builds of that run were
-incremental, so its build time is not a from-scratch figure (see "CI time"
-above).
+machine, on the RTL and tests of commit ``4c793f1``. The coverage build of
+the OFDM bench left from an interrupted run was older than its RTL, so it was
+deleted and its 14 tests run again (``run_coverage.py --resume``) before the
+figures below were read. Of the 185 tests, 180 passed, 4 failed as listed and
+``top-cca-release`` failed (listed since, see the known issues), so ``make
+coverage`` reported that failure and no other error. The coverage builds of
+that run were incremental, so its build time is not a from-scratch figure
+(see "CI time" above). An earlier run on commit ``23cc1af``, before the
+detector rework, gave 2954 of 2963 lines and 1207 of 1223 branches with the
+same cover-point result.
 
 .. list-table::
    :header-rows: 1
@@ -309,28 +314,28 @@ above).
      - 245 of 248, 98.8%
      - 28
    * - gdf_pwr (``gdf_pwr*``)
-     - 748 of 751, 99.6%
-     - 264 of 274, 96.4%
+     - 741 of 744, 99.6%
+     - 263 of 273, 96.3%
      - 0
    * - gdf_evt
-     - 95 of 95, 100.0%
-     - 39 of 39, 100.0%
+     - 127 of 127, 100.0%
+     - 52 of 52, 100.0%
      - 0
    * - gdf_ofd (``gdf_ofd*``)
-     - 477 of 477, 100.0%
-     - 181 of 182, 99.5%
+     - 510 of 510, 100.0%
+     - 232 of 233, 99.6%
      - 0
    * - gdf_dss (``gdf_dss*``)
-     - 275 of 275, 100.0%
-     - 132 of 132, 100.0%
+     - 329 of 329, 100.0%
+     - 161 of 162, 99.4%
      - 0
    * - gdf_gcl (``gdf_gcl*``)
      - 170 of 170, 100.0%
      - 95 of 95, 100.0%
      - 0
    * - gdf_fsm
-     - 370 of 370, 100.0%
-     - 138 of 140, 98.6%
+     - 380 of 380, 100.0%
+     - 144 of 146, 98.6%
      - 2
    * - gdf_cca
      - 65 of 65, 100.0%
@@ -349,8 +354,8 @@ above).
      -
      -
    * - design
-     - 2954 of 2963, 99.7%
-     - 1207 of 1223, 98.7%
+     - 3076 of 3085, 99.7%
+     - 1305 of 1322, 98.7%
      - 30
 
 Every unit and the design meet both targets. ``gdf_ram_sp`` is listed in
@@ -359,7 +364,7 @@ is not counted. The remaining holes are saturation arms of the dB converters
 (``gdf_pwr``, ``gdf_pwr_comb``, ``gdf_pwr_log`` above 2047), empty or
 negative history spans in ``gdf_pwr_hist``, the ``clear`` arms of the third
 adder level and the fine output of ``gdf_chz_hb``, the lost-event arm of
-``gdf_chz_evq``, the clamp below 0 of the detector scale index, and two arms
+``gdf_chz_evq``, the clamp below 0 of the detector scale index, one arm of the DSSS chain, and two arms
 of ``gdf_fsm`` (saturation at step 3 on entry from LISTEN or IGNORE, and the
 CLASSIFY arm below the lock rules). ``build/coverage/holes.txt`` lists them by
 line.

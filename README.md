@@ -170,8 +170,8 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 23cc1af (least: gdf_chz 98.9% of lines, gdf_pwr 96.4% of branches) | 90% | `make coverage` |
-| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 23cc1af | every point | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 4c793f1 (least: gdf_chz 98.9% of lines, gdf_pwr 96.3% of branches) | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 4c793f1 | every point | `make coverage` |
 | full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f), 5,019,773 cells and worst setup slack +325 ps after the reset fix and the detector rework (main d810f34); at a52cb3f worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic, +340 ps on every other path; timing report in 9 minutes (28 under heavy load) | 3125 ps | `make synth`, `make synth-timing-hier` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
