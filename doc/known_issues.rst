@@ -29,7 +29,7 @@ Failing tests
    * - ``top-sweep``
      - 35 of 270 combinations fail, every one on a full-width legacy packet at 40, 80 or 160 MHz in 5 GHz that is not locked, with no scoreboard divergence. In a traced case (80 MHz, primary 0, subchannels at -54, -76, -80 and -71 dBm) ``nbr_block`` was high at the lock decision after the coarse step, although the primary was the strongest subchannel, so the lock rules went to IGNORE. The IGNORE exit on a quiet neighbour then looped through INIT, and the rise wait after each gain write left no capture from IGNORE before the window ended. Which subchannel crossed the margin was not traced (a DC offset at the LO, at the edge of the legs next to it, is suspected). Before the neighbour guard rules of this revision the sweep had one error, a RISE counted in the flush after a swap, which the flush gating of the events removes. No ED error is left in the sweep.
    * - ``top-cca-release``
-     - since the detector, power and neighbour-guard changes made after commit ``23cc1af``, the -50.8 dBm full-width packet at 5 GHz, 160 MHz, PRIMARY 3 locks but no ``rx_end`` follows, so its CCA release is not measured. The other 17 widths and primaries release within 3.26 us and the scoreboard reports no divergence, so the model predicts the same ports. Seen in the coverage build of commit ``4c793f1``
+     - since the detector, power and neighbour-guard changes made after commit ``23cc1af``, the -50.8 dBm full-width packet at 5 GHz, 160 MHz, PRIMARY 3 locks but no ``rx_end`` follows, so its CCA release is not measured. The other 17 widths and primaries release within 3.26 us and the scoreboard reports no divergence, so the model predicts the same ports. Seen in the coverage and the ordinary build of commit ``4c793f1``
 
 Missed targets
 --------------
