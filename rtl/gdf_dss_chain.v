@@ -59,7 +59,7 @@ module gdf_dss_chain (
       end
 
       if (flush) begin
-        dss_flush_age <= 4'd0;
+        dss_flush_age <= 4'd1;
       end else if (dss_flush_near) begin
         dss_flush_age <= dss_flush_age + 1'b1;
       end

@@ -75,7 +75,7 @@ module gdf_ofd_chain (
       end
 
       if (flush) begin
-        ofd_flush_age <= 4'd0;
+        ofd_flush_age <= 4'd1;
       end else if (ofd_flush_near) begin
         ofd_flush_age <= ofd_flush_age + 1'b1;
       end
@@ -89,19 +89,26 @@ module gdf_ofd_chain (
   end
 
   // SAMPLE BOOKKEEPING (cycle 0)
+  localparam integer OFD_TMPL_MISS = 4;  // tainted samples allowed in a template window
+  localparam [4:0] OFD_TMPL_FULL = OFD_TAPS[4:0] - 5'd1;
+  localparam [4:0] OFD_TMPL_NEED = OFD_TAPS[4:0] - OFD_TMPL_MISS[4:0];
   wire [OFD_WIN_W-1:0] ofd_win_eff = (cfg_win == 0) ? 6'd1 : cfg_win;
-  reg [DET_RUN_W-1:0] ofd_run;
   reg [4:0] ofd_since;  // post-restart samples, saturating at 31
   reg ofd_armed;
   reg [GDF_RHO_W-1:0] ofd_ref;
   reg [OFD_HIST-1:0] ofd_vhist;  // bit j: term n-1-j was added
-  reg [OFD_LAG-1:0] ofd_clean;  // bit j: sample n-1-j clean and post-restart
+  reg [OFD_HIST-1:0] ofd_far;  // bit j: term n-1-j pairs with sample n-1-j-32
+  reg [2*OFD_LAG-1:0] ofd_clean;  // bit j: sample n-1-j clean and post-restart
   reg [OFD_LAG-1:0] ofd_after;  // bit j: sample n-1-j at or after the first clean sample
+  reg [4:0] ofd_tmpl_clean;  // clean samples among the last 16
 
-  wire [DET_RUN_W-1:0] ofd_run_next = ofd_taint ? {DET_RUN_W{1'b0}} :
-      (ofd_run == DET_RUN_MAX) ? DET_RUN_MAX : ofd_run + 1'b1;
-  wire ofd_term_new = !ofd_taint & ofd_clean[OFD_LAG-1];
+  // A term whose older sample is tainted pairs with the sample one STF period earlier, so a
+  // settle blank does not empty the window for 16 samples after it ends.
+  wire ofd_near_ok = ofd_clean[OFD_LAG-1];
+  wire ofd_far_new = !ofd_taint & !ofd_near_ok & ofd_clean[2*OFD_LAG-1];
+  wire ofd_term_new = (!ofd_taint & ofd_near_ok) | ofd_far_new;
   wire ofd_term_old = ofd_vhist[ofd_win_eff-1'b1];
+  wire [4:0] ofd_tmpl_clean_next = ofd_tmpl_clean + {4'd0, !ofd_taint} - {4'd0, ofd_clean[OFD_LAG-1]};
   wire ofd_here = !ofd_armed | !ofd_taint;
   wire ofd_term_exists = ofd_after[OFD_LAG-1];
   wire [GDF_RHO_W-1:0] ofd_ref_eff = (ofd_armed & !ofd_taint) ? ofd_rho_sample : ofd_ref;
@@ -118,17 +125,20 @@ module gdf_ofd_chain (
   reg [6:0] ofd_u_s0;
   reg ofd_add_s0;
   reg ofd_sub_s0;
+  reg ofd_add_far_s0;
+  reg ofd_sub_far_s0;
   reg ofd_p16_sub_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_run        <= {DET_RUN_W{1'b0}};
       ofd_since      <= 5'd0;
       ofd_armed      <= 1'b1;
       ofd_ref        <= {GDF_RHO_W{1'b0}};
       ofd_vhist      <= {OFD_HIST{1'b0}};
-      ofd_clean      <= {OFD_LAG{1'b0}};
+      ofd_far        <= {OFD_HIST{1'b0}};
+      ofd_clean      <= {(2 * OFD_LAG) {1'b0}};
       ofd_after      <= {OFD_LAG{1'b0}};
+      ofd_tmpl_clean <= 5'd0;
       valid_count    <= 6'd0;
       exist_count    <= 6'd0;
       tmpl_ok        <= 1'b0;
@@ -137,49 +147,57 @@ module gdf_ofd_chain (
       ofd_u_s0       <= 7'd0;
       ofd_add_s0     <= 1'b0;
       ofd_sub_s0     <= 1'b0;
+      ofd_add_far_s0 <= 1'b0;
+      ofd_sub_far_s0 <= 1'b0;
       ofd_p16_sub_s0 <= 1'b0;
     end else if (flush) begin
-      ofd_run     <= {DET_RUN_W{1'b0}};
-      ofd_since   <= 5'd0;
-      ofd_armed   <= 1'b1;
-      ofd_ref     <= {GDF_RHO_W{1'b0}};
-      ofd_vhist   <= {OFD_HIST{1'b0}};
-      ofd_clean   <= {OFD_LAG{1'b0}};
-      ofd_after   <= {OFD_LAG{1'b0}};
-      valid_count <= 6'd0;
-      exist_count <= 6'd0;
-      tmpl_ok     <= 1'b0;
+      ofd_since      <= 5'd0;
+      ofd_armed      <= 1'b1;
+      ofd_ref        <= {GDF_RHO_W{1'b0}};
+      ofd_vhist      <= {OFD_HIST{1'b0}};
+      ofd_far        <= {OFD_HIST{1'b0}};
+      ofd_clean      <= {(2 * OFD_LAG) {1'b0}};
+      ofd_after      <= {OFD_LAG{1'b0}};
+      ofd_tmpl_clean <= 5'd0;
+      valid_count    <= 6'd0;
+      exist_count    <= 6'd0;
+      tmpl_ok        <= 1'b0;
     end else if (stage[0]) begin
-      ofd_run        <= ofd_run_next;
       ofd_since      <= (ofd_since == 5'd31) ? 5'd31 : ofd_since + 1'b1;
       ofd_p16_sub_s0 <= ofd_since >= OFD_LAG[4:0];
       if (ofd_armed & !ofd_taint) begin
         ofd_armed <= 1'b0;
         ofd_ref   <= ofd_rho_sample;
       end
-      ofd_vhist   <= {ofd_vhist[OFD_HIST-2:0], ofd_term_new};
-      ofd_clean   <= {ofd_clean[OFD_LAG-2:0], !ofd_taint};
-      ofd_after   <= {ofd_after[OFD_LAG-2:0], ofd_here};
-      valid_count <= valid_count + {5'd0, ofd_term_new} - {5'd0, ofd_term_old};
+      ofd_vhist      <= {ofd_vhist[OFD_HIST-2:0], ofd_term_new};
+      ofd_far        <= {ofd_far[OFD_HIST-2:0], ofd_far_new};
+      ofd_clean      <= {ofd_clean[2*OFD_LAG-2:0], !ofd_taint};
+      ofd_tmpl_clean <= ofd_tmpl_clean_next;
+      ofd_after      <= {ofd_after[OFD_LAG-2:0], ofd_here};
+      valid_count    <= valid_count + {5'd0, ofd_term_new} - {5'd0, ofd_term_old};
       if (ofd_term_exists & (exist_count < ofd_win_eff)) begin
         exist_count <= exist_count + 1'b1;
       end
-      tmpl_ok    <= ofd_run_next >= OFD_TAPS[DET_RUN_W-1:0];
+      tmpl_ok <= (ofd_since >= OFD_TMPL_FULL) & (ofd_tmpl_clean_next >= OFD_TMPL_NEED);
       ofd_x_i_s0 <= in_i;
       ofd_x_q_s0 <= in_q;
-      ofd_u_s0   <= ofd_u;
+      ofd_u_s0 <= ofd_u;
       ofd_add_s0 <= ofd_term_new;
       ofd_sub_s0 <= ofd_term_old;
+      ofd_add_far_s0 <= ofd_far_new;
+      ofd_sub_far_s0 <= ofd_far[ofd_win_eff-1'b1];
     end
   end
 
   // SAMPLE RAM
-  reg  [OFD_RAM_AW-1:0] ofd_wr_ptr;
-  reg  [          31:0] ofd_ram_wdata;
-  wire [          31:0] ofd_ram_rdata;
+  reg [OFD_RAM_AW-1:0] ofd_wr_ptr;
+  reg [31:0] ofd_ram_wdata;
+  wire [31:0] ofd_ram_rdata;
   wire [OFD_RAM_AW-1:0] ofd_rd_addr_a = ofd_wr_ptr - {1'b0, ofd_win_eff};
-  wire [OFD_RAM_AW-1:0] ofd_rd_addr_b = ofd_rd_addr_a - OFD_LAG[OFD_RAM_AW-1:0];
-  wire                  ofd_ram_wr = stage[4];
+  wire [OFD_RAM_AW-1:0] ofd_rd_addr_b = ofd_rd_addr_a -
+      (ofd_sub_far_s0 ? 2 * OFD_LAG[OFD_RAM_AW-1:0] : OFD_LAG[OFD_RAM_AW-1:0]);
+  wire [OFD_RAM_AW-1:0] ofd_rd_addr_c = ofd_wr_ptr - 2 * OFD_LAG[OFD_RAM_AW-1:0];
+  wire ofd_ram_wr = stage[4];
 
   gdf_ram_1r1w #(
       .DEPTH (OFD_RAM_DEPTH),
@@ -190,8 +208,8 @@ module gdf_ofd_chain (
       .wr_en  (ofd_ram_wr),
       .wr_addr(ofd_wr_ptr),
       .wr_data(ofd_ram_wdata),
-      .rd_en  (stage[0] | stage[1]),
-      .rd_addr(stage[0] ? ofd_rd_addr_a : ofd_rd_addr_b),
+      .rd_en  (stage[0] | stage[1] | stage[2]),
+      .rd_addr(stage[0] ? ofd_rd_addr_a : stage[1] ? ofd_rd_addr_b : ofd_rd_addr_c),
       .rd_data(ofd_ram_rdata)
   );
 
@@ -205,20 +223,25 @@ module gdf_ofd_chain (
     end
   end
 
-  // OLD SAMPLES (cycles 1 and 2)
+  // OLD SAMPLES (cycles 1 to 3)
   reg [31:0] ofd_old_a;
   reg [31:0] ofd_old_b;
+  reg [31:0] ofd_far_s3;  // s[n-32]
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_old_a <= 32'd0;
-      ofd_old_b <= 32'd0;
+      ofd_old_a  <= 32'd0;
+      ofd_old_b  <= 32'd0;
+      ofd_far_s3 <= 32'd0;
     end else begin
       if (stage[1]) begin
         ofd_old_a <= ofd_ram_rdata;
       end
       if (stage[2]) begin
         ofd_old_b <= ofd_ram_rdata;
+      end
+      if (stage[3]) begin
+        ofd_far_s3 <= ofd_ram_rdata;
       end
     end
   end
@@ -271,9 +294,14 @@ module gdf_ofd_chain (
       ofd_mul_b = ofd_x_q_s0;
       ofd_mul_c = ofd_mant_s1;
       ofd_mul_d = 16'd0;
+    end else if (stage[3]) begin
+      ofd_mul_a = ofd_ram_rdata[15:0];
+      ofd_mul_b = ofd_ram_rdata[31:16];
+      ofd_mul_c = ofd_ram_rdata[15:0];
+      ofd_mul_d = ofd_ram_rdata[31:16];
     end else if (stage[4]) begin
-      ofd_mul_c = ofd_tsr_i[OFD_LAG];
-      ofd_mul_d = ofd_tsr_q[OFD_LAG];
+      ofd_mul_c = ofd_add_far_s0 ? ofd_far_s3[15:0] : ofd_tsr_i[OFD_LAG];
+      ofd_mul_d = ofd_add_far_s0 ? ofd_far_s3[31:16] : ofd_tsr_q[OFD_LAG];
     end else if (stage[6]) begin
       ofd_mul_a = ofd_tsr_i[OFD_LAG];
       ofd_mul_b = ofd_tsr_q[OFD_LAG];
@@ -349,8 +377,8 @@ module gdf_ofd_chain (
       end
       ofd_ram_wdata <= 32'd0;
     end else if (stage[3]) begin
-      ofd_tsr_i[0] <= ofd_scale($unsigned(ofd_ac), ofd_shift_s1);
-      ofd_tsr_q[0] <= ofd_scale($unsigned(ofd_bc), ofd_shift_s1);
+      ofd_tsr_i[0] <= ofd_clean[0] ? ofd_scale($unsigned(ofd_ac), ofd_shift_s1) : {OFD_S_W{1'b0}};
+      ofd_tsr_q[0] <= ofd_clean[0] ? ofd_scale($unsigned(ofd_bc), ofd_shift_s1) : {OFD_S_W{1'b0}};
       for (tap = 1; tap <= OFD_LAG; tap = tap + 1) begin
         ofd_tsr_i[tap] <= ofd_tsr_i[tap-1];
         ofd_tsr_q[tap] <= ofd_tsr_q[tap-1];
@@ -370,6 +398,17 @@ module gdf_ofd_chain (
   };
   wire [OFD_P_W-1:0] ofd_prod_p_ext = {{(OFD_P_W - OFD_PROD_W) {1'b0}}, ofd_prod_p};
   wire [OFD_P16_W-1:0] ofd_prod_p16 = {{(OFD_P16_W - OFD_PROD_W) {1'b0}}, ofd_prod_p};
+
+  // The power of s[n-32] is formed in cycle 3 and held for the cycle 7 update.
+  reg [OFD_P_W-1:0] ofd_far_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ofd_far_p2 <= {OFD_P_W{1'b0}};
+    end else if (stage[4]) begin
+      ofd_far_p2 <= ofd_prod_p_ext;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,7 +439,7 @@ module gdf_ofd_chain (
         sum_p1 <= sum_p1 - ofd_prod_p_ext;
       end
       if (stage[7] & ofd_add_s0) begin
-        sum_p2 <= sum_p2 + ofd_prod_p_ext;
+        sum_p2 <= sum_p2 + (ofd_add_far_s0 ? ofd_far_p2 : ofd_prod_p_ext);
       end
       if (stage[10] & ofd_sub_s0) begin
         sum_p2 <= sum_p2 - ofd_prod_p_ext;

@@ -98,9 +98,7 @@ counter reads 0 and it is not set again.
 Chain *c* is *tainted* in cycle *t* when it is blanked, when the fresh flag is
 set, or when a cluster starts in cycle *t* less than 15 cycles after a flush.
 
-**Clean run.** *run*\ :sub:`c` counts the consecutive untainted samples since
-the restart, saturating at 127. A tainted sample sets it to 0, and so does a
-restart. Sample *n* is *clean* when it is untainted.
+Sample *n* is *clean* when it is untainted.
 
 **Gain reference.** After a restart the first clean sample latches its gain
 into *ref*\ :sub:`c`. For every sample with gain *g*,
@@ -143,17 +141,21 @@ Per-chain sums
 Every sample is written to the chain RAM (I in bits 15:0, Q in 31:16). With
 *s*\ [*n*] the referred samples:
 
-- lag term *c*\ [*n*] = *s*\ [*n*] conj(*s*\ [*n*-16]), 33-bit I and Q;
-- *p1*\ [*n*] = abs(*s*\ [*n*])^2 and *p2*\ [*n*] = abs(*s*\ [*n*-16])^2, 32-bit unsigned.
+- lag term *c*\ [*n*] = *s*\ [*n*] conj(*s*\ [*n*-*m*]), 33-bit I and Q;
+- *p1*\ [*n*] = abs(*s*\ [*n*])^2 and *p2*\ [*n*] = abs(*s*\ [*n*-*m*])^2, 32-bit unsigned.
 
-Term *n* is *valid* when *s*\ [*n*] and *s*\ [*n*-16] are both clean and
-post-restart. It *exists* when *s*\ [*n*-16] comes at or after the chain's
+The partner distance *m* is 16, or 32 when *s*\ [*n*-16] is tainted and
+*s*\ [*n*-32] is clean and post-restart. Term *n* is *valid* when *s*\ [*n*]
+and its partner are both clean and post-restart. The far partner keeps the
+window filling after a settle blank, since the L-STF repeats every 16 samples
+and the sample one period before the blanked one is still in the RAM. It
+*exists* when *s*\ [*n*-16] comes at or after the chain's
 first clean sample since the restart, whether or not either sample is
 tainted. Tainted samples in between do not matter, because both samples
-are referred to the same gain. A 63-bit history of valid flags is kept. The window sums
-are updated by adding term *n* if it is valid and subtracting term *n* - *We*
-(recomputed from the RAM copies of *s*\ [*n*-*We*] and *s*\ [*n*-*We*-16]) if
-its flag is set. So, exactly,
+are referred to the same gain. A 63-bit history of valid flags, and one of
+the partner distance, are kept. The window sums are updated by adding term
+*n* if it is valid and subtracting term *n* - *We* (recomputed from the RAM
+copies of *s*\ [*n*-*We*] and its partner) if its flag is set. So, exactly,
 
 - *C* = sum of valid terms *c*\ [*j*] over *j* in [*n*-*We*+1, *n*], 39-bit signed I and Q;
 - *P1*, *P2* likewise, 37-bit unsigned;
@@ -164,14 +166,16 @@ its flag is set. So, exactly,
 
 Because *C*, *P1* and *P2* cover the same terms, abs(*C*)^2 <= *P1* *P2* always.
 
-The template window is the last 16 referred samples. *P16* is the sum of
-abs(*s*)^2 over those of them that are post-restart (36-bit unsigned), and
+The template window is the last 16 referred samples, with every tainted
+sample taken as zero (*s'*). *P16* is the sum of abs(*s'*)^2 over those of
+them that are post-restart (36-bit unsigned), and
 
-  *X* = sum over *k* = 0..15 of conj(*t*\ :sub:`k`) *s*\ [*n*-15+*k*]
+  *X* = sum over *k* = 0..15 of conj(*t*\ :sub:`k`) *s'*\ [*n*-15+*k*]
 
 with tap *k* in ``cfg_ofd_tmpl[8k+7:8k]``, I the signed low nibble and Q the
 signed high nibble. *X* is 25-bit signed in I and Q. The template is
-*evaluable* for the chain when *run* >= 16. The template energy is
+*evaluable* for the chain when all 16 samples of the window are post-restart
+and at most 4 of them are tainted. The template energy is
 *Et* = sum of *tI*\ ^2 + *tQ*\ ^2 over the 16 taps (at most 2048).
 
 Combining and comparison
@@ -247,12 +251,14 @@ A fine gain write on chain *c* therefore:
   term whose two samples lie on either side of the blank stays valid;
 - keeps the terms from before the write, which are referred to the same
   reference as the terms after it;
-- keeps evaluating the plateau while a quarter of the window is valid. A
-  blank of 14 or 15 samples leaves 1 or 2 valid terms of 16 between its two
-  runs of invalid terms, so at the defaults the plateau run is held until
-  4 terms after the second run are valid;
-- holds the template test while any of its 16 samples is tainted, with the
-  peak chains bridged as described above.
+- keeps evaluating the plateau while a quarter of the window is valid. The
+  terms whose near partner is blanked take the far partner where that one is
+  clean, so a blank of up to 16 samples that follows at least 16 clean
+  samples leaves no run of invalid terms after it;
+- evaluates a template window with at most 4 tainted samples and holds the
+  test on a window with more, with the peak chains bridged as described
+  above. The tainted samples add nothing to *X* or *P16*, while *Et* stays the
+  energy of all 16 taps, so a partial window has to correlate better to pass.
 
 A coarse step comes with a ``restart`` from the state machine and clears
 everything.
@@ -392,8 +398,8 @@ chains at one sample per 16 cycles.
        (sample 47 plus 17)
    * - ofd_gain_down_mid, ofd_gain_up_mid
      - the same write at STF sample 24, detection expected by sample 48
-     - fails: 50 of 50 detected, 1,025 cycles in every trial (sample 63
-       plus 17) against 786, see below
+     - 50 of 50 detected, 769 cycles in every trial (sample 47 plus 17)
+       against 786, see below
    * - ofd_coarse_restart
      - -24 dB step one cycle after a restart at STF sample 8, every old-gain
        sample saturated
@@ -402,48 +408,18 @@ chains at one sample per 16 cycles.
      - 25,000 samples with random restarts
      - no assertion
 
-With the write at STF sample 24 the blank takes in STF samples 14 to 28, and
-the 786-cycle budget cannot be met under the present rules. We checked the
-three ways in which the blank could cost less.
-
-- The blank is not longer than the disturbance. On the primary leg at 20 MHz
-  the step error first exceeds -20 dB 14 cycles after the blank starts, so a
-  shorter lead would free sample 14 and no more. Sample 15 already carries
-  -16 dB of the step. The end of the blank is set by the outer legs at 80 and
-  160 MHz.
-- The plateau run and the peak chains already carry over samples that are not
-  evaluated. Only 14 clean STF samples precede the blank, fewer than the lag,
-  so there is no plateau and no aligned template window before it to carry.
-  The only lag terms with two clean STF samples are term 29 (paired with
-  sample 13) and the terms from 45 on. The plateau is evaluated again at
-  sample 48, so *R* reaches 8 at sample 55 (897 cycles) at the earliest. Both
-  aligned template windows ending at samples 15 and 31 hold tainted samples,
-  so with ``PEAKS`` = 2 the two aligned peaks come at samples 47 and 63, and
-  detection falls at sample 63 (1,025 cycles).
-- The budget is counted from the first STF sample at the detector input, so
-  the delay of the measurement tree is outside it already.
-
-A 15-sample blank taints two neighbouring aligned template windows wherever
-it falls. With the write moved on a copy of the testbench, writes at STF
-samples 24, 28, 30, 32, 34, 36 and 40 all detect at sample 63, and a write at
-sample 44 comes after the detection at sample 31.
-
-We tried three changes on a copy of the design, measured with ``unit-ofd``:
-
-- A template window with up to four tainted samples, which enter the
-  template line as zero, is evaluated and still normalized by the full
-  template energy. This gave 881 to 897 cycles, where the plateau sets the
-  time.
-- A lag term whose older sample is tainted pairs the new sample with
-  *s*\ [*n*-32] when that one is clean. Alone this gave 1,025 cycles, where
-  the template sets the time.
-- Both together gave 769 cycles in every trial of both tests, with the other
-  unit tests unchanged (0 false detects in both noise runs, 0 DSSS detects).
-
-Lowering the plateau floor to an eighth of the window on top of the first
-change gave 817 to 865 cycles, partly from chance plateau samples in windows
-of two or three terms before the blank. None of these is in the design. The
-third changes the chain engine and the model together.
+With the write at STF sample 24 the blank takes in STF samples 14 to 28. Only
+14 clean STF samples come before it, fewer than the lag, so without the far
+partner the only terms with two clean STF samples are term 29 and the terms
+from 45 on, and the plateau run reaches 8 at sample 55 at the earliest. The
+aligned template windows ending at samples 15 and 31 both hold tainted
+samples, so with full windows only the ``PEAKS`` = 2 hit comes at sample 63
+(1,025 cycles). The far partner makes terms 32 to 44 valid (paired with
+samples 0 to 12), and the window ending at sample 15 has two tainted samples,
+so the hit comes at sample 47 and detection at 769 cycles. Each change alone
+gave 881 to 897 and 1,025 cycles. A 15-sample blank taints two neighbouring
+aligned template windows wherever it falls, so writes at STF samples 32 and
+36 still detect at sample 63.
 
 With ``PEAKS`` = 2 the template needs two peaks at the STF phase of the
 template, which come 16 samples apart. After a restart inside the STF the
@@ -455,10 +431,9 @@ of the taps that cover post-restart samples. With at least 8 samples in the
 window 68 of 100 trials met 530 cycles. With at least 2 samples 99 of 100 did,
 but a window of two samples passes the template test for about three
 quarters of random inputs, so *K* = 2 would act as *K* = 1 after every
-restart. Neither change is in the design. On the copy with the far partner
-and partial template windows of the mid-training tests, we also cleared the
-template line at the restart and let the windows that still hold 4, 6 or 8
-pre-restart samples count, taken as zero and normalized by the full template
+restart. Neither change is in the design. On a copy of the design we also
+cleared the template line at the restart and let the windows that still hold
+4, 6 or 8 pre-restart samples count, taken as zero and normalized by the full template
 energy. Then 46, 57 and 68 of 100 trials met 530 cycles, so the partial
 window does not reach the budget after a restart either. With ``PEAKS`` = 1,
 the reset value, the plateau decides at sample 30

@@ -9,6 +9,7 @@ constexpr uint32_t kMeasLat = 241;  // GDF_MEAS_LAT
 constexpr uint32_t kLead = kMeasLat - 160;  // DET_LEAD
 constexpr uint32_t kTail = kMeasLat + 13;  // DET_TAIL
 constexpr uint32_t kFresh = 15;  // DET_FRESH
+constexpr int kTemplateMiss = 4;  // tainted samples allowed in a template window
 constexpr int kOfdLatency = 17;  // decision registers update at the end of cycle 17
 constexpr int kDssLatency = 16;
 constexpr int kGain[6] = {4096, 4596, 5157, 5786, 6492, 7284};
@@ -145,13 +146,16 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
     ch.s_i[slot] = si;
     ch.s_q[slot] = sq;
 
-    // lag term, valid when both samples are clean whatever lies between
+    // lag term, valid when both samples are clean whatever lies between; a tainted s[n-16] is
+    // replaced by a clean s[n-32]
     ch.clean[slot] = clean;
     ch.after[slot] = ch.ref_valid;
-    const bool valid = n >= 16 && clean && ch.clean[(n - 16) % 64];
+    const bool near = n >= 16 && clean && ch.clean[(n - 16) % 64];
+    const bool far = n >= 32 && clean && !ch.clean[(n - 16) % 64] && ch.clean[(n - 32) % 64];
+    const bool valid = near || far;
     ch.valid[slot] = valid;
     if (n >= 16) {
-      const int lag = static_cast<int>((n - 16) % 64);
+      const int lag = static_cast<int>((n - (far ? 32 : 16)) % 64);
       const int64_t bi = ch.s_i[lag], bq = ch.s_q[lag];
       ch.c_i[slot] = int64_t(si) * bi + int64_t(sq) * bq;
       ch.c_q[slot] = int64_t(sq) * bi - int64_t(si) * bq;
@@ -176,11 +180,14 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
       ++vs;
     }
 
-    // template
+    // template, tainted samples taken as zero
     int64_t xi = 0, xq = 0;
+    int clean_taps = 0;
     for (int t = 0; t < 16; ++t) {
       if (n < static_cast<uint64_t>(15 - t)) continue;
       const int idx = static_cast<int>((n - 15 + t) % 64);
+      if (!ch.clean[idx]) continue;
+      ++clean_taps;
       const int ti = nibble(in.ofd_tmpl[t]);
       const int tq = nibble(in.ofd_tmpl[t] >> 4);
       xi += int64_t(ti) * ch.s_i[idx] + int64_t(tq) * ch.s_q[idx];
@@ -188,7 +195,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
       p16s += uint64_t(int64_t(ch.s_i[idx]) * ch.s_i[idx] + int64_t(ch.s_q[idx]) * ch.s_q[idx]);
     }
     x2s += uint64_t(xi * xi + xq * xq);
-    if (ch.run < 16) evaluable_all = false;
+    if (n < 15 || clean_taps < 16 - kTemplateMiss) evaluable_all = false;
   }
 
   // plateau test
