@@ -431,9 +431,10 @@ channel with the primary's. It acts on the events of the primary as follows:
 
 - **Level.** The primary is blocked while a subchannel exceeds the primary by
   more than ``NBR_MARGIN`` (default 25 dB) on an update with a full short
-  window, and for 24 more updates with a full short window (1.2 us at the
-  default window) after the last such update. Updates of a refilling window
-  after a gain change neither start the block nor count toward the 24.
+  window, and for 24 more updates (1.2 us at the default window) after the
+  last such update. Updates of a refilling window after a gain change do not
+  start the block, but they count toward the 24, so a block raised before a
+  gain write has ended by the lock decision that follows it.
 - **Reference.** A relative rise is also blocked while a subchannel exceeds the
   primary's power of 4 us earlier (the rise reference) by more than
   ``NBR_MARGIN``.

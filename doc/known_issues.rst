@@ -16,20 +16,16 @@ Failing tests
      - reason
    * - ``ofd_at_restart``
      - STF already on the air at restart with PEAKS = 2 (reset value 1): two full template windows at the STF phase end at samples 31 to 46, 12 of 100 trials within 530 cycles, median 657, maximum 881; partial windows after the restart reached 68 of 100 (8-sample floor) and were not kept
-   * - ``ofd_gain_down_mid``
-     - gdf_ofd with the minimum-phase measurement tree: a fine write at STF sample 24 with a 64-cycle settle blanks STF samples 14 to 28, so only 14 clean STF samples precede the blank. No lag term pairs two clean STF samples before sample 45 except term 29, so the plateau run reaches 8 at sample 55 at the earliest, and the aligned template windows ending at samples 15 and 31 are tainted, so the PEAKS = 2 hit comes at sample 63. Detection at 1,025 cycles against the 786-cycle unit budget, and at sample 63 for every write sample tried from 24 to 40. The blank is not longer than the -20 dB step error (it starts 14 cycles early on the 20 MHz leg), the plateau run and peak chains already carry over unevaluated samples, and the budget is counted at the detector input. On a copy of the design, template windows with up to four tainted samples entered as zero, together with lag terms that pair with *s*\ [*n*-32] when *s*\ [*n*-16] is tainted, gave 769 cycles in every trial and left the other unit tests unchanged. It needs a change of the chain engine and the model together (OFDM note, section Verification). The test passed with the half-band tree.
-   * - ``ofd_gain_up_mid``
-     - the same for the +9 dB write
    * - ``mutant-18``
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-cca-reaction``
      - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.24 us median but up to 4.84 us on hub 44ef11f (5.06 us on ae38a22), and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.72 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
-   * - ``top-sweep``
-     - 35 of 270 combinations fail, every one on a full-width legacy packet at 40, 80 or 160 MHz in 5 GHz that is not locked, with no scoreboard divergence. In a traced case (80 MHz, primary 0, subchannels at -54, -76, -80 and -71 dBm) ``nbr_block`` was high at the lock decision after the coarse step, although the primary was the strongest subchannel, so the lock rules went to IGNORE. The IGNORE exit on a quiet neighbour then looped through INIT, and the rise wait after each gain write left no capture from IGNORE before the window ended. Which subchannel crossed the margin was not traced (a DC offset at the LO, at the edge of the legs next to it, is suspected). Before the neighbour guard rules of this revision the sweep had one error, a RISE counted in the flush after a swap, which the flush gating of the events removes. No ED error is left in the sweep.
-   * - ``top-cca-release``
-     - since the detector, power and neighbour-guard changes made after commit ``23cc1af``, the -50.8 dBm full-width packet at 5 GHz, 160 MHz, PRIMARY 3 locks but no ``rx_end`` follows, so its CCA release is not measured. The other 17 widths and primaries release within 3.26 us and the scoreboard reports no divergence, so the model predicts the same ports. Seen in the coverage and the ordinary build of commit ``4c793f1``
+   * - ``top-dir-neighbour-80``
+     - one DETECT on the primary (neighbour on subchannel 3 at -62 dBm) about 35 updates after a gain write. The first full primary windows after the write still carry the settle transient while the neighbour leads by 14 to 21 dB, less than the margin. No lock, PD or RISE. A hold that counted full updates only blocked it, but held the block through the settle to the lock decision of full-width packets (35 of 270 ``top-sweep`` combinations not locked and ``top-cca-release`` without its ``rx_end``), so the hold counts every update. The scoreboard reports no divergence
+   * - ``top-dir-neighbour-160``
+     - three DETECT counts on the primary (subchannel 3 at -32 dBm, 4 at -62 dBm, 6 at -52 dBm), the same settle-transient case as ``top-dir-neighbour-80``. No lock, PD or RISE. The scoreboard reports no divergence
 
 Missed targets
 --------------
@@ -149,7 +145,7 @@ Weaknesses found by tests, probes or reasoning
   primary), not the 35 dB of the band-noise figure, so the level guard alone
   does not block it. The rise reference rule does, as long as the neighbour
   started after the primary's reference.
-- With ``SHORT_WIN`` above 24, the neighbour hold (24 full updates) ends
+- With ``SHORT_WIN`` above 24, the neighbour hold (24 updates) ends
   before the first post-settle samples have left the window. Only the default
   window (16) was run.
 - The update in flight in ``gdf_pwr`` at a gain write is referred with the new
@@ -232,12 +228,11 @@ Weaknesses found by tests, probes or reasoning
   It runs on the four-chain build only.
 - The whole-block model is composed from the unit models and shares their
   reading of the design notes. A fault that a unit note and its unit model
-  share is not caught at the top. ``top-secondary-only``,
-  ``top-dir-secondary-only``, ``top-cca-reaction`` and ``top-sweep`` are such
-  cases: the model predicts the same DETECT and RISE counts and the same CCA
-  transitions as the design, so those failures come from the notes
-  (measurement-leg rejection, neighbour block, long-window timing), not from
-  a unit that departs from its note. The ED errors of ``top-sweep`` and
+  share is not caught at the top. ``top-cca-reaction`` and the neighbour
+  tests are such cases: the model predicts the same DETECT counts and the same
+  CCA transitions as the design, so those failures come from the notes
+  (settle transient, long-window timing), not from a unit that departs from
+  its note. The ED errors of ``top-sweep`` and
   ``top-cover-cca`` were of this kind. The power notes dropped only the blocks
   whose centre lay within about two groups of a settle, while the
   minimum-phase legs see a gain write up to 190 cycles before their centre.
@@ -305,14 +300,11 @@ Weaknesses found by tests, probes or reasoning
 - The neighbour guard can open at the onset of a strong neighbour packet,
   because only the end is covered by the 1.2 us hold (design review row
   R3-1).
-- The settle mask of ``gdf_ofd_chain`` and ``gdf_dss_chain`` treats a gain
-  event exactly 15 cycles after a restart as near the restart, so the samples
-  ahead of its blank are tainted. The OFDM note and the control model stop
-  one cycle earlier ("less than 15 cycles after a flush"), because the flush
-  loads the age counter with 0 where 1 would count that cycle. No test sees a
-  different ``detect`` today. On a copy of the design with partial template
-  windows, ``ctlm_ofd_coarse`` (variant 0, gap 15) gave 64 detect mismatches,
-  and loading 1 removed them.
+- The settle mask of ``gdf_dss_chain`` treats a gain event exactly 15
+  cycles after a restart as near the restart, so the samples ahead of its
+  blank are tainted. The DSSS note and the control model stop one cycle
+  earlier, because the flush loads the age counter with 0 where 1 would count
+  that cycle (``gdf_ofd_chain`` loads 1). No test sees a different ``detect``.
 
 Not yet done
 ------------

@@ -207,7 +207,7 @@ module gdf_evt #(
     end else if (evt_valid_s1) begin
       if (evt_nbr_now) begin
         evt_nbr_hold <= NBR_HOLD[NBR_HOLD_W-1:0];
-      end else if (evt_full_s1 & (evt_nbr_hold != {NBR_HOLD_W{1'b0}})) begin
+      end else if (evt_nbr_hold != {NBR_HOLD_W{1'b0}}) begin
         evt_nbr_hold <= evt_nbr_hold - 1'b1;
       end
     end

@@ -76,22 +76,23 @@ and updates the levels and the count:
 - ``detect`` = *det* & *q* & !*nbr*;
 - ``rise`` = *rise* & *q* & *a* & !*guard*;
 - ``nbr_quiet`` = *quiet*;
-- *h* = 24 when *over*, else *h* - 1 when *h* > 0 and *f*;
+- *h* = 24 when *over*, else *h* - 1 when *h* > 0;
 - *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* < 4.
 
 *h* and *o* are cleared in every cycle without *ok*. The block holds for the
-24 full updates (1.2 us at the default window) after the last update over the
+24 updates (1.2 us at the default window) after the last update over the
 margin. The hold covers the neighbour's leakage and edge splatter that reach
 the primary window after the neighbour's own window has emptied at the end of
-its packet. It does not count updates of a refilling window, because after a
-gain write the first full primary windows still carry the settle transient
-while the neighbour's lead is still below the margin (a DETECT 35 updates
-after a write at 80 and 160 MHz, neighbour at -62 and -52 dBm, lead 14 to
-21 dB). A refilling window never starts a hold either. With holds started on
-refilling windows, five full-width packets of one ``top-sweep`` shard at 80
-and 160 MHz, the primary the strongest or within 3 dB of the strongest
-subchannel, met ``nbr_block`` at the lock decision and were not locked. Which
-refill update crossed the margin there was not traced.
+its packet. A refilling window never starts a hold, but its updates count
+down a running one. With a hold that counted full updates only, a hold raised
+before a coarse step lasted through the settle to the lock decision, and 35
+of the 270 ``top-sweep`` combinations (full-width packets at 40 to 160 MHz,
+the primary the strongest or within 6 dB of the strongest subchannel) went to
+IGNORE and were not locked. The cost is the settle transient: after a gain
+write the first full primary windows can still carry it while the neighbour's
+lead is below the margin, and a DETECT can then come about 35 updates after
+the write (``top-dir-neighbour-80`` and ``top-dir-neighbour-160``, neighbour
+at -62 to -32 dBm, lead 14 to 21 dB).
 
 The neighbour block of a sample gates detect and rise of the same sample, not
 of the next one. This is the neighbour guard of the interface

@@ -65,7 +65,7 @@ void EvtModel::step(const EvtIn &in) {
       if (sub1_[k] > near_ref1_) near = true;
     }
     const bool nbr = over || nbr_hold_ != 0;
-    nbr_hold_next = over ? kNbrHold : (nbr_hold_ != 0 && full1_ ? nbr_hold_ - 1 : nbr_hold_);
+    nbr_hold_next = over ? kNbrHold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : nbr_hold_);
     const bool rise_guard = nbr || over_old || (near && onset_count_ != kOnsetWait);
     if (nbr || over_old || !near)
       onset_next = 0;

@@ -63,8 +63,8 @@ struct Model {
     }
     bool nbr_hit = over || nbr_hold != 0;
     bool quiet_hit = !over && nbr_hold <= 16;
-    // the hold counts full updates only
-    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : over ? 24u : (nbr_hold && full1 ? nbr_hold - 1 : nbr_hold);
+    // the hold counts every update, refilling ones included
+    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : over ? 24u : (nbr_hold ? nbr_hold - 1 : nbr_hold);
     bool rise_guard = nbr_hit || over_old || (near && onset != 4);
     uint32_t n_onset = !ok ? 0 : !v1 ? onset : (nbr_hit || over_old || !near) ? 0 : (onset != 4 ? onset + 1 : 4);
     bool rise_hit = d1 >= x.rise;
@@ -490,19 +490,15 @@ void test_nbr_rise() {
   for (int i = 1; i <= 24; ++i) check(!sample(x).rise, "rise inside the hold");
   for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait after the hold");
   check(sample(x).rise, "no rise after the hold and the onset wait");
-  // Refilling updates do not count down the hold.
+  // Refilling updates count down the hold too.
   x.sub[1] = x.p20 + x.margin + 1;
   sample(x);
   x.sub[1] = -2048;
   x.short_full = false;
-  for (int i = 1; i <= 40; ++i) check(sample(x).nbr, "hold counted down on a refilling update");
+  for (int i = 1; i <= 24; ++i) check(sample(x).nbr, "hold released early on refilling updates");
   x.short_full = true;
-  for (int i = 1; i <= 24; ++i) {
-    o = sample(x);
-    check(o.nbr && !o.detect, "hold of full updates released early");
-  }
   o = sample(x);
-  check(!o.nbr && o.detect && o.rise, "hold of full updates too long");
+  check(!o.nbr && o.detect && o.rise, "hold not released after 24 updates");
   // A refilling window over the margin does not block.
   x.short_full = false;
   x.sub[1] = x.p20 + x.margin + 40;
