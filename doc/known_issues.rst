@@ -21,7 +21,7 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-cca-reaction``
-     - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.24 us median but up to 4.84 us on hub 44ef11f (5.06 us on ae38a22), and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.72 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
+     - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.26 us median but up to 4.84 us at commit 880e561, and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.66 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
    * - ``top-dir-neighbour-80``
      - one DETECT on the primary (neighbour on subchannel 3 at -62 dBm) about 35 updates after a gain write. The first full primary windows after the write still carry the settle transient while the neighbour leads by 14 to 21 dB, less than the margin. No lock, PD or RISE. A hold that counted full updates only blocked it, but held the block through the settle to the lock decision of full-width packets (35 of 270 ``top-sweep`` combinations not locked and ``top-cca-release`` without its ``rx_end``), so the hold counts every update. The scoreboard reports no divergence
    * - ``top-dir-neighbour-160``

@@ -386,6 +386,18 @@ a time, each on its own seed set:
      - median, 99th percentile, max
      - -10 dBm / +5 dBm max
      - post-lock RMS outside 1.5 dB
+   * - ``top-lock-full``, ``LOCK_SEED=1000``
+     - 880e561
+     - 996 of 1,000
+     - 3.87, 4.64, 5.50 us
+     - 4.37 / 4.72 us
+     - 4 of 1,010, worst 3.03 dB
+   * - ``top-lock-full``, ``LOCK_SEED=6000``
+     - 880e561
+     - 993 of 1,000
+     - 3.85, 4.64, 5.48 us
+     - 4.36 / 4.69 us
+     - 6 of 1,010, worst 2.78 dB
    * - ``top-lock-full``, ``LOCK_SEED=5000``
      - a52cb3f
      - 995 of 1,000
@@ -399,7 +411,7 @@ a time, each on its own seed set:
      - 4.36 / 4.69 us
      - 6 of 1,010, worst 2.78 dB
 
-Every late lock of the two runs falls at -30.4 to -27.9 dBm or at -60.2 to
+The runs on 880e561 used four and three shards at a time. Every late lock of the two runs on a52cb3f falls at -30.4 to -27.9 dBm or at -60.2 to
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
 

@@ -131,11 +131,12 @@ every check.
 
 | run | stage 1 | stage 2 | whole CI |
 |---|---|---|---|
-| before these changes, every coverage-set test run twice, `.ci/run` on 8 cores | | | 25 min 51 s wall, 131.8 CPU minutes |
+| earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | | | 25 min 51 s wall, 131.8 CPU minutes |
 | CPU measured with `JOBS=2` on a loaded 8-core machine | 4,044 s | 3,496 s | 7,540 s (126 CPU minutes) |
+| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 880e561) | | | 27 min 19 s wall, 7,434 CPU seconds |
 | estimate for 2 cores, CPU time over two | 34 min | 29 min | about 65 min, against 120 |
 
-The new flow has not been run whole on 8 cores. The parts of each stage are
+The parts of each stage are
 listed in "Coverage", section "CI time".
 
 ## Measured results
@@ -145,10 +146,10 @@ that measured it. Targets are the requirements' figures.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | with the minimum-phase measurement tree: 99.6% on seed 1000 (median 3.87 us, 99th percentile 4.64 us); 99.5% on seed 5000 (median 3.87 us, 99th percentile 4.57 us, max 5.17 us) and 99.3% on seed 6000 (median 3.85 us, 99th percentile 4.64 us, max 5.48 us), both at commit a52cb3f | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| lock at -10 dBm / +5 dBm | max 4.37 us / max 4.72 us on seed 1000; 4.35 / 4.79 us on seed 5000; 4.36 / 4.69 us on seed 6000 (10 of 10 within 4.8 us each) | 4.8 us | `make top-lock-full` |
+| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.87 us, 99th percentile 4.64 us, max 5.50 us) and 99.3% on seed 6000 (median 3.85 us, 99th percentile 4.64 us, max 5.48 us) at commit 880e561; 99.5% on seed 5000 (median 3.87 us, 99th percentile 4.57 us, max 5.17 us) at commit a52cb3f | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| lock at -10 dBm / +5 dBm | max 4.37 us / max 4.72 us on seed 1000 and 4.36 / 4.69 us on seed 6000 at commit 880e561; 4.35 / 4.79 us on seed 5000 at commit a52cb3f (10 of 10 within 4.8 us each) | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| post-lock ADC RMS within 1.5 dB of TA | outside: 4 of 1,010 on seed 1000 (max 3.03 dB), 5 of 1,010 on seed 5000 (max 2.62 dB), 6 of 1,010 on seed 6000 (max 2.78 dB), most at -24 to -30 dBm; 0 of 210 (max 1.28 dB) in the last `.ci/run` | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA | outside: 4 of 1,010 on seed 1000 (max 3.03 dB) and 6 of 1,010 on seed 6000 (max 2.78 dB) at commit 880e561, 5 of 1,010 on seed 5000 (max 2.62 dB) at commit a52cb3f, most at -24 to -30 dBm | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at commit ae38a22 (minimum-phase measurement tree, time-shared detectors); 200 of 200 in the last `.ci/run` | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
@@ -160,8 +161,8 @@ that measured it. Targets are the requirements' figures.
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.84, 3.14, 1.66, 3.72 us, with 4 of 34 steps to ED_THRESH + 1 dB past 4 us, and 5 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure) | one 4 us window, no change | `top-cca-reaction` |
-| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 0 divergences from the model, no ED error; 269 of 270 passed on ae38a22 and 235 of 270 on 44ef11f, where full-width legacy packets are not locked (known failure) | every allowed combination | `top-sweep` |
-| CCA release after a reception, all 18 widths and primaries | max 3.55 us | one 4 us window | `top-cca-release` |
+| configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 270 of 270 pass, 0 divergences from the model (commit 880e561) | every allowed combination | `top-sweep` |
+| CCA release after a reception, all 18 widths and primaries | max 3.25 us | one 4 us window | `top-cca-release` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
@@ -170,15 +171,15 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 4c793f1 (least: gdf_chz 98.9% of lines, gdf_pwr 96.3% of branches) | 90% | `make coverage` |
-| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 4c793f1 | every point | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 880e561 (least: gdf_chz 98.9% of lines, gdf_pwr 96.3% of branches) | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 880e561 | every point | `make coverage` |
 | full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f), 5,019,773 cells and worst setup slack +325 ps after the reset fix and the detector rework (main d810f34); at a52cb3f worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic, +340 ps on every other path; timing report in 9 minutes (28 under heavy load) | 3125 ps | `make synth`, `make synth-timing-hier` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
-| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 25 min 51 s, 268 passed, 1 failed (`top-cover-cca`, listed since), 14 known failures, before the coverage-set tests were taken from the coverage run; not run whole since | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 65 minutes, estimated from 7,540 CPU seconds measured stage by stage with `JOBS=2` | 120 minutes | `make ci` stages, see "CI stages and time" |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 27 min 19 s on a clean clone with an empty HOME, 295 passed, 0 failed, 6 known failures (commit 880e561, with other runs on the machine) | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 65 minutes, estimated from the 7,434 CPU seconds of the 8-core run above (7,540 measured stage by stage with `JOBS=2`) | 120 minutes | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full` and `make top-detect-full`,
