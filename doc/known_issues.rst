@@ -135,6 +135,9 @@ Weaknesses found by tests, probes or reasoning
   the measurement-tree taps needs that script rerun, and nothing checks that
   ``gdf_pwr_tab.vh`` and the model constants follow.
 
+- ``make top-neighbour-full`` (outside CI) counted one DETECT in 490
+  packets on commit 880e561 (160 MHz, primary 6, packet on subchannel 7 at
+  -62 dBm), the settle-transient case of ``top-dir-neighbour-80``.
 - The onset rules of the neighbour guard act on the rise only. A neighbour
   turn-on whose splatter alone lifts the primary window above the detect
   threshold while the neighbour still leads by less than the margin would

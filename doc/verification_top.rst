@@ -419,7 +419,11 @@ scoreboard divergence.
 a neighbour's turn-on and end, gave no lock, no PD and every ED bit in its 490
 packets, but a primary DETECT or RISE count in 220 of them (9 of 14 at 40 MHz,
 43 of 84 at 80 MHz, 168 of 392 at 160 MHz), all from -62 dBm up. The machine
-was still in IGNORE before 56 of the packets (see the known issues).
+was still in IGNORE before 56 of the packets (see the known issues). On
+commit 880e561, with the guard rules of the interface specification and the
+hold counting every update, 489 of the 490 packets were clean. One DETECT
+was counted (160 MHz, primary 6, packet on subchannel 7 at -62 dBm), the
+settle-transient case of ``top-dir-neighbour-80``, so the target fails.
 
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
