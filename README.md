@@ -133,7 +133,7 @@ every check.
 |---|---|---|---|
 | earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | | | 25 min 51 s wall, 131.8 CPU minutes |
 | CPU measured with `JOBS=2` on a loaded 8-core machine | 4,044 s | 3,496 s | 7,540 s (126 CPU minutes) |
-| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 880e561) | | | 27 min 19 s wall, 7,434 CPU seconds |
+| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | | | 23 min 13 s wall, 6,969 CPU seconds |
 | estimate for 2 cores, CPU time over two | 34 min | 29 min | about 65 min, against 120 |
 
 The parts of each stage are
@@ -178,8 +178,8 @@ that measured it. Targets are the requirements' figures.
 | RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
-| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 27 min 19 s on a clean clone with an empty HOME, 295 passed, 0 failed, 6 known failures (commit 880e561, with other runs on the machine) | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 65 minutes, estimated from the 7,434 CPU seconds of the 8-core run above (7,540 measured stage by stage with `JOBS=2`) | 120 minutes | `make ci` stages, see "CI stages and time" |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s on a clean clone with an empty HOME, 295 passed, 0 failed, 6 known failures (commit 4f94038); 27 min 19 s with other runs on the machine (commit 880e561) | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 60 to 65 minutes, estimated from the 6,969 CPU seconds of the 8-core run above (7,540 measured stage by stage with `JOBS=2`) | 120 minutes | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full` and `make top-detect-full`,
