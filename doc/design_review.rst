@@ -186,7 +186,7 @@ R4 cases were run on the top-level testbench where a row names a test.
    * - R3-1
      - A strong neighbour packet with a 100 ns ramp at 160 MHz: at its onset and its end the neighbour leads the primary leg by only 18.7 to 22.9 dB while the primary reads -79 to -66 dBm, so the guard opens for up to 0.75 us and DETECT and RISE fire on the primary.
      - high
-     - The end is covered by a hold of 24 full short-window updates (1.2 us) after the last blocking sample, which refilling windows after a gain write do not count down. The onset is covered on the rise, which the leakage produces first: a neighbour that exceeds the primary's 4 us reference by the margin blocks the rise, and one within 15 dB of that blocks the first four updates. A rise also waits 82 updates after every gain write or settle. An IGNORE entered on the block is left once the neighbour has been under the margin for eight updates, so the gain is restored before the guard opens. Detect keeps the level rule.
+     - The end is covered by a hold of 24 short-window updates (1.2 us) after the last blocking sample. Refilling windows after a gain write count it down too, because a hold of full updates only kept the block to the lock decision of full-width packets (35 of 270 ``top-sweep`` combinations); the settle transient then leaves one to three DETECT counts in ``top-dir-neighbour-80`` and ``-160``. The onset is covered on the rise, which the leakage produces first: a neighbour that exceeds the primary's 4 us reference by the margin blocks the rise, and one within 15 dB of that blocks the first four updates. A rise also waits 82 updates after every gain write or settle. An IGNORE entered on the block is left once the neighbour has been under the margin for eight updates, so the gain is restored before the guard opens. Detect keeps the level rule.
      - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``top-dir-secondary-only``, ``evt`` unit tests (``evt_rise_wait``, ``evt_nbr_quiet``, ``evt_nbr_rise``), ``fsm_nbr_quiet``
    * - R3-2
      - 160 MHz channel, a -40 dBm BSS 90 MHz from the LO: stage A' passes it and it aliases onto leg 0 about 30 dB down, reads -70 dBm, keeps its 0.8 us STF period and can lead to a lock. The guard looks only inside the operating channel.

@@ -194,9 +194,10 @@ module gdf_evt #(
   wire evt_nbr_now = evt_full_s1 & (|evt_nbr_hit);
 
   // NEIGHBOUR HOLD
-  // The block outlasts the neighbour by NBR_HOLD full updates, because the primary window still
+  // The block outlasts the neighbour by NBR_HOLD updates, because the primary window still
   // holds the neighbour's leakage and edge splatter after the neighbour's own window has emptied.
-  // A refilling window cannot show the neighbour, so it does not count.
+  // A refilling window cannot show the neighbour, so it starts no hold, but it counts one down so
+  // that a hold raised before a gain write has ended by the lock decision after it.
   reg [NBR_HOLD_W-1:0] evt_nbr_hold;
 
   always @(posedge clk or negedge rst_n) begin
