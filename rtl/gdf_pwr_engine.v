@@ -58,9 +58,7 @@ module gdf_pwr_engine (
   localparam integer RHO_N = LAG + 1;
 
   // A block is dropped when a settle group reaches any ADC sample that carries weight in either of
-  // its two samples, from the oldest tap of the first to the newest tap of the second. The
-  // minimum-phase legs put most of their energy up to 190 cycles after the output centre and keep
-  // a tail well before it, so the span is taken from the taps and not from the centre alone.
+  // its two samples, from the oldest tap of the first to the newest tap of the second.
   localparam integer STAMP_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT;
   localparam integer TAINT_FIRST = (STAMP_LAT - PWR_SPAN_NEW) / GDF_CYCLES_PER_S20;
   localparam integer TAINT_LAST = (GDF_CYCLES_PER_S20 + STAMP_LAT + PWR_SPAN_OLD) /

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Writes rtl/include/gdf_pwr_tab.vh, the constant tables of gdf_pwr.
 
-Run from the repository root, after any change of the measurement-tree taps.
+Run from the repository root, after any change of the measurement prototype.
 """
 
 import json
@@ -50,27 +50,17 @@ def gain_table():
 
 
 def leg_span(coef_json):
-    """Span of every measurement leg's impulse response around the beat timestamp, in cycles.
+    """Span of the leg impulse response around the beat timestamp, in cycles.
 
     Returns the newest sample after the timestamp and the oldest sample before it, taken where the
-    energy beyond each end falls below SPAN_LIMIT_DB, worst leg of every width.
+    energy beyond each end falls below SPAN_LIMIT_DB. Every leg has the response of the prototype.
     """
-    with open(coef_json) as handle:
-        data = json.load(handle)
-    stages = meas_step_span.STAGES
-    taps = {name: data["stages"][name]["taps_quantized"] for name in stages}
-    kinds = {name: data["stages"][name].get("kind", "halfband") for name in stages}
+    energy = meas_step_span.prototype(coef_json) ** 2
+    energy /= energy.sum()
     limit = 10.0 ** (SPAN_LIMIT_DB / 10.0)
-    newest = oldest = 0
-    for width in (20, 40, 80, 160):
-        for leg in range(width // 20):
-            h, origin = meas_step_span.composite(taps, kinds, meas_step_span.leg_offsets(width, leg))
-            energy = np.abs(h) ** 2
-            energy /= energy.sum()
-            before = np.cumsum(energy)
-            after = np.cumsum(energy[::-1])[::-1]
-            newest = max(newest, origin - int(np.nonzero(before >= limit)[0].min()))
-            oldest = max(oldest, int(np.nonzero(after >= limit)[0].max()) - origin)
+    # tap n weighs the sample n cycles before the timestamp
+    newest = -int(np.nonzero(np.cumsum(energy) >= limit)[0].min())
+    oldest = int(np.nonzero(np.cumsum(energy[::-1])[::-1] >= limit)[0].max())
     return newest, oldest
 
 

@@ -1,139 +1,112 @@
 #!/usr/bin/env python3
 """Span of measurement-leg samples disturbed by a gain step at the ADC.
 
-Reads the quantized measurement-tree taps from dv/tests/cases/chz_coef.json and
-prints the output centre of the legs (GDF_MEAS_LAT in rtl/include/gdf_defs.vh) and
-the offsets used by the detector settle mask in rtl/include/gdf_det_defs.vh.
+Reads the quantized prototype from dv/tests/cases/meas_coef.json and prints the
+output centre of the legs (GDF_MEAS_LAT in rtl/include/gdf_defs.vh) and the
+detector settle offsets of rtl/include/gdf_det_defs.vh, and the updates that the
+neighbour hold of gdf_evt must cover at the end of an adjacent packet.
 Run from the repository root: python3 scripts/meas_step_span.py
 """
 
 import json
+import math
 import sys
 
 import numpy as np
 
-COEF_JSON = "dv/tests/cases/chz_coef.json"
-STAMP_LAT = 81  # GDF_ADC_LAT + GDF_MEAS_TREE_LAT, ADC port to the leg output of the beat timestamp
+COEF_JSON = "dv/tests/cases/meas_coef.json"
+STAMP_LAT = 34  # GDF_ADC_LAT + GDF_MEAS_TREE_LAT, ADC port to the beat of its newest sample
 BEAT = 16  # cycles between leg beats
 LIMIT_DB = -20.0
 STF_EDGE_MHZ = 7.5
-STAGES = ["MA", "MB", "MC", "MD"]
-SPACING = [1, 2, 4, 8]  # input sample spacing of each stage, cycles at 320 MHz
+SHORT_WIN = 16  # default short window, updates
+NBR_MARGIN_DB = 25.0
+NOISE_DB = -70.0  # primary noise floor against the neighbour level
 
 
-def upsample(h, factor):
-    out = np.zeros((len(h) - 1) * factor + 1, dtype=complex)
-    out[::factor] = h
-    return out
+def prototype(path=COEF_JSON):
+    """Quantized prototype taps. Tap n of the beat with timestamp tau weighs sample tau - n.
 
-
-def leg_offsets(width, leg):
-    """Centre of leg `leg` at the input of every stage, MHz, for a channel of `width` MHz."""
-    centre = -width / 2.0 + 10.0 + 20.0 * leg
-    # rotations ahead of B', C' and D' (see the tree notes), r * rate / 4
-    if width == 20:
-        return [centre] * 4
-    shifts = []
-    rot_b = (+1 if leg // 4 == 0 else -1) if width == 160 else 0
-    rot_c = (+1 if (leg // 2) % 2 == 0 else -1) if width >= 80 else 0
-    rot_d = +1 if leg % 2 == 0 else -1
-    freq = centre
-    shifts.append(freq)
-    freq += rot_b * 40.0
-    shifts.append(freq)
-    freq += rot_c * 20.0
-    shifts.append(freq)
-    freq += rot_d * 10.0
-    shifts.append(freq)
-    if abs(freq) > 1e-9:
-        raise ValueError(f"leg {leg} at {width} MHz does not reach DC")
-    return shifts
-
-
-def composite(taps, kinds, offsets):
-    """Baseband equivalent impulse response of one leg at 320 Msps, and the tap of the beat timestamp.
-
-    A half-band stage is stamped at its centre tap and a minimum-phase stage at its newest input.
+    Every leg is this prototype shifted in frequency, so one response serves all legs.
     """
-    h = np.array([1.0 + 0j])
-    origin = 0
-    for name, space, freq in zip(STAGES, SPACING, offsets):
-        stage = np.array(taps[name], dtype=float)
-        if kinds[name] == "halfband":
-            origin += (len(stage) - 1) // 2 * space
-        n = np.arange(len(stage)) * space
-        # the stage sees the leg centred at freq, so its baseband taps are modulated
-        mod = stage * np.exp(-2j * np.pi * freq * n / 320.0)
-        h = np.convolve(h, upsample(mod, space))
-    return h, origin
+    with open(path) as handle:
+        return np.array(json.load(handle)["coef"], dtype=float)
 
 
-def step_errors(h, centre, freqs):
-    """Error of a gain step relative to the step, worst case over tones, per output offset.
+def output_centre(h):
+    """Output centre in cycles before the beat timestamp: the group delay, rounded up."""
+    return math.ceil((len(h) - 1) / 2)
 
-    Offset d is the beat timestamp minus the first ADC sample at the new gain, and tap
-    `centre` of h is the sample at the beat timestamp.
-    Returns d, error against the old gain, error against the new gain.
+
+def step_errors(h, freqs):
+    """Error of a step relative to the step, worst tone, for every offset d.
+
+    d is the beat timestamp minus the first sample at the new gain. Returns d, the
+    error against the old gain and the error against the new gain.
     """
-    k = np.arange(len(h))
-    offsets = np.arange(-centre - 2, len(h) - centre + 3)
+    offsets = np.arange(-2, len(h) + 2)
     err_old = np.zeros(len(offsets))
     err_new = np.zeros(len(offsets))
     for f in freqs:
-        terms = h * np.exp(-2j * np.pi * f * k / 320.0)
-        total = abs(terms.sum())
+        terms = h * np.exp(-2j * np.pi * f * np.arange(len(h)) / 320.0)
         cum = np.concatenate([[0.0], np.cumsum(terms)])
-        for i, d in enumerate(offsets):
-            # beat at timestamp c = T + d uses x[c + centre - k], new gain for k <= d + centre
-            split = min(max(d + centre + 1, 0), len(h))
-            new_part = abs(cum[split]) / total
-            old_part = abs(cum[-1] - cum[split]) / total
-            err_old[i] = max(err_old[i], new_part)
-            err_new[i] = max(err_new[i], old_part)
+        total = abs(cum[-1])
+        split = np.clip(offsets + 1, 0, len(h))
+        err_old = np.maximum(err_old, np.abs(cum[split]) / total)
+        err_new = np.maximum(err_new, np.abs(cum[-1] - cum[split]) / total)
     return offsets, err_old, err_new
 
 
+def neighbour_hold(h, seed=1):
+    """Updates from the last one with the neighbour over the margin to the last one whose primary
+    window still reads 3 dB above its noise, for band noise filling the adjacent subchannel
+    (+/-9.53 MHz around +20 MHz) that stops at once."""
+    n = 320 * 40
+    rng = np.random.default_rng(seed)
+    freq = np.fft.fftfreq(n, 1.0 / 320.0)
+    band = np.abs(freq - 20.0) <= 9.53
+    spectrum = np.zeros(n, dtype=complex)
+    spectrum[band] = rng.standard_normal(band.sum()) + 1j * rng.standard_normal(band.sum())
+    x = np.fft.ifft(spectrum)
+    x[:320 * 4] = 0.0
+    x[n // 2:] = 0.0
+    t = np.arange(n)
+    means = []
+    for centre_mhz in (0.0, 20.0):
+        power = np.abs(np.convolve(x * np.exp(-2j * np.pi * centre_mhz * t / 320.0), h)[:n:BEAT]) ** 2
+        means.append(power)
+    noise = means[1][len(t) // BEAT // 4:len(t) // BEAT // 2].mean() * 10.0 ** (NOISE_DB / 10.0)
+    primary, neighbour = (np.convolve(p + noise, np.ones(SHORT_WIN))[:len(p)] for p in means)
+    over = np.nonzero(neighbour > primary * 10.0 ** (NBR_MARGIN_DB / 10.0))[0].max()
+    hot = np.nonzero(primary > 2.0 * SHORT_WIN * noise)[0].max()
+    return int(hot - over)
+
+
 def main():
-    with open(COEF_JSON) as f:
-        data = json.load(f)
-    taps = {name: data["stages"][name]["taps_quantized"] for name in STAGES}
-    kinds = {name: data["stages"][name].get("kind", "halfband") for name in STAGES}
+    h = prototype()
+    centre = output_centre(h)
     limit = 10.0 ** (LIMIT_DB / 20.0)
     freqs = np.arange(-STF_EDGE_MHZ, STF_EDGE_MHZ + 1e-9, 0.25)
+    d, e_old, e_new = step_errors(h, freqs)
 
-    worst_pre = 0
-    worst_post = 0
-    print(f"step error limit {LIMIT_DB:.0f} dB, tones -{STF_EDGE_MHZ} to +{STF_EDGE_MHZ} MHz")
-    print("width leg  pre  post  (cycles of beat timestamp before / after the step)")
-    for width in (20, 40, 80, 160):
-        for leg in range(width // 20):
-            h, origin = composite(taps, kinds, leg_offsets(width, leg))
-            d, e_old, e_new = step_errors(h, origin, freqs)
-            # earliest centre still disturbed by the new gain, latest still disturbed by the old
-            pre = -int(d[e_old > limit].min())
-            post = int(d[e_new > limit].max())
-            worst_pre = max(worst_pre, pre)
-            worst_post = max(worst_post, post)
-            print(f"{width:5d} {leg:3d} {pre:4d} {post:5d}")
-            if width == 20:
-                print("  offset  err_old_db  err_new_db")
-                for dd, eo, en in zip(d, e_old, e_new):
-                    if -pre - 8 <= dd <= post + 8 and (dd % 4 == 0 or dd in (-pre, post)):
-                        print(f"  {dd:6d}  {20*np.log10(max(eo,1e-12)):10.1f}  {20*np.log10(max(en,1e-12)):10.1f}")
-    print(f"worst pre {worst_pre}, worst post {worst_post} cycles of beat timestamp")
-
-    # The output centre is the latest beat-aligned time before the end of the disturbed span.
-    shift = worst_post // BEAT * BEAT
-    meas_lat = STAMP_LAT + shift
-    pre = worst_pre + shift
-    post = worst_post - shift
-    lead = meas_lat - pre
-    tail = meas_lat + post
-    print(f"output centre {shift} cycles before the beat timestamp: GDF_MEAS_LAT = {meas_lat}")
+    # earliest beat still reading the old gain badly, latest still reading the new gain badly
+    first = int(d[e_old > limit].min())
+    last = int(d[e_new > limit].max())
+    pre = centre - first
+    post = last - centre
+    meas_lat = STAMP_LAT + centre
+    print(f"{len(h)} taps, step error limit {LIMIT_DB:.0f} dB, tones -{STF_EDGE_MHZ} to +{STF_EDGE_MHZ} MHz")
+    print(f"disturbed beats {first} to {last} cycles after the step")
+    print(f"output centre {centre} cycles before the beat timestamp: GDF_MEAS_LAT = {meas_lat}")
     print(f"DET_STEP_PRE = {pre}, DET_STEP_POST = {post}")
-    print(f"DET_LEAD = GDF_MEAS_LAT - {pre} = {lead}")
-    print(f"DET_TAIL = GDF_MEAS_LAT + {post} = {tail}")
-    if lead <= 0:
+    print(f"DET_LEAD = GDF_MEAS_LAT - {pre} = {meas_lat - pre}")
+    print(f"DET_TAIL = GDF_MEAS_LAT + {post} + 1 = {meas_lat + post + 1}")
+    hold = max(neighbour_hold(h, seed) for seed in range(1, 9))
+    print(f"neighbour hold at SHORT_WIN {SHORT_WIN}: {hold} updates, worst of 8 noise draws")
+    if centre % BEAT:
+        print("FAIL: output centre is not on a beat")
+        return 1
+    if meas_lat - pre <= 0:
         print("FAIL: disturbed span starts before the step")
         return 1
     return 0

@@ -5,9 +5,9 @@ namespace ctl {
 
 namespace {
 
-constexpr uint32_t kMeasLat = 241;  // GDF_MEAS_LAT
-constexpr uint32_t kLead = kMeasLat - 160;  // DET_LEAD
-constexpr uint32_t kTail = kMeasLat + 13;  // DET_TAIL
+constexpr uint32_t kMeasLat = 130;  // GDF_MEAS_LAT
+constexpr uint32_t kLead = kMeasLat - 41;  // DET_LEAD
+constexpr uint32_t kTail = kMeasLat + 40;  // DET_TAIL
 constexpr uint32_t kFresh = 15;  // DET_FRESH
 constexpr int kTemplateMiss = 4;  // tainted samples allowed in a template window
 constexpr int kOfdLatency = 17;  // decision registers update at the end of cycle 17
