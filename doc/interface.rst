@@ -395,7 +395,7 @@ sum of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
 The long window is kept in 0.1 us blocks. A block is left out of a chain's
 window when a settle of that chain falls within the span of ADC samples that
 carry its measurement (all but -60 dB of the leg's impulse response, about
-1.2 us around the block), so a gain write neither moves the ED state nor holds
+0.65 us around the block), so a gain write neither moves the ED state nor holds
 the power from before it. A window with no block left on any active chain is
 handled like a refilling window (see Validity below).
 

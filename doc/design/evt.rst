@@ -81,10 +81,15 @@ and updates the levels and the count:
 
 *h* and *o* are cleared in every cycle without *ok*. The block holds for the
 24 updates (1.2 us at the default window) after the last update over the
-margin. The hold covers the neighbour's leakage and edge splatter that reach
-the primary window after the neighbour's own window has emptied at the end of
-its packet. A refilling window never starts a hold, but its updates count
-down a running one. With a hold that counted full updates only, a hold raised
+margin. The hold covers the neighbour's leakage and edge splatter that stay
+in the primary window after the neighbour's own window has fallen below the
+margin at the end of its packet. ``scripts/meas_step_span.py`` drives band
+noise that fills the adjacent subchannel and stops at once, 70 dB above the
+primary noise, through the prototype and the default window. The primary
+window then reads more than 3 dB above its noise for at most 21 updates after
+the last update over the margin, so 24 leaves three updates of margin. A
+refilling window never starts a hold, but its updates count down a running
+one. With a hold that counted full updates only, a hold raised
 before a coarse step lasted through the settle to the lock decision, and 35
 of the 270 ``top-sweep`` combinations (full-width packets at 40 to 160 MHz,
 the primary the strongest or within 6 dB of the strongest subchannel) went to
@@ -151,7 +156,8 @@ A 7-bit count *w* therefore holds the rise off:
 *w* resets to 82. The first 82 samples after the last cycle with a write or a
 settle have *a* = 0, so the first sample that can raise ``rise`` has its
 reference at least two updates after that cycle, past the update in flight.
-Detect and loss do not wait.
+The count depends on the ``gdf_pwr`` pipeline (``short_valid`` 27 cycles after
+``meas_valid``), not on the leg response. Detect and loss do not wait.
 
 Loss
 ----

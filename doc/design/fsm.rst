@@ -48,7 +48,11 @@ the first cycle with ``enable`` high after it was low (or after reset). The
 registered output ``flushing`` is high exactly while the counter is not 0.
 ``gdf_top`` drives the ``enable`` of ``gdf_evt`` low with it, so no event is
 raised or counted during the flush. The state machine waits in SETTLE for the
-flush to end and reads no event before that.
+flush to end and reads no event before that. The reset value of ``FLUSH``
+(2560 cycles) is well above the refill of the measurement path: after the
+clear of a swap the first leg sample without a pre-clear sample in its
+response leaves 225 cycles later, and the default short window is full after
+130 + 16 x 16 = 386 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +240,7 @@ Lock budget
 -----------
 
 Defaults: settle 0.2 us, clip window 0.1 us, short window 0.8 us, measurement
-leg delay 0.59 us (188.5 cycles, the delay of the interface specification,
+leg delay 0.405 us (129.5 cycles, the delay of the interface specification,
 Measurement legs), N = 16. The leg delay enters twice, once for the fine
 measurement and once for the digital loop. Figures are derived from the rules
 above, not measured.
@@ -254,19 +258,19 @@ above, not measured.
      - 0.6
      - 0.9
    * - window full after the last settle (short window plus latency)
-     - 1.4
-     - 1.4
+     - 1.2
+     - 1.2
    * - fine write (3 cycles) and settle
      - 0.2
      - 0.2
    * - digital loop, latency plus N samples
-     - 1.4
-     - 1.4
+     - 1.2
+     - 1.2
    * - settled and locked
-     - 3.7
-     - 4.0
+     - 3.3
+     - 3.6
 
 Detect without saturation: detect, 16 samples (0.8 us), fine write and
-settle (0.2 us), loop (1.4 us), so lock follows detect by about 2.4 us. The
+settle (0.2 us), loop (1.2 us), so lock follows detect by about 2.2 us. The
 loop figure assumes every sample after the fine write is within DEV.
 The lock test must measure these.

@@ -121,7 +121,9 @@ in cycle *r* + 1 with ``hist_bw`` and ``hist_ts`` = the STF time. When
 ``hist_done`` is high in cycle *h* (with ``hist_dbfs`` valid in that cycle),
 cycle *v* = *h* + 1 carries, on every active chain,
 theta = sat10(TD - ``hist_dbfs[n]``), and pulses ``relock_valid`` and
-``relock_done`` together.
+``relock_done`` together. The history places a block at the centre of its
+leg response, which is symmetric, so the 4 us window from the STF time needs
+no offset.
 
 The relock is late when the first LTF beat entered the stream FIFOs before
 *v*, that is when (*v* - L) - ltf_ts, taken as a signed 24-bit difference, is

@@ -42,26 +42,20 @@ Per-chain input
 ---------------
 
 **Settle mask.** The mask leaves out only the samples that the gain transition
-actually disturbs. A sample arriving in cycle *t* has its centre tap at ADC
-time *t* - ``GDF_MEAS_LAT``. We computed the response of the measurement tree
-(quantized taps, rotations included, every width and leg) to a gain step at
-the ADC, driven by tones across the L-STF band (-7.5 to +7.5 MHz), with
+actually disturbs. A sample arriving in cycle *t* has its output centre at ADC
+time *t* - ``GDF_MEAS_LAT``. We computed the response of the measurement legs
+(the quantized prototype, which every leg shares) to a gain step at the ADC,
+driven by tones across the L-STF band (-7.5 to +7.5 MHz), with
 
   ``python3 scripts/meas_step_span.py``
 
-An output is taken to miss the old-gain value by more than -20 dB of the step
-when its centre is at most 160 cycles before the first new-gain ADC sample,
-and it misses the new-gain value by more than -20 dB when its centre is at
-most 12 cycles after it. The worst legs are the outer legs at 80 MHz. The constants
-are ``DET_STEP_PRE`` = 160 and ``DET_STEP_POST`` = 12 in ``gdf_det_defs.vh``. A monotone gain ramp inside the
-settle is a sum of such steps, so its error stays below the same bound outside
-the span.
-
-Note that with the minimum-phase tree the error against the old gain first
-exceeds -20 dB 14 to 17 cycles after the step (the per-leg table of the
-script), but the generator starts the span no later than the step itself. The
-blank therefore begins up to 14 cycles, at most one sample, ahead of the
-disturbance.
+An output misses the old-gain value by more than -20 dB of the step when its
+centre is at most 41 cycles before the first new-gain ADC sample, and it misses
+the new-gain value by more than -20 dB when its centre is at most 39 cycles
+after it. The prototype is symmetric, so the span lies evenly around the step.
+The constants are ``DET_STEP_PRE`` = 41 and ``DET_STEP_POST`` = 39 in
+``gdf_det_defs.vh``. A monotone gain ramp inside the settle is a sum of such
+steps, so its error stays below the same bound outside the span.
 
 An *event* on chain *c* is a cycle with ``settling`` high or with a ``rho``
 field that differs from its value one cycle earlier. The previous rho is 0
@@ -69,17 +63,17 @@ after reset, so a non-zero rho is an event in the first cycle. The gain at the
 ADC may change from the first event up to the cycle after the last one. Two
 9-bit down counters per chain track this:
 
-- the tail counter is loaded with ``DET_TAIL`` = ``GDF_MEAS_LAT`` + 13 = 254
+- the tail counter is loaded with ``DET_TAIL`` = ``GDF_MEAS_LAT`` + 40 = 170
   in every event cycle;
 - an event in a cycle where the tail counter reads 0 *starts a cluster*. It
   loads the lead counter with ``DET_LEAD`` - 1, where ``DET_LEAD`` =
-  ``GDF_MEAS_LAT`` - 160 = 81, and latches the previous cycle's rho as the
+  ``GDF_MEAS_LAT`` - 41 = 89, and latches the previous cycle's rho as the
   *old rho*.
 
 Both counters count down to 0 in cycles without a load. So a cluster with
-first event *e1* and last event *e2* blanks cycles *e1* + 81 to *e2* + 254
+first event *e1* and last event *e2* blanks cycles *e1* + 89 to *e2* + 170
 (the lead counter reads 0 and the tail counter does not), and events less than
-254 cycles apart fall into one cluster. The counters run every cycle and are
+170 cycles apart fall into one cluster. The counters run every cycle and are
 cleared only by reset.
 
 A sample arriving before the blank was taken at the old gain. It is referred
