@@ -13,8 +13,8 @@ constexpr int kMaxChains = 4;
 constexpr int kLegs = 8;
 constexpr int kStreams = 5;
 constexpr int kAdcLat = 2;
-constexpr int kMeasLat = 241;  // GDF_MEAS_LAT
-constexpr int kMeasStampLat = 81;  // GDF_ADC_LAT + GDF_MEAS_TREE_LAT, to the beat timestamp
+constexpr int kMeasLat = 130;  // GDF_MEAS_LAT
+constexpr int kMeasStampLat = 34;  // GDF_ADC_LAT + GDF_MEAS_TREE_LAT, to the beat timestamp
 constexpr int kPwrSpanNew = 31;    // PWR_SPAN_NEW, leg response after the beat timestamp
 constexpr int kPwrSpanOld = 302;   // PWR_SPAN_OLD, leg response before the beat timestamp
 constexpr int kMeasLatTarget = 192;  // 0.6 us from the ADC port
@@ -149,29 +149,32 @@ struct HalfBand {
   int half() const { return 2 * static_cast<int>(side.size()) - 1; }
 };
 
-// Minimum-phase decimator: tap k multiplies x[tau - k s]
-struct MeasFir {
-  std::string name;
-  std::vector<int32_t> taps;
-  int out_shift = 0;
+// Measurement filter bank constants: prototype from the shipped table, rotation
+// and twiddle tables from their definitions
+struct MeasBankCoefficients {
+  static constexpr int kTaps = 192;
+  static constexpr int kBranches = 16;
+  std::vector<int32_t> proto;  // c_n
+  int32_t rot_cos[32] = {}, rot_sin[32] = {};
+  int32_t twiddle_cos[16] = {}, twiddle_sin[16] = {};
 };
 
 struct ChzCoefficients {
-  HalfBand stage[5];  // A B C D MA
-  MeasFir meas[3];  // MB MC MD
+  HalfBand stage[4];  // A B C D
+  MeasBankCoefficients bank;
+  // json_path names the data tree table, the bank table is meas_coef.json beside it
   static ChzCoefficients load(const std::string &json_path);
 };
 
 // Rotation codes of one chain: 0 none, +1 multiply by j^n (shift up), -1 by (-j)^n
 struct ChzRoute {
   int data_b = 0, data_c = 0, data_dp = 0, data_ds = 0;
-  int meas_b[2] = {0, 0};
-  int meas_c[4] = {0, 0, 0, 0};
-  int meas_d[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   bool data_defined[kStreams] = {true, true, true, true, true};
-  bool meas_defined[kLegs] = {};
 };
 ChzRoute chz_route(unsigned bw, unsigned primary);
+
+// Bin of the bank that leg carries at a width code
+int meas_bin(unsigned bw, int leg);
 
 // Theta gain of one rail, bit-exact
 int theta_apply(int x, int t);
@@ -196,25 +199,47 @@ class ChzLine {
   uint32_t first_ = 0, newest_ = 0;
 };
 
-// Bit-exact data and measurement trees of one chain, in ADC time
+// Measurement filter bank of one chain, in ADC time
+class MeasBank {
+ public:
+  explicit MeasBank(const MeasBankCoefficients &coef) : coef_(coef), rotated_(1) {}
+  void reset();
+  // A clear with sample ts on the input zeroes that sample and every earlier one for the beats
+  // valid after it, and leaves the beats valid up to it as they were.
+  void clear(uint32_t ts);
+  void push(uint32_t ts, int i, int q, unsigned bw, bool zero);
+  // Leg of beat tau, mapped at width code bw (the width of the cycle it is valid in)
+  bool leg(int leg, uint32_t tau, unsigned bw, Cplx &out) const;
+
+ private:
+  void beat(uint32_t tau, Cplx bins[kLegs]) const;
+  const MeasBankCoefficients &coef_;
+  ChzLine rotated_;
+  std::deque<uint32_t> clears_;
+  mutable bool cached_ = false;
+  mutable uint32_t cached_tau_ = 0;
+  mutable uint64_t cached_version_ = 0;
+  uint64_t version_ = 0;
+  mutable Cplx cached_bins_[kLegs];
+};
+
+// Bit-exact data tree and measurement bank of one chain, in ADC time
 class ChzTree {
  public:
   explicit ChzTree(const ChzCoefficients &coef);
   void reset();
   void clear_meas(uint32_t ts);
-  // Conditioned sample of ADC time ts; route holds the rotations in force
-  void push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_zero = false);
+  // Conditioned sample of ADC time ts; route holds the rotations in force, bw the width code
+  void push(uint32_t ts, int i, int q, const ChzRoute &route, unsigned bw, bool meas_zero = false);
   bool data_leg(int stream, uint32_t ts, Cplx &out) const;
-  bool meas_leg(int leg, uint32_t ts, Cplx &out) const;
+  bool meas_leg(int leg, uint32_t ts, unsigned bw, Cplx &out) const { return bank_.leg(leg, ts, bw, out); }
 
  private:
   void run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, ChzLine *fine = nullptr);
-  void run(const MeasFir &fir, const ChzLine &in, ChzLine &out, int rot);
   const ChzCoefficients &coef_;
-  ChzLine input_, meas_input_;
+  ChzLine input_;
   ChzLine a_, w160_, b_, c_, dp_, ds_;
-  ChzLine ma_, mb_[2], mc_[4], md_[8];
-  const ChzRoute *route_ = nullptr;
+  MeasBank bank_;
 };
 
 class ChzModel {
@@ -226,7 +251,10 @@ class ChzModel {
   uint64_t dropped(int stream) const { return dropped_[stream]; }
   // streams_idle from the registers, before rx_lock and rx_close of the cycle are applied
   bool streams_idle_registers() const;
-  bool meas_sample(int chain, int leg, uint32_t ts, Cplx &out) const { return tree_[chain].meas_leg(leg, ts, out); }
+  // Measurement leg of beat ts as the current cycle maps it
+  bool meas_sample(int chain, int leg, uint32_t ts, Cplx &out) const {
+    return tree_[chain].meas_leg(leg, ts, meas_bw_, out);
+  }
 
  private:
   struct Event {
@@ -252,6 +280,7 @@ class ChzModel {
   const ChzCoefficients &coef_;
   int num_chains_;
   std::vector<ChzTree> tree_;
+  unsigned meas_bw_ = 0;
   uint64_t cycle_ = 0;
   // ADC-time histories of the ports, indexed by ts & (kHist - 1)
   static constexpr int kHist = 4096;

@@ -38,6 +38,7 @@ ChzModel::ChzModel(const ChzCoefficients &coef, int num_chains)
 
 void ChzModel::reset() {
   for (auto &t : tree_) t.reset();
+  meas_bw_ = 0;
   cycle_ = 0;
   ovf_next_ = 0;
   for (auto &t : theta_hist_) t.fill(0);
@@ -85,11 +86,13 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   }
   while (!en_out_.empty() && en_out_.front().first <= cycle_) en_out_.pop_front();
 
+  // the legs take the width of the cycle the beat is valid in
+  meas_bw_ = in.cfg.bw & 3;
   uint32_t meas_ts = (now - kMeasStampLat) & kTsMask;
   bool meas_ok = true;
   for (int n = 0; n < num_chains_; ++n)
     for (int k = 0; k < kLegs; ++k)
-      if (!tree_[n].meas_leg(k, meas_ts, out.meas[n][k])) meas_ok = false;
+      if (!tree_[n].meas_leg(k, meas_ts, meas_bw_, out.meas[n][k])) meas_ok = false;
   out.meas_valid = meas_ok && (meas_ts % 16) == 0;
   if (!out.meas_valid)
     for (int n = 0; n < kMaxChains; ++n)
@@ -139,7 +142,8 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
   for (int n = 0; n < kMaxChains; ++n) {
     // a clear in this cycle zeroes the measurement history up to and including this cycle's sample
     if (in.clear) tree_[n].clear_meas(adc_ts);
-    tree_[n].push(adc_ts, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12), route, in.clear);
+    tree_[n].push(adc_ts, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12), route, in.cfg.bw & 3,
+                  in.clear);
   }
 
   // CURSOR

@@ -1,4 +1,5 @@
 #include <cctype>
+#include <cmath>
 #include <fstream>
 #include <map>
 #include <sstream>
@@ -117,35 +118,75 @@ class Parser {
 
 }  // namespace
 
-ChzCoefficients ChzCoefficients::load(const std::string &path) {
+namespace {
+
+Json read_json(const std::string &path) {
   std::ifstream f(path);
   if (!f) throw std::runtime_error("cannot open " + path);
   std::stringstream ss;
   ss << f.rdbuf();
   std::string text = ss.str();
-  Json root = Parser(text).value();
-  const char *names[5] = {"A", "B", "C", "D", "MA"};
+  return Parser(text).value();
+}
+
+std::vector<int32_t> int_list(const Json &j) {
+  std::vector<int32_t> v;
+  for (const Json &e : j.arr) v.push_back(static_cast<int32_t>(e.num));
+  return v;
+}
+
+}  // namespace
+
+ChzCoefficients ChzCoefficients::load(const std::string &path) {
+  Json root = read_json(path);
+  const char *names[4] = {"A", "B", "C", "D"};
   ChzCoefficients c;
-  for (int s = 0; s < 5; ++s) {
+  for (int s = 0; s < 4; ++s) {
     const Json &st = root.at("stages").at(names[s]);
     HalfBand &hb = c.stage[s];
     hb.name = names[s];
-    for (const Json &v : st.at("side_int").arr) hb.side.push_back(static_cast<int32_t>(v.num));
+    hb.side = int_list(st.at("side_int"));
     hb.centre = static_cast<int32_t>(st.at("centre_int").num);
     hb.out_shift = static_cast<int>(st.at("out_shift").num);
     if (static_cast<int>(hb.side.size()) != static_cast<int>(st.at("pairs").num))
       throw std::runtime_error("coefficient file: pair count of stage " + hb.name);
   }
-  const char *fir_names[3] = {"MB", "MC", "MD"};
-  for (int s = 0; s < 3; ++s) {
-    const Json &st = root.at("stages").at(fir_names[s]);
-    MeasFir &fir = c.meas[s];
-    fir.name = fir_names[s];
-    for (const Json &v : st.at("taps_int").arr) fir.taps.push_back(static_cast<int32_t>(v.num));
-    fir.out_shift = static_cast<int>(st.at("out_shift").num);
-    if (static_cast<int>(fir.taps.size()) != static_cast<int>(st.at("taps").num))
-      throw std::runtime_error("coefficient file: tap count of stage " + fir.name);
+
+  // BANK
+  size_t slash = path.find_last_of('/');
+  std::string bank_path = (slash == std::string::npos ? std::string() : path.substr(0, slash + 1)) + "meas_coef.json";
+  Json bank = read_json(bank_path);
+  MeasBankCoefficients &mb = c.bank;
+  mb.proto = int_list(bank.at("coef"));
+  if (static_cast<int>(mb.proto.size()) != MeasBankCoefficients::kTaps ||
+      static_cast<int>(bank.at("taps").num) != MeasBankCoefficients::kTaps ||
+      static_cast<int>(bank.at("branches").num) != MeasBankCoefficients::kBranches)
+    throw std::runtime_error(bank_path + ": prototype is not 192 taps in 16 branches");
+  const double pi = 3.14159265358979323846;
+  for (int n = 0; n < 32; ++n) {
+    mb.rot_cos[n] = static_cast<int32_t>(std::lround(2048.0 * std::cos(pi * n / 16.0)));
+    mb.rot_sin[n] = static_cast<int32_t>(std::lround(2048.0 * std::sin(pi * n / 16.0)));
   }
+  for (int e = 0; e < 16; ++e) {
+    mb.twiddle_cos[e] = static_cast<int32_t>(std::lround(1024.0 * std::cos(2.0 * pi * e / 16.0)));
+    mb.twiddle_sin[e] = static_cast<int32_t>(std::lround(1024.0 * std::sin(2.0 * pi * e / 16.0)));
+  }
+
+  // The shipped tables and shifts must be the ones the notes define.
+  auto same = [&](const char *key, const int32_t *want, int n) {
+    std::vector<int32_t> got = int_list(bank.at(key));
+    if (static_cast<int>(got.size()) != n) return false;
+    for (int i = 0; i < n; ++i)
+      if (got[i] != want[i]) return false;
+    return true;
+  };
+  if (!same("rot_cos", mb.rot_cos, 32) || !same("rot_sin", mb.rot_sin, 32) ||
+      !same("twiddle_cos", mb.twiddle_cos, 16) || !same("twiddle_sin", mb.twiddle_sin, 16))
+    throw std::runtime_error(bank_path + ": rotation or twiddle table differs from its definition");
+  if (static_cast<int>(bank.at("rot_frac").num) != 11 || static_cast<int>(bank.at("twiddle_frac").num) != 10 ||
+      static_cast<int>(bank.at("branch_shift").num) != 8 || static_cast<int>(bank.at("out_shift").num) != 3 ||
+      static_cast<int>(bank.at("leg_saturation").num) != 32767)
+    throw std::runtime_error(bank_path + ": word shifts differ from the bank arithmetic");
   return c;
 }
 
@@ -160,12 +201,13 @@ ChzRoute chz_route(unsigned bw, unsigned primary) {
   r.data_c = bw >= 2 ? dir((p >> 1) & 1) : 0;
   r.data_dp = bw >= 1 ? dir(p & 1) : 0;
   r.data_ds = bw >= 1 ? dir(!(p & 1)) : 0;
-  // legs past the channel run too: at 20 MHz each carries the channel, at 40 and 80 MHz they repeat
-  for (unsigned k = 0; k < kLegs; ++k) r.meas_defined[k] = true;
-  for (unsigned g = 0; g < 2; ++g) r.meas_b[g] = bw == 3 ? dir(g) : 0;
-  for (unsigned j = 0; j < 4; ++j) r.meas_c[j] = bw >= 2 ? dir(j & 1) : 0;
-  for (unsigned k = 0; k < kLegs; ++k) r.meas_d[k] = bw >= 1 ? dir(k & 1) : 0;
   return r;
+}
+
+int meas_bin(unsigned bw, int leg) {
+  static const int kOffset[4] = {0, 1, 2, 4};
+  int d = (leg - kOffset[bw & 3] + kLegs) % kLegs;
+  return d < 4 ? d : d + 8;
 }
 
 // LINES
@@ -185,28 +227,16 @@ Cplx ChzLine::get(uint32_t ts) const {
 
 // TREES
 ChzTree::ChzTree(const ChzCoefficients &coef)
-    : coef_(coef), input_(1), meas_input_(1), a_(2), w160_(2), b_(4), c_(8), dp_(16), ds_(16), ma_(2) {
-  for (auto &l : mb_) l = ChzLine(4);
-  for (auto &l : mc_) l = ChzLine(8);
-  for (auto &l : md_) l = ChzLine(16);
+    : coef_(coef), input_(1), a_(2), w160_(2), b_(4), c_(8), dp_(16), ds_(16), bank_(coef.bank) {
   reset();
 }
 
 void ChzTree::reset() {
-  for (ChzLine *l : {&input_, &meas_input_, &a_, &w160_, &b_, &c_, &dp_, &ds_, &ma_}) l->reset();
-  for (auto &l : mb_) l.reset();
-  for (auto &l : mc_) l.reset();
-  for (auto &l : md_) l.reset();
+  for (ChzLine *l : {&input_, &a_, &w160_, &b_, &c_, &dp_, &ds_}) l->reset();
+  bank_.reset();
 }
 
-void ChzTree::clear_meas(uint32_t ts) {
-  (void)ts;
-  meas_input_.reset();
-  ma_.reset();
-  for (auto &l : mb_) l.reset();
-  for (auto &l : mc_) l.reset();
-  for (auto &l : md_) l.reset();
-}
+void ChzTree::clear_meas(uint32_t ts) { bank_.clear(ts); }
 
 static Cplx rotate(Cplx x, int rot, uint32_t n) {
   if (rot == 0) return x;
@@ -255,48 +285,15 @@ void ChzTree::run(const HalfBand &hb, const ChzLine &in, ChzLine &out, int rot, 
   }
 }
 
-// Output tau takes the newest input at tau and the N - 1 before it.
-void ChzTree::run(const MeasFir &fir, const ChzLine &in, ChzLine &out, int rot) {
-  if (!in.has()) return;
-  const int isp = in.spacing(), osp = out.spacing();
-  uint32_t next;
-  if (out.has())
-    next = (out.newest() + osp) & kTsMask;
-  else {
-    // start as far back as the taps reach, so that outputs over a zero history exist
-    uint32_t base = (in.newest() - static_cast<uint32_t>((fir.taps.size() - 1) * isp)) & kTsMask;
-    next = (base + (osp - base % osp) % osp) & kTsMask;
-  }
-  while (ts_diff(in.newest(), next) >= 0) {
-    int64_t acc_i = 0, acc_q = 0;
-    for (size_t k = 0; k < fir.taps.size(); ++k) {
-      uint32_t t = (next - static_cast<uint32_t>(k * isp)) & kTsMask;
-      Cplx x = rotate(in.get(t), rot, t / isp);
-      acc_i += static_cast<int64_t>(fir.taps[k]) * x.i;
-      acc_q += static_cast<int64_t>(fir.taps[k]) * x.q;
-    }
-    auto fin = [](int64_t a, int shift) {
-      int64_t y = (a + (1ll << (shift - 1))) >> shift;
-      return static_cast<int32_t>(y > 32767 ? 32767 : (y < -32767 ? -32767 : y));
-    };
-    out.add(next, {fin(acc_i, fir.out_shift), fin(acc_q, fir.out_shift)});
-    next = (next + osp) & kTsMask;
-  }
-}
-
-void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route, bool meas_zero) {
+void ChzTree::push(uint32_t ts, int i, int q, const ChzRoute &route, unsigned bw, bool meas_zero) {
   input_.add(ts, {i, q});
-  meas_input_.add(ts, meas_zero ? Cplx() : Cplx{i, q});
   const HalfBand *st = coef_.stage;
   run(st[0], input_, a_, 0, &w160_);
   run(st[1], a_, b_, route.data_b);
   run(st[2], b_, c_, route.data_c);
   run(st[3], c_, dp_, route.data_dp);
   run(st[3], c_, ds_, route.data_ds);
-  run(st[4], meas_input_, ma_, 0);
-  for (int h = 0; h < 2; ++h) run(coef_.meas[0], ma_, mb_[h], route.meas_b[h]);
-  for (int f = 0; f < 4; ++f) run(coef_.meas[1], mb_[f >> 1], mc_[f], route.meas_c[f]);
-  for (int k = 0; k < 8; ++k) run(coef_.meas[2], mc_[k >> 1], md_[k], route.meas_d[k]);
+  bank_.push(ts, i, q, bw, meas_zero);
 }
 
 bool ChzTree::data_leg(int stream, uint32_t ts, Cplx &out) const {
@@ -313,10 +310,124 @@ bool ChzTree::data_leg(int stream, uint32_t ts, Cplx &out) const {
   return true;
 }
 
-bool ChzTree::meas_leg(int leg, uint32_t ts, Cplx &out) const {
-  if (!md_[leg].ready(ts)) return false;
-  out = md_[leg].get(ts);
+// MEASUREMENT BANK
+namespace {
+
+constexpr int kClearReach = 32;  // GDF_MEAS_TREE_LAT: a clear reaches the beats not yet valid
+constexpr size_t kClearsKept = 8;
+
+// j^m times (i, q)
+void turn(int64_t &i, int64_t &q, int m) {
+  int64_t t;
+  switch (m & 3) {
+    case 1: t = i; i = -q; q = t; break;
+    case 2: i = -i; q = -q; break;
+    case 3: t = i; i = q; q = -t; break;
+    default: break;
+  }
+}
+
+int32_t leg_sat(int64_t v) { return static_cast<int32_t>(v > 32767 ? 32767 : (v < -32767 ? -32767 : v)); }
+
+}  // namespace
+
+void MeasBank::reset() {
+  rotated_.reset();
+  clears_.clear();
+  cached_ = false;
+  ++version_;
+}
+
+void MeasBank::clear(uint32_t ts) {
+  clears_.push_back(ts);
+  if (clears_.size() > kClearsKept) clears_.pop_front();
+  cached_ = false;
+  ++version_;
+}
+
+void MeasBank::push(uint32_t ts, int i, int q, unsigned bw, bool zero) {
+  Cplx r;
+  if (!zero) {
+    unsigned n = (bw & 3) ? (ts & 31) : 0;
+    int64_t c = coef_.rot_cos[n], s = coef_.rot_sin[n];
+    r.i = static_cast<int32_t>((i * c + q * s + 1024) >> 11);
+    r.q = static_cast<int32_t>((q * c - i * s + 1024) >> 11);
+  }
+  rotated_.add(ts, r);
+}
+
+bool MeasBank::leg(int leg, uint32_t tau, unsigned bw, Cplx &out) const {
+  if (!rotated_.has() || ts_diff(rotated_.newest(), tau) < 0 || (tau & 15) != 0) return false;
+  if (!cached_ || cached_tau_ != tau || cached_version_ != version_) {
+    beat(tau, cached_bins_);
+    cached_ = true;
+    cached_tau_ = tau;
+    cached_version_ = version_;
+  }
+  int k = meas_bin(bw, leg);
+  out = cached_bins_[k < 4 ? k : k - 8];
   return true;
+}
+
+// Bins 0 to 3 and 12 to 15 of beat tau, in that order
+void MeasBank::beat(uint32_t tau, Cplx bins[kLegs]) const {
+  // samples up to the latest clear seen before the beat is valid read as zero
+  bool horizon = false;
+  uint32_t zero_to = 0;
+  for (uint32_t c : clears_)
+    if (ts_diff((tau + kClearReach) & kTsMask, c) > 0) {
+      horizon = true;
+      zero_to = c;
+    }
+  auto sample = [&](uint32_t t) {
+    if (horizon && ts_diff(t, zero_to) <= 0) return Cplx();
+    return rotated_.get(t);
+  };
+
+  // BRANCH SUMS
+  int64_t v_i[16], v_q[16];
+  for (int b = 0; b < 16; ++b) {
+    int64_t a_i = 0, a_q = 0;
+    for (int j = 0; j < 12; ++j) {
+      Cplx r = sample((tau - static_cast<uint32_t>(16 * j + b)) & kTsMask);
+      int64_t c = coef_.proto[16 * j + b];
+      a_i += c * r.i;
+      a_q += c * r.q;
+    }
+    v_i[b] = (a_i + 128) >> 8;
+    v_q[b] = (a_q + 128) >> 8;
+  }
+
+  // FIRST DFT STEP AND TWIDDLES
+  int64_t z_i[4][4], z_q[4][4];
+  for (int n3 = 0; n3 < 4; ++n3)
+    for (int kp = 0; kp < 4; ++kp) {
+      int64_t u_i = 0, u_q = 0;
+      for (int n = 0; n < 4; ++n) {
+        int64_t x_i = v_i[4 * n + n3], x_q = v_q[4 * n + n3];
+        turn(x_i, x_q, n * kp);
+        u_i += x_i;
+        u_q += x_q;
+      }
+      int e = n3 * kp;
+      int64_t tc = coef_.twiddle_cos[e], ts = coef_.twiddle_sin[e];
+      z_i[n3][kp] = (u_i * tc - u_q * ts + 512) >> 10;
+      z_q[n3][kp] = (u_i * ts + u_q * tc + 512) >> 10;
+    }
+
+  // SECOND DFT STEP
+  static const int kBins[kLegs] = {0, 1, 2, 3, 12, 13, 14, 15};
+  for (int slot = 0; slot < kLegs; ++slot) {
+    int k = kBins[slot], kp = k % 4, k3 = k / 4;
+    int64_t y_i = 0, y_q = 0;
+    for (int n3 = 0; n3 < 4; ++n3) {
+      int64_t x_i = z_i[n3][kp], x_q = z_q[n3][kp];
+      turn(x_i, x_q, n3 * k3);
+      y_i += x_i;
+      y_q += x_q;
+    }
+    bins[slot] = {leg_sat((y_i + 4) >> 3), leg_sat((y_q + 4) >> 3)};
+  }
 }
 
 }  // namespace gdf

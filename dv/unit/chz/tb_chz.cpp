@@ -205,7 +205,6 @@ class Bench {
         bool all = true;
         for (int n = 0; n < kN; ++n)
           for (int k = 0; k < gdf::kLegs; ++k) {
-            if (!route.meas_defined[k]) continue;
             gdf::Cplx m;
             int di = gdf::sign_extend(get_bits(dut_.meas_i.data(), 128 * n + 16 * k, 16), 16);
             int dq = gdf::sign_extend(get_bits(dut_.meas_q.data(), 128 * n + 16 * k, 16), 16);
@@ -343,7 +342,8 @@ int run_bitexact(const Options &opt, const gdf::ChzCoefficients &coef) {
     src.draw();
     uint64_t seg_start = b.cycle_;
     b.lanes_from_ = static_cast<uint32_t>(seg_start + 1300) & gdf::kTsMask;
-    b.meas_from_ = static_cast<uint32_t>(seg_start + 1) & gdf::kTsMask;
+    // the beat valid in the clear cycle still carries the old history, so it is compared too
+    b.meas_from_ = static_cast<uint32_t>(seg_start + (seg_start == 0 ? 1 : 0)) & gdf::kTsMask;
     std::printf("segment primary %d chain mask %x from cycle %" PRIu64 "\n", p, in.cfg.chain_mask, seg_start);
     for (int64_t k = 0; k < opt.seg_cycles; ++k) {
       const int64_t c = static_cast<int64_t>(b.cycle_);
