@@ -10,7 +10,11 @@ rtl/gdf_chz_evq.v
 rtl/gdf_chz_fifo.v
 rtl/gdf_chz_hb.v
 rtl/gdf_chz_meas.v
-rtl/gdf_chz_meas_fir.v
+rtl/gdf_chz_meas_branch.v
+rtl/gdf_chz_meas_dft.v
+rtl/gdf_chz_meas_rot.v
+rtl/gdf_chz_meas_seg.v
+rtl/gdf_chz_meas_twiddle.v
 rtl/gdf_chz_out.v
 rtl/gdf_chz_pipe.v
 rtl/gdf_chz_rot.v

@@ -1,4 +1,4 @@
-// Measurement tree of one chain: all eight 20 MHz legs at short delay.
+// Measurement filter bank of one chain: all eight 20 MHz legs from one polyphase bank.
 module gdf_chz_meas (
     input  wire         clk,
     input  wire         rst_n,
@@ -14,13 +14,19 @@ module gdf_chz_meas (
   // The shared includes hold constants for every unit and every stage.
   /* verilator lint_off UNUSEDPARAM */
   `include "gdf_defs.vh"
-  `include "gdf_chz_coef.vh"
   `include "gdf_chz_lat.vh"
+  `include "gdf_chz_meas_coef.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [4:0] TS_B_OFFSET = GDF_MEAS_TREE_LAT_B[4:0];
-  localparam [4:0] TS_C_OFFSET = GDF_MEAS_TREE_LAT_C[4:0];
-  localparam [4:0] TS_D_OFFSET = GDF_MEAS_TREE_LAT_D[4:0];
+  localparam integer SEGMENTS = GDF_MEAS_BRANCH_TAPS;
+  localparam integer SEG_WORDS = GDF_MEAS_BRANCHES;
+  localparam integer RW = GDF_MEAS_ROTATED_W;
+  localparam integer LEGS = 8;
+
+  // Cycles from a sample on in_i/in_q to the first line word, and from a
+  // multiplier slot to its branch sum.
+  localparam [3:0] ROT_DEPTH = 4'd3;
+  localparam [3:0] BRANCH_DEPTH = 4'd3;
 
   // PHASE
   // meas_phase is the ADC timestamp, modulo 32, of the sample on in_i/in_q.
@@ -34,173 +40,124 @@ module gdf_chz_meas (
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Each level reads only the timestamp bits of its own rate.
-  wire [ 4:0] meas_ts_b = meas_phase - TS_B_OFFSET;
-  wire [ 4:0] meas_ts_c = meas_phase - TS_C_OFFSET;
-  wire [ 4:0] meas_ts_d = meas_phase - TS_D_OFFSET;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Slot t of a beat holds sample tau + t in the first line word.
+  wire [3:0] meas_slot = meas_phase[3:0] - ROT_DEPTH;
+  wire [3:0] meas_dft_slot = meas_slot - BRANCH_DEPTH;
 
-  // ROTATION SELECTION
-  // Two bits per branch: up on even branches and down on odd ones, where the width allows.
-  wire        meas_rot_b_on = (cfg_bw == GDF_BW_160);
-  wire        meas_rot_c_on = (cfg_bw == GDF_BW_160) || (cfg_bw == GDF_BW_80);
-  wire        meas_rot_d_on = (cfg_bw != GDF_BW_20);
-  wire [ 3:0] meas_rot_b = meas_rot_b_on ? {GDF_CHZ_ROT_DOWN, GDF_CHZ_ROT_UP} : 4'd0;
-  wire [ 7:0] meas_rot_c = meas_rot_c_on ? {2{GDF_CHZ_ROT_DOWN, GDF_CHZ_ROT_UP}} : 8'd0;
-  wire [15:0] meas_rot_d = meas_rot_d_on ? {4{GDF_CHZ_ROT_DOWN, GDF_CHZ_ROT_UP}} : 16'd0;
+  // DATAPATH CLEAR
+  // The datapath is also cleared in the first cycle after reset, so the bank
+  // starts from the state of a zero input instead of from unknown words.
+  reg meas_flush;
 
-  // LEVEL A', 320 TO 160
-  wire        meas_a_valid;
-  wire [15:0] meas_a_i;
-  wire [15:0] meas_a_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_flush <= 1'b1;
+    end else begin
+      meas_flush <= 1'b0;
+    end
+  end
 
-  gdf_chz_hb #(
-      .K        (GDF_CHZ_MA_K),
-      .PERIOD   (2),
-      .MULS     (10),
-      .IN_W     (GDF_ADC_W),
-      .SHIFT    (GDF_CHZ_COEF_FRAC),
-      .COEF_W   (GDF_CHZ_COEF_W),
-      .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-      .COEF     (GDF_CHZ_MA_COEF)
-  ) u_stage_a (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (1'b1),
-      .in_centre(~meas_phase[0]),
-      .in_i     (in_i),
-      .in_q     (in_q),
-      .out_valid(meas_a_valid),
-      .out_i    (meas_a_i),
-      .out_q    (meas_a_q)
+  wire meas_clear = clear || meas_flush;
+
+  // ROTATION
+  wire [4:0] meas_rot_index = (cfg_bw == GDF_BW_20) ? 5'd0 : meas_phase;
+  wire signed [RW-1:0] meas_rot_i;
+  wire signed [RW-1:0] meas_rot_q;
+
+  gdf_chz_meas_rot u_rot (
+      .clk  (clk),
+      .clear(meas_clear),
+      .index(meas_rot_index),
+      .in_i (in_i),
+      .in_q (in_q),
+      .out_i(meas_rot_i),
+      .out_q(meas_rot_q)
   );
 
-  // LEVEL B', 160 TO 80, TWO BRANCHES
-  wire [ 1:0] meas_b_valid;
-  wire [31:0] meas_b_i;
-  wire [31:0] meas_b_q;
-
-  // LEVEL C', 80 TO 40, FOUR BRANCHES
-  wire [ 3:0] meas_c_valid;
-  wire [63:0] meas_c_i;
-  wire [63:0] meas_c_q;
-
-  // LEVEL D', 40 TO 20, EIGHT LEGS
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Every leg runs in lockstep, so leg 0 gives the strobe for all.
-  wire [ 7:0] meas_d_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // SAMPLE LINE
+  wire [SEGMENTS*RW-1:0] meas_tap_i;
+  wire [SEGMENTS*RW-1:0] meas_tap_q;
 
   genvar g;
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_b
-      wire [15:0] rot_i;
-      wire [15:0] rot_q;
+    for (g = 0; g < SEGMENTS; g = g + 1) begin : g_seg
+      wire [RW-1:0] seg_in_i;
+      wire [RW-1:0] seg_in_q;
 
-      gdf_chz_rot u_rot (
-          .shift(meas_rot_b[2*g+:2]),
-          .index(meas_ts_b[2:1]),
-          .in_i (meas_a_i),
-          .in_q (meas_a_q),
-          .out_i(rot_i),
-          .out_q(rot_q)
-      );
+      if (g == 0) begin : g_head
+        assign seg_in_i = meas_rot_i;
+        assign seg_in_q = meas_rot_q;
+      end else begin : g_chain
+        assign seg_in_i = meas_tap_i[RW*(g-1)+:RW];
+        assign seg_in_q = meas_tap_q[RW*(g-1)+:RW];
+      end
 
-      gdf_chz_meas_fir #(
-          .N     (GDF_CHZ_MB_N),
-          .PERIOD(4),
-          .MULS  (15),
-          .IN_W  (GDF_LEG_W),
-          .SHIFT (GDF_CHZ_COEF_FRAC - 1),
-          .COEF_W(GDF_CHZ_COEF_W),
-          .COEF  (GDF_CHZ_MB_COEF)
-      ) u_stage (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (clear),
-          .in_valid (meas_a_valid),
-          .in_last  (~meas_ts_b[1]),
-          .in_i     (rot_i),
-          .in_q     (rot_q),
-          .out_valid(meas_b_valid[g]),
-          .out_i    (meas_b_i[16*g+:16]),
-          .out_q    (meas_b_q[16*g+:16])
-      );
-    end
-
-    for (g = 0; g < 4; g = g + 1) begin : g_c
-      wire [15:0] rot_i;
-      wire [15:0] rot_q;
-
-      gdf_chz_rot u_rot (
-          .shift(meas_rot_c[2*g+:2]),
-          .index(meas_ts_c[3:2]),
-          .in_i (meas_b_i[16*(g/2)+:16]),
-          .in_q (meas_b_q[16*(g/2)+:16]),
-          .out_i(rot_i),
-          .out_q(rot_q)
-      );
-
-      gdf_chz_meas_fir #(
-          .N     (GDF_CHZ_MC_N),
-          .PERIOD(8),
-          .MULS  (4),
-          .IN_W  (GDF_LEG_W),
-          .SHIFT (GDF_CHZ_COEF_FRAC - 1),
-          .COEF_W(GDF_CHZ_COEF_W),
-          .COEF  (GDF_CHZ_MC_COEF)
-      ) u_stage (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (clear),
-          .in_valid (meas_b_valid[g/2]),
-          .in_last  (~meas_ts_c[2]),
-          .in_i     (rot_i),
-          .in_q     (rot_q),
-          .out_valid(meas_c_valid[g]),
-          .out_i    (meas_c_i[16*g+:16]),
-          .out_q    (meas_c_q[16*g+:16])
-      );
-    end
-
-    for (g = 0; g < 8; g = g + 1) begin : g_d
-      wire [15:0] rot_i;
-      wire [15:0] rot_q;
-
-      gdf_chz_rot u_rot (
-          .shift(meas_rot_d[2*g+:2]),
-          .index(meas_ts_d[4:3]),
-          .in_i (meas_c_i[16*(g/2)+:16]),
-          .in_q (meas_c_q[16*(g/2)+:16]),
-          .out_i(rot_i),
-          .out_q(rot_q)
-      );
-
-      gdf_chz_meas_fir #(
-          .N     (GDF_CHZ_MD_N),
-          .PERIOD(16),
-          .MULS  (4),
-          .IN_W  (GDF_LEG_W),
-          .SHIFT (GDF_CHZ_COEF_FRAC - 1),
-          .COEF_W(GDF_CHZ_COEF_W),
-          .COEF  (GDF_CHZ_MD_COEF)
-      ) u_stage (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (clear),
-          .in_valid (meas_c_valid[g/2]),
-          .in_last  (~meas_ts_d[3]),
-          .in_i     (rot_i),
-          .in_q     (rot_q),
-          .out_valid(meas_d_valid[g]),
-          .out_i    (leg_i[16*g+:16]),
-          .out_q    (leg_q[16*g+:16])
+      gdf_chz_meas_seg #(
+          .WORDS(SEG_WORDS),
+          .WIDTH(RW)
+      ) u_seg (
+          .clk  (clk),
+          .clear(meas_clear),
+          .in_i (seg_in_i),
+          .in_q (seg_in_q),
+          .out_i(meas_tap_i[RW*g+:RW]),
+          .out_q(meas_tap_q[RW*g+:RW])
       );
     end
   endgenerate
 
-  assign valid = meas_d_valid[0];
+  // BRANCH SUMS
+  wire signed [16:0] meas_branch_i;
+  wire signed [16:0] meas_branch_q;
+
+  gdf_chz_meas_branch u_branch (
+      .clk  (clk),
+      .clear(meas_clear),
+      .slot (meas_slot),
+      .tap_i(meas_tap_i),
+      .tap_q(meas_tap_q),
+      .out_i(meas_branch_i),
+      .out_q(meas_branch_q)
+  );
+
+  // DFT
+  wire [LEGS*GDF_LEG_W-1:0] meas_bin_i;
+  wire [LEGS*GDF_LEG_W-1:0] meas_bin_q;
+
+  gdf_chz_meas_dft u_dft (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (meas_clear),
+      .slot     (meas_dft_slot),
+      .in_i     (meas_branch_i),
+      .in_q     (meas_branch_q),
+      .out_valid(valid),
+      .bin_i    (meas_bin_i),
+      .bin_q    (meas_bin_q)
+  );
+
+  // LEGS
+  // Leg l takes bin d = l - offset modulo 8, with the offset in subchannels
+  // of the lowest subchannel of the width below the centre.
+  reg [2:0] meas_offset;
+
+  always @(*) begin
+    case (cfg_bw)
+      GDF_BW_40: meas_offset = 3'd1;
+      GDF_BW_80: meas_offset = 3'd2;
+      GDF_BW_160: meas_offset = 3'd4;
+      default: meas_offset = 3'd0;
+    endcase
+  end
+
+  generate
+    for (g = 0; g < LEGS; g = g + 1) begin : g_leg
+      localparam [2:0] LEG = g;
+      wire [2:0] bin = LEG - meas_offset;
+
+      assign leg_i[GDF_LEG_W*g+:GDF_LEG_W] = meas_bin_i[GDF_LEG_W*bin+:GDF_LEG_W];
+      assign leg_q[GDF_LEG_W*g+:GDF_LEG_W] = meas_bin_q[GDF_LEG_W*bin+:GDF_LEG_W];
+    end
+  endgenerate
 
 endmodule

@@ -11,20 +11,15 @@ localparam integer GDF_CHZ_LAT_A = 232;
 localparam integer GDF_CHZ_LAT_B = 232;
 localparam integer GDF_CHZ_LAT_C = 241;
 localparam integer GDF_CHZ_LAT_D = 476;
-localparam integer GDF_CHZ_LAT_MA = 47;
-localparam integer GDF_CHZ_LAT_MB = 9;  // minimum phase, newest input to output
-localparam integer GDF_CHZ_LAT_MC = 12;
-localparam integer GDF_CHZ_LAT_MD = 11;
 
 // TREE LATENCIES (cycles, tree input at the centre tap to the leg output)
 localparam integer GDF_TREE_LAT_W160 = GDF_CHZ_LAT_A;
 localparam integer GDF_TREE_LAT_P80 = GDF_TREE_LAT_W160 + GDF_CHZ_LAT_B;
 localparam integer GDF_TREE_LAT_P40 = GDF_TREE_LAT_P80 + GDF_CHZ_LAT_C;
 localparam integer GDF_TREE_LAT_P20 = GDF_TREE_LAT_P40 + GDF_CHZ_LAT_D;
-localparam integer GDF_MEAS_TREE_LAT_B = GDF_CHZ_LAT_MA;
-localparam integer GDF_MEAS_TREE_LAT_C = GDF_MEAS_TREE_LAT_B + GDF_CHZ_LAT_MB;
-localparam integer GDF_MEAS_TREE_LAT_D = GDF_MEAS_TREE_LAT_C + GDF_CHZ_LAT_MC;
-localparam integer GDF_MEAS_TREE_LAT = GDF_MEAS_TREE_LAT_D + GDF_CHZ_LAT_MD;
+
+// MEASUREMENT BANK LATENCY (cycles, sample tau on the bank input to beat tau)
+localparam integer GDF_MEAS_TREE_LAT = 32;
 
 // LEG SCALE
 // Fraction bits below the ADC LSB on the w160 word (stage A word 1)
