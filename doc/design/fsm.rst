@@ -52,7 +52,7 @@ flush to end and reads no event before that. The reset value of ``FLUSH``
 (2560 cycles) is well above the refill of the measurement path: after the
 clear of a swap the first leg sample without a pre-clear sample in its
 response leaves 225 cycles later, and the default short window is full after
-130 + 16 x 16 = 386 cycles.
+225 + 16 x 16 = 481 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -239,10 +239,11 @@ RIFS.
 Lock budget
 -----------
 
-Defaults: settle 0.2 us, clip window 0.1 us, short window 0.8 us, measurement
-leg delay 0.405 us (129.5 cycles, the delay of the interface specification,
-Measurement legs), N = 16. The leg delay enters twice, once for the fine
-measurement and once for the digital loop. Figures are derived from the rules
+Defaults: settle 0.2 us, clip window 0.1 us, short window 0.8 us, N = 16.
+After every settle the short window counts a leg sample only once its oldest
+tap follows the settle, 225 cycles (0.70 us) after it (*E* of the power
+notes). That wait enters twice, once for the fine measurement and once for
+the digital loop. Figures are derived from the rules
 above, not measured.
 
 .. list-table::
@@ -257,20 +258,20 @@ above, not measured.
    * - coarse steps, settle plus clip window each
      - 0.6
      - 0.9
-   * - window full after the last settle (short window plus latency)
-     - 1.2
-     - 1.2
+   * - window full after the last settle (short window plus wait)
+     - 1.5
+     - 1.5
    * - fine write (3 cycles) and settle
      - 0.2
      - 0.2
-   * - digital loop, latency plus N samples
-     - 1.2
-     - 1.2
+   * - digital loop, wait plus N samples
+     - 1.5
+     - 1.5
    * - settled and locked
-     - 3.3
-     - 3.6
+     - 3.9
+     - 4.2
 
 Detect without saturation: detect, 16 samples (0.8 us), fine write and
-settle (0.2 us), loop (1.2 us), so lock follows detect by about 2.2 us. The
+settle (0.2 us), loop (1.5 us), so lock follows detect by about 2.5 us. The
 loop figure assumes every sample after the fine write is within DEV.
 The lock test must measure these.
