@@ -17,15 +17,17 @@ namespace {
 constexpr int kChains = 4;
 constexpr int kLegs = 8;
 int kMeasLat = 0;  // read from gdf_defs.vh
+int kFillLat = 0;  // GDF_ADC_LAT + GDF_MEAS_TREE_LAT + PWR_SPAN_OLD, the E of the power notes
 
-int read_meas_lat() {
-  FILE *f = std::fopen("rtl/include/gdf_defs.vh", "r");
+int read_param(const char *path, const char *name) {
+  FILE *f = std::fopen(path, "r");
   if (!f) return 0;
   char line[256];
+  std::string key = std::string(name) + " =";
   int v = 0;
   while (std::fgets(line, sizeof line, f)) {
-    const char *p = std::strstr(line, "GDF_MEAS_LAT =");
-    if (p) v = std::atoi(p + std::strlen("GDF_MEAS_LAT ="));
+    const char *p = std::strstr(line, key.c_str());
+    if (p) v = std::atoi(p + key.size());
   }
   std::fclose(f);
   return v;
@@ -305,8 +307,8 @@ int test_settle() {
     }
     if (b.dut.short_valid && b.cyc > t_strobe + kShortLat + 16) {
       long u = b.cyc - kShortLat;
-      // Counted measurement samples: u - GDF_MEAS_LAT >= t_r, t_r = t_end (last restart cycle).
-      long first_ok = t_end + kMeasLat;
+      // Counted measurement samples: u - E >= t_r, t_r = t_end (last restart cycle).
+      long first_ok = t_end + kFillLat;
       int n_meas = 0;
       for (auto &e : b.leg_hist)
         if (e.first >= first_ok && e.first <= u) n_meas++;
@@ -482,11 +484,16 @@ int test_hist() {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string t = argc > 1 ? argv[1] : "";
-  kMeasLat = read_meas_lat();
-  if (kMeasLat <= 0) {
-    std::printf("FAIL %s: GDF_MEAS_LAT not found in rtl/include/gdf_defs.vh\n", t.c_str());
+  kMeasLat = read_param("rtl/include/gdf_defs.vh", "GDF_MEAS_LAT");
+  const int adc_lat = read_param("rtl/include/gdf_defs.vh", "GDF_ADC_LAT");
+  const int tree_lat = read_param("rtl/include/gdf_chz_lat.vh", "GDF_MEAS_TREE_LAT");
+  const int span_old = read_param("rtl/include/gdf_pwr_tab.vh", "PWR_SPAN_OLD");
+  if (kMeasLat <= 0 || adc_lat <= 0 || tree_lat <= 0 || span_old <= 0) {
+    std::printf("FAIL %s: GDF_MEAS_LAT, GDF_ADC_LAT, GDF_MEAS_TREE_LAT or PWR_SPAN_OLD not found in rtl/include\n",
+                t.c_str());
     return 1;
   }
+  kFillLat = adc_lat + tree_lat + span_old;
   if (t == "pwr_tone") return test_short(t, false);
   if (t == "pwr_noise") return test_short(t, true);
   if (t == "pwr_settle") return test_settle();
