@@ -136,6 +136,7 @@ module gdf_chz_meas_dft (
         dft_tw_word  = 4'd6;
         dft_tw_index = 4'd2;
       end
+      // Slot 4 takes (1,3), and slots 5 to 12 repeat it into products nobody reads.
       default: begin
         dft_tw_word  = 4'd7;
         dft_tw_index = 4'd3;
