@@ -31,8 +31,8 @@ localparam integer GDF_CLIPCNT_W = 8;
 // ADC port to the conditioned sample out of gdf_adc
 localparam integer GDF_ADC_LAT = 2;
 // ADC port to the output of a measurement 20 MHz leg, for the ADC time of its output centre.
-// The centre is 160 cycles before the beat timestamp, where the leg step response has settled.
-localparam integer GDF_MEAS_LAT = 241;
+// The centre is 96 cycles before the beat timestamp, at the middle of the linear-phase prototype.
+localparam integer GDF_MEAS_LAT = 130;
 // ADC port to the FIFO input of every data leg: the common latency L
 localparam integer GDF_DATA_LAT = 1216;
 

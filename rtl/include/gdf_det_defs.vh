@@ -3,8 +3,8 @@
 
 // SETTLE MASK
 // Step error of the measurement legs above -20 dB of the step, from scripts/meas_step_span.py.
-localparam integer DET_STEP_PRE = 160;  // output centre before the first new-gain sample
-localparam integer DET_STEP_POST = 12;  // output centre after it
+localparam integer DET_STEP_PRE = 41;  // output centre before the first new-gain sample
+localparam integer DET_STEP_POST = 39;  // output centre after it
 localparam integer DET_LEAD = GDF_MEAS_LAT - DET_STEP_PRE;  // first event to first tainted arrival
 localparam integer DET_TAIL = GDF_MEAS_LAT + DET_STEP_POST + 1;  // last event to last tainted arrival
 localparam integer DET_SPAN_W = 9;

@@ -16,10 +16,10 @@ namespace {
 
 constexpr int kChains = 4;
 constexpr int kPeriod = 16;
-constexpr int kMeasLat = 241;  // GDF_MEAS_LAT
+constexpr int kMeasLat = 130;  // GDF_MEAS_LAT
 // Output centres disturbed by a gain step at the ADC, from scripts/meas_step_span.py
-constexpr int kStepPre = 160;
-constexpr int kStepPost = 12;
+constexpr int kStepPre = 41;
+constexpr int kStepPost = 39;
 constexpr uint64_t kWatchdog = 60000000;
 constexpr double kLockLimit = 23.0 * 320;  // DSSS lock limit of the requirements, cycles
 

@@ -15,9 +15,9 @@ constexpr int kBins = 20;
 constexpr int kTap[kTaps] = {1, 1, -1, -1, 1, 1, 1, -1, -1, 1, 1, 1, 1, 1, 1, -1, -1, -1, -1, -1};
 
 // Settle mask of the detector notes
-constexpr int kMeasLat = 241;            // GDF_MEAS_LAT
-constexpr int kLead = kMeasLat - 160;    // first event to first tainted arrival
-constexpr int kTail = kMeasLat + 13;     // last event to last tainted arrival
+constexpr int kMeasLat = 130;            // GDF_MEAS_LAT
+constexpr int kLead = kMeasLat - 41;     // first event to first tainted arrival
+constexpr int kTail = kMeasLat + 40;     // last event to last tainted arrival
 constexpr int kFresh = 15;               // restart to first event that blanks the lead
 constexpr int kGain[6] = {4096, 4596, 5157, 5786, 6492, 7284};  // round(4096 x 10^(r/20))
 
