@@ -86,7 +86,8 @@ def figures(coef):
     mag = response(hq, f)
     passband = mag[f <= PASS_EDGE]
     stop = mag[f >= STOP_EDGE].max()
-    inside = np.linspace(-OCCUPIED_HALF, OCCUPIED_HALF, 2001)
+    # Rejection as the interface specification defines it: own L-STF band against a filled 20 MHz slot
+    inside = np.linspace(-LSTF_HALF, LSTF_HALF, 2001)
     p_inside = np.mean(response(hq, inside)**2)
     # A 20 MHz neighbour filling its occupied band, and the worst 20 MHz slot anywhere beyond it
     worst = 0.0
@@ -196,7 +197,7 @@ def main():
 
     print("prototype: %d taps, %d-bit coefficients, sum %d" % (TAPS, COEF_W, coef.sum()))
     print("ripple %.3f dB p-p, stopband %.2f dB" % (fig["ripple_db"], fig["stopband_db"]))
-    print("adjacent filled subchannel %.2f dB, worst 20 MHz slot beyond the leg %.2f dB"
+    print("rejection of the adjacent subchannel %.2f dB, of the worst 20 MHz slot beyond the leg %.2f dB"
           % (fig["adjacent_db"], fig["worst_slot_db"]))
     for name, value in fig["readings_db"].items():
         print("reading %-8s %+.3f dB" % (name, value))
