@@ -416,10 +416,11 @@ both for a single chain with every other chain idle:
 
 - Rejection is the leg's output power for noise that fills its own L-STF band
   (+/-7.5 MHz from its centre), divided by its output power for noise of equal
-  power that fills the occupied band (+/-9.53 MHz) of another 20 MHz
-  subchannel. It is at least 35 dB for the subchannels adjacent to the leg,
-  inside or outside the operating channel, and for every other subchannel of
-  the operating channel.
+  power that fills the occupied band (+/-9.53 MHz) of another 20 MHz slot. It
+  is at least 35 dB for every other subchannel of the operating channel and
+  for anything outside the operating channel, that is a filled 20 MHz slot
+  anywhere in +/-160 MHz whose nearest edge is at least 10.47 MHz from the leg
+  centre.
 - Delay is the largest group delay of the leg over its L-STF band, from the ADC
   input port to the leg, in cycles: the slope of the phase of the leg output
   against the tone frequency, for tones within +/-7.5 MHz of the leg centre. It

@@ -215,16 +215,51 @@ def leg_series(beats, stream, spacing):
 
 
 # MEASUREMENT LEGS
+MEAS_COEF = os.path.join(ROOT, "dv", "tests", "cases", "meas_coef.json")
+MEAS_STAMP_LAT = 34  # ADC port to the beat timestamp
+MEAS_GAIN = 8.0
+MEAS_ERR_DBC = -60.0
+MEAS_SETTLE = 600  # first valid cycle whose 192 samples all come from the record
+SLOT_STEP = 5.0  # MHz between the filled slots of the rejection scan
+SLOT_REACH = 150.0  # slot centres in +/-150 MHz keep the whole slot inside +/-160 MHz
+STOP_OFFSET = 20.0  # a slot whose edge is 10.47 MHz or more from the leg centre
+
 # Tone sets of a leg for the power reading, offsets from the leg centre in MHz. Every tone is a
 # multiple of 320/4096 MHz, so a 4096-cycle window holds whole periods of all of them.
 READING_SETS = [
     ("L-STF", [1.25 * i for i in range(-6, 7) if i]),
     ("HE-STF", [1.25 * i for i in range(-7, 8) if i]),
     ("legacy", [0.3125 * i for i in range(-26, 27) if i]),
-    ("HE 242-tone", [0.078125 * i for i in range(-122, 123) if abs(i) > 1]),
+    ("filled HE subchannel", [0.078125 * i for i in range(-122, 123)]),
 ]
 READING_WINDOW = 4096
-READING_TOL_DB = 0.02  # rounding in the tree and at the 12-bit input
+READING_TOL_DB = 0.02  # rounding in the bank and at the 12-bit input
+
+
+def load_bank():
+    with open(MEAS_COEF) as f:
+        doc = json.load(f)
+    return np.array(doc["coef"], dtype=float) / 2.0 ** doc["coef_scale_log2"]
+
+
+def bank_centre(bw, leg):
+    """Centre of the 20 MHz slot that a leg carries, from the bin mapping of the bank."""
+    offset = (0, 1, 2, 4)[bw]
+    d = (leg - offset) % 8
+    return 20.0 * (d if d < 4 else d - 8) + (10.0 if bw else 0.0)
+
+
+def bank_reference(x, proto, centre, valid_cycles):
+    """Double-precision leg: the input mixed down by the leg centre, filtered by the prototype at
+    gain 8 and taken at the beat timestamps of the valid cycles."""
+    t = np.arange(len(x))
+    y = MEAS_GAIN * signal.lfilter(proto, 1.0, x * np.exp(-2j * np.pi * centre * t / FS))
+    return y[valid_cycles - MEAS_STAMP_LAT]
+
+
+def leg_beats(beats, leg, lo, hi):
+    cyc = np.array([c for c in sorted(beats[8 + leg]) if lo <= c < hi])
+    return cyc, np.array([beats[8 + leg][c] for c in cyc])
 
 
 def tone_set(rng, centres, offsets, rms):
@@ -236,12 +271,13 @@ def tone_set(rng, centres, offsets, rms):
     return x * rms / np.sqrt(len(offsets))
 
 
-def meas_readings(cascade, rng, rms, work):
+def meas_readings(proto, rng, rms, work):
     """Leg power for each tone set over 64 times its power at the ADC, in dB, with the largest
-    distance from the double-precision cascade. One leg is driven per capture, because the tones
-    of the other legs would alias onto the same frequencies and add to the reading."""
+    distance from the double-precision bank and the largest error against it. One leg is driven
+    per capture, because the tones of the other legs would alias onto the same frequencies."""
     out = {name: [] for name, _ in READING_SETS}
-    worst = 0.0
+    worst_off = 0.0
+    worst_err = -999.0
     for bw in range(4):
         width = 20 * (1 << bw)
         for k in range(1 << bw):
@@ -249,124 +285,102 @@ def meas_readings(cascade, rng, rms, work):
             chains = [quantize(tone_set(rng, [centre], offsets, rms)) for _, offsets in READING_SETS]
             beats = run_capture("reading_bw%d_%d" % (width, k), bw, 0, chains, work)
             # beats in the last 512 cycles already see the zeros after the record
-            cyc = [c for c in sorted(beats[8 + k]) if CYCLES - READING_WINDOW - 512 <= c < CYCLES - 512]
+            cyc, vals = leg_beats(beats, k, CYCLES - READING_WINDOW - 512, CYCLES - 512)
             if len(cyc) != READING_WINDOW // 16:
                 raise RuntimeError("reading capture W=%d leg %d: %d beats in the window" % (width, k, len(cyc)))
-            vals = np.array([beats[8 + k][c] for c in cyc])
-            taps, _ = meas_composite(cascade, bw, k)
             for n, (name, offsets) in enumerate(READING_SETS):
-                got = db(np.mean(np.abs(vals[:, n]) ** 2) / (64.0 * rms ** 2))
-                _, resp = signal.freqz(taps, worN=2.0 * np.pi * np.array(offsets) / FS)
-                worst = max(worst, abs(got - db(np.mean(np.abs(resp) ** 2))))
+                got = db(np.mean(np.abs(vals[:, n]) ** 2) / (MEAS_GAIN ** 2 * rms ** 2))
+                _, resp = signal.freqz(proto, worN=2.0 * np.pi * np.array(offsets) / FS)
+                worst_off = max(worst_off, abs(got - db(np.mean(np.abs(resp) ** 2))))
+                ref = bank_reference(chains[n], proto, centre, cyc)
+                worst_err = max(worst_err, db(np.mean(np.abs(vals[:, n] - ref) ** 2) / np.mean(np.abs(ref) ** 2)))
                 out[name].append(got)
-    return out, worst
+    return out, worst_off, worst_err
 
 
-def meas_composite(cascade, bw, leg):
-    """Taps at 320 Msps of one leg with its centre at DC, and the index of the beat timestamp."""
-    _, meas = routes(bw, 0)
-    centre = subchannel_centre(20 * (1 << bw), leg)
-    freq = centre
-    taps = np.array([1.0 + 0j])
-    origin = 0
-    for (name, spacing), rot in zip((("MA", 1), ("MB", 2), ("MC", 4), ("MD", 8)), (0,) + meas[leg]):
-        freq += rot * 80.0 / spacing
-        h = cascade.taps[name] / (1.0 if name == "MA" else 2.0)
-        if cascade.kinds.get(name, "halfband") == "halfband":
-            origin += (len(h) - 1) // 2 * spacing
-        n = np.arange(len(h)) * spacing
-        up = np.zeros((len(h) - 1) * spacing + 1, dtype=complex)
-        up[::spacing] = h * np.exp(-2j * np.pi * freq * n / FS)
-        taps = np.convolve(taps, up)
-    return taps, origin
-
-
-def check_meas(name, cascade, rng, rms, work):
-    """Rejection by power from RTL captures, delay from the stamp latency and the cascade."""
+def check_meas(name, rng, rms, work):
+    """Rejection by power, stamp latency, delay and error against the double-precision bank, from
+    RTL captures of every leg of the channel on every width."""
+    proto = load_bank()
     failures = []
-    worst = {"adj": 999.0, "inch": 999.0, "out": 999.0, "delay": 0.0}
+    worst = {"inch": 999.0, "out": 999.0, "delay": 0.0, "err": -999.0}
+    w = 2.0 * np.pi * np.linspace(-LSTF_HALF, LSTF_HALF, 301) / FS
+    _, proto_delay = signal.group_delay((proto, [1.0]), w=w)
+    positions = list(np.arange(-SLOT_REACH, SLOT_REACH + 1e-9, SLOT_STEP))
     for bw in range(4):
         width = 20 * (1 << bw)
         legs = 1 << bw
-        positions = [subchannel_centre(width, 0) + 20.0 * j for j in range(-8, 8)]
-        positions = [np.mod(c + 160.0, 320.0) - 160.0 for c in positions]
-        # chain 0 carries L-STF band noise on every position, the wanted signal of every leg, and
-        # each interferer has the power of one of them
-        per_position = rms / np.sqrt(len(positions))
-        wanted = quantize(sum(band_noise(rng, c, LSTF_HALF, per_position) for c in positions))
-        leg_power = {}
-        own_series = {}
+        centres = [subchannel_centre(width, k) for k in range(legs)]
+        for k in range(legs):
+            if bank_centre(bw, k) != centres[k]:
+                raise RuntimeError("W=%d leg %d: bin mapping gives %.1f MHz, subchannel centre %.1f MHz"
+                                   % (width, k, bank_centre(bw, k), centres[k]))
+        # chain 0 carries L-STF band noise on every leg of the channel, and each filled slot has the
+        # power of one of them
+        per_slot = rms / np.sqrt(legs)
+        wanted = quantize(sum(band_noise(rng, c, LSTF_HALF, per_slot) for c in centres))
+        own = {k: [] for k in range(legs)}
         leak = {}
-        for first in range(0, len(positions), 3):
-            group = positions[first:first + 3]
-            chains = [wanted] + [quantize(band_noise(rng, c, OCCUPIED[20], per_position)) for c in group]
+        series = {}
+        for first in range(0, len(positions), CHAINS - 1):
+            group = positions[first:first + CHAINS - 1]
+            chains = [wanted] + [quantize(band_noise(rng, c, OCCUPIED[20], per_slot)) for c in group]
             while len(chains) < CHAINS:
                 chains.append(np.zeros(CYCLES, dtype=complex))
-            tag = "meas_bw%d_%d" % (width, first)
-            beats = run_capture(tag, bw, 0, chains, work)
+            beats = run_capture("meas_bw%d_%d" % (width, first), bw, 0, chains, work)
             for k in range(legs):
-                cyc = np.array([c for c in sorted(beats[8 + k]) if 2 * MARGIN <= c < CYCLES])
-                vals = np.array([beats[8 + k][c] for c in cyc])
-                leg_power[k] = np.mean(np.abs(vals[:, 0]) ** 2)
+                cyc, vals = leg_beats(beats, k, MEAS_SETTLE, CYCLES)
+                own[k].append(np.mean(np.abs(vals[:, 0]) ** 2))
                 for i, c in enumerate(group):
                     leak[(k, c)] = np.mean(np.abs(vals[:, 1 + i]) ** 2)
                 if first == 0:
-                    own_series[k] = (cyc, vals[:, 0])
+                    series[k] = (cyc, vals[:, 0])
         for k in range(legs):
-            centre = subchannel_centre(width, k)
-            adj = inch = out = 999.0
+            centre = centres[k]
+            power = np.mean(own[k])
+            inch = out = 999.0
             for c in positions:
-                offset = np.mod(c - centre + 160.0, 320.0) - 160.0
-                if abs(offset) < 1.0:
+                if abs(c - centre) < STOP_OFFSET - 1e-9:
                     continue
-                rej = db(leg_power[k] / max(leak[(k, c)], 1e-30))
-                if abs(abs(offset) - 20.0) < 1.0:
-                    adj = min(adj, rej)
-                elif abs(c) < width / 2.0:
+                rej = db(power / max(leak[(k, c)], 1e-30))
+                if any(abs(c - s) < 1e-9 for s in centres):
                     inch = min(inch, rej)
                 else:
                     out = min(out, rej)
-            # stamp latency: lag that aligns the RTL leg with the double-precision cascade
-            cyc, rtl = own_series[k]
-            ref_legs = cascade.meas_legs(wanted.astype(complex), bw, 0)
+            # stamp latency: the lag at which the RTL leg matches the double-precision bank
+            cyc, rtl = series[k]
             best = None
-            for lat in range(16, 420):
-                stamps = cyc - lat
-                if np.any(stamps % 16):
-                    continue
-                ref = ref_legs[k][stamps // 16]
+            for lat in range(2, 420, 16):
+                ref = bank_reference(wanted, proto, centre, cyc - lat + MEAS_STAMP_LAT)
                 e = db(np.mean(np.abs(rtl - ref) ** 2) / np.mean(np.abs(ref) ** 2))
                 if best is None or e < best[1]:
                     best = (lat, e)
             lat, err_dbc = best
-            taps, origin = meas_composite(cascade, bw, k)
-            f = np.linspace(-LSTF_HALF, LSTF_HALF, 301)
-            w = 2.0 * np.pi * f / FS
-            _, resp = signal.freqz(taps, worN=w)
-            group = -np.gradient(np.unwrap(np.angle(resp)), w)
-            delay = lat - origin + group.max()
-            ok = adj >= MEAS_ACR_DB and (inch >= MEAS_ACR_DB) and delay <= MEAS_DELAY_US * FS
-            print("meas W=%3d leg %d  rejection adjacent %6.2f  in-channel %6s  outside %6s dB (target >= %.0f,"
-                  " outside no target)  stamp latency %d  delay %.1f cycles %.3f us (target <= %.1f us)"
-                  "  noise error %7.2f dBc%s"
-                  % (width, k, adj, "%.2f" % inch if inch < 999.0 else "none", "%.2f" % out if out < 999.0 else "none",
-                     MEAS_ACR_DB, lat, delay, delay / FS, MEAS_DELAY_US, err_dbc, "" if ok else "  FAIL"))
-            worst["adj"] = min(worst["adj"], adj)
+            delay = lat + proto_delay.max()
+            ok = (inch >= MEAS_ACR_DB and out >= MEAS_ACR_DB and lat == MEAS_STAMP_LAT and err_dbc <= MEAS_ERR_DBC
+                  and delay <= MEAS_DELAY_US * FS)
+            print("meas W=%3d leg %d  rejection other subchannels %6s  outside the channel %6.2f dB (target >= %.0f)"
+                  "  stamp latency %d (notes %d)  delay %.1f cycles %.3f us (target <= %.1f us)"
+                  "  error %7.2f dBc (target <= %.0f)%s"
+                  % (width, k, "%.2f" % inch if inch < 999.0 else "none", out, MEAS_ACR_DB, lat, MEAS_STAMP_LAT,
+                     delay, delay / FS, MEAS_DELAY_US, err_dbc, MEAS_ERR_DBC, "" if ok else "  FAIL"))
             worst["inch"] = min(worst["inch"], inch)
             worst["out"] = min(worst["out"], out)
             worst["delay"] = max(worst["delay"], delay)
+            worst["err"] = max(worst["err"], err_dbc)
             if not ok:
                 failures.append("W%d_leg%d" % (width, k))
-    print("worst meas-leg rejection: adjacent %.2f dB, other in-channel %.2f dB (target >= %.0f),"
-          " outside the channel %.2f dB (no target); delay %.1f cycles, %.3f us (target <= %.1f us)"
-          % (worst["adj"], worst["inch"], MEAS_ACR_DB, worst["out"], worst["delay"], worst["delay"] / FS,
-             MEAS_DELAY_US))
-    readings, off = meas_readings(cascade, rng, rms, work)
-    print("leg power reading against 8 x the subchannel power at the ADC, every width and leg (no target): "
+    print("worst meas-leg rejection: other subchannels of the channel %.2f dB, filled slots outside the channel"
+          " %.2f dB (target >= %.0f); delay %.1f cycles, %.3f us (target <= %.1f us); error against the"
+          " double-precision bank %.2f dBc (target <= %.0f)"
+          % (worst["inch"], worst["out"], MEAS_ACR_DB, worst["delay"], worst["delay"] / FS, MEAS_DELAY_US,
+             worst["err"], MEAS_ERR_DBC))
+    readings, off, err = meas_readings(proto, rng, rms, work)
+    print("leg power reading against the leg gain of 8, every width and leg of the channel: "
           + ", ".join("%s %+.2f to %+.2f dB" % (n, min(v), max(v)) for n, v in readings.items()))
-    print("largest reading difference from the double-precision cascade %.3f dB (limit %.2f dB)"
-          % (off, READING_TOL_DB))
-    if off > READING_TOL_DB:
+    print("largest reading difference from the double-precision bank %.3f dB (limit %.2f dB),"
+          " largest tone-set error %.2f dBc (target <= %.0f)" % (off, READING_TOL_DB, err, MEAS_ERR_DBC))
+    if off > READING_TOL_DB or err > MEAS_ERR_DBC:
         failures.append("readings")
     if failures:
         print("FAIL %s: %d legs off target: %s" % (name, len(failures), " ".join(failures)))
@@ -390,15 +404,14 @@ def main():
         print("FAIL %s: %s is not built (make unit-chz)" % (name, SIM))
         return 1
     work = os.path.join(WORK, args.part)
-    taps = load_taps()
-    cascade = Cascade(taps, load_kinds())
     rng = np.random.default_rng(args.seed)
     print("seed %d, record %d cycles, signal level %.1f dBFS" % (args.seed, CYCLES, LEVEL_DBFS))
     rms = 2048.0 * 10.0 ** (LEVEL_DBFS / 20.0)
     configs = [(0, 0), (1, 1), (2, 2), (3, 0), (3, 3), (3, 5), (3, 7)]
     failures = []
     if args.part == "meas":
-        return check_meas(name, cascade, rng, rms, work)
+        return check_meas(name, rng, rms, work)
+    cascade = Cascade(load_taps(), load_kinds())
     worst = {"err": -999.0, "acr": 999.0, "macr": 999.0}
 
     for bw, p in configs:

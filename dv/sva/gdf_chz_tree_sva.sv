@@ -1,7 +1,5 @@
-// Strobe spacing, strobe phase and rotation codes of the channelizer half-band trees.
-module gdf_chz_tree_sva #(
-    parameter integer MEAS = 0
-) (
+// Strobe spacing, strobe phase and rotation codes of the channelizer data tree.
+module gdf_chz_tree_sva (
     input wire        clk,
     input wire        rst_n,
     input wire [ 1:0] cfg_bw,
@@ -20,10 +18,10 @@ module gdf_chz_tree_sva #(
   `include "gdf_chz_lat.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LAT_A = (MEAS != 0) ? GDF_MEAS_TREE_LAT_B : GDF_TREE_LAT_W160;
-  localparam integer LAT_B = (MEAS != 0) ? GDF_MEAS_TREE_LAT_C : GDF_TREE_LAT_P80;
-  localparam integer LAT_C = (MEAS != 0) ? GDF_MEAS_TREE_LAT_D : GDF_TREE_LAT_P40;
-  localparam integer LAT_D = (MEAS != 0) ? GDF_MEAS_TREE_LAT : GDF_TREE_LAT_P20;
+  localparam integer LAT_A = GDF_TREE_LAT_W160;
+  localparam integer LAT_B = GDF_TREE_LAT_P80;
+  localparam integer LAT_C = GDF_TREE_LAT_P40;
+  localparam integer LAT_D = GDF_TREE_LAT_P20;
 
   // Timestamp, modulo 32, of the centre tap of a beat leaving each level now
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,9 +76,7 @@ module gdf_chz_tree_sva #(
 
 endmodule
 
-bind gdf_chz_tree gdf_chz_tree_sva #(
-    .MEAS(0)
-) u_gdf_chz_tree_sva (
+bind gdf_chz_tree gdf_chz_tree_sva u_gdf_chz_tree_sva (
     .clk    (clk),
     .rst_n  (rst_n),
     .cfg_bw (cfg_bw),
@@ -92,20 +88,4 @@ bind gdf_chz_tree gdf_chz_tree_sva #(
     .rot_b  ({14'd0, tree_rot_b}),
     .rot_c  ({14'd0, tree_rot_c}),
     .rot_d  ({12'd0, tree_rot_s, tree_rot_p})
-);
-
-bind gdf_chz_meas gdf_chz_tree_sva #(
-    .MEAS(1)
-) u_gdf_chz_meas_sva (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .cfg_bw (cfg_bw),
-    .phase  (meas_phase),
-    .valid_a(meas_a_valid),
-    .valid_b(meas_b_valid[0]),
-    .valid_c(meas_c_valid[0]),
-    .valid_d(valid),
-    .rot_b  ({12'd0, meas_rot_b}),
-    .rot_c  ({8'd0, meas_rot_c}),
-    .rot_d  (meas_rot_d)
 );
