@@ -13,11 +13,12 @@
 #include <vector>
 
 #include "Vtb_chz_tree_top.h"
+#include "gdf_model.h"
 #include "verilated.h"
 
 typedef std::complex<double> cd;
 
-// A half-band stage lists its side pairs, a minimum-phase stage (MB, MC, MD) its taps.
+// A half-band stage lists its side pairs, the bank (BANK) its 192 prototype taps.
 struct Stage {
     int pairs = 0;
     int gain = 1;
@@ -45,15 +46,19 @@ static bool load_coefs(const char *path) {
         std::string name;
         Stage s;
         ss >> name >> s.pairs >> s.gain;
+        // the bank line carries the coefficient scale in place of a gain
+        double scale = (name == "BANK") ? std::ldexp(1.0, s.gain) : 131072.0;
         long v;
         while (ss >> v) {
-            s.side.push_back(v / 131072.0);
+            s.side.push_back(v / scale);
             s.side_int.push_back(v);
         }
         if ((int)s.side.size() != s.pairs) return false;
         g_stage[name] = s;
     }
-    return g_stage.size() == 8;
+    for (const char *n : {"A", "B", "C", "D", "BANK"})
+        if (!g_stage.count(n)) return false;
+    return g_stage["BANK"].pairs == 192;
 }
 
 // Reads the numeric stage latencies of gdf_chz_lat.vh.
@@ -65,8 +70,7 @@ static bool load_lat(const char *path) {
         int value;
         if (std::sscanf(line.c_str(), " localparam integer %63s = %d;", name, &value) == 2) g_lat[name] = value;
     }
-    const char *need[] = {"GDF_CHZ_LAT_A",  "GDF_CHZ_LAT_B",  "GDF_CHZ_LAT_C",  "GDF_CHZ_LAT_D",
-                          "GDF_CHZ_LAT_MA", "GDF_CHZ_LAT_MB", "GDF_CHZ_LAT_MC", "GDF_CHZ_LAT_MD"};
+    const char *need[] = {"GDF_CHZ_LAT_A", "GDF_CHZ_LAT_B", "GDF_CHZ_LAT_C", "GDF_CHZ_LAT_D", "GDF_MEAS_TREE_LAT"};
     for (const char *n : need)
         if (!g_lat.count(n)) return false;
     return true;
@@ -87,17 +91,32 @@ static std::vector<cd> halfband(const std::vector<cd> &x, const Stage &s) {
     return y;
 }
 
-// Minimum-phase stage: y[m] takes x[2m] and the samples before it.
-static std::vector<cd> min_phase(const std::vector<cd> &x, const Stage &s) {
-    size_t outs = x.size() / 2;
+// Bank leg centred at fc MHz: the input mixed down by fc, filtered by the prototype at a gain
+// of 8 and taken at every timestamp that is a multiple of 16. y[m] sits at timestamp 16m.
+static std::vector<cd> bank_leg(const std::vector<cd> &x, double fc) {
+    const Stage &h = g_stage["BANK"];
+    size_t outs = x.size() / 16;
     std::vector<cd> y(outs);
-    auto at = [&](long n) { return (n >= 0 && n < (long)x.size()) ? x[n] : cd(0, 0); };
     for (size_t m = 0; m < outs; m++) {
+        long tau = 16 * (long)m;
         cd acc = 0;
-        for (int k = 0; k < s.pairs; k++) acc += s.side[k] * at(2 * (long)m - k);
-        y[m] = acc * (double)s.gain;
+        for (int n = 0; n < h.pairs; n++) {
+            long t = tau - n;
+            if (t < 0) break;
+            acc += h.side[n] * x[t] * std::polar(1.0, -2.0 * M_PI * fc * (double)t / 320.0);
+        }
+        y[m] = 8.0 * acc;
     }
     return y;
+}
+
+// Centre of the slot that leg k carries: subchannel k inside the channel, and past it the slot
+// that the bin mapping of the bank notes gives.
+static double bank_centre(int bw, int k) {
+    int off = (bw == 20) ? 0 : (bw == 40) ? 1 : (bw == 80) ? 2 : 4;
+    int d = ((k - off) % 8 + 8) % 8;
+    int bin = (d < 4) ? d : d - 8;
+    return 20.0 * bin + ((bw == 20) ? 0.0 : 10.0);
 }
 
 // Multiplies sample n by j^(turn*n): a shift by turn quarters of the rate.
@@ -130,15 +149,7 @@ static void model(const std::vector<cd> &x, int bw, int p, Legs &out) {
     out.p40 = halfband(rotate(out.p80, tc), g_stage["C"]);
     out.p20 = halfband(rotate(out.p40, td), g_stage["D"]);
     out.s20 = halfband(rotate(out.p40, -td), g_stage["D"]);
-    std::vector<cd> a = halfband(x, g_stage["MA"]);
-    for (int k = 0; k < 8; k++) {
-        int mb = (bw == 160) ? ((k < 4) ? 1 : -1) : 0;
-        int mc = (bw >= 80) ? (((k >> 1) & 1) ? -1 : 1) : 0;
-        int md = (bw >= 40) ? ((k & 1) ? -1 : 1) : 0;
-        std::vector<cd> b = min_phase(rotate(a, mb), g_stage["MB"]);
-        std::vector<cd> c = min_phase(rotate(b, mc), g_stage["MC"]);
-        out.meas[k] = min_phase(rotate(c, md), g_stage["MD"]);
-    }
+    for (int k = 0; k < 8; k++) out.meas[k] = bank_leg(x, bank_centre(bw, k));
 }
 
 // RTL RUN
@@ -167,8 +178,7 @@ static void run_rtl(const std::vector<cd> &x, int bw, int p, Capture &cap, long 
     const int lat_p80 = lat_w160 + g_lat["GDF_CHZ_LAT_B"];
     const int lat_p40 = lat_p80 + g_lat["GDF_CHZ_LAT_C"];
     const int lat_p20 = lat_p40 + g_lat["GDF_CHZ_LAT_D"];
-    const int lat_meas = g_lat["GDF_CHZ_LAT_MA"] + g_lat["GDF_CHZ_LAT_MB"] + g_lat["GDF_CHZ_LAT_MC"] +
-                         g_lat["GDF_CHZ_LAT_MD"];
+    const int lat_meas = g_lat["GDF_MEAS_TREE_LAT"];
     const int adc_lat = 2;
     top->cfg_bw = (bw == 20) ? 0 : (bw == 40) ? 1 : (bw == 80) ? 2 : 3;
     top->cfg_primary = p;
@@ -311,6 +321,105 @@ static long w160_exact(const std::vector<cd> &x, const std::map<long, cd> &rtl, 
     return bad;
 }
 
+// BIT-EXACT BANK RUN
+// Random input with clears and width changes at clears, every beat of every leg compared with the
+// integer bank model. A burst phased onto leg 1 at 20 MHz drives the output into saturation.
+static void bank_exact(const gdf::MeasBankCoefficients &coef) {
+    struct Event {
+        long cycle;
+        bool clear;
+        int bw;  // width code from this cycle on
+    };
+    // a clear on a valid cycle (c = 2 mod 16), two clears 10 cycles apart, and width changes both in
+    // the clear cycle and in the cycle after it, as the top level does at a swap
+    const Event events[] = {{5, true, 0},      {994, true, 3},    {2500, true, 3},   {2501, false, 1},
+                            {2510, true, 1},   {4002, true, 2},   {6000, true, 2},   {6001, false, 0},
+                            {7777, true, 0},   {7778, false, 3},  {9000, true, 3},   {10400, true, 0}};
+    const long cycles = 12800;
+    const long burst_tau = 11200;  // leg 1 beat the burst is phased onto
+    const long adc_lat = 2, lat_meas = g_lat["GDF_MEAS_TREE_LAT"];
+    std::mt19937 rng(777);
+    std::uniform_int_distribution<int> u(-2048, 2047);
+
+    auto top = std::make_unique<Vtb_chz_tree_top>();
+    gdf::MeasBank bank(coef);
+    top->cfg_bw = 0;
+    top->cfg_primary = 0;
+    top->clear = 0;
+    top->in_i = 0;
+    top->in_q = 0;
+    top->rst_n = 0;
+    top->clk = 0;
+    top->eval();
+    for (int i = 0; i < 3; i++) {
+        top->clk = 1;
+        top->eval();
+        top->clk = 0;
+        top->eval();
+    }
+    top->rst_n = 1;
+    top->eval();
+
+    int bw = 0;
+    size_t next = 0;
+    long beats = 0, bad = 0, saturated = 0, after_clear = 0;
+    long last_clear = -1;
+    for (long c = 0; c < cycles; c++) {
+        bool clear = false;
+        while (next < sizeof events / sizeof events[0] && events[next].cycle == c) {
+            clear = clear || events[next].clear;
+            bw = events[next].bw;
+            next++;
+        }
+        const uint32_t ts = (uint32_t)(c - adc_lat) & gdf::kTsMask;
+        int xi = u(rng), xq = u(rng);
+        long n = burst_tau - (c - adc_lat);
+        if (n >= 0 && n < 192) {
+            double ph = 2.0 * M_PI * n / 16.0;
+            int sc = (coef.proto[n] >= 0) ? 1 : -1;
+            xi = (std::cos(ph) * sc >= 0) ? 2047 : -2047;
+            xq = (std::sin(ph) * sc >= 0) ? -2047 : 2047;
+        }
+        top->in_i = (uint16_t)xi & 0xfff;
+        top->in_q = (uint16_t)xq & 0xfff;
+        top->clear = clear;
+        top->cfg_bw = bw;
+        top->eval();
+        if (top->meas_valid && c > 5) {
+            uint32_t tau = (uint32_t)(c - adc_lat - lat_meas) & gdf::kTsMask;
+            beats++;
+            if (last_clear >= 0 && c - last_clear <= lat_meas) after_clear++;
+            for (int k = 0; k < 8; k++) {
+                gdf::Cplx m;
+                int di = (int16_t)((top->meas_i[k / 2] >> (16 * (k % 2))) & 0xffff);
+                int dq = (int16_t)((top->meas_q[k / 2] >> (16 * (k % 2))) & 0xffff);
+                bool have = bank.leg(k, tau, (unsigned)bw, m);
+                if (std::abs(di) == 32767 || std::abs(dq) == 32767) saturated++;
+                if (!have || di != m.i || dq != m.q) {
+                    if (bad < 4)
+                        std::printf("  bank cycle %ld width code %d leg %d tau %u: rtl (%d, %d) model (%d, %d)%s\n", c,
+                                    bw, k, (unsigned)tau, di, dq, m.i, m.q, have ? "" : " not ready");
+                    bad++;
+                }
+            }
+        }
+        if (clear) {
+            bank.clear(ts);
+            last_clear = c;
+        }
+        bank.push(ts, xi, xq, (unsigned)bw, clear);
+        top->clk = 1;
+        top->eval();
+        top->clk = 0;
+        top->eval();
+    }
+    top->final();
+    std::printf("bank bit-exact: %ld beats, %ld within the clear reach, %ld saturated legs, %ld legs differ\n", beats,
+                after_clear, saturated, bad);
+    if (bad) fail("measurement legs differ from the integer bank model");
+    if (beats < 700 || after_clear < 10 || saturated == 0) fail("bank bit-exact run did not reach its cases");
+}
+
 static const long N_SAMPLES = 6144;
 static const int WINDOW = 128;
 
@@ -336,6 +445,19 @@ int main(int argc, char **argv) {
         return 1;
     }
     std::string only = (argc > 3) ? argv[3] : "";
+    if (g_lat["GDF_MEAS_TREE_LAT"] + 2 != gdf::kMeasStampLat) {
+        std::printf("FAIL chz_tree: GDF_MEAS_TREE_LAT %d, the bank notes give %d\n", g_lat["GDF_MEAS_TREE_LAT"],
+                    gdf::kMeasStampLat - 2);
+        return 1;
+    }
+    gdf::ChzCoefficients coef;
+    try {
+        coef = gdf::ChzCoefficients::load("dv/tests/cases/chz_coef.json");
+    } catch (const std::exception &e) {
+        std::printf("FAIL chz_tree: %s\n", e.what());
+        return 1;
+    }
+    bank_exact(coef.bank);
     double worst_err = -1e9, worst_rej_data = 1e9, worst_rej_meas = 1e9, worst_gain_data = 0, worst_gain_meas = 0;
     const int widths[4] = {20, 40, 80, 160};
     std::mt19937 rng(12345);
@@ -391,7 +513,7 @@ int main(int argc, char **argv) {
                         std::snprintf(msg, sizeof msg, "W=%d leg %d tone gain %.3f dB off", bw, k, dev);
                         fail(msg);
                     }
-                } else if (k == p - 1 || k == p + 1) {
+                } else {
                     double rej = 20.0 * std::log10(8000.0 / std::max(rms, 1e-3));
                     worst_rej_meas = std::min(worst_rej_meas, rej);
                     if (rej < 35.0) {
@@ -458,8 +580,7 @@ int main(int argc, char **argv) {
         run_rtl(xr, 160, 2, cap, clear_cycle);
         model(xr, 160, 2, ref);
         model(xz, 160, 2, refz);
-        int lat_meas = g_lat["GDF_CHZ_LAT_MA"] + g_lat["GDF_CHZ_LAT_MB"] + g_lat["GDF_CHZ_LAT_MC"] +
-                       g_lat["GDF_CHZ_LAT_MD"];
+        int lat_meas = g_lat["GDF_MEAS_TREE_LAT"];
         long first = clear_cycle + 1 - 2 - lat_meas;
         first += (16 - (first % 16 + 16) % 16) % 16;
         double e_meas = -1e9, e_data = -1e9;
@@ -478,7 +599,7 @@ int main(int argc, char **argv) {
     std::printf("worst error against the double-precision model %.1f dBFS, w160 %.1f dBFS\n", worst_err,
                 g_worst_w160);
     std::printf("worst data tone gain error %.3f dB, measurement %.3f dB\n", worst_gain_data, worst_gain_meas);
-    std::printf("worst p20 neighbour rejection %.2f dB, measurement leg neighbour rejection %.2f dB\n",
+    std::printf("worst p20 neighbour rejection %.2f dB, measurement leg rejection of a tone in another leg %.2f dB\n",
                 worst_rej_data, worst_rej_meas);
     if (worst_err > -60.0) fail("error against the double-precision model above -60 dBFS");
     if (g_fail) {
