@@ -21,11 +21,7 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-cca-reaction``
-     - the long window drops every block whose measurement reaches a settle, over the span taken from the leg taps (about 13 blocks for one gain write). 5 of the 68 steps that must hold inside the hysteresis or below the threshold change an ED bit (9 with the earlier narrow span, 2 with the half-band tree). Busy at ED_THRESH + 1 dB comes after 3.26 us median but up to 4.84 us at commit 880e561, and 4 of 34 such steps miss the 4 us window (3.56 us at most with the narrow span). In those steps two gain writes 1.8 us apart follow the step, so almost every block after the step is dropped and the blocks from before it stay in the mean until they leave the ring. Idle to noise is at most 3.66 us and busy at -40 dBm at most 1.66 us. The scoreboard reports no divergence
-   * - ``top-dir-neighbour-80``
-     - one DETECT on the primary (neighbour on subchannel 3 at -62 dBm) about 35 updates after a gain write. The first full primary windows after the write still carry the settle transient while the neighbour leads by 14 to 21 dB, less than the margin. No lock, PD or RISE. A hold that counted full updates only blocked it, but held the block through the settle to the lock decision of full-width packets (35 of 270 ``top-sweep`` combinations not locked and ``top-cca-release`` without its ``rx_end``), so the hold counts every update. The scoreboard reports no divergence
-   * - ``top-dir-neighbour-160``
-     - three DETECT counts on the primary (subchannel 3 at -32 dBm, 4 at -62 dBm, 6 at -52 dBm), the same settle-transient case as ``top-dir-neighbour-80``. No lock, PD or RISE. The scoreboard reports no divergence
+     - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of a long window that holds few counted blocks after the gain writes that follow a step (see the weaknesses below). The scoreboard reports no divergence
 
 Missed targets
 --------------
@@ -119,45 +115,43 @@ Weaknesses found by tests, probes or reasoning
   programs ``IGNORE_MAX`` = 300 us so that every packet starts from a quiet
   LISTEN. No test checks how long IGNORE lasts.
 
-- The long window drops every block whose measurement reaches a settle, and
-  the span comes from the leg taps (all but -60 dB of the energy). One gain
-  write drops about 13 of the 30 blocks of the default ring, so a step that
-  triggers two writes keeps the blocks from before the step in the mean for
-  up to the whole ring (``top-cca-reaction``). Counting each dropped slot at
-  the latest clean block instead was built and run once: the reaction met the
-  window, but one block of two samples then weighs up to 13 slots, and the test
-  gave 25 errors, chatter after a step or changes inside the hysteresis. It was not kept.
+- The long window drops every block whose measurement reaches a settle, over
+  the whole 192-tap leg response. One gain write with the reset settle count
+  drops 8 or 9 of the 30 blocks of the default ring, so after a step that
+  triggers two writes the reading rests on few blocks (``top-cca-reaction``).
+  Counting each dropped slot at the latest clean block instead was built and
+  run once on the earlier tree: one block of two samples then weighed up to 13
+  slots, and the test gave 25 errors. It was not kept.
 - When every block of every active chain in the ring is dropped (settles
   following each other for 3 us), ``ed_dbm`` reads -2048 and gdf_cca reads
   the subchannel idle until a block is counted again. No test reaches it.
-- The drop span is generated from the taps in
-  ``dv/tests/cases/chz_coef.json`` by ``scripts/gen_pwr_tab.py``. A change of
-  the measurement-tree taps needs that script rerun, and nothing checks that
-  ``gdf_pwr_tab.vh`` and the model constants follow.
+- The drop span is generated from ``dv/tests/cases/meas_coef.json`` by
+  ``scripts/gen_pwr_tab.py``, and the detector spans and output centre are
+  printed by ``scripts/meas_step_span.py``. A change of the prototype needs
+  both rerun, and nothing checks that ``gdf_pwr_tab.vh``,
+  ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow.
 
-- ``make top-neighbour-full`` (outside CI) counted one DETECT in 490
-  packets on commit 880e561 (160 MHz, primary 6, packet on subchannel 7 at
-  -62 dBm), the settle-transient case of ``top-dir-neighbour-80``.
+- ``make top-neighbour-full`` (outside CI) was not run on the filter bank.
 - The onset rules of the neighbour guard act on the rise only. A neighbour
   turn-on whose splatter alone lifts the primary window above the detect
   threshold while the neighbour still leads by less than the margin would
   count a DETECT. The directed neighbour tests at -82 to -20 dBm did not show
   it, and no test drives a turn-on steeper than the generator's.
-- The adjacent measurement leg leaks a full OFDM neighbour about 28 dB down
-  (``top-dir-neighbour-160``, subchannel 4 at -62 dBm, lead 24 dB on the
-  primary), not the 35 dB of the band-noise figure, so the level guard alone
-  does not block it. The rise reference rule does, as long as the neighbour
-  started after the primary's reference.
-- With ``SHORT_WIN`` above 24, the neighbour hold (24 updates) ends
-  before the first post-settle samples have left the window. Only the default
-  window (16) was run.
+- At a neighbour's abrupt turn-on the primary and neighbour legs are formed
+  from the same short head of the shared prototype for about 100 cycles, so
+  the neighbour's lead stays below the margin while the primary window has
+  already risen. A float model of the bank and the event rules (40 MHz,
+  primary 0, legacy OFDM on subchannel 1, 40 trials) gave RISE in 8 of 40 at
+  -65 dBm and DETECT in 17 of 40 at -60 dBm. The directed neighbour tests at
+  -82 to -20 dBm on the RTL counted no DETECT or RISE, and no rule was changed
+  for it.
+- With ``SHORT_WIN`` above 16 the neighbour hold (24 updates) was not
+  derived. ``scripts/meas_step_span.py`` gives 21 updates at the default
+  window, and only the default window was run.
 - The update in flight in ``gdf_pwr`` at a gain write is referred with the new
   rho, so ``sub_dbm`` and ``p20_dbm`` of that one update read low by the gain
   step while ``short_full`` is high. ``gdf_evt`` waits it out for the rise. Loss
   can arm on it, and no test checks that.
-- The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
-  so the tree has under three cycles of margin. Another pipeline stage in B',
-  C' or D' would miss the target.
 - A transmitter at the 802.11 spectral mask puts roughly -29 dB of its power
   into the adjacent 20 MHz (an estimate from the mask, not a run). The guard
   then sees the neighbour about 29 dB above the primary, 4 dB above the default
@@ -170,13 +164,6 @@ Weaknesses found by tests, probes or reasoning
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker
   there than on a half-valid window, and the template test and the plateau
   length are what keep a settle from adding up to a false detection.
-- The settle span generator starts the span no later than the gain step,
-  while with the minimum-phase tree the error first exceeds -20 dB 14 to 17
-  cycles after it. The detectors therefore blank up to 14 cycles, at most one
-  sample, ahead of the disturbance. Worked through by hand rather than run, a
-  span starting at the disturbance would not change the mid-STF write results,
-  because STF sample 15 is disturbed as well and one more valid lag term does
-  not bring the plateau back above its floor.
 - The detectors' settle span assumes a monotone gain change inside the
   settle count. An RFIC transient that overshoots would disturb more
   samples.
@@ -232,13 +219,9 @@ Weaknesses found by tests, probes or reasoning
 - The whole-block model is composed from the unit models and shares their
   reading of the design notes. A fault that a unit note and its unit model
   share is not caught at the top. ``top-cca-reaction`` and the neighbour
-  tests are such cases: the model predicts the same DETECT counts and the same
-  CCA transitions as the design, so those failures come from the notes
-  (settle transient, long-window timing), not from a unit that departs from
-  its note. The ED errors of ``top-sweep`` and
-  ``top-cover-cca`` were of this kind. The power notes dropped only the blocks
-  whose centre lay within about two groups of a settle, while the
-  minimum-phase legs see a gain write up to 190 cycles before their centre.
+  tests are such cases: the model predicts the same CCA transitions as the
+  design, so that failure comes from the notes, not from a unit that departs
+  from its note.
 
 - ``top-sweep`` starts its idle checks after a reception or a secondary-only
   packet one settle count and one 32-cycle block past one long window, because
@@ -289,10 +272,11 @@ Weaknesses found by tests, probes or reasoning
 - The measurement-tree review found cases that are not fixed (design review
   rows R3-3 and R3-7 to R3-10): content at a subchannel edge leaks at
   24 to 28 dB, the template loses 0.5 to 1.0 dB on outer 160 MHz legs, the
-  settle blank is derived from a turn-on step, the relock window is not offset
-  for the minimum-phase energy, and the leg delay exceeds 192 cycles under a
-  40 ppm offset at 5.8 GHz. These figures come from a rebuild of the levels,
-  not from runs of the shipped table.
+  settle blank is derived from a turn-on step, and the leg delay exceeds 192 cycles under a
+  40 ppm offset at 5.8 GHz. These figures come from a rebuild of the earlier
+  levels, not from runs of the filter bank. The bank's legs are symmetric, so
+  the relock history places each block at the centre of its energy and needs
+  no window offset.
 - The leg power reading depends on the spectrum (``scripts/gen_chz_coef.py``
   and ``chz-filters-meas``, rows R3-4 and R3-6). Legacy OFDM reads +0.00 to
   +0.10 dB and L-STF tones +0.08 to +0.18 dB, but HE-STF tones read -0.28 to

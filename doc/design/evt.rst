@@ -89,15 +89,10 @@ primary noise, through the prototype and the default window. The primary
 window then reads more than 3 dB above its noise for at most 21 updates after
 the last update over the margin, so 24 leaves three updates of margin. A
 refilling window never starts a hold, but its updates count down a running
-one. With a hold that counted full updates only, a hold raised
-before a coarse step lasted through the settle to the lock decision, and 35
-of the 270 ``top-sweep`` combinations (full-width packets at 40 to 160 MHz,
-the primary the strongest or within 6 dB of the strongest subchannel) went to
-IGNORE and were not locked. The cost is the settle transient: after a gain
-write the first full primary windows can still carry it while the neighbour's
-lead is below the margin, and a DETECT can then come about 35 updates after
-the write (``top-dir-neighbour-80`` and ``top-dir-neighbour-160``, neighbour
-at -62 to -32 dBm, lead 14 to 21 dB).
+one, because a hold that counted full updates only lasted through the
+settle to the lock decision of full-width packets. A refilled window carries
+no settle transient, because ``gdf_pwr`` counts a leg sample only once its
+oldest tap follows the settle.
 
 The neighbour block of a sample gates detect and rise of the same sample, not
 of the next one. This is the neighbour guard of the interface
@@ -106,10 +101,11 @@ specification. ``nbr_block`` itself has no qualifier. ``cfg_bw`` and
 
 The level rule alone does not hold at a neighbour's turn-on. The turn-on
 splatters into the primary window at once, while the neighbour's own window
-fills over one window length. In ``top-dir-neighbour-160`` (subchannel 4 next to
-primary 5, -62 dBm) the primary rose 6.25 dB on the first update while the
-neighbour led it by only 7.75 dB, and the adjacent leg leaks the OFDM packet
-about 28 dB down, so the lead stays near 24 dB for the whole packet. Two rules
+fills over one window length. For about 100 cycles after the start both legs
+are formed from the same short head of the shared prototype, so the
+neighbour leads the primary by only a few dB while the primary has already
+risen. In steady state the adjacent leg rejects filled band noise by 45 dB
+(``scripts/gen_meas_coef.py``). Two rules
 act on the rise only, because a rise is what the leakage produces first:
 
 - *over*\ :sub:`o` compares the neighbour with the rise reference, that is,
@@ -119,8 +115,7 @@ act on the rise only, because a rise is what the leakage produces first:
 - *near* marks a neighbour that exceeds the rise reference by more than the
   margin less 15 dB. The first four such updates in a row cannot raise a
   rise, so the splatter of the first updates is dropped, and the neighbour
-  crosses *r*\ :sub:`o` before the wait ends (three updates later in the run
-  above).
+  crosses *r*\ :sub:`o` before the wait ends.
 
 Detect keeps the level rule alone, so that a primary packet up to the margin
 below a neighbour is still received. A primary packet whose neighbour has

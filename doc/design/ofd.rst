@@ -241,7 +241,7 @@ and reset also return the RAM write pointer to 0, which has no visible effect.
 A fine gain write on chain *c* therefore:
 
 - drops from the sums the terms that touch a blanked sample (the blank of a
-  64-cycle settle covers 237 cycles, 14 or 15 samples at 20 Msps), while a
+  64-cycle settle covers 145 cycles, 9 or 10 samples at 20 Msps), while a
   term whose two samples lie on either side of the blank stays valid;
 - keeps the terms from before the write, which are referred to the same
   reference as the terms after it;
@@ -402,18 +402,11 @@ chains at one sample per 16 cycles.
      - 25,000 samples with random restarts
      - no assertion
 
-With the write at STF sample 24 the blank takes in STF samples 14 to 28. Only
-14 clean STF samples come before it, fewer than the lag, so without the far
-partner the only terms with two clean STF samples are term 29 and the terms
-from 45 on, and the plateau run reaches 8 at sample 55 at the earliest. The
-aligned template windows ending at samples 15 and 31 both hold tainted
-samples, so with full windows only the ``PEAKS`` = 2 hit comes at sample 63
-(1,025 cycles). The far partner makes terms 32 to 44 valid (paired with
-samples 0 to 12), and the window ending at sample 15 has two tainted samples,
-so the hit comes at sample 47 and detection at 769 cycles. Each change alone
-gave 881 to 897 and 1,025 cycles. A 15-sample blank taints two neighbouring
-aligned template windows wherever it falls, so writes at STF samples 32 and
-36 still detect at sample 63.
+With the write at STF sample 24 the blank takes in STF samples 22 to 30, so
+the aligned template window ending at sample 31 holds more tainted samples
+than the template allows, and the hit comes at sample 47 (769 cycles). The
+blank of a 64-cycle settle is at most 10 samples, so it can taint two
+neighbouring aligned template windows only when it straddles the end of one.
 
 With ``PEAKS`` = 2 the template needs two peaks at the STF phase of the
 template, which come 16 samples apart. After a restart inside the STF the
