@@ -122,7 +122,8 @@ below a neighbour is still received. A primary packet whose neighbour has
 risen above the rise reference by the margin is detected by the absolute
 threshold only, and one near an onset has its rise four updates (0.2 us) late.
 The directed tests ``top-dir-neighbour-40``, ``-80`` and ``-160`` check the rules
-at the top level.
+at the top level, and ``top-dir-neighbour-onset`` repeats the abrupt turn-on of
+the adjacent subchannel of a 40 MHz channel at -65, -60 and -55 dBm.
 
 ``nbr_quiet`` rises with the ninth update below the margin, while the block
 still holds for 16 more updates. The state machine uses it to leave an IGNORE

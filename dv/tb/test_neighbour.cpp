@@ -16,11 +16,13 @@ uint32_t neighbour_mode(int bw, int primary) {
   return mode;
 }
 
+const std::vector<double> kLevels = {-82.0, -72.0, -62.0, -52.0, -42.0, -32.0, -20.0};
+
 // A legacy packet on every other subchannel in turn, at every level. None may
 // lock, set PD or count a primary DETECT or RISE.
 std::string run_neighbours(Env &env, int bw, int primary, std::vector<std::string> *records = nullptr,
-                           int ignore_max = 0) {
-  const double levels[] = {-82.0, -72.0, -62.0, -52.0, -42.0, -32.0, -20.0};
+                           int ignore_max = 0, const std::vector<double> &levels = kLevels, int repeats = 1,
+                           int only_sub = -1) {
   // ED_THRESH is 12-bit two's complement in 0.25 dB
   int ed_raw = static_cast<int>(field_value("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value()));
   const double ed_thresh = (ed_raw >= 2048 ? ed_raw - 4096 : ed_raw) / 4.0;
@@ -31,8 +33,9 @@ std::string run_neighbours(Env &env, int bw, int primary, std::vector<std::strin
   });
   int packets = 0, ed_missing = 0;
   for (int sub = 0; sub < (1 << bw); sub++) {
-    if (sub == primary) continue;
-    for (double dbm : levels) {
+    if (sub == primary || (only_sub >= 0 && sub != only_sub)) continue;
+    for (int pass = 0; pass < repeats * (int)levels.size(); pass++) {
+      const double dbm = levels[pass % levels.size()];
       if (env.state() == ST_IGNORE) {
         const uint32_t p20_word = env.read("P20_POWER"), gain = env.read("CHAIN_GAIN0");
         const int raw = static_cast<int>(field_value("P20_POWER", "P20_DBM", p20_word));
@@ -105,6 +108,14 @@ std::string test_neighbour_40(Env &env, Args &) { return run_neighbours(env, 1, 
 std::string test_neighbour_80(Env &env, Args &) { return run_neighbours(env, 2, 2); }
 std::string test_neighbour_160(Env &env, Args &) { return run_neighbours(env, 3, 5); }
 
+// ABRUPT TURN-ON
+// The adjacent subchannel of a 40 MHz channel starts a packet from noise, again
+// and again at levels that do not saturate at the first gain step. Both legs
+// share one prototype, so they read alike for the first samples of the turn-on.
+std::string test_neighbour_onset(Env &env, Args &args) {
+  return run_neighbours(env, 1, 0, nullptr, 0, {-65.0, -60.0, -55.0}, (int)args.number("repeats", 12), 1);
+}
+
 // EVERY PRIMARY
 // Every width with a non-primary subchannel (40, 80 and 160 MHz) and every
 // primary index, one configuration per shard in turn. A 20 MHz channel has no
@@ -176,6 +187,7 @@ std::string test_neighbour_all(Env &env, Args &args) {
 TestRegistrar r1("neighbour-40", 4000000, test_neighbour_40);
 TestRegistrar r2("neighbour-80", 8000000, test_neighbour_80);
 TestRegistrar r3("neighbour-160", 16000000, test_neighbour_160);
+TestRegistrar r5("neighbour-onset", 40000000, test_neighbour_onset);
 TestRegistrar r4("neighbour-all", 200000000, test_neighbour_all, neighbour_all_merge);
 
 }  // namespace
