@@ -14,6 +14,9 @@ The rows marked R4 come from a review of the later RTL changes: the
 long-window drop span of the power unit, the time-shared detector chains, the
 shared multiplier of the OFDM decision and the registered reset release. The
 R4 cases were run on the top-level testbench where a row names a test.
+The rows marked R5 come from a review of the measurement filter bank and the
+units that depend on its timing, given the requirements and the changed
+notes. Its figures come from Python on the shipped integer prototype.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +189,7 @@ R4 cases were run on the top-level testbench where a row names a test.
    * - R3-1
      - A strong neighbour packet with a 100 ns ramp at 160 MHz: at its onset and its end the neighbour leads the primary leg by only 18.7 to 22.9 dB while the primary reads -79 to -66 dBm, so the guard opens for up to 0.75 us and DETECT and RISE fire on the primary.
      - high
-     - The end is covered by a hold of 24 short-window updates (1.2 us) after the last blocking sample. Refilling windows after a gain write count it down too, because a hold of full updates only kept the block to the lock decision of full-width packets (35 of 270 ``top-sweep`` combinations); the settle transient then leaves one to three DETECT counts in ``top-dir-neighbour-80`` and ``-160``. The onset is covered on the rise, which the leakage produces first: a neighbour that exceeds the primary's 4 us reference by the margin blocks the rise, and one within 15 dB of that blocks the first four updates. A rise also waits 82 updates after every gain write or settle. An IGNORE entered on the block is left once the neighbour has been under the margin for eight updates, so the gain is restored before the guard opens. Detect keeps the level rule.
+     - The end is covered by a hold of 24 short-window updates (1.2 us) after the last blocking sample. Refilling windows after a gain write count it down too, because a hold of full updates only kept the block to the lock decision of full-width packets (35 of 270 ``top-sweep`` combinations). The refilled windows carry no settle transient, because the power unit counts a leg sample only once its oldest tap follows the settle. The onset is covered on the rise, which the leakage produces first: a neighbour that exceeds the primary's 4 us reference by the margin blocks the rise, and one within 15 dB of that blocks the first four updates. A rise also waits 82 updates after every gain write or settle. An IGNORE entered on the block is left once the neighbour has been under the margin for eight updates, so the gain is restored before the guard opens. Detect keeps the level rule.
      - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``top-dir-secondary-only``, ``evt`` unit tests (``evt_rise_wait``, ``evt_nbr_quiet``, ``evt_nbr_rise``), ``fsm_nbr_quiet``
    * - R3-2
      - 160 MHz channel, a -40 dBm BSS 90 MHz from the LO: stage A' passes it and it aliases onto leg 0 about 30 dB down, reads -70 dBm, keeps its 0.8 us STF period and can lead to a lock. The guard looks only inside the operating channel.
@@ -258,3 +261,28 @@ R4 cases were run on the top-level testbench where a row names a test.
      - medium
      - Not fixed. Listed.
      - ``top-review-ed-settle1023``, ``top-review-ed-settle640`` (listed as failing, the lock is reported but not checked)
+   * - R5-1
+     - Detector settle mask with the spans of the earlier tree (``DET_STEP_PRE`` = 160, ``DET_STEP_POST`` = 12): with ``GDF_MEAS_LAT`` = 130 the lead is -30, the 9-bit counter loads 481, a 64-cycle settle blanks nothing, and samples at the new gain are referred with the old rho.
+     - high
+     - Fixed: the spans come from the bank's prototype (``scripts/meas_step_span.py``), 41 and 39 cycles, so ``DET_LEAD`` = 89 and ``DET_TAIL`` = 170, a 145-cycle blank for a 64-cycle settle. The script fails when the lead is not positive.
+     - ``ofd_gain_down``, ``ofd_gain_up``, ``ofd_gain_down_mid``, ``ofd_gain_up_mid``, ``ofd_coarse_restart``, ``dss_gain_*``, ``ctlm_ofd_settle``
+   * - R5-2
+     - Abrupt neighbour turn-on: for about 100 cycles both legs are formed from the same head of the shared prototype, so *over* and *near* stay low while the primary window rises. A float model gave RISE in 8 of 40 trials at -65 dBm and DETECT in 17 of 40 at -60 dBm (40 MHz, primary 0, legacy OFDM on subchannel 1).
+     - medium
+     - Not changed. The top-level test of the same case counts every DETECT, RISE, PD and lock on the primary. Listed as a weakness.
+     - ``top-dir-neighbour-onset``, ``top-dir-neighbour-40``, ``-80``, ``-160``
+   * - R5-3
+     - Long ring with *K* = ceil(*L* / 32) + 2 = 7: the bank's response ends 225 cycles after the ADC sample, not at the output centre, so with *R* = 33 a release from -10 dBm reaches the ED state up to 1336 cycles after the step, against the 1280-cycle window.
+     - medium
+     - Fixed: *K* = ceil(*E* / 32) + 2 = 10 with *E* = 225, so *R* = 30 at the reset window.
+     - ``top-cca-reaction``, ``top-cca-release``
+   * - R5-4
+     - Long-window drop constants of the earlier tree (*A* = 81, spans 31 and 302, *F* = 3, *T* = 24): with the bank *F* = 3 leaves the newest 14 taps of a block unchecked, and a settle there stores the block with the old rho.
+     - medium
+     - Fixed: spans 0 and 191 from the bank's prototype (``scripts/gen_pwr_tab.py``), *A* = 34, *F* = 2, *T* = 15, 8 or 9 blocks dropped for a 64-cycle settle.
+     - ``pwr-random``, ``pwr-gainstep``, ``pwr_ed_rho_step``, ``top-cca-reaction``
+   * - R5-5
+     - Notes that still carry figures of the earlier tree: the lock budget, the neighbour rationale, the detector blank and its walkthrough, the power test table and the ED drop span of the interface specification.
+     - low
+     - Rewritten for the bank. The lock budget now also carries the 225-cycle wait of the short window after a settle.
+     - ``top-lock``, ``ofd_gain_*_mid``, ``pwr`` unit tests
