@@ -112,6 +112,18 @@ the same cycle. No strobe is issued while a lock window is open (from the rise
 of the OFDM or DSSS lock to the end of that reception), because relock is
 digital.
 
+**Lock time.** An OFDM PPDU from -82 to -10 dBm in every 20 MHz part is locked
+(``ofdm_en`` rises for it) within 4.8 us of its first L-STF sample at the ADC
+with ``RFIC.SETTLE`` at its reset value of 64 cycles or below. A longer settle
+count extends the limit by the settle time beyond the reset value for every
+gain write of the PPDU up to the lock:
+
+  T_lock <= 4.8 us + n x max(0, ``SETTLE`` - 64) / 320 MHz
+
+where *n* is the number of gain writes (coarse steps and the fine write)
+between the first L-STF sample and the lock. This holds for every width and
+every ``SETTLE`` from 0 to 1023.
+
 Output streams
 --------------
 

@@ -260,6 +260,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-reset-random-1``, ``-2``
      - the same from random initial state (``+verilator+rand+reset+2``, two seeds)
      - as above
+   * - ``top-reset-points``
+     - ``rst_n`` low for 1 to 7 cycles in LISTEN, in a coarse settle, in RX_HOLD with ``tready`` high 60% of the cycles, and in IGNORE
+     - as ``top-reset-traffic``, with the transfer whose access phase is the first cycle after reset a write of the LOSS program copy (read back after) in two of the four points
    * - ``top-lock``
      - 200 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards
      - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported
@@ -335,6 +338,21 @@ a sharded test is the same code as that of a single run.
    * - ``top-random-1``, ``-2``, ``-3``
      - 40 random events on each of three seeds
      - below
+   * - ``top-ignore-strong``
+     - legacy PPDU of 20 data symbols at -20, 0 and +5 dBm with its L-SIG reported not found, each from a fresh reset, then a -80 dBm legacy PPDU 16 us after its end, ``IGNORE_MAX`` at its reset value
+     - SIG_FAIL once, IGNORE entered, the -80 dBm PPDU locked with a normal ``rx_start`` and ``rx_end``
+   * - ``top-ignore-bound``
+     - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a -20 dBm 10 Msym/s QPSK interferer of 60 us, DSSS in 5 GHz at -20 dBm
+     - the cause counted, and every IGNORE left and LISTEN reached within 16 us of the end of the signal at the ADC; entry, exit and the state left to are printed
+   * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
+     - one legacy PPDU of the operating width per case, every 20 MHz part at -82, -50 and -10 dBm, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
+     - lock within the lock-time limit of the interface specification (RFIC gain port), which grows with the gain writes counted on chain 0 up to the lock
+   * - ``top-loss-gain-step``
+     - flat-channel legacy PPDU at -80 dBm (fine write only) and at -50 dBm (coarse step, then fine write) with ``LOSS_THRESH`` 6 dB below it, ``LOSS_HOLD`` 0 and 1280
+     - no LOSS counted while the PPDU is on air, lock, normal ``rx_start`` and ``rx_end``
+   * - ``top-outside-20``, ``-40``, ``-80``
+     - CW at 5, 10 and 15 MHz and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge, a swap before each case
+     - no DETECT and no lock up to 10 us after the interferer ends; RISE is printed
 
 The corner cases use -72 dBm where the level is not the subject of the test,
 so that the packet is found by detect without a coarse step.

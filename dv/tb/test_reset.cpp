@@ -103,7 +103,94 @@ std::string test_reset_random(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// RESET AT SEVERAL POINTS OF LIVE TRAFFIC
+// rst_n is the only reset of the block. It is asserted in LISTEN, in a coarse
+// settle, in RX_HOLD under backpressure and in IGNORE, for 1 to 7 cycles. The
+// first cycle after each release carries the access phase of an APB transfer
+// (a write of the LOSS program copy, read back after, or a TIMESTAMP read) and
+// a marked ADC sample, and the block must then receive a packet normally.
+std::string first_cycle_write(Env &env) {
+  const uint32_t marker = field_insert("LOSS", "LOSS_HOLD", field_insert("LOSS", "LOSS_THRESH", 0, 0xe5a), 777);
+  ApbTransfer transfer;
+  transfer.addr = reg("LOSS").addr;
+  transfer.write = true;
+  transfer.data = marker;
+  ApbTransfer *done = env.issue(transfer);
+  if (done->access_cycle != env.ts0())
+    env.check.error("APB write issued in reset completed in cycle %lld, first cycle after reset is %lld",
+                    (long long)done->access_cycle, (long long)env.ts0());
+  if (done->slverr) env.check.error("APB write in the first cycle after reset gave pslverr");
+  env.polling = false;
+  const uint32_t back = env.read("LOSS");
+  env.polling = true;
+  if (back != marker) env.check.error("LOSS written in the first cycle after reset reads 0x%08x, written 0x%08x", back, marker);
+  return "";
+}
+
+std::string test_reset_points(Env &env, Args &) {
+  enum Where { LISTEN, SETTLING, HOLD, IGNORING };
+  struct Point {
+    Where where;
+    const char *name;
+    int low;
+    bool write;
+  };
+  const Point points[] = {
+      {LISTEN, "LISTEN", 1, true},
+      {SETTLING, "coarse settle", 3, false},
+      {HOLD, "RX_HOLD under backpressure", 7, true},
+      {IGNORING, "IGNORE after a SIG failure", 2, false},
+  };
+  bring_up(env);
+  for (const Point &point : points) {
+    if (!wait_quiet(env, us(5), us(300))) env.check.error("%s: no quiet LISTEN before the traffic", point.name);
+    std::shared_ptr<Ppdu> ppdu;
+    if (point.where == SETTLING) {
+      ppdu = legacy(env, -30, env.now() + us(2), 20);
+      const size_t strobes = env.strobes.size();
+      env.transmit(ppdu);
+      if (!env.run_until([&] { return env.strobes.size() > strobes && env.now() >= env.strobes.back().cycle + 10; },
+                         us(20)))
+        env.check.error("%s: no gain write during the packet", point.name);
+    } else if (point.where == HOLD) {
+      ppdu = legacy(env, -60, env.now() + us(2), 30);
+      env.demod.set_pressure(0.6);
+      env.transmit(ppdu);
+      if (!wait_state(env, [](int s) { return s == ST_RX_HOLD; }, us(60)))
+        env.check.error("%s: RX_HOLD not reached", point.name);
+      env.run(us(3));
+    } else if (point.where == IGNORING) {
+      ppdu = legacy(env, -60, env.now() + us(2), 30);
+      ppdu->reports[0].ok = false;
+      env.transmit(ppdu);
+      if (!wait_state(env, [](int s) { return s == ST_IGNORE; }, us(60)))
+        env.check.error("%s: IGNORE not reached", point.name);
+      env.run(us(2));
+    } else {
+      env.run(us(1));
+    }
+    note("%s: reset at cycle %lld for %d cycles, state %s", point.name, (long long)env.now(), point.low,
+         state_name(env.state()));
+
+    env.assert_reset();
+    env.demod.set_pressure(1.0);
+    env.run(point.low);
+    mark_first_cycle(env, env.now() - 3);
+    env.release_reset();
+    if (point.write) first_cycle_write(env);
+    else check_first_access(env);
+    env.on_cycle = nullptr;
+    env.run(16);
+    check_after_reset(env);
+    if (ppdu) env.run_until([&] { return env.now() > ppdu->end + us(5); }, us(200));
+    env.demod.sessions.clear();
+    normal_packet(env, point.name);
+  }
+  return fail_if_errors(env);
+}
+
 TestRegistrar traffic("reset-traffic", 3000000, test_reset_traffic);
+TestRegistrar points("reset-points", 4000000, test_reset_points);
 TestRegistrar random_state("reset-random", 3000000, test_reset_random);
 
 }  // namespace
