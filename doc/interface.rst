@@ -19,8 +19,9 @@ clock crossing.
 ``rst_n`` is active low. It is asserted asynchronously and released through a
 two-stage reset synchronizer, so the block leaves reset on the second rising
 edge of ``clk`` after ``rst_n`` rises. We call the cycle that follows this edge
-the first cycle after reset. While reset is asserted, and up to the end of the
-cycle before the first cycle after reset:
+the first cycle after reset, and the one after it the second cycle after
+reset. While reset is asserted, and up to the end of the cycle before the
+first cycle after reset:
 
 - ADC samples and ``adc_valid`` are ignored;
 - ``tvalid`` of every stream is low and ``tready`` is ignored;
@@ -32,10 +33,36 @@ cycle before the first cycle after reset:
 - ``pready`` and ``pslverr`` are low, so no APB transfer completes.
 
 Reset returns every register to its reset value, every counter to 0, the
-receive state machine to INIT and the timestamp counter to 0. In the first
-cycle after reset every port works: an APB access completes in its access
-phase as in any other cycle, and an ADC sample is taken with timestamp 0.
-``CTRL.ENABLE`` resets to 0, so the front end stays idle until software sets it.
+receive state machine to INIT and the timestamp counter to 0. Every unit
+leaves reset on the same edge, and the ports take their first transfer as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - first transfer
+   * - ADC input
+     - the sample of the first cycle after reset, with timestamp 0
+   * - output streams
+     - ``tready`` is sampled from the first cycle after reset; no beat is
+       offered before ``CTRL.ENABLE`` is set
+   * - feedback port
+     - a report in the first cycle after reset is taken (and dropped as
+       stale, because no reception is open)
+   * - RFIC gain port, MAC outputs
+     - driven from the first cycle after reset; no strobe and no
+       ``rx_start`` before ``CTRL.ENABLE`` is set
+   * - APB4
+     - an access phase in the second cycle after reset
+
+``pready`` is low in the first cycle after reset. An access phase that falls
+in that cycle therefore takes one wait state and completes in the second
+cycle after reset, where a write takes effect and a read returns the value of
+that cycle. The APB port releases one cycle after the register flops because
+its release is taken from a flop behind the second synchronizer stage, so
+that it can never lead the reset of the registers. ``CTRL.ENABLE`` resets to
+0, so the front end stays idle until software sets it.
 
 The product build has four chains. The parameter ``NUM_CHAINS`` (default 4)
 exists only for the layout run of one chain with the shared control. With fewer
@@ -489,7 +516,8 @@ APB4 register port
      - ignored
    * - ``pready``
      - 1
-     - high in every access phase (no wait states) once out of reset
+     - high in every access phase from the second cycle after reset (no wait
+       states), low in reset and in the first cycle after reset
    * - ``pslverr``
      - 1
      - high in the access phase of an access to an unmapped address

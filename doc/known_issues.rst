@@ -94,13 +94,6 @@ Weaknesses found by tests, probes or reasoning
   left at once on ``nbr_quiet`` also ends in INIT and was not ruled out. The
   cause was not found (``top-review-ed-settle1023``,
   ``top-review-ed-settle640``).
-- ``gdf_reset_sync`` feeds both the second stage and the ``rst_done`` copy
-  from the first stage, which is the flop that can go metastable at the
-  reset release. The two can resolve one cycle apart. If the copy is early,
-  an APB access completes while every CSR flop is still in reset (the write
-  is lost, a read returns 0). If it is late, ``pready`` is low in the first
-  cycle after reset. The bound checker, the CSR unit bench and the formal
-  wrapper all take the copy equal to the reset, so nothing can show it.
 - With few counted blocks the long-window reading rests on one or two blocks
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below

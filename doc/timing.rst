@@ -198,14 +198,16 @@ The synchronized reset drives reset pins only. ``gdf_csr`` used to gate its
 APB logic (``prdata``, ``pready``, ``pslverr`` and every write enable,
 the counter clear among them) with it, which put the whole reset net, 17,970
 loads on one driver in the one-chain netlist, in front of data logic. The
-synchronizer now also drives ``rst_done``, a flop beside its second stage that
-rises on the same edge, and ``gdf_csr`` gates its APB logic with that flop.
-APB therefore behaves as before: no transfer completes during reset, and an
-access in the first cycle after reset completes. The copy holds itself once
-set, which keeps yosys from merging it into the second stage, and the
-block-level checker asserts that it equals the synchronized reset in every
-cycle. No other unit uses the synchronized reset as data (search of
-``rtl/``).
+synchronizer therefore also drives ``rst_done``, a flop that samples its
+second stage, and ``gdf_csr`` gates its APB logic with that flop. The flop
+rises one cycle after the synchronized reset, so ``pready`` is low in the
+first cycle after reset and an access in that cycle completes in the second.
+It must not sample the first stage, which can go metastable at the release.
+The block-level checker asserts that the copy rises exactly one cycle after
+the synchronized reset and is never high while it is low. No other unit uses
+the synchronized reset as data (search of ``rtl/``). The timing figures below
+were taken with the copy on the first stage. The change moves one flop input
+from one synchronizer stage to the other, and it was not timed again.
 
 Full design
 -----------

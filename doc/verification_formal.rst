@@ -59,9 +59,9 @@ induction.
      - abc pdr
      - every lock and close is applied once, in order of arrival (a close ahead of a lock of the same cycle), with its number, kind and abort flag, and the cursor state follows the applied entries
    * - ``csr_swap``
-     - ``gdf_csr``, one chain, free ``swap``
-     - k-induction, depth 6
-     - no active field changes except in the cycle after a swap, and a swap copies every program word as it was before a write of the same cycle
+     - ``gdf_csr``, one chain, free ``swap``, behind ``gdf_reset_sync``
+     - k-induction, depth 10
+     - no active field changes except in the cycle after a swap, a swap copies every program word as it was before a write of the same cycle, and no APB transfer completes in reset or in the first cycle after reset
    * - ``fsm_pair``
      - ``gdf_fsm``
      - abc pdr
@@ -94,7 +94,7 @@ tool fails the job with ``missing tool``.
    * - ``chz_evq``
      - 1 s
    * - ``csr_swap``
-     - 5 s
+     - 6 s (depth 10, ``make formal-csr_swap``)
    * - ``fsm_pair``
      - 4 s
    * - ``swap_idle``
@@ -148,6 +148,11 @@ Assumptions and limits
   ends it within the bound that ``fsm_loss`` proves.
 - The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
   handled alike, so the width is not expected to matter.
+- ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the
+  registers leave reset in cycle 4 and the APB port in cycle 5. The solver
+  cannot show a metastable first stage. It shows that the port releases one
+  cycle after the registers, which covers the case where the first stage
+  resolves late for one of its two loads.
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
   is proven in ``swap_idle``, where the state machine drives it.
 
@@ -198,7 +203,10 @@ These are deliberate test bugs, one line each, listed in
 ``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of
 the tree under ``build/formal_faults/<id>/``, never to the product, and
 runs the job named. A fault counts as caught only when the job ends in
-FAIL with a counterexample. The last run caught all nine. A helper
+FAIL with a counterexample. The last run of all of them caught the first
+nine. Faults 10 and 11 were added with the reset release of the register
+port, and faults 5, 9, 10 and 11 were then run again
+(``python3 dv/formal/run_faults.py 5 9 10 11``) and caught. A helper
 that fails in the base case is a real trace that breaks an invariant
 written from the stream rules, so it counts as well.
 
@@ -245,6 +253,14 @@ written from the stream rules, so it counts as well.
      - ``csr_swap``
      - ``gdf_csr`` copies a program write of the swap cycle
      - ``p_swap_copies``
+   * - 10
+     - ``csr_swap``
+     - ``gdf_reset_sync`` takes the release copy from the first stage
+     - ``p_no_transfer_at_release``
+   * - 11
+     - ``csr_swap``
+     - ``gdf_csr`` gates APB with the synchronized reset instead of the release copy
+     - ``p_no_transfer_at_release``
 
 Three of the faults were also applied by hand to copies of the tree and
 run in simulation, to show that the concurrent checkers fail on them.

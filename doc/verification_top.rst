@@ -26,7 +26,7 @@ from it.
      - what it does
    * - APB4 master
      - ``env.cpp``
-     - register access by name from the map in ``regs.cpp``, written from the interface specification; flags wait states and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
+     - register access by name from the map in ``regs.cpp``, written from the interface specification; flags wait states (``pready`` must be low in the first cycle after reset and high in every later access phase) and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
    * - stimulus generator
      - ``stim.cpp``
      - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering-power sources, CW and modulated interferers, a power per 20 MHz part, multipath, CFO
@@ -256,7 +256,7 @@ a sharded test is the same code as that of a single run.
      - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards
    * - ``top-reset-traffic``
      - reset 10 cycles after a gain strobe of a -30 dBm packet, every ``tready`` held low
-     - outputs idle during reset, an APB read issued in reset completes in the first cycle after reset and reads TIMESTAMP 0, a clip and an invalid cycle are counted only from the first cycle after reset, registers and counters at reset values, no beat or strobe with ``ENABLE`` = 0, then a normal packet
+     - outputs idle during reset, an APB read issued in reset has its access phase in the first cycle after reset, takes one wait state there and completes in the second cycle after reset reading TIMESTAMP 1, ``pready`` low in the first cycle after reset, a clip and an invalid cycle are counted only from the first cycle after reset, registers and counters at reset values, no beat or strobe with ``ENABLE`` = 0, then a normal packet
    * - ``top-reset-random-1``, ``-2``
      - the same from random initial state (``+verilator+rand+reset+2``, two seeds)
      - as above

@@ -10,7 +10,7 @@ module gdf_reset_sync (
   /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */
-  reg       done_q;  // data copy of the second stage
+  reg       done_q;  // data copy, one cycle behind the second stage
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
@@ -21,14 +21,15 @@ module gdf_reset_sync (
   end
 
   // DATA COPY
-  // Logic that must see the release in the same cycle as the reset pins takes
-  // this flop, so the reset tree drives reset pins only. It holds itself once
-  // set, which keeps synthesis from merging it into the second stage.
+  // Logic that gates data with the release takes this flop, so the reset tree
+  // drives reset pins only. It samples the second stage, not the first, because
+  // the first can go metastable at the release and two flops sampling it may
+  // resolve a cycle apart.
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= sync_q[0] | done_q;
+      done_q <= sync_q[1];
     end
   end
 

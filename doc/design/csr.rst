@@ -11,9 +11,15 @@ cycle timing a reference model needs.
 APB4 timing
 -----------
 
-Every transfer has zero wait states. ``pready`` is ``psel`` & ``penable`` while
-the block is out of reset and 0 in reset, so an access in the first cycle
-after reset completes. ``pslverr`` is high in the access phase of an access to
+Every transfer has zero wait states once the port is released. ``pready`` is
+``psel`` & ``penable`` & ``rst_done``, where ``rst_done`` is a flop of
+``gdf_reset_sync`` that samples the second synchronizer stage. It is cleared
+with the asynchronous reset and rises one cycle after the synchronized reset,
+so ``pready`` is low in reset and in the first cycle after reset. An access
+phase in that cycle takes one wait state and completes in the second cycle
+after reset. The copy must not sample the first stage, which can go
+metastable at the release and could then resolve a cycle apart from the
+second stage. ``pslverr`` is high in the access phase of an access to
 an address outside the map. ``prdata`` is driven in the access phase of a read
 and is 0 otherwise. A write takes effect at the end of its access phase, so a
 read in the next cycle returns the new value. The mapped word addresses are
@@ -96,8 +102,9 @@ Verification
 
 ``make unit-csr`` lints the unit and runs the register testbench, whose
 expected reset values and field positions are typed from the register map.
-It covers every reset value, access in the first cycle after reset and reset
-during an access, read-write, read-only and W1C behaviour with every byte
+It covers every reset value, reads and writes whose access phase starts in
+the first cycle after reset (one wait state) or whose setup phase is that
+cycle (none), reset during an access, read-write, read-only and W1C behaviour with every byte
 strobe pattern, PSLVERR on unmapped addresses, every ``cfg_*`` output after a
 swap, the commit check over every width, band and primary, each meeting case,
 random counter pulses, clear against increment and the timestamp wrap. The

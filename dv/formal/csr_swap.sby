@@ -1,15 +1,16 @@
 [options]
 mode prove
-depth 6
+depth 10
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. gdf_csr_cnt.v gdf_csr.v gdf_csr_swap_formal.sv --top gdf_csr_swap_formal
+read_slang -DFORMAL -I. gdf_reset_sync.v gdf_csr_cnt.v gdf_csr.v gdf_csr_swap_formal.sv --top gdf_csr_swap_formal
 prep -top gdf_csr_swap_formal
 
 [files]
+../../rtl/gdf_reset_sync.v
 ../../rtl/gdf_csr_cnt.v
 ../../rtl/gdf_csr.v
 ../../rtl/include/gdf_defs.vh

@@ -30,10 +30,20 @@ module gdf_csr_swap_formal (
     input wire [4:0] st_ovf
 );
 
-  // reset over the first two cycles
+  // reset over the first two cycles, then through the synchronizer
   reg [1:0] reset_count = 2'd0;
-  wire rst_n = (reset_count == 2'd2);
-  always @(posedge clk) if (!rst_n) reset_count <= reset_count + 2'd1;
+  wire rst_n_in = (reset_count == 2'd2);
+  always @(posedge clk) if (!rst_n_in) reset_count <= reset_count + 2'd1;
+
+  wire rst_n;
+  wire rst_done;
+
+  gdf_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n),
+      .rst_done (rst_done)
+  );
 
   wire [31:0] prdata;
   wire pready;
@@ -102,7 +112,7 @@ module gdf_csr_swap_formal (
   ) u_csr (
       .clk            (clk),
       .rst_n          (rst_n),
-      .rst_done       (rst_n),
+      .rst_done       (rst_done),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),
@@ -270,6 +280,14 @@ module gdf_csr_swap_formal (
       p_active_on_swap : assert (!primed || swap_q || (active == active_q));
       p_swap_copies : assert (!primed || !swap_q || (u_csr.csr_act == program_q));
     end
+  end
+
+  // RESET RELEASE
+  // A transfer completes only after the register flops have spent a whole cycle out of reset.
+  always @(posedge clk) begin
+    p_no_transfer_in_reset : assert (rst_n || !pready);
+    p_no_transfer_at_release : assert (primed || !pready);
+    p_release_after_reset : assert (rst_n || !rst_done);
   end
 
 endmodule

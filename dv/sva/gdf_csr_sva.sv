@@ -5,6 +5,7 @@ module gdf_csr_sva #(
 ) (
     input wire                clk,
     input wire                rst_n,
+    input wire                rst_done,
     input wire                psel,
     input wire                penable,
     input wire                pready,
@@ -33,10 +34,25 @@ module gdf_csr_sva #(
   assert property (p_err_with_ready);
 
   property p_zero_wait;
-    @(posedge clk) disable iff (!rst_n) psel && penable |-> pready;
+    @(posedge clk) disable iff (!rst_done) psel && penable |-> pready;
   endproperty
   a_zero_wait :
   assert property (p_zero_wait);
+
+  // No transfer completes before the registers have spent a cycle out of reset.
+  property p_ready_after_release;
+    @(posedge clk) pready |-> rst_done && rst_n && $past(
+        rst_n
+    );
+  endproperty
+  a_ready_after_release :
+  assert property (p_ready_after_release);
+
+  property p_release_after_reset;
+    @(posedge clk) rst_done |-> rst_n;
+  endproperty
+  a_release_after_reset :
+  assert property (p_release_after_reset);
 
   property p_idle_in_reset;
     @(posedge clk) !rst_n |-> !pready && !pslverr;
@@ -129,6 +145,7 @@ bind gdf_csr gdf_csr_sva #(
 ) u_csr_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .rst_done      (rst_done),
     .psel          (psel),
     .penable       (penable),
     .pready        (pready),

@@ -41,14 +41,16 @@ std::string check_after_reset(Env &env) {
   return "";
 }
 
+// The read is set up in reset, so its access phase starts in the first cycle
+// after reset, takes one wait state there and completes in the second.
 std::string check_first_access(Env &env) {
   ApbTransfer transfer;
   transfer.addr = reg("TIMESTAMP").addr;
   ApbTransfer *done = env.issue(transfer);
-  if (done->access_cycle != env.ts0())
-    env.check.error("APB access issued in reset completed in cycle %lld, first cycle after reset is %lld",
-                    (long long)done->access_cycle, (long long)env.ts0());
-  if (done->rdata != 0) env.check.error("TIMESTAMP read %u in the first cycle after reset", done->rdata);
+  if (done->access_cycle != env.ts0() + 1)
+    env.check.error("APB access issued in reset completed in cycle %lld, second cycle after reset is %lld",
+                    (long long)done->access_cycle, (long long)env.ts0() + 1);
+  if (done->rdata != 1) env.check.error("TIMESTAMP read %u in the second cycle after reset", done->rdata);
   return "";
 }
 
