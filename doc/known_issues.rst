@@ -144,10 +144,6 @@ Weaknesses found by tests, probes or reasoning
 - With ``SHORT_WIN`` above 24, the neighbour hold (24 updates) ends
   before the first post-settle samples have left the window. Only the default
   window (16) was run.
-- The update in flight in ``gdf_pwr`` at a gain write is referred with the new
-  rho, so ``sub_dbm`` and ``p20_dbm`` of that one update read low by the gain
-  step while ``short_full`` is high. ``gdf_evt`` waits it out for the rise. Loss
-  can arm on it, and no test checks that.
 - The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
   so the tree has under three cycles of margin. Another pipeline stage in B',
   C' or D' would miss the target.

@@ -217,6 +217,19 @@ module gdf_pwr #(
     end
   endgenerate
 
+  // RHO OF THE UPDATE
+  // The short terms are referred with the rho of the meas_valid cycle, the gain of the samples in
+  // the window. A gain write later in the update belongs to the next one, whose window it empties.
+  reg [NUM_CHAINS*8-1:0] pwr_update_rho;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_update_rho <= {(NUM_CHAINS * 8) {1'b0}};
+    end else if (meas_valid) begin
+      pwr_update_rho <= rho;
+    end
+  end
+
   // COMBINER INPUTS
   function automatic [17:0] pwr_term;
     input [11:0] db;
@@ -271,7 +284,7 @@ module gdf_pwr #(
       pwr_lc_side[9] <= |(pwr_active[NUM_CHAINS-1:0] & ~eng_long_empty);
       for (k = 0; k < NUM_CHAINS; k = k + 1) begin
         pwr_sc_term[18*k+:18] <= pwr_term(
-            eng_short_db[12*k+:12], rho[8*k+:8], cfg_cal[12*k+:12], 1'b1
+            eng_short_db[12*k+:12], pwr_update_rho[8*k+:8], cfg_cal[12*k+:12], 1'b1
         );
         pwr_sc_nz[k] <= !eng_short_zero[k];
         pwr_sc_include[k] <= pwr_active[k] && eng_short_fill[k];

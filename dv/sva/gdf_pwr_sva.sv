@@ -1,18 +1,26 @@
 // Bound checkers of the power unit: schedule, ring pointers and RAM discipline.
-module gdf_pwr_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       meas_valid,
-    input logic       seq_run,
-    input logic [3:0] seq_index,
-    input logic [4:0] short_ptr,
-    input logic [5:0] long_count,
-    input logic [5:0] long_ring,
-    input logic [6:0] old_ptr,
-    input logic       short_valid,
-    input logic       long_valid,
-    input logic       hist_done,
-    input logic       hist_busy
+module gdf_pwr_sva #(
+    parameter int NUM_CHAINS = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     meas_valid,
+    input logic [ NUM_CHAINS*8-1:0] rho,
+    input logic [NUM_CHAINS*12-1:0] cfg_cal,
+    input logic                     leg_valid,
+    input logic [              3:0] leg_index,
+    input logic [NUM_CHAINS*12-1:0] leg_db,
+    input logic [             71:0] short_term,
+    input logic                     seq_run,
+    input logic [              3:0] seq_index,
+    input logic [              4:0] short_ptr,
+    input logic [              5:0] long_count,
+    input logic [              5:0] long_ring,
+    input logic [              6:0] old_ptr,
+    input logic                     short_valid,
+    input logic                     long_valid,
+    input logic                     hist_done,
+    input logic                     hist_busy
 );
 
   localparam int ShortLat = 27;
@@ -67,6 +75,42 @@ module gdf_pwr_sva (
   a_hist_done :
   assert property (@(posedge clk) disable iff (!rst_n) hist_done |-> $past(hist_busy));
 
+  // RHO OF THE SHORT TERMS
+  // Every leg term of an update is referred with the rho of its meas_valid cycle, also when a
+  // gain write falls between that cycle and the combiner.
+  logic [NUM_CHAINS*8-1:0] update_rho;
+  logic [NUM_CHAINS*18-1:0] term_expected;
+  logic [NUM_CHAINS*18-1:0] term_expected_q;
+  logic term_check_q;
+
+  always_comb begin
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      logic [11:0] db;
+      logic [11:0] cal;
+      logic [13:0] value;
+      db = leg_db[12*chain+:12];
+      cal = cfg_cal[12*chain+:12];
+      value = {{2{db[11]}}, db} + {{2{cal[11]}}, cal} - {4'd0, update_rho[8*chain+:8], 2'd0};
+      term_expected[18*chain+:18] = {value, 4'd0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_rho <= '0;
+      term_expected_q <= '0;
+      term_check_q <= 1'b0;
+    end else begin
+      if (meas_valid) update_rho <= rho;
+      term_expected_q <= term_expected;
+      term_check_q <= leg_valid && (leg_index < 4'd8);
+    end
+  end
+
+  a_short_term_rho :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_check_q |-> short_term[NUM_CHAINS*18-1:0] == term_expected_q);
+
 endmodule
 
 // Ring RAM discipline inside each chain engine, kept with the unit checker.
@@ -104,10 +148,18 @@ module gdf_pwr_engine_sva (
 endmodule
 /* verilator lint_on DECLFILENAME */
 
-bind gdf_pwr gdf_pwr_sva u_pwr_sva (
+bind gdf_pwr gdf_pwr_sva #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_pwr_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .meas_valid (meas_valid),
+    .rho        (rho),
+    .cfg_cal    (cfg_cal),
+    .leg_valid  (eng_short_valid[0]),
+    .leg_index  (eng_short_index[3:0]),
+    .leg_db     (eng_short_db),
+    .short_term (pwr_sc_term),
     .seq_run    (pwr_seq_run),
     .seq_index  (pwr_seq_index),
     .short_ptr  (pwr_short_ptr),

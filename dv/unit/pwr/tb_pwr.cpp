@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -477,6 +478,106 @@ int test_hist() {
   return finish(b, checks);
 }
 
+// Gain writes at every phase of an update, antenna power constant. The update in
+// flight at a write is referred with the rho of its own samples.
+int test_gain_in_flight() {
+  Bench b("pwr_gain_in_flight");
+  const int settle = 64;
+  struct Write {
+    long cycle;
+    int rho;
+  };
+  std::vector<Write> writes;
+  const long m0 = 3008 + kPhase;
+  for (int d = 0; d <= 16; d++) writes.push_back({m0 + 1200L * d + d, (d % 2 == 0) ? 20 : 40});
+  auto last_write = [&](long t) {
+    long cycle = -1;
+    for (const Write &w : writes)
+      if (t >= w.cycle) cycle = w.cycle;
+    return cycle;
+  };
+  auto rho_at = [&](long t) {
+    int r = 40;
+    for (const Write &w : writes)
+      if (t >= w.cycle) r = w.rho;
+    return r;
+  };
+  double base[kChains][kLegs];
+  for (int n = 0; n < kChains; n++) {
+    b.cal[n] = 100 + 4 * n;
+    for (int k = 0; k < kLegs; k++) base[n][k] = 1500.0 * (1.0 + 0.2 * k) * (1.0 + 0.3 * n);
+  }
+  b.level = [&](long t, Level &lv) {
+    long g = last_write(t);
+    bool garbage = g >= 0 && t < g + settle;
+    for (int n = 0; n < kChains; n++) {
+      lv.adc_amp[n] = 100.0;
+      for (int k = 0; k < kLegs; k++)
+        lv.amp[n][k] = garbage ? 25000.0 : base[n][k] * std::pow(10.0, (rho_at(t) - 40) / 20.0);
+    }
+  };
+  b.reset();
+  long checks = 0;
+  int in_flight = 0, emptied = 0;
+  while (b.cyc < writes.back().cycle + 1500) {
+    long g_now = last_write(b.cyc);
+    for (int n = 0; n < kChains; n++) {
+      b.rho[n] = rho_at(b.cyc);
+      b.settling[n] = (g_now >= 0 && b.cyc < g_now + settle) ? 1 : 0;
+      b.settle_end[n] = (g_now >= 0 && b.cyc == g_now + settle) ? 1 : 0;
+    }
+    if (b.dut.short_valid && b.cyc > 1500) {
+      long u = b.cyc - kShortLat;
+      long g = last_write(u);
+      long t_r = (g >= 0) ? std::min(u, g + settle) : -1;  // last restart at or before u
+      // Counted samples: centre tap at or after t_r, the last W of them.
+      std::vector<const std::vector<double> *> counted;
+      std::vector<long> centre;
+      for (auto it = b.leg_hist.rbegin(); it != b.leg_hist.rend() && (int)counted.size() < b.short_win; ++it) {
+        if (it->first > u) continue;
+        if (it->first - kMeasLat < t_r) break;
+        counted.push_back(&it->second);
+        centre.push_back(it->first - kMeasLat);
+      }
+      bool write_after = false;
+      for (const Write &w : writes)
+        if (w.cycle > u && w.cycle <= u + 16) write_after = true;
+      if (write_after && !counted.empty()) in_flight++;
+      if (counted.empty()) emptied++;
+      for (int k = 0; k < kLegs; k++) {
+        int got = b.sub_dbm(k);
+        if (counted.empty()) {
+          if (got != -2048) b.fail("sub_dbm %g expected empty %g", got, -2048, b.cyc);
+          checks++;
+          continue;
+        }
+        double lin = 0.0;
+        for (int n = 0; n < kChains; n++) {
+          double sum = 0.0;
+          for (size_t i = 0; i < counted.size(); i++)
+            sum += (*counted[i])[n * kLegs + k] / 1073741824.0 * std::pow(10.0, -rho_at(centre[i]) / 10.0);
+          lin += sum / counted.size() * std::pow(10.0, b.cal[n] / 40.0);
+        }
+        double e = Bench::qdb(lin / kChains);
+        if (std::fabs(got - e) > 1.5) b.fail("sub_dbm %g expected %g", got, e, b.cyc);
+        checks++;
+      }
+      if (Bench::field12(b.dut.p20_dbm) != b.sub_dbm(b.primary))
+        b.fail("p20_dbm %g sub %g", Bench::field12(b.dut.p20_dbm), b.sub_dbm(b.primary), b.cyc);
+      checks++;
+    }
+    b.step();
+  }
+  // Every write falls 1 to 16 cycles after exactly one update, and empties the next.
+  if (in_flight != (int)writes.size() || emptied < (int)writes.size()) {
+    std::printf("FAIL %s: %d updates in flight at a write, %d empty, %d writes\n", b.name.c_str(), in_flight,
+                emptied, (int)writes.size());
+    return 1;
+  }
+  std::printf("updates in flight at a write %d, empty updates %d\n", in_flight, emptied);
+  return finish(b, checks);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -494,6 +595,7 @@ int main(int argc, char **argv) {
   if (t == "pwr_ed_react_up") return test_ed_react(true);
   if (t == "pwr_ed_react_down") return test_ed_react(false);
   if (t == "pwr_hist") return test_hist();
+  if (t == "pwr_gain_in_flight") return test_gain_in_flight();
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }
