@@ -207,8 +207,6 @@ Weaknesses found by tests, probes or reasoning
 - Counter saturation is tested at 4 bits on the counter bank, not on the
   32-bit counters of the register block, which have no preset path. Their
   saturation cover points are excluded.
-- ``gdf_ram_sp`` is listed in ``rtl/gdf.f`` but no shipped module
-  instantiates it.
 - ``make ci`` runs the tests of the coverage set only in the coverage build,
   which is compiled at ``-O1`` with coverage counters. A fault that shows only
   in the ``-O2`` ordinary build, such as a compiler or Verilator optimisation
@@ -272,8 +270,6 @@ Weaknesses found by tests, probes or reasoning
 - Timing before placement sees nets between kept modules unbuffered. A high
   fan-out net at the top level (the swap strobe, the configuration fields)
   carries its full load on one driver until placement buffers it.
-- No unit instantiates ``gdf_ram_sp``. Its macro mapping is tested on three
-  shapes of its own in ``dv/unit/ram_map``.
 
 - The measurement-tree review found cases that are not fixed (design review
   rows R3-3 and R3-7 to R3-10): content at a subchannel edge leaks at

@@ -555,9 +555,6 @@ model, which every simulation and lint build uses.
    * - ``gdf_ram_1r1w``
      - ``fakeregfile_32x46``
      - depth up to 32
-   * - ``gdf_ram_sp``
-     - ``fakeram7_256x32``
-     - every depth
 
 Depth and width are tiled as needed. The upper address bits pick the tile
 row, unused data bits are tied low and the write mask is all ones. The
@@ -581,12 +578,16 @@ the same cycle, then sparse reads so that ``rd_data`` must hold), checks each
 against a reference memory in the bench, and compares the two read-data
 traces cycle by cycle. The shapes are every depth and width pair that the
 four-chain and the one-chain builds instantiate (1198x41, 1198x11, 128x12,
-128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128),
-one shape on the 32-word tile (20x60) and three shapes of ``gdf_ram_sp``
-(256x32, 600x40, 100x16), which no unit instantiates today. The bench caught
-each of three faults applied to copies of the wrapper and of a macro model
-(the hold copy dropped, a macro returning the new word on a collision, the
-single-port wrapper loading its hold copy on a write).
+128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128)
+and one shape on the 32-word tile (20x60). The bench caught each of three
+faults applied to copies of the wrappers and of a macro model (the hold copy
+dropped, a macro returning the new word on a collision, and a fault in the
+single-port wrapper ``gdf_ram_sp``, which has since been removed because no
+unit used it).
+
+The flow's macro list (``GDF_MACROS`` in ``syn/config.mk``) and
+``syn/models`` still hold ``fakeram7_256x32``, the macro of the removed
+single-port wrapper. Nothing instantiates it.
 
 Netlist check
 -------------

@@ -358,9 +358,9 @@ same cover-point result.
      - 1305 of 1322, 98.7%
      - 30
 
-Every unit and the design meet both targets. ``gdf_ram_sp`` is listed in
-``rtl/gdf.f`` but no shipped module instantiates it, so it has no points and
-is not counted. The remaining holes are saturation arms of the dB converters
+Every unit and the design meet both targets. ``gdf_ram_sp``, listed in
+``rtl/gdf.f`` at the time of that run but instantiated by no shipped module,
+had no points and was not counted. It has since been removed. The remaining holes are saturation arms of the dB converters
 (``gdf_pwr``, ``gdf_pwr_comb``, ``gdf_pwr_log`` above 2047), empty or
 negative history spans in ``gdf_pwr_hist``, the ``clear`` arms of the third
 adder level and the fine output of ``gdf_chz_hb``, the lost-event arm of

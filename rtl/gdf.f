@@ -1,7 +1,6 @@
 +incdir+rtl/include
 rtl/gdf_reset_sync.v
 rtl/gdf_ram_1r1w.v
-rtl/gdf_ram_sp.v
 rtl/gdf_adc.v
 rtl/gdf_cca.v
 rtl/gdf_chz.v

@@ -128,7 +128,7 @@ gate-rtl:
 # a mismatch. It runs outside CI, because the generated C++ takes about 20
 # minutes to compile.
 FEQ_DIR := $(ROOT)/build/feq
-FEQ_RTL = $(sort $(wildcard $(ROOT)/rtl/gdf_chz*.v)) $(ROOT)/rtl/gdf_ram_1r1w.v $(ROOT)/rtl/gdf_ram_sp.v
+FEQ_RTL = $(sort $(wildcard $(ROOT)/rtl/gdf_chz*.v)) $(ROOT)/rtl/gdf_ram_1r1w.v
 FEQ_TESTS = chz-bitexact-bw20 chz-bitexact-bw40 chz-bitexact-bw80 chz-bitexact-bw160 chz-ovf-cycle
 
 .PHONY: synth-frontend-check

@@ -11,4 +11,4 @@ $(ADCM_BUILD)/Vgdf_adc: $(ADCM_DEPS)
 	cd $(ROOT) && verilator --cc --exe --build --assert -O2 -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --top-module gdf_adc -Irtl/include -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" --Mdir $(ADCM_BUILD)/obj -o $@ \
-	  rtl/gdf_ram_1r1w.v rtl/gdf_ram_sp.v rtl/gdf_adc.v $(ADCM_SRC)
+	  rtl/gdf_ram_1r1w.v rtl/gdf_adc.v $(ADCM_SRC)

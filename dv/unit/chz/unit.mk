@@ -2,7 +2,7 @@
 
 CHZ_BUILD := $(ROOT)/build/unit-chz
 CHZ_SRC   := $(ROOT)/dv/unit/chz/tb_chz.cpp $(ROOT)/dv/model/gdf_model_chz.cpp $(ROOT)/dv/model/gdf_model_tree.cpp
-CHZ_RTL   := $(sort $(wildcard $(ROOT)/rtl/gdf_chz*.v)) $(ROOT)/rtl/gdf_ram_1r1w.v $(ROOT)/rtl/gdf_ram_sp.v
+CHZ_RTL   := $(sort $(wildcard $(ROOT)/rtl/gdf_chz*.v)) $(ROOT)/rtl/gdf_ram_1r1w.v
 CHZ_SVA   := $(wildcard $(ROOT)/dv/sva/gdf_chz*.sv)
 
 unit-chz: $(CHZ_BUILD)/Vgdf_chz

@@ -2,7 +2,7 @@
 
 PWRM_BUILD := $(ROOT)/build/unit-pwr_model
 PWRM_SRC   := $(ROOT)/dv/unit/pwr_model/tb_pwr.cpp $(ROOT)/dv/model/gdf_model_pwr.cpp
-PWRM_RTL   := rtl/gdf_ram_1r1w.v rtl/gdf_ram_sp.v $(sort $(wildcard $(ROOT)/rtl/gdf_pwr*.v))
+PWRM_RTL   := rtl/gdf_ram_1r1w.v $(sort $(wildcard $(ROOT)/rtl/gdf_pwr*.v))
 
 unit-pwr_model: $(PWRM_BUILD)/Vgdf_pwr
 

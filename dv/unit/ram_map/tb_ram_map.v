@@ -2,7 +2,6 @@
 `timescale 1ns / 1ps
 module tb_ram_map;
 
-  parameter integer SP = 0;  // 0 for gdf_ram_1r1w, 1 for gdf_ram_sp
   parameter integer DEPTH = 64;
   parameter integer WIDTH = 32;
   parameter integer ADDR_W = 6;
@@ -20,38 +19,19 @@ module tb_ram_map;
   wire [WIDTH-1:0] rd_data;
 
   // DEVICE UNDER TEST
-  // The single-port wrapper takes its address from wr_addr on a write and
-  // from rd_addr on a read, and en is either strobe.
-  generate
-    if (SP == 0) begin : g_1r1w
-      gdf_ram_1r1w #(
-          .DEPTH (DEPTH),
-          .WIDTH (WIDTH),
-          .ADDR_W(ADDR_W)
-      ) u_dut (
-          .clk    (clk),
-          .wr_en  (wr_en),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data),
-          .rd_en  (rd_en),
-          .rd_addr(rd_addr),
-          .rd_data(rd_data)
-      );
-    end else begin : g_sp
-      gdf_ram_sp #(
-          .DEPTH (DEPTH),
-          .WIDTH (WIDTH),
-          .ADDR_W(ADDR_W)
-      ) u_dut (
-          .clk    (clk),
-          .en     (wr_en | rd_en),
-          .wr_en  (wr_en),
-          .addr   (wr_en ? wr_addr : rd_addr),
-          .wr_data(wr_data),
-          .rd_data(rd_data)
-      );
-    end
-  endgenerate
+  gdf_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_dut (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
 
   // REFERENCE MEMORY
   reg [WIDTH-1:0] ref_mem[0:DEPTH-1];
@@ -132,10 +112,6 @@ module tb_ram_map;
           rd_addr = (draw < 4) ? wr_addr : random_addr(0);
         end
       endcase
-      if (SP != 0 && wr_en && rd_en) begin
-        // One access a cycle on the single port, the write wins.
-        rd_en = 1'b0;
-      end
     end
   endtask
 
@@ -210,7 +186,7 @@ module tb_ram_map;
       $display("FAIL too few checked words");
       errors = errors + 1;
     end
-    if (SP == 0 && collisions < 100) begin
+    if (collisions < 100) begin
       $display("FAIL too few read-write collisions");
       errors = errors + 1;
     end

@@ -175,7 +175,7 @@ that measured it. Targets are the requirements' figures.
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 880e561 | every point | `make coverage` |
 | full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f), 5,019,773 cells and worst setup slack +325 ps after the reset fix and the detector rework (main d810f34); at a52cb3f worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic, +340 ps on every other path; timing report in 9 minutes (28 under heavy load) | 3125 ps | `make synth`, `make synth-timing-hier` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
-| RAM wrapper macro mapping against the behavioural model, 16 shapes | no mismatch | | `ram_map_*` (`make test`) |
+| RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
 | CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s on a clean clone with an empty HOME, 295 passed, 0 failed, 6 known failures (commit 4f94038); 27 min 19 s with other runs on the machine (commit 880e561) | about 30 minutes | `.ci/run` |
