@@ -94,13 +94,6 @@ Weaknesses found by tests, probes or reasoning
   left at once on ``nbr_quiet`` also ends in INIT and was not ruled out. The
   cause was not found (``top-review-ed-settle1023``,
   ``top-review-ed-settle640``).
-- ``gdf_reset_sync`` feeds both the second stage and the ``rst_done`` copy
-  from the first stage, which is the flop that can go metastable at the
-  reset release. The two can resolve one cycle apart. If the copy is early,
-  an APB access completes while every CSR flop is still in reset (the write
-  is lost, a read returns 0). If it is late, ``pready`` is low in the first
-  cycle after reset. The bound checker, the CSR unit bench and the formal
-  wrapper all take the copy equal to the reset, so nothing can show it.
 - With few counted blocks the long-window reading rests on one or two blocks
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below
@@ -151,10 +144,6 @@ Weaknesses found by tests, probes or reasoning
 - With ``SHORT_WIN`` above 24, the neighbour hold (24 updates) ends
   before the first post-settle samples have left the window. Only the default
   window (16) was run.
-- The update in flight in ``gdf_pwr`` at a gain write is referred with the new
-  rho, so ``sub_dbm`` and ``p20_dbm`` of that one update read low by the gain
-  step while ``short_full`` is high. ``gdf_evt`` waits it out for the rise. Loss
-  can arm on it, and no test checks that.
 - The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
   so the tree has under three cycles of margin. Another pipeline stage in B',
   C' or D' would miss the target.
@@ -218,8 +207,6 @@ Weaknesses found by tests, probes or reasoning
 - Counter saturation is tested at 4 bits on the counter bank, not on the
   32-bit counters of the register block, which have no preset path. Their
   saturation cover points are excluded.
-- ``gdf_ram_sp`` is listed in ``rtl/gdf.f`` but no shipped module
-  instantiates it.
 - ``make ci`` runs the tests of the coverage set only in the coverage build,
   which is compiled at ``-O1`` with coverage counters. A fault that shows only
   in the ``-O2`` ordinary build, such as a compiler or Verilator optimisation
@@ -283,8 +270,6 @@ Weaknesses found by tests, probes or reasoning
 - Timing before placement sees nets between kept modules unbuffered. A high
   fan-out net at the top level (the swap strobe, the configuration fields)
   carries its full load on one driver until placement buffers it.
-- No unit instantiates ``gdf_ram_sp``. Its macro mapping is tested on three
-  shapes of its own in ``dv/unit/ram_map``.
 
 - The measurement-tree review found cases that are not fixed (design review
   rows R3-3 and R3-7 to R3-10): content at a subchannel edge leaks at
