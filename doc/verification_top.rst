@@ -262,7 +262,7 @@ a sharded test is the same code as that of a single run.
      - as above
    * - ``top-reset-points``
      - ``rst_n`` low for 1 to 7 cycles in LISTEN, in a coarse settle, in RX_HOLD with ``tready`` high 60% of the cycles, and in IGNORE
-     - as ``top-reset-traffic``, with the transfer whose access phase is the first cycle after reset a write of the LOSS program copy (read back after) in two of the four points
+     - as ``top-reset-traffic``, with the transfer that completes in the second cycle after reset a write of the LOSS program copy (read back after) in two of the four points
    * - ``top-lock``
      - 200 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards
      - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported

@@ -221,14 +221,11 @@ void PwrModel::step(const PwrIn &in) {
     hist_out.push_back(h);
   }
 
-  // COMBINER: rho and CAL of leg j are taken in cycle m + 9 + j
+  // COMBINER: CAL of leg j is taken in cycle m + 9 + j, rho was held from cycle m
   for (auto &ps : pending_short_) {
     int64_t j = c - ps.m - 9;
     if (j < 0 || j >= kLegs) continue;
-    for (int n = 0; n < kMaxChains; ++n) {
-      ps.term_rho[j][n] = static_cast<int>(in.rho[n] & 0xFF);
-      ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
-    }
+    for (int n = 0; n < kMaxChains; ++n) ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
   }
   // Commit one cycle before short_valid, after the clear above, so an update in flight across a
   // clear enters the emptied p20_old_dbm ring as not full.
@@ -308,7 +305,10 @@ void PwrModel::step(const PwrIn &in) {
     ps.so = so;
     for (int n = 0; n < kMaxChains; ++n) {
       ps.meas_fill[n] = meas_fill[n];
-      for (int k = 0; k < kLegs; ++k) ps.leg_db[n][k] = leg_db[n][k];
+      for (int k = 0; k < kLegs; ++k) {
+        ps.leg_db[n][k] = leg_db[n][k];
+        ps.term_rho[k][n] = static_cast<int>(in.rho[n] & 0xFF);
+      }
     }
     ps.mask = cfg.chain_mask;
     ps.primary = cfg.primary & 7;
