@@ -142,14 +142,13 @@ digital.
 **Lock time.** An OFDM PPDU from -82 to -10 dBm in every 20 MHz part is locked
 (``ofdm_en`` rises for it) within 4.8 us of its first L-STF sample at the ADC
 with ``RFIC.SETTLE`` at its reset value of 64 cycles or below. A longer settle
-count extends the limit by the settle time beyond the reset value for every
-gain write of the PPDU up to the lock:
+count extends the limit by the settle time beyond the reset value:
 
-  T_lock <= 4.8 us + n x max(0, ``SETTLE`` - 64) / 320 MHz
+  T_lock <= 4.8 us + max(0, ``SETTLE`` - 64) / 320 MHz
 
-where *n* is the number of gain writes (coarse steps and the fine write)
-between the first L-STF sample and the lock. This holds for every width and
-every ``SETTLE`` from 0 to 1023.
+This holds for every width and every ``SETTLE`` from 0 to 1023, whatever
+number of gain writes the level needs. At ``SETTLE`` = 1023 the limit is
+7.80 us, so the lock still falls inside the 8 us L-STF.
 
 Output streams
 --------------

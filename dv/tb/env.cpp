@@ -76,7 +76,14 @@ void Env::assert_reset() {
   dut->eval();
   ts0_ = -1;
   rfic.reset();
-  for (auto &stream : demod.streams) stream.restart();
+  // a reception open on a stream is cut with no tlast, so it is closed here and not reconciled
+  for (auto &stream : demod.streams) {
+    if (stream.open()) {
+      stream.receptions.back().closed = true;
+      stream.receptions.back().reconciled = true;
+    }
+    stream.restart();
+  }
   prev_ofdm_en_ = prev_dsss_en_ = false;
   // reset closes whatever was open at the ports
   for (auto &rx : enables)

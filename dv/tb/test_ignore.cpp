@@ -134,7 +134,7 @@ std::string test_ignore_bound(Env &env, Args &args) {
       {"SIG failure at -20 dBm", 0, -20, Cause::SIG_FAIL},
       {"SIG failure at -60 dBm", 0, -60, Cause::SIG_FAIL},
       {"SIG timeout at -20 dBm", 0, -20, Cause::SIG_TIMEOUT},
-      {"watchdog on a -20 dBm interferer", 0, -20, Cause::WATCHDOG},
+      {"watchdog on a -20 dBm noise burst", 1, -20, Cause::WATCHDOG},
       {"5 GHz DSSS at -20 dBm", 1, -20, Cause::DSSS_5G},
   };
   for (const Cause &cause : causes) {
@@ -146,13 +146,17 @@ std::string test_ignore_bound(Env &env, Args &args) {
     int64_t start = 0, end = 0;
     int counter = CNT_SIG_FAIL;
     if (cause.kind == Cause::WATCHDOG) {
-      Interferer spec;
-      spec.kind = Interferer::MODULATED;
-      spec.rate_hz = 10e6;
-      spec.power_dbm = cause.dbm;
+      // White noise over the whole ADC band has no 0.8 us period and no Barker
+      // code, so detect is followed by no lock and the watchdog expires.
       start = env.now() + us(2);
       end = start + us(60);
-      env.transmit(env.gen.interferer(spec, start, end - start));
+      Waveform burst;
+      burst.start = start;
+      burst.chain.assign(4, std::vector<std::complex<float>>(end - start));
+      std::normal_distribution<double> normal(0.0, std::sqrt(dbm_to_mw(cause.dbm) / 2.0));
+      for (auto &chain : burst.chain)
+        for (auto &x : chain) x = std::complex<float>((float)normal(env.gen.rng()), (float)normal(env.gen.rng()));
+      env.transmit(burst);
       counter = CNT_WATCHDOG;
     } else if (cause.kind == Cause::DSSS_5G) {
       PpduSpec spec;
@@ -180,8 +184,13 @@ std::string test_ignore_bound(Env &env, Args &args) {
       return env.now() >= end + us(observe_us) || (entered && env.state() == ST_LISTEN);
     }, end + us(observe_us) - env.now() + 1);
     if (env.state() == ST_LISTEN) env.run(us(2));
-    const uint32_t count = env.counter(counter) - before[counter];
-    note("%s: %s counted %u", cause.name, counter_name(counter), count);
+    uint32_t after[NUM_COUNTERS];
+    env.counters(after);
+    const uint32_t count = after[counter] - before[counter];
+    std::string counts;
+    for (int i = 0; i < NUM_COUNTERS; i++)
+      if (after[i] != before[i] && i < CNT_OVF0) counts += std::string(counter_name(i)) + " " + std::to_string(after[i] - before[i]) + " ";
+    note("%s: counted %s", cause.name, counts.c_str());
     if (count == 0) env.check.error("%s: %s not counted, the cause was not produced", cause.name, counter_name(counter));
     if (check_ignore(env, from, start, end, cause.name) == 0)
       env.check.error("%s: no IGNORE entered", cause.name);

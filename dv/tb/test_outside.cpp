@@ -14,7 +14,7 @@ using namespace directed;
 namespace {
 
 // INTERFERER JUST OUTSIDE THE OPERATING CHANNEL
-// A CW tone 5, 10 and 15 MHz past a channel edge and a 10 Msym/s QPSK
+// A CW tone 5 to 15 MHz past a channel edge in 2.5 MHz steps and a 10 Msym/s QPSK
 // interferer centred 10 MHz past it (occupying 5 to 15 MHz), each at -70 dBm
 // for 40 us, with the primary at that edge. On noise alone nothing may count
 // DETECT or lock, up to 10 us after the interferer ends.
@@ -26,7 +26,8 @@ std::string test_outside(Env &env, Args &args) {
     Interferer::Kind kind;
     double offset_mhz;
   };
-  const Case cases[] = {{Interferer::CW, 5}, {Interferer::CW, 10}, {Interferer::CW, 15}, {Interferer::MODULATED, 10}};
+  const Case cases[] = {{Interferer::CW, 5},    {Interferer::CW, 7.5}, {Interferer::CW, 10},
+                        {Interferer::CW, 12.5}, {Interferer::CW, 15},  {Interferer::MODULATED, 10}};
   bring_up(env);
   int bad = 0, runs = 0;
   for (int side = 0; side < 2; side++) {

@@ -64,7 +64,7 @@ std::string test_lock_settle(Env &env, Args &args) {
       for (size_t i = strobes; i < env.strobes.size(); i++)
         writes += env.strobes[i].chain == 0 && env.strobes[i].cycle >= ppdu->start &&
                   result.rx && env.strobes[i].cycle <= result.rx->t0;
-      const double limit = LOCK_LIMIT_US + writes * std::max(0, settle - SETTLE_RESET) / (double)CYCLES_PER_US;
+      const double limit = LOCK_LIMIT_US + std::max(0, settle - SETTLE_RESET) / (double)CYCLES_PER_US;
       const bool ok = result.rx && result.lock_us <= limit;
       std::printf("CASE W=%-3d SETTLE %4d %6.1f dBm  lock %7.3f us  writes %d  limit %6.3f us  rx_start %d reason %d  %s\n",
                   20 << bw, settle, dbm, result.lock_us, writes, limit, result.rx_start, result.reason,
@@ -74,7 +74,7 @@ std::string test_lock_settle(Env &env, Args &args) {
         if (!result.rx)
           env.check.error("W=%d SETTLE %d %.0f dBm: PPDU not locked", 20 << bw, settle, dbm);
         else
-          env.check.error("W=%d SETTLE %d %.0f dBm: lock after %.3f us, limit %.3f us with %d gain writes", 20 << bw,
+          env.check.error("W=%d SETTLE %d %.0f dBm: lock after %.3f us, limit %.3f us (%d gain writes)", 20 << bw,
                           settle, dbm, result.lock_us, limit, writes);
       }
     }
