@@ -463,6 +463,44 @@ are not blocked. A primary packet with a neighbour more than ``NBR_MARGIN``
 stronger is not received, and one whose neighbour exceeds the rise reference by
 more than ``NBR_MARGIN`` is taken by absolute detect only.
 
+Ignored packets
+---------------
+
+The state machine goes to IGNORE (state 11) when a packet is acquired but
+not received: on a watchdog expiry, a SIG failure, a SIG, SFD or header
+timeout, an OBSS-PD termination, a DSSS detection in 5 GHz or with DSSS off,
+and a lock decision blocked by the neighbour guard. Absolute detect is off in
+IGNORE. A saturation or relative-rise edge still captures a new packet.
+
+IGNORE ends at the end reported for the packet, after ``IGNORE_MAX`` cycles,
+on the neighbour rule above, or at loss. In IGNORE the loss level is the
+higher of ``LOSS_THRESH`` and the packet reference minus 20 dB. The reference
+is the highest chain-combined primary short-window power read on an update
+with a full window and no settle since the acquisition of the packet began
+(the exit from LISTEN, IGNORE or RIFS).
+
+If the last sample of the packet enters the ADC port in cycle *e* and nothing
+but noise follows, the state machine leaves IGNORE no later than cycle
+
+    *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223,
+
+1,759 cycles (5.5 us) after *e* at the reset values, whatever gain the coarse
+steps and the fine write left, provided the noise alone reads below the loss
+level in force. It goes to INIT, which writes coarse step 0.
+
+Lock deferral
+-------------
+
+Every lock and every close is queued for the streams in a queue of eleven
+entries. A lock is taken only while the queue has room for it and for its
+close, that is, while the queued entries and the lock and close being written
+number at most nine. A lock decision without that room is deferred: the state
+machine waits in CLASSIFY and locks once room is free while a detector is
+still high, or the watchdog sends it to IGNORE. Each run of deferred lock
+decisions counts ``LOCK_DEFER`` once. No queue entry, and so no ``START``,
+``tlast`` or ``ABORT`` tag, is ever lost to a full queue. With the detector
+timing of the design a deferral cannot occur.
+
 APB4 register port
 ------------------
 
@@ -1260,3 +1298,6 @@ default neighbour margin of 25 dB leaves 10 dB between the margin and the
    * - 34
      - SWAP
      - a configuration swap
+   * - 35
+     - LOCK_DEFER
+     - a run of lock decisions deferred for lack of event queue room

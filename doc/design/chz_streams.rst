@@ -190,11 +190,20 @@ Reception events
 ``rx_lock`` and ``rx_close`` are written to an event queue of eleven entries,
 in arrival order, a close before a lock of the same cycle. A lock entry holds
 its kind, number and time (``rx_lock_ts``), a close entry its abort flag and
-time (``rx_close_ts``). A push to a full queue is lost and is flagged by the
-bound checker (``a_queue_never_lost``).
+time (``rx_close_ts``).
+
+**Room.** ``evq_room`` is high when the queue count plus ``rx_lock`` plus
+``rx_close`` of the cycle is at most nine, two entries below the depth. It is
+computed from registers only. The state machine takes a lock only with
+``evq_room`` high and defers it otherwise (see the state machine notes,
+section Event queue room). A lock and its close then always find a free
+entry, whatever the detector timing, so the queue cannot fill by
+construction. A push to a full queue would be lost and is still flagged by
+the bound checker (``a_queue_never_lost``).
 
 **Queue depth.** The depth is set by the number of events that can be pending
-at once, which we bound from the state machine and the detectors:
+at once when the detectors keep to their notes. We bound it from the state
+machine and the detectors:
 
 - An entry is pushed in the cycle after the state machine decides the event,
   with a time at or before the push. It is applied once the cursor reaches
@@ -214,7 +223,11 @@ at once, which we bound from the state machine and the detectors:
   lock before the first one and one after each lock.
 
 So at most eleven events can be pending. This holds for every register
-setting, because the bound uses only the correlator restart and L. ENABLE
+setting, because the bound uses only the correlator restart and L. Ten
+pending events and a new lock would make six locks within L - 1 cycles, so
+under these premises at most nine are pending at a lock decision and the room
+rule never defers a lock. It protects the queue when the detector timing
+departs from the notes. ENABLE
 toggled right after each lock, back-to-back aborts, RIFS and short packets only
 move events inside this pattern. A short packet gives a close whose time lies
 before the push, and it is applied one cursor step after its lock, so it leaves
@@ -335,9 +348,8 @@ Limits
 These follow from the rules above and are checked by the bound checker where
 noted:
 
-- the event queue holds eleven entries, the most that can be pending (see
-  the queue depth above), and a push into a full queue would be lost
-  (``a_queue_never_lost``);
+- the event queue holds eleven entries, and the room rule keeps a push from
+  finding it full (``make formal-evq_bound``, ``a_queue_never_lost``);
 - a relock pulse replaces a relock window that is still open;
 - entries whose times are not in increasing order are applied one cursor step
   apart, in queue order;

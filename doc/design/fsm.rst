@@ -78,7 +78,7 @@ flush to end and reads no event before that.
    * - RIFS
      - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). After 28 samples without a match: INIT
    * - IGNORE
-     - loss: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of ``evt_rise``: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
+     - loss, judged against the IGNORE loss level (below): INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of ``evt_rise``: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
 Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. When the step is
 already 3, it instead counts SAT_STEP3 and goes to FINE, in full mode after a
@@ -102,7 +102,9 @@ this exit the machine stays deaf until ``cfg_ign_max`` and counts DETECT on its
 own noise once the guard opens. The INIT write and the refill of the short
 window cover the rest of the hold. A packet that
 saturates the ADC reaches FINE through COARSE, where the neighbour block has
-not gated it yet. Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
+not gated it yet. Otherwise, when ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed,
+is high while ``evq_room`` is low, the lock is deferred (see Event queue room).
+Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
 DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,
 and in 2.4 GHz with ``cfg_dsss_en`` clear it goes to IGNORE without a count.
 FINE without a detector goes to CLASSIFY. The ``p20_dbm`` of the lock cycle
@@ -220,8 +222,87 @@ The run is counted from the later of the lock and the first cycle of a fresh
 loss. A stale loss that never falls keeps the machine in COARSE, FINE or
 CLASSIFY for at most ``cfg_wdog`` + 1 cycles (2^20 for the largest
 watchdog), after which the watchdog sends it to IGNORE and the loss to INIT.
-``make formal`` proves both bounds (``dv/formal/fsm_loss.sby``, k-induction of
-depth 4), and the bound checker carries them as assertions.
+In IGNORE, loss reaches INIT in the next cycle, and ``ign_loss_en`` and
+``ign_loss_dbm`` follow the rules of the IGNORE loss level. ``make formal``
+proves these bounds (``dv/formal/fsm_loss.sby``, k-induction of depth 4), and
+the bound checker carries them as assertions.
+
+IGNORE loss level
+-----------------
+
+After a strong packet the coarse steps and the fine write leave a gain at which
+the primary noise floor reads above ``cfg_loss_thresh`` (-90.00 to -85.50 dBm
+after a -20 dBm packet). Loss judged against ``cfg_loss_thresh`` alone then
+never ends an IGNORE entered on a watchdog, a SIG failure, a timeout or a
+5 GHz DSSS detection, and the machine stays deaf until ``cfg_ign_max``. In
+IGNORE we therefore also judge loss against the power of the packet that was
+being acquired.
+
+The machine keeps a reference ``fsm_ign_ref_q``, the highest ``p20_dbm`` of
+the packet:
+
+- it is set to -2048 in every cycle that loads the watchdog, that is, at the
+  start of every acquisition from LISTEN, IGNORE or RIFS;
+- otherwise, in a cycle with ``short_valid`` and ``short_full`` high and
+  ``gcl_settle_busy`` low, it takes ``p20_dbm`` when that is higher.
+
+The registered output ``ign_loss_dbm`` is the reference minus 80 (20 dB),
+limited to -2048, taken from the reference of the cycle before.
+``ign_loss_en`` is high in the cycles in which the state is IGNORE and
+``enable`` is high. ``gdf_evt`` reads a full short-window sample as low when
+``p20_dbm`` < ``cfg_loss_thresh``, or when ``ign_loss_en`` is high and
+``p20_dbm`` < ``ign_loss_dbm``, both in the ``short_valid`` cycle. The hold and
+the ``loss`` level then follow the event notes unchanged, and ``loss`` in
+IGNORE goes to INIT, whose write returns the gain to coarse step 0.
+
+The 20 dB are far enough below the packet that a packet still on the air never
+reads low (a window of OFDM data spreads by about +/-3 dB), and far enough
+above the noise at the gain the packet chose. The gain was set for the packet,
+so its level at the ADC is within a few dB of TA after a fine write and at
+least about -30 dBFS after a coarse step, while the ADC noise in a 20 MHz leg
+is more than 40 dB lower. A weak packet that takes no coarse step leaves the
+gain near step 0, where the noise reads below ``cfg_loss_thresh``.
+
+**Bound.** No gain write happens in IGNORE (``cmd_hold``). Let the last sample
+of the packet enter the ADC port in cycle *e*. Its last trace in the primary
+measurement leg is gone by *e* + 192 (the leg delay of the interface
+specification), the ``SHORT_WIN`` samples after that fill the short window by
+*e* + 192 + 16 x ``SHORT_WIN``, and the update follows 27 cycles later. Loss
+rises ``cfg_loss_hold`` + 3 cycles after the first low update and the state is
+INIT one cycle after that. IGNORE therefore ends by
+
+    *e* + ``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 223,
+
+whatever the gain, provided the noise alone reads below the loss level in
+force. This is the bound of the interface specification (section Ignored
+packets). The stored end, ``cfg_ign_max`` and the
+neighbour exit still apply. A new packet above the loss level keeps the
+machine in IGNORE, and a saturation or rise edge captures it as before.
+
+Event queue room
+----------------
+
+The reception event queue of ``gdf_chz`` holds eleven entries. A lock pushes
+its own entry and, later, its close, so it needs two free entries.
+``evq_room`` from ``gdf_chz`` is high when the queue count plus the
+``rx_lock`` and ``rx_close`` pulses of the cycle is at most nine. When the
+lock rules would lock with ``evq_room`` low, the machine defers the lock:
+
+- it stays in CLASSIFY (FINE goes to CLASSIFY), so the lock rules run again
+  in every cycle and the lock is taken as soon as ``evq_room`` is high with a
+  detector still high;
+- the watchdog keeps running, so a deferral longer than the watchdog ends in
+  IGNORE with WATCHDOG counted;
+- ``lock_defer_inc`` pulses in the cycle after the first deferred decision
+  of a run of deferred decisions (a decision that does not defer ends the run).
+
+Locks and closes alternate, and a lock is only taken from FINE or CLASSIFY,
+where the stream is closed. The queue count plus the pending pulses plus one
+for an open stream (its close is still owed) is therefore at most eleven in
+every cycle, so no push can find the queue full and no tag is lost or merged
+by the queue. This holds for any detector timing. With the detector timing
+of the stream notes the queue never holds more than ten events, so the
+deferral is not expected in operation. ``make formal-evq_bound`` proves it.
 
 Counters
 --------
@@ -230,7 +311,7 @@ Counters
 event they count: LEGACY, HT, VHT, HE, DSSS and RX_START with ``rx_start`` or
 the report as above, DSSS_5G, WATCHDOG, SIG_FAIL, TIMEOUT, OBSS, STALE,
 LATE_RELOCK, SAT_STEP3, RX_ABORT (``rx_end`` with a reason other than END) and
-RIFS.
+RIFS. ``lock_defer_inc`` drives counter 35, LOCK_DEFER.
 
 Lock budget
 -----------
