@@ -28,6 +28,7 @@ module gdf_chz #(
     input  wire                      rx_close_abort,
     input  wire [              23:0] rx_close_ts,
     output wire                      streams_idle,
+    output wire                      evq_room,
     output wire                      p20_tvalid,
     input  wire                      p20_tready,
     output wire [             127:0] p20_tdata,
@@ -452,6 +453,7 @@ module gdf_chz #(
       .cursor_rx_num (cursor_rx_num),
       .queue_empty   (queue_empty),
       .queue_lost    (queue_lost),
+      .queue_room    (evq_room),
       .rx_open       (rx_open),
       .ofdm_en       (ofdm_en),
       .dsss_en       (dsss_en)

@@ -21,6 +21,7 @@ module gdf_chz_evq #(
     output wire [ 3:0] cursor_rx_num,
     output wire        queue_empty,
     output wire        queue_lost,
+    output wire        queue_room,
     output reg         rx_open,
     output reg         ofdm_en,
     output reg         dsss_en
@@ -44,6 +45,7 @@ module gdf_chz_evq #(
   localparam integer AHEAD = CURSOR_LAG - 1;
   localparam [GDF_TS_W-1:0] TIME_AHEAD = AHEAD[GDF_TS_W-1:0];
   localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
+  localparam [COUNT_W:0] ROOM_MAX = DEPTH[COUNT_W:0] - 2;
 
   reg  [    ENTRY_W-1:0] queue       [0:DEPTH-1];
   reg  [    COUNT_W-1:0] count;
@@ -109,6 +111,10 @@ module gdf_chz_evq #(
   end
 
   assign queue_empty = (count == {COUNT_W{1'b0}});
+
+  // ROOM FOR A LOCK AND ITS CLOSE
+  assign queue_room = ({1'b0, count} + {{COUNT_W{1'b0}}, rx_lock} + {{COUNT_W{1'b0}}, rx_close}) <=
+      ROOM_MAX;
 
   // APPLIED EVENTS
   assign cursor_start = pop & head[E_LOCK];

@@ -16,6 +16,8 @@ module gdf_evt #(
     input  wire [            11:0] cfg_loss_thresh,
     input  wire [            15:0] cfg_loss_hold,
     input  wire [            11:0] cfg_nbr_margin,
+    input  wire                    ign_loss_en,
+    input  wire [            11:0] ign_loss_dbm,
     input  wire [NUM_CHAINS*8-1:0] clip_count,
     input  wire                    gain_write,
     input  wire                    settling,
@@ -128,6 +130,7 @@ module gdf_evt #(
   wire signed [  DB_W-1:0] p20_old = p20_old_dbm;
   wire signed [  DB_W-1:0] det_thresh = cfg_det_thresh;
   wire signed [  DB_W-1:0] loss_thresh = cfg_loss_thresh;
+  wire signed [  DB_W-1:0] ign_thresh = ign_loss_dbm;
   wire signed [  DB_W-1:0] nbr_margin = cfg_nbr_margin;
 
   always @(posedge clk or negedge rst_n) begin
@@ -150,7 +153,7 @@ module gdf_evt #(
         evt_qual_s1 <= short_full & ~settling;
         evt_ready_s1 <= ~gain_write & ~settling & (evt_rise_wait == {RISE_WAIT_W{1'b0}});
         evt_det_s1 <= p20_now >= det_thresh;
-        evt_low_s1 <= p20_now < loss_thresh;
+        evt_low_s1 <= (p20_now < loss_thresh) | (ign_loss_en & (p20_now < ign_thresh));
         evt_diff_s1 <= {p20_now[DB_W-1], p20_now} - {p20_old[DB_W-1], p20_old};
         evt_ref_s1 <= {p20_now[DB_W-1], p20_now} + {nbr_margin[DB_W-1], nbr_margin};
         evt_old_ref_s1 <= {p20_old[DB_W-1], p20_old} + {nbr_margin[DB_W-1], nbr_margin};

@@ -64,6 +64,7 @@ module gdf_fsm (
     output wire        rx_close_abort,
     output wire [23:0] rx_close_ts,
     input  wire        streams_idle,
+    input  wire        evq_room,
     output wire        rx_start,
     output wire        rx_end,
     output wire [ 2:0] rx_end_reason,
@@ -75,6 +76,9 @@ module gdf_fsm (
     output wire [ 3:0] rx_num,
     output wire        rx_open,
     output wire [15:0] cnt_inc,
+    output wire        lock_defer_inc,
+    output wire        ign_loss_en,
+    output wire [11:0] ign_loss_dbm,
     output wire        dc_hold,
     output wire        dc_restore
 );
@@ -93,6 +97,9 @@ module gdf_fsm (
   // L-SIG ends 20 us after the L-STF start, which is before the lock
   localparam [HOLDOFF_W-1:0] LSIG_END = 17'd6400;
   localparam [23:0] LTF_OFFSET = 24'd1280;
+  localparam [GDF_DB_W-1:0] DBM_MIN = 12'h800;
+  // IGNORE loss level below the packet reference, 20 dB
+  localparam [GDF_DB_W:0] IGN_DROP = 13'd80;
 
   // fine sub-phases
   localparam [1:0] FINE_COUNT = 2'd0;
@@ -135,6 +142,8 @@ module gdf_fsm (
   reg fsm_relocked_q;
   reg fsm_end_known_q;
   reg fsm_nbr_ignore_q;  // IGNORE entered on the neighbour block
+  reg fsm_defer_q;  // lock deferred for event queue room
+  reg [GDF_DB_W-1:0] fsm_ign_ref_q;  // highest p20_dbm of the packet
   reg [GDF_TS_W-1:0] fsm_end_m1_q;  // reported PPDU end minus one
   reg [GDF_TS_W-1:0] fsm_end_q;
   reg [1:0] fsm_sig_bw_q;
@@ -164,6 +173,8 @@ module gdf_fsm (
   reg fsm_end_pulse_q;
   reg [GDF_REASON_W-1:0] fsm_reason_q;
   reg [GDF_FSM_CNT_N-1:0] fsm_cnt_q;
+  reg fsm_defer_inc_q;
+  reg [GDF_DB_W-1:0] fsm_ign_dbm_q;
 
   // CONDITIONS
   wire in_swap_state = (fsm_state_q == GDF_ST_LISTEN) | (fsm_state_q == GDF_ST_IGNORE);
@@ -204,6 +215,14 @@ module gdf_fsm (
       (fsm_state_q == GDF_ST_CLASSIFY);
   wire loss_fresh = evt_loss & fsm_loss_low_q;
   wire [HOLDOFF_W-1:0] holdoff_load = LSIG_END + GDF_DATA_LAT[HOLDOFF_W-1:0] + {1'b0, cfg_decode_max};
+  wire lock_want = ofd_detect | (dss_detect & dsss_ok);
+  wire ref_take = short_valid & short_full & ~gcl_settle_busy & ($signed(
+      p20_dbm
+  ) > $signed(
+      fsm_ign_ref_q
+  ));
+  wire [GDF_DB_W:0] ign_level = {fsm_ign_ref_q[GDF_DB_W-1], fsm_ign_ref_q} - IGN_DROP;
+  wire ign_level_low = ign_level[GDF_DB_W] & ~ign_level[GDF_DB_W-1];
 
   // NEXT STATE
   reg [GDF_STATE_W-1:0] nxt_state;
@@ -230,6 +249,7 @@ module gdf_fsm (
   reg nxt_store_bw;
   reg nxt_end_clear;
   reg nxt_nbr_ignore;
+  reg nxt_defer;
   reg [GDF_FSM_CNT_N-1:0] nxt_cnt;
 
   // close an open reception, abnormal
@@ -293,6 +313,9 @@ module gdf_fsm (
       if (evt_nbr_block) begin
         nxt_nbr_ignore = 1'b1;
         go_ignore;
+      end else if (lock_want & ~evq_room) begin
+        nxt_defer = 1'b1;
+        nxt_state = GDF_ST_CLASSIFY;
       end else if (ofd_detect) begin
         nxt_state      = GDF_ST_OFDM_SIG;
         nxt_lock       = 1'b1;
@@ -378,6 +401,7 @@ module gdf_fsm (
     nxt_store_bw           = 1'b0;
     nxt_end_clear          = 1'b0;
     nxt_nbr_ignore         = 1'b0;
+    nxt_defer              = 1'b0;
     nxt_cnt                = {GDF_FSM_CNT_N{1'b0}};
     nxt_cnt[C_LATE_RELOCK] = gcl_relock_late;
 
@@ -609,6 +633,8 @@ module gdf_fsm (
       fsm_relocked_q    <= 1'b0;
       fsm_end_known_q   <= 1'b0;
       fsm_nbr_ignore_q  <= 1'b0;
+      fsm_defer_q       <= 1'b0;
+      fsm_ign_ref_q     <= DBM_MIN;
       fsm_end_m1_q      <= {GDF_TS_W{1'b0}};
       fsm_end_q         <= {GDF_TS_W{1'b0}};
       fsm_sig_bw_q      <= 2'd0;
@@ -627,6 +653,12 @@ module gdf_fsm (
       // coarse steps 2 and 3 the primary noise floor reads above the detect and loss thresholds.
       if (nxt_nbr_ignore) fsm_nbr_ignore_q <= 1'b1;
       else if (nxt_state != GDF_ST_IGNORE) fsm_nbr_ignore_q <= 1'b0;
+
+      fsm_defer_q <= nxt_defer;
+
+      // packet reference for the IGNORE loss level, from the start of each acquisition
+      if (nxt_load_wdog) fsm_ign_ref_q <= DBM_MIN;
+      else if (ref_take) fsm_ign_ref_q <= p20_dbm;
 
       // flush after enable rise or swap
       if (swap_now | enable_rise) fsm_flush_q <= cfg_flush;
@@ -707,6 +739,8 @@ module gdf_fsm (
       fsm_end_pulse_q    <= 1'b0;
       fsm_reason_q       <= GDF_REASON_END;
       fsm_cnt_q          <= {GDF_FSM_CNT_N{1'b0}};
+      fsm_defer_inc_q    <= 1'b0;
+      fsm_ign_dbm_q      <= DBM_MIN;
     end else begin
       fsm_cmd_init_q     <= nxt_init;
       fsm_cmd_coarse_q   <= nxt_coarse;
@@ -723,6 +757,8 @@ module gdf_fsm (
       fsm_start_q        <= nxt_start;
       fsm_end_pulse_q    <= nxt_rx_end;
       fsm_cnt_q          <= nxt_cnt;
+      fsm_defer_inc_q    <= nxt_defer & ~fsm_defer_q;
+      fsm_ign_dbm_q      <= ign_level_low ? DBM_MIN : ign_level[GDF_DB_W-1:0];
       if (nxt_relock) begin
         fsm_relock_bw_q <= nxt_relock_bw;
         fsm_stf_ts_q    <= fb_field_end;
@@ -762,10 +798,13 @@ module gdf_fsm (
   assign rx_num         = fsm_rx_num_q;
   assign rx_open        = fsm_rx_open_q;
   assign cnt_inc        = fsm_cnt_q;
+  assign lock_defer_inc = fsm_defer_inc_q;
+  assign ign_loss_en    = (fsm_state_q == GDF_ST_IGNORE);
+  assign ign_loss_dbm   = fsm_ign_dbm_q;
 
   // Bandwidth, the relock done pulse and the settle level are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, cfg_bw, gcl_settle_busy, gcl_relock_done};
+  wire unused_ok = &{1'b0, cfg_bw, gcl_relock_done};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -243,6 +243,10 @@ module gdf_top #(
   wire [3:0] fsm_rx_num;
   wire fsm_rx_open;
   wire [15:0] fsm_cnt_inc;
+  wire fsm_lock_defer_inc;
+  wire fsm_ign_loss_en;
+  wire [11:0] fsm_ign_loss_dbm;
+  wire chz_evq_room;
 
   wire [N-1:0] gcl_rfic_strobe;
   wire [N*7-1:0] gcl_rfic_index;
@@ -312,6 +316,7 @@ module gdf_top #(
       .rx_close_abort (fsm_rx_close_abort),
       .rx_close_ts    (fsm_rx_close_ts),
       .streams_idle   (chz_streams_idle),
+      .evq_room       (chz_evq_room),
       .p20_tvalid     (p20_tvalid),
       .p20_tready     (p20_tready),
       .p20_tdata      (p20_tdata),
@@ -403,6 +408,8 @@ module gdf_top #(
       .cfg_loss_thresh (cfg_loss_thresh),
       .cfg_loss_hold   (cfg_loss_hold),
       .cfg_nbr_margin  (cfg_nbr_margin),
+      .ign_loss_en     (fsm_ign_loss_en),
+      .ign_loss_dbm    (fsm_ign_loss_dbm),
       .clip_count      (adc_clip_count),
       .gain_write      (|gcl_rfic_strobe),
       .settling        (gcl_settle_busy),
@@ -589,6 +596,7 @@ module gdf_top #(
       .rx_close_abort   (fsm_rx_close_abort),
       .rx_close_ts      (fsm_rx_close_ts),
       .streams_idle     (chz_streams_idle),
+      .evq_room         (chz_evq_room),
       .rx_start         (rx_start),
       .rx_end           (rx_end),
       .rx_end_reason    (rx_end_reason),
@@ -599,7 +607,10 @@ module gdf_top #(
       .state            (fsm_state),
       .rx_num           (fsm_rx_num),
       .rx_open          (fsm_rx_open),
-      .cnt_inc          (fsm_cnt_inc)
+      .cnt_inc          (fsm_cnt_inc),
+      .lock_defer_inc   (fsm_lock_defer_inc),
+      .ign_loss_en      (fsm_ign_loss_en),
+      .ign_loss_dbm     (fsm_ign_loss_dbm)
   );
 
   // CCA
@@ -669,6 +680,7 @@ module gdf_top #(
       .commit_pending   (csr_commit_pending),
       .swap             (fsm_swap),
       .cnt_inc          (cnt_inc),
+      .lock_defer_inc   (fsm_lock_defer_inc),
       .st_state         (fsm_state),
       .st_rx_num        (fsm_rx_num),
       .st_rx_open       (fsm_rx_open),

@@ -248,8 +248,7 @@ the packet:
 
 The registered output ``ign_loss_dbm`` is the reference minus 80 (20 dB),
 limited to -2048, taken from the reference of the cycle before.
-``ign_loss_en`` is high in the cycles in which the state is IGNORE and
-``enable`` is high. ``gdf_evt`` reads a full short-window sample as low when
+``ign_loss_en`` is high while the state is IGNORE. ``gdf_evt`` reads a full short-window sample as low when
 ``p20_dbm`` < ``cfg_loss_thresh``, or when ``ign_loss_en`` is high and
 ``p20_dbm`` < ``ign_loss_dbm``, both in the ``short_valid`` cycle. The hold and
 the ``loss`` level then follow the event notes unchanged, and ``loss`` in

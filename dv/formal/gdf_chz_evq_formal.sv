@@ -52,6 +52,7 @@ module gdf_chz_evq_formal (
       .cursor_rx_num (cursor_rx_num),
       .queue_empty   (queue_empty),
       .queue_lost    (queue_lost),
+      .queue_room    (),
       .rx_open       (rx_open),
       .ofdm_en       (ofdm_en),
       .dsss_en       (dsss_en)

@@ -1,4 +1,4 @@
-// Formal top of the event queue bound: the state machine and the queue, with detector timing assumed.
+// Formal top of the event queue bound: the state machine and the queue, with free detectors.
 module gdf_evq_bound_formal (
     input wire        clk,
     input wire        enable,
@@ -63,9 +63,8 @@ module gdf_evq_bound_formal (
   wire [ 3:0] rx_lock_num;
   wire        rx_close_abort;
   wire [23:0] rx_close_ts;
-  wire        corr_restart;
   wire        rx_close;
-  wire        swap;
+  wire        evq_room;
 
   gdf_fsm u_fsm (
       .clk            (clk),
@@ -114,7 +113,7 @@ module gdf_evq_bound_formal (
       .cmd_relock_bw  (),
       .cmd_stf_ts     (),
       .cmd_ltf_ts     (),
-      .corr_restart   (corr_restart),
+      .corr_restart   (),
       .fb_valid       (fb_valid),
       .fb_rx_num      (fb_rx_num),
       .fb_kind        (fb_kind),
@@ -132,31 +131,18 @@ module gdf_evq_bound_formal (
       .rx_close_abort (rx_close_abort),
       .rx_close_ts    (rx_close_ts),
       .streams_idle   (streams_idle),
+      .evq_room       (evq_room),
       .rx_start       (),
       .rx_end         (),
       .rx_end_reason  (),
       .pd_busy        (),
       .commit_pending (commit_pending),
-      .swap           (swap),
+      .swap           (),
       .state          (),
       .rx_num         (),
       .rx_open        (),
       .cnt_inc        ()
   );
-
-  // DETECTOR TIMING
-  // Neither detector rises within 274 cycles of a restart, a disable or a
-  // swap, the earliest detection of the OFDM and DSSS detector notes.
-  localparam [8:0] QUIET = 9'd274;
-  reg [8:0] quiet;
-  always @(posedge clk) begin
-    if (!rst_n || corr_restart || !enable || swap) quiet <= 9'd0;
-    else if (quiet != QUIET) quiet <= quiet + 9'd1;
-  end
-
-  always @(*) begin
-    if (rst_n) assume (!(ofd_detect || dss_detect) || (quiet == QUIET));
-  end
 
   // EVENT QUEUE
   wire queue_lost;
@@ -180,6 +166,7 @@ module gdf_evq_bound_formal (
       .cursor_rx_num (),
       .queue_empty   (),
       .queue_lost    (queue_lost),
+      .queue_room    (evq_room),
       .rx_open       (),
       .ofdm_en       (),
       .dsss_en       ()

@@ -9,7 +9,10 @@ module gdf_fsm_loss_check (
     input wire [16:0] holdoff,
     input wire [23:0] timer,
     input wire        loss_low,
-    input wire [15:0] cfg_decode_max
+    input wire [15:0] cfg_decode_max,
+    input wire        ign_loss_en,
+    input wire [11:0] ign_loss_dbm,
+    input wire [11:0] ign_ref
 );
   // The shared include holds constants that this checker does not use.
   /* verilator lint_off UNUSEDPARAM */
@@ -55,8 +58,27 @@ module gdf_fsm_loss_check (
     else if (!stale) stale_run_q <= 21'd0;
   end
 
+  // IGNORE LOSS EXIT
+  reg ignore_loss_q;
+  reg [11:0] ref_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ignore_loss_q <= 1'b0;
+      ref_q <= 12'h800;
+    end else begin
+      ignore_loss_q <= (state == GDF_ST_IGNORE) && evt_loss;
+      ref_q <= ign_ref;
+    end
+  end
+  wire [12:0] ign_level = {ref_q[11], ref_q} - 13'd80;
+  wire [11:0] ign_expect = (ign_level[12] && !ign_level[11]) ? 12'h800 : ign_level[11:0];
+
   always @(posedge clk) begin
     if (rst_n) begin
+      p_ignore_loss_exit : assert (!ignore_loss_q || (state == GDF_ST_INIT));
+      p_ignore_loss_en : assert (ign_loss_en == (state == GDF_ST_IGNORE));
+      p_ignore_loss_level : assert (ign_loss_dbm == ign_expect);
+      p_ignore_ref_rises : assert ((ign_ref == 12'h800) || ($signed(ign_ref) >= $signed(ref_q)));
       // proven target
       p_loss_bound : assert (loss_run_q <= BOUND_MAX);
       p_loss_bound_cfg : assert (loss_run_q <= load + 18'd3);
@@ -69,8 +91,8 @@ module gdf_fsm_loss_check (
       assert (!((state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD)) || (loss_run_q <= load + 18'd1));
       h_rifs : assert (!(state == GDF_ST_RIFS) || (loss_run_q <= load + 18'd2));
       h_idle : assert (post_detect || (loss_run_q <= load + 18'd3));
-      h_stale : assert (!pre_lock || (stale_run_q == 21'd0) ||
-                        ({3'd0, stale_run_q} + timer <= 24'h0FFFFF));
+      h_stale :
+      assert (!pre_lock || (stale_run_q == 21'd0) || ({3'd0, stale_run_q} + timer <= 24'h0FFFFF));
       h_timer : assert (!pre_lock || (timer <= 24'h0FFFFF));
       h_low : assert (!pre_lock || (low_seen_q == loss_low));
       h_stale_idle : assert (pre_lock || (stale_run_q <= STALE_MAX));
@@ -93,5 +115,8 @@ bind gdf_fsm gdf_fsm_loss_check u_loss_check (
     .holdoff       (fsm_holdoff_q),
     .timer         (fsm_timer_q),
     .loss_low      (fsm_loss_low_q),
-    .cfg_decode_max(cfg_decode_max)
+    .cfg_decode_max(cfg_decode_max),
+    .ign_loss_en   (ign_loss_en),
+    .ign_loss_dbm  (ign_loss_dbm),
+    .ign_ref       (fsm_ign_ref_q)
 );

@@ -46,6 +46,7 @@ module gdf_fsm_pair_formal (
     input wire [23:0] fb_ppdu_end,
     input wire [23:0] fb_field_end,
     input wire        streams_idle,
+    input wire        evq_room,
     input wire        commit_pending,
     input wire [15:0] cfg_decode_max
 );
@@ -125,6 +126,7 @@ module gdf_fsm_pair_formal (
       .rx_close_abort (),
       .rx_close_ts    (),
       .streams_idle   (streams_idle),
+      .evq_room       (evq_room),
       .rx_start       (rx_start),
       .rx_end         (rx_end),
       .rx_end_reason  (rx_end_reason),

@@ -69,6 +69,7 @@ module gdf_swap_idle_formal (
   wire        swap;
   wire [ 3:0] state;
   wire        streams_idle;
+  wire        evq_room;
 
   gdf_fsm u_fsm (
       .clk            (clk),
@@ -135,6 +136,7 @@ module gdf_swap_idle_formal (
       .rx_close_abort (rx_close_abort),
       .rx_close_ts    (rx_close_ts),
       .streams_idle   (streams_idle),
+      .evq_room       (evq_room),
       .rx_start       (rx_start),
       .rx_end         (rx_end),
       .rx_end_reason  (),
@@ -187,6 +189,7 @@ module gdf_swap_idle_formal (
       .cursor_rx_num (cursor_rx_num),
       .queue_empty   (queue_empty),
       .queue_lost    (queue_lost),
+      .queue_room    (evq_room),
       .rx_open       (cursor_open),
       .ofdm_en       (),
       .dsss_en       ()

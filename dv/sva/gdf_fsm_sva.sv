@@ -21,7 +21,12 @@ module gdf_fsm_sva (
     input wire        cmd_hold,
     input wire [15:0] cnt_inc,
     input wire        stream_open,
-    input wire [16:0] holdoff
+    input wire [16:0] holdoff,
+    input wire        evq_room,
+    input wire        lock_defer_inc,
+    input wire        ign_loss_en,
+    input wire [11:0] ign_loss_dbm,
+    input wire [11:0] ign_ref
 );
   // The shared include holds constants that this checker does not use.
   /* verilator lint_off UNUSEDPARAM */
@@ -127,6 +132,28 @@ module gdf_fsm_sva (
   a_stale_bound :
   assert property (@(posedge clk) disable iff (!rst_n) stale_run_q <= STALE_BOUND);
 
+  // IGNORE LOSS LEVEL
+  wire [12:0] ign_level = {ign_ref[11], ign_ref} - 13'd80;
+  wire [11:0] ign_expect = (ign_level[12] && !ign_level[11]) ? 12'h800 : ign_level[11:0];
+
+  a_ignore_loss_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state == GDF_ST_IGNORE) && evt_loss) |=> state == GDF_ST_INIT);
+
+  a_ignore_loss_en :
+  assert property (@(posedge clk) disable iff (!rst_n) ign_loss_en == (state == GDF_ST_IGNORE));
+
+  a_ignore_loss_level :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ign_loss_dbm == $past(ign_expect));
+
+  // LOCK DEFERRAL
+  a_lock_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_lock |-> $past(evq_room));
+
+  a_defer_no_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_defer_inc |-> !rx_lock && (state == GDF_ST_CLASSIFY));
+
   // SWAP GATING
   a_swap_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,26 +165,31 @@ module gdf_fsm_sva (
 endmodule
 
 bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .enable       (enable),
-    .state        (state),
-    .evt_loss     (evt_loss),
-    .gcl_settled  (gcl_settled),
-    .rx_lock      (rx_lock),
-    .rx_close     (rx_close),
-    .rx_start     (rx_start),
-    .rx_end       (rx_end),
-    .rx_end_reason(rx_end_reason),
-    .rx_open      (rx_open),
-    .pd_busy      (pd_busy),
-    .swap         (swap),
-    .streams_idle (streams_idle),
-    .cmd_init     (cmd_init),
-    .cmd_coarse   (cmd_coarse),
-    .cmd_fine     (cmd_fine),
-    .cmd_hold     (cmd_hold),
-    .cnt_inc      (cnt_inc),
-    .stream_open  (fsm_stream_open_q),
-    .holdoff      (fsm_holdoff_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .state         (state),
+    .evt_loss      (evt_loss),
+    .gcl_settled   (gcl_settled),
+    .rx_lock       (rx_lock),
+    .rx_close      (rx_close),
+    .rx_start      (rx_start),
+    .rx_end        (rx_end),
+    .rx_end_reason (rx_end_reason),
+    .rx_open       (rx_open),
+    .pd_busy       (pd_busy),
+    .swap          (swap),
+    .streams_idle  (streams_idle),
+    .cmd_init      (cmd_init),
+    .cmd_coarse    (cmd_coarse),
+    .cmd_fine      (cmd_fine),
+    .cmd_hold      (cmd_hold),
+    .cnt_inc       (cnt_inc),
+    .stream_open   (fsm_stream_open_q),
+    .holdoff       (fsm_holdoff_q),
+    .evq_room      (evq_room),
+    .lock_defer_inc(lock_defer_inc),
+    .ign_loss_en   (ign_loss_en),
+    .ign_loss_dbm  (ign_loss_dbm),
+    .ign_ref       (fsm_ign_ref_q)
 );

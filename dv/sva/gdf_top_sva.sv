@@ -7,6 +7,8 @@ module gdf_top_sva #(
     input wire                  rst_done,
     input wire                  fsm_rx_lock,
     input wire                  fsm_rx_close,
+    input wire                  evq_room,
+    input wire [           3:0] evq_count,
     input wire                  gcl_settled,
     input wire [NUM_CHAINS-1:0] rfic_gain_strobe,
     input wire                  rx_start,
@@ -55,6 +57,19 @@ module gdf_top_sva #(
   lock_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n_sync) fsm_rx_lock |-> !window_q);
 
+  // EVENT QUEUE ROOM
+  // Queued entries, pushes of the cycle and the close still owed by an open
+  // stream never exceed the eleven entries of the queue.
+  wire owed = (window_q && !fsm_rx_close) || fsm_rx_lock;
+  wire [4:0] evq_total = {1'b0, evq_count} + {4'd0, fsm_rx_lock} + {4'd0, fsm_rx_close} +
+      {4'd0, owed};
+
+  evq_total_fits :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) evq_total <= 5'd11);
+
+  lock_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) fsm_rx_lock |-> $past(evq_room));
+
   // MAC PAIRING
   end_after_start :
   assert property (@(posedge clk) disable iff (!rst_n_sync) rx_end |-> rx_open_q);
@@ -83,6 +98,8 @@ bind gdf_top gdf_top_sva #(
     .rst_done        (rst_done),
     .fsm_rx_lock     (fsm_rx_lock),
     .fsm_rx_close    (fsm_rx_close),
+    .evq_room        (chz_evq_room),
+    .evq_count       (u_chz.u_evq.count),
     .gcl_settled     (gcl_settled),
     .rfic_gain_strobe(rfic_gain_strobe),
     .rx_start        (rx_start),

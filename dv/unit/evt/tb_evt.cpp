@@ -34,6 +34,8 @@ struct In {
   uint32_t clip[4] = {0, 0, 0, 0};
   bool gain_write = false, settling = false, short_valid = false, short_full = true;
   int p20 = -400, old = -400;
+  bool ign_en = false;
+  int ign = -2048;
   int sub[8] = {-400, -400, -400, -400, -400, -400, -400, -400};
 };
 
@@ -122,7 +124,7 @@ struct Model {
       q1 = x.short_full && !x.settling;
       ready1 = !x.gain_write && !x.settling && wait == 0;
       det1 = x.p20 >= x.det;
-      low1 = x.p20 < x.loss;
+      low1 = x.p20 < x.loss || (x.ign_en && x.p20 < x.ign);
       d1 = x.p20 - x.old;
       r1 = x.p20 + x.margin;
       r_old1 = x.old + x.margin;
@@ -153,6 +155,8 @@ void apply(const In &x) {
   dut->cfg_loss_thresh = tc12(x.loss);
   dut->cfg_loss_hold = x.hold;
   dut->cfg_nbr_margin = tc12(x.margin);
+  dut->ign_loss_en = x.ign_en;
+  dut->ign_loss_dbm = tc12(x.ign);
   dut->clip_count = x.clip[0] | (x.clip[1] << 8) | (x.clip[2] << 16) | (x.clip[3] << 24);
   dut->gain_write = x.gain_write;
   dut->settling = x.settling;
@@ -586,6 +590,54 @@ void test_loss() {
   check(rise_at == t + 3 + 20, "loss after the write not at t + 3 + hold");
 }
 
+// IGNORE loss level: a sample under it is low like one under the loss threshold, only while enabled.
+void test_ign_loss() {
+  reset();
+  In x;
+  x.hold = 100;
+  x.ign = -240;
+  x.p20 = -300;
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  for (int i = 0; i < 300; ++i) check(!cycle(x).loss, "loss above LOSS_THRESH without the IGNORE level");
+  x.ign_en = true;
+  x.p20 = x.ign;
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  for (int i = 0; i < 300; ++i) check(!cycle(x).loss, "loss at the IGNORE level");
+  x.p20 = x.ign - 1;
+  x.short_valid = true;
+  cycle(x);
+  uint64_t t = g_cycle - 1;
+  x.short_valid = false;
+  uint64_t rise_at = 0;
+  for (int i = 0; i < 300 && !rise_at; ++i)
+    if (cycle(x).loss) rise_at = g_cycle;
+  check(rise_at == t + 3 + 100, "loss under the IGNORE level not at t + 3 + hold");
+  // The level is read in the sample cycle only, and a high sample drops the loss.
+  x.ign_en = false;
+  for (int i = 0; i < 40; ++i) check(cycle(x).loss, "loss dropped without a sample");
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  cycle(x);
+  check(!dut->loss, "loss kept after a sample above LOSS_THRESH with the level off");
+  // The lower of the two thresholds does not hide the higher one.
+  x.ign_en = true;
+  x.ign = -500;
+  x.p20 = x.loss - 1;
+  x.short_valid = true;
+  cycle(x);
+  t = g_cycle - 1;
+  x.short_valid = false;
+  rise_at = 0;
+  for (int i = 0; i < 300 && !rise_at; ++i)
+    if (cycle(x).loss) rise_at = g_cycle;
+  check(rise_at == t + 3 + 100, "loss under LOSS_THRESH with a lower IGNORE level");
+}
+
 void test_random() {
   reset();
   In x;
@@ -603,6 +655,10 @@ void test_random() {
       x.loss = rnd_range(-420, -330);
       x.margin = rnd_range(-20, 120);
       x.hold = rnd_range(0, 600);
+    }
+    if (c % 3000 == 0) {
+      x.ign_en = (rnd() % 3) == 0;
+      x.ign = (rnd() % 10) == 0 ? -2048 : rnd_range(-400, -200);
     }
     x.enable = (rnd() % 4000) != 0 ? (x.enable || (rnd() % 50) == 0) : false;
     x.clear = (rnd() % 3000) == 0;
@@ -644,6 +700,7 @@ int main(int argc, char **argv) {
   if (all || which == "nbr_quiet") test_nbr_quiet();
   if (all || which == "nbr_rise") test_nbr_rise();
   if (all || which == "loss") test_loss();
+  if (all || which == "ign_loss") test_ign_loss();
   if (all || which == "random") test_random();
   dut->final();
   delete dut;

@@ -31,4 +31,5 @@ unit-evt: unit-evt-lint unit-evt-build
 	$(EVT_BUILD)/Vgdf_evt nbr_quiet
 	$(EVT_BUILD)/Vgdf_evt nbr_rise
 	$(EVT_BUILD)/Vgdf_evt loss
+	$(EVT_BUILD)/Vgdf_evt ign_loss
 	$(EVT_BUILD)/Vgdf_evt random

@@ -55,6 +55,7 @@ struct Fsm {
     m->cfg_decode_max = 1280;
     m->cfg_obss_thresh = (uint16_t)(-328) & 0xFFF;
     m->streams_idle = 1;
+    m->evq_room = 1;
     m->p20_dbm = (uint16_t)(-200) & 0xFFF;
     m->eval();
     tick();
@@ -787,6 +788,7 @@ struct Bench {
 
   explicit Bench(const std::string &name) : test(name) {
     m = new Vgdf_fsm;
+    m->evq_room = 1;
     in.cfg.band = 1;
     in.cfg.color_en = true;
     in.cfg.obss_en = true;
@@ -1182,6 +1184,135 @@ static int t_nbr_quiet() {
   return f.finish();
 }
 
+// IGNORE loss level: the packet reference and its 20 dB drop, expected values from the state machine notes
+static int ign_dbm(int q) { return q & 0xFFF; }
+
+static int t_ignore_level() {
+  Fsm f("fsm_ignore_level");
+  f.auto_settled = false;
+  f.listen();
+  f.m->short_full = 1;
+  // a high reading before the acquisition is not part of the reference
+  f.m->p20_dbm = ign_dbm(-100);
+  f.run(40);
+  f.m->p20_dbm = ign_dbm(-180);
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.check(f.m->state == FINE, "detect to FINE", f.m->state, FINE);
+  f.run(64);
+  // a higher reading during a settle or with a refilling window is skipped
+  f.m->gcl_settle_busy = 1;
+  f.m->p20_dbm = ign_dbm(-150);
+  f.run(48);
+  f.m->gcl_settle_busy = 0;
+  f.m->short_full = 0;
+  f.m->p20_dbm = ign_dbm(-160);
+  f.run(48);
+  f.m->short_full = 1;
+  f.m->p20_dbm = ign_dbm(-200);
+  bool en_outside = false;
+  for (int i = 0; i < 10000 && f.m->state != IGNORE; i++) {
+    if (f.m->ign_loss_en) en_outside = true;
+    f.tick();
+  }
+  f.check(f.m->state == IGNORE && f.cnt[C_WDOG] == 1, "watchdog to IGNORE");
+  f.check(!en_outside, "ign_loss_en high before IGNORE");
+  f.check(f.m->ign_loss_en == 1, "ign_loss_en in IGNORE");
+  f.check(f.m->ign_loss_dbm == ign_dbm(-260), "IGNORE loss level", f.m->ign_loss_dbm, ign_dbm(-260));
+  f.run(500);
+  f.check(f.m->state == IGNORE && f.m->ign_loss_dbm == ign_dbm(-260), "level held in IGNORE", f.m->ign_loss_dbm,
+          ign_dbm(-260));
+  // loss in IGNORE goes to INIT in the next cycle
+  f.m->evt_loss = 1;
+  f.tick();
+  f.m->evt_loss = 0;
+  f.check(f.m->state == INIT, "loss ends IGNORE", f.m->state, INIT);
+  f.check(f.m->ign_loss_en == 0, "ign_loss_en after IGNORE");
+  // a reference near the bottom of the range limits the level at -2048
+  f.until_state(LISTEN, 2000);
+  f.m->p20_dbm = ign_dbm(-2040);
+  f.m->evt_detect = 1;
+  f.tick();
+  f.m->evt_detect = 0;
+  f.until_state(IGNORE, 10000);
+  f.check(f.m->ign_loss_dbm == 0x800, "level limited at -2048", f.m->ign_loss_dbm, 0x800);
+  return f.finish();
+}
+
+// lock deferred while the event queue lacks room
+static int t_lock_defer() {
+  Fsm f("fsm_lock_defer");
+  int defers = 0;
+  auto step = [&](int n) {
+    for (int i = 0; i < n; i++) {
+      f.tick();
+      if (f.m->lock_defer_inc) defers++;
+    }
+  };
+  auto acquire = [&]() {
+    f.until_state(LISTEN, 2000);
+    f.m->short_full = 1;
+    f.m->evt_detect = 1;
+    step(1);
+    f.m->evt_detect = 0;
+    int fines = f.n_fine;
+    for (int i = 0; i < 600 && f.n_fine == fines; i++) step(1);
+    f.check(f.n_fine == fines + 1, "cmd_fine issued");
+  };
+  f.m->enable = 1;
+  f.m->evq_room = 0;
+  acquire();
+  f.m->ofd_detect = 1;
+  step(300);
+  f.check(f.n_lock == 0, "no lock without room", f.n_lock, 0);
+  f.check(f.m->state == CLASSIFY, "deferred in CLASSIFY", f.m->state, CLASSIFY);
+  f.check(defers == 1, "one LOCK_DEFER for one run", defers, 1);
+  f.m->evq_room = 1;
+  step(1);
+  f.check(f.m->rx_lock == 1 && f.m->state == OFDM_SIG, "lock once room is free", f.m->state, OFDM_SIG);
+  f.m->ofd_detect = 0;
+  // close it and acquire again with the queue short of room until the watchdog
+  f.m->enable = 0;
+  step(2);
+  f.check(f.n_close == 1, "disable closes the reception", f.n_close, 1);
+  f.m->enable = 1;
+  f.m->evq_room = 0;
+  acquire();
+  f.m->ofd_detect = 1;
+  step(200);
+  f.m->ofd_detect = 0;
+  step(50);
+  f.m->ofd_detect = 1;
+  for (int i = 0; i < 10000 && f.m->state != IGNORE; i++) step(1);
+  f.m->ofd_detect = 0;
+  f.check(f.m->state == IGNORE && f.cnt[C_WDOG] == 1, "deferral ends at the watchdog");
+  f.check(f.n_lock == 1 && defers == 3, "a second run counts again", defers, 3);
+  // a 5 GHz DSSS detection needs no room and goes to IGNORE without a deferral
+  f.m->evt_loss = 1;
+  step(1);
+  f.m->evt_loss = 0;
+  acquire();
+  f.m->dss_detect = 1;
+  for (int i = 0; i < 300 && f.m->state != IGNORE; i++) step(1);
+  f.m->dss_detect = 0;
+  f.check(f.m->state == IGNORE && f.cnt[C_DSSS5G] == 1 && defers == 3, "DSSS in 5 GHz without deferral");
+  // a 2.4 GHz DSSS lock is deferred as well
+  f.m->cfg_band = 0;
+  f.m->evt_loss = 1;
+  step(1);
+  f.m->evt_loss = 0;
+  acquire();
+  f.m->dss_detect = 1;
+  step(300);
+  f.check(f.n_lock == 1 && f.m->state == CLASSIFY && defers == 4, "DSSS lock deferred", defers, 4);
+  f.m->evq_room = 1;
+  step(1);
+  f.check(f.m->rx_lock == 1 && f.m->state == DSSS_SFD, "DSSS lock once room is free", f.m->state, DSSS_SFD);
+  f.m->dss_detect = 0;
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -1217,6 +1348,8 @@ int main(int argc, char **argv) {
   if (w == "hdr_fail") return checked::hdr_fail();
   if (w == "hold_gf_relock") return checked::hold_after_gf();
   if (w == "nbr_quiet") return t_nbr_quiet();
+  if (w == "ignore_level") return t_ignore_level();
+  if (w == "lock_defer") return t_lock_defer();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
