@@ -1,8 +1,10 @@
 [options]
 mode prove
+depth 52
 
 [engines]
 abc pdr
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -I. gdf_fsm.v gdf_chz_evq.v gdf_evq_bound_formal.sv --top gdf_evq_bound_formal

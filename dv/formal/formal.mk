@@ -1,6 +1,6 @@
 .PHONY: formal formal-faults
 
-FORMAL_JOBS := agc_lock fsm_loss chz_fifo chz_fifo16 chz_out chz_evq csr_swap fsm_pair swap_idle
+FORMAL_JOBS := agc_lock fsm_loss chz_fifo chz_fifo16 chz_out chz_evq csr_swap fsm_pair swap_idle evq_bound
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
 FORMAL_TIMEOUT ?= 900
 # Jobs listed as known failures (formal-<job>) are reported but do not fail the target.
