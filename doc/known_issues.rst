@@ -101,16 +101,34 @@ Weaknesses found by tests, probes or reasoning
   and not measured on its own; ``top-cca-reaction`` shows ED changes inside
   the hysteresis.
 
-- After a -20 dBm packet the coarse steps leave the gain at index 10, LNA 1,
-  where the primary reads -90.00 to -85.50 dBm on noise, at or above
-  ``LOSS_THRESH`` (-90 dBm), so loss cannot end IGNORE. An IGNORE entered on
-  the neighbour block is left once the neighbour has been under the margin for
-  eight updates. One entered otherwise (watchdog, SIG failure, 5 GHz DSSS)
-  after a strong packet without a reported end stays until ``IGNORE_MAX``
-  (5.5 ms at reset). Before that exit was built, ``top-neighbour-full`` saw the
-  long stay 8 times in 98 packets at 40 and 80 MHz and once at 160 MHz. It
-  programs ``IGNORE_MAX`` = 300 us so that every packet starts from a quiet
-  LISTEN. No test checks how long IGNORE lasts.
+- The IGNORE bound of the interface specification (section Ignored packets)
+  rests on a premise that no test at the unit level checks: the noise alone
+  must read below the IGNORE loss level at the gain the packet left. The
+  argument in the state machine notes (the packet set the gain, so the ADC
+  noise lies more than 40 dB under it) is worked by hand. The bound also
+  takes the leg delay (192 cycles) as the end of the packet's trace in the
+  primary leg, while the minimum-phase leg response has a tail beyond its
+  group delay that is assumed to be more than 20 dB down by then.
+- The IGNORE reference takes only full short windows outside a settle. A
+  transient that reads higher than the packet on such a window (a DC step at
+  a gain write seen through the primary leg at 20 MHz, for example) would
+  raise the reference, and a packet still on the air could then read 20 dB
+  under it. IGNORE would end early and the packet would be acquired again
+  from INIT. No test drives that case.
+- An acquisition without a full window outside a settle keeps the reference
+  at -2048, so its IGNORE is judged against ``LOSS_THRESH`` alone, as before
+  the change, and can last until ``IGNORE_MAX``. With the default watchdog
+  (24 us) and short window (0.8 us) a full window is expected in every
+  acquisition, but this was not checked.
+- A weaker packet that starts inside the IGNORE of a strong one and reads
+  more than 20 dB under it ends that IGNORE when the strong packet ends. The
+  machine then goes to INIT in the middle of the weaker packet, whose
+  preamble has passed, so it is not received. Before the change it was not
+  received either.
+- The lock deferral for event queue room is reached in no top-level test,
+  because the detector timing keeps the queue to ten entries. It is tested
+  on the state machine bench (``fsm_lock_defer``), proven with free
+  detectors (``evq_bound``) and asserted in every top-level test.
 
 - The long window drops every block whose measurement reaches a settle, and
   the span comes from the leg taps (all but -60 dB of the energy). One gain
@@ -176,23 +194,6 @@ Weaknesses found by tests, probes or reasoning
   seen from ``top-evq-burst`` with ``--short_win=8`` and ``--short_win=4``.
 - Two relock pulses must be at least L apart, because a relock pulse replaces
   a relock window that is still open.
-- The stream event queue holds eleven events, the bound derived in the stream
-  notes. No proof shows that the state machine keeps within it. The RIFS
-  burst of ``top-evq-burst`` keeps ten events within L - 1 cycles, locks
-  288 cycles apart. Ten is also the most the notes' premises allow, because
-  the correlator restart lies between every close and the next lock, so the
-  close before the first of five locks cannot fall in the same window.
-- The proofs that take the event queue (``chz_evq``, ``swap_idle``) assume
-  that it never fills. No proof shows that the state machine keeps it from
-  filling, so that part rests on the simulation assertion alone. A cover
-  run of the ``swap_idle`` top with free inputs, done by hand, fills the
-  eleven-entry queue 48 cycles after reset. There the detectors fire at
-  once after a restart, which the detector notes rule out (274 cycles at
-  the least), so this is no RTL fault, only the reason the bound needs
-  the detector timing.
-- The queue bound as a proof (``evq_bound``, detectors assumed silent for
-  274 cycles after a restart) did not decide in 20 minutes of pdr, so it
-  is kept out of CI.
 - The stream rules merge tags. A reception whose lock and close fall in the
   window of one beat, or whose beats are all dropped under backpressure,
   shares its ``START`` and ``tlast`` beat with the tags of the neighbouring

@@ -40,8 +40,8 @@ induction.
      - lock only when settled, no gain strobe while a stream reception is open
    * - ``fsm_loss``
      - ``gdf_fsm``
-     - k-induction, depth 4
-     - return from a loss within the bound of the decode limit
+     - k-induction, depth 6
+     - return from a loss within the bound of the decode limit, from IGNORE in the next cycle, and the IGNORE loss level (``ign_loss_en`` only in IGNORE, ``ign_loss_dbm`` the reference minus 20 dB limited at -2048, the reference only rising or restarting)
    * - ``chz_fifo``
      - ``gdf_chz_fifo``, 4 words of 4 bits
      - abc pdr
@@ -70,6 +70,10 @@ induction.
      - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
      - abc pdr
      - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO, and a pending swap is taken in the first cycle in which all of these hold
+   * - ``evq_bound``
+     - ``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts
+     - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
+     - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
 
 The k-induction jobs use yices through yosys-smtbmc, and the pdr jobs use
 yosys-abc. A job that ends in anything but PASS fails, an undecided
@@ -99,8 +103,11 @@ tool fails the job with ``missing tool``.
      - 4 s
    * - ``swap_idle``
      - 7 s
+   * - ``evq_bound``
+     - 11 s (pdr), run alone on the current RTL
 
-The whole ``make formal`` took 75 s.
+The whole ``make formal`` took 75 s before ``evq_bound`` was added. The
+``fsm_loss`` job with the IGNORE properties took 7 s, run alone.
 
 Reception tags end to end
 -------------------------
@@ -128,16 +135,18 @@ the beat that carries the neighbouring reception's tags.
 Assumptions and limits
 ----------------------
 
-- ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. A push into
-  a full queue is lost by design, and the bound checker flags it in
-  simulation (``a_queue_never_lost``). No proof shows that the state
-  machine keeps the queue from filling. The depth of eleven comes from the
-  bound derived in the stream notes (Reception events, queue depth).
-  ``evq_bound`` states that bound as a proof: the state machine and the
-  queue, a timestamp that counts, and detectors that stay low for 274
-  cycles after ``corr_restart``, ``ENABLE`` low or a swap. Its pdr run
-  was stopped undecided after 20 minutes, so it is not in ``FORMAL_JOBS``
-  or CI and proves nothing yet (``make formal-evq_bound`` runs it).
+- ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. ``evq_bound``
+  discharges that assumption for the state machine of the design: a lock
+  is taken only with room for it and its close (``evq_room``), so the
+  queue cannot fill whatever the detectors do. The proof needs no
+  detector timing. Before the room rule it assumed 274 quiet cycles after
+  each restart and did not decide in 20 minutes.
+- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level
+  the state machine hands to ``gdf_evt``. That ``gdf_evt`` raises loss
+  from that level within ``LOSS_HOLD`` + 3 cycles is checked by the unit
+  bench of ``gdf_evt`` against its cycle model (``evt_ign_loss``,
+  ``evt_random``), not proven. The bound from the end of a packet also
+  rests on the power unit and the leg delay, which no proof covers.
 - ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz``
   over its own five streams, because ``gdf_chz`` with its trees is too
   large for the proof. The expression in ``gdf_chz`` itself is checked
@@ -195,6 +204,12 @@ every top-level test.
    * - ``swap_idle``
      - ``gdf_fsm_sva``: ``a_swap_gate``, and ``gdf_chz_sva``: ``a_idle_drained`` over all five streams
      - ``fsm``, ``chz``, ``chz_streams``
+   * - ``fsm_loss`` (IGNORE)
+     - ``gdf_fsm_sva``: ``a_ignore_loss_exit``, ``a_ignore_loss_en``, ``a_ignore_loss_level``
+     - ``fsm``
+   * - ``evq_bound``
+     - ``gdf_fsm_sva``: ``a_lock_room``, ``a_defer_no_lock``, and ``gdf_top_sva``: ``evq_total_fits`` (queue count, pushes of the cycle and the close owed by an open stream at most eleven), ``lock_with_room``
+     - ``fsm``, every top-level test
 
 Deliberate test faults
 ----------------------
@@ -206,7 +221,9 @@ runs the job named. A fault counts as caught only when the job ends in
 FAIL with a counterexample. The last run of all of them caught the first
 nine. Faults 10 and 11 were added with the reset release of the register
 port, and faults 5, 9, 10 and 11 were then run again
-(``python3 dv/formal/run_faults.py 5 9 10 11``) and caught. A helper
+(``python3 dv/formal/run_faults.py 5 9 10 11``) and caught. Faults 12 and 13
+were added with the IGNORE loss level and the event queue room, and run
+alone (``python3 dv/formal/run_faults.py 12 13``). A helper
 that fails in the base case is a real trace that breaks an invariant
 written from the stream rules, so it counts as well.
 
@@ -261,6 +278,14 @@ written from the stream rules, so it counts as well.
      - ``csr_swap``
      - ``gdf_csr`` gates APB with the synchronized reset instead of the release copy
      - ``p_no_transfer_at_release``
+   * - 12
+     - ``evq_bound``
+     - ``gdf_fsm`` locks without looking at ``evq_room``
+     - ``p_queue_never_lost``
+   * - 13
+     - ``fsm_loss``
+     - ``gdf_fsm`` drops the limit of the IGNORE loss level at -2048
+     - ``p_ignore_loss_level``
 
 Three of the faults were also applied by hand to copies of the tree and
 run in simulation, to show that the concurrent checkers fail on them.

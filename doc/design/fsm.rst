@@ -224,7 +224,7 @@ CLASSIFY for at most ``cfg_wdog`` + 1 cycles (2^20 for the largest
 watchdog), after which the watchdog sends it to IGNORE and the loss to INIT.
 In IGNORE, loss reaches INIT in the next cycle, and ``ign_loss_en`` and
 ``ign_loss_dbm`` follow the rules of the IGNORE loss level. ``make formal``
-proves these bounds (``dv/formal/fsm_loss.sby``, k-induction of depth 4), and
+proves these bounds (``dv/formal/fsm_loss.sby``, k-induction of depth 6), and
 the bound checker carries them as assertions.
 
 IGNORE loss level

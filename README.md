@@ -47,7 +47,7 @@ one complex sample per chain per cycle, with APB4 on the same clock.
 - Receive state machine with greenfield, RIFS, OBSS-PD early termination,
   IGNORE, watchdogs, loss and timeouts, rx-open and stream-open bits.
 - Per-20 MHz ED bitmap with hysteresis, preamble CCA, secondary 20/40/80 CCA.
-- APB4 registers with program and active copies swapped at idle, 35 counters,
+- APB4 registers with program and active copies swapped at idle, 36 counters,
   and a C header (`sw/gdf_regs.h`).
 
 ## Layout
@@ -83,7 +83,7 @@ which runs, in one summary ending with `N passed, N failed`:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and the one-chain build, every waiver in the source with its reason |
 | `make elab` | Yosys `read_slang` of both builds, then `check -assert` and no latch |
-| `make formal` | the nine SymbiYosys proofs of `doc/verification_formal.rst`, each also a CI entry of its own (`formal-<job>`) |
+| `make formal` | the ten SymbiYosys proofs of `doc/verification_formal.rst`, each also a CI entry of its own (`formal-<job>`) |
 | `make test` | every unit and top-level test (builds first) |
 | `make coverage` | Verilator line and branch coverage of `rtl/gdf.f` over the unit and top-level tests of `dv/coverage/tests.list`, with the cover points of `dv/sva/gdf_cover.sv`, see `doc/verification_coverage.rst` |
 | `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
@@ -117,7 +117,7 @@ after installing NumPy and SciPy and checking the tools. It has two stages:
 
 1. The checks of `dv/ci_checks.list`, the coverage run first: the coverage
    run, the ordinary builds that the remaining tests need (`tb-top` and the
-   benches of `chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the nine
+   benches of `chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the ten
    proofs and lint.
 2. Every test without a result from stage 1 (the sharded runs `top-lock`,
    `top-detect`, `top-noise` and `top-sweep`, the three random seeds, the
@@ -165,7 +165,8 @@ that measured it. Targets are the requirements' figures.
 | CCA release after a reception, all 18 widths and primaries | max 3.25 us | one 4 us window | `top-cca-release` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
-| return to INIT or IGNORE after loss | proved within the stated bound | | `make formal` (`fsm_loss`) |
+| return to INIT or IGNORE after loss, and INIT from IGNORE in the next cycle | proved within the stated bound | | `make formal` (`fsm_loss`) |
+| event queue never full at a push, any detector timing | proved (pdr) | | `make formal` (`evq_bound`) |
 | lock and close events pending at once in the event queue, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast, no divergence | | `top-evq-burst` |
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
