@@ -226,6 +226,7 @@ class ChzModel {
   uint64_t dropped(int stream) const { return dropped_[stream]; }
   // streams_idle from the registers, before rx_lock and rx_close of the cycle are applied
   bool streams_idle_registers() const;
+  size_t events_queued() const { return queue_.size(); }
   bool meas_sample(int chain, int leg, uint32_t ts, Cplx &out) const { return tree_[chain].meas_leg(leg, ts, out); }
 
  private:

@@ -11,6 +11,8 @@ constexpr uint32_t kVersion = 0x00010000;
 constexpr uint32_t kCountMax = 0xFFFFFFFFu;
 constexpr int kCntRefused = 33;
 constexpr int kCntSwap = 34;
+constexpr int kCntLockDefer = 35;
+constexpr size_t kEventRoom = 9;  // queued entries plus the lock and close being written
 
 // REGISTER ADDRESSES
 constexpr uint32_t kCtrl = 0x008, kStatus = 0x00C, kRxStatus = 0x010, kTimestamp = 0x014;
@@ -269,6 +271,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   fsm_in.commit_pending = commit_pending_;
   const ctl::FsmOut fsm_reg = fsm_.out(fsm_in);
   fsm_in.streams_idle = chz_.streams_idle_registers() && !fsm_reg.rx_lock && !fsm_reg.rx_close;
+  fsm_in.evq_room = chz_.events_queued() + (fsm_reg.rx_lock ? 1 : 0) + (fsm_reg.rx_close ? 1 : 0) <= kEventRoom;
   // Every unit takes the swap as its clear in the swap cycle, one cycle before the new active copy.
   const bool swap = fsm_.out(fsm_in).swap;
   const bool clear = swap;
@@ -424,6 +427,8 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   evt_in.p20_old_dbm = short_.p20_old_dbm;
   for (int k = 0; k < kLegs; ++k) evt_in.sub_dbm[k] = short_.sub_dbm[k];
   evt_in.short_full = short_.short_full;
+  evt_in.ign_loss_en = fsm_in.enable && fsm_out.state == ctl::kIgnore;
+  evt_in.ign_loss_dbm = fsm_out.ign_loss_dbm;
 
   ctl::DetIn det_in = det_cfg_;
   det_in.enable = enable_;
@@ -452,6 +457,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   std::array<bool, kCounters> pulse{};
   for (int i = 0; i < 4; ++i) pulse[i] = (evt_out.cnt_inc >> i) & 1;
   for (int j = 0; j < 16; ++j) pulse[4 + j] = (fsm_out.cnt_inc >> j) & 1;
+  pulse[kCntLockDefer] = fsm_out.lock_defer_inc;
   for (int s = 0; s < kStreams; ++s) pulse[20 + s] = (chz_out.ovf_inc >> s) & 1;
   for (int n = 0; n < num_chains_; ++n) {
     pulse[25 + n] = adc_out[n].clip_inc;

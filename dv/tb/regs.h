@@ -60,7 +60,8 @@ enum Counter {
   CNT_INVALID0 = 29,
   CNT_REFUSED = 33,
   CNT_SWAP = 34,
-  NUM_COUNTERS = 35
+  CNT_LOCK_DEFER = 35,
+  NUM_COUNTERS = 36
 };
 
 const char *counter_name(int index);

@@ -110,7 +110,7 @@ void EvtModel::step(const EvtIn &in) {
     near_ref1_ = in.p20_old_dbm + cfg.nbr_margin - kNearDrop;
     sub1_ = in.sub_dbm;
     full1_ = in.short_full;
-    low1_ = in.p20_dbm < cfg.loss_thresh;
+    low1_ = in.p20_dbm < cfg.loss_thresh || (in.ign_loss_en && in.p20_dbm < in.ign_loss_dbm);
   } else if (!ok) {
     qual1_ = ready1_ = det1_ = full1_ = low1_ = false;
     diff1_ = ref1_ = old_ref1_ = near_ref1_ = 0;

@@ -1,5 +1,7 @@
 #include "gdf_ctl_model.h"
 
+#include <algorithm>
+
 namespace gdf {
 namespace ctl {
 
@@ -116,11 +118,15 @@ void FsmModel::store_end(uint32_t end) {
 void FsmModel::lock_rules(const FsmIn &in) {
   bool lock = false;
   bool ofdm = false;
+  const bool dsss_lock = in.dss_detect && in.cfg.band == 0 && in.cfg.dsss_en;
   if (in.evt_nbr_block) {
     nbr_entry_ = true;
     go(kIgnore);
     timer_load_ = true;
     timer_value_ = in.cfg.ign_max;
+  } else if ((in.ofd_detect || dsss_lock) && !in.evq_room) {
+    defer_ = true;
+    if (reg_.state == kFine) go(kClassify);
   } else if (in.ofd_detect) {
     lock = true;
     ofdm = true;
@@ -136,6 +142,8 @@ void FsmModel::lock_rules(const FsmIn &in) {
   } else if (reg_.state == kFine) {
     go(kClassify);
   }
+  if (defer_ && !defer_run_) next_.lock_defer_inc = true;
+  defer_run_ = defer_;
   if (!lock) return;
 
   const uint32_t number = (reg_.rx_num + 1) & 15;
@@ -222,6 +230,8 @@ void FsmModel::step(const FsmIn &in) {
   entered_ = timer_load_ = wdog_load_ = flush_load_ = hold_off_load_ = false;
   report_used_ = false;
   nbr_entry_ = false;
+  defer_ = false;
+  next_.lock_defer_inc = false;
 
   const uint32_t state = reg_.state;
   const bool fresh_loss = in.evt_loss && loss_armed_;
@@ -447,6 +457,13 @@ void FsmModel::step(const FsmIn &in) {
     if (done_now) done_seen_ = true;
     if (in.short_valid && sv_count_ < 0xFFFF) ++sv_count_;
   }
+
+  // IGNORE LOSS LEVEL from the reference of this cycle, then the reference
+  next_.ign_loss_dbm = std::max(ign_ref_ - 80, -2048);
+  if (wdog_load_)
+    ign_ref_ = -2048;
+  else if (in.short_valid && in.short_full && !in.gcl_settle_busy && in.p20_dbm > ign_ref_)
+    ign_ref_ = in.p20_dbm;
 
   if (!in.evt_loss)
     loss_armed_ = true;

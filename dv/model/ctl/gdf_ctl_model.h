@@ -49,6 +49,8 @@ struct EvtIn {
   int p20_old_dbm = 0;
   std::array<int, kLegs> sub_dbm{};
   bool short_full = false;
+  bool ign_loss_en = false;  // IGNORE loss level in force
+  int ign_loss_dbm = -2048;
 };
 
 struct EvtOut {
@@ -344,6 +346,7 @@ struct FsmIn {
   uint32_t fb_field_end = 0;
   bool streams_idle = true;
   bool commit_pending = false;
+  bool evq_room = true;
 };
 
 struct FsmOut {
@@ -375,6 +378,8 @@ struct FsmOut {
   uint32_t cnt_inc = 0;
   bool dc_hold = false;
   bool dc_restore = false;
+  int ign_loss_dbm = -2048;
+  bool lock_defer_inc = false;
 };
 
 class FsmModel {
@@ -439,6 +444,9 @@ class FsmModel {
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
   bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
   bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
+  int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
+  bool defer_ = false;  // this step defers a lock
+  bool defer_run_ = false;  // the last lock decision was deferred
 };
 
 // DETECTORS
