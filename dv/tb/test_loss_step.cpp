@@ -4,32 +4,50 @@
 
 #include "tests.h"
 
+namespace directed {
+uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
+}  // namespace directed
+
+using namespace directed;
+
 namespace {
 
 // GAIN STEP DURING A PACKET NEAR LOSS_THRESH
-// A flat-channel legacy PPDU 6 dB above LOSS_THRESH. The -80 dBm packet takes
-// only the fine write, which raises the gain by about 10 dB. The -50 dBm packet
-// saturates, takes a coarse step, and its fine write then raises the gain by
-// about 10 dB. An update whose samples were taken before a write must be read
-// at the gain of those samples, so no power the packet really has lies below
-// the threshold, and no loss may arm while it is on air. LOSS_HOLD = 0 lets a
-// single low update reach the loss output.
+// A flat-channel legacy PPDU on the primary 20, 8 dB above LOSS_THRESH. At
+// -80 dBm it takes only the fine write, which raises the gain by about 10 dB.
+// At -57 dBm it clips at step 0, takes a coarse step, and its fine write then
+// raises the gain by about 17 dB. An update whose samples were taken before a
+// write must be read at the gain of those samples, so no update lies below
+// the threshold and no loss may arm while the packet is on air. LOSS_HOLD = 0
+// lets a single low update reach the loss output. The legs enter the combiner
+// one cycle apart, so with the primary on leg 7 (160 MHz, PRIMARY 7) every
+// write falls inside the update in flight on the primary leg. The 8 dB leave
+// room for the compression of the clipped windows at step 0.
 std::string test_loss_step(Env &env, Args &) {
   struct Case {
+    int bw, primary;
     double dbm;
     int hold;
   };
-  const Case cases[] = {{-80, 0}, {-50, 0}, {-80, 1280}, {-50, 1280}};
+  const Case cases[] = {
+      {3, 7, -80, 0}, {3, 7, -57, 0}, {0, 0, -80, 0}, {0, 0, -57, 0}, {3, 7, -57, 1280},
+  };
   for (const Case &c : cases) {
-    const int thresh = (int)std::lround((c.dbm - 6.0) * 4.0);
+    const int thresh = (int)std::lround((c.dbm - 8.0) * 4.0);
+    OperatingChannel op;
+    op.bw = c.bw;
+    op.primary = c.primary;
+    env.channel = op;
     bring_up(env, [&] {
+      env.write("MODE", directed_mode(c.bw, 1, c.primary));
       uint32_t loss = reg("LOSS").reset_value();
       loss = field_insert("LOSS", "LOSS_THRESH", loss, (uint32_t)thresh & 0xfff);
       loss = field_insert("LOSS", "LOSS_HOLD", loss, (uint32_t)c.hold);
       env.write("LOSS", loss);
     });
     char what[80];
-    std::snprintf(what, sizeof what, "%.0f dBm, LOSS_THRESH %.1f dBm, LOSS_HOLD %d", c.dbm, thresh / 4.0, c.hold);
+    std::snprintf(what, sizeof what, "W=%d primary %d, %.0f dBm, LOSS_THRESH %.1f dBm, LOSS_HOLD %d", 20 << c.bw,
+                  c.primary, c.dbm, thresh / 4.0, c.hold);
     auto ppdu = legacy(env, c.dbm, env.now() + us(2), 4, false);
     const size_t strobes = env.strobes.size();
     env.transmit(ppdu);

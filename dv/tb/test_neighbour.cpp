@@ -108,9 +108,9 @@ std::string test_neighbour_160(Env &env, Args &) { return run_neighbours(env, 3,
 // EVERY PRIMARY
 // Every width with a non-primary subchannel (40, 80 and 160 MHz) and every
 // primary index, one configuration per shard in turn. A 20 MHz channel has no
-// other subchannel, so the guard has nothing to act on there. IGNORE_MAX is
-// cut to 300 us because a strong neighbour can leave the machine in IGNORE
-// with no loss, and the next packet must start from a quiet LISTEN.
+// other subchannel, so the guard has nothing to act on there. IGNORE_MAX stays
+// at its reset value, because IGNORE now ends on loss against the packet
+// reference; --ignore_max=<cycles> programs it for a run that needs it.
 struct Placement {
   int bw, primary;
 };
@@ -166,7 +166,7 @@ std::string test_neighbour_all(Env &env, Args &args) {
   const std::vector<Placement> all = placements();
   for (size_t i = 0; i < all.size(); i++) {
     if ((int)(i % args.shards) != args.shard) continue;
-    run_neighbours(env, all[i].bw, all[i].primary, &records, (int)args.number("ignore_max", us(300)));
+    run_neighbours(env, all[i].bw, all[i].primary, &records, (int)args.number("ignore_max", 0));
   }
   std::string reason = fail_if_errors(env);
   if (!reason.empty() || args.shards > 1) return reason;

@@ -55,7 +55,11 @@ std::string test_outside(Env &env, Args &args) {
       const uint32_t detects = env.counter(CNT_DETECT), rises = env.counter(CNT_RISE);
       const size_t locks = env.enables.size(), packets = env.mac.packets.size(), from = env.trace.size();
       env.transmit(env.gen.interferer(spec, start, length));
-      env.run_until([&] { return env.now() >= start + length + us(10); }, length + us(20));
+      env.run_until([&] { return env.now() >= start + length; }, length + us(4));
+      // the interferer must show at the ADC over the noise of the whole ADC band
+      const double quiet = env.adc_power_db(0, start - us(1.5), start);
+      const double on = env.adc_power_db(0, start + us(40) - us(1.5), start + us(40));
+      env.run_until([&] { return env.now() >= start + length + us(10); }, us(20));
       env.reconcile();
 
       const uint32_t detect = env.counter(CNT_DETECT) - detects, rise = env.counter(CNT_RISE) - rises;
@@ -68,10 +72,15 @@ std::string test_outside(Env &env, Args &args) {
         last = state;
       }
       const bool ok = detect == 0 && lock == 0;
+      const double noise_dbm = 10.0 * std::log10(env.rfic.noise_mw());
+      const double rise_db = 10.0 * std::log10(1.0 + std::pow(10.0, (dbm - noise_dbm) / 10.0));
+      if (!(on - quiet >= rise_db - 3.0))
+        env.check.error("W=%d: interferer %.1f MHz past the edge raised the ADC power of chain 0 by %.1f dB, "
+                        "expected %.1f dB", 20 << bw, c.offset_mhz, on - quiet, rise_db);
       std::printf("CASE W=%-3d primary %d %-4s %+6.1f MHz from the LO (%4.1f MHz past the edge)  DETECT %u  RISE %u  "
-                  "locks %zu  rx_start %zu  %s\n",
+                  "locks %zu  rx_start %zu  ADC %+.1f dB  %s\n",
                   20 << bw, op.primary, c.kind == Interferer::CW ? "CW" : "QPSK", spec.freq_hz / 1e6, c.offset_mhz,
-                  detect, rise, lock, started, ok ? "ok" : "FAIL");
+                  detect, rise, lock, started, on - quiet, ok ? "ok" : "FAIL");
       if (!ok) {
         bad++;
         note("states: %s", states.c_str());
