@@ -139,16 +139,18 @@ the same cycle. No strobe is issued while a lock window is open (from the rise
 of the OFDM or DSSS lock to the end of that reception), because relock is
 digital.
 
-**Lock time.** An OFDM PPDU from -82 to -10 dBm in every 20 MHz part is locked
-(``ofdm_en`` rises for it) within 4.8 us of its first L-STF sample at the ADC
-with ``RFIC.SETTLE`` at its reset value of 64 cycles or below. A longer settle
-count extends the limit by the settle time beyond the reset value:
+**Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
+sample at the ADC to the lock time *t0* of its reception (see Output
+streams). For PPDUs from -82 to
+-10 dBm in every 20 MHz part the target is 4.8 us for at least 99% of
+packets with ``RFIC.SETTLE`` at its reset value of 64 cycles or below. A
+longer settle count extends the limit by the settle time beyond the reset
+value, once, whatever number of gain writes the level needs:
 
   T_lock <= 4.8 us + max(0, ``SETTLE`` - 64) / 320 MHz
 
-This holds for every width and every ``SETTLE`` from 0 to 1023, whatever
-number of gain writes the level needs. At ``SETTLE`` = 1023 the limit is
-7.80 us, so the lock still falls inside the 8 us L-STF.
+At ``SETTLE`` = 1023 the limit is 7.80 us, so the lock still falls inside the
+8 us L-STF.
 
 Output streams
 --------------

@@ -93,7 +93,20 @@ Weaknesses found by tests, probes or reasoning
   far above ``LOSS_THRESH``. A short IGNORE entered on the neighbour block and
   left at once on ``nbr_quiet`` also ends in INIT and was not ruled out. The
   cause was not found (``top-review-ed-settle1023``,
-  ``top-review-ed-settle640``).
+  ``top-review-ed-settle640``). ``top-lock-settle-40`` (one packet phase,
+  seed 94) locks its 40 MHz PPDU at -50 dBm per 20 MHz with ``SETTLE`` = 1023
+  after 10.13 us.
+- The lock time grows by about ``SETTLE`` - 64 cycles for every gain write
+  before the lock, while the interface specification (RFIC gain port, Lock
+  latency) allows that excess once. With ``SETTLE`` = 256, 640 and 1023 a
+  level that needs a coarse step misses the limit on every width
+  (``top-lock-settle-20`` to ``-160``), and at 1023 such locks come after the
+  8 us L-STF, so the demodulator model finds no L-SIG.
+- With ``LOSS_HOLD`` = 0 a packet that saturates at step 0 counts LOSS and is
+  taken again from INIT. The update in flight at the coarse step holds mostly
+  noise from before the packet, reads below ``LOSS_THRESH`` and arms the
+  loss, which is then fresh in COARSE (``top-loss-gain-step``, -57 dBm with
+  ``LOSS_THRESH`` 8 dB below). The default hold of 1280 cycles hides it.
 - With few counted blocks the long-window reading rests on one or two blocks
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below
@@ -246,7 +259,11 @@ Weaknesses found by tests, probes or reasoning
   even there one combination of nine tried (80 MHz, primary 0, QPSK at
   -50 MHz and -83.4 dBm with a CW at +51.49 MHz) counted DETECT three times on
   noise and never settled in LISTEN, so ``make top-sweep-full`` fails there.
-  The model agrees with the design in both cases.
+  The model agrees with the design in both cases. ``top-outside-20``, ``-40``
+  and ``-80`` (one interferer at a time, -70 dBm, CW 5 to 15 MHz past the
+  edge and QPSK centred 10 MHz past it, primary at that edge, gain at step 0
+  after a swap) saw no DETECT, RISE or lock on the design of main commit
+  7f716c0, so the case above needs something these tests lack.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.

@@ -346,7 +346,7 @@ a sharded test is the same code as that of a single run.
      - the cause counted, and every IGNORE left and LISTEN reached within 16 us of the end of the signal at the ADC; entry, exit and the state left to are printed
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82, -50 and -10 dBm, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
-     - lock within the lock-time limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
+     - lock within the lock-latency limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
    * - ``top-loss-gain-step``
      - flat-channel legacy PPDU on the primary 20 at -80 dBm (fine write only) and at -57 dBm (coarse step, then fine write) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 160 MHz with PRIMARY 7 (last leg into the combiner, so every write meets the update in flight) and at 20 MHz; one -57 dBm case with ``LOSS_HOLD`` 1280
      - no LOSS counted while the PPDU is on air, lock, normal ``rx_start`` and ``rx_end``
