@@ -101,7 +101,9 @@ Weaknesses found by tests, probes or reasoning
   latency) allows that excess once. With ``SETTLE`` = 256, 640 and 1023 a
   level that needs a coarse step misses the limit on every width
   (``top-lock-settle-20`` to ``-160``), and at 1023 such locks come after the
-  8 us L-STF, so the demodulator model finds no L-SIG.
+  8 us L-STF, so the demodulator model finds no L-SIG. At 160 MHz a PPDU
+  with every 20 MHz part at -10 dBm (-1 dBm in all) takes three coarse steps
+  and locks at 5.19 us even with ``SETTLE`` = 64.
 - With ``LOSS_HOLD`` = 0 a packet that saturates at step 0 counts LOSS and is
   taken again from INIT. The update in flight at the coarse step holds mostly
   noise from before the packet, reads below ``LOSS_THRESH`` and arms the

@@ -715,6 +715,23 @@ partly made says so.
        raised DETECT on noise and the machine did not settle in LISTEN
    * - ``make top-random-full``
      - not run
+   * - ``top-ignore-strong``, ``top-ignore-bound``
+     - fail on main commit 7f716c0 (IGNORE after a -20 dBm SIG failure still
+       held 56 us after the end, the -80 dBm PPDU 16 us later not locked).
+       With the IGNORE loss level: pass, IGNORE left 5.09 to 5.29 us after the
+       signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
+       0 divergences
+   * - ``top-lock-settle-20`` to ``-160``
+     - known failure, 5 of 15 cases missed at 20, 40 and 80 MHz and 6 at 160 MHz (see the known issues), 0 divergences
+   * - ``top-reset-points``
+     - passed, 0 divergences, with the APB port released in the second cycle
+       after reset
+   * - ``top-loss-gain-step``
+     - known failure on the -57 dBm cases with ``LOSS_HOLD`` = 0; the -80 dBm
+       cases pass
+   * - ``top-outside-20``, ``-40``, ``-80``
+     - passed on main commit 7f716c0 and with this round's state machine and
+       power changes, no DETECT, RISE or lock, 0 divergences
 
 Simulation rate and shard plan
 ------------------------------
