@@ -264,8 +264,9 @@ Weaknesses found by tests, probes or reasoning
   The model agrees with the design in both cases. ``top-outside-20``, ``-40``
   and ``-80`` (one interferer at a time, -70 dBm, CW 5 to 15 MHz past the
   edge and QPSK centred 10 MHz past it, primary at that edge, gain at step 0
-  after a swap) saw no DETECT, RISE or lock on the design of main commit
-  7f716c0, so the case above needs something these tests lack.
+  after a swap) saw no DETECT, RISE or lock, with CW at 5, 10 and 15 MHz on
+  main commit 7f716c0 and every 2.5 MHz after this round's state machine
+  and power changes, so the case above needs something these tests lack.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.
