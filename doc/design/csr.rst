@@ -93,9 +93,10 @@ Counters
 
 Counter *i* (0 to 35) is a 32-bit register. In cycle *c* it increments when
 its event pulses (``cnt_inc[i]`` for *i* < 33, a refusal for 33, a swap for
-34, ``lock_defer_inc`` for 35) and it is below 2^32 - 1. It stays at 2^32 - 1 once there. A write of
-``CTRL.CNT_CLEAR`` in cycle *c* sets every counter to 0 from *c* + 1 and drops
-any increment of cycle *c*. Several counters may increment in one cycle.
+34, ``lock_defer_inc`` for 35) and it is below 2^32 - 1. It stays at 2^32 -
+1 once there. A write of ``CTRL.CNT_CLEAR`` in cycle *c* sets every counter
+to 0 from *c* + 1 and drops any increment of cycle *c*. Several counters may
+increment in one cycle.
 
 Verification
 ------------

@@ -157,7 +157,12 @@ Loss
 ----
 
 Loss uses the same stage 1 registers with *low* = ``p20_dbm`` <
-``cfg_loss_thresh`` and the value of ``short_full`` in cycle *t*. A sample with
+``cfg_loss_thresh``, or ``ign_loss_en`` high and ``p20_dbm`` <
+``ign_loss_dbm`` (both signed, taken in the ``short_valid`` cycle *t*), and the
+value of ``short_full`` in cycle *t*. The state machine drives
+``ign_loss_en`` in IGNORE, where the gain a strong packet left can put the
+noise above ``cfg_loss_thresh`` (see the state machine notes, IGNORE loss
+level). A sample with
 ``short_full`` low is ignored by loss. With *arm* a stage 1 sample that is full
 and low and *restart* one that is full and not low, in cycle *c*:
 
@@ -221,7 +226,7 @@ The rise wait count resets to 82 and the onset count to 0.
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs seven tests.
+``make unit-evt`` builds the unit with its bound checker and runs eight tests.
 The testbench carries its own cycle model of these notes and compares every
 output in every cycle, over directed cases (mask timing for clip windows of 1
 to 255 and settle counts of 0 to 300, thresholds at and around each compare,
@@ -230,5 +235,6 @@ of out-of-channel subchannels, the rise wait after reset, writes, settles of 0
 to 300 cycles, ``enable`` low and ``clear``, ``nbr_quiet`` against the hold,
 the rise reference and near levels at and around their compare, the onset
 wait, a hold that skips refilling updates,
-loss hold timing with settle and refill) and
-400,000 random cycles with random configuration, ``clear`` and ``enable``.
+loss hold timing with settle and refill, the IGNORE loss level on and off
+and below and above ``cfg_loss_thresh``) and 400,000 random cycles with
+random configuration, IGNORE level, ``clear`` and ``enable``.

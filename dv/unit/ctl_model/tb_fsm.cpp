@@ -71,6 +71,8 @@ struct Bench {
     d.fb_ppdu_end = in.fb_ppdu_end & kTsMask;
     d.fb_field_end = in.fb_field_end & kTsMask;
     d.streams_idle = in.streams_idle;
+    // The model has no event queue room yet, so the queue always has room here.
+    d.evq_room = 1;
     d.commit_pending = in.commit_pending;
   }
 
