@@ -104,10 +104,12 @@ tool fails the job with ``missing tool``.
    * - ``swap_idle``
      - 7 s
    * - ``evq_bound``
-     - 11 s (pdr), run alone on the current RTL
+     - 10 s
 
-The whole ``make formal`` took 75 s before ``evq_bound`` was added. The
-``fsm_loss`` job with the IGNORE properties took 7 s, run alone.
+The whole ``make formal`` took 75 s before ``evq_bound`` was added and the
+``fsm_loss`` depth went to 6. The last run with both, on a loaded machine,
+took 160 s (``fsm_loss`` 4 s, ``evq_bound`` 10 s, the other times longer than
+above).
 
 Reception tags end to end
 -------------------------
@@ -223,7 +225,9 @@ nine. Faults 10 and 11 were added with the reset release of the register
 port, and faults 5, 9, 10 and 11 were then run again
 (``python3 dv/formal/run_faults.py 5 9 10 11``) and caught. Faults 12 and 13
 were added with the IGNORE loss level and the event queue room, and run
-alone (``python3 dv/formal/run_faults.py 12 13``). A helper
+alone (``python3 dv/formal/run_faults.py 12 13``) and caught. Fault 12
+takes about 4 minutes, the time the k-induction engine needs to reach the
+overflow at step 49, and fault 13 needed the ``fsm_loss`` depth of 6. A helper
 that fails in the base case is a real trace that breaks an invariant
 written from the stream rules, so it counts as well.
 
