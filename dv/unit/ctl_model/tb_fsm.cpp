@@ -71,8 +71,7 @@ struct Bench {
     d.fb_ppdu_end = in.fb_ppdu_end & kTsMask;
     d.fb_field_end = in.fb_field_end & kTsMask;
     d.streams_idle = in.streams_idle;
-    // The model has no event queue room yet, so the queue always has room here.
-    d.evq_room = 1;
+    d.evq_room = in.evq_room;
     d.commit_pending = in.commit_pending;
   }
 
@@ -113,6 +112,9 @@ struct Bench {
     r.compare(cycle, "rx_num", (int)d.rx_num, (int)e.rx_num);
     r.compare(cycle, "rx_open", (int)d.rx_open, (int)e.rx_open);
     r.compare(cycle, "cnt_inc", (int)d.cnt_inc, (int)e.cnt_inc);
+    r.compare(cycle, "lock_defer_inc", (int)d.lock_defer_inc, (int)e.lock_defer_inc);
+    r.compare(cycle, "ign_loss_en", (int)d.ign_loss_en, (int)(e.state == kIgnore));
+    r.compare(cycle, "ign_loss_dbm", (int)d.ign_loss_dbm, (int)((uint32_t)e.ign_loss_dbm & 0xFFFu));
   }
 
   Bench() {
@@ -323,6 +325,7 @@ struct Env {
     }
     in.commit_pending = commit;
     in.streams_idle = tb::chance(rng, 0.9);
+    in.evq_room = tb::chance(rng, 0.7);
 
     // events
     auto episode = [&](int &left, double p, int lo, int hi) {
@@ -435,6 +438,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   std::array<uint64_t, 12> states{};
   uint64_t swaps = 0, locks = 0;
   uint64_t nbr_ignores = 0, nbr_over_detect = 0;
+  uint64_t defers = 0;
 
   FsmIn probe;
   for (int i = 0; i < cycles; ++i) {
@@ -460,6 +464,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
     env.after_swap(now.swap);
     if (now.swap) ++swaps;
     if (now.rx_lock) ++locks;
+    if (now.lock_defer_inc) ++defers;
     if (now.rx_end) ++reasons[now.rx_end_reason & 7];
     ++states[now.state < 12 ? now.state : 0];
     for (int b = 0; b < 16; ++b)
@@ -475,7 +480,9 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   for (int s = 0; s < 12; ++s) std::printf(" %llu", (unsigned long long)states[s]);
   std::printf("\nneighbour blocks to IGNORE %llu, with a detector high %llu\n", (unsigned long long)nbr_ignores,
               (unsigned long long)nbr_over_detect);
+  std::printf("lock deferrals %llu\n", (unsigned long long)defers);
   result.require(locks >= 20, "fewer than 20 locks");
+  result.require(defers >= 5, "fewer than 5 lock deferrals");
   result.require(nbr_ignores >= 10, "fewer than 10 neighbour blocks in the lock rules");
   result.require(nbr_over_detect >= 5, "fewer than 5 neighbour blocks over a detector");
   result.require(counts[kCntRxStart] >= 10, "fewer than 10 rx_start");
