@@ -45,21 +45,21 @@ follows:
    * - ADC input
      - the sample of the first cycle after reset, with timestamp 0
    * - output streams
-     - ``tready`` is sampled from the first cycle after reset; no beat is
+     - ``tready`` is sampled from the first cycle after reset. No beat is
        offered before ``CTRL.ENABLE`` is set
    * - feedback port
      - a report in the first cycle after reset is taken (and dropped as
        stale, because no reception is open)
    * - RFIC gain port, MAC outputs
-     - driven from the first cycle after reset; no strobe and no
-       ``rx_start`` before ``CTRL.ENABLE`` is set
+     - driven from the first cycle after reset. No strobe and no
+       ``rx_start`` come before ``CTRL.ENABLE`` is set
    * - APB4
      - an access phase in the second cycle after reset
 
 ``pready`` is low in the first cycle after reset. An access phase that falls
 in that cycle therefore takes one wait state and completes in the second
-cycle after reset, where a write takes effect and a read returns the value of
-that cycle. The APB port releases one cycle after the register flops because
+cycle after reset. A write takes effect at the end of that cycle, and a read
+returns the value of that cycle. The APB port releases one cycle after the register flops because
 its release is taken from a flop behind the second synchronizer stage, so
 that it can never lead the reset of the registers. ``CTRL.ENABLE`` resets to
 0, so the front end stays idle until software sets it.
