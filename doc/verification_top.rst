@@ -732,6 +732,10 @@ partly made says so.
    * - ``top-outside-20``, ``-40``, ``-80``
      - passed on main commit 7f716c0 and with this round's state machine and
        power changes, no DETECT, RISE or lock, 0 divergences
+   * - ``top-lock`` shards 0 and 1, ``top-regs``, ``top-sig-not-found``, ``top-dsss-5g``
+     - passed with the IGNORE loss level, the lock deferral and the in-flight
+       rho of the power unit in the design and the model, 0 divergences
+       (1.54 million cycles in the two lock shards)
 
 Simulation rate and shard plan
 ------------------------------
