@@ -342,8 +342,8 @@ a sharded test is the same code as that of a single run.
      - legacy PPDU of 20 data symbols at -20, 0 and +5 dBm with its L-SIG reported not found, each from a fresh reset, then a -80 dBm legacy PPDU 16 us after its end, ``IGNORE_MAX`` at its reset value
      - SIG_FAIL once, IGNORE entered, the -80 dBm PPDU locked with a normal ``rx_start`` and ``rx_end``
    * - ``top-ignore-bound``
-     - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a -20 dBm 10 Msym/s QPSK interferer of 60 us, DSSS in 5 GHz at -20 dBm
-     - the cause counted, and every IGNORE left and LISTEN reached within 16 us of the end of the signal at the ADC; entry, exit and the state left to are printed
+     - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a 60 us burst of white noise at -20 dBm in 5 GHz, DSSS in 5 GHz at -20 dBm
+     - the cause counted, and every IGNORE over within the bound of the interface specification (Ignored packets) after the last signal sample at the ADC, 1,759 cycles at reset; entry, exit, the state left to and the counters are printed
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82, -50 and -10 dBm, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
      - lock within the lock-latency limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
