@@ -47,6 +47,8 @@ struct Bench {
     d.p20_old_dbm = in.p20_old_dbm & 0xFFF;
     for (int k = 0; k < 8; ++k) tb::put_field(d.sub_dbm, 12 * k, 12, in.sub_dbm[k] & 0xFFF);
     d.short_full = in.short_full;
+    d.ign_loss_en = in.ign_loss_en;
+    d.ign_loss_dbm = in.ign_loss_dbm & 0xFFF;
   }
 
   void reset() {
@@ -122,6 +124,8 @@ struct Traffic {
   int refill_left = 0;
   int disable_left = 0;
   int no_ref_left = 0;  // gdf_pwr reads +2047 for p20_old_dbm without a full reference
+  int ignore_left = 0;  // IGNORE loss level in force
+  int ignore_dbm = -2048;
   uint64_t no_ref_samples = 0;
   bool garbage = false;
   bool irregular = false;
@@ -172,6 +176,16 @@ struct Traffic {
     }
     if (refill_left > 0) --refill_left;
     in.short_full = refill_left == 0 && !tb::chance(rng, 0.01);
+
+    // IGNORE loss level around the sample level, above and below LOSS_THRESH
+    if (ignore_left > 0) {
+      --ignore_left;
+    } else if (tb::chance(rng, 1.0 / 3000)) {
+      ignore_left = tb::rand_int(rng, 50, 3000);
+      ignore_dbm = tb::chance(rng, 0.1) ? -2048 : tb::clamp12(level + tb::rand_int(rng, -40, 40));
+    }
+    in.ign_loss_en = ignore_left > 0;
+    in.ign_loss_dbm = ignore_dbm;
 
     // clip counts near the threshold
     for (int n = 0; n < 4; ++n) {
