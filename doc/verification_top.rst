@@ -727,8 +727,12 @@ partly made says so.
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset
    * - ``top-loss-gain-step``
-     - known failure on the -57 dBm cases with ``LOSS_HOLD`` = 0; the -80 dBm
-       cases pass
+     - known failure on the -57 dBm cases with ``LOSS_HOLD`` = 0 (1 and 2
+       LOSS counts, then a lock); the -80 dBm cases pass. On a copy of the
+       tree with the power unit of main commit 7f716c0 put back (a deliberate
+       test bug, never in the product) the 160 MHz -57 dBm case counts LOSS
+       16 times and is not locked, and the scoreboard diverges at the first
+       return to INIT
    * - ``top-outside-20``, ``-40``, ``-80``
      - passed on main commit 7f716c0 and with this round's state machine and
        power changes, no DETECT, RISE or lock, 0 divergences
