@@ -19,8 +19,9 @@ clock crossing.
 ``rst_n`` is active low. It is asserted asynchronously and released through a
 two-stage reset synchronizer, so the block leaves reset on the second rising
 edge of ``clk`` after ``rst_n`` rises. We call the cycle that follows this edge
-the first cycle after reset. While reset is asserted, and up to the end of the
-cycle before the first cycle after reset:
+the first cycle after reset, and the one after it the second cycle after
+reset. While reset is asserted, and up to the end of the cycle before the
+first cycle after reset:
 
 - ADC samples and ``adc_valid`` are ignored;
 - ``tvalid`` of every stream is low and ``tready`` is ignored;
@@ -32,10 +33,36 @@ cycle before the first cycle after reset:
 - ``pready`` and ``pslverr`` are low, so no APB transfer completes.
 
 Reset returns every register to its reset value, every counter to 0, the
-receive state machine to INIT and the timestamp counter to 0. In the first
-cycle after reset every port works: an APB access completes in its access
-phase as in any other cycle, and an ADC sample is taken with timestamp 0.
-``CTRL.ENABLE`` resets to 0, so the front end stays idle until software sets it.
+receive state machine to INIT and the timestamp counter to 0. Every unit
+leaves reset on the same edge, and the ports take their first transfer as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - first transfer
+   * - ADC input
+     - the sample of the first cycle after reset, with timestamp 0
+   * - output streams
+     - ``tready`` is sampled from the first cycle after reset. No beat is
+       offered before ``CTRL.ENABLE`` is set
+   * - feedback port
+     - a report in the first cycle after reset is taken (and dropped as
+       stale, because no reception is open)
+   * - RFIC gain port, MAC outputs
+     - driven from the first cycle after reset. No strobe and no
+       ``rx_start`` come before ``CTRL.ENABLE`` is set
+   * - APB4
+     - an access phase in the second cycle after reset
+
+``pready`` is low in the first cycle after reset. An access phase that falls
+in that cycle therefore takes one wait state and completes in the second
+cycle after reset. A write takes effect at the end of that cycle, and a read
+returns the value of that cycle. The APB port releases one cycle after the register flops because
+its release is taken from a flop behind the second synchronizer stage, so
+that it can never lead the reset of the registers. ``CTRL.ENABLE`` resets to
+0, so the front end stays idle until software sets it.
 
 The product build has four chains. The parameter ``NUM_CHAINS`` (default 4)
 exists only for the layout run of one chain with the shared control. With fewer
@@ -111,6 +138,19 @@ fall in the same cycle, and every chain written in one gain step is written in
 the same cycle. No strobe is issued while a lock window is open (from the rise
 of the OFDM or DSSS lock to the end of that reception), because relock is
 digital.
+
+**Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
+sample at the ADC to the lock time *t0* of its reception (see Output
+streams). For PPDUs from -82 to
+-10 dBm in every 20 MHz part the target is 4.8 us for at least 99% of
+packets with ``RFIC.SETTLE`` at its reset value of 64 cycles or below. A
+longer settle count extends the limit by the settle time beyond the reset
+value, once, whatever number of gain writes the level needs:
+
+  T_lock <= 4.8 us + max(0, ``SETTLE`` - 64) / 320 MHz
+
+At ``SETTLE`` = 1023 the limit is 7.80 us, so the lock still falls inside the
+8 us L-STF.
 
 Output streams
 --------------
@@ -464,6 +504,44 @@ are not blocked. A primary packet with a neighbour more than ``NBR_MARGIN``
 stronger is not received, and one whose neighbour exceeds the rise reference by
 more than ``NBR_MARGIN`` is taken by absolute detect only.
 
+Ignored packets
+---------------
+
+The state machine goes to IGNORE (state 11) when a packet is acquired but
+not received: on a watchdog expiry, a SIG failure, a SIG, SFD or header
+timeout, an OBSS-PD termination, a DSSS detection in 5 GHz or with DSSS off,
+and a lock decision blocked by the neighbour guard. Absolute detect is off in
+IGNORE. A saturation or relative-rise edge still captures a new packet.
+
+IGNORE ends at the end reported for the packet, after ``IGNORE_MAX`` cycles,
+on the neighbour rule above, or at loss. In IGNORE the loss level is the
+higher of ``LOSS_THRESH`` and the packet reference minus 20 dB. The reference
+is the highest chain-combined primary short-window power read on an update
+with a full window and no settle since the acquisition of the packet began
+(the exit from LISTEN, IGNORE or RIFS).
+
+If the last sample of the packet enters the ADC port in cycle *e* and nothing
+but noise follows, the state machine leaves IGNORE no later than cycle
+
+    *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223,
+
+1,759 cycles (5.5 us) after *e* at the reset values, whatever gain the coarse
+steps and the fine write left, provided the noise alone reads below the loss
+level in force. It goes to INIT, which writes coarse step 0.
+
+Lock deferral
+-------------
+
+Every lock and every close is queued for the streams in a queue of eleven
+entries. A lock is taken only while the queue has room for it and for its
+close, that is, while the queued entries and the lock and close being written
+number at most nine. A lock decision without that room is deferred: the state
+machine waits in CLASSIFY and locks once room is free while a detector is
+still high, or the watchdog sends it to IGNORE. Each run of deferred lock
+decisions counts ``LOCK_DEFER`` once. No queue entry, and so no ``START``,
+``tlast`` or ``ABORT`` tag, is ever lost to a full queue. With the detector
+timing of the design a deferral cannot occur.
+
 APB4 register port
 ------------------
 
@@ -490,7 +568,8 @@ APB4 register port
      - ignored
    * - ``pready``
      - 1
-     - high in every access phase (no wait states) once out of reset
+     - high in every access phase from the second cycle after reset (no wait
+       states), low in reset and in the first cycle after reset
    * - ``pslverr``
      - 1
      - high in the access phase of an access to an unmapped address
@@ -1261,3 +1340,6 @@ default neighbour margin of 25 dB leaves 10 dB between the margin and the
    * - 34
      - SWAP
      - a configuration swap
+   * - 35
+     - LOCK_DEFER
+     - a run of lock decisions deferred for lack of event queue room
