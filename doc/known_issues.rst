@@ -102,13 +102,18 @@ Weaknesses found by tests, probes or reasoning
   the hysteresis.
 
 - The IGNORE bound of the interface specification (section Ignored packets)
-  rests on a premise that no test at the unit level checks: the noise alone
-  must read below the IGNORE loss level at the gain the packet left. The
-  argument in the state machine notes (the packet set the gain, so the ADC
-  noise lies more than 40 dB under it) is worked by hand. The bound also
-  takes the leg delay (192 cycles) as the end of the packet's trace in the
-  primary leg, while the minimum-phase leg response has a tail beyond its
-  group delay that is assumed to be more than 20 dB down by then.
+  rests on a premise: the noise alone must read below the IGNORE loss level
+  at the gain the packet left. The argument in the state machine notes (the
+  packet set the gain, so the ADC noise lies more than 40 dB under it) is
+  worked by hand. The bound also takes the leg delay (192 cycles) as the end
+  of the packet's trace in the primary leg, while the minimum-phase leg
+  response has a tail beyond its group delay that is assumed to be more than
+  20 dB down by then. ``top-ignore-strong`` and ``top-ignore-bound`` measured
+  the end of IGNORE 5.09 to 5.29 us after the signal end against the 5.49 us
+  bound, at 20 MHz only, for SIG failures at -60 to +5 dBm, a SIG timeout, a
+  watchdog on a -20 dBm noise burst and a 5 GHz DSSS packet at -20 dBm.
+  The runs came within 0.2 us of the bound. Other widths and other register
+  settings were not measured.
 - The IGNORE reference takes only full short windows outside a settle. A
   transient that reads higher than the packet on such a window (a DC step at
   a gain write seen through the primary leg at 20 MHz, for example) would
@@ -127,8 +132,10 @@ Weaknesses found by tests, probes or reasoning
   received either.
 - The lock deferral for event queue room is reached in no top-level test,
   because the detector timing keeps the queue to ten entries. It is tested
-  on the state machine bench (``fsm_lock_defer``), proven with free
-  detectors (``evq_bound``) and asserted in every top-level test.
+  on the state machine bench (``fsm_lock_defer``), against the control
+  model with the room drawn at random (``ctlm_fsm_random_1..4``, 8 to 19
+  deferrals a run), proven with free detectors (``evq_bound``) and asserted
+  in every top-level test.
 
 - The long window drops every block whose measurement reaches a settle, and
   the span comes from the leg taps (all but -60 dB of the energy). One gain
