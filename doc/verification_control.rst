@@ -136,7 +136,8 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
        right and wrong reception numbers for legacy, HT-MF, HT-GF, VHT, HE-SU,
        HE-ER-SU, HE-MU and DSSS receptions, SIG failures, short packets, stray
        reports, neighbour blocks (more frequent in FINE and CLASSIFY),
-       ``enable`` drops, configuration swaps with new random registers and a
+       ``enable`` drops, configuration swaps with new random registers, event
+       queue room low in 30% of cycles (at least 5 lock deferrals a run) and a
        reset in mid-run
    * - ``ctlm_fsm_stray_2``
      - the same with stray reports more frequent and allowed to carry
