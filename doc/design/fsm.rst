@@ -248,11 +248,12 @@ the packet:
 
 The registered output ``ign_loss_dbm`` is the reference minus 80 (20 dB),
 limited to -2048, taken from the reference of the cycle before.
-``ign_loss_en`` is high while the state is IGNORE. ``gdf_evt`` reads a full short-window sample as low when
-``p20_dbm`` < ``cfg_loss_thresh``, or when ``ign_loss_en`` is high and
-``p20_dbm`` < ``ign_loss_dbm``, both in the ``short_valid`` cycle. The hold and
-the ``loss`` level then follow the event notes unchanged, and ``loss`` in
-IGNORE goes to INIT, whose write returns the gain to coarse step 0.
+``ign_loss_en`` is high while the state is IGNORE. ``gdf_evt`` reads a full
+short-window sample as low when ``p20_dbm`` < ``cfg_loss_thresh``, or when
+``ign_loss_en`` is high and ``p20_dbm`` < ``ign_loss_dbm``, both in the
+``short_valid`` cycle. The hold and the ``loss`` level then follow the event
+notes unchanged, and ``loss`` in IGNORE goes to INIT, whose write returns the
+gain to coarse step 0.
 
 The 20 dB are far enough below the packet that a packet still on the air never
 reads low (a window of OFDM data spreads by about +/-3 dB), and far enough
@@ -274,9 +275,9 @@ INIT one cycle after that. IGNORE therefore ends by
 
 whatever the gain, provided the noise alone reads below the loss level in
 force. This is the bound of the interface specification (section Ignored
-packets). The stored end, ``cfg_ign_max`` and the
-neighbour exit still apply. A new packet above the loss level keeps the
-machine in IGNORE, and a saturation or rise edge captures it as before.
+packets). The stored end, ``cfg_ign_max`` and the neighbour exit still apply.
+A new packet above the loss level keeps the machine in IGNORE, and a
+saturation or rise edge captures it as before.
 
 Event queue room
 ----------------
@@ -300,8 +301,8 @@ where the stream is closed. The queue count plus the pending pulses plus one
 for an open stream (its close is still owed) is therefore at most eleven in
 every cycle, so no push can find the queue full and no tag is lost or merged
 by the queue. This holds for any detector timing. With the detector timing
-of the stream notes the queue never holds more than ten events, so the
-deferral is not expected in operation. ``make formal-evq_bound`` proves it.
+of the stream notes at most nine events are pending at a lock decision, so
+the deferral is not expected in operation. ``make formal-evq_bound`` proves it.
 
 Counters
 --------
