@@ -669,11 +669,11 @@ cell for cell.
      - +2519
      - counter bank increment
    * - ``gdf_evt``
-     - 1da3991
-     - 1,513
+     - c73e52e
+     - 2,847
      - 0
-     - +2130
-     - +2630
+     - +2049
+     - +2526
      - hold counter
    * - ``gdf_cca``
      - 86b0fe7
@@ -683,11 +683,11 @@ cell for cell.
      - +2742
      - threshold difference
    * - ``gdf_fsm``
-     - 1da3991
-     - 2,729
+     - c73e52e
+     - 2,888
      - 0
-     - +1707
-     - +2228
+     - +1635
+     - +2164
      - lock level to the state timer
    * - ``gdf_gcl``
      - 1da3991
