@@ -58,3 +58,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(GDF_ROOT)/syn/pnr_report.tcl

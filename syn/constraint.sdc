@@ -14,6 +14,13 @@ set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
 # EXCEPTIONS
-# rst_n is asynchronous and enters through the reset synchronizer, whose
-# output recovery and removal are timed from its own flop.
-set_false_path -from [get_ports rst_n]
+# The asynchronous reset (rst_n of the top, rst_n_in of the synchronizer laid
+# out alone) enters through the reset synchronizer, whose output recovery and
+# removal are timed from its own flop. Every other unit laid out alone takes
+# the synchronized reset on its rst_n port, so there the port keeps its
+# budgets and recovery and removal are timed from it.
+if { $::env(DESIGN_NAME) == "gdf_top" } {
+  set_false_path -from [get_ports rst_n]
+} elseif { $::env(DESIGN_NAME) == "gdf_reset_sync" } {
+  set_false_path -from [get_ports rst_n_in]
+}

@@ -80,8 +80,32 @@ synth-unit-%:
 	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=$(UNIT_CHAINS) $(SYN_TIMING) run
 
 # LAYOUT, ONE CHAIN WITH THE SHARED CONTROL
+# The one-chain top is far beyond what this machine routes, so each unit of
+# the one-chain build is laid out alone with the same config and SDC, one
+# after the other. A unit that fails does not stop the others, and make pnr
+# fails at the end if any did.
+PNR_UNITS ?= gcl cca adc csr evt fsm reset_sync
+PNR_NETLIST = $(SYN_WORK)/results/asap7/gdf/pnr_$(1)_c1/1_2_yosys.v
+PNR_TABLE = $(ROOT)/build/syn/pnr_table.rst
+
+.PHONY: pnr-report
+
 pnr:
-	$(SYN_ORFS) SYN_UNIT=gdf_top NUM_CHAINS=1 FLOW_VARIANT=pnr_c1 finish
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report; \
+	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi
+
+pnr-unit-%:
+	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=1 FLOW_VARIANT=pnr_$*_c1 $(call PNR_NETLIST,$*)
+	$(SYN_UNSIGN) $(call PNR_NETLIST,$*)
+	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=1 FLOW_VARIANT=pnr_$*_c1 finish
+
+pnr-report:
+	@python3 $(ROOT)/syn/pnr_table.py $(SYN_WORK) $(PNR_UNITS) > $(PNR_TABLE); \
+	status=$$?; cat $(PNR_TABLE); exit $$status
 
 # NETLIST CHECK
 # Runs outside CI, on a netlist that make synth has already written. The

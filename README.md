@@ -105,6 +105,19 @@ synth-unit-<unit>`, `make gate` and `make gate-short` on the one-chain netlist
 of `make synth SYN_CHAINS=1`, and `make synth-frontend-check`. The synthesis
 and timing notes (`doc/timing.rst`) give their figures.
 
+`make pnr` lays out the one-chain build with the shared control unit by unit,
+from the one config and SDC of synthesis (`make pnr-unit-<unit>` for one
+unit). The one-chain top is 1,394,287 cells, and about 60,000 cells take 18 GB
+of the 24 GB on our machines, so the top is not laid out whole. These units
+go whole, each far below that size: `gdf_gcl`, `gdf_cca`, `gdf_adc`,
+`gdf_csr`, `gdf_evt`, `gdf_fsm` and `gdf_reset_sync`. The channelizer, the
+power unit and the two detectors are not in the list yet. One chain of the
+channelizer is about 1.1 million cells, and its largest kept submodule (stage
+A of the data tree, 220,124 cells) is itself above the limit, so it needs a
+reduced size that has not been defined. The power unit and the detectors are
+being reworked, and their one-chain sizes after the rework are not known.
+`make pnr-report` writes the table of the runs, which the timing notes give.
+
 Tests that fail and are kept are listed with a reason in
 `dv/known_failures.txt`; the runner reports them apart and does not count them
 as failed. `doc/known_issues.rst` is the one list of failing tests, missed
