@@ -23,6 +23,9 @@ One configuration serves every run:
   ``syn/strip_modules.py`` copies a netlist without the modelled modules.
 - ``syn/stat_summary.py`` condenses the cell statistics, by unit of the top
   with every instance counted, then by module.
+- ``syn/pnr_report.tcl`` adds the figures of each corner to the final report
+  of a layout run, and ``syn/pnr_table.py`` gathers the layout runs into one
+  table.
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +51,11 @@ One configuration serves every run:
    * - ``make synth-frontend-check``
      - the channelizer as read by the synthesis frontend against the bit-exact tests
    * - ``make pnr``
-     - the full flow on ``gdf_top`` with ``NUM_CHAINS=1``
+     - the full flow on each unit of ``PNR_UNITS`` in turn, ``NUM_CHAINS=1``, then ``make pnr-report`` (see "Layout")
+   * - ``make pnr-unit-<unit>``
+     - the full flow on one unit, ``NUM_CHAINS=1``
+   * - ``make pnr-report``
+     - the table of the layout runs
 
 None of these run in CI. Results land under ``build/syn``. The flat timing
 report of a run is ``build/syn/reports/asap7/gdf/<design>_c<chains>/gdf_timing.rpt``,
@@ -734,6 +741,162 @@ index in ``gdf_gcl`` (32 levels), ``cfg_long_win`` to the long-window sums in
 the cores for the one-chain netlist of ``make gate``, so the channelizer's
 figures are taken from the full-design runs above.
 
+
+Layout
+------
+
+The one-chain top (1,394,287 cells) is far above what routes on our
+machines, where about 60,000 cells take 18 GB, so ``make pnr`` lays out the
+one-chain build unit by unit. Each unit of ``PNR_UNITS`` goes through the
+stock flow from synthesis to the final report with ``NUM_CHAINS=1`` and the
+same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, one unit
+after the other. The README says which units are in the list and why the
+others are not yet.
+
+Every step after synthesis loads both corners (``CORNERS = WC BC``, SS at
+0.63 V and 100 C, FF at 0.77 V and 25 C). The flow's ``repair_timing`` after
+clock tree synthesis and again after global routing therefore repairs setup
+and hold at both corners together, with the platform's hold buffers and no
+extra margin. Nothing is repaired after detailed routing, so the figures
+below are those of the routed design with parasitics extracted by OpenRCX.
+
+A unit's ports take the budgets of the top (see "Port budgets and reset"),
+and ``make pnr-report`` checks in the final SDC of each run that every bit of
+every port other than the clock has both a minimum and a maximum delay. In a
+unit, ``rst_n`` carries the reset that the synchronizer has already released
+in the top, so it is not a false path there. It keeps its budgets, and the
+recovery and removal checks of every flop are timed from it. Only the top and
+the synchronizer alone keep the exception.
+
+``syn/pnr_report.tcl`` runs at the end of the flow's final report and writes
+``gdf_pnr.rpt`` beside it: the worst setup and hold slack at each corner, the
+count of violating endpoints and the count of signal nets with two or more
+pins and no routing. ``syn/pnr_table.py`` reads that file, the flow's final
+metrics (cells including tap cells, utilization, and the worst slacks, which
+must agree with ours to 0.1 ps), the violation count of the last
+detailed-routing pass and the wall-clock time of every step. A run without
+all of these is written as not finished, with the step it reached. Run time
+is the sum of the step times with two cores on a shared machine.
+
+Results
+~~~~~~~
+
+RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
+``make pnr-report``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - State
+     - Routed nets
+     - DRC
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Cells
+     - Utilization
+     - Run time
+     - Port bits with both delays
+   * - ``gdf_gcl``
+     - meets
+     - 4,298 of 4,298
+     - 0
+     - +1029.6
+     - +1811.8
+     - +7.3
+     - +6.2
+     - 4,343
+     - 46.9%
+     - 19 min
+     - 342 of 342
+   * - ``gdf_cca``
+     - meets
+     - 2,791 of 2,791
+     - 0
+     - +1946.2
+     - +2260.1
+     - +5.6
+     - +8.0
+     - 2,851
+     - 46.9%
+     - 19 min
+     - 199 of 199
+   * - ``gdf_adc``
+     - not finished (in step 1_synth, no 6_report.log)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``gdf_csr``
+     - not started
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``gdf_evt``
+     - not started
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``gdf_fsm``
+     - not started
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``gdf_reset_sync``
+     - not started
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+Every finished run has every net routed, no violation left after detailed
+routing and no negative slack at either corner. The worst hold paths run from
+an input port, whose minimum delay of 20 ps is shorter than the clock
+latency, into a flop, and the flow repaired them with hold buffers.
+
+The fast library of the simple cells is a later release than the slow one.
+For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from
+each input that the slow library lacks. OpenSTA reports this (STA-1111) and
+drops that arc at the fast corner, and the two unate arcs are kept. In a test
+of one XOR2xp5 between flops, the fast-corner hold path read 1.2 ps longer
+with both corners loaded than with the fast library alone. A hold slack of a
+few picoseconds on a path through such cells can therefore read slightly
+optimistic.
 
 Time-shared arithmetic in the detectors and the power unit
 ----------------------------------------------------------

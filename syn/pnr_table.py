@@ -18,6 +18,10 @@ class Unfinished(Exception):
     pass
 
 
+class Unreadable(Unfinished):
+    pass
+
+
 def read(path):
     if not os.path.isfile(path):
         raise Unfinished("no " + os.path.basename(path))
@@ -75,11 +79,11 @@ def flow_metrics(report_json, values):
                 "setup": metrics["finish__timing__setup__ws"],
                 "hold": metrics["finish__timing__hold__ws"]}
     except (ValueError, KeyError) as error:
-        raise Unfinished("6_report.json unreadable (%s)" % error)
+        raise Unreadable("6_report.json unreadable (%s)" % error)
     for check in ("setup", "hold"):
         ours = min(values[(check, corner)] for corner in CORNERS)
         if abs(ours - flow[check]) > 0.1:
-            raise Unfinished("worst %s slack %.1f ps against %.1f ps in 6_report.json"
+            raise Unreadable("worst %s slack %.1f ps against %.1f ps in 6_report.json"
                              % (check, ours, flow[check]))
     return flow["cells"], flow["utilization"]
 
@@ -104,7 +108,7 @@ def netlist_ports(netlist, top):
         match = PORT.match(line) if inside else None
         if match:
             if match.group(1) == "inout":
-                raise Unfinished("inout port " + match.group(4))
+                raise Unreadable("inout port " + match.group(4))
             name = match.group(4).lstrip("\\")
             if match.group(2) is None:
                 ports[match.group(1)].add(name)
@@ -134,12 +138,16 @@ def port_delays(sdc_text, ports):
             for name in group.strip("{}").split():
                 for kind in kinds:
                     found[(match.group(1), kind)].add(name.replace("\\", ""))
+    checked = 0
     missing = []
     for direction, names in ports.items():
         for name in sorted(names - clocks):
+            checked += 1
             if name not in found[(direction, "min")] or name not in found[(direction, "max")]:
                 missing.append(name)
-    return missing
+    if not clocks or not checked:
+        raise Unreadable("no clock or no port in 6_final.sdc and 6_final.v")
+    return checked, missing
 
 
 def unit_row(work, unit):
@@ -148,31 +156,32 @@ def unit_row(work, unit):
     report_dir = os.path.join(work, "reports", "asap7", "gdf", variant)
     result_dir = os.path.join(work, "results", "asap7", "gdf", variant)
     if not os.path.isdir(log_dir):
-        return ["``gdf_%s``" % unit, "not started"] + [""] * 9
+        return ["``gdf_%s``" % unit, "not started"] + [""] * 10
     try:
         read(os.path.join(log_dir, "6_report.log"))
         values = figures(read(os.path.join(report_dir, "gdf_pnr.rpt")))
         cells, utilization = flow_metrics(os.path.join(log_dir, "6_report.json"), values)
         drc = drc_count(os.path.join(log_dir, "5_2_route.log"))
         ports = netlist_ports(os.path.join(result_dir, "6_final.v"), "gdf_" + unit)
-        missing = port_delays(read(os.path.join(result_dir, "6_final.sdc")), ports)
+        port_count, missing = port_delays(read(os.path.join(result_dir, "6_final.sdc")), ports)
+    except Unreadable as reason:
+        return ["``gdf_%s``" % unit, "reports not read (%s)" % reason] + [""] * 10
     except Unfinished as reason:
         state = "not finished (%s, %s)" % (last_step(log_dir), reason)
-        return ["``gdf_%s``" % unit, state] + [""] * 9
+        return ["``gdf_%s``" % unit, state] + [""] * 10
     slacks = [values[(check, corner)] for check in ("setup", "hold") for corner in CORNERS]
     met = (values["unrouted"] == 0 and drc == 0 and min(slacks) >= 0.0 and not missing)
-    port_count = len(ports["input"]) + len(ports["output"])
     if missing:
-        port_text = "%d lack a delay: %s" % (len(missing), " ".join(missing[:4]))
+        port_text = "%d of %d lack a delay (%s)" % (len(missing), port_count, " ".join(missing[:4]))
     else:
-        port_text = "%d, each with min and max" % port_count
+        port_text = "%d of %d" % (port_count, port_count)
     return ["``gdf_%s``" % unit,
             "meets" if met else "fails",
-            "%d of %d" % (values["nets"] - values["unrouted"], values["nets"]),
+            "{:,} of {:,}".format(int(values["nets"] - values["unrouted"]), int(values["nets"])),
             "%d" % drc] + ["%+.1f" % slack for slack in slacks] + [
             "{:,}".format(int(cells)),
             "%.1f%%" % utilization,
-            "%.0f min" % (run_time(log_dir) / 60.0)], port_text
+            "%.0f min" % (run_time(log_dir) / 60.0), port_text]
 
 
 def main():
@@ -180,15 +189,9 @@ def main():
         print("usage: pnr_table.py work_dir unit...")
         return 2
     header = ["Unit", "State", "Routed nets", "DRC", "Setup WC (ps)", "Setup BC (ps)",
-              "Hold WC (ps)", "Hold BC (ps)", "Cells", "Utilization", "Run time"]
-    rows = []
-    notes = []
-    for unit in sys.argv[2:]:
-        row = unit_row(sys.argv[1], unit)
-        if isinstance(row, tuple):
-            row, ports = row
-            notes.append("- ``gdf_%s`` ports other than the clock: %s" % (unit, ports))
-        rows.append(row)
+              "Hold WC (ps)", "Hold BC (ps)", "Cells", "Utilization", "Run time",
+              "Port bits with both delays"]
+    rows = [unit_row(sys.argv[1], unit) for unit in sys.argv[2:]]
     print(".. list-table::")
     print("   :header-rows: 1")
     print()
@@ -196,9 +199,6 @@ def main():
         for index, cell in enumerate(row):
             print(("   * - " if index == 0 else "     - ") + cell if cell else
                   ("   * -" if index == 0 else "     -"))
-    print()
-    for note in notes:
-        print(note)
     return 0 if all(row[1] == "meets" for row in rows) else 1
 
 
