@@ -155,7 +155,11 @@ Weaknesses found by tests, probes or reasoning
 
 - ``make top-neighbour-full`` (outside CI) counted one DETECT in 490
   packets on commit 880e561 (160 MHz, primary 6, packet on subchannel 7 at
-  -62 dBm), the settle-transient case of ``top-dir-neighbour-80``.
+  -62 dBm), the settle-transient case of ``top-dir-neighbour-80``. With
+  ``IGNORE_MAX`` at its reset value and the IGNORE loss level, shards 0, 6
+  and 12 of 14 were run alone: shard 12 counted the same DETECT, shards 0
+  and 6 passed, and the scoreboard saw no divergence in any of them. The
+  other eleven shards were not run.
 - The onset rules of the neighbour guard act on the rise only. A neighbour
   turn-on whose splatter alone lifts the primary window above the detect
   threshold while the neighbour still leads by less than the margin would
