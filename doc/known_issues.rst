@@ -51,26 +51,11 @@ Missed targets
        low. It was not confirmed on these packets.
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
        first figure, which the second design review rebudgeted to 0.6 us)
-     - 0.592 us (189.3 cycles)
+     - 0.405 us (129.5 cycles) on every width and leg
      - ``chz-meas-latency``
-     - two designs were tried, half-band levels (0.79 us) and the minimum-phase
-       levels now shipped (0.592 us). At 35 dB of rejection per level the
-       filter delay alone exceeds 0.4 us, so the lock budget is kept at 0.6 us.
-   * - 35 dB rejection of aliasing subchannels outside the operating channel
-       (design review row R3-2, where the interface specification sets a
-       target only for adjacent subchannels and those inside the channel)
-     - 29.7 dB at 160 MHz (legs 0 and 7, alias 160 MHz away through A',
-       ``chz-filters-meas``), 32.2 to 32.3 dB at 20 to 80 MHz (aliases
-       through C' and B', cascade figures of the generator)
-     - ``chz-filters-meas``, ``scripts/gen_chz_coef.py``
-     - two designs were tried. The minimum-phase redesign kept A' a 79-tap
-       half-band. A search of A' designs against the shipped later levels
-       (``scripts/gen_chz_coef.py --search-a``) found half-bands at 34.9 dB
-       (K = 28) and 36.6 dB (K = 32) for 16 and 24 more cycles of delay,
-       against under three cycles of margin. A 128-tap minimum-phase A'
-       reaches 36.5 dB with about 54 cycles less delay, but needs 64
-       multipliers per rail instead of 10 and new measurement timing in
-       every control unit, and was not built.
+     - the filter bank has the constant group delay of its symmetric 192-tap
+       prototype (95.5 samples) behind 34 cycles of pipeline, and meets the
+       0.6 us of the specification with 62.5 cycles to spare.
    * - 30 mutants with at most two waived
      - 28 caught, 2 waived
      - ``make mutants``
@@ -155,9 +140,6 @@ Weaknesses found by tests, probes or reasoning
   rho, so ``sub_dbm`` and ``p20_dbm`` of that one update read low by the gain
   step while ``short_full`` is high. ``gdf_evt`` waits it out for the rise. Loss
   can arm on it, and no test checks that.
-- The measurement-leg delay is 189.3 cycles against 192 (``chz-meas-latency``),
-  so the tree has under three cycles of margin. Another pipeline stage in B',
-  C' or D' would miss the target.
 - A transmitter at the 802.11 spectral mask puts roughly -29 dB of its power
   into the adjacent 20 MHz (an estimate from the mask, not a run). The guard
   then sees the neighbour about 29 dB above the primary, 4 dB above the default

@@ -13,11 +13,22 @@ Expected values
 ---------------
 
 - ``gdf_adc`` is modelled register by register from the ADC conditioning note.
-- ``gdf_chz`` is modelled in ADC time. The trees compute every leg sample from
-  the shipped integer coefficients (``dv/tests/cases/chz_coef.json``) with the
-  rotations, rounding and saturation of the tree note, including the second
-  rounding of the stage A sum that gives the ``w160`` word two bits below the
-  ADC LSB. The output stage keeps
+- ``gdf_chz`` is modelled in ADC time. The data tree computes every leg sample
+  from the shipped integer coefficients (``dv/tests/cases/chz_coef.json``)
+  with the rotations, rounding and saturation of the tree note, including the
+  second rounding of the stage A sum that gives the ``w160`` word two bits
+  below the ADC LSB. The measurement legs come from an integer model of the
+  filter bank written from the bank arithmetic of the tree note: the
+  half-subchannel rotation, the 16 branch sums, the 4 x 4 DFT with its rounded
+  twiddle step, the output rounding and saturation and the bin of each leg.
+  The prototype is read from ``dv/tests/cases/meas_coef.json``, while the
+  rotation and twiddle tables are computed from their definitions, and loading
+  fails if the shipped tables differ from them. A beat is formed from the
+  rotated samples kept by timestamp, so the rotation takes the width of the
+  sample's cycle and the leg mapping the width of the cycle the beat is valid
+  in. A ``clear`` with sample *t* on the input makes every sample up to *t*
+  read as zero for the beats valid after it, and leaves earlier beats alone.
+  The output stage keeps
   the port histories of theta and ``enable`` by timestamp, applies the relock
   register, walks the event cursor L - 2 behind ``ts_now`` and fills a 16-beat
   FIFO per stream, as the output stage note describes.
@@ -50,8 +61,8 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
    * - ``chz-bitexact-bw20``, ``-bw40``, ``-bw80``, ``-bw160`` (``unit-chz``)
      - every stream beat (``tvalid``, ``tdata``, ``tuser``, ``tlast``),
        ``ofdm_en``, ``dsss_en``, ``ovf_inc`` within one cycle, and all eight
-       measurement legs of four chains with their strobe, in every cycle, for
-       every primary of the width. Random noise and tones with bursts, random
+       measurement legs of four chains with their strobe, in every cycle from
+       the clear cycle of each segment on, for every primary of the width. Random noise and tones with bursts, random
        theta, relocks early, on time and late, receptions of both kinds with
        aborts, a soft stop in every other segment, random ``tready`` and
        directed starvation over START and ``tlast`` beats. The test fails unless
@@ -64,7 +75,15 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
      - data legs against the double-precision cascade: error, neighbour
        rejection and passband ripple, 28 legs over seven width and primary cases
    * - ``chz-filters-meas`` (same)
-     - measurement legs: neighbour rejection and delay
+     - measurement legs on every width and leg of the channel: rejection of
+       every other subchannel and of filled slots outside the channel, stamp
+       latency, delay, error against the double-precision bank and power
+       readings
+   * - ``chz_tree`` (``unit-chz_tree``)
+     - bank legs against the double-precision bank and tone gain and
+       rejection on every width and primary, every beat against the integer
+       model across clears, width changes and output saturation, and the
+       clear against a zero-history input
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
        ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears; pulse
@@ -100,19 +119,30 @@ Filter figures are measured as follows:
   figure is the output power of chain 0 over that of chain 1 or 2. The
   neighbours of ``w160`` lie at the band edge and are cut at +/-160 MHz.
 - **Measurement legs.** Chain 0 carries L-STF band noise (+/-7.5 MHz) on every
-  20 MHz position and each other chain noise over the occupied band of one
-  position, at the power of one wanted position. The figure is the output power
-  of chain 0 over that of the interferer, for the adjacent positions and every
-  other subchannel of the channel. The delay is the lag that aligns the RTL leg
-  with the double-precision leg, less the A' centre tap, plus the largest group
-  delay of the leg cascade over the L-STF band. ``chz-meas-latency`` measures
-  the same delay on the RTL alone from the phase of tone pairs.
+  subchannel of the channel. The other chains each carry noise over the
+  occupied band (+/-9.53 MHz) of one 20 MHz slot, at the power of one wanted
+  subchannel, with slot centres every 5 MHz from -150 to +150 MHz so that
+  every slot lies inside +/-160 MHz. The rejection is the leg power of chain 0
+  over that of the slot, for every slot centred 20 MHz or more from the leg
+  centre (its nearest edge at 10.47 MHz or more). The slots on other
+  subchannels of the channel and all others, outside the channel, are
+  reported apart. The stamp latency is the lag at which the RTL leg matches
+  the double-precision bank, and it must be the 34 cycles of the tree note.
+  The delay is that lag plus the largest group delay of the prototype over
+  the L-STF band. ``chz-meas-latency`` measures the delay on the RTL alone
+  from the phase of tone pairs.
+- **Double-precision bank.** The reference leg mixes the 12-bit input down by
+  the leg centre, filters it with the quantized prototype in double
+  precision (SciPy ``lfilter``) at a gain of 8 and takes the beat timestamps.
+  The error is the power of the difference over the power of the reference,
+  on the wanted noise of the rejection runs and on the tone sets below.
 - **Measurement-leg readings.** One leg at a time carries, on four chains, the
-  L-STF tones, the HE-STF tones (+/-8.75 MHz), 52 legacy tones and 242 HE
-  tones, every tone a multiple of 320/4096 MHz. The reading is the leg power
-  over a 4096-cycle window against 8 x the power at the ADC. It has no target
-  and is printed. It must lie within 0.02 dB of the double-precision cascade,
-  which covers the rounding in the tree.
+  L-STF tones, the HE-STF tones (+/-8.75 MHz), 52 legacy tones and a filled
+  HE subchannel (245 tones over +/-9.53 MHz), every tone a multiple of
+  320/4096 MHz, at -15 dBFS. The reading is the leg power over a 4096-cycle
+  window against the leg gain of 8, that is 64 x the power at the ADC. It has
+  no target and is printed. It must lie within 0.02 dB of the double-precision
+  bank, which covers the rounding in the bank.
 - **Ripple** is the peak-to-peak gain of the leg cascade over its occupied band.
   The specification has no ripple target, so it is printed only.
 
@@ -126,8 +156,9 @@ reaction rule assumes for a step that ends 1 dB past a threshold.
 Results
 -------
 
-From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
-``dv/unit/pwr_model`` on the committed RTL:
+From the last run of the lists in ``dv/unit/chz``, ``dv/unit/chz_tree``,
+``dv/unit/adc_model`` and ``dv/unit/pwr_model`` on the committed RTL. The
+measurement-leg rows are from the filter bank (RTL at commit 5337a89):
 
 .. list-table::
    :header-rows: 1
@@ -156,20 +187,47 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 2.02 dB p-p
      - none given
      - ``chz-filters-data``
-   * - measurement-leg rejection, worst, adjacent / other subchannels of the channel
-     - 40.76 dB / 36.13 dB
+   * - measurement-leg rejection by power, worst, other subchannels of the
+       channel / filled 20 MHz slots outside the channel
+     - 44.50 dB / 44.43 dB
      - 35 dB or more
      - ``chz-filters-meas``
-   * - measurement-leg power reading against 8 x the input, L-STF / legacy /
-       HE-STF / 242 HE tones
-     - +0.08 to +0.18 / +0.00 to +0.10 / -0.44 to -0.28 / -0.51 to -0.37 dB,
-       within 0.002 dB of the cascade
-     - none given, 0.02 dB from the cascade
+   * - measurement-leg power reading against the leg gain of 8, L-STF /
+       legacy / HE-STF / filled HE subchannel
+     - +0.04 / +0.00 / -0.44 / -0.47 dB on every width and leg, within
+       0.001 dB of the double-precision bank
+     - none given, 0.02 dB from the bank
      - ``chz-filters-meas``
+   * - measurement-leg error against the double-precision bank, tone sets at
+       -15 dBFS / L-STF noise at -15 dBFS shared by the legs of the channel
+     - -68.33 dBc / -61.53 dBc (160 MHz, each leg at -24 dBFS)
+     - -60 dBc or less
+     - ``chz-filters-meas``
+   * - measurement-leg error against the double-precision bank, relative to a
+       full-scale tone of the leg
+     - -79.1 dB at worst on every width and primary, -84.4 dB after a clear
+       against the zero-history input
+     - -60 dB or less
+     - ``chz_tree``
+   * - measurement-leg tone gain against 8 x the tone (+2.5 MHz) / rejection of
+       that tone in every other leg of the channel
+     - within 0.003 dB / 41.86 dB at worst
+     - none given / 35 dB or more
+     - ``chz_tree``
+   * - measurement legs against the integer bank model across clears, width
+       changes at a clear and output saturation
+     - 0 of 799 beats differ (16 beats inside the clear reach, 1 saturated)
+     - 0
+     - ``chz_tree``
+   * - measurement-leg stamp latency, ADC port to the beat timestamp
+     - 34 cycles on every width and leg
+     - 34 cycles (tree note)
+     - ``chz-filters-meas``, ``chz-bitexact-*``
    * - measurement-leg delay from the ADC port
-     - 188.5 cycles by the cascade, 189.3 cycles (0.592 us) on the RTL
+     - 129.5 cycles (0.405 us) on every width and leg, by the RTL and by the
+       prototype group delay
      - 0.6 us or less
-     - ``chz-filters-meas``, ``chz-meas-latency``
+     - ``chz-meas-latency``, ``chz-filters-meas``
    * - ``gdf_adc`` outputs against the model
      - 0 mismatches (400,000 cycles)
      - 0
@@ -216,8 +274,9 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/adc_model`` and
      - 0
      - ``pwr-winsweep``
 
-The chz tests take about 25 s of simulation and 85 s of filter checks on one
-core each.
+The chz tests take about 25 s of simulation, 61 s for ``chz-filters-data``
+and 120 to 225 s for ``chz-filters-meas`` (about 160 captures of 8,192
+cycles) on one core each, depending on the load of the machine.
 
 Open mismatches
 ---------------
@@ -227,9 +286,14 @@ None of the tests of these lists fails at present.
 Weaknesses and questions
 ------------------------
 
-- Subchannels outside the operating channel that are not adjacent to a
-  measurement leg are rejected by 29.7 dB at worst. The specification gives no
-  target for them.
+- The bank error on L-STF noise shared by eight legs at 160 MHz (-24 dBFS in
+  each leg) is -61.53 dBc, 1.5 dB inside the target. The rotation and output
+  roundings set a fixed floor, so a weaker leg signal reads a larger error.
+- The rejection scan places slot centres every 5 MHz. Slots between the scan
+  points are not measured, and the prototype stopband figure of the tree note
+  (41.3 dB from 10.47 MHz on) is what covers them.
+- ``chz_tree`` reaches output saturation on one leg of one beat (a burst
+  phased onto leg 1 at 20 MHz). Saturation of the other bins is not driven.
 - A ``p20`` leg on a subchannel at the edge of a wider channel has its outer
   HE tones (9.53 MHz from its centre) in the transition band of stage A, B or C,
   which were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.

@@ -424,6 +424,7 @@ static const long N_SAMPLES = 6144;
 static const int WINDOW = 128;
 
 static double g_worst_w160 = -1e9;
+static double g_worst_meas = -1e9;
 
 static void compare_all(const Capture &cap, const Legs &ref, double &worst) {
     long end = N_SAMPLES - 2048;  // far from the end of the stimulus
@@ -436,6 +437,7 @@ static void compare_all(const Capture &cap, const Legs &ref, double &worst) {
     for (int k = 0; k < 8; k++) e[5] = std::max(e[5], error_dbfs(cap.meas[k], ref.meas[k], 16, 8, end, WINDOW / 2));
     for (double v : e) worst = std::max(worst, v);
     g_worst_w160 = std::max(g_worst_w160, e[0]);
+    g_worst_meas = std::max(g_worst_meas, e[5]);
 }
 
 int main(int argc, char **argv) {
@@ -596,8 +598,8 @@ int main(int argc, char **argv) {
             fail("measurement output before the clear differs from the uncleared model");
     }
 
-    std::printf("worst error against the double-precision model %.1f dBFS, w160 %.1f dBFS\n", worst_err,
-                g_worst_w160);
+    std::printf("worst error against the double-precision model %.1f dBFS, w160 %.1f dBFS, measurement legs %.1f dBFS\n",
+                worst_err, g_worst_w160, g_worst_meas);
     std::printf("worst data tone gain error %.3f dB, measurement %.3f dB\n", worst_gain_data, worst_gain_meas);
     std::printf("worst p20 neighbour rejection %.2f dB, measurement leg rejection of a tone in another leg %.2f dB\n",
                 worst_rej_data, worst_rej_meas);

@@ -156,8 +156,8 @@ that measured it. Targets are the requirements' figures.
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
 | adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
-| measurement-leg rejection by power of a 20 MHz neighbour, adjacent / other subchannels of the channel | 40.76 dB / 36.13 dB | at least 35 dB | `chz-filters-meas` |
-| measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.592 us (189.3 cycles) | at most 0.6 us | `chz-meas-latency` |
+| measurement-leg rejection by power, other subchannels of the channel / filled 20 MHz slots outside the channel | 44.50 dB / 44.43 dB | at least 35 dB | `chz-filters-meas` |
+| measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.405 us (129.5 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 4.84, 3.14, 1.66, 3.72 us, with 4 of 34 steps to ED_THRESH + 1 dB past 4 us, and 5 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure) | one 4 us window, no change | `top-cca-reaction` |
