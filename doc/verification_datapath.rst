@@ -156,9 +156,10 @@ reaction rule assumes for a step that ends 1 dB past a threshold.
 Results
 -------
 
-From the last run of the lists in ``dv/unit/chz``, ``dv/unit/chz_tree``,
-``dv/unit/adc_model`` and ``dv/unit/pwr_model`` on the committed RTL. The
-measurement-leg rows are from the filter bank (RTL at commit 5337a89):
+From the last run of the lists in ``dv/unit/chz``, ``dv/unit/chz_tree`` and
+``dv/unit/pwr_model`` on the filter bank (RTL at commit 5337a89, output centre
+``GDF_MEAS_LAT`` = 130). The ``gdf_adc`` rows are from the last run of
+``dv/unit/adc_model``, whose unit and model did not change with the bank:
 
 .. list-table::
    :header-rows: 1
@@ -241,11 +242,11 @@ measurement-leg rows are from the filter bank (RTL at commit 5337a89):
      - 0.25 dB or less
      - ``pwr-random``
    * - combined short-window power against float
-     - 0.249 dB
+     - 0.243 dB
      - 0.5 dB or less
      - ``pwr-random``
    * - combined long-window ED against float
-     - 0.244 dB
+     - 0.252 dB
      - 0.5 dB or less
      - ``pwr-random``
    * - ED swing across a 30 dB coarse step (RTL)
@@ -253,24 +254,24 @@ measurement-leg rows are from the filter bank (RTL at commit 5337a89):
      - 1 dB or less
      - ``pwr-gainstep``
    * - ``gdf_pwr`` outputs against the model
-     - short 0 of 18,748, long 0 of 9,277, history 0 of 1,600 differ
+     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,572 differ
      - 0
      - ``pwr-random``
    * - ``gdf_pwr`` outputs against the model
-     - short 0 of 3,748, long 0 of 1,866, history 0 of 343 differ
+     - short 0 of 3,749, long 0 of 1,870, history 0 of 334 differ
      - 0
      - ``pwr-gainstep``
    * - ``gdf_pwr`` outputs against the model, clears at eight offsets from the
        updates
-     - short 0 of 18,748, long 0 of 9,278, history 0 of 1,612 differ
+     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,595 differ
      - 0
      - ``pwr-change-timing``
    * - ``gdf_pwr`` outputs against the model, rho steps at every offset
-     - short 0 of 4,373, long 0 of 2,178, history 0 of 381 differ
+     - short 0 of 4,374, long 0 of 2,182, history 0 of 389 differ
      - 0
      - ``pwr-rhophase``
    * - ``gdf_pwr`` outputs against the model, window sweep
-     - short 0 of 12,123, long 0 of 5,557, history 0 of 1,064 differ
+     - short 0 of 12,124, long 0 of 5,785, history 0 of 1,058 differ
      - 0
      - ``pwr-winsweep``
 
@@ -307,7 +308,7 @@ Weaknesses and questions
   a ``clear`` with a different ``cfg_chain_mask``, ``cfg_primary``,
   ``cfg_short_win``, ``cfg_long_win`` or ``cfg_cal``. Nothing else is excluded,
   and ``enable`` edges are compared in full. Such results are counted in the
-  log (21 in ``pwr-random``, 224 in ``pwr-winsweep``).
+  log (21 in ``pwr-random``, 160 in ``pwr-winsweep``).
 - The testbench places each history request 40 cycles after a block. Runs of
   ``pwr-random`` by hand with ``+req_offset=13`` and ``+req_offset=14`` put
   the requests on both sides of the write in *m* + 13 (Relock history) and
