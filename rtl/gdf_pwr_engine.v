@@ -50,7 +50,9 @@ module gdf_pwr_engine (
   localparam integer SUM_W = 38;
   localparam integer LSUM_W = 62;
   localparam integer ADC_STREAM = 8;
-  localparam integer MEAS_GUARD_N = GDF_MEAS_LAT - 1;
+  // A leg sample is counted only when its oldest tap is at or after the restart, because the
+  // symmetric legs put half their energy into the samples before the output centre.
+  localparam integer MEAS_GUARD_N = GDF_ADC_LAT + GDF_MEAS_TREE_LAT + PWR_SPAN_OLD - 1;
   localparam integer ADC_GUARD_N = GDF_CYCLES_PER_S20 + GDF_ADC_LAT - 2;
   localparam [7:0] MEAS_GUARD = MEAS_GUARD_N[7:0];
   localparam [4:0] ADC_GUARD = ADC_GUARD_N[4:0];
@@ -58,9 +60,7 @@ module gdf_pwr_engine (
   localparam integer RHO_N = LAG + 1;
 
   // A block is dropped when a settle group reaches any ADC sample that carries weight in either of
-  // its two samples, from the oldest tap of the first to the newest tap of the second. The
-  // minimum-phase legs put most of their energy up to 190 cycles after the output centre and keep
-  // a tail well before it, so the span is taken from the taps and not from the centre alone.
+  // its two samples, from the oldest tap of the first to the newest tap of the second.
   localparam integer STAMP_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT;
   localparam integer TAINT_FIRST = (STAMP_LAT - PWR_SPAN_NEW) / GDF_CYCLES_PER_S20;
   localparam integer TAINT_LAST = (GDF_CYCLES_PER_S20 + STAMP_LAT + PWR_SPAN_OLD) /
