@@ -40,8 +40,10 @@ Expected values
   ``long_valid`` cycle from ``enable``, the block count and the cycles since
   the long restart. A ``clear`` drops ``short_full`` of the updates still on
   their way to ``short_valid``, and those updates enter the emptied
-  ``p20_old_dbm`` ring as not full. A block is visible to a history request
-  from *m* + 14.
+  ``p20_old_dbm`` ring as not full. A leg sample counts in the short window
+  once its oldest tap follows the restart (*E* = 225 cycles from the ADC
+  port), and the long ring is *K* = 10 blocks shorter than the window. A block
+  is visible to a history request from *m* + 14.
 - The floating-point references are independent of the model. The filter
   script runs the quantized taps in double precision with NumPy, and the power
   testbench forms 10log10 of the mean sample power of the very samples it
@@ -156,9 +158,10 @@ reaction rule assumes for a step that ends 1 dB past a threshold.
 Results
 -------
 
-From the last run of the lists in ``dv/unit/chz``, ``dv/unit/chz_tree`` and
-``dv/unit/pwr_model`` on the filter bank (RTL at commit 5337a89, output centre
-``GDF_MEAS_LAT`` = 130). The ``gdf_adc`` rows are from the last run of
+From the last run of the lists in ``dv/unit/chz`` and ``dv/unit/chz_tree`` on
+the filter bank (RTL at commit 5337a89) and of ``dv/unit/pwr_model`` on the
+power unit of commit 8f24f42 (output centre ``GDF_MEAS_LAT`` = 130, fill from
+the oldest tap). The ``gdf_adc`` rows are from the last run of
 ``dv/unit/adc_model``, whose unit and model did not change with the bank:
 
 .. list-table::
@@ -246,7 +249,7 @@ From the last run of the lists in ``dv/unit/chz``, ``dv/unit/chz_tree`` and
      - 0.5 dB or less
      - ``pwr-random``
    * - combined long-window ED against float
-     - 0.252 dB
+     - 0.234 dB
      - 0.5 dB or less
      - ``pwr-random``
    * - ED swing across a 30 dB coarse step (RTL)

@@ -17,6 +17,8 @@ constexpr int kMeasLat = 130;  // GDF_MEAS_LAT
 constexpr int kMeasStampLat = 34;  // GDF_ADC_LAT + GDF_MEAS_TREE_LAT, to the beat timestamp
 constexpr int kPwrSpanNew = 0;     // PWR_SPAN_NEW, leg response after the beat timestamp
 constexpr int kPwrSpanOld = 191;   // PWR_SPAN_OLD, leg response before the beat timestamp
+// E: ADC port to the first leg sample whose oldest tap is at a given ADC time
+constexpr int kMeasFillLat = kMeasStampLat + kPwrSpanOld;
 constexpr int kMeasLatTarget = 192;  // 0.6 us from the ADC port
 constexpr int kDataLat = 1216;
 constexpr uint32_t kTsMask = 0xFFFFFF;

@@ -11,7 +11,8 @@ namespace {
 constexpr int64_t kC = 12330;
 constexpr int kL = kMeasLat;              // GDF_MEAS_LAT
 constexpr int kD = kL / 16;               // updates from a centre tap to its sample
-constexpr unsigned kK = (kL + 31) / 32 + 2;  // long guard in blocks
+constexpr int kE = kMeasFillLat;          // a leg sample counts from its oldest tap
+constexpr unsigned kK = (kE + 31) / 32 + 2;  // long guard in blocks
 // settle groups that reach a block: g[j - kTaintLast] .. g[j - kTaintFirst]
 constexpr int kTaintFirst = (kMeasStampLat - kPwrSpanNew) / 16;
 constexpr int kTaintLast = (16 + kMeasStampLat + kPwrSpanOld) / 16;
@@ -280,7 +281,7 @@ void PwrModel::step(const PwrIn &in) {
           adc_win_[n].pop_front();
         }
       }
-      if (!restart_now && c - kL >= restart_cycle_[n]) {
+      if (!restart_now && c - kE >= restart_cycle_[n]) {
         for (int k = 0; k < kLegs; ++k) {
           int64_t i = in.meas[n][k].i, q = in.meas[n][k].q;
           uint64_t p = static_cast<uint64_t>(i * i + q * q);

@@ -418,7 +418,7 @@ int main(int argc, char **argv) {
       bool long_ok = static_cast<int64_t>(cyc) - gdf::kMeasLat >= long_restart_at && long_restart_at != static_cast<int64_t>(cyc);
       fp_long_clean = long_ok ? fp_long_clean + 1 : 0;
       for (int n = 0; n < kN; ++n) {
-        bool ok = static_cast<int64_t>(cyc) - gdf::kMeasLat >= restart_at[n] && restart_at[n] != static_cast<int64_t>(cyc);
+        bool ok = static_cast<int64_t>(cyc) - gdf::kMeasFillLat >= restart_at[n] && restart_at[n] != static_cast<int64_t>(cyc);
         fp_clean[n] = ok ? fp_clean[n] + 1 : 0;
         for (int k = 0; k < gdf::kLegs; ++k) {
           double pi = in.meas[n][k].i, pq = in.meas[n][k].q;
@@ -438,7 +438,7 @@ int main(int argc, char **argv) {
       if (uni(rng) < 0.3 && (req_cycles.empty() || cyc + req_offset > req_cycles.back() + 64)) next_req = cyc + req_offset;
     }
     unsigned w = std::min(std::max(in.cfg.short_win & 63u, 4u), 32u);
-    const unsigned guard = (gdf::kMeasLat + 31) / 32 + 2;
+    const unsigned guard = (gdf::kMeasFillLat + 31) / 32 + 2;
     unsigned r2 = 2 * (std::max(in.cfg.long_win & 63u, guard + 2) - guard);
     if (in.meas_valid) {
       // float estimate of this update, checked when the model commits it 24 cycles later
