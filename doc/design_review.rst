@@ -269,7 +269,7 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R5-2
      - Abrupt neighbour turn-on: for about 100 cycles both legs are formed from the same head of the shared prototype, so *over* and *near* stay low while the primary window rises. A float model gave RISE in 8 of 40 trials at -65 dBm and DETECT in 17 of 40 at -60 dBm (40 MHz, primary 0, legacy OFDM on subchannel 1).
      - medium
-     - Not changed. The top-level test of the same case counts every DETECT, RISE, PD and lock on the primary. Listed as a weakness.
+     - Not changed. The top-level test of the same case (36 turn-ons at -65, -60 and -55 dBm) counted no DETECT, RISE, PD or lock on the primary. Listed as a weakness.
      - ``top-dir-neighbour-onset``, ``top-dir-neighbour-40``, ``-80``, ``-160``
    * - R5-3
      - Long ring with *K* = ceil(*L* / 32) + 2 = 7: the bank's response ends 225 cycles after the ADC sample, not at the output centre, so with *R* = 33 a release from -10 dBm reaches the ED state up to 1336 cycles after the step, against the 1280-cycle window.

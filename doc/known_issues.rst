@@ -127,9 +127,11 @@ Weaknesses found by tests, probes or reasoning
   the neighbour's lead stays below the margin while the primary window has
   already risen. A float model of the bank and the event rules (40 MHz,
   primary 0, legacy OFDM on subchannel 1, 40 trials) gave RISE in 8 of 40 at
-  -65 dBm and DETECT in 17 of 40 at -60 dBm. The directed neighbour tests at
-  -82 to -20 dBm on the RTL counted no DETECT or RISE, and no rule was changed
-  for it.
+  -65 dBm and DETECT in 17 of 40 at -60 dBm. On the RTL,
+  ``top-dir-neighbour-onset`` (36 turn-ons at -65, -60 and -55 dBm) and the
+  directed neighbour tests at -82 to -20 dBm counted no DETECT or RISE, so no
+  rule was changed for it. The testbench packets may start less abruptly
+  than the model's, which was not checked.
 - With ``SHORT_WIN`` above 16 the neighbour hold (24 updates) was not
   derived. ``scripts/meas_step_span.py`` gives 21 updates at the default
   window, and only the default window was run.
