@@ -47,26 +47,11 @@ Missed targets
        low. It was not confirmed on these packets.
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
        first figure, which the second design review rebudgeted to 0.6 us)
-     - 0.592 us (189.3 cycles)
+     - 0.405 us (129.5 cycles) on every width and leg
      - ``chz-meas-latency``
-     - two designs were tried, half-band levels (0.79 us) and the minimum-phase
-       levels now shipped (0.592 us). At 35 dB of rejection per level the
-       filter delay alone exceeds 0.4 us, so the lock budget is kept at 0.6 us.
-   * - 35 dB rejection of aliasing subchannels outside the operating channel
-       (design review row R3-2, where the interface specification sets a
-       target only for adjacent subchannels and those inside the channel)
-     - 29.7 dB at 160 MHz (legs 0 and 7, alias 160 MHz away through A',
-       ``chz-filters-meas``), 32.2 to 32.3 dB at 20 to 80 MHz (aliases
-       through C' and B', cascade figures of the generator)
-     - ``chz-filters-meas``, ``scripts/gen_chz_coef.py``
-     - two designs were tried. The minimum-phase redesign kept A' a 79-tap
-       half-band. A search of A' designs against the shipped later levels
-       (``scripts/gen_chz_coef.py --search-a``) found half-bands at 34.9 dB
-       (K = 28) and 36.6 dB (K = 32) for 16 and 24 more cycles of delay,
-       against under three cycles of margin. A 128-tap minimum-phase A'
-       reaches 36.5 dB with about 54 cycles less delay, but needs 64
-       multipliers per rail instead of 10 and new measurement timing in
-       every control unit, and was not built.
+     - the filter bank has the constant group delay of its symmetric 192-tap
+       prototype (95.5 samples) behind 34 cycles of pipeline, and meets the
+       0.6 us of the specification with 62.5 cycles to spare.
    * - 30 mutants with at most two waived
      - 28 caught, 2 waived
      - ``make mutants``
@@ -175,9 +160,11 @@ Weaknesses found by tests, probes or reasoning
   the neighbour's lead stays below the margin while the primary window has
   already risen. A float model of the bank and the event rules (40 MHz,
   primary 0, legacy OFDM on subchannel 1, 40 trials) gave RISE in 8 of 40 at
-  -65 dBm and DETECT in 17 of 40 at -60 dBm. The directed neighbour tests at
-  -82 to -20 dBm on the RTL counted no DETECT or RISE, and no rule was changed
-  for it.
+  -65 dBm and DETECT in 17 of 40 at -60 dBm. On the RTL,
+  ``top-dir-neighbour-onset`` (36 turn-ons at -65, -60 and -55 dBm) and the
+  directed neighbour tests at -82 to -20 dBm counted no DETECT or RISE, so no
+  rule was changed for it. The testbench packets may start less abruptly
+  than the model's, which was not checked.
 - With ``SHORT_WIN`` above 16 the neighbour hold (24 updates) was not
   derived. ``scripts/meas_step_span.py`` gives 21 updates at the default
   window, and only the default window was run.
