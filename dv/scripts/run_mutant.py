@@ -36,13 +36,17 @@ def main():
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    # The recorded line, or the nearest line with the same text if edits above it moved it.
+    # The recorded line, or the one line with the same text if edits above it moved it. Text that
+    # stands on several other lines cannot be told apart, so that row's line counts as gone.
     recorded = int(row["line"]) - 1
     matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
+    if recorded in matches:
+        index = recorded
+    elif len(matches) == 1:
+        index = matches[0]
+    else:
         print("FAIL %s: the line is gone from %s" % (name, row["file"]))
         return 1
-    index = min(matches, key=lambda number: abs(number - recorded))
     if index != recorded:
         print("%s: line moved from %d to %d" % (name, recorded + 1, index + 1))
     lines[index] = lines[index].replace(row["old"], row["new"])
