@@ -9,6 +9,7 @@ rtl/gdf_chz_delay.v
 rtl/gdf_chz_evq.v
 rtl/gdf_chz_fifo.v
 rtl/gdf_chz_hb.v
+rtl/gdf_chz_hb_const.v
 rtl/gdf_chz_meas.v
 rtl/gdf_chz_meas_fir.v
 rtl/gdf_chz_out.v

@@ -27,6 +27,7 @@ module gdf_chz_tree (
   `include "gdf_defs.vh"
   `include "gdf_chz_coef.vh"
   `include "gdf_chz_lat.vh"
+  `include "gdf_chz_csd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [4:0] TS_B_OFFSET = GDF_TREE_LAT_W160[4:0];
@@ -73,21 +74,20 @@ module gdf_chz_tree (
   assign w160_i = tree_a_i[31:16];
   assign w160_q = tree_a_q[31:16];
 
-  gdf_chz_hb #(
+  gdf_chz_hb_const #(
       .K        (GDF_CHZ_A_K),
-      .PERIOD   (2),
-      .MULS     (56),
       .IN_W     (GDF_ADC_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC),
-      .COEF_W   (GDF_CHZ_COEF_W),
       .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-      .COEF     (GDF_CHZ_A_COEF),
+      .LEAVES   (GDF_CHZ_A_CSD_LEAVES),
+      .NODES    (GDF_CHZ_A_CSD_NODES),
+      .TERM     (GDF_CHZ_A_CSD_TERM),
+      .NODE     (GDF_CHZ_A_CSD_NODE),
       .WORDS    (2),
       .FINE     (GDF_CHZ_A_FINE)
   ) u_stage_a (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
       .in_valid (1'b1),
       .in_centre(~tree_phase[0]),
       .in_i     (in_i),

@@ -1,5 +1,6 @@
 CHZ_TREE_BUILD := $(ROOT)/build/unit-chz_tree
-CHZ_TREE_RTL := $(ROOT)/rtl/gdf_chz_rot.v $(ROOT)/rtl/gdf_chz_hb.v $(ROOT)/rtl/gdf_chz_tree.v \
+CHZ_TREE_RTL := $(ROOT)/rtl/gdf_chz_rot.v $(ROOT)/rtl/gdf_chz_hb.v $(ROOT)/rtl/gdf_chz_hb_const.v \
+	$(ROOT)/rtl/gdf_chz_tree.v \
 	$(ROOT)/rtl/gdf_chz_meas.v $(ROOT)/rtl/gdf_chz_meas_fir.v
 CHZ_TREE_TB := $(ROOT)/dv/unit/chz_tree
 # The checker samples rst_n in disable iff while the RTL uses it as an
