@@ -39,10 +39,10 @@ module gdf_chz_hb_const #(
 
   function integer level_count;
     input integer level;
-    integer l;
+    integer below;
     begin
       level_count = LEAVES;
-      for (l = 0; l < level; l = l + 1) level_count = (level_count + 3) / 4;
+      for (below = 0; below < level; below = below + 1) level_count = (level_count + 3) / 4;
     end
   endfunction
 
@@ -58,10 +58,11 @@ module gdf_chz_hb_const #(
   function integer node_index;
     input integer level;
     input integer node;
-    integer l;
+    integer below;
     begin
       node_index = node;
-      for (l = 0; l < level; l = l + 1) node_index = node_index + level_count(l);
+      for (below = 0; below < level; below = below + 1)
+      node_index = node_index + level_count(below);
     end
   endfunction
 
@@ -201,7 +202,7 @@ module gdf_chz_hb_const #(
             if (l == 0) begin : g_digit
               // the pre-added pair shifted to digit d of the term
               localparam integer POSITION = {27'd0, DIGITS[8*d+8+:5]};
-              if (!DIGITS[8*d+15]) begin : g_none
+              if (!DIGITS[8*d+15]) begin : g_skip
                 assign operand_i[d] = {W{1'b0}};
                 assign operand_q[d] = {W{1'b0}};
               end else begin : g_shift
