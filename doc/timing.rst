@@ -532,6 +532,55 @@ The stage A time-sharing factor is only two (``PERIOD = 2``), because stage A
 runs at the full sample rate. The largest area levers are therefore the
 measurement tree and the polyphase stage A structure, not the flops.
 
+Stage A on constant multipliers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage A was rebuilt with one shift-and-add constant multiplier per pair
+(``gdf_chz_hb_const``, described in the channelizer tree notes) in place of
+56 time-shared generic multipliers a rail, with bit-identical outputs and the
+same latency. The data tree of one chain was mapped alone before and after
+(``make synth-unit-chz_tree``, cells by submodule from
+``syn/stat_summary.py``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage (one chain)
+     - Cells, time-shared A (7f716c0)
+     - Cells, constant A
+     - Flops before / after
+   * - A
+     - 186,142
+     - 185,574
+     - 14,557 / 18,109
+   * - B
+     - 75,905
+     - 74,935
+     - 7,487 / 7,487
+   * - C
+     - 41,390
+     - 41,390
+     - 3,543 / 3,543
+   * - D (two)
+     - 59,088
+     - 59,088
+     - 6,638 / 6,638
+   * - data tree
+     - 363,837
+     - 362,299
+     - 32,230 / 35,782
+
+Stage B is the same RTL in both runs, so its change of 970 cells is the
+spread of the mapping itself, and the 568 cells saved in stage A are within
+it. The constant form does not pay in this flow. Every registered sum ends in
+its own carry-propagate adder, which the flow builds as a Kogge-Stone adder,
+and the parallel form has about 280 of them a rail (112 pre-adds, 126 terms,
+43 tree nodes) where the time-shared form has half as many pre-adds and
+products. The generic multipliers it replaces reduce their partial products
+in carry-save form and propagate a carry only once. The stage A figure of the
+four-chain table above (220,124) comes from the full-design run and is not
+comparable with the one-chain unit run.
+
 ----------
 
 With ``GDF_SYNTH_MACROS`` defined, the RAM wrappers map onto the ASAP7 fake

@@ -65,6 +65,10 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
        rejection and passband ripple, 28 legs over seven width and primary cases
    * - ``chz-filters-meas`` (same)
      - measurement legs: neighbour rejection and delay
+   * - ``chz_stage_a``, ``chz_stage_a_seed2`` (``unit-chz_stage_a``)
+     - both words and the strobe of data stage A on constant multipliers
+       against the time-shared stage with the same coefficients, in every
+       cycle, 40,000 cycles of noise, full-scale and square-wave input
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
        ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears; pulse
