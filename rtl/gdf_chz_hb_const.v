@@ -1,13 +1,13 @@
-// Half-band decimator by two with one shift-and-add constant multiplier per symmetric pair.
+// Half-band decimator by two with one constant multiplier per symmetric pair.
 module gdf_chz_hb_const #(
     parameter integer K = 4,  // side coefficient pairs
     parameter integer IN_W = 16,
     parameter integer SHIFT = 16,
+    parameter integer COEF_W = 18,
     parameter integer COEF_FRAC = 17,
-    parameter integer LEAVES = 2,  // terms and the centre tap
-    parameter integer NODES = 3,  // tree nodes on every level, leaves included
-    parameter [40*(LEAVES-1)-1:0] TERM = {40 * (LEAVES - 1) {1'b0}},
-    parameter [32*NODES-1:0] NODE = {32 * NODES{1'b0}},
+    parameter [2*K*COEF_W-1:0] COEF = {2 * K * COEF_W{1'b0}},
+    parameter integer NODES = 1,  // adder tree nodes on every level, leaves included
+    parameter [8*NODES-1:0] NODE_W = {8 * NODES{1'b0}},  // register width of each node
     parameter integer WORDS = 1,  // output words per rail, word 1 above word 0
     parameter integer FINE = 0  // extra fraction bits of word 1
 ) (
@@ -22,19 +22,13 @@ module gdf_chz_hb_const #(
     output wire        [16*WORDS-1:0] out_q
 );
 
-  // TABLE
-  // Leaf t of the adder tree is term t, a part of one coefficient of at most
-  // four canonical signed digits, and the last leaf is the centre tap with
-  // the rounding constant. Term field t holds the pair in bits 7:0 and digit
-  // d in bits 8d+15:8d+8 as {present, negative, 0, position}. Nodes are
-  // numbered level by level from the leaves, and node field n holds:
-  //   7:0    width
-  //   8      stored negated, because every operand is negative
-  //   9      first sum subtracts its second operand
-  //   10     second sum subtracts its second operand
-  //   11     the second sum is subtracted
-  //   4k+14:4k+12  operand in place k (a digit or a child), 4 for none
-  localparam integer CENTRE = LEAVES - 1;
+  // ADDER TREE SHAPE
+  // Leaf i of the tree is the product of pair i, and leaf K is the centre tap
+  // with the rounding constant. Node j of level l adds nodes 4j to 4j + 3 of
+  // level l - 1. Nodes are numbered level by level from the leaves, and
+  // NODE_W holds the width of each, from scripts/gen_chz_width.py.
+  localparam integer LEAVES = K + 1;
+  localparam integer CENTRE = K;
   localparam integer PRE_W = IN_W + 1;
 
   function integer level_count;
@@ -68,9 +62,9 @@ module gdf_chz_hb_const #(
 
   localparam integer LEVELS = levels(LEAVES);
   localparam integer FLAG_DEPTH = 4 + LEVELS;
-  localparam integer ROOT_W = {24'd0, NODE[32*(NODES-1)+:8]};
+  localparam integer ROOT_W = {24'd0, NODE_W[8*(NODES-1)+:8]};
   localparam integer ACC_W = ((ROOT_W > SHIFT + 16) ? ROOT_W : SHIFT + 16) + 1;
-  localparam integer CENTRE_W = {24'd0, NODE[32*CENTRE+:8]};
+  localparam integer CENTRE_W = {24'd0, NODE_W[8*CENTRE+:8]};
   localparam signed [ACC_W-1:0] ROUND = {{(ACC_W - 1) {1'b0}}, 1'b1} <<< (SHIFT - 1);
   localparam signed [ACC_W-SHIFT-1:0] SAT_HI = {{(ACC_W - SHIFT - 16) {1'b0}}, 16'h7fff};
   localparam signed [ACC_W-SHIFT-1:0] SAT_LO = {{(ACC_W - SHIFT - 16) {1'b1}}, 16'h8001};
@@ -158,21 +152,18 @@ module gdf_chz_hb_const #(
         ROUND[CENTRE_W-1:0];
   end
 
-  // CONSTANT MULTIPLY AND ADDER TREE
-  // Level 0 holds the registered terms, and every level above adds four
-  // nodes of the level below, two adds deep. Operands are ordered so that a
-  // sum never starts with a negated operand, and a node whose leaves are all
-  // negative is stored negated instead.
+  // MULTIPLY AND ADDER TREE
+  // Level 0 holds the products, and every level above adds four nodes of
+  // the level below, two adds deep. Each register is as wide as the largest
+  // value it can hold.
   genvar l;
   genvar j;
-  genvar d;
+  genvar c;
 
   generate
     for (l = 0; l <= LEVELS; l = l + 1) begin : g_level
       for (j = 0; j < level_count(l); j = j + 1) begin : g_node
-        localparam integer INDEX = node_index(l, j);
-        localparam [31:0] FIELD = NODE[32*INDEX+:32];
-        localparam integer W = {24'd0, FIELD[7:0]};
+        localparam integer W = {24'd0, NODE_W[8*node_index(l, j)+:8]};
         reg signed  [W-1:0] value_i;
         reg signed  [W-1:0] value_q;
         wire signed [W-1:0] sum_i;
@@ -181,74 +172,45 @@ module gdf_chz_hb_const #(
         if (l == 0 && j == CENTRE) begin : g_centre
           assign sum_i = hb_ctr_i_s2;
           assign sum_q = hb_ctr_q_s2;
-        end else begin : g_add
-          localparam [39:0] DIGITS = (l == 0) ? TERM[40*j+:40] : 40'd0;
-          localparam integer PAIR = {24'd0, DIGITS[7:0]};
-          localparam integer A = {29'd0, FIELD[14:12]};
-          localparam integer B = {29'd0, FIELD[18:16]};
-          localparam integer C = {29'd0, FIELD[22:20]};
-          localparam integer D = {29'd0, FIELD[26:24]};
-          wire signed [W-1:0] operand_i[0:4];
-          wire signed [W-1:0] operand_q[0:4];
-          wire signed [W-1:0] low_i;
-          wire signed [W-1:0] low_q;
-          wire signed [W-1:0] high_i;
-          wire signed [W-1:0] high_q;
+        end else if (l == 0) begin : g_product
+          wire signed [W-1:0] factor;
+          wire signed [W-1:0] pre_i = {{(W - PRE_W) {hb_pre_i_s1[j][PRE_W-1]}}, hb_pre_i_s1[j]};
+          wire signed [W-1:0] pre_q = {{(W - PRE_W) {hb_pre_q_s1[j][PRE_W-1]}}, hb_pre_q_s1[j]};
 
-          assign operand_i[4] = {W{1'b0}};
-          assign operand_q[4] = {W{1'b0}};
+          // A small coefficient is narrower than its field, and its upper
+          // bits are only sign.
+          if (W > COEF_W) begin : g_extend
+            assign factor = {{(W - COEF_W) {COEF[j*COEF_W+COEF_W-1]}}, COEF[j*COEF_W+:COEF_W]};
+          end else begin : g_cut
+            assign factor = COEF[j*COEF_W+:W];
+          end
 
-          for (d = 0; d < 4; d = d + 1) begin : g_operand
-            if (l == 0) begin : g_digit
-              // the pre-added pair shifted to digit d of the term
-              localparam integer POSITION = {27'd0, DIGITS[8*d+8+:5]};
-              if (!DIGITS[8*d+15]) begin : g_skip
-                assign operand_i[d] = {W{1'b0}};
-                assign operand_q[d] = {W{1'b0}};
-              end else begin : g_shift
-                assign operand_i[d] = {{(W - PRE_W) {hb_pre_i_s1[PAIR][PRE_W-1]}}, hb_pre_i_s1[PAIR]} <<< POSITION;
-                assign operand_q[d] = {{(W - PRE_W) {hb_pre_q_s1[PAIR][PRE_W-1]}}, hb_pre_q_s1[PAIR]} <<< POSITION;
-              end
-            end else if (4 * j + d < level_count(l - 1)) begin : g_child
-              localparam integer CHILD_W = {24'd0, NODE[32*node_index(l-1, 4*j+d)+:8]};
-              wire signed [CHILD_W-1:0] child_i = g_level[l-1].g_node[4*j+d].value_i;
-              wire signed [CHILD_W-1:0] child_q = g_level[l-1].g_node[4*j+d].value_q;
+          assign sum_i = pre_i * factor;
+          assign sum_q = pre_q * factor;
+        end else begin : g_sum
+          wire signed [W-1:0] operand_i[0:3];
+          wire signed [W-1:0] operand_q[0:3];
+
+          for (c = 0; c < 4; c = c + 1) begin : g_operand
+            if (4 * j + c < level_count(l - 1)) begin : g_child
+              localparam integer CHILD_W = {24'd0, NODE_W[8*node_index(l-1, 4*j+c)+:8]};
+              wire signed [CHILD_W-1:0] child_i = g_level[l-1].g_node[4*j+c].value_i;
+              wire signed [CHILD_W-1:0] child_q = g_level[l-1].g_node[4*j+c].value_q;
               if (CHILD_W < W) begin : g_extend
-                assign operand_i[d] = {{(W - CHILD_W) {child_i[CHILD_W-1]}}, child_i};
-                assign operand_q[d] = {{(W - CHILD_W) {child_q[CHILD_W-1]}}, child_q};
+                assign operand_i[c] = {{(W - CHILD_W) {child_i[CHILD_W-1]}}, child_i};
+                assign operand_q[c] = {{(W - CHILD_W) {child_q[CHILD_W-1]}}, child_q};
               end else begin : g_same
-                assign operand_i[d] = child_i;
-                assign operand_q[d] = child_q;
+                assign operand_i[c] = child_i;
+                assign operand_q[c] = child_q;
               end
             end else begin : g_none
-              assign operand_i[d] = {W{1'b0}};
-              assign operand_q[d] = {W{1'b0}};
+              assign operand_i[c] = {W{1'b0}};
+              assign operand_q[c] = {W{1'b0}};
             end
           end
 
-          if (FIELD[9]) begin : g_low_sub
-            assign low_i = operand_i[A] - operand_i[B];
-            assign low_q = operand_q[A] - operand_q[B];
-          end else begin : g_low_add
-            assign low_i = operand_i[A] + operand_i[B];
-            assign low_q = operand_q[A] + operand_q[B];
-          end
-
-          if (FIELD[10]) begin : g_high_sub
-            assign high_i = operand_i[C] - operand_i[D];
-            assign high_q = operand_q[C] - operand_q[D];
-          end else begin : g_high_add
-            assign high_i = operand_i[C] + operand_i[D];
-            assign high_q = operand_q[C] + operand_q[D];
-          end
-
-          if (FIELD[11]) begin : g_top_sub
-            assign sum_i = low_i - high_i;
-            assign sum_q = low_q - high_q;
-          end else begin : g_top_add
-            assign sum_i = low_i + high_i;
-            assign sum_q = low_q + high_q;
-          end
+          assign sum_i = (operand_i[0] + operand_i[1]) + (operand_i[2] + operand_i[3]);
+          assign sum_q = (operand_q[0] + operand_q[1]) + (operand_q[2] + operand_q[3]);
         end
 
         always @(posedge clk) begin

@@ -27,7 +27,7 @@ module gdf_chz_tree (
   `include "gdf_defs.vh"
   `include "gdf_chz_coef.vh"
   `include "gdf_chz_lat.vh"
-  `include "gdf_chz_csd.vh"
+  `include "gdf_chz_a_width.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [4:0] TS_B_OFFSET = GDF_TREE_LAT_W160[4:0];
@@ -78,11 +78,11 @@ module gdf_chz_tree (
       .K        (GDF_CHZ_A_K),
       .IN_W     (GDF_ADC_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC),
+      .COEF_W   (GDF_CHZ_COEF_W),
       .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-      .LEAVES   (GDF_CHZ_A_CSD_LEAVES),
-      .NODES    (GDF_CHZ_A_CSD_NODES),
-      .TERM     (GDF_CHZ_A_CSD_TERM),
-      .NODE     (GDF_CHZ_A_CSD_NODE),
+      .COEF     (GDF_CHZ_A_COEF),
+      .NODES    (GDF_CHZ_A_NODES),
+      .NODE_W   (GDF_CHZ_A_NODE_W),
       .WORDS    (2),
       .FINE     (GDF_CHZ_A_FINE)
   ) u_stage_a (

@@ -4,7 +4,7 @@ module tb_chz_stage_a;
   `include "gdf_defs.vh"
   `include "gdf_chz_coef.vh"
   `include "gdf_chz_lat.vh"
-  `include "gdf_chz_csd.vh"
+  `include "gdf_chz_a_width.vh"
 
   localparam integer CYCLES = 40000;
   localparam integer SEGMENT = 2500;
@@ -59,11 +59,11 @@ module tb_chz_stage_a;
       .K        (GDF_CHZ_A_K),
       .IN_W     (GDF_ADC_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC),
+      .COEF_W   (GDF_CHZ_COEF_W),
       .COEF_FRAC(GDF_CHZ_COEF_FRAC),
-      .LEAVES   (GDF_CHZ_A_CSD_LEAVES),
-      .NODES    (GDF_CHZ_A_CSD_NODES),
-      .TERM     (GDF_CHZ_A_CSD_TERM),
-      .NODE     (GDF_CHZ_A_CSD_NODE),
+      .COEF     (GDF_CHZ_A_COEF),
+      .NODES    (GDF_CHZ_A_NODES),
+      .NODE_W   (GDF_CHZ_A_NODE_W),
       .WORDS    (2),
       .FINE     (GDF_CHZ_A_FINE)
   ) u_dut (
