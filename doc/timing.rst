@@ -535,7 +535,7 @@ measurement tree and the polyphase stage A structure, not the flops.
 Stage A on constant multipliers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Stage A was rebuilt with one shift-and-add constant multiplier per pair
+Stage A was rebuilt with one constant multiplier per pair
 (``gdf_chz_hb_const``, described in the channelizer tree notes) in place of
 56 time-shared generic multipliers a rail, with bit-identical outputs and the
 same latency. The data tree of one chain was mapped alone before and after
@@ -547,15 +547,15 @@ same latency. The data tree of one chain was mapped alone before and after
 
    * - Stage (one chain)
      - Cells, time-shared A (7f716c0)
-     - Cells, constant A
+     - Cells, constant A (6902a2d)
      - Flops before / after
    * - A
      - 186,142
-     - 185,574
-     - 14,557 / 18,109
+     - 140,571
+     - 14,557 / 17,627
    * - B
      - 75,905
-     - 74,935
+     - 75,024
      - 7,487 / 7,487
    * - C
      - 41,390
@@ -567,19 +567,38 @@ same latency. The data tree of one chain was mapped alone before and after
      - 6,638 / 6,638
    * - data tree
      - 363,837
-     - 362,299
-     - 32,230 / 35,782
+     - 317,393
+     - 32,230 / 35,300
 
-Stage B is the same RTL in both runs, so its change of 970 cells is the
-spread of the mapping itself, and the 568 cells saved in stage A are within
-it. The constant form does not pay in this flow. Every registered sum ends in
+Stage A is 45,571 cells (24%) smaller and the data tree 46,444 cells (13%).
+Stage B is the same RTL in both runs, so its change of 881 cells is the
+spread of the mapping itself. The worst setup slack of the unit run (1,964.5 ps
+at the slow corner) stays in stage B. The worst path inside stage A, from a
+pre-added pair to its product, has 2,211.2 ps.
+
+Two forms of the products were compared with stage A mapped alone, by the
+same flow on a wrapper that holds only the stage. Both had the same tree of
+127 leaves, and neither variant is kept in the repository:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Product form
+     - Cells
+   * - shift-and-add of canonical signed digits, terms of at most four digits
+     - 185,474
+   * - constant product per term (``*`` by a constant)
+     - 159,714
+
+The shift-and-add form does not pay in this flow. Every registered sum ends in
 its own carry-propagate adder, which the flow builds as a Kogge-Stone adder,
-and the parallel form has about 280 of them a rail (112 pre-adds, 126 terms,
-43 tree nodes) where the time-shared form has half as many pre-adds and
-products. The generic multipliers it replaces reduce their partial products
-in carry-save form and propagate a carry only once. The stage A figure of the
-four-chain table above (220,124) comes from the full-design run and is not
-comparable with the one-chain unit run.
+while a constant product is reduced in carry-save form and propagates a carry
+once. The kept form has one constant product per pair and a tree of 113
+leaves. Stages B, C and D were neither rebuilt nor measured in this form. With four or
+more cycles per output they would need 4 to 15 times their present number of
+multipliers. The stage A figure of the four-chain table
+above (220,124) comes from the full-design run and is not comparable with the
+one-chain unit run.
 
 ----------
 
