@@ -118,8 +118,9 @@ module gdf_chz_hb_const #(
   end
 
   // PRE-ADD
-  // The sums are taken in the second cycle after the shift, which is still
-  // before the next side sample can arrive, so the line needs no snapshot.
+  // The sums are taken in the second cycle after the shift, so side samples
+  // must be at least two cycles apart, as they are in stage A where side and
+  // centre samples alternate. The line then needs no snapshot register.
   reg signed [PRE_W-1:0] hb_pre_i_s1[0:K-1];
   reg signed [PRE_W-1:0] hb_pre_q_s1[0:K-1];
 
