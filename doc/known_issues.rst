@@ -21,7 +21,7 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
    * - ``top-cca-reaction``
-     - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds about 60 leg samples of a noise-like OFDM signal per chain, common to the chains, so its reading has a standard deviation near 0.55 dB, and a 12 us step gives several independent chances to read 1 dB high. Fewer counted blocks after the gain writes that follow a step widen it further (see the weaknesses below). This is worked from the window length, not measured on its own. The scoreboard reports no divergence
+     - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
 
 Missed targets
 --------------

@@ -425,6 +425,37 @@ hold counting every update, 489 of the 490 packets were clean. One DETECT
 was counted (160 MHz, primary 6, packet on subchannel 7 at -62 dBm), the
 settle-transient case of ``top-dir-neighbour-80``, so the target fails.
 
+On the measurement filter bank, with the power unit counting a leg sample
+from its oldest tap after a settle, we reran the tests that depend on the
+measurement timing, two processes at a time. None reported a scoreboard
+divergence:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top-lock``
+     - 200 of 200 locked within 4.8 us, median 3.94 us, 99th percentile
+       4.50 us, max 4.56 us; -10 dBm max 4.15 us; +5 dBm max 4.53 us;
+       post-lock ADC RMS at most 1.28 dB from TA
+   * - ``top-detect``, ``top-noise``
+     - 200 of 200 detected and typed; 0 false triggers in 3,200,560 cycles
+   * - ``top-sweep``
+     - 270 of 270 combinations pass
+   * - ``top-cca-reaction``
+     - reaction within the window (max 3.90, 3.28, 1.21 and 3.57 us), 3 ED
+       changes in 68 steps that must hold (known failure)
+   * - ``top-cca-release``
+     - max 3.21 us, median 3.18 us
+   * - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``-onset``
+     - no DETECT, RISE, PD or lock on the primary
+   * - ``top-secondary-only``, ``top-dir-secondary-only``, ``top-obss``,
+       ``top-rifs``, ``top-random-1``
+     - pass
+
+``top-neighbour-full`` was not run on the bank.
+
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
 DSSS detectors.
