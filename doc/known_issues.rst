@@ -328,8 +328,22 @@ Not yet done
   d810f34) against the architecture's estimate of several hundred thousand.
   The measurement and data trees are 4.45 million of them (see the synthesis
   and timing notes, section "Area").
-- ``make pnr``, the slow and fast corners after routing, hold and reset
-  recovery checks were not run.
+- ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
+  ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see
+  the synthesis and timing notes, section "Layout"). The run of ``gdf_csr``
+  had not finished when the notes were written, and ``gdf_evt``, ``gdf_fsm``
+  and ``gdf_reset_sync`` have not been laid out on their current RTL.
+- The channelizer, the power unit and the two detectors have no layout run
+  and are not in ``make pnr``. One chain of the channelizer, and even its
+  largest kept submodule (stage A of the data tree, 220,124 cells), is above
+  what routes on our machines, so a reduced size must be defined for it. The
+  one-chain sizes of the power unit and the detectors after their rework are
+  not known yet.
+- The fast library of the simple cells has a non-unate arc on XOR, XNOR and
+  half-adder cells that the slow library lacks, and OpenSTA drops it at the
+  fast corner. A fast-corner hold slack of a few picoseconds on a path
+  through such cells can read slightly optimistic (about 1 ps per cell in a
+  one-cell test).
 - ``make coverage`` and ``make ci`` were not run from a clean tree on 8 cores
   after the CI changes. The CI time of the README is an estimate from the CPU
   time of each stage, measured with two jobs on a loaded machine (see the

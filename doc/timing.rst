@@ -824,19 +824,19 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      - 19 min
      - 199 of 199
    * - ``gdf_adc``
-     - not finished (in step 1_synth, no 6_report.log)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - meets
+     - 6,638 of 6,638
+     - 0
+     - +1346.4
+     - +1966.5
+     - +16.6
+     - +11.3
+     - 7,016
+     - 41.9%
+     - 49 min
+     - 78 of 78
    * - ``gdf_csr``
-     - not started
+     - not finished (after step 1_2_yosys, no 6_report.log)
      -
      -
      -
@@ -884,10 +884,23 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      -
      -
 
-Every finished run has every net routed, no violation left after detailed
-routing and no negative slack at either corner. The worst hold paths run from
-an input port, whose minimum delay of 20 ps is shorter than the clock
-latency, into a flop, and the flow repaired them with hold buffers.
+The three finished runs have every net routed, no violation left after
+detailed routing and no negative slack at either corner. In each the worst
+setup path starts at a configuration port (``cfg_lna_gain`` into the fine
+index ``gcl_index_s2`` of the chain, ``cfg_primary`` into ``cca_diff_s1``,
+``cfg_dc_shift`` into the DC accumulator ``adc_acc_i``), so 625 ps of it is
+the port budget. The worst hold paths also start at an input port (``ts_now``
+into ``gcl_relock_ts_q``, ``ed_dbm`` into ``cca_diff_s1``, ``dc_restore``
+into ``adc_acc_i``), because the minimum input delay of 20 ps is shorter than
+the clock latency at the flop. The flow closed them with hold buffers (267
+in ``gdf_gcl`` after clock tree synthesis). Removal from ``rst_n`` has at
+least 16.6 ps of slack in the three units.
+
+``gdf_csr`` was started after ``gdf_adc`` and had not finished when this
+table was written. ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in
+``PNR_UNITS`` but were not laid out, because their RTL is being changed.
+Routing took most of each run time (14 of the 19 minutes of ``gdf_gcl``),
+with two cores on a machine shared with other builds.
 
 The fast library of the simple cells is a later release than the slow one.
 For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from

@@ -184,6 +184,7 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
+| unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 880e561 (least: gdf_chz 98.9% of lines, gdf_pwr 96.3% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 880e561 | every point | `make coverage` |
 | full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f), 5,019,773 cells and worst setup slack +325 ps after the reset fix and the detector rework (main d810f34); at a52cb3f worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic, +340 ps on every other path; timing report in 9 minutes (28 under heavy load) | 3125 ps | `make synth`, `make synth-timing-hier` |
