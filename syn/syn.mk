@@ -83,7 +83,8 @@ synth-unit-%:
 # The one-chain top is far beyond what this machine routes, so each unit of
 # the one-chain build is laid out alone with the same config and SDC, one
 # after the other. A unit that fails does not stop the others, and make pnr
-# fails at the end if any did.
+# fails at the end if any flow failed or the table shows a unit that does not
+# meet every check.
 PNR_UNITS ?= gcl cca adc csr evt fsm reset_sync
 PNR_NETLIST = $(SYN_WORK)/results/asap7/gdf/pnr_$(1)_c1/1_2_yosys.v
 PNR_TABLE = $(ROOT)/build/syn/pnr_table.rst
@@ -95,12 +96,16 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(MAKE) --no-print-directory pnr-report; \
+	$(MAKE) --no-print-directory pnr-report || failed="$$failed table"; \
 	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi
 
+# The netlist is edited only when it still has signed ports, because a newer
+# netlist would send a finished run back through every step.
 pnr-unit-%:
 	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=1 FLOW_VARIANT=pnr_$*_c1 $(call PNR_NETLIST,$*)
-	$(SYN_UNSIGN) $(call PNR_NETLIST,$*)
+	if grep -qE '^ *(input|output|inout|wire|reg) signed ' $(call PNR_NETLIST,$*); then \
+	  $(SYN_UNSIGN) $(call PNR_NETLIST,$*); \
+	fi
 	$(SYN_ORFS) SYN_UNIT=gdf_$* NUM_CHAINS=1 FLOW_VARIANT=pnr_$*_c1 finish
 
 pnr-report:
