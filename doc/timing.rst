@@ -449,17 +449,229 @@ Arith counts full adders, half adders, XOR and majority cells.
      - 576
      - DC accumulator, clip window history
    * - ``gdf_csr``
-     - not finished (in step 3_4_place_resized, no 6_report.log)
+     - 20,940
+     - 2,838
+     - 0
+     - 576
+     - program and active copies with the read multiplexer (10,200), the 35 counters of 32 bits (10,740)
+   * - ``gdf_gcl``
+     - 9,822
+     - 607
+     - 0
+     - 1,161
+     - four gain chains of 2,156 cells
+   * - ``gdf_fsm``, ``gdf_cca``, ``gdf_evt``
+     - 2,647, 2,174, 1,763
+     - 253, 168, 168
+     - 0
+     - 148, 237, 224
+     - control logic
+   * - whole design
+     - 5,194,205
+     - 297,435
+     - 69
+     - 540,143
      -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+
+The detector and power rework (time-shared correlator, multiplier and
+Barker filter, shared decision multiplier, RTL at main commit d810f34, which
+also carries the reset fix) took the four-chain design from 5,194,205 to
+5,019,773 cells (yosys step of ``make synth``, then ``make synth-area``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (four chains)
+     - Cells at a52cb3f
+     - Cells at d810f34
+     - Change
+   * - ``gdf_ofd``
+     - 244,982
+     - 148,742
+     - -96,240
+   * - ``gdf_dss``
+     - 147,162
+     - 73,470
+     - -73,692
+   * - ``gdf_pwr``
+     - 160,972
+     - 156,304
+     - -4,668
+   * - ``gdf_chz``
+     - 4,578,419
+     - 4,578,419
+     - 0
+   * - other units
+     - 62,670
+     - 62,838
+     - +168
+   * - whole design
+     - 5,194,205
+     - 5,019,773
+     - -174,432 (-3.4%)
+
+One chain of the channelizer holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (one chain)
+     - Cells
+     - What dominates
+   * - measurement tree (``gdf_chz_meas``)
+     - 715,907
+     - eight 20 MHz stages D' of 36,666 cells, two stages B' of 110,547 (15 multipliers a rail), four stages C' of 37,561, the half-band stage A' of 46,799 (10 multipliers a rail)
+   * - data tree (``gdf_chz_tree``)
+     - 397,575
+     - stage A 220,124 (112 multipliers of 13 by 18 bits, the adder tree, the 224-tap delay lines in flops), stage B 75,669, stage C 41,390, two stages D of 29,544
+   * - theta line and rotator (``gdf_chz_theta``)
+     - 7,931
+     - the theta multipliers
+
+Against the one-chain figures of the last notes (RTL commit 1da3991) the
+measurement tree grew from 270,570 to 715,907 cells a chain with its
+minimum-phase redesign, while the data tree kept its count. The measurement
+tree belongs to its own notes, and its area was not changed here. The four
+chains of trees hold 86% of the 5,194,205 cells, far above the architecture's
+estimate of several hundred thousand cells for four chains.
+
+The stage A time-sharing factor is only two (``PERIOD = 2``), because stage A
+runs at the full sample rate. The largest area levers are therefore the
+measurement tree and the polyphase stage A structure, not the flops.
+
+----------
+
+With ``GDF_SYNTH_MACROS`` defined, the RAM wrappers map onto the ASAP7 fake
+macros and leave no inferred array. Without it they keep their behavioural
+model, which every simulation and lint build uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macro
+     - Used for
+   * - ``gdf_ram_1r1w``
+     - ``fakeregfile_128x64``
+     - depth above 64
+   * - ``gdf_ram_1r1w``
+     - ``fakeregfile_64x64``
+     - depth 33 to 64
+   * - ``gdf_ram_1r1w``
+     - ``fakeregfile_32x46``
+     - depth up to 32
+   * - ``gdf_ram_sp``
+     - ``fakeram7_256x32``
+     - every depth
+
+Depth and width are tiled as needed. The upper address bits pick the tile
+row, unused data bits are tied low and the write mask is all ones. The
+macros' read data are undefined after a cycle without a read, so each
+wrapper keeps a copy of its last output and holds ``rd_data`` exactly as
+the behavioural model does. A read of a word written on the same edge
+returns the old word, which is the behavioural model's rule.
+
+Simulation models of the four macros are in ``syn/models``. They are needed
+only for a netlist simulation, because the platform's own models do not
+compile. They return the old word on a read during a write and drive X
+after an edge without a read, so a wrapper that relied on a held macro
+output would show it.
+
+The unit folder ``dv/unit/ram_map`` runs in CI and compares the mapping with
+the behavioural model in Icarus. Each test builds one shape twice, once with
+``GDF_SYNTH_MACROS`` and the macro models and once with the behavioural
+model, drives both with the same 20,000 cycles of random traffic (a fill,
+then random accesses with a quarter of the reads on the address written in
+the same cycle, then sparse reads so that ``rd_data`` must hold), checks each
+against a reference memory in the bench, and compares the two read-data
+traces cycle by cycle. The shapes are every depth and width pair that the
+four-chain and the one-chain builds instantiate (1198x41, 1198x11, 128x12,
+128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128),
+one shape on the 32-word tile (20x60) and three shapes of ``gdf_ram_sp``
+(256x32, 600x40, 100x16), which no unit instantiates today. The bench caught
+each of three faults applied to copies of the wrapper and of a macro model
+(the hold copy dropped, a macro returning the new word on a collision, the
+single-port wrapper loading its hold copy on a write).
+
+Netlist check
+-------------
+
+``make gate`` simulates the synthesized netlist of the one-chain build
+(``make synth SYN_CHAINS=1``, the ``make pnr`` size) in Icarus with the
+platform's RVT cell models, its ``empty.v`` and the macro models of
+``syn/models``. The four-chain netlist is too large for Icarus. Every flop
+starts at X. The bench (``dv/gate/tb_gate.v``) checks:
+
+- while reset is asserted, every output that the interface specification
+  gives a reset value;
+- from the first cycle after reset on, that every control output is known in
+  every cycle (``tvalid`` and ``tlast`` of all five streams, the RFIC
+  strobe, ``rx_start``, ``rx_end`` and its reason, the CCA outputs,
+  ``ofdm_en``, ``dsss_en``, ``pready`` and ``pslverr``);
+- APB accesses from the first cycle after reset: ``ID``, ``VERSION`` and
+  reset values, ``PSLVERR`` and a zero read on an unmapped address, a write to
+  a read-only register, ``TIMESTAMP`` counting cycles, byte strobes on a
+  program copy, and a ``COMMIT`` that swaps the program copy into the active
+  copy;
+- on every stream, with ``tready`` high, that each beat is offered exactly
+  L = 1216 cycles after its ``TS``, that ``TS`` steps by the beat spacing and
+  never precedes ``ENABLE``, that no tag or ``tlast`` appears without a
+  reception, and that every beat whose filters hold only post-reset samples
+  (``TS`` from 2600 on) carries zero lanes for the zero ADC input.
+
+The expected values come from the interface specification. The data check
+is weak (zero in, zero out) and catches unknown or stuck lanes, not a wrong
+coefficient. ``make gate-rtl`` runs the same bench on the RTL in about 15
+seconds. The target needs a synthesis run first and therefore stays out of CI.
+
+
+``make gate-short`` runs the same bench with ``+run_cycles=300``: it skips the
+wait for the swap after ``COMMIT`` and the beat counts, keeps every other
+check, and ends with ``PASS gate-short``. ``+progress`` prints the cycle every
+100 cycles.
+
+``make gate-short`` passes on the one-chain netlist (1,394,287 cells, RTL
+commit 480ebe1). Every output held its reset value during reset, every
+control output was known in each of the 390 cycles after reset, and the APB
+checks and the ``ENABLE`` and ``COMMIT`` writes passed. No stream beat falls
+in a run this short (L = 1216 cycles), so the stream checks saw none, and the
+swap and the zero lanes were not checked on the netlist.
+
+Icarus is slow here because it interprets every cell instance. The netlist
+took 11 minutes and 15 GB to compile, the run 45 minutes and 6.1 GB, of which
+about 20 minutes went to loading, and then about 100 cycles took 5 to 10
+minutes on the loaded machine. The full ``make gate`` (about 4,100 cycles)
+would take several hours and was not run. ``make gate-rtl`` passes on the
+RTL (RTL commit 480ebe1).
+
+Unit results
+------------
+
+Each unit was synthesized alone with ``NUM_CHAINS=1`` by
+``make synth-unit-<unit>`` with the settings above. Cells counts the mapped
+standard cells and macros. Slack is the worst setup slack at 3125 ps over
+every path, ports included, and the last two columns give the worst path that
+starts and ends on a flop. These figures replace those of the earlier flat
+runs with the slang frontend and the speed script, which are not comparable
+cell for cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Macros
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Worst register-to-register path
+   * - ``gdf_csr``
+     - 1da3991
+     - 19,387
+     - 0
+     - +1412
+     - +2519
+     - counter bank increment
    * - ``gdf_evt``
      - 1da3991
      - 1,513
@@ -624,7 +836,7 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      - 49 min
      - 78 of 78
    * - ``gdf_csr``
-     - not finished (after step 1_2_yosys, no 6_report.log)
+     - not finished (in step 3_4_place_resized, no 6_report.log)
      -
      -
      -
@@ -691,9 +903,10 @@ the reset synchronizer alone. A second run of the unit on the final file was
 stopped after clock tree synthesis, so its run directory now holds the early
 steps of the second run beside the routing and final report of the first, and
 ``make pnr-report`` adds the stopped steps to its run time. ``make pnr``
-runs the unit again from synthesis. ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in
-``PNR_UNITS`` but were not laid out, because their RTL is being changed.
-Routing took most of each run time (14 of the 19 minutes of ``gdf_gcl``),
+runs the unit again from synthesis.
+
+``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in ``PNR_UNITS`` but
+were not laid out, because their RTL is being changed. Routing took most of each run time (14 of the 19 minutes of ``gdf_gcl``),
 with two cores on a machine shared with other builds.
 
 The fast library of the simple cells is a later release than the slow one.
