@@ -189,6 +189,9 @@ signals on their own side.
 There is one timing exception. ``rst_n`` is a false path from the port,
 because it is asynchronous and enters through the reset synchronizer
 (``gdf_reset_sync``). The synchronizer output is timed from its own flop.
+A unit synthesized or laid out alone receives that synchronized reset on
+its ``rst_n``, so there the port keeps its budgets and no exception applies
+(see "Layout").
 
 In a unit run the unit's ports take the same budgets. The figures then show
 the unit's own logic, and a path that crosses a unit boundary in the top is
@@ -757,8 +760,8 @@ Every step after synthesis loads both corners (``CORNERS = WC BC``, SS at
 0.63 V and 100 C, FF at 0.77 V and 25 C). The flow's ``repair_timing`` after
 clock tree synthesis and again after global routing therefore repairs setup
 and hold at both corners together, with the platform's hold buffers and no
-extra margin. Nothing is repaired after detailed routing, so the figures
-below are those of the routed design with parasitics extracted by OpenRCX.
+extra margin. Nothing is repaired after detailed routing. The figures below
+are those of the routed design with parasitics extracted by OpenRCX.
 
 A unit's ports take the budgets of the top (see "Port budgets and reset"),
 and ``make pnr-report`` checks in the final SDC of each run that every bit of
