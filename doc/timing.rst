@@ -189,6 +189,9 @@ signals on their own side.
 There is one timing exception. ``rst_n`` is a false path from the port,
 because it is asynchronous and enters through the reset synchronizer
 (``gdf_reset_sync``). The synchronizer output is timed from its own flop.
+A unit synthesized or laid out alone receives that synchronized reset on
+its ``rst_n``, so there the port keeps its budgets and no exception applies
+(see "Layout").
 
 In a unit run the unit's ports take the same budgets. The figures then show
 the unit's own logic, and a path that crosses a unit boundary in the top is
@@ -828,8 +831,8 @@ Every step after synthesis loads both corners (``CORNERS = WC BC``, SS at
 0.63 V and 100 C, FF at 0.77 V and 25 C). The flow's ``repair_timing`` after
 clock tree synthesis and again after global routing therefore repairs setup
 and hold at both corners together, with the platform's hold buffers and no
-extra margin. Nothing is repaired after detailed routing, so the figures
-below are those of the routed design with parasitics extracted by OpenRCX.
+extra margin. Nothing is repaired after detailed routing. The figures below
+are those of the routed design with parasitics extracted by OpenRCX.
 
 A unit's ports take the budgets of the top (see "Port budgets and reset"),
 and ``make pnr-report`` checks in the final SDC of each run that every bit of
@@ -895,19 +898,19 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      - 19 min
      - 199 of 199
    * - ``gdf_adc``
-     - not finished (in step 1_synth, no 6_report.log)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - meets
+     - 6,638 of 6,638
+     - 0
+     - +1346.4
+     - +1966.5
+     - +16.6
+     - +11.3
+     - 7,016
+     - 41.9%
+     - 49 min
+     - 78 of 78
    * - ``gdf_csr``
-     - not started
+     - not finished (in step 3_4_place_resized, no 6_report.log)
      -
      -
      -
@@ -955,10 +958,30 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      -
      -
 
-Every finished run has every net routed, no violation left after detailed
-routing and no negative slack at either corner. The worst hold paths run from
-an input port, whose minimum delay of 20 ps is shorter than the clock
-latency, into a flop, and the flow repaired them with hold buffers.
+The three finished runs have every net routed, no violation left after
+detailed routing and no negative slack at either corner. In each the worst
+setup path starts at a configuration port (``cfg_lna_gain`` into the fine
+index ``gcl_index_s2`` of the chain, ``cfg_primary`` into ``cca_diff_s1``,
+``cfg_dc_shift`` into the DC accumulator ``adc_acc_i``), so 625 ps of it is
+the port budget. The worst hold paths also start at an input port (``ts_now``
+into ``gcl_relock_ts_q``, ``ed_dbm`` into ``cca_diff_s1``, ``dc_restore``
+into ``adc_acc_i``), because the minimum input delay of 20 ps is shorter than
+the clock latency at the flop. The flow closed them with hold buffers (267
+in ``gdf_gcl`` after clock tree synthesis). Removal from ``rst_n`` has at
+least 16.6 ps of slack in the three units.
+
+``gdf_csr`` was started after ``gdf_adc`` and had not finished when this
+table was written. The row of ``gdf_gcl`` is from its first complete run,
+whose constraint file differed from the final one only in the exception for
+the reset synchronizer alone. A second run of the unit on the final file was
+stopped after clock tree synthesis, so its run directory now holds the early
+steps of the second run beside the routing and final report of the first, and
+``make pnr-report`` adds the stopped steps to its run time. ``make pnr``
+runs the unit again from synthesis.
+
+``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in ``PNR_UNITS`` but
+were not laid out, because their RTL is being changed. Routing took most of each run time (14 of the 19 minutes of ``gdf_gcl``),
+with two cores on a machine shared with other builds.
 
 The fast library of the simple cells is a later release than the slow one.
 For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from
