@@ -532,12 +532,12 @@ int test_gain_in_flight() {
       long u = b.cyc - kShortLat;
       long g = last_write(u);
       long t_r = (g >= 0) ? std::min(u, g + settle) : -1;  // last restart at or before u
-      // Counted samples: centre tap at or after t_r, the last W of them.
+      // Counted samples: oldest tap at or after t_r, the last W of them.
       std::vector<const std::vector<double> *> counted;
       std::vector<long> centre;
       for (auto it = b.leg_hist.rbegin(); it != b.leg_hist.rend() && (int)counted.size() < b.short_win; ++it) {
         if (it->first > u) continue;
-        if (it->first - kMeasLat < t_r) break;
+        if (it->first - kFillLat < t_r) break;
         counted.push_back(&it->second);
         centre.push_back(it->first - kMeasLat);
       }
