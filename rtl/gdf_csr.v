@@ -112,7 +112,7 @@ module gdf_csr #(
 
   // APB DECODE
   wire             csr_unused_ok = &{1'b0, pprot, paddr[1:0]};  // ignored by the map
-  wire             csr_access = psel & penable & rst_done;  // one cycle after the reset release
+  wire             csr_access = psel & penable & rst_done;  // data copy of the reset release
   wire             csr_wr = csr_access & pwrite;
   wire [      3:0] csr_region = paddr[11:8];
   wire [      5:0] csr_index = paddr[7:2];

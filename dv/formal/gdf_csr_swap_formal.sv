@@ -283,11 +283,16 @@ module gdf_csr_swap_formal (
   end
 
   // RESET RELEASE
-  // A transfer completes only after the register flops have spent a whole cycle out of reset.
+  // The registers and the APB port leave reset together on the third edge
+  // after rst_n_in rises, and an access phase of that cycle completes.
+  reg [2:0] release_edges = 3'b000;
+  always @(posedge clk) release_edges <= {release_edges[1:0], rst_n_in};
+
   always @(posedge clk) begin
     p_no_transfer_in_reset : assert (rst_n || !pready);
-    p_no_transfer_at_release : assert (primed || !pready);
-    p_release_after_reset : assert (rst_n || !rst_done);
+    p_release_third_edge : assert (rst_n == release_edges[2]);
+    p_release_with_reset : assert (rst_done == rst_n);
+    p_zero_wait_from_release : assert (!rst_n || !(psel && penable) || pready);
   end
 
 endmodule

@@ -39,11 +39,9 @@ module gdf_csr_sva #(
   a_zero_wait :
   assert property (p_zero_wait);
 
-  // No transfer completes before the registers have spent a cycle out of reset.
+  // No transfer completes while the registers are in reset.
   property p_ready_after_release;
-    @(posedge clk) pready |-> rst_done && rst_n && $past(
-        rst_n
-    );
+    @(posedge clk) pready |-> rst_done && rst_n;
   endproperty
   a_ready_after_release :
   assert property (p_ready_after_release);

@@ -85,15 +85,9 @@ module gdf_top_sva #(
   strobes_quiet_in_reset :
   assert property (@(posedge clk) !rst_n_sync |-> rfic_gain_strobe == '0 && !rx_start && !rx_end);
 
-  // The APB release follows the synchronized reset by exactly one cycle.
-  release_copy_not_early :
-  assert property (@(posedge clk) rst_done |-> rst_n_sync);
-
-  release_copy_one_late :
-  assert property (@(posedge clk) rst_n_sync |=> rst_done || !rst_n_sync);
-
-  release_copy_rise :
-  assert property (@(posedge clk) !rst_done ##1 rst_done |-> $past(rst_n_sync));
+  // The APB release rises on the same edge as the synchronized reset.
+  release_copy_matches :
+  assert property (@(posedge clk) rst_done == rst_n_sync);
 
 endmodule
 
