@@ -177,20 +177,17 @@ bool is_cfg(uint32_t a) { return a >= 0x100 && a <= 0x190; }
 // DUT HARNESS
 Vgdf_csr *dut = nullptr;
 
-// rst_done is the flop of gdf_reset_sync behind the second stage: cleared with
-// the reset, set on the first edge that samples rst_n high.
+// rst_done rises on the same edge as the synchronized reset, so it follows rst_n.
 void eval_low() {
   dut->clk = 0;
-  if (!dut->rst_n) dut->rst_done = 0;
+  dut->rst_done = dut->rst_n;
   dut->eval();
 }
 
 void tick() {
-  bool done_next = dut->rst_n;
   Verilated::threadContextp()->timeInc(1);
   dut->clk = 1;
-  dut->eval();
-  dut->rst_done = done_next && dut->rst_n;
+  dut->rst_done = dut->rst_n;
   dut->eval();
   Verilated::threadContextp()->timeInc(1);
   dut->clk = 0;
@@ -459,7 +456,7 @@ uint32_t rnd() { return g_rng(); }
 
 // TESTS
 void test_reset_first_cycle() {
-  // Setup phase in the last reset cycle, access phase from the first cycle after reset.
+  // Setup phase in the last reset cycle, access phase in the first cycle after reset.
   apb_idle();
   pulses_off();
   status_inputs_idle();
@@ -482,21 +479,17 @@ void test_reset_first_cycle() {
   dut->penable = 1;
   release_reset();
   check(dut->ts_now == 0, "ts_now not 0 in the first cycle after reset");
-  check(dut->pready == 0 && dut->pslverr == 0, "pready or pslverr in the first cycle after reset");
-  check(dut->prdata == 0, "prdata without pready in the first cycle after reset");
+  check(dut->pready == 1, "no pready in the first cycle after reset");
+  check(dut->pslverr == 0, "pslverr in the first cycle after reset");
+  check(dut->prdata == 0, "TIMESTAMP not 0 in the first cycle after reset");
   check(dut->cfg_enable == 0, "cfg_enable after reset");
   check(dut->commit_pending == 0, "commit_pending after reset");
   tick();
-  eval_low();
-  check(dut->ts_now == 1, "ts_now not 1 in the second cycle");
-  check(dut->pready == 1, "no pready in the second cycle after reset");
-  check(dut->pslverr == 0, "pslverr in the second cycle after reset");
-  check(dut->prdata == 1, "TIMESTAMP not 1 in the second cycle after reset");
-  tick();
   apb_idle();
   eval_low();
+  check(dut->ts_now == 1, "ts_now not 1 in the second cycle");
 
-  // Write whose access phase starts in the first cycle after reset.
+  // Write whose access phase is the first cycle after reset.
   do_reset(2);
   dut->psel = 1;
   dut->pwrite = 1;
@@ -507,16 +500,13 @@ void test_reset_first_cycle() {
   tick();
   dut->penable = 1;
   release_reset();
-  check(dut->pready == 0 && dut->pslverr == 0, "write ready in the first cycle after reset");
-  tick();
-  eval_low();
-  check(dut->pready == 1 && dut->pslverr == 0, "write not ready in the second cycle after reset");
+  check(dut->pready == 1 && dut->pslverr == 0, "write not ready in the first cycle after reset");
   tick();
   apb_idle();
   eval_low();
   expect_rd(0x13C, 0x123, "write in the first cycle after reset");
 
-  // Write whose setup phase is the first cycle after reset: no wait state.
+  // Write whose setup phase is the first cycle after reset.
   do_reset(2);
   release_reset();
   ApbResult r = apb(true, 0x13C, 0x456, 0xF);
