@@ -324,7 +324,7 @@ module tb_gate;
   integer reset_index;
 
   initial begin
-    cycle = -RESET_CYCLES - 2;
+    cycle = -RESET_CYCLES - 3;
     errors = 0;
     out_of_reset = 1'b0;
     checking_streams = 1'b0;
@@ -360,9 +360,10 @@ module tb_gate;
       if (pready !== 1'b0 || pslverr !== 1'b0) fail("APB in reset");
     end
 
-    // Release between edges, two edges through the synchronizer
+    // Release between edges, three edges through the synchronizer
     rst_n = 1'b1;
     adc_valid = {NUM_CHAINS{1'b1}};
+    @(posedge clk);
     @(posedge clk);
     @(posedge clk);
     @(negedge clk);

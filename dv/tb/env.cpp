@@ -109,14 +109,14 @@ void Env::assert_reset() {
 void Env::release_reset() {
   rst_n_ = true;
   release_cycle_ = now_;
-  ts0_ = now_ + 2;
+  ts0_ = now_ + RELEASE_EDGES;
 }
 
 void Env::reset(int cycles) {
   assert_reset();
   run(cycles);
   release_reset();
-  run(2);
+  run(RELEASE_EDGES);
 }
 
 // PER CYCLE
@@ -467,15 +467,12 @@ void Env::sample_outputs() {
       }
       apb_phase_ = 0;
       apb_current_.reset();
-    } else if (!in_reset() && now_ != ts0_) {
-      // pready is low in reset and in the first cycle after reset, a wait state anywhere else
+    } else {
       apb_current_->waits++;
-      if (apb_current_->waits == 1)
+      if (!in_reset() && apb_current_->waits == 1)
         check.error("apb: wait state at cycle %lld on 0x%03x", (long long)now_, apb_current_->addr);
     }
   }
-  if (now_ == ts0_ && (dut->pready || dut->pslverr))
-    check.error("apb: pready or pslverr in the first cycle after reset (cycle %lld)", (long long)now_);
   if (in_reset()) {
     mac.reset_cycle = now_;
     return;

@@ -73,7 +73,8 @@ class Env {
   bool run_until(const std::function<bool()> &done, int64_t limit);
   int64_t now() const { return now_; }
 
-  // RESET (rst_n low for `cycles`, then the block leaves reset two edges later)
+  // RESET (rst_n low for `cycles`, then the block leaves reset RELEASE_EDGES edges later)
+  static constexpr int RELEASE_EDGES = 3;
   void reset(int cycles = 4);
   void assert_reset();
   void release_reset();

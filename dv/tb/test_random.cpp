@@ -217,7 +217,7 @@ void RandomRun::disturb(Disturbance kind, const std::shared_ptr<Ppdu> &ppdu) {
         }
       env_.run(gen().pick(1, 40));
       env_.release_reset();
-      env_.run(2);
+      env_.run(Env::RELEASE_EDGES);
       tally_.resets++;
       start(true);
       break;

@@ -41,16 +41,15 @@ std::string check_after_reset(Env &env) {
   return "";
 }
 
-// The read is set up in reset, so its access phase starts in the first cycle
-// after reset, takes one wait state there and completes in the second.
+// The read is set up in reset, so its access phase is the first cycle after reset.
 std::string check_first_access(Env &env) {
   ApbTransfer transfer;
   transfer.addr = reg("TIMESTAMP").addr;
   ApbTransfer *done = env.issue(transfer);
-  if (done->access_cycle != env.ts0() + 1)
-    env.check.error("APB access issued in reset completed in cycle %lld, second cycle after reset is %lld",
-                    (long long)done->access_cycle, (long long)env.ts0() + 1);
-  if (done->rdata != 1) env.check.error("TIMESTAMP read %u in the second cycle after reset", done->rdata);
+  if (done->access_cycle != env.ts0())
+    env.check.error("APB access issued in reset completed in cycle %lld, first cycle after reset is %lld",
+                    (long long)done->access_cycle, (long long)env.ts0());
+  if (done->rdata != 0) env.check.error("TIMESTAMP read %u in the first cycle after reset", done->rdata);
   return "";
 }
 
@@ -107,11 +106,10 @@ std::string test_reset_random(Env &env, Args &) {
 
 // RESET AT SEVERAL POINTS OF LIVE TRAFFIC
 // rst_n is the only reset of the block. It is asserted in LISTEN, in a coarse
-// settle, in RX_HOLD under backpressure and in IGNORE, for 1 to 7 cycles. An
-// APB transfer set up as rst_n rises holds its access phase through the first
-// cycle after reset and must complete in the second (a write of the LOSS
-// program copy, read back after, or a TIMESTAMP read). The ADC sample of the first cycle is
-// marked, and the block must then receive a packet normally.
+// settle, in RX_HOLD under backpressure and in IGNORE, for 1 to 7 cycles. The
+// first cycle after each release carries the access phase of an APB transfer
+// (a write of the LOSS program copy, read back after, or a TIMESTAMP read) and
+// a marked ADC sample, and the block must then receive a packet normally.
 std::string first_cycle_write(Env &env) {
   const uint32_t marker = field_insert("LOSS", "LOSS_HOLD", field_insert("LOSS", "LOSS_THRESH", 0, 0xe5a), 777);
   ApbTransfer transfer;
@@ -119,10 +117,10 @@ std::string first_cycle_write(Env &env) {
   transfer.write = true;
   transfer.data = marker;
   ApbTransfer *done = env.issue(transfer);
-  if (done->access_cycle != env.ts0() + 1)
-    env.check.error("APB write issued in reset completed in cycle %lld, second cycle after reset is %lld",
-                    (long long)done->access_cycle, (long long)env.ts0() + 1);
-  if (done->slverr) env.check.error("APB write completed after reset gave pslverr");
+  if (done->access_cycle != env.ts0())
+    env.check.error("APB write issued in reset completed in cycle %lld, first cycle after reset is %lld",
+                    (long long)done->access_cycle, (long long)env.ts0());
+  if (done->slverr) env.check.error("APB write in the first cycle after reset gave pslverr");
   env.polling = false;
   const uint32_t back = env.read("LOSS");
   env.polling = true;
