@@ -214,8 +214,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   const uint64_t c = cycle_;
 
   // APB READ SIDE
-  // pready stays low in the first cycle after reset, so an access phase there waits one cycle
-  const bool access = in.psel && in.penable && c >= 1;
+  const bool access = in.psel && in.penable;
   const uint32_t word_addr = in.paddr & 0xFFC;
   out.pready = access;
   out.pslverr = access && !mapped(word_addr);
