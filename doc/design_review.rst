@@ -249,8 +249,8 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R4-3
      - ``gdf_reset_sync`` feeds the second stage and the ``rst_done`` copy from the first stage, the flop that can go metastable at the reset release. If the copy resolves a cycle early, an APB access completes while the CSR flops are still in reset (write lost, read 0). If it resolves late, ``pready`` is low in the first cycle after reset.
      - medium
-     - Fixed: the copy samples the second stage and rises one cycle after the synchronized reset, so ``pready`` is low in the first cycle after reset and an access there completes in the second (interface specification, section "Clock, reset and build size"). The bound checkers, the CSR unit bench and the ``csr_swap`` proof take the copy one cycle behind the reset.
-     - ``csr_reset``, ``top-reset-traffic``, ``top-reset-random-1``, ``-2``, ``formal-csr_swap`` (faults 10 and 11)
+     - Fixed: the synchronizer has three stages. The third drives the reset net, and the copy samples the settled second stage on the same edge, so it rises with the synchronized reset and an access phase in the first cycle after reset completes there (interface specification, section "Clock, reset and build size"). A first fix took the copy from the second stage of two, which put its D pin on the reset net. The bound checkers, the CSR unit bench and the ``csr_swap`` proof take the copy equal to the synchronized reset.
+     - ``csr_reset``, ``top-reset-traffic``, ``top-reset-random-1``, ``-2``, ``top-reset-points``, ``formal-csr_swap`` (faults 10, 11 and 14)
    * - R4-4
      - After a run of settles the long-window reading rests on one or two blocks of two samples per chain. The OFDM envelope over 0.1 us is common to the chains, so with one counted block a level 1 dB above ``ED_THRESH`` reads below ``ED_THRESH`` - ``HYST`` (4 dB low) in about one case of five.
      - low

@@ -17,11 +17,11 @@ the feedback port, the MAC outputs and APB4 all run on it, so the block has no
 clock crossing.
 
 ``rst_n`` is active low. It is asserted asynchronously and released through a
-two-stage reset synchronizer, so the block leaves reset on the second rising
-edge of ``clk`` after ``rst_n`` rises. We call the cycle that follows this edge
-the first cycle after reset, and the one after it the second cycle after
-reset. While reset is asserted, and up to the end of the cycle before the
-first cycle after reset:
+three-stage reset synchronizer. We count the cycles after the release from
+the first rising edge of ``clk`` that samples ``rst_n`` high, which starts
+cycle 1. The block leaves reset on the third such edge, and we call cycle 3
+the first cycle after reset. While reset is asserted, and up to the end of
+cycle 2:
 
 - ADC samples and ``adc_valid`` are ignored;
 - ``tvalid`` of every stream is low and ``tready`` is ignored;
@@ -33,36 +33,41 @@ first cycle after reset:
 - ``pready`` and ``pslverr`` are low, so no APB transfer completes.
 
 Reset returns every register to its reset value, every counter to 0, the
-receive state machine to INIT and the timestamp counter to 0. Every unit
-leaves reset on the same edge, and the ports take their first transfer as
-follows:
+receive state machine to INIT and the timestamp counter to 0. Every unit and
+the APB port leave reset on the same edge, and every port takes its first
+transfer in the first cycle after reset:
 
 .. list-table::
    :header-rows: 1
 
    * - port
      - first transfer
+     - cycle after ``rst_n`` rises
    * - ADC input
      - the sample of the first cycle after reset, with timestamp 0
+     - 3
    * - output streams
      - ``tready`` is sampled from the first cycle after reset. No beat is
        offered before ``CTRL.ENABLE`` is set
+     - 3
    * - feedback port
      - a report in the first cycle after reset is taken (and dropped as
        stale, because no reception is open)
+     - 3
    * - RFIC gain port, MAC outputs
      - driven from the first cycle after reset. No strobe and no
        ``rx_start`` come before ``CTRL.ENABLE`` is set
+     - 3
    * - APB4
-     - an access phase in the second cycle after reset
+     - an access phase in the first cycle after reset completes there with
+       no wait state
+     - 3
 
-``pready`` is low in the first cycle after reset. An access phase that falls
-in that cycle therefore takes one wait state and completes in the second
-cycle after reset. A write takes effect at the end of that cycle, and a read
-returns the value of that cycle. The APB port releases one cycle after the register flops because
-its release is taken from a flop behind the second synchronizer stage, so
-that it can never lead the reset of the registers. ``CTRL.ENABLE`` resets to
-0, so the front end stays idle until software sets it.
+A write in the first cycle after reset takes effect at the end of that cycle,
+and a read returns the value of that cycle (``TIMESTAMP`` reads 0). The APB
+port is released by a flop that rises on the same edge as the reset of the
+registers, so it never leads them. ``CTRL.ENABLE`` resets to 0, so the front
+end stays idle until software sets it.
 
 The product build has four chains. The parameter ``NUM_CHAINS`` (default 4)
 exists only for the layout run of one chain with the shared control. With fewer
@@ -568,8 +573,8 @@ APB4 register port
      - ignored
    * - ``pready``
      - 1
-     - high in every access phase from the second cycle after reset (no wait
-       states), low in reset and in the first cycle after reset
+     - high in every access phase (no wait states) once out of reset, low in
+       reset
    * - ``pslverr``
      - 1
      - high in the access phase of an access to an unmapped address

@@ -61,7 +61,7 @@ induction.
    * - ``csr_swap``
      - ``gdf_csr``, one chain, free ``swap``, behind ``gdf_reset_sync``
      - k-induction, depth 10
-     - no active field changes except in the cycle after a swap, a swap copies every program word as it was before a write of the same cycle, and no APB transfer completes in reset or in the first cycle after reset
+     - no active field changes except in the cycle after a swap, a swap copies every program word as it was before a write of the same cycle, the registers and the APB port leave reset together on the third edge after the reset input rises, no APB transfer completes in reset, and an access phase in the first cycle after reset completes there
    * - ``fsm_pair``
      - ``gdf_fsm``
      - abc pdr
@@ -98,7 +98,7 @@ tool fails the job with ``missing tool``.
    * - ``chz_evq``
      - 1 s
    * - ``csr_swap``
-     - 6 s (depth 10, ``make formal-csr_swap``)
+     - 14 s (depth 10, ``make formal-csr_swap``)
    * - ``fsm_pair``
      - 4 s
    * - ``swap_idle``
@@ -160,10 +160,15 @@ Assumptions and limits
 - The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
   handled alike, so the width is not expected to matter.
 - ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the
-  registers leave reset in cycle 4 and the APB port in cycle 5. The solver
-  cannot show a metastable first stage. It shows that the port releases one
-  cycle after the registers, which covers the case where the first stage
-  resolves late for one of its two loads.
+  registers and the APB port leave reset together in cycle 5. The solver
+  cannot show a metastable first stage. It shows that the copy equals the
+  synchronized reset in every cycle, so a copy taken from the first or the
+  third stage fails (faults 10 and 11).
+- Gating the APB logic of ``gdf_csr`` with the synchronized reset instead of
+  the copy behaves exactly the same, so no proof or simulation can catch it.
+  It puts data logic on the reset net, which only the timing report of
+  ``make synth`` shows. Run as a fault on ``csr_swap``, it was missed
+  (PASS).
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
   is proven in ``swap_idle``, where the state machine drives it.
 
@@ -221,9 +226,10 @@ These are deliberate test bugs, one line each, listed in
 the tree under ``build/formal_faults/<id>/``, never to the product, and
 runs the job named. A fault counts as caught only when the job ends in
 FAIL with a counterexample. The last run of all of them caught the first
-nine. Faults 10 and 11 were added with the reset release of the register
-port, and faults 5, 9, 10 and 11 were then run again
-(``python3 dv/formal/run_faults.py 5 9 10 11``) and caught. Faults 12 and 13
+nine. Faults 10 and 11 were written again and fault 14 was added with the
+three-stage reset synchronizer, and the ``csr_swap`` faults 5, 9, 10, 11
+and 14 were then run (``python3 dv/formal/run_faults.py 5 9 10 11 14``) and
+caught. Faults 12 and 13
 were added with the IGNORE loss level and the event queue room, and run
 alone (``python3 dv/formal/run_faults.py 12 13``) and caught. Fault 12
 takes about 4 minutes, the time the k-induction engine needs to reach the
@@ -277,11 +283,11 @@ written from the stream rules, so it counts as well.
    * - 10
      - ``csr_swap``
      - ``gdf_reset_sync`` takes the release copy from the first stage
-     - ``p_no_transfer_at_release``
+     - ``p_release_with_reset``
    * - 11
      - ``csr_swap``
-     - ``gdf_csr`` gates APB with the synchronized reset instead of the release copy
-     - ``p_no_transfer_at_release``
+     - ``gdf_reset_sync`` takes the release copy from the third stage, the reset net
+     - ``p_release_with_reset``
    * - 12
      - ``evq_bound``
      - ``gdf_fsm`` locks without looking at ``evq_room``
@@ -290,6 +296,10 @@ written from the stream rules, so it counts as well.
      - ``fsm_loss``
      - ``gdf_fsm`` drops the limit of the IGNORE loss level at -2048
      - ``p_ignore_loss_level``
+   * - 14
+     - ``csr_swap``
+     - ``gdf_reset_sync`` drives the reset net from the second stage
+     - ``p_release_third_edge``, ``p_release_with_reset``
 
 Three of the faults were also applied by hand to copies of the tree and
 run in simulation, to show that the concurrent checkers fail on them.

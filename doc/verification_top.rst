@@ -14,7 +14,7 @@ Harness
 
 Each clock cycle the harness drives the inputs of that cycle, evaluates the
 combinational outputs, lets every monitor sample them, and then takes the
-rising edge. The cycle after the second edge with ``rst_n`` high is the first
+rising edge. The cycle after the third edge with ``rst_n`` high is the first
 cycle after reset, and the harness maps its own cycle count to ADC timestamps
 from it.
 
@@ -26,7 +26,7 @@ from it.
      - what it does
    * - APB4 master
      - ``env.cpp``
-     - register access by name from the map in ``regs.cpp``, written from the interface specification; flags wait states (``pready`` must be low in the first cycle after reset and high in every later access phase) and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
+     - register access by name from the map in ``regs.cpp``, written from the interface specification; flags wait states (``pready`` must be high in every access phase from the first cycle after reset) and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
    * - stimulus generator
      - ``stim.cpp``
      - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering-power sources, CW and modulated interferers, a power per 20 MHz part, multipath, CFO
@@ -256,13 +256,13 @@ a sharded test is the same code as that of a single run.
      - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards
    * - ``top-reset-traffic``
      - reset 10 cycles after a gain strobe of a -30 dBm packet, every ``tready`` held low
-     - outputs idle during reset, an APB read issued in reset has its access phase in the first cycle after reset, takes one wait state there and completes in the second cycle after reset reading TIMESTAMP 1, ``pready`` low in the first cycle after reset, a clip and an invalid cycle are counted only from the first cycle after reset, registers and counters at reset values, no beat or strobe with ``ENABLE`` = 0, then a normal packet
+     - outputs idle during reset, an APB read issued in reset has its access phase in the first cycle after reset and completes there reading TIMESTAMP 0, a clip and an invalid cycle are counted only from the first cycle after reset, registers and counters at reset values, no beat or strobe with ``ENABLE`` = 0, then a normal packet
    * - ``top-reset-random-1``, ``-2``
      - the same from random initial state (``+verilator+rand+reset+2``, two seeds)
      - as above
    * - ``top-reset-points``
      - ``rst_n`` low for 1 to 7 cycles in LISTEN, in a coarse settle, in RX_HOLD with ``tready`` high 60% of the cycles, and in IGNORE
-     - as ``top-reset-traffic``, with the transfer that completes in the second cycle after reset a write of the LOSS program copy (read back after) in two of the four points
+     - as ``top-reset-traffic``, with the transfer that completes in the first cycle after reset a write of the LOSS program copy (read back after) in two of the four points
    * - ``top-lock``
      - 200 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards
      - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported

@@ -11,18 +11,21 @@ cycle timing a reference model needs.
 APB4 timing
 -----------
 
-Every transfer has zero wait states once the port is released. ``pready`` is
-``psel`` & ``penable`` & ``rst_done``, where ``rst_done`` is a flop of
-``gdf_reset_sync`` that samples the second synchronizer stage. It is cleared
-with the asynchronous reset and rises one cycle after the synchronized reset,
-so ``pready`` is low in reset and in the first cycle after reset. An access
-phase in that cycle takes one wait state and completes in the second cycle
-after reset. The copy must not sample the first stage, which can go
-metastable at the release and could then resolve a cycle apart from the
-second stage. ``pslverr`` is high in the access phase of an access to
-an address outside the map. ``prdata`` is driven in the access phase of a read
-and is 0 otherwise. A write takes effect at the end of its access phase, so a
-read in the next cycle returns the new value. The mapped word addresses are
+Every transfer has zero wait states. ``pready`` is ``psel`` & ``penable`` &
+``rst_done``. ``rst_done`` is a flop of ``gdf_reset_sync`` beside the third
+synchronizer stage, which drives the reset of every register. Both sample the
+second stage on the same edge, so ``rst_done`` rises with the synchronized
+reset. ``pready`` is therefore low in reset, and an access phase in the first
+cycle after reset (cycle 3 after ``rst_n`` rises) completes in that cycle.
+The copy keeps the data logic off the reset net. It must not sample the first
+stage, which can go metastable at the release, because two flops that sample
+it can resolve a cycle apart. It holds itself once set, which keeps synthesis
+from merging it into the third stage.
+
+``pslverr`` is high in the access phase of an access to an address outside
+the map. ``prdata`` is driven in the access phase of a read and is 0
+otherwise. A write takes effect at the end of its access phase, so a read in
+the next cycle returns the new value. The mapped word addresses are
 0x000 to 0x05C, 0x100 to 0x190, 0x200 to 0x288 and 0x300 to 0x390.
 ``paddr[1:0]`` and ``pprot`` are ignored. ``pstrb`` gates each byte of a
 program register. On CTRL and STATUS every bit lies in byte 0, so a write with
@@ -103,10 +106,10 @@ Verification
 
 ``make unit-csr`` lints the unit and runs the register testbench, whose
 expected reset values and field positions are typed from the register map.
-It covers every reset value, reads and writes whose access phase starts in
-the first cycle after reset (one wait state) or whose setup phase is that
-cycle (none), reset during an access, read-write, read-only and W1C behaviour with every byte
-strobe pattern, PSLVERR on unmapped addresses, every ``cfg_*`` output after a
+It covers every reset value, reads and writes whose access phase or setup
+phase is the first cycle after reset (no wait state), reset during an
+access, read-write, read-only and W1C behaviour with every byte strobe
+pattern, PSLVERR on unmapped addresses, every ``cfg_*`` output after a
 swap, the commit check over every width, band and primary, each meeting case,
 random counter pulses, clear against increment and the timestamp wrap. The
 same testbench runs on a two-chain build. Counter saturation is run on the
