@@ -207,17 +207,28 @@ and reads pessimistic until placement buffers it.
 The synchronized reset drives reset pins only. ``gdf_csr`` used to gate its
 APB logic (``prdata``, ``pready``, ``pslverr`` and every write enable,
 the counter clear among them) with it, which put the whole reset net, 17,970
-loads on one driver in the one-chain netlist, in front of data logic. The
-synchronizer therefore also drives ``rst_done``, a flop that samples its
-second stage, and ``gdf_csr`` gates its APB logic with that flop. The flop
-rises one cycle after the synchronized reset, so ``pready`` is low in the
-first cycle after reset and an access in that cycle completes in the second.
-It must not sample the first stage, which can go metastable at the release.
-The block-level checker asserts that the copy rises exactly one cycle after
-the synchronized reset and is never high while it is low. No other unit uses
-the synchronized reset as data (search of ``rtl/``). The timing figures below
-were taken with the copy on the first stage. The change moves one flop input
-from one synchronizer stage to the other, and it was not timed again.
+loads on one driver in the one-chain netlist, in front of data logic. It now
+gates them with ``rst_done``, a copy of the release. The synchronizer has
+three stages. The third drives the reset net, and the copy is a flop that
+samples the second stage on the same edge, so both rise together and the D
+pin of the copy is not on the reset net. The copy holds itself once set,
+which keeps yosys from merging it into the third stage. It must not sample
+the first stage, which can go metastable at the release. With a two-stage
+synchronizer and the copy behind its second stage, the four-chain report of
+``make synth`` failed by -69,921 ps on ``u_reset_sync/sync_q[1]`` to
+``u_reset_sync/done_q/D``, because that net carried 40,279 reset loads.
+
+The structure was checked in yosys on the four-chain design after
+``read_slang``, ``proc``, ``flatten`` and ``opt -full``. ``sync_q[2]`` is on
+the asynchronous reset of 2,439 flop cells (multi-bit cells, so far fewer
+than the bits) and on no other pin. ``rst_n`` is on the reset of the two
+synchronizer cells only. ``sync_q[1]`` feeds the third stage and the OR that
+forms the D input of ``done_q`` with ``done_q`` itself, so ``done_q`` was
+not merged. The block-level checker asserts that the copy equals the
+synchronized reset in every cycle. No other unit uses the synchronized reset
+as data (search of ``rtl/``). The timing figures below were taken with the
+copy on the first stage of a two-stage synchronizer, and ``make synth`` was
+not run on the three-stage one.
 
 Full design
 -----------
