@@ -511,7 +511,14 @@ The state machine goes to IGNORE (state 11) when a packet is acquired but
 not received: on a watchdog expiry, a SIG failure, a SIG, SFD or header
 timeout, an OBSS-PD termination, a DSSS detection in 5 GHz or with DSSS off,
 and a lock decision blocked by the neighbour guard. Absolute detect is off in
-IGNORE. A saturation or relative-rise edge still captures a new packet.
+IGNORE. A saturation edge still captures a new packet. A relative rise
+captures one only when it also stands clear of the ignored packet. The capture
+is taken when the relative rise is raised while the primary power is at least
+6 dB above the capture reference, in a cycle after one in which that did not
+hold. The capture reference is the packet reference (below) as it stands when
+IGNORE is entered, and it is held while the state machine stays in IGNORE. A
+0.8 us window of OFDM data spreads by several dB, so the relative rise alone is
+raised now and then within a long packet and must not end the IGNORE.
 
 IGNORE ends at the end reported for the packet, after ``IGNORE_MAX`` cycles,
 on the neighbour rule above, or at loss. In IGNORE the loss level is the

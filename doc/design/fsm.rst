@@ -82,7 +82,7 @@ response leaves 225 cycles later, and the default short window is full after
    * - RIFS
      - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). After 28 samples without a match: INIT
    * - IGNORE
-     - loss, judged against the IGNORE loss level (below): INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of ``evt_rise``: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
+     - loss, judged against the IGNORE loss level (below): INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of the capture rise (IGNORE capture, below): FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
 Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. When the step is
 already 3, it instead counts SAT_STEP3 and goes to FINE, in full mode after a
@@ -282,6 +282,39 @@ force. This is the bound of the interface specification (section Ignored
 packets). The stored end, ``cfg_ign_max`` and the neighbour exit still apply.
 A new packet above the loss level keeps the machine in IGNORE, and a
 saturation or rise edge captures it as before.
+
+IGNORE capture
+--------------
+
+A relative rise compares one short window with the one 4 us before it. A
+0.8 us window of OFDM data spreads by about +/-3 dB, so inside a long packet
+two windows 4 us apart now and then differ by ``cfg_rise_thresh`` (6 dB at
+reset). On the measurement filter bank ``top-sig-not-found`` (a -72 dBm legacy
+PPDU of 100 data symbols whose L-SIG is not found) left IGNORE for FINE while
+the packet was on the air, on seeds 4, 7 and 9 of seeds 1 to 11. In IGNORE we
+therefore take a rise only when it also stands above the packet that is being
+ignored.
+
+The machine keeps a capture reference ``fsm_cap_ref_q``. Outside IGNORE it
+takes the next value of ``fsm_ign_ref_q`` in every cycle, and in IGNORE it is
+held, so it is the packet reference as it stood at the entry. The capture rise
+is
+
+  ``evt_rise`` & (``p20_dbm`` - ``fsm_cap_ref_q`` >= 24)
+
+with the difference formed in 13 bits, and IGNORE goes to FINE on its rising
+edge (``fsm_cap_rise_q`` holds the value of the cycle before). The edge is
+taken on the combined condition, because at the start of a stronger packet
+``evt_rise`` is usually raised before the window has climbed 6 dB above the
+reference. A reference of -2048 (no full window read since the acquisition
+began) lets every rise through, as before. The packet reference itself keeps
+its rules, so the loss level in IGNORE is unchanged.
+
+A window of the ignored packet exceeds the reference by 6 dB only when it
+reads four times the highest window of the packet before IGNORE, which the data
+spread does not reach. A stronger packet is captured once the two packets
+together read 6 dB above the reference. With the reference about 2 dB above the
+mean of the ignored packet, that takes a packet about 7 dB stronger.
 
 Event queue room
 ----------------
