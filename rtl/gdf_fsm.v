@@ -100,6 +100,8 @@ module gdf_fsm (
   localparam [GDF_DB_W-1:0] DBM_MIN = 12'h800;
   // IGNORE loss level below the packet reference, 20 dB
   localparam [GDF_DB_W:0] IGN_DROP = 13'd80;
+  // rise in IGNORE above the capture reference, 6 dB
+  localparam signed [GDF_DB_W:0] CAP_MARGIN = 13'sd24;
 
   // fine sub-phases
   localparam [1:0] FINE_COUNT = 2'd0;
@@ -144,12 +146,13 @@ module gdf_fsm (
   reg fsm_nbr_ignore_q;  // IGNORE entered on the neighbour block
   reg fsm_defer_q;  // lock deferred for event queue room
   reg [GDF_DB_W-1:0] fsm_ign_ref_q;  // highest p20_dbm of the packet
+  reg [GDF_DB_W-1:0] fsm_cap_ref_q;  // packet reference at the IGNORE entry
   reg [GDF_TS_W-1:0] fsm_end_m1_q;  // reported PPDU end minus one
   reg [GDF_TS_W-1:0] fsm_end_q;
   reg [1:0] fsm_sig_bw_q;
   reg [GDF_DB_W-1:0] fsm_lock_dbm_q;
   reg fsm_sat_q;
-  reg fsm_rise_q;
+  reg fsm_cap_rise_q;
   reg [GDF_RXNUM_W-1:0] fsm_rx_num_q;
 
   // REGISTERED OUTPUTS
@@ -184,7 +187,15 @@ module gdf_fsm (
   wire end_reached = ~end_diff[GDF_TS_W-1];
   wire step_last = (gcl_step == 2'd3);
   wire sat_edge = evt_sat & ~fsm_sat_q;
-  wire rise_edge = evt_rise & ~fsm_rise_q;
+  // A window of OFDM data spreads by several dB, so in IGNORE a rise also has to stand 6 dB
+  // above the packet reference held at the entry, or the ignored packet captures itself.
+  wire signed [GDF_DB_W:0] cap_diff = $signed(
+      {p20_dbm[GDF_DB_W-1], p20_dbm}
+  ) - $signed(
+      {fsm_cap_ref_q[GDF_DB_W-1], fsm_cap_ref_q}
+  );
+  wire cap_rise = evt_rise & (cap_diff >= CAP_MARGIN);
+  wire rise_edge = cap_rise & ~fsm_cap_rise_q;
   wire fb_take = fb_valid & fsm_stream_open_q & (fb_rx_num == fsm_rx_num_q);
   wire [GDF_TS_W-1:0] fb_end_m1 = fb_ppdu_end - 24'd1;
   wire settle_now = fsm_settle_seen_q;
@@ -640,13 +651,14 @@ module gdf_fsm (
       fsm_sig_bw_q      <= 2'd0;
       fsm_lock_dbm_q    <= {GDF_DB_W{1'b0}};
       fsm_sat_q         <= 1'b0;
-      fsm_rise_q        <= 1'b0;
+      fsm_cap_rise_q    <= 1'b0;
+      fsm_cap_ref_q     <= DBM_MIN;
       fsm_rx_num_q      <= {GDF_RXNUM_W{1'b0}};
     end else begin
       fsm_state_q  <= nxt_state;
       fsm_enable_q <= enable;
       fsm_sat_q    <= evt_sat;
-      fsm_rise_q   <= evt_rise;
+      fsm_cap_rise_q <= cap_rise;
       fsm_fine_mode_q <= nxt_fine_mode;
 
       // The gain of a neighbour's packet is restored once the neighbour has gone, because at
@@ -659,6 +671,13 @@ module gdf_fsm (
       // packet reference for the IGNORE loss level, from the start of each acquisition
       if (nxt_load_wdog) fsm_ign_ref_q <= DBM_MIN;
       else if (ref_take) fsm_ign_ref_q <= p20_dbm;
+
+      // capture reference, held in IGNORE
+      if (fsm_state_q != GDF_ST_IGNORE) begin
+        if (nxt_load_wdog) fsm_cap_ref_q <= DBM_MIN;
+        else if (ref_take) fsm_cap_ref_q <= p20_dbm;
+        else fsm_cap_ref_q <= fsm_ign_ref_q;
+      end
 
       // flush after enable rise or swap
       if (swap_now | enable_rise) fsm_flush_q <= cfg_flush;
