@@ -239,6 +239,8 @@ void FsmModel::step(const FsmIn &in) {
   // Open question: a settle_done acts from the cycle after its pulse (registered seen flag).
   const bool done_now = in.gcl_settle_done && age_ > 0;
   const bool done = done_seen_;
+  // a rise in IGNORE counts only 6 dB above the capture reference
+  const bool cap_rise = in.evt_rise && in.p20_dbm - cap_ref_ >= kCaptureMargin;
 
   if (in.gcl_relock_late) count(kCntLateRelock);
   if (in.enable && !prev_enable_) flush_load_ = true;
@@ -414,7 +416,7 @@ void FsmModel::step(const FsmIn &in) {
         } else if (in.evt_sat && !prev_sat_ && in.gcl_step < 3) {
           load_watchdog(in);
           enter_coarse(in, false);
-        } else if (in.evt_rise && !prev_rise_) {
+        } else if (cap_rise && !prev_cap_rise_) {
           load_watchdog(in);
           enter_fine(kCount);
           next_.corr_restart = true;
@@ -464,6 +466,7 @@ void FsmModel::step(const FsmIn &in) {
     ign_ref_ = -2048;
   else if (in.short_valid && in.short_full && !in.gcl_settle_busy && in.p20_dbm > ign_ref_)
     ign_ref_ = in.p20_dbm;
+  if (state != kIgnore) cap_ref_ = ign_ref_;
 
   if (!in.evt_loss)
     loss_armed_ = true;
@@ -479,7 +482,7 @@ void FsmModel::step(const FsmIn &in) {
   fine_tail_ = reg_.cmd_fine;
   prev_enable_ = in.enable;
   prev_sat_ = in.evt_sat;
-  prev_rise_ = in.evt_rise;
+  prev_cap_rise_ = cap_rise;
   nbr_ignore_ = nbr_entry_ || (nbr_ignore_ && next_.state == kIgnore);
   reg_ = next_;
 }

@@ -414,7 +414,7 @@ class FsmModel {
   bool stream_open_ = false;
   bool prev_enable_ = false;
   bool prev_sat_ = false;
-  bool prev_rise_ = false;
+  bool prev_cap_rise_ = false;
   uint32_t flush_ = 0;
   bool flush_load_ = false;
   uint32_t age_ = 0;  // cycles since entry, saturating
@@ -445,6 +445,8 @@ class FsmModel {
   bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
   bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
+  int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry
+  static constexpr int kCaptureMargin = 24;  // q-dB
   bool defer_ = false;  // this step defers a lock
   bool defer_run_ = false;  // the last lock decision was deferred
 };
