@@ -389,11 +389,19 @@ static int t_watchdog() {
   f.until_state(IGNORE, 10000);
   f.check(f.ts - 1 - (t0 + 1) == 7680, "watchdog time", f.ts - 1 - (t0 + 1), 7680);
   f.check(f.cnt[C_WDOG] == 1 && f.n_lock == 0, "watchdog counted");
-  // a rise in IGNORE captures a stronger packet
+  // a rise at the level of the ignored packet keeps IGNORE
   f.m->evt_rise = 1;
+  f.run(40);
+  f.check(f.m->state == IGNORE, "rise within the ignored packet leaves IGNORE");
+  // the same rise once the power stands 6 dB above the packet captures it
+  f.m->p20_dbm = (uint16_t)(-200 + 23) & 0xFFF;
+  f.run(40);
+  f.check(f.m->state == IGNORE, "rise 5.75 dB above the ignored packet leaves IGNORE");
+  f.m->p20_dbm = (uint16_t)(-200 + 24) & 0xFFF;
   f.tick();
-  f.check(f.m->state == FINE && f.m->corr_restart == 1, "rise leaves IGNORE to FINE");
+  f.check(f.m->state == FINE && f.m->corr_restart == 1, "rise 6 dB above the ignored packet leaves IGNORE to FINE");
   f.m->evt_rise = 0;
+  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
   return f.finish();
 }
 
