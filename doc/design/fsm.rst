@@ -281,7 +281,7 @@ whatever the gain, provided the noise alone reads below the loss level in
 force. This is the bound of the interface specification (section Ignored
 packets). The stored end, ``cfg_ign_max`` and the neighbour exit still apply.
 A new packet above the loss level keeps the machine in IGNORE, and a
-saturation or rise edge captures it as before.
+saturation edge or a capture rise (below) takes it.
 
 IGNORE capture
 --------------
