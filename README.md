@@ -14,7 +14,7 @@ one complex sample per chain per cycle, with APB4 on the same clock.
                  |            |  fs/4 rotations, delay to L, theta, 5 FIFOs
                  |            +--> p20  s20  p40  p80  w160  (AXI4-Stream, tuser tags)
                  |            |
-                 |            +--> measurement tree, 8 x 20 MHz legs per chain
+                 |            +--> measurement filter bank, 8 x 20 MHz legs per chain
                  |                      |
                  +-- clips, samples --> gdf_pwr --> gdf_evt --+
                                         gdf_ofd -------------+--> gdf_fsm <-- demodulator feedback
@@ -29,8 +29,10 @@ one complex sample per chain per cycle, with APB4 on the same clock.
 - Four chains at 320 Msps, one sample per chain per cycle, no stall anywhere
   but the stream `tready`.
 - Linear-phase polyphase half-band data tree with exact fs/4 rotations for
-  every width (20, 40, 80, 160 MHz) and primary index, and a short
-  minimum-phase measurement tree to all eight 20 MHz legs per chain.
+  every width (20, 40, 80, 160 MHz) and primary index.
+- A critically sampled polyphase filter bank per chain (192-tap prototype,
+  16 branches, 16-point DFT, half-subchannel rotation) for all eight 20 MHz
+  measurement legs, 0.405 us from the ADC.
 - One common latency L (1216 cycles, 3.8 us) on every leg, so theta, tags and
   demodulator enables line up on every stream. `tuser` carries the ADC
   timestamp, the reception number, start, relock, gap and abort tags, and the
