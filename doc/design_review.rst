@@ -194,13 +194,13 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R3-2
      - 160 MHz channel, a -40 dBm BSS 90 MHz from the LO: stage A' passes it and it aliases onto leg 0 about 30 dB down, reads -70 dBm, keeps its 0.8 us STF period and can lead to a lock. The guard looks only inside the operating channel.
      - high
-     - Not fixed after two attempts. The first, the minimum-phase redesign, kept A' a 79-tap half-band. In the second, A' designs were evaluated against the shipped B', C' and D' (cascade of the quantized levels). A half-band has its transition centred on 80 MHz and the alias band starts 0.47 MHz past it, so only a longer one helps: K = 28 reaches 34.9 dB and K = 32 36.6 dB, for 16 and 24 more cycles of delay against under three cycles of margin. A minimum-phase A' of 128 taps reaches 36.5 dB and would shorten the delay by about 54 cycles (with an 8-cycle pipeline), but it takes 64 multipliers per rail instead of 10, a third adder level in the minimum-phase stage, a new A' timestamp and new values of ``GDF_MEAS_LAT`` and the detector spans, so it was not built in this revision. The figures come from ``scripts/gen_chz_coef.py --search-a``. The shipped figure (29.7 dB) is reported by the check and listed as a missed target.
-     - ``chz-filters-meas`` reports the figure; no test drives this case
+     - Fixed by the measurement filter bank that replaced the tree. Every leg is the same 192-tap prototype shifted in frequency, whose stopband (41.3 dB) starts 10.47 MHz from the leg centre, so a BSS anywhere outside the channel is rejected like an in-channel neighbour: 44.43 dB at worst for a filled slot outside the channel on the RTL.
+     - ``chz-filters-meas``, ``top-outside-20``, ``-40``, ``-80``
    * - R3-3
      - Content at a subchannel edge (a 26-tone unit next to the primary, or a CW 1 MHz outside a 40 MHz channel) leaks at 24 to 28 dB, below the 35 dB band-average figure and the 25 dB guard margin.
      - medium
-     - Not fixed. Listed as a weakness. Rejection is specified for a full 20 MHz neighbour only.
-     - none yet
+     - Fixed by the filter bank for content outside the leg's own subchannel: a CW 10.47 MHz or more from the leg centre is at least 41.3 dB down, so a CW 1 MHz outside the channel edge lies in the stopband. Content between 9.53 and 10.47 MHz from the centre falls in the transition and is not specified.
+     - ``chz-filters-meas``, ``top-outside-20``, ``-40``, ``-80``
    * - R3-4
      - The minimum-phase passband weights the HE STF tones at +/-8.75 MHz lower than the L-STF tones, so an HE relock reads 0.45 to 0.7 dB differently from the initial lock at the same power.
      - medium
@@ -219,7 +219,7 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R3-7
      - The 16-tap template correlation loses 0.5 to 1.0 dB on an outer 160 MHz leg, because the template has no leg phase built in.
      - low
-     - Not fixed. Listed as a weakness. Detection at 10 dB SNR still measures 100% at 20 MHz.
+     - The filter bank gives every leg the same linear-phase response, so the template sees the same waveform on every leg. The loss on the bank was not measured on its own.
      - ``top-detect``
    * - R3-8
      - After a -30 dB coarse step the leg error stays above -20 dB for 249 cycles, against a blank span derived from a turn-on step.
@@ -229,12 +229,12 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R3-9
      - The notes still place the beat timestamp at the filter's centre tap, while the minimum-phase energy lies 27 to 108 cycles before it. A relock window read from a field end can read 1.6 dB low when the STF is 6 dB above the field before it.
      - low
-     - The channelizer notes now define the measurement output centre (241 cycles from the ADC, 160 cycles before the beat timestamp). The overview wording and the relock-window offset were not reworked. Listed as a weakness.
-     - ``chz-meas-stamp``
+     - Fixed by the filter bank: its legs are linear phase, the output centre is the middle of the prototype (96 cycles before the beat timestamp, ``GDF_MEAS_LAT`` = 130), and a history block sits at the centre of its energy without an offset.
+     - ``chz-meas-stamp``, ``top-dir-relock-40``, ``-80``, ``-160``
    * - R3-10
      - With a 40 ppm offset at 5.8 GHz the outer L-STF tone sees 196.5 cycles of delay, over the 192-cycle target.
      - low
-     - Not fixed. The target is specified over +/-7.5 MHz. Listed as a weakness.
+     - Fixed by the filter bank: the delay is 129.5 cycles at every frequency of the leg, so a carrier offset does not change it.
      - ``chz-meas-latency``
    * - R4-1
      - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023: each gain write drops every block of the long window on every chain, ``ed_dbm`` reads -2048 while ``long_full`` stays high, and gdf_cca reads it as idle. Both ED bits and ``cca_sec20_busy`` are idle for 14.25 us in six gaps inside the PPDU. With ``RFIC.SETTLE`` = 640 the gaps add up to 7.8 us, and a -20 dBm interferer with no PD leaves ``cca_primary_busy`` idle 4.00 to 7.95 us after it starts. A refilling window is forced busy, an emptied one reads idle.
@@ -259,8 +259,8 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R4-5
      - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023 is never locked: the machine goes from FINE back to INIT 4.8 to 5.3 us after entering it, twice in the 68 us PPDU. Before the neighbour-guard, flush, OBSS-PD and one-squarer changes the same test locked at 10.17 us, and with ``RFIC.SETTLE`` = 640 the lock moved from 7.53 to 35.7 us. A PPDU start 2 cycles later locks at 10.96 us, and taking out the one-squarer change of the OFDM detector changes nothing. ``P20_POWER`` reads -53.75 dBm just before the first return to INIT, so a loss is unlikely, and a short IGNORE on the neighbour block left at once on ``nbr_quiet`` was not ruled out. The cause was not found.
      - medium
-     - Not fixed. Listed.
-     - ``top-review-ed-settle1023``, ``top-review-ed-settle640`` (listed as failing, the lock is reported but not checked)
+     - The return to INIT no longer occurs on the filter bank (its cause on the earlier tree was not found): ``top-review-ed-settle1023`` locks at 9.67 us and ``-settle640`` at 7.17 us. Every gain write still waits its own settle count, so a level that needs a coarse step and the fine write locks about 2 x (``SETTLE`` - 64) cycles late, past the one-excess limit of the specification; listed.
+     - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-lock-settle-20``, ``-40``, ``-80``, ``-160`` (listed as failing)
    * - R5-1
      - Detector settle mask with the spans of the earlier tree (``DET_STEP_PRE`` = 160, ``DET_STEP_POST`` = 12): with ``GDF_MEAS_LAT`` = 130 the lead is -30, the 9-bit counter loads 481, a 64-cycle settle blanks nothing, and samples at the new gain are referred with the old rho.
      - high
