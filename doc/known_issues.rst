@@ -20,6 +20,10 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because only stage A has three adder levels and it has exactly four second-level sums; the eqy proof did not finish
+   * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
+     - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases at 20, 40 and 80 MHz, 6 at 160 MHz, where a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 5.19 us even at the reset settle count); see the weaknesses below
+   * - ``top-loss-gain-step``
+     - with ``LOSS_HOLD`` = 0 a -57 dBm packet that saturates at step 0 counts LOSS and is taken again from INIT, because the update in flight at the coarse step holds mostly noise from before the packet; see the weaknesses below
    * - ``top-cca-reaction``
      - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
 
@@ -53,7 +57,8 @@ Missed targets
        prototype (95.5 samples) behind 34 cycles of pipeline, and meets the
        0.6 us of the specification with 62.5 cycles to spare.
    * - 30 mutants with at most two waived
-     - 28 caught, 2 waived
+     - 27 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31
+       waived
      - ``make mutants``
      - rows 18 and 31 are waived (lines that no output can see); their eqy
        runs did not finish
@@ -61,22 +66,6 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
-- With ``RFIC.SETTLE`` = 1023 a 40 MHz PPDU at -50 dBm is never locked on
-  the current design: the machine goes LISTEN, COARSE, FINE and back to INIT
-  4.8 to 5.3 us after entering FINE, twice in the 68 us PPDU. The same test locked at 10.17 us on the design
-  before the neighbour-guard, flush and OBSS-PD changes of the state machine
-  and event unit and the one-squarer change of the OFDM detector. With
-  ``RFIC.SETTLE`` = 640 the lock moved from 7.53 us to 35.7 us. The outcome
-  depends on the packet phase: one more register write before the PPDU, which
-  moves its start by 2 cycles, gives a lock at 10.96 us. The design with the
-  one-squarer change of the OFDM detector taken out behaves the same. Just
-  before the first return to INIT, at 10.1 us, ``P20_POWER`` reads -53.75 dBm,
-  far above ``LOSS_THRESH``. A short IGNORE entered on the neighbour block and
-  left at once on ``nbr_quiet`` also ends in INIT and was not ruled out. The
-  cause was not found (``top-review-ed-settle1023``,
-  ``top-review-ed-settle640``). ``top-lock-settle-40`` (one packet phase,
-  seed 94) locks its 40 MHz PPDU at -50 dBm per 20 MHz with ``SETTLE`` = 1023
-  after 10.13 us.
 - The lock time grows by about ``SETTLE`` - 64 cycles for every gain write
   before the lock, while the interface specification (RFIC gain port, Lock
   latency) allows that excess once. With ``SETTLE`` = 256, 640 and 1023 a
@@ -172,9 +161,6 @@ Weaknesses found by tests, probes or reasoning
   into the adjacent 20 MHz (an estimate from the mask, not a run). The guard
   then sees the neighbour about 29 dB above the primary, 4 dB above the default
   margin. The test stimulus has no spectral shaping beyond its subcarriers.
-- The measurement tree uses 88 multipliers per rail and chain, against 34 for
-  the half-band tree it replaced. It maps to 715,907 cells a chain, against
-  270,570 before (``make synth``, RTL commit a52cb3f).
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
 - Through a settle blank the OFDM plateau test runs on as few as a quarter of
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker
@@ -230,20 +216,14 @@ Weaknesses found by tests, probes or reasoning
   for an idle ED bitmap and idle secondaries. The neighbour block covers only
   in-channel subchannels, and the specification says nothing about a
   preamble that leaks through from outside the channel.
-- An interferer just outside the operating channel at -80 to -70 dBm (CW 7 to
-  12 MHz past the edge, or QPSK at 10 Msym/s centred 10 MHz past it) raised
-  DETECT on the primary on noise, and once a lock, although DET_THRESH is
-  -85 dBm. The leg rejection of such a signal looks nearer 10 to 15 dB than the
-  22 dB above. The long sweep keeps its interferers at -88 to -83 dBm, and
-  even there one combination of nine tried (80 MHz, primary 0, QPSK at
-  -50 MHz and -83.4 dBm with a CW at +51.49 MHz) counted DETECT three times on
-  noise and never settled in LISTEN, so ``make top-sweep-full`` fails there.
-  The model agrees with the design in both cases. ``top-outside-20``, ``-40``
-  and ``-80`` (one interferer at a time, -70 dBm, CW 5 to 15 MHz past the
-  edge and QPSK centred 10 MHz past it, primary at that edge, gain at step 0
-  after a swap) saw no DETECT, RISE or lock, with CW at 5, 10 and 15 MHz on
-  main commit 7f716c0 and every 2.5 MHz after this round's state machine
-  and power changes, so the case above needs something these tests lack.
+- On the earlier measurement tree an interferer just outside the operating
+  channel at -80 to -70 dBm raised DETECT on noise, and ``make
+  top-sweep-full`` failed on one combination (80 MHz, primary 0, QPSK at
+  -50 MHz and -83.4 dBm with a CW at +51.49 MHz). The filter bank rejects
+  anything 10.47 MHz or more from a leg centre by at least 41.3 dB, and
+  ``top-outside-20``, ``-40`` and ``-80`` (CW every 2.5 MHz from 5 to 15 MHz
+  past the edge and QPSK at 10 Msym/s centred 10 MHz past it, -70 dBm) count
+  no DETECT, RISE or lock. ``make top-sweep-full`` was not run on the bank.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.
@@ -269,21 +249,17 @@ Weaknesses found by tests, probes or reasoning
   fan-out net at the top level (the swap strobe, the configuration fields)
   carries its full load on one driver until placement buffers it.
 
-- The measurement-tree review found cases that are not fixed (design review
-  rows R3-3 and R3-7 to R3-10): content at a subchannel edge leaks at
-  24 to 28 dB, the template loses 0.5 to 1.0 dB on outer 160 MHz legs, the
-  settle blank is derived from a turn-on step, and the leg delay exceeds 192 cycles under a
-  40 ppm offset at 5.8 GHz. These figures come from a rebuild of the earlier
-  levels, not from runs of the filter bank. The bank's legs are symmetric, so
-  the relock history places each block at the centre of its energy and needs
-  no window offset.
-- The leg power reading depends on the spectrum (``scripts/gen_chz_coef.py``
-  and ``chz-filters-meas``, rows R3-4 and R3-6). Legacy OFDM reads +0.00 to
-  +0.10 dB and L-STF tones +0.08 to +0.18 dB, but HE-STF tones read -0.28 to
-  -0.44 dB and a filled HE subchannel -0.36 to -0.49 dB. An HE relock therefore
-  reads 0.46 to 0.52 dB differently from the L-STF lock at the same power, and
-  an HE step to the ED threshold plus 1 dB reads about 0.45 dB short. The
-  testbench sends no HE tone set, so no test shows either.
+- The settle blank of the detectors is derived from a turn-on step (design
+  review row R3-8). A -30 dB coarse step was not run against it on the
+  filter bank.
+- The leg power reading depends on the spectrum (``scripts/gen_meas_coef.py``
+  and ``chz-filters-meas``, rows R3-4 and R3-6). Legacy OFDM reads 0.00 dB and
+  L-STF tones +0.04 dB, but HE-STF tones read -0.44 dB and a filled HE
+  subchannel -0.47 dB, because the prototype is in its transition from
+  7.5 MHz. An HE relock therefore reads about 0.48 dB differently from the
+  L-STF lock at the same power, and an HE step to the ED threshold plus 1 dB
+  reads about 0.47 dB short. The testbench sends no HE tone set, so no test
+  shows either.
 - The neighbour guard can open at the onset of a strong neighbour packet,
   because only the end is covered by the 1.2 us hold (design review row
   R3-1).
@@ -308,10 +284,9 @@ Not yet done
   d810f34, ``make synth-timing-hier``), from ``csr_enable`` through the swap
   strobe into the gain control of a chain, with both nets unbuffered before
   placement. It was not checked after placement.
-- The four-chain design is 5.0 million cells (5,019,773 at main commit
-  d810f34) against the architecture's estimate of several hundred thousand.
-  The measurement and data trees are 4.45 million of them (see the synthesis
-  and timing notes, section "Area").
+- The arithmetic of ``gdf_pwr`` and the two parallel multipliers of the
+  detectors are not time-shared (below), and the data tree stages B to D keep
+  their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
   ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see
   the synthesis and timing notes, section "Layout"). The run of ``gdf_csr``
@@ -332,9 +307,6 @@ Not yet done
   after the CI changes. The CI time of the README is an estimate from the CPU
   time of each stage, measured with two jobs on a loaded machine (see the
   coverage notes, section "CI time").
-- ``make synth-unit-chz`` with the current settings was stopped before it
-  finished, to free the cores for the full-design runs. The channelizer has
-  no one-unit figure.
 - The arithmetic of ``gdf_pwr`` is not yet time-shared over the 16 cycles of
   a sample. The analysis and the estimated savings are in the synthesis and
   timing notes, section "Time-shared arithmetic in the detectors and the
