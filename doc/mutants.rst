@@ -26,6 +26,24 @@ function) and 26 (``gdf_pwr_hist.v``, a width) do not build because the width
 changes they make are lint errors, so they left the table, and rows 31 and 32
 were drawn from the datapath units to replace them.
 
+The runner applies a row to its recorded line, or, where edits above it moved
+the line, to the one line of the file with the same text. Text that stands on
+several lines other than the recorded one cannot be told apart, so the row's
+line counts as gone. Rows 2, 7 and 8 (``gdf_fsm.v``) left the table for that
+reason, and rows 22 and 27 (``gdf_dss_chain.v``) because their lines had gone
+earlier and the rows had been pointed at other lines by hand. Rows 33 to 35
+were drawn from the control units and 36 and 37 from the datapath units to
+replace them (``dv/scripts/draw_mutants.py --groups control --count 3`` and
+``--groups datapath --count 2``, seed ``gigue-dfe-redraw-1``), and the table was
+committed before they ran. The datapath draw ran on a tree whose ``gdf_adc``
+held more candidate lines, so the same call gives other lines on this
+revision.
+
+Row 37 turns a ``>`` into ``>=`` in the output saturation of the measurement
+DFT, where both give 32767 at the limit, so no test can catch it.
+``dv/mutants/eqy/37.eqy`` proves the mutated ``gdf_chz_meas_dft`` equivalent to
+the product, and its CI entry runs that proof instead of a test.
+
 Results
 -------
 
