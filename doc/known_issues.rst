@@ -38,17 +38,21 @@ Missed targets
      - make target
      - reason
    * - post-lock ADC RMS within 1.5 dB of TA
-     - 4 of 1,010 packets outside on seed 1000, worst 3.03 dB, all at -24.4
-       to -29.9 dBm; 5 of 1,010 on seed 5000, worst 2.62 dB, and 6 of 1,010
-       on seed 6000, worst 2.78 dB, at -26.9 to -30.1 dBm except one at
-       -54.8 dBm and one at -59.1 dBm (commit a52cb3f)
+     - on the filter bank, 3 of 1,010 packets outside on seed 1000 (3.03,
+       2.12 and 1.91 dB at -29.9, -26.9 and -24.4 dBm, filter bank at commit
+       a3be56b, scoreboard off);
+       seeds 5000 and 6000 were not run on the filter bank
      - ``make top-lock-full``
-     - the DC loop error that caused most outliers (35 of 1,010 before) is
-       removed by the hold and restore of the DC estimate. These packets take
-       their fine measurement at coarse step 1, where the ADC level sits a few
-       dB below full scale. The probable cause is clipping below the
-       saturation threshold inside the fine window, which reads the power
-       low. It was not confirmed on these packets.
+     - every gain write steps the analog DC offset, and the DC loop keeps an
+       estimate made at the old gain until the fine write. At coarse step 2
+       the ADC sits at -31 to -38 dBFS, so the residual reads as signal in the
+       fine window, Ca reads high (by up to 1.3 dB on a probe of 160 packets)
+       and the fine gain lands below TA. A DC acquisition after every settle
+       (the mean of the next 256 samples loaded into the loop) left none of
+       1,010 packets outside on seeds 1000, 5000 and 6000, but its load step
+       raised DETECT counts on the primary at a neighbour's turn-on
+       (``top-dir-neighbour-onset``, ``top-dir-neighbour-80``), so it was not
+       kept.
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
        first figure, which the second design review rebudgeted to 0.6 us)
      - 0.405 us (129.5 cycles) on every width and leg
