@@ -257,6 +257,7 @@ class ChzModel {
   bool meas_sample(int chain, int leg, uint32_t ts, Cplx &out) const {
     return tree_[chain].meas_leg(leg, ts, meas_bw_, out);
   }
+  size_t events_queued() const { return queue_.size(); }
 
  private:
   struct Event {

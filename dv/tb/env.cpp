@@ -76,7 +76,14 @@ void Env::assert_reset() {
   dut->eval();
   ts0_ = -1;
   rfic.reset();
-  for (auto &stream : demod.streams) stream.restart();
+  // a reception open on a stream is cut with no tlast, so it is closed here and not reconciled
+  for (auto &stream : demod.streams) {
+    if (stream.open()) {
+      stream.receptions.back().closed = true;
+      stream.receptions.back().reconciled = true;
+    }
+    stream.restart();
+  }
   prev_ofdm_en_ = prev_dsss_en_ = false;
   // reset closes whatever was open at the ports
   for (auto &rx : enables)
@@ -460,12 +467,15 @@ void Env::sample_outputs() {
       }
       apb_phase_ = 0;
       apb_current_.reset();
-    } else {
+    } else if (!in_reset() && now_ != ts0_) {
+      // pready is low in reset and in the first cycle after reset, a wait state anywhere else
       apb_current_->waits++;
-      if (!in_reset() && apb_current_->waits == 1)
+      if (apb_current_->waits == 1)
         check.error("apb: wait state at cycle %lld on 0x%03x", (long long)now_, apb_current_->addr);
     }
   }
+  if (now_ == ts0_ && (dut->pready || dut->pslverr))
+    check.error("apb: pready or pslverr in the first cycle after reset (cycle %lld)", (long long)now_);
   if (in_reset()) {
     mac.reset_cycle = now_;
     return;
