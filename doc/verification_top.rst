@@ -346,7 +346,7 @@ a sharded test is the same code as that of a single run.
      - the cause counted, and every IGNORE left and LISTEN reached within 16 us of the end of the signal at the ADC; entry, exit and the state left to are printed
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82, -50 and -10 dBm, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
-     - lock within the lock-time limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
+     - lock within the lock-latency limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
    * - ``top-loss-gain-step``
      - flat-channel legacy PPDU on the primary 20 at -80 dBm (fine write only) and at -57 dBm (coarse step, then fine write) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 160 MHz with PRIMARY 7 (last leg into the combiner, so every write meets the update in flight) and at 20 MHz; one -57 dBm case with ``LOSS_HOLD`` 1280
      - no LOSS counted while the PPDU is on air, lock, normal ``rx_start`` and ``rx_end``
@@ -715,6 +715,23 @@ partly made says so.
        raised DETECT on noise and the machine did not settle in LISTEN
    * - ``make top-random-full``
      - not run
+   * - ``top-ignore-strong``, ``top-ignore-bound``
+     - fail on main commit 7f716c0 (IGNORE after a -20 dBm SIG failure still
+       held 56 us after the end, the -80 dBm PPDU 16 us later not locked).
+       With the IGNORE loss level: pass, IGNORE left 5.09 to 5.29 us after the
+       signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
+       0 divergences
+   * - ``top-lock-settle-20`` to ``-160``
+     - known failure, 5 of 15 cases missed at 20, 40 and 80 MHz and 6 at 160 MHz (see the known issues), 0 divergences
+   * - ``top-reset-points``
+     - passed, 0 divergences, with the APB port released in the second cycle
+       after reset
+   * - ``top-loss-gain-step``
+     - known failure on the -57 dBm cases with ``LOSS_HOLD`` = 0; the -80 dBm
+       cases pass
+   * - ``top-outside-20``, ``-40``, ``-80``
+     - passed on main commit 7f716c0 and with this round's state machine and
+       power changes, no DETECT, RISE or lock, 0 divergences
 
 Simulation rate and shard plan
 ------------------------------
