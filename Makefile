@@ -7,6 +7,16 @@ RTL_F := rtl/gdf.f
 BUILDS := 4 1
 .DEFAULT_GOAL := all
 
+# COMPILER CACHE
+# Every Verilator build compiles through ccache where it is installed. The
+# base directory makes the -I paths of a mutant copy hash like those of the
+# tree, so a copy recompiles only the generated files that differ.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_DIR ?= $(ROOT)/build/ccache
+endif
+
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
