@@ -162,7 +162,7 @@ that measured it. Targets are the requirements' figures.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 on the filter bank (commit a3be56b, scoreboard off); on the earlier tree 99.6% on seed 1000 and 99.3% on seed 6000 (commit 880e561) and 99.5% on seed 5000 (commit a52cb3f); seeds 5000 and 6000 not run on the filter bank | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| lock at -10 dBm / +5 dBm | max 4.15 us / max 4.53 us on the filter bank in the CI shards (200 packets and 10 at each level); max 4.37 / 4.72 us on seed 1000 and 4.36 / 4.69 us on seed 6000 of the 1,000-packet runs on the earlier tree (commit 880e561) | 4.8 us | `top-lock`, `make top-lock-full` |
+| lock at -10 dBm / +5 dBm | max 4.15 us / max 4.53 us on the filter bank (`top-lock` with 200 packets and 10 at each level); max 4.37 / 4.72 us on seed 1000 and 4.36 / 4.69 us on seed 6000 of the 1,000-packet runs on the earlier tree (commit 880e561) | 4.8 us | `top-lock`, `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | post-lock ADC RMS within 1.5 dB of TA | outside on the filter bank: 3 of 1,010 on seed 1000 (max 3.03 dB, commit a3be56b, scoreboard off); 4 to 6 of 1,010 per seed on the earlier tree (commits 880e561 and a52cb3f) | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
