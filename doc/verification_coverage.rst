@@ -142,8 +142,11 @@ Test set
 tests of the ordinary lists, run with their own commands and seeds. The set
 is every unit and top-level test except:
 
-- the 1,000-packet style runs ``top-lock``, ``top-detect``, ``top-noise`` and
+- the sharded runs ``top-lock``, ``top-detect``, ``top-noise`` and
   ``top-sweep``, which add run time but no new lines over the shorter tests;
+- the top-level tests added after the set was drawn up (the random seeds, the
+  neighbour, review, IGNORE, settle, loss and outside-interferer tests), which
+  run on the ordinary build;
 - the second benches of the channelizer and power units (``chz-*`` and
   ``pwr-*`` against the C++ models), and the OFDM and DSSS cases of
   ``ctl_model``, because their builds are the longest and the same RTL is run
@@ -226,77 +229,138 @@ there first.
 CI time
 -------
 
-The CI must pass within 120 minutes on two cores. We measured the CPU time
-(user and system, the check and every process it waited for) of each part of
-``make ci`` with ``JOBS=2`` on a shared, heavily loaded 8-core machine, so
-the wall times of these runs say little and the CPU times are, if anything,
-high. The coverage builds and the first-stage checks come from one run of
-``.ci/run`` from a clean tree, whose coverage check was cut by the old
-30-minute limit of the first stage (now 2 hours). The coverage tests come
-from the ``make coverage`` run on commit ``23cc1af`` (the run of the results
-below took 1,513 s after the detector rework), and the second stage
-from one run of its tests and mutants. That run counts for its CPU time
-only, because its top-level binary was built before the last RTL changes of
-the detectors and the power unit.
+The CI must pass within 120 minutes on two cores, and we aim at about 30
+minutes on eight and at most 100 CPU minutes. We measure the CPU time (user
+and system, the check and every process it waited for) of each part of
+``make ci`` apart, with at most two processes at a time on a shared 8-core
+machine that carried a load of 12 to 20 throughout. The wall times of these
+runs say little, and the CPU times are, if anything, high.
+
+Three changes cut the CPU time:
+
+- Every Verilator build compiles through ccache (``OBJCACHE=ccache``, set by
+  the top ``Makefile`` when ccache is installed, with the cache in
+  ``build/ccache`` and the tree as its base directory). A mutant copy then
+  compiles again only the generated files of the model that its fault
+  changes, and the benches share the Verilator runtime objects.
+- ``top-lock`` and ``top-detect`` run 100 packets over the range in CI instead
+  of 200. Each shard still checks every output against the whole-block model,
+  and the merged run still measures the lock, RMS and detection figures
+  against their targets, on fewer packets. The 1,000-packet runs stay as
+  ``make top-lock-full`` and ``make top-detect-full``.
+- The nine tests of the event, state machine and power unit benches that were
+  outside the coverage set (``evt_rise_wait``, ``evt_nbr_quiet``,
+  ``evt_nbr_rise``, ``evt_ign_loss``, ``fsm_obss_level``, ``fsm_nbr_quiet``,
+  ``fsm_ignore_level``, ``fsm_lock_defer`` and ``pwr_gain_in_flight``) joined
+  it, so those three benches are built once, with coverage, and no longer a
+  second time as ordinary builds.
+
+``top-noise`` keeps its 3.2 million cycles and ``top-sweep`` its 270
+combinations, because those counts are figures that the tests check.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
      - part
-     - CPU seconds
+     - earlier, CPU seconds
+     - this revision, CPU seconds
+     - measured by
    * - 1
-     - coverage builds of the benches of the coverage set and the top, from a clean tree
+     - coverage builds of the coverage-set benches and the top, from a clean tree
      - 1,454
+     - 1,720
+     - ``make coverage COV_JOBS=2``, ccache on with an empty cache
    * - 1
-     - the 185 tests of the coverage set in the coverage build
-     - 1,813
+     - the tests of the coverage set in the coverage build
+     - 1,813 (185 tests)
+     - 1,677 (194 tests)
+     - the same run
    * - 1
-     - ordinary builds of ``tb-top``, ``chz``, ``chz_tree``, ``pwr_model`` and ``ram_map``, from a clean tree
+     - ordinary builds for the tests outside the coverage set
      - 606
+     - 905 (``tb-top`` 454, ``chz`` 176, ``chz_tree`` 236, ``pwr_model`` 38, ``ram_map`` 1), where the tree before the change also built ``evt`` (24), ``fsm`` (14) and ``pwr`` (65)
+     - ``make <target>`` one at a time, ``tb-top`` without ccache, the others through an empty cache
    * - 1
-     - elab, the nine proofs, lint
+     - elab, the proofs, lint
      - 80, 74, 17
+     - not measured again
+     -
    * - 2
-     - ``top-lock``, ``top-detect``, ``top-noise``, ``top-sweep`` (4, 4, 8 and 8 shards)
+     - ``top-lock``, ``top-detect``, ``top-noise``, ``top-sweep``
      - 1,707
+     - 1,379 (``top-lock`` 197, ``top-detect`` 198, ``top-noise`` 322, ``top-sweep`` 662), where ``top-lock`` took 282 and ``top-detect`` 374 with 200 packets
+     - ``run_tests.py --jobs 2``, one sharded run at a time
    * - 2
-     - ``top-random-1`` to ``-3`` and the three ``top-dir-neighbour-*`` tests
+     - other top-level tests outside the coverage set
      - 316
+     - 696 (the 24 top-level tests outside the coverage set that do not shard)
+     - ``run_tests.py --jobs 2``
    * - 2
      - the thirty mutants, each built in its own copy
      - 1,236
+     - 1,262 (28 caught, rows 18 and 31 survive as waived)
+     - ``run_tests.py --jobs 1 dv/mutants/tests.list``, ccache on with an empty cache
    * - 2
-     - 52 unit tests outside the coverage set, with the detector builds of ``ctl_model``
+     - unit tests outside the coverage set
      - 237
+     - not measured again
+     -
    * - both
      - total
      - 7,540
+     - 8,047, of which 408 not measured again
+     -
+
+The earlier column is the breakdown of commit ``880e561`` and before, from
+runs of ``.ci/run`` and ``make coverage`` with ``JOBS=2``. Parts marked as not
+measured again are carried over from it into the total. The earlier figure of
+316 s for the other top-level tests covered the random seeds and three
+neighbour tests only. The measured figure also holds the 18 tests added since
+(the review, reset-point, IGNORE, settle, loss, outside-interferer and
+neighbour onset tests).
+
+The mutant run hit the cache on 157 of 304 compiles. The small control
+benches gain most. ``mutant-4`` (``gdf_fsm``) took 30.2 CPU seconds with the
+cache off and 10.0 s after ``mutant-2`` had filled it, when only the model
+file that holds ``gdf_fsm`` was compiled again. The channelizer benches gain
+little, because Verilator writes the absolute path of every checker source
+into the assertion messages of the model files, so no model file of a copy
+matches one of the tree or of another copy. Rows 20, 30, 31 and 32 took 771
+of the 1,262 s.
+
+The top-level coverage build alone took 1,239 s of the 1,564 s wall time of
+the coverage builds. Of the 63,208 coverage points of that model, 48,996
+(78%) are lines of the generated table include ``gdf_pwr_tab.vh``, which
+the figures never count, because only the files of ``rtl/gdf.f`` are
+measured. The same include takes the coverage model of the power unit bench
+from 1.3 MB of C++ to 9.0 MB (582 s wall, against 38 s for its ordinary
+build). A Verilator control file with ``coverage_off -file`` for the include
+left its ``case`` and ``block`` points in place, so these points are still
+built.
 
 On two cores both workers stay busy through each stage. In the first stage
 the coverage run keeps two jobs of its own while the other checks run beside
-it, and its longest test starts first. In the second stage the sharded runs
-start first and short unit tests come last. So each
-stage takes about half its CPU time, 34 and 29 minutes, about 65 minutes in
-all. By the same reckoning the flow before this change, which ran the 185
-tests again on ordinary builds of every bench (1,036 s of tests in the last
-8-core run, builds not measured apart), would take at least 72 minutes on
-two cores.
+it, and in the second the sharded runs start first and short unit tests come
+last. So each stage takes about half its CPU time. By that reckoning this
+revision takes about 37 minutes for the first stage and 30 for the second on
+two cores, about 67 minutes against 120. It takes 134 CPU minutes, above the
+100 we aim at. The coverage builds are now the largest part, and most of the
+points of the top-level coverage model belong to the table include described
+above.
 
 Results
 -------
 
-Measured by ``make coverage`` with two jobs on a shared, heavily loaded
-machine, on the RTL and tests of commit ``4c793f1``. The coverage build of
-the OFDM bench left from an interrupted run was older than its RTL, so it was
-deleted and its 14 tests run again (``run_coverage.py --resume``) before the
-figures below were read. Of the 185 tests, 180 passed, 4 failed as listed and
-``top-cca-release`` failed (listed since, see the known issues), so ``make
-coverage`` reported that failure and no other error. The coverage builds of
-that run were incremental, so its build time is not a from-scratch figure
-(see "CI time" above). An earlier run on commit ``23cc1af``, before the
-detector rework, gave 2954 of 2963 lines and 1207 of 1223 branches with the
-same cover-point result.
+Measured by ``make coverage COV_JOBS=2`` from a clean tree on the RTL and
+tests of commit ``d9cce49`` (the 194-test set on the RTL of ``dc91f76``), on a
+shared, heavily loaded machine. Of the 194 tests, 190 passed, two failed as
+listed (``top-cca-reaction``, ``ofd_at_restart``) and two failed that are not
+listed, ``top-sig-not-found`` (IGNORE left to FINE at 254.4 us while the PPDU
+was on air) and ``pwr_gain_in_flight`` (808 of 12,510 checks out of
+tolerance). Both fail the same way on the ordinary builds, so ``make
+coverage`` reported these two failures and no other error. The figures below
+come from the data of the 190 passing tests.
 
 .. list-table::
    :header-rows: 1
@@ -310,20 +374,20 @@ same cover-point result.
      - 32 of 32, 100.0%
      - 0
    * - gdf_chz (``gdf_chz*``)
-     - 545 of 551, 98.9%
-     - 245 of 248, 98.8%
-     - 28
+     - 646 of 681, 94.9%
+     - 248 of 264, 93.9%
+     - 18
    * - gdf_pwr (``gdf_pwr*``)
-     - 741 of 744, 99.6%
-     - 263 of 273, 96.3%
+     - 750 of 753, 99.6%
+     - 266 of 276, 96.4%
      - 0
    * - gdf_evt
      - 127 of 127, 100.0%
      - 52 of 52, 100.0%
      - 0
    * - gdf_ofd (``gdf_ofd*``)
-     - 510 of 510, 100.0%
-     - 232 of 233, 99.6%
+     - 528 of 528, 100.0%
+     - 242 of 243, 99.6%
      - 0
    * - gdf_dss (``gdf_dss*``)
      - 329 of 329, 100.0%
@@ -334,8 +398,8 @@ same cover-point result.
      - 95 of 95, 100.0%
      - 0
    * - gdf_fsm
-     - 380 of 380, 100.0%
-     - 144 of 146, 98.6%
+     - 393 of 393, 100.0%
+     - 150 of 152, 98.7%
      - 2
    * - gdf_cca
      - 65 of 65, 100.0%
@@ -354,26 +418,20 @@ same cover-point result.
      -
      -
    * - design
-     - 3076 of 3085, 99.7%
-     - 1305 of 1322, 98.7%
-     - 30
+     - 3217 of 3255, 98.8%
+     - 1327 of 1357, 97.8%
+     - 20
 
-Every unit and the design meet both targets. ``gdf_ram_sp``, listed in
-``rtl/gdf.f`` at the time of that run but instantiated by no shipped module,
-had no points and was not counted. It has since been removed. The remaining holes are saturation arms of the dB converters
-(``gdf_pwr``, ``gdf_pwr_comb``, ``gdf_pwr_log`` above 2047), empty or
-negative history spans in ``gdf_pwr_hist``, the ``clear`` arms of the third
-adder level and the fine output of ``gdf_chz_hb``, the lost-event arm of
-``gdf_chz_evq``, the clamp below 0 of the detector scale index, one arm of the DSSS chain, and two arms
-of ``gdf_fsm`` (saturation at step 3 on entry from LISTEN or IGNORE, and the
-CLASSIFY arm below the lock rules). ``build/coverage/holes.txt`` lists them by
-line.
+Every unit and the design meet both targets. The holes are the ``clear``
+arms of ``gdf_chz_hb`` (46 line and branch points, the largest group), the
+saturation arms of the measurement DFT and of the dB converters (``gdf_pwr``,
+``gdf_pwr_comb``, ``gdf_pwr_log`` above 2047), empty or negative history spans
+in ``gdf_pwr_hist``, the lost-event arm of ``gdf_chz_evq``, the clamp of the
+detector scale index, one arm of the DSSS chain, and two arms of ``gdf_fsm``
+(lines 301 and 462).
+``build/coverage/holes.txt`` lists them by line.
 
 Of the 270 cover points, 243 were hit, 27 are excluded and none was missed.
-The six state machine points missed before (the relock reports in RX_HOLD,
-RX_HOLD to IGNORE and the DSSS header with ok = 0) are hit by the
-``fsm_hold_*`` and ``fsm_hdr_fail`` cases, and ``c_swap_held_rx`` by
-``fsm_hold_fail`` and by top-level tests (211,028 cycles in all).
 
 Exclusions
 ----------

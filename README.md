@@ -126,31 +126,47 @@ targets and features not yet built.
 ### CI stages and time
 
 `make ci` runs on `JOBS` workers (`nproc` unless set), and `.ci/run` calls it
-after installing NumPy and SciPy and checking the tools. It has two stages:
+after installing NumPy, SciPy and ccache and checking the tools. It has two
+stages:
 
 1. The checks of `dv/ci_checks.list`, the coverage run first: the coverage
    run, the ordinary builds that the remaining tests need (`tb-top` and the
    benches of `chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the ten
    proofs and lint.
-2. Every test without a result from stage 1 (the sharded runs `top-lock`,
-   `top-detect`, `top-noise` and `top-sweep`, the three random seeds, the
-   neighbour tests and the datapath model benches) and the thirty mutants,
-   the sharded runs first.
+2. Every test without a result from stage 1 and the thirty mutants, the
+   sharded runs first. These are the sharded runs `top-lock`, `top-detect`,
+   `top-noise` and `top-sweep`, the other top-level tests outside the
+   coverage set (random seeds, neighbour, review, IGNORE, settle and
+   outside-interferer tests), the datapath model benches and the OFDM and DSSS
+   cases of `ctl_model`.
 
-The 185 tests of the coverage set run once, in the coverage build, and that
+The 194 tests of the coverage set run once, in the coverage build, and that
 run gives their pass or fail (see "Coverage", section "Use in CI"). A sharded
 run keeps to `JOBS` processes. The runner prints the wall and CPU seconds of
 every check.
 
-| run | stage 1 | stage 2 | whole CI |
-|---|---|---|---|
-| earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | | | 25 min 51 s wall, 131.8 CPU minutes |
-| CPU measured with `JOBS=2` on a loaded 8-core machine | 4,044 s | 3,496 s | 7,540 s (126 CPU minutes) |
-| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | | | 23 min 13 s wall, 6,969 CPU seconds |
-| estimate for 2 cores, CPU time over two | 34 min | 29 min | about 65 min, against 120 |
+Every Verilator build compiles through ccache when it is installed. The cache
+lives in `build/ccache`, and its base directory is the tree, so a mutant copy
+under `build/mutants/` hits on every file that the fault leaves unchanged.
+Without ccache the builds run in full and nothing else changes.
 
-The parts of each stage are
-listed in "Coverage", section "CI time".
+`top-lock` and `top-detect` run 100 packets over the range in CI (with the
+ten packets at -10 dBm and the ten at +5 dBm of `top-lock`), and check every
+beat against the whole-block model as before. Their 1,000-packet runs are
+`make top-lock-full` and `make top-detect-full`, outside CI. `top-noise`
+keeps its 3.2 million cycles and `top-sweep` its 270 combinations, because
+those counts are the figures they check.
+
+| run | CPU | wall |
+|---|---|---|
+| earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | 131.8 min | 25 min 51 s |
+| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | 6,969 s | 23 min 13 s |
+| parts measured with `JOBS=2` on a loaded 8-core machine (commit 880e561 and before) | 7,540 s (126 min) | |
+| this revision (commit 8f1e967), parts measured one by one | 8,047 s (134 min), parts not measured again carried over | |
+| estimate for 2 cores, CPU time over two | | about 67 min, against 120 |
+
+The parts, how each was measured and the ones not measured again are listed
+in "Coverage", section "CI time".
 
 ## Measured results
 
@@ -164,7 +180,7 @@ that measured it. Targets are the requirements' figures.
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | post-lock ADC RMS within 1.5 dB of TA | outside: 4 of 1,010 on seed 1000 (max 3.03 dB) and 6 of 1,010 on seed 6000 (max 2.78 dB) at commit 880e561, 5 of 1,010 on seed 5000 (max 2.62 dB) at commit a52cb3f, most at -24 to -30 dBm | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at commit ae38a22 (minimum-phase measurement tree, time-shared detectors); 200 of 200 in the last `.ci/run` | at least 99% | `make top-detect-full`, `top-detect` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at commit ae38a22 (minimum-phase measurement tree, time-shared detectors); 100 of 100 in `top-detect` at commit 8f1e967 | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
@@ -186,15 +202,15 @@ that measured it. Targets are the requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.7% of lines, 98.7% of branches at commit 880e561 (least: gdf_chz 98.9% of lines, gdf_pwr 96.3% of branches) | 90% | `make coverage` |
-| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit 880e561 | every point | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 98.8% of lines, 97.8% of branches at commit d9cce49 (least: gdf_chz 94.9% of lines and 93.9% of branches), from the 190 passing tests. `make coverage` fails on `top-sig-not-found` and `pwr_gain_in_flight`, which fail on the ordinary builds too, see "Coverage", section "Results" | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit d9cce49 | every point | `make coverage` |
 | full design synthesis, four chains | 5,194,205 cells, 69 RAM macros, 25 minutes (RTL a52cb3f), 5,019,773 cells and worst setup slack +325 ps after the reset fix and the detector rework (main d810f34); at a52cb3f worst setup slack -86,459 ps on the reset net into `gdf_csr` data logic, +340 ps on every other path; timing report in 9 minutes (28 under heavy load) | 3125 ps | `make synth`, `make synth-timing-hier` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
-| mutants caught | 28 of 30, rows 18 and 31 waived | 30, at most two waived | `make mutants` |
-| simulation rate of the full top, four chains | 13,300 to 15,100 cycles/s without the scoreboard; 10,338 with it against 12,733 without in one back-to-back run on a loaded machine | | `make top-rate` |
+| mutants caught | 28 of 30, rows 18 and 31 waived (again at commit d9cce49, each built through ccache) | 30, at most two waived | `make mutants` |
+| simulation rate of the full top, four chains | 7,206 cycles/s with the scoreboard and 12,731 without, in one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s on a clean clone with an empty HOME, 295 passed, 0 failed, 6 known failures (commit 4f94038); 27 min 19 s with other runs on the machine (commit 880e561) | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 60 to 65 minutes, estimated from the 6,969 CPU seconds of the 8-core run above (7,540 measured stage by stage with `JOBS=2`) | 120 minutes | `make ci` stages, see "CI stages and time" |
+| CI time on 2 cores | about 67 minutes, estimated as half the 8,047 CPU seconds of the parts of `make ci` measured one by one at commit 8f1e967, with the parts not measured again carried over | 120 minutes | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full` and `make top-detect-full`,
