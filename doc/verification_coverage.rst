@@ -241,8 +241,8 @@ Three changes cut the CPU time:
 - Every Verilator build compiles through ccache (``OBJCACHE=ccache``, set by
   the top ``Makefile`` when ccache is installed, with the cache in
   ``build/ccache`` and the tree as its base directory). A mutant copy then
-  compiles again only the generated files of the model that its fault
-  changes, and the benches share the Verilator runtime objects.
+  takes the testbench, reference model and Verilator runtime objects from
+  the cache, and the benches share the runtime objects among themselves.
 - ``top-lock`` and ``top-detect`` run 100 packets over the range in CI instead
   of 200. Each shard still checks every output against the whole-block model,
   and the merged run still measures the lock, RMS and detection figures

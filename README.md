@@ -147,7 +147,9 @@ every check.
 
 Every Verilator build compiles through ccache when it is installed. The cache
 lives in `build/ccache`, and its base directory is the tree, so a mutant copy
-under `build/mutants/` hits on every file that the fault leaves unchanged.
+under `build/mutants/` hits on the testbench, reference model and Verilator
+runtime objects. Generated model files that name a source path miss, which
+leaves the channelizer mutants at nearly their full build time.
 Without ccache the builds run in full and nothing else changes.
 
 `top-lock` and `top-detect` run 100 packets over the range in CI (with the
