@@ -10,7 +10,7 @@ BUILDS := 4 1
 # COMPILER CACHE
 # Every Verilator build compiles through ccache where it is installed. The
 # base directory makes the -I paths of a mutant copy hash like those of the
-# tree, so a copy recompiles only the generated files that differ.
+# tree, so a copy takes its testbench and runtime objects from the cache.
 ifneq ($(shell command -v ccache 2>/dev/null),)
 export OBJCACHE ?= ccache
 export CCACHE_BASEDIR ?= $(ROOT)

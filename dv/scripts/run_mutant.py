@@ -71,8 +71,8 @@ def main():
     with open(os.path.join(copy, folder, "unit.mk")) as handle:
         if (target + "-build:") in handle.read():
             target += "-build"
-    # Copies share the compiler cache of the tree, so only the files that the
-    # fault changes are compiled again.
+    # Copies share the compiler cache of the tree. Generated files that name a
+    # source path still differ from copy to copy and are compiled again.
     env = dict(os.environ, ROOT=copy)
     env.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
     env.setdefault("CCACHE_BASEDIR", os.getcwd())
