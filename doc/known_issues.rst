@@ -284,10 +284,9 @@ Not yet done
   one-chain netlist the method gave the flat figures to within 1.6 ps, but
   a path into a tree whose input sees a better slew than the worst one is
   read slightly pessimistic.
-- The least four-chain margin after the reset fix is +325 ps (main commit
-  d810f34, ``make synth-timing-hier``), from ``csr_enable`` through the swap
-  strobe into the gain control of a chain, with both nets unbuffered before
-  placement. It was not checked after placement.
+- The four-chain margin is +982.2 ps before placement (``make
+  synth-timing-hier``, RTL with a DC acquisition in ``gdf_adc`` that was not
+  kept). It was not checked after placement.
 - The arithmetic of ``gdf_pwr`` and the two parallel multipliers of the
   detectors are not time-shared (below), and the data tree stages B to D keep
   their time-shared generic multipliers.

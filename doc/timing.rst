@@ -264,6 +264,20 @@ Full design
      - +325
      - 40 minutes (two cores)
      - 9 minutes
+   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
+     - filter bank, time-shared stage A, two-stage reset release
+     - 2,535,153
+     - 69
+     - -69,921 (+827 apart from the reset release copy)
+     - 43 minutes with the report (two cores)
+     - included
+   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
+     - this revision, see below
+     - 2,228,889
+     - 69
+     - +982.2
+     - 31 minutes with the report (three cores)
+     - included
 
 The machine ran other builds during every run, so the times are wall-clock
 times under load. The earlier figures (3,428,820 cells at RTL commit 61daad4,
@@ -287,6 +301,18 @@ ps from the state machine to the gain control, +2577 ps from power to
 events, +2405 ps from events to the state machine, +1147 ps into the
 channelizer and +325 ps for the swap and clear fan-out. The table below is
 from the a52cb3f netlist.
+
+Two four-chain runs were made on the filter bank. The first netlist, still
+with the time-shared stage A, had the
+release copy of ``gdf_reset_sync`` on the second synchronizer stage, which is
+also the reset net, so its data pin hung on 40,279 unbuffered loads
+(-69,921 ps). The three-stage release now in the design takes the copy from
+its own flop, and the second run meets with +982.2 ps (worst path from the
+ADC conditioning into the power engine), +1834 ps inside the measurement bank
+and +1966 ps inside the data tree (their timing models). The second run's RTL
+also held a DC acquisition in ``gdf_adc`` that this revision does not have,
+which put ``gdf_adc`` at 27,708 cells against 25,312 without it, so this
+revision is about 2,400 cells smaller than the figure.
 
 Slack by unit and across units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -419,6 +445,54 @@ control of a chain.
 
 Area
 ----
+
+The four-chain design after the filter bank and the constant stage A
+(``make synth-area``, second run above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (four chains)
+     - Cells
+     - Flops
+     - Macros
+   * - ``gdf_chz``
+     - 1,783,007
+     - 195,697
+     - 24
+   * - ``gdf_pwr``
+     - 157,019
+     - 16,330
+     - 41
+   * - ``gdf_ofd``
+     - 148,547
+     - 7,002
+     - 4
+   * - ``gdf_dss``
+     - 73,514
+     - 8,271
+     - 0
+   * - ``gdf_adc`` (four, with the acquisition)
+     - 27,708
+     - 2,208
+     - 0
+   * - ``gdf_csr``
+     - 21,127
+     - 2,870
+     - 0
+   * - ``gdf_gcl``, ``gdf_fsm``, ``gdf_evt``, ``gdf_cca``, ``gdf_reset_sync``
+     - 9,830, 2,995, 2,950, 2,173, 10
+     - 607, 293, 205, 168, 4
+     - 0
+   * - whole design
+     - 2,228,889
+     - 233,655
+     - 69
+
+The measurement bank is 96,880 cells a chain in its own run (``make
+synth-unit-chz_meas``), against 715,907 for the tree it replaced, and the
+data tree 317,393 a chain with stage A on constant multipliers (``make
+synth-unit-chz_tree``). The figures below are those of earlier revisions.
 
 The channelizer is most of the design, and its measurement tree is now
 the larger of its two trees. The table gives each unit of the four-chain
