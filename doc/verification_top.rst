@@ -264,7 +264,7 @@ a sharded test is the same code as that of a single run.
      - ``rst_n`` low for 1 to 7 cycles in LISTEN, in a coarse settle, in RX_HOLD with ``tready`` high 60% of the cycles, and in IGNORE
      - as ``top-reset-traffic``, with the transfer that completes in the first cycle after reset a write of the LOSS program copy (read back after) in two of the four points
    * - ``top-lock``
-     - 200 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards
+     - 100 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards (``make top-lock-full`` runs 1,000)
      - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported
    * - ``top-dsss``
      - 6 DSSS packets over -80 to -20 dBm in 2.4 GHz, two shards
@@ -273,7 +273,7 @@ a sharded test is the same code as that of a single run.
      - one 992 us DSSS packet in 5 GHz
      - no lock, no ``rx_start``, DSSS_5G counted exactly once, IGNORE held while the signal is on air, then back to LISTEN
    * - ``top-detect``
-     - 200 packets at 10 dB SNR in 20 MHz, OFDM and DSSS alternating, four shards
+     - 100 packets at 10 dB SNR in 20 MHz, OFDM and DSSS alternating, four shards (``make top-detect-full`` runs 1,000)
      - fraction detected and typed correctly (target at least 0.99), misses listed
    * - ``top-noise``
      - noise alone, 8 shards of 400,000 cycles
@@ -453,11 +453,11 @@ divergence:
 
    * - test
      - result
-   * - ``top-lock``
+   * - ``top-lock`` (200 packets, the list's count before it was cut to 100)
      - 200 of 200 locked within 4.8 us, median 3.94 us, 99th percentile
        4.50 us, max 4.56 us; -10 dBm max 4.15 us; +5 dBm max 4.53 us;
        post-lock ADC RMS at most 1.28 dB from TA
-   * - ``top-detect``, ``top-noise``
+   * - ``top-detect`` (200 packets), ``top-noise``
      - 200 of 200 detected and typed; 0 false triggers in 3,200,560 cycles
    * - ``top-sweep``
      - 270 of 270 combinations pass
