@@ -38,10 +38,9 @@ Missed targets
      - make target
      - reason
    * - post-lock ADC RMS within 1.5 dB of TA
-     - on the filter bank, 3 of 1,010 packets outside on seed 1000 (3.03,
-       2.12 and 1.91 dB at -29.9, -26.9 and -24.4 dBm, filter bank at commit
-       a3be56b, scoreboard off);
-       seeds 5000 and 6000 were not run on the filter bank
+     - 3 of 1,010 packets outside on seed 1000 (max 2.31 dB), 7 of 1,010 on
+       seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), most
+       at -27 to -30 dBm, this revision, scoreboard off
      - ``make top-lock-full``
      - every gain write steps the analog DC offset, and the DC loop keeps an
        estimate made at the old gain until the fine write. At coarse step 2
