@@ -60,10 +60,11 @@ Missed targets
        prototype (95.5 samples) behind 34 cycles of pipeline, and meets the
        0.6 us of the specification with 62.5 cycles to spare.
    * - CI at most 100 CPU minutes and about 30 minutes on 8 cores
-     - about 134 CPU minutes (8,047 CPU seconds), measured part by part on a
-       loaded machine, so about 67 minutes on two cores against the
+     - 125 CPU minutes (7,494 CPU seconds) and 24 min 17 s on 8 cores in the
+       last ``.ci/run``, so about 63 minutes on two cores against the
        120-minute limit
-     - ``make ci`` parts, see the coverage notes, section "CI time"
+     - ``.ci/run``, and the parts of ``make ci``, see the coverage notes,
+       section "CI time"
      - the compiler cache, shorter CI shards of ``top-lock`` and
        ``top-detect`` and a coverage set that builds three benches once saved
        about 700 CPU seconds, but the tests added since the last measurement
@@ -73,7 +74,7 @@ Missed targets
        out of the build was not done.
    * - 30 mutants with at most two waived
      - 27 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31
-       waived
+       waived (last ``.ci/run``)
      - ``make mutants``
      - rows 18 and 31 are waived (lines that no output can see); their eqy
        runs did not finish
@@ -317,10 +318,6 @@ Not yet done
   fast corner. A fast-corner hold slack of a few picoseconds on a path
   through such cells can read slightly optimistic (about 1 ps per cell in a
   one-cell test).
-- ``make coverage`` and ``make ci`` were not run from a clean tree on 8 cores
-  after the CI changes. The CI time of the README is an estimate from the CPU
-  time of each stage, measured with two jobs on a loaded machine (see the
-  coverage notes, section "CI time").
 - The arithmetic of ``gdf_pwr`` is not yet time-shared over the 16 cycles of
   a sample. The analysis and the estimated savings are in the synthesis and
   timing notes, section "Time-shared arithmetic in the detectors and the

@@ -166,8 +166,9 @@ those counts are the figures they check.
 | earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | 131.8 min | 25 min 51 s |
 | `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | 6,969 s | 23 min 13 s |
 | parts measured with `JOBS=2` on a loaded 8-core machine (commit 880e561 and before) | 7,540 s (126 min) | |
-| this revision (commit 8f1e967), parts measured one by one | 8,047 s (134 min), parts not measured again carried over | |
-| estimate for 2 cores, CPU time over two | | about 67 min, against 120 |
+| commit 8f1e967, parts measured one by one | 8,047 s (134 min), parts not measured again carried over | |
+| `.ci/run` on 8 cores, clean clone, empty HOME, this revision | 7,494 s (125 min) | 24 min 17 s |
+| estimate for 2 cores, CPU time of the last `.ci/run` over two | | about 63 min, against 120 |
 
 The parts, how each was measured and the ones not measured again are listed
 in "Coverage", section "CI time".
@@ -207,15 +208,15 @@ that measured it. Targets are the requirements' figures.
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 98.8% of lines, 97.8% of branches at commit d9cce49 (least: gdf_chz 94.9% of lines and 93.9% of branches), from the 190 passing tests. `make coverage` fails on `top-sig-not-found` and `pwr_gain_in_flight`, which fail on the ordinary builds too, see "Coverage", section "Results" | 90% | `make coverage` |
-| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed at commit d9cce49 | every point | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | full design synthesis, four chains | 2,228,889 cells, 69 RAM macros, worst setup slack +982.2 ps before placement (this revision with a DC acquisition in `gdf_adc` that was not kept, about 2,400 cells); 5,019,773 cells and +325 ps at main commit d810f34 before the filter bank | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
-| mutants caught | 28 of 30, rows 18 and 31 waived (again at commit d9cce49, each built through ccache) | 30, at most two waived | `make mutants` |
+| mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 7,206 cycles/s with the scoreboard and 12,731 without, in one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
-| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s on a clean clone with an empty HOME, 295 passed, 0 failed, 6 known failures (commit 4f94038); 27 min 19 s with other runs on the machine (commit 880e561) | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 67 minutes, estimated as half the 8,047 CPU seconds of the parts of `make ci` measured one by one at commit 8f1e967, with the parts not measured again carried over | 120 minutes | `make ci` stages, see "CI stages and time" |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 24 min 17 s and 7,494 CPU seconds on a clean clone with an empty HOME, 308 passed, 0 failed, 9 known failures, with other runs on the machine for its first minutes | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 63 minutes, estimated as half the 7,494 CPU seconds of the 8-core run above | 120 minutes | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full` and `make top-detect-full`,
