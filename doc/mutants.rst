@@ -47,16 +47,11 @@ the product, and its CI entry runs that proof instead of a test.
 Results
 -------
 
-The run of ``make mutants`` with ``JOBS=3`` on the current RTL caught 28 of
-the 30 rows. Rows 18 and 31 survive and are the two waivers: no output of the
-product build can see either line (see the Survivors section). Fixes made
-since the draw moved many lines. Each row keeps its old text, and the runner
-applies it to the line with the same text nearest the recorded number, which
-is the line the row was drawn on in every case. The text of rows 2, 7 and 8
-occurs more than once in ``gdf_fsm.v``, and for these the lines around the
-chosen one were compared with those at the draw. No row failed to build and no line is gone, so every
-row stays in the table. Each log under ``build/logs/mutants`` names the
-catching test.
+The last ``.ci/run`` caught 27 of the 30 rows with a test. Row 37 is proved
+equivalent by eqy, and rows 18 and 31 survive and are the two waivers: no
+output of the product build can see either line (see the Survivors section).
+No row failed to build. Each log under ``build/logs/ci`` (or
+``build/logs/mutants`` for ``make mutants``) names the catching test.
 
 .. list-table::
    :header-rows: 1
@@ -71,11 +66,6 @@ catching test.
      - 238
      - ``dv/unit/gcl/tests.list``
      - caught by ``gcl_fine``
-   * - 2
-     - ``rtl/gdf_fsm.v``
-     - 512
-     - ``dv/unit/fsm/tests.list``
-     - caught by ``fsm_timeouts``
    * - 3
      - ``rtl/gdf_cca.v``
      - 152
@@ -83,32 +73,22 @@ catching test.
      - caught by ``cca_wander``
    * - 4
      - ``rtl/gdf_fsm.v``
-     - 532
+     - 576
      - ``dv/unit/fsm/tests.list``
      - caught by ``fsm_rifs_wdog``
    * - 5
      - ``rtl/gdf_fsm.v``
-     - 468
+     - 512
      - ``dv/unit/fsm/tests.list``
      - caught by ``fsm_relock_htmf``
    * - 6
      - ``rtl/gdf_csr.v``
-     - 180
+     - 182
      - ``dv/unit/csr/tests.list``
      - caught by ``csr_commit``
-   * - 7
-     - ``rtl/gdf_fsm.v``
-     - 469
-     - ``dv/unit/fsm/tests.list``
-     - caught by ``fsm_sig_reload``
-   * - 8
-     - ``rtl/gdf_fsm.v``
-     - 278
-     - ``dv/unit/fsm/tests.list``
-     - caught by ``fsm_swap_coarse``
    * - 9
      - ``rtl/gdf_fsm.v``
-     - 463
+     - 507
      - ``dv/unit/fsm/tests.list``
      - caught by ``fsm_legacy``
    * - 10
@@ -118,32 +98,32 @@ catching test.
      - caught by ``gcl_coarse``
    * - 11
      - ``rtl/gdf_evt.v``
-     - 239
+     - 321
      - ``dv/unit/evt/tests.list``
      - caught by ``evt_sat``
    * - 12
      - ``rtl/gdf_fsm.v``
-     - 355
+     - 397
      - ``dv/unit/fsm/tests.list``
      - caught by ``fsm_legacy``
    * - 13
      - ``rtl/gdf_evt.v``
-     - 72
+     - 86
      - ``dv/unit/evt/tests.list``
      - caught by ``evt_sat``
    * - 14
      - ``rtl/gdf_csr.v``
-     - 243
+     - 245
      - ``dv/unit/csr/tests.list``
      - caught by ``csr_reset``
    * - 15
      - ``rtl/gdf_fsm.v``
-     - 694
+     - 767
      - ``dv/unit/fsm/tests.list``
      - caught by ``fsm_hold``
    * - 16
      - ``rtl/gdf_ofd_chain.v``
-     - 409
+     - 448
      - ``dv/unit/ofd/tests.list``
      - caught by ``ofd_detect_10db``
    * - 17
@@ -155,7 +135,7 @@ catching test.
      - ``rtl/gdf_ofd.v``
      - 94
      - ``dv/unit/ofd/tests.list``
-     - waived
+     - survives, waived (see Survivors)
    * - 20
      - ``rtl/gdf_chz_hb.v``
      - 212
@@ -163,14 +143,9 @@ catching test.
      - caught by ``chz-bitexact-bw20``
    * - 21
      - ``rtl/gdf_pwr_engine.v``
-     - 405
+     - 411
      - ``dv/unit/pwr_model/tests.list``
      - caught by ``pwr-random``
-   * - 22
-     - ``rtl/gdf_dss_chain.v``
-     - 382
-     - ``dv/unit/dss_exact/tests.list``
-     - caught by ``dssx_sync``
    * - 23
      - ``rtl/gdf_pwr_hist.v``
      - 187
@@ -178,19 +153,14 @@ catching test.
      - caught by ``pwr_hist``
    * - 24
      - ``rtl/gdf_pwr.v``
-     - 552
+     - 575
      - ``dv/unit/pwr_model/tests.list``
      - caught by ``pwr-random``
    * - 25
      - ``rtl/gdf_pwr.v``
-     - 339
+     - 359
      - ``dv/unit/pwr/tests.list``
      - caught by ``pwr_settle``
-   * - 27
-     - ``rtl/gdf_dss_chain.v``
-     - 311
-     - ``dv/unit/dss_exact/tests.list``
-     - caught by ``dssx_sync``
    * - 28
      - ``rtl/gdf_dss.v``
      - 194
@@ -210,88 +180,56 @@ catching test.
      - ``rtl/gdf_chz_hb.v``
      - 288
      - ``dv/unit/chz_tree/tests.list``
-     - waived
+     - survives, waived (see Survivors)
    * - 32
      - ``rtl/gdf_chz_theta.v``
      - 180
      - ``dv/unit/chz_streams/tests.list``
      - caught by ``chz_streams_theta``
+   * - 33
+     - ``rtl/gdf_csr.v``
+     - 150
+     - ``dv/unit/csr/tests.list``
+     - caught by ``csr_reset``
+   * - 34
+     - ``rtl/gdf_fsm.v``
+     - 785
+     - ``dv/unit/fsm/tests.list``
+     - caught by ``fsm_legacy``
+   * - 35
+     - ``rtl/gdf_fsm.v``
+     - 404
+     - ``dv/unit/fsm/tests.list``
+     - caught by ``fsm_legacy``
+   * - 36
+     - ``rtl/gdf_ofd_chain.v``
+     - 517
+     - ``dv/unit/ofd/tests.list``
+     - caught by ``ofd_detect_10db``
+   * - 37
+     - ``rtl/gdf_chz_meas_dft.v``
+     - 301
+     - eqy
+     - proved equivalent by eqy (``dv/mutants/eqy/37.eqy``)
 
 Survivors
 ---------
 
-Eleven rows survived the test lists they were drawn against. The rows of
-``gdf_fsm`` (4, 7 and 15) are handled with the state machine tests. The others
-stand as follows.
+Three rows survive every test of their lists.
 
-.. list-table::
-   :header-rows: 1
+- Row 18 (``gdf_ofd.v``, the p2 sum of a chain outside the build) is
+  elaborated only for chains at or above ``NUM_CHAINS``, so not in the
+  product build. In the one-chain build the chain's enable is 0 and the
+  combine stage zeroes its p2 sum. It is waived.
+- Row 31 (``gdf_chz_hb.v``, the third-level pad of the I adder tree) is never
+  elaborated, because no instance of ``gdf_chz_hb`` has three adder levels
+  since stage A moved to ``gdf_chz_hb_const``. It is waived.
+- Row 37 (``gdf_chz_meas_dft.v``) is equivalent and is proved so (see
+  Results).
 
-   * - row
-     - line
-     - outcome
-   * - 22, 27, 28
-     - ``gdf_dss_chain.v`` lag product and Barker filter, ``gdf_dss.v`` threshold product
-     - caught by ``dssx_sync`` (``unit-dss_exact``)
-   * - 20
-     - ``gdf_chz_hb.v`` pad term of the Q adder tree
-     - caught by ``chz-bitexact-bw20`` (``unit-chz``)
-   * - 18
-     - ``gdf_ofd.v`` p2 sum of a chain outside the build
-     - equivalence run written, not yet completed
-   * - 31
-     - ``gdf_chz_hb.v`` third-level pad of the I adder tree
-     - equivalence run written, not yet completed
-   * - 24, 29
-     - ``gdf_pwr.v`` dB rounding, ``gdf_pwr_hist.v`` history step
-     - survive, no power model test passes yet
-
-The DSSS detector tests in ``dv/unit/dss_exact/`` compare ``detect`` cycle by
-cycle against a C++ model written from the DSSS detector notes (per-chain
-datapath, settle mask, gain reference, bins and symbols, timing). The model
-predicts the rise in cycle 17 after the ``meas_valid`` of the last sample of
-the detecting symbol and the fall in the cycle after a restart. Thresholds,
-symbol counts and chain masks are drawn at random, and ``dssx_thresh``
-replays one SYNC over a threshold sweep. ``dssx_gain`` drives rho steps and
-settle pulses on random chains at random times.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - stimulus
-   * - dssx_sync
-     - 400 Barker SYNCs at -6 to 16 dB SNR, one in 20 near full scale
-   * - dssx_thresh
-     - 12 SYNCs, each at thresholds 0 to 252 in steps of 9
-   * - dssx_noise
-     - 300 noise bursts of 240 samples at thresholds 0 to 40
-   * - dssx_restart
-     - 200 restarts 0 to 16 cycles after a sample, including the sample's own cycle
-   * - dssx_gain
-     - 300 SYNCs with one to three rho steps of -24 to +18 dB on random chains, half
-       with a settle pulse of up to 80 cycles, some close to the restart
-
-The pad of row 20 is elaborated in the product, so it is no equivalence
-case. Stages with 14 or 2 multipliers sum two pad terms into the Q
-accumulator, which moves an output by one LSB only near a rounding boundary.
-The bit-exact channelizer test sees 12 such words, while the tolerance checks
-of ``unit-chz_tree`` do not.
-
-The line of row 18 is elaborated only for chains at or above ``NUM_CHAINS``,
-so not in the product build. In the one-chain build it is elaborated, but the
-chain's enable is 0 there and the combine stage zeroes its p2 sum. The line of
-row 31 is never elaborated, because the only tree with three adder levels
-(stage A, 56 multipliers) has exactly four second-level sums. Both are to be
-proved with ``dv/mutants/eqy/run_eqy.sh <row>``, which applies the row to a
-copy under ``build/mutant-verif/eqy/`` and runs every ``<row>*.eqy`` against
-the product RTL (``18.eqy`` at four chains, ``18_one_chain.eqy`` at one). A
-run passes only when eqy proves every partition. Neither run has completed
-yet. eqy splits ``gdf_ofd`` into 39,004 partitions, about 8 a second at two
-jobs, and grouping each module into one partition left the SAT step undecided
-after 500 s. Rows 18 and 31 are therefore the two waived survivors, with the
-reasons above.
-
-Rows 21, 24 and 29 point at the bit-exact power model tests
-(``dv/unit/pwr_model/``), which pass on the product, and ``pwr-random``
-catches each of them. The statistical power tests of ``unit-pwr`` did not.
+``dv/mutants/eqy/run_eqy.sh <row>`` applies a row to a copy under
+``build/mutant-verif/eqy/`` and runs every ``<row>*.eqy`` against the product
+RTL. A run passes only when eqy proves every partition. Row 37 proves in
+about 40 s. The runs of rows 18 and 31 have not completed: eqy splits
+``gdf_ofd`` into 39,004 partitions, about 8 a second at two jobs, and grouping
+each module into one partition left the SAT step undecided after 500 s.
