@@ -352,15 +352,9 @@ above.
 Results
 -------
 
-Measured by ``make coverage COV_JOBS=2`` from a clean tree on the RTL and
-tests of commit ``d9cce49`` (the 194-test set on the RTL of ``dc91f76``), on a
-shared, heavily loaded machine. Of the 194 tests, 190 passed, two failed as
-listed (``top-cca-reaction``, ``ofd_at_restart``) and two failed that are not
-listed, ``top-sig-not-found`` (IGNORE left to FINE at 254.4 us while the PPDU
-was on air) and ``pwr_gain_in_flight`` (808 of 12,510 checks out of
-tolerance). Both fail the same way on the ordinary builds, so ``make
-coverage`` reported these two failures and no other error. The figures below
-come from the data of the 190 passing tests.
+Measured by the coverage run of the last ``.ci/run`` of this revision, on a
+clean clone with an empty HOME. Of the 194 tests, 192 passed and two failed as
+listed (``top-cca-reaction``, ``ofd_at_restart``).
 
 .. list-table::
    :header-rows: 1
@@ -374,9 +368,9 @@ come from the data of the 190 passing tests.
      - 32 of 32, 100.0%
      - 0
    * - gdf_chz (``gdf_chz*``)
-     - 646 of 681, 94.9%
-     - 248 of 264, 93.9%
-     - 18
+     - 683 of 712, 95.9%
+     - 256 of 278, 92.1%
+     - 34
    * - gdf_pwr (``gdf_pwr*``)
      - 750 of 753, 99.6%
      - 266 of 276, 96.4%
@@ -398,8 +392,8 @@ come from the data of the 190 passing tests.
      - 95 of 95, 100.0%
      - 0
    * - gdf_fsm
-     - 393 of 393, 100.0%
-     - 150 of 152, 98.7%
+     - 398 of 398, 100.0%
+     - 155 of 157, 98.7%
      - 2
    * - gdf_cca
      - 65 of 65, 100.0%
@@ -418,9 +412,9 @@ come from the data of the 190 passing tests.
      -
      -
    * - design
-     - 3217 of 3255, 98.8%
-     - 1327 of 1357, 97.8%
-     - 20
+     - 3259 of 3291, 99.0%
+     - 1340 of 1376, 97.4%
+     - 36
 
 Every unit and the design meet both targets. The holes are the ``clear``
 arms of ``gdf_chz_hb`` (46 line and branch points, the largest group), the
