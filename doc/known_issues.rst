@@ -154,7 +154,10 @@ Weaknesses found by tests, probes or reasoning
   both rerun, and nothing checks that ``gdf_pwr_tab.vh``,
   ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow.
 
-- ``make top-neighbour-full`` (outside CI) was not run on the filter bank.
+- ``make top-neighbour-full`` (outside CI, 490 packets over every primary at
+  40, 80 and 160 MHz) counts two primary DETECTs on this revision, both with a
+  packet at -52 dBm on subchannel 2 next to primary 3 (80 and 160 MHz), with
+  no lock, PD or RISE.
 - The onset rules of the neighbour guard act on the rise only. A neighbour
   turn-on whose splatter alone lifts the primary window above the detect
   threshold while the neighbour still leads by less than the margin would
@@ -239,7 +242,11 @@ Weaknesses found by tests, probes or reasoning
   anything 10.47 MHz or more from a leg centre by at least 41.3 dB, and
   ``top-outside-20``, ``-40`` and ``-80`` (CW every 2.5 MHz from 5 to 15 MHz
   past the edge and QPSK at 10 Msym/s centred 10 MHz past it, -70 dBm) count
-  no DETECT, RISE or lock. ``make top-sweep-full`` was not run on the bank.
+  no DETECT, RISE or lock. ``make top-sweep-full`` (outside CI, with the
+  interferers at -88 to -83 dBm, relock and 40 us of noise) fails 23 of the
+  270 combinations on this revision, every one at 40 or 80 MHz with primary
+  0, where the machine is not back in LISTEN after the swap. The cause was not
+  looked for.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.
