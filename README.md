@@ -185,7 +185,7 @@ that measured it. Targets are the requirements' figures.
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | post-lock ADC RMS within 1.5 dB of TA | outside: 3 of 1,010 on seed 1000 (max 2.31 dB), 7 of 1,010 on seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), this revision, scoreboard off | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at commit ae38a22 (minimum-phase measurement tree, time-shared detectors); 100 of 100 in `top-detect` at commit 8f1e967 | at least 99% | `make top-detect-full`, `top-detect` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on this revision; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
