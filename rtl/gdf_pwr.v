@@ -41,7 +41,8 @@ module gdf_pwr #(
     output wire                      long_full
 );
 
-  // The shared include holds constants for every unit.
+  // The shared include holds constants for every unit. Verilator reports the
+  // table functions as hiding those of the converter instances below.
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off VARHIDDEN */
   `include "gdf_defs.vh"
