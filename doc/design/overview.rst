@@ -3,33 +3,30 @@ Design overview
 
 The front end runs on one 320 MHz clock and takes one complex sample per chain
 in every cycle. Nothing in the datapath stalls. The only backpressure is the
-``tready`` of the five output streams, absorbed by their FIFOs.
+``tready`` of the five output streams, which their FIFOs absorb.
 
 Conventions shared by every unit
 --------------------------------
 
-These are fixed for the whole block, and each unit's notes build on them.
-
-- **ADC time.** The ADC sample presented at the top port in cycle *c* has
-  timestamp *c* (``TIMESTAMP``, 24 bits, wraps). A decision taken in cycle *c*
-  applies to every stream beat whose ``TS`` is at or after *c*. Relock and the
-  reported PPDU end carry their own timestamps.
+- **ADC time.** Times are the ADC timestamps of the interface specification,
+  section "Timestamps". A decision taken in cycle *c* applies to every stream
+  beat whose ``TS`` is at or after *c*. Relock and the reported PPDU end carry
+  their own timestamps.
 - **Unit latencies.** ``gdf_adc`` delivers the conditioned sample of ADC cycle
   *c* in cycle *c* + ``GDF_ADC_LAT`` (2). A measurement 20 MHz leg sample whose
   centre tap is ADC sample *c* leaves ``gdf_chz`` in cycle *c* +
   ``GDF_MEAS_LAT``. A data-leg beat with ``TS`` = *c* enters its stream FIFO in
   cycle *c* + ``GDF_DATA_LAT`` (L). Both constants are in ``gdf_defs.vh``.
 - **Leg scale.** Every leg sample is a 16-bit two's complement word. Stage A
-  has unit passband gain and each later half-band stage has a passband gain of
-  2, so an ADC tone of amplitude *A* LSB inside a leg's passband appears with
-  amplitude 2\ *A* on ``p80``, 4\ *A* on ``p40`` and 8\ *A* on ``p20``,
-  ``s20`` and every measurement 20 MHz leg. The ``w160`` word is a second
-  rounding of the stage A sum that keeps two bits below the ADC LSB, so it
-  carries 4\ *A*, and stage B takes the unit-gain word. A flat signal then
-  has the same power per sample on every leg once theta has added 3 dB per
-  doubling of bandwidth. For ``w160`` the theta offset is lowered by two
-  octaves of the theta table (48 steps) for its two extra bits, which leaves
-  the gain of the stream exactly as for a unit-scale word. The relock rule
+  has unit passband gain and each later half-band stage a gain of 2, so an ADC
+  tone of *A* LSB in a leg's passband appears as 2\ *A* on ``p80``, 4\ *A* on
+  ``p40`` and 8\ *A* on ``p20``, ``s20`` and every measurement 20 MHz leg.
+  The ``w160`` word is a second rounding of the stage A sum with two bits below
+  the ADC LSB, so it carries 4\ *A*, while stage B takes the unit-gain word.
+  Theta adds 3 dB per doubling of bandwidth, which gives a flat signal the
+  same power per sample on every leg. The ``w160`` theta offset is two octaves
+  of the theta table (48 steps) lower for the two extra bits, so the stream
+  has exactly the gain of a unit-scale word. The relock rule
   Cd = P_bw - 10log10(BW/20) on the sum of 20 MHz powers brings the reported
   leg to its target.
 - **dBFS.** Power in dB is 10log10 of the mean of I^2 + Q^2 over the window,
@@ -39,4 +36,5 @@ These are fixed for the whole block, and each unit's notes build on them.
 - **dBm.** rho is the gain in whole dB (gain index plus the ``LNA_GAIN`` of the
   LNA state). The antenna-referred power of a 20 MHz leg, or of a sum of 20 MHz
   legs, is dBFS - 4 rho + ``CAL`` in 0.25 dB, with the rho in force when the
-  samples were taken. Chain combining is the linear mean over active chains.
+  samples were taken. Chains are combined by the linear mean over the active
+  chains.
