@@ -1,31 +1,29 @@
 Formal verification
 ===================
 
-Every proof has its own formal top in ``dv/formal``. The top instantiates
-the RTL unchanged at a small size, leaves every other input free, holds
-reset for the first two cycles and states its properties as immediate
-assertions in one clocked block. Targets are named ``p_*``. Helper
-invariants that make an induction go through are named ``h_*`` and are
-proven with the targets. Where a property needs history, the top keeps
-it in its own counters and flags (a tracked word, an occupancy count, a
-reception that is open), so each assertion is a single expression.
+Every proof has its own formal top in ``dv/formal``. The top instantiates the
+RTL unchanged at a small size, leaves every other input free, holds reset for
+the first two cycles and states its properties as immediate assertions in one
+clocked block. Targets are named ``p_*``, and helper invariants that make an
+induction go through are named ``h_*`` and proven with them. History is kept in
+the top's own counters and flags, so each assertion is a single expression.
 
-A tracked word stands for every word. A free input ``watch`` picks one
-write, the top records what the word must carry and how many words are
-ahead of it, and asserts what leaves when that count reaches zero.
-Because the solver may pick any write, the proof covers every word: none
-is lost, duplicated or reordered.
+A FIFO or queue property is stated on a tracked word. A free input ``watch``
+picks one write, the top records what that word must carry and how many words
+are ahead of it, and asserts what leaves when that count reaches zero. The
+solver may pick any write, so no word is lost, duplicated or reordered.
 
 Jobs
 ----
 
-``make formal`` runs every job and reports each on its own line.
-``make formal-<job>`` runs one, and CI runs each job as its own entry
-of ``dv/ci_checks.list``. Every proof is unbounded. The pdr jobs need
-no helpers. The k-induction jobs pass both the base case and the
-induction step, and the base-case depth is set so that the deliberate
-test faults below give a counterexample rather than an undecided
-induction.
+``make formal`` runs every job and reports each on its own line, ``make
+formal-<job>`` runs one, and CI runs each job as its own entry of
+``dv/ci_checks.list``. Every proof is unbounded. The pdr jobs (yosys-abc) need
+no helpers. The k-induction jobs (yices through yosys-smtbmc) pass the base
+case and the induction step, and their base-case depth is set so that the
+deliberate test faults give a counterexample rather than an undecided
+induction. A job passes only on PASS. An undecided induction, a time-out
+(``FORMAL_TIMEOUT``, 900 s) and a missing tool (``missing tool``) fail it.
 
 .. list-table::
    :header-rows: 1
@@ -75,117 +73,75 @@ induction.
      - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
      - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
 
-The k-induction jobs use yices through yosys-smtbmc, and the pdr jobs use
-yosys-abc. A job that ends in anything but PASS fails, an undecided
-induction and a time-out (``FORMAL_TIMEOUT``, 900 s) included. A missing
-tool fails the job with ``missing tool``.
+The last full ``make formal``, jobs one after another on a loaded machine,
+took 160 s, with ``fsm_loss`` 4 s and ``evq_bound`` 10 s. ``make
+formal-csr_swap`` takes 14 s.
 
-.. list-table:: proof times, one ``make formal`` run, jobs one after another
-   :header-rows: 1
-
-   * - job
-     - wall time
-   * - ``agc_lock``
-     - 2 s
-   * - ``fsm_loss``
-     - 2 s
-   * - ``chz_fifo``
-     - 1 s
-   * - ``chz_fifo16``
-     - 32 s
-   * - ``chz_out``
-     - 13 s
-   * - ``chz_evq``
-     - 1 s
-   * - ``csr_swap``
-     - 14 s (depth 10, ``make formal-csr_swap``)
-   * - ``fsm_pair``
-     - 4 s
-   * - ``swap_idle``
-     - 7 s
-   * - ``evq_bound``
-     - 10 s
-
-The whole ``make formal`` took 75 s before ``evq_bound`` was added and the
-``fsm_loss`` depth went to 6. The last run with both, on a loaded machine,
-took 160 s (``fsm_loss`` 4 s, ``evq_bound`` 10 s, the other times longer than
-above).
+A job that is expected to fail is listed in ``dv/known_failures.txt`` as
+``formal-<job>`` with its reason and in the known issues. ``make formal`` and
+the CI runner then report it as ``KNOWN``. No job is listed today.
 
 Reception tags end to end
 -------------------------
 
-The delivery of the ``START`` and ``tlast`` tags of every reception is
-proven in three parts, split at the unit ports:
+The delivery of the ``START`` and ``tlast`` tags of every reception is proven
+in three parts, split at the unit ports:
 
-- ``fsm_pair`` guarantees that ``rx_lock`` and ``rx_close`` alternate, a
-  close first when both come in one cycle;
-- ``chz_evq`` assumes that alternation and a queue that never overflows,
-  and guarantees that ``cursor_start`` and ``cursor_last`` come once per
-  lock and close, in the same order, and alternate;
-- ``chz_out`` assumes nothing of the cursor, and guarantees that the
-  tags in the window of every admitted beat reach exactly one word, the
-  beat itself or the next written beat after a drop.
+- ``fsm_pair`` guarantees that ``rx_lock`` and ``rx_close`` alternate, a close
+  first when both come in one cycle;
+- ``chz_evq`` assumes that alternation and a queue that never overflows, and
+  guarantees that ``cursor_start`` and ``cursor_last`` come once per lock and
+  close, in the same order, and alternate;
+- ``chz_out`` assumes nothing of the cursor, and guarantees that the tags in
+  the window of every admitted beat reach exactly one word, the beat itself or
+  the next written beat after a drop.
 
-These parts do not make every reception show as its own ``START`` and
-``tlast`` pair on a stream. The stream rules merge tags in two places.
-Two cursor events in the window of one beat fall on that beat, and the
-tags of dropped beats are ORed into the next written beat. A reception
-whose lock and close both fall inside the window of one beat, or whose
-beats are all dropped, therefore shares its ``START`` and ``tlast`` with
-the beat that carries the neighbouring reception's tags.
+A reception does not always show as its own ``START`` and ``tlast`` pair,
+because the stream rules merge tags. A reception whose lock and close both fall
+in the window of one beat, or whose beats are all dropped, shares its ``START``
+and ``tlast`` with the beat that carries the neighbouring reception's tags.
 
 Assumptions and limits
 ----------------------
 
 - ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. ``evq_bound``
-  discharges that assumption for the state machine of the design: a lock
-  is taken only with room for it and its close (``evq_room``), so the
-  queue cannot fill whatever the detectors do. The proof needs no
-  detector timing. Before the room rule it assumed 274 quiet cycles after
-  each restart and did not decide in 20 minutes.
-- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level
-  the state machine hands to ``gdf_evt``. That ``gdf_evt`` raises loss
-  from that level within ``LOSS_HOLD`` + 3 cycles is checked by the unit
-  bench of ``gdf_evt`` against its cycle model (``evt_ign_loss``,
-  ``evt_random``), not proven. The bound from the end of a packet also
-  rests on the power unit and the leg delay, which no proof covers.
-- ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz``
-  over its own five streams, because ``gdf_chz`` with its trees is too
-  large for the proof. The expression in ``gdf_chz`` itself is checked
-  only in simulation (``a_idle_drained``).
-- Of the ways a reception ends, ``fsm_pair`` proves only the one for
-  ``ENABLE`` low. A normal end comes at the reported PPDU end, which the demodulator may put
-  up to 2^23 cycles ahead, so there is no bound in cycles to prove. A loss
-  ends it within the bound that ``fsm_loss`` proves.
+  discharges that assumption for the state machine of the design without any
+  detector timing, because a lock is taken only with room for it and its close
+  (``evq_room``).
+- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level the state
+  machine hands to ``gdf_evt``. That ``gdf_evt`` raises loss from that level
+  within ``LOSS_HOLD`` + 3 cycles is checked in simulation by ``evt_ign_loss``
+  and ``evt_random`` against the cycle model of the unit bench, not proven. The
+  bound from the end of a packet also rests on the power unit and the leg
+  delay, which no proof covers.
+- ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz`` over
+  its own five streams, because ``gdf_chz`` with its trees is too large for the
+  proof. The expression in ``gdf_chz`` is checked only in simulation
+  (``a_idle_drained``).
+- Of the ways a reception ends, ``fsm_pair`` proves only ``ENABLE`` low. A
+  normal end comes at the reported PPDU end, up to 2^23 cycles ahead, so it has
+  no bound in cycles. A loss ends a reception within the bound that
+  ``fsm_loss`` proves.
 - The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
   handled alike, so the width is not expected to matter.
-- ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the
-  registers and the APB port leave reset together in cycle 5. The solver
-  cannot show a metastable first stage. It shows that the copy equals the
+- ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the registers and
+  the APB port leave reset together in cycle 5. The solver cannot show a
+  metastable first stage, but it shows that the release copy equals the
   synchronized reset in every cycle, so a copy taken from the first or the
   third stage fails (faults 10 and 11).
 - Gating the APB logic of ``gdf_csr`` with the synchronized reset instead of
   the copy behaves exactly the same, so no proof or simulation can catch it.
-  It puts data logic on the reset net, which only the timing report of
-  ``make synth`` shows. Run as a fault on ``csr_swap``, it was missed
-  (PASS).
-- ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit
-  is proven in ``swap_idle``, where the state machine drives it.
-
-Known failures
---------------
-
-A job that is expected to fail is listed in ``dv/known_failures.txt`` as
-``formal-<job>`` with its reason, and in the known issues. ``make formal``
-then reports it as ``KNOWN`` and does not fail, and the CI runner does
-the same for the job's own entry. No job is listed today.
+  Run as a fault on ``csr_swap`` it passes. It puts data logic on the reset
+  net, which only the timing report of ``make synth`` shows.
+- ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit is
+  proven in ``swap_idle``, where the state machine drives it.
 
 Concurrent checkers
 -------------------
 
-Each proven property is also written as concurrent SVA in a bound
-checker, which runs with ``--assert`` in the unit tests named and in
-every top-level test.
+Each proven property is also written as concurrent SVA in a bound checker,
+which runs with ``--assert`` in the unit tests named and in every top-level
+test.
 
 .. list-table::
    :header-rows: 1
@@ -222,20 +178,18 @@ Deliberate test faults
 ----------------------
 
 These are deliberate test bugs, one line each, listed in
-``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of
-the tree under ``build/formal_faults/<id>/``, never to the product, and
-runs the job named. A fault counts as caught only when the job ends in
-FAIL with a counterexample. The last run of all of them caught the first
-nine. Faults 10 and 11 were written again and fault 14 was added with the
-three-stage reset synchronizer, and the ``csr_swap`` faults 5, 9, 10, 11
-and 14 were then run (``python3 dv/formal/run_faults.py 5 9 10 11 14``) and
-caught. Faults 12 and 13
-were added with the IGNORE loss level and the event queue room, and run
-alone (``python3 dv/formal/run_faults.py 12 13``) and caught. Fault 12
-takes about 4 minutes, the time the k-induction engine needs to reach the
-overflow at step 49, and fault 13 needed the ``fsm_loss`` depth of 6. A helper
-that fails in the base case is a real trace that breaks an invariant
-written from the stream rules, so it counts as well.
+``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of the
+tree under ``build/formal_faults/<id>/``, never to the product, and runs the
+job named. A fault is caught only when the job ends in FAIL with a
+counterexample. A helper that fails in the base case is a real trace that
+breaks an invariant written from the stream rules, so it counts as well.
+
+Each fault was caught in its last run. The last run of all of them caught
+faults 1 to 9, ``python3 dv/formal/run_faults.py 5 9 10 11 14`` caught the
+``csr_swap`` faults 5, 9, 10, 11 and 14, and ``python3
+dv/formal/run_faults.py 12 13`` caught faults 12 and 13. Fault 12 takes about 4 minutes, the
+time the k-induction engine needs to reach the overflow at step 49, and fault
+13 needs the ``fsm_loss`` depth of 6.
 
 .. list-table::
    :header-rows: 1
@@ -301,22 +255,9 @@ written from the stream rules, so it counts as well.
      - ``gdf_reset_sync`` drives the reset net from the second stage
      - ``p_release_third_edge``, ``p_release_with_reset``
 
-Three of the faults were also applied by hand to copies of the tree and
-run in simulation, to show that the concurrent checkers fail on them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - fault
-     - test
-     - failed assertion
-   * - 2
-     - ``chz_streams_backpressure``
-     - ``a_beat_tags``
-   * - 5
-     - ``csr_commit``
-     - ``a_active_only_on_swap``
-   * - 6
-     - ``fsm_loss``, built without ``gdf_fsm_sva`` (its ``a_abort_count`` fails first otherwise)
-     - ``a_end_after_start``
-
+Faults 2, 5 and 6 were also applied by hand to copies of the tree and run in
+simulation, where the concurrent checkers fail on them: fault 2 in
+``chz_streams_backpressure`` (``a_beat_tags``), fault 5 in ``csr_commit``
+(``a_active_only_on_swap``) and fault 6 in ``fsm_loss`` built without
+``gdf_fsm_sva``, whose ``a_abort_count`` fails first otherwise
+(``a_end_after_start``).
