@@ -6,54 +6,46 @@ C++ reference model written from the interface specification and the design
 notes of the three units, without reference to their RTL. The model lives in
 ``dv/model`` (``gdf_model.h`` with ``gdf_model_adc.cpp``,
 ``gdf_model_chz.cpp``, ``gdf_model_tree.cpp`` and ``gdf_model_pwr.cpp``). It
-is driven one cycle at a time with the same port values as the unit and gives
-the outputs of that cycle, so the top-level testbench can link it as well.
+is stepped one cycle at a time with the port values of the unit and gives the
+outputs of that cycle, so the top-level testbench links it as well.
 
 Expected values
 ---------------
 
-- ``gdf_adc`` is modelled register by register from the ADC conditioning note.
-- ``gdf_chz`` is modelled in ADC time. The data tree computes every leg sample
-  from the shipped integer coefficients (``dv/tests/cases/chz_coef.json``)
-  with the rotations, rounding and saturation of the tree note, including the
-  second rounding of the stage A sum that gives the ``w160`` word two bits
-  below the ADC LSB. The measurement legs come from an integer model of the
-  filter bank written from the bank arithmetic of the tree note: the
-  half-subchannel rotation, the 16 branch sums, the 4 x 4 DFT with its rounded
-  twiddle step, the output rounding and saturation and the bin of each leg.
-  The prototype is read from ``dv/tests/cases/meas_coef.json``, while the
-  rotation and twiddle tables are computed from their definitions, and loading
-  fails if the shipped tables differ from them. A beat is formed from the
-  rotated samples kept by timestamp, so the rotation takes the width of the
-  sample's cycle and the leg mapping the width of the cycle the beat is valid
-  in. A ``clear`` with sample *t* on the input makes every sample up to *t*
-  read as zero for the beats valid after it, and leaves earlier beats alone.
-  The output stage keeps
-  the port histories of theta and ``enable`` by timestamp, applies the relock
-  register, walks the event cursor L - 2 behind ``ts_now`` and fills a 16-beat
-  FIFO per stream, as the output stage note describes.
-- ``gdf_pwr`` is modelled per update from the power note: window sums, the log
-  converter and log-add tables computed from their formulas, the deferred
-  rho and ``CAL`` capture of the combiner, the long-window pseudo-floats and
-  the relock history. We read the block centre of the note as ``ts_now`` - *L*
-  - 8, midway between the two centre taps. ``long_full`` is decided in the
-  ``long_valid`` cycle from ``enable``, the block count and the cycles since
-  the long restart. A ``clear`` drops ``short_full`` of the updates still on
-  their way to ``short_valid``, and those updates enter the emptied
-  ``p20_old_dbm`` ring as not full. A leg sample counts in the short window
-  once its oldest tap follows the restart (*E* = 225 cycles from the ADC
-  port), and the long ring is *K* = 10 blocks shorter than the window. A block
-  is visible to a history request from *m* + 14.
+- ``gdf_adc`` is modelled register by register from the ADC conditioning
+  notes.
+- The data tree of ``gdf_chz`` is modelled in ADC time from the shipped
+  coefficients (``dv/tests/cases/chz_coef.json``) and the arithmetic of the
+  tree notes. The measurement legs come from an integer model of the bank
+  arithmetic of the tree notes, with the prototype read from
+  ``dv/tests/cases/meas_coef.json`` and the rotation and twiddle tables
+  computed from their definitions (loading fails if the shipped tables
+  differ). The rotation takes the width of the sample's cycle and the leg
+  mapping the width of the cycle the beat is valid in. A ``clear`` with sample
+  *t* on the input makes every sample up to *t* read as zero for the beats
+  valid after it.
+- The output stage keeps the port histories of theta and ``enable`` by
+  timestamp and walks the event cursor L - 2 behind ``ts_now``, as in the
+  output stage notes.
+- ``gdf_pwr`` is modelled per update from the power notes, with the log and
+  log-add tables computed from their formulas. We read the block centre as
+  ``ts_now`` - *L* - 8, midway between the two centre taps. ``long_full`` is
+  decided in the ``long_valid`` cycle from ``enable``, the block count and the
+  cycles since the long restart. A ``clear`` drops ``short_full`` of the
+  updates still on their way to ``short_valid``, and those updates enter the
+  emptied ``p20_old_dbm`` ring as not full. A leg sample counts in the short
+  window once its oldest tap follows the restart (*E* = 225 cycles from the
+  ADC port), the long ring is *K* = 10 blocks shorter than the window, and a
+  block is visible to a history request from *m* + 14.
 - The floating-point references are independent of the model. The filter
   script runs the quantized taps in double precision with NumPy, and the power
-  testbench forms 10log10 of the mean sample power of the very samples it
-  drives.
+  testbench forms 10log10 of the mean power of the samples it drives.
 
 Tests
 -----
 
-The targets below are the requirement figures. Each test prints every figure
-next to its target and ends with one ``PASS`` or ``FAIL`` line.
+The targets are the requirement figures. Each test prints every figure next to
+its target and ends with one ``PASS`` or ``FAIL`` line.
 
 .. list-table::
    :header-rows: 1
@@ -64,13 +56,15 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
      - every stream beat (``tvalid``, ``tdata``, ``tuser``, ``tlast``),
        ``ofdm_en``, ``dsss_en``, ``ovf_inc`` within one cycle, and all eight
        measurement legs of four chains with their strobe, in every cycle from
-       the clear cycle of each segment on, for every primary of the width. Random noise and tones with bursts, random
-       theta, relocks early, on time and late, receptions of both kinds with
-       aborts, a soft stop in every other segment, random ``tready`` and
-       directed starvation over START and ``tlast`` beats. The test fails unless
-       a START and a ``tlast`` were each moved by a drop at least once.
+       the clear cycle of each segment on, for every primary of the width.
+       Random noise and tones with bursts, random theta, relocks early, on time
+       and late, receptions of both kinds with aborts, a soft stop in every
+       other segment, random ``tready`` and directed starvation over START and
+       ``tlast`` beats. The test fails unless a START and a ``tlast`` were each
+       moved by a drop at least once.
    * - ``chz-ovf-cycle`` (``unit-chz``)
-     - ``ovf_inc`` exactly in the cycle after the write cycle of the dropped beat, as the output stage notes give it
+     - ``ovf_inc`` exactly in the cycle after the write cycle of the dropped
+       beat
    * - ``chz-meas-latency`` (``unit-chz``)
      - measurement-leg delay from the ADC port against 0.6 us
    * - ``chz-filters-data`` (``unit-chz``, then ``dv/scripts/check_filters.py``)
@@ -96,7 +90,7 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
        counts and the settled DC residual
    * - ``pwr-random`` (``unit-pwr_model``)
      - every short update, long block and history request against the model,
-       each in the cycle the power note gives it (*m* + 27, *m* + 37 and
+       each in the cycle the power notes give it (*m* + 27, *m* + 37 and
        *q* + 19 + *n*), and the float estimate, with swaps, soft stops and gain
        writes at random phases
    * - ``pwr-gainstep`` (``unit-pwr_model``)
@@ -112,52 +106,45 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
        cycles after an update for *d* = 0 to 31 in turn, and the ``sub_dbm``
        legs that differ for each *d*
 
-Filter figures are measured as follows:
+The filter figures are measured as follows:
 
-- **Error.** Four tones inside the leg's occupied band at -15 dBFS in total
-  (the ADC target ``TA``) go through the RTL and through the double-precision
-  cascade, theta 0 (the leg offsets apply). The error is the power of the
-  difference over the power of the reference, over every beat at least 1,400
-  cycles away from the ends of the record.
-- **Neighbour rejection.** Chain 0 carries band-limited noise over the leg's
-  occupied band (+/-9.53, 19.06, 39.06 and 79.06 MHz by width), chains 1 and 2
-  noise of equal power and width centred one leg width below and above. The
-  figure is the output power of chain 0 over that of chain 1 or 2. The
-  neighbours of ``w160`` lie at the band edge and are cut at +/-160 MHz.
-- **Measurement legs.** Chain 0 carries L-STF band noise (+/-7.5 MHz) on every
-  subchannel of the channel. The other chains each carry noise over the
-  occupied band (+/-9.53 MHz) of one 20 MHz slot, at the power of one wanted
-  subchannel, with slot centres every 5 MHz from -150 to +150 MHz so that
-  every slot lies inside +/-160 MHz. The rejection is the leg power of chain 0
-  over that of the slot, for every slot centred 20 MHz or more from the leg
-  centre (its nearest edge at 10.47 MHz or more). The slots on other
-  subchannels of the channel and all others, outside the channel, are
-  reported apart. The stamp latency is the lag at which the RTL leg matches
-  the double-precision bank, and it must be the 34 cycles of the tree note.
-  The delay is that lag plus the largest group delay of the prototype over
-  the L-STF band. ``chz-meas-latency`` measures the delay on the RTL alone
-  from the phase of tone pairs.
+- **Error.** Four tones in the leg's occupied band at -15 dBFS in total
+  (``TA``) go through the RTL and the double-precision cascade at theta 0. The
+  error is the power of the difference over that of the reference, over every
+  beat at least 1,400 cycles from the ends of the record.
+- **Neighbour rejection.** Chain 0 carries noise over the leg's occupied band
+  (+/-9.53, 19.06, 39.06 and 79.06 MHz by width), chains 1 and 2 noise of equal
+  power and width one leg width below and above, cut at +/-160 MHz for
+  ``w160``. The figure is the output power of chain 0 over that of chain 1
+  or 2.
+- **Measurement-leg rejection.** Chain 0 carries L-STF band noise
+  (+/-7.5 MHz) on every subchannel of the channel, and each other chain noise
+  over one 20 MHz slot (+/-9.53 MHz) at the power of one subchannel, with slot
+  centres every 5 MHz from -150 to +150 MHz. The figure is the leg power of
+  chain 0 over that of a slot, for every slot centred 20 MHz or more from the
+  leg centre, with slots inside and outside the channel reported apart.
+- **Stamp latency and delay.** The stamp latency is the lag at which the RTL
+  leg matches the double-precision bank, which must be the 34 cycles of the
+  tree notes, and the delay adds the largest group delay of the prototype over
+  the L-STF band. ``chz-meas-latency`` measures the delay on the RTL alone from
+  the phase of tone pairs.
 - **Double-precision bank.** The reference leg mixes the 12-bit input down by
-  the leg centre, filters it with the quantized prototype in double
-  precision (SciPy ``lfilter``) at a gain of 8 and takes the beat timestamps.
-  The error is the power of the difference over the power of the reference,
-  on the wanted noise of the rejection runs and on the tone sets below.
+  the leg centre, filters it with the quantized prototype (SciPy ``lfilter``)
+  at a gain of 8 and takes the beat timestamps.
 - **Measurement-leg readings.** One leg at a time carries, on four chains, the
-  L-STF tones, the HE-STF tones (+/-8.75 MHz), 52 legacy tones and a filled
-  HE subchannel (245 tones over +/-9.53 MHz), every tone a multiple of
-  320/4096 MHz, at -15 dBFS. The reading is the leg power over a 4096-cycle
-  window against the leg gain of 8, that is 64 x the power at the ADC. It has
-  no target and is printed. It must lie within 0.02 dB of the double-precision
-  bank, which covers the rounding in the bank.
-- **Ripple** is the peak-to-peak gain of the leg cascade over its occupied band.
-  The specification has no ripple target, so it is printed only.
+  L-STF tones, the HE-STF tones (+/-8.75 MHz), 52 legacy tones or a filled HE
+  subchannel (245 tones over +/-9.53 MHz) at -15 dBFS, every tone a multiple
+  of 320/4096 MHz. The reading is the leg power over 4096 cycles against the
+  leg gain of 8 (64 x the power at the ADC). It has no target and must lie
+  within 0.02 dB of the double-precision bank.
+- **Ripple** is the peak-to-peak gain of the leg cascade over its occupied
+  band. The specification gives no target, so it is printed only.
 
-Power tolerances come from the log converter: the final rounding is half a
-0.25 dB step and the 8-bit mantissa adds at most 0.01 dB, so a per-chain value
-must lie within 0.25 dB of the float estimate. A chain mean adds one more
-rounding and the log-add index step of 1/16 dB, so it must lie within 0.5 dB.
-ED steadiness across a coarse step is held to 1 dB, the margin the CCA
-reaction rule assumes for a step that ends 1 dB past a threshold.
+A per-chain power must lie within 0.25 dB of the float estimate (half a
+0.25 dB step of final rounding, at most 0.01 dB from the 8-bit mantissa), and
+a chain mean within 0.5 dB (one more rounding and the 1/16 dB log-add step). ED
+across a coarse step is held to 1 dB, the margin the CCA reaction rule assumes
+for a step that ends 1 dB past a threshold.
 
 Results
 -------
@@ -166,7 +153,8 @@ From the last run of the lists in ``dv/unit/chz`` and ``dv/unit/chz_tree`` on
 the filter bank (RTL at commit 5337a89) and of ``dv/unit/pwr_model`` on the
 power unit of commit 8f24f42 (output centre ``GDF_MEAS_LAT`` = 130, fill from
 the oldest tap). The ``gdf_adc`` rows are from the last run of
-``dv/unit/adc_model``, whose unit and model did not change with the bank:
+``dv/unit/adc_model``, whose unit and model did not change with the bank. None
+of the tests of these lists fails at present.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +217,7 @@ the oldest tap). The ``gdf_adc`` rows are from the last run of
      - ``chz_tree``
    * - measurement-leg stamp latency, ADC port to the beat timestamp
      - 34 cycles on every width and leg
-     - 34 cycles (tree note)
+     - 34 cycles (tree notes)
      - ``chz-filters-meas``, ``chz-bitexact-*``
    * - measurement-leg delay from the ADC port
      - 129.5 cycles (0.405 us) on every width and leg, by the RTL and by the
@@ -286,50 +274,42 @@ The chz tests take about 25 s of simulation, 61 s for ``chz-filters-data``
 and 120 to 225 s for ``chz-filters-meas`` (about 160 captures of 8,192
 cycles) on one core each, depending on the load of the machine.
 
-Open mismatches
----------------
-
-None of the tests of these lists fails at present.
-
 Weaknesses and questions
 ------------------------
 
 - The bank error on L-STF noise shared by eight legs at 160 MHz (-24 dBFS in
-  each leg) is -61.53 dBc, 1.5 dB inside the target. The rotation and output
-  roundings set a fixed floor, so a weaker leg signal reads a larger error.
-- The rejection scan places slot centres every 5 MHz. Slots between the scan
-  points are not measured, and the prototype stopband figure of the tree note
-  (41.3 dB from 10.47 MHz on) is what covers them.
-- ``chz_tree`` reaches output saturation on one leg of one beat (a burst
-  phased onto leg 1 at 20 MHz). Saturation of the other bins is not driven.
-- A ``p20`` leg on a subchannel at the edge of a wider channel has its outer
-  HE tones (9.53 MHz from its centre) in the transition band of stage A, B or C,
-  which were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.
-- For full-band noise at -15 dBFS the 20 MHz legs carry only 1/8 of the power,
-  and their error rises to about -53 dB of the leg power.
+  each leg) is -61.53 dBc, 1.5 dB inside the target. The roundings set a fixed
+  floor, so a weaker leg signal reads a larger error. For full-band noise at
+  -15 dBFS the 20 MHz legs carry 1/8 of the power and their error rises to
+  about -53 dB of the leg power.
+- Slots between the 5 MHz rejection scan points are covered only by the
+  prototype stopband figure of the tree notes (41.3 dB from 10.47 MHz on).
+- ``chz_tree`` drives output saturation on one beat of one leg (a burst phased
+  onto leg 1 at 20 MHz) only.
+- A ``p20`` leg at the edge of a wider channel has its outer HE tones
+  (9.53 MHz from its centre) in the transition band of stage A, B or C, which
+  were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.
 - Updates whose ``meas_valid`` comes in the 27 cycles before a configuration
-  change and blocks whose second sample comes in the 37 cycles before it have
-  no defined dB values (Special cases, Configuration change). The power
-  testbench does not compare their dB values, ``p20_old_dbm`` included, and
-  compares their ``short_full``, ``short_fill`` and ``long_full``. A change is
-  a ``clear`` with a different ``cfg_chain_mask``, ``cfg_primary``,
-  ``cfg_short_win``, ``cfg_long_win`` or ``cfg_cal``. Nothing else is excluded,
-  and ``enable`` edges are compared in full. Such results are counted in the
-  log (21 in ``pwr-random``, 160 in ``pwr-winsweep``).
-- The testbench places each history request 40 cycles after a block. Runs of
-  ``pwr-random`` by hand with ``+req_offset=13`` and ``+req_offset=14`` put
-  the requests on both sides of the write in *m* + 13 (Relock history) and
-  pass, but they are not in the test list.
-- ``long_full`` set and cleared in the same cycle (``enable`` low in the cycle
-  before a ``long_valid`` and high in it) is not reached, because
+  change, and blocks whose second sample comes in the 37 cycles before it, have
+  no defined dB values (power notes, Special cases). The testbench compares
+  only their ``short_full``, ``short_fill`` and ``long_full`` and counts them
+  in the log (21 in ``pwr-random``, 160 in ``pwr-winsweep``). A change is a
+  ``clear`` with a different ``cfg_chain_mask``, ``cfg_primary``,
+  ``cfg_short_win``, ``cfg_long_win`` or ``cfg_cal``. Nothing else is
+  excluded, and ``enable`` edges are compared in full.
+- History requests come 40 cycles after a block. Runs of ``pwr-random`` by
+  hand with ``+req_offset=13`` and ``+req_offset=14``, on both sides of the
+  write in *m* + 13 (power notes, Relock history), pass but are not in the
+  list.
+- ``long_full`` set and cleared in one cycle is not reached, because
   ``long_valid`` and the ``enable`` edges of the testbench fall on different
   phases of the 16-cycle period.
-- The output stage note asks for relock pulses at least L apart. For a relock
-  time after the pulse, the window stays open until the cursor passes it, so
-  the testbench spaces pulses L after the later of the two times.
-- ``streams_idle`` is not checked, because the note gives only a bound.
-- ``gdf_pwr`` is not tested with ``enable`` low for long, nor with a history
-  request abandoned by a new one.
+- Relock pulses are spaced L after the later of pulse and relock time, because
+  a window for a relock time after the pulse stays open until the cursor
+  passes it.
+- ``streams_idle`` is not checked, because the output stage notes give only a
+  bound. ``gdf_pwr`` is not tested with ``enable`` low for long, nor with a
+  history request abandoned by a new one.
 - Verilator keeps the bits of a C++ value above a port's width, so the power
-  testbench cuts ``cfg_short_win`` and ``cfg_long_win`` to six bits before
-  driving them (a drawn ``LONG_WIN`` of 68 reaches the RTL and the model as 4).
+  testbench cuts ``cfg_short_win`` and ``cfg_long_win`` to six bits (a drawn
+  ``LONG_WIN`` of 68 reaches the RTL and the model as 4).
