@@ -6,12 +6,10 @@ Channelizer output stage (gdf_chz)
 turns the five data legs into the ``p20``, ``s20``, ``p40``, ``p80`` and
 ``w160`` streams. The output stage delays every leg to the common latency L,
 applies theta, attaches the timestamp and the reception tags, and buffers each
-stream in a 16-beat FIFO. Its control runs on one time axis: since every leg
-reaches its FIFO L cycles after its timestamp, one cursor in ADC time decides
-the tags of every stream, and one delayed copy of theta serves every leg.
-
-The tree numerics are in the notes of the trees. This note gives what a
-bit-exact and event-exact model of the output stage needs.
+stream in a 16-beat FIFO. Because every leg reaches its FIFO L cycles after its
+timestamp, one cursor in ADC time decides the tags of every stream, and one
+delayed copy of theta serves every leg. The tree numerics are in the notes of
+the trees.
 
 Measurement outputs
 -------------------
@@ -21,17 +19,16 @@ the latency of ``gdf_chz_meas`` alone. ``meas_valid`` is the valid of chain 0
 (the chains run in lockstep), ``meas_i`` and ``meas_q`` carry chain *n* in bits
 [128n+127:128n], and ``meas_p20_i`` / ``meas_p20_q`` of chain *n* is leg
 ``cfg_primary`` of that chain. ``clear`` goes to the measurement trees only.
-The data legs, the delays, theta and the streams ignore it.
 
 Latency and timestamps
 ----------------------
 
 The conditioned sample of ADC time *ts* reaches ``gdf_chz`` in cycle
-*ts* + ``GDF_ADC_LAT``. ``gdf_chz_tree`` gives the leg sample whose centre tap
-it is ``GDF_TREE_LAT_<leg>`` cycles later, and the tree places its phases so
+*ts* + ``GDF_ADC_LAT``, and ``gdf_chz_tree`` gives the leg sample whose centre
+tap it is ``GDF_TREE_LAT_<leg>`` cycles later. The tree places its phases so
 that the timestamp of a ``p20`` or ``s20`` beat is a multiple of 16, of ``p40``
-of 8, of ``p80`` of 4 and of ``w160`` of 2. The timestamp of a beat is
-computed from ``ts_now`` and is never carried through the delays.
+of 8, of ``p80`` of 4 and of ``w160`` of 2. The timestamp of a beat is computed
+from ``ts_now``, never carried through the delays.
 
 One complex multiplier per chain applies theta to all five legs. The legs of
 one timestamp leave their delay lines staggered by *s*, so that the 16 beats a
@@ -65,10 +62,7 @@ chain produces in 16 cycles use the multiplier in 16 different cycles:
      - odd
      - ``GDF_TREE_LAT_W160``
 
-The latency from the ADC port to the cycle a beat is offered adds up to L for
-every leg:
-
-.. list-table::
+.. list-table:: latency from the ADC port to the beat offered
    :header-rows: 1
 
    * - step
@@ -93,7 +87,8 @@ every leg:
 A beat with timestamp *ts* is written to its FIFO in cycle *ts* + L - 1 and is
 offered (``tvalid`` high) from cycle *ts* + L. Every delay *D* must be at least
 2, so the ``p20`` tree latency may be at most L - 21 = 1195 cycles. The bound
-checker stops the simulation at time 0 when a delay is shorter.
+checker stops the simulation at time 0 when a delay is shorter
+(``a_delay_budget``).
 
 Delay lines over 4,096 bits use ``gdf_ram_1r1w``. A line holds only the beats
 of its leg (one word of ``NUM_CHAINS`` x 32 bits per beat), as a ring of
@@ -104,9 +99,9 @@ Theta
 -----
 
 The theta port is delayed by L - 18 cycles in a RAM ring together with
-``enable`` (``NUM_CHAINS`` x 10 + 1 bits), so the value present on the port in
-cycle *c* is used for the beats with timestamp *c*. Beats with a timestamp
-before the first cycle after reset read theta 0 and ``enable`` 0.
+``enable`` (``NUM_CHAINS`` x 10 + 1 bits), so the value on the port in cycle
+*c* is used for the beats with timestamp *c*. Beats with a timestamp before the
+first cycle after reset read theta 0 and ``enable`` 0.
 
 For a beat of chain *n* with timestamp *ts* the gain index is
 
@@ -114,7 +109,7 @@ For a beat of chain *n* with timestamp *ts* the gain index is
     ``s20``, 12 for ``p40``, 24 for ``p80`` and -12 for ``w160``,
 
 an 11-bit signed value in 0.25 dB, where theta\ :sub:`n`\ (*ts*) is the port
-value in cycle *ts* unless a relock overrides it (below). The gain is
+value in cycle *ts* unless a relock overrides it. The gain is
 2^(*k* - 22) x *M*\ [*m*] / 2^15, from
 
 - *u* = *t* + 528 (4 to 1063);
@@ -138,18 +133,13 @@ value in cycle *ts* unless a relock overrides it (below). The gain is
      - 55011, 56617, 58271, 59972, 61723, 63526
 
 Theta 0 is a gain of exactly 1. Each 24 steps of *t* double the gain, so one
-octave is 6.02 dB instead of 6.00 dB, and the gain of index *t* differs from
-10^(*t* / 80) by 0.0206 dB x floor(*t* / 24). The table is in
+octave is 6.02 dB, and the gain of index *t* differs from 10^(*t* / 80) by
+0.0206 dB x floor(*t* / 24). The table is in
 ``rtl/include/gdf_chz_theta_tab.vh``, written by ``scripts/gen_chz_theta.py``.
-
-The ``w160`` word carries two bits below the ADC LSB and is four times the
-ADC scale. Its offset of -12 is 48 steps, two octaves of the table, below the
-+36 that a word at ADC scale would take. Index *t* - 48 has the same *m* and a
-*k* smaller by two, so its gain is exactly a quarter of the gain of index *t*
-and its shift *s* is larger by two. The ``w160`` stream therefore has exactly
-the gain of a unit-scale word with offset +36, and only its rounding is
-finer. A tone of *A* LSB at the ADC gives 4\ *A* x 0.70627 on ``w160`` at
-theta 0.
+The ``w160`` offset of -12 is 48 steps below the +36 of a word at ADC scale,
+so index *t* - 48 has the same *m*, a *k* smaller by two and exactly a quarter
+of the gain (see the design overview, Leg scale). A tone of *A* LSB at the ADC
+gives 4\ *A* x 0.70627 on ``w160`` at theta 0.
 
 Each rail *x* (16-bit signed) of the leg sample becomes
 
@@ -165,24 +155,20 @@ Relock
 ------
 
 A ``relock_valid`` pulse in cycle *c* with ``relock_ts`` *r* records the theta
-port value of cycle *c* (new) and of cycle *c* - 1 (old, 0 after reset). From
-then the delayed theta is replaced, for the beat timestamps *ts* in the window,
-by:
+port value of cycle *c* (new) and of cycle *c* - 1 (old, 0 after reset). The
+delayed theta is then replaced, for the beat timestamps *ts* in the window, by:
 
 - new, for *r* <= *ts* < *c*, when *r* is before *c*;
 - old, for *c* <= *ts* < *r*, when *r* is after *c*.
 
-The timestamps are compared over a signed 24-bit difference. Together with the
-delayed port values every beat with *ts* >= *r* gets the relocked theta and
-every earlier beat the theta before it. The relock register is read by the
-theta line for the beat timestamp *c* - L + 19 first, so a relock reaches beats
-with *ts* >= *c* - L + 19. When *r* is earlier than that (a late relock), the new
-theta starts at *ts* = *c* - L + 19.
-
-The ``RELOCK`` tag is raised at time max(*r*, *c* - L + 19), which puts it on the
-first beat of every stream at or after that time, the first beat with the new
-theta. A relock pulse while a previous window is still open replaces it, so
-relock pulses must be at least L cycles apart.
+Timestamps are compared over a signed 24-bit difference, so every beat with
+*ts* >= *r* gets the relocked theta and every earlier beat the theta before it.
+The theta line first reads the relock register for the beat timestamp
+*c* - L + 19, so a relock reaches beats with *ts* >= *c* - L + 19, and a late
+relock (*r* earlier than that) starts the new theta at *ts* = *c* - L + 19.
+The ``RELOCK`` tag is raised at time max(*r*, *c* - L + 19), on the first beat
+of every stream with the new theta. A relock pulse while a previous window is
+still open replaces it, so relock pulses must be at least L cycles apart.
 
 Reception events
 ----------------
@@ -192,62 +178,51 @@ in arrival order, a close before a lock of the same cycle. A lock entry holds
 its kind, number and time (``rx_lock_ts``), a close entry its abort flag and
 time (``rx_close_ts``).
 
-**Room.** ``evq_room`` is high when the queue count plus ``rx_lock`` plus
-``rx_close`` of the cycle is at most nine, two entries below the depth. It is
-computed from registers only. The state machine takes a lock only with
-``evq_room`` high and defers it otherwise (see the state machine notes,
-section Event queue room). A lock and its close then always find a free
-entry, whatever the detector timing, so the queue cannot fill by
-construction. A push to a full queue would be lost and is still flagged by
-the bound checker (``a_queue_never_lost``).
+``evq_room`` is high when the queue count plus ``rx_lock`` plus ``rx_close`` of
+the cycle is at most nine, two entries below the depth, and is computed from
+registers only. The state machine takes a lock only with ``evq_room`` high and
+defers it otherwise (state machine notes, Event queue room), so a lock and its
+close always find a free entry whatever the detector timing. A push to a full
+queue would be lost and is flagged by the bound checker
+(``a_queue_never_lost``).
 
-**Queue depth.** The depth is set by the number of events that can be pending
-at once when the detectors keep to their notes. We bound it from the state
-machine and the detectors:
+The depth is the number of events that can be pending at once when the
+detectors keep to their notes:
 
-- An entry is pushed in the cycle after the state machine decides the event,
-  with a time at or before the push. It is applied once the cursor reaches
-  that time, so it stays at most L - 1 = 1215 cycles. Two entries are pending
-  together only when their decision cycles are less than 1215 cycles apart.
-- Locks and closes alternate. A lock opens the stream, and a close is only
-  issued while the stream is open.
-- Every path from a close to the next lock restarts the correlators: ``enable``
-  low or INIT and LISTEN after a disable or loss, ``corr_restart`` on the way to
-  RIFS, and COARSE or FINE from IGNORE. A lock needs ``ofd_detect`` or
-  ``dss_detect``. The OFDM detector has no valid term before sample 16 after a
-  restart, so it rises no earlier than 16 x 16 + 18 = 274 cycles after it, and
-  the DSSS detector needs 39 samples. Two lock decisions are therefore at least
-  275 cycles apart.
-- Within 1215 cycles there are then at most five lock decisions
-  (4 x 275 = 1100). Around them there are at most six closes, the close of the
-  lock before the first one and one after each lock.
+- An entry is pushed in the cycle after its decision, with a time at or before
+  the push, and applied once the cursor reaches that time, so it stays at most
+  L - 1 = 1215 cycles.
+- Locks and closes alternate, because a close is issued only while the stream
+  is open.
+- Every path from a close to the next lock restarts the correlators
+  (``enable`` low, INIT and LISTEN after a disable or loss, ``corr_restart`` on
+  the way to RIFS, COARSE or FINE from IGNORE). The OFDM detector has no valid
+  term before sample 16 after a restart, so it rises no earlier than
+  16 x 16 + 18 = 274 cycles after it, and the DSSS detector needs 39 samples.
+  Two lock decisions are therefore at least 275 cycles apart.
+- Within 1215 cycles there are at most five lock decisions (4 x 275 = 1100)
+  and six closes, the close before the first lock and one after each lock.
 
-So at most eleven events can be pending. This holds for every register
-setting, because the bound uses only the correlator restart and L. Ten
-pending events and a new lock would make six locks within L - 1 cycles, so
-under these premises at most nine are pending at a lock decision and the room
-rule never defers a lock. It protects the queue when the detector timing
-departs from the notes. ENABLE
-toggled right after each lock, back-to-back aborts, RIFS and short packets only
-move events inside this pattern. A short packet gives a close whose time lies
-before the push, and it is applied one cursor step after its lock, so it leaves
-the queue sooner. The directed test ``top-evq-burst`` closes receptions by
-``ENABLE`` = 0 as soon as they lock, then runs a RIFS burst in which every
-lock gets the L-SIG report of a PPDU that has already ended. The burst locks
-every 288 cycles and keeps ten events within L - 1 cycles, and every
-reception must get its ``START`` and its ``tlast``.
+So at most eleven events are pending, for every register setting. At a lock
+decision at most nine are pending, because ten and a new lock would make six
+locks within L - 1 cycles, so the room rule never defers a lock while the
+detectors keep to their notes. It protects the queue when they do not.
+``ENABLE`` toggled right after each lock,
+back-to-back aborts, RIFS and short packets only move events inside this
+pattern. ``top-evq-burst`` closes receptions by ``ENABLE`` = 0 as soon as they
+lock, then runs a RIFS burst in which every lock gets the L-SIG report of a
+PPDU that has already ended. It locks every 288 cycles, keeps ten events within
+L - 1 cycles and requires every reception to get its ``START`` and its
+``tlast``.
 
 A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
-each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0 (signed
-24-bit), and at most one entry is applied per *T*. An entry is therefore applied
-at *A*\ :sub:`k` = max(*e*\ :sub:`k`, *A*\ :sub:`k-1` + 1, time of arrival + 1 - (L - 2)),
-which is its own time whenever the events are ordered and at least one cycle
-apart. The cursor state is:
-
-- *open*, 0 after reset, set by an applied lock and cleared by an applied close;
-- *kind* and *num* of the last applied lock, 0 after reset.
-
-At each cursor time *T* the stage computes these pulses and levels:
+each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0
+(signed 24-bit), at most one entry per *T*. An entry is therefore applied at
+*A*\ :sub:`k` = max(*e*\ :sub:`k`, *A*\ :sub:`k-1` + 1, time of arrival + 1 -
+(L - 2)), which is its own time whenever the events are ordered and at least
+one cycle apart. The cursor state is *open* (0 after reset, set by an applied
+lock, cleared by an applied close) and the *kind* and *num* of the last applied
+lock (0 after reset). At each cursor time *T* the stage computes:
 
 .. list-table::
    :header-rows: 1
@@ -275,16 +250,16 @@ At each cursor time *T* the stage computes these pulses and levels:
 
 A close while no reception is open still gives last (and abort). The ofdm and
 dsss levels include the close time, so they cover [*t0*, *t1*]. ``ofdm_en`` in
-cycle *c* is ofdm at *T* = *c* - L, and ``dsss_en`` likewise, so both outputs are
-the enables of the state machine in ADC time plus L.
+cycle *c* is ofdm at *T* = *c* - L, and ``dsss_en`` likewise, so both outputs
+are the enables of the state machine in ADC time plus L.
 
 Beat tags
 ---------
 
 The window of a beat is the set of cursor times after the previous beat of the
 same stream up to and including its own timestamp (spacing cycles in steady
-running, from reset for the first beat). A beat is admitted when en is 1 at
-its timestamp or fall is 1 anywhere in its window, and it carries:
+running, from reset for the first beat). A beat is admitted when en is 1 at its
+timestamp or fall is 1 anywhere in its window, and it carries:
 
 - ``TS``, its timestamp;
 - ``RX_NUM``, rx_num at its timestamp;
@@ -292,42 +267,43 @@ its timestamp or fall is 1 anywhere in its window, and it carries:
   the OR over its window of start, last, abort, relock, ofdm and dsss;
 - ``GAP`` from the FIFO rule below.
 
-This places ``START`` on the first beat with ``TS`` >= *t0*, ``tlast`` on the first
-beat with ``TS`` >= *t1*, ``RELOCK`` on the first beat at or after the relock time
-and the enable bits on every beat from ``START`` to ``tlast``. Because the queue is
-applied in order, ``START`` of a reception never comes before ``tlast`` of the
-previous one. Both fall on one beat when the close and the next lock fall in
-one window. A close whose lock has not yet been applied waits for it, so the
-stream gets ``START`` and then ``tlast``.
+This places ``START`` on the first beat with ``TS`` >= *t0*, ``tlast`` on the
+first beat with ``TS`` >= *t1*, ``RELOCK`` on the first beat at or after the
+relock time and the enable bits on every beat from ``START`` to ``tlast``.
+Because the queue is applied in order, ``START`` of a reception never comes
+before ``tlast`` of the previous one, and both fall on one beat when the close
+and the next lock fall in one window. A close whose lock has not yet been
+applied waits for it, so the stream gets ``START`` and then ``tlast``.
 
-After ``enable`` falls in cycle *d*, the first beat with ``TS`` >= *d* is the last
-admitted one. Beats from ``TS`` >= *e* are admitted again once ``enable`` rises in
-cycle *e*. The tags in the windows of beats that are not admitted are discarded.
+After ``enable`` falls in cycle *d*, the first beat with ``TS`` >= *d* is the
+last admitted one. Beats from ``TS`` >= *e* are admitted again once ``enable``
+rises in cycle *e*. The tags in the windows of beats that are not admitted are
+discarded.
 
 FIFO and handshake
 ------------------
 
 Each stream has a 16-beat FIFO in registers. The tag register offers an
-admitted beat to the FIFO in cycle ``TS`` + L - 1. The FIFO is full after the
-pop when it holds 16 beats and ``tvalid`` and ``tready`` are not both high in
-that cycle. In that case the beat is dropped:
+admitted beat to the FIFO in cycle ``TS`` + L - 1. When the FIFO holds 16 beats
+and ``tvalid`` and ``tready`` are not both high in that cycle, the beat is
+dropped:
 
 - ``ovf_inc`` of the stream is high in the next cycle, once per dropped beat;
 - a GAP flag is set;
-- its ``START``, ``RELOCK``, ``ABORT``, ``tlast``, ``OFDM_EN`` and ``DSSS_EN`` are
-  ORed into a pending set.
+- its ``START``, ``RELOCK``, ``ABORT``, ``tlast``, ``OFDM_EN`` and ``DSSS_EN``
+  are ORed into a pending set.
 
 The next written beat carries ``GAP`` if the flag is set and its own tags ORed
-with the pending set, and both are cleared. ``TS`` and ``RX_NUM`` are always the
-beat's own. The pending set survives a period with ``enable`` low. Lanes are
-written as {Q, I} of chain *n* in bits [32n+31:32n], and a lane is zero when
-bit *n* of ``cfg_chain_mask``, taken in the write cycle, is 0, or when *n* >=
-``NUM_CHAINS``.
+with the pending set, and both are cleared. ``TS`` and ``RX_NUM`` are always
+the beat's own. The pending set survives a period with ``enable`` low. Lanes
+are written as {Q, I} of chain *n* in bits [32n+31:32n], and a lane is zero
+when bit *n* of ``cfg_chain_mask``, taken in the write cycle, is 0, or when
+*n* >= ``NUM_CHAINS``.
 
 ``tvalid`` is high while the FIFO is not empty, and ``tdata``, ``tuser`` and
-``tlast`` show the oldest beat, so they hold until ``tready`` takes it. Reset
-empties every FIFO and clears the pending sets, so ``tvalid`` is low during
-reset and in the first cycle after it.
+``tlast`` show the oldest beat until ``tready`` takes it. Reset empties every
+FIFO and clears the pending sets, so ``tvalid`` is low during reset and in the
+first cycle after it.
 
 Stream idle
 -----------
@@ -338,25 +314,21 @@ register for its beat, and neither ``rx_lock`` nor ``rx_close`` is high in the
 same cycle. Apart from those two inputs it is computed from registers. When a
 close with time *t1* is the last event and is pushed before cycle *t1* + L - 2,
 ``streams_idle`` rises by cycle *t1* + L + 15, the cycle the ``p20`` ``tlast``
-beat is offered. We let a ``tlast`` that was dropped and waits in a pending set
+beat is offered. A ``tlast`` that was dropped and waits in a pending set does
 not hold it low, because a stream stalled for good would otherwise block every
-configuration swap. Its samples were taken under the old configuration anyway.
+configuration swap.
 
 Limits
 ------
 
-These follow from the rules above and are checked by the bound checker where
-noted:
-
-- the event queue holds eleven entries, and the room rule keeps a push from
-  finding it full (``make formal-evq_bound``, ``a_queue_never_lost``);
-- a relock pulse replaces a relock window that is still open;
-- entries whose times are not in increasing order are applied one cursor step
-  apart, in queue order;
-- the chain mask is taken when a beat is written, not at its timestamp;
-- the tree latencies must leave every delay at least 2 cycles
-  (``a_delay_budget``), and the strobes of all chains must match
-  (``a_lockstep``), which the shared delay-line control relies on.
+- The event queue holds eleven entries, and the room rule keeps a push from
+  finding it full (``make formal-evq_bound``, ``a_queue_never_lost``).
+- A relock pulse replaces a relock window that is still open.
+- Entries whose times are not in increasing order are applied one cursor step
+  apart, in queue order.
+- The chain mask is taken when a beat is written, not at its timestamp.
+- The strobes of all chains must match (``a_lockstep``), which the shared
+  delay-line control relies on.
 
 Unit tests
 ----------
@@ -372,15 +344,15 @@ testbench.
    * - test
      - checks
    * - ``chz_streams_timing``
-     - first beat after ``enable`` rises, ``TS`` spacing and multiples, every beat
-       offered in cycle ``TS`` + L, an ADC impulse peaking at its own timestamp
-       on every stream, a masked lane reading zero
+     - first beat after ``enable`` rises, ``TS`` spacing and multiples, every
+       beat offered in cycle ``TS`` + L, an ADC impulse peaking at its own
+       timestamp on every stream, a masked lane reading zero
    * - ``chz_streams_tags``
-     - ``START``, ``tlast``, ``ABORT``, ``RELOCK``, enable bits and ``RX_NUM`` on every
-       beat of all five streams over five receptions (two in flight at once,
-       a close before and after its push, a late relock and a relock after its
-       pulse), ``ofdm_en`` and ``dsss_en`` in every cycle, and ``streams_idle``
-       never high before a ``tlast`` is offered
+     - ``START``, ``tlast``, ``ABORT``, ``RELOCK``, enable bits and ``RX_NUM``
+       on every beat of all five streams over five receptions (two in flight at
+       once, a close before and after its push, a late relock and a relock
+       after its pulse), ``ofdm_en`` and ``dsss_en`` in every cycle, and
+       ``streams_idle`` never high before a ``tlast`` is offered
    * - ``chz_streams_backpressure``
      - random ``tready`` with the FIFOs forced full at a ``START`` beat and at a
        ``tlast`` beat: ``GAP``, tags of dropped beats on the next beat, one
