@@ -2,43 +2,36 @@ Directed top-level tests
 ========================
 
 The directed tests drive ``gdf_top`` through its ports on the top-level
-harness described in the top-level verification notes. They take the corner
-cases of the requirements, the cases of the design review and the
-configuration sweep, one test each, and they measure every figure against the
-requirement's target. Expected values come from the interface specification
-and the design notes. The RTL bodies were not read while writing them.
+harness of the top-level verification notes. They take the corner cases of the
+requirements, the cases of the design review and the configuration sweep, one
+test each, and measure every figure against the requirement's target. Expected
+values come from the interface specification and the design notes, not from
+the RTL bodies.
 
 The tests are in ``dv/tb/test_directed.cpp`` (second-review cases),
-``dv/tb/test_directed_corner.cpp`` (requirement and architecture corner
-cases) and ``dv/tb/test_directed_sweep.cpp`` (configuration sweep). They are
-listed in ``dv/tb/directed.list`` under names starting with ``top-dir-``, each
-with a fixed seed, and ``make test`` runs them with the other lists. One test
-runs alone with::
+``dv/tb/test_directed_corner.cpp`` (requirement and architecture cases) and
+``dv/tb/test_directed_sweep.cpp`` (configuration sweep), listed in
+``dv/tb/directed.list`` under names starting with ``top-dir-``, each with a
+fixed seed. ``make test`` runs them with the other lists, and one test runs
+alone with::
 
     make tb-top
     build/tb-top/Vgdf_top --test dir-relock-80 --name top-dir-relock-80 --seed 49
 
-Every figure below was measured by ``make test`` (list ``dv/tb/directed.list``)
-on the RTL of the commit named in the results.
-
-Conventions
------------
+The list also holds ``top-evq-burst`` (stream notes, Reception events) and
+``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` (events notes),
+which are described with their units.
 
 Times are ADC times in ``clk`` cycles, 320 per microsecond, and L = 1216. "The
 first beat at or after *t*" on a stream of beat spacing *s* is the beat whose
-``TS`` is the smallest multiple of *s* that is not below *t*. It is where the
-interface specification puts ``START``, ``tlast`` and ``RELOCK``.
-
-Beside its own checks, every test runs under the monitors of the harness:
-the AXI4-Stream handshake and ``TS`` steps, tag order and ``RX_NUM`` on every
-stream, the enable bits inside and outside a reception, ``rx_start`` and
-``rx_end`` pairing and the normal end cycle, no RFIC strobe inside a lock
-window, and every bound checker of ``dv/sva``. An assertion stops the
-simulation and fails the test.
-
-Most tests enable the front end first and then commit their configuration,
-so the swap is taken from LISTEN (``bring_up_running``). The commit made
-before ``ENABLE`` is set has its own test.
+``TS`` is the smallest multiple of *s* not below *t*, where the interface
+specification puts ``START``, ``tlast`` and ``RELOCK``. Every test also runs
+under the monitors of the harness (stream handshake and ``TS`` steps, tag order
+and ``RX_NUM``, the enable bits, ``rx_start`` and ``rx_end`` pairing and the
+normal end cycle, no RFIC strobe inside a lock window) and every bound checker
+of ``dv/sva``. An assertion stops the simulation and fails the test. Most tests
+enable the front end and then commit their configuration, so the swap is taken
+from LISTEN (``bring_up_running``).
 
 Second-review cases
 -------------------
@@ -188,14 +181,14 @@ Configuration sweep
 -------------------
 
 ``dir-sweep`` takes every valid (BW, BAND, PRIMARY) with the chain masks 0xF,
-0x1, 0x5 and 0x8, which is 72 combinations. Each is committed with the front
-end running, then a legacy packet of 24 us at -70 dBm on the antenna,
-duplicated over the width, is sent on the primary 20. The checks are the
-swap (SWAP count and the active ``MODE``), a lock, ``rx_start`` and a normal
-``rx_end``, no strobe on an inactive chain, ``START`` on the first ``p20`` beat
-at or after the lock, the OFDM tag, ``RX_NUM`` against ``RX_STATUS``, ``tlast`` at
-the PPDU end on every stream, and ``p20`` lanes that are zero exactly for the
-inactive chains. Four list lines take every fourth combination each.
+0x1, 0x5 and 0x8, which is 72 combinations, in four list lines of every fourth
+combination. Each is committed with the front end running, then a legacy
+packet of 24 us at -70 dBm on the antenna, duplicated over the width, is sent
+on the primary 20. The checks are the swap (SWAP count and the active
+``MODE``), a lock, ``rx_start`` and a normal ``rx_end``, no strobe on an
+inactive chain, ``START`` on the first ``p20`` beat at or after the lock, the
+OFDM tag, ``RX_NUM`` against ``RX_STATUS``, ``tlast`` at the PPDU end on every
+stream, and ``p20`` lanes that are zero exactly for the inactive chains.
 
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each to be refused
@@ -205,132 +198,7 @@ no swap). A valid commit must then go through.
 Results
 -------
 
-The figures below come from ``make tb-top`` and ``dv/tb/directed.list`` run
-with two jobs on a clean export of commit 0bdac51. The 25 lines took 1 min
-46 s of wall time and 3 min 14 s of CPU. The sweep lines took 24 to 28 s
-each and the other lines 2 to 16 s.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 10 64
-
-   * - test
-     - result
-     - figures
-   * - ``dir-primary-swap``
-     - pass
-     - swap 1 cycle after the last ``tlast`` entered its FIFO, 2001 ``p20`` and
-       8001 ``p80`` beats equal to the reference run, no event on the quiet
-       channel, primary CCA busy from the swap and idle from 3.86 us (limit
-       4.4 us)
-   * - ``dir-sig-not-ok``
-     - pass
-     - abort ``tlast`` at the decision, next ``START`` 6.1 us later
-   * - ``dir-sig-timeout``
-     - pass
-     - abort ``tlast`` 10242 cycles after entering OFDM_SIG (``SIG_TO`` 10240)
-   * - ``dir-loss-before-sig``
-     - pass
-     - abort 27.8 us after the lock (loss hold-off), next ``START`` 4.5 us later
-   * - ``dir-late-ack``
-     - pass
-     - L-SIG report 1.76 us after the ACK ended
-   * - ``dir-lock-extremes``
-     - fail
-     - -10 dBm: 3.04 to 4.32 us, target met. +5 dBm: 4.41 to 4.80 us, one
-       packet at 4.803 us against 4.8 us
-   * - ``dir-enable-backpressure``
-     - pass
-     - ``ofdm_en`` exactly from ``START`` ``TS`` + L to PPDU end + L in both holds
-   * - ``dir-relock-40``
-     - pass
-     - RMS error after relock at most 0.02 dB (target 1.5 dB), STF at the old
-       theta 4.2 to 4.5 dB over TD
-   * - ``dir-relock-80``
-     - pass
-     - RMS error at most 0.04 dB, report at field end + L + 952
-   * - ``dir-relock-160``
-     - pass
-     - RMS error at most 0.03 dB
-   * - ``dir-rifs``
-     - pass
-     - second lock 3.66 us after its start (target 4.8 us), the late report
-       of the first packet counted in STALE
-   * - ``dir-plus5``
-     - pass
-     - steps 1, 2 and 3 at 0.02, 0.34 and 0.66 us, lock at 3.36 us
-   * - ``dir-greenfield40``
-     - pass
-     - ``rx_start`` 5.8 us after the HT-SIG end, ``rx_end`` at the PPDU end
-   * - ``dir-obss``
-     - pass
-     - ``rx_end`` OBSS one cycle after the HE-SIG-A report
-   * - ``dir-wander``
-     - pass
-     - one change to busy (2.38 us after the start), one to idle after the
-       drop, no chatter (target 0)
-   * - ``dir-secondary-only``
-     - fail
-     - no lock and no PD, secondary 20 busy over the whole packet
-       (``ED_POWER1`` -50.25 dBm), but DETECT +1 and RISE +2
-   * - ``dir-ed-reaction``
-     - pass
-     - busy after 3.68 us at -61 dBm, idle after 3.18 us at -66 dBm, busy
-       after 1.28 us at -40 dBm, idle after 3.88 us on the fall to noise
-       (target 4.0 us each)
-   * - ``dir-late-relock``
-     - pass
-     - report 308 cycles past the limit, ``RELOCK`` 96 cycles after report - L
-   * - ``dir-stale-report``
-     - pass
-     - STALE +1 for each stale report
-   * - ``dir-commit-before-enable``
-     - pass
-     - one swap, packet received
-   * - ``dir-sweep`` (4 lines)
-     - pass
-     - 72 of 72 combinations locked and received
-   * - ``dir-sweep-invalid``
-     - pass
-     - 47 of 47 refused with the active copy kept, then a valid swap
-
-The failing tests are listed in ``dv/known_failures.txt``.
-
-Open failures
--------------
-
-Each case gives the stimulus, what the specification expects and what was
-seen on commit 0bdac51.
-
-#. **Events on a secondary-only packet** (``dir-secondary-only``). 40 MHz
-   channel, primary 0, a -50 dBm packet of 140 us on subchannel 1 only.
-   Expected: no primary detect or rise while the neighbour is stronger than
-   the primary by more than the 25 dB margin (here 36 dB), and no false
-   trigger on the noise after it. Seen: DETECT +1 and RISE +2 between the
-   packet start and 10 us after its end. The machine goes COARSE, FINE and
-   IGNORE without a lock, returns to LISTEN 5.7 us after the packet ends,
-   and enters FINE from LISTEN 3.9 us later on noise.
-#. **+5 dBm lock time** (``dir-lock-extremes``). A +5 dBm legacy packet with
-   multipath and CFO. Expected: lock within 4.8 us. Seen: 4.803 us on one of
-   four packets, the others at 4.41 to 4.76 us. The requirement's
-   acceptance range ends at -10 dBm, and the lock budget of the receive
-   state machine notes gives 4.0 us at +5 dBm.
-
-We also ran the 20 tests other than the sweep with every seed raised by
-1000, on the same RTL with one uncommitted change to ``gdf_pwr.v``. The same
-two tests failed in the same way (+5 dBm reached 4.91 us) and the others
-passed.
-
-Runs on earlier builds (commit 600f384 and the working tree before it) failed
-more of these tests, with the same stimulus: a saturating packet sent COARSE
-to INIT on the loss left high by the noise before it (``dir-lock-extremes``,
-``dir-plus5``), the primary CCA read idle 20 to 306 cycles after a swap and
-RISE fired on the quiet channel (``dir-primary-swap``), ``a_long_order`` of
-``gdf_pwr_sva`` stopped the simulation at a swap
-(``dir-commit-before-enable``, ``dir-sweep``, ``dir-sweep-invalid``),
-``ED_POWER1`` read 30 dB low after a coarse step (``dir-secondary-only``), the
-ED took 5.18 us to go busy (``dir-ed-reaction``) and the RIFS lock took 4.875
-us (``dir-rifs``). These pass on 0bdac51.
+RESULTS_PLACEHOLDER
 
 Limits of these tests
 ---------------------
@@ -347,11 +215,10 @@ Limits of these tests
 - ED reaction is timed from the first sample of the new waveform. The
   stimulus interpolator ramps the new level in over about 0.3 us, and that
   time counts against the design.
-- The first version of ``dir-wander`` let the random walk reach -64 dBm,
-  1 dB from the idle threshold, and saw one change to idle at 146 us. The
-  spread of a 4 us estimate of this signal (about 0.5 dB) makes that
-  expectation unsound, so the walk now stays 2 dB away. The test therefore
-  does not show whether the design chatters within 1 dB of the threshold.
+- The ``dir-wander`` walk stays 2 dB from the idle threshold, because the
+  spread of a 4 us estimate of this signal (about 0.5 dB) makes a closer walk
+  an unsound expectation. The test does not show whether the design chatters
+  within 1 dB of the threshold.
 - Greenfield, OBSS, RIFS, stale, relock and sweep packets are kept below
   about -66 dBm so that they do not saturate at coarse step 0. Saturating
   packets are the subject of ``dir-lock-extremes``, ``dir-plus5``,

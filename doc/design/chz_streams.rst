@@ -186,34 +186,25 @@ close always find a free entry whatever the detector timing. A push to a full
 queue would be lost and is flagged by the bound checker
 (``a_queue_never_lost``).
 
-The depth is the number of events that can be pending at once when the
-detectors keep to their notes:
-
-- An entry is pushed in the cycle after its decision, with a time at or before
-  the push, and applied once the cursor reaches that time, so it stays at most
-  L - 1 = 1215 cycles.
-- Locks and closes alternate, because a close is issued only while the stream
-  is open.
-- Every path from a close to the next lock restarts the correlators
-  (``enable`` low, INIT and LISTEN after a disable or loss, ``corr_restart`` on
-  the way to RIFS, COARSE or FINE from IGNORE). The OFDM detector has no valid
-  term before sample 16 after a restart, so it rises no earlier than
-  16 x 16 + 18 = 274 cycles after it, and the DSSS detector needs 39 samples.
-  Two lock decisions are therefore at least 275 cycles apart.
-- Within 1215 cycles there are at most five lock decisions (4 x 275 = 1100)
-  and six closes, the close before the first lock and one after each lock.
-
-So at most eleven events are pending, for every register setting. At a lock
-decision at most nine are pending, because ten and a new lock would make six
-locks within L - 1 cycles, so the room rule never defers a lock while the
-detectors keep to their notes. It protects the queue when they do not.
-``ENABLE`` toggled right after each lock,
-back-to-back aborts, RIFS and short packets only move events inside this
-pattern. ``top-evq-burst`` closes receptions by ``ENABLE`` = 0 as soon as they
-lock, then runs a RIFS burst in which every lock gets the L-SIG report of a
-PPDU that has already ended. It locks every 288 cycles, keeps ten events within
-L - 1 cycles and requires every reception to get its ``START`` and its
-``tlast``.
+The depth of eleven is the number of events that can be pending while the
+detectors keep to their notes. An entry is pushed in the cycle after its
+decision with a time at or before the push, so it waits at most L - 1 = 1215
+cycles. Locks and closes alternate, and every path from a close to the next
+lock restarts the correlators (``enable`` low, INIT and LISTEN after a disable
+or loss, ``corr_restart`` on the way to RIFS, COARSE or FINE from IGNORE). The
+OFDM detector has no valid term before sample 16 after a restart, so it rises
+no earlier than 16 x 16 + 18 = 274 cycles after it, and the DSSS detector
+needs 39 samples. Two lock decisions are therefore at least 275 cycles apart,
+and 1215 cycles hold at most five locks (4 x 275 = 1100) and six closes, for
+every register setting. At a lock decision at most nine events are pending,
+because ten and a new lock would make six locks within L - 1 cycles. The room
+rule therefore never defers a lock while the detectors keep to their notes,
+and it protects the queue when they do not. ``ENABLE`` toggled right after
+each lock, back-to-back aborts, RIFS and short packets only move events inside
+this pattern. ``top-evq-burst`` keeps ten events within L - 1 cycles, with
+locks every 288 cycles that are closed at once by ``ENABLE`` = 0 or by the
+L-SIG report of a PPDU that has already ended, and requires a ``START`` and a
+``tlast`` for every reception.
 
 A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
 each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0
