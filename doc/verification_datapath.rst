@@ -53,15 +53,13 @@ its target and ends with one ``PASS`` or ``FAIL`` line.
    * - test (make target)
      - what it checks
    * - ``chz-bitexact-bw20``, ``-bw40``, ``-bw80``, ``-bw160`` (``unit-chz``)
-     - every stream beat (``tvalid``, ``tdata``, ``tuser``, ``tlast``),
-       ``ofdm_en``, ``dsss_en``, ``ovf_inc`` within one cycle, and all eight
-       measurement legs of four chains with their strobe, in every cycle from
-       the clear cycle of each segment on, for every primary of the width.
-       Random noise and tones with bursts, random theta, relocks early, on time
-       and late, receptions of both kinds with aborts, a soft stop in every
-       other segment, random ``tready`` and directed starvation over START and
-       ``tlast`` beats. The test fails unless a START and a ``tlast`` were each
-       moved by a drop at least once.
+     - every stream beat, ``ofdm_en``, ``dsss_en``, ``ovf_inc`` within one
+       cycle and all eight measurement legs of four chains with their strobe,
+       in every cycle from the clear of each segment, for every primary. Noise
+       and tones with bursts, random theta, relocks early, on time and late,
+       receptions of both kinds with aborts, soft stops, random ``tready`` and
+       starvation over START and ``tlast`` beats, each of which must be moved
+       by a drop at least once
    * - ``chz-ovf-cycle`` (``unit-chz``)
      - ``ovf_inc`` exactly in the cycle after the write cycle of the dropped
        beat
@@ -76,23 +74,23 @@ its target and ends with one ``PASS`` or ``FAIL`` line.
        latency, delay, error against the double-precision bank and power
        readings
    * - ``chz_tree`` (``unit-chz_tree``)
-     - bank legs against the double-precision bank and tone gain and
-       rejection on every width and primary, every beat against the integer
-       model across clears, width changes and output saturation, and the
-       clear against a zero-history input
+     - bank legs against the double-precision bank, tone gain and rejection
+       on every width and primary, every beat against the integer model across
+       clears, width changes and output saturation, and a clear against a
+       zero-history input
    * - ``chz_stage_a``, ``chz_stage_a_seed2`` (``unit-chz_stage_a``)
-     - both words and the strobe of data stage A on constant multipliers
-       against the time-shared stage with the same coefficients, in every
-       cycle, 40,000 cycles of noise, full-scale and square-wave input
+     - data stage A on constant multipliers against the time-shared stage
+       with the same coefficients, every cycle of 40,000 cycles of noise,
+       full-scale and square-wave input
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
        ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears; pulse
        counts and the settled DC residual
    * - ``pwr-random`` (``unit-pwr_model``)
-     - every short update, long block and history request against the model,
-       each in the cycle the power notes give it (*m* + 27, *m* + 37 and
-       *q* + 19 + *n*), and the float estimate, with swaps, soft stops and gain
-       writes at random phases
+     - every short update, long block and history request against the model
+       in the cycle of the power notes (*m* + 27, *m* + 37, *q* + 19 + *n*) and
+       against the float estimate, with swaps, soft stops and gain writes at
+       random phases
    * - ``pwr-gainstep`` (``unit-pwr_model``)
      - the same, and ED of a constant-envelope input across a 30 dB coarse step
    * - ``pwr-change-timing`` (``unit-pwr_model``)
