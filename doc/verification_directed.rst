@@ -198,7 +198,75 @@ no swap). A valid commit must then go through.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+Every line of the list passed in a run of ``make tb-top`` and ``python3
+dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list`` on the RTL of commit
+5c40962, on a shared machine with a load near 20. The 30 lines took 344 s of
+wall time and 416 s of CPU, the sweep lines 34 to 43 s each and the neighbour
+tests 22 to 179 s. None is listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - figures
+   * - ``dir-primary-swap``
+     - swap 1 cycle after the last ``tlast`` entered its FIFO, 2001 ``p20``
+       and 8001 ``p80`` beats equal to the reference run, primary CCA busy from
+       the swap and idle from 4.08 us (limit 4.4 us)
+   * - ``dir-sig-not-ok``
+     - abort ``tlast`` at the decision, next ``START`` 5.75 us later
+   * - ``dir-sig-timeout``
+     - OFDM_SIG left 10240 cycles after entry (``SIG_TO`` 10240), next
+       ``START`` 5.15 us after the abort ``tlast``
+   * - ``dir-loss-before-sig``
+     - abort 27.8 us after entering OFDM_SIG (loss hold-off), next ``START``
+       4.4 us later
+   * - ``dir-late-ack``
+     - L-SIG report 1.76 us after the ACK ended
+   * - ``dir-lock-extremes``
+     - -10 dBm: 3.91 to 4.10 us. +5 dBm: 4.37 to 4.43 us (target 4.8 us)
+   * - ``dir-enable-backpressure``
+     - ``ofdm_en`` from ``START`` ``TS`` + L - 1 to PPDU end + L in both holds
+   * - ``dir-relock-40``
+     - RMS error after relock at most 0.02 dB (target 1.5 dB), STF at the old
+       theta 3.98 to 4.24 dB over TD
+   * - ``dir-relock-80``
+     - RMS error at most 0.04 dB, report at field end + L + 952
+   * - ``dir-relock-160``
+     - RMS error at most 0.04 dB
+   * - ``dir-rifs``
+     - second lock 3.23 us after its start (target 4.8 us), the late report
+       of the first packet counted in STALE
+   * - ``dir-plus5``
+     - steps 1, 2 and 3 at 0.02, 0.34 and 0.66 us, lock at 3.22 us
+   * - ``dir-greenfield40``
+     - ``rx_start`` 5.8 us after the HT-SIG end, ``rx_end`` at the PPDU end
+   * - ``dir-obss``
+     - ``rx_end`` OBSS one cycle after the HE-SIG-A report
+   * - ``dir-wander``
+     - one change to busy (3.19 us after the start), none while wandering,
+       one to idle after the drop, PD never set
+   * - ``dir-secondary-only``
+     - no DETECT, RISE, lock or PD, secondary 20 and ED bit 1 busy over the
+       whole packet (``ED_POWER1`` -50.00 dBm)
+   * - ``dir-ed-reaction``
+     - busy after 3.09 us at -61 dBm, idle after 2.79 us at -66 dBm, busy
+       after 1.19 us at -40 dBm, idle after 3.49 us on the fall to noise
+       (target 4.0 us each)
+   * - ``dir-late-relock``
+     - report 308 cycles past the limit, ``RELOCK`` 96 cycles after report - L
+   * - ``dir-stale-report``, ``dir-commit-before-enable``
+     - pass
+   * - ``dir-sweep`` (4 lines)
+     - 72 of 72 combinations locked and received, locks at 2.13 to 2.28 us
+   * - ``dir-sweep-invalid``
+     - 47 of 47 refused with the active copy kept, then a valid swap
+   * - ``top-evq-burst``
+     - 10 events pending at once, locks 288 cycles apart in the RIFS burst
+   * - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``-onset``
+     - 7, 21, 49 and 36 neighbour packets, none with a DETECT, RISE, lock
+       or PD on the primary, each with its ED bit
 
 Limits of these tests
 ---------------------
