@@ -52,8 +52,10 @@ Second-review cases
        within 40 cycles of it. Every ``p20`` and ``p80`` beat up to ``tlast``
        equals the reference run (data, tags, ``RX_NUM``). On the quiet channel
        that follows, no DETECT, RISE or SAT count and no lock. The primary CCA
-       is busy from the swap and changes once, to idle, within the long
-       window plus 0.4 us.
+       is busy from the swap and changes once, to idle, within the long window
+       plus 0.4 us. Measured: swap 1 cycle after the last ``tlast`` entered its
+       FIFO, 2001 ``p20`` and 8001 ``p80`` beats equal, CCA idle from 4.08 us
+       (limit 4.4 us).
    * - ``dir-sig-not-ok``, ``dir-sig-timeout``, ``dir-loss-before-sig``
      - A -78 dBm legacy packet that locks and then fails before ``rx_start``:
        L-SIG report with ok = 0, no report at all (an 80 us PPDU, so the SIG
@@ -64,37 +66,46 @@ Second-review cases
        stream, at ``SIG_TO`` after the lock for the timeout. The next
        reception's ``START`` comes after that ``tlast`` on every stream with
        the next ``RX_NUM``, and it ends normally. SIG_FAIL or TIMEOUT counted
-       once, LOSS at least once.
+       once, LOSS at least once. Measured: abort ``tlast`` at the decision and
+       the next ``START`` 5.75 us later (``dir-sig-not-ok``), OFDM_SIG left
+       10240 cycles after entry and the next ``START`` 5.15 us after the abort
+       (``dir-sig-timeout``), abort 27.8 us after entering OFDM_SIG and the
+       next ``START`` 4.4 us later (``dir-loss-before-sig``).
    * - ``dir-late-ack``
      - A 24 us legacy ACK at -70 dBm, demodulator decode latency 2 us, so the
        L-SIG report arrives after the PPDU ended.
      - ``rx_start``, then ``rx_end`` with reason 0 in the next cycle. On every
        stream ``tlast`` without ``ABORT`` on the first beat at or after the
-       PPDU end.
+       PPDU end. Measured: L-SIG report 1.76 us after the ACK ended.
    * - ``dir-lock-extremes``
      - Four legacy packets at -10 dBm and four at +5 dBm with multipath and
        CFO, each from a fresh reset.
      - Lock time from the first L-STF sample to the lock (``ofdm_en`` rise
-       minus L), each packet received normally. The worst packet of each
-       level is printed against 4.8 us.
+       minus L), each packet received normally. The worst packet of each level
+       is printed against 4.8 us. Measured: 3.91 to 4.10 us at -10 dBm, 4.37 to
+       4.43 us at +5 dBm.
    * - ``dir-enable-backpressure``
      - A -68 dBm legacy packet with ``tready`` low on every stream from
        0.6 us before to 0.2 us after the cycle the ``tlast`` beat is offered,
        then a second packet with a 3 us hold, each from a fresh reset.
      - ``OFDM_EN`` on every accepted beat from ``START`` to ``tlast`` and on no
-       other beat. ``ofdm_en`` is one interval, rising within one ``w160``
-       beat of the ``START`` beat's ``TS`` + L and last high at PPDU end + L.
-       The long hold drops beats on every stream and ``tlast`` still arrives
-       on the first accepted beat at or after the PPDU end.
+       other beat. ``ofdm_en`` is one interval, rising within one ``w160`` beat
+       of the ``START`` beat's ``TS`` + L and last high at PPDU end + L. The
+       long hold drops beats on every stream and ``tlast`` still arrives on the
+       first accepted beat at or after the PPDU end. Measured: ``ofdm_en`` from
+       ``START`` ``TS`` + L - 1 to PPDU end + L in both holds.
    * - ``dir-relock-40``, ``dir-relock-80``, ``dir-relock-160``
      - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2) and VHT 160 MHz
        (primary 5) at -68 dBm, demodulator decode latency 3.0 us. From its
        STF on, the packet is 4 dB stronger, as a beamformed portion would be.
      - ``RELOCK`` on the first beat at or after the first LTF sample on every
        stream, no LATE_RELOCK, no strobe in the lock window, normal end. The
-       STF at the old theta must read at least 2.5 dB over TD, which shows
-       the boost reached the leg. After relock the RMS of the reported leg
+       STF at the old theta must read at least 2.5 dB over TD, which shows the
+       boost reached the leg. After relock the RMS of the reported leg
        (``p40``, ``p80``, ``w160``) is within 1.5 dB of TD on every chain.
+       Measured: RMS error at most 0.02, 0.04 and 0.04 dB at 40, 80 and 160
+       MHz, STF at the old theta 3.98 to 4.24 dB over TD at 40 MHz, report at
+       field end + L + 952.
 
 Requirement corner cases
 ------------------------
@@ -112,31 +123,36 @@ Requirement corner cases
      - Two ``rx_start`` with reason 0, RIFS counted once, no strobe inside the
        2 us hold, no coarse step 0 between the packets, the second lock within
        4.8 us of its start, and its ``START`` after the first ``tlast`` with
-       the next ``RX_NUM`` on every stream.
+       the next ``RX_NUM`` on every stream. Measured: second lock 3.23 us after
+       its start, the late report of the first packet counted in STALE.
    * - ``dir-plus5``
      - A +5 dBm legacy burst without multipath.
      - Coarse steps 1, 2 and 3 written once each, in order, on all four chains
        in one cycle, then a lock within 4.8 us and a normal reception.
+       Measured: steps at 0.02, 0.34 and 0.66 us, lock at 3.22 us.
    * - ``dir-greenfield40``
      - HT-GF 40 MHz at -68 dBm, 40 MHz channel with primary 1.
      - ``rx_start`` on the HT-SIG report, ``rx_end`` reason 0 at the PPDU end,
        HT counted and LEGACY not, ``tlast`` at the PPDU end on every stream and
-       no ``RELOCK``.
+       no ``RELOCK``. Measured: ``rx_start`` 5.8 us after the HT-SIG end.
    * - ``dir-obss``
      - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` = -62 dBm. An
        HE-SU packet of color 9 at -75 dBm and 160 us, then an own-color HE-SU
        packet at -72 dBm.
-     - ``rx_end`` reason 2 within 8 cycles of the HE-SIG-A report, OBSS
-       counted once, one lock on the PPDU, ``ABORT`` and ``tlast`` on every
-       stream, the primary CCA idle within 4 cycles of the termination and
-       not busy again while the PPDU is on air. The own-color packet ends
-       normally with ``RELOCK`` on the first HE-LTF beat.
+     - ``rx_end`` reason 2 within 8 cycles of the HE-SIG-A report, OBSS counted
+       once, one lock on the PPDU, ``ABORT`` and ``tlast`` on every stream, the
+       primary CCA idle within 4 cycles of the termination and not busy again
+       while the PPDU is on air. The own-color packet ends normally with
+       ``RELOCK`` on the first HE-LTF beat. Measured: ``rx_end`` one cycle
+       after the HE-SIG-A report.
    * - ``dir-wander``
      - A continuous OFDM-like signal on the primary, 8 us at -60.5 dBm and
        150 us of a seeded random walk between -63 and -61 dBm, then 70 us
        between -69 and -67 dBm.
      - The primary CCA goes busy once and never idle while the power wanders
        around -62 dBm, goes idle once after the drop, and PD never sets.
+       Measured: busy 3.19 us after the start, no change while wandering, one
+       to idle after the drop.
 
 The primary-channel change requested mid-packet is ``dir-primary-swap``.
 
@@ -153,19 +169,24 @@ Architecture review cases
    * - ``dir-secondary-only``
      - 40 MHz channel, primary 0, a -50 dBm 20 MHz packet on subchannel 1.
      - No lock, DETECT and RISE not counted, PD never set, ``cca_sec20_busy``
-       and ED bit 1 busy from 40 us into the packet to its end.
+       and ED bit 1 busy from 40 us into the packet to its end. Measured: no
+       DETECT, RISE, lock or PD, secondary 20 and ED bit 1 busy over the whole
+       packet (``ED_POWER1`` -50.00 dBm).
    * - ``dir-ed-reaction``
      - Steps on the primary at the ADC: noise to -61 dBm, -61 to -66 dBm,
        -66 to -40 dBm and -40 dBm to noise, 30 us apart.
-     - ED bit 0 follows each step within one long window (4 us), measured
-       from the step to the output.
+     - ED bit 0 follows each step within one long window (4 us), measured from
+       the step to the output. Measured: busy after 3.09 us at -61 dBm, idle
+       after 2.79 us at -66 dBm, busy after 1.19 us at -40 dBm, idle after 3.49
+       us on the fall to noise.
    * - ``dir-late-relock``
      - VHT 20 MHz at -68 dBm with a decode latency 1 us beyond the on-time
        limit.
-     - LATE_RELOCK counted once, ``RELOCK`` on every stream no earlier than
-       the report cycle - L and no later than 83 cycles plus one beat after
-       it (the history read takes at most 59 cycles), a normal end and no
-       strobe in the lock window.
+     - LATE_RELOCK counted once, ``RELOCK`` on every stream no earlier than the
+       report cycle - L and no later than 83 cycles plus one beat after it (the
+       history read takes at most 59 cycles), a normal end and no strobe in the
+       lock window. Measured: report 308 cycles past the limit, ``RELOCK`` 96
+       cycles after report - L.
    * - ``dir-stale-report``
      - An L-SIG report in LISTEN, then an L-SIG report with ok = 0 and the
        previous ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet.
@@ -202,71 +223,15 @@ Every line of the list passed in a run of ``make tb-top`` and ``python3
 dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list`` on the RTL of commit
 5c40962, on a shared machine with a load near 20. The 30 lines took 344 s of
 wall time and 416 s of CPU, the sweep lines 34 to 43 s each and the neighbour
-tests 22 to 179 s. None is listed in ``dv/known_failures.txt``.
+tests 22 to 179 s. None is listed in ``dv/known_failures.txt``. The measured
+figures of that run are given with each test above.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - figures
-   * - ``dir-primary-swap``
-     - swap 1 cycle after the last ``tlast`` entered its FIFO, 2001 ``p20``
-       and 8001 ``p80`` beats equal to the reference run, primary CCA busy from
-       the swap and idle from 4.08 us (limit 4.4 us)
-   * - ``dir-sig-not-ok``
-     - abort ``tlast`` at the decision, next ``START`` 5.75 us later
-   * - ``dir-sig-timeout``
-     - OFDM_SIG left 10240 cycles after entry (``SIG_TO`` 10240), next
-       ``START`` 5.15 us after the abort ``tlast``
-   * - ``dir-loss-before-sig``
-     - abort 27.8 us after entering OFDM_SIG (loss hold-off), next ``START``
-       4.4 us later
-   * - ``dir-late-ack``
-     - L-SIG report 1.76 us after the ACK ended
-   * - ``dir-lock-extremes``
-     - -10 dBm: 3.91 to 4.10 us. +5 dBm: 4.37 to 4.43 us (target 4.8 us)
-   * - ``dir-enable-backpressure``
-     - ``ofdm_en`` from ``START`` ``TS`` + L - 1 to PPDU end + L in both holds
-   * - ``dir-relock-40``
-     - RMS error after relock at most 0.02 dB (target 1.5 dB), STF at the old
-       theta 3.98 to 4.24 dB over TD
-   * - ``dir-relock-80``
-     - RMS error at most 0.04 dB, report at field end + L + 952
-   * - ``dir-relock-160``
-     - RMS error at most 0.04 dB
-   * - ``dir-rifs``
-     - second lock 3.23 us after its start (target 4.8 us), the late report
-       of the first packet counted in STALE
-   * - ``dir-plus5``
-     - steps 1, 2 and 3 at 0.02, 0.34 and 0.66 us, lock at 3.22 us
-   * - ``dir-greenfield40``
-     - ``rx_start`` 5.8 us after the HT-SIG end, ``rx_end`` at the PPDU end
-   * - ``dir-obss``
-     - ``rx_end`` OBSS one cycle after the HE-SIG-A report
-   * - ``dir-wander``
-     - one change to busy (3.19 us after the start), none while wandering,
-       one to idle after the drop, PD never set
-   * - ``dir-secondary-only``
-     - no DETECT, RISE, lock or PD, secondary 20 and ED bit 1 busy over the
-       whole packet (``ED_POWER1`` -50.00 dBm)
-   * - ``dir-ed-reaction``
-     - busy after 3.09 us at -61 dBm, idle after 2.79 us at -66 dBm, busy
-       after 1.19 us at -40 dBm, idle after 3.49 us on the fall to noise
-       (target 4.0 us each)
-   * - ``dir-late-relock``
-     - report 308 cycles past the limit, ``RELOCK`` 96 cycles after report - L
-   * - ``dir-stale-report``, ``dir-commit-before-enable``
-     - pass
-   * - ``dir-sweep`` (4 lines)
-     - 72 of 72 combinations locked and received, locks at 2.13 to 2.28 us
-   * - ``dir-sweep-invalid``
-     - 47 of 47 refused with the active copy kept, then a valid swap
-   * - ``top-evq-burst``
-     - 10 events pending at once, locks 288 cycles apart in the RIFS burst
-   * - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``-onset``
-     - 7, 21, 49 and 36 neighbour packets, none with a DETECT, RISE, lock
-       or PD on the primary, each with its ED bit
+``dir-sweep`` locked and received 72 of 72 combinations, at 2.13 to 2.28 us,
+and ``dir-sweep-invalid`` refused 47 of 47 with the active copy kept.
+``top-evq-burst`` held 10 events at once, with locks 288 cycles apart in the
+RIFS burst. ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` sent
+7, 21, 49 and 36 neighbour packets, none with a DETECT, RISE, lock or PD on
+the primary, each with its ED bit.
 
 Limits of these tests
 ---------------------
