@@ -45,13 +45,17 @@ Tests
 -----
 
 The targets are the requirement figures. Each test prints every figure next to
-its target and ends with one ``PASS`` or ``FAIL`` line.
+its target and ends with one ``PASS`` or ``FAIL`` line. The measured column
+gives the last run of each list (see Results), with the target in
+parentheses.
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 44 34
 
    * - test (make target)
      - what it checks
+     - measured (target)
    * - ``chz-bitexact-bw20``, ``-bw40``, ``-bw80``, ``-bw160`` (``unit-chz``)
      - every stream beat, ``ofdm_en``, ``dsss_en``, ``ovf_inc`` within one
        cycle and all eight measurement legs of four chains with their strobe,
@@ -60,49 +64,82 @@ its target and ends with one ``PASS`` or ``FAIL`` line.
        receptions of both kinds with aborts, soft stops, random ``tready`` and
        starvation over START and ``tlast`` beats, each of which must be moved
        by a drop at least once
+     - 0 mismatches, 65,616 cycles at 160 MHz, all legs (0). Measurement-leg
+       stamp latency 34 cycles on every width and leg (34, tree notes)
    * - ``chz-ovf-cycle`` (``unit-chz``)
      - ``ovf_inc`` exactly in the cycle after the write cycle of the dropped
        beat
+     - pass
    * - ``chz-meas-latency`` (``unit-chz``)
-     - measurement-leg delay from the ADC port against 0.6 us
+     - measurement-leg delay from the ADC port, from the phase of tone pairs
+     - 129.5 cycles (0.405 us) on every width and leg (0.6 us or less)
    * - ``chz-filters-data`` (``unit-chz``, then ``dv/scripts/check_filters.py``)
      - data legs against the double-precision cascade: error, neighbour
        rejection and passband ripple, 28 legs over seven width and primary cases
+     - error -66.16 to -66.48 dBc on ``w160``, -60.15 to -65.54 dBc on the 20
+       to 80 MHz legs, worst ``p80`` (-60 dBc or less). Neighbour rejection
+       52.20 dB at worst (45 dB or more). ``p20`` ripple over +/-9.53 MHz 2.02
+       dB p-p, channel-edge primary at 160 MHz (none given)
    * - ``chz-filters-meas`` (same)
      - measurement legs on every width and leg of the channel: rejection of
        every other subchannel and of filled slots outside the channel, stamp
        latency, delay, error against the double-precision bank and power
        readings
+     - rejection 44.50 dB from other subchannels of the channel, 44.43 dB from
+       filled slots outside it (35 dB or more). Error -68.33 dBc on the tone
+       sets at -15 dBFS, -61.53 dBc on L-STF noise at -15 dBFS shared by the
+       legs at 160 MHz, each leg at -24 dBFS (-60 dBc or less). Reading against the leg gain of 8
+       +0.04, +0.00, -0.44 and -0.47 dB for L-STF, legacy, HE-STF and a filled
+       HE subchannel on every width and leg, within 0.001 dB of the bank
+       (0.02 dB from the bank). Stamp latency 34 cycles and delay 129.5 cycles
+       on every width and leg, from the prototype group delay
    * - ``chz_tree`` (``unit-chz_tree``)
      - bank legs against the double-precision bank, tone gain and rejection
        on every width and primary, every beat against the integer model across
        clears, width changes and output saturation, and a clear against a
        zero-history input
+     - error -79.1 dB of a full-scale tone at worst, -84.4 dB after the clear
+       (-60 dB or less). Tone gain (+2.5 MHz) within 0.003 dB of 8 x the tone,
+       rejection in every other leg 41.86 dB at worst (35 dB or more). 0 of
+       799 beats differ from the integer model, 16 inside the clear reach and
+       1 saturated (0)
    * - ``chz_stage_a``, ``chz_stage_a_seed2`` (``unit-chz_stage_a``)
      - data stage A on constant multipliers against the time-shared stage
        with the same coefficients, every cycle of 40,000 cycles of noise,
        full-scale and square-wave input
+     - pass
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
-       ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears; pulse
-       counts and the settled DC residual
+       ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears,
+       pulse counts and the settled DC residual
+     - 0 mismatches (0). DC residual -0.02 LSB at ``DC_SHIFT`` 8 after eight
+       time constants (1 LSB or less)
    * - ``pwr-random`` (``unit-pwr_model``)
      - every short update, long block and history request against the model
        in the cycle of the power notes (*m* + 27, *m* + 37, *q* + 19 + *n*) and
        against the float estimate, with swaps, soft stops and gain writes at
        random phases
+     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,572 differ (0).
+       Against float 0.134 dB per chain (0.25 dB), 0.243 dB combined short
+       window and 0.234 dB combined long-window ED (0.5 dB)
    * - ``pwr-gainstep`` (``unit-pwr_model``)
      - the same, and ED of a constant-envelope input across a 30 dB coarse step
+     - short 0 of 3,749, long 0 of 1,870, history 0 of 334 differ (0). ED
+       swing 0.00 dB (1 dB or less)
    * - ``pwr-change-timing`` (``unit-pwr_model``)
      - ``pwr-random`` with each ``clear`` at another offset from the updates and
-       blocks, for the flags of results in flight across a configuration change
+       blocks (eight offsets), for the flags of results in flight across a
+       configuration change
+     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,595 differ (0)
    * - ``pwr-winsweep`` (``unit-pwr_model``)
      - the same checks with a swap every 3,000 cycles that steps
        ``cfg_short_win`` and ``cfg_long_win`` together through 0 to 63
+     - short 0 of 12,124, long 0 of 5,785, history 0 of 1,058 differ (0)
    * - ``pwr-rhophase`` (``unit-pwr_model``)
      - the same checks with a rho step of every chain, without a settle, *d*
        cycles after an update for *d* = 0 to 31 in turn, and the ``sub_dbm``
        legs that differ for each *d*
+     - short 0 of 4,374, long 0 of 2,182, history 0 of 389 differ (0)
 
 The filter figures are measured as follows:
 
@@ -147,130 +184,15 @@ for a step that ends 1 dB past a threshold.
 Results
 -------
 
-From the last run of the lists in ``dv/unit/chz`` and ``dv/unit/chz_tree`` on
-the filter bank (RTL at commit 5337a89) and of ``dv/unit/pwr_model`` on the
-power unit of commit 8f24f42 (output centre ``GDF_MEAS_LAT`` = 130, fill from
-the oldest tap). The ``gdf_adc`` rows are from the last run of
-``dv/unit/adc_model``, whose unit and model did not change with the bank. None
-of the tests of these lists fails at present.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - measured
-     - target
-     - test
-   * - stream beats and measurement legs against the model
-     - 0 mismatches (65,616 cycles at 160 MHz, all legs)
-     - 0
-     - ``chz-bitexact-*``
-   * - data-leg error, ``w160``
-     - -66.16 to -66.48 dBc
-     - -60 dBc or less
-     - ``chz-filters-data``
-   * - data-leg error, 20 to 80 MHz legs (worst ``p80``)
-     - -60.15 to -65.54 dBc
-     - -60 dBc or less
-     - ``chz-filters-data``
-   * - data-leg neighbour rejection, worst
-     - 52.20 dB
-     - 45 dB or more
-     - ``chz-filters-data``
-   * - ``p20`` ripple over +/-9.53 MHz, channel-edge primary at 160 MHz
-     - 2.02 dB p-p
-     - none given
-     - ``chz-filters-data``
-   * - measurement-leg rejection by power, worst, other subchannels of the
-       channel / filled 20 MHz slots outside the channel
-     - 44.50 dB / 44.43 dB
-     - 35 dB or more
-     - ``chz-filters-meas``
-   * - measurement-leg power reading against the leg gain of 8, L-STF /
-       legacy / HE-STF / filled HE subchannel
-     - +0.04 / +0.00 / -0.44 / -0.47 dB on every width and leg, within
-       0.001 dB of the double-precision bank
-     - none given, 0.02 dB from the bank
-     - ``chz-filters-meas``
-   * - measurement-leg error against the double-precision bank, tone sets at
-       -15 dBFS / L-STF noise at -15 dBFS shared by the legs of the channel
-     - -68.33 dBc / -61.53 dBc (160 MHz, each leg at -24 dBFS)
-     - -60 dBc or less
-     - ``chz-filters-meas``
-   * - measurement-leg error against the double-precision bank, relative to a
-       full-scale tone of the leg
-     - -79.1 dB at worst on every width and primary, -84.4 dB after a clear
-       against the zero-history input
-     - -60 dB or less
-     - ``chz_tree``
-   * - measurement-leg tone gain against 8 x the tone (+2.5 MHz) / rejection of
-       that tone in every other leg of the channel
-     - within 0.003 dB / 41.86 dB at worst
-     - none given / 35 dB or more
-     - ``chz_tree``
-   * - measurement legs against the integer bank model across clears, width
-       changes at a clear and output saturation
-     - 0 of 799 beats differ (16 beats inside the clear reach, 1 saturated)
-     - 0
-     - ``chz_tree``
-   * - measurement-leg stamp latency, ADC port to the beat timestamp
-     - 34 cycles on every width and leg
-     - 34 cycles (tree notes)
-     - ``chz-filters-meas``, ``chz-bitexact-*``
-   * - measurement-leg delay from the ADC port
-     - 129.5 cycles (0.405 us) on every width and leg, by the RTL and by the
-       prototype group delay
-     - 0.6 us or less
-     - ``chz-meas-latency``, ``chz-filters-meas``
-   * - ``gdf_adc`` outputs against the model
-     - 0 mismatches (400,000 cycles)
-     - 0
-     - ``adc-bitexact``
-   * - DC residual, ``DC_SHIFT`` 8, after eight time constants
-     - -0.02 LSB
-     - 1 LSB or less
-     - ``adc-bitexact``
-   * - per-chain short-window power against float
-     - 0.134 dB
-     - 0.25 dB or less
-     - ``pwr-random``
-   * - combined short-window power against float
-     - 0.243 dB
-     - 0.5 dB or less
-     - ``pwr-random``
-   * - combined long-window ED against float
-     - 0.234 dB
-     - 0.5 dB or less
-     - ``pwr-random``
-   * - ED swing across a 30 dB coarse step (RTL)
-     - 0.00 dB
-     - 1 dB or less
-     - ``pwr-gainstep``
-   * - ``gdf_pwr`` outputs against the model
-     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,572 differ
-     - 0
-     - ``pwr-random``
-   * - ``gdf_pwr`` outputs against the model
-     - short 0 of 3,749, long 0 of 1,870, history 0 of 334 differ
-     - 0
-     - ``pwr-gainstep``
-   * - ``gdf_pwr`` outputs against the model, clears at eight offsets from the
-       updates
-     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,595 differ
-     - 0
-     - ``pwr-change-timing``
-   * - ``gdf_pwr`` outputs against the model, rho steps at every offset
-     - short 0 of 4,374, long 0 of 2,182, history 0 of 389 differ
-     - 0
-     - ``pwr-rhophase``
-   * - ``gdf_pwr`` outputs against the model, window sweep
-     - short 0 of 12,124, long 0 of 5,785, history 0 of 1,058 differ
-     - 0
-     - ``pwr-winsweep``
-
-The chz tests take about 25 s of simulation, 61 s for ``chz-filters-data``
-and 120 to 225 s for ``chz-filters-meas`` (about 160 captures of 8,192
-cycles) on one core each, depending on the load of the machine.
+The figures are from the last run of the lists in ``dv/unit/chz`` and
+``dv/unit/chz_tree`` on the filter bank (RTL at commit 5337a89) and of
+``dv/unit/pwr_model`` on the power unit of commit 8f24f42 (output centre
+``GDF_MEAS_LAT`` = 130, fill from the oldest tap). The ``gdf_adc`` figures are
+from the last run of ``dv/unit/adc_model``, whose unit and model did not change
+with the bank. None of the tests of these lists fails at present. The chz
+tests take about 25 s of simulation, 61 s for ``chz-filters-data`` and 120 to
+225 s for ``chz-filters-meas`` (about 160 captures of 8,192 cycles) on one core
+each, depending on the load of the machine.
 
 Weaknesses and questions
 ------------------------
