@@ -269,62 +269,49 @@ listed (``top-cca-reaction``, ``ofd_at_restart``).
    * - unit
      - lines
      - branches
-     - excluded points
    * - gdf_adc
      - 76 of 76, 100.0%
      - 32 of 32, 100.0%
-     - 0
    * - gdf_chz (``gdf_chz*``)
      - 683 of 712, 95.9%
      - 256 of 278, 92.1%
-     - 34
    * - gdf_pwr (``gdf_pwr*``)
      - 750 of 753, 99.6%
      - 266 of 276, 96.4%
-     - 0
    * - gdf_evt
      - 127 of 127, 100.0%
      - 52 of 52, 100.0%
-     - 0
    * - gdf_ofd (``gdf_ofd*``)
      - 528 of 528, 100.0%
      - 242 of 243, 99.6%
-     - 0
    * - gdf_dss (``gdf_dss*``)
      - 329 of 329, 100.0%
      - 161 of 162, 99.4%
-     - 0
    * - gdf_gcl (``gdf_gcl*``)
      - 170 of 170, 100.0%
      - 95 of 95, 100.0%
-     - 0
    * - gdf_fsm
      - 398 of 398, 100.0%
      - 155 of 157, 98.7%
-     - 2
    * - gdf_cca
      - 65 of 65, 100.0%
      - 18 of 18, 100.0%
-     - 0
    * - gdf_csr (``gdf_csr*``)
      - 117 of 117, 100.0%
      - 55 of 55, 100.0%
-     - 0
    * - RAM wrappers and reset synchronizer
      - 16 of 16, 100.0%
      - 8 of 8, 100.0%
-     - 0
    * - gdf_top
      - no points (no procedural code)
-     -
      -
    * - design
      - 3259 of 3291, 99.0%
      - 1340 of 1376, 97.4%
-     - 36
 
-Every unit and the design meet both targets. Of the 270 cover points, 243 were
-hit, 27 are excluded and none was missed. The holes, listed by line in
+Every unit and the design meet both targets. Of the code points, 36 are
+excluded (34 in gdf_chz, 2 in gdf_fsm). Of the 270 cover points, 243 were hit,
+27 are excluded and none was missed. The holes, listed by line in
 ``build/coverage/holes.txt``, are:
 
 - the ``clear`` arms of ``gdf_chz_hb`` (46 line and branch points, the largest
