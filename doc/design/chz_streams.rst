@@ -94,6 +94,8 @@ Delay lines over 4,096 bits use ``gdf_ram_1r1w``. A line holds only the beats
 of its leg (one word of ``NUM_CHAINS`` x 32 bits per beat), as a ring of
 ceil((*D* - 1) / spacing) + 1 words. With four chains the ``w160``, ``p80`` and
 ``p40`` lines and the theta line are RAMs and the 20 MHz lines are registers.
+The lines of all chains share one control, so the strobes of all chains must
+match (``a_lockstep``).
 
 Theta
 -----
@@ -184,7 +186,8 @@ registers only. The state machine takes a lock only with ``evq_room`` high and
 defers it otherwise (state machine notes, Event queue room), so a lock and its
 close always find a free entry whatever the detector timing. A push to a full
 queue would be lost and is flagged by the bound checker
-(``a_queue_never_lost``).
+(``a_queue_never_lost``), and ``make formal-evq_bound`` proves that it never
+happens.
 
 The depth of eleven is the number of events that can be pending while the
 detectors keep to their notes. An entry is pushed in the cycle after its
@@ -308,18 +311,6 @@ close with time *t1* is the last event and is pushed before cycle *t1* + L - 2,
 beat is offered. A ``tlast`` that was dropped and waits in a pending set does
 not hold it low, because a stream stalled for good would otherwise block every
 configuration swap.
-
-Limits
-------
-
-- The event queue holds eleven entries, and the room rule keeps a push from
-  finding it full (``make formal-evq_bound``, ``a_queue_never_lost``).
-- A relock pulse replaces a relock window that is still open.
-- Entries whose times are not in increasing order are applied one cursor step
-  apart, in queue order.
-- The chain mask is taken when a beat is written, not at its timestamp.
-- The strobes of all chains must match (``a_lockstep``), which the shared
-  delay-line control relies on.
 
 Unit tests
 ----------
