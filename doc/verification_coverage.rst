@@ -24,28 +24,25 @@ an entry of ``dv/coverage/exclusions.txt`` that matches nothing.
 How the run works
 -----------------
 
-The ordinary makefiles build the coverage models again in a tree of links under
-``build/cov-tree/``, through a wrapper placed first on ``PATH``
-(``dv/coverage/bin/verilator``). It adds ``--coverage-line --coverage-user``,
-the cover groups of the bench's own units (the top-level build reads every
-checker already) and ``dv/coverage/cov_dump.cpp``, which wraps the base
-destructor of the Verilator symbol table (``-Wl,--wrap``) and writes one data
-file per model into ``GDF_COVERAGE_DIR``. It also compiles at ``-O1`` with
-``--output-split-cfuncs 2000``, because gcc spends many minutes at ``-O2`` on
-the coverage set-up functions of the larger units. A bench that leaves through
-``exit()`` without deleting its model writes no data, and the run fails if that
-test passed.
+The coverage models are built again under ``build/cov-tree/`` through a
+wrapper placed first on ``PATH`` (``dv/coverage/bin/verilator``). It adds
+``--coverage-line --coverage-user``, the cover groups of the bench's own units
+and ``dv/coverage/cov_dump.cpp``, which writes one data file per model into
+``GDF_COVERAGE_DIR`` when the model is deleted. It compiles at ``-O1`` with
+``--output-split-cfuncs 2000``, because gcc takes many minutes at ``-O2`` on
+the coverage set-up functions of the larger units. A bench that leaves
+through ``exit()`` without deleting its model writes no data, and the run fails
+if that test passed.
 
 Verilator 5.052 has no separate branch coverage. Its line coverage places a
 point on every procedural block and on every arm of an ``if``, ``else``,
-``else if`` and ``case``. We read the lcov records of ``verilator_coverage
---write-info`` and count a line (lcov ``DA``) as covered when its count is not
-zero, and every arm of a decision (lcov ``BRDA`` of a kind other than
-``block``) as a branch. Points are merged over every instance and parameter set
-of a file. Toggle and expression coverage are not measured. Code outside the
-simulated build has no points: the ``GDF_SYNTH_MACROS`` branch of the RAM
-wrappers, which instantiates the PDK macros, generate branches not elaborated
-with four chains, and constant assignments.
+``else if`` and ``case``. From the lcov records of ``verilator_coverage
+--write-info`` we count a line (``DA``) as covered when its count is not zero,
+and every arm of a decision (``BRDA`` of a kind other than ``block``) as a
+branch. Points are merged over every instance and parameter set of a file.
+Toggle and expression coverage are not measured. The ``GDF_SYNTH_MACROS``
+branch of the RAM wrappers, generate branches not elaborated with four chains
+and constant assignments have no points.
 
 Cover points
 ------------
@@ -169,15 +166,14 @@ interface specification.
 Use in CI
 ---------
 
-``make ci`` makes the coverage run in its first stage, and the results of its
-tests are their CI results. They are not run again on the ordinary builds,
-because the coverage build compiles the same RTL, bound checkers and testbench
-and adds only counters, cover points, the data dump and ``-O1``. A cover point
-never fails a test. A test that fails in the coverage run is a CI failure, or
-known when it is listed in ``dv/known_failures.txt``. ``make ci`` deletes
-``build/coverage/run.txt`` when it starts, and a test that the coverage run
-leaves without a result (a cut run or a failed coverage build) is built and
-run on the ordinary build in the second stage.
+``make ci`` makes the coverage run in its first stage, and its results are the
+CI results of the tests of ``dv/coverage/tests.list``, which are not run again.
+The coverage build compiles the same RTL, bound checkers and testbench as the
+ordinary build. A cover point never fails a test. A test that fails in the
+coverage run fails CI, unless it is listed in ``dv/known_failures.txt``.
+``make ci`` deletes ``build/coverage/run.txt`` when it
+starts, and a test left without a result (a cut run or a failed coverage
+build) is built and run on the ordinary build in the second stage.
 
 CI time
 -------
@@ -240,21 +236,19 @@ CPU times are, if anything, high.
 
 The mutant run hit the cache on 157 of 304 compiles. ``mutant-4``
 (``gdf_fsm``) took 30.2 CPU seconds with the cache off and 10.0 s after
-``mutant-2`` had filled it. The channelizer copies gain little, because
-Verilator writes the absolute path of every checker source into their model
-files, and rows 20, 30, 31 and 32 took 771 of the 1,262 s.
+``mutant-2`` had filled it. The channelizer copies gain little, because their
+model files hold the absolute paths of the checker sources, and rows 20, 30,
+31 and 32 took 771 of the 1,262 s. The top-level coverage build took 1,239 s
+of the 1,564 s wall time of the coverage builds. Of its 63,208 points, 48,996
+(78%) are lines of the generated table include ``gdf_pwr_tab.vh``, which is
+not a file of ``rtl/gdf.f`` and is never counted. The include also takes the
+coverage model of the power unit bench from 1.3 MB to 9.0 MB of C++ (582 s
+wall, against 38 s for its ordinary build).
 
-The top-level coverage build took 1,239 s of the 1,564 s wall time of the
-coverage builds. Of its 63,208 points, 48,996 (78%) are lines of the generated
-table include ``gdf_pwr_tab.vh``, which is not a file of ``rtl/gdf.f`` and is
-never counted. The include also takes the coverage model of the power unit
-bench from 1.3 MB to 9.0 MB of C++ (582 s wall, against 38 s for its ordinary
-build).
-
-Both workers stay busy through each stage on two cores, so each stage takes
-about half its CPU time. By that reckoning this revision takes about 37 minutes
-for the first stage and 30 for the second, about 67 minutes against 120, and
-134 CPU minutes, above the 100 we aim at.
+With both workers busy through each stage, each stage takes about half its CPU
+time on two cores. By that reckoning this revision takes about 37 minutes for
+the first stage and 30 for the second, about 67 minutes against 120, and 134
+CPU minutes, above the 100 we aim at.
 
 Results
 -------
