@@ -173,12 +173,12 @@ deferred 7 to 18 locks and took 39 to 49 neighbour blocks to IGNORE per run.
 Open questions
 --------------
 
-Where the notes leave a choice, the model takes the reading below. Where the
-RTL reads the other way, the random stimulus avoids the case, as noted.
+Where the notes leave a choice, the model takes the reading below. Cases where
+the RTL reads the other way are kept out of the random stimulus, as noted.
 
-- ``gdf_gcl``: when a new write strobes exactly in the settle-end cycle
-  *s* + S of the previous write, the model pulses ``settle_end`` and
-  ``settle_done`` of the previous write and the RTL does not. Avoided.
+- ``gdf_gcl``: a new write that strobes exactly in the settle-end cycle
+  *s* + S of the previous one. The model pulses ``settle_end`` and
+  ``settle_done`` of the previous write, the RTL does not. Avoided.
 - ``gdf_gcl``: ``run`` low in *c* + 1 or *c* + 2 cancels a pending fine write
   in the model. Avoided.
 - ``gdf_gcl``: ``cmd_coarse`` at step 3 is fully ignored (no loop stop, no
@@ -187,41 +187,40 @@ RTL reads the other way, the random stimulus avoids the case, as noted.
   the chains of the new write.
 - ``gdf_gcl``: ``settled[n]`` drops in the cycle after an init, coarse or fine
   command, and ``settled`` follows ``cfg_chain_mask`` in the same cycle.
-- ``gdf_gcl``: the LNA search of a fine write uses ``LNA_GAIN`` as written,
-  without assuming the gains rise with the state. The random registers draw
-  gains in any order.
+- ``gdf_gcl``: the LNA search of a fine write uses ``LNA_GAIN`` as written, and
+  the random registers draw gains in any order.
 - ``gdf_gcl``: "a relock in *t* + 1 or *t* + 2" is ``cmd_relock`` in those
   cycles or the relock theta landing in them. A relock theta and a loop sample
-  landing in the same cycle are not ordered by the notes, and the model lets
-  the relock win.
-- ``gdf_fsm``: "once a ``gcl_settle_done`` has been seen" (SETTLE and COARSE)
-  and "once 16 ``short_valid`` pulses have been counted" count pulses before
-  the decision cycle, so the move comes one cycle after the pulse. The RTL
-  agrees, and the notes should say which is meant.
+  in the same cycle are not ordered by the notes, and the model lets the
+  relock win.
+- ``gdf_fsm``: "once a ``gcl_settle_done`` has been seen" (SETTLE, COARSE) and
+  "once 16 ``short_valid`` pulses have been counted" count pulses before the
+  decision cycle, so the move comes one cycle after the pulse. The RTL agrees,
+  and the notes should say which is meant.
 - ``gdf_fsm``: HE-SIG-B without an accepted HE-SIG-A of the same reception
   relocks with the last stored bandwidth in the model and with 0 in the RTL.
   Avoided.
 - ``gdf_fsm``: IGNORE reached by a watchdog of a phase that started from
-  IGNORE. The model drops the end stored by the earlier reception at the start
-  of the phase, and the RTL keeps it. Avoided by holding ``evt_sat`` and
-  ``evt_rise`` steady in IGNORE while an end is stored.
+  IGNORE. The model drops the end stored by the earlier reception, the RTL
+  keeps it. Avoided by holding ``evt_sat`` and ``evt_rise`` steady in IGNORE
+  while an end is stored.
 - ``gdf_fsm``: the relock reports act in RX_HOLD "until a relock has been done"
-  also after a legacy or HT-GF start. The stimulus never sends them there.
+  also after a legacy or HT-GF start. Not sent there.
 - ``gdf_fsm``: a first report that is an HT-SIG with a format other than HT-GF
   is unexpected (STALE). Not sent.
 - ``gdf_fsm``: "before the first accepted report" in the loss hold-off is the
   first report that acted.
 - ``gdf_fsm``: the bit that marks a fresh loss resets to 0 and acts from the
   cycle after the ``evt_loss`` value that sets or clears it.
-- ``gdf_fsm``: the neighbour block is read only by the lock rules, so only at
-  a decision with ``gcl_settled`` high outside the ``cmd_fine`` cycle. In FINE
+- ``gdf_fsm``: the neighbour block is read only by the lock rules, at a
+  decision with ``gcl_settled`` high outside the ``cmd_fine`` cycle. In FINE
   the fresh loss, the watchdog and ``evt_sat`` at step < 3 come first, and
-  IGNORE entered by the block loads ``cfg_ign_max`` like every other entry.
-  The RTL agrees over the random tests.
+  IGNORE entered by the block loads ``cfg_ign_max``. The RTL agrees over the
+  random tests.
 - ``gdf_fsm``: ``gcl_settle_busy`` and ``gcl_relock_done`` are used by no rule
-  of the notes. The model ignores them and the testbench drives them.
-- ``gdf_cca``: ``clear``, ``enable`` low or ``long_full`` low in the cycle
-  after a ``long_valid`` forces the states idle, ahead of the update.
+  of the notes. The model ignores them.
+- ``gdf_cca``: ``clear``, ``enable`` low or ``long_full`` low in the cycle after
+  a ``long_valid`` forces the states idle, ahead of the update.
 - ``gdf_ofd``, ``gdf_dss``: the flush counter reads 1 in the cycle after a
   ``restart``, ``clear`` or ``enable`` low, so "less than 15 cycles after a
   flush" is a reading below 15. ``gdf_dss`` ``detect`` stays high until a
