@@ -96,45 +96,42 @@ in three parts, split at the unit ports:
   the window of every admitted beat reach exactly one word, the beat itself or
   the next written beat after a drop.
 
-A reception does not always show as its own ``START`` and ``tlast`` pair,
-because the stream rules merge tags. A reception whose lock and close both fall
-in the window of one beat, or whose beats are all dropped, shares its ``START``
-and ``tlast`` with the beat that carries the neighbouring reception's tags.
+A reception whose lock and close both fall in the window of one beat, or whose
+beats are all dropped, shares its ``START`` and ``tlast`` with the beat that
+carries the neighbouring reception's tags, as the stream rules merge them.
 
 Assumptions and limits
 ----------------------
 
 - ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. ``evq_bound``
-  discharges that assumption for the state machine of the design without any
-  detector timing, because a lock is taken only with room for it and its close
+  discharges that assumption for the state machine of the design with free
+  detectors, because a lock is taken only with room for it and its close
   (``evq_room``).
-- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level the state
-  machine hands to ``gdf_evt``. That ``gdf_evt`` raises loss from that level
-  within ``LOSS_HOLD`` + 3 cycles is checked in simulation by ``evt_ign_loss``
-  and ``evt_random`` against the cycle model of the unit bench, not proven. The
-  bound from the end of a packet also rests on the power unit and the leg
-  delay, which no proof covers.
-- ``swap_idle`` restates the ``streams_idle`` expression of ``gdf_chz`` over
-  its own five streams, because ``gdf_chz`` with its trees is too large for the
-  proof. The expression in ``gdf_chz`` is checked only in simulation
-  (``a_idle_drained``).
-- Of the ways a reception ends, ``fsm_pair`` proves only ``ENABLE`` low. A
-  normal end comes at the reported PPDU end, up to 2^23 cycles ahead, so it has
-  no bound in cycles. A loss ends a reception within the bound that
-  ``fsm_loss`` proves.
+- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level handed to
+  ``gdf_evt``. That ``gdf_evt`` raises loss from that level within
+  ``LOSS_HOLD`` + 3 cycles is checked in simulation only (``evt_ign_loss``,
+  ``evt_random``), and the bound from the end of a packet also rests on the
+  power unit and the leg delay, which no proof covers.
+- ``swap_idle`` restates the ``streams_idle`` expression over its own five
+  streams, because ``gdf_chz`` with its trees is too large for the proof. The
+  expression in ``gdf_chz`` is checked in simulation only (``a_idle_drained``).
+- ``fsm_pair`` proves only the end of a reception by ``ENABLE`` low. A normal
+  end comes at the reported PPDU end, up to 2^23 cycles ahead, so it has no
+  bound in cycles, and a loss ends a reception within the bound of
+  ``fsm_loss``.
 - The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
   handled alike, so the width is not expected to matter.
 - ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the registers and
   the APB port leave reset together in cycle 5. The solver cannot show a
   metastable first stage, but it shows that the release copy equals the
-  synchronized reset in every cycle, so a copy taken from the first or the
-  third stage fails (faults 10 and 11).
+  synchronized reset in every cycle, so a copy from the first or the third
+  stage fails (faults 10 and 11).
 - Gating the APB logic of ``gdf_csr`` with the synchronized reset instead of
-  the copy behaves exactly the same, so no proof or simulation can catch it.
-  Run as a fault on ``csr_swap`` it passes. It puts data logic on the reset
-  net, which only the timing report of ``make synth`` shows.
+  the copy behaves the same, so no proof or simulation can catch it (as a
+  fault on ``csr_swap`` it passes). Only the timing report of ``make synth``
+  shows the data logic on the reset net.
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit is
-  proven in ``swap_idle``, where the state machine drives it.
+  proven in ``swap_idle``.
 
 Concurrent checkers
 -------------------
