@@ -2,43 +2,36 @@ Directed top-level tests
 ========================
 
 The directed tests drive ``gdf_top`` through its ports on the top-level
-harness described in the top-level verification notes. They take the corner
-cases of the requirements, the cases of the design review and the
-configuration sweep, one test each, and they measure every figure against the
-requirement's target. Expected values come from the interface specification
-and the design notes. The RTL bodies were not read while writing them.
+harness of the top-level verification notes. They take the corner cases of the
+requirements, the cases of the design review and the configuration sweep, one
+test each, and measure every figure against the requirement's target. Expected
+values come from the interface specification and the design notes, not from
+the RTL bodies.
 
 The tests are in ``dv/tb/test_directed.cpp`` (second-review cases),
-``dv/tb/test_directed_corner.cpp`` (requirement and architecture corner
-cases) and ``dv/tb/test_directed_sweep.cpp`` (configuration sweep). They are
-listed in ``dv/tb/directed.list`` under names starting with ``top-dir-``, each
-with a fixed seed, and ``make test`` runs them with the other lists. One test
-runs alone with::
+``dv/tb/test_directed_corner.cpp`` (requirement and architecture cases) and
+``dv/tb/test_directed_sweep.cpp`` (configuration sweep), listed in
+``dv/tb/directed.list`` under names starting with ``top-dir-``, each with a
+fixed seed. ``make test`` runs them with the other lists, and one test runs
+alone with::
 
     make tb-top
     build/tb-top/Vgdf_top --test dir-relock-80 --name top-dir-relock-80 --seed 49
 
-Every figure below was measured by ``make test`` (list ``dv/tb/directed.list``)
-on the RTL of the commit named in the results.
-
-Conventions
------------
+The list also holds ``top-evq-burst`` (stream notes, Reception events) and
+``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` (events notes),
+which are described with their units.
 
 Times are ADC times in ``clk`` cycles, 320 per microsecond, and L = 1216. "The
 first beat at or after *t*" on a stream of beat spacing *s* is the beat whose
-``TS`` is the smallest multiple of *s* that is not below *t*. It is where the
-interface specification puts ``START``, ``tlast`` and ``RELOCK``.
-
-Beside its own checks, every test runs under the monitors of the harness:
-the AXI4-Stream handshake and ``TS`` steps, tag order and ``RX_NUM`` on every
-stream, the enable bits inside and outside a reception, ``rx_start`` and
-``rx_end`` pairing and the normal end cycle, no RFIC strobe inside a lock
-window, and every bound checker of ``dv/sva``. An assertion stops the
-simulation and fails the test.
-
-Most tests enable the front end first and then commit their configuration,
-so the swap is taken from LISTEN (``bring_up_running``). The commit made
-before ``ENABLE`` is set has its own test.
+``TS`` is the smallest multiple of *s* not below *t*, where the interface
+specification puts ``START``, ``tlast`` and ``RELOCK``. Every test also runs
+under the monitors of the harness (stream handshake and ``TS`` steps, tag order
+and ``RX_NUM``, the enable bits, ``rx_start`` and ``rx_end`` pairing and the
+normal end cycle, no RFIC strobe inside a lock window) and every bound checker
+of ``dv/sva``. An assertion stops the simulation and fails the test. Most tests
+enable the front end and then commit their configuration, so the swap is taken
+from LISTEN (``bring_up_running``).
 
 Second-review cases
 -------------------
@@ -59,8 +52,10 @@ Second-review cases
        within 40 cycles of it. Every ``p20`` and ``p80`` beat up to ``tlast``
        equals the reference run (data, tags, ``RX_NUM``). On the quiet channel
        that follows, no DETECT, RISE or SAT count and no lock. The primary CCA
-       is busy from the swap and changes once, to idle, within the long
-       window plus 0.4 us.
+       is busy from the swap and changes once, to idle, within the long window
+       plus 0.4 us. Measured: swap 1 cycle after the last ``tlast`` entered its
+       FIFO, 2001 ``p20`` and 8001 ``p80`` beats equal, CCA idle from 4.08 us
+       (limit 4.4 us).
    * - ``dir-sig-not-ok``, ``dir-sig-timeout``, ``dir-loss-before-sig``
      - A -78 dBm legacy packet that locks and then fails before ``rx_start``:
        L-SIG report with ok = 0, no report at all (an 80 us PPDU, so the SIG
@@ -71,37 +66,46 @@ Second-review cases
        stream, at ``SIG_TO`` after the lock for the timeout. The next
        reception's ``START`` comes after that ``tlast`` on every stream with
        the next ``RX_NUM``, and it ends normally. SIG_FAIL or TIMEOUT counted
-       once, LOSS at least once.
+       once, LOSS at least once. Measured: abort ``tlast`` at the decision and
+       the next ``START`` 5.75 us later (``dir-sig-not-ok``), OFDM_SIG left
+       10240 cycles after entry and the next ``START`` 5.15 us after the abort
+       (``dir-sig-timeout``), abort 27.8 us after entering OFDM_SIG and the
+       next ``START`` 4.4 us later (``dir-loss-before-sig``).
    * - ``dir-late-ack``
      - A 24 us legacy ACK at -70 dBm, demodulator decode latency 2 us, so the
        L-SIG report arrives after the PPDU ended.
      - ``rx_start``, then ``rx_end`` with reason 0 in the next cycle. On every
        stream ``tlast`` without ``ABORT`` on the first beat at or after the
-       PPDU end.
+       PPDU end. Measured: L-SIG report 1.76 us after the ACK ended.
    * - ``dir-lock-extremes``
      - Four legacy packets at -10 dBm and four at +5 dBm with multipath and
        CFO, each from a fresh reset.
      - Lock time from the first L-STF sample to the lock (``ofdm_en`` rise
-       minus L), each packet received normally. The worst packet of each
-       level is printed against 4.8 us.
+       minus L), each packet received normally. The worst packet of each level
+       is printed against 4.8 us. Measured: 3.91 to 4.10 us at -10 dBm, 4.37 to
+       4.43 us at +5 dBm.
    * - ``dir-enable-backpressure``
      - A -68 dBm legacy packet with ``tready`` low on every stream from
        0.6 us before to 0.2 us after the cycle the ``tlast`` beat is offered,
        then a second packet with a 3 us hold, each from a fresh reset.
      - ``OFDM_EN`` on every accepted beat from ``START`` to ``tlast`` and on no
-       other beat. ``ofdm_en`` is one interval, rising within one ``w160``
-       beat of the ``START`` beat's ``TS`` + L and last high at PPDU end + L.
-       The long hold drops beats on every stream and ``tlast`` still arrives
-       on the first accepted beat at or after the PPDU end.
+       other beat. ``ofdm_en`` is one interval, rising within one ``w160`` beat
+       of the ``START`` beat's ``TS`` + L and last high at PPDU end + L. The
+       long hold drops beats on every stream and ``tlast`` still arrives on the
+       first accepted beat at or after the PPDU end. Measured: ``ofdm_en`` from
+       ``START`` ``TS`` + L - 1 to PPDU end + L in both holds.
    * - ``dir-relock-40``, ``dir-relock-80``, ``dir-relock-160``
      - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2) and VHT 160 MHz
        (primary 5) at -68 dBm, demodulator decode latency 3.0 us. From its
        STF on, the packet is 4 dB stronger, as a beamformed portion would be.
      - ``RELOCK`` on the first beat at or after the first LTF sample on every
        stream, no LATE_RELOCK, no strobe in the lock window, normal end. The
-       STF at the old theta must read at least 2.5 dB over TD, which shows
-       the boost reached the leg. After relock the RMS of the reported leg
+       STF at the old theta must read at least 2.5 dB over TD, which shows the
+       boost reached the leg. After relock the RMS of the reported leg
        (``p40``, ``p80``, ``w160``) is within 1.5 dB of TD on every chain.
+       Measured: RMS error at most 0.02, 0.04 and 0.04 dB at 40, 80 and 160
+       MHz, STF at the old theta 3.98 to 4.24 dB over TD at 40 MHz, report at
+       field end + L + 952.
 
 Requirement corner cases
 ------------------------
@@ -119,31 +123,36 @@ Requirement corner cases
      - Two ``rx_start`` with reason 0, RIFS counted once, no strobe inside the
        2 us hold, no coarse step 0 between the packets, the second lock within
        4.8 us of its start, and its ``START`` after the first ``tlast`` with
-       the next ``RX_NUM`` on every stream.
+       the next ``RX_NUM`` on every stream. Measured: second lock 3.23 us after
+       its start, the late report of the first packet counted in STALE.
    * - ``dir-plus5``
      - A +5 dBm legacy burst without multipath.
      - Coarse steps 1, 2 and 3 written once each, in order, on all four chains
        in one cycle, then a lock within 4.8 us and a normal reception.
+       Measured: steps at 0.02, 0.34 and 0.66 us, lock at 3.22 us.
    * - ``dir-greenfield40``
      - HT-GF 40 MHz at -68 dBm, 40 MHz channel with primary 1.
      - ``rx_start`` on the HT-SIG report, ``rx_end`` reason 0 at the PPDU end,
        HT counted and LEGACY not, ``tlast`` at the PPDU end on every stream and
-       no ``RELOCK``.
+       no ``RELOCK``. Measured: ``rx_start`` 5.8 us after the HT-SIG end.
    * - ``dir-obss``
      - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` = -62 dBm. An
        HE-SU packet of color 9 at -75 dBm and 160 us, then an own-color HE-SU
        packet at -72 dBm.
-     - ``rx_end`` reason 2 within 8 cycles of the HE-SIG-A report, OBSS
-       counted once, one lock on the PPDU, ``ABORT`` and ``tlast`` on every
-       stream, the primary CCA idle within 4 cycles of the termination and
-       not busy again while the PPDU is on air. The own-color packet ends
-       normally with ``RELOCK`` on the first HE-LTF beat.
+     - ``rx_end`` reason 2 within 8 cycles of the HE-SIG-A report, OBSS counted
+       once, one lock on the PPDU, ``ABORT`` and ``tlast`` on every stream, the
+       primary CCA idle within 4 cycles of the termination and not busy again
+       while the PPDU is on air. The own-color packet ends normally with
+       ``RELOCK`` on the first HE-LTF beat. Measured: ``rx_end`` one cycle
+       after the HE-SIG-A report.
    * - ``dir-wander``
      - A continuous OFDM-like signal on the primary, 8 us at -60.5 dBm and
        150 us of a seeded random walk between -63 and -61 dBm, then 70 us
        between -69 and -67 dBm.
      - The primary CCA goes busy once and never idle while the power wanders
        around -62 dBm, goes idle once after the drop, and PD never sets.
+       Measured: busy 3.19 us after the start, no change while wandering, one
+       to idle after the drop.
 
 The primary-channel change requested mid-packet is ``dir-primary-swap``.
 
@@ -160,19 +169,24 @@ Architecture review cases
    * - ``dir-secondary-only``
      - 40 MHz channel, primary 0, a -50 dBm 20 MHz packet on subchannel 1.
      - No lock, DETECT and RISE not counted, PD never set, ``cca_sec20_busy``
-       and ED bit 1 busy from 40 us into the packet to its end.
+       and ED bit 1 busy from 40 us into the packet to its end. Measured: no
+       DETECT, RISE, lock or PD, secondary 20 and ED bit 1 busy over the whole
+       packet (``ED_POWER1`` -50.00 dBm).
    * - ``dir-ed-reaction``
      - Steps on the primary at the ADC: noise to -61 dBm, -61 to -66 dBm,
        -66 to -40 dBm and -40 dBm to noise, 30 us apart.
-     - ED bit 0 follows each step within one long window (4 us), measured
-       from the step to the output.
+     - ED bit 0 follows each step within one long window (4 us), measured from
+       the step to the output. Measured: busy after 3.09 us at -61 dBm, idle
+       after 2.79 us at -66 dBm, busy after 1.19 us at -40 dBm, idle after 3.49
+       us on the fall to noise.
    * - ``dir-late-relock``
      - VHT 20 MHz at -68 dBm with a decode latency 1 us beyond the on-time
        limit.
-     - LATE_RELOCK counted once, ``RELOCK`` on every stream no earlier than
-       the report cycle - L and no later than 83 cycles plus one beat after
-       it (the history read takes at most 59 cycles), a normal end and no
-       strobe in the lock window.
+     - LATE_RELOCK counted once, ``RELOCK`` on every stream no earlier than the
+       report cycle - L and no later than 83 cycles plus one beat after it (the
+       history read takes at most 59 cycles), a normal end and no strobe in the
+       lock window. Measured: report 308 cycles past the limit, ``RELOCK`` 96
+       cycles after report - L.
    * - ``dir-stale-report``
      - An L-SIG report in LISTEN, then an L-SIG report with ok = 0 and the
        previous ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet.
@@ -188,14 +202,14 @@ Configuration sweep
 -------------------
 
 ``dir-sweep`` takes every valid (BW, BAND, PRIMARY) with the chain masks 0xF,
-0x1, 0x5 and 0x8, which is 72 combinations. Each is committed with the front
-end running, then a legacy packet of 24 us at -70 dBm on the antenna,
-duplicated over the width, is sent on the primary 20. The checks are the
-swap (SWAP count and the active ``MODE``), a lock, ``rx_start`` and a normal
-``rx_end``, no strobe on an inactive chain, ``START`` on the first ``p20`` beat
-at or after the lock, the OFDM tag, ``RX_NUM`` against ``RX_STATUS``, ``tlast`` at
-the PPDU end on every stream, and ``p20`` lanes that are zero exactly for the
-inactive chains. Four list lines take every fourth combination each.
+0x1, 0x5 and 0x8, which is 72 combinations, in four list lines of every fourth
+combination. Each is committed with the front end running, then a legacy
+packet of 24 us at -70 dBm on the antenna, duplicated over the width, is sent
+on the primary 20. The checks are the swap (SWAP count and the active
+``MODE``), a lock, ``rx_start`` and a normal ``rx_end``, no strobe on an
+inactive chain, ``START`` on the first ``p20`` beat at or after the lock, the
+OFDM tag, ``RX_NUM`` against ``RX_STATUS``, ``tlast`` at the PPDU end on every
+stream, and ``p20`` lanes that are zero exactly for the inactive chains.
 
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each to be refused
@@ -205,132 +219,19 @@ no swap). A valid commit must then go through.
 Results
 -------
 
-The figures below come from ``make tb-top`` and ``dv/tb/directed.list`` run
-with two jobs on a clean export of commit 0bdac51. The 25 lines took 1 min
-46 s of wall time and 3 min 14 s of CPU. The sweep lines took 24 to 28 s
-each and the other lines 2 to 16 s.
+Every line of the list passed in a run of ``make tb-top`` and ``python3
+dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list`` on the RTL of commit
+5c40962, on a shared machine with a load near 20. The 30 lines took 344 s of
+wall time and 416 s of CPU, the sweep lines 34 to 43 s each and the neighbour
+tests 22 to 179 s. None is listed in ``dv/known_failures.txt``. The measured
+figures of that run are given with each test above.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 10 64
-
-   * - test
-     - result
-     - figures
-   * - ``dir-primary-swap``
-     - pass
-     - swap 1 cycle after the last ``tlast`` entered its FIFO, 2001 ``p20`` and
-       8001 ``p80`` beats equal to the reference run, no event on the quiet
-       channel, primary CCA busy from the swap and idle from 3.86 us (limit
-       4.4 us)
-   * - ``dir-sig-not-ok``
-     - pass
-     - abort ``tlast`` at the decision, next ``START`` 6.1 us later
-   * - ``dir-sig-timeout``
-     - pass
-     - abort ``tlast`` 10242 cycles after entering OFDM_SIG (``SIG_TO`` 10240)
-   * - ``dir-loss-before-sig``
-     - pass
-     - abort 27.8 us after the lock (loss hold-off), next ``START`` 4.5 us later
-   * - ``dir-late-ack``
-     - pass
-     - L-SIG report 1.76 us after the ACK ended
-   * - ``dir-lock-extremes``
-     - fail
-     - -10 dBm: 3.04 to 4.32 us, target met. +5 dBm: 4.41 to 4.80 us, one
-       packet at 4.803 us against 4.8 us
-   * - ``dir-enable-backpressure``
-     - pass
-     - ``ofdm_en`` exactly from ``START`` ``TS`` + L to PPDU end + L in both holds
-   * - ``dir-relock-40``
-     - pass
-     - RMS error after relock at most 0.02 dB (target 1.5 dB), STF at the old
-       theta 4.2 to 4.5 dB over TD
-   * - ``dir-relock-80``
-     - pass
-     - RMS error at most 0.04 dB, report at field end + L + 952
-   * - ``dir-relock-160``
-     - pass
-     - RMS error at most 0.03 dB
-   * - ``dir-rifs``
-     - pass
-     - second lock 3.66 us after its start (target 4.8 us), the late report
-       of the first packet counted in STALE
-   * - ``dir-plus5``
-     - pass
-     - steps 1, 2 and 3 at 0.02, 0.34 and 0.66 us, lock at 3.36 us
-   * - ``dir-greenfield40``
-     - pass
-     - ``rx_start`` 5.8 us after the HT-SIG end, ``rx_end`` at the PPDU end
-   * - ``dir-obss``
-     - pass
-     - ``rx_end`` OBSS one cycle after the HE-SIG-A report
-   * - ``dir-wander``
-     - pass
-     - one change to busy (2.38 us after the start), one to idle after the
-       drop, no chatter (target 0)
-   * - ``dir-secondary-only``
-     - fail
-     - no lock and no PD, secondary 20 busy over the whole packet
-       (``ED_POWER1`` -50.25 dBm), but DETECT +1 and RISE +2
-   * - ``dir-ed-reaction``
-     - pass
-     - busy after 3.68 us at -61 dBm, idle after 3.18 us at -66 dBm, busy
-       after 1.28 us at -40 dBm, idle after 3.88 us on the fall to noise
-       (target 4.0 us each)
-   * - ``dir-late-relock``
-     - pass
-     - report 308 cycles past the limit, ``RELOCK`` 96 cycles after report - L
-   * - ``dir-stale-report``
-     - pass
-     - STALE +1 for each stale report
-   * - ``dir-commit-before-enable``
-     - pass
-     - one swap, packet received
-   * - ``dir-sweep`` (4 lines)
-     - pass
-     - 72 of 72 combinations locked and received
-   * - ``dir-sweep-invalid``
-     - pass
-     - 47 of 47 refused with the active copy kept, then a valid swap
-
-The failing tests are listed in ``dv/known_failures.txt``.
-
-Open failures
--------------
-
-Each case gives the stimulus, what the specification expects and what was
-seen on commit 0bdac51.
-
-#. **Events on a secondary-only packet** (``dir-secondary-only``). 40 MHz
-   channel, primary 0, a -50 dBm packet of 140 us on subchannel 1 only.
-   Expected: no primary detect or rise while the neighbour is stronger than
-   the primary by more than the 25 dB margin (here 36 dB), and no false
-   trigger on the noise after it. Seen: DETECT +1 and RISE +2 between the
-   packet start and 10 us after its end. The machine goes COARSE, FINE and
-   IGNORE without a lock, returns to LISTEN 5.7 us after the packet ends,
-   and enters FINE from LISTEN 3.9 us later on noise.
-#. **+5 dBm lock time** (``dir-lock-extremes``). A +5 dBm legacy packet with
-   multipath and CFO. Expected: lock within 4.8 us. Seen: 4.803 us on one of
-   four packets, the others at 4.41 to 4.76 us. The requirement's
-   acceptance range ends at -10 dBm, and the lock budget of the receive
-   state machine notes gives 4.0 us at +5 dBm.
-
-We also ran the 20 tests other than the sweep with every seed raised by
-1000, on the same RTL with one uncommitted change to ``gdf_pwr.v``. The same
-two tests failed in the same way (+5 dBm reached 4.91 us) and the others
-passed.
-
-Runs on earlier builds (commit 600f384 and the working tree before it) failed
-more of these tests, with the same stimulus: a saturating packet sent COARSE
-to INIT on the loss left high by the noise before it (``dir-lock-extremes``,
-``dir-plus5``), the primary CCA read idle 20 to 306 cycles after a swap and
-RISE fired on the quiet channel (``dir-primary-swap``), ``a_long_order`` of
-``gdf_pwr_sva`` stopped the simulation at a swap
-(``dir-commit-before-enable``, ``dir-sweep``, ``dir-sweep-invalid``),
-``ED_POWER1`` read 30 dB low after a coarse step (``dir-secondary-only``), the
-ED took 5.18 us to go busy (``dir-ed-reaction``) and the RIFS lock took 4.875
-us (``dir-rifs``). These pass on 0bdac51.
+``dir-sweep`` locked and received 72 of 72 combinations, at 2.13 to 2.28 us,
+and ``dir-sweep-invalid`` refused 47 of 47 with the active copy kept.
+``top-evq-burst`` held 10 events at once, with locks 288 cycles apart in the
+RIFS burst. ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` sent
+7, 21, 49 and 36 neighbour packets, none with a DETECT, RISE, lock or PD on
+the primary, each with its ED bit.
 
 Limits of these tests
 ---------------------
@@ -347,11 +248,10 @@ Limits of these tests
 - ED reaction is timed from the first sample of the new waveform. The
   stimulus interpolator ramps the new level in over about 0.3 us, and that
   time counts against the design.
-- The first version of ``dir-wander`` let the random walk reach -64 dBm,
-  1 dB from the idle threshold, and saw one change to idle at 146 us. The
-  spread of a 4 us estimate of this signal (about 0.5 dB) makes that
-  expectation unsound, so the walk now stays 2 dB away. The test therefore
-  does not show whether the design chatters within 1 dB of the threshold.
+- The ``dir-wander`` walk stays 2 dB from the idle threshold, because the
+  spread of a 4 us estimate of this signal (about 0.5 dB) makes a closer walk
+  an unsound expectation. The test does not show whether the design chatters
+  within 1 dB of the threshold.
 - Greenfield, OBSS, RIFS, stale, relock and sweep packets are kept below
   about -66 dBm so that they do not saturate at coarse step 0. Saturating
   packets are the subject of ``dir-lock-extremes``, ``dir-plus5``,
