@@ -278,7 +278,10 @@ module gdf_ofd_chain (
   reg [OFD_S_W-1:0] ofd_tsr_q [0:OFD_LAG];
 
   // COMPLEX MULTIPLIER
-  // One product per cycle: (a + jb) conj(c + jd), the four real products registered.
+  // One product per cycle: (a + jb) conj(c + jd) from three real products,
+  // c(a + b) + b(d - c) = ac + bd and c(a + b) - a(c + d) = bc - ad, registered.
+  // With c = a and d = b the same sums give the power, and with d = 0 they
+  // give the products ac and bc of the gain scaling.
   reg [OFD_S_W-1:0] ofd_mul_a;
   reg [OFD_S_W-1:0] ofd_mul_b;
   reg [OFD_S_W-1:0] ofd_mul_c;
@@ -325,28 +328,35 @@ module gdf_ofd_chain (
     end
   end
 
-  reg signed [OFD_PROD_W-1:0] ofd_ac;
-  reg signed [OFD_PROD_W-1:0] ofd_bd;
-  reg signed [OFD_PROD_W-1:0] ofd_bc;
-  reg signed [OFD_PROD_W-1:0] ofd_ad;
+  wire signed [OFD_S_W:0] ofd_pre_ab = $signed({ofd_mul_a[OFD_S_W-1], ofd_mul_a}) +
+      $signed({ofd_mul_b[OFD_S_W-1], ofd_mul_b});
+  wire signed [OFD_S_W:0] ofd_pre_cd = $signed({ofd_mul_c[OFD_S_W-1], ofd_mul_c}) +
+      $signed({ofd_mul_d[OFD_S_W-1], ofd_mul_d});
+  wire signed [OFD_S_W:0] ofd_pre_dc = $signed({ofd_mul_d[OFD_S_W-1], ofd_mul_d}) -
+      $signed({ofd_mul_c[OFD_S_W-1], ofd_mul_c});
+
+  reg signed [OFD_PROD_W:0] ofd_k1;  // c(a + b)
+  reg signed [OFD_PROD_W:0] ofd_k2;  // b(d - c)
+  reg signed [OFD_PROD_W:0] ofd_k3;  // a(c + d)
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ofd_ac <= {OFD_PROD_W{1'b0}};
-      ofd_bd <= {OFD_PROD_W{1'b0}};
-      ofd_bc <= {OFD_PROD_W{1'b0}};
-      ofd_ad <= {OFD_PROD_W{1'b0}};
+      ofd_k1 <= {(OFD_PROD_W + 1) {1'b0}};
+      ofd_k2 <= {(OFD_PROD_W + 1) {1'b0}};
+      ofd_k3 <= {(OFD_PROD_W + 1) {1'b0}};
     end else begin
-      ofd_ac <= $signed(ofd_mul_a) * $signed(ofd_mul_c);
-      ofd_bd <= $signed(ofd_mul_b) * $signed(ofd_mul_d);
-      ofd_bc <= $signed(ofd_mul_b) * $signed(ofd_mul_c);
-      ofd_ad <= $signed(ofd_mul_a) * $signed(ofd_mul_d);
+      ofd_k1 <= $signed(ofd_mul_c) * ofd_pre_ab;
+      ofd_k2 <= $signed(ofd_mul_b) * ofd_pre_dc;
+      ofd_k3 <= $signed(ofd_mul_a) * ofd_pre_cd;
     end
   end
 
-  wire [OFD_PROD_W:0] ofd_prod_i = {ofd_ac[OFD_PROD_W-1], ofd_ac} + {ofd_bd[OFD_PROD_W-1], ofd_bd};
-  wire [OFD_PROD_W:0] ofd_prod_q = {ofd_bc[OFD_PROD_W-1], ofd_bc} - {ofd_ad[OFD_PROD_W-1], ofd_ad};
+  // Both sums fit in OFD_PROD_W + 1 bits, so the carry out of the top bit is dropped.
+  wire [OFD_PROD_W:0] ofd_prod_i = ofd_k1 + ofd_k2;
+  wire [OFD_PROD_W:0] ofd_prod_q = ofd_k1 - ofd_k3;
   wire [OFD_PROD_W-1:0] ofd_prod_p = ofd_prod_i[OFD_PROD_W-1:0];
+  wire [OFD_PROD_W-1:0] ofd_ac = ofd_prod_i[OFD_PROD_W-1:0];  // gain scaling, d = 0
+  wire [OFD_PROD_W-1:0] ofd_bc = ofd_prod_q[OFD_PROD_W-1:0];
 
   // REFERRED SAMPLE (cycle 3)
   function automatic [OFD_S_W-1:0] ofd_scale;
@@ -377,14 +387,14 @@ module gdf_ofd_chain (
       end
       ofd_ram_wdata <= 32'd0;
     end else if (stage[3]) begin
-      ofd_tsr_i[0] <= ofd_clean[0] ? ofd_scale($unsigned(ofd_ac), ofd_shift_s1) : {OFD_S_W{1'b0}};
-      ofd_tsr_q[0] <= ofd_clean[0] ? ofd_scale($unsigned(ofd_bc), ofd_shift_s1) : {OFD_S_W{1'b0}};
+      ofd_tsr_i[0] <= ofd_clean[0] ? ofd_scale(ofd_ac, ofd_shift_s1) : {OFD_S_W{1'b0}};
+      ofd_tsr_q[0] <= ofd_clean[0] ? ofd_scale(ofd_bc, ofd_shift_s1) : {OFD_S_W{1'b0}};
       for (tap = 1; tap <= OFD_LAG; tap = tap + 1) begin
         ofd_tsr_i[tap] <= ofd_tsr_i[tap-1];
         ofd_tsr_q[tap] <= ofd_tsr_q[tap-1];
       end
       ofd_ram_wdata <= {
-        ofd_scale($unsigned(ofd_bc), ofd_shift_s1), ofd_scale($unsigned(ofd_ac), ofd_shift_s1)
+        ofd_scale(ofd_bc, ofd_shift_s1), ofd_scale(ofd_ac, ofd_shift_s1)
       };
     end
   end

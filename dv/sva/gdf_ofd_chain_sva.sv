@@ -12,7 +12,15 @@ module gdf_ofd_chain_sva (
     input logic [ 24:0] xc_i,
     input logic [ 24:0] xc_q,
     input logic [ 15:0] line_i  [0:16],
-    input logic [ 15:0] line_q  [0:16]
+    input logic [ 15:0] line_q  [0:16],
+    input logic         flush,
+    input logic [  9:1] stage,
+    input logic [ 15:0] mul_a,
+    input logic [ 15:0] mul_b,
+    input logic [ 15:0] mul_c,
+    input logic [ 15:0] mul_d,
+    input logic [ 32:0] prod_i,
+    input logic [ 32:0] prod_q
 );
 
   // X is checked only when the template stood since before the previous shift, which started the
@@ -54,6 +62,36 @@ module gdf_ofd_chain_sva (
 
   wire [49:0] x_ref = x_sum(cfg_tmpl, line_i, line_q);
 
+  // SHARED MULTIPLIER
+  // Stages 2 to 9 each take the multiplier for one product of their own sample, so no two
+  // samples may hold these stages together and every stage must follow the one before.
+  a_mul_one_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stage[9:2]))
+  else $error("gdf_ofd_chain: two samples on the shared multiplier");
+
+  a_mul_no_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|stage[8:1]) && !flush |=> (stage[9:2] == $past(stage[8:1])))
+  else $error("gdf_ofd_chain: a sample left the multiplier schedule early");
+
+  // The three-product form against the four real products of the operands.
+  logic signed [32:0] ref_i;
+  logic signed [32:0] ref_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_i <= '0;
+      ref_q <= '0;
+    end else begin
+      ref_i <= 33'($signed(mul_a) * $signed(mul_c)) + 33'($signed(mul_b) * $signed(mul_d));
+      ref_q <= 33'($signed(mul_b) * $signed(mul_c)) - 33'($signed(mul_a) * $signed(mul_d));
+    end
+  end
+
+  a_mul_product :
+  assert property (@(posedge clk) disable iff (!rst_n) (prod_i == ref_i) && (prod_q == ref_q))
+  else $error("gdf_ofd_chain: complex product differs from its four real products");
+
   a_steps_done :
   assert property (@(posedge clk) disable iff (!rst_n) shift |-> (!run || (step == 4'd15)))
   else $error("gdf_ofd_chain: line shift before the template steps of the previous sample ended");
@@ -76,5 +114,13 @@ bind gdf_ofd_chain gdf_ofd_chain_sva u_ofd_chain_sva (
     .xc_i    (xc_i),
     .xc_q    (xc_q),
     .line_i  (ofd_tsr_i),
-    .line_q  (ofd_tsr_q)
+    .line_q  (ofd_tsr_q),
+    .flush   (flush),
+    .stage   (stage[9:1]),
+    .mul_a   (ofd_mul_a),
+    .mul_b   (ofd_mul_b),
+    .mul_c   (ofd_mul_c),
+    .mul_d   (ofd_mul_d),
+    .prod_i  (ofd_prod_i),
+    .prod_q  (ofd_prod_q)
 );
