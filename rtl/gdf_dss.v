@@ -176,9 +176,27 @@ module gdf_dss #(
     end
   end
 
+  // THRESHOLD PRODUCT (cycles 14 and 15)
+  // The product of the threshold and the symbol sum is accumulated visit by visit, one nibble
+  // of the threshold a cycle, so it is complete one cycle after the last visit. The threshold
+  // only changes with a swap, which clears the detector, so it holds over a symbol.
+  wire [3:0] dss_nibble = dss_stage[15] ? cfg_dss_thresh[7:4] : cfg_dss_thresh[3:0];
+  wire [DSS_BIN_W+3:0] dss_nibble_prod = dss_nibble * dss_visit;
+  reg [DSS_SUM_W+7:0] dss_rhs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dss_rhs <= {(DSS_SUM_W + 8) {1'b0}};
+    end else if (dss_stage[14]) begin
+      dss_rhs <= (dss_first ? {(DSS_SUM_W + 8) {1'b0}} : dss_rhs)
+          + {{(DSS_SUM_W + 4 - DSS_BIN_W) {1'b0}}, dss_nibble_prod};
+    end else if (dss_stage[15]) begin
+      dss_rhs <= dss_rhs + {{(DSS_SUM_W - DSS_BIN_W) {1'b0}}, dss_nibble_prod, 4'd0};
+    end
+  end
+
   // THRESHOLD (cycle 15)
   reg [DSS_BIN_W+8:0] dss_lhs;
-  reg [DSS_SUM_W+7:0] dss_rhs;
   reg dss_nonzero;
   reg dss_eval;
   reg [DSS_BIN_IW-1:0] dss_peak_index_s15;
@@ -186,13 +204,11 @@ module gdf_dss #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dss_lhs            <= {(DSS_BIN_W + 9) {1'b0}};
-      dss_rhs            <= {(DSS_SUM_W + 8) {1'b0}};
       dss_nonzero        <= 1'b0;
       dss_eval           <= 1'b0;
       dss_peak_index_s15 <= {DSS_BIN_IW{1'b0}};
     end else if (dss_stage[15]) begin
       dss_lhs            <= {1'b0, dss_peak, 8'd0} + {3'd0, dss_peak, 6'd0};
-      dss_rhs            <= cfg_dss_thresh * dss_sum;
       dss_nonzero        <= dss_sum != 0;
       dss_eval           <= dss_sym_end & dss_sym_ok;
       dss_peak_index_s15 <= dss_peak_index;

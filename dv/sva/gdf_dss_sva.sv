@@ -7,6 +7,11 @@ module gdf_dss_sva (
     input logic meas_valid,
     input logic flush,
     input logic stage,
+    input logic [16:14] stage_late,
+    input logic [7:0] thresh,
+    input logic [44:0] sum,
+    input logic [52:0] rhs,
+    input logic eval,
     input logic detect
 );
 
@@ -33,6 +38,18 @@ module gdf_dss_sva (
   a_sample_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (meas_valid && !flush) |-> stage);
 
+  // THRESHOLD PRODUCT
+  // The product is accumulated over cycles 14 and 15 of every visit, so neither cycle may be
+  // skipped, and at the decision it must equal the threshold times the symbol sum.
+  a_threshold_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_late[14] && !flush |=> stage_late[15] ##1 (stage_late[16] || $past(flush)));
+
+  a_threshold_product :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_late[16] && eval) |-> (rhs == 53'(thresh) * 53'(sum)))
+  else $error("gdf_dss: accumulated threshold product differs from the threshold times the sum");
+
   // DETECT LEVEL
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !detect);
@@ -49,5 +66,10 @@ bind gdf_dss gdf_dss_sva u_dss_sva (
     .meas_valid(meas_valid),
     .flush     (dss_flush),
     .stage     (dss_stage[0]),
+    .stage_late(dss_stage[16:14]),
+    .thresh    (cfg_dss_thresh),
+    .sum       (dss_sum),
+    .rhs       (dss_rhs),
+    .eval      (dss_eval),
     .detect    (detect)
 );
