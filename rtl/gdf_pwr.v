@@ -48,14 +48,15 @@ module gdf_pwr #(
   `include "gdf_defs.vh"
   `include "gdf_chz_lat.vh"
   `include "gdf_pwr_tab.vh"
+  `include "gdf_pwr_defs.vh"
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDPARAM */
 
   // The ring is shortened by the latency to the first leg sample that holds no ADC sample from
   // before a step, plus two blocks for the block alignment and the pipeline, so a full flush of
   // the ring still lands within one window.
-  localparam integer FLUSH_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT + PWR_SPAN_OLD;
-  localparam integer LAT_BLOCKS = (FLUSH_LAT + GDF_CYCLES_PER_BLOCK - 1) / GDF_CYCLES_PER_BLOCK + 2;
+  localparam integer LAT_BLOCKS = (PWR_FILL_LAT + GDF_CYCLES_PER_BLOCK - 1) /
+      GDF_CYCLES_PER_BLOCK + 2;
   localparam integer LONG_GUARD_N = GDF_MEAS_LAT - 1;
   localparam integer BLOCK_TS_N = GDF_MEAS_LAT + GDF_CYCLES_PER_S20 / 2;
   localparam integer OLD_DEPTH = 80;  // 4 us of short updates

@@ -44,6 +44,7 @@ module gdf_pwr_engine (
   `include "gdf_defs.vh"
   `include "gdf_chz_lat.vh"
   `include "gdf_pwr_tab.vh"
+  `include "gdf_pwr_defs.vh"
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -52,7 +53,7 @@ module gdf_pwr_engine (
   localparam integer ADC_STREAM = 8;
   // A leg sample is counted only when its oldest tap is at or after the restart, because the
   // symmetric legs put half their energy into the samples before the output centre.
-  localparam integer MEAS_GUARD_N = GDF_ADC_LAT + GDF_MEAS_TREE_LAT + PWR_SPAN_OLD - 1;
+  localparam integer MEAS_GUARD_N = PWR_FILL_LAT - 1;
   localparam integer ADC_GUARD_N = GDF_CYCLES_PER_S20 + GDF_ADC_LAT - 2;
   localparam [7:0] MEAS_GUARD = MEAS_GUARD_N[7:0];
   localparam [4:0] ADC_GUARD = ADC_GUARD_N[4:0];

@@ -8,7 +8,8 @@ PWR_TB    := $(ROOT)/dv/unit/pwr/tb_pwr.cpp
 
 unit-pwr: $(PWR_BUILD)/Vgdf_pwr
 
-$(PWR_BUILD)/Vgdf_pwr: $(PWR_RTL) $(PWR_SVA) $(PWR_TB) $(ROOT)/rtl/include/gdf_pwr_tab.vh
+$(PWR_BUILD)/Vgdf_pwr: $(PWR_RTL) $(PWR_SVA) $(PWR_TB) $(ROOT)/rtl/include/gdf_pwr_tab.vh \
+  $(ROOT)/rtl/include/gdf_pwr_defs.vh
 	mkdir -p $(PWR_BUILD)
 	# The checkers' disable iff samples the asynchronous reset.
 	verilator --cc --exe --build --assert -Wall -Wno-SYNCASYNCNET -j 2 --top-module gdf_pwr \
