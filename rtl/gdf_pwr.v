@@ -508,65 +508,55 @@ module gdf_pwr #(
   end
 
   // SECONDARY SUMS
-  wire [2:0] pwr_s40_base = (cfg_primary ^ 3'd2) & 3'd6;
+  // Two log-adds serve the three sums of a long update. In the sec_start cycle they take the low
+  // and high pairs of the S80 half, in the next cycle the first takes the S40 pair, and three
+  // cycles after sec_start the second adds the two pair sums. The ED legs hold for 24 cycles
+  // after sec_start, and the S40 pair is chosen with the primary of the sec_start cycle.
+  reg [5:0] pwr_sec_delay;  // cycles since sec_start
+  reg [2:0] pwr_s40_base_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_s40_base_q <= 3'd0;
+    end else if (pwr_sec_start) begin
+      pwr_s40_base_q <= (cfg_primary ^ 3'd2) & 3'd6;
+    end
+  end
+
   wire [2:0] pwr_s80_base = (cfg_primary ^ 3'd4) & 3'd4;
-  wire [11:0] pwr_s40_a = pwr_ed_stage[pwr_s40_base];
-  wire [11:0] pwr_s40_b = pwr_ed_stage[pwr_s40_base|3'd1];
-  wire [11:0] pwr_s80_a = pwr_ed_stage[pwr_s80_base];
-  wire [11:0] pwr_s80_b = pwr_ed_stage[pwr_s80_base|3'd1];
+  wire pwr_sec_take_s40 = pwr_sec_delay[0];
+  wire pwr_sec_take_top = pwr_sec_delay[2];
+  wire [2:0] pwr_sec_a_index = pwr_sec_take_s40 ? pwr_s40_base_q : pwr_s80_base;
+  wire [2:0] pwr_sec_b_index = pwr_sec_take_s40 ? pwr_s40_base_q | 3'd1 : pwr_s80_base | 3'd1;
+  wire [11:0] pwr_sec_a = pwr_ed_stage[pwr_sec_a_index];
+  wire [11:0] pwr_sec_b = pwr_ed_stage[pwr_sec_b_index];
   wire [11:0] pwr_s80_c = pwr_ed_stage[pwr_s80_base|3'd2];
   wire [11:0] pwr_s80_d = pwr_ed_stage[pwr_s80_base|3'd3];
-  wire [17:0] pwr_s40_sum;
-  wire pwr_s40_nz;
-  wire [17:0] pwr_s80_lo;
-  wire pwr_s80_lo_nz;
-  wire [17:0] pwr_s80_hi;
-  wire pwr_s80_hi_nz;
-  wire [17:0] pwr_s80_sum;
-  wire pwr_s80_nz;
+  wire [17:0] pwr_pair_sum;
+  wire pwr_pair_nz;
+  wire [17:0] pwr_hi_sum;
+  wire pwr_hi_nz;
 
-  gdf_pwr_ladd u_s40 (
+  gdf_pwr_ladd u_sec_pair (
       .clk   (clk),
       .rst_n (rst_n),
-      .a     ({{2{pwr_s40_a[11]}}, pwr_s40_a, 4'd0}),
-      .a_nz  (pwr_s40_a != DB_FLOOR),
-      .b     ({{2{pwr_s40_b[11]}}, pwr_s40_b, 4'd0}),
-      .b_nz  (pwr_s40_b != DB_FLOOR),
-      .sum   (pwr_s40_sum),
-      .sum_nz(pwr_s40_nz)
+      .a     ({{2{pwr_sec_a[11]}}, pwr_sec_a, 4'd0}),
+      .a_nz  (pwr_sec_a != DB_FLOOR),
+      .b     ({{2{pwr_sec_b[11]}}, pwr_sec_b, 4'd0}),
+      .b_nz  (pwr_sec_b != DB_FLOOR),
+      .sum   (pwr_pair_sum),
+      .sum_nz(pwr_pair_nz)
   );
 
-  gdf_pwr_ladd u_s80_lo (
+  gdf_pwr_ladd u_sec_hi (
       .clk   (clk),
       .rst_n (rst_n),
-      .a     ({{2{pwr_s80_a[11]}}, pwr_s80_a, 4'd0}),
-      .a_nz  (pwr_s80_a != DB_FLOOR),
-      .b     ({{2{pwr_s80_b[11]}}, pwr_s80_b, 4'd0}),
-      .b_nz  (pwr_s80_b != DB_FLOOR),
-      .sum   (pwr_s80_lo),
-      .sum_nz(pwr_s80_lo_nz)
-  );
-
-  gdf_pwr_ladd u_s80_hi (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .a     ({{2{pwr_s80_c[11]}}, pwr_s80_c, 4'd0}),
-      .a_nz  (pwr_s80_c != DB_FLOOR),
-      .b     ({{2{pwr_s80_d[11]}}, pwr_s80_d, 4'd0}),
-      .b_nz  (pwr_s80_d != DB_FLOOR),
-      .sum   (pwr_s80_hi),
-      .sum_nz(pwr_s80_hi_nz)
-  );
-
-  gdf_pwr_ladd u_s80_top (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .a     (pwr_s80_lo),
-      .a_nz  (pwr_s80_lo_nz),
-      .b     (pwr_s80_hi),
-      .b_nz  (pwr_s80_hi_nz),
-      .sum   (pwr_s80_sum),
-      .sum_nz(pwr_s80_nz)
+      .a     (pwr_sec_take_top ? pwr_pair_sum : {{2{pwr_s80_c[11]}}, pwr_s80_c, 4'd0}),
+      .a_nz  (pwr_sec_take_top ? pwr_pair_nz : pwr_s80_c != DB_FLOOR),
+      .b     (pwr_sec_take_top ? pwr_hi_sum : {{2{pwr_s80_d[11]}}, pwr_s80_d, 4'd0}),
+      .b_nz  (pwr_sec_take_top ? pwr_hi_nz : pwr_s80_d != DB_FLOOR),
+      .sum   (pwr_hi_sum),
+      .sum_nz(pwr_hi_nz)
   );
 
   function automatic [11:0] pwr_round;
@@ -586,7 +576,6 @@ module gdf_pwr #(
   endfunction
 
   // LONG OUTPUTS
-  reg [5:0] pwr_sec_delay;
   reg [11:0] pwr_s40_hold;
   reg pwr_long_valid_q;
   reg [95:0] pwr_ed_dbm_q;
@@ -622,8 +611,8 @@ module gdf_pwr #(
       pwr_long_full_q <= 1'b0;
     end else begin
       pwr_sec_delay <= {pwr_sec_delay[4:0], pwr_sec_start};
-      if (pwr_sec_delay[2]) begin
-        pwr_s40_hold <= pwr_round(pwr_s40_sum, pwr_s40_nz);
+      if (pwr_sec_delay[3]) begin
+        pwr_s40_hold <= pwr_round(pwr_pair_sum, pwr_pair_nz);
       end
       pwr_long_valid_q <= pwr_sec_delay[5];
       if (pwr_sec_delay[5]) begin
@@ -631,7 +620,7 @@ module gdf_pwr #(
           pwr_ed_dbm_q[12*k+:12] <= pwr_ed_stage[k];
         end
         pwr_s40_q <= pwr_s40_hold;
-        pwr_s80_q <= pwr_round(pwr_s80_sum, pwr_s80_nz);
+        pwr_s80_q <= pwr_round(pwr_hi_sum, pwr_hi_nz);
       end
       if (!enable || pwr_long_restart) begin
         pwr_long_full_q <= 1'b0;

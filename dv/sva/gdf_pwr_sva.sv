@@ -20,7 +20,9 @@ module gdf_pwr_sva #(
     input logic                     short_valid,
     input logic                     long_valid,
     input logic                     hist_done,
-    input logic                     hist_busy
+    input logic                     hist_busy,
+    input logic                     sec_start,
+    input logic                     ed_write
 );
 
   localparam int ShortLat = 27;
@@ -72,6 +74,18 @@ module gdf_pwr_sva #(
   /* verilator lint_on TICKCOUNT */
   a_long_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) long_valid |=> !long_valid);
+  // SHARED SECONDARY LOG-ADDS
+  // The two log-adds are busy for three cycles after sec_start and read the ED legs in the
+  // cycle after it, so a long update must not start or write its legs in that time.
+  a_sec_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_start |=> !sec_start [* 5])
+  else $error("gdf_pwr: long update while the secondary log-adds are busy");
+  a_sec_legs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_start |=> !ed_write)
+  else $error("gdf_pwr: ED legs written before the S40 pair was read");
+  a_sec_output :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_start |-> ##7 long_valid);
+
   a_hist_done :
   assert property (@(posedge clk) disable iff (!rst_n) hist_done |-> $past(hist_busy));
 
@@ -169,7 +183,9 @@ bind gdf_pwr gdf_pwr_sva #(
     .short_valid(short_valid),
     .long_valid (long_valid),
     .hist_done  (hist_done),
-    .hist_busy  (pwr_hist_busy)
+    .hist_busy  (pwr_hist_busy),
+    .sec_start  (pwr_sec_start),
+    .ed_write   (pwr_lco_valid)
 );
 
 bind gdf_pwr_engine gdf_pwr_engine_sva u_engine_sva (
