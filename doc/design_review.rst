@@ -107,8 +107,10 @@ notes. Its figures come from Python on the shipped integer prototype.
        of a sample. The OFDM template sum runs as one stepped complex tap with
        an accumulator, 16 steps a sample, and the Barker filter is updated in
        place by one adder per part in eight steps. The OFDM decision stages
-       share one 24 by 18 bit multiplier.
-     - ``ofd_full_rate``, ``dss_full_rate`` with the schedule checkers of ``gdf_ofd_sva`` and ``gdf_dss_sva`` and the sum checkers of ``gdf_ofd_chain_sva`` and ``gdf_dss_chain_sva``
+       share one 24 by 18 bit multiplier. The OFDM chain's complex multiplier
+       forms three real products, and the DSSS threshold product is
+       accumulated a nibble a cycle.
+     - ``ofd_full_rate``, ``dss_full_rate`` with the schedule checkers of ``gdf_ofd_sva``, ``gdf_dss_sva`` and ``gdf_ofd_chain_sva``, the product checkers of ``gdf_ofd_chain_sva`` and ``gdf_dss_sva`` and the sum checkers of ``gdf_ofd_chain_sva`` and ``gdf_dss_chain_sva``
    * - 10
      - CCA release from -40 dBm takes 4.4 us on a 4 us window, and a 30 dB
        coarse step moves a secondary's reading for 3.9 us.

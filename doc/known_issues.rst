@@ -306,9 +306,7 @@ Not yet done
 - The four-chain margin is +982.2 ps before placement (``make
   synth-timing-hier``, RTL with a DC acquisition in ``gdf_adc`` that was not
   kept). It was not checked after placement.
-- The arithmetic of ``gdf_pwr`` and the two parallel multipliers of the
-  detectors are not time-shared (below), and the data tree stages B to D keep
-  their time-shared generic multipliers.
+- The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
   ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see
   the synthesis and timing notes, section "Layout"). The run of ``gdf_csr``
@@ -317,26 +315,23 @@ Not yet done
 - The channelizer, the power unit and the two detectors have no layout run
   and are not in ``make pnr``. One chain of the channelizer, and even its
   largest kept submodule (stage A of the data tree, 220,124 cells), is above
-  what routes on our machines, so a reduced size must be defined for it. The
-  one-chain sizes of the power unit and the detectors after their rework are
-  not known yet.
+  what routes on our machines, so a reduced size must be defined for it. At
+  one chain the power unit (50,252 cells and 11 RAM macros), the OFDM
+  detector (45,365) and the DSSS detector (24,873) are below the 60,000
+  cells that route (``make synth-unit-<unit>``), but none has been laid out.
 - The fast library of the simple cells has a non-unate arc on XOR, XNOR and
   half-adder cells that the slow library lacks, and OpenSTA drops it at the
   fast corner. A fast-corner hold slack of a few picoseconds on a path
   through such cells can read slightly optimistic (about 1 ps per cell in a
   one-cell test).
-- The arithmetic of ``gdf_pwr`` is not yet time-shared over the 16 cycles of
-  a sample. The analysis and the estimated savings are in the synthesis and
-  timing notes, section "Time-shared arithmetic in the detectors and the
-  power unit". The template correlation of ``gdf_ofd_chain``, the multiplier
-  and Barker filter of ``gdf_dss_chain`` and the decision stages of
-  ``gdf_ofd`` are time-shared (``gdf_ofd`` from 33,506 to 17,339 cells at one
-  chain, ``make synth-unit-ofd``, the whole unit from 86,135 to 46,852).
-- Two multipliers of the detectors stay parallel. The complex multiplier of
-  ``gdf_ofd_chain`` keeps four real 16 by 16 bit products, because its 18
-  real products a sample must end in cycle 9 for the window sums. Three
-  multipliers would fit that schedule and two would not, and three were not
-  tried. The 8 by 45 bit threshold product of ``gdf_dss`` is used once a
-  symbol but falls one cycle after the symbol sum is final.
+- The two chain combiners of ``gdf_pwr`` are not shared, because one
+  combiner would move ``long_valid`` by three cycles, and the two log
+  converters of an engine are not shared, because a sample that closes a
+  long block needs 17 conversions in its 16 cycles (power notes, section
+  "Resources"). The engine's flops (window sums, captured legs, group sums)
+  stay in flops.
+- The complex multiplier of ``gdf_ofd_chain`` keeps three real 16 by 17 bit
+  products, because the 18 real products of a sample must end in cycle 9
+  for the window sums and two multipliers would not fit.
 - The eqy proofs of mutant rows 18 and 31 (``dv/mutants/eqy/``) did not
   finish in the time tried.

@@ -1081,37 +1081,72 @@ Time-shared arithmetic in the detectors and the power unit
 ----------------------------------------------------------
 
 A referred sample reaches ``gdf_ofd`` and ``gdf_dss`` once every 16 cycles
-(20 Msps per chain), so arithmetic that runs in parallel on operands that
-change once per sample can be spread over the 16 cycles of a sample. The
-cell counts below are from the one-chain unit runs (``make
-synth-unit-<unit>``, RTL commit 1da3991). The savings are our estimates from
-the operator sizes in the RTL, taking 150 to 200 cells for a 4 by 16 bit
-product and 1,000 to 1,500 cells for an 18 by 18 bit product. No reworked
-unit was synthesized. The rework belongs to the owners of these units and is
-listed in the known issues.
+(20 Msps per chain), and the measurement legs reach ``gdf_pwr`` at the same
+rate, so arithmetic on operands that change once per sample can be spread
+over the 16 cycles of a sample. The ADC power path of ``gdf_pwr`` takes a
+sample in every cycle and cannot be shared. Every output keeps its latency
+and its values cycle for cycle.
 
-- ``gdf_ofd`` (85,608 cells, 52,102 of them in ``gdf_ofd_chain``, flops 12%
-  of the area). The template tree of each chain forms 16 taps of 4 by 16 bit
-  complex products (64 real products), their pairwise sums and a 16-term
-  sum in every cycle, while the template line shifts once per sample. With
-  the 32 tap registers of 21 bits this is about 17,000 cells, a third of
-  the chain. One complex tap on a 16-cycle schedule does the same work. The
-  decision stages of ``gdf_ofd`` (33,506 cells) hold four wide products
-  (``ofd_kx``, ``ofd_pp``, ``ofd_rhs_x``, ``ofd_rhs_p``) that are each used
-  once per sample and could share one multiplier.
-- ``gdf_dss`` (46,228 cells, 32,739 in ``gdf_dss_chain``, flops 23% of the
-  area). The chain forms its four 18 by 18 bit products in parallel, and
-  they are used in two cycles of each sample (gain scaling and lag
-  product). One real multiplier over four cycles per use saves three of
-  them, about 3,000 to 4,500 cells a chain. The 20-tap Barker sum is enabled
-  once per sample but built as a full tree of about 40 adders of 21 bits,
-  which a sign-and-accumulate over the sample would replace.
-- ``gdf_pwr`` (49,132 cells and 11 RAM macros, 31,948 in ``gdf_pwr_engine``,
-  flops 24% of the area). The engine is already scheduled over the eight
-  legs, with one squarer pair for the legs and one for the ADC sample, which
-  arrives in every cycle. Time-sharing saves little here. The largest item
-  is the 3,342 flops of each engine (window sums, captured legs, group
-  sums), part of which could move into the RAMs that already hold the
-  rings.
+- ``gdf_ofd``. The template correlation and the decision stages were
+  time-shared first (``gdf_ofd`` from 33,506 to 17,339 cells at one chain).
+  The complex multiplier of each chain now forms three real products,
+  *c*\ (*a* + *b*), *b*\ (*d* - *c*) and *a*\ (*c* + *d*), in place of
+  four, on the same schedule (cycles 2 to 9). Two would not fit, because
+  the 18 real products of a sample must end in cycle 9 for the window sums.
+- ``gdf_dss``. The multiplier and the Barker filter of the chain were
+  time-shared first. The 8 by 45 bit product of the threshold and the
+  symbol sum is now accumulated over the visits of a symbol by one 4 by 40
+  bit multiplier, a nibble of the threshold in each of cycles 14 and 15.
+- ``gdf_pwr``. The engine was already scheduled over the eight legs, with
+  one squarer pair for the legs. The three secondary sums of a long update
+  now share two log-adds where four were used. The two chain combiners stay
+  apart, because one would move ``long_valid`` by three cycles, and so do
+  the two converters of an engine, because a sample that closes a long
+  block needs 17 conversions (power notes, section "Resources").
 
+Every figure below is from ``make synth-unit-<unit>`` with one chain
+(``SYN_CORES=1``), one run at a time. Before is RTL commit 5c40962, after
+is RTL commit 4f595b8 for the two detectors and 3a37249 for the power unit.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (one chain)
+     - Cells before
+     - Cells after
+     - Worst slack before / after (ps)
+     - Register to register before / after (ps)
+     - Worst register-to-register path after
+   * - ``gdf_ofd``
+     - 48,369 (``gdf_ofd_chain`` 30,890)
+     - 45,365 (``gdf_ofd_chain`` 27,886)
+     - +1373.1 / +1270.5
+     - +1527.7 / +1270.5
+     - stage select through the pre-add to ``ofd_k2``
+   * - ``gdf_dss``
+     - 25,460 (own cells 9,774)
+     - 24,873 (own cells 9,187)
+     - +1546.6 / +1465.3
+     - +1826.9 / +1826.9
+     - stage select to the chain's complex product ``dss_prod``
+   * - ``gdf_pwr``
+     - 51,758 (11 macros)
+     - 50,252 (11 macros)
+     - +1306.0 / +1373.6
+     - +1580.1 / +1575.8
+     - leg schedule index to the square ``eng_sq_q_s1``
+
+The OFDM chain is 3,004 cells smaller, the DSSS unit 587 and the power unit
+1,506. In the power unit the two log-adds removed take 1,660 cells, and the
+engine, whose RTL did not change, mapped to 245 more cells than before,
+which is the spread of the mapping. Timing closes at 3125 ps at the slow
+corner in every run, with no path exception added. The worst path of the
+OFDM unit is now register to register, through the 17-bit pre-add in front
+of the multiplier. The worst paths of the other two start at an input port,
+so 625 ps of each is the port budget: ``cfg_dss_thresh`` through the nibble
+select and the multiplier into ``dss_rhs`` in ``gdf_dss``, and
+``cfg_long_win`` into the long-window offset of the engine in ``gdf_pwr``.
+
+All three units are below the 60,000 cells that route on our machines as one
+layout run, so none was split. ``gdf_pwr`` holds 11 RAM macros, and none of
+the three has been laid out.

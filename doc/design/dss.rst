@@ -140,7 +140,10 @@ the end of cycle 9, and *yt* enters the lag line at the end of cycle 8, after
 the last product has read *yt*\ [*n*-20]. The magnitude is final at the end of
 cycle 11, the chains are summed in cycle 12, the bin is written at the end of
 cycle 13, the running peak and sum at the end of cycle 14, and the threshold
-products at the end of cycle 15. *N* and ``detect`` update at the end of cycle
+products at the end of cycle 15. The product of the threshold and the sum is
+accumulated over the visits of a symbol by one 4 by 40 bit multiplier, the
+low nibble of ``THRESH`` times the visit in cycle 14 and the high nibble in
+cycle 15. *N* and ``detect`` update at the end of cycle
 16, so ``detect`` rises in cycle 17 after the ``meas_valid`` of the last sample
 of the detecting symbol.
 

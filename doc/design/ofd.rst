@@ -14,8 +14,9 @@ Both are combined across active chains before any comparison. ``detect`` is a
 level that rises when the plateau and a recent run of template peaks hold at
 the same sample, and falls only on ``restart``, ``clear`` or ``enable`` low.
 
-Every chain has its own engine (``gdf_ofd_chain``): one complex multiplier,
-time-shared over the 16 cycles of a 20 Msps sample, a 128-word sample RAM
+Every chain has its own engine (``gdf_ofd_chain``): one complex multiplier
+built from three real products, time-shared over the 16 cycles of a 20 Msps
+sample, a 128-word sample RAM
 behind ``gdf_ram_1r1w``, and one complex template tap of 4 by 16 bits that
 steps through the 16 taps. The combine stage and the decision logic are
 shared. A fine gain write does not restart the
@@ -261,8 +262,12 @@ Timing
 ------
 
 The engine runs a fixed schedule from the ``meas_valid`` cycle (cycle 0 of a
-sample). The multiplier is busy in cycles 2 and 4 to 9 and the last sum is
-final at the end of cycle 10. The shared combine works in cycles 6 to 16 and
+sample). The multiplier is busy in cycles 2 to 9 and the last sum is final
+at the end of cycle 10. It registers *c*\ (*a* + *b*), *b*\ (*d* - *c*) and
+*a*\ (*c* + *d*) for (*a* + j\ *b*) times the conjugate of (*c* + j\ *d*), and
+the real and imaginary parts are the sum of the first two and the difference
+of the first and the third. A power takes the same form with *c* = *a* and
+*d* = *b*, and the gain scaling with *d* = 0. The shared combine works in cycles 6 to 16 and
 the decision registers update at the end of cycle 17. ``detect`` therefore
 rises in cycle 18 after the ``meas_valid`` of the sample that completes the
 detection.
