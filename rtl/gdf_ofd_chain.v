@@ -328,12 +328,13 @@ module gdf_ofd_chain (
     end
   end
 
-  wire signed [OFD_S_W:0] ofd_pre_ab = $signed({ofd_mul_a[OFD_S_W-1], ofd_mul_a}) +
-      $signed({ofd_mul_b[OFD_S_W-1], ofd_mul_b});
-  wire signed [OFD_S_W:0] ofd_pre_cd = $signed({ofd_mul_c[OFD_S_W-1], ofd_mul_c}) +
-      $signed({ofd_mul_d[OFD_S_W-1], ofd_mul_d});
-  wire signed [OFD_S_W:0] ofd_pre_dc = $signed({ofd_mul_d[OFD_S_W-1], ofd_mul_d}) -
-      $signed({ofd_mul_c[OFD_S_W-1], ofd_mul_c});
+  wire signed [OFD_S_W-1:0] ofd_op_a = ofd_mul_a;
+  wire signed [OFD_S_W-1:0] ofd_op_b = ofd_mul_b;
+  wire signed [OFD_S_W-1:0] ofd_op_c = ofd_mul_c;
+  wire signed [OFD_S_W-1:0] ofd_op_d = ofd_mul_d;
+  wire signed [OFD_S_W:0] ofd_pre_ab = ofd_op_a + ofd_op_b;
+  wire signed [OFD_S_W:0] ofd_pre_cd = ofd_op_c + ofd_op_d;
+  wire signed [OFD_S_W:0] ofd_pre_dc = ofd_op_d - ofd_op_c;
 
   reg signed [OFD_PROD_W:0] ofd_k1;  // c(a + b)
   reg signed [OFD_PROD_W:0] ofd_k2;  // b(d - c)
@@ -345,15 +346,15 @@ module gdf_ofd_chain (
       ofd_k2 <= {(OFD_PROD_W + 1) {1'b0}};
       ofd_k3 <= {(OFD_PROD_W + 1) {1'b0}};
     end else begin
-      ofd_k1 <= $signed(ofd_mul_c) * ofd_pre_ab;
-      ofd_k2 <= $signed(ofd_mul_b) * ofd_pre_dc;
-      ofd_k3 <= $signed(ofd_mul_a) * ofd_pre_cd;
+      ofd_k1 <= ofd_op_c * ofd_pre_ab;
+      ofd_k2 <= ofd_op_b * ofd_pre_dc;
+      ofd_k3 <= ofd_op_a * ofd_pre_cd;
     end
   end
 
   // Both sums fit in OFD_PROD_W + 1 bits, so the carry out of the top bit is dropped.
-  wire [OFD_PROD_W:0] ofd_prod_i = ofd_k1 + ofd_k2;
-  wire [OFD_PROD_W:0] ofd_prod_q = ofd_k1 - ofd_k3;
+  wire [  OFD_PROD_W:0] ofd_prod_i = ofd_k1 + ofd_k2;
+  wire [  OFD_PROD_W:0] ofd_prod_q = ofd_k1 - ofd_k3;
   wire [OFD_PROD_W-1:0] ofd_prod_p = ofd_prod_i[OFD_PROD_W-1:0];
   wire [OFD_PROD_W-1:0] ofd_ac = ofd_prod_i[OFD_PROD_W-1:0];  // gain scaling, d = 0
   wire [OFD_PROD_W-1:0] ofd_bc = ofd_prod_q[OFD_PROD_W-1:0];
@@ -393,9 +394,7 @@ module gdf_ofd_chain (
         ofd_tsr_i[tap] <= ofd_tsr_i[tap-1];
         ofd_tsr_q[tap] <= ofd_tsr_q[tap-1];
       end
-      ofd_ram_wdata <= {
-        ofd_scale(ofd_bc, ofd_shift_s1), ofd_scale(ofd_ac, ofd_shift_s1)
-      };
+      ofd_ram_wdata <= {ofd_scale(ofd_bc, ofd_shift_s1), ofd_scale(ofd_ac, ofd_shift_s1)};
     end
   end
 
