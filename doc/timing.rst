@@ -1105,8 +1105,9 @@ and its values cycle for cycle.
   block needs 17 conversions (power notes, section "Resources").
 
 Every figure below is from ``make synth-unit-<unit>`` with one chain
-(``SYN_CORES=1``), one run at a time. Before is RTL commit 5c40962, after
-is RTL commit 4f595b8 for the two detectors and 3a37249 for the power unit.
+(``SYN_CORES=1``), one run at a time. Before is RTL commit 5c40962. After
+is RTL commit bac3677 for ``gdf_ofd``, 4f595b8 for ``gdf_dss`` and 3a37249 for
+``gdf_pwr``.
 
 .. list-table::
    :header-rows: 1
