@@ -116,8 +116,10 @@ go whole, each far below that size: `gdf_gcl`, `gdf_cca`, `gdf_adc`,
 power unit and the two detectors are not in the list yet. One chain of the
 channelizer is about 1.1 million cells, and its largest kept submodule (stage
 A of the data tree, 220,124 cells) is itself above the limit, so it needs a
-reduced size that has not been defined. The power unit and the detectors are
-being reworked, and their one-chain sizes after the rework are not known.
+reduced size that has not been defined. At one chain the power unit (50,252
+cells and 11 RAM macros), the OFDM detector (45,365) and the DSSS detector
+(24,873) are below that size (`make synth-unit-<unit>`), but none of them
+has been laid out.
 `make pnr-report` writes the table of the runs, which the timing notes give.
 
 Tests that fail and are kept are listed with a reason in
