@@ -43,7 +43,9 @@ module gdf_dss_sva (
   // skipped, and at the decision it must equal the threshold times the symbol sum.
   a_threshold_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_late[14] && !flush |=> stage_late[15] ##1 (stage_late[16] || $past(flush)));
+      stage_late[14] && !flush |=> stage_late[15] ##1 (stage_late[16] || $past(
+      flush
+  )));
 
   a_threshold_product :
   assert property (@(posedge clk) disable iff (!rst_n)

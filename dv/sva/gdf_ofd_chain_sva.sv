@@ -71,7 +71,9 @@ module gdf_ofd_chain_sva (
 
   a_mul_no_skip :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|stage[8:1]) && !flush |=> (stage[9:2] == $past(stage[8:1])))
+      (|stage[8:1]) && !flush |=> (stage[9:2] == $past(
+      stage[8:1]
+  )))
   else $error("gdf_ofd_chain: a sample left the multiplier schedule early");
 
   // The three-product form against the four real products of the operands.
