@@ -1148,6 +1148,11 @@ so 625 ps of each is the port budget: ``cfg_dss_thresh`` through the nibble
 select and the multiplier into ``dss_rhs`` in ``gdf_dss``, and
 ``cfg_long_win`` into the long-window offset of the engine in ``gdf_pwr``.
 
+With four chains (``make synth-unit-pwr UNIT_CHAINS=4``, same commits) the
+power unit went from 155,890 to 154,233 cells. Its worst slack is +1019.9 ps
+in both runs, from the leg schedule index of ``gdf_pwr``, which drives the
+operand select of all four engines, to the square ``eng_sq_i_s1``.
+
 All three units are below the 60,000 cells that route on our machines as one
 layout run, so none was split. ``gdf_pwr`` holds 11 RAM macros, and none of
 the three has been laid out.
