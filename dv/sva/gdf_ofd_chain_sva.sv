@@ -1,4 +1,4 @@
-// Bound checks of the stepped template correlation of an OFDM chain against X over its line.
+// Bound checks of an OFDM chain: its shared multiplier and its stepped template correlation.
 // The checks disable on the asynchronous reset, as every bound checker does.
 /* verilator lint_off SYNCASYNCNET */
 module gdf_ofd_chain_sva (

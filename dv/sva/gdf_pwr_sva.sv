@@ -74,6 +74,7 @@ module gdf_pwr_sva #(
   /* verilator lint_on TICKCOUNT */
   a_long_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) long_valid |=> !long_valid);
+
   // SHARED SECONDARY LOG-ADDS
   // The two log-adds are busy for three cycles after sec_start and read the ED legs in the
   // cycle after it, so a long update must not start or write its legs in that time.
