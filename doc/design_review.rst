@@ -17,6 +17,8 @@ R4 cases were run on the top-level testbench where a row names a test.
 The rows marked R5 come from a review of the measurement filter bank and the
 units that depend on its timing, given the requirements and the changed
 notes. Its figures come from Python on the shipped integer prototype.
+The row marked R6 comes from a check of the lock bound at long settle counts
+against the coarse-step schedule.
 
 .. list-table::
    :header-rows: 1
@@ -286,3 +288,8 @@ notes. Its figures come from Python on the shipped integer prototype.
      - low
      - Rewritten for the bank. The lock budget now also carries the 225-cycle wait of the short window after a settle.
      - ``top-lock``, ``ofd_gain_*_mid``, ``pwr`` unit tests
+   * - R6-1
+     - Every gain write must settle before the next measurement, so a lock that follows *k* writes is late by *k* x (``SETTLE`` - 64) cycles at best, while the interface specification allowed that excess once. With ``SETTLE`` = 1023 a level that needs a coarse step locked 9.9 to 14.1 us after the L-STF start, after the L-STF, so the demodulator found no L-SIG.
+     - medium
+     - The specification now gives 4.8 us plus (``SETTLE`` - 64) cycles for each gain write before the lock, and 6.3 us in place of 4.8 us for a strong PPDU that clips at coarse step 2 only now and then. An OFDM lock time is at most 7.8 us after the decision that began the acquisition. An OFDM detection past that deadline goes to IGNORE and counts LOCK_LATE (counter 36), so no late lock is streamed. A PPDU that takes every coarse step locks before the deadline up to ``SETTLE`` = 304.
+     - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``, ``top-lock-strong-160``, ``fsm_lock_deadline``, ``ctlm_fsm_random_1`` to ``_3``

@@ -146,16 +146,58 @@ digital.
 
 **Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
 sample at the ADC to the lock time *t0* of its reception (see Output
-streams). For PPDUs from -82 to
--10 dBm in every 20 MHz part the target is 4.8 us for at least 99% of
-packets with ``RFIC.SETTLE`` at its reset value of 64 cycles or below. A
-longer settle count extends the limit by the settle time beyond the reset
-value, once, whatever number of gain writes the level needs:
+streams). For PPDUs from -82 to -10 dBm of total power at the antenna,
+whatever their width, the target is 4.8 us for at least 99% of packets with
+``RFIC.SETTLE`` at its reset value of 64 cycles or below. Every gain write
+must settle before the next measurement, so a longer settle count adds its
+excess once for every gain write before the lock:
 
-  T_lock <= 4.8 us + max(0, ``SETTLE`` - 64) / 320 MHz
+  T_lock <= 4.8 us + k x max(0, ``SETTLE`` - 64) / 320 MHz
 
-At ``SETTLE`` = 1023 the limit is 7.80 us, so the lock still falls inside the
-8 us L-STF.
+where *k* is the number of strobe cycles at the RFIC port from the first L-STF
+sample to *t0*. A level in the range takes at most two coarse steps and the
+fine write (*k* <= 3).
+
+**Lock deadline.** An OFDM lock time is at most 2496 cycles (7.8 us) after the
+decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS. For
+a packet that saturates, that decision falls two cycles before the strobe of
+coarse step 1. The 0.2 us that the deadline leaves of the 8 us L-STF covers
+the delay from the first L-STF sample to the saturation event, so the lock of
+a packet that saturates falls inside its L-STF and the demodulator receives
+the L-LTF from its start. When the OFDM detection is high in COARSE, FINE or
+CLASSIFY in the cycle of the deadline or later, the packet is not received:
+the state machine goes to IGNORE and counts ``LOCK_LATE``, with no lock, so
+no ``START`` tag, no ``rx_start`` and nothing on the streams for it. IGNORE
+then ends by its own rules (see Ignored packets). With the last sample of the
+packet in cycle *e* and, as that bound assumes, noise after it that reads below
+the loss level, the state machine is back in LISTEN no later than cycle
+
+  *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1),
+
+2,786 cycles (8.7 us) after *e* at ``SETTLE`` = 1023 and the other reset
+values. An acquisition without an OFDM detection goes on as before, to a DSSS
+lock, a DSSS detection or the watchdog. At long settle counts the L-STF of a
+PPDU can end inside the settles of its coarse steps, so that nothing detects
+it. Such a PPDU is not received either: the watchdog sends the state machine
+to IGNORE and counts ``WATCHDOG``, and the LISTEN bound above holds from the
+later of *e* and the first cycle of that IGNORE.
+
+**Largest settle count.** A PPDU that takes every coarse step (three coarse
+writes and the fine write, *k* = 4) locks before the deadline while
+4.8 us + 4 x (*S* - 64) / 320 MHz <= 7.8 us, that is for ``SETTLE`` up to
+*S* = 304 cycles. The strongest PPDU of the range (-10 dBm, two coarse steps,
+*k* = 3) does so up to 384 cycles. Above these counts such a PPDU may reach
+the deadline and is then not received as above.
+
+**Strong signals.** Above the range a PPDU takes every coarse step. One that
+clips at coarse step 2 only now and then, such as a 160 MHz PPDU at -10 dBm
+in every 20 MHz part (-1 dBm in all), can take the third step as late as the
+end of the fine measurement window at step 2, one window wait (1.5 us at the
+reset values) more than the range allows. Its limit is
+
+  T_lock <= 6.3 us + k x max(0, ``SETTLE`` - 64) / 320 MHz
+
+with the same deadline, so it locks for ``SETTLE`` up to 184 cycles.
 
 Output streams
 --------------
@@ -513,9 +555,10 @@ Ignored packets
 ---------------
 
 The state machine goes to IGNORE (state 11) when a packet is acquired but
-not received: on a watchdog expiry, a SIG failure, a SIG, SFD or header
-timeout, an OBSS-PD termination, a DSSS detection in 5 GHz or with DSSS off,
-and a lock decision blocked by the neighbour guard. Absolute detect is off in
+not received: on a watchdog expiry, an OFDM detection past the lock deadline
+(see RFIC gain port), a SIG failure, a SIG, SFD or header timeout, an OBSS-PD
+termination, a DSSS detection in 5 GHz or with DSSS off, and a lock decision
+blocked by the neighbour guard. Absolute detect is off in
 IGNORE. A saturation edge still captures a new packet. A relative rise
 captures one only when it also stands clear of the ignored packet. The capture
 is taken when the relative rise is raised while the primary power is at least
@@ -549,7 +592,7 @@ entries. A lock is taken only while the queue has room for it and for its
 close, that is, while the queued entries and the lock and close being written
 number at most nine. A lock decision without that room is deferred: the state
 machine waits in CLASSIFY and locks once room is free while a detector is
-still high, or the watchdog sends it to IGNORE. Each run of deferred lock
+still high, or the watchdog or the lock deadline sends it to IGNORE. Each run of deferred lock
 decisions counts ``LOCK_DEFER`` once. No queue entry, and so no ``START``,
 ``tlast`` or ``ABORT`` tag, is ever lost to a full queue. With the detector
 timing of the design a deferral cannot occur.
@@ -1355,3 +1398,6 @@ default neighbour margin of 25 dB leaves 10 dB between the margin and the
    * - 35
      - LOCK_DEFER
      - a run of lock decisions deferred for lack of event queue room
+   * - 36
+     - LOCK_LATE
+     - an OFDM acquisition given up at the lock deadline

@@ -20,8 +20,6 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because no instance of gdf_chz_hb has three adder levels since stage A moved to gdf_chz_hb_const; the eqy proof did not finish
-   * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
-     - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases at 20, 40 and 80 MHz, 6 at 160 MHz, where a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 5.19 us even at the reset settle count); see the weaknesses below
    * - ``top-loss-gain-step``
      - with ``LOSS_HOLD`` = 0 a -57 dBm packet that saturates at step 0 counts LOSS and is taken again from INIT, because the update in flight at the coarse step holds mostly noise from before the packet; see the weaknesses below
    * - ``top-cca-reaction``
@@ -82,14 +80,19 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
-- The lock time grows by about ``SETTLE`` - 64 cycles for every gain write
-  before the lock, while the interface specification (RFIC gain port, Lock
-  latency) allows that excess once. With ``SETTLE`` = 256, 640 and 1023 a
-  level that needs a coarse step misses the limit on every width
-  (``top-lock-settle-20`` to ``-160``), and at 1023 such locks come after the
-  8 us L-STF, so the demodulator model finds no L-SIG. At 160 MHz a PPDU
-  with every 20 MHz part at -10 dBm (-1 dBm in all) takes three coarse steps
-  and locks at 5.19 us even with ``SETTLE`` = 64.
+- The lock bound of the interface specification (RFIC gain port, Lock
+  latency) was 4.8 us plus one settle excess, (``SETTLE`` - 64) cycles, which
+  no design that measures after each gain write can meet because every write
+  waits its own settle count. It is now 4.8 us plus (``SETTLE`` - 64) cycles
+  for each gain write before the lock, with a 7.8 us lock deadline past which
+  the packet is not received (``top-lock-settle-20`` to ``-160``,
+  ``top-lock-strong-160``).
+- A PPDU whose L-STF ends inside the settles of its coarse steps is never
+  detected, so it is given up on the watchdog (24 us at reset) and counts
+  WATCHDOG, not at the lock deadline with LOCK_LATE. ``top-lock-strong-160``
+  shows it at ``SETTLE`` = 640. Giving up every 5 GHz acquisition at the
+  deadline would end it sooner, but it would also count a late DSSS detection
+  in 5 GHz or a noise burst as LOCK_LATE, so it was not done.
 - With ``LOSS_HOLD`` = 0 a packet that saturates at step 0 counts LOSS and is
   taken again from INIT. The update in flight at the coarse step holds mostly
   noise from before the packet, reads below ``LOSS_THRESH`` and arms the

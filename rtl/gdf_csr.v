@@ -20,6 +20,7 @@ module gdf_csr #(
     input  wire         swap,
     input  wire [ 32:0] cnt_inc,
     input  wire         lock_defer_inc,
+    input  wire         lock_late_inc,
     input  wire [  3:0] st_state,
     input  wire [  3:0] st_rx_num,
     input  wire         st_rx_open,
@@ -256,7 +257,7 @@ module gdf_csr #(
       .clk  (clk),
       .rst_n(rst_n),
       .clear(csr_cnt_clear),
-      .inc  ({lock_defer_inc, swap, csr_refused, cnt_inc}),
+      .inc  ({lock_late_inc, lock_defer_inc, swap, csr_refused, cnt_inc}),
       .count(csr_count)
   );
 

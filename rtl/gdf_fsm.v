@@ -77,6 +77,7 @@ module gdf_fsm (
     output wire        rx_open,
     output wire [15:0] cnt_inc,
     output wire        lock_defer_inc,
+    output wire        lock_late_inc,
     output wire        ign_loss_en,
     output wire [11:0] ign_loss_dbm,
     output wire        dc_hold,
@@ -97,6 +98,11 @@ module gdf_fsm (
   // L-SIG ends 20 us after the L-STF start, which is before the lock
   localparam [HOLDOFF_W-1:0] LSIG_END = 17'd6400;
   localparam [23:0] LTF_OFFSET = 24'd1280;
+  // An OFDM lock must land inside the 8 us L-STF. The deadline of 7.8 us from the start of the
+  // acquisition leaves 0.2 us for the saturation or detect that started it. The timer holds
+  // one less, so that it reads 0 in the decision of cycle start + 2496.
+  localparam integer LATE_W = 12;
+  localparam [LATE_W-1:0] LOCK_DEADLINE = 12'd2495;
   localparam [GDF_DB_W-1:0] DBM_MIN = 12'h800;
   // IGNORE loss level below the packet reference, 20 dB
   localparam [GDF_DB_W:0] IGN_DROP = 13'd80;
@@ -130,6 +136,7 @@ module gdf_fsm (
   reg [GDF_STATE_W-1:0] fsm_state_q;
   reg [1:0] fsm_fine_mode_q;
   reg [TIMER_W-1:0] fsm_timer_q;
+  reg [LATE_W-1:0] fsm_late_q;  // OFDM lock deadline
   reg [HOLDOFF_W-1:0] fsm_holdoff_q;
   reg [15:0] fsm_flush_q;
   reg fsm_flushing_q;  // flush count not 0
@@ -177,12 +184,14 @@ module gdf_fsm (
   reg [GDF_REASON_W-1:0] fsm_reason_q;
   reg [GDF_FSM_CNT_N-1:0] fsm_cnt_q;
   reg fsm_defer_inc_q;
+  reg fsm_late_inc_q;
   reg [GDF_DB_W-1:0] fsm_ign_dbm_q;
 
   // CONDITIONS
   wire in_swap_state = (fsm_state_q == GDF_ST_LISTEN) | (fsm_state_q == GDF_ST_IGNORE);
   wire swap_now = enable & in_swap_state & commit_pending & ~fsm_stream_open_q & streams_idle;
   wire timer_done = (fsm_timer_q == {TIMER_W{1'b0}});
+  wire late_done = (fsm_late_q == {LATE_W{1'b0}});
   wire [GDF_TS_W-1:0] end_diff = ts_now - fsm_end_m1_q;
   wire end_reached = ~end_diff[GDF_TS_W-1];
   wire step_last = (gcl_step == 2'd3);
@@ -227,6 +236,7 @@ module gdf_fsm (
   wire loss_fresh = evt_loss & fsm_loss_low_q;
   wire [HOLDOFF_W-1:0] holdoff_load = LSIG_END + GDF_DATA_LAT[HOLDOFF_W-1:0] + {1'b0, cfg_decode_max};
   wire lock_want = ofd_detect | (dss_detect & dsss_ok);
+  wire late_quit = late_done & ofd_detect;
   wire ref_take = short_valid & short_full & ~gcl_settle_busy & ($signed(
       p20_dbm
   ) > $signed(
@@ -261,6 +271,7 @@ module gdf_fsm (
   reg nxt_end_clear;
   reg nxt_nbr_ignore;
   reg nxt_defer;
+  reg nxt_late;
   reg [GDF_FSM_CNT_N-1:0] nxt_cnt;
 
   // close an open reception, abnormal
@@ -413,6 +424,7 @@ module gdf_fsm (
     nxt_end_clear          = 1'b0;
     nxt_nbr_ignore         = 1'b0;
     nxt_defer              = 1'b0;
+    nxt_late               = 1'b0;
     nxt_cnt                = {GDF_FSM_CNT_N{1'b0}};
     nxt_cnt[C_LATE_RELOCK] = gcl_relock_late;
 
@@ -451,6 +463,9 @@ module gdf_fsm (
           end else if (timer_done) begin
             nxt_cnt[C_WATCHDOG] = 1'b1;
             go_ignore;
+          end else if (late_quit) begin
+            nxt_late = 1'b1;
+            go_ignore;
           end else if (settle_now & evt_sat) begin
             go_coarse(1'b0);
           end else if (settle_now & short_full) begin
@@ -465,6 +480,9 @@ module gdf_fsm (
             nxt_state = GDF_ST_INIT;
           end else if (timer_done) begin
             nxt_cnt[C_WATCHDOG] = 1'b1;
+            go_ignore;
+          end else if (late_quit) begin
+            nxt_late = 1'b1;
             go_ignore;
           end else if (evt_sat & ~step_last) begin
             go_coarse(1'b0);
@@ -630,6 +648,7 @@ module gdf_fsm (
       fsm_state_q       <= GDF_ST_INIT;
       fsm_fine_mode_q   <= FINE_COUNT;
       fsm_timer_q       <= {TIMER_W{1'b0}};
+      fsm_late_q        <= {LATE_W{1'b0}};
       fsm_holdoff_q     <= {HOLDOFF_W{1'b0}};
       fsm_flush_q       <= 16'd0;
       fsm_flushing_q    <= 1'b0;
@@ -689,6 +708,9 @@ module gdf_fsm (
       if (nxt_load_wdog) fsm_timer_q <= {4'd0, cfg_wdog};
       else if (nxt_load_timer) fsm_timer_q <= nxt_timer;
       else if (!timer_done) fsm_timer_q <= fsm_timer_q - 24'd1;
+
+      if (nxt_load_wdog) fsm_late_q <= LOCK_DEADLINE;
+      else if (!late_done) fsm_late_q <= fsm_late_q - 12'd1;
 
       if (lock_entry) fsm_holdoff_q <= holdoff_load;
       else if (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) fsm_holdoff_q <= fsm_holdoff_q - 17'd1;
@@ -759,6 +781,7 @@ module gdf_fsm (
       fsm_reason_q       <= GDF_REASON_END;
       fsm_cnt_q          <= {GDF_FSM_CNT_N{1'b0}};
       fsm_defer_inc_q    <= 1'b0;
+      fsm_late_inc_q     <= 1'b0;
       fsm_ign_dbm_q      <= DBM_MIN;
     end else begin
       fsm_cmd_init_q     <= nxt_init;
@@ -777,6 +800,7 @@ module gdf_fsm (
       fsm_end_pulse_q    <= nxt_rx_end;
       fsm_cnt_q          <= nxt_cnt;
       fsm_defer_inc_q    <= nxt_defer & ~fsm_defer_q;
+      fsm_late_inc_q     <= nxt_late;
       fsm_ign_dbm_q      <= ign_level_low ? DBM_MIN : ign_level[GDF_DB_W-1:0];
       if (nxt_relock) begin
         fsm_relock_bw_q <= nxt_relock_bw;
@@ -818,6 +842,7 @@ module gdf_fsm (
   assign rx_open        = fsm_rx_open_q;
   assign cnt_inc        = fsm_cnt_q;
   assign lock_defer_inc = fsm_defer_inc_q;
+  assign lock_late_inc  = fsm_late_inc_q;
   assign ign_loss_en    = (fsm_state_q == GDF_ST_IGNORE);
   assign ign_loss_dbm   = fsm_ign_dbm_q;
 

@@ -244,6 +244,7 @@ module gdf_top #(
   wire fsm_rx_open;
   wire [15:0] fsm_cnt_inc;
   wire fsm_lock_defer_inc;
+  wire fsm_lock_late_inc;
   wire fsm_ign_loss_en;
   wire [11:0] fsm_ign_loss_dbm;
   wire chz_evq_room;
@@ -609,6 +610,7 @@ module gdf_top #(
       .rx_open          (fsm_rx_open),
       .cnt_inc          (fsm_cnt_inc),
       .lock_defer_inc   (fsm_lock_defer_inc),
+      .lock_late_inc    (fsm_lock_late_inc),
       .ign_loss_en      (fsm_ign_loss_en),
       .ign_loss_dbm     (fsm_ign_loss_dbm)
   );
@@ -681,6 +683,7 @@ module gdf_top #(
       .swap             (fsm_swap),
       .cnt_inc          (cnt_inc),
       .lock_defer_inc   (fsm_lock_defer_inc),
+      .lock_late_inc    (fsm_lock_late_inc),
       .st_state         (fsm_state),
       .st_rx_num        (fsm_rx_num),
       .st_rx_open       (fsm_rx_open),

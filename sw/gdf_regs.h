@@ -350,9 +350,9 @@
 #define GDF_OBSS_PD_OBSS_THRESH_SHIFT 0
 #define GDF_OBSS_PD_OBSS_THRESH_MASK 0x00000FFFu
 
-/* COUNTER[i], i = 0 to 35 */
+/* COUNTER[i], i = 0 to 36 */
 #define GDF_COUNTER_ADDR(i) (0x200u + 4u * (i))
-#define GDF_COUNTERS 36u
+#define GDF_COUNTERS 37u
 #define GDF_CNT_SAT 0u
 #define GDF_CNT_DETECT 1u
 #define GDF_CNT_RISE 2u
@@ -379,5 +379,6 @@
 #define GDF_CNT_REFUSED 33u
 #define GDF_CNT_SWAP 34u
 #define GDF_CNT_LOCK_DEFER 35u
+#define GDF_CNT_LOCK_LATE 36u
 
 #endif

@@ -3,7 +3,7 @@ Registers (gdf_csr)
 
 ``gdf_csr`` is the APB4 slave of the block. It holds the program and active
 copies of the configuration registers, the control and sticky status bits,
-the timestamp counter and the 35 event counters, and it reads back the status
+the timestamp counter and the 37 event counters, and it reads back the status
 of the other units. The register map and the meeting cases are in the
 interface specification, section "APB4 register port". These notes give the
 cycle timing a reference model needs.

@@ -66,9 +66,9 @@ response leaves 225 cycles later, and the default short window is full after
    * - LISTEN
      - ``evt_sat``: COARSE (see below). ``evt_detect`` or ``evt_rise``: FINE, count mode. Both load the watchdog with ``cfg_wdog``
    * - COARSE
-     - fresh loss: INIT. Watchdog 0: IGNORE, WATCHDOG. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
+     - fresh loss: INIT. Watchdog 0: IGNORE, WATCHDOG. Lock deadline passed with ``ofd_detect``: IGNORE, LOCK_LATE. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
    * - FINE
-     - fresh loss: INIT. Watchdog: IGNORE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` high once at least 16 ``short_valid`` pulses have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
+     - fresh loss: INIT. Watchdog: IGNORE. Lock deadline passed with ``ofd_detect``: IGNORE, LOCK_LATE. ``evt_sat`` and step < 3: COARSE. In loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` high once at least 16 ``short_valid`` pulses have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
    * - CLASSIFY
      - as FINE, with the lock rules on ``gcl_settled``
    * - OFDM_SIG
@@ -316,6 +316,26 @@ spread does not reach. A stronger packet is captured once the two packets
 together read 6 dB above the reference. With the reference about 2 dB above the
 mean of the ignored packet, that takes a packet about 7 dB stronger.
 
+Lock deadline
+-------------
+
+The deadline timer ``fsm_late_q`` is loaded with 2495 in every cycle that
+loads the watchdog and counts down to 0, so it reads 0 in the decision of
+cycle *a* + 2496, where *a* is the decision that began the acquisition. The
+last lock it allows is decided in cycle *a* + 2495, with lock time
+*a* + 2496 (7.8 us). In COARSE, FINE and CLASSIFY, after the loss and
+watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and pulses
+``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of IGNORE. The
+rule does not wait for ``gcl_settled``, so a packet that would lock late
+leaves as soon as the detection and the deadline meet, and a fine write in
+flight is cancelled by ``cmd_hold``. Without ``ofd_detect`` the acquisition
+goes on, because a DSSS lock (a long preamble) may still come and the
+watchdog bounds the rest.
+
+IGNORE follows its own rules after this exit. The packet reference keeps
+taking full windows outside a settle in IGNORE, so a packet that gave up in a
+settle still sets the loss level once a window of it has been read.
+
 Event queue room
 ----------------
 
@@ -348,7 +368,8 @@ Counters
 event they count: LEGACY, HT, VHT, HE, DSSS and RX_START with ``rx_start`` or
 the report as above, DSSS_5G, WATCHDOG, SIG_FAIL, TIMEOUT, OBSS, STALE,
 LATE_RELOCK, SAT_STEP3, RX_ABORT (``rx_end`` with a reason other than END) and
-RIFS. ``lock_defer_inc`` drives counter 35, LOCK_DEFER.
+RIFS. ``lock_defer_inc`` drives counter 35, LOCK_DEFER, and ``lock_late_inc``
+counter 36, LOCK_LATE.
 
 Lock budget
 -----------
@@ -389,3 +410,23 @@ Detect without saturation: detect, 16 samples (0.8 us), fine write and
 settle (0.2 us), loop (1.5 us), so lock follows detect by about 2.5 us. The
 loop figure assumes every sample after the fine write is within DEV.
 The lock test must measure these.
+
+With a settle count *S* every write waits *S* cycles, so each write adds
+*S* - 64 cycles to the figures above. By this budget a packet that takes
+every coarse step at once locks about 4*S* + 1049 cycles after its
+saturation: two steps of *S* + 38 cycles up to the next saturation decision,
+the third step and its window (*S* + 483), then the fine write and the loop
+(*S* + 490). That is 4.1 us at *S* = 64, and it reaches the 2496-cycle lock
+deadline at *S* = 361. ``top-dir-plus5`` measured the steps 0.32 us apart
+(*S* + 38 at *S* = 64) and the lock at 3.22 us, so the window waits of the
+budget are longer than those of the design. The interface specification
+takes its largest count (304) from the 4.8 us limit, not from this budget.
+
+We looked once, by reasoning on these rules and not by simulation, for a
+schedule that saves a settle. A coarse step is already taken on the
+saturation count alone, one clip window after the settle, and the full
+window is waited for only after the last step. The count cannot skip a step,
+because it reads the same for a level 30 dB and 75 dB above the step's aim.
+Leaving out the fine strobe when its change is small would save the fine
+settle, but it leaves the ADC off TA by up to that change against the 1.5 dB
+post-lock target that a few packets already miss, so it was not built.

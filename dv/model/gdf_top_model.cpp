@@ -12,6 +12,7 @@ constexpr uint32_t kCountMax = 0xFFFFFFFFu;
 constexpr int kCntRefused = 33;
 constexpr int kCntSwap = 34;
 constexpr int kCntLockDefer = 35;
+constexpr int kCntLockLate = 36;
 constexpr size_t kEventRoom = 9;  // queued entries plus the lock and close being written
 
 // REGISTER ADDRESSES
@@ -457,6 +458,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   for (int i = 0; i < 4; ++i) pulse[i] = (evt_out.cnt_inc >> i) & 1;
   for (int j = 0; j < 16; ++j) pulse[4 + j] = (fsm_out.cnt_inc >> j) & 1;
   pulse[kCntLockDefer] = fsm_out.lock_defer_inc;
+  pulse[kCntLockLate] = fsm_out.lock_late_inc;
   for (int s = 0; s < kStreams; ++s) pulse[20 + s] = (chz_out.ovf_inc >> s) & 1;
   for (int n = 0; n < num_chains_; ++n) {
     pulse[25 + n] = adc_out[n].clip_inc;

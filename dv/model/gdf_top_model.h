@@ -8,7 +8,7 @@
 
 namespace gdf {
 
-constexpr int kCounters = 36;
+constexpr int kCounters = 37;
 constexpr uint32_t kConfigBase = 0x100;
 constexpr int kConfigWords = 37;  // 0x100 to 0x190
 

@@ -7,6 +7,7 @@ module gdf_fsm_sva (
     input wire        evt_loss,
     input wire        gcl_settled,
     input wire        rx_lock,
+    input wire        rx_lock_kind,
     input wire        rx_close,
     input wire        rx_start,
     input wire        rx_end,
@@ -24,6 +25,7 @@ module gdf_fsm_sva (
     input wire [16:0] holdoff,
     input wire        evq_room,
     input wire        lock_defer_inc,
+    input wire        lock_late_inc,
     input wire        ign_loss_en,
     input wire [11:0] ign_loss_dbm,
     input wire [11:0] ign_ref
@@ -154,6 +156,32 @@ module gdf_fsm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_defer_inc |-> !rx_lock && (state == GDF_ST_CLASSIFY));
 
+  // OFDM LOCK DEADLINE
+  // cycles since the decision that began the acquisition, saturating
+  localparam [11:0] DEADLINE = 12'd2496;
+  reg [3:0] prev_state_q;
+  reg [11:0] age_q;
+  wire acquire_entry = ((prev_state_q == GDF_ST_LISTEN) || (prev_state_q == GDF_ST_IGNORE) ||
+      (prev_state_q == GDF_ST_RIFS)) && ((state == GDF_ST_COARSE) || (state == GDF_ST_FINE));
+  wire [11:0] age = acquire_entry ? 12'd1 : age_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_state_q <= GDF_ST_INIT;
+      age_q        <= 12'hFFF;
+    end else begin
+      prev_state_q <= state;
+      age_q        <= (age == 12'hFFF) ? age : age + 12'd1;
+    end
+  end
+
+  a_lock_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_lock && (rx_lock_kind == GDF_KIND_OFDM)) |-> age <= DEADLINE);
+
+  a_late_quit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_late_inc |-> !rx_lock && (state == GDF_ST_IGNORE) && (age > DEADLINE));
+
   // SWAP GATING
   a_swap_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,6 +200,7 @@ bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
     .evt_loss      (evt_loss),
     .gcl_settled   (gcl_settled),
     .rx_lock       (rx_lock),
+    .rx_lock_kind  (rx_lock_kind),
     .rx_close      (rx_close),
     .rx_start      (rx_start),
     .rx_end        (rx_end),
@@ -189,6 +218,7 @@ bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
     .holdoff       (fsm_holdoff_q),
     .evq_room      (evq_room),
     .lock_defer_inc(lock_defer_inc),
+    .lock_late_inc (lock_late_inc),
     .ign_loss_en   (ign_loss_en),
     .ign_loss_dbm  (ign_loss_dbm),
     .ign_ref       (fsm_ign_ref_q)

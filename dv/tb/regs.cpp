@@ -170,7 +170,7 @@ const char *counter_name(int index) {
       "STALE",   "LATE_RELOCK", "SAT_STEP3", "RX_START", "RX_ABORT", "RIFS",   "OVF_P20",
       "OVF_S20", "OVF_P40",  "OVF_P80", "OVF_W160", "CLIP0",    "CLIP1",      "CLIP2",
       "CLIP3",   "ADC_INVALID0", "ADC_INVALID1", "ADC_INVALID2", "ADC_INVALID3", "REFUSED",
-      "SWAP",    "LOCK_DEFER"};
+      "SWAP",    "LOCK_DEFER", "LOCK_LATE"};
   return (index >= 0 && index < NUM_COUNTERS) ? names[index] : "?";
 }
 

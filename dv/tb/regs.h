@@ -61,7 +61,8 @@ enum Counter {
   CNT_REFUSED = 33,
   CNT_SWAP = 34,
   CNT_LOCK_DEFER = 35,
-  NUM_COUNTERS = 36
+  CNT_LOCK_LATE = 36,
+  NUM_COUNTERS = 37
 };
 
 const char *counter_name(int index);

@@ -11,6 +11,8 @@ constexpr uint32_t kHoldOffBase = 6400 + kDataLat;
 constexpr uint32_t kCountWait = 16;
 constexpr uint32_t kRifsSamples = 28;
 constexpr uint32_t kLtfAfterStf = 1280;
+// An OFDM lock time is at most 7.8 us after the decision that began the acquisition.
+constexpr int kLockDeadline = 2496;
 
 bool hold_state(uint32_t state) {
   return state == kOfdmSig || state == kRxHold || state == kDsssSfd || state == kDsssHdr || state == kRifs ||
@@ -44,6 +46,7 @@ void FsmModel::go(uint32_t state) {
 
 void FsmModel::load_watchdog(const FsmIn &in) {
   wdog_load_ = true;
+  acquire_ts_ = in.ts_now & kTsMask;
   wdog_value_ = in.cfg.wdog;
   end_valid_ = false;
 }
@@ -104,6 +107,11 @@ void FsmModel::normal_end(const FsmIn &in) {
   } else {
     go(kInit);
   }
+}
+
+// An OFDM detection whose lock time would fall after the deadline.
+bool FsmModel::past_deadline(const FsmIn &in) const {
+  return in.ofd_detect && ts_diff(in.ts_now, acquire_ts_) + 1 > kLockDeadline;
 }
 
 bool FsmModel::end_reached(const FsmIn &in) const {
@@ -232,6 +240,7 @@ void FsmModel::step(const FsmIn &in) {
   nbr_entry_ = false;
   defer_ = false;
   next_.lock_defer_inc = false;
+  next_.lock_late_inc = false;
 
   const uint32_t state = reg_.state;
   const bool fresh_loss = in.evt_loss && loss_armed_;
@@ -281,6 +290,9 @@ void FsmModel::step(const FsmIn &in) {
         } else if (wdog_ == 0) {
           count(kCntWatchdog);
           exit_reception(in, kTimeout, kIgnore);
+        } else if (past_deadline(in)) {
+          next_.lock_late_inc = true;
+          exit_reception(in, kTimeout, kIgnore);
         } else if (done) {
           if (in.evt_sat) {
             enter_coarse(in, true);
@@ -297,6 +309,9 @@ void FsmModel::step(const FsmIn &in) {
           go(kInit);
         } else if (wdog_ == 0) {
           count(kCntWatchdog);
+          exit_reception(in, kTimeout, kIgnore);
+        } else if (past_deadline(in)) {
+          next_.lock_late_inc = true;
           exit_reception(in, kTimeout, kIgnore);
         } else if (in.evt_sat && in.gcl_step < 3) {
           enter_coarse(in, false);

@@ -380,6 +380,7 @@ struct FsmOut {
   bool dc_restore = false;
   int ign_loss_dbm = -2048;
   bool lock_defer_inc = false;
+  bool lock_late_inc = false;
 };
 
 class FsmModel {
@@ -425,6 +426,7 @@ class FsmModel {
   uint32_t wdog_ = 0;
   bool wdog_load_ = false;
   uint32_t wdog_value_ = 0;
+  uint32_t acquire_ts_ = 0;  // timestamp of the decision that began the acquisition
   FineMode fine_mode_ = kCount;
   bool fine_tail_ = false;  // cmd_fine was high in the previous cycle
   uint32_t sv_count_ = 0;
@@ -449,6 +451,7 @@ class FsmModel {
   static constexpr int kCaptureMargin = 24;  // q-dB
   bool defer_ = false;  // this step defers a lock
   bool defer_run_ = false;  // the last lock decision was deferred
+  bool past_deadline(const FsmIn &in) const;
 };
 
 // DETECTORS

@@ -141,7 +141,7 @@ std::vector<Field> spec_fields() {
     f.push_back({0x150 + 4 * s, "TAP", 0, 32, RW, tmpl[s]});
   }
   for (uint32_t k = 0; k < 8; ++k) f.push_back({0x040 + 4 * k, "ED_DBM", 0, 12, RO, 0});
-  for (uint32_t i = 0; i < 36; ++i) f.push_back({0x200 + 4 * i, "COUNT", 0, 32, RO, 0});
+  for (uint32_t i = 0; i < 37; ++i) f.push_back({0x200 + 4 * i, "COUNT", 0, 32, RO, 0});
   return f;
 }
 
@@ -213,6 +213,7 @@ void pulses_off() {
   dut->swap = 0;
   dut->cnt_inc = 0;
   dut->lock_defer_inc = 0;
+  dut->lock_late_inc = 0;
   dut->st_ovf = 0;
 }
 
@@ -309,14 +310,14 @@ void release_reset() {
 // SOFTWARE VIEW OF THE BLOCK
 uint32_t g_prog[37];
 uint32_t g_act[37];
-uint64_t g_count[36];
+uint64_t g_count[37];
 
 void model_reset() {
   for (int w = 0; w < 37; ++w) {
     g_prog[w] = g_map[(0x100 >> 2) + w].reset;
     g_act[w] = g_prog[w];
   }
-  for (int i = 0; i < 36; ++i) g_count[i] = 0;
+  for (int i = 0; i < 37; ++i) g_count[i] = 0;
 }
 
 bool mode_valid(uint32_t mode) {
@@ -348,7 +349,7 @@ void check_all_cfg(const std::string &what) {
 }
 
 void check_counters(const std::string &what) {
-  for (int i = 0; i < 36; ++i) expect_rd(0x200 + 4 * i, (uint32_t)g_count[i], what + " counter " + std::to_string(i));
+  for (int i = 0; i < 37; ++i) expect_rd(0x200 + 4 * i, (uint32_t)g_count[i], what + " counter " + std::to_string(i));
 }
 
 void do_swap() {
@@ -527,7 +528,7 @@ void test_reset_values() {
 }
 
 void test_unmapped() {
-  std::vector<uint32_t> holes = {0x060, 0x064, 0x0FC, 0x194, 0x1FC, 0x290, 0x2FC, 0x394, 0x3FC, 0x400, 0x7F0, 0xFFC};
+  std::vector<uint32_t> holes = {0x060, 0x064, 0x0FC, 0x194, 0x1FC, 0x294, 0x2FC, 0x394, 0x3FC, 0x400, 0x7F0, 0xFFC};
   for (int i = 0; i < 40; ++i) {
     uint32_t a = rnd() & 0xFFC;
     if (!g_map[a >> 2].mapped) holes.push_back(a);
@@ -825,6 +826,7 @@ void test_meeting_cases() {
 
 void set_inc(int i, bool on) {
   if (i == 35) dut->lock_defer_inc = on;
+  else if (i == 36) dut->lock_late_inc = on;
   else if (on) dut->cnt_inc |= 1ull << i;
   else dut->cnt_inc &= ~(1ull << i);
 }
@@ -832,7 +834,7 @@ void set_inc(int i, bool on) {
 void test_counters() {
   // Random pulses on every unit counter, several in one cycle.
   for (int c = 0; c < 3000; ++c) {
-    for (int i = 0; i < 36; ++i) {
+    for (int i = 0; i < 37; ++i) {
       if (i == 33 || i == 34) continue;
       bool on = (rnd() % (2 + i % 5)) == 0;
       set_inc(i, on);
@@ -847,12 +849,15 @@ void test_counters() {
   // Pulses while reading keep counting.
   for (int i = 0; i < 33; ++i) set_inc(i, true);
   set_inc(35, true);
+  set_inc(36, true);
   ApbResult r = apb(false, 0x200, 0, 0, [] {
     for (int i = 0; i < 33; ++i) set_inc(i, true);
     set_inc(35, true);
+    set_inc(36, true);
   });
   for (int i = 0; i < 33; ++i) g_count[i] += 2;
   g_count[35] += 2;
+  g_count[36] += 2;
   check(r.rdata == (uint32_t)(g_count[0] - 1), "counter 0 read during pulses");
   check_counters("pulses during reads");
   // Clear and increment in the same cycle: the clear wins.
@@ -860,7 +865,7 @@ void test_counters() {
     for (int i = 0; i < 33; ++i) set_inc(i, true);
     dut->st_ovf = 0;
   });
-  for (int i = 0; i < 36; ++i) g_count[i] = 0;
+  for (int i = 0; i < 37; ++i) g_count[i] = 0;
   check_counters("clear against increment");
   // CNT_CLEAR without pstrb[0] does nothing.
   set_inc(3, true);

@@ -438,7 +438,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   std::array<uint64_t, 12> states{};
   uint64_t swaps = 0, locks = 0;
   uint64_t nbr_ignores = 0, nbr_over_detect = 0;
-  uint64_t defers = 0;
+  uint64_t defers = 0, late = 0;
 
   FsmIn probe;
   for (int i = 0; i < cycles; ++i) {
@@ -465,6 +465,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
     if (now.swap) ++swaps;
     if (now.rx_lock) ++locks;
     if (now.lock_defer_inc) ++defers;
+    if (now.lock_late_inc) ++late;
     if (now.rx_end) ++reasons[now.rx_end_reason & 7];
     ++states[now.state < 12 ? now.state : 0];
     for (int b = 0; b < 16; ++b)
@@ -481,6 +482,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   std::printf("\nneighbour blocks to IGNORE %llu, with a detector high %llu\n", (unsigned long long)nbr_ignores,
               (unsigned long long)nbr_over_detect);
   std::printf("lock deferrals %llu\n", (unsigned long long)defers);
+  std::printf("OFDM detections past the lock deadline %llu\n", (unsigned long long)late);
   result.require(locks >= 20, "fewer than 20 locks");
   result.require(defers >= 5, "fewer than 5 lock deferrals");
   result.require(nbr_ignores >= 10, "fewer than 10 neighbour blocks in the lock rules");

@@ -1284,6 +1284,8 @@ static int t_lock_defer() {
   f.m->enable = 0;
   step(2);
   f.check(f.n_close == 1, "disable closes the reception", f.n_close, 1);
+  // a watchdog shorter than the lock deadline, which would end a deferral on OFDM first
+  f.m->cfg_wdog = 2000;
   f.m->enable = 1;
   f.m->evq_room = 0;
   acquire();
@@ -1294,6 +1296,7 @@ static int t_lock_defer() {
   f.m->ofd_detect = 1;
   for (int i = 0; i < 10000 && f.m->state != IGNORE; i++) step(1);
   f.m->ofd_detect = 0;
+  f.m->cfg_wdog = 7680;
   f.check(f.m->state == IGNORE && f.cnt[C_WDOG] == 1, "deferral ends at the watchdog");
   f.check(f.n_lock == 1 && defers == 3, "a second run counts again", defers, 3);
   // a 5 GHz DSSS detection needs no room and goes to IGNORE without a deferral
@@ -1318,6 +1321,70 @@ static int t_lock_defer() {
   step(1);
   f.check(f.m->rx_lock == 1 && f.m->state == DSSS_SFD, "DSSS lock once room is free", f.m->state, DSSS_SFD);
   f.m->dss_detect = 0;
+  return f.finish();
+}
+
+// OFDM lock deadline, 2496 cycles from the decision that began the acquisition
+static int t_lock_deadline() {
+  Fsm f("fsm_lock_deadline");
+  int late = 0;
+  auto step = [&](int n) {
+    for (int i = 0; i < n; i++) {
+      f.tick();
+      if (f.m->lock_late_inc) late++;
+    }
+  };
+  auto acquire = [&]() -> uint32_t {
+    f.until_state(LISTEN, 4000);
+    f.m->short_full = 1;
+    f.m->evt_detect = 1;
+    const uint32_t decision = f.ts;
+    step(1);
+    f.m->evt_detect = 0;
+    return decision;
+  };
+  f.auto_settled = false;
+  f.m->enable = 1;
+
+  // detection held, never settled: IGNORE in the decision of cycle start + 2496
+  uint32_t start = acquire();
+  f.m->ofd_detect = 1;
+  while (f.m->state != IGNORE && f.ts - start < 4000) step(1);
+  f.check(f.m->state == IGNORE && f.ts == start + 2497, "IGNORE entered after the deadline decision",
+          (long)(f.ts - start), 2497);
+  f.check(f.m->lock_late_inc == 1 && late == 1, "LOCK_LATE pulse with the entry", late, 1);
+  f.check(f.n_lock == 0 && f.cnt[C_WDOG] == 0, "no lock and no watchdog", f.n_lock, 0);
+  f.m->ofd_detect = 0;
+  step(5);
+  f.check(f.m->state == IGNORE && late == 1, "held in IGNORE, counted once", late, 1);
+
+  // no detection at the deadline: the acquisition goes on, and a detection after it quits
+  f.m->evt_loss = 1;
+  step(1);
+  f.m->evt_loss = 0;
+  start = acquire();
+  while (f.ts - start < 3000) step(1);
+  f.check(f.m->state == FINE || f.m->state == CLASSIFY, "no detection, still acquiring", f.m->state, FINE);
+  f.m->ofd_detect = 1;
+  step(1);
+  f.check(f.m->state == IGNORE && f.m->lock_late_inc == 1 && late == 2, "a late detection quits", late, 2);
+  f.m->ofd_detect = 0;
+
+  // the last decision that may lock: lock time start + 2496
+  f.m->evt_loss = 1;
+  step(1);
+  f.m->evt_loss = 0;
+  start = acquire();
+  f.m->ofd_detect = 1;
+  while (f.ts != start + 2495) step(1);
+  f.m->gcl_settled = 1;
+  step(1);
+  f.check(f.n_lock == 1 && f.m->state == OFDM_SIG, "lock in the last cycle before the deadline", f.n_lock, 1);
+  f.check(f.last_lock_ts == ((start + 2496) & 0xFFFFFF), "lock time at the deadline", (long)(f.last_lock_ts - start),
+          2496);
+  f.check(late == 2, "no LOCK_LATE for a lock in time", late, 2);
+  f.m->ofd_detect = 0;
+  f.m->gcl_settled = 0;
   return f.finish();
 }
 
@@ -1358,6 +1425,7 @@ int main(int argc, char **argv) {
   if (w == "nbr_quiet") return t_nbr_quiet();
   if (w == "ignore_level") return t_ignore_level();
   if (w == "lock_defer") return t_lock_defer();
+  if (w == "lock_deadline") return t_lock_deadline();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }

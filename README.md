@@ -49,7 +49,7 @@ one complex sample per chain per cycle, with APB4 on the same clock.
 - Receive state machine with greenfield, RIFS, OBSS-PD early termination,
   IGNORE, watchdogs, loss and timeouts, rx-open and stream-open bits.
 - Per-20 MHz ED bitmap with hysteresis, preamble CCA, secondary 20/40/80 CCA.
-- APB4 registers with program and active copies swapped at idle, 36 counters,
+- APB4 registers with program and active copies swapped at idle, 37 counters,
   and a C header (`sw/gdf_regs.h`).
 
 ## Layout
