@@ -261,8 +261,8 @@ against the coarse-step schedule.
    * - R4-5
      - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023 is never locked: the machine goes from FINE back to INIT 4.8 to 5.3 us after entering it, twice in the 68 us PPDU. Before the neighbour-guard, flush, OBSS-PD and one-squarer changes the same test locked at 10.17 us, and with ``RFIC.SETTLE`` = 640 the lock moved from 7.53 to 35.7 us. A PPDU start 2 cycles later locks at 10.96 us, and taking out the one-squarer change of the OFDM detector changes nothing. ``P20_POWER`` reads -53.75 dBm just before the first return to INIT, so a loss is unlikely, and a short IGNORE on the neighbour block left at once on ``nbr_quiet`` was not ruled out. The cause was not found.
      - medium
-     - The return to INIT no longer occurs on the filter bank (its cause on the earlier tree was not found): ``top-review-ed-settle1023`` locks at 9.67 us and ``-settle640`` at 7.17 us. Every gain write still waits its own settle count, so a level that needs a coarse step and the fine write locks about 2 x (``SETTLE`` - 64) cycles late, past the one-excess limit of the specification; listed.
-     - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-lock-settle-20``, ``-40``, ``-80``, ``-160`` (listed as failing)
+     - Cause, found by tracing the reference model (0 divergences from the RTL) on a copy of commit fe6cae5: the neighbour block of ``gdf_evt`` was high from before the fine write (first seen 4.4 us into the PPDU, while the window refilled after the step-1 settle), with the subchannels within 4 dB of each other. Its 24-update hold counted only updates of a full window, so it was still high at the lock decision about ten full updates after the 1023-cycle fine settle. The decision went to IGNORE on the block and to INIT in the next cycle on ``nbr_quiet``, and INIT restarted the acquisition inside the PPDU. At 640 the fourth acquisition, begun 7.3 us earlier in the data, locked at 35.7 us on an OFDM detection of the data and ended on SIG failure. Fixed: the hold starts only on a full window and counts every update, so the return to INIT no longer occurs. With the lock deadline (R6-1) the 1023 case is not received (IGNORE at 7.9 us, the deadline), and the 640 case locks at 7.17 us. The deadline runs from the start of each acquisition, so it would not have stopped the 35.7 us lock; a restart inside a PPDU still ends on SIG failure.
+     - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-lock-settle-40``
    * - R5-1
      - Detector settle mask with the spans of the earlier tree (``DET_STEP_PRE`` = 160, ``DET_STEP_POST`` = 12): with ``GDF_MEAS_LAT`` = 130 the lead is -30, the 9-bit counter loads 481, a 64-cycle settle blanks nothing, and samples at the new gain are referred with the old rho.
      - high
