@@ -155,8 +155,7 @@ excess once for every gain write before the lock:
   T_lock <= 4.8 us + k x max(0, ``SETTLE`` - 64) / 320 MHz
 
 where *k* is the number of strobe cycles at the RFIC port from the first L-STF
-sample to *t0*. A level in the range takes at most two coarse steps and the
-fine write (*k* <= 3).
+sample to *t0*.
 
 **Lock deadline.** An OFDM lock time is at most 2496 cycles (7.8 us) after the
 decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS. For
@@ -185,9 +184,9 @@ later of *e* and the first cycle of that IGNORE.
 **Largest settle count.** A PPDU that takes every coarse step (three coarse
 writes and the fine write, *k* = 4) locks before the deadline while
 4.8 us + 4 x (*S* - 64) / 320 MHz <= 7.8 us, that is for ``SETTLE`` up to
-*S* = 304 cycles. The strongest PPDU of the range (-10 dBm, two coarse steps,
-*k* = 3) does so up to 384 cycles. Above these counts such a PPDU may reach
-the deadline and is then not received as above.
+*S* = 304 cycles. A PPDU of the range that takes two coarse steps and the fine
+write (*k* = 3, -10 dBm) does so up to 384 cycles. Above these counts such a
+PPDU may reach the deadline and is then not received as above.
 
 **Strong signals.** Above the range a PPDU takes every coarse step. One that
 clips at coarse step 2 only now and then, such as a 160 MHz PPDU at -10 dBm
@@ -197,7 +196,8 @@ reset values) more than the range allows. Its limit is
 
   T_lock <= 6.3 us + k x max(0, ``SETTLE`` - 64) / 320 MHz
 
-with the same deadline, so it locks for ``SETTLE`` up to 184 cycles.
+with the same deadline, so it locks before the deadline for ``SETTLE`` up to
+184 cycles.
 
 Output streams
 --------------

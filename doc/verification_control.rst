@@ -138,7 +138,8 @@ prints a per-cycle trace of the ``gdf_gcl`` and ``gdf_fsm`` benches.
        reports, neighbour blocks (more frequent in FINE and CLASSIFY),
        ``enable`` drops, configuration swaps with new random registers, event
        queue room low in 30% of cycles (at least 5 lock deferrals a run) and a
-       reset in mid-run
+       reset in mid-run. OFDM detections past the lock deadline are printed:
+       7, 1, 2 and 0 on seeds 1 to 4
    * - ``ctlm_fsm_stray_2``
      - the same with stray reports more frequent and allowed to carry
        ``ok`` = 0
