@@ -424,9 +424,8 @@ takes its largest count (304) from the 4.8 us limit, not from this budget.
 
 We looked once, by reasoning on these rules and not by simulation, for a
 schedule that saves a settle. A coarse step is already taken on the
-saturation count alone, one clip window after the settle, and the full
-window is waited for only after the last step. The count cannot skip a step,
-because it reads the same for a level 30 dB and 75 dB above the step's aim.
-Leaving out the fine strobe when its change is small would save the fine
-settle, but it leaves the ADC off TA by up to that change against the 1.5 dB
-post-lock target that a few packets already miss, so it was not built.
+saturation count alone one clip window after the settle, and the count
+cannot skip a step, because it reads the same 30 dB and 75 dB above the
+step's aim. Leaving out the fine strobe when its change is small would save
+the fine settle but leave the ADC off TA against the 1.5 dB post-lock target
+that a few packets already miss, so nothing was built.
