@@ -210,7 +210,7 @@ std::string test_lock_settle(Env &env, Args &args) {
     }
   }
   figure("lock_settle_cases_missed", missed, "<=", 0, "");
-  note("W=%d: %d cases, %d not received at the lock deadline, %d missed", 20 << bw, cases, abandoned, missed);
+  note("W=%d: %d cases, %d not received, %d missed", 20 << bw, cases, abandoned, missed);
   return fail_if_errors(env);
 }
 
@@ -234,7 +234,7 @@ std::string test_lock_strong(Env &env, Args &) {
     abandoned += dropped;
   }
   figure("lock_strong_cases_missed", missed, "<=", 0, "");
-  note("-1 dBm at 160 MHz: %d cases, %d not received at the lock deadline, %d missed", cases, abandoned, missed);
+  note("-1 dBm at 160 MHz: %d cases, %d not received, %d missed", cases, abandoned, missed);
   return fail_if_errors(env);
 }
 
