@@ -93,6 +93,11 @@ Weaknesses found by tests, probes or reasoning
   shows it at ``SETTLE`` = 640. Giving up every 5 GHz acquisition at the
   deadline would end it sooner, but it would also count a late DSSS detection
   in 5 GHz or a noise burst as LOCK_LATE, so it was not done.
+- The lock deadline runs from the start of each acquisition, so an
+  acquisition restarted inside a PPDU (INIT after an IGNORE that ended early)
+  can still lock on an OFDM detection of the data and end on SIG failure. No
+  current test shows it. On an earlier tree it happened at ``SETTLE`` = 640
+  (design review R4-5).
 - With ``LOSS_HOLD`` = 0 a packet that saturates at step 0 counts LOSS and is
   taken again from INIT. The update in flight at the coarse step holds mostly
   noise from before the packet, reads below ``LOSS_THRESH`` and arms the
