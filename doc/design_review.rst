@@ -292,4 +292,4 @@ against the coarse-step schedule.
      - Every gain write must settle before the next measurement, so a lock that follows *k* writes is late by *k* x (``SETTLE`` - 64) cycles at best, while the interface specification allowed that excess once. With ``SETTLE`` = 1023 a level that needs a coarse step locked 9.9 to 14.1 us after the L-STF start, after the L-STF, so the demodulator found no L-SIG.
      - medium
      - The specification now gives 4.8 us plus (``SETTLE`` - 64) cycles for each gain write before the lock, and 6.3 us in place of 4.8 us for a strong PPDU that clips at coarse step 2 only now and then. An OFDM lock time is at most 7.8 us after the decision that began the acquisition. An OFDM detection past that deadline goes to IGNORE and counts LOCK_LATE (counter 36), so no late lock is streamed. A PPDU that takes every coarse step locks before the deadline up to ``SETTLE`` = 304.
-     - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``, ``top-lock-strong-160``, ``fsm_lock_deadline``, ``ctlm_fsm_random_1`` to ``_3``
+     - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``, ``top-lock-settle-strong-160``, ``fsm_lock_deadline``, ``ctlm_fsm_random_1`` to ``_3``

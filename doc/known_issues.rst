@@ -86,10 +86,10 @@ Weaknesses found by tests, probes or reasoning
   waits its own settle count. It is now 4.8 us plus (``SETTLE`` - 64) cycles
   for each gain write before the lock, with a 7.8 us lock deadline past which
   the packet is not received (``top-lock-settle-20`` to ``-160``,
-  ``top-lock-strong-160``).
+  ``top-lock-settle-strong-160``).
 - A PPDU whose L-STF ends inside the settles of its coarse steps is never
   detected, so it is given up on the watchdog (24 us at reset) and counts
-  WATCHDOG, not at the lock deadline with LOCK_LATE. ``top-lock-strong-160``
+  WATCHDOG, not at the lock deadline with LOCK_LATE. ``top-lock-settle-strong-160``
   shows it at ``SETTLE`` = 640. Giving up every 5 GHz acquisition at the
   deadline would end it sooner, but it would also count a late DSSS detection
   in 5 GHz or a noise burst as LOCK_LATE, so it was not done.

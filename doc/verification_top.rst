@@ -347,7 +347,7 @@ a sharded test is the same code as that of a single run.
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
      - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, inside the L-STF and within the lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past the 7.8 us deadline, no lock and no ``rx_start``, LOCK_LATE counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end
-   * - ``top-lock-strong-160``
+   * - ``top-lock-settle-strong-160``
      - 160 MHz legacy PPDU at -10 dBm in every 20 MHz part (-1 dBm in all), one data symbol, multipath and CFO, the same settle counts
      - as ``top-lock-settle-160`` with the strong-signal limit of 6.3 us plus *k* settle excesses
    * - ``top-loss-gain-step``
@@ -755,8 +755,8 @@ partly made says so.
        With the IGNORE loss level: pass, IGNORE left 5.09 to 5.29 us after the
        signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
        0 divergences
-   * - ``top-lock-settle-20`` to ``-160``, ``top-lock-strong-160``
-     - passed with the per-write limit and the lock deadline, 0 divergences. At ``SETTLE`` = 640 the -50 dBm PPDUs locked at 7.22 to 7.77 us (limit 8.4 us) and the -10 dBm PPDUs at 6.52 to 6.54 us, except at 20 MHz, where three writes made it miss the deadline. At 1023 no -50 or -10 dBm PPDU was received, each with LOCK_LATE once and LISTEN 7.27 to 8.52 us after the packet end (bound 8.71 us at 1023). The -1 dBm PPDU locked at 4.82 us at ``SETTLE`` = 64 and 6.85 us at 256, and at 640 nothing detected its L-STF, so the watchdog ended it. On a copy of the tree with the deadline taken out of the RTL and the model and its two bound-checker assertions removed (a deliberate test bug, never in the product), ``top-lock-settle-20`` failed on three cases (locks at 9.45 to 13.08 us, after the L-STF, two of them counted as SIG failures within the case) and ``top-lock-strong-160`` on one (13.14 us), with 0 divergences
+   * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
+     - passed with the per-write limit and the lock deadline, 0 divergences. At ``SETTLE`` = 640 the -50 dBm PPDUs locked at 7.22 to 7.77 us (limit 8.4 us) and the -10 dBm PPDUs at 6.52 to 6.54 us, except at 20 MHz, where three writes made it miss the deadline. At 1023 no -50 or -10 dBm PPDU was received, each with LOCK_LATE once and LISTEN 7.27 to 8.52 us after the packet end (bound 8.71 us at 1023). The -1 dBm PPDU locked at 4.82 us at ``SETTLE`` = 64 and 6.85 us at 256, and at 640 nothing detected its L-STF, so the watchdog ended it. On a copy of the tree with the deadline taken out of the RTL and the model and its two bound-checker assertions removed (a deliberate test bug, never in the product), ``top-lock-settle-20`` failed on three cases (locks at 9.45 to 13.08 us, after the L-STF, two of them counted as SIG failures within the case) and ``top-lock-settle-strong-160`` on one (13.14 us), with 0 divergences
    * - ``top-reset-points``
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset

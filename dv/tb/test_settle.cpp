@@ -233,12 +233,12 @@ std::string test_lock_strong(Env &env, Args &) {
     missed += !run_case(env, c, dropped);
     abandoned += dropped;
   }
-  figure("lock_strong_cases_missed", missed, "<=", 0, "");
+  figure("lock_settle_strong_cases_missed", missed, "<=", 0, "");
   note("-1 dBm at 160 MHz: %d cases, %d not received, %d missed", cases, abandoned, missed);
   return fail_if_errors(env);
 }
 
 TestRegistrar settle("lock-settle", 8000000, test_lock_settle);
-TestRegistrar strong("lock-strong", 4000000, test_lock_strong);
+TestRegistrar strong("lock-settle-strong", 4000000, test_lock_strong);
 
 }  // namespace
