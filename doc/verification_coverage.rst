@@ -85,7 +85,7 @@ bench that binds it.
    * - band, bandwidth, primary index and the fifteen chain masks while enabled, refused commit
      - gdf_csr
      - 30
-   * - every counter but LOCK_DEFER incremented and saturated
+   * - every counter but LOCK_DEFER and LOCK_LATE incremented and saturated
      - gdf_csr_cnt
      - 70
 
@@ -94,7 +94,7 @@ while ``ENABLE`` is set with that width active. RIFS refused is the return from
 RIFS to INIT without loss or disable. A swap held by an open reception is a
 commit pending while the stream-open bit is set, in any state. A swap held by
 the drain is one pending in LISTEN or IGNORE with the reception closed and the
-streams not yet idle. The LOCK_DEFER counter (35) has no cover point.
+streams not yet idle. The LOCK_DEFER (35) and LOCK_LATE (36) counters have no cover point.
 
 Test set
 --------

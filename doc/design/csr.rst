@@ -90,7 +90,7 @@ set in the cycle of its event (a refusal, a swap, a pulse on ``st_ovf[i]`` for
 ``OVF`` bit 3 + *i*) and cleared by a write of 1 with ``pstrb[0]``. A set and a
 clear in one cycle leave the bit set.
 
-Counter *i* (0 to 35) is a 32-bit register that increments in cycle *c* when
+Counter *i* (0 to 36) is a 32-bit register that increments in cycle *c* when
 its event pulses and it is below 2^32 - 1, and stays at 2^32 - 1 once there.
 The events are ``cnt_inc[i]`` for *i* < 33, a refusal for 33, a swap for 34 and
 ``lock_defer_inc`` for 35. Several counters may increment in one cycle. A write
