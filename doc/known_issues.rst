@@ -19,7 +19,7 @@ Failing tests
    * - ``mutant-18``
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
-     - survives and is waived: the line is never elaborated, because no instance of gdf_chz_hb has three adder levels since stage A moved to gdf_chz_hb_const; the eqy proof did not finish
+     - survives and is waived: the line is never elaborated, because no instance of gdf_chz_hb has three adder levels in its rails since stage A moved to gdf_chz_hb_const; the eqy proof did not finish
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases at 20, 40 and 80 MHz, 6 at 160 MHz, where a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 5.19 us even at the reset settle count); see the weaknesses below
    * - ``top-loss-gain-step``

@@ -137,8 +137,8 @@ No row failed to build. Each log under ``build/logs/ci`` (or
      - ``dv/unit/ofd/tests.list``
      - survives, waived (see Survivors)
    * - 20
-     - ``rtl/gdf_chz_hb.v``
-     - 212
+     - ``rtl/gdf_chz_hb_rail.v``
+     - 140
      - ``dv/unit/chz/tests.list``
      - caught by ``chz-bitexact-bw20``
    * - 21
@@ -177,8 +177,8 @@ No row failed to build. Each log under ``build/logs/ci`` (or
      - ``dv/unit/chz_streams/tests.list``
      - caught by ``chz_streams_timing``
    * - 31
-     - ``rtl/gdf_chz_hb.v``
-     - 288
+     - ``rtl/gdf_chz_hb_rail.v``
+     - 200
      - ``dv/unit/chz_tree/tests.list``
      - survives, waived (see Survivors)
    * - 32
@@ -221,9 +221,9 @@ Three rows survive every test of their lists.
   elaborated only for chains at or above ``NUM_CHAINS``, so not in the
   product build. In the one-chain build the chain's enable is 0 and the
   combine stage zeroes its p2 sum. It is waived.
-- Row 31 (``gdf_chz_hb.v``, the third-level pad of the I adder tree) is never
-  elaborated, because no instance of ``gdf_chz_hb`` has three adder levels
-  since stage A moved to ``gdf_chz_hb_const``. It is waived.
+- Row 31 (``gdf_chz_hb_rail.v``, the third-level pad of a rail's adder tree)
+  is never elaborated, because no instance of ``gdf_chz_hb`` has three adder
+  levels since stage A moved to ``gdf_chz_hb_const``. It is waived.
 - Row 37 (``gdf_chz_meas_dft.v``) is equivalent and is proved so (see
   Results).
 

@@ -23,44 +23,24 @@ module gdf_chz_meas (
   localparam integer RW = GDF_MEAS_ROTATED_W;
   localparam integer LEGS = 8;
 
-  // Cycles from a sample on in_i/in_q to the first line word, and from a
-  // multiplier slot to its branch sum.
-  localparam [3:0] ROT_DEPTH = 4'd3;
-  localparam [3:0] BRANCH_DEPTH = 4'd3;
+  // SCHEDULE
+  wire       meas_clear;
+  wire [4:0] meas_rot_index;
+  wire [3:0] meas_slot;
+  wire [3:0] meas_dft_slot;
 
-  // PHASE
-  // meas_phase is the ADC timestamp, modulo 32, of the sample on in_i/in_q.
-  reg [4:0] meas_phase;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_phase <= GDF_CHZ_PHASE_RESET;
-    end else begin
-      meas_phase <= meas_phase + 5'd1;
-    end
-  end
-
-  // Slot t of a beat holds sample tau + t in the first line word.
-  wire [3:0] meas_slot = meas_phase[3:0] - ROT_DEPTH;
-  wire [3:0] meas_dft_slot = meas_slot - BRANCH_DEPTH;
-
-  // DATAPATH CLEAR
-  // The datapath is also cleared in the first cycle after reset, so the bank
-  // starts from the state of a zero input instead of from unknown words.
-  reg meas_flush;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meas_flush <= 1'b1;
-    end else begin
-      meas_flush <= 1'b0;
-    end
-  end
-
-  wire meas_clear = clear || meas_flush;
+  gdf_chz_meas_seq u_seq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .cfg_bw   (cfg_bw),
+      .seq_clear(meas_clear),
+      .rot_index(meas_rot_index),
+      .slot     (meas_slot),
+      .dft_slot (meas_dft_slot)
+  );
 
   // ROTATION
-  wire [4:0] meas_rot_index = (cfg_bw == GDF_BW_20) ? 5'd0 : meas_phase;
   wire signed [RW-1:0] meas_rot_i;
   wire signed [RW-1:0] meas_rot_q;
 
@@ -137,27 +117,12 @@ module gdf_chz_meas (
   );
 
   // LEGS
-  // Leg l takes bin d = l - offset modulo 8, with the offset in subchannels
-  // of the lowest subchannel of the width below the centre.
-  reg [2:0] meas_offset;
-
-  always @(*) begin
-    case (cfg_bw)
-      GDF_BW_40: meas_offset = 3'd1;
-      GDF_BW_80: meas_offset = 3'd2;
-      GDF_BW_160: meas_offset = 3'd4;
-      default: meas_offset = 3'd0;
-    endcase
-  end
-
-  generate
-    for (g = 0; g < LEGS; g = g + 1) begin : g_leg
-      localparam [2:0] LEG = g;
-      wire [2:0] bin = LEG - meas_offset;
-
-      assign leg_i[GDF_LEG_W*g+:GDF_LEG_W] = meas_bin_i[GDF_LEG_W*bin+:GDF_LEG_W];
-      assign leg_q[GDF_LEG_W*g+:GDF_LEG_W] = meas_bin_q[GDF_LEG_W*bin+:GDF_LEG_W];
-    end
-  endgenerate
+  gdf_chz_meas_legs u_legs (
+      .cfg_bw(cfg_bw),
+      .bin_i (meas_bin_i),
+      .bin_q (meas_bin_q),
+      .leg_i (leg_i),
+      .leg_q (leg_q)
+  );
 
 endmodule

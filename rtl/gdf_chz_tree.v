@@ -30,46 +30,54 @@ module gdf_chz_tree (
   `include "gdf_chz_a_width.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [4:0] TS_B_OFFSET = GDF_TREE_LAT_W160[4:0];
-  localparam [4:0] TS_C_OFFSET = GDF_TREE_LAT_P80[4:0];
-  localparam [4:0] TS_D_OFFSET = GDF_TREE_LAT_P40[4:0];
+  // PHASE AND ROTATIONS
+  wire        tree_a_centre;
+  wire        tree_b_centre;
+  wire        tree_c_centre;
+  wire        tree_d_centre;
+  wire [15:0] tree_unit_i;
+  wire [15:0] tree_unit_q;
+  wire [15:0] tree_b_in_i;
+  wire [15:0] tree_b_in_q;
+  wire [15:0] tree_c_in_i;
+  wire [15:0] tree_c_in_q;
+  wire [15:0] tree_p_in_i;
+  wire [15:0] tree_p_in_q;
+  wire [15:0] tree_s_in_i;
+  wire [15:0] tree_s_in_q;
 
-  // PHASE
-  // tree_phase is the ADC timestamp, modulo 32, of the sample on in_i/in_q.
-  reg [4:0] tree_phase;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_phase <= GDF_CHZ_PHASE_RESET;
-    end else begin
-      tree_phase <= tree_phase + 5'd1;
-    end
-  end
-
-  // Timestamps of the samples entering B, C and D
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Each stage reads only the timestamp bits of its own rate.
-  wire [4:0] tree_ts_b = tree_phase - TS_B_OFFSET;
-  wire [4:0] tree_ts_c = tree_phase - TS_C_OFFSET;
-  wire [4:0] tree_ts_d = tree_phase - TS_D_OFFSET;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ROTATION SELECTION
-  wire [1:0] tree_rot_b = (cfg_bw == GDF_BW_160) ?
-      (cfg_primary[2] ? GDF_CHZ_ROT_DOWN : GDF_CHZ_ROT_UP) : GDF_CHZ_ROT_NONE;
-  wire [1:0] tree_rot_c = (cfg_bw == GDF_BW_160 || cfg_bw == GDF_BW_80) ?
-      (cfg_primary[1] ? GDF_CHZ_ROT_DOWN : GDF_CHZ_ROT_UP) : GDF_CHZ_ROT_NONE;
-  wire [1:0] tree_rot_p = (cfg_bw != GDF_BW_20) ?
-      (cfg_primary[0] ? GDF_CHZ_ROT_DOWN : GDF_CHZ_ROT_UP) : GDF_CHZ_ROT_NONE;
-  wire [1:0] tree_rot_s = (cfg_bw != GDF_BW_20) ?
-      (cfg_primary[0] ? GDF_CHZ_ROT_UP : GDF_CHZ_ROT_DOWN) : GDF_CHZ_ROT_NONE;
+  gdf_chz_tree_rot u_rot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_bw     (cfg_bw),
+      .cfg_primary(cfg_primary),
+      .a_centre   (tree_a_centre),
+      .b_centre   (tree_b_centre),
+      .c_centre   (tree_c_centre),
+      .d_centre   (tree_d_centre),
+      .a_i        (tree_unit_i),
+      .a_q        (tree_unit_q),
+      .p80_i      (p80_i),
+      .p80_q      (p80_q),
+      .p40_i      (p40_i),
+      .p40_q      (p40_q),
+      .b_in_i     (tree_b_in_i),
+      .b_in_q     (tree_b_in_q),
+      .c_in_i     (tree_c_in_i),
+      .c_in_q     (tree_c_in_q),
+      .p_in_i     (tree_p_in_i),
+      .p_in_q     (tree_p_in_q),
+      .s_in_i     (tree_s_in_i),
+      .s_in_q     (tree_s_in_q)
+  );
 
   // STAGE A, 320 TO 160
   // Word 0 at unit gain feeds stage B, and word 1 keeps two more bits for w160.
   wire [31:0] tree_a_i;
   wire [31:0] tree_a_q;
-  wire [15:0] tree_unit_i = tree_a_i[15:0];
-  wire [15:0] tree_unit_q = tree_a_q[15:0];
+
+  assign tree_unit_i = tree_a_i[15:0];
+  assign tree_unit_q = tree_a_q[15:0];
 
   assign w160_i = tree_a_i[31:16];
   assign w160_q = tree_a_q[31:16];
@@ -89,7 +97,7 @@ module gdf_chz_tree (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_centre(~tree_phase[0]),
+      .in_centre(tree_a_centre),
       .in_i     (in_i),
       .in_q     (in_q),
       .out_valid(w160_valid),
@@ -98,22 +106,10 @@ module gdf_chz_tree (
   );
 
   // STAGE B, 160 TO 80
-  wire [15:0] tree_b_in_i;
-  wire [15:0] tree_b_in_q;
-
-  gdf_chz_rot u_rot_b (
-      .shift(tree_rot_b),
-      .index(tree_ts_b[2:1]),
-      .in_i (tree_unit_i),
-      .in_q (tree_unit_q),
-      .out_i(tree_b_in_i),
-      .out_q(tree_b_in_q)
-  );
-
   gdf_chz_hb #(
       .K        (GDF_CHZ_B_K),
-      .PERIOD   (4),
-      .MULS     (14),
+      .PERIOD   (GDF_CHZ_B_PERIOD),
+      .MULS     (GDF_CHZ_B_MULS),
       .IN_W     (GDF_LEG_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
       .COEF_W   (GDF_CHZ_COEF_W),
@@ -124,7 +120,7 @@ module gdf_chz_tree (
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (w160_valid),
-      .in_centre(~tree_ts_b[1]),
+      .in_centre(tree_b_centre),
       .in_i     (tree_b_in_i),
       .in_q     (tree_b_in_q),
       .out_valid(p80_valid),
@@ -133,22 +129,10 @@ module gdf_chz_tree (
   );
 
   // STAGE C, 80 TO 40
-  wire [15:0] tree_c_in_i;
-  wire [15:0] tree_c_in_q;
-
-  gdf_chz_rot u_rot_c (
-      .shift(tree_rot_c),
-      .index(tree_ts_c[3:2]),
-      .in_i (p80_i),
-      .in_q (p80_q),
-      .out_i(tree_c_in_i),
-      .out_q(tree_c_in_q)
-  );
-
   gdf_chz_hb #(
       .K        (GDF_CHZ_C_K),
-      .PERIOD   (8),
-      .MULS     (4),
+      .PERIOD   (GDF_CHZ_C_PERIOD),
+      .MULS     (GDF_CHZ_C_MULS),
       .IN_W     (GDF_LEG_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
       .COEF_W   (GDF_CHZ_COEF_W),
@@ -159,7 +143,7 @@ module gdf_chz_tree (
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (p80_valid),
-      .in_centre(~tree_ts_c[2]),
+      .in_centre(tree_c_centre),
       .in_i     (tree_c_in_i),
       .in_q     (tree_c_in_q),
       .out_valid(p40_valid),
@@ -168,33 +152,11 @@ module gdf_chz_tree (
   );
 
   // STAGE D, 40 TO 20, PRIMARY AND SECONDARY
-  wire [15:0] tree_p_in_i;
-  wire [15:0] tree_p_in_q;
-  wire [15:0] tree_s_in_i;
-  wire [15:0] tree_s_in_q;
-
-  gdf_chz_rot u_rot_p (
-      .shift(tree_rot_p),
-      .index(tree_ts_d[4:3]),
-      .in_i (p40_i),
-      .in_q (p40_q),
-      .out_i(tree_p_in_i),
-      .out_q(tree_p_in_q)
-  );
-
-  gdf_chz_rot u_rot_s (
-      .shift(tree_rot_s),
-      .index(tree_ts_d[4:3]),
-      .in_i (p40_i),
-      .in_q (p40_q),
-      .out_i(tree_s_in_i),
-      .out_q(tree_s_in_q)
-  );
 
   gdf_chz_hb #(
       .K        (GDF_CHZ_D_K),
-      .PERIOD   (16),
-      .MULS     (2),
+      .PERIOD   (GDF_CHZ_D_PERIOD),
+      .MULS     (GDF_CHZ_D_MULS),
       .IN_W     (GDF_LEG_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
       .COEF_W   (GDF_CHZ_COEF_W),
@@ -205,7 +167,7 @@ module gdf_chz_tree (
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (p40_valid),
-      .in_centre(~tree_ts_d[3]),
+      .in_centre(tree_d_centre),
       .in_i     (tree_p_in_i),
       .in_q     (tree_p_in_q),
       .out_valid(p20_valid),
@@ -219,8 +181,8 @@ module gdf_chz_tree (
 
   gdf_chz_hb #(
       .K        (GDF_CHZ_D_K),
-      .PERIOD   (16),
-      .MULS     (2),
+      .PERIOD   (GDF_CHZ_D_PERIOD),
+      .MULS     (GDF_CHZ_D_MULS),
       .IN_W     (GDF_LEG_W),
       .SHIFT    (GDF_CHZ_COEF_FRAC - 1),
       .COEF_W   (GDF_CHZ_COEF_W),
@@ -231,7 +193,7 @@ module gdf_chz_tree (
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (p40_valid),
-      .in_centre(~tree_ts_d[3]),
+      .in_centre(tree_d_centre),
       .in_i     (tree_s_in_i),
       .in_q     (tree_s_in_q),
       .out_valid(tree_s_valid),

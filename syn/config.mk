@@ -10,12 +10,15 @@ export DESIGN_NICKNAME = gdf
 export FLOW_VARIANT ?= $(SYN_UNIT)_c$(NUM_CHAINS)
 
 GDF_FILE_LIST := $(shell cat $(GDF_ROOT)/rtl/gdf.f)
-export VERILOG_FILES = $(addprefix $(GDF_ROOT)/,$(filter-out +%,$(GDF_FILE_LIST)))
+# A layout unit of syn/units holds one instance of a design module with the
+# parameters of the one-chain build, for a module whose defaults are not those.
+export VERILOG_FILES = $(addprefix $(GDF_ROOT)/,$(filter-out +%,$(GDF_FILE_LIST))) \
+  $(sort $(wildcard $(GDF_ROOT)/syn/units/*.v))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(GDF_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(GDF_FILE_LIST))))
 export VERILOG_DEFINES = -DGDF_SYNTH_MACROS
 
 # Units without a chain count take no top parameter.
-GDF_CHAIN_UNITS = gdf_top gdf_csr gdf_evt gdf_gcl gdf_ofd gdf_dss gdf_pwr gdf_chz
+GDF_CHAIN_UNITS = gdf_top gdf_csr gdf_evt gdf_gcl gdf_ofd gdf_dss gdf_pwr gdf_chz gdf_chz_streams
 export VERILOG_TOP_PARAMS = $(if $(filter $(SYN_UNIT),$(GDF_CHAIN_UNITS)),NUM_CHAINS $(NUM_CHAINS))
 
 export SDC_FILE = $(GDF_ROOT)/syn/constraint.sdc

@@ -90,7 +90,7 @@ bind gdf_chz_meas gdf_chz_meas_sva u_gdf_chz_meas_sva (
     .rst_n        (rst_n),
     .clear        (clear),
     .cfg_bw       (cfg_bw),
-    .phase        (meas_phase),
+    .phase        (u_seq.meas_phase),
     .valid        (valid),
     .rot_index    (meas_rot_index),
     .rot_sum_i    (u_rot.rot_sum_i),

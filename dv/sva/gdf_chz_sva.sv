@@ -102,7 +102,7 @@ module gdf_chz_sva #(
 
 endmodule
 
-bind gdf_chz gdf_chz_sva #(
+bind gdf_chz_streams gdf_chz_sva #(
     .NC        (NC),
     .DELAY_P20 (DELAY_P20),
     .DELAY_S20 (DELAY_S20),

@@ -80,12 +80,12 @@ bind gdf_chz_tree gdf_chz_tree_sva u_gdf_chz_tree_sva (
     .clk    (clk),
     .rst_n  (rst_n),
     .cfg_bw (cfg_bw),
-    .phase  (tree_phase),
+    .phase  (u_rot.tree_phase),
     .valid_a(w160_valid),
     .valid_b(p80_valid),
     .valid_c(p40_valid),
     .valid_d(p20_valid),
-    .rot_b  ({14'd0, tree_rot_b}),
-    .rot_c  ({14'd0, tree_rot_c}),
-    .rot_d  ({12'd0, tree_rot_s, tree_rot_p})
+    .rot_b  ({14'd0, u_rot.tree_rot_b}),
+    .rot_c  ({14'd0, u_rot.tree_rot_c}),
+    .rot_d  ({12'd0, u_rot.tree_rot_s, u_rot.tree_rot_p})
 );

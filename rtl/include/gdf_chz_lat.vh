@@ -12,6 +12,14 @@ localparam integer GDF_CHZ_LAT_B = 232;
 localparam integer GDF_CHZ_LAT_C = 241;
 localparam integer GDF_CHZ_LAT_D = 476;
 
+// TIME-SHARED STAGES (cycles per output, multipliers per rail)
+localparam integer GDF_CHZ_B_PERIOD = 4;
+localparam integer GDF_CHZ_B_MULS = 14;
+localparam integer GDF_CHZ_C_PERIOD = 8;
+localparam integer GDF_CHZ_C_MULS = 4;
+localparam integer GDF_CHZ_D_PERIOD = 16;
+localparam integer GDF_CHZ_D_MULS = 2;
+
 // TREE LATENCIES (cycles, tree input at the centre tap to the leg output)
 localparam integer GDF_TREE_LAT_W160 = GDF_CHZ_LAT_A;
 localparam integer GDF_TREE_LAT_P80 = GDF_TREE_LAT_W160 + GDF_CHZ_LAT_B;

@@ -1,5 +1,5 @@
 CHZ_STAGE_A_BUILD := $(ROOT)/build/unit-chz_stage_a
-CHZ_STAGE_A_RTL := $(ROOT)/rtl/gdf_chz_hb.v $(ROOT)/rtl/gdf_chz_hb_const.v
+CHZ_STAGE_A_RTL := $(sort $(wildcard $(ROOT)/rtl/gdf_chz_hb*.v))
 CHZ_STAGE_A_TB := $(ROOT)/dv/unit/chz_stage_a/tb_chz_stage_a.v
 
 .PHONY: unit-chz_stage_a

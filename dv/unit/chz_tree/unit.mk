@@ -1,6 +1,6 @@
 CHZ_TREE_BUILD := $(ROOT)/build/unit-chz_tree
-CHZ_TREE_RTL := $(ROOT)/rtl/gdf_chz_rot.v $(ROOT)/rtl/gdf_chz_hb.v $(ROOT)/rtl/gdf_chz_hb_const.v \
-	$(ROOT)/rtl/gdf_chz_tree.v \
+CHZ_TREE_RTL := $(ROOT)/rtl/gdf_chz_rot.v $(sort $(wildcard $(ROOT)/rtl/gdf_chz_hb*.v)) \
+	$(sort $(wildcard $(ROOT)/rtl/gdf_chz_tree*.v)) \
 	$(filter-out $(ROOT)/rtl/gdf_chz_meas_fir.v,$(wildcard $(ROOT)/rtl/gdf_chz_meas*.v))
 CHZ_TREE_MODEL := $(ROOT)/dv/model/gdf_model_tree.cpp
 CHZ_TREE_TB := $(ROOT)/dv/unit/chz_tree
