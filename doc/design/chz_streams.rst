@@ -2,9 +2,10 @@ Channelizer output stage (gdf_chz)
 ===================================
 
 ``gdf_chz`` holds one data tree (``gdf_chz_tree``) and one measurement tree
-(``gdf_chz_meas``) per chain, and behind the data trees the output stage that
-turns the five data legs into the ``p20``, ``s20``, ``p40``, ``p80`` and
-``w160`` streams. The output stage delays every leg to the common latency L,
+(``gdf_chz_meas``) per chain, and behind the data trees the output stage
+(``gdf_chz_streams``) that turns the five data legs into the ``p20``,
+``s20``, ``p40``, ``p80`` and ``w160`` streams. ``gdf_chz`` itself holds only
+these instances and their wiring. The output stage delays every leg to the common latency L,
 applies theta, attaches the timestamp and the reception tags, and buffers each
 stream in a 16-beat FIFO. Its control runs on one time axis: since every leg
 reaches its FIFO L cycles after its timestamp, one cursor in ADC time decides

@@ -421,7 +421,7 @@ endmodule
    g_out[1].u_out.signal, g_out[0].u_out.signal}
 
 `ifdef GDF_COVER_STREAMS
-bind gdf_chz gdf_cover_streams u_gdf_cover_streams (
+bind gdf_chz_streams gdf_cover_streams u_gdf_cover_streams (
     .clk         (clk),
     .rst_n       (rst_n),
     .full        (`GDF_STREAM_TAP(fifo_full)),

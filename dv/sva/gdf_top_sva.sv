@@ -100,7 +100,7 @@ bind gdf_top gdf_top_sva #(
     .fsm_rx_lock     (fsm_rx_lock),
     .fsm_rx_close    (fsm_rx_close),
     .evq_room        (chz_evq_room),
-    .evq_count       (u_chz.u_evq.count),
+    .evq_count       (u_chz.u_streams.u_evq.count),
     .gcl_settled     (gcl_settled),
     .rfic_gain_strobe(rfic_gain_strobe),
     .rx_start        (rx_start),
