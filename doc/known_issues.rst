@@ -292,6 +292,13 @@ Weaknesses found by tests, probes or reasoning
   earlier, because the flush loads the age counter with 0 where 1 would count
   that cycle (``gdf_ofd_chain`` loads 1). No test sees a different ``detect``.
 
+- The channelizer split costs area, because the flow maps every kept
+  module on its own. Stage A maps to 186,651 cells in its parts against
+  140,490 as one module, and stage B to 110,389 against 75,070, while a
+  generic mapping of the same RTL gives equal counts. Four chains would grow
+  by about 350,000 cells, which would put the full design above its target
+  of 2.5 million cells. ``make synth`` was not run on the split RTL.
+
 Not yet done
 ------------
 
@@ -314,12 +321,12 @@ Not yet done
   the synthesis and timing notes, section "Layout"). The run of ``gdf_csr``
   had not finished when the notes were written, and ``gdf_evt``, ``gdf_fsm``
   and ``gdf_reset_sync`` have not been laid out on their current RTL.
-- The channelizer, the power unit and the two detectors have no layout run
-  and are not in ``make pnr``. One chain of the channelizer, and even its
-  largest kept submodule (stage A of the data tree, 220,124 cells), is above
-  what routes on our machines, so a reduced size must be defined for it. The
-  one-chain sizes of the power unit and the detectors after their rework are
-  not known yet.
+- The channelizer is in ``make pnr`` as 15 units, each below 60,000 cells
+  in its synthesis run (synthesis and timing notes, section "Channelizer
+  units"), but none of them has been laid out yet. Only ``gdf_chz_a_out``
+  and ``gdf_chz_streams`` were taken through the floorplan. The power unit
+  and the two detectors have no layout run and are not in ``make pnr``, and
+  their one-chain sizes after their rework are not known yet.
 - The fast library of the simple cells has a non-unate arc on XOR, XNOR and
   half-adder cells that the slow library lacks, and OpenSTA drops it at the
   fast corner. A fast-corner hold slack of a few picoseconds on a path

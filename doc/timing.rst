@@ -900,6 +900,147 @@ index in ``gdf_gcl`` (32 levels), ``cfg_long_win`` to the long-window sums in
 the cores for the one-chain netlist of ``make gate``, so the channelizer's
 figures are taken from the full-design runs above.
 
+Channelizer units
+-----------------
+
+One chain of the channelizer is far above what routes on our machines, so it
+is laid out by the modules that hold its logic (channelizer tree notes,
+Module structure). Each row below was mapped alone by ``make
+synth-unit-<unit>`` (for example ``make synth-unit-chz_a_sum0``) with
+``NUM_CHAINS=1``, RTL commit 7683db2. A ``gdf_chz_a_*`` or ``gdf_chz_b_*``
+unit, ``gdf_chz_c``, ``gdf_chz_d`` and ``gdf_chz_meas_out`` are wrappers in
+``syn/units`` that hold one instance with the parameters of the one-chain
+build. Every other row is a design module whose defaults are those of the
+build. Slack is the worst setup slack at 3125 ps at the slow corner, ports
+included, and the last column the worst path from flop to flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Content
+     - Instances a chain
+     - Cells
+     - Worst slack (ps)
+     - Register to register (ps)
+   * - ``gdf_chz_a_line``
+     - stage A delay lines and pre-add, one rail
+     - 2
+     - 31,485
+     - +2249.5
+     - +2771.7
+   * - ``gdf_chz_a_sum0``
+     - stage A products and subtree of pairs 0 to 63, one rail
+     - 2
+     - 37,399
+     - +1737.1
+     - +2429.0
+   * - ``gdf_chz_a_sum1``
+     - stage A products and subtree of pairs 64 to 111 and the centre tap, one rail
+     - 2
+     - 23,600
+     - +1847.5
+     - +2497.6
+   * - ``gdf_chz_a_out``
+     - stage A strobes, root and output words
+     - 1
+     - 1,683
+     - +2220.3
+     - +2627.5
+   * - ``gdf_chz_b_seq``
+     - stage B slot sequence
+     - 1
+     - 48
+     - +2333.8
+     - +2923.1
+   * - ``gdf_chz_b_rail``
+     - stage B, one rail
+     - 2
+     - 54,676
+     - +1751.7
+     - +2024.5
+   * - ``gdf_chz_c``
+     - stage C
+     - 1
+     - 44,751
+     - +2101.5
+     - +2101.5
+   * - ``gdf_chz_d``
+     - stage D
+     - 2
+     - 31,741
+     - +2121.8
+     - +2121.8
+   * - ``gdf_chz_tree_rot``
+     - data tree phase and rotations
+     - 1
+     - 1,319
+     - +1527.7
+     - +2865.1
+   * - ``gdf_chz_meas_seq``
+     - bank phase, schedule and clear
+     - 1
+     - 40
+     - +1845.1
+     - +2861.2
+   * - ``gdf_chz_meas_rot``
+     - bank rotation
+     - 1
+     - 8,522
+     - +1875.8
+     - +2206.9
+   * - ``gdf_chz_meas_seg``
+     - one segment of the bank's sample line
+     - 12
+     - 1,294
+     - +2363.9
+     - +2979.1
+   * - ``gdf_chz_meas_branch``
+     - branch sums
+     - 1
+     - 39,338
+     - +1490.2
+     - +2332.6
+   * - ``gdf_chz_meas_out``
+     - DFT with its twiddle multiplier, leg mapping and primary leg
+     - 1
+     - 33,575
+     - +1545.6
+     - +2170.0
+   * - ``gdf_chz_streams``
+     - output stage of the one-chain build
+     - 1
+     - 58,799
+     - +1785.4
+     - +2130.3
+
+Every unit is below 60,000 cells and meets 3125 ps. With its instances the
+data tree adds up to 405,603 cells, the measurement bank to 97,003 and the
+output stage to 58,799, 561,405 in all for one chain. The worst path of
+every unit starts at an input port, so 625 ps of it is the port budget. The
+register-to-register paths of the largest units run from a coefficient or
+twiddle register into its product.
+
+The bank is as large in its parts as in one piece (96,880 in its own run,
+Area above), but the data tree is not. The same flow maps stage A as one
+module to 140,490 cells and stage B to 75,070 (``make synth-unit-<unit>`` of
+a wrapper of each stage at RTL commit 5c40962, not kept). Stage B in its
+new parts, mapped in one run, takes 110,389 cells. C and D grew by 8% and
+7% against the data tree run in Area above.
+
+A generic yosys mapping without the cell library (run by hand, no make
+target) gives one rail of stage B 29,192 cells in the new module and 58,434
+for both rails in the old one, so the logic is the same and the growth
+comes from the cell mapping. With the flow's abc script and libraries on a
+flat netlist (also by hand), the old stage B took 53,052 cells with the Q
+input tied to zero and 77,082 with both rails, so a rail mapped without the
+other costs about 40% more. We did not find what abc shares between the
+rails. A split of stage B into two groups of multipliers with both rails in
+each group was tried and was larger still (114,277 cells in its unit runs,
+not kept). At four chains the growth is about 350,000 cells, which would
+put the full design above its target of 2.5 million cells. ``make synth``
+was not run on this RTL.
+
 
 Layout
 ------
@@ -909,8 +1050,8 @@ machines, where about 60,000 cells take 18 GB, so ``make pnr`` lays out the
 one-chain build unit by unit. Each unit of ``PNR_UNITS`` goes through the
 stock flow from synthesis to the final report with ``NUM_CHAINS=1`` and the
 same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, one unit
-after the other. The README says which units are in the list and why the
-others are not yet.
+after the other. The channelizer goes as the units of the table above. The
+README says which units are in the list and why the others are not yet.
 
 Every step after synthesis loads both corners (``CORNERS = WC BC``, SS at
 0.63 V and 100 C, FF at 0.77 V and 25 C). The flow's ``repair_timing`` after

@@ -112,12 +112,39 @@ from the one config and SDC of synthesis (`make pnr-unit-<unit>` for one
 unit). The one-chain top is 1,394,287 cells, and about 60,000 cells take 18 GB
 of the 24 GB on our machines, so the top is not laid out whole. These units
 go whole, each far below that size: `gdf_gcl`, `gdf_cca`, `gdf_adc`,
-`gdf_csr`, `gdf_evt`, `gdf_fsm` and `gdf_reset_sync`. The channelizer, the
-power unit and the two detectors are not in the list yet. One chain of the
-channelizer is about 1.1 million cells, and its largest kept submodule (stage
-A of the data tree, 220,124 cells) is itself above the limit, so it needs a
-reduced size that has not been defined. The power unit and the detectors are
-being reworked, and their one-chain sizes after the rework are not known.
+`gdf_csr`, `gdf_evt`, `gdf_fsm` and `gdf_reset_sync`. One chain of the
+channelizer is about 561,000 cells, so it goes as the 15 units below, every
+module of it that holds logic, each below 60,000 cells in its own synthesis
+run (`make synth-unit-<unit>`, RTL commit 7683db2, slack at 3125 ps at the
+slow corner). A unit named in `syn/units` is a wrapper holding one instance
+with the parameters of the one-chain build. No channelizer unit has been laid
+out yet, and only `gdf_chz_a_out` and `gdf_chz_streams` were taken through
+the floorplan. The power unit and the two detectors are not in the list yet,
+because their one-chain sizes after their rework are not known.
+
+| unit | instances a chain | cells | worst slack (ps) | layout |
+|---|---|---|---|---|
+| `gdf_chz_a_line` (`syn/units`) | 2 | 31,485 | +2249.5 | not run |
+| `gdf_chz_a_sum0` (`syn/units`) | 2 | 37,399 | +1737.1 | not run |
+| `gdf_chz_a_sum1` (`syn/units`) | 2 | 23,600 | +1847.5 | not run |
+| `gdf_chz_a_out` (`syn/units`) | 1 | 1,683 | +2220.3 | floorplan only |
+| `gdf_chz_b_seq` (`syn/units`) | 1 | 48 | +2333.8 | not run |
+| `gdf_chz_b_rail` (`syn/units`) | 2 | 54,676 | +1751.7 | not run |
+| `gdf_chz_c` (`syn/units`) | 1 | 44,751 | +2101.5 | not run |
+| `gdf_chz_d` (`syn/units`) | 2 | 31,741 | +2121.8 | not run |
+| `gdf_chz_tree_rot` | 1 | 1,319 | +1527.7 | not run |
+| `gdf_chz_meas_seq` | 1 | 40 | +1845.1 | not run |
+| `gdf_chz_meas_rot` | 1 | 8,522 | +1875.8 | not run |
+| `gdf_chz_meas_seg` | 12 | 1,294 | +2363.9 | not run |
+| `gdf_chz_meas_branch` | 1 | 39,338 | +1490.2 | not run |
+| `gdf_chz_meas_out` (`syn/units`) | 1 | 33,575 | +1545.6 | not run |
+| `gdf_chz_streams` | 1 | 58,799 | +1785.4 | floorplan only |
+
+No size was reduced. The split costs area in our flow, because each module is
+mapped alone: stage A grew from 140,490 to 186,651 cells and stage B from
+75,070 to 110,389, which at four chains would put the design above its
+2.5 million cell target (timing notes, Channelizer units, and the known
+issues).
 `make pnr-report` writes the table of the runs, which the timing notes give.
 
 Tests that fail and are kept are listed with a reason in
@@ -206,7 +233,7 @@ that measured it. Targets are the requirements' figures.
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
-| unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl) | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
+| unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
