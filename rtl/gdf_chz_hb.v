@@ -46,12 +46,12 @@ module gdf_chz_hb #(
 
   // SEQUENCE
   // One sequence drives both rails, each of which is mapped and laid out alone.
-  wire [     SLOT_W-1:0] hb_slot;
-  wire                   hb_active;
-  wire                   hb_first;
-  wire [ FLAG_DEPTH-1:0] hb_stage_active;
-  wire                   hb_acc_first;
-  wire                   hb_done;
+  wire [    SLOT_W-1:0] hb_slot;
+  wire                  hb_active;
+  wire                  hb_first;
+  wire [FLAG_DEPTH-1:0] hb_stage_active;
+  wire                  hb_acc_first;
+  wire                  hb_done;
 
   gdf_chz_hb_seq #(
       .K     (K),

@@ -55,11 +55,11 @@ module gdf_chz_hb_const #(
   localparam integer CENTRE_W = {24'd0, NODE_W[8*K+:8]};
 
   // DELAY LINES AND PRE-ADD
-  wire                  hb_capture;
-  wire [   K*PRE_W-1:0] hb_pre_i;
-  wire [   K*PRE_W-1:0] hb_pre_q;
-  wire [  CENTRE_W-1:0] hb_centre_i;
-  wire [  CENTRE_W-1:0] hb_centre_q;
+  wire                hb_capture;
+  wire [ K*PRE_W-1:0] hb_pre_i;
+  wire [ K*PRE_W-1:0] hb_pre_q;
+  wire [CENTRE_W-1:0] hb_centre_i;
+  wire [CENTRE_W-1:0] hb_centre_q;
 
   gdf_chz_hb_const_line #(
       .K        (K),

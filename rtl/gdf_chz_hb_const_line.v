@@ -21,8 +21,8 @@ module gdf_chz_hb_const_line #(
   integer n;
 
   // DELAY LINES
-  reg signed [IN_W-1:0] line_side  [0:2*K-1];
-  reg signed [IN_W-1:0] line_centre[  0:K-1];
+  reg signed [IN_W-1:0] line_side[0:2*K-1];
+  reg signed [IN_W-1:0] line_centre[0:K-1];
 
   wire line_side_in = in_valid && !in_centre;
   wire line_centre_in = in_valid && in_centre;

@@ -7,16 +7,16 @@ module gdf_chz_hb_const_out #(
     parameter integer WORDS = 1,  // output words per rail, word 1 above word 0
     parameter integer FINE = 0  // extra fraction bits of word 1
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         in_valid,
-    input  wire                         in_centre,
-    output wire                         capture,    // the cycle after the side line shifts
-    input  wire [SUBTREES*ROOT_W-1:0] sum_i,      // subtree t at bits [ROOT_W t + ROOT_W - 1:ROOT_W t]
-    input  wire [SUBTREES*ROOT_W-1:0] sum_q,
-    output reg                          out_valid,
-    output wire        [16*WORDS-1:0] out_i,
-    output wire        [16*WORDS-1:0] out_q
+    input wire clk,
+    input wire rst_n,
+    input wire in_valid,
+    input wire in_centre,
+    output wire capture,  // the cycle after the side line shifts
+    input wire [SUBTREES*ROOT_W-1:0] sum_i,  // subtree t at bits [ROOT_W t + ROOT_W - 1:ROOT_W t]
+    input wire [SUBTREES*ROOT_W-1:0] sum_q,
+    output reg out_valid,
+    output wire [16*WORDS-1:0] out_i,
+    output wire [16*WORDS-1:0] out_q
 );
 
   localparam integer FLAG_DEPTH = 4 + LEVELS;

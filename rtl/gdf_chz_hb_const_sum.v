@@ -12,13 +12,13 @@ module gdf_chz_hb_const_sum #(
     parameter integer CENTRE_W = 34,  // width of the centre-tap leaf
     parameter integer ROOT_W = 40  // width of the root of the whole tree
 ) (
-    input  wire                       clk,
-    input  wire [PAIRS*(IN_W+1)-1:0] pre,     // pre-added pairs of the subtree, first pair lowest
+    input wire clk,
+    input wire [PAIRS*(IN_W+1)-1:0] pre,  // pre-added pairs of the subtree, first pair lowest
     // Only the last subtree holds the centre-tap leaf.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire signed [CENTRE_W-1:0] centre,
+    input wire signed [CENTRE_W-1:0] centre,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire signed [  ROOT_W-1:0] sum     // subtree root, extended to the root width
+    output wire signed [ROOT_W-1:0] sum  // subtree root, extended to the root width
 );
 
   // ADDER TREE SHAPE
@@ -98,7 +98,9 @@ module gdf_chz_hb_const_sum #(
           // A small coefficient is narrower than its field, and its upper
           // bits are only sign.
           if (W > COEF_W) begin : g_extend
-            assign factor = {{(W - COEF_W) {COEF[NODE*COEF_W+COEF_W-1]}}, COEF[NODE*COEF_W+:COEF_W]};
+            assign factor = {
+              {(W - COEF_W) {COEF[NODE*COEF_W+COEF_W-1]}}, COEF[NODE*COEF_W+:COEF_W]
+            };
           end else begin : g_cut
             assign factor = COEF[NODE*COEF_W+:W];
           end
@@ -109,9 +111,7 @@ module gdf_chz_hb_const_sum #(
 
           for (c = 0; c < 4; c = c + 1) begin : g_operand
             if (4 * j + c < node_count(l - 1)) begin : g_child
-              localparam integer CHILD_W = {
-                24'd0, NODE_W[8*node_index(l-1, 4*NODE+c)+:8]
-              };
+              localparam integer CHILD_W = {24'd0, NODE_W[8*node_index(l-1, 4*NODE+c)+:8]};
               wire signed [CHILD_W-1:0] child = g_level[l-1].g_node[4*j+c].value;
               if (CHILD_W < W) begin : g_extend
                 assign operand[c] = {{(W - CHILD_W) {child[CHILD_W-1]}}, child};

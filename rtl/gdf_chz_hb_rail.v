@@ -190,7 +190,7 @@ module gdf_chz_hb_rail #(
           assign hb_tree = lvl2[0];
         end else begin : g_up3
           // Three levels cover up to 64 multipliers.
-          wire signed [ACC_W-1:0] pad2[0:4*N3-1];
+          wire signed [ACC_W-1:0] pad2 [0:4*N3-1];
           reg signed  [ACC_W-1:0] lvl3;
 
           for (m = 0; m < 4 * N3; m = m + 1) begin : g_pad2

@@ -2,8 +2,8 @@
 module gdf_chz_hb_round #(
     parameter integer ACC_W = 40,
     parameter integer SHIFT = 16,
-    parameter integer WORDS = 1,  // output words, word 1 above word 0
-    parameter integer FINE = 0  // extra fraction bits of word 1
+    parameter integer WORDS = 1,   // output words, word 1 above word 0
+    parameter integer FINE  = 0    // extra fraction bits of word 1
 ) (
     input  wire                       clk,
     input  wire                       clear,

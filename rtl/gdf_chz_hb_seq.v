@@ -4,17 +4,17 @@ module gdf_chz_hb_seq #(
     parameter integer PERIOD = 2,  // cycles per output, a power of two
     parameter integer MULS = 1  // multipliers per rail
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         in_valid,
-    input  wire                         in_centre,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     in_valid,
+    input  wire                     in_centre,
     output reg  [clog2(PERIOD)-1:0] slot,
-    output wire                         active,
-    output wire                         first,
+    output wire                     active,
+    output wire                     first,
     output wire [ levels(MULS)+1:0] stage_active,  // bit n for pipeline stage n + 1
-    output wire                         acc_first,     // first slot in the accumulator stage
-    output reg                          done,
-    output reg                          out_valid
+    output wire                     acc_first,     // first slot in the accumulator stage
+    output reg                      done,
+    output reg                      out_valid
 );
 
   function integer clog2;
@@ -48,7 +48,7 @@ module gdf_chz_hb_seq #(
   // The side line shifts once per output, and the slots of that output run
   // from the cycle after the shift while the line holds still.
   wire seq_side_in = in_valid && !in_centre;
-  reg  seq_primed;
+  reg seq_primed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

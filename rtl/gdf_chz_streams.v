@@ -26,7 +26,7 @@ module gdf_chz_streams #(
     input  wire [   NUM_CHAINS-1:0] p40_valid,
     input  wire [   NUM_CHAINS-1:0] p20_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [NUM_CHAINS*32-1:0] w160_word,   // chain c at bits [32c+31:32c], Q above I
+    input  wire [NUM_CHAINS*32-1:0] w160_word,         // chain c at bits [32c+31:32c], Q above I
     input  wire [NUM_CHAINS*32-1:0] p80_word,
     input  wire [NUM_CHAINS*32-1:0] p40_word,
     input  wire [NUM_CHAINS*32-1:0] p20_word,
@@ -101,17 +101,17 @@ module gdf_chz_streams #(
   // GAIN STROBES
   // The theta multipliers of every chain run in lockstep as well.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  NC-1:0] gain_valid;
+  wire [NC-1:0] gain_valid;
   wire [NC*3-1:0] gain_leg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DELAY LINES
   wire [GDF_STREAMS-1:0] line_valid;
-  wire [ LEG_DATA_W-1:0] line_p20;
-  wire [ LEG_DATA_W-1:0] line_s20;
-  wire [ LEG_DATA_W-1:0] line_p40;
-  wire [ LEG_DATA_W-1:0] line_p80;
-  wire [ LEG_DATA_W-1:0] line_w160;
+  wire [LEG_DATA_W-1:0] line_p20;
+  wire [LEG_DATA_W-1:0] line_s20;
+  wire [LEG_DATA_W-1:0] line_p40;
+  wire [LEG_DATA_W-1:0] line_p80;
+  wire [LEG_DATA_W-1:0] line_w160;
 
   gdf_chz_delay #(
       .WIDTH  (LEG_DATA_W),
