@@ -297,7 +297,11 @@ Weaknesses found by tests, probes or reasoning
   140,490 as one module, and stage B to 110,389 against 75,070, while a
   generic mapping of the same RTL gives equal counts. Four chains would grow
   by about 350,000 cells, which would put the full design above its target
-  of 2.5 million cells. ``make synth`` was not run on the split RTL.
+  of 2.5 million cells. ``make synth`` was not run on the split RTL. The
+  growth comes from the delay-driven mapping step of the abc script. An
+  area-only mapping, tried by hand on flat netlists, left the split within
+  4% to 8% of one module and made every module smaller, but it was not
+  adopted because it changes every unit.
 
 Not yet done
 ------------

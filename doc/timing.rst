@@ -1030,16 +1030,27 @@ new parts, mapped in one run, takes 110,389 cells. C and D grew by 8% and
 
 A generic yosys mapping without the cell library (run by hand, no make
 target) gives one rail of stage B 29,192 cells in the new module and 58,434
-for both rails in the old one, so the logic is the same and the growth
-comes from the cell mapping. With the flow's abc script and libraries on a
-flat netlist (also by hand), the old stage B took 53,052 cells with the Q
-input tied to zero and 77,082 with both rails, so a rail mapped without the
-other costs about 40% more. We did not find what abc shares between the
-rails. A split of stage B into two groups of multipliers with both rails in
-each group was tried and was larger still (114,277 cells in its unit runs,
-not kept). At four chains the growth is about 350,000 cells, which would
-put the full design above its target of 2.5 million cells. ``make synth``
-was not run on this RTL.
+for both rails in the old one, so the logic is the same and the growth comes
+from the cell mapping. Before abc the old module has exactly twice the gates
+of one new rail (80,664 against 40,344). With the flow's abc script and
+libraries on a flat netlist (also by hand), the old stage B took 53,052
+cells with the Q input tied to zero and 77,082 with both rails, so a rail
+mapped without the other costs about 40% more. The script maps for delay
+(``map -B 0.9``) and then recovers area, and how much it recovers depends on
+what else is in the module.
+
+With ``map -a`` (area only) in place of that step, also by hand, one rail of
+stage B took 33,847 cells alone and the old module 65,172 with both rails,
+and the first stage A subtree of one rail 30,750 alone against 56,741 for
+two in one netlist. With that mapping the split would cost 4% to 8%, and
+every module would be smaller. A different abc script changes the mapping
+and the timing of every unit of the design, so it was not adopted here.
+
+A split of stage B into two groups of multipliers with both rails in each
+group was tried and was larger still (114,277 cells in its unit runs, not
+kept). At four chains the growth is about 350,000 cells, which would put the
+full design above its target of 2.5 million cells. ``make synth`` was not
+run on this RTL.
 
 
 Layout
