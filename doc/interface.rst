@@ -476,7 +476,7 @@ chain-combined short-window power of every other subchannel of the operating
 channel with the primary's. It acts on the events of the primary as follows:
 
 - **Level.** The primary is blocked while a subchannel exceeds the primary by
-  more than ``NBR_MARGIN`` (default 25 dB) on an update with a full short
+  more than ``NBR_MARGIN`` (default 20 dB) on an update with a full short
   window, and for 24 more updates (1.2 us at the default window) after the
   last such update. Updates of a refilling window after a gain change do not
   start the block, but they count toward the 24, so a block raised before a
@@ -500,7 +500,10 @@ While the primary is blocked:
   updates, so the gain is restored before the level block ends.
 
 A packet on another subchannel shows on the primary leg at least 35 dB below
-its own level, 10 dB beyond the default margin. The reference and onset rules
+its own level, 15 dB beyond the default margin. A transmitter at the limit of
+the 802.11 transmit spectrum mask puts its splatter into the adjacent
+subchannel's leg about 25 dB below its own level, 5 dB beyond the default
+margin. The reference and onset rules
 cover its turn-on, whose splatter reaches the primary window before the
 subchannel's own window has filled, and the level hold covers its end. While
 it is on the air and up to 10 us after it ends, it must not lead to a lock, a
@@ -1016,7 +1019,7 @@ are in ``clk`` cycles (320 per microsecond).
      - NBR_MARGIN
      - 11:0
      - RW
-     - 100
+     - 80
      - neighbour guard margin, dB (see Neighbour guard)
    * - 0x140
      - TARGET
@@ -1238,8 +1241,9 @@ are in ``clk`` cycles (320 per microsecond).
 
 Default gains follow the four coarse steps aimed at -70, -40, -10 and +5 dBm:
 rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
-default neighbour margin of 25 dB leaves 10 dB between the margin and the
-35 dB rejection of the measurement legs.
+default neighbour margin of 20 dB lies 15 dB inside the 35 dB rejection of the
+measurement legs and about 5 dB inside the splatter that a transmitter at the
+transmit spectrum mask puts into the adjacent subchannel.
 
 .. list-table:: Receive states (``RX_STATUS.STATE``)
    :header-rows: 1

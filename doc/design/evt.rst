@@ -94,6 +94,11 @@ settle to the lock decision of full-width packets. A refilled window carries
 no settle transient, because ``gdf_pwr`` counts a leg sample only once its
 oldest tap follows the settle.
 
+The default margin of 20 dB sits under the lead that a neighbour at the limit
+of the transmit spectrum mask keeps over its own splatter in the adjacent
+leg, 25.0 to 26.5 dB in ``top-dir-neighbour-mask-40``, ``-80`` and ``-160``.
+At 25 dB such a neighbour counted primary DETECTs.
+
 The neighbour block of a sample gates detect and rise of the same sample, not
 of the next one. This is the neighbour guard of the interface
 specification. ``nbr_block`` itself has no qualifier. ``cfg_bw`` and

@@ -65,6 +65,8 @@ class TopModel {
   bool enabled() const { return enable_; }
   uint64_t cycle() const { return cycle_; }
   int64_t last_swap() const { return last_swap_; }
+  // long-window powers as the CCA unit sees them
+  const PwrLong &long_power() const { return long_; }
 
  private:
   // CONFIGURATION DECODE

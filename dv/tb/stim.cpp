@@ -1,5 +1,6 @@
 #include "stim.h"
 
+#include <algorithm>
 #include <cmath>
 #include <map>
 #include <stdexcept>
@@ -55,6 +56,21 @@ cplx gamma_rotation(int bw, int j) {
 const int BARKER[11] = {1, -1, 1, 1, -1, 1, 1, 1, -1, -1, -1};
 
 }  // namespace
+
+// TRANSMIT SPECTRUM MASK
+// IEEE 802.11, OFDM PHY, "Transmit spectrum mask", 20 MHz channel spacing: 0 dBr to 9 MHz from
+// the carrier, -20 dBr at 11 MHz, -28 dBr at 20 MHz and -40 dBr at 30 MHz and beyond, linear in dB
+// between these points.
+double mask_dbr(double offset_hz) {
+  static const double points[][2] = {{0.0, 0.0}, {9e6, 0.0}, {11e6, -20.0}, {20e6, -28.0}, {30e6, -40.0}};
+  const double f = std::fabs(offset_hz);
+  for (int i = 1; i < 5; i++)
+    if (f <= points[i][0]) {
+      const double t = (f - points[i - 1][0]) / (points[i][0] - points[i - 1][0]);
+      return points[i - 1][1] + t * (points[i][1] - points[i - 1][1]);
+    }
+  return -40.0;
+}
 
 const char *format_name(int format) {
   static const char *names[8] = {"legacy", "HT-MF", "HT-GF", "VHT", "HE-SU", "HE-ER-SU", "HE-MU", "DSSS"};
@@ -118,6 +134,44 @@ std::vector<cplx> Generator::upsample(const std::vector<cplx> &in, int factor) {
     long hi = std::min((long)in.size() - 1, (n + half) / factor);
     cplx acc = 0;
     for (long m = lo; m <= hi; m++) acc += in[m] * taps[n - m * factor + half];
+    out[n] = acc;
+  }
+  return out;
+}
+
+// Complex Gaussian noise through a filter whose power response follows the mask from 9.2 MHz
+// outward, scaled so that 0 dBr is the spectral density of a unit-power legacy OFDM signal
+// (52 subcarriers of 312.5 kHz). Inside 9.2 MHz the OFDM itself is the signal. The target is the
+// lowest mask value within 0.3 MHz, so that the Blackman window, which smooths the corners of the
+// mask, does not lift the response over it (at most 0.03 dB over, 0.4 dB under from 11 MHz out).
+std::vector<cplx> Generator::splatter(size_t samples) {
+  static std::vector<double> taps;
+  const int half = 512;
+  if (taps.empty()) {
+    const int grid = 4096;
+    const double density = SAMPLE_RATE / (52 * 312.5e3);
+    std::vector<double> amplitude(grid);
+    for (int k = 0; k < grid; k++) {
+      const double f = (k < grid / 2 ? k : k - grid) * SAMPLE_RATE / grid;
+      double dbr = 0.0;
+      for (int d = -4; d <= 4; d++) dbr = std::min(dbr, mask_dbr(std::fabs(f) + d * 75e3));
+      amplitude[k] = std::fabs(f) < 9.2e6 ? 0.0 : std::sqrt(density * std::pow(10.0, dbr / 10.0));
+    }
+    taps.assign(2 * half + 1, 0.0);
+    for (int n = -half; n <= half; n++) {
+      double acc = 0.0;
+      for (int k = 0; k < grid; k++) acc += amplitude[k] * std::cos(2.0 * PI * k * n / grid);
+      const double window = 0.42 + 0.5 * std::cos(PI * n / half) + 0.08 * std::cos(2.0 * PI * n / half);
+      taps[n + half] = acc / grid * window;
+    }
+  }
+  std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+  std::vector<cplx> noise(samples + 2 * half);
+  for (auto &x : noise) x = cplx(normal(rng_), normal(rng_));
+  std::vector<cplx> out(samples);
+  for (size_t n = 0; n < samples; n++) {
+    cplx acc = 0;
+    for (int t = 0; t <= 2 * half; t++) acc += noise[n + t] * taps[t];
     out[n] = acc;
   }
   return out;
@@ -248,6 +302,7 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   }
 
   // unit mean power over the PPDU, or each part at its own power
+  if (per_sub && spec.at_mask) throw std::invalid_argument("splatter at the transmit mask needs one PPDU power");
   if (per_sub) {
     place(ppdu, baseband, 0.0, spec.channel);
     return ppdu;
@@ -256,6 +311,12 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   for (auto &x : baseband) energy += std::norm(x);
   const double scale = 1.0 / std::sqrt(energy / (double)total);
   for (auto &x : baseband) x *= scale;
+  if (spec.at_mask) {
+    if (subs != 1) throw std::invalid_argument("splatter at the transmit mask needs a 20 MHz PPDU");
+    std::vector<cplx> splash = splatter(total);
+    const double fc = op.sub_center_hz(block);
+    for (size_t n = 0; n < total; n++) baseband[n] += splash[n] * std::polar(1.0, 2.0 * PI * fc * (double)n / SAMPLE_RATE);
+  }
   place(ppdu, baseband, spec.power_dbm, spec.channel);
   return ppdu;
 }

@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <array>
 #include <cstdio>
 #include <map>
 #include <memory>
@@ -18,14 +20,81 @@ uint32_t neighbour_mode(int bw, int primary) {
 
 const std::vector<double> kLevels = {-82.0, -72.0, -62.0, -52.0, -42.0, -32.0, -20.0};
 
+// ED BITMAP AGAINST THE MODEL POWER
+// The threshold and hysteresis rule applied to the long-window powers of the reference model, block by
+// block, and compared with the design's ED bitmap one block later. A subchannel is compared once a
+// reading has decided its state and while the window is full.
+struct EdFollow {
+  double threshold = 0, hysteresis = 0;
+  int width = 1;
+  int64_t last_block = -1;
+  std::array<int, 8> state{};
+  std::array<int, 8> decided{};
+  bool full_before = false;
+  uint64_t compared = 0, mismatches = 0;
+  std::vector<double> primary_dbm;
+  int primary = 0;
+
+  void start(double thresh, double hyst, int bw, int primary_sub) {
+    threshold = thresh;
+    hysteresis = hyst;
+    width = 1 << bw;
+    primary = primary_sub;
+    last_block = -1;
+    state.fill(0);
+    decided.fill(0);
+    full_before = false;
+  }
+
+  // Called every cycle; `sample` marks cycles whose primary readings are kept as a figure.
+  void cycle(Env &env, bool sample) {
+    if (!env.scoreboard || !env.scoreboard->ready()) return;
+    const gdf::PwrLong &power = env.scoreboard->model().long_power();
+    if (power.block_cycle == last_block) return;
+    last_block = power.block_cycle;
+    const uint32_t bitmap = env.dut->cca_ed_bitmap;
+    for (int k = 0; k < width; k++) {
+      if (full_before && decided[k]) {
+        compared++;
+        if ((int)((bitmap >> k) & 1) != state[k]) {
+          mismatches++;
+          if (mismatches <= 5)
+            env.check.error("ED bit %d is %d where the model power gives %d", k, (int)((bitmap >> k) & 1), state[k]);
+        }
+      }
+    }
+    full_before = power.long_full;
+    if (!power.long_full) {
+      decided.fill(0);
+      return;
+    }
+    for (int k = 0; k < width; k++) {
+      const double dbm = power.ed_dbm[k] / 4.0;
+      if (dbm >= threshold) {
+        state[k] = 1;
+        decided[k] = 1;
+      } else if (dbm < threshold - hysteresis) {
+        state[k] = 0;
+        decided[k] = 1;
+      }
+    }
+    if (sample) primary_dbm.push_back(power.ed_dbm[primary] / 4.0);
+  }
+};
+
 // A legacy packet on every other subchannel in turn, at every level. None may
-// lock, set PD or count a primary DETECT or RISE.
+// lock, set PD or count a primary DETECT or RISE. With `at_mask` each packet
+// carries splatter at the limit of the transmit spectrum mask, and the ED
+// bitmap is checked against the reference model's powers.
 std::string run_neighbours(Env &env, int bw, int primary, std::vector<std::string> *records = nullptr,
                            int ignore_max = 0, const std::vector<double> &levels = kLevels, int repeats = 1,
-                           int only_sub = -1) {
+                           int only_sub = -1, bool at_mask = false) {
   // ED_THRESH is 12-bit two's complement in 0.25 dB
   int ed_raw = static_cast<int>(field_value("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value()));
   const double ed_thresh = (ed_raw >= 2048 ? ed_raw - 4096 : ed_raw) / 4.0;
+  const double ed_hyst = field_value("CCA_ED", "HYST", reg("CCA_ED").reset_value()) / 4.0;
+  EdFollow follow;
+  uint64_t ed_compared = 0, ed_mismatches = 0;
   env.channel.bw = bw;
   bring_up(env, [&] {
     env.write("MODE", neighbour_mode(bw, primary));
@@ -52,22 +121,41 @@ std::string run_neighbours(Env &env, int bw, int primary, std::vector<std::strin
       spec.power_dbm = dbm;
       spec.data_symbols = 6;
       spec.subchannel = sub;
+      spec.at_mask = at_mask;
       auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2)));
       size_t from = env.trace.size(), locks = env.enables.size();
       uint32_t detects = env.counter(CNT_DETECT), rises = env.counter(CNT_RISE);
       env.transmit(ppdu);
       bool ed = false;
-      env.run_until([&] {
+      follow.start(ed_thresh, ed_hyst, bw, primary);
+      follow.primary_dbm.clear();
+      auto watch = [&] {
         if (env.now() > ppdu->start && env.now() < ppdu->end + us(4)) ed |= (env.dut->cca_ed_bitmap >> sub) & 1;
+        if (at_mask) follow.cycle(env, env.now() > ppdu->start + us(5) && env.now() < ppdu->end);
+      };
+      env.run_until([&] {
+        watch();
         return env.now() > ppdu->start + us(20);
       }, us(600));
       uint32_t p20_word = env.read("P20_POWER");
       int p20_raw = static_cast<int>(field_value("P20_POWER", "P20_DBM", p20_word));
       double p20 = (p20_raw >= 2048 ? p20_raw - 4096 : p20_raw) / 4.0;
       env.run_until([&] {
-        if (env.now() > ppdu->start && env.now() < ppdu->end + us(4)) ed |= (env.dut->cca_ed_bitmap >> sub) & 1;
+        watch();
         return env.now() > ppdu->end + us(10);
       }, us(600));
+      if (at_mask) {
+        std::vector<double> readings = follow.primary_dbm;
+        std::sort(readings.begin(), readings.end());
+        const double median = readings.empty() ? -999.0 : readings[readings.size() / 2];
+        note("W=%d primary %d sub %d %.0f dBm at the mask: primary long-window power %.2f dBm (model, median over "
+             "the packet), %.2f dB under the neighbour; ED bits compared with the model power %llu times, %llu differ",
+             20 << bw, primary, sub, dbm, median, dbm - median, (unsigned long long)follow.compared,
+             (unsigned long long)follow.mismatches);
+        ed_compared += follow.compared;
+        ed_mismatches += follow.mismatches;
+        follow.compared = follow.mismatches = 0;
+      }
       int pd = 0, last_state = -1;
       std::string states;
       for (size_t i = from; i < env.trace.size(); i++) {
@@ -101,6 +189,11 @@ std::string run_neighbours(Env &env, int bw, int primary, std::vector<std::strin
     }
   }
   note("%d packets, %d without their ED bit", packets, ed_missing);
+  if (at_mask) {
+    note("ED bits compared with the model power %llu times, %llu differ", (unsigned long long)ed_compared,
+         (unsigned long long)ed_mismatches);
+    if (ed_compared == 0) env.check.error("no ED bit compared with the model power");
+  }
   return fail_if_errors(env);
 }
 
@@ -115,6 +208,15 @@ std::string test_neighbour_160(Env &env, Args &) { return run_neighbours(env, 3,
 std::string test_neighbour_onset(Env &env, Args &args) {
   return run_neighbours(env, 1, 0, nullptr, 0, {-65.0, -60.0, -55.0}, (int)args.number("repeats", 12), 1);
 }
+
+// NEIGHBOUR AT THE TRANSMIT MASK
+// Every other subchannel in turn at -62 to -20 dBm with its splatter at the mask limit, which puts
+// the most power into the subchannels next to it.
+const std::vector<double> kMaskLevels = {-62.0, -52.0, -42.0, -32.0, -20.0};
+
+std::string test_neighbour_mask_40(Env &env, Args &) { return run_neighbours(env, 1, 0, nullptr, 0, kMaskLevels, 1, -1, true); }
+std::string test_neighbour_mask_80(Env &env, Args &) { return run_neighbours(env, 2, 1, nullptr, 0, kMaskLevels, 1, -1, true); }
+std::string test_neighbour_mask_160(Env &env, Args &) { return run_neighbours(env, 3, 6, nullptr, 0, kMaskLevels, 1, -1, true); }
 
 // EVERY PRIMARY
 // Every width with a non-primary subchannel (40, 80 and 160 MHz) and every
@@ -188,6 +290,9 @@ TestRegistrar r1("neighbour-40", 4000000, test_neighbour_40);
 TestRegistrar r2("neighbour-80", 8000000, test_neighbour_80);
 TestRegistrar r3("neighbour-160", 16000000, test_neighbour_160);
 TestRegistrar r5("neighbour-onset", 40000000, test_neighbour_onset);
+TestRegistrar r6("neighbour-mask-40", 4000000, test_neighbour_mask_40);
+TestRegistrar r7("neighbour-mask-80", 8000000, test_neighbour_mask_80);
+TestRegistrar r8("neighbour-mask-160", 16000000, test_neighbour_mask_160);
 TestRegistrar r4("neighbour-all", 200000000, test_neighbour_all, neighbour_all_merge);
 
 }  // namespace
