@@ -480,7 +480,10 @@ channel with the primary's. It acts on the events of the primary as follows:
   window, and for 24 more updates (1.2 us at the default window) after the
   last such update. Updates of a refilling window after a gain change do not
   start the block, but they count toward the 24, so a block raised before a
-  gain write has ended by the lock decision that follows it.
+  gain write has ended by the lock decision that follows it. A refilling
+  update on which a subchannel exceeds the primary by more than
+  ``NBR_MARGIN`` restarts a block that is still running, so a neighbour that
+  ends during the refill stays covered for 24 updates.
 - **Reference.** A relative rise is also blocked while a subchannel exceeds the
   primary's power of 4 us earlier (the rise reference) by more than
   ``NBR_MARGIN``.

@@ -199,9 +199,11 @@ module gdf_evt #(
   // NEIGHBOUR HOLD
   // The block outlasts the neighbour by NBR_HOLD updates, because the primary window still
   // holds the neighbour's leakage and edge splatter after the neighbour's own window has emptied.
-  // A refilling window cannot show the neighbour, so it starts no hold, but it counts one down so
-  // that a hold raised before a gain write has ended by the lock decision after it.
+  // A refilling window is too short to start a hold, but it counts one down so that a hold raised
+  // before a gain write has ended by the lock decision after it. A neighbour that still leads in
+  // the refilling window restarts a running hold, because it may end before the window is full.
   reg [NBR_HOLD_W-1:0] evt_nbr_hold;
+  wire evt_nbr_again = ~evt_full_s1 & (|evt_nbr_hit) & (evt_nbr_hold != {NBR_HOLD_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,7 +211,7 @@ module gdf_evt #(
     end else if (!evt_ok) begin
       evt_nbr_hold <= {NBR_HOLD_W{1'b0}};
     end else if (evt_valid_s1) begin
-      if (evt_nbr_now) begin
+      if (evt_nbr_now | evt_nbr_again) begin
         evt_nbr_hold <= NBR_HOLD[NBR_HOLD_W-1:0];
       end else if (evt_nbr_hold != {NBR_HOLD_W{1'b0}}) begin
         evt_nbr_hold <= evt_nbr_hold - 1'b1;

@@ -76,7 +76,7 @@ and updates the levels and the count:
 - ``detect`` = *det* & *q* & !*nbr*;
 - ``rise`` = *rise* & *q* & *a* & !*guard*;
 - ``nbr_quiet`` = *quiet*;
-- *h* = 24 when *over*, else *h* - 1 when *h* > 0;
+- *h* = 24 when *over*, or when !*f*, *h* > 0 and some in-channel ``sub_dbm[k]`` other than the primary is > *r*; else *h* - 1 when *h* > 0;
 - *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* < 4.
 
 *h* and *o* are cleared in every cycle without *ok*. The block holds for the
@@ -90,7 +90,12 @@ window then reads more than 3 dB above its noise for at most 21 updates after
 the last update over the margin, so 24 leaves three updates of margin. A
 refilling window never starts a hold, but its updates count down a running
 one, because a hold that counted full updates only lasted through the
-settle to the lock decision of full-width packets. A refilled window carries
+settle to the lock decision of full-width packets. A refilling update with a
+subchannel over the margin restarts a running hold (*h* = 24). Without it, a
+neighbour that ended during the refill after a gain write near its end left
+its turn-off splatter in the first full primary window with the hold already
+spent, and a DETECT followed (``make top-neighbour-full``, 160 MHz, primary
+3, -52 dBm on subchannel 2). A refilled window carries
 no settle transient, because ``gdf_pwr`` counts a leg sample only once its
 oldest tap follows the settle.
 

@@ -56,16 +56,19 @@ void EvtModel::step(const EvtIn &in) {
     nbr_hold_next = 0;
     onset_next = 0;
   } else if (valid1_) {
-    bool over = false, over_old = false, near = false;
+    bool over = false, refill_over = false, over_old = false, near = false;
     const int width = 1 << cfg.bw;
     for (int k = 0; k < width && k < kLegs; ++k) {
       if (static_cast<uint32_t>(k) == cfg.primary) continue;
       if (full1_ && sub1_[k] > ref1_) over = true;
+      if (!full1_ && sub1_[k] > ref1_) refill_over = true;
       if (sub1_[k] > old_ref1_) over_old = true;
       if (sub1_[k] > near_ref1_) near = true;
     }
     const bool nbr = over || nbr_hold_ != 0;
-    nbr_hold_next = over ? kNbrHold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : nbr_hold_);
+    // a neighbour still over the margin in a refilling window restarts a running hold
+    const bool again = refill_over && nbr_hold_ != 0;
+    nbr_hold_next = (over || again) ? kNbrHold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : nbr_hold_);
     const bool rise_guard = nbr || over_old || (near && onset_count_ != kOnsetWait);
     if (nbr || over_old || !near)
       onset_next = 0;

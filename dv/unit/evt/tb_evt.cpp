@@ -56,17 +56,20 @@ struct Model {
     bool ok = x.enable && !x.clear;
     // Stage 2 decisions from the stage 1 registers and this cycle's configuration.
     uint32_t inch = (1u << (1u << x.bw)) - 1u;
-    bool over = false, over_old = false, near = false;
+    bool over = false, refill_over = false, over_old = false, near = false;
     for (int k = 0; k < 8; ++k) {
       if (!((inch >> k) & 1u) || (uint32_t)k == x.primary) continue;
       over |= full1 && sub1[k] > r1;
+      refill_over |= !full1 && sub1[k] > r1;
       over_old |= sub1[k] > r_old1;
       near |= sub1[k] > r_near1;
     }
     bool nbr_hit = over || nbr_hold != 0;
     bool quiet_hit = !over && nbr_hold <= 16;
-    // the hold counts every update, refilling ones included
-    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : over ? 24u : (nbr_hold ? nbr_hold - 1 : nbr_hold);
+    // the hold counts every update, refilling ones included, and a refilling window over the
+    // margin restarts a running hold
+    bool again = refill_over && nbr_hold != 0;
+    uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : (over || again) ? 24u : (nbr_hold ? nbr_hold - 1 : nbr_hold);
     bool rise_guard = nbr_hit || over_old || (near && onset != 4);
     uint32_t n_onset = !ok ? 0 : !v1 ? onset : (nbr_hit || over_old || !near) ? 0 : (onset != 4 ? onset + 1 : 4);
     bool rise_hit = d1 >= x.rise;
@@ -510,6 +513,19 @@ void test_nbr_rise() {
   x.short_full = true;
   x.sub[1] = -2048;
   check(!sample(x).nbr, "refilling update over the margin started a hold");
+  // A refilling window over the margin restarts a running hold.
+  x.sub[1] = x.p20 + x.margin + 1;
+  check(sample(x).nbr, "level guard not hit before the refill");
+  x.sub[1] = -2048;
+  x.short_full = false;
+  for (int i = 1; i <= 10; ++i) sample(x);
+  x.sub[1] = x.p20 + x.margin + 1;
+  check(sample(x).nbr, "refilling update over the margin inside a hold released it");
+  x.sub[1] = -2048;
+  for (int i = 1; i <= 24; ++i) check(sample(x).nbr, "hold not restarted by a refilling update over the margin");
+  x.short_full = true;
+  o = sample(x);
+  check(!o.nbr && o.detect, "restarted hold not released after 24 updates");
 }
 
 void test_loss() {
