@@ -255,7 +255,7 @@ notes. Its figures come from Python on the shipped integer prototype.
      - After a run of settles the long-window reading rests on one or two blocks of two samples per chain. The OFDM envelope over 0.1 us is common to the chains, so with one counted block a level 1 dB above ``ED_THRESH`` reads below ``ED_THRESH`` - ``HYST`` (4 dB low) in about one case of five.
      - low
      - Not fixed. Listed. Worked from the drop rule, not measured on its own.
-     - ``top-cca-reaction`` (listed as failing) shows ED changes inside the hysteresis
+     - no test; the ED changes of ``top-cca-reaction`` have another cause (row R6-1)
    * - R4-5
      - A 40 MHz PPDU at -50 dBm with ``RFIC.SETTLE`` = 1023 is never locked: the machine goes from FINE back to INIT 4.8 to 5.3 us after entering it, twice in the 68 us PPDU. Before the neighbour-guard, flush, OBSS-PD and one-squarer changes the same test locked at 10.17 us, and with ``RFIC.SETTLE`` = 640 the lock moved from 7.53 to 35.7 us. A PPDU start 2 cycles later locks at 10.96 us, and taking out the one-squarer change of the OFDM detector changes nothing. ``P20_POWER`` reads -53.75 dBm just before the first return to INIT, so a loss is unlikely, and a short IGNORE on the neighbour block left at once on ``nbr_quiet`` was not ruled out. The cause was not found.
      - medium
@@ -286,3 +286,18 @@ notes. Its figures come from Python on the shipped integer prototype.
      - low
      - Rewritten for the bank. The lock budget now also carries the 225-cycle wait of the short window after a settle.
      - ``top-lock``, ``ofd_gain_*_mid``, ``pwr`` unit tests
+   * - R6-1
+     - ``top-cca-reaction``: with the level held at ``ED_THRESH`` - 1 dB after an idle step, an ED bit goes busy once, 9 to 10 us into the 12 us step (2.4 GHz, 40 MHz, primary 0, subchannel 1; 160 MHz, primary 7, subchannel 7). The blocks and readings dumped from the reference model, which the design matches, show all 30 blocks of every chain counted, no gain write and no settle in the step. The reading of the 30-block ring (60 leg samples of an OFDM signal common to the four chains) wanders from -63.75 to -62.00 dBm around a mean of -62.9 to -63.0 dBm (standard deviation 0.37 and 0.45 dB), so the cause is the spread of the reading, not the drop rule.
+     - medium
+     - Not fixed. A longer ring would hold the reading (in NumPy on the testbench OFDM a 12 us hold reads 0.875 dB high at least once in 15% of holds with 60 samples and in 1% with 80), but the reaction within one window bounds the ring: at *R* = 30 a step from noise to ``ED_THRESH`` + 1 dB already takes up to 3.90 us, and a 5 dB fall from ``ED_THRESH`` + 1 dB to ``ED_THRESH`` - ``HYST`` - 1 dB needs 88% of the ring replaced. Restarting the ring at a detected step was modelled in NumPy and gave more changes inside the hysteresis, not fewer. Listed.
+     - ``top-cca-reaction`` (listed as failing)
+   * - R6-2
+     - ``make top-neighbour-full``: a primary DETECT at the end of a -52 dBm packet on subchannel 2 next to primary 3 (80 and 160 MHz). The gain is restored to the top step about 1 us before the packet ends, and the neighbour clips there. Its windows refill across its end, and the turn-off splatter reads 17 to 23 dB under it in the primary. The hold had counted down through the refilling updates after the gain writes, so the first full window (primary -84 to -85 dBm, at ``DET_THRESH``) raised DETECT with the neighbour under the margin.
+     - medium
+     - Fixed: a refilling update with a subchannel over ``NBR_MARGIN`` restarts a running hold (``gdf_evt``, interface specification, section Neighbour guard). The 20 dB margin of row R6-3 alone left the 160 MHz case.
+     - ``make top-neighbour-full``, ``evt_nbr_rise``
+   * - R6-3
+     - A neighbour at the limit of the 802.11 transmit spectrum mask puts its splatter into the adjacent subchannel's leg 25.0 to 26.5 dB under its own level (long-window power of the reference model over the packet), at the default margin of 25 dB. With such a neighbour at -62 to -20 dBm the primary counted DETECT 2 to 6 times a packet at 40, 80 and 160 MHz.
+     - high
+     - Fixed: the default ``NBR_MARGIN`` is 20 dB, 5 dB inside the splatter and 15 dB inside the 35 dB leg rejection. A primary packet with a neighbour more than 20 dB stronger is now not received, where its signal-to-splatter ratio at the mask would be at most about 5 dB. The generator makes a 20 MHz PPDU with splatter at the mask limit.
+     - ``top-dir-neighbour-mask-40``, ``-80``, ``-160``

@@ -25,7 +25,7 @@ Failing tests
    * - ``top-loss-gain-step``
      - with ``LOSS_HOLD`` = 0 a -57 dBm packet that saturates at step 0 counts LOSS and is taken again from INIT, because the update in flight at the coarse step holds mostly noise from before the packet; see the weaknesses below
    * - ``top-cca-reaction``
-     - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
+     - 2 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannel 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once, 9 to 10 us into the step. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The blocks dumped from the reference model, which the design matches, show all 30 blocks of every chain counted and no gain write in the step. The 3 us reading of the OFDM signal, which is common to the four chains, has a standard deviation of 0.37 to 0.45 dB there and reaches ED_THRESH. A ring long enough to hold the reading does not fit in the one-window reaction (design review row R6-1). The scoreboard reports no divergence
 
 Missed targets
 --------------
@@ -99,8 +99,8 @@ Weaknesses found by tests, probes or reasoning
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below
   -5.8 dB), more than the 3 dB hysteresis. This is worked from the drop rule
-  and not measured on its own; ``top-cca-reaction`` shows ED changes inside
-  the hysteresis.
+  and not measured on its own. The ED changes of ``top-cca-reaction`` come
+  with every block counted, so they do not show it.
 
 - The IGNORE bound of the interface specification (section Ignored packets)
   rests on a premise: the noise alone must read below the IGNORE loss level
@@ -140,11 +140,10 @@ Weaknesses found by tests, probes or reasoning
 
 - The long window drops every block whose measurement reaches a settle, over
   the whole 192-tap leg response. One gain write with the reset settle count
-  drops 8 or 9 of the 30 blocks of the default ring, so after a step that
-  triggers two writes the reading rests on few blocks (``top-cca-reaction``).
-  Counting each dropped slot at the latest clean block instead was built and
-  run once on the earlier tree: one block of two samples then weighed up to 13
-  slots, and the test gave 25 errors. It was not kept.
+  drops 8 or 9 of the 30 blocks of the default ring. Counting each dropped
+  slot at the latest clean block instead was built and run once on the
+  earlier tree: one block of two samples then weighed up to 13 slots, and
+  ``top-cca-reaction`` gave 25 errors. It was not kept.
 - When every block of every active chain in the ring is dropped (settles
   following each other for 3 us), ``ed_dbm`` reads -2048 and gdf_cca reads
   the subchannel idle until a block is counted again. No test reaches it.
@@ -154,10 +153,6 @@ Weaknesses found by tests, probes or reasoning
   both rerun, and nothing checks that ``gdf_pwr_tab.vh``,
   ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow.
 
-- ``make top-neighbour-full`` (outside CI, 490 packets over every primary at
-  40, 80 and 160 MHz) counts two primary DETECTs on this revision, both with a
-  packet at -52 dBm on subchannel 2 next to primary 3 (80 and 160 MHz), with
-  no lock, PD or RISE.
 - The onset rules of the neighbour guard act on the rise only. A neighbour
   turn-on whose splatter alone lifts the primary window above the detect
   threshold while the neighbour still leads by less than the margin would
@@ -176,10 +171,19 @@ Weaknesses found by tests, probes or reasoning
 - With ``SHORT_WIN`` above 16 the neighbour hold (24 updates) was not
   derived. ``scripts/meas_step_span.py`` gives 21 updates at the default
   window, and only the default window was run.
-- A transmitter at the 802.11 spectral mask puts roughly -29 dB of its power
-  into the adjacent 20 MHz (an estimate from the mask, not a run). The guard
-  then sees the neighbour about 29 dB above the primary, 4 dB above the default
-  margin. The test stimulus has no spectral shaping beyond its subcarriers.
+- A transmitter at the limit of the 802.11 transmit spectrum mask reads 25.25
+  to 26.5 dB above its splatter in the adjacent subchannel's leg
+  (``top-dir-neighbour-mask-40``, ``-80``, ``-160``), 5 dB over the default
+  margin of 20 dB. A neighbour with more splatter than the mask allows, or one
+  that clips the ADC at a high gain, can come within the margin. With the
+  margin at 20 dB, a primary packet next to a neighbour more than 20 dB
+  stronger is not received. Its signal-to-splatter ratio against a
+  transmitter at the mask would be at most about 5 dB.
+- The neighbour hold counts down through the refilling windows after a gain
+  write, and only a running hold is restarted by a refilling window over the
+  margin. A neighbour whose hold has run out before its refilling windows
+  hold a sample, and which ends before they are full, is blocked only by the
+  level rule on the full windows that follow.
 - The p80 leg meets the -60 dBc error target with 0.15 dB to spare.
 - Through a settle blank the OFDM plateau test runs on as few as a quarter of
   its window terms (4 of 16 at the defaults). Its noise rejection is weaker

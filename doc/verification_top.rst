@@ -474,6 +474,28 @@ divergence:
 
 ``top-neighbour-full`` was not run on the bank.
 
+With the default ``NBR_MARGIN`` at 20 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top-dir-neighbour-mask-40``, ``-80``, ``-160``
+     - a neighbour with splatter at the transmit spectrum mask, -62 to
+       -20 dBm, on every other subchannel (40 MHz primary 0, 80 MHz primary
+       1, 160 MHz primary 6): no DETECT, RISE, PD or lock on the primary; the
+       ED bitmap is compared block by block with the threshold and hysteresis
+       rule applied to the long-window powers of the reference model, with
+       no difference in 195,964 block comparisons. The primary reads 25.25 to
+       26.5 dB under a neighbour next to it and 32 to 39 dB under one further
+       away.
+   * - ``make top-neighbour-full``
+     - 490 packets (14 at 40 MHz, 84 at 80 MHz, 392 at 160 MHz): no lock,
+       PD, DETECT or RISE on the primary, every ED bit set where wanted, with
+       a refilling window restarting a running neighbour hold. Without that
+       rule one DETECT remained (160 MHz, primary 3, -52 dBm on subchannel 2).
+
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
 DSSS detectors.
@@ -499,6 +521,15 @@ The generator also makes interferers that are not PPDUs:
 - a modulated interferer, random QPSK at 20, 10, 5 or 2.5 Msym/s through the
   same Kaiser interpolator as the PPDUs, so its width is about the symbol rate,
   with one symbol stream on all chains and a random phase per chain.
+
+A 20 MHz legacy PPDU can also carry splatter at the limit of the 802.11
+transmit spectrum mask (``PpduSpec::at_mask``). Complex Gaussian noise, on for
+the PPDU, goes through a 1025-tap filter whose power response follows the mask
+from 9.2 MHz outward, with 0 dBr at the spectral density of the PPDU's OFDM.
+The filter meets the mask to within 0.03 dB, lies within 0.4 dB under it from
+11 MHz out, and puts 23.9 dB under the PPDU power into the 20 MHz next to it
+(worked in NumPy from the same taps). ``power_dbm`` stays the power of the
+OFDM part.
 
 ``OperatingChannel::outside_center_hz`` places an interferer on the 20 MHz slot
 just above or below the operating channel (at +-100 MHz for 160 MHz). A PPDU
