@@ -197,6 +197,7 @@ that measured it. Targets are the requirements' figures.
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 3.90, 3.28, 1.21, 3.57 us on the filter bank, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure, the spread of the 3 us reading) | one 4 us window, no change | `top-cca-reaction` |
 | configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 270 of 270 pass, 0 divergences from the model (filter bank) | every allowed combination | `top-sweep` |
 | CCA release after a reception, all 18 widths and primaries | max 3.21 us on the filter bank | one 4 us window | `top-cca-release` |
+| neighbour guard: a legacy packet at -82 to -20 dBm on every other subchannel, every primary at 40, 80 and 160 MHz (490 packets) | no primary lock, PD, DETECT or RISE, every ED bit set where wanted, this revision | no DETECT, RISE, PD or lock on the primary | `make top-neighbour-full` |
 | neighbour with splatter at the 802.11 transmit spectrum mask, -62 to -20 dBm on every other subchannel at 40, 80 and 160 MHz | no primary DETECT, RISE, PD or lock; the primary reads 25.25 to 26.5 dB under an adjacent neighbour; ED bitmap against the rule on the model's long-window powers: 195,964 block comparisons, 0 differ | no DETECT, RISE, PD or lock; ED as the splatter's own power | `top-dir-neighbour-mask-40`, `-80`, `-160` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
