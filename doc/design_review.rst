@@ -289,7 +289,7 @@ notes. Its figures come from Python on the shipped integer prototype.
    * - R6-1
      - ``top-cca-reaction``: with the level held at ``ED_THRESH`` - 1 dB after an idle step, an ED bit goes busy once, 9 to 10 us into the 12 us step (2.4 GHz, 40 MHz, primary 0, subchannel 1; 160 MHz, primary 7, subchannel 7). The blocks and readings dumped from the reference model, which the design matches, show all 30 blocks of every chain counted, no gain write and no settle in the step. The reading of the 30-block ring (60 leg samples of an OFDM signal common to the four chains) wanders from -63.75 to -62.00 dBm around a mean of -62.9 to -63.0 dBm (standard deviation 0.37 and 0.45 dB), so the cause is the spread of the reading, not the drop rule.
      - medium
-     - Not fixed. A longer ring would hold the reading (in NumPy on the testbench OFDM a 12 us hold reads 0.875 dB high at least once in 15% of holds with 60 samples and in 1% with 80), but the reaction within one window bounds the ring: at *R* = 30 a step from noise to ``ED_THRESH`` + 1 dB already takes up to 3.90 us, and a 5 dB fall from ``ED_THRESH`` + 1 dB to ``ED_THRESH`` - ``HYST`` - 1 dB needs 88% of the ring replaced. Restarting the ring at a detected step was modelled in NumPy and gave more changes inside the hysteresis, not fewer. Listed.
+     - Not fixed. A longer ring would hold the reading (in NumPy on the testbench OFDM a 12 us hold reads 0.875 dB high at least once in 15% of holds with 60 samples and in 1% with 80), but the reaction within one window bounds the ring: at *R* = 30 a step from noise to ``ED_THRESH`` + 1 dB already takes up to 3.90 us, and a 5 dB fall from ``ED_THRESH`` + 1 dB to ``ED_THRESH`` - ``HYST`` - 1 dB needs 88% of the ring replaced. Restarting the ring at a detected step was modelled in NumPy and gave more changes inside the hysteresis, not fewer. Listed. On seed 271 one busy reaction at ``ED_THRESH`` + 1 dB took 4.075 us, so the reaction side also misses now and then.
      - ``top-cca-reaction`` (listed as failing)
    * - R6-2
      - ``make top-neighbour-full``: a primary DETECT at the end of a -52 dBm packet on subchannel 2 next to primary 3 (80 and 160 MHz). The gain is restored to the top step about 1 us before the packet ends, and the neighbour clips there. Its windows refill across its end, and the turn-off splatter reads 17 to 23 dB under it in the primary. The hold had counted down through the refilling updates after the gain writes, so the first full window (primary -84 to -85 dBm, at ``DET_THRESH``) raised DETECT with the neighbour under the margin.

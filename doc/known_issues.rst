@@ -95,6 +95,12 @@ Weaknesses found by tests, probes or reasoning
   noise from before the packet, reads below ``LOSS_THRESH`` and arms the
   loss, which is then fresh in COARSE (``top-loss-gain-step``, -57 dBm with
   ``LOSS_THRESH`` 8 dB below). The default hold of 1280 cycles hides it.
+- The spread of the long-window reading also shows on other seeds of
+  ``top-cca-reaction`` (this revision): seed 171 gave one ED change in a
+  hold, and seed 271 gave three and one busy reaction at ED_THRESH + 1 dB of
+  4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0), past the 4 us window. The
+  reaction and the holds both sit at the edge of what a 3 us reading of the
+  testbench OFDM allows (design review row R6-1).
 - With few counted blocks the long-window reading rests on one or two blocks
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below
