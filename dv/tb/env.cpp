@@ -162,9 +162,17 @@ void Env::transmit(const std::shared_ptr<Ppdu> &ppdu) {
   ppdus_.push_back(ppdu);
   demod.air.push_back(ppdu);
   waves_.push_back(ppdu->wave);
+  waves_.back().packet = true;
 }
 
 void Env::transmit(const Waveform &wave) { waves_.push_back(wave); }
+
+void Env::stop_waves(int64_t cycle) {
+  for (Waveform &wave : waves_) {
+    if (wave.packet || wave.end() <= cycle) continue;
+    for (auto &samples : wave.chain) samples.resize((size_t)std::max<int64_t>(0, cycle - wave.start));
+  }
+}
 
 void Env::drive_adc() {
   std::normal_distribution<double> normal(0.0, 1.0);

@@ -109,6 +109,8 @@ class Env {
   // AIR
   void transmit(const std::shared_ptr<Ppdu> &ppdu);
   void transmit(const Waveform &wave);
+  // cut every waveform sent without a PPDU at `cycle`, PPDUs run on
+  void stop_waves(int64_t cycle);
   bool noise = true;
   uint8_t adc_force_invalid = 0;  // chains held at adc_valid low
   int active_chains = 4;

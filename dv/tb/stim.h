@@ -60,6 +60,7 @@ struct Interferer {
 struct Waveform {
   int64_t start = 0;  // absolute cycle of sample 0 at the ADC
   std::vector<std::vector<std::complex<float>>> chain;
+  bool packet = false;  // the copy of a PPDU on the air
   int64_t length() const { return chain.empty() ? 0 : (int64_t)chain[0].size(); }
   int64_t end() const { return start + length(); }
 };

@@ -136,6 +136,14 @@ struct SweepOptions {
   bool interferer = false;    // CW and modulated interferers outside the channel throughout
 };
 
+// IGNORE ends by e + LOSS_HOLD + 16 x SHORT_WIN + 223 for a last signal sample
+// in cycle e (interface specification, Ignored packets)
+int64_t ignore_bound() {
+  const int hold = (int)field_value("LOSS", "LOSS_HOLD", reg("LOSS").reset_value());
+  const int window = (int)field_value("WINDOW", "SHORT_WIN", reg("WINDOW").reset_value());
+  return hold + 16 * window + 223;
+}
+
 // Powers of the full-width packet: the primary always above the ED threshold,
 // each other subchannel above or below it, and no neighbour more than 6 dB
 // over the primary so that detection is never blocked.
@@ -294,12 +302,16 @@ bool run_combination(Env &env, const Combination &combo, const SweepOptions &opt
   rises = env.counter(CNT_RISE);
   locks = env.enables.size();
   const int64_t listened = env.now();
+  const size_t polled = env.trace.size();
   env.run_until([&] { return env.now() >= noise_end; }, noise_end - env.now() + 1);
   tally.noise_cycles += env.now() - listened;
   tally.triggers += (env.counter(CNT_DETECT) - detects) + (env.counter(CNT_RISE) - rises);
   // The ring refills in 32-cycle blocks, so the exact release is left to the scoreboard.
   expect_cca(env, swap.at + 4, swap.before + window - 64, refill, (std::string(what) + ", refill").c_str());
-  if (env.enables.size() == locks) expect_cca(env, settled, noise_end, CcaWord(), (std::string(what) + ", noise").c_str());
+  // The stream enable of a lock comes L after it, so a lock late in the noise is found by PD in RX_STATUS.
+  bool noise_lock = env.enables.size() != locks;
+  for (size_t i = polled; i < env.trace.size(); i++) noise_lock |= (env.trace[i].value >> 12) & 1;
+  if (!noise_lock) expect_cca(env, settled, noise_end, CcaWord(), (std::string(what) + ", noise").c_str());
   else tally.noise_locks++;
   if (!wait_quiet(env, us(1), us(100))) {
     env.check.error("%s: machine not in LISTEN after the swap", what);
@@ -440,6 +452,9 @@ std::string test_sweep_all(Env &env, Args &args) {
     if ((int)(i % args.shards) != args.shard) continue;
     if (only >= 0 && (int)i != only) continue;
     bool ok = run_combination(env, list[i], options, tally);
+    // The interferers end with their combination, because a wider channel
+    // that follows takes in their slots.
+    env.stop_waves(env.now());
     done++;
     record(records, "sweep " + std::to_string(i) + (ok ? " ok" : " fail"));
   }
@@ -452,6 +467,71 @@ std::string test_sweep_all(Env &env, Args &args) {
   return sweep_merge(records, args);
 }
 
+// INTERFERER CARRIED INTO A WIDER CHANNEL
+// The modulated interferer of a 2.4 GHz 20 MHz combination, 10 Msym/s just
+// below the channel, stays on the air across the swap to 40 MHz with primary
+// 0 and mask 0x2, where its upper half falls in the primary. The primary then
+// carries a signal above DET_THRESH, which is acquired and ignored, and
+// IGNORE must end within the bound after the signal ends. The combination
+// then runs as in the sweep.
+std::string test_sweep_carry(Env &env, Args &args) {
+  const SweepOptions options = options_of(args);
+  const char *what = "carried interferer, MASK 0x2 BAND 2.4 BW 40 PRIMARY 0";
+  env.rfic.dc_max_lsb = args.number("dc", env.rfic.dc_max_lsb);
+  env.rfic.seed_dc(args.seed * 977 + 1);
+  bring_up(env);
+  NoiseTally tally;
+  const Combination narrow{0x9, 0, 0, 0}, wide{0x2, 0, 1, 0};
+  if (!run_combination(env, narrow, options, tally)) return fail_if_errors(env, "20 MHz combination failed");
+  env.stop_waves(env.now());
+
+  // CARRIED INTERFERER ACROSS THE SWAP
+  OperatingChannel before;
+  before.bw = 0;
+  Interferer modulated;
+  modulated.kind = Interferer::MODULATED;
+  modulated.freq_hz = before.outside_center_hz(1);
+  modulated.rate_hz = 10e6;
+  modulated.power_dbm = args.number("carry_dbm", -80);
+  const Waveform wave = env.gen.interferer(modulated, env.now(), us(args.number("carry_us", 150)));
+  env.transmit(wave);
+  const int64_t end = wave.end();
+  note("carried interferer: 10 Msym/s at %.2f MHz %.1f dBm, on the air until %.2f us after the commit",
+       modulated.freq_hz / 1e6, modulated.power_dbm, (double)(end - env.now()) / CYCLES_PER_US);
+  const uint32_t detects = env.counter(CNT_DETECT), rises = env.counter(CNT_RISE);
+  SwapTime swap;
+  if (!commit_timed(env, directed_mode(wide.bw, wide.band, wide.primary, 0, wide.mask), swap, what))
+    return fail_if_errors(env);
+  env.channel.bw = wide.bw;
+  env.channel.primary = wide.primary;
+  env.run_until([&] { return env.now() >= end - 1; }, end - env.now() + 1);
+  const uint32_t triggers = (env.counter(CNT_DETECT) - detects) + (env.counter(CNT_RISE) - rises);
+  if (!triggers) env.check.error("%s: no DETECT or RISE on the primary while the interferer was on the air", what);
+  if (env.state() != ST_IGNORE)
+    env.check.error("%s: state %s at the last interferer sample, IGNORE expected", what, state_name(env.state()));
+
+  // RETURN FROM IGNORE WITHIN THE BOUND
+  const size_t from = env.trace.size();
+  const int64_t limit = end - 1 + ignore_bound();
+  env.run_until([&] { return env.state() != ST_IGNORE || env.now() > limit + 64; }, limit + 65 - env.now());
+  int64_t last = -1, exit = -1;
+  for (size_t i = from; i < env.trace.size(); i++) {
+    if ((env.trace[i].value & 15) == ST_IGNORE) last = env.trace[i].cycle;
+    else if (exit < 0) exit = env.trace[i].cycle;
+  }
+  if (exit < 0 || last >= limit)
+    env.check.error("%s: IGNORE still held %.2f us after the interferer ended, bound %.2f us", what,
+                    (double)(std::max(last, exit) - end) / CYCLES_PER_US, (double)(limit - end) / CYCLES_PER_US);
+  else
+    note("%s: %u DETECT or RISE, IGNORE left %.2f us after the interferer ended, bound %.2f us", what, triggers,
+         (double)(exit - end) / CYCLES_PER_US, (double)(limit - end) / CYCLES_PER_US);
+  if (!wait_quiet(env, us(1), us(50))) env.check.error("%s: machine not in LISTEN after the IGNORE", what);
+
+  if (!run_combination(env, wide, options, tally)) env.check.error("%s: the 40 MHz combination failed", what);
+  return fail_if_errors(env);
+}
+
 TestRegistrar s1("sweep", 40000000, test_sweep_all, sweep_merge);
+TestRegistrar s2("dir-sweep-carry", 4000000, test_sweep_carry);
 
 }  // namespace
