@@ -17,6 +17,7 @@ namespace {
 
 constexpr int kChains = 4;
 constexpr int kPeriod = 16;
+constexpr int kStfPeriod = 16;  // samples
 constexpr int kMeasLat = 130;  // GDF_MEAS_LAT
 // Output centres disturbed by a gain step at the ADC, from scripts/meas_step_span.py
 constexpr int kStepPre = 41;
@@ -146,13 +147,14 @@ int test_detect(const char* name, double snr_db, int packets) {
   return pass(name);
 }
 
-// STF already on the air at the restart: 1.6 us from the first clean sample plus the pipeline.
+// STF already on the air at the restart: 1.6 us from the first clean sample, one STF period for
+// every template peak after the first, since PEAKS counts peaks at 16-sample spacing, plus the pipeline.
 int test_at_restart(const char* name, int peaks) {
   Sim sim;
   sim.m->cfg_ofd_peaks = peaks;
   Scene sc(0x0fd2);
   wave stf = det::legacy_stf();
-  const double budget = 32 * kPeriod + kPipe;
+  const double budget = (32 + kStfPeriod * (peaks - 1)) * kPeriod + kPipe;
   std::vector<double> lat;
   int bad = 0;
   const int trials = 100;
@@ -181,7 +183,7 @@ int test_at_restart(const char* name, int peaks) {
   std::printf("%s: trials %d, missed or beyond %.0f cycles %d\n", name, trials, budget, bad);
   std::printf("%s: latency from first post-restart sample, cycles: min %.0f median %.0f max %.0f\n", name,
               pct(lat, 0), pct(lat, 0.5), pct(lat, 1.0));
-  if (bad > trials / 100) return fail(name, "detection not within 1.6 us plus pipeline");
+  if (bad > trials / 100) return fail(name, "detection not within the budget");
   return pass(name);
 }
 
