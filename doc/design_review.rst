@@ -17,6 +17,8 @@ R4 cases were run on the top-level testbench where a row names a test.
 The rows marked R5 come from a review of the measurement filter bank and the
 units that depend on its timing, given the requirements and the changed
 notes. Its figures come from Python on the shipped integer prototype.
+The rows marked L come from failures of the long runs outside CI and of
+tests kept as known failures, each reproduced on the testbench its row names.
 
 .. list-table::
    :header-rows: 1
@@ -286,3 +288,18 @@ notes. Its figures come from Python on the shipped integer prototype.
      - low
      - Rewritten for the bank. The lock budget now also carries the 225-cycle wait of the short window after a settle.
      - ``top-lock``, ``ofd_gain_*_mid``, ``pwr`` unit tests
+   * - L-1
+     - ``make top-sweep-full`` fails 23 of 270 combinations, each the first 40 MHz combination with primary 0 of a band or the first 80 MHz one in its shard: the machine is not back in LISTEN 100 us after the noise that follows the swap. The sweep sent its two interferers for 400 us while a combination lasts about 140 us, so those of the narrower combination before were still on the air inside the new channel (the slots at -20 and +20 MHz of a 20 MHz channel, at -30 and +30 MHz of a 40 MHz one). Primary 0 read -81 to -91 dBm against ``DET_THRESH`` (-85 dBm) and was acquired, and the machine went to IGNORE after a watchdog or a failed L-SIG and stayed there while the signal read above the IGNORE loss level, as the interface specification requires (section "Ignored packets"). The whole-block model did the same.
+     - low (testbench)
+     - The sweep ends its interferers with their combination. The RTL is unchanged. A directed test carries such an interferer over the swap on purpose and checks that IGNORE ends within the bound of the specification after it.
+     - ``make top-sweep-full``, ``top-dir-sweep-carry``
+   * - L-2
+     - ``ofd_at_restart`` (STF already on the air at a restart, ``PEAKS`` = 2) fails against 530 cycles, 1.6 us plus the pipeline. That limit came from the OFDM detector note, not from the interface specification, which sets no bound on the detector alone. Two peaks at 16-sample spacing need the second full template window at the STF phase, which ends 16 samples after the first, between samples 31 and 46 after the restart.
+     - low (test)
+     - The test budget adds one STF period (0.8 us) for every peak after the first, 786 cycles at ``PEAKS`` = 2 and 530 at 1. The RTL is unchanged. The bound of the specification is the lock latency.
+     - ``ofd_at_restart``, ``ofd_at_restart_k1``
+   * - L-3
+     - With the interferers ended, ``make top-sweep-full`` failed one combination (160 MHz, primary 4, mask 0x1) on the idle check of the noise: the machine locked on noise 2.6 us before the end of the noise window and PD set primary busy. The sweep leaves that check out after a lock on noise, but it took the lock from the stream enable, which comes L (3.8 us) after the lock.
+     - low (testbench)
+     - The sweep also takes a lock from the PD bit of ``RX_STATUS`` in the noise window, and tallies it as a lock on noise.
+     - ``make top-sweep-full``

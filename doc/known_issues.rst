@@ -234,17 +234,19 @@ Weaknesses found by tests, probes or reasoning
   in-channel subchannels, and the specification says nothing about a
   preamble that leaks through from outside the channel.
 - On the earlier measurement tree an interferer just outside the operating
-  channel at -80 to -70 dBm raised DETECT on noise, and ``make
-  top-sweep-full`` failed on one combination (80 MHz, primary 0, QPSK at
-  -50 MHz and -83.4 dBm with a CW at +51.49 MHz). The filter bank rejects
+  channel at -80 to -70 dBm raised DETECT on noise. The filter bank rejects
   anything 10.47 MHz or more from a leg centre by at least 41.3 dB, and
   ``top-outside-20``, ``-40`` and ``-80`` (CW every 2.5 MHz from 5 to 15 MHz
   past the edge and QPSK at 10 Msym/s centred 10 MHz past it, -70 dBm) count
-  no DETECT, RISE or lock. ``make top-sweep-full`` (outside CI, with the
-  interferers at -88 to -83 dBm, relock and 40 us of noise) fails 23 of the
-  270 combinations on this revision, every one at 40 or 80 MHz with primary
-  0, where the machine is not back in LISTEN after the swap. The cause was not
-  looked for.
+  no DETECT, RISE or lock.
+- A signal in the primary that is acquired but never received (an
+  interferer above ``DET_THRESH``, for example) holds IGNORE for as long as it
+  reads at or above the IGNORE loss level, up to ``IGNORE_MAX`` (5.5 ms).
+  Only a saturation edge or a relative rise 6 dB over the capture reference
+  takes a packet in that time. This follows from the interface specification
+  (section "Ignored packets"). ``top-dir-sweep-carry`` shows it with a
+  -80 dBm interferer carried into the primary, and IGNORE then ends 5.16 us
+  after the interferer, within the 5.49 us bound.
 - The random test keeps ``ENABLE`` low for at least L + 1 us, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``. Short
   ``ENABLE`` pulses are not drawn.

@@ -197,6 +197,12 @@ at or after the lock, the OFDM tag, ``RX_NUM`` against ``RX_STATUS``, ``tlast`` 
 the PPDU end on every stream, and ``p20`` lanes that are zero exactly for the
 inactive chains. Four list lines take every fourth combination each.
 
+``dir-sweep-carry`` is kept with the long sweep in ``dv/tb/test_sweep.cpp``.
+It carries an interferer of a 20 MHz combination over the swap into the
+primary of 40 MHz, primary 0, and checks that the IGNORE that follows ends
+within the bound of the interface specification (see the top-level notes,
+section "Configuration sweep").
+
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each to be refused
 (``STATUS.REFUSED``, REFUSED +1, no pending request, active ``MODE`` kept and

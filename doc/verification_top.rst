@@ -607,9 +607,19 @@ window, because the release waits out the INIT gain write (see
 Each shard records one line per combination, and the merge step requires all
 270 combinations to be present and passed. ``top-sweep`` in CI runs the short
 form in 8 shards. ``make top-sweep-full`` runs the relock formats with
-interferers outside the channel and 40 us of noise per combination.
-``dir-sweep`` and ``dir-sweep-invalid`` remain as they are, and
-``dir-sweep-invalid`` is the check of the 46 refused combinations.
+interferers outside the channel and 40 us of noise per combination. The
+interferers end with their combination, because the slots just outside a
+20 or 40 MHz channel lie inside the wider channel that follows it in a
+shard. ``dir-sweep-carry`` keeps that case on purpose: the modulated
+interferer of a 2.4 GHz 20 MHz combination (mask 0x9) stays on the air at
+-80 dBm across the swap to 40 MHz, primary 0, mask 0x2, where half of it
+falls in the primary. It must be acquired (DETECT or RISE), the machine must
+be in IGNORE at its last sample and leave IGNORE within
+``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223 cycles after it (interface
+specification, section "Ignored packets"), and the 40 MHz combination then
+runs as in the long sweep. ``dir-sweep`` and ``dir-sweep-invalid`` remain as
+they are, and ``dir-sweep-invalid`` is the check of the 46 refused
+combinations.
 
 A combination takes about 27,000 cycles, so ``top-sweep`` is 7.2 million
 cycles in 8 shards of about 900,000. With the scoreboard on and the machine
@@ -741,9 +751,14 @@ partly made says so.
      - known failure (seed 82, IGNORE after a watchdog entry, see the known
        issues)
    * - ``make top-sweep-full``
-     - only 9 combinations were run (``--seed 3000 --shard 5 --shards 30``
-       with the same options). 8 passed. At 80 MHz, primary 0, the outside interferers
-       raised DETECT on noise and the machine did not settle in LISTEN
+     - 270 of 270 combinations passed, 0 divergences, 6 DETECT or RISE and
+       1 lock in 3,975,750 cycles of noise after the flush. Before the
+       interferers ended with their combination, 23 failed (the machine held
+       in IGNORE on the interferers of the combination before, see the design
+       review, row L-1), with 473 DETECT or RISE and 12 locks in the noise
+   * - ``top-dir-sweep-carry``
+     - passed (seed 67), IGNORE left 5.16 us after the carried interferer
+       ended against 5.49 us, 0 divergences
    * - ``make top-random-full``
      - not run
    * - ``top-ignore-strong``, ``top-ignore-bound``
