@@ -239,6 +239,14 @@ Weaknesses found by tests, probes or reasoning
   ``top-outside-20``, ``-40`` and ``-80`` (CW every 2.5 MHz from 5 to 15 MHz
   past the edge and QPSK at 10 Msym/s centred 10 MHz past it, -70 dBm) count
   no DETECT, RISE or lock.
+- With ``OFDM.PEAKS`` = 2 the template needs a second full window at the STF
+  phase after every restart, so detection after a coarse step comes up to
+  0.75 us later than with the reset value 1 (samples 31 to 46 after the
+  restart, ``ofd_at_restart``), and it can come after the digital loop has
+  settled. The ``top-lock`` line of ``dv/tb/tests.list`` with ``--peaks=2``
+  locked 99 of 100 packets of the range within 4.8 us (one at 5.04 us,
+  -30.7 dBm), against 100 of 100 at ``PEAKS`` = 1 on the same seeds. That
+  meets the 99% target only at its edge, and no larger run was made.
 - A signal in the primary that is acquired but never received (an
   interferer above ``DET_THRESH``, for example) holds IGNORE for as long as it
   reads at or above the IGNORE loss level, up to ``IGNORE_MAX`` (5.5 ms).

@@ -349,8 +349,12 @@ later, so the *K*-th aligned window ends between samples 15 + 16 (*K* - 1)
 and 30 + 16 (*K* - 1). The test budget is therefore 1.6 us plus 0.8 us for
 every peak after the first, plus the pipeline (530 cycles at *K* = 1, 786 at
 *K* = 2). The interface specification sets no bound on the detector alone.
-Its bound is the lock latency, which ``top-lock`` measures. The measured
-figures are in the test section below.
+Its bound is the lock latency, which ``top-lock`` measures at the reset
+value. The ``top-lock`` line of ``dv/tb/tests.list`` run with ``--peaks=2``
+locked 99 of 100 packets of the range within 4.8 us (maximum 5.04 us, at
+-30.7 dBm), against 100 of 100 (maximum 4.53 us) at *K* = 1 on the same
+seeds, so a later detection after a coarse step can delay the lock. The
+measured figures of the unit tests are in the test section below.
 
 Verification
 ------------

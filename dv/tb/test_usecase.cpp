@@ -86,9 +86,14 @@ std::string test_lock(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 200);
   const int fixed = (int)args.number("fixed", 10);
-  // --dc_off=1 runs the same packets with the DC-offset loop off
-  if (args.number("dc_off", 0) > 0)
-    bring_up(env, [&] { env.write_field("ADC", "DC_EN", 0); });
+  // --dc_off=1 runs the same packets with the DC-offset loop off, --peaks=K with OFDM.PEAKS = K
+  const bool dc_off = args.number("dc_off", 0) > 0;
+  const int peaks = (int)args.number("peaks", 0);
+  if (dc_off || peaks)
+    bring_up(env, [&] {
+      if (dc_off) env.write_field("ADC", "DC_EN", 0);
+      if (peaks) env.write_field("OFDM", "PEAKS", peaks);
+    });
   else
     bring_up(env);
   struct Case { const char *group; int count; double lo, hi; } cases[] = {
