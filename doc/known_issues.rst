@@ -241,7 +241,7 @@ Weaknesses found by tests, probes or reasoning
   no DETECT, RISE or lock.
 - With ``OFDM.PEAKS`` = 2 the template needs a second full window at the STF
   phase after every restart, so detection after a coarse step comes up to
-  0.75 us later than with the reset value 1 (samples 31 to 46 after the
+  0.8 us later than with the reset value 1 (samples 31 to 46 after the
   restart, ``ofd_at_restart``), and it can come after the digital loop has
   settled. The ``top-lock`` line of ``dv/tb/tests.list`` with ``--peaks=2``
   locked 99 of 100 packets of the range within 4.8 us (one at 5.04 us,
