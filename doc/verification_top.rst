@@ -555,7 +555,7 @@ at -75 dBm outside the channel. The long sweep has a CW and a modulated one
 outside the channel at -88 to -83 dBm, because the measurement legs reject a
 whole-subchannel neighbour by only about 22 dB and a stronger one next to the
 channel edge is detected on the primary (a trial at -80 to -70 dBm gave DETECT
-and one lock on noise). The random test puts them inside and outside the
+and one lock on noise, before the interferers ended with their combination). The random test puts them inside and outside the
 channel at -85 to -55 dBm, where only the scoreboard judges the outcome.
 
 Configuration sweep
