@@ -3,9 +3,9 @@ Synthesis and timing
 
 The block is synthesized for ASAP7 with the stock OpenROAD flow scripts
 (yosys, then OpenSTA) at the product clock of 320 MHz. ASAP7 libraries work
-in picoseconds, so the clock is 3125 ps. Every figure below was taken at the
-slow corner (SS, 0.63 V, 100 C, RVT cells) on the synthesized netlist, before
-placement, with ideal clocks and no wire parasitics.
+in picoseconds, so the clock is 3125 ps. Every synthesis figure below was
+taken at the slow corner (SS, 0.63 V, 100 C, RVT cells) on the synthesized
+netlist, before placement, with ideal clocks and no wire parasitics.
 
 Setup
 -----
@@ -18,9 +18,9 @@ One configuration serves every run:
 - ``syn/constraint.sdc`` sets the clock and separate minimum and maximum
   delays on every port.
 - ``syn/syn.mk`` holds the make targets.
-- ``syn/timing.tcl`` writes the timing report (see "Timing report" below),
-  ``syn/etm.tcl`` times one module alone and writes its timing model, and
-  ``syn/strip_modules.py`` copies a netlist without the modelled modules.
+- ``syn/timing.tcl`` writes the timing report, ``syn/etm.tcl`` times one
+  module alone and writes its timing model, and ``syn/strip_modules.py``
+  copies a netlist without the modelled modules.
 - ``syn/stat_summary.py`` condenses the cell statistics, by unit of the top
   with every instance counted, then by module.
 - ``syn/pnr_report.tcl`` adds the figures of each corner to the final report
@@ -65,40 +65,30 @@ the hierarchical one ``gdf_timing_hier.rpt``, and the cell statistics are in
 Synthesis strategy
 ------------------
 
-Three settings in ``syn/config.mk`` let the four-chain design map in 25
-minutes (yosys step of ``make synth``, four cores, RTL commit a52cb3f):
+Three settings in ``syn/config.mk`` keep the four-chain mapping short:
 
 - ``SYNTH_HIERARCHICAL = 1`` with ``syn/keep_hierarchy.tcl``, which marks
   every design module to keep its hierarchy, so abc maps one module at a
-  time instead of one flat netlist of several hundred multipliers. The
-  flow's own size rule kept no module with parameters.
+  time. The flow's own size rule would keep no module with parameters.
 - The yosys Verilog frontend (``SYNTH_HDL_FRONTEND`` empty). It derives one
   module per parameter set, where the slang frontend derives one per
-  instance. A half-band stage that repeats in every chain, or the eight
-  identical 20 MHz stages of a measurement tree, is then mapped once.
-- ``ABC_AREA = 1``. The area script maps once against the clock target. The
-  speed script repeats its restructuring five times and spent over a minute
-  on each small half-band stage.
+  instance, so a stage that repeats in every chain is mapped once.
+- ``ABC_AREA = 1``. The speed script repeats its restructuring five times
+  and spends over a minute on each small half-band stage.
 
-``make lint`` and ``make elab`` keep reading the design with slang. Because
-synthesis reads it with another frontend, ``make synth-frontend-check`` reads
-the channelizer with the yosys frontend, writes it back as Verilog and runs
-the five bit-exact tests of ``make unit-chz`` on it. All five passed on RTL
-commit 9b595b3, before the new measurement tree. The other units are only
-covered through the netlist check.
-
-The half-band stages used to read their delay lines with an index computed
-from the slot counter (``hb_side_i[tap_new]``), a 2K-way select of the whole
-line per multiplier (224 taps in stage A). Each slot of a multiplier reads two
-fixed taps, so the select is now a PERIOD-way choice among named taps, and
-the coefficient likewise. The outputs are bit-identical (``make unit-chz``,
-``unit-chz_tree``, ``unit-chz_streams``).
+``make lint`` and ``make elab`` keep reading the design with slang. To cover
+the frontend difference, ``make synth-frontend-check`` reads the channelizer
+with the yosys frontend, writes it back as Verilog and runs the five
+bit-exact tests of ``make unit-chz`` on it. All five passed on RTL commit
+9b595b3, before the new measurement tree. The other units are covered
+through the netlist check only.
 
 Timing report
 -------------
 
 ``syn/timing.tcl`` runs in the standalone OpenSTA on the yosys netlist and
-reads the slow-corner libraries only. One timing update gives every figure:
+reads the slow-corner libraries only. One timing update gives every figure,
+because every filtered query repeats the arrival search:
 
 - Every startpoint is placed in one path group, by the unit that holds it
   (``u_csr``, ``u_fsm``, ``u_chz`` and so on, the ADC of every chain as
@@ -117,66 +107,29 @@ A pair without a path is written as ``no path``, and a unit that is not in
 the design as ``not in this design``. The log gives the wall-clock time of
 every step.
 
-The earlier script asked for each unit pair with ``-from`` the unit's
-registers, and for the swap strobe with ``-through``, each twice (once for the
-line and once for the full report), and once for the register-to-register
-summary. Every such filtered query repeats the arrival search over the fan-out
-of its start set, and the next plain query repeats the full search again. On
-the OFDM unit alone (86,135 cells) one filtered query took 6 s and the search
-after it 11.5 s, against 20 s for the first update. With about 45 such
-queries the four-chain design would need many times the time of one update,
-which is why the step never finished. Its cell count also listed every
-instance (``get_cells -hierarchical *``).
+The four-chain design does not fit in memory flat (the standalone OpenSTA
+passed 16.8 GB during the update). ``make synth-timing-hier``, which ``make
+synth`` runs for more than one chain, therefore times it in two levels:
 
-The four-chain design (5,194,205 cells) does not fit in memory flat. In
-OpenROAD the loaded database alone took 15 GB before the first update. The
-standalone OpenSTA reached 16.8 GB during the update and was stopped before
-it ran the machine out of memory. ``make synth-timing-hier``, which ``make
-synth`` runs for more than one chain, therefore times the design in two
-levels:
-
-- The measurement tree (``gdf_chz_meas``) and the data tree (``gdf_chz_tree``)
-  of the channelizer, 4,453,928 of the 5,194,205 cells, are each timed alone.
-  Their paths from register to register are reported from that run, and each
-  is written as a timing model (``write_timing_model``).
+- The measurement tree (``gdf_chz_meas``) and the data tree
+  (``gdf_chz_tree``) of the channelizer are each timed alone. Their
+  register-to-register paths are reported from that run, and each is written
+  as a timing model (``write_timing_model``).
 - A copy of the netlist without the two modules takes the models in their
-  place, and the top-level report above runs on it (740,285 cells).
+  place, and the top-level report runs on it.
 - The models hold setup values that do not depend on the input slew. A first
   top-level run records the worst slew at every model input, the models are
   extracted again with those slews, and the second top-level run gives the
   figures.
 
-We checked the method against flat runs of the same netlist:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Flat (ps)
-     - Models at zero slew (ps)
-     - Models after the second extraction (ps)
-   * - OFDM unit, stage select into the chain (``make synth-unit-ofd`` netlist)
-     - +1735.6
-     - +1749.3
-     - +1733.5
-   * - one chain, ``u_csr`` into ``u_chz`` (``make synth SYN_CHAINS=1``, RTL commit 480ebe1)
-     - +1841.8
-     - +1917.4
-     - +1841.8
-   * - one chain, ``u_fsm`` into ``u_chz``
-     - +2193.3
-     - +2269.0
-     - +2191.7
-   * - one chain, worst path of the design
-     - +1261.2
-     - +1261.2
-     - +1261.2
-
-The paths that do not enter a tree, and the trees' own register-to-register
-paths, equal the flat figures. A model at zero input slew reads up to 76 ps
-optimistic, so only figures after the second extraction are used. The
-one-chain hierarchical report took 25 minutes on the loaded machine, against
-9 minutes flat.
+Against flat runs the models after the second extraction gave the same
+figures to within 1.6 ps on the one-chain netlist (``make synth
+SYN_CHAINS=1``, RTL commit 480ebe1, for example +2193.3 ps flat and +2191.7 ps
+with models from ``u_fsm`` into ``u_chz``) and to within 2.1 ps on the OFDM
+unit (``make synth-unit-ofd`` netlist). Paths that do not enter a tree, and
+the trees' own register-to-register paths, equal the flat figures. A model at
+zero input slew read up to 76 ps optimistic, so only figures after the second
+extraction are used.
 
 Port budgets and reset
 ----------------------
@@ -184,51 +137,36 @@ Port budgets and reset
 Every port other than the clock gets a maximum delay of 625 ps (a fifth of
 the period) and a minimum delay of 20 ps, on inputs and outputs alike. The
 ADC, RFIC, demodulator, MAC and APB sides are assumed to register the
-signals on their own side.
+signals on their own side. In a unit run the unit's ports take the same
+budgets, so the figures show the unit's own logic, and a path that crosses a
+unit boundary in the top is only seen in ``make synth``.
 
 There is one timing exception. ``rst_n`` is a false path from the port,
 because it is asynchronous and enters through the reset synchronizer
-(``gdf_reset_sync``). The synchronizer output is timed from its own flop.
-A unit synthesized or laid out alone receives that synchronized reset on
-its ``rst_n``, so there the port keeps its budgets and no exception applies
-(see "Layout").
+(``gdf_reset_sync``), whose output is timed from its own flop. A unit
+synthesized or laid out alone receives that synchronized reset on its
+``rst_n``, so there the port keeps its budgets and no exception applies.
 
-In a unit run the unit's ports take the same budgets. The figures then show
-the unit's own logic, and a path that crosses a unit boundary in the top is
-only seen in ``make synth``.
+Before placement the reset nets are unbuffered and drive every flop from one
+pin, so the report leaves recovery and removal checks to the placed design
+and times data pins only. Nets between kept modules are not buffered by abc
+either, so a high fan-out net of the top (the swap strobe, the configuration
+fields) is timed with its full load on one driver and reads pessimistic
+until placement buffers it.
 
-Before placement the reset nets are unbuffered and drive every flop from
-one pin. The report therefore leaves recovery and removal checks to the
-placed design and times data pins only. Nets between kept modules are not
-buffered by abc either, so a high fan-out net at the top level (the swap
-strobe, the configuration fields) is timed with its full load on one driver
-and reads pessimistic until placement buffers it.
-
-The synchronized reset drives reset pins only. ``gdf_csr`` used to gate its
-APB logic (``prdata``, ``pready``, ``pslverr`` and every write enable,
-the counter clear among them) with it, which put the whole reset net, 17,970
-loads on one driver in the one-chain netlist, in front of data logic. It now
-gates them with ``rst_done``, a copy of the release. The synchronizer has
-three stages. The third drives the reset net, and the copy is a flop that
-samples the second stage on the same edge, so both rise together and the D
-pin of the copy is not on the reset net. The copy holds itself once set,
-which keeps yosys from merging it into the third stage. It must not sample
-the first stage, which can go metastable at the release. With a two-stage
-synchronizer and the copy behind its second stage, the four-chain report of
-``make synth`` failed by -69,921 ps on ``u_reset_sync/sync_q[1]`` to
-``u_reset_sync/done_q/D``, because that net carried 40,279 reset loads.
-
-The structure was checked in yosys on the four-chain design after
-``read_slang``, ``proc``, ``flatten`` and ``opt -full``. ``sync_q[2]`` is on
-the asynchronous reset of 2,439 flop cells (multi-bit cells, so far fewer
-than the bits) and on no other pin. ``rst_n`` is on the reset of the two
-synchronizer cells only. ``sync_q[1]`` feeds the third stage and the OR that
-forms the D input of ``done_q`` with ``done_q`` itself, so ``done_q`` was
-not merged. The block-level checker asserts that the copy equals the
-synchronized reset in every cycle. No other unit uses the synchronized reset
-as data (search of ``rtl/``). The timing figures below were taken with the
-copy on the first stage of a two-stage synchronizer, and ``make synth`` was
-not run on the three-stage one.
+The synchronized reset drives reset pins only. ``gdf_csr`` gates its APB
+logic (``prdata``, ``pready``, ``pslverr`` and every write enable) with
+``rst_done``, a copy of the release. The synchronizer has three stages. The
+third drives the reset net, and the copy is a flop that samples the second
+stage on the same edge, so both rise together and the D pin of the copy is
+not on the reset net. The copy holds itself once set, which keeps yosys from
+merging it into the third stage. It must not sample the first stage, which
+can go metastable at the release. The structure was checked in yosys on the
+four-chain design after ``read_slang``, ``proc``, ``flatten`` and ``opt
+-full``: ``sync_q[2]`` is on the asynchronous reset of 2,439 flop cells and
+on no other pin, and ``rst_n`` is on the two synchronizer cells only. The
+block-level checker asserts that the copy equals the synchronized reset in
+every cycle. No other unit uses the synchronized reset as data.
 
 Full design
 -----------
@@ -241,213 +179,131 @@ Full design
      - Cells
      - RAM macros
      - Worst setup slack (ps)
-     - Synthesis time
-     - Timing report time
+     - Run time
    * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - a52cb3f
-     - 5,194,205
+     - this revision, with a DC acquisition in ``gdf_adc`` (see below)
+     - 2,228,889
      - 69
-     - -86,459 (+340 apart from the reset net)
-     - 25 minutes (four cores)
-     - about 28 minutes
+     - +982.2
+     - 31 minutes with the report (three cores)
    * - ``make synth SYN_CHAINS=1``, report by ``make synth-timing``
      - 480ebe1
      - 1,394,287
      - 28
      - +1261
-     - 54 minutes (two cores)
-     - 9 minutes
+     - 54 minutes and 9 minutes (two cores)
    * - ``make synth`` (four chains), yosys step, then ``make synth-timing-hier``
-     - d810f34
+     - main commit d810f34, before the filter bank
      - 5,019,773
      - 69
      - +325
-     - 40 minutes (two cores)
-     - 9 minutes
-   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - filter bank, time-shared stage A, two-stage reset release
-     - 2,535,153
-     - 69
-     - -69,921 (+827 apart from the reset release copy)
-     - 43 minutes with the report (two cores)
-     - included
-   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - this revision, see below
-     - 2,228,889
-     - 69
-     - +982.2
-     - 31 minutes with the report (three cores)
-     - included
+     - 40 minutes and 9 minutes (two cores)
 
-The machine ran other builds during every run, so the times are wall-clock
-times under load. The earlier figures (3,428,820 cells at RTL commit 61daad4,
-952,065 cells at one chain at RTL commit 1da3991) predate the measurement tree
-redesign. The timing report time of the four-chain run adds the two model
-extractions of each tree (6 and 3 minutes) and the two top-level runs (5
-minutes each). Its steps ran in two parts, because the first top-level run
-stopped on a script fault that was then fixed.
+The times are wall-clock times on a machine that ran other builds. The
+four-chain run of this revision meets with +982.2 ps (worst path from the ADC
+conditioning into the power engine), +1834 ps inside the measurement bank and
++1966 ps inside the data tree (their timing models). Its RTL also held a DC
+acquisition in ``gdf_adc`` that this revision does not have, which put
+``gdf_adc`` at 27,708 cells against 25,312 without it, so this revision is
+about 2,400 cells smaller than the figure.
 
-The four-chain netlist predates the reset fix above. Its worst path, -86,459
-ps, starts at the reset synchronizer, whose output drives every flop of the
-design, and ends at ``prdata`` through the APB gating of ``gdf_csr``. The
-worst register-to-register path (-86,032 ps) is the same net into the counter
-bank. The one-chain netlist carries the fix, and its worst path is +1261 ps.
-The four-chain netlist of main commit d810f34 carries it too, and its worst
-path is +325 ps (29 levels, ``u_csr/csr_enable`` through ``fsm_swap`` into
-``gcl_rho_q`` of a chain). Its report ran as one ``make
-synth-timing-hier`` on a quieter machine. On that netlist the other
-requested figures are +2319 ps from the gain control to the RFIC port, +729
-ps from the state machine to the gain control, +2577 ps from power to
-events, +2405 ps from events to the state machine, +1147 ps into the
-channelizer and +325 ps for the swap and clear fan-out. The table below is
-from the a52cb3f netlist.
-
-Two four-chain runs were made on the filter bank. The first netlist, still
-with the time-shared stage A, had the
-release copy of ``gdf_reset_sync`` on the second synchronizer stage, which is
-also the reset net, so its data pin hung on 40,279 unbuffered loads
-(-69,921 ps). The three-stage release now in the design takes the copy from
-its own flop, and the second run meets with +982.2 ps (worst path from the
-ADC conditioning into the power engine), +1834 ps inside the measurement bank
-and +1966 ps inside the data tree (their timing models). The second run's RTL
-also held a DC acquisition in ``gdf_adc`` that this revision does not have,
-which put ``gdf_adc`` at 27,708 cells against 25,312 without it, so this
-revision is about 2,400 cells smaller than the figure.
+The last four-chain report with every unit pair is that of d810f34. Its worst
+path, +325 ps (29 levels), runs from ``u_csr/csr_enable`` through
+``fsm_swap`` into ``gcl_rho_q`` of a chain. The other requested figures are
++2319 ps from the gain control to the RFIC port, +729 ps from the state
+machine to the gain control, +2577 ps from power to events, +2405 ps from
+events to the state machine, +1147 ps into the channelizer and +325 ps for
+the swap and clear fan-out.
 
 Slack by unit and across units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each row is the worst setup path ending in the unit, or the worst path
-between the two named ends. Levels count the cells on the path. The
-one-chain column is flat (RTL commit 480ebe1). The four-chain column is the
-hierarchical report (RTL commit a52cb3f), where a path into a tree ends at the
-tree's model, and the trees' own paths are the last two rows.
+between the two named ends, in the flat report of the one-chain run (RTL
+commit 480ebe1). Levels count the cells on the path.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - One chain (ps, levels)
-     - Four chains (ps, levels)
+     - Slack (ps), levels
      - Start of the worst path
    * - into ``u_adc``
      - +1894, 11
-     - +1264, 11
      - ``u_csr/csr_enable``
    * - into ``u_cca``
      - +1922, 13
-     - +1354, 13
      - ``u_csr/csr_enable``
    * - into ``u_chz``
      - +1637, 38
-     - +1154, 5
-     - a measurement stage D' (one chain), ``u_csr/csr_enable`` to the measurement tree's ``clear`` (four chains)
+     - a measurement stage D' (+1842 from ``u_csr/csr_enable``)
    * - into ``u_csr``
      - +1809, 15
-     - -86,032, 18
-     - ``u_csr/csr_enable`` (one chain), ``u_reset_sync/sync_q[1]`` (four chains)
+     - ``u_csr/csr_enable``
    * - into ``u_dss``
      - +1508, 17
-     - +866, 18
      - ``u_csr/csr_enable``
    * - into ``u_evt``
      - +1843, 13
-     - +1100, 15
      - ``u_csr/csr_enable``
    * - into ``u_fsm``
      - +1740, 16
-     - +1100, 16
      - ``u_csr/csr_enable``
    * - into ``u_gcl``
      - +1261, 28
-     - +340, 28
      - ``u_csr/csr_enable``, through ``fsm_swap``
    * - into ``u_ofd``
      - +1665, 17
-     - +990, 15
      - ``u_csr/csr_enable``
    * - into ``u_pwr``
      - +1490, 17
-     - +844, 20
      - ``u_csr/csr_enable``
    * - to the APB outputs
      - +1448, 14
-     - -86,459, 13
-     - ``paddr`` (one chain), ``u_reset_sync/sync_q[1]`` (four chains)
+     - ``paddr``
    * - to the stream and other outputs
      - +2111, 13
-     - +2094, 13
      - stream FIFO read pointer to ``p20_tlast``
-   * - ``u_fsm`` to ``u_gcl`` (state machine to gain control)
+   * - ``u_fsm`` to ``u_gcl``
      - +1613, 31
-     - +716, 31
      - ``u_fsm/fsm_state_q``
    * - ``u_gcl`` to the RFIC port
      - +2303, 4
-     - +2303, 4
      - ``u_gcl/.../gcl_lna_q``
-   * - ``u_pwr`` to ``u_evt`` (power to events)
+   * - ``u_pwr`` to ``u_evt``
      - +2595, 15
-     - +2577, 14
      - ``u_pwr/pwr_p20_dbm_q``
-   * - ``u_evt`` to ``u_fsm`` (events to state machine)
-     - +2463, 15
+   * - ``u_evt`` to ``u_fsm``
      - +2463, 15
      - ``u_evt/evt_sat_s2``
    * - ``u_ofd`` and ``u_dss`` to ``u_fsm``
      - +2519, +2470
-     - +2519, +2470
      - ``ofd_detect``, ``dss_detect``
    * - ``u_fsm`` to ``u_chz``, ``u_pwr``, ``u_cca``
      - +2193, +1842, +2273
-     - +1530, +1220, +1730
      - ``u_fsm/fsm_state_q``
    * - ``u_fsm`` to the MAC port
-     - +2407, 3
      - +2407, 3
      - ``u_fsm/fsm_reason_q``
    * - ``u_gcl`` to ``u_chz`` (theta) and to ``u_pwr``
      - +2440, +2232
-     - +2440, +2254
      - ``gcl_theta_q``, ``gcl_settle_q``
-   * - ``u_csr`` to ``u_adc``, ``u_chz``, ``u_pwr``, ``u_evt``
-     - +1894, +1842, +1490, +1843
-     - +1264, +1154, +844, +1100
-     - ``u_csr/csr_enable``
-   * - ``u_csr`` to ``u_ofd``, ``u_dss``, ``u_gcl``, ``u_fsm``, ``u_cca``
-     - +1665, +1508, +1261, +1740, +1922
-     - +990, +866, +340, +1100, +1354
-     - ``u_csr/csr_enable``
    * - APB inputs to ``u_csr``
      - +1832, 15
-     - +1394, 16
-     - ``paddr`` (one chain), ``penable`` (four chains)
+     - ``paddr``
    * - swap and clear fan-out (through ``fsm_swap``)
      - +1261, 28
-     - +340, 28
      - ``u_csr/csr_enable`` to ``gcl_rho_q``
-   * - measurement tree, register to register
-     - inside ``u_chz`` above
-     - +1637
-     - stage D' slot counter to its product register
-   * - data tree, register to register
-     - inside ``u_chz`` above
-     - +1966
-     - stage B pre-add to its product register
 
-Apart from the reset net of the four-chain netlist, every path meets 3125 ps.
-The configuration fan-out starts at ``csr_enable`` in nearly every unit. It
-drives every unit of every chain from one flop, and before placement that net
-is timed unbuffered with its full load, which is where most of the margin
-between one and four chains goes. The worst of these, +340 ps, goes from
-``csr_enable`` through the swap strobe of the state machine into the gain
-control of a chain.
+The configuration fan-out starts at ``csr_enable`` in nearly every unit. That
+flop drives every unit of every chain and is timed unbuffered with its full
+load before placement, which is where most of the margin between one and four
+chains goes.
 
 Area
 ----
 
-The four-chain design after the filter bank and the constant stage A
-(``make synth-area``, second run above):
+The four-chain design of the run above (``make synth-area``):
 
 .. list-table::
    :header-rows: 1
@@ -489,214 +345,39 @@ The four-chain design after the filter bank and the constant stage A
      - 233,655
      - 69
 
-The measurement bank is 96,880 cells a chain in its own run (``make
-synth-unit-chz_meas``), against 715,907 for the tree it replaced, and the
-data tree 317,393 a chain with stage A on constant multipliers (``make
-synth-unit-chz_tree``). The figures below are those of earlier revisions.
-
-The channelizer is most of the design, and its measurement tree is now
-the larger of its two trees. The table gives each unit of the four-chain
-netlist with all its instances (``make synth-area``, RTL commit a52cb3f).
-Arith counts full adders, half adders, XOR and majority cells.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (four chains)
-     - Cells
-     - Flops
-     - Macros
-     - Arith
-     - What dominates
-   * - ``gdf_chz``
-     - 4,578,419
-     - 254,937
-     - 24
-     - 440,413
-     - the four measurement trees (2,863,628) and the four data trees (1,590,300), then the five stream outputs (71,535)
-   * - ``gdf_ofd``
-     - 244,982
-     - 9,490
-     - 4
-     - 63,173
-     - four correlator chains of 51,909 cells (template tree and complex multiplier), then the decision stages (36,786)
-   * - ``gdf_pwr``
-     - 160,972
-     - 17,185
-     - 41
-     - 15,937
-     - four engines of 29,695 cells (window sums, captured legs and group sums in flops, two squarer pairs)
-   * - ``gdf_dss``
-     - 147,162
-     - 9,779
-     - 0
-     - 17,698
-     - four chains of 33,224 cells (four parallel 18 by 18 products, the Barker tree, sample and lag lines)
-   * - ``gdf_adc`` (four)
-     - 25,312
-     - 2,008
-     - 0
-     - 576
-     - DC accumulator, clip window history
-   * - ``gdf_csr``
-     - 20,940
-     - 2,838
-     - 0
-     - 576
-     - program and active copies with the read multiplexer (10,200), the 35 counters of 32 bits (10,740)
-   * - ``gdf_gcl``
-     - 9,822
-     - 607
-     - 0
-     - 1,161
-     - four gain chains of 2,156 cells
-   * - ``gdf_fsm``, ``gdf_cca``, ``gdf_evt``
-     - 2,647, 2,174, 1,763
-     - 253, 168, 168
-     - 0
-     - 148, 237, 224
-     - control logic
-   * - whole design
-     - 5,194,205
-     - 297,435
-     - 69
-     - 540,143
-     -
-
-The detector and power rework (time-shared correlator, multiplier and
-Barker filter, shared decision multiplier, RTL at main commit d810f34, which
-also carries the reset fix) took the four-chain design from 5,194,205 to
-5,019,773 cells (yosys step of ``make synth``, then ``make synth-area``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (four chains)
-     - Cells at a52cb3f
-     - Cells at d810f34
-     - Change
-   * - ``gdf_ofd``
-     - 244,982
-     - 148,742
-     - -96,240
-   * - ``gdf_dss``
-     - 147,162
-     - 73,470
-     - -73,692
-   * - ``gdf_pwr``
-     - 160,972
-     - 156,304
-     - -4,668
-   * - ``gdf_chz``
-     - 4,578,419
-     - 4,578,419
-     - 0
-   * - other units
-     - 62,670
-     - 62,838
-     - +168
-   * - whole design
-     - 5,194,205
-     - 5,019,773
-     - -174,432 (-3.4%)
-
-One chain of the channelizer holds:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module (one chain)
-     - Cells
-     - What dominates
-   * - measurement tree (``gdf_chz_meas``)
-     - 715,907
-     - eight 20 MHz stages D' of 36,666 cells, two stages B' of 110,547 (15 multipliers a rail), four stages C' of 37,561, the half-band stage A' of 46,799 (10 multipliers a rail)
-   * - data tree (``gdf_chz_tree``)
-     - 397,575
-     - stage A 220,124 (112 multipliers of 13 by 18 bits, the adder tree, the 224-tap delay lines in flops), stage B 75,669, stage C 41,390, two stages D of 29,544
-   * - theta line and rotator (``gdf_chz_theta``)
-     - 7,931
-     - the theta multipliers
-
-Against the one-chain figures of the last notes (RTL commit 1da3991) the
-measurement tree grew from 270,570 to 715,907 cells a chain with its
-minimum-phase redesign, while the data tree kept its count. The measurement
-tree belongs to its own notes, and its area was not changed here. The four
-chains of trees hold 86% of the 5,194,205 cells, far above the architecture's
-estimate of several hundred thousand cells for four chains.
-
-The stage A time-sharing factor is only two (``PERIOD = 2``), because stage A
-runs at the full sample rate. The largest area levers are therefore the
-measurement tree and the polyphase stage A structure, not the flops.
-
-Stage A on constant multipliers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Stage A was rebuilt with one constant multiplier per pair
-(``gdf_chz_hb_const``, described in the channelizer tree notes) in place of
-56 time-shared generic multipliers a rail, with bit-identical outputs and the
-same latency. The data tree of one chain was mapped alone before and after
-(``make synth-unit-chz_tree``, cells by submodule from
-``syn/stat_summary.py``):
+In its own run the measurement bank is 96,880 cells a chain (``make
+synth-unit-chz_meas``) and the data tree 317,393 (``make
+synth-unit-chz_tree``, RTL commit 6902a2d), by stage:
 
 .. list-table::
    :header-rows: 1
 
    * - Stage (one chain)
-     - Cells, time-shared A (7f716c0)
-     - Cells, constant A (6902a2d)
-     - Flops before / after
-   * - A
-     - 186,142
+     - Cells
+     - Flops
+   * - A (constant multipliers)
      - 140,571
-     - 14,557 / 17,627
+     - 17,627
    * - B
-     - 75,905
      - 75,024
-     - 7,487 / 7,487
+     - 7,487
    * - C
      - 41,390
-     - 41,390
-     - 3,543 / 3,543
+     - 3,543
    * - D (two)
      - 59,088
-     - 59,088
-     - 6,638 / 6,638
+     - 6,638
    * - data tree
-     - 363,837
      - 317,393
-     - 32,230 / 35,300
+     - 35,300
 
-Stage A is 45,571 cells (24%) smaller and the data tree 46,444 cells (13%).
-Stage B is the same RTL in both runs, so its change of 881 cells is the
-spread of the mapping itself. The worst setup slack of the unit run (1,964.5 ps
-at the slow corner) stays in stage B. The worst path inside stage A, from a
-pre-added pair to its product, has 2,211.2 ps.
+The worst setup slack of that run, +1,964.5 ps, is in stage B. The worst path
+inside stage A, from a pre-added pair to its product, has +2,211.2 ps. Stages
+B, C and D keep their time-shared generic multipliers, because with four or
+more cycles per output they would need 4 to 15 times as many constant
+multipliers.
 
-Two forms of the products were compared with stage A mapped alone, by the
-same flow on a wrapper that holds only the stage. Both had the same tree of
-127 leaves, and neither variant is kept in the repository:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Product form
-     - Cells
-   * - shift-and-add of canonical signed digits, terms of at most four digits
-     - 185,474
-   * - constant product per term (``*`` by a constant)
-     - 159,714
-
-The shift-and-add form does not pay in this flow. Every registered sum ends in
-its own carry-propagate adder, which the flow builds as a Kogge-Stone adder,
-while a constant product is reduced in carry-save form and propagates a carry
-once. The kept form has one constant product per pair and a tree of 113
-leaves. Stages B, C and D were neither rebuilt nor measured in this form. With four or
-more cycles per output they would need 4 to 15 times their present number of
-multipliers. The stage A figure of the four-chain table
-above (220,124) comes from the full-design run and is not comparable with the
-one-chain unit run.
-
+RAM macros
 ----------
 
 With ``GDF_SYNTH_MACROS`` defined, the RAM wrappers map onto the ASAP7 fake
@@ -722,15 +403,15 @@ model, which every simulation and lint build uses.
 Depth and width are tiled as needed. The upper address bits pick the tile
 row, unused data bits are tied low and the write mask is all ones. The
 macros' read data are undefined after a cycle without a read, so each
-wrapper keeps a copy of its last output and holds ``rd_data`` exactly as
-the behavioural model does. A read of a word written on the same edge
-returns the old word, which is the behavioural model's rule.
+wrapper keeps a copy of its last output and holds ``rd_data`` as the
+behavioural model does. A read of a word written on the same edge returns
+the old word, as in the behavioural model.
 
-Simulation models of the four macros are in ``syn/models``. They are needed
-only for a netlist simulation, because the platform's own models do not
-compile. They return the old word on a read during a write and drive X
-after an edge without a read, so a wrapper that relied on a held macro
-output would show it.
+Simulation models of the macros are in ``syn/models``, because the platform's
+own models do not compile. They return the old word on a read during a write
+and drive X after an edge without a read, so a wrapper that relied on a held
+macro output would show it. The flow's macro list (``GDF_MACROS``) and
+``syn/models`` still hold ``fakeram7_256x32``, which nothing instantiates.
 
 The unit folder ``dv/unit/ram_map`` runs in CI and compares the mapping with
 the behavioural model in Icarus. Each test builds one shape twice, once with
@@ -739,30 +420,26 @@ model, drives both with the same 20,000 cycles of random traffic (a fill,
 then random accesses with a quarter of the reads on the address written in
 the same cycle, then sparse reads so that ``rd_data`` must hold), checks each
 against a reference memory in the bench, and compares the two read-data
-traces cycle by cycle. The shapes are every depth and width pair that the
+traces cycle by cycle. The 13 shapes are every depth and width pair that the
 four-chain and the one-chain builds instantiate (1198x41, 1198x11, 128x12,
 128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128)
 and one shape on the 32-word tile (20x60). The bench caught each of three
-faults applied to copies of the wrappers and of a macro model (the hold copy
-dropped, a macro returning the new word on a collision, and a fault in the
-single-port wrapper ``gdf_ram_sp``, which has since been removed because no
-unit used it).
-
-The flow's macro list (``GDF_MACROS`` in ``syn/config.mk``) and
-``syn/models`` still hold ``fakeram7_256x32``, the macro of the removed
-single-port wrapper. Nothing instantiates it.
+deliberate faults applied to copies of the wrappers and of a macro model (the
+hold copy dropped, a macro returning the new word on a collision, and a fault
+in a single-port wrapper that has since been removed).
 
 Netlist check
 -------------
 
 ``make gate`` simulates the synthesized netlist of the one-chain build
-(``make synth SYN_CHAINS=1``, the ``make pnr`` size) in Icarus with the
-platform's RVT cell models, its ``empty.v`` and the macro models of
-``syn/models``. The four-chain netlist is too large for Icarus. Every flop
-starts at X. The bench (``dv/gate/tb_gate.v``) checks:
+(``make synth SYN_CHAINS=1``) in Icarus with the platform's RVT cell models,
+its ``empty.v`` and the macro models of ``syn/models``. The four-chain
+netlist is too large for Icarus. Every flop starts at X. The bench
+(``dv/gate/tb_gate.v``) checks, with expected values from the interface
+specification:
 
-- while reset is asserted, every output that the interface specification
-  gives a reset value;
+- while reset is asserted, every output that the specification gives a
+  reset value;
 - from the first cycle after reset on, that every control output is known in
   every cycle (``tvalid`` and ``tlast`` of all five streams, the RFIC
   strobe, ``rx_start``, ``rx_end`` and its reason, the CCA outputs,
@@ -778,41 +455,36 @@ starts at X. The bench (``dv/gate/tb_gate.v``) checks:
   reception, and that every beat whose filters hold only post-reset samples
   (``TS`` from 2600 on) carries zero lanes for the zero ADC input.
 
-The expected values come from the interface specification. The data check
-is weak (zero in, zero out) and catches unknown or stuck lanes, not a wrong
-coefficient. ``make gate-rtl`` runs the same bench on the RTL in about 15
-seconds. The target needs a synthesis run first and therefore stays out of CI.
+The data check is weak (zero in, zero out) and catches unknown or stuck
+lanes, not a wrong coefficient. ``make gate-short`` runs the same bench with
+``+run_cycles=300``. It skips the wait for the swap after ``COMMIT`` and the
+beat counts, keeps every other check, and ends with ``PASS gate-short``.
+``+progress`` prints the cycle every 100 cycles.
 
+.. list-table::
+   :header-rows: 1
 
-``make gate-short`` runs the same bench with ``+run_cycles=300``: it skips the
-wait for the swap after ``COMMIT`` and the beat counts, keeps every other
-check, and ends with ``PASS gate-short``. ``+progress`` prints the cycle every
-100 cycles.
+   * - Run
+     - Result
+   * - ``make gate-short``, one-chain netlist (1,394,287 cells, RTL commit 480ebe1)
+     - passes: reset values held, every control output known in each of the 390 cycles after reset, APB checks and the ``ENABLE`` and ``COMMIT`` writes pass. No stream beat falls in so short a run, so the swap and the zero lanes were not checked on the netlist.
+   * - ``make gate-rtl`` (RTL commit 480ebe1)
+     - passes, in about 15 seconds
+   * - ``make gate`` (about 4,100 cycles)
+     - not run, it would take several hours
 
-``make gate-short`` passes on the one-chain netlist (1,394,287 cells, RTL
-commit 480ebe1). Every output held its reset value during reset, every
-control output was known in each of the 390 cycles after reset, and the APB
-checks and the ``ENABLE`` and ``COMMIT`` writes passed. No stream beat falls
-in a run this short (L = 1216 cycles), so the stream checks saw none, and the
-swap and the zero lanes were not checked on the netlist.
-
-Icarus is slow here because it interprets every cell instance. The netlist
-took 11 minutes and 15 GB to compile, the run 45 minutes and 6.1 GB, of which
-about 20 minutes went to loading, and then about 100 cycles took 5 to 10
-minutes on the loaded machine. The full ``make gate`` (about 4,100 cycles)
-would take several hours and was not run. ``make gate-rtl`` passes on the
-RTL (RTL commit 480ebe1).
+The netlist took 11 minutes and 15 GB to compile and the short run 45 minutes
+and 6.1 GB, about 20 minutes of it loading, because Icarus interprets every
+cell instance.
 
 Unit results
 ------------
 
-Each unit was synthesized alone with ``NUM_CHAINS=1`` by
-``make synth-unit-<unit>`` with the settings above. Cells counts the mapped
-standard cells and macros. Slack is the worst setup slack at 3125 ps over
-every path, ports included, and the last two columns give the worst path that
-starts and ends on a flop. These figures replace those of the earlier flat
-runs with the slang frontend and the speed script, which are not comparable
-cell for cell.
+Each unit was synthesized alone with ``NUM_CHAINS=1`` by ``make
+synth-unit-<unit>`` (for example ``make synth-unit-pwr``). Cells counts the
+mapped standard cells and macros (11 RAM macros in ``gdf_pwr``). Slack is the
+worst setup slack at 3125 ps over every path, ports included, and the last two
+columns give the worst path that starts and ends on a flop.
 
 .. list-table::
    :header-rows: 1
@@ -820,85 +492,106 @@ cell for cell.
    * - Unit
      - RTL commit
      - Cells
-     - Macros
      - Worst slack (ps)
      - Register to register (ps)
      - Worst register-to-register path
    * - ``gdf_csr``
      - 1da3991
      - 19,387
-     - 0
      - +1412
      - +2519
      - counter bank increment
    * - ``gdf_evt``
      - c73e52e
      - 2,847
-     - 0
      - +2049
      - +2526
      - hold counter
    * - ``gdf_cca``
      - 86b0fe7
      - 2,173
-     - 0
      - +2075
      - +2742
      - threshold difference
    * - ``gdf_fsm``
      - c73e52e
      - 2,888
-     - 0
      - +1635
      - +2164
      - lock level to the state timer
    * - ``gdf_gcl``
      - 1da3991
      - 3,290
-     - 0
      - +1294
      - +1770
      - LNA state to the fine index
    * - ``gdf_adc``
      - 1da3991
      - 5,283
-     - 0
      - +1768
      - +2282
      - DC accumulator to the conditioned sample
    * - ``gdf_ofd``
-     - 1da3991
-     - 85,608
-     - 1
-     - +1483
-     - +1732
-     - stage select to the correlator product ``ofd_bd``
+     - bac3677
+     - 45,365 (``gdf_ofd_chain`` 27,886)
+     - +1270.5
+     - +1270.5
+     - stage select through the pre-add to ``ofd_k2``
    * - ``gdf_dss``
-     - 1da3991
-     - 46,228
-     - 0
-     - +1623
-     - +1864
-     - stage select to the complex product ``dss_bc``
+     - 4f595b8
+     - 24,873 (own cells 9,187)
+     - +1465.3
+     - +1826.9
+     - stage select to the chain's complex product ``dss_prod``
    * - ``gdf_pwr``
-     - 1da3991
-     - 49,132
-     - 11
-     - +1353
-     - +1577
+     - 3a37249
+     - 50,252
+     - +1373.6
+     - +1575.8
      - leg schedule index to the square ``eng_sq_q_s1``
 
-The make target of each row is ``make synth-unit-<unit>`` (for example
-``make synth-unit-pwr``). Every unit meets 3125 ps at the slow corner. The
-worst path of each unit starts at an input port, so 625 ps of it is the port
-budget: ``paddr`` to ``prdata`` in ``gdf_csr``, ``cfg_lna_gain`` to the fine
-index in ``gdf_gcl`` (32 levels), ``cfg_long_win`` to the long-window sums in
-``gdf_pwr`` (31 levels) and ``cfg_ofd_thresh`` to ``ofd_rhs_p`` in
-``gdf_ofd`` (24 levels).
+Every unit meets 3125 ps at the slow corner. Apart from ``gdf_ofd``, whose
+worst path is the 17-bit pre-add in front of its multiplier, the worst path
+of each unit starts at an input port, so 625 ps of it is the port budget:
+``paddr`` to ``prdata`` in ``gdf_csr``, ``cfg_lna_gain`` to the fine index in
+``gdf_gcl`` (32 levels), ``cfg_dss_thresh`` through the nibble select and the
+multiplier into ``dss_rhs`` in ``gdf_dss``, and ``cfg_long_win`` into the
+long-window offset of the engine in ``gdf_pwr``.
 
-``make synth-unit-chz`` was started with these settings and stopped to free
-the cores for the one-chain netlist of ``make gate``, so the channelizer's
-figures are taken from the full-design runs above.
+With four chains (``make synth-unit-pwr UNIT_CHAINS=4``, RTL commit 3a37249)
+the power unit is 154,233 cells. Its worst slack is +1019.9 ps, from the leg
+schedule index of ``gdf_pwr``, which drives the operand select of all four
+engines, to the square ``eng_sq_i_s1``.
+
+Time-shared arithmetic in the detectors and the power unit
+----------------------------------------------------------
+
+A referred sample reaches ``gdf_ofd`` and ``gdf_dss`` once every 16 cycles
+(20 Msps per chain), and the measurement legs reach ``gdf_pwr`` at the same
+rate, so arithmetic on operands that change once per sample is spread over
+the 16 cycles of a sample. The ADC power path of ``gdf_pwr`` takes a sample
+in every cycle and is not shared. Every output keeps its latency and its
+values cycle for cycle.
+
+- ``gdf_ofd``. The template correlation and the decision stages are
+  time-shared. The complex multiplier of each chain forms three real
+  products, *c*\ (*a* + *b*), *b*\ (*d* - *c*) and *a*\ (*c* + *d*), in cycles
+  2 to 9. Two multipliers would not fit, because the 18 real products of a
+  sample must end in cycle 9 for the window sums.
+- ``gdf_dss``. The multiplier and the Barker filter of the chain are
+  time-shared. The 8 by 45 bit product of the threshold and the symbol sum
+  is accumulated over the visits of a symbol by one 4 by 40 bit multiplier,
+  a nibble of the threshold in each of cycles 14 and 15.
+- ``gdf_pwr``. The engine is scheduled over the eight legs with one squarer
+  pair for the legs, and the three secondary sums of a long update share two
+  log-adds. The two chain combiners stay apart, because one would move
+  ``long_valid`` by three cycles, and so do the two converters of an engine,
+  because a sample that closes a long block needs 17 conversions (power
+  notes, section "Resources").
+
+The results of the three units are in "Unit results". No path exception was
+added. All three are below the 60,000 cells that route on our machines as one
+layout run, so none was split. None of the three has been laid out.
 
 Channelizer units
 -----------------
@@ -1021,37 +714,17 @@ every unit starts at an input port, so 625 ps of it is the port budget. The
 register-to-register paths of the largest units run from a coefficient or
 twiddle register into its product.
 
-The bank is as large in its parts as in one piece (96,880 in its own run,
-Area above), but the data tree is not. The same flow maps stage A as one
-module to 140,490 cells and stage B to 75,070 (``make synth-unit-<unit>`` of
-a wrapper of each stage at RTL commit 5c40962, not kept). Stage B in its
-new parts, mapped in one run, takes 110,389 cells. C and D grew by 8% and
-7% against the data tree run in Area above.
-
-A generic yosys mapping without the cell library (run by hand, no make
-target) gives one rail of stage B 29,192 cells in the new module and 58,434
-for both rails in the old one, so the logic is the same and the growth comes
-from the cell mapping. Before abc the old module has exactly twice the gates
-of one new rail (80,664 against 40,344). With the flow's abc script and
-libraries on a flat netlist (also by hand), the old stage B took 53,052
-cells with the Q input tied to zero and 77,082 with both rails, so a rail
-mapped without the other costs about 40% more. The script maps for delay
-(``map -B 0.9``) and then recovers area, and how much it recovers depends on
-what else is in the module.
-
-With ``map -a`` (area only) in place of that step, also by hand, one rail of
-stage B took 33,847 cells alone and the old module 65,172 with both rails,
-and the first stage A subtree of one rail 30,750 alone against 56,741 for
-two in one netlist. With that mapping the split would cost 4% to 8%, and
-every module would be smaller. A different abc script changes the mapping
-and the timing of every unit of the design, so it was not adopted here.
-
-A split of stage B into two groups of multipliers with both rails in each
-group was tried and was larger still (114,277 cells in its unit runs, not
-kept). At four chains the growth is about 350,000 cells, which would put the
-full design above its target of 2.5 million cells. ``make synth`` was not
-run on this RTL.
-
+The bank is as large in its parts as in one piece (96,880 cells, see "Area"),
+but the data tree is not. The same flow maps stage A as one module to 140,490
+cells and stage B to 75,070 (``make synth-unit-<unit>`` of a wrapper of each
+stage at RTL commit 5c40962, not kept), against 110,389 for stage B in its
+parts. The flow's abc script maps for delay and then recovers area, and how
+much it recovers depends on what else is in the module, so a rail mapped
+without the other costs more. An area-only mapping would shrink the split's
+cost to a few percent but changes the mapping and timing of every unit, so it
+is not used. At four chains the growth is about 350,000 cells, which would
+put the full design above its target of 2.5 million cells. ``make synth`` was
+not run on this RTL.
 
 Layout
 ------
@@ -1061,8 +734,8 @@ machines, where about 60,000 cells take 18 GB, so ``make pnr`` lays out the
 one-chain build unit by unit. Each unit of ``PNR_UNITS`` goes through the
 stock flow from synthesis to the final report with ``NUM_CHAINS=1`` and the
 same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, one unit
-after the other. The channelizer goes as the units of the table above. The
-README says which units are in the list and why the others are not yet.
+after the other. The channelizer goes as the units of "Channelizer units".
+The README says which units are in the list and why the others are not yet.
 
 Every step after synthesis loads both corners (``CORNERS = WC BC``, SS at
 0.63 V and 100 C, FF at 0.77 V and 25 C). The flow's ``repair_timing`` after
@@ -1074,10 +747,9 @@ are those of the routed design with parasitics extracted by OpenRCX.
 A unit's ports take the budgets of the top (see "Port budgets and reset"),
 and ``make pnr-report`` checks in the final SDC of each run that every bit of
 every port other than the clock has both a minimum and a maximum delay. In a
-unit, ``rst_n`` carries the reset that the synchronizer has already released
-in the top, so it is not a false path there. It keeps its budgets, and the
-recovery and removal checks of every flop are timed from it. Only the top and
-the synchronizer alone keep the exception.
+unit, ``rst_n`` keeps its budgets, and the recovery and removal checks of
+every flop are timed from it. Only the top and the synchronizer alone keep
+the false path.
 
 ``syn/pnr_report.tcl`` runs at the end of the flow's final report and writes
 ``gdf_pnr.rpt`` beside it: the worst setup and hold slack at each corner, the
@@ -1158,42 +830,6 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      -
      -
      -
-   * - ``gdf_evt``
-     - not started
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``gdf_fsm``
-     - not started
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``gdf_reset_sync``
-     - not started
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
 
 The three finished runs have every net routed, no violation left after
 detailed routing and no negative slack at either corner. In each the worst
@@ -1205,106 +841,20 @@ into ``gcl_relock_ts_q``, ``ed_dbm`` into ``cca_diff_s1``, ``dc_restore``
 into ``adc_acc_i``), because the minimum input delay of 20 ps is shorter than
 the clock latency at the flop. The flow closed them with hold buffers (267
 in ``gdf_gcl`` after clock tree synthesis). Removal from ``rst_n`` has at
-least 16.6 ps of slack in the three units.
+least 16.6 ps of slack in the three units. Routing took most of each run time
+(14 of the 19 minutes of ``gdf_gcl``).
 
-``gdf_csr`` was started after ``gdf_adc`` and had not finished when this
-table was written. The row of ``gdf_gcl`` is from its first complete run,
-whose constraint file differed from the final one only in the exception for
-the reset synchronizer alone. A second run of the unit on the final file was
-stopped after clock tree synthesis, so its run directory now holds the early
-steps of the second run beside the routing and final report of the first, and
-``make pnr-report`` adds the stopped steps to its run time. ``make pnr``
-runs the unit again from synthesis.
-
-``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in ``PNR_UNITS`` but
-were not laid out, because their RTL is being changed. Routing took most of each run time (14 of the 19 minutes of ``gdf_gcl``),
-with two cores on a machine shared with other builds.
+The row of ``gdf_gcl`` is from a run whose constraint file differed from the
+final one only in the exception for the synchronizer alone. Its run
+directory also holds the early steps of a stopped second run, which ``make
+pnr-report`` adds to the run time. ``gdf_csr`` had not finished when the
+table was made. ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in
+``PNR_UNITS`` but were not laid out, because their RTL is being changed.
 
 The fast library of the simple cells is a later release than the slow one.
 For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from
 each input that the slow library lacks. OpenSTA reports this (STA-1111) and
-drops that arc at the fast corner, and the two unate arcs are kept. In a test
-of one XOR2xp5 between flops, the fast-corner hold path read 1.2 ps longer
-with both corners loaded than with the fast library alone. A hold slack of a
-few picoseconds on a path through such cells can therefore read slightly
-optimistic.
-
-Time-shared arithmetic in the detectors and the power unit
-----------------------------------------------------------
-
-A referred sample reaches ``gdf_ofd`` and ``gdf_dss`` once every 16 cycles
-(20 Msps per chain), and the measurement legs reach ``gdf_pwr`` at the same
-rate, so arithmetic on operands that change once per sample can be spread
-over the 16 cycles of a sample. The ADC power path of ``gdf_pwr`` takes a
-sample in every cycle and cannot be shared. Every output keeps its latency
-and its values cycle for cycle.
-
-- ``gdf_ofd``. The template correlation and the decision stages were
-  time-shared first (``gdf_ofd`` from 33,506 to 17,339 cells at one chain).
-  The complex multiplier of each chain now forms three real products,
-  *c*\ (*a* + *b*), *b*\ (*d* - *c*) and *a*\ (*c* + *d*), in place of
-  four, on the same schedule (cycles 2 to 9). Two would not fit, because
-  the 18 real products of a sample must end in cycle 9 for the window sums.
-- ``gdf_dss``. The multiplier and the Barker filter of the chain were
-  time-shared first. The 8 by 45 bit product of the threshold and the
-  symbol sum is now accumulated over the visits of a symbol by one 4 by 40
-  bit multiplier, a nibble of the threshold in each of cycles 14 and 15.
-- ``gdf_pwr``. The engine was already scheduled over the eight legs, with
-  one squarer pair for the legs. The three secondary sums of a long update
-  now share two log-adds where four were used. The two chain combiners stay
-  apart, because one would move ``long_valid`` by three cycles, and so do
-  the two converters of an engine, because a sample that closes a long
-  block needs 17 conversions (power notes, section "Resources").
-
-Every figure below is from ``make synth-unit-<unit>`` with one chain
-(``SYN_CORES=1``), one run at a time. Before is RTL commit 5c40962. After
-is RTL commit bac3677 for ``gdf_ofd``, 4f595b8 for ``gdf_dss`` and 3a37249 for
-``gdf_pwr``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (one chain)
-     - Cells before
-     - Cells after
-     - Worst slack before / after (ps)
-     - Register to register before / after (ps)
-     - Worst register-to-register path after
-   * - ``gdf_ofd``
-     - 48,369 (``gdf_ofd_chain`` 30,890)
-     - 45,365 (``gdf_ofd_chain`` 27,886)
-     - +1373.1 / +1270.5
-     - +1527.7 / +1270.5
-     - stage select through the pre-add to ``ofd_k2``
-   * - ``gdf_dss``
-     - 25,460 (own cells 9,774)
-     - 24,873 (own cells 9,187)
-     - +1546.6 / +1465.3
-     - +1826.9 / +1826.9
-     - stage select to the chain's complex product ``dss_prod``
-   * - ``gdf_pwr``
-     - 51,758 (11 macros)
-     - 50,252 (11 macros)
-     - +1306.0 / +1373.6
-     - +1580.1 / +1575.8
-     - leg schedule index to the square ``eng_sq_q_s1``
-
-The OFDM chain is 3,004 cells smaller, the DSSS unit 587 and the power unit
-1,506. In the power unit the two log-adds removed take 1,660 cells, and the
-engine, whose RTL did not change, mapped to 245 more cells than before,
-which is the spread of the mapping. Timing closes at 3125 ps at the slow
-corner in every run, with no path exception added. The worst path of the
-OFDM unit is now register to register, through the 17-bit pre-add in front
-of the multiplier. The worst paths of the other two start at an input port,
-so 625 ps of each is the port budget: ``cfg_dss_thresh`` through the nibble
-select and the multiplier into ``dss_rhs`` in ``gdf_dss``, and
-``cfg_long_win`` into the long-window offset of the engine in ``gdf_pwr``.
-
-With four chains (``make synth-unit-pwr UNIT_CHAINS=4``, same commits) the
-power unit went from 155,890 to 154,233 cells. Its worst slack is +1019.9 ps
-in both runs, from the leg schedule index of ``gdf_pwr``, which drives the
-operand select of all four engines, to the square ``eng_sq_i_s1``.
-
-All three units are below the 60,000 cells that route on our machines as one
-layout run, so none was split. ``gdf_pwr`` holds 11 RAM macros, and none of
-the three has been laid out.
+drops that arc at the fast corner, keeping the two unate arcs. In a test of
+one XOR2xp5 between flops, the fast-corner hold path read 1.2 ps longer with
+both corners loaded than with the fast library alone, so a hold slack of a
+few picoseconds on a path through such cells can read slightly optimistic.
