@@ -31,9 +31,8 @@ blank, old rho and fresh flag, the sample's gain, the clean run *run*
 (saturating at 127) and the gain reference are those of the OFDM detector
 (OFDM short-training detector, Per-chain input). Every sample *x* is referred
 to the gain latched by the first clean sample after the restart, with the
-same mantissa table and rounding, before it enters the filter. Samples of
-one restart are therefore on one scale whatever gain writes fall between
-them, and so are the bins.
+same mantissa table and rounding, before it enters the filter, so the bins of
+one restart stay on one scale across gain writes.
 
 **Matched filter.** The 11 chips of 1/11 us are resampled to 20 taps by taking,
 for tap *j* = 0..19, chip floor((2 *j* + 1) x 11 / 40) of the Barker sequence
@@ -49,8 +48,7 @@ and the filter output is
 in I and Q separately, 21-bit signed, over the referred samples. It is
 truncated to *yt* = *y* >>> 3, 18-bit signed.
 
-The engine does not add the 20 taps for every sample. From one sample to the
-next,
+The engine updates the sum in place:
 
   *y*\ [*n*\ +1] - *y*\ [*n*] = *h*\ [19] *x*\ [*n*\ +1] - *h*\ [0] *x*\ [*n*-19]
   + sum over *j* = 0..18 of (*h*\ [*j*] - *h*\ [*j*\ +1]) *x*\ [*n*-18+*j*]
@@ -60,8 +58,8 @@ changes of the taps (*j* = 1, 3, 6, 8 and 14). An accumulator per part holds
 *y*, and after every shift of the sample line it takes the new sample and then
 the six terms that prepare the next sample, one term a cycle. The sums are
 exact modulo 2^21, so the accumulator equals the tap sum over the line as long
-as every shift is followed by all seven steps. The steps are therefore started
-by the shift itself and run through a flush.
+as every shift is followed by all seven steps, which the shift itself starts
+and which run through a flush.
 
 **Differential product.** *z*\ [*n*] = *yt*\ [*n*] conj(*yt*\ [*n*-20]), I and Q
 37-bit signed. Its magnitude is the cheap estimate
@@ -116,46 +114,43 @@ Restart, clear, enable and settling
 clean runs, the gain references, the bins, the symbol state and ``detect``,
 and drop any sample in flight. A sample whose ``meas_valid`` falls in such a
 cycle is discarded. The sample line, the filter accumulator and the lag line
-keep their contents. The filter above takes the samples before the restart as
-zero, which makes no difference to a valid product, because *z*\ [*n*] is
-valid only once *x*\ [*n*-39..*n*] are all post-restart.
+keep their contents, which no valid product reads.
 
-A gain write during a SYNC blanks the bins for the visits whose
-products touch a tainted sample and freezes the symbol run over the affected
-symbols. A 64-cycle settle taints at most 10 samples, so at most 49 visits in
-a row are invalid and at most four symbols are not evaluated. The samples
-after the write are referred to the gain before it, so the bins keep one
-scale and the write costs no more than those symbols.
+A gain write during a SYNC blanks the bins for the visits whose products
+touch a tainted sample and freezes the symbol run over the affected symbols.
+A 64-cycle settle taints at most 10 samples, so at most 49 visits in a row
+are invalid and at most four symbols are not evaluated.
 
 Timing
 ------
 
-From the ``meas_valid`` cycle (cycle 0), the mantissa is looked up in
-cycle 1 and the multiplier scales I in cycle 2 and Q in cycle 3. The referred
-sample enters the sample line at the end of cycle 4, when *y* of I is final,
-and *y* of Q is final at the end of cycle 5. The filter steps for the next
-sample run in cycles 6 to 11. The multiplier forms the four real parts of the
-lag product in cycles 5 to 8, *zI* is final at the end of cycle 7 and *zQ* at
-the end of cycle 9, and *yt* enters the lag line at the end of cycle 8, after
-the last product has read *yt*\ [*n*-20]. The magnitude is final at the end of
-cycle 11, the chains are summed in cycle 12, the bin is written at the end of
-cycle 13, the running peak and sum at the end of cycle 14, and the threshold
-products at the end of cycle 15. The product of the threshold and the sum is
-accumulated over the visits of a symbol by one 4 by 40 bit multiplier, the
-low nibble of ``THRESH`` times the visit in cycle 14 and the high nibble in
-cycle 15. *N* and ``detect`` update at the end of cycle
-16, so ``detect`` rises in cycle 17 after the ``meas_valid`` of the last sample
-of the detecting symbol.
+The schedule from the ``meas_valid`` cycle (cycle 0):
 
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 1 to 3
+     - mantissa look-up, then I and Q scaled by the multiplier
+   * - 4, 5
+     - referred sample into the sample line, *y* of I and then of Q final
+   * - 5 to 9
+     - four real parts of the lag product (*zI* final in 7, *zQ* in 9), *yt* into the lag line in 8
+   * - 6 to 11
+     - filter steps for the next sample, magnitude final in 11
+   * - 12 to 15
+     - chain sum, bin write, running peak and sum, threshold products (one 4 by 40 bit multiplier, the low nibble of ``THRESH`` in 14 and the high nibble in 15)
+   * - 16
+     - *N* and ``detect`` update, so ``detect`` rises in cycle 17
+
+Each cycle number is the end of the cycle in which the value is registered.
 The bins form a ring that rotates by one place at every visit, so the bin of
 the visit is always read and written in the same place. A flush zeroes the
-ring along with the bin index.
+ring with the bin index.
 
-As in the OFDM detector, a bound checker asserts that ``meas_valid`` never
-arrives within 15 cycles of the previous one.
-
-A second bound checker (``gdf_dss_chain_sva``) holds the filter to the tap
-sum. It asserts that a line shift never comes before the seven steps of the
+A bound checker asserts that ``meas_valid`` never arrives within 15 cycles of
+the previous one. A second one (``gdf_dss_chain_sva``) asserts that a line shift never comes before the seven steps of the
 previous one have ended, that the accumulator equals the sum of taps 0 to 18
 over the line in every cycle between the steps, and that *yt* of I and Q
 equals the full tap sum over the line after every sample. It is built into
