@@ -6,7 +6,7 @@ sequencer, computes the fine gain and runs the digital loop that sets theta.
 It is split into ``gdf_gcl`` (commands, coarse step, settle counter, relock)
 and one ``gdf_gcl_chain`` per chain (gain registers, fine arithmetic, loop).
 All dB quantities are two's complement in 0.25 dB unless stated, rho and the
-gain index are whole dB.
+gain index are whole dB. ``cfg_bw`` is not used.
 
 The unit runs while ``run`` = ``enable`` and not ``clear`` (the swap pulse).
 When ``run`` is low, theta, settled, the loop, the settle counter and any
@@ -75,9 +75,7 @@ Cd = ``p20_dbfs[n]`` in cycle *c*. With TA = ``cfg_ta`` and TD = ``cfg_td``
 4. theta = sat10(TD - Cd - 4 (index' + G(lna') - index - G(lna))).
 
 sat10 saturates to -512..511. Index, LNA state, rho, the strobe (if index' or
-lna' differs) and theta all change in cycle *c* + 3. The LNA change matters
-after a coarse step, because the step tables end at index 0 and the index
-alone then cannot lower the gain. An init or coarse command, or a
+lna' differs) and theta all change in cycle *c* + 3. An init or coarse command, or a
 new ``cmd_fine``, taken in cycle *c* + 1 or *c* + 2 cancels the whole write
 (index, LNA state, rho, strobe and theta), and so does ``cmd_hold`` high in
 cycle *c* + 2. A second ``cmd_fine`` then starts its own write, which lands
@@ -122,8 +120,7 @@ in cycle *r* + 1 with ``hist_bw`` and ``hist_ts`` = the STF time. When
 cycle *v* = *h* + 1 carries, on every active chain,
 theta = sat10(TD - ``hist_dbfs[n]``), and pulses ``relock_valid`` and
 ``relock_done`` together. The history places a block at the centre of its
-leg response, which is symmetric, so the 4 us window from the STF time needs
-no offset.
+symmetric leg response, so the 4 us window from the STF time needs no offset.
 
 The relock is late when the first LTF beat entered the stream FIFOs before
 *v*, that is when (*v* - L) - ltf_ts, taken as a signed 24-bit difference, is
@@ -135,8 +132,7 @@ A pending relock ends without effect in these cases:
 
 - An init, coarse or fine command is taken, in any cycle from *r* + 1 on,
   including the ``hist_done`` cycle. The command wins, so an init in the
-  ``hist_done`` cycle gives theta = 0 and no ``relock_valid``. The history was
-  measured for the reception that the command leaves.
+  ``hist_done`` cycle gives theta = 0 and no ``relock_valid``.
 - A new ``cmd_relock`` arrives, in the ``hist_done`` cycle or before it. The
   new request replaces the old one, and a ``hist_done`` in that cycle belongs
   to the old one and is not taken.
@@ -145,39 +141,5 @@ A pending relock ends without effect in these cases:
   pulses alone in cycle *r* + 257, so the state machine counts LATE_RELOCK.
 
 The power unit answers within 59 cycles of ``hist_req`` or abandons the read
-at a long restart, which also stops this unit, so the wait limit is only
-reached when the history is lost. It keeps a lost answer from applying a
-stale theta much later.
-
-Latencies
----------
-
-.. list-table::
-   :header-rows: 1
-
-   * - from
-     - to
-     - cycles
-   * - ``cmd_init`` or ``cmd_coarse``
-     - strobe, rho, index, theta = 0
-     - 1
-   * - ``cmd_fine``
-     - strobe, rho, index, theta
-     - 3
-   * - strobe
-     - ``settle_end``, ``settle_done``
-     - max(``SETTLE``, 1)
-   * - ``short_valid`` sample
-     - loop theta, settled
-     - 3
-   * - ``cmd_relock``
-     - ``hist_req``
-     - 1
-   * - ``hist_done``
-     - theta, ``relock_valid``, ``relock_done``, ``relock_late``
-     - 1
-   * - ``cmd_relock`` without ``hist_done``
-     - ``relock_late`` alone
-     - 257
-
-``cfg_bw`` is not used by the unit.
+at a long restart, which also stops this unit, so the wait limit is reached
+only when the history is lost.
