@@ -40,16 +40,15 @@ from the values in cycle *t*. In cycle *t* + 1 each state becomes:
 - idle (0) when *d* + ``cfg_cca_hyst`` < 0, with the hysteresis unsigned, which is *x* < *T* - hyst;
 - unchanged otherwise.
 
-The new state is seen from cycle *t* + 2. A hysteresis of 0 gives a plain
-threshold. A ``long_valid`` with ``long_full`` low updates nothing. Note that
-``long_full`` is also low when gain-write drops leave no counted block on any
-active chain, so such a window is treated like a refilling one.
+The new state is seen from cycle *t* + 2. A ``long_valid`` with ``long_full``
+low updates nothing. Note that ``long_full`` is also low when gain-write drops
+leave no counted block on any active chain, so such a window is treated like
+a refilling one.
 
 Every state is forced idle, and a *fresh* flag cleared, at the edge after any
 cycle with ``clear`` high, ``enable`` low or ``long_full`` low. *fresh* is set
-by the first state update after that. The states therefore start from idle
-after every refill of the long window, and the first full window decides them
-on the busy threshold alone.
+by the first state update after that, so the first full window after a refill
+decides the states on the busy threshold alone.
 
 Outputs
 -------
@@ -83,8 +82,7 @@ The outputs are registered. In cycle *c* we compute *force* = !``enable`` |
      - 1
      - *s80*
 
-A secondary that the width does not have reads 0. ``cfg_bw`` and
-``cfg_primary`` are taken in cycle *c*.
+``cfg_bw`` and ``cfg_primary`` are taken in cycle *c*.
 
 Latency
 -------
@@ -105,10 +103,9 @@ Latency
      - outputs
      - 1
 
-Because *fresh* is only set by the state update of a full sample, the outputs
-stay busy from the fall of ``long_full`` to the output update that follows
-the first full ``long_valid`` (cycle *t* + 3). They never show an idle state
-that was not decided on a full window.
+The outputs stay busy from the fall of ``long_full`` to the output update that
+follows the first full ``long_valid`` (cycle *t* + 3), so they never show an
+idle state that was not decided on a full window.
 
 Reset
 -----
