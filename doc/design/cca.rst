@@ -82,7 +82,8 @@ The outputs are registered. In cycle *c* we compute *force* = !``enable`` |
      - 1
      - *s80*
 
-``cfg_bw`` and ``cfg_primary`` are taken in cycle *c*.
+A secondary that the width does not have reads 0, forced or not. ``cfg_bw``
+and ``cfg_primary`` are taken in cycle *c*.
 
 Latency
 -------
