@@ -10,22 +10,15 @@ netlist, before placement, with ideal clocks and no wire parasitics.
 Setup
 -----
 
-One configuration serves every run:
-
-- ``syn/config.mk`` reads the file list ``rtl/gdf.f`` and takes the design
-  (``SYN_UNIT``, default ``gdf_top``) and the chain count (``NUM_CHAINS``)
-  as variables. It defines ``GDF_SYNTH_MACROS``.
-- ``syn/constraint.sdc`` sets the clock and separate minimum and maximum
-  delays on every port.
-- ``syn/syn.mk`` holds the make targets.
-- ``syn/timing.tcl`` writes the timing report, ``syn/etm.tcl`` times one
-  module alone and writes its timing model, and ``syn/strip_modules.py``
-  copies a netlist without the modelled modules.
-- ``syn/stat_summary.py`` condenses the cell statistics, by unit of the top
-  with every instance counted, then by module.
-- ``syn/pnr_report.tcl`` adds the figures of each corner to the final report
-  of a layout run, and ``syn/pnr_table.py`` gathers the layout runs into one
-  table.
+One configuration serves every run. ``syn/config.mk`` reads the file list
+``rtl/gdf.f``, takes the design (``SYN_UNIT``, default ``gdf_top``) and the
+chain count (``NUM_CHAINS``) as variables and defines ``GDF_SYNTH_MACROS``.
+``syn/constraint.sdc`` sets the clock and the port delays, and ``syn/syn.mk``
+holds the make targets. The scripts are ``syn/timing.tcl`` (timing report),
+``syn/etm.tcl`` (timing model of one module), ``syn/strip_modules.py``
+(netlist without the modelled modules), ``syn/stat_summary.py`` (cell
+statistics by unit with every instance counted, then by module),
+``syn/pnr_report.tcl`` and ``syn/pnr_table.py`` (layout figures and table).
 
 .. list-table::
    :header-rows: 1
@@ -90,37 +83,28 @@ Timing report
 reads the slow-corner libraries only. One timing update gives every figure,
 because every filtered query repeats the arrival search:
 
-- Every startpoint is placed in one path group, by the unit that holds it
-  (``u_csr``, ``u_fsm``, ``u_chz`` and so on, the ADC of every chain as
-  ``u_adc``), by the APB inputs or by the other input ports. The groups sort
-  the paths and change no slack.
-- The endpoints are sorted the same way, with the output ports split into
-  the RFIC, MAC and APB ports and the others.
-- For each endpoint set one query returns the worst path of every start
-  group, which gives the worst path between every pair of units. The
-  worst path into a unit is the worst over its pairs.
-- The worst path through the swap strobe ``fsm_swap`` (the ``clear`` of every
-  unit) is the slack of the cell that drives it, and the endpoint is found
-  among the endpoints of equal slack.
-
-A pair without a path is written as ``no path``, and a unit that is not in
-the design as ``not in this design``. The log gives the wall-clock time of
-every step.
+Startpoints are placed in path groups by the unit that holds them (the ADC
+of every chain as ``u_adc``), the APB inputs or the other input ports, and
+endpoints are sorted the same way with the outputs split into RFIC, MAC, APB
+and other ports. The groups change no slack. One query per endpoint set
+returns the worst path of every start group, which gives the worst path
+between every pair of units, and the worst path into a unit is the worst over
+its pairs. The worst path through the swap strobe ``fsm_swap`` (the
+``clear`` of every unit) is the slack of its driver. A pair without a path is
+written as ``no path``, and a missing unit as ``not in this design``.
 
 The four-chain design does not fit in memory flat (the standalone OpenSTA
 passed 16.8 GB during the update). ``make synth-timing-hier``, which ``make
 synth`` runs for more than one chain, therefore times it in two levels:
 
 - The measurement tree (``gdf_chz_meas``) and the data tree
-  (``gdf_chz_tree``) of the channelizer are each timed alone. Their
-  register-to-register paths are reported from that run, and each is written
-  as a timing model (``write_timing_model``).
-- A copy of the netlist without the two modules takes the models in their
-  place, and the top-level report runs on it.
-- The models hold setup values that do not depend on the input slew. A first
+  (``gdf_chz_tree``) are each timed alone, which gives their
+  register-to-register paths, and written as timing models.
+- The top-level report runs on a copy of the netlist with the models in
+  place of the two modules.
+- The models' setup values do not depend on the input slew, so a first
   top-level run records the worst slew at every model input, the models are
-  extracted again with those slews, and the second top-level run gives the
-  figures.
+  extracted again with those slews, and a second run gives the figures.
 
 Against flat runs the models after the second extraction gave the same
 figures to within 1.6 ps on the one-chain netlist (``make synth
@@ -226,73 +210,68 @@ commit 480ebe1). Levels count the cells on the path.
    :header-rows: 1
 
    * - Path
-     - Slack (ps), levels
+     - Slack (ps)
+     - Levels
      - Start of the worst path
-   * - into ``u_adc``
-     - +1894, 11
-     - ``u_csr/csr_enable``
-   * - into ``u_cca``
-     - +1922, 13
+   * - into ``u_adc``, ``u_cca``, ``u_csr``, ``u_dss``, ``u_evt``, ``u_fsm``, ``u_ofd``, ``u_pwr``
+     - +1894, +1922, +1809, +1508, +1843, +1740, +1665, +1490
+     - 11, 13, 15, 17, 13, 16, 17, 17
      - ``u_csr/csr_enable``
    * - into ``u_chz``
-     - +1637, 38
+     - +1637
+     - 38
      - a measurement stage D' (+1842 from ``u_csr/csr_enable``)
-   * - into ``u_csr``
-     - +1809, 15
-     - ``u_csr/csr_enable``
-   * - into ``u_dss``
-     - +1508, 17
-     - ``u_csr/csr_enable``
-   * - into ``u_evt``
-     - +1843, 13
-     - ``u_csr/csr_enable``
-   * - into ``u_fsm``
-     - +1740, 16
-     - ``u_csr/csr_enable``
    * - into ``u_gcl``
-     - +1261, 28
+     - +1261
+     - 28
      - ``u_csr/csr_enable``, through ``fsm_swap``
-   * - into ``u_ofd``
-     - +1665, 17
-     - ``u_csr/csr_enable``
-   * - into ``u_pwr``
-     - +1490, 17
-     - ``u_csr/csr_enable``
    * - to the APB outputs
-     - +1448, 14
+     - +1448
+     - 14
      - ``paddr``
    * - to the stream and other outputs
-     - +2111, 13
+     - +2111
+     - 13
      - stream FIFO read pointer to ``p20_tlast``
    * - ``u_fsm`` to ``u_gcl``
-     - +1613, 31
+     - +1613
+     - 31
      - ``u_fsm/fsm_state_q``
    * - ``u_gcl`` to the RFIC port
-     - +2303, 4
+     - +2303
+     - 4
      - ``u_gcl/.../gcl_lna_q``
    * - ``u_pwr`` to ``u_evt``
-     - +2595, 15
+     - +2595
+     - 15
      - ``u_pwr/pwr_p20_dbm_q``
    * - ``u_evt`` to ``u_fsm``
-     - +2463, 15
+     - +2463
+     - 15
      - ``u_evt/evt_sat_s2``
    * - ``u_ofd`` and ``u_dss`` to ``u_fsm``
      - +2519, +2470
+     -
      - ``ofd_detect``, ``dss_detect``
    * - ``u_fsm`` to ``u_chz``, ``u_pwr``, ``u_cca``
      - +2193, +1842, +2273
+     -
      - ``u_fsm/fsm_state_q``
    * - ``u_fsm`` to the MAC port
-     - +2407, 3
+     - +2407
+     - 3
      - ``u_fsm/fsm_reason_q``
    * - ``u_gcl`` to ``u_chz`` (theta) and to ``u_pwr``
      - +2440, +2232
+     -
      - ``gcl_theta_q``, ``gcl_settle_q``
    * - APB inputs to ``u_csr``
-     - +1832, 15
+     - +1832
+     - 15
      - ``paddr``
    * - swap and clear fan-out (through ``fsm_swap``)
-     - +1261, 28
+     - +1261
+     - 28
      - ``u_csr/csr_enable`` to ``gcl_rho_q``
 
 The configuration fan-out starts at ``csr_enable`` in nearly every unit. That
@@ -413,14 +392,12 @@ and drive X after an edge without a read, so a wrapper that relied on a held
 macro output would show it. The flow's macro list (``GDF_MACROS``) and
 ``syn/models`` still hold ``fakeram7_256x32``, which nothing instantiates.
 
-The unit folder ``dv/unit/ram_map`` runs in CI and compares the mapping with
-the behavioural model in Icarus. Each test builds one shape twice, once with
-``GDF_SYNTH_MACROS`` and the macro models and once with the behavioural
-model, drives both with the same 20,000 cycles of random traffic (a fill,
-then random accesses with a quarter of the reads on the address written in
-the same cycle, then sparse reads so that ``rd_data`` must hold), checks each
-against a reference memory in the bench, and compares the two read-data
-traces cycle by cycle. The 13 shapes are every depth and width pair that the
+The tests of ``dv/unit/ram_map`` (``ram_map_*``, in CI) build each shape
+twice in Icarus, with the macros and with the behavioural model, drive both
+with the same 20,000 cycles of random traffic (a fill, random accesses with a
+quarter of the reads on the address being written, sparse reads so that
+``rd_data`` must hold), check each against a reference memory and compare
+the two read-data traces cycle by cycle. The 13 shapes are every depth and width pair that the
 four-chain and the one-chain builds instantiate (1198x41, 1198x11, 128x12,
 128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128)
 and one shape on the 32-word tile (20x60). The bench caught each of three
@@ -751,15 +728,14 @@ unit, ``rst_n`` keeps its budgets, and the recovery and removal checks of
 every flop are timed from it. Only the top and the synchronizer alone keep
 the false path.
 
-``syn/pnr_report.tcl`` runs at the end of the flow's final report and writes
-``gdf_pnr.rpt`` beside it: the worst setup and hold slack at each corner, the
-count of violating endpoints and the count of signal nets with two or more
-pins and no routing. ``syn/pnr_table.py`` reads that file, the flow's final
-metrics (cells including tap cells, utilization, and the worst slacks, which
-must agree with ours to 0.1 ps), the violation count of the last
-detailed-routing pass and the wall-clock time of every step. A run without
-all of these is written as not finished, with the step it reached. Run time
-is the sum of the step times with two cores on a shared machine.
+``syn/pnr_report.tcl`` writes ``gdf_pnr.rpt`` beside the flow's final report
+with the worst setup and hold slack at each corner, the violating endpoints
+and the signal nets of two or more pins without routing. ``syn/pnr_table.py``
+adds the flow's final metrics (cells with tap cells, utilization, and worst
+slacks that must agree with ours to 0.1 ps), the violations of the last
+detailed-routing pass and the step times. A run without all of these is
+written as not finished, with the step it reached. Run time is the sum of the
+step times with two cores on a shared machine.
 
 Results
 ~~~~~~~
