@@ -695,11 +695,13 @@ The bank is as large in its parts as in one piece (96,880 cells, see "Area"),
 but the data tree is not. The same flow maps stage A as one module to 140,490
 cells and stage B to 75,070 (``make synth-unit-<unit>`` of a wrapper of each
 stage at RTL commit 5c40962, not kept), against 110,389 for stage B in its
-parts. The flow's abc script maps for delay and then recovers area, and how
-much it recovers depends on what else is in the module, so a rail mapped
-without the other costs more. An area-only mapping would shrink the split's
-cost to a few percent but changes the mapping and timing of every unit, so it
-is not used. At four chains the growth is about 350,000 cells, which would
+parts. The logic is the same: a generic yosys mapping without the cell
+library, run by hand, gives one rail of stage B 29,192 cells in the new module
+and 58,434 for both rails in the old one. The flow's abc script maps for delay
+(``map -B 0.9``) and then recovers area, and how much it recovers depends on
+what else is in the module. With ``map -a`` in that step, also by hand, the
+split costs 4% to 8% and every module is smaller, but that changes the
+mapping and timing of every unit, so it is not used. At four chains the growth is about 350,000 cells, which would
 put the full design above its target of 2.5 million cells. ``make synth`` was
 not run on this RTL.
 
