@@ -175,13 +175,13 @@ Full design
      - 1,394,287
      - 28
      - +1261
-     - 54 minutes and 9 minutes (two cores)
+     - synthesis 54 minutes (two cores), report 9 minutes
    * - ``make synth`` (four chains), yosys step, then ``make synth-timing-hier``
      - main commit d810f34, before the filter bank
      - 5,019,773
      - 69
      - +325
-     - 40 minutes and 9 minutes (two cores)
+     - yosys step 40 minutes (two cores), report 9 minutes
 
 The times are wall-clock times on a machine that ran other builds. The
 four-chain run of this revision meets with +982.2 ps (worst path from the ADC
@@ -796,18 +796,6 @@ RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
      - 41.9%
      - 49 min
      - 78 of 78
-   * - ``gdf_csr``
-     - not finished (in step 3_4_place_resized, no 6_report.log)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
 
 The three finished runs have every net routed, no violation left after
 detailed routing and no negative slack at either corner. In each the worst
@@ -826,7 +814,8 @@ The row of ``gdf_gcl`` is from a run whose constraint file differed from the
 final one only in the exception for the synchronizer alone. Its run
 directory also holds the early steps of a stopped second run, which ``make
 pnr-report`` adds to the run time. ``gdf_csr`` had not finished when the
-table was made. ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in
+table was made (``make pnr-report``: in step 3_4_place_resized, no
+``6_report.log``). ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in
 ``PNR_UNITS`` but were not laid out, because their RTL is being changed.
 
 The fast library of the simple cells is a later release than the slow one.
