@@ -238,7 +238,7 @@ that measured it. Targets are the requirements' figures.
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
-| unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1294 ps (gdf_gcl); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
+| unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1270.5 ps (`gdf_ofd`, RTL commit bac3677); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
