@@ -17,6 +17,8 @@ R4 cases were run on the top-level testbench where a row names a test.
 The rows marked R5 come from a review of the measurement filter bank and the
 units that depend on its timing, given the requirements and the changed
 notes. Its figures come from Python on the shipped integer prototype.
+The rows marked V are findings of the top-level verification runs, kept here
+with their case and fix.
 
 .. list-table::
    :header-rows: 1
@@ -286,3 +288,13 @@ notes. Its figures come from Python on the shipped integer prototype.
      - low
      - Rewritten for the bank. The lock budget now also carries the 225-cycle wait of the short window after a settle.
      - ``top-lock``, ``ofd_gain_*_mid``, ``pwr`` unit tests
+   * - V-1
+     - ``LOSS_HOLD`` = 0, a -57 dBm legacy PPDU that saturates at step 0: the updates of ``gdf_pwr`` in flight at the coarse write hold noise from before the packet and arm the loss during the settle, so LOSS counts and the packet is taken again from INIT (1 count at 20 MHz, 2 at 160 MHz). The default hold hid it.
+     - medium
+     - Fixed in ``gdf_evt``: detect, rise and loss skip every update that leaves ``gdf_pwr`` up to 27 cycles after the last cycle of a gain write or settle, so no window of the old gain is judged. The update in flight was already referred with the rho of its samples.
+     - ``top-loss-gain-step`` (every width, a case at each coarse step and at the fine write, ``LOSS_HOLD`` = 0), ``evt_write_blank``
+   * - V-2
+     - Post-lock ADC RMS more than 1.5 dB from TA on 4 to 7 of 1,010 packets per seed: every gain write steps the analog DC offset, the loop keeps the estimate of the old gain until the fine write, and the residual reads as signal in the fine window (Ca high, fine gain below TA).
+     - medium
+     - Fixed in ``gdf_adc``: after every settle the mean of the next 256 samples (one L-STF period) is loaded into the loop (``ADC.DC_ACQ``, on at reset). ``gdf_evt`` skips the short windows that hold the load step for detect, rise and loss, and restarts the rise wait after them, so the load raises no DETECT or RISE at a neighbour's turn-on.
+     - ``make top-lock-full`` (post-lock RMS), ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``

@@ -111,6 +111,25 @@ the chain's ``CLIP`` counter. Chains cleared in ``MODE.CHAIN_MASK`` are still
 conditioned and counted, but take no part in any decision and their stream
 lanes read zero.
 
+While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
+2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
+the chain to the end of its settle, and while a packet is acquired. Every gain
+write steps the analog offset, so with ``ADC.DC_ACQ`` set (the reset value)
+the loop restarts after every settle: the
+mean of the 256 samples from the first cycle after the settle count (one L-STF
+period, over which the L-STF has no mean) replaces the estimate, and the
+first sample it is subtracted from is the one 257 cycles after the settle. A
+clip or an invalid sample among the 256, or a new gain write, abandons the
+acquisition and the estimate is kept.
+
+The short-window events are not taken on a window that holds samples from
+both sides of a gain write or of such a load. Absolute detect, relative rise
+and loss skip the updates that leave the power unit up to 27 cycles after the
+last cycle of a gain write or settle, and the first ``SHORT_WIN`` + 15 updates
+after a load of any chain. The relative rise waits 83 updates after that (see
+Neighbour guard, Settle). The neighbour level block keeps acting on these
+updates.
+
 RFIC gain port
 --------------
 
@@ -488,7 +507,8 @@ channel with the primary's. It acts on the events of the primary as follows:
   ``NBR_MARGIN`` - 15 dB, a relative rise is taken only from the fifth
   consecutive such update without a level or reference block.
 - **Settle.** A relative rise is taken only from the 83rd update after the last
-  gain write or settle, so that its reference was measured at the current gain.
+  gain write or settle, or after the updates skipped at a DC load (see ADC
+  input), so that its reference was measured at the current gain and offset.
 
 While the primary is blocked:
 
@@ -913,6 +933,13 @@ are in ``clk`` cycles (320 per microsecond).
      - RW
      - 1
      - DC-offset loop on
+   * -
+     -
+     - DC_ACQ
+     - 1
+     - RW
+     - 1
+     - DC acquisition after every settle (with DC_EN)
    * -
      -
      - DC_SHIFT

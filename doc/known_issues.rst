@@ -22,8 +22,6 @@ Failing tests
      - survives and is waived: the line is never elaborated, because no instance of gdf_chz_hb has three adder levels since stage A moved to gdf_chz_hb_const; the eqy proof did not finish
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases at 20, 40 and 80 MHz, 6 at 160 MHz, where a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 5.19 us even at the reset settle count); see the weaknesses below
-   * - ``top-loss-gain-step``
-     - with ``LOSS_HOLD`` = 0 a -57 dBm packet that saturates at step 0 counts LOSS and is taken again from INIT, because the update in flight at the coarse step holds mostly noise from before the packet; see the weaknesses below
    * - ``top-cca-reaction``
      - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
 
@@ -90,11 +88,6 @@ Weaknesses found by tests, probes or reasoning
   8 us L-STF, so the demodulator model finds no L-SIG. At 160 MHz a PPDU
   with every 20 MHz part at -10 dBm (-1 dBm in all) takes three coarse steps
   and locks at 5.19 us even with ``SETTLE`` = 64.
-- With ``LOSS_HOLD`` = 0 a packet that saturates at step 0 counts LOSS and is
-  taken again from INIT. The update in flight at the coarse step holds mostly
-  noise from before the packet, reads below ``LOSS_THRESH`` and arms the
-  loss, which is then fresh in COARSE (``top-loss-gain-step``, -57 dBm with
-  ``LOSS_THRESH`` 8 dB below). The default hold of 1280 cycles hides it.
 - With few counted blocks the long-window reading rests on one or two blocks
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below
@@ -304,16 +297,18 @@ Not yet done
   a path into a tree whose input sees a better slew than the worst one is
   read slightly pessimistic.
 - The four-chain margin is +982.2 ps before placement (``make
-  synth-timing-hier``, RTL with a DC acquisition in ``gdf_adc`` that was not
-  kept). It was not checked after placement.
+  synth-timing-hier``, RTL with an earlier DC acquisition in ``gdf_adc``).
+  It was not run on the acquisition now in the design and not checked after
+  placement.
 - The arithmetic of ``gdf_pwr`` and the two parallel multipliers of the
   detectors are not time-shared (below), and the data tree stages B to D keep
   their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
   ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see
-  the synthesis and timing notes, section "Layout"). The run of ``gdf_csr``
-  had not finished when the notes were written, and ``gdf_evt``, ``gdf_fsm``
-  and ``gdf_reset_sync`` have not been laid out on their current RTL.
+  the synthesis and timing notes, section "Layout"), ``gdf_adc`` on its RTL
+  before the DC acquisition. The run of ``gdf_csr`` had not finished when the
+  notes were written, and ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync``
+  have not been laid out on their current RTL.
 - The channelizer, the power unit and the two detectors have no layout run
   and are not in ``make pnr``. One chain of the channelizer, and even its
   largest kept submodule (stage A of the data tree, 220,124 cells), is above

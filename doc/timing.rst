@@ -310,9 +310,9 @@ also the reset net, so its data pin hung on 40,279 unbuffered loads
 its own flop, and the second run meets with +982.2 ps (worst path from the
 ADC conditioning into the power engine), +1834 ps inside the measurement bank
 and +1966 ps inside the data tree (their timing models). The second run's RTL
-also held a DC acquisition in ``gdf_adc`` that this revision does not have,
-which put ``gdf_adc`` at 27,708 cells against 25,312 without it, so this
-revision is about 2,400 cells smaller than the figure.
+also held an earlier DC acquisition in ``gdf_adc``, which put ``gdf_adc`` at
+27,708 cells against 25,312 without it. The acquisition now in the design
+(a 256-sample mean after every settle) was not synthesized.
 
 Slack by unit and across units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -348,8 +348,8 @@ a sharded test is the same code as that of a single run.
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82, -50 and -10 dBm, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
      - lock within the lock-latency limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
    * - ``top-loss-gain-step``
-     - flat-channel legacy PPDU on the primary 20 at -80 dBm (fine write only) and at -57 dBm (coarse step, then fine write) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 160 MHz with PRIMARY 7 (last leg into the combiner, so every write meets the update in flight) and at 20 MHz; one -57 dBm case with ``LOSS_HOLD`` 1280
-     - no LOSS counted while the PPDU is on air, lock, normal ``rx_start`` and ``rx_end``
+     - flat-channel legacy PPDU on the primary 20 at -80 dBm (fine write only), -57, -10 and +5 dBm (one, two and three coarse steps, then the fine write) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 20, 40, 80 and 160 MHz (PRIMARY 0, 1, 2 and 7; leg 7 is the last into the combiner, so every write meets the update in flight); one -57 dBm case at 160 MHz with ``LOSS_HOLD`` 1280
+     - no LOSS counted while the PPDU is on air, the coarse steps of the case taken (strobes with the step table's index and LNA state), a fine strobe at -80 dBm, lock, normal ``rx_start`` and ``rx_end``
    * - ``top-outside-20``, ``-40``, ``-80``
      - CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge, a swap before each case
      - no DETECT and no lock up to 10 us after the interferer ends; RISE is printed
@@ -758,12 +758,13 @@ partly made says so.
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset
    * - ``top-loss-gain-step``
-     - known failure on the -57 dBm cases with ``LOSS_HOLD`` = 0 (1 and 2
-       LOSS counts, then a lock); the -80 dBm cases pass. On a copy of the
-       tree with the power unit of main commit 7f716c0 put back (a deliberate
-       test bug, never in the product) the 160 MHz -57 dBm case counts LOSS
-       16 times and is not locked, and the scoreboard diverges at the first
-       return to INIT
+     - passed on every width and level since detect and loss skip the
+       updates in flight at a write, 0 divergences. Before that, the five
+       cases of the earlier test failed on the -57 dBm cases with
+       ``LOSS_HOLD`` = 0 (2 LOSS counts each at 20 and 160 MHz, then a lock).
+       On a copy of the tree with the power unit of main commit 7f716c0 put
+       back (a deliberate test bug, never in the product) the 160 MHz -57 dBm
+       case counted LOSS 16 times and was not locked
    * - ``top-outside-20``, ``-40``, ``-80``
      - passed on main commit 7f716c0 and with this round's state machine and
        power changes, no DETECT, RISE or lock, 0 divergences

@@ -5,6 +5,7 @@ module gdf_adc (
     input  wire        enable,
     input  wire        clear,
     input  wire        cfg_dc_en,
+    input  wire        cfg_dc_acq,
     input  wire [ 3:0] cfg_dc_shift,
     input  wire [ 7:0] cfg_clip_win,
     input  wire        adc_valid,
@@ -12,12 +13,15 @@ module gdf_adc (
     input  wire [11:0] adc_q,
     input  wire        dc_freeze,
     input  wire        dc_restore,
+    input  wire        settling,
+    input  wire        settle_end,
     output wire [11:0] cond_i,
     output wire [11:0] cond_q,
     output wire        clip,
     output wire [ 7:0] clip_count,
     output wire        clip_inc,
-    output wire        invalid_inc
+    output wire        invalid_inc,
+    output wire        dc_load
 );
 
   // The shared include holds constants for every unit.
@@ -29,6 +33,9 @@ module gdf_adc (
   localparam integer ADC_ACC_W = GDF_ADC_W + ADC_FRAC_W;
   localparam integer ADC_HIST_N = 256;
   localparam integer ADC_SNAP_W = 9;  // one saved estimate every 512 cycles
+  localparam integer ADC_ACQ_N = 256;  // one L-STF period, so the mean over it holds no tone
+  localparam integer ADC_ACQ_CNT_W = 9;
+  localparam integer ADC_ACQ_W = GDF_ADC_W + 8;
   localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
   localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
 
@@ -101,6 +108,48 @@ module gdf_adc (
   // clipped packet at too high a gain is far from the offset.
   wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1;
 
+  // ACQUISITION AFTER A SETTLE
+  // Every gain write steps the analog offset, so the estimate kept through the write is wrong at
+  // the new gain. The mean of the first ADC_ACQ_N samples after the settle replaces it. A clip, an
+  // invalid cycle or a new settle abandons the acquisition and the estimate is kept.
+  reg [ADC_ACQ_CNT_W-1:0] adc_acq_cnt;
+  reg signed [ADC_ACQ_W-1:0] adc_acq_sum_i;
+  reg signed [ADC_ACQ_W-1:0] adc_acq_sum_q;
+  reg adc_acq_load;
+  wire adc_acq_run = adc_acq_cnt != {ADC_ACQ_CNT_W{1'b0}};
+  wire adc_acq_bad = settling || !adc_valid_s1 || adc_clip_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
+      adc_acq_sum_i <= {ADC_ACQ_W{1'b0}};
+      adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
+      adc_acq_load <= 1'b0;
+    end else if (!cfg_dc_en || !cfg_dc_acq) begin
+      adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
+      adc_acq_load <= 1'b0;
+    end else if (settle_end) begin
+      adc_acq_cnt <= ADC_ACQ_N[ADC_ACQ_CNT_W-1:0];
+      adc_acq_sum_i <= {ADC_ACQ_W{1'b0}};
+      adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
+      adc_acq_load <= 1'b0;
+    end else if (adc_acq_run && adc_acq_bad) begin
+      adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
+      adc_acq_load <= 1'b0;
+    end else if (adc_acq_run) begin
+      adc_acq_cnt <= adc_acq_cnt - {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
+      adc_acq_sum_i <= adc_acq_sum_i + {{8{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
+      adc_acq_sum_q <= adc_acq_sum_q + {{8{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
+      adc_acq_load <= adc_acq_cnt == {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      adc_acq_load <= 1'b0;
+    end
+  end
+
+  // The sum of 256 samples shifted up by 8 is the mean with 16 fraction bits.
+  wire signed [ADC_ACC_W-1:0] adc_acq_mean_i = {adc_acq_sum_i, 8'd0};
+  wire signed [ADC_ACC_W-1:0] adc_acq_mean_q = {adc_acq_sum_q, 8'd0};
+
   // SAVED ESTIMATES
   // The estimate follows the low tones of a strong packet while its detection
   // is still under way. A restore at the start of an acquisition takes the
@@ -122,7 +171,13 @@ module gdf_adc (
       adc_snap_old_q <= {ADC_ACC_W{1'b0}};
     end else begin
       adc_snap_count <= adc_snap_count + {{(ADC_SNAP_W - 1) {1'b0}}, 1'b1};
-      if (dc_restore) begin
+      if (adc_acq_load) begin
+        // Both saved estimates take the new one, so a restore never brings back the old gain's.
+        adc_snap_new_i <= adc_acq_mean_i;
+        adc_snap_new_q <= adc_acq_mean_q;
+        adc_snap_old_i <= adc_acq_mean_i;
+        adc_snap_old_q <= adc_acq_mean_q;
+      end else if (dc_restore) begin
         adc_snap_new_i <= adc_snap_old_i;
         adc_snap_new_q <= adc_snap_old_q;
       end else if (adc_snap_take) begin
@@ -141,6 +196,9 @@ module gdf_adc (
     end else if (!cfg_dc_en) begin
       adc_acc_i <= {ADC_ACC_W{1'b0}};
       adc_acc_q <= {ADC_ACC_W{1'b0}};
+    end else if (adc_acq_load) begin
+      adc_acc_i <= adc_acq_mean_i;
+      adc_acc_q <= adc_acq_mean_q;
     end else if (dc_restore) begin
       adc_acc_i <= adc_snap_old_i;
       adc_acc_q <= adc_snap_old_q;
@@ -220,6 +278,7 @@ module gdf_adc (
   assign clip_inc = adc_clip_s2;
   assign invalid_inc = adc_invalid_s2;
   assign clip_count = adc_clip_cnt_s2;
+  assign dc_load = adc_acq_load;
 
   // The conditioning runs whatever the enable, so the trees drain.
   /* verilator lint_off UNUSEDSIGNAL */

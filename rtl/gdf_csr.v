@@ -50,6 +50,7 @@ module gdf_csr #(
     output wire         cfg_dsss_en,
     output wire [  5:0] cfg_bss_color,
     output wire         cfg_dc_en,
+    output wire         cfg_dc_acq,
     output wire [  3:0] cfg_dc_shift,
     output wire [  7:0] cfg_clip_win,
     output wire [  7:0] cfg_sat_thresh,
@@ -379,6 +380,7 @@ module gdf_csr #(
   assign cfg_bss_color = csr_act[32*GDF_CW_MODE+GDF_MODE_BSS_COLOR_LSB+:6];
 
   assign cfg_dc_en = csr_act[32*GDF_CW_ADC+GDF_ADC_DC_EN];
+  assign cfg_dc_acq = csr_act[32*GDF_CW_ADC+GDF_ADC_DC_ACQ];
   assign cfg_dc_shift = csr_act[32*GDF_CW_ADC+GDF_ADC_DC_SHIFT_LSB+:4];
   assign cfg_clip_win = csr_act[32*GDF_CW_ADC+GDF_ADC_CLIP_WIN_LSB+:8];
   assign cfg_sat_thresh = csr_act[32*GDF_CW_ADC+GDF_ADC_SAT_THRESH_LSB+:8];

@@ -16,11 +16,13 @@ module gdf_evt #(
     input  wire [            11:0] cfg_loss_thresh,
     input  wire [            15:0] cfg_loss_hold,
     input  wire [            11:0] cfg_nbr_margin,
+    input  wire [             5:0] cfg_short_win,
     input  wire                    ign_loss_en,
     input  wire [            11:0] ign_loss_dbm,
     input  wire [NUM_CHAINS*8-1:0] clip_count,
     input  wire                    gain_write,
     input  wire                    settling,
+    input  wire                    dc_load,
     input  wire                    short_valid,
     input  wire [            11:0] p20_dbm,
     input  wire [            11:0] p20_old_dbm,
@@ -58,8 +60,49 @@ module gdf_evt #(
   localparam integer NEAR_DROP = 60;  // q-dB, near a neighbour onset 15 dB under the margin
   localparam integer ONSET_WAIT = 4;  // short updates a rise waits out near an onset
   localparam integer ONSET_W = 3;
+  localparam integer FLIGHT = 27;  // cycles from meas_valid to short_valid in gdf_pwr
+  localparam integer FLIGHT_W = 5;
+  localparam integer LOAD_SPAN = 15;  // updates from a DC load to the first leg sample after it
+  localparam integer LOAD_W = 6;
 
   wire              evt_ok = enable & ~clear;
+
+  // WRITE BLANK
+  // The updates in flight at a gain write leave gdf_pwr up to FLIGHT cycles after it with windows
+  // of the old gain. After the settle the windows restart, so no window holds both gains.
+  reg [FLIGHT_W-1:0] evt_flight_cnt;
+  wire evt_write_blank = gain_write | settling | (evt_flight_cnt != {FLIGHT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_flight_cnt <= {FLIGHT_W{1'b0}};
+    end else if (gain_write | settling) begin
+      evt_flight_cnt <= FLIGHT[FLIGHT_W-1:0];
+    end else if (evt_flight_cnt != {FLIGHT_W{1'b0}}) begin
+      evt_flight_cnt <= evt_flight_cnt - 1'b1;
+    end
+  end
+
+  // LOAD BLANK
+  // A DC load of gdf_adc steps the conditioned samples without restarting the windows. The step
+  // stays in the window until the window holds only leg samples whose oldest tap follows it,
+  // that is for the window length plus LOAD_SPAN updates. The blank counts them down.
+  reg [LOAD_W-1:0] evt_load_cnt;
+  wire [LOAD_W-1:0] evt_win = (cfg_short_win < 6'd4) ? 6'd4 :
+      (cfg_short_win > 6'd32) ? 6'd32 : cfg_short_win;
+  wire evt_load_blank = dc_load | (evt_load_cnt != {LOAD_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_load_cnt <= {LOAD_W{1'b0}};
+    end else if (clear) begin
+      evt_load_cnt <= {LOAD_W{1'b0}};
+    end else if (dc_load) begin
+      evt_load_cnt <= evt_win + LOAD_SPAN[LOAD_W-1:0];
+    end else if (short_valid & (evt_load_cnt != {LOAD_W{1'b0}})) begin
+      evt_load_cnt <= evt_load_cnt - 1'b1;
+    end
+  end
 
   // SATURATION MASK
   reg  [MASK_W-1:0] evt_mask_cnt;
@@ -99,14 +142,14 @@ module gdf_evt #(
   end
 
   // RISE WAIT
-  // The reference 4 us back must be a window taken after the last gain write and settle, or a
-  // settle transient and the gain step itself read as a rise.
+  // The reference 4 us back must be a window taken after the last gain write, settle and DC load,
+  // or a settle transient, a load step and the gain step itself read as a rise.
   reg [RISE_WAIT_W-1:0] evt_rise_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_rise_wait <= RISE_WAIT[RISE_WAIT_W-1:0];
-    end else if (!evt_ok | gain_write | settling) begin
+    end else if (!evt_ok | gain_write | settling | evt_load_blank) begin
       evt_rise_wait <= RISE_WAIT[RISE_WAIT_W-1:0];
     end else if (short_valid & (evt_rise_wait != {RISE_WAIT_W{1'b0}})) begin
       evt_rise_wait <= evt_rise_wait - 1'b1;
@@ -150,7 +193,7 @@ module gdf_evt #(
       evt_valid_s1 <= short_valid & evt_ok;
       if (short_valid) begin
         evt_full_s1 <= short_full;
-        evt_qual_s1 <= short_full & ~settling;
+        evt_qual_s1 <= short_full & ~evt_write_blank & ~evt_load_blank;
         evt_ready_s1 <= ~gain_write & ~settling & (evt_rise_wait == {RISE_WAIT_W{1'b0}});
         evt_det_s1 <= p20_now >= det_thresh;
         evt_low_s1 <= (p20_now < loss_thresh) | (ign_loss_en & (p20_now < ign_thresh));
@@ -259,13 +302,13 @@ module gdf_evt #(
 
   // LOSS HOLD
   // A gain write restarts the measurement, because a low verdict taken at the old gain says nothing
-  // about the signal at the new one.
+  // about the signal at the new one. Loss judges only the windows that detect may use.
   reg evt_below;
   reg [HOLD_W-1:0] evt_hold_cnt;
   reg evt_loss_s2;
 
-  wire evt_arm = evt_valid_s1 & evt_full_s1 & evt_low_s1;
-  wire evt_restart = evt_valid_s1 & evt_full_s1 & ~evt_low_s1;
+  wire evt_arm = evt_valid_s1 & evt_qual_s1 & evt_low_s1;
+  wire evt_restart = evt_valid_s1 & evt_qual_s1 & ~evt_low_s1;
   wire evt_count_en = ~settling & short_full & (evt_hold_cnt != HOLD_MAX);
   wire evt_loss_d = ~evt_restart & ~gain_write & evt_below & (evt_hold_cnt >= cfg_loss_hold);
 

@@ -106,6 +106,7 @@ module gdf_top #(
   wire cfg_dsss_en;
   wire [5:0] cfg_bss_color;
   wire cfg_dc_en;
+  wire cfg_dc_acq;
   wire [3:0] cfg_dc_shift;
   wire [7:0] cfg_clip_win;
   wire [7:0] cfg_sat_thresh;
@@ -163,6 +164,7 @@ module gdf_top #(
   wire [N*8-1:0] adc_clip_count;
   wire [N-1:0] adc_clip_inc;
   wire [N-1:0] adc_invalid_inc;
+  wire [N-1:0] adc_dc_load;
 
   wire chz_meas_valid;
   wire [N*8*16-1:0] chz_meas_i;
@@ -268,6 +270,7 @@ module gdf_top #(
           .enable         (cfg_enable),
           .clear          (fsm_swap),
           .cfg_dc_en      (cfg_dc_en),
+          .cfg_dc_acq     (cfg_dc_acq),
           .cfg_dc_shift   (cfg_dc_shift),
           .cfg_clip_win   (cfg_clip_win),
           .adc_valid      (adc_valid[chain]),
@@ -275,12 +278,15 @@ module gdf_top #(
           .adc_q          (adc_q[chain*12+:12]),
           .dc_freeze      (gcl_dc_freeze[chain] | fsm_dc_hold),
           .dc_restore     (fsm_dc_restore),
+          .settling       (gcl_dc_freeze[chain]),
+          .settle_end     (gcl_settle_end[chain]),
           .cond_i         (adc_cond_i[chain*12+:12]),
           .cond_q         (adc_cond_q[chain*12+:12]),
           .clip           (),
           .clip_count     (adc_clip_count[chain*8+:8]),
           .clip_inc       (adc_clip_inc[chain]),
-          .invalid_inc    (adc_invalid_inc[chain])
+          .invalid_inc    (adc_invalid_inc[chain]),
+          .dc_load        (adc_dc_load[chain])
       );
       /* verilator lint_on PINCONNECTEMPTY */
     end
@@ -408,11 +414,13 @@ module gdf_top #(
       .cfg_loss_thresh (cfg_loss_thresh),
       .cfg_loss_hold   (cfg_loss_hold),
       .cfg_nbr_margin  (cfg_nbr_margin),
+      .cfg_short_win   (cfg_short_win),
       .ign_loss_en     (fsm_ign_loss_en),
       .ign_loss_dbm    (fsm_ign_loss_dbm),
       .clip_count      (adc_clip_count),
       .gain_write      (|gcl_rfic_strobe),
       .settling        (gcl_settle_busy),
+      .dc_load         (|adc_dc_load),
       .short_valid     (pwr_short_valid),
       .p20_dbm         (pwr_p20_dbm),
       .p20_old_dbm     (pwr_p20_old_dbm),
@@ -711,6 +719,7 @@ module gdf_top #(
       .cfg_dsss_en      (cfg_dsss_en),
       .cfg_bss_color    (cfg_bss_color),
       .cfg_dc_en        (cfg_dc_en),
+      .cfg_dc_acq       (cfg_dc_acq),
       .cfg_dc_shift     (cfg_dc_shift),
       .cfg_clip_win     (cfg_clip_win),
       .cfg_sat_thresh   (cfg_sat_thresh),

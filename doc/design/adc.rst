@@ -59,7 +59,8 @@ The accumulator is held (not updated) when any of these is true in the cycle
 the sample sits in stage 1:
 
 - ``dc_freeze`` is high (gdf_gcl holds it from a gain strobe until that write's
-  settle count ends, and gdf_fsm holds it while a packet is acquired);
+  settle count ends, and gdf_fsm holds it while a packet is acquired). An
+  acquisition load still takes place under the hold (below);
 - the sample is invalid, so a gap in the ADC stream does not pull the estimate
   towards zero;
 - the sample is a clip (either rail at -2048 or 2047), because the mean of a
@@ -72,6 +73,32 @@ one. A ``dc_restore`` pulse from gdf_fsm loads the accumulator with the older
 one, which is 512 to 1023 cycles old and so predates the packet being
 acquired, and copies it into the newer one. The restore takes precedence over
 the hold and over the update, and has no effect while ``cfg_dc_en`` is 0.
+
+Acquisition after a settle
+--------------------------
+
+Every gain write steps the analog offset, and the hold keeps the estimate of
+the old gain. At coarse step 2 the packet sits at -31 to -38 dBFS, so that
+residual reads as signal in the fine window and the fine gain lands low. The
+loop therefore restarts after every settle of its chain:
+
+- ``settle_end`` in cycle *e* (from gdf_gcl, the first cycle of the new gain)
+  clears two 20-bit sums and loads a count of 256;
+- in cycles *e* + 1 to *e* + 256 the sample in stage 1 (ADC samples *e* to
+  *e* + 255) is added to the sums;
+- in cycle *e* + 257 ``dc_load`` is high, and the accumulator and both saved
+  estimates are loaded with sum << 8, the mean with 16 fraction bits. The
+  sample in stage 1 in cycle *e* + 258 is the first one it is subtracted from.
+
+256 samples are one L-STF period, so the L-STF adds nothing to the mean. A
+clip, an invalid sample or ``settling`` in stage 1 during the count abandons
+the acquisition without a load, and a new ``settle_end`` starts it again. The
+load takes precedence over the restore, the hold and the update. The saved
+estimates take the load as well, so a later restore never returns an estimate
+of the old gain. With ``cfg_dc_en`` = 0 no acquisition runs.
+
+``dc_load`` goes to gdf_evt, which skips the short windows that hold the load
+step (see the events notes).
 
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
 subtraction is made (*dc* = 0). When the loop is turned on again it starts

@@ -50,7 +50,8 @@ in cycle *t* + 2. A sample in a cycle without *ok*, or followed by one, is lost.
 
 Stage 1 registers, from the values in cycle *t*:
 
-- the qualifier *q* = ``short_full`` & !``settling``;
+- the qualifier *q* = ``short_full`` & !*wb* & !*lb*, with the write blank
+  *wb* and the load blank *lb* of cycle *t* (see Blanks);
 - the rise qualifier *a* = (*w* = 0) & !``gain_write`` & !``settling``, with
   *w* the rise wait count of cycle *t* (see Rise wait);
 - *det* = ``p20_dbm`` >= ``cfg_det_thresh``;
@@ -130,6 +131,29 @@ still holds for 16 more updates. The state machine uses it to leave an IGNORE
 entered on the block and restore the gain before the guard opens (see the
 state machine notes).
 
+Blanks
+------
+
+Two blanks keep detect, rise and loss off windows that hold samples of two
+gains or two DC estimates. They leave the saturation mask and the neighbour
+block alone, so a neighbour hit on such a window still blocks.
+
+- The write blank *wb*\ (*c*) = ``gain_write`` | ``settling`` | (*f*\ (*c*)
+  != 0). The 5-bit count *f* loads 27 in every cycle with ``gain_write`` or
+  ``settling`` and counts down to 0 otherwise. Updates of ``gdf_pwr`` taken
+  before a write leave it up to 27 cycles later with full windows of the old
+  gain, after a settle shorter than that as well. Later updates were emptied
+  by the restart at the settle.
+- The load blank *lb*\ (*c*) = ``dc_load`` | (*b*\ (*c*) != 0). The 6-bit
+  count *b* is cleared by ``clear``, loads *W* + 15 on ``dc_load``
+  (*W* = ``cfg_short_win`` clamped to [4, 32]) and counts down on
+  ``short_valid``. The load of ``gdf_adc`` does not restart the windows. A
+  window is clean of it once its oldest leg sample has its oldest tap after
+  the load, *E* + 16 (*W* - 1) cycles after it (*E* = 225, see the power
+  notes), and the update then needs 27 more cycles to arrive. The first
+  ``short_valid`` after ``dc_load`` belongs to an update at most 26 cycles
+  before the load, so the (*W* + 16)-th is the first clean one.
+
 Rise wait
 ---------
 
@@ -146,11 +170,11 @@ transient read as a rise. ``gdf_pwr`` marks a refilling window with
 
 A 7-bit count *w* therefore holds the rise off:
 
-- *w*\ (*c*\ +1) = 82 when !*ok*\ (*c*), ``gain_write`` or ``settling`` is high in *c*;
+- *w*\ (*c*\ +1) = 82 when !*ok*\ (*c*), ``gain_write``, ``settling`` or *lb*\ (*c*) is high in *c*;
 - otherwise *w*\ (*c*\ +1) = *w*\ (*c*) - 1 on ``short_valid`` when *w*\ (*c*) > 0.
 
-*w* resets to 82. The first 82 samples after the last cycle with a write or a
-settle have *a* = 0, so the first sample that can raise ``rise`` has its
+*w* resets to 82. The first 82 samples after the last cycle with a write, a
+settle or the load blank have *a* = 0, so the first sample that can raise ``rise`` has its
 reference at least two updates after that cycle, past the update in flight.
 The count depends on the ``gdf_pwr`` pipeline (``short_valid`` 27 cycles after
 ``meas_valid``), not on the leg response. Detect and loss do not wait.
@@ -160,13 +184,14 @@ Loss
 
 Loss uses the same stage 1 registers with *low* = ``p20_dbm`` <
 ``cfg_loss_thresh``, or ``ign_loss_en`` high and ``p20_dbm`` <
-``ign_loss_dbm`` (both signed, taken in the ``short_valid`` cycle *t*), and the
-value of ``short_full`` in cycle *t*. The state machine drives
+``ign_loss_dbm`` (both signed, taken in the ``short_valid`` cycle *t*), and
+the qualifier *q* of cycle *t*. The state machine drives
 ``ign_loss_en`` in IGNORE, where the gain a strong packet left can put the
 noise above ``cfg_loss_thresh`` (see the state machine notes, IGNORE loss
-level). A sample with
-``short_full`` low is ignored by loss. With *arm* a stage 1 sample that is full
-and low and *restart* one that is full and not low, in cycle *c*:
+level). A sample with *q* low is ignored by loss, so a window refilling, taken
+before a write or holding a DC load is never judged. With *arm* a stage 1
+sample with *q* that is low and *restart* one with *q* that is not low, in
+cycle *c*:
 
 - *below*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart* or ``gain_write``; 1 on *arm*; else *below*\ (*c*);
 - *n*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart*, ``gain_write`` or !*below*\ (*c*); else *n*\ (*c*) + 1 when ``settling`` is low, ``short_full`` is high and *n*\ (*c*) < 65535 in *c*; else *n*\ (*c*);
@@ -228,7 +253,7 @@ The rise wait count resets to 82 and the onset count to 0.
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs eight tests.
+``make unit-evt`` builds the unit with its bound checker and runs ten tests.
 The testbench carries its own cycle model of these notes and compares every
 output in every cycle, over directed cases (mask timing for clip windows of 1
 to 255 and settle counts of 0 to 300, thresholds at and around each compare,
@@ -237,6 +262,8 @@ of out-of-channel subchannels, the rise wait after reset, writes, settles of 0
 to 300 cycles, ``enable`` low and ``clear``, ``nbr_quiet`` against the hold,
 the rise reference and near levels at and around their compare, the onset
 wait, a hold that skips refilling updates,
-loss hold timing with settle and refill, the IGNORE loss level on and off
+loss hold timing with settle and refill, the write blank at 1 to 40 cycles
+after a write without a settle, the load blank for windows of 0 to 63 on
+detect, loss and the rise wait, the IGNORE loss level on and off
 and below and above ``cfg_loss_thresh``) and 400,000 random cycles with
 random configuration, IGNORE level, ``clear`` and ``enable``.

@@ -62,6 +62,7 @@ struct Cplx {
 
 struct AdcConfig {
   bool dc_en = true;
+  bool dc_acq = true;
   unsigned dc_shift = 10;
   unsigned clip_win = 32;
 };
@@ -71,6 +72,7 @@ struct AdcOut {
   bool clip = false;
   unsigned clip_count = 0;
   bool clip_inc = false, invalid_inc = false;
+  bool dc_load = false;  // the acquired mean enters the accumulator in this cycle
 };
 
 class AdcModel {
@@ -79,7 +81,7 @@ class AdcModel {
   void reset();
   // One clock edge with the inputs of the current cycle.
   void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze,
-            bool dc_restore = false);
+            bool dc_restore = false, bool settling = false, bool settle_end = false);
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
 
@@ -91,6 +93,9 @@ class AdcModel {
   std::array<int64_t, 2> snap_new_{};  // saved DC estimates, see gdf_adc
   std::array<int64_t, 2> snap_old_{};
   unsigned snap_count_ = 0;
+  unsigned acq_count_ = 0;  // samples of the acquisition still to take
+  std::array<int64_t, 2> acq_sum_{};
+  bool acq_load_ = false;
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;

@@ -10,19 +10,46 @@ void AdcModel::reset() {
   acc_[0] = acc_[1] = 0;
   snap_new_[0] = snap_new_[1] = snap_old_[0] = snap_old_[1] = 0;
   snap_count_ = 0;
+  acq_count_ = 0;
+  acq_sum_[0] = acq_sum_[1] = 0;
+  acq_load_ = false;
   hist_.fill(0);
   hist_pos_ = 0;
   count_ = 0;
 }
 
 void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q,
-                    bool dc_freeze, bool dc_restore) {
+                    bool dc_freeze, bool dc_restore, bool settling, bool settle_end) {
+  // ACQUISITION AFTER A SETTLE, the mean of 256 samples loaded in the cycle after the last
+  const bool load = acq_load_;
+  const std::array<int64_t, 2> mean = {acq_sum_[0] * 256, acq_sum_[1] * 256};
+  if (!cfg.dc_en || !cfg.dc_acq) {
+    acq_count_ = 0;
+    acq_load_ = false;
+  } else if (settle_end) {
+    acq_count_ = 256;
+    acq_sum_ = {0, 0};
+    acq_load_ = false;
+  } else if (acq_count_ != 0 && (settling || !s1_valid_ || s1_clip_)) {
+    acq_count_ = 0;
+    acq_load_ = false;
+  } else if (acq_count_ != 0) {
+    acq_load_ = acq_count_ == 1;
+    --acq_count_;
+    acq_sum_[0] += s1_x_[0];
+    acq_sum_[1] += s1_x_[1];
+  } else {
+    acq_load_ = false;
+  }
+
   // SAVED ESTIMATES, one every 512 cycles, the older one restored
   const bool snap_take = snap_count_ == 0;
   snap_count_ = (snap_count_ + 1) & 511;
   std::array<int64_t, 2> saved = snap_old_;
   for (int rail = 0; rail < 2; ++rail) {
-    if (dc_restore) {
+    if (load) {
+      snap_new_[rail] = snap_old_[rail] = mean[rail];
+    } else if (dc_restore) {
       snap_new_[rail] = snap_old_[rail];
     } else if (snap_take) {
       snap_old_[rail] = snap_new_[rail];
@@ -40,6 +67,8 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
     (rail ? next.cond_q : next.cond_i) = y;
     if (!cfg.dc_en)
       acc_[rail] = 0;
+    else if (load)
+      acc_[rail] = mean[rail];
     else if (dc_restore)
       acc_[rail] = saved[rail];
     else if (s1_valid_ && !s1_clip_ && !dc_freeze)  // held on freeze, invalid, clip
@@ -47,6 +76,7 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   }
   next.clip = next.clip_inc = s1_clip_;
   next.invalid_inc = s1_invalid_;
+  next.dc_load = acq_load_;
 
   // CLIP WINDOW
   unsigned w = cfg.clip_win & 0xFF;

@@ -98,6 +98,7 @@ void TopModel::decode() {
   const uint32_t mask = field(kMode, 0, 4), bw = field(kMode, 4, 2), primary = field(kMode, 8, 3);
 
   adc_cfg_.dc_en = field(kAdc, 0, 1);
+  adc_cfg_.dc_acq = field(kAdc, 1, 1);
   adc_cfg_.dc_shift = field(kAdc, 4, 4);
   adc_cfg_.clip_win = field(kAdc, 8, 8);
 
@@ -122,6 +123,7 @@ void TopModel::decode() {
   evt_cfg_.loss_thresh = signed_field(kLoss, 0, 12);
   evt_cfg_.loss_hold = field(kLoss, 16, 16);
   evt_cfg_.nbr_margin = signed_field(kNeighbor, 0, 12);
+  evt_cfg_.short_win = field(kWindow, 0, 6);
 
   cca_cfg_.bw = bw;
   cca_cfg_.primary = primary;
@@ -421,6 +423,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   for (int n = 0; n < kMaxChains; ++n) evt_in.clip_count[n] = adc_out[n].clip_count;
   evt_in.gain_write = out.rfic_strobe != 0;
   evt_in.settling = gcl_out.settle_busy;
+  for (int n = 0; n < kMaxChains; ++n) evt_in.dc_load = evt_in.dc_load || adc_out[n].dc_load;
   evt_in.short_valid = short_valid;
   evt_in.p20_dbm = short_.p20_dbm;
   evt_in.p20_old_dbm = short_.p20_old_dbm;
@@ -522,7 +525,8 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   for (int n = 0; n < kMaxChains; ++n) {
     const bool valid = n < num_chains_ && ((in.adc_valid >> n) & 1);
     adc_[n].step(adc_cfg_, clear, valid, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12),
-                 gcl_out.dc_freeze[n] || fsm_out.dc_hold, fsm_out.dc_restore);
+                 gcl_out.dc_freeze[n] || fsm_out.dc_hold, fsm_out.dc_restore, gcl_out.dc_freeze[n],
+                 gcl_out.settle_end[n]);
   }
   gcl_.step(gcl_in);
   fsm_.step(fsm_in);

@@ -53,7 +53,7 @@ std::vector<Register> build_map() {
        f("TRACK_EN", 13, 1, RW, 0), f("COLOR_EN", 14, 1, RW, 0), f("OBSS_EN", 15, 1, RW, 0),
        f("BSS_COLOR", 16, 6, RW, 0)});
   add("ADC", 0x104, true, false,
-      {f("DC_EN", 0, 1, RW, 1), f("DC_SHIFT", 4, 4, RW, 10), f("CLIP_WIN", 8, 8, RW, 32),
+      {f("DC_EN", 0, 1, RW, 1), f("DC_ACQ", 1, 1, RW, 1), f("DC_SHIFT", 4, 4, RW, 10), f("CLIP_WIN", 8, 8, RW, 32),
        f("SAT_THRESH", 16, 8, RW, 4)});
   add("RFIC", 0x108, true, false, {f("SETTLE", 0, 10, RW, 64)});
   add("LNA_GAIN", 0x10C, true, false, {Field{"G", 0, 32, RW, 0x2D1E0F00u}});

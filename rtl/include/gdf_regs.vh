@@ -96,6 +96,7 @@ localparam integer GDF_MODE_BSS_COLOR_LSB = 16;
 
 // ADC FIELDS
 localparam integer GDF_ADC_DC_EN = 0;
+localparam integer GDF_ADC_DC_ACQ = 1;
 localparam integer GDF_ADC_DC_SHIFT_LSB = 4;
 localparam integer GDF_ADC_CLIP_WIN_LSB = 8;
 localparam integer GDF_ADC_SAT_THRESH_LSB = 16;
@@ -130,7 +131,7 @@ localparam integer GDF_CCA_ED_HYST_LSB = 16;
 
 // WRITABLE BITS OF EACH CONFIGURATION WORD
 localparam [31:0] GDF_MSK_MODE = 32'h003F_FF7F;
-localparam [31:0] GDF_MSK_ADC = 32'h00FF_FFF1;
+localparam [31:0] GDF_MSK_ADC = 32'h00FF_FFF3;
 localparam [31:0] GDF_MSK_RFIC = 32'h0000_03FF;
 localparam [31:0] GDF_MSK_LNA_GAIN = 32'hFFFF_FFFF;
 localparam [31:0] GDF_MSK_STEP = 32'h0000_037F;
@@ -157,7 +158,7 @@ localparam [31:0] GDF_MSK_OBSS_PD = 32'h0000_0FFF;
 
 // RESET VALUES (negative dB values as 12-bit two's complement)
 localparam [31:0] GDF_RST_MODE = 32'h0000_080F;  // 4 chains, 20 MHz, 2.4 GHz, DSSS on
-localparam [31:0] GDF_RST_ADC = 32'h0004_20A1;  // DC on, shift 10, clip win 32, sat 4
+localparam [31:0] GDF_RST_ADC = 32'h0004_20A3;  // DC on, acquisition on, shift 10, clip win 32, sat 4
 localparam [31:0] GDF_RST_RFIC = 32'h0000_0040;  // settle 64
 localparam [31:0] GDF_RST_LNA_GAIN = 32'h2D1E_0F00;  // 0, 15, 30, 45 dB
 localparam [31:0] GDF_RST_STEP0 = 32'h0000_031E;  // index 30, LNA 3

@@ -9,6 +9,8 @@ constexpr uint32_t kNbrQuiet = 8;  // short updates below the margin before nbr_
 constexpr uint32_t kRiseWait = 82;  // short updates after a settle before a rise can be taken
 constexpr int kNearDrop = 60;  // q-dB under the margin at which a neighbour is near an onset
 constexpr uint32_t kOnsetWait = 4;  // near updates a rise waits out
+constexpr uint32_t kFlight = 27;  // gdf_pwr latency from meas_valid to short_valid
+constexpr uint32_t kLoadSpan = 15;  // updates from a DC load to the first leg sample after it
 }  // namespace
 
 void EvtModel::reset() {
@@ -25,12 +27,19 @@ void EvtModel::reset() {
   rise_wait_ = kRiseWait;
   onset_count_ = 0;
   old_ref1_ = near_ref1_ = 0;
+  flight_count_ = 0;
+  load_count_ = 0;
 }
 
 void EvtModel::step(const EvtIn &in) {
   const EvtConfig &cfg = in.cfg;
   const bool ok = in.enable && !in.clear;
   EvtOut next = out_;
+
+  // BLANKS: windows from before a write, and windows that hold a DC load
+  const bool write_blank = in.gain_write || in.settling || flight_count_ != 0;
+  const bool load_blank = in.dc_load || load_count_ != 0;
+  const uint32_t win = cfg.short_win < 4 ? 4 : (cfg.short_win > 32 ? 32 : cfg.short_win);
 
   // SATURATION
   bool hit = false;
@@ -79,8 +88,8 @@ void EvtModel::step(const EvtIn &in) {
   }
 
   // LOSS
-  const bool arm = valid1_ && full1_ && low1_;
-  const bool restart = valid1_ && full1_ && !low1_;
+  const bool arm = valid1_ && qual1_ && low1_;
+  const bool restart = valid1_ && qual1_ && !low1_;
   bool below_next;
   uint32_t hold_next;
   if (!ok || restart || in.gain_write) {
@@ -101,7 +110,7 @@ void EvtModel::step(const EvtIn &in) {
   // STAGE 1
   const bool valid1_next = in.short_valid && ok;
   if (valid1_next) {
-    qual1_ = in.short_full && !in.settling;
+    qual1_ = in.short_full && !write_blank && !load_blank;
     ready1_ = !in.gain_write && !in.settling && rise_wait_ == 0;
     det1_ = in.p20_dbm >= cfg.det_thresh;
     diff1_ = in.p20_dbm - in.p20_old_dbm;
@@ -122,10 +131,21 @@ void EvtModel::step(const EvtIn &in) {
   next.cnt_inc = (next.sat && !out_.sat ? 1u : 0u) | (next.detect && !out_.detect ? 2u : 0u) |
                  (next.rise && !out_.rise ? 4u : 0u) | (next.loss && !out_.loss ? 8u : 0u);
 
-  if (!ok || in.gain_write || in.settling)
+  if (!ok || in.gain_write || in.settling || load_blank)
     rise_wait_ = kRiseWait;
   else if (in.short_valid && rise_wait_ > 0)
     --rise_wait_;
+
+  if (in.gain_write || in.settling)
+    flight_count_ = kFlight;
+  else if (flight_count_ != 0)
+    --flight_count_;
+  if (in.clear)
+    load_count_ = 0;
+  else if (in.dc_load)
+    load_count_ = win + kLoadSpan;
+  else if (in.short_valid && load_count_ != 0)
+    --load_count_;
 
   sat1_ = sat1_next;
   mask_count_ = mask_next;

@@ -35,6 +35,7 @@ struct EvtConfig {
   int loss_thresh = 0;
   uint32_t loss_hold = 0;
   int nbr_margin = 0;
+  uint32_t short_win = 16;
 };
 
 struct EvtIn {
@@ -44,6 +45,7 @@ struct EvtIn {
   std::array<uint32_t, kChains> clip_count{};
   bool gain_write = false;
   bool settling = false;
+  bool dc_load = false;  // a DC load of any chain
   bool short_valid = false;
   int p20_dbm = 0;
   int p20_old_dbm = 0;
@@ -91,6 +93,8 @@ class EvtModel {
   uint32_t nbr_hold_ = 0;  // short updates the neighbour block still holds
   uint32_t rise_wait_ = 0;  // short updates before the 4 us reference follows the last settle
   uint32_t onset_count_ = 0;  // near updates without a guard hit, up to the onset wait
+  uint32_t flight_count_ = 0;  // cycles after a write or settle while old updates can arrive
+  uint32_t load_count_ = 0;  // short updates whose window can still hold a DC load
 };
 
 // CLEAR-CHANNEL ASSESSMENT

@@ -19,6 +19,8 @@ struct In {
   int i = 0;
   int q = 0;
   int freeze = 0;
+  int settling = 0;
+  int settle_end = 0;
 };
 
 class Bench {
@@ -40,6 +42,7 @@ class Bench {
     dut.enable = 1;
     dut.clear = 0;
     dut.cfg_dc_en = dc_en;
+    dut.cfg_dc_acq = 1;
     dut.cfg_dc_shift = shift;
     dut.cfg_clip_win = win;
     dut.adc_valid = 0;
@@ -64,6 +67,8 @@ class Bench {
     dut.adc_i = in.i & 0xfff;
     dut.adc_q = in.q & 0xfff;
     dut.dc_freeze = in.freeze;
+    dut.settling = in.settling;
+    dut.settle_end = in.settle_end;
     dut.clk = 0;
     dut.eval();
     dut.clk = 1;
@@ -230,6 +235,81 @@ int test_clip(bool invalid_case) {
   return b.finish();
 }
 
+// DC acquisition after a settle, with the loop held as through a packet: the offset steps at the
+// write, the mean of the 256 samples from the settle end is loaded 257 cycles after it, and the
+// output mean is then zero. A clip abandons the acquisition and a new settle restarts it.
+int test_acquire() {
+  Bench b("adc_dc_acquire");
+  b.reset(1, 6, 32);
+  std::mt19937 rng(7);
+  std::normal_distribution<double> g(0.0, 20.0);
+  struct Case {
+    long clip_at, resettle_at;
+  };
+  const Case cases[] = {{-1, -1}, {252, -1}, {-1, 100}};
+  long base = 0;
+  for (const Case &c : cases) {
+    double dc_i = 300.0, dc_q = -150.0;
+    const long write = base + 2000, end = write + 64;
+    const long last_end = c.resettle_at < 0 ? end : end + c.resettle_at + 64;
+    const long t_stop = last_end + 1200;
+    long load_seen = -1;
+    int loads = 0;
+    double pre_i = 0, pre_q = 0, post_i = 0, post_q = 0;
+    int pre_n = 0, post_n = 0;
+    for (long t = base; t < t_stop; t++) {
+      if (t == write) {
+        dc_i = -500.0;
+        dc_q = 700.0;
+      }
+      In in;
+      in.i = int(std::lround(dc_i + g(rng)));
+      in.q = int(std::lround(dc_q + g(rng)));
+      in.freeze = t >= write;
+      in.settling = (t >= write && t < end) ||
+                    (c.resettle_at >= 0 && t >= end + c.resettle_at && t < last_end);
+      in.settle_end = t == end || t == last_end;
+      if (t == end + c.clip_at) in.i = 2047;
+      b.step(in);
+      if (b.dut.dc_load) {
+        ++loads;
+        load_seen = t;
+      }
+      long ts = t - kLat + 1;
+      if (ts >= end + 10 && ts < end + 250) {
+        pre_i += b.cond_i();
+        pre_q += b.cond_q();
+        ++pre_n;
+      }
+      if (ts >= last_end + 300 && ts < last_end + 556) {
+        post_i += b.cond_i();
+        post_q += b.cond_q();
+        ++post_n;
+      }
+    }
+    pre_i /= pre_n;
+    pre_q /= pre_n;
+    post_i /= post_n;
+    post_q /= post_n;
+    // the residual before the load is the step of the offset
+    b.check(std::fabs(pre_i + 800.0) < 5.0 && std::fabs(pre_q - 850.0) < 5.0, "mean I before the load",
+            long(pre_i), -800);
+    if (c.clip_at >= 0) {
+      b.check(loads == 0, "loads after a clipped acquisition", loads, 0);
+      b.check(std::fabs(post_i + 800.0) < 5.0 && std::fabs(post_q - 850.0) < 5.0, "mean I kept",
+              long(post_i), -800);
+    } else {
+      b.check(loads == 1, "loads", loads, 1);
+      b.check(load_seen == last_end + 256, "load cycle", load_seen, last_end + 256);
+      // 256 samples of 20 LSB rms noise leave 1.25 LSB rms in the estimate
+      b.check(std::fabs(post_i) < 5.0, "mean I after the load", long(post_i), 0);
+      b.check(std::fabs(post_q) < 5.0, "mean Q after the load", long(post_q), 0);
+    }
+    base = t_stop;
+  }
+  return b.finish();
+}
+
 // adc_valid high through reset: no invalid pulse for the reset value of stage 1.
 int test_reset_valid() {
   Bench b("adc_reset_valid");
@@ -265,6 +345,7 @@ int main(int argc, char **argv) {
   if (t == "adc_clip_window") return test_clip(false);
   if (t == "adc_invalid") return test_clip(true);
   if (t == "adc_reset_valid") return test_reset_valid();
+  if (t == "adc_dc_acquire") return test_acquire();
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }

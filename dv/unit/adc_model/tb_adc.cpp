@@ -13,6 +13,7 @@ struct Stim {
   bool valid = true;
   int i = 0, q = 0;
   bool freeze = false, clear = false, restore = false;
+  bool settling = false, settle_end = false;
   gdf::AdcConfig cfg;
 };
 
@@ -36,6 +37,7 @@ int main(int argc, char **argv) {
   dut.enable = 1;
   dut.clear = 0;
   dut.cfg_dc_en = 1;
+  dut.cfg_dc_acq = 1;
   dut.cfg_dc_shift = 10;
   dut.cfg_clip_win = 32;
   dut.adc_valid = 1;
@@ -53,6 +55,8 @@ int main(int argc, char **argv) {
 
   const int64_t kCycles = 400000;
   int64_t mismatches = 0, invalid_seen = 0, invalid_pulses = 0, clips_driven = 0, clip_pulses = 0, restores = 0;
+  int64_t loads = 0;
+  int settle_left = 0;
   bool prev_freeze = false;
   Stim s;
   int dc_i = 300, dc_q = -150;
@@ -79,6 +83,7 @@ int main(int argc, char **argv) {
         dc_q = static_cast<int>(rng() % 1601) - 800;
       }
       s.cfg.dc_en = !(phase == 6 && (rng() & 1));
+      s.cfg.dc_acq = (rng() % 4) != 0;
       s.clear = true;
       s.cfg.clip_win = static_cast<unsigned>(rng() % 256);
       if (cyc == 0) {
@@ -102,6 +107,15 @@ int main(int argc, char **argv) {
       dc_i = static_cast<int>(rng() % 1601) - 800;
       dc_q = static_cast<int>(rng() % 1601) - 800;
     }
+    // a settle at every offset step and now and then without one, its end starting an acquisition
+    s.settle_end = false;
+    if (settle_left > 0) {
+      s.settling = true;
+      if (--settle_left == 0) s.settling = false, s.settle_end = true;
+    } else {
+      s.settling = false;
+      if (phase != -1 && (cyc % 1500 == 0 || (rng() % 3000) == 0)) settle_left = 1 + static_cast<int>(rng() % 100);
+    }
     --phase_len;
     if (freeze_rate > 0 && uni(rng) < freeze_rate) s.freeze = !s.freeze;
     if (freeze_rate == 0) s.freeze = (phase == 0) && ((cyc / 3000) % 4 == 3);
@@ -123,6 +137,7 @@ int main(int argc, char **argv) {
 
     // DRIVE
     dut.cfg_dc_en = s.cfg.dc_en;
+    dut.cfg_dc_acq = s.cfg.dc_acq;
     dut.cfg_dc_shift = s.cfg.dc_shift;
     dut.cfg_clip_win = s.cfg.clip_win;
     dut.clear = s.clear;
@@ -131,6 +146,8 @@ int main(int argc, char **argv) {
     dut.adc_q = static_cast<uint32_t>(xq) & 0xFFF;
     dut.dc_freeze = s.freeze;
     dut.dc_restore = s.restore;
+    dut.settling = s.settling;
+    dut.settle_end = s.settle_end;
     dut.enable = (rng() % 8) != 0;
     dut.eval();
 
@@ -138,7 +155,8 @@ int main(int argc, char **argv) {
     const gdf::AdcOut &e = model.out();
     int ci = gdf::sign_extend(dut.cond_i, 12), cq = gdf::sign_extend(dut.cond_q, 12);
     bool ok = ci == e.cond_i && cq == e.cond_q && dut.clip == e.clip && dut.clip_count == e.clip_count &&
-              dut.clip_inc == e.clip_inc && dut.invalid_inc == e.invalid_inc;
+              dut.clip_inc == e.clip_inc && dut.invalid_inc == e.invalid_inc && dut.dc_load == e.dc_load;
+    loads += dut.dc_load;
     if (!ok) {
       if (mismatches < 10)
         std::printf("mismatch cycle %" PRId64 ": dut cond %d,%d clip %d count %d inc %d inv %d, model %d,%d %d %u %d %d\n",
@@ -154,7 +172,7 @@ int main(int argc, char **argv) {
       ++settle_n;
     }
 
-    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore);
+    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore, s.settling, s.settle_end);
     dut.clk = 1;
     dut.eval();
     dut.clk = 0;
@@ -170,7 +188,8 @@ int main(int argc, char **argv) {
   std::printf("DC loop k=8, offset (300,-150): residual mean after 8 time constants %.2f, %.2f LSB (target |x| <= 1)\n",
               resid_i, resid_q);
   std::printf("DC estimate restores %" PRId64 " (target at least 10)\n", restores);
-  bool pass = mismatches == 0 && restores >= 10 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
+  std::printf("DC loads after a settle %" PRId64 " (target at least 20)\n", loads);
+  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)

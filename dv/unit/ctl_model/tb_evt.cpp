@@ -37,11 +37,13 @@ struct Bench {
     d.cfg_loss_thresh = in.cfg.loss_thresh & 0xFFF;
     d.cfg_loss_hold = in.cfg.loss_hold;
     d.cfg_nbr_margin = in.cfg.nbr_margin & 0xFFF;
+    d.cfg_short_win = in.cfg.short_win & 0x3F;
     uint32_t clips = 0;
     for (int n = 0; n < 4; ++n) clips |= (in.clip_count[n] & 0xFF) << (8 * n);
     d.clip_count = tb::chains_only(clips, 8);
     d.gain_write = in.gain_write;
     d.settling = in.settling;
+    d.dc_load = in.dc_load;
     d.short_valid = in.short_valid;
     d.p20_dbm = in.p20_dbm & 0xFFF;
     d.p20_old_dbm = in.p20_old_dbm & 0xFFF;
@@ -109,6 +111,7 @@ EvtConfig random_config(std::mt19937_64 &rng) {
                   : hold_kind == 2 ? tb::rand_int(rng, 0, 3000)
                                    : tb::rand_int(rng, 0, 65535);
   cfg.nbr_margin = tb::chance(rng, 0.7) ? tb::rand_int(rng, -100, 200) : tb::rand_int(rng, -2048, 2047);
+  cfg.short_win = tb::chance(rng, 0.5) ? 16 : tb::rand_int(rng, 0, 63);
   return cfg;
 }
 
@@ -121,6 +124,7 @@ struct Traffic {
   int level = 0;
   int write_gap = 1000;
   int settle_left = 0;
+  int load_left = -1;  // cycles to the DC load after a settle, none when negative
   int refill_left = 0;
   int disable_left = 0;
   int no_ref_left = 0;  // gdf_pwr reads +2047 for p20_old_dbm without a full reference
@@ -164,6 +168,7 @@ struct Traffic {
     if (settle_left > 0) {
       in.settling = true;
       if (--settle_left == 0) {
+        load_left = tb::chance(rng, 0.7) ? 257 : -1;
         refill_left = tb::chance(rng, 0.8) ? tb::rand_int(rng, 16, 400) : 0;
         if (tb::chance(rng, 0.5)) no_ref_left = tb::rand_int(rng, 0, 1280);
       }
@@ -175,6 +180,9 @@ struct Traffic {
       in.settling = true;
     }
     if (refill_left > 0) --refill_left;
+    if (load_left >= 0 && (in.gain_write || in.settling)) load_left = -1;
+    if (load_left == 0 || tb::chance(rng, 1.0 / 20000)) in.dc_load = true;
+    if (load_left >= 0) --load_left;
     in.short_full = refill_left == 0 && !tb::chance(rng, 0.01);
 
     // IGNORE loss level around the sample level, above and below LOSS_THRESH

@@ -33,6 +33,8 @@ struct In {
   uint32_t hold = 1280;
   uint32_t clip[4] = {0, 0, 0, 0};
   bool gain_write = false, settling = false, short_valid = false, short_full = true;
+  bool dc_load = false;
+  uint32_t win = 16;
   int p20 = -400, old = -400;
   bool ign_en = false;
   int ign = -2048;
@@ -50,10 +52,15 @@ struct Model {
   uint32_t nbr_hold = 0;  // updates the neighbour block still holds after the last one over the margin
   uint32_t wait = 82;     // updates before a rise may be taken after a settle
   uint32_t onset = 0;     // near updates without a guard hit, up to 4
+  uint32_t flight = 0;    // cycles left in which an update from before a write can arrive
+  uint32_t load = 0;      // updates left whose window can hold a DC load
   uint32_t inc = 0;
 
   void step(const In &x) {
     bool ok = x.enable && !x.clear;
+    bool write_blank = x.gain_write || x.settling || flight != 0;
+    bool load_blank = x.dc_load || load != 0;
+    uint32_t win = x.win < 4 ? 4 : x.win > 32 ? 32 : x.win;
     // Stage 2 decisions from the stage 1 registers and this cycle's configuration.
     uint32_t inch = (1u << (1u << x.bw)) - 1u;
     bool over = false, over_old = false, near = false;
@@ -70,8 +77,8 @@ struct Model {
     bool rise_guard = nbr_hit || over_old || (near && onset != 4);
     uint32_t n_onset = !ok ? 0 : !v1 ? onset : (nbr_hit || over_old || !near) ? 0 : (onset != 4 ? onset + 1 : 4);
     bool rise_hit = d1 >= x.rise;
-    bool arm = v1 && full1 && low1;
-    bool restart = v1 && full1 && !low1;
+    bool arm = v1 && q1 && low1;
+    bool restart = v1 && q1 && !low1;
 
     bool n_detect = v1 ? (det1 && q1 && !nbr_hit) : detect;
     bool n_rise = v1 ? (rise_hit && q1 && ready1 && !rise_guard) : rise;
@@ -121,7 +128,7 @@ struct Model {
     v1 = x.short_valid && ok;
     if (x.short_valid) {
       full1 = x.short_full;
-      q1 = x.short_full && !x.settling;
+      q1 = x.short_full && !write_blank && !load_blank;
       ready1 = !x.gain_write && !x.settling && wait == 0;
       det1 = x.p20 >= x.det;
       low1 = x.p20 < x.loss || (x.ign_en && x.p20 < x.ign);
@@ -131,10 +138,12 @@ struct Model {
       r_near1 = x.old + x.margin - 60;
       for (int k = 0; k < 8; ++k) sub1[k] = x.sub[k];
     }
-    if (!ok || x.gain_write || x.settling)
+    if (!ok || x.gain_write || x.settling || load_blank)
       wait = 82;
     else if (x.short_valid && wait > 0)
       --wait;
+    flight = (x.gain_write || x.settling) ? 27 : (flight ? flight - 1 : 0);
+    load = x.clear ? 0 : x.dc_load ? win + 15 : (x.short_valid && load) ? load - 1 : load;
   }
 };
 
@@ -160,6 +169,8 @@ void apply(const In &x) {
   dut->clip_count = x.clip[0] | (x.clip[1] << 8) | (x.clip[2] << 16) | (x.clip[3] << 24);
   dut->gain_write = x.gain_write;
   dut->settling = x.settling;
+  dut->dc_load = x.dc_load;
+  dut->cfg_short_win = x.win;
   dut->short_valid = x.short_valid;
   dut->p20_dbm = tc12(x.p20);
   dut->p20_old_dbm = tc12(x.old);
@@ -310,6 +321,8 @@ void test_detect_rise_nbr() {
   x.settling = true;
   check(!sample(x).detect, "detect while settling");
   x.settling = false;
+  check(!sample(x).detect, "detect on an update in flight at the settle");
+  for (int i = 0; i < 27; ++i) cycle(x);
   check(sample(x).detect, "detect after qualifiers");
 
   // Neighbour block at 40 MHz, primary 1: subchannel 0 is the neighbour.
@@ -417,10 +430,11 @@ void test_rise_wait() {
     for (int i = 1; i <= 82; ++i) check(!sample(x).rise, "rise inside the wait after enable low or clear");
     check(sample(x).rise, "no rise after the wait that follows enable low or clear");
   }
-  // Detect does not wait.
+  // Detect does not wait beyond the updates in flight at the write.
   x.gain_write = true;
   cycle(x);
   x.gain_write = false;
+  for (int i = 0; i < 27; ++i) cycle(x);
   x.p20 = x.det;
   Out o = sample(x);
   check(o.detect && !o.rise, "detect held by the rise wait, or rise not held");
@@ -590,6 +604,107 @@ void test_loss() {
   check(rise_at == t + 3 + 20, "loss after the write not at t + 3 + hold");
 }
 
+// An update in flight at a write is not judged: with no settle, samples up to 27 cycles after the
+// write are ignored by loss and detect, and the first one after that arms the loss.
+void test_write_blank() {
+  for (int gap : {1, 10, 26, 27, 28, 40}) {
+    reset();
+    In x;
+    x.hold = 0;
+    x.p20 = x.loss - 8;
+    for (int i = 0; i < 50; ++i) cycle(x);
+    x.gain_write = true;
+    cycle(x);
+    x.gain_write = false;
+    for (int i = 1; i < gap; ++i) cycle(x);
+    x.short_valid = true;
+    cycle(x);
+    x.short_valid = false;
+    bool seen = false;
+    for (int i = 0; i < 10; ++i) seen |= cycle(x).loss;
+    check(seen == (gap > 27), "loss after a sample " + std::to_string(gap) + " cycles after a write");
+  }
+}
+
+// A DC load blanks detect and loss for the window plus 15 updates, and the rise wait restarts
+// after the blank.
+void test_load_blank() {
+  for (uint32_t win : {0u, 4u, 16u, 32u, 63u}) {
+    reset();
+    In x;
+    x.win = win;
+    x.hold = 0;
+    x.p20 = x.det + 10;
+    uint32_t blank = (win < 4 ? 4 : win > 32 ? 32 : win) + 15;
+    for (int i = 0; i < 16 * 100; ++i) {
+      x.short_valid = (i % 16) == 0;
+      cycle(x);
+    }
+    check(dut->detect, "no detect before the load");
+    x.short_valid = false;
+    x.dc_load = true;
+    cycle(x);
+    x.dc_load = false;
+    uint32_t dark = 0;
+    bool back = false;
+    for (int u = 0; u < 60 && !back; ++u) {
+      x.short_valid = true;
+      cycle(x);
+      x.short_valid = false;
+      for (int i = 0; i < 15; ++i) cycle(x);
+      if (dut->detect) back = true;
+      else ++dark;
+    }
+    check(back && dark == blank, "detect blanked for " + std::to_string(dark) + " updates, expected " +
+                                     std::to_string(blank) + ", window " + std::to_string(win));
+    // loss is judged from the same update on
+    reset();
+    x = In();
+    x.win = win;
+    x.hold = 0;
+    x.p20 = x.loss - 8;
+    x.dc_load = true;
+    cycle(x);
+    x.dc_load = false;
+    uint32_t quiet = 0;
+    bool lost = false;
+    for (int u = 0; u < 60 && !lost; ++u) {
+      x.short_valid = true;
+      cycle(x);
+      x.short_valid = false;
+      for (int i = 0; i < 15; ++i) lost |= cycle(x).loss;
+      if (!lost) ++quiet;
+    }
+    check(lost && quiet == blank, "loss judged after " + std::to_string(quiet) + " updates, expected " +
+                                      std::to_string(blank));
+    // rise waits 82 updates after the blank
+    reset();
+    x = In();
+    x.win = win;
+    x.p20 = x.old + x.rise + 4;
+    for (int u = 0; u < 100; ++u) {
+      x.short_valid = true;
+      cycle(x);
+      x.short_valid = false;
+      for (int i = 0; i < 15; ++i) cycle(x);
+    }
+    check(dut->rise, "no rise before the load");
+    x.dc_load = true;
+    cycle(x);
+    x.dc_load = false;
+    int first = -1;
+    for (int u = 0; u < 200 && first < 0; ++u) {
+      x.short_valid = true;
+      cycle(x);
+      x.short_valid = false;
+      for (int i = 0; i < 15; ++i)
+        if (cycle(x).rise && first < 0) first = u;
+    }
+    check(first == (int)blank + 82, "rise back at update " + std::to_string(first) + ", expected " +
+                                        std::to_string(blank + 82));
+  }
+}
+
 // IGNORE loss level: a sample under it is low like one under the loss threshold, only while enabled.
 void test_ign_loss() {
   reset();
@@ -655,6 +770,7 @@ void test_random() {
       x.loss = rnd_range(-420, -330);
       x.margin = rnd_range(-20, 120);
       x.hold = rnd_range(0, 600);
+      x.win = (rnd() % 2) ? 16 : (uint32_t)rnd_range(0, 63);
     }
     if (c % 3000 == 0) {
       x.ign_en = (rnd() % 3) == 0;
@@ -663,10 +779,11 @@ void test_random() {
     x.enable = (rnd() % 4000) != 0 ? (x.enable || (rnd() % 50) == 0) : false;
     x.clear = (rnd() % 3000) == 0;
     for (int k = 0; k < 4; ++k) x.clip[k] = (uint32_t)rnd_range(0, (int)x.sat_thresh + 2);
-    x.gain_write = settle_left == 0 && (rnd() % 900) == 0;
+    x.gain_write = settle_left == 0 && (rnd() % 2500) == 0;
     if (x.gain_write) settle_left = rnd_range(0, 80);
     x.settling = settle_left > 0 && !x.gain_write ? true : (x.gain_write && settle_left > 0);
     if (settle_left > 0 && !x.gain_write) --settle_left;
+    x.dc_load = (rnd() % 20000) == 0;
     x.short_valid = (c % 16) == 0;
     if (x.short_valid) {
       x.short_full = (rnd() % 20) != 0;
@@ -682,6 +799,8 @@ void test_random() {
   }
   // The stimulus must reach every event, or the comparison proves little.
   const char *names[5] = {"sat", "detect", "rise", "loss", "nbr_block"};
+  std::printf("events: sat %u detect %u rise %u loss %u nbr_block cycles %u\n", seen[0], seen[1], seen[2], seen[3],
+              seen[4]);
   for (int i = 0; i < 5; ++i) check(seen[i] > 10, std::string("random stimulus rarely reached ") + names[i]);
 }
 
@@ -701,6 +820,8 @@ int main(int argc, char **argv) {
   if (all || which == "nbr_rise") test_nbr_rise();
   if (all || which == "loss") test_loss();
   if (all || which == "ign_loss") test_ign_loss();
+  if (all || which == "write_blank") test_write_blank();
+  if (all || which == "load_blank") test_load_blank();
   if (all || which == "random") test_random();
   dut->final();
   delete dut;

@@ -210,7 +210,7 @@ that measured it. Targets are the requirements' figures.
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
-| full design synthesis, four chains | 2,228,889 cells, 69 RAM macros, worst setup slack +982.2 ps before placement (this revision with a DC acquisition in `gdf_adc` that was not kept, about 2,400 cells); 5,019,773 cells and +325 ps at main commit d810f34 before the filter bank | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
+| full design synthesis, four chains | 2,228,889 cells, 69 RAM macros, worst setup slack +982.2 ps before placement (with an earlier DC acquisition in `gdf_adc`, about 2,400 cells; the acquisition now in the design was not synthesized); 5,019,773 cells and +325 ps at main commit d810f34 before the filter bank | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
