@@ -1,4 +1,4 @@
-// Bound checkers of the ADC conditioning: invalid cycles, clips and the clip window.
+// Bound checkers of the ADC conditioning: invalid cycles, clips, the clip window and the DC load.
 module gdf_adc_sva (
     input logic        clk,
     input logic        rst_n,
@@ -11,7 +11,9 @@ module gdf_adc_sva (
     input logic        clip,
     input logic [ 7:0] clip_count,
     input logic        clip_inc,
-    input logic        invalid_inc
+    input logic        invalid_inc,
+    input logic        settle_end,
+    input logic        dc_load
 );
 
   // INVALID CYCLES
@@ -34,6 +36,20 @@ module gdf_adc_sva (
   a_clip_counted :
   assert property (@(posedge clk) disable iff (!rst_n) clip |-> clip_count != 8'd0);
 
+  // DC LOAD
+  logic [8:0] since_settle;  // cycles since the last settle end, saturating
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_settle <= 9'd511;
+    else if (settle_end) since_settle <= 9'd1;
+    else if (since_settle != 9'd511) since_settle <= since_settle + 9'd1;
+  end
+
+  a_load_after_settle :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_load |-> since_settle == 9'd257);
+  a_load_single :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_load |=> !dc_load);
+
 endmodule
 
 bind gdf_adc gdf_adc_sva u_adc_sva (
@@ -48,5 +64,7 @@ bind gdf_adc gdf_adc_sva u_adc_sva (
     .clip        (clip),
     .clip_count  (clip_count),
     .clip_inc    (clip_inc),
-    .invalid_inc (invalid_inc)
+    .invalid_inc (invalid_inc),
+    .settle_end  (settle_end),
+    .dc_load     (dc_load)
 );
