@@ -23,7 +23,7 @@ Failing tests
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases at 20, 40 and 80 MHz, 6 at 160 MHz, where a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 5.19 us even at the reset settle count); see the weaknesses below
    * - ``top-cca-reaction``
-     - 3 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannels 0 and 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
+     - 2 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannel 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once (3 of 68 before the DC acquisition, subchannel 0 of the 40 MHz channel as well). Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
 
 Missed targets
 --------------
@@ -110,8 +110,8 @@ Weaknesses found by tests, probes or reasoning
   settings were not measured.
 - The IGNORE reference takes only full short windows outside a settle. A
   transient that reads higher than the packet on such a window (a DC step at
-  a gain write seen through the primary leg at 20 MHz, for example) would
-  raise the reference, and a packet still on the air could then read 20 dB
+  a gain write or at the DC load after it, seen through the primary leg at
+  20 MHz, for example) would raise the reference, and a packet still on the air could then read 20 dB
   under it. IGNORE would end early and the packet would be acquired again
   from INIT. No test drives that case.
 - An acquisition without a full window outside a settle keeps the reference
@@ -265,6 +265,11 @@ Weaknesses found by tests, probes or reasoning
   fan-out net at the top level (the swap strobe, the configuration fields)
   carries its full load on one driver until placement buffers it.
 
+- The DC load after a settle is skipped by detect, rise and loss of
+  ``gdf_evt`` only. The OFDM and DSSS detectors, the digital gain loop, the
+  IGNORE reference and the long-window ED blocks take the windows around the
+  load as they come. The load removes a residual offset rather than adding
+  one, and no test showed an effect, but none measured one either.
 - The settle blank of the detectors is derived from a turn-on step (design
   review row R3-8). A -30 dB coarse step was not run against it on the
   filter bank.

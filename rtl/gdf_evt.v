@@ -52,8 +52,8 @@ module gdf_evt #(
   localparam integer NBR_QUIET = 8;  // short updates below the margin before nbr_quiet
   localparam integer QUIET_LEVEL_N = NBR_HOLD - NBR_QUIET;
   localparam [NBR_HOLD_W-1:0] QUIET_LEVEL = QUIET_LEVEL_N[NBR_HOLD_W-1:0];
-  // An update in flight in gdf_pwr at a gain write leaves it after the write with samples of the
-  // old gain referred with the new rho, so the rise waits two updates beyond the 4 us history.
+  // The updates in flight in gdf_pwr at a gain write leave it after the write with windows of the
+  // old gain, so the rise waits two updates beyond the 4 us history.
   localparam integer RISE_WAIT = 82;
   localparam integer RISE_WAIT_W = 7;
   localparam integer NEAR_W = GDF_DB_W + 2;

@@ -162,9 +162,9 @@ taken at one gain and after the last settle, or the gain step and the settle
 transient read as a rise. ``gdf_pwr`` marks a refilling window with
 ``p20_old_dbm`` = +2047, but two other cases reach the comparison:
 
-- the update in flight at a gain write leaves ``gdf_pwr`` after the write with
-  samples of the old gain referred with the new rho. After the INIT write it
-  reads 20 to 30 dB low, and 80 updates later it is the reference;
+- the updates in flight at a gain write leave ``gdf_pwr`` after the write
+  with windows of the old gain (referred with the rho of their samples), and
+  80 updates later they are the reference;
 - the first full windows after a settle still hold the settle transient
   through the tail of the measurement filter and read several dB high.
 
