@@ -21,7 +21,7 @@ Failing tests
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because no instance of gdf_chz_hb has three adder levels since stage A moved to gdf_chz_hb_const; the eqy proof did not finish
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
-     - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases at 20, 40 and 80 MHz, 6 at 160 MHz, where a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 5.19 us even at the reset settle count); see the weaknesses below
+     - every gain write waits its own settle count, so with ``RFIC.SETTLE`` at 256, 640 and 1023 a level that needs a coarse step misses 4.8 us plus one settle excess, the limit of the interface specification (5 of 15 cases on every width; at 160 MHz a -10 dBm PPDU per 20 MHz takes three coarse steps and locks at 4.78 us at the reset settle count, 5.19 us before the DC acquisition); see the weaknesses below
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannel 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once (3 of 68 before the DC acquisition, subchannel 0 of the 40 MHz channel as well). Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The cause was not isolated. The likely one is the spread of the reading itself: a full window holds 60 leg samples per chain, and the envelope is common to the chains. For complex Gaussian samples a 60-sample mean read once a block has a standard deviation of 0.48 dB, and it reads 1 dB high at least once in a 12 us step in 37% of 4,000 NumPy trials. The testbench's OFDM steps spread less, since a window of nearly a whole symbol has nearly constant power. Fewer counted blocks after the gain writes that follow a step widen the spread (see the weaknesses below). This was worked in NumPy, not measured on the design. The scoreboard reports no divergence
 
@@ -35,21 +35,6 @@ Missed targets
      - best figure
      - make target
      - reason
-   * - post-lock ADC RMS within 1.5 dB of TA
-     - 3 of 1,010 packets outside on seed 1000 (max 2.31 dB), 7 of 1,010 on
-       seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), most
-       at -27 to -30 dBm, this revision, scoreboard off
-     - ``make top-lock-full``
-     - every gain write steps the analog DC offset, and the DC loop keeps an
-       estimate made at the old gain until the fine write. At coarse step 2
-       the ADC sits at -31 to -38 dBFS, so the residual reads as signal in the
-       fine window, Ca reads high (by up to 1.3 dB on a probe of 160 packets)
-       and the fine gain lands below TA. A DC acquisition after every settle
-       (the mean of the next 256 samples loaded into the loop) left none of
-       1,010 packets outside on seeds 1000, 5000 and 6000, but its load step
-       raised DETECT counts on the primary at a neighbour's turn-on
-       (``top-dir-neighbour-onset``, ``top-dir-neighbour-80``), so it was not
-       kept.
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
        first figure, which the second design review rebudgeted to 0.6 us)
      - 0.405 us (129.5 cycles) on every width and leg
@@ -87,7 +72,7 @@ Weaknesses found by tests, probes or reasoning
   (``top-lock-settle-20`` to ``-160``), and at 1023 such locks come after the
   8 us L-STF, so the demodulator model finds no L-SIG. At 160 MHz a PPDU
   with every 20 MHz part at -10 dBm (-1 dBm in all) takes three coarse steps
-  and locks at 5.19 us even with ``SETTLE`` = 64.
+  and locks at 4.78 us with ``SETTLE`` = 64, 0.02 us inside the limit.
 - With few counted blocks the long-window reading rests on one or two blocks
   of two samples per chain. The OFDM envelope over 0.1 us is common to the
   chains, so the reading spreads by several dB (one block: 10% below

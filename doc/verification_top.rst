@@ -428,8 +428,29 @@ a time, each on its own seed set:
      - 3.85, 4.64, 5.48 us
      - 4.36 / 4.69 us
      - 6 of 1,010, worst 2.78 dB
+   * - ``top-lock-full``, ``LOCK_SEED=1000``
+     - bb5b8c7
+     - 998 of 1,000
+     - 3.94, 4.49, 5.40 us
+     - 4.14 / 4.58 us
+     - none of 1,010, worst 1.29 dB
+   * - ``top-lock-full``, ``LOCK_SEED=5000``
+     - bb5b8c7
+     - 996 of 1,000
+     - 3.92, 4.54, 5.13 us
+     - 4.48 / 4.57 us
+     - none of 1,010, worst 1.40 dB
+   * - ``top-lock-full``, ``LOCK_SEED=6000``
+     - bb5b8c7
+     - 995 of 1,000
+     - 3.90, 4.53, 5.17 us
+     - 4.25 / 4.44 us
+     - none of 1,010, worst 1.20 dB
 
-The runs on 880e561 used four and three shards at a time. Every late lock of the two runs on a52cb3f falls at -30.4 to -27.9 dBm or at -60.2 to
+The runs on 880e561 used four and three shards at a time. The runs on
+bb5b8c7 (the DC acquisition after every settle) used two shards at a time
+with ``--scoreboard=0``, and every late lock falls at -30.4 to -27.9 dBm or
+at -59.4 to -59.3 dBm, between 4.80 and 5.40 us. Every late lock of the two runs on a52cb3f falls at -30.4 to -27.9 dBm or at -60.2 to
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
 
@@ -730,7 +751,8 @@ partly made says so.
        noise max 3.96 us, 2 ED changes in 68 steps that must hold. With the
        minimum-phase tree in the last ``.ci/run``: 3.56, 3.16, 1.26 and
        3.66 us, all within the window, but 9 ED changes in the 68 steps.
-       No chatter
+       No chatter. With the filter bank and the DC acquisition: 3.90, 3.28,
+       1.21 and 3.57 us, 2 ED changes in the 68 steps, 0 divergences
    * - ``top-cca-release``
      - failed with the half-band measurement tree (idle 3.68 to 4.19 us after
        the PPDU end). Passes with the minimum-phase tree in the last
@@ -753,7 +775,7 @@ partly made says so.
        signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
        0 divergences
    * - ``top-lock-settle-20`` to ``-160``
-     - known failure, 5 of 15 cases missed at 20, 40 and 80 MHz and 6 at 160 MHz (see the known issues), 0 divergences
+     - known failure, 5 of 15 cases missed on every width with the DC acquisition (6 at 160 MHz before it, see the known issues), 0 divergences
    * - ``top-reset-points``
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset

@@ -192,7 +192,9 @@ of 1,010 packets of ``make top-lock-full`` ended more than 1.5 dB from TA. We
 ran the shards of seeds 1000 and 1001 again with ``ADC.DC_EN`` = 0, and every
 packet of them was then within 1.2 dB (worst 2.25 dB with the loop free). The
 loop runs again from the fine write on, so IGNORE and a long reception track
-the offset as before.
+the offset as before. The hold does not stop the DC acquisition of gdf_adc after
+each settle, which replaces the estimate with the offset at the new gain (see
+the ADC notes).
 
 Feedback reports
 ----------------

@@ -180,10 +180,10 @@ that measured it. Targets are the requirements' figures.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.94 us, 99th percentile 4.51 us, max 5.40 us), 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.52 us, max 5.13 us) and 99.5% on seed 6000 (median 3.88 us, 99th percentile 4.52 us, max 5.17 us), this revision, scoreboard off | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision | 4.8 us | `make top-lock-full` |
+| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.8% on seed 1000 (median 3.94 us, 99th percentile 4.49 us, max 5.40 us), 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.54 us, max 5.13 us) and 99.5% on seed 6000 (median 3.90 us, 99th percentile 4.53 us, max 5.17 us), this revision, scoreboard off | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision, scoreboard off | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| post-lock ADC RMS within 1.5 dB of TA | outside: 3 of 1,010 on seed 1000 (max 2.31 dB), 7 of 1,010 on seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), this revision, scoreboard off | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA | none of 1,010 outside on each of seeds 1000, 5000 and 6000 (max 1.29, 1.40 and 1.20 dB, mean 0.52 to 0.53 dB), this revision, scoreboard off; none of 110 in the CI shards (max 1.13 dB) | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on this revision; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
