@@ -92,8 +92,9 @@ next to its target and ends with one ``PASS`` or ``FAIL`` line.
        cycle, 40,000 cycles of noise, full-scale and square-wave input
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
-       ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears; pulse
-       counts and the settled DC residual
+       ``DC_SHIFT``, freeze, restores, settles with the DC acquisition on and
+       off, invalid cycles, clips, clip windows and clears; pulse counts, the
+       settled DC residual and at least 20 DC loads
    * - ``pwr-random`` (``unit-pwr_model``)
      - every short update, long block and history request against the model,
        each in the cycle the power note gives it (*m* + 27, *m* + 37 and
