@@ -83,7 +83,7 @@ No row failed to build. Each log under ``build/logs/ci`` (or
      - caught by ``fsm_relock_htmf``
    * - 6
      - ``rtl/gdf_csr.v``
-     - 182
+     - 183
      - ``dv/unit/csr/tests.list``
      - caught by ``csr_commit``
    * - 9
@@ -98,7 +98,7 @@ No row failed to build. Each log under ``build/logs/ci`` (or
      - caught by ``gcl_coarse``
    * - 11
      - ``rtl/gdf_evt.v``
-     - 321
+     - 364
      - ``dv/unit/evt/tests.list``
      - caught by ``evt_sat``
    * - 12
@@ -108,12 +108,12 @@ No row failed to build. Each log under ``build/logs/ci`` (or
      - caught by ``fsm_legacy``
    * - 13
      - ``rtl/gdf_evt.v``
-     - 86
+     - 129
      - ``dv/unit/evt/tests.list``
      - caught by ``evt_sat``
    * - 14
      - ``rtl/gdf_csr.v``
-     - 245
+     - 246
      - ``dv/unit/csr/tests.list``
      - caught by ``csr_reset``
    * - 15
@@ -188,7 +188,7 @@ No row failed to build. Each log under ``build/logs/ci`` (or
      - caught by ``chz_streams_theta``
    * - 33
      - ``rtl/gdf_csr.v``
-     - 150
+     - 151
      - ``dv/unit/csr/tests.list``
      - caught by ``csr_reset``
    * - 34
