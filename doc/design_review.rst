@@ -21,6 +21,8 @@ The rows marked R6 come from checks of the lock bound at long settle counts
 against the coarse-step schedule and of the CCA reading and neighbour guard.
 The rows marked L come from failures of the long runs outside CI and of
 tests kept as known failures, each reproduced on the testbench its row names.
+The rows marked V are findings of the top-level verification runs, kept here
+with their case and fix.
 
 .. list-table::
    :header-rows: 1
@@ -327,3 +329,13 @@ tests kept as known failures, each reproduced on the testbench its row names.
      - low (testbench)
      - The sweep also takes a lock from the PD bit of ``RX_STATUS`` in the noise window, and tallies it as a lock on noise.
      - ``make top-sweep-full``
+   * - V-1
+     - ``LOSS_HOLD`` = 0, a -57 dBm legacy PPDU that saturates at step 0: the updates of ``gdf_pwr`` in flight at the coarse write hold noise from before the packet and arm the loss during the settle, so LOSS counts and the packet is taken again from INIT (1 count at 20 MHz, 2 at 160 MHz). The default hold hid it.
+     - medium
+     - Fixed in ``gdf_evt``: detect, rise and loss skip every update that leaves ``gdf_pwr`` up to 27 cycles after the last cycle of a gain write or settle, so no window of the old gain is judged. The update in flight was already referred with the rho of its samples.
+     - ``top-loss-gain-step`` (every width, a case at each coarse step and at the fine write, ``LOSS_HOLD`` = 0), ``evt_write_blank``
+   * - V-2
+     - Post-lock ADC RMS more than 1.5 dB from TA on 4 to 7 of 1,010 packets per seed: every gain write steps the analog DC offset, the loop keeps the estimate of the old gain until the fine write, and the residual reads as signal in the fine window (Ca high, fine gain below TA).
+     - medium
+     - Fixed in ``gdf_adc``: after every settle the mean of the next 256 samples (one L-STF period) is loaded into the loop (``ADC.DC_ACQ``, on at reset). ``gdf_evt`` skips the short windows that hold the load step for detect, rise and loss, and restarts the rise wait after them, so the load raises no DETECT or RISE at a neighbour's turn-on.
+     - ``make top-lock-full`` (post-lock RMS), ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``

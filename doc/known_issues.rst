@@ -18,8 +18,6 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-31``
      - survives and is waived: the line is never elaborated, because no instance of gdf_chz_hb has three adder levels since stage A moved to gdf_chz_hb_const; the eqy proof did not finish
-   * - ``top-loss-gain-step``
-     - with ``LOSS_HOLD`` = 0 a -57 dBm packet that saturates at step 0 counts LOSS and is taken again from INIT, because the update in flight at the coarse step holds mostly noise from before the packet; see the weaknesses below
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannel 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once, 9 to 10 us into the step. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The blocks dumped from the reference model, which the design matches, show all 30 blocks of every chain counted and no gain write in the step. The 3 us reading of the OFDM signal, which is common to the four chains, has a standard deviation of 0.37 to 0.45 dB there and reaches ED_THRESH. A ring long enough to hold the reading does not fit in the one-window reaction (design review row R6-2). The scoreboard reports no divergence
 
@@ -33,21 +31,6 @@ Missed targets
      - best figure
      - make target
      - reason
-   * - post-lock ADC RMS within 1.5 dB of TA
-     - 3 of 1,010 packets outside on seed 1000 (max 2.31 dB), 7 of 1,010 on
-       seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), most
-       at -27 to -30 dBm, this revision, scoreboard off
-     - ``make top-lock-full``
-     - every gain write steps the analog DC offset, and the DC loop keeps an
-       estimate made at the old gain until the fine write. At coarse step 2
-       the ADC sits at -31 to -38 dBFS, so the residual reads as signal in the
-       fine window, Ca reads high (by up to 1.3 dB on a probe of 160 packets)
-       and the fine gain lands below TA. A DC acquisition after every settle
-       (the mean of the next 256 samples loaded into the loop) left none of
-       1,010 packets outside on seeds 1000, 5000 and 6000, but its load step
-       raised DETECT counts on the primary at a neighbour's turn-on
-       (``top-dir-neighbour-onset``, ``top-dir-neighbour-80``), so it was not
-       kept.
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
        first figure, which the second design review rebudgeted to 0.6 us)
      - 0.405 us (129.5 cycles) on every width and leg
@@ -96,11 +79,6 @@ Weaknesses found by tests, probes or reasoning
   can still lock on an OFDM detection of the data and end on SIG failure. No
   current test shows it. On an earlier tree it happened at ``SETTLE`` = 640
   (design review R4-5).
-- With ``LOSS_HOLD`` = 0 a packet that saturates at step 0 counts LOSS and is
-  taken again from INIT. The update in flight at the coarse step holds mostly
-  noise from before the packet, reads below ``LOSS_THRESH`` and arms the
-  loss, which is then fresh in COARSE (``top-loss-gain-step``, -57 dBm with
-  ``LOSS_THRESH`` 8 dB below). The default hold of 1280 cycles hides it.
 - The spread of the long-window reading also shows on other seeds of
   ``top-cca-reaction`` (this revision): seed 171 gave one ED change in a
   hold, and seed 271 gave three and one busy reaction at ED_THRESH + 1 dB of
@@ -129,8 +107,8 @@ Weaknesses found by tests, probes or reasoning
   settings were not measured.
 - The IGNORE reference takes only full short windows outside a settle. A
   transient that reads higher than the packet on such a window (a DC step at
-  a gain write seen through the primary leg at 20 MHz, for example) would
-  raise the reference, and a packet still on the air could then read 20 dB
+  a gain write or at the DC load after it, seen through the primary leg at
+  20 MHz, for example) would raise the reference, and a packet still on the air could then read 20 dB
   under it. IGNORE would end early and the packet would be acquired again
   from INIT. No test drives that case.
 - An acquisition without a full window outside a settle keeps the reference
@@ -298,6 +276,11 @@ Weaknesses found by tests, probes or reasoning
   fan-out net at the top level (the swap strobe, the configuration fields)
   carries its full load on one driver until placement buffers it.
 
+- The DC load after a settle is skipped by detect, rise and loss of
+  ``gdf_evt`` only. The OFDM and DSSS detectors, the digital gain loop, the
+  IGNORE reference and the long-window ED blocks take the windows around the
+  load as they come. The load removes a residual offset rather than adding
+  one, and no test showed an effect, but none measured one either.
 - The settle blank of the detectors is derived from a turn-on step (design
   review row R3-8). A -30 dB coarse step was not run against it on the
   filter bank.
@@ -341,12 +324,14 @@ Not yet done
   a path into a tree whose input sees a better slew than the worst one is
   read slightly pessimistic.
 - The four-chain margin is +982.2 ps before placement (``make
-  synth-timing-hier``, RTL with a DC acquisition in ``gdf_adc`` that was not
-  kept). It was not checked after placement.
+  synth-timing-hier``, RTL with an earlier DC acquisition in ``gdf_adc``).
+  It was not run on the acquisition now in the design and not checked after
+  placement.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
   ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see
-  the synthesis and timing notes, section "Layout"). The run of ``gdf_csr``
+  the synthesis and timing notes, section "Layout"), ``gdf_adc`` on its RTL
+  before the DC acquisition. The run of ``gdf_csr``
   had not finished when the notes were written, and ``gdf_evt``, ``gdf_fsm``
   and ``gdf_reset_sync`` have not been laid out on their current RTL.
 - The channelizer is in ``make pnr`` as 15 units, each below 60,000 cells

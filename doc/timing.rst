@@ -186,10 +186,9 @@ Full design
 The times are wall-clock times on a machine that ran other builds. The
 four-chain run of this revision meets with +982.2 ps (worst path from the ADC
 conditioning into the power engine), +1834 ps inside the measurement bank and
-+1966 ps inside the data tree (their timing models). Its RTL also held a DC
-acquisition in ``gdf_adc`` that this revision does not have, which put
-``gdf_adc`` at 27,708 cells against 25,312 without it, so this revision is
-about 2,400 cells smaller than the figure.
++1966 ps inside the data tree (their timing models). Its RTL also held an earlier DC
+acquisition in ``gdf_adc``, which put ``gdf_adc`` at 27,708 cells against
+25,312 without it.
 
 The last four-chain report with every unit pair is that of d810f34. Its worst
 path, +325 ps (29 levels), runs from ``u_csr/csr_enable`` through

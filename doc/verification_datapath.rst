@@ -110,8 +110,9 @@ parentheses.
      - pass
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
-       ``DC_SHIFT``, freeze, invalid cycles, clips, clip windows and clears,
-       pulse counts and the settled DC residual
+       ``DC_SHIFT``, freeze, restores, settles with the DC acquisition on and
+       off, invalid cycles, clips, clip windows and clears, pulse counts, the
+       settled DC residual and at least 20 DC loads
      - 0 mismatches (0). DC residual -0.02 LSB at ``DC_SHIFT`` 8 after eight
        time constants (1 LSB or less)
    * - ``pwr-random`` (``unit-pwr_model``)

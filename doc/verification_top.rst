@@ -351,8 +351,8 @@ a sharded test is the same code as that of a single run.
      - 160 MHz legacy PPDU at -10 dBm in every 20 MHz part (-1 dBm in all), one data symbol, multipath and CFO, the same settle counts
      - as ``top-lock-settle-160`` with the strong-signal limit of 6.3 us plus *k* settle excesses
    * - ``top-loss-gain-step``
-     - flat-channel legacy PPDU on the primary 20 at -80 dBm (fine write only) and at -57 dBm (coarse step, then fine write) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 160 MHz with PRIMARY 7 (last leg into the combiner, so every write meets the update in flight) and at 20 MHz; one -57 dBm case with ``LOSS_HOLD`` 1280
-     - no LOSS counted while the PPDU is on air, lock, normal ``rx_start`` and ``rx_end``
+     - flat-channel legacy PPDU on the primary 20 at -80 dBm (fine write only), -57, -10 and +5 dBm (one, two and three coarse steps, then the fine write) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 20, 40, 80 and 160 MHz (PRIMARY 0, 1, 2 and 7; leg 7 is the last into the combiner, so every write meets the update in flight); one -57 dBm case at 160 MHz with ``LOSS_HOLD`` 1280
+     - no LOSS counted while the PPDU is on air, the coarse steps of the case taken (strobes with the step table's index and LNA state), a fine strobe at -80 dBm, lock, normal ``rx_start`` and ``rx_end``
    * - ``top-outside-20``, ``-40``, ``-80``
      - CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge, a swap before each case
      - no DETECT and no lock up to 10 us after the interferer ends; RISE is printed
@@ -431,8 +431,29 @@ a time, each on its own seed set:
      - 3.85, 4.64, 5.48 us
      - 4.36 / 4.69 us
      - 6 of 1,010, worst 2.78 dB
+   * - ``top-lock-full``, ``LOCK_SEED=1000``
+     - bb5b8c7
+     - 998 of 1,000
+     - 3.94, 4.49, 5.40 us
+     - 4.14 / 4.58 us
+     - none of 1,010, worst 1.29 dB
+   * - ``top-lock-full``, ``LOCK_SEED=5000``
+     - bb5b8c7
+     - 996 of 1,000
+     - 3.92, 4.54, 5.13 us
+     - 4.48 / 4.57 us
+     - none of 1,010, worst 1.40 dB
+   * - ``top-lock-full``, ``LOCK_SEED=6000``
+     - bb5b8c7
+     - 995 of 1,000
+     - 3.90, 4.53, 5.17 us
+     - 4.25 / 4.44 us
+     - none of 1,010, worst 1.20 dB
 
-The runs on 880e561 used four and three shards at a time. Every late lock of the two runs on a52cb3f falls at -30.4 to -27.9 dBm or at -60.2 to
+The runs on 880e561 used four and three shards at a time. The runs on
+bb5b8c7 (the DC acquisition after every settle) used two shards at a time
+with ``--scoreboard=0``, and every late lock falls at -30.4 to -27.9 dBm or
+at -59.4 to -59.3 dBm, between 4.80 and 5.40 us. Every late lock of the two runs on a52cb3f falls at -30.4 to -27.9 dBm or at -60.2 to
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
 
@@ -774,7 +795,8 @@ partly made says so.
        noise max 3.96 us, 2 ED changes in 68 steps that must hold. With the
        minimum-phase tree in the last ``.ci/run``: 3.56, 3.16, 1.26 and
        3.66 us, all within the window, but 9 ED changes in the 68 steps.
-       No chatter
+       No chatter. With the filter bank and the DC acquisition: 3.90, 3.28,
+       1.21 and 3.57 us, 2 ED changes in the 68 steps, 0 divergences
    * - ``top-cca-release``
      - failed with the half-band measurement tree (idle 3.68 to 4.19 us after
        the PPDU end). Passes with the minimum-phase tree in the last
@@ -807,12 +829,13 @@ partly made says so.
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset
    * - ``top-loss-gain-step``
-     - known failure on the -57 dBm cases with ``LOSS_HOLD`` = 0 (1 and 2
-       LOSS counts, then a lock); the -80 dBm cases pass. On a copy of the
-       tree with the power unit of main commit 7f716c0 put back (a deliberate
-       test bug, never in the product) the 160 MHz -57 dBm case counts LOSS
-       16 times and is not locked, and the scoreboard diverges at the first
-       return to INIT
+     - passed on every width and level since detect and loss skip the
+       updates in flight at a write, 0 divergences. Before that, the five
+       cases of the earlier test failed on the -57 dBm cases with
+       ``LOSS_HOLD`` = 0 (2 LOSS counts each at 20 and 160 MHz, then a lock).
+       On a copy of the tree with the power unit of main commit 7f716c0 put
+       back (a deliberate test bug, never in the product) the 160 MHz -57 dBm
+       case counted LOSS 16 times and was not locked
    * - ``top-outside-20``, ``-40``, ``-80``
      - passed on main commit 7f716c0 and with this round's state machine and
        power changes, no DETECT, RISE or lock, 0 divergences

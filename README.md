@@ -208,12 +208,12 @@ that measured it. Targets are the requirements' figures.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.94 us, 99th percentile 4.51 us, max 5.40 us), 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.52 us, max 5.13 us) and 99.5% on seed 6000 (median 3.88 us, 99th percentile 4.52 us, max 5.17 us), this revision, scoreboard off | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision | 4.8 us | `make top-lock-full` |
+| OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.8% on seed 1000 (median 3.94 us, 99th percentile 4.49 us, max 5.40 us), 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.54 us, max 5.13 us) and 99.5% on seed 6000 (median 3.90 us, 99th percentile 4.53 us, max 5.17 us), RTL commit 6204321, scoreboard off | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision, scoreboard off | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | OFDM lock with `RFIC.SETTLE` 0, 64, 256, 640 and 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 60 of 60 cases met: 51 locked within the limit and inside the L-STF (max 7.77 us, at 640 and -50 dBm), 9 not received past the deadline with LOCK_LATE and LISTEN at most 8.52 us after the packet end, 0 divergences | 4.8 us + k x (`SETTLE` - 64) cycles for k gain writes, lock deadline 7.8 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
 | strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.82 and 6.85 us at 0, 64 and 256; not received at 640 (WATCHDOG) and 1023 (LOCK_LATE) | 6.3 us + k x (`SETTLE` - 64) cycles, the same deadline | `top-lock-settle-strong-160` |
-| post-lock ADC RMS within 1.5 dB of TA | outside: 3 of 1,010 on seed 1000 (max 2.31 dB), 7 of 1,010 on seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), this revision, scoreboard off | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA | none of 1,010 outside on each of seeds 1000, 5000 and 6000 (max 1.29, 1.40 and 1.20 dB, mean 0.52 to 0.53 dB), RTL commit 6204321, scoreboard off; none of 110 in the CI shards (max 1.13 dB) | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on this revision; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
@@ -242,7 +242,7 @@ that measured it. Targets are the requirements' figures.
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
-| full design synthesis, four chains | 2,228,889 cells, 69 RAM macros, worst setup slack +982.2 ps before placement (this revision with a DC acquisition in `gdf_adc` that was not kept, about 2,400 cells); 5,019,773 cells and +325 ps at main commit d810f34 before the filter bank | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
+| full design synthesis, four chains | 2,228,889 cells, 69 RAM macros, worst setup slack +982.2 ps before placement (with an earlier DC acquisition in `gdf_adc`, about 2,400 cells; the acquisition now in the design was not synthesized); 5,019,773 cells and +325 ps at main commit d810f34 before the filter bank | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
