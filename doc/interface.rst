@@ -146,24 +146,39 @@ digital.
 
 **Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
 sample at the ADC to the lock time *t0* of its reception (see Output
-streams). For PPDUs from -82 to -10 dBm of total power at the antenna,
-whatever their width, the target is 4.8 us for at least 99% of packets with
-``RFIC.SETTLE`` at its reset value of 64 cycles or below. Every gain write
-must settle before the next measurement, so a longer settle count adds its
-excess once for every gain write before the lock:
+streams). The demodulator synchronizes on the L-STF that follows *t0*: its
+coarse CFO and timing estimate needs the last two L-STF periods (1.6 us, 32
+samples at 20 Msps) on the stream. A lock latency of at most 6.4 us leaves
+them, and a PPDU locked later is lost at its SIG. For PPDUs from -82 to
+-10 dBm of total power at the antenna, whatever their width, the target is
+4.8 us for at least 99% of packets with ``RFIC.SETTLE`` at its reset value of
+64 cycles or below. Every gain write must settle before the next measurement,
+so a longer settle count adds its excess once for every gain write before the
+lock, and the limit is
 
-  T_lock <= 4.8 us + k x max(0, ``SETTLE`` - 64) / 320 MHz
+  T_lock <= min(4.8 us + k x max(0, ``SETTLE`` - 64) / 320 MHz, 6.4 us)
 
 where *k* is the number of strobe cycles at the RFIC port from the first L-STF
-sample to *t0*.
+sample to *t0*. The 99% target applies for ``SETTLE`` up to 192 cycles, where
+the first term is the smaller for every PPDU of the range (see Largest settle
+count). Above that count a PPDU whose first term exceeds 6.4 us either locks
+within 6.4 us or is not received, and no fraction of such PPDUs is required
+to lock. It is not received when it reaches the lock deadline (``LOCK_LATE``),
+when nothing detects it (``WATCHDOG``), or when it locks inside the deadline
+but later than 6.4 us, so that the demodulator fails its SIG (``SIG_FAIL``).
+The last two end in IGNORE as well (see Lock deadline).
 
-**Lock deadline.** An OFDM lock time is at most 2496 cycles (7.8 us) after the
+**Lock deadline.** An OFDM lock time is at most 2048 cycles (6.4 us) after the
 decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS. For
 a packet that saturates, that decision falls two cycles before the strobe of
-coarse step 1. The 0.2 us that the deadline leaves of the 8 us L-STF covers
-the delay from the first L-STF sample to the saturation event, so the lock of
-a packet that saturates falls inside its L-STF and the demodulator receives
-the L-LTF from its start. When the OFDM detection is high in COARSE, FINE or
+coarse step 1. The block cannot see where the L-STF began, so the deadline
+leaves the demodulator 1.6 us less the delay from the first L-STF sample to
+that decision. That delay is at least ``SAT_THRESH`` cycles for a packet that
+saturates and longer for one that clips only on its peaks or is detected. A
+PPDU that meets the 6.4 us of the limit above is therefore never refused by
+the deadline, while one locked close to the deadline can still be too late
+for the demodulator. A weak PPDU detected about 1 us into its L-STF, with
+``SETTLE`` = 1023, can lock 6.8 to 6.9 us after its start and is lost at its SIG. When the OFDM detection is high in COARSE, FINE or
 CLASSIFY in the cycle of the deadline or later, the packet is not received:
 the state machine goes to IGNORE and counts ``LOCK_LATE``, with no lock, so
 no ``START`` tag, no ``rx_start`` and nothing on the streams for it. IGNORE
@@ -182,11 +197,12 @@ to IGNORE and counts ``WATCHDOG``, and the LISTEN bound above holds from the
 later of *e* and the first cycle of that IGNORE.
 
 **Largest settle count.** A PPDU that takes every coarse step (three coarse
-writes and the fine write, *k* = 4) locks before the deadline while
-4.8 us + 4 x (*S* - 64) / 320 MHz <= 7.8 us, that is for ``SETTLE`` up to
-*S* = 304 cycles. A PPDU of the range that takes two coarse steps and the fine
-write (*k* = 3, -10 dBm) does so up to 384 cycles. Above these counts such a
-PPDU may reach the deadline and is then not received as above.
+writes and the fine write, *k* = 4) meets the first term of the limit within
+6.4 us while 4.8 us + 4 x (*S* - 64) / 320 MHz <= 6.4 us, that is for
+``SETTLE`` up to *S* = 192 cycles. A PPDU of the range that takes two coarse
+steps and the fine write (*k* = 3, -10 dBm) does so up to 234 cycles. Above
+these counts such a PPDU may reach the deadline and is then not received as
+above.
 
 **Strong signals.** Above the range a PPDU takes every coarse step. One that
 clips at coarse step 2 only now and then, such as a 160 MHz PPDU at -10 dBm
@@ -194,10 +210,9 @@ in every 20 MHz part (-1 dBm in all), can take the third step as late as the
 end of the fine measurement window at step 2, one window wait (1.5 us at the
 reset values) more than the range allows. Its limit is
 
-  T_lock <= 6.3 us + k x max(0, ``SETTLE`` - 64) / 320 MHz
+  T_lock <= min(6.3 us + k x max(0, ``SETTLE`` - 64) / 320 MHz, 6.4 us)
 
-with the same deadline, so it locks before the deadline for ``SETTLE`` up to
-184 cycles.
+so its first term stays within 6.4 us for ``SETTLE`` up to 72 cycles.
 
 Output streams
 --------------

@@ -84,9 +84,20 @@ Weaknesses found by tests, probes or reasoning
   latency) was 4.8 us plus one settle excess, (``SETTLE`` - 64) cycles, which
   no design that measures after each gain write can meet because every write
   waits its own settle count. It is now 4.8 us plus (``SETTLE`` - 64) cycles
-  for each gain write before the lock, with a 7.8 us lock deadline past which
-  the packet is not received (``top-lock-settle-20`` to ``-160``,
-  ``top-lock-settle-strong-160``).
+  for each gain write before the lock, and never more than 6.4 us, which
+  leaves the demodulator the 1.6 us of L-STF it needs. A 6.4 us lock
+  deadline from the start of the acquisition refuses later packets
+  (``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``).
+- The lock deadline cannot see the first L-STF sample, so a lock close to
+  it leaves the demodulator 1.6 us less the delay from that sample to the
+  start of the acquisition (at least ``SAT_THRESH`` cycles for a saturating
+  packet, about 1 us for a weak packet found by detect) and is lost at its
+  SIG. Only a PPDU whose limit lies past 6.4 us (``SETTLE`` above 192) can
+  come that close. ``top-lock-settle-40`` to ``-160`` show it at
+  ``SETTLE`` = 1023 and -82 dBm (locks at 6.77 to 6.93 us, each counted as
+  SIG_FAIL). Loading the timer with a fixed lead would not bound a packet
+  that clips only on its peaks or a weak one that detect finds late, so it
+  was not done.
 - A PPDU whose L-STF ends inside the settles of its coarse steps is never
   detected, so it is given up on the watchdog (24 us at reset) and counts
   WATCHDOG, not at the lock deadline with LOCK_LATE. ``top-lock-settle-strong-160``

@@ -93,8 +93,10 @@ Demodulator model
 
 The model decodes nothing. It knows the PPDUs the test put on air. A ``START``
 beat on ``p20`` opens a session, matched to the PPDU on air at that timestamp
-when its kind agrees and the lock came before the L-LTF (before the SFD for
-DSSS). The report of each field is sent ``decode_latency`` cycles (640 by
+when its kind agrees and the lock left at least 1.6 us of the L-STF
+(``min_stf_cycles`` = 512, the need stated in the interface specification,
+RFIC gain port, Lock latency), or came before the SFD for DSSS. A later OFDM
+lock finds no PPDU, so its L-SIG is reported not found. The report of each field is sent ``decode_latency`` cycles (640 by
 default) after the ``p20`` beat that carries the field's last sample is taken,
 with the reception number of the beats and ADC timestamps. A session without a
 PPDU reports L-SIG not found 16 us after its start. ``tlast`` closes the
@@ -345,8 +347,8 @@ a sharded test is the same code as that of a single run.
      - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a 60 us burst of white noise at -20 dBm in 5 GHz, DSSS in 5 GHz at -20 dBm
      - the cause counted, and every IGNORE over within the bound of the interface specification (Ignored packets) after the last signal sample at the ADC, 1,759 cycles at reset; entry, exit, the state left to and the counters are printed
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
-     - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
-     - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, inside the L-STF and within the lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past the 7.8 us deadline, no lock and no ``rx_start``, LOCK_LATE counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end
+     - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
+     - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, with at least 1.6 us of the L-STF left and within the 6.4 us lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past 6.4 us, no lock and no ``rx_start``, LOCK_LATE or WATCHDOG counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end
    * - ``top-lock-settle-strong-160``
      - 160 MHz legacy PPDU at -10 dBm in every 20 MHz part (-1 dBm in all), one data symbol, multipath and CFO, the same settle counts
      - as ``top-lock-settle-160`` with the strong-signal limit of 6.3 us plus *k* settle excesses

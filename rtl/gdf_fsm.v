@@ -98,11 +98,11 @@ module gdf_fsm (
   // L-SIG ends 20 us after the L-STF start, which is before the lock
   localparam [HOLDOFF_W-1:0] LSIG_END = 17'd6400;
   localparam [23:0] LTF_OFFSET = 24'd1280;
-  // An OFDM lock must land inside the 8 us L-STF. The deadline of 7.8 us from the start of the
-  // acquisition leaves 0.2 us for the saturation or detect that started it. The timer holds
-  // one less, so that it reads 0 in the decision of cycle start + 2496.
+  // The demodulator needs the last 1.6 us of the 8 us L-STF after the lock, so an OFDM lock
+  // comes at most 6.4 us after the start of the acquisition. The timer holds one less, so
+  // that it reads 0 in the decision of cycle start + 2048.
   localparam integer LATE_W = 12;
-  localparam [LATE_W-1:0] LOCK_DEADLINE = 12'd2495;
+  localparam [LATE_W-1:0] LOCK_DEADLINE = 12'd2047;
   localparam [GDF_DB_W-1:0] DBM_MIN = 12'h800;
   // IGNORE loss level below the packet reference, 20 dB
   localparam [GDF_DB_W:0] IGN_DROP = 13'd80;

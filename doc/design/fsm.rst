@@ -319,11 +319,18 @@ mean of the ignored packet, that takes a packet about 7 dB stronger.
 Lock deadline
 -------------
 
-The deadline timer ``fsm_late_q`` is loaded with 2495 in every cycle that
-loads the watchdog and counts down to 0, so it reads 0 in the decision of
-cycle *a* + 2496, where *a* is the decision that began the acquisition. The
-last lock it allows is decided in cycle *a* + 2495, with lock time
-*a* + 2496 (7.8 us). In COARSE, FINE and CLASSIFY, after the loss and
+The demodulator needs the last 1.6 us of the L-STF after the lock, so the
+deadline is 6.4 us. The deadline timer ``fsm_late_q`` is loaded with 2047 in
+every cycle that loads the watchdog and counts down to 0, so it reads 0 in
+the decision of cycle *a* + 2048, where *a* is the decision that began the
+acquisition. The last lock it allows is decided in cycle *a* + 2047, with
+lock time *a* + 2048 (6.4 us). The watchdog is loaded by every exit towards a
+lock: detect or rise in LISTEN, saturation in LISTEN or IGNORE, the capture
+rise in IGNORE and the match in RIFS. A capture out of IGNORE or RIFS
+therefore gets a full deadline, which ``fsm_deadline_reload`` checks after a
+watchdog expiry, after a reception and after a SIG failure. The timer cannot
+see the first L-STF sample, so a lock at the deadline leaves 1.6 us less the
+delay from that sample to *a*. In COARSE, FINE and CLASSIFY, after the loss and
 watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and pulses
 ``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of IGNORE. The
 rule does not wait for ``gcl_settled``, so a packet that would lock late
@@ -416,11 +423,19 @@ With a settle count *S* every write waits *S* cycles, so each write adds
 every coarse step at once locks about 4*S* + 1049 cycles after its
 saturation: two steps of *S* + 38 cycles up to the next saturation decision,
 the third step and its window (*S* + 483), then the fine write and the loop
-(*S* + 490). That is 4.1 us at *S* = 64, and it reaches the 2496-cycle lock
-deadline at *S* = 361. ``top-dir-plus5`` measured the steps 0.32 us apart
+(*S* + 490). That is 4.1 us at *S* = 64, and it reaches the 2048-cycle lock
+deadline at *S* = 250. ``top-dir-plus5`` measured the steps 0.32 us apart
 (*S* + 38 at *S* = 64) and the lock at 3.22 us, so the window waits of the
 budget are longer than those of the design. The interface specification
-takes its largest count (304) from the 4.8 us limit, not from this budget.
+takes its largest count (192) from the 4.8 us limit, not from this budget.
+
+The fine write does not restart the OFDM detector (``corr_restart`` is sent
+only on entry to LISTEN and COARSE, at the capture rise in IGNORE and on entry
+to RIFS). Its settle only blanks samples, and a run of template peaks bridges
+the blank at its 16-sample phase (OFDM detector notes, Decision). With
+``PEAKS`` = 2 the fine settle therefore adds no new 256-cycle search, and the
+budget above holds for both values. The second peak costs its extra period
+only after a restart, that is after LISTEN or a coarse step.
 
 We looked once, by reasoning on these rules and not by simulation, for a
 schedule that saves a settle. A coarse step is already taken on the

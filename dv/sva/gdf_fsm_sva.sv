@@ -158,7 +158,7 @@ module gdf_fsm_sva (
 
   // OFDM LOCK DEADLINE
   // cycles since the decision that began the acquisition, saturating
-  localparam [11:0] DEADLINE = 12'd2496;
+  localparam [11:0] DEADLINE = 12'd2048;
   reg [3:0] prev_state_q;
   reg [11:0] age_q;
   wire acquire_entry = ((prev_state_q == GDF_ST_LISTEN) || (prev_state_q == GDF_ST_IGNORE) ||

@@ -176,7 +176,7 @@ void Demod::observe_p20(const Beat &beat, int64_t now,
       bool dsss = ppdu->spec.format == FMT_DSSS;
       if (dsss != beat.dsss) continue;
       int64_t limit = dsss ? ppdu->start + 128LL * CYCLES_PER_US
-                           : ppdu->start + acquire_limit_us * CYCLES_PER_US;
+                           : ppdu->start + 8LL * CYCLES_PER_US - min_stf_cycles;
       if (ts_abs > limit) continue;
       session.ppdu = ppdu;
     }

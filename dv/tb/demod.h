@@ -95,7 +95,9 @@ class Demod {
   StreamMonitor streams[5];
   int decode_latency = 640;  // cycles after the field's last beat is taken
   bool report_false_ofdm = true;
-  int64_t acquire_limit_us = 8;  // OFDM lock later than this after the L-STF start loses L-SIG
+  // An OFDM lock must leave this much of the 8 us L-STF for the coarse CFO and timing
+  // estimate (two periods for the lag-16 autocorrelation). A later lock loses its L-SIG.
+  int64_t min_stf_cycles = 512;
   std::vector<std::shared_ptr<Ppdu>> air;
   std::vector<Report> sent;
   std::vector<DemodSession> sessions;

@@ -18,9 +18,10 @@ namespace {
 const double LOCK_LIMIT_US = 4.8;
 const double STRONG_LIMIT_US = 6.3;
 const int SETTLE_RESET = 64;
-const int LOCK_DEADLINE = 2496;  // cycles from the decision that began the acquisition
+const int LOCK_DEADLINE = 2048;  // cycles from the decision that began the acquisition
 const int COARSE_TO_STROBE = 2;  // decision to the strobe of a coarse step
 const int64_t LSTF = 2560;
+const int64_t MIN_STF = 512;  // L-STF the demodulator needs after the lock
 
 // Interface specification, Ignored packets, plus INIT and its settle
 int64_t listen_bound(int settle) {
@@ -44,9 +45,10 @@ struct SettleCase {
 };
 
 // One PPDU: the lock comes within the base limit plus the settle excess of every
-// gain write before it, or, only where that limit lies past the lock deadline,
-// the packet is not received and LISTEN follows in time. LOCK_LATE counts it, or
-// WATCHDOG when the L-STF ended inside the settles and nothing was detected.
+// gain write before it, or, only where that limit lies past 6.4 us, the packet is
+// not received and LISTEN follows in time. LOCK_LATE counts it, or WATCHDOG when
+// the L-STF ended inside the settles and nothing was detected, or SIG_FAIL when
+// it locked inside the deadline but too late for the demodulator.
 // Returns true when the case met its criteria.
 bool run_case(Env &env, const SettleCase &c, bool &abandoned) {
   abandoned = false;
@@ -79,10 +81,12 @@ bool run_case(Env &env, const SettleCase &c, bool &abandoned) {
   const size_t strobes = env.strobes.size();
   uint32_t before[NUM_COUNTERS], after[NUM_COUNTERS];
   env.counters(before);
-  PacketResult result = receive(env, ppdu, std::max<int64_t>(us(8), listen_bound(c.settle) + us(1)));
+  // long enough for a late lock to reach its SIG failure, IGNORE and LISTEN
+  PacketResult result = receive(env, ppdu, std::max<int64_t>(us(8), listen_bound(c.settle) + us(1)) + us(12));
   env.counters(after);
   const uint32_t late = after[CNT_LOCK_LATE] - before[CNT_LOCK_LATE];
   const uint32_t watchdog = after[CNT_WATCHDOG] - before[CNT_WATCHDOG];
+  const uint32_t sig_fail = after[CNT_SIG_FAIL] - before[CNT_SIG_FAIL];
   const uint32_t starts = after[CNT_RX_START] - before[CNT_RX_START];
   std::string counts;
   for (int i = 0; i < NUM_COUNTERS; i++)
@@ -102,20 +106,22 @@ bool run_case(Env &env, const SettleCase &c, bool &abandoned) {
     writes++;
   }
   const double limit = c.base_us + writes * std::max(0, c.settle - SETTLE_RESET) / (double)CYCLES_PER_US;
-  const bool may_fail = limit > LOCK_DEADLINE / (double)CYCLES_PER_US;
+  const bool may_fail = limit > (LSTF - MIN_STF) / (double)CYCLES_PER_US;
+  const bool lock_too_late = result.rx && result.rx->t0 - ppdu->start > LSTF - MIN_STF;
 
   bool ok = true;
   std::string outcome;
-  if (result.rx) {
+  if (result.rx && !(lock_too_late && may_fail)) {
     outcome = "locked";
     if (result.lock_us > limit) {
       ok = false;
       env.check.error("%s: lock after %.3f us, limit %.3f us (%d gain writes)", c.label.c_str(), result.lock_us, limit,
                       writes);
     }
-    if (result.rx->t0 - ppdu->start > LSTF) {
+    if (result.rx->t0 - ppdu->start > LSTF - MIN_STF) {
       ok = false;
-      env.check.error("%s: lock %.3f us after the L-STF start, past its end", c.label.c_str(), result.lock_us);
+      env.check.error("%s: lock %.3f us after the L-STF start leaves less than %.1f us of it", c.label.c_str(),
+                      result.lock_us, MIN_STF / (double)CYCLES_PER_US);
     }
     if (first_coarse >= 0 && result.rx->t0 - (first_coarse - COARSE_TO_STROBE) > LOCK_DEADLINE) {
       ok = false;
@@ -132,23 +138,25 @@ bool run_case(Env &env, const SettleCase &c, bool &abandoned) {
       env.check.error("%s: locked, yet LOCK_LATE counted %u", c.label.c_str(), late);
     }
   } else {
+    // a lock too late for the demodulator, inside the deadline, is lost at its SIG
     abandoned = true;
+    const uint32_t lost = lock_too_late ? sig_fail : 0;
     const int64_t ignore = state_after(env, ppdu->start, ST_IGNORE);
     const int64_t listen = state_after(env, std::max(ppdu->end, ignore), ST_LISTEN);
     const int64_t bound = std::max(ppdu->end - 1, ignore) + listen_bound(c.settle);
     char text[128];
-    std::snprintf(text, sizeof text, "not received, LOCK_LATE %u WATCHDOG %u, LISTEN %+.2f us after the end", late,
-                  watchdog, listen < 0 ? -1.0 : (listen - ppdu->end) / (double)CYCLES_PER_US);
+    std::snprintf(text, sizeof text, "not received, LOCK_LATE %u WATCHDOG %u SIG_FAIL %u, LISTEN %+.2f us after the end",
+                  late, watchdog, lost, listen < 0 ? -1.0 : (listen - ppdu->end) / (double)CYCLES_PER_US);
     outcome = text;
     if (!may_fail) {
       ok = false;
       env.check.error("%s: not locked, though the limit %.3f us lies inside the deadline (%d gain writes)",
                       c.label.c_str(), limit, writes);
     }
-    if (late + watchdog != 1) {
+    if (late + watchdog + lost != 1 || (lock_too_late && lost != 1)) {
       ok = false;
-      env.check.error("%s: not locked, LOCK_LATE counted %u and WATCHDOG %u, expected one of them once", c.label.c_str(),
-                      late, watchdog);
+      env.check.error("%s: not received, LOCK_LATE counted %u, WATCHDOG %u and SIG_FAIL %u, expected one of them once",
+                      c.label.c_str(), late, watchdog, sig_fail);
     }
     if (ignore < 0) {
       ok = false;
@@ -156,11 +164,11 @@ bool run_case(Env &env, const SettleCase &c, bool &abandoned) {
     }
     if (result.rx_start || starts) {
       ok = false;
-      env.check.error("%s: rx_start for a packet that was not locked", c.label.c_str());
+      env.check.error("%s: rx_start for a packet that was not received", c.label.c_str());
     }
     for (const StreamMonitor &stream : env.demod.streams)
       for (const StreamReception &rx : stream.receptions)
-        if (rx.start_ts >= ppdu->start && rx.start_ts < ppdu->end) {
+        if (!lock_too_late && rx.start_ts >= ppdu->start && rx.start_ts < ppdu->end) {
           ok = false;
           env.check.error("%s: %s START at %.2f us for a packet that was not locked", c.label.c_str(),
                           stream.name.c_str(), (rx.start_ts - ppdu->start) / (double)CYCLES_PER_US);
@@ -183,7 +191,7 @@ std::string label(int bw, int settle, double dbm) {
   return text;
 }
 
-const int SETTLES[] = {0, SETTLE_RESET, 256, 640, 1023};
+const int SETTLES[] = {0, SETTLE_RESET, 192, 256, 640, 1023};
 
 // LOCK WITH LONG SETTLE COUNTS
 // One legacy PPDU of the operating width per case, with RFIC.SETTLE and the RFIC
@@ -238,7 +246,7 @@ std::string test_lock_strong(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
-TestRegistrar settle("lock-settle", 8000000, test_lock_settle);
-TestRegistrar strong("lock-settle-strong", 4000000, test_lock_strong);
+TestRegistrar settle("lock-settle", 10000000, test_lock_settle);
+TestRegistrar strong("lock-settle-strong", 5000000, test_lock_strong);
 
 }  // namespace

@@ -11,8 +11,8 @@ constexpr uint32_t kHoldOffBase = 6400 + kDataLat;
 constexpr uint32_t kCountWait = 16;
 constexpr uint32_t kRifsSamples = 28;
 constexpr uint32_t kLtfAfterStf = 1280;
-// An OFDM lock time is at most 7.8 us after the decision that began the acquisition.
-constexpr int kLockDeadline = 2496;
+// An OFDM lock time is at most 6.4 us after the decision that began the acquisition.
+constexpr int kLockDeadline = 2048;
 
 bool hold_state(uint32_t state) {
   return state == kOfdmSig || state == kRxHold || state == kDsssSfd || state == kDsssHdr || state == kRifs ||

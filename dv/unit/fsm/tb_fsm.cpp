@@ -1324,7 +1324,7 @@ static int t_lock_defer() {
   return f.finish();
 }
 
-// OFDM lock deadline, 2496 cycles from the decision that began the acquisition
+// OFDM lock deadline, 2048 cycles from the decision that began the acquisition
 static int t_lock_deadline() {
   Fsm f("fsm_lock_deadline");
   int late = 0;
@@ -1346,12 +1346,12 @@ static int t_lock_deadline() {
   f.auto_settled = false;
   f.m->enable = 1;
 
-  // detection held, never settled: IGNORE in the decision of cycle start + 2496
+  // detection held, never settled: IGNORE in the decision of cycle start + 2048
   uint32_t start = acquire();
   f.m->ofd_detect = 1;
   while (f.m->state != IGNORE && f.ts - start < 4000) step(1);
-  f.check(f.m->state == IGNORE && f.ts == start + 2497, "IGNORE entered after the deadline decision",
-          (long)(f.ts - start), 2497);
+  f.check(f.m->state == IGNORE && f.ts == start + 2049, "IGNORE entered after the deadline decision",
+          (long)(f.ts - start), 2049);
   f.check(f.m->lock_late_inc == 1 && late == 1, "LOCK_LATE pulse with the entry", late, 1);
   f.check(f.n_lock == 0 && f.cnt[C_WDOG] == 0, "no lock and no watchdog", f.n_lock, 0);
   f.m->ofd_detect = 0;
@@ -1363,28 +1363,91 @@ static int t_lock_deadline() {
   step(1);
   f.m->evt_loss = 0;
   start = acquire();
-  while (f.ts - start < 3000) step(1);
+  while (f.ts - start < 2500) step(1);
   f.check(f.m->state == FINE || f.m->state == CLASSIFY, "no detection, still acquiring", f.m->state, FINE);
   f.m->ofd_detect = 1;
   step(1);
   f.check(f.m->state == IGNORE && f.m->lock_late_inc == 1 && late == 2, "a late detection quits", late, 2);
   f.m->ofd_detect = 0;
 
-  // the last decision that may lock: lock time start + 2496
+  // the last decision that may lock: lock time start + 2048
   f.m->evt_loss = 1;
   step(1);
   f.m->evt_loss = 0;
   start = acquire();
   f.m->ofd_detect = 1;
-  while (f.ts != start + 2495) step(1);
+  while (f.ts != start + 2047) step(1);
   f.m->gcl_settled = 1;
   step(1);
   f.check(f.n_lock == 1 && f.m->state == OFDM_SIG, "lock in the last cycle before the deadline", f.n_lock, 1);
-  f.check(f.last_lock_ts == ((start + 2496) & 0xFFFFFF), "lock time at the deadline", (long)(f.last_lock_ts - start),
-          2496);
+  f.check(f.last_lock_ts == ((start + 2048) & 0xFFFFFF), "lock time at the deadline", (long)(f.last_lock_ts - start),
+          2048);
   f.check(late == 2, "no LOCK_LATE for a lock in time", late, 2);
   f.m->ofd_detect = 0;
   f.m->gcl_settled = 0;
+  return f.finish();
+}
+
+// every exit from IGNORE or RIFS towards a lock reloads the lock deadline
+static int t_deadline_reload() {
+  Fsm f("fsm_deadline_reload");
+  int late = 0;
+  auto step = [&](int n) {
+    for (int i = 0; i < n; i++) {
+      f.tick();
+      if (f.m->lock_late_inc) late++;
+    }
+  };
+  // wait until the one lock of the phase that began in the first FINE cycle, or IGNORE
+  auto lock_or_ignore = [&](uint32_t entry, const char *what) {
+    const int locks = f.n_lock;
+    f.m->ofd_detect = 1;
+    while (f.n_lock == locks && f.m->state != IGNORE && f.ts - entry < 4000) step(1);
+    f.check(f.n_lock == locks + 1 && late == 0, what, f.n_lock - locks, 1);
+    f.check(f.ts - entry < 2048, "lock inside the deadline", (long)(f.ts - entry), 2048);
+    f.m->ofd_detect = 0;
+  };
+  f.m->cfg_rifs_en = 1;
+  f.listen();
+  f.m->short_full = 1;
+
+  // an acquisition without a detection ends at the watchdog, with the deadline long expired
+  f.m->evt_detect = 1;
+  step(1);
+  f.m->evt_detect = 0;
+  f.until_state(IGNORE, 10000);
+  f.check(f.cnt[C_WDOG] == 1, "watchdog into IGNORE");
+  step(3000);
+
+  // saturation capture out of IGNORE
+  f.m->evt_sat = 1;
+  step(1);
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE, "saturation capture to COARSE", f.m->state, COARSE);
+  lock_or_ignore(f.ts, "lock after the saturation capture");
+
+  // end of the reception, RIFS and a capture out of RIFS
+  step(3000);
+  uint32_t end = f.ts + 200;
+  f.report(K_LSIG, 1, F_LEG, end);
+  while (f.ts < end + 1) step(1);
+  f.check(f.m->state == RIFS, "RIFS after the end", f.m->state, RIFS);
+  f.until_state(FINE, 2000);
+  f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
+  lock_or_ignore(f.ts, "lock after the RIFS capture");
+
+  // rise capture out of IGNORE, entered on a SIG failure
+  step(3000);
+  f.report(K_LSIG, 0, F_LEG);
+  f.check(f.m->state == IGNORE, "IGNORE on a SIG failure", f.m->state, IGNORE);
+  step(3000);
+  f.m->p20_dbm = (uint16_t)(-200 + 40) & 0xFFF;
+  f.m->evt_rise = 1;
+  step(1);
+  f.m->evt_rise = 0;
+  f.check(f.m->state == FINE, "rise capture to FINE", f.m->state, FINE);
+  lock_or_ignore(f.ts, "lock after the rise capture");
+  f.check(late == 0, "no LOCK_LATE", late, 0);
   return f.finish();
 }
 
@@ -1426,6 +1489,7 @@ int main(int argc, char **argv) {
   if (w == "ignore_level") return t_ignore_level();
   if (w == "lock_defer") return t_lock_defer();
   if (w == "lock_deadline") return t_lock_deadline();
+  if (w == "deadline_reload") return t_deadline_reload();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
