@@ -166,7 +166,7 @@ within 6.4 us or is not received, and no fraction of such PPDUs is required
 to lock. It is not received when it reaches the lock deadline (``LOCK_LATE``),
 when nothing detects it (``WATCHDOG``), or when it locks inside the deadline
 but later than 6.4 us, so that the demodulator fails its SIG (``SIG_FAIL``).
-The last two end in IGNORE as well (see Lock deadline).
+All three end in IGNORE (see Lock deadline and Ignored packets).
 
 **Lock deadline.** An OFDM lock time is at most 2048 cycles (6.4 us) after the
 decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS. For
@@ -177,9 +177,10 @@ that decision. That delay is at least ``SAT_THRESH`` cycles for a packet that
 saturates and longer for one that clips only on its peaks or is detected. A
 PPDU that meets the 6.4 us of the limit above is therefore never refused by
 the deadline, while one locked close to the deadline can still be too late
-for the demodulator. A weak PPDU detected about 1 us into its L-STF, with
-``SETTLE`` = 1023, can lock 6.8 to 6.9 us after its start and is lost at its SIG. When the OFDM detection is high in COARSE, FINE or
-CLASSIFY in the cycle of the deadline or later, the packet is not received:
+for the demodulator. A weak PPDU detected about 1 us into its L-STF can lock
+up to about 7.4 us after its start and is then lost at its SIG. When the OFDM
+detection is high in COARSE, FINE or CLASSIFY in the cycle of the deadline or
+later, the packet is not received:
 the state machine goes to IGNORE and counts ``LOCK_LATE``, with no lock, so
 no ``START`` tag, no ``rx_start`` and nothing on the streams for it. IGNORE
 then ends by its own rules (see Ignored packets). With the last sample of the

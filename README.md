@@ -211,8 +211,8 @@ that measured it. Targets are the requirements' figures.
 | OFDM gain lock within 4.8 us, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.94 us, 99th percentile 4.51 us, max 5.40 us), 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.52 us, max 5.13 us) and 99.5% on seed 6000 (median 3.88 us, 99th percentile 4.52 us, max 5.17 us), this revision, scoreboard off | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
 | lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| OFDM lock with `RFIC.SETTLE` 0, 64, 256, 640 and 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 60 of 60 cases met: 51 locked within the limit and inside the L-STF (max 7.77 us, at 640 and -50 dBm), 9 not received past the deadline with LOCK_LATE and LISTEN at most 8.52 us after the packet end, 0 divergences | 4.8 us + k x (`SETTLE` - 64) cycles for k gain writes, lock deadline 7.8 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
-| strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.82 and 6.85 us at 0, 64 and 256; not received at 640 (WATCHDOG) and 1023 (LOCK_LATE) | 6.3 us + k x (`SETTLE` - 64) cycles, the same deadline | `top-lock-settle-strong-160` |
+| OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640 and 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 cases met: 53 locked within the limit with at least 1.6 us of L-STF left (max 6.26 us, at 1023 and -82 dBm), 16 not received past the deadline with LOCK_LATE, 3 locked too late for the demodulator and lost with SIG_FAIL (1023 and -82 dBm at 40 to 160 MHz), LISTEN at most 8.53 us after the packet end, 0 divergences | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, lock deadline 6.4 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
+| strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80 and 5.99 us at 0, 64 and 192; not received at 256, 640 and 1023 (LOCK_LATE) | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
 | post-lock ADC RMS within 1.5 dB of TA | outside: 3 of 1,010 on seed 1000 (max 2.31 dB), 7 of 1,010 on seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), this revision, scoreboard off | every packet | `make top-lock-full`, `top-lock` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on this revision; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
