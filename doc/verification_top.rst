@@ -346,6 +346,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-ignore-bound``
      - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a 60 us burst of white noise at -20 dBm in 5 GHz, DSSS in 5 GHz at -20 dBm
      - the cause counted, and every IGNORE over within the bound of the interface specification (Ignored packets) after the last signal sample at the ADC, 1,759 cycles at reset; entry, exit, the state left to and the counters are printed
+   * - ``top-ignore-capture``
+     - -70 dBm legacy PPDU of 30 data symbols with its L-SIG reported not found, and a -10 dBm legacy PPDU 40 us into it
+     - SIG_FAIL once and IGNORE at the start of the second PPDU, which saturates, is captured and locks within 4.8 us with a normal ``rx_start`` and ``rx_end`` and no LOCK_LATE, because the capture starts its own lock deadline
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
      - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, with at least 1.6 us of the L-STF left and within the 6.4 us lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past 6.4 us, no lock and no ``rx_start``, LOCK_LATE or WATCHDOG counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end

@@ -328,7 +328,8 @@ lock time *a* + 2048 (6.4 us). The watchdog is loaded by every exit towards a
 lock: detect or rise in LISTEN, saturation in LISTEN or IGNORE, the capture
 rise in IGNORE and the match in RIFS. A capture out of IGNORE or RIFS
 therefore gets a full deadline, which ``fsm_deadline_reload`` checks after a
-watchdog expiry, after a reception and after a SIG failure. The timer cannot
+watchdog expiry, after a reception and after a SIG failure, and
+``top-ignore-capture`` and ``top-dir-rifs`` on the whole block. The timer cannot
 see the first L-STF sample, so a lock at the deadline leaves 1.6 us less the
 delay from that sample to *a*. In COARSE, FINE and CLASSIFY, after the loss and
 watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and pulses

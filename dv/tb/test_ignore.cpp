@@ -118,6 +118,36 @@ std::string test_ignore_strong(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// CAPTURE OUT OF IGNORE
+// A -70 dBm legacy PPDU whose L-SIG is not found holds IGNORE, and a -10 dBm
+// PPDU that saturates starts 40 us into it, long after the lock deadline of the
+// first acquisition. The saturation edge starts an acquisition with its own
+// deadline, so the strong PPDU is received normally.
+std::string test_ignore_capture(Env &env, Args &) {
+  bring_up(env);
+  const uint32_t late = env.counter(CNT_LOCK_LATE), fails = env.counter(CNT_SIG_FAIL);
+  auto weak = legacy(env, -70, env.now() + us(2), 30);
+  weak->reports[0].ok = false;
+  auto strong = legacy(env, -10, weak->start + us(40), 3);
+  env.transmit(weak);
+  PacketResult result = receive(env, strong, us(12));
+
+  const int before = env.state_at(strong->start - 1);
+  if (before != ST_IGNORE)
+    env.check.error("state %s at the start of the -10 dBm PPDU, expected IGNORE", state_name(before));
+  if (env.counter(CNT_SIG_FAIL) != fails + 1)
+    env.check.error("SIG_FAIL counted %u times for the -70 dBm PPDU", env.counter(CNT_SIG_FAIL) - fails);
+  if (env.counter(CNT_LOCK_LATE) != late)
+    env.check.error("LOCK_LATE counted %u times", env.counter(CNT_LOCK_LATE) - late);
+  if (!result.rx) return fail_if_errors(env, "-10 dBm PPDU not captured out of IGNORE");
+  if (!result.rx_start || result.reason != 0)
+    env.check.error("-10 dBm PPDU locked at %.2f us without a normal rx_start and rx_end", result.lock_us);
+  figure("ignore_capture_lock_us", result.lock_us, "<=", 4.8, "us");
+  if (result.lock_us > 4.8) env.check.error("-10 dBm PPDU locked %.3f us after its start, limit 4.8 us", result.lock_us);
+  note("-10 dBm PPDU captured out of IGNORE, lock %.3f us", result.lock_us);
+  return fail_if_errors(env);
+}
+
 // HOW LONG EVERY IGNORE LASTS
 // Each cause of IGNORE from a fresh reset, with IGNORE_MAX at its reset value.
 // An IGNORE still held `--observe_us` after the signal ended is not followed further.
@@ -200,5 +230,6 @@ std::string test_ignore_bound(Env &env, Args &args) {
 
 TestRegistrar strong("ignore-strong", 3000000, test_ignore_strong);
 TestRegistrar bound("ignore-bound", 4000000, test_ignore_bound);
+TestRegistrar capture("ignore-capture", 1000000, test_ignore_capture);
 
 }  // namespace
