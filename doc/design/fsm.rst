@@ -324,21 +324,27 @@ deadline is 6.4 us. The deadline timer ``fsm_late_q`` is loaded with 2047 in
 every cycle that loads the watchdog and counts down to 0, so it reads 0 in
 the decision of cycle *a* + 2048, where *a* is the decision that began the
 acquisition. The last lock it allows is decided in cycle *a* + 2047, with
-lock time *a* + 2048 (6.4 us). The watchdog is loaded by every exit towards a
-lock: detect or rise in LISTEN, saturation in LISTEN or IGNORE, the capture
-rise in IGNORE and the match in RIFS. A capture out of IGNORE or RIFS
-therefore gets a full deadline, which ``fsm_deadline_reload`` checks after a
-watchdog expiry, after a reception and after a SIG failure, and
-``top-ignore-capture`` and ``top-dir-rifs`` on the whole block. The timer cannot
-see the first L-STF sample, so a lock at the deadline leaves 1.6 us less the
-delay from that sample to *a*. In COARSE, FINE and CLASSIFY, after the loss and
-watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and pulses
-``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of IGNORE. The
-rule does not wait for ``gcl_settled``, so a packet that would lock late
-leaves as soon as the detection and the deadline meet, and a fine write in
-flight is cancelled by ``cmd_hold``. Without ``ofd_detect`` the acquisition
-goes on, because a DSSS lock (a long preamble) may still come and the
-watchdog bounds the rest.
+lock time *a* + 2048 (6.4 us). In COARSE, FINE and CLASSIFY, after the loss
+and watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and
+pulses ``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of
+IGNORE. The rule does not wait for ``gcl_settled``, so a packet that would
+lock late leaves as soon as the detection and the deadline meet, and a fine
+write in flight is cancelled by ``cmd_hold``. Without ``ofd_detect`` the
+acquisition goes on, because a DSSS lock (a long preamble) may still come and
+the watchdog bounds the rest.
+
+The watchdog, and with it the timer, is loaded by every exit towards a lock:
+detect or rise in LISTEN, saturation in LISTEN or IGNORE, the capture rise in
+IGNORE and the match in RIFS. A capture out of IGNORE or RIFS therefore gets
+a full deadline. ``fsm_deadline_reload`` checks this after a watchdog expiry,
+a reception and a SIG failure, and ``top-ignore-capture`` and
+``top-dir-rifs`` check it on the whole block.
+
+The timer cannot see the first L-STF sample, so a lock at the deadline leaves
+1.6 us less the delay from that sample to *a*. That delay is at least
+``SAT_THRESH`` cycles after a saturation and about 1 us for a weak packet
+found by detect. Only a packet whose lock limit lies past 6.4 us, at settle
+counts above 192, comes that close, and the demodulator then fails its SIG.
 
 IGNORE follows its own rules after this exit. The packet reference keeps
 taking full windows outside a settle in IGNORE, so a packet that gave up in a
