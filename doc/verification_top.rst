@@ -791,6 +791,13 @@ partly made says so.
        With the IGNORE loss level: pass, IGNORE left 5.09 to 5.29 us after the
        signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
        0 divergences
+   * - ``top-ignore-capture``
+     - pass, the -10 dBm PPDU locked at 3.95 us, 0 divergences. On a copy of
+       the tree whose deadline timer is loaded only from LISTEN (a deliberate
+       test bug, never in the product), built without the bound checkers and
+       run with the scoreboard off, it failed (LOCK_LATE counted twice, the
+       PPDU not captured), and so did ``top-dir-rifs`` (second PPDU not
+       received)
    * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
      - passed with the per-write limit, the 1.6 us of L-STF left at the lock and the 6.4 us lock deadline, 0 divergences. At ``SETTLE`` = 192 every PPDU locked, at 3.71 to 5.36 us. At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and every -50 and -10 dBm PPDU was refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz, and at 40 to 160 MHz it locked 6.77 to 6.93 us after its start, inside the deadline but too late for the demodulator, which failed its L-SIG (SIG_FAIL once each). LISTEN followed at most 8.53 us after the packet end (bound 8.71 us at 1023). The -1 dBm PPDU locked at 4.80 us at ``SETTLE`` = 64 and 5.99 us at 192, and was refused with LOCK_LATE from 256 up. On a copy of an earlier tree (7.8 us deadline, 1023 the largest count tested) with the deadline taken out of the RTL and the model and its two bound-checker assertions removed (a deliberate test bug, never in the product), ``top-lock-settle-20`` failed on three cases (locks at 9.45 to 13.08 us, after the L-STF, two of them counted as SIG failures within the case) and ``top-lock-settle-strong-160`` on one (13.14 us), with 0 divergences
    * - ``top-reset-points``
