@@ -93,8 +93,10 @@ Demodulator model
 
 The model decodes nothing. It knows the PPDUs the test put on air. A ``START``
 beat on ``p20`` opens a session, matched to the PPDU on air at that timestamp
-when its kind agrees and the lock came before the L-LTF (before the SFD for
-DSSS). The report of each field is sent ``decode_latency`` cycles (640 by
+when its kind agrees and the lock left at least 1.6 us of the L-STF
+(``min_stf_cycles`` = 512, the need stated in the interface specification,
+RFIC gain port, Lock latency), or came before the SFD for DSSS. A later OFDM
+lock finds no PPDU, so its L-SIG is reported not found. The report of each field is sent ``decode_latency`` cycles (640 by
 default) after the ``p20`` beat that carries the field's last sample is taken,
 with the reception number of the beats and ADC timestamps. A session without a
 PPDU reports L-SIG not found 16 us after its start. ``tlast`` closes the
@@ -344,9 +346,12 @@ a sharded test is the same code as that of a single run.
    * - ``top-ignore-bound``
      - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a 60 us burst of white noise at -20 dBm in 5 GHz, DSSS in 5 GHz at -20 dBm
      - the cause counted, and every IGNORE over within the bound of the interface specification (Ignored packets) after the last signal sample at the ADC, 1,759 cycles at reset; entry, exit, the state left to and the counters are printed
+   * - ``top-ignore-capture``
+     - -70 dBm legacy PPDU of 30 data symbols with its L-SIG reported not found, and a -10 dBm legacy PPDU 40 us into it
+     - SIG_FAIL once and IGNORE at the start of the second PPDU, which saturates, is captured and locks within 4.8 us with a normal ``rx_start`` and ``rx_end`` and no LOCK_LATE, because the capture starts its own lock deadline
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
-     - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
-     - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, inside the L-STF and within the lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past the 7.8 us deadline, no lock and no ``rx_start``, LOCK_LATE counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end
+     - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
+     - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, with at least 1.6 us of the L-STF left and within the 6.4 us lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past 6.4 us, no lock and no ``rx_start``, LOCK_LATE or WATCHDOG counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end
    * - ``top-lock-settle-strong-160``
      - 160 MHz legacy PPDU at -10 dBm in every 20 MHz part (-1 dBm in all), one data symbol, multipath and CFO, the same settle counts
      - as ``top-lock-settle-160`` with the strong-signal limit of 6.3 us plus *k* settle excesses
@@ -823,8 +828,15 @@ partly made says so.
        With the IGNORE loss level: pass, IGNORE left 5.09 to 5.29 us after the
        signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
        0 divergences
+   * - ``top-ignore-capture``
+     - pass, the -10 dBm PPDU locked at 3.95 us, 0 divergences. On a copy of
+       the tree whose deadline timer is loaded only from LISTEN (a deliberate
+       test bug, never in the product), built without the bound checkers and
+       run with the scoreboard off, it failed (LOCK_LATE counted twice, the
+       PPDU not captured), and so did ``top-dir-rifs`` (second PPDU not
+       received)
    * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
-     - passed with the per-write limit and the lock deadline, 0 divergences. At ``SETTLE`` = 640 the -50 dBm PPDUs locked at 7.22 to 7.77 us (limit 8.4 us) and the -10 dBm PPDUs at 6.52 to 6.54 us, except at 20 MHz, where three writes made it miss the deadline. At 1023 no -50 or -10 dBm PPDU was received, each with LOCK_LATE once and LISTEN 7.27 to 8.52 us after the packet end (bound 8.71 us at 1023). The -1 dBm PPDU locked at 4.82 us at ``SETTLE`` = 64 and 6.85 us at 256, and at 640 nothing detected its L-STF, so the watchdog ended it. On a copy of the tree with the deadline taken out of the RTL and the model and its two bound-checker assertions removed (a deliberate test bug, never in the product), ``top-lock-settle-20`` failed on three cases (locks at 9.45 to 13.08 us, after the L-STF, two of them counted as SIG failures within the case) and ``top-lock-settle-strong-160`` on one (13.14 us), with 0 divergences
+     - passed with the per-write limit, the 1.6 us of L-STF left at the lock and the 6.4 us lock deadline, 0 divergences. At ``SETTLE`` = 192 every PPDU locked, at 3.71 to 5.36 us. At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and every -50 and -10 dBm PPDU was refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz, and at 40 to 160 MHz it locked 6.77 to 6.93 us after its start, inside the deadline but too late for the demodulator, which failed its L-SIG (SIG_FAIL once each). LISTEN followed at most 8.53 us after the packet end (bound 8.71 us at 1023). The -1 dBm PPDU locked at 4.80 us at ``SETTLE`` = 64 and 5.99 us at 192, and was refused with LOCK_LATE from 256 up. On a copy of an earlier tree (7.8 us deadline, 1023 the largest count tested) with the deadline taken out of the RTL and the model and its two bound-checker assertions removed (a deliberate test bug, never in the product), ``top-lock-settle-20`` failed on three cases (locks at 9.45 to 13.08 us, after the L-STF, two of them counted as SIG failures within the case) and ``top-lock-settle-strong-160`` on one (13.14 us), with 0 divergences
    * - ``top-reset-points``
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset

@@ -321,18 +321,32 @@ mean of the ignored packet, that takes a packet about 7 dB stronger.
 Lock deadline
 -------------
 
-The deadline timer ``fsm_late_q`` is loaded with 2495 in every cycle that
-loads the watchdog and counts down to 0, so it reads 0 in the decision of
-cycle *a* + 2496, where *a* is the decision that began the acquisition. The
-last lock it allows is decided in cycle *a* + 2495, with lock time
-*a* + 2496 (7.8 us). In COARSE, FINE and CLASSIFY, after the loss and
-watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and pulses
-``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of IGNORE. The
-rule does not wait for ``gcl_settled``, so a packet that would lock late
-leaves as soon as the detection and the deadline meet, and a fine write in
-flight is cancelled by ``cmd_hold``. Without ``ofd_detect`` the acquisition
-goes on, because a DSSS lock (a long preamble) may still come and the
-watchdog bounds the rest.
+The demodulator needs the last 1.6 us of the L-STF after the lock, so the
+deadline is 6.4 us. The deadline timer ``fsm_late_q`` is loaded with 2047 in
+every cycle that loads the watchdog and counts down to 0, so it reads 0 in
+the decision of cycle *a* + 2048, where *a* is the decision that began the
+acquisition. The last lock it allows is decided in cycle *a* + 2047, with
+lock time *a* + 2048 (6.4 us). In COARSE, FINE and CLASSIFY, after the loss
+and watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and
+pulses ``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of
+IGNORE. The rule does not wait for ``gcl_settled``, so a packet that would
+lock late leaves as soon as the detection and the deadline meet, and a fine
+write in flight is cancelled by ``cmd_hold``. Without ``ofd_detect`` the
+acquisition goes on, because a DSSS lock (a long preamble) may still come and
+the watchdog bounds the rest.
+
+The watchdog, and with it the timer, is loaded by every exit towards a lock:
+detect or rise in LISTEN, saturation in LISTEN or IGNORE, the capture rise in
+IGNORE and the match in RIFS. A capture out of IGNORE or RIFS therefore gets
+a full deadline. ``fsm_deadline_reload`` checks this after a watchdog expiry,
+a reception and a SIG failure, and ``top-ignore-capture`` and
+``top-dir-rifs`` check it on the whole block.
+
+The timer cannot see the first L-STF sample, so a lock at the deadline leaves
+1.6 us less the delay from that sample to *a*. That delay is at least
+``SAT_THRESH`` cycles after a saturation and about 1 us for a weak packet
+found by detect. Only a packet whose lock limit lies past 6.4 us, at settle
+counts above 192, comes that close, and the demodulator then fails its SIG.
 
 IGNORE follows its own rules after this exit. The packet reference keeps
 taking full windows outside a settle in IGNORE, so a packet that gave up in a
@@ -418,11 +432,19 @@ With a settle count *S* every write waits *S* cycles, so each write adds
 every coarse step at once locks about 4*S* + 1049 cycles after its
 saturation: two steps of *S* + 38 cycles up to the next saturation decision,
 the third step and its window (*S* + 483), then the fine write and the loop
-(*S* + 490). That is 4.1 us at *S* = 64, and it reaches the 2496-cycle lock
-deadline at *S* = 361. ``top-dir-plus5`` measured the steps 0.32 us apart
+(*S* + 490). That is 4.1 us at *S* = 64, and it reaches the 2048-cycle lock
+deadline at *S* = 250. ``top-dir-plus5`` measured the steps 0.32 us apart
 (*S* + 38 at *S* = 64) and the lock at 3.22 us, so the window waits of the
 budget are longer than those of the design. The interface specification
-takes its largest count (304) from the 4.8 us limit, not from this budget.
+takes its largest count (192) from the 4.8 us limit, not from this budget.
+
+The fine write does not restart the OFDM detector (``corr_restart`` is sent
+only on entry to LISTEN and COARSE, at the capture rise in IGNORE and on entry
+to RIFS). Its settle only blanks samples, and a run of template peaks bridges
+the blank at its 16-sample phase (OFDM detector notes, Decision). With
+``PEAKS`` = 2 the fine settle therefore adds no new 256-cycle search, and the
+budget above holds for both values. The second peak costs its extra period
+only after a restart, that is after LISTEN or a coarse step.
 
 We looked once, by reasoning on these rules and not by simulation, for a
 schedule that saves a settle. A coarse step is already taken on the
