@@ -22,7 +22,10 @@ against the coarse-step schedule and of the CCA reading and neighbour guard.
 The rows marked L come from failures of the long runs outside CI and of
 tests kept as known failures, each reproduced on the testbench its row names.
 The rows marked V are findings of the top-level verification runs, kept here
-with their case and fix.
+with their case and fix. The rows marked R7 come from a review of the lock
+deadline, the DC acquisition, the neighbour guard and the CCA reading, given
+the requirements and the changed notes. Its mask, CFO and reading figures come
+from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +300,7 @@ with their case and fix.
    * - R6-1
      - Every gain write must settle before the next measurement, so a lock that follows *k* writes is late by *k* x (``SETTLE`` - 64) cycles at best, while the interface specification allowed that excess once. With ``SETTLE`` = 1023 a level that needs a coarse step locked 9.9 to 14.1 us after the L-STF start, after the L-STF, so the demodulator found no L-SIG.
      - medium
-     - The specification now gives 4.8 us plus (``SETTLE`` - 64) cycles for each gain write before the lock, and 6.3 us in place of 4.8 us for a strong PPDU that clips at coarse step 2 only now and then. An OFDM lock time is at most 7.8 us after the decision that began the acquisition. An OFDM detection past that deadline goes to IGNORE and counts LOCK_LATE (counter 36), so no late lock is streamed. A PPDU that takes every coarse step locks before the deadline up to ``SETTLE`` = 304.
+     - The specification now gives 4.8 us plus (``SETTLE`` - 64) cycles for each gain write before the lock, and 6.3 us in place of 4.8 us for a strong PPDU that clips at coarse step 2 only now and then. An OFDM lock time is at most 6.4 us after the decision that began the acquisition (row R7-4). An OFDM detection past that deadline goes to IGNORE and counts LOCK_LATE (counter 36), so no late lock is streamed. A PPDU that takes every coarse step locks before the deadline up to ``SETTLE`` = 192.
      - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``, ``top-lock-settle-strong-160``, ``fsm_lock_deadline``, ``ctlm_fsm_random_1`` to ``_3``
    * - R6-2
      - ``top-cca-reaction``: with the level held at ``ED_THRESH`` - 1 dB after an idle step, an ED bit goes busy once, 9 to 10 us into the 12 us step (2.4 GHz, 40 MHz, primary 0, subchannel 1; 160 MHz, primary 7, subchannel 7). The blocks and readings dumped from the reference model, which the design matches, show all 30 blocks of every chain counted, no gain write and no settle in the step. The reading of the 30-block ring (60 leg samples of an OFDM signal common to the four chains) wanders from -63.75 to -62.00 dBm around a mean of -62.9 to -63.0 dBm (standard deviation 0.37 and 0.45 dB), so the cause is the spread of the reading, not the drop rule.
@@ -339,3 +342,23 @@ with their case and fix.
      - medium
      - Fixed in ``gdf_adc``: after every settle the mean of the next 256 samples (one L-STF period) is loaded into the loop (``ADC.DC_ACQ``, on at reset). ``gdf_evt`` skips the short windows that hold the load step for detect, rise and loss, and restarts the rise wait after them, so the load raises no DETECT or RISE at a neighbour's turn-on.
      - ``make top-lock-full`` (post-lock RMS), ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``
+   * - R7-4
+     - A lock at the 7.8 us deadline leaves the demodulator 0.2 us of L-STF, 4 samples at 20 Msps, too few for coarse CFO and timing. From the L-LTF alone the CFO is known only to +/-156 kHz, while +/-20 ppm at each end reaches 236 kHz at 5.9 GHz. The specification did not say what the demodulator needs.
+     - medium
+     - Fixed: the specification gives the demodulator the last two L-STF periods (1.6 us) after the lock, and the deadline is 6.4 us (2048 cycles) from the acquisition start. The largest settle counts are 192 (four writes), 234 (three) and 72 (strong case). The testbench demodulator needs 512 cycles of L-STF after the lock and reports L-SIG not found otherwise.
+     - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``, ``fsm_lock_deadline``
+   * - R7-5
+     - With the range in total power, an 80 or 160 MHz PPDU at -82 dBm reads 3 to 6 dB under ``DET_THRESH`` in the primary 20, so only the relative rise can start its acquisition.
+     - medium
+     - Not changed: use case 1 states the range as the total power at the antenna. The lock figure at each width shows what the rise leaves.
+     - ``make top-lock-full-80``, ``make top-lock-full-160``, ``top-lock-80``, ``top-lock-160``
+   * - R7-7
+     - "The 0.2 us covers the delay to the saturation event" fails for a large ``SAT_THRESH`` (128 with ``CLIP_WIN`` 255): a packet locked at the deadline then locks inside the L-LTF.
+     - low
+     - Fixed in the specification: the deadline leaves 1.6 us less the delay from the first L-STF sample to the decision that starts the acquisition, at least ``SAT_THRESH`` cycles after a saturation and about 1 us for a weak packet found by detect. A packet whose limit lies past 6.4 us can therefore also be lost at its SIG, which the specification names. The timer was not shortened, because no fixed reduction covers a packet found late.
+     - ``top-lock-settle-40``, ``-80``, ``-160`` (1023 and -82 dBm end in SIG_FAIL)
+   * - R7-9
+     - Above the largest settle count the lock-latency formula and the deadline gave two pass criteria (``SETTLE`` = 500, -10 dBm: 8.89 us by the formula, refused at 7.8 us).
+     - low
+     - Fixed: the limit is min(formula, 6.4 us), and the 99% target applies up to ``SETTLE`` = 192. Above it a packet whose limit exceeds 6.4 us may be lost with LOCK_LATE, WATCHDOG or SIG_FAIL, each ending in IGNORE.
+     - ``top-lock-settle-20`` to ``-160``
