@@ -85,15 +85,16 @@ synth-unit-%:
 # after the other. A unit that fails does not stop the others, and make pnr
 # fails at the end if any flow failed or the table shows a unit that does not
 # meet every check.
-# The channelizer is laid out by its leaf modules, because one chain of it is
-# far above that size. gdf_chz, gdf_chz_tree, gdf_chz_meas and the two stage
+# The power unit and the two detectors go whole, each below that size at one
+# chain. The channelizer is laid out by its leaf modules, because one chain of
+# it is far above that size. gdf_chz, gdf_chz_tree, gdf_chz_meas and the two stage
 # modules hold only instances and wiring. Stages C and D go whole, and a
 # wrapper of syn/units gives each instance whose parameters are not the
 # module defaults.
 PNR_CHZ_UNITS = chz_a_line chz_a_sum0 chz_a_sum1 chz_a_out chz_b_seq chz_b_rail chz_c chz_d \
   chz_tree_rot chz_meas_seq chz_meas_rot chz_meas_seg chz_meas_branch chz_meas_out \
   chz_streams
-PNR_UNITS ?= gcl cca adc csr evt fsm reset_sync $(PNR_CHZ_UNITS)
+PNR_UNITS ?= gcl cca adc csr evt fsm reset_sync pwr ofd dss $(PNR_CHZ_UNITS)
 PNR_NETLIST = $(SYN_WORK)/results/asap7/gdf/pnr_$(1)_c1/1_2_yosys.v
 PNR_TABLE = $(ROOT)/build/syn/pnr_table.rst
 
