@@ -323,7 +323,7 @@ a sharded test is the same code as that of a single run.
      - 24 us ACK, report 2.5 us after the L-SIG left ``p20``
      - ``rx_start`` after the ACK ended, ``rx_end`` END one cycle later, ``tlast`` without ABORT on the first beat at or after the end
    * - ``top-overflow``
-     - every ``tready`` low for 6 us around the START beat, then around the ``tlast`` beat
+     - every ``tready`` low from 3 us before to 1.5 us after the START beat (so the demodulator keeps its last 1.6 us of L-STF), then for 6 us around the ``tlast`` beat
      - the tag moves to the next accepted beat with ``GAP``, receptions closed, STATUS.OVF and the five OVF counters
    * - ``top-backpressure``
      - six packets with ``tready`` high 55% of the cycles on every stream

@@ -427,7 +427,10 @@ std::string test_overflow(Env &env, Args &) {
     wait_quiet(env, us(6), us(200));
     auto ppdu = legacy(env, -72, env.now() + us(2), 4, false);
     int64_t centre = which == 0 ? ppdu->start + us(4) + LATENCY : ppdu->end + LATENCY;
-    for (auto &stream : env.demod.streams) stream.pressure.hold_low = {{centre - us(3), centre + us(3)}};
+    // The START hold ends 5.5 us into the L-STF, so the demodulator still gets
+    // its last 1.6 us of L-STF and the reception can end normally.
+    int64_t after = which == 0 ? us(1.5) : us(3);
+    for (auto &stream : env.demod.streams) stream.pressure.hold_low = {{centre - us(3), centre + after}};
     PacketResult result = receive(env, ppdu, us(16));
     for (auto &stream : env.demod.streams) stream.pressure.hold_low.clear();
     if (!result.rx) {
