@@ -266,6 +266,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-lock``
      - 100 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards (``make top-lock-full`` runs 1,000)
      - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported
+   * - ``top-lock-40``, ``-80``, ``-160``
+     - ``top-lock`` at an operating width of 40, 80 or 160 MHz in 5 GHz (``--bw=1`` to ``3``), 40 packets over the range, 4 at -10 dBm and 4 at +5 dBm, four shards; every packet draws the primary (with a swap when it changes) and a PPDU width from 20 MHz up to the operating width, non-HT duplicate above 20 MHz (``make top-lock-full-40``, ``-80``, ``-160`` run 1,000)
+     - as ``top-lock``; every level is the total PPDU power at the antenna, so a 160 MHz PPDU at -10 dBm carries -19 dBm in each 20 MHz part. The merge step also gives the lock time by PPDU width
    * - ``top-dsss``
      - 6 DSSS packets over -80 to -20 dBm in 2.4 GHz, two shards
      - lock within 23 us of the SYNC start, normal ``rx_start``/``rx_end``, ``tlast`` on the first beat at or after the PPDU end
@@ -344,6 +347,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-ignore-bound``
      - from a fresh reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on a 60 us burst of white noise at -20 dBm in 5 GHz, DSSS in 5 GHz at -20 dBm
      - the cause counted, and every IGNORE over within the bound of the interface specification (Ignored packets) after the last signal sample at the ADC, 1,759 cycles at reset; entry, exit, the state left to and the counters are printed
+   * - ``top-ignore-bound-40``, ``-80``, ``-160``
+     - the causes of ``top-ignore-bound`` at an operating width of 40, 80 or 160 MHz in 5 GHz, each on a primary drawn from the seed, the OFDM PPDUs non-HT duplicates of the operating width at the same total level
+     - as ``top-ignore-bound``
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82, -50 and -10 dBm, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
      - lock within the lock-latency limit of the interface specification (RFIC gain port); the gain writes on chain 0 up to the lock are printed
@@ -380,6 +386,8 @@ Targeted runs outside CI
      - run
    * - ``top-lock-full``
      - use case 1 with 1,000 packets over the range, 8 shards
+   * - ``top-lock-full-40``, ``-80``, ``-160``
+     - the same at 40, 80 and 160 MHz with the draws of ``top-lock-40``
    * - ``top-detect-full``
      - use case 3 with 1,000 packets, 8 shards
    * - ``top-rate``

@@ -1,4 +1,4 @@
-.PHONY: tb-top top-lock-full top-detect-full top-rate
+.PHONY: tb-top top-lock-full top-lock-full-40 top-lock-full-80 top-lock-full-160 top-detect-full top-rate
 
 TB_TOP_BUILD := $(ROOT)/build/tb-top
 TB_TOP_BIN   := $(TB_TOP_BUILD)/Vgdf_top
@@ -21,13 +21,23 @@ $(TB_TOP_BIN): $(TB_TOP_RTL) $(TB_TOP_SVA) $(TB_TOP_SRC) $(TB_TOP_HDR) $(ROOT)/r
 	  $(filter %.v,$(TB_TOP_RTL)) $(TB_TOP_SVA) $(TB_TOP_SRC)
 
 # Full acceptance runs, outside CI. LOCK_SEED picks another fixed seed set
-# (shard k runs seed LOCK_SEED + k) and LOCK_JOBS caps the shards run at once.
+# (shard k runs seed LOCK_SEED + k), LOCK_JOBS caps the shards run at once and
+# LOCK_ARGS adds test options (--scoreboard=0 for the design alone).
 LOCK_SEED ?= 1000
 LOCK_JOBS ?= 8
+LOCK_ARGS ?=
 
 top-lock-full: tb-top
 	python3 $(ROOT)/dv/scripts/shard.py --name top-lock-full --shards 8 --jobs $(LOCK_JOBS) --bin $(TB_TOP_BIN) \
-	  --test lock --seed $(LOCK_SEED) -- --packets 1000
+	  --test lock --seed $(LOCK_SEED) -- --packets 1000 $(LOCK_ARGS)
+
+# the same at 40, 80 and 160 MHz, primary and PPDU width drawn per packet
+top-lock-full-40: LOCK_BW := 1
+top-lock-full-80: LOCK_BW := 2
+top-lock-full-160: LOCK_BW := 3
+top-lock-full-40 top-lock-full-80 top-lock-full-160: tb-top
+	python3 $(ROOT)/dv/scripts/shard.py --name $@ --shards 8 --jobs $(LOCK_JOBS) --bin $(TB_TOP_BIN) \
+	  --test lock --seed $(LOCK_SEED) -- --packets 1000 --bw=$(LOCK_BW) $(LOCK_ARGS)
 
 top-detect-full: tb-top
 	python3 $(ROOT)/dv/scripts/shard.py --name top-detect-full --shards 8 --bin $(TB_TOP_BIN) \

@@ -196,8 +196,9 @@ PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_
   return result;
 }
 
-std::shared_ptr<Ppdu> legacy(Env &env, double dbm, int64_t start, int data_symbols, bool impair) {
+std::shared_ptr<Ppdu> legacy(Env &env, double dbm, int64_t start, int data_symbols, bool impair, int bw) {
   PpduSpec spec;
+  spec.bw = bw;
   spec.power_dbm = dbm;
   spec.data_symbols = data_symbols;
   if (impair) {

@@ -128,8 +128,12 @@ struct Cause {
   enum Kind { SIG_FAIL, SIG_TIMEOUT, WATCHDOG, DSSS_5G } kind;
 };
 
+// Above 20 MHz (--bw=1..3) every cause runs in 5 GHz on a primary drawn from
+// the seed, and each PPDU is a non-HT duplicate of the operating width at the
+// level given in total.
 std::string test_ignore_bound(Env &env, Args &args) {
   const double observe_us = args.number("observe_us", 100);
+  const int bw = (int)args.number("bw", 0);
   const Cause causes[] = {
       {"SIG failure at -20 dBm", 0, -20, Cause::SIG_FAIL},
       {"SIG failure at -60 dBm", 0, -60, Cause::SIG_FAIL},
@@ -139,7 +143,11 @@ std::string test_ignore_bound(Env &env, Args &args) {
   };
   for (const Cause &cause : causes) {
     env.channel = OperatingChannel();
-    bring_up(env, [&] { env.write("MODE", directed_mode(0, cause.band, 0)); });
+    env.channel.bw = bw;
+    if (bw > 0) env.channel.primary = env.gen.pick(0, (1 << bw) - 1);
+    const int band = bw > 0 ? 1 : cause.band;
+    bring_up(env, [&] { env.write("MODE", directed_mode(bw, band, env.channel.primary)); });
+    note("%s: W=%d MHz, %s GHz, primary %d", cause.name, 20 << bw, band ? "5" : "2.4", env.channel.primary);
     const size_t from = env.trace.size();
     uint32_t before[NUM_COUNTERS];
     env.counters(before);
@@ -169,7 +177,7 @@ std::string test_ignore_bound(Env &env, Args &args) {
       env.transmit(ppdu);
       counter = CNT_DSSS_5G;
     } else {
-      auto ppdu = legacy(env, cause.dbm, env.now() + us(2), 20);
+      auto ppdu = legacy(env, cause.dbm, env.now() + us(2), 20, true, bw);
       if (cause.kind == Cause::SIG_FAIL) ppdu->reports[0].ok = false;
       else ppdu->reports.clear();
       start = ppdu->start;

@@ -1,8 +1,15 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 
 #include "tests.h"
+
+namespace directed {
+uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
+}  // namespace directed
+
+using directed::directed_mode;
 
 namespace {
 
@@ -22,21 +29,26 @@ std::string finish(Env &env, Args &args, std::vector<std::string> &records, cons
 }
 
 // USE CASE 1: OFDM LOCK
-std::string lock_merge(const std::vector<std::string> &records, Args &) {
+// Record: lock <group> <index> <dBm total> <lock us> <worst RMS dB> <CFO Hz> <PPDU MHz> <primary>
+std::string lock_merge(const std::vector<std::string> &records, Args &args) {
   Stats range, at_minus10, at_plus5, rms;
   int rms_bad = 0, locked = 0, rms_checked = 0;
+  std::map<int, Stats> by_width;
   std::vector<std::string> misses;
   for (const auto &line : records) {
     auto w = split(line);
     if (w.size() < 6 || w[0] != "lock") continue;
     const std::string group = w[1];
-    double dbm = std::stod(w[3]), lock = std::stod(w[4]), worst = std::stod(w[5]);
+    double lock = std::stod(w[4]), worst = std::stod(w[5]);
     double value = lock < 0 ? 1e9 : lock;
+    const std::string where = w.size() >= 9 ? ", " + w[7] + " MHz PPDU, primary " + w[8] : "";
     if (group == "range") range.add(value);
     if (group == "m10") at_minus10.add(value);
     if (group == "p5") at_plus5.add(value);
+    if (group == "range" && w.size() >= 9) by_width[std::stoi(w[7])].add(value);
     if (lock < 0 || lock > LOCK_LIMIT_US)
-      misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm: " + (lock < 0 ? "no lock" : w[4] + " us"));
+      misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm" + where + ": " +
+                       (lock < 0 ? "no lock" : w[4] + " us"));
     if (lock >= 0 && group != "p5") {
       locked++;
       if (worst < 90) {
@@ -44,18 +56,24 @@ std::string lock_merge(const std::vector<std::string> &records, Args &) {
         rms.add(worst);
         if (worst > RMS_LIMIT_DB) {
           rms_bad++;
-          misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm: post-lock RMS error " + w[5] + " dB");
+          misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm" + where + ": post-lock RMS error " +
+                           w[5] + " dB");
         }
       }
     }
-    (void)dbm;
   }
   for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
   if (range.size() == 0) return "no lock records";
   bool ok = true;
-  std::printf("lock packets -82..-10 dBm: %zu, locked %d\n", range.size(), locked);
+  std::printf("operating width %d MHz\n", 20 << (int)args.number("bw", 0));
+  std::printf("lock packets -82..-10 dBm total: %zu, locked %d\n", range.size(), locked);
   std::printf("lock time over the range: median %.2f us, 99%% %.2f us, max %.2f us\n", range.quantile(0.5),
               range.quantile(0.99), range.max());
+  if (by_width.size() > 1)
+    for (auto &entry : by_width)
+      std::printf("  %3d MHz PPDUs: %zu, median %.2f us, max %.2f us, within 4.8 us %.3f\n", entry.first,
+                  entry.second.size(), entry.second.quantile(0.5), entry.second.max(),
+                  entry.second.fraction_at_most(LOCK_LIMIT_US));
   ok &= figure("lock_within_4.8us_fraction", range.fraction_at_most(LOCK_LIMIT_US), ">=", 0.99, "");
   if (at_minus10.size()) {
     std::printf("-10 dBm: %zu packets, median %.2f us, max %.2f us\n", at_minus10.size(), at_minus10.quantile(0.5),
@@ -82,32 +100,54 @@ double post_lock_rms(Env &env, const PacketResult &result) {
   return worst;
 }
 
+// Every level is the total PPDU power at the antenna. Above 20 MHz (--bw=1..3,
+// 5 GHz) each packet draws the primary, swapping to it when it changes, and the
+// PPDU width from 20 MHz up to the operating width. At 20 MHz nothing more is
+// drawn, so the seeds give the packets they always gave.
 std::string test_lock(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 200);
   const int fixed = (int)args.number("fixed", 10);
-  // --dc_off=1 runs the same packets with the DC-offset loop off
-  if (args.number("dc_off", 0) > 0)
-    bring_up(env, [&] { env.write_field("ADC", "DC_EN", 0); });
+  const int bw = (int)args.number("bw", 0);
+  const bool dc_off = args.number("dc_off", 0) > 0;  // same packets with the DC-offset loop off
+  auto configure_writes = [&](int primary) {
+    if (bw > 0) env.write("MODE", directed_mode(bw, 1, primary));
+    if (dc_off) env.write_field("ADC", "DC_EN", 0);
+  };
+  if (bw > 0 || dc_off)
+    bring_up(env, [&] { configure_writes(0); });
   else
     bring_up(env);
+  env.channel.bw = bw;
+  env.channel.primary = 0;
   struct Case { const char *group; int count; double lo, hi; } cases[] = {
       {"range", packets, args.number("lo", -82), args.number("hi", -10)}, {"m10", fixed, -10, -10}, {"p5", fixed, 5, 5}};
   int index = 0;
   for (const Case &c : cases) {
     for (int i = 0; i < c.count; i++, index++) {
       if (!mine(args, index)) continue;
-      if (!wait_quiet(env, us(6), us(300))) {
+      int64_t quiet = us(6);
+      int width = 0;
+      if (bw > 0) {
+        const int primary = env.gen.pick(0, (1 << bw) - 1);
+        width = env.gen.pick(0, bw);
+        if (primary != env.channel.primary) {
+          if (!env.configure([&] { configure_writes(primary); })) break;
+          env.channel.primary = primary;
+          quiet = 2560 + us(5);  // flush after the swap, then the rise history
+        }
+      }
+      if (!wait_quiet(env, quiet, us(300))) {
         env.check.error("machine not back in LISTEN before packet %d (state %s)", index, state_name(env.state()));
         break;
       }
       double dbm = c.lo == c.hi ? c.lo : env.gen.uniform(c.lo, c.hi);
-      auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2);
+      auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2, true, width);
       PacketResult result = receive(env, ppdu, us(8));
       double worst = result.rx ? post_lock_rms(env, result) : 99;
       char line[256];
-      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f", c.group, index, dbm, result.lock_us, worst,
-                    ppdu->spec.channel.cfo_hz);
+      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f %d %d", c.group, index, dbm, result.lock_us,
+                    worst, ppdu->spec.channel.cfo_hz, 20 << width, env.channel.primary);
       record(records, line);
     }
   }

@@ -48,4 +48,7 @@ struct PacketResult {
   int64_t rx_end = -1;
 };
 PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end);
-std::shared_ptr<Ppdu> legacy(Env &env, double dbm, int64_t start, int data_symbols = 2, bool impair = true);
+// A PPDU wider than 20 MHz is a non-HT duplicate over the block holding the
+// primary, at `dbm` in total.
+std::shared_ptr<Ppdu> legacy(Env &env, double dbm, int64_t start, int data_symbols = 2, bool impair = true,
+                             int bw = 0);
