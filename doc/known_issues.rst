@@ -110,11 +110,13 @@ Weaknesses found by tests, probes or reasoning
   of the packet's trace in the primary leg, while the minimum-phase leg
   response has a tail beyond its group delay that is assumed to be more than
   20 dB down by then. ``top-ignore-strong`` and ``top-ignore-bound`` measured
-  the end of IGNORE 5.09 to 5.29 us after the signal end against the 5.49 us
-  bound, at 20 MHz only, for SIG failures at -60 to +5 dBm, a SIG timeout, a
+  the end of IGNORE 5.15 to 5.31 us after the signal end against the 5.49 us
+  bound at 20 MHz, for SIG failures at -60 to +5 dBm, a SIG timeout, a
   watchdog on a -20 dBm noise burst and a 5 GHz DSSS packet at -20 dBm.
-  The runs came within 0.2 us of the bound. Other widths and other register
-  settings were not measured.
+  ``top-ignore-bound-40``, ``-80`` and ``-160`` measured 5.20 to 5.30 us for
+  the same causes (without the 0 and +5 dBm SIG failures), each on one
+  primary drawn from the seed. Every run came within 0.2 us of the bound.
+  Other register settings were not measured.
 - The IGNORE reference takes only full short windows outside a settle. A
   transient that reads higher than the packet on such a window (a DC step at
   a gain write seen through the primary leg at 20 MHz, for example) would

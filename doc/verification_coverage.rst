@@ -320,6 +320,12 @@ neighbour tests only. The measured figure also holds the 18 tests added since
 (the review, reset-point, IGNORE, settle, loss, outside-interferer and
 neighbour onset tests).
 
+The lock and IGNORE runs at 40, 80 and 160 MHz joined CI after that
+measurement and are not in the totals. On a machine loaded at about 20,
+``top-lock-40``, ``-80`` and ``-160`` took 66, 75 and 72 CPU seconds, and
+``top-ignore-bound-40``, ``-80`` and ``-160`` 12 to 19 s each, about 270 s
+in all.
+
 The mutant run hit the cache on 157 of 304 compiles. The small control
 benches gain most. ``mutant-4`` (``gdf_fsm``) took 30.2 CPU seconds with the
 cache off and 10.0 s after ``mutant-2`` had filled it, when only the model

@@ -760,6 +760,11 @@ partly made says so.
        With the IGNORE loss level: pass, IGNORE left 5.09 to 5.29 us after the
        signal end against 5.49 us, the -80 dBm PPDU locked at 3.41 to 3.51 us,
        0 divergences
+   * - ``top-ignore-bound-40``, ``-80``, ``-160``
+     - pass, IGNORE left 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the
+       signal end against 5.49 us (primaries 0 and 1, 0 to 2, and 0, 1, 2, 5
+       and 7), 0 divergences. ``top-ignore-bound`` and ``top-ignore-strong``
+       on the same build: 5.15 to 5.31 us
    * - ``top-lock-settle-20`` to ``-160``
      - known failure, 5 of 15 cases missed at 20, 40 and 80 MHz and 6 at 160 MHz (see the known issues), 0 divergences
    * - ``top-reset-points``

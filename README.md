@@ -201,7 +201,8 @@ that measured it. Targets are the requirements' figures.
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss, and INIT from IGNORE in the next cycle | proved within the stated bound | | `make formal` (`fsm_loss`) |
 | event queue never full at a push, any detector timing | proved (pdr) | | `make formal` (`evq_bound`) |
-| IGNORE over after the signal that caused it ends, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS, 20 MHz | 5.09 to 5.29 us after the signal end | 5.49 us, the bound of the interface specification at the reset values | `top-ignore-strong`, `top-ignore-bound` |
+| IGNORE over after the signal that caused it ends, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS, 20 MHz | 5.15 to 5.31 us after the signal end, this revision | 5.49 us, the bound of the interface specification at the reset values | `top-ignore-strong`, `top-ignore-bound` |
+| the same at 40, 80 and 160 MHz (SIG failure at -60 and -20 dBm, SIG timeout, watchdog, 5 GHz DSSS, primary drawn) | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the signal end, this revision | 5.49 us | `top-ignore-bound-40`, `-80`, `-160` |
 | lock and close events pending at once in the event queue, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast, no divergence | | `top-evq-burst` |
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
