@@ -284,6 +284,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-plus5``
      - +5 dBm burst
      - coarse steps 1, 2 and 3 in order, lock, normal end; lock time reported
+   * - ``top-lock-strong-160``
+     - 160 MHz non-HT duplicate at -10 dBm in every 20 MHz part (-1 dBm in total, above the range of use case 1), from reset on primaries 0, 3 and 7
+     - lock, normal ``rx_start`` and ``rx_end``; the lock time and the chain 0 gain writes are printed, and the lock time is reported against 4.8 us only, because the specification states no bound for this level yet
    * - ``top-step3``
      - +25 dBm burst
      - SAT_STEP3 counted, machine back to LISTEN

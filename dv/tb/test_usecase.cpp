@@ -154,6 +154,53 @@ std::string test_lock(Env &env, Args &args) {
   return finish(env, args, records, lock_merge);
 }
 
+// STRONG 160 MHZ PPDU
+// A non-HT duplicate over the whole 160 MHz channel at -10 dBm in every 20 MHz
+// part, -1 dBm in total, is above the range of use case 1. Like the +5 dBm
+// burst it is a strong-signal case, taken from a fresh reset on three
+// primaries. The specification gives no lock bound for it yet, so the lock
+// time is reported against 4.8 us and not checked.
+std::string test_lock_strong(Env &env, Args &args) {
+  const int bw = (int)args.number("bw", 3);
+  const double part_dbm = args.number("dbm", -10);
+  const int subs = 1 << bw;
+  const int primaries[] = {0, subs / 2 - 1, subs - 1};
+  for (int primary : primaries) {
+    env.channel.bw = bw;
+    env.channel.primary = primary;
+    bring_up(env, [&] { env.write("MODE", directed_mode(bw, 1, primary)); });
+    PpduSpec spec;
+    spec.bw = bw;
+    spec.sub_dbm.assign(subs, part_dbm);
+    spec.channel.taps = 4;
+    spec.channel.spread_ns = 40;
+    spec.channel.tap_spacing_ns = 25;
+    spec.channel.cfo_hz = env.gen.uniform(-100e3, 100e3);
+    auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2) + env.gen.pick(0, 319)));
+    const size_t strobes = env.strobes.size();
+    PacketResult result = receive(env, ppdu, us(10));
+
+    std::string writes;
+    for (size_t i = strobes; i < env.strobes.size(); i++) {
+      const Strobe &strobe = env.strobes[i];
+      if (strobe.chain == 0 && strobe.cycle >= ppdu->start && result.rx && strobe.cycle <= result.rx->t0)
+        writes += std::to_string(strobe.index) + "/" + std::to_string(strobe.lna) + " ";
+    }
+    const double total = 10.0 * std::log10(subs * dbm_to_mw(part_dbm));
+    std::printf("CASE W=%d primary %d, %.1f dBm a part (%.1f dBm total): lock %.3f us, chain 0 writes (index/LNA) %s, "
+                "rx_start %d reason %d\n",
+                20 << bw, primary, part_dbm, total, result.lock_us, writes.c_str(), result.rx_start, result.reason);
+    if (!result.rx) {
+      env.check.error("primary %d: strong PPDU not locked", primary);
+      continue;
+    }
+    figure("lock_strong_us (above the range, bound not stated)", result.lock_us, "<=", LOCK_LIMIT_US, "us");
+    if (!result.rx_start || result.reason != 0)
+      env.check.error("primary %d: no normal rx_start and rx_end on the strong PPDU", primary);
+  }
+  return fail_if_errors(env);
+}
+
 // USE CASE 2: DSSS
 std::string dsss_merge(const std::vector<std::string> &records, Args &) {
   Stats lock;
@@ -356,6 +403,7 @@ std::string test_rate(Env &env, Args &args) {
 }
 
 TestRegistrar lock("lock", 60000000, test_lock, lock_merge);
+TestRegistrar strong("lock-strong", 3000000, test_lock_strong);
 TestRegistrar dsss("dsss", 20000000, test_dsss, dsss_merge);
 TestRegistrar dsss5("dsss-5g", 3000000, test_dsss_5g);
 TestRegistrar detect("detect", 60000000, test_detect, detect_merge);
