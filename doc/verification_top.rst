@@ -444,6 +444,70 @@ The runs on 880e561 used four and three shards at a time. Every late lock of the
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
 
+At 40, 80 and 160 MHz every packet draws the primary and the PPDU width, and
+its level is the total power (``top-lock-40``). The 160 MHz run had the
+scoreboard on, the others off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - within 4.8 us
+     - median, 99th percentile, max
+     - -10 dBm / +5 dBm max
+     - post-lock RMS outside 1.5 dB
+   * - ``top-lock-full-40``, ``LOCK_SEED=1000``
+     - b3f278f
+     - 997 of 1,000
+     - 3.92, 4.49, 4.88 us
+     - 4.08 / 4.39 us
+     - 3 of 1,010, worst 2.23 dB
+   * - ``top-lock-full-80``, ``LOCK_SEED=1000``
+     - b3f278f
+     - 996 of 1,000
+     - 3.92, 4.54, 5.19 us
+     - 4.46 / 4.44 us
+     - 4 of 1,010, worst 2.13 dB
+   * - ``top-lock-full-160``, ``LOCK_SEED=1000``
+     - 2f15a17
+     - 998 of 1,000
+     - 3.95, 4.54, 4.91 us
+     - 4.49 / 4.47 us
+     - 2 of 1,010, worst 2.11 dB
+
+The late locks were at -30.1 to -28.5 dBm (4.82 to 5.15 us), -60 to -59 dBm
+(4.85 and 5.19 us, both on 40 MHz PPDUs) and one at -81.6 dBm (4.90 us, a
+160 MHz PPDU). No PPDU width stands out: within 4.8 us by PPDU width the
+fractions were 0.992 to 1.000. The packets outside 1.5 dB of TA:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - packet
+     - level, PPDU width, primary
+     - RMS error
+   * - ``top-lock-full-40``
+     - 185, 434, 828
+     - -57.12 dBm, 20 MHz, 0; -28.60 dBm, 20 MHz, 1; -59.33 dBm, 20 MHz, 1
+     - 1.74, 2.23, 1.52 dB
+   * - ``top-lock-full-80``
+     - 32, 196, 465, 504
+     - -28.35 dBm, 20 MHz, 3; -29.04 dBm, 20 MHz, 2; -28.54 dBm, 20 MHz, 2; -27.78 dBm, 20 MHz, 2
+     - 2.13, 1.68, 2.06, 1.83 dB
+   * - ``top-lock-full-160``
+     - 536, 627
+     - -60.58 dBm, 160 MHz, 7; -58.19 dBm, 20 MHz, 5
+     - 1.52, 2.11 dB
+
+They sit at the two levels of the 20 MHz runs, near the coarse step
+thresholds, which is the offset step of the known issues (post-lock ADC RMS).
+No shard of the three runs reported a check error, and the 160 MHz run no
+scoreboard divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
+(scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
+4.47 us, post-lock RMS at most 0.70, 0.85 and 1.24 dB.
+
 ``top-neighbour-full`` on commit ae38a22, before the neighbour guard acted at
 a neighbour's turn-on and end, gave no lock, no PD and every ED bit in its 490
 packets, but a primary DETECT or RISE count in 220 of them (9 of 14 at 40 MHz,
