@@ -445,8 +445,8 @@ The runs on 880e561 used four and three shards at a time. Every late lock of the
 scoreboard divergence.
 
 At 40, 80 and 160 MHz every packet draws the primary and the PPDU width, and
-its level is the total power (``top-lock-40``). The 160 MHz run had the
-scoreboard on, the others off:
+its level is the total power (``top-lock-40``). The 160 MHz run on seed 1000
+had the scoreboard on, the others off:
 
 .. list-table::
    :header-rows: 1
@@ -475,11 +475,29 @@ scoreboard on, the others off:
      - 3.95, 4.54, 4.91 us
      - 4.49 / 4.47 us
      - 2 of 1,010, worst 2.11 dB
+   * - ``top-lock-full-40``, ``LOCK_SEED=5000``
+     - b3f278f
+     - 995 of 1,000
+     - 3.92, 4.57, 5.27 us
+     - 4.49 / 4.43 us
+     - 7 of 1,010, worst 3.88 dB
+   * - ``top-lock-full-80``, ``LOCK_SEED=5000``
+     - b3f278f
+     - 998 of 1,000
+     - 3.79, 4.53, 5.04 us
+     - 4.46 / 4.35 us
+     - none, worst 1.42 dB
+   * - ``top-lock-full-160``, ``LOCK_SEED=5000``
+     - b3f278f
+     - 998 of 1,000
+     - 3.88, 4.51, 5.18 us
+     - 4.47 / 4.46 us
+     - 5 of 1,010, worst 2.03 dB
 
-The late locks were at -30.1 to -28.5 dBm (4.82 to 5.15 us), -60 to -59 dBm
-(4.85 and 5.19 us, both on 40 MHz PPDUs) and one at -81.6 dBm (4.90 us, a
-160 MHz PPDU). No PPDU width stands out: within 4.8 us by PPDU width the
-fractions were 0.992 to 1.000. The packets outside 1.5 dB of TA:
+The late locks were at -30.1 to -28.5 dBm (4.82 to 5.18 us), -60.8 to
+-59.1 dBm (4.85 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
+No PPDU width stands out: within 4.8 us by PPDU width the fractions were
+0.992 to 1.000. The packets outside 1.5 dB of TA:
 
 .. list-table::
    :header-rows: 1
@@ -488,23 +506,31 @@ fractions were 0.992 to 1.000. The packets outside 1.5 dB of TA:
      - packet
      - level, PPDU width, primary
      - RMS error
-   * - ``top-lock-full-40``
+   * - ``top-lock-full-40``, seed 1000
      - 185, 434, 828
      - -57.12 dBm, 20 MHz, 0; -28.60 dBm, 20 MHz, 1; -59.33 dBm, 20 MHz, 1
      - 1.74, 2.23, 1.52 dB
-   * - ``top-lock-full-80``
+   * - ``top-lock-full-80``, seed 1000
      - 32, 196, 465, 504
      - -28.35 dBm, 20 MHz, 3; -29.04 dBm, 20 MHz, 2; -28.54 dBm, 20 MHz, 2; -27.78 dBm, 20 MHz, 2
      - 2.13, 1.68, 2.06, 1.83 dB
-   * - ``top-lock-full-160``
+   * - ``top-lock-full-160``, seed 1000
      - 536, 627
      - -60.58 dBm, 160 MHz, 7; -58.19 dBm, 20 MHz, 5
      - 1.52, 2.11 dB
+   * - ``top-lock-full-40``, seed 5000
+     - 96, 214, 260, 706, 758, 919, 933
+     - -29.22 dBm, 20 MHz, 1; -29.26 dBm, 20 MHz, 1; -27.81 dBm, 20 MHz, 1; -30.05 dBm, 20 MHz, 1; -60.53 dBm, 20 MHz, 1; -29.47 dBm, 20 MHz, 0; -29.64 dBm, 20 MHz, 0
+     - 2.05, 3.88, 1.58, 2.32, 1.84, 1.88, 2.88 dB
+   * - ``top-lock-full-160``, seed 5000
+     - 91, 888, 931, 934, 966
+     - -29.50 dBm, 20 MHz, 4; -27.32 dBm, 20 MHz, 0; -29.75 dBm, 20 MHz, 1; -31.37 dBm, 160 MHz, 5; -56.31 dBm, 20 MHz, 5
+     - 2.03, 1.76, 1.65, 1.59, 1.66 dB
 
 They sit at the two levels of the 20 MHz runs, near the coarse step
 thresholds, which is the offset step of the known issues (post-lock ADC RMS).
-No shard of the three runs reported a check error, and the 160 MHz run no
-scoreboard divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
+No shard of the six runs reported a check error, and the run with the
+scoreboard on no divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
 (scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
 4.47 us, post-lock RMS at most 0.70, 0.85 and 1.24 dB.
 
