@@ -493,11 +493,20 @@ had the scoreboard on, the others off:
      - 3.88, 4.51, 5.18 us
      - 4.47 / 4.46 us
      - 5 of 1,010, worst 2.03 dB
+   * - ``top-lock-full-160``, ``LOCK_SEED=6000``
+     - b3f278f
+     - 994 of 1,000, one not locked
+     - 3.95, 4.55 us
+     - 4.16 / 4.47 us
+     - 2 of 1,009, worst 2.06 dB
 
-The late locks were at -30.1 to -28.5 dBm (4.82 to 5.18 us), -60.8 to
+The late locks were at -30.5 to -28.2 dBm (4.81 to 5.27 us), -60.8 to
 -59.1 dBm (4.85 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
-No PPDU width stands out: within 4.8 us by PPDU width the fractions were
-0.992 to 1.000. The packets outside 1.5 dB of TA:
+Packet 507 of the 160 MHz run on seed 6000 (shard 3), a 160 MHz PPDU at
+-80.42 dBm in total (-89.4 dBm in each 20 MHz part, about 5.6 dB above the
+noise of the primary), was not locked at all. Within 4.8 us by PPDU width
+the fractions were 0.987 to 1.000, the lowest on 40 MHz PPDUs at 160 MHz
+on seed 6000 (3 late of 238). The packets outside 1.5 dB of TA:
 
 .. list-table::
    :header-rows: 1
@@ -526,10 +535,14 @@ No PPDU width stands out: within 4.8 us by PPDU width the fractions were
      - 91, 888, 931, 934, 966
      - -29.50 dBm, 20 MHz, 4; -27.32 dBm, 20 MHz, 0; -29.75 dBm, 20 MHz, 1; -31.37 dBm, 160 MHz, 5; -56.31 dBm, 20 MHz, 5
      - 2.03, 1.76, 1.65, 1.59, 1.66 dB
+   * - ``top-lock-full-160``, seed 6000
+     - 436, 541
+     - -30.54 dBm, 160 MHz, 0; -28.21 dBm, 20 MHz, 7
+     - 1.72, 2.06 dB
 
 They sit at the two levels of the 20 MHz runs, near the coarse step
 thresholds, which is the offset step of the known issues (post-lock ADC RMS).
-No shard of the six runs reported a check error, and the run with the
+No shard of the seven runs reported a check error, and the run with the
 scoreboard on no divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
 (scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
 4.47 us, post-lock RMS at most 0.70, 0.85 and 1.24 dB.
