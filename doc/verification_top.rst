@@ -493,6 +493,12 @@ had the scoreboard on, the others off:
      - 3.88, 4.51, 5.18 us
      - 4.47 / 4.46 us
      - 5 of 1,010, worst 2.03 dB
+   * - ``top-lock-full-80``, ``LOCK_SEED=6000``
+     - b3f278f
+     - 998 of 1,000
+     - 3.84, 4.50, 5.60 us
+     - 4.16 / 4.53 us
+     - none, worst 1.32 dB
    * - ``top-lock-full-160``, ``LOCK_SEED=6000``
      - b3f278f
      - 994 of 1,000, one not locked
@@ -500,7 +506,7 @@ had the scoreboard on, the others off:
      - 4.16 / 4.47 us
      - 2 of 1,009, worst 2.06 dB
 
-The late locks were at -30.5 to -28.2 dBm (4.81 to 5.27 us), -60.8 to
+The late locks were at -30.5 to -28.2 dBm (4.81 to 5.60 us), -60.8 to
 -59.1 dBm (4.85 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
 Packet 507 of the 160 MHz run on seed 6000 (shard 3), a 160 MHz PPDU at
 -80.42 dBm in total (-89.4 dBm in each 20 MHz part, about 5.6 dB above the
@@ -542,7 +548,7 @@ on seed 6000 (3 late of 238). The packets outside 1.5 dB of TA:
 
 They sit at the two levels of the 20 MHz runs, near the coarse step
 thresholds, which is the offset step of the known issues (post-lock ADC RMS).
-No shard of the seven runs reported a check error, and the run with the
+No shard of the eight runs reported a check error, and the run with the
 scoreboard on no divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
 (scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
 4.47 us, post-lock RMS at most 0.70, 0.85 and 1.24 dB.
