@@ -506,7 +506,7 @@ had the scoreboard on, the others off:
      - 4.16 / 4.47 us
      - 2 of 1,009, worst 2.06 dB
 
-The late locks were at -30.5 to -28.2 dBm (4.81 to 5.60 us), -60.8 to
+The late locks were at -30.1 to -28.5 dBm (4.81 to 5.60 us), -60.8 to
 -59.1 dBm (4.85 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
 Packet 507 of the 160 MHz run on seed 6000 (shard 3), a 160 MHz PPDU at
 -80.42 dBm in total (-89.4 dBm in each 20 MHz part, about 5.6 dB above the
@@ -546,8 +546,8 @@ on seed 6000 (3 late of 238). The packets outside 1.5 dB of TA:
      - -30.54 dBm, 160 MHz, 0; -28.21 dBm, 20 MHz, 7
      - 1.72, 2.06 dB
 
-They sit at the two levels of the 20 MHz runs, near the coarse step
-thresholds, which is the offset step of the known issues (post-lock ADC RMS).
+They fall in the two level bands of the 20 MHz misses (see the known issues,
+post-lock ADC RMS). Their cause at the wider widths was not analysed apart.
 No shard of the eight runs reported a check error, and the run with the
 scoreboard on no divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
 (scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
