@@ -43,9 +43,9 @@ Missed targets
        at -27 to -30 dBm, this revision, scoreboard off. At 40, 80 and
        160 MHz 3, 4 and 2 of 1,010 on seed 1000 (max 2.23, 2.13 and
        2.11 dB), 7, 0 and 5 on seed 5000 (max 3.88, 1.42 and 2.03 dB) and
-       none at 80 MHz and 2 of 1,009 at 160 MHz on seed 6000 (max 1.32 and
-       2.06 dB), at -31.4 to
-       -27.3 dBm and -60.6 to -56.3 dBm, all but three on 20 MHz PPDUs
+       6 of 1,010, none and 2 of 1,009 on seed 6000 (max 2.66, 1.32 and
+       2.06 dB), at -31.4 to -27.3 dBm and -60.6 to -56.3 dBm, all but four
+       on 20 MHz PPDUs
      - ``make top-lock-full``, ``make top-lock-full-40``, ``-80``, ``-160``
      - every gain write steps the analog DC offset, and the DC loop keeps an
        estimate made at the old gain until the fine write. At coarse step 2

@@ -493,6 +493,12 @@ had the scoreboard on, the others off:
      - 3.88, 4.51, 5.18 us
      - 4.47 / 4.46 us
      - 5 of 1,010, worst 2.03 dB
+   * - ``top-lock-full-40``, ``LOCK_SEED=6000``
+     - b3f278f
+     - 995 of 1,000
+     - 3.94, 4.53, 5.30 us
+     - 4.16 / 4.47 us
+     - 6 of 1,010, worst 2.66 dB
    * - ``top-lock-full-80``, ``LOCK_SEED=6000``
      - b3f278f
      - 998 of 1,000
@@ -507,7 +513,7 @@ had the scoreboard on, the others off:
      - 2 of 1,009, worst 2.06 dB
 
 The late locks were at -30.1 to -28.5 dBm (4.81 to 5.60 us), -60.8 to
--59.1 dBm (4.85 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
+-59.1 dBm (4.83 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
 Packet 507 of the 160 MHz run on seed 6000 (shard 3), a 160 MHz PPDU at
 -80.42 dBm in total (-89.4 dBm in each 20 MHz part, about 5.6 dB above the
 noise of the primary), was not locked at all. Within 4.8 us by PPDU width
@@ -525,6 +531,10 @@ on seed 6000 (3 late of 238). The packets outside 1.5 dB of TA:
      - 185, 434, 828
      - -57.12 dBm, 20 MHz, 0; -28.60 dBm, 20 MHz, 1; -59.33 dBm, 20 MHz, 1
      - 1.74, 2.23, 1.52 dB
+   * - ``top-lock-full-40``, seed 6000
+     - 277, 427, 545, 606, 672, 788
+     - -27.86 dBm, 20 MHz, 1; -57.07 dBm, 20 MHz, 0; -28.07 dBm, 40 MHz, 1; -27.84 dBm, 20 MHz, 1; -57.93 dBm, 20 MHz, 1; -58.13 dBm, 20 MHz, 0
+     - 1.89, 1.51, 1.51, 2.66, 1.69, 1.62 dB
    * - ``top-lock-full-80``, seed 1000
      - 32, 196, 465, 504
      - -28.35 dBm, 20 MHz, 3; -29.04 dBm, 20 MHz, 2; -28.54 dBm, 20 MHz, 2; -27.78 dBm, 20 MHz, 2
@@ -548,7 +558,7 @@ on seed 6000 (3 late of 238). The packets outside 1.5 dB of TA:
 
 They fall in the two level bands of the 20 MHz misses (see the known issues,
 post-lock ADC RMS). Their cause at the wider widths was not analysed apart.
-No shard of the eight runs reported a check error, and the run with the
+No shard of the nine runs reported a check error, and the run with the
 scoreboard on no divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
 (scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
 4.47 us, post-lock RMS at most 0.70, 0.85 and 1.24 dB.
