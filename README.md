@@ -181,9 +181,9 @@ that measured it. Targets are the requirements' figures.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | OFDM gain lock within 4.8 us at 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% on seed 1000 (median 3.94 us, 99th percentile 4.51 us, max 5.40 us), 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.52 us, max 5.13 us) and 99.5% on seed 6000 (median 3.88 us, 99th percentile 4.52 us, max 5.17 us), this revision, scoreboard off | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| OFDM gain lock within 4.8 us at 40 MHz, 1,000 packets at -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn, multipath, CFO, AWGN | 99.7% on seed 1000 (median 3.92 us, 99th percentile 4.49 us, max 4.88 us) 99.5% on seed 5000 (median 3.92 us, 99th percentile 4.57 us, max 5.27 us) and 99.5% on seed 6000 (median 3.94 us, 99th percentile 4.53 us, max 5.30 us), this revision, scoreboard off | at least 99% | `make top-lock-full-40` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% on seed 1000 (median 3.92 us, 99th percentile 4.54 us, max 5.19 us) 99.8% on seed 5000 (median 3.79 us, 99th percentile 4.53 us, max 5.04 us) and 99.8% on seed 6000 (median 3.84 us, 99th percentile 4.50 us, max 5.60 us), this revision, scoreboard off | at least 99% | `make top-lock-full-80` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% on seed 1000 (median 3.95 us, 99th percentile 4.54 us, max 4.91 us, scoreboard on) 99.8% on seed 5000 (median 3.88 us, 99th percentile 4.51 us, max 5.18 us) and 99.4% on seed 6000 (median 3.95 us, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), scoreboard off on both, this revision | at least 99% | `make top-lock-full-160` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| OFDM gain lock within 4.8 us at 40 MHz, 1,000 packets at -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn, multipath, CFO, AWGN | 99.7% on seed 1000 (median 3.92 us, 99th percentile 4.49 us, max 4.88 us), 99.5% on seed 5000 (median 3.92 us, 99th percentile 4.57 us, max 5.27 us) and 99.5% on seed 6000 (median 3.94 us, 99th percentile 4.53 us, max 5.30 us), this revision, scoreboard off | at least 99% | `make top-lock-full-40` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% on seed 1000 (median 3.92 us, 99th percentile 4.54 us, max 5.19 us), 99.8% on seed 5000 (median 3.79 us, 99th percentile 4.53 us, max 5.04 us) and 99.8% on seed 6000 (median 3.84 us, 99th percentile 4.50 us, max 5.60 us), this revision, scoreboard off | at least 99% | `make top-lock-full-80` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% on seed 1000 (median 3.95 us, 99th percentile 4.54 us, max 4.91 us, scoreboard on), 99.8% on seed 5000 (median 3.88 us, 99th percentile 4.51 us, max 5.18 us) and 99.4% on seed 6000 (median 3.95 us, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), scoreboard off on those two, this revision | at least 99% | `make top-lock-full-160` (`LOCK_SEED=1000`, `5000`, `6000`) |
 | lock at -10 dBm / +5 dBm, 20 MHz | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm total, 40, 80 and 160 MHz | max 4.08 / 4.39 us, 4.46 / 4.44 us and 4.49 / 4.47 us on seed 1000, 4.49 / 4.43 us, 4.46 / 4.35 us and 4.47 / 4.46 us on seed 5000, 4.16 / 4.47 us, 4.16 / 4.53 us and 4.16 / 4.47 us on seed 6000 (10 of 10 within 4.8 us each), this revision | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
 | lock of a 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total, above the range), primaries 0, 3, 7 | 4.56, 4.83 and 4.49 us, reported only | bound not yet stated in the specification | `top-lock-strong-160` |
@@ -191,7 +191,7 @@ that measured it. Targets are the requirements' figures.
 | post-lock ADC RMS within 1.5 dB of TA, 20 MHz | outside: 3 of 1,010 on seed 1000 (max 2.31 dB), 7 of 1,010 on seed 5000 (max 3.58 dB) and 4 of 1,010 on seed 6000 (max 2.62 dB), this revision, scoreboard off | every packet | `make top-lock-full`, `top-lock` |
 | post-lock ADC RMS within 1.5 dB of TA, 40 MHz | outside: 3 of 1,010 on seed 1000 (max 2.23 dB), 7 of 1,010 on seed 5000 (max 3.88 dB) and 6 of 1,010 on seed 6000 (max 2.66 dB), this revision, scoreboard off | every packet | `make top-lock-full-40`, `top-lock-40` |
 | the same at 80 MHz | outside: 4 of 1,010 on seed 1000 (max 2.13 dB), none on seed 5000 (max 1.42 dB) and none on seed 6000 (max 1.32 dB), this revision, scoreboard off | every packet | `make top-lock-full-80`, `top-lock-80` |
-| the same at 160 MHz | outside: 2 of 1,010 on seed 1000 (max 2.11 dB, scoreboard on) 5 of 1,010 on seed 5000 (max 2.03 dB) and 2 of 1,009 on seed 6000 (max 2.06 dB), scoreboard off, this revision | every packet | `make top-lock-full-160`, `top-lock-160` |
+| the same at 160 MHz | outside: 2 of 1,010 on seed 1000 (max 2.11 dB, scoreboard on), 5 of 1,010 on seed 5000 (max 2.03 dB) and 2 of 1,009 on seed 6000 (max 2.06 dB), scoreboard off on those two, this revision | every packet | `make top-lock-full-160`, `top-lock-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on this revision; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
