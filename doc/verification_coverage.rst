@@ -245,6 +245,12 @@ not a file of ``rtl/gdf.f`` and is never counted. The include also takes the
 coverage model of the power unit bench from 1.3 MB to 9.0 MB of C++ (582 s
 wall, against 38 s for its ordinary build).
 
+The lock and IGNORE runs at 40, 80 and 160 MHz joined CI after that
+measurement and are not in the totals. On a machine loaded at about 20,
+``top-lock-40``, ``-80`` and ``-160`` took 66, 75 and 72 CPU seconds, and
+``top-ignore-bound-40``, ``-80`` and ``-160`` 12 to 19 s each, about 270 s
+in all.
+
 With both workers busy through each stage, each stage takes about half its CPU
 time on two cores. By that reckoning this revision takes about 37 minutes for
 the first stage and 30 for the second, about 67 minutes against 120, and 134

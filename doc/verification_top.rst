@@ -268,6 +268,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-lock``
      - 100 legacy packets uniform over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards (``make top-lock-full`` runs 1,000)
      - fraction locked within 4.8 us over the range and at -10 dBm (target at least 0.99), post-lock ADC RMS of every chain over the L-LTF and L-SIG within 1.5 dB of TA; +5 dBm is outside the requirement's range and only reported
+   * - ``top-lock-40``, ``-80``, ``-160``
+     - ``top-lock`` at an operating width of 40, 80 or 160 MHz in 5 GHz (``--bw=1`` to ``3``), 40 packets over the range, 4 at -10 dBm and 4 at +5 dBm, four shards; every packet draws the primary (with a swap when it changes) and a PPDU width from 20 MHz up to the operating width, non-HT duplicate above 20 MHz (``make top-lock-full-40``, ``-80``, ``-160`` run 1,000)
+     - as ``top-lock``; every level is the total PPDU power at the antenna, so a 160 MHz PPDU at -10 dBm carries -19 dBm in each 20 MHz part. The merge step also gives the lock time by PPDU width
    * - ``top-dsss``
      - 6 DSSS packets over -80 to -20 dBm in 2.4 GHz, two shards
      - lock within 23 us of the SYNC start, normal ``rx_start``/``rx_end``, ``tlast`` on the first beat at or after the PPDU end
@@ -283,6 +286,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-plus5``
      - +5 dBm burst
      - coarse steps 1, 2 and 3 in order, lock, normal end; lock time reported
+   * - ``top-lock-strong-160``
+     - 160 MHz non-HT duplicate at -10 dBm in every 20 MHz part (-1 dBm in total, above the range of use case 1), from reset on primaries 0, 3 and 7
+     - lock within 6.3 us (the strong-signal bound of the interface specification at the reset settle count), normal ``rx_start`` and ``rx_end``; the lock time and the chain 0 gain writes are printed
    * - ``top-step3``
      - +25 dBm burst
      - SAT_STEP3 counted, machine back to LISTEN
@@ -349,6 +355,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-ignore-capture``
      - -70 dBm legacy PPDU of 30 data symbols with its L-SIG reported not found, and a -10 dBm legacy PPDU 40 us into it
      - SIG_FAIL once and IGNORE at the start of the second PPDU, which saturates, is captured and locks within 4.8 us with a normal ``rx_start`` and ``rx_end`` and no LOCK_LATE, because the capture starts its own lock deadline
+   * - ``top-ignore-bound-40``, ``-80``, ``-160``
+     - the causes of ``top-ignore-bound`` at an operating width of 40, 80 or 160 MHz in 5 GHz, each on a primary drawn from the seed, the OFDM PPDUs non-HT duplicates of the operating width at the same total level
+     - as ``top-ignore-bound``
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case, every 20 MHz part at -82 and -50 dBm, and -10 dBm in all, one data symbol, multipath and CFO, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 with the RFIC model settling over the same count, a swap before each case
      - lock within 4.8 us plus *k* settle excesses, *k* the strobes on chain 0 up to the lock, with at least 1.6 us of the L-STF left and within the 6.4 us lock deadline after the first coarse strobe less two cycles, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past 6.4 us, no lock and no ``rx_start``, LOCK_LATE or WATCHDOG counted once and LISTEN within the bound of the interface specification (RFIC gain port, Lock deadline) after the packet end
@@ -388,6 +397,8 @@ Targeted runs outside CI
      - run
    * - ``top-lock-full``
      - use case 1 with 1,000 packets over the range, 8 shards
+   * - ``top-lock-full-40``, ``-80``, ``-160``
+     - the same at 40, 80 and 160 MHz with the draws of ``top-lock-40``
    * - ``top-detect-full``
      - use case 3 with 1,000 packets, 8 shards
    * - ``top-rate``
@@ -461,6 +472,125 @@ with ``--scoreboard=0``, and every late lock falls at -30.4 to -27.9 dBm or
 at -59.4 to -59.3 dBm, between 4.80 and 5.40 us. Every late lock of the two runs on a52cb3f falls at -30.4 to -27.9 dBm or at -60.2 to
 -59.2 dBm, between 4.87 and 5.48 us. No shard reported a check error or a
 scoreboard divergence.
+
+At 40, 80 and 160 MHz every packet draws the primary and the PPDU width, and
+its level is the total power (``top-lock-40``). The 160 MHz run on seed 1000
+had the scoreboard on, the others off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - within 4.8 us
+     - median, 99th percentile, max
+     - -10 dBm / +5 dBm max
+     - post-lock RMS outside 1.5 dB
+   * - ``top-lock-full-40``, ``LOCK_SEED=1000``
+     - b3f278f
+     - 997 of 1,000
+     - 3.92, 4.49, 4.88 us
+     - 4.08 / 4.39 us
+     - 3 of 1,010, worst 2.23 dB
+   * - ``top-lock-full-80``, ``LOCK_SEED=1000``
+     - b3f278f
+     - 996 of 1,000
+     - 3.92, 4.54, 5.19 us
+     - 4.46 / 4.44 us
+     - 4 of 1,010, worst 2.13 dB
+   * - ``top-lock-full-160``, ``LOCK_SEED=1000``
+     - 2f15a17
+     - 998 of 1,000
+     - 3.95, 4.54, 4.91 us
+     - 4.49 / 4.47 us
+     - 2 of 1,010, worst 2.11 dB
+   * - ``top-lock-full-40``, ``LOCK_SEED=5000``
+     - b3f278f
+     - 995 of 1,000
+     - 3.92, 4.57, 5.27 us
+     - 4.49 / 4.43 us
+     - 7 of 1,010, worst 3.88 dB
+   * - ``top-lock-full-80``, ``LOCK_SEED=5000``
+     - b3f278f
+     - 998 of 1,000
+     - 3.79, 4.53, 5.04 us
+     - 4.46 / 4.35 us
+     - none, worst 1.42 dB
+   * - ``top-lock-full-160``, ``LOCK_SEED=5000``
+     - b3f278f
+     - 998 of 1,000
+     - 3.88, 4.51, 5.18 us
+     - 4.47 / 4.46 us
+     - 5 of 1,010, worst 2.03 dB
+   * - ``top-lock-full-40``, ``LOCK_SEED=6000``
+     - b3f278f
+     - 995 of 1,000
+     - 3.94, 4.53, 5.30 us
+     - 4.16 / 4.47 us
+     - 6 of 1,010, worst 2.66 dB
+   * - ``top-lock-full-80``, ``LOCK_SEED=6000``
+     - b3f278f
+     - 998 of 1,000
+     - 3.84, 4.50, 5.60 us
+     - 4.16 / 4.53 us
+     - none, worst 1.32 dB
+   * - ``top-lock-full-160``, ``LOCK_SEED=6000``
+     - b3f278f
+     - 994 of 1,000, one not locked
+     - 3.95, 4.55 us
+     - 4.16 / 4.47 us
+     - 2 of 1,009, worst 2.06 dB
+
+The late locks were at -30.1 to -28.5 dBm (4.81 to 5.60 us), -60.8 to
+-59.1 dBm (4.83 to 5.27 us) and one at -81.6 dBm (4.90 us, a 160 MHz PPDU).
+Packet 507 of the 160 MHz run on seed 6000 (shard 3), a 160 MHz PPDU at
+-80.42 dBm in total (-89.4 dBm in each 20 MHz part, about 5.6 dB above the
+noise of the primary), was not locked at all. Within 4.8 us by PPDU width
+the fractions were 0.987 to 1.000, the lowest on 40 MHz PPDUs at 160 MHz
+on seed 6000 (3 late of 238). The packets outside 1.5 dB of TA:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - packet
+     - level, PPDU width, primary
+     - RMS error
+   * - ``top-lock-full-40``, seed 1000
+     - 185, 434, 828
+     - -57.12 dBm, 20 MHz, 0; -28.60 dBm, 20 MHz, 1; -59.33 dBm, 20 MHz, 1
+     - 1.74, 2.23, 1.52 dB
+   * - ``top-lock-full-40``, seed 6000
+     - 277, 427, 545, 606, 672, 788
+     - -27.86 dBm, 20 MHz, 1; -57.07 dBm, 20 MHz, 0; -28.07 dBm, 40 MHz, 1; -27.84 dBm, 20 MHz, 1; -57.93 dBm, 20 MHz, 1; -58.13 dBm, 20 MHz, 0
+     - 1.89, 1.51, 1.51, 2.66, 1.69, 1.62 dB
+   * - ``top-lock-full-80``, seed 1000
+     - 32, 196, 465, 504
+     - -28.35 dBm, 20 MHz, 3; -29.04 dBm, 20 MHz, 2; -28.54 dBm, 20 MHz, 2; -27.78 dBm, 20 MHz, 2
+     - 2.13, 1.68, 2.06, 1.83 dB
+   * - ``top-lock-full-160``, seed 1000
+     - 536, 627
+     - -60.58 dBm, 160 MHz, 7; -58.19 dBm, 20 MHz, 5
+     - 1.52, 2.11 dB
+   * - ``top-lock-full-40``, seed 5000
+     - 96, 214, 260, 706, 758, 919, 933
+     - -29.22 dBm, 20 MHz, 1; -29.26 dBm, 20 MHz, 1; -27.81 dBm, 20 MHz, 1; -30.05 dBm, 20 MHz, 1; -60.53 dBm, 20 MHz, 1; -29.47 dBm, 20 MHz, 0; -29.64 dBm, 20 MHz, 0
+     - 2.05, 3.88, 1.58, 2.32, 1.84, 1.88, 2.88 dB
+   * - ``top-lock-full-160``, seed 5000
+     - 91, 888, 931, 934, 966
+     - -29.50 dBm, 20 MHz, 4; -27.32 dBm, 20 MHz, 0; -29.75 dBm, 20 MHz, 1; -31.37 dBm, 160 MHz, 5; -56.31 dBm, 20 MHz, 5
+     - 2.03, 1.76, 1.65, 1.59, 1.66 dB
+   * - ``top-lock-full-160``, seed 6000
+     - 436, 541
+     - -30.54 dBm, 160 MHz, 0; -28.21 dBm, 20 MHz, 7
+     - 1.72, 2.06 dB
+
+They fall in the two level bands of the 20 MHz misses (see the known issues,
+post-lock ADC RMS). Their cause at the wider widths was not analysed apart.
+No shard of the nine runs reported a check error, and the run with the
+scoreboard on no divergence. The CI shards ``top-lock-40``, ``-80`` and ``-160``
+(scoreboard on) locked 48 of 48 within 4.8 us each, max 4.39, 4.53 and
+4.47 us, post-lock RMS at most 0.70, 0.85 and 1.24 dB.
 
 ``top-neighbour-full`` on commit ae38a22, before the neighbour guard acted at
 a neighbour's turn-on and end, gave no lock, no PD and every ED bit in its 490
@@ -837,6 +967,11 @@ partly made says so.
        received)
    * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
      - passed with the per-write limit, the 1.6 us of L-STF left at the lock and the 6.4 us lock deadline, 0 divergences. At ``SETTLE`` = 192 every PPDU locked, at 3.71 to 5.36 us. At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and every -50 and -10 dBm PPDU was refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz, and at 40 to 160 MHz it locked 6.77 to 6.93 us after its start, inside the deadline but too late for the demodulator, which failed its L-SIG (SIG_FAIL once each). LISTEN followed at most 8.53 us after the packet end (bound 8.71 us at 1023). The -1 dBm PPDU locked at 4.80 us at ``SETTLE`` = 64 and 5.99 us at 192, and was refused with LOCK_LATE from 256 up. On a copy of an earlier tree (7.8 us deadline, 1023 the largest count tested) with the deadline taken out of the RTL and the model and its two bound-checker assertions removed (a deliberate test bug, never in the product), ``top-lock-settle-20`` failed on three cases (locks at 9.45 to 13.08 us, after the L-STF, two of them counted as SIG failures within the case) and ``top-lock-settle-strong-160`` on one (13.14 us), with 0 divergences
+   * - ``top-ignore-bound-40``, ``-80``, ``-160``
+     - pass, IGNORE left 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the
+       signal end against 5.49 us (primaries 0 and 1, 0 to 2, and 0, 1, 2, 5
+       and 7), 0 divergences. ``top-ignore-bound`` and ``top-ignore-strong``
+       on the same build: 5.15 to 5.31 us
    * - ``top-reset-points``
      - passed, 0 divergences, with the APB port released in the second cycle
        after reset

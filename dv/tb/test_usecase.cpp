@@ -1,8 +1,15 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 
 #include "tests.h"
+
+namespace directed {
+uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
+}  // namespace directed
+
+using directed::directed_mode;
 
 namespace {
 
@@ -22,21 +29,26 @@ std::string finish(Env &env, Args &args, std::vector<std::string> &records, cons
 }
 
 // USE CASE 1: OFDM LOCK
-std::string lock_merge(const std::vector<std::string> &records, Args &) {
+// Record: lock <group> <index> <dBm total> <lock us> <worst RMS dB> <CFO Hz> <PPDU MHz> <primary>
+std::string lock_merge(const std::vector<std::string> &records, Args &args) {
   Stats range, at_minus10, at_plus5, rms;
   int rms_bad = 0, locked = 0, rms_checked = 0;
+  std::map<int, Stats> by_width;
   std::vector<std::string> misses;
   for (const auto &line : records) {
     auto w = split(line);
     if (w.size() < 6 || w[0] != "lock") continue;
     const std::string group = w[1];
-    double dbm = std::stod(w[3]), lock = std::stod(w[4]), worst = std::stod(w[5]);
+    double lock = std::stod(w[4]), worst = std::stod(w[5]);
     double value = lock < 0 ? 1e9 : lock;
+    const std::string where = w.size() >= 9 ? ", " + w[7] + " MHz PPDU, primary " + w[8] : "";
     if (group == "range") range.add(value);
     if (group == "m10") at_minus10.add(value);
     if (group == "p5") at_plus5.add(value);
+    if (group == "range" && w.size() >= 9) by_width[std::stoi(w[7])].add(value);
     if (lock < 0 || lock > LOCK_LIMIT_US)
-      misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm: " + (lock < 0 ? "no lock" : w[4] + " us"));
+      misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm" + where + ": " +
+                       (lock < 0 ? "no lock" : w[4] + " us"));
     if (lock >= 0 && group != "p5") {
       locked++;
       if (worst < 90) {
@@ -44,18 +56,24 @@ std::string lock_merge(const std::vector<std::string> &records, Args &) {
         rms.add(worst);
         if (worst > RMS_LIMIT_DB) {
           rms_bad++;
-          misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm: post-lock RMS error " + w[5] + " dB");
+          misses.push_back(group + " packet " + w[2] + " at " + w[3] + " dBm" + where + ": post-lock RMS error " +
+                           w[5] + " dB");
         }
       }
     }
-    (void)dbm;
   }
   for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
   if (range.size() == 0) return "no lock records";
   bool ok = true;
-  std::printf("lock packets -82..-10 dBm: %zu, locked %d\n", range.size(), locked);
+  std::printf("operating width %d MHz\n", 20 << (int)args.number("bw", 0));
+  std::printf("lock packets -82..-10 dBm total: %zu, locked %d\n", range.size(), locked);
   std::printf("lock time over the range: median %.2f us, 99%% %.2f us, max %.2f us\n", range.quantile(0.5),
               range.quantile(0.99), range.max());
+  if (by_width.size() > 1)
+    for (auto &entry : by_width)
+      std::printf("  %3d MHz PPDUs: %zu, median %.2f us, max %.2f us, within 4.8 us %.3f\n", entry.first,
+                  entry.second.size(), entry.second.quantile(0.5), entry.second.max(),
+                  entry.second.fraction_at_most(LOCK_LIMIT_US));
   ok &= figure("lock_within_4.8us_fraction", range.fraction_at_most(LOCK_LIMIT_US), ">=", 0.99, "");
   if (at_minus10.size()) {
     std::printf("-10 dBm: %zu packets, median %.2f us, max %.2f us\n", at_minus10.size(), at_minus10.quantile(0.5),
@@ -82,41 +100,109 @@ double post_lock_rms(Env &env, const PacketResult &result) {
   return worst;
 }
 
+// Every level is the total PPDU power at the antenna. Above 20 MHz (--bw=1..3,
+// 5 GHz) each packet draws the primary, swapping to it when it changes, and the
+// PPDU width from 20 MHz up to the operating width. At 20 MHz nothing more is
+// drawn, so the seeds give the packets they always gave.
 std::string test_lock(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 200);
   const int fixed = (int)args.number("fixed", 10);
+  const int bw = (int)args.number("bw", 0);
   // --dc_off=1 runs the same packets with the DC-offset loop off, --peaks=K with OFDM.PEAKS = K
   const bool dc_off = args.number("dc_off", 0) > 0;
   const int peaks = (int)args.number("peaks", 0);
-  if (dc_off || peaks)
-    bring_up(env, [&] {
-      if (dc_off) env.write_field("ADC", "DC_EN", 0);
-      if (peaks) env.write_field("OFDM", "PEAKS", peaks);
-    });
+  auto configure_writes = [&](int primary) {
+    if (bw > 0) env.write("MODE", directed_mode(bw, 1, primary));
+    if (dc_off) env.write_field("ADC", "DC_EN", 0);
+    if (peaks) env.write_field("OFDM", "PEAKS", peaks);
+  };
+  if (bw > 0 || dc_off || peaks)
+    bring_up(env, [&] { configure_writes(0); });
   else
     bring_up(env);
+  env.channel.bw = bw;
+  env.channel.primary = 0;
   struct Case { const char *group; int count; double lo, hi; } cases[] = {
       {"range", packets, args.number("lo", -82), args.number("hi", -10)}, {"m10", fixed, -10, -10}, {"p5", fixed, 5, 5}};
   int index = 0;
   for (const Case &c : cases) {
     for (int i = 0; i < c.count; i++, index++) {
       if (!mine(args, index)) continue;
-      if (!wait_quiet(env, us(6), us(300))) {
+      int64_t quiet = us(6);
+      int width = 0;
+      if (bw > 0) {
+        const int primary = env.gen.pick(0, (1 << bw) - 1);
+        width = env.gen.pick(0, bw);
+        if (primary != env.channel.primary) {
+          if (!env.configure([&] { configure_writes(primary); })) break;
+          env.channel.primary = primary;
+          quiet = 2560 + us(5);  // flush after the swap, then the rise history
+        }
+      }
+      if (!wait_quiet(env, quiet, us(300))) {
         env.check.error("machine not back in LISTEN before packet %d (state %s)", index, state_name(env.state()));
         break;
       }
       double dbm = c.lo == c.hi ? c.lo : env.gen.uniform(c.lo, c.hi);
-      auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2);
+      auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2, true, width);
       PacketResult result = receive(env, ppdu, us(8));
       double worst = result.rx ? post_lock_rms(env, result) : 99;
       char line[256];
-      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f", c.group, index, dbm, result.lock_us, worst,
-                    ppdu->spec.channel.cfo_hz);
+      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f %d %d", c.group, index, dbm, result.lock_us,
+                    worst, ppdu->spec.channel.cfo_hz, 20 << width, env.channel.primary);
       record(records, line);
     }
   }
   return finish(env, args, records, lock_merge);
+}
+
+// STRONG 160 MHZ PPDU
+// A non-HT duplicate over the whole 160 MHz channel at -10 dBm in every 20 MHz
+// part, -1 dBm in total, is above the range of use case 1. Like the +5 dBm
+// burst it is a strong-signal case, taken from a fresh reset on three
+// primaries, with its own bound in the specification (6.3 us at the reset
+// settle count).
+std::string test_lock_strong(Env &env, Args &args) {
+  const int bw = (int)args.number("bw", 3);
+  const double part_dbm = args.number("dbm", -10);
+  const int subs = 1 << bw;
+  const int primaries[] = {0, subs / 2 - 1, subs - 1};
+  for (int primary : primaries) {
+    env.channel.bw = bw;
+    env.channel.primary = primary;
+    bring_up(env, [&] { env.write("MODE", directed_mode(bw, 1, primary)); });
+    PpduSpec spec;
+    spec.bw = bw;
+    spec.sub_dbm.assign(subs, part_dbm);
+    spec.channel.taps = 4;
+    spec.channel.spread_ns = 40;
+    spec.channel.tap_spacing_ns = 25;
+    spec.channel.cfo_hz = env.gen.uniform(-100e3, 100e3);
+    auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2) + env.gen.pick(0, 319)));
+    const size_t strobes = env.strobes.size();
+    PacketResult result = receive(env, ppdu, us(10));
+
+    std::string writes;
+    for (size_t i = strobes; i < env.strobes.size(); i++) {
+      const Strobe &strobe = env.strobes[i];
+      if (strobe.chain == 0 && strobe.cycle >= ppdu->start && result.rx && strobe.cycle <= result.rx->t0)
+        writes += std::to_string(strobe.index) + "/" + std::to_string(strobe.lna) + " ";
+    }
+    const double total = 10.0 * std::log10(subs * dbm_to_mw(part_dbm));
+    std::printf("CASE W=%d primary %d, %.1f dBm a part (%.1f dBm total): lock %.3f us, chain 0 writes (index/LNA) %s, "
+                "rx_start %d reason %d\n",
+                20 << bw, primary, part_dbm, total, result.lock_us, writes.c_str(), result.rx_start, result.reason);
+    if (!result.rx) {
+      env.check.error("primary %d: strong PPDU not locked", primary);
+      continue;
+    }
+    figure("lock_strong_us", result.lock_us, "<=", 6.3, "us");
+    if (result.lock_us > 6.3) env.check.error("primary %d: strong PPDU locked at %.3f us, past 6.3 us", primary, result.lock_us);
+    if (!result.rx_start || result.reason != 0)
+      env.check.error("primary %d: no normal rx_start and rx_end on the strong PPDU", primary);
+  }
+  return fail_if_errors(env);
 }
 
 // USE CASE 2: DSSS
@@ -321,6 +407,7 @@ std::string test_rate(Env &env, Args &args) {
 }
 
 TestRegistrar lock("lock", 60000000, test_lock, lock_merge);
+TestRegistrar strong("lock-strong", 3000000, test_lock_strong);
 TestRegistrar dsss("dsss", 20000000, test_dsss, dsss_merge);
 TestRegistrar dsss5("dsss-5g", 3000000, test_dsss_5g);
 TestRegistrar detect("detect", 60000000, test_detect, detect_merge);
