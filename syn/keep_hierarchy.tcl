@@ -8,6 +8,8 @@
 # than the stage mapped as one module (the synthesis and timing notes, section
 # "Channelizer units"), so the full design maps each stage as one module.
 if { $::env(DESIGN_NAME) == "gdf_top" } {
+  # flatten skips a module that still holds processes
+  proc
   flatten *gdf_chz_hb_const *gdf_chz_hb
 }
 setattr -mod -set keep_hierarchy 1 *gdf_*
