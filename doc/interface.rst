@@ -115,10 +115,10 @@ While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
 the chain to the end of its settle, and while a packet is acquired. Every gain
 write steps the analog offset, so with ``ADC.DC_ACQ`` set (the reset value)
-the loop restarts after every settle: the
-mean of the 256 samples from the first cycle after the settle count (one L-STF
-period, over which the L-STF has no mean) replaces the estimate, and the
-first sample it is subtracted from is the one 257 cycles after the settle. A
+the loop restarts after every settle. With *e* the first cycle after the settle
+count, the mean of the 256 samples taken at the ADC port in cycles *e* to
+*e* + 255 (one L-STF period) replaces the estimate, and the first sample it is
+subtracted from is the one taken in cycle *e* + 257. A
 clip or an invalid sample among the 256, or a new gain write, abandons the
 acquisition and the estimate is kept.
 

@@ -79,8 +79,9 @@ Acquisition after a settle
 
 Every gain write steps the analog offset, and the hold keeps the estimate of
 the old gain. At coarse step 2 the packet sits at -31 to -38 dBFS, so that
-residual reads as signal in the fine window and the fine gain lands low. The
-loop therefore restarts after every settle of its chain:
+residual reads as signal in the fine window and the fine gain lands low. While
+``cfg_dc_acq`` and ``cfg_dc_en`` are both 1, the loop therefore restarts after
+every settle of its chain:
 
 - ``settle_end`` in cycle *e* (from gdf_gcl, the first cycle of the new gain)
   clears two 20-bit sums and loads a count of 256;
@@ -88,14 +89,16 @@ loop therefore restarts after every settle of its chain:
   *e* + 255) is added to the sums;
 - in cycle *e* + 257 ``dc_load`` is high, and the accumulator and both saved
   estimates are loaded with sum << 8, the mean with 16 fraction bits. The
-  sample in stage 1 in cycle *e* + 258 is the first one it is subtracted from.
+  sample in stage 1 in cycle *e* + 258 (ADC sample *e* + 257) is the first one
+  it is subtracted from.
 
 256 samples are one L-STF period, so the L-STF adds nothing to the mean. A
 clip, an invalid sample or ``settling`` in stage 1 during the count abandons
 the acquisition without a load, and a new ``settle_end`` starts it again. The
 load takes precedence over the restore, the hold and the update. The saved
 estimates take the load as well, so a later restore never returns an estimate
-of the old gain. With ``cfg_dc_en`` = 0 no acquisition runs.
+of the old gain. With ``cfg_dc_acq`` or ``cfg_dc_en`` at 0 no acquisition runs,
+no ``dc_load`` is raised and the loop keeps the estimate of the old gain.
 
 ``dc_load`` goes to gdf_evt, which skips the short windows that hold the load
 step (see the events notes).
