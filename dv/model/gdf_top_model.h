@@ -67,6 +67,8 @@ class TopModel {
   int64_t last_swap() const { return last_swap_; }
   // long-window powers as the CCA unit sees them
   const PwrLong &long_power() const { return long_; }
+  // DC-offset accumulator of a chain, 16 fraction bits
+  int64_t dc_accumulator(int chain, int rail) const { return adc_[chain].accumulator(rail); }
 
  private:
   // CONFIGURATION DECODE

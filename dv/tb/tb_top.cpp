@@ -178,12 +178,18 @@ int main(int argc, char **argv) {
   return reason.empty() ? 0 : 1;
 }
 
-PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end) {
+PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end,
+                     const std::function<void()> &each_cycle) {
   PacketResult result;
   result.ppdu = ppdu;
   size_t packets = env.mac.packets.size();
   env.transmit(ppdu);
-  env.run_until([&] { return env.now() >= ppdu->end + after_end; }, ppdu->end + after_end - env.now() + 1);
+  env.run_until(
+      [&] {
+        if (each_cycle) each_cycle();
+        return env.now() >= ppdu->end + after_end;
+      },
+      ppdu->end + after_end - env.now() + 1);
   env.reconcile();
   bool dsss = ppdu->spec.format == FMT_DSSS;
   result.rx = lock_in(env, ppdu->start - us(1), ppdu->end, dsss);

@@ -23,7 +23,7 @@ std::string finish(Env &env, Args &args, std::vector<std::string> &records, cons
 
 // USE CASE 1: OFDM LOCK
 std::string lock_merge(const std::vector<std::string> &records, Args &) {
-  Stats range, at_minus10, at_plus5, rms;
+  Stats range, at_minus10, at_plus5, rms, dc_range, dc_m10, offset;
   int rms_bad = 0, locked = 0, rms_checked = 0;
   std::vector<std::string> misses;
   for (const auto &line : records) {
@@ -48,6 +48,9 @@ std::string lock_merge(const std::vector<std::string> &records, Args &) {
         }
       }
     }
+    if (lock >= 0 && group != "p5" && w.size() >= 8 && std::stod(w[7]) < 90)
+      (group == "m10" ? dc_m10 : dc_range).add(std::stod(w[7]));
+    if (lock >= 0 && group != "p5" && w.size() >= 9 && std::stod(w[8]) < 90) offset.add(std::stod(w[8]));
     (void)dbm;
   }
   for (const auto &miss : misses) std::printf("MISS %s\n", miss.c_str());
@@ -68,6 +71,13 @@ std::string lock_merge(const std::vector<std::string> &records, Args &) {
                 at_plus5.size(), at_plus5.quantile(0.5), at_plus5.max(), at_plus5.fraction_at_most(LOCK_LIMIT_US));
   std::printf("post-lock ADC RMS error, worst chain per packet: %d packets, mean %.2f dB, max %.2f dB\n", rms_checked,
               rms.mean(), rms.max());
+  if (dc_range.size())
+    std::printf("p20 DC over 64 beats from START, worst chain: range mean %.1f dBc max %.1f dBc, -10 dBm mean %.1f dBc "
+                "max %.1f dBc\n",
+                dc_range.mean(), dc_range.max(), dc_m10.size() ? dc_m10.mean() : NAN, dc_m10.size() ? dc_m10.max() : NAN);
+  if (offset.size())
+    std::printf("residual DC offset at the lock relative to TA, worst chain: mean %.1f dBc, max %.1f dBc\n",
+                offset.mean(), offset.max());
   ok &= figure("post_lock_rms_outside_1.5dB_packets", rms_bad, "<=", 0, "");
   return ok ? "" : "lock figures missed, see FIGURE and MISS lines";
 }
@@ -82,20 +92,47 @@ double post_lock_rms(Env &env, const PacketResult &result) {
   return worst;
 }
 
+// DC on the p20 stream over the first 64 beats from START, worst active chain, in dB below the lane power
+double start_dc_dbc(Env &env, const std::vector<Beat> &beats) {
+  size_t first = 0;
+  while (first < beats.size() && !beats[first].start) first++;
+  if (first + 64 > beats.size()) return 99;
+  double worst = -99;
+  for (int c = 0; c < env.active_chains; c++) {
+    double i_sum = 0, q_sum = 0, power = 0;
+    for (size_t n = first; n < first + 64; n++) {
+      double i = (int16_t)(beats[n].lane[c] & 0xffff), q = (int16_t)(beats[n].lane[c] >> 16);
+      i_sum += i;
+      q_sum += q;
+      power += i * i + q * q;
+    }
+    if (power <= 0) continue;
+    double dc = (i_sum * i_sum + q_sum * q_sum) / 64.0 / power;
+    worst = std::max(worst, 10.0 * std::log10(std::max(dc, 1e-12)));
+  }
+  return worst;
+}
+
 std::string test_lock(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 200);
   const int fixed = (int)args.number("fixed", 10);
-  // --dc_off=1 runs the same packets with the DC-offset loop off, --peaks=K with OFDM.PEAKS = K
+  // --dc_off=1 runs the same packets with the DC-offset loop off, --dc_acq=0 with the acquisition off,
+  // --peaks=K with OFDM.PEAKS = K, --cfo=HZ with that CFO on every packet instead of a random one
   const bool dc_off = args.number("dc_off", 0) > 0;
+  const bool acq_off = args.number("dc_acq", 1) == 0;
   const int peaks = (int)args.number("peaks", 0);
-  if (dc_off || peaks)
+  const bool fixed_cfo = !std::isnan(args.number("cfo", NAN));
+  const double cfo = args.number("cfo", 0);
+  if (dc_off || acq_off || peaks)
     bring_up(env, [&] {
       if (dc_off) env.write_field("ADC", "DC_EN", 0);
+      if (acq_off) env.write_field("ADC", "DC_ACQ", 0);
       if (peaks) env.write_field("OFDM", "PEAKS", peaks);
     });
   else
     bring_up(env);
+  StreamMonitor &p20 = env.demod.streams[0];
   struct Case { const char *group; int count; double lo, hi; } cases[] = {
       {"range", packets, args.number("lo", -82), args.number("hi", -10)}, {"m10", fixed, -10, -10}, {"p5", fixed, 5, 5}};
   int index = 0;
@@ -108,11 +145,38 @@ std::string test_lock(Env &env, Args &args) {
       }
       double dbm = c.lo == c.hi ? c.lo : env.gen.uniform(c.lo, c.hi);
       auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2);
-      PacketResult result = receive(env, ppdu, us(8));
+      if (fixed_cfo) {
+        // the wave is made again with the given CFO
+        PpduSpec spec = ppdu->spec;
+        spec.channel.cfo_hz = cfo;
+        ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, ppdu->start));
+      }
+      p20.keep = true;
+      p20.history.clear();
+      // residual offset of every chain (RFIC offset less the model's estimate) from the PPDU start
+      std::vector<double> residual;
+      auto track = [&] {
+        if (!env.scoreboard || !env.scoreboard->ready() || env.now() < ppdu->start) return;
+        double worst_lsb2 = 0;
+        for (int ch = 0; ch < env.active_chains; ch++) {
+          std::complex<double> estimate((double)env.scoreboard->model().dc_accumulator(ch, 0) / 65536.0,
+                                        (double)env.scoreboard->model().dc_accumulator(ch, 1) / 65536.0);
+          worst_lsb2 = std::max(worst_lsb2, std::norm(env.rfic.dc(ch, env.now()) - estimate));
+        }
+        residual.push_back(worst_lsb2);
+      };
+      PacketResult result = receive(env, ppdu, us(8), track);
+      p20.keep = false;
       double worst = result.rx ? post_lock_rms(env, result) : 99;
+      double dc = result.rx ? start_dc_dbc(env, p20.history) : 99;
+      p20.history.clear();
+      // at the lock, in dB relative to the target level
+      double offset_dbc = 99;
+      if (result.rx && result.rx->t0 >= ppdu->start && result.rx->t0 - ppdu->start < (int64_t)residual.size())
+        offset_dbc = 10.0 * std::log10(std::max(residual[result.rx->t0 - ppdu->start], 1e-6) / 4194304.0) - TARGET_DBFS;
       char line[256];
-      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f", c.group, index, dbm, result.lock_us, worst,
-                    ppdu->spec.channel.cfo_hz);
+      std::snprintf(line, sizeof line, "lock %s %d %.2f %.3f %.2f %.0f %.1f %.1f", c.group, index, dbm, result.lock_us,
+                    worst, ppdu->spec.channel.cfo_hz, dc, offset_dbc);
       record(records, line);
     }
   }

@@ -47,5 +47,6 @@ struct PacketResult {
   int reason = -1;
   int64_t rx_end = -1;
 };
-PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end);
+PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end,
+                     const std::function<void()> &each_cycle = nullptr);
 std::shared_ptr<Ppdu> legacy(Env &env, double dbm, int64_t start, int data_symbols = 2, bool impair = true);
