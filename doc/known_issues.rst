@@ -290,8 +290,16 @@ Weaknesses found by tests, probes or reasoning
 - The DC load after a settle is skipped by detect, rise and loss of
   ``gdf_evt`` only. The OFDM and DSSS detectors, the digital gain loop, the
   IGNORE reference and the long-window ED blocks take the windows around the
-  load as they come. The load removes a residual offset rather than adding
-  one, and no test showed an effect, but none measured one either.
+  load as they come. No test showed an effect, but none measured one either.
+- With CFO the L-STF leaks into the 256-sample DC acquisition. At ``BW`` = 20
+  and -236 kHz the residual offset at the lock is -19.8 dBc of TA on average
+  (at most -16.0 dBc), against -27.2 dBc with ``DC_ACQ`` = 0, while the
+  post-lock RMS error does not change (ADC notes, Limits of the acquisition).
+  Skipping the acquisition after the fine write was not done.
+- The fine window after a coarse step still holds samples from before the DC
+  load (``cmd_fine`` at *e* + 496, first clean window near *e* + 753). Waiting
+  for a clean window would cost about 270 cycles per coarse step of the lock
+  budget, so it was not done (ADC notes, Limits of the acquisition).
 - The settle blank of the detectors is derived from a turn-on step (design
   review row R3-8). A -30 dB coarse step was not run against it on the
   filter bank.

@@ -92,7 +92,8 @@ every settle of its chain:
   sample in stage 1 in cycle *e* + 258 (ADC sample *e* + 257) is the first one
   it is subtracted from.
 
-256 samples are one L-STF period, so the L-STF adds nothing to the mean. A
+256 samples are one L-STF period, so at zero CFO the L-STF adds nothing to
+the mean (see Limits of the acquisition for CFO). A
 clip, an invalid sample or ``settling`` in stage 1 during the count abandons
 the acquisition without a load, and a new ``settle_end`` starts it again. The
 load takes precedence over the restore, the hold and the update. The saved
@@ -106,6 +107,56 @@ step (see the events notes).
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
 subtraction is made (*dc* = 0). When the loop is turned on again it starts
 from 0.
+
+Limits of the acquisition
+-------------------------
+
+The fine window after a coarse step is not clean of the load. For a -10 dBm
+packet with two coarse steps the reference model takes ``cmd_fine`` in cycle
+*e* + 496 of the last coarse settle, while the load comes in *e* + 257 and the
+first short window clean of it ends near *e* + 753, so every leg sample of that
+window still holds samples corrected with the old estimate. We accept this.
+Taking ``cmd_fine`` only on a window clean of the load would cost about 270
+cycles per coarse step and bring the largest settle count that meets the
+6.4 us deadline below 192, while the post-lock RMS error already stays within
+1.5 dB (at most 1.40 dB on every packet of ``make top-lock-full`` at
+``LOCK_SEED`` 1000, 5000 and 6000).
+
+With CFO the L-STF is not mean-free over 256 samples, and the estimate loaded
+after the fine settle is subtracted from the start of the reception. The table
+gives the residual offset at the lock (RFIC offset less the estimate, worst
+chain, relative to TA) for 50 locked packets from -82 to -10 dBm at ``BW`` =
+20, measured with ``Vgdf_top --test lock --seed 300 --packets 40 --fixed=10
+--cfo=F`` and ``--dc_acq=0`` for the second column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CFO
+     - ``DC_ACQ`` = 1, mean / max
+     - ``DC_ACQ`` = 0, mean / max
+   * - 0
+     - -29.7 / -20.6 dBc
+     - -27.9 / -25.1 dBc
+   * - +100 kHz
+     - -25.5 / -22.1 dBc
+     - -27.4 / -24.5 dBc
+   * - -100 kHz
+     - -26.7 / -21.6 dBc
+     - -28.4 / -25.0 dBc
+   * - +236 kHz
+     - -20.6 / -17.2 dBc
+     - -26.4 / -22.2 dBc
+   * - -236 kHz
+     - -19.8 / -16.0 dBc
+     - -27.2 / -23.3 dBc
+
+At 100 kHz and above the acquisition leaves a larger offset than the analog
+step it replaces. The post-lock RMS error does not move with it (at most
+0.95 dB in every run above), and the loop removes the offset with its own
+time constant once the packet is no longer held. Skipping the acquisition
+after the fine write would keep the packet out of the estimate, but it was not
+done.
 
 Clip window
 -----------
