@@ -118,9 +118,9 @@ write steps the analog offset, so with ``ADC.DC_ACQ`` set (the reset value)
 the loop restarts after every settle. With *e* the first cycle after the settle
 count, the mean of the 256 samples taken at the ADC port in cycles *e* to
 *e* + 255 (one L-STF period) replaces the estimate, and the first sample it is
-subtracted from is the one taken in cycle *e* + 257. A
-clip or an invalid sample among the 256, or a new gain write, abandons the
-acquisition and the estimate is kept.
+subtracted from is the one taken in cycle *e* + 257. A clip or an invalid
+sample among the 256, or a new gain write, abandons the acquisition and the
+estimate is kept.
 
 The short-window events are not taken on a window that holds samples from
 both sides of a gain write or of such a load. Absolute detect, relative rise
