@@ -47,7 +47,8 @@ struct PacketResult {
   int reason = -1;
   int64_t rx_end = -1;
 };
-PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end);
+PacketResult receive(Env &env, const std::shared_ptr<Ppdu> &ppdu, int64_t after_end,
+                     const std::function<void()> &each_cycle = nullptr);
 // A PPDU wider than 20 MHz is a non-HT duplicate over the block holding the
 // primary, at `dbm` in total.
 std::shared_ptr<Ppdu> legacy(Env &env, double dbm, int64_t start, int data_symbols = 2, bool impair = true,
