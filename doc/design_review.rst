@@ -362,3 +362,18 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - low
      - Fixed: the limit is min(formula, 6.4 us), and the 99% target applies up to ``SETTLE`` = 192. Above it a packet whose limit exceeds 6.4 us may be lost with LOCK_LATE, WATCHDOG or SIG_FAIL, each ending in IGNORE.
      - ``top-lock-settle-20`` to ``-160``
+   * - R7-2
+     - The fine window after a coarse step straddles the DC load: the load applies from *e* + 257 after the settle end *e*, ``cmd_fine`` is taken at about *e* + 496 on the first full short window, and the first window clean of the load would end near *e* + 753. Confirmed on the reference model (-10 dBm, two coarse steps: load at *e* + 257, fine command at *e* + 496 and *e* + 497).
+     - medium
+     - Not changed. Waiting for a clean window costs about 270 cycles for each coarse step and would take the largest settle count that meets the 6.4 us deadline below 192, while the post-lock RMS target is met on every packet of seeds 1000, 5000 and 6000 (worst 1.40 dB). Written in the ADC notes (Limits of the acquisition) and the known issues.
+     - ``make top-lock-full`` (post-lock RMS), ``top-lock``
+   * - R7-3
+     - With CFO the L-STF is not mean-free over 256 samples, so the acquisition after the fine write loads part of the packet as DC. On the lock test at 20 MHz (40 packets) the offset left at the lock was -20.6 / -17.2 dB (mean / worst, relative to the gain target) at +236 kHz with the acquisition on, against -26.4 / -22.2 dB with it off. The post-lock RMS error did not change (worst 0.95 dB).
+     - medium
+     - Not changed. Leaving out the acquisition after the fine write needs a fine-settle signal from ``gdf_gcl`` into ``gdf_adc``. Listed in the known issues with these figures.
+     - ``top-lock`` with ``--cfo`` and ``--dc_acq`` (command in the ADC notes)
+   * - R7-10
+     - The ADC notes left out the ``DC_ACQ`` gating, and the notes and the interface specification placed the first corrected sample differently.
+     - low
+     - Fixed in the notes and the specification: with ``cfg_dc_acq`` or ``cfg_dc_en`` at 0 no acquisition runs, and the first corrected sample is the one taken in cycle *e* + 257, *e* being the first cycle after the settle count.
+     - ``adc-bitexact`` (``DC_ACQ`` drawn at random against the model)
