@@ -518,7 +518,7 @@ chain-combined short-window power of every other subchannel of the operating
 channel with the primary's. It acts on the events of the primary as follows:
 
 - **Level.** The primary is blocked while a subchannel exceeds the primary by
-  more than ``NBR_MARGIN`` (default 20 dB) on an update with a full short
+  more than ``NBR_MARGIN`` (default 16 dB) on an update with a full short
   window, and for 24 more updates (1.2 us at the default window) after the
   last such update. Updates of a refilling window after a gain change do not
   start the block, but they count toward the 24, so a block raised before a
@@ -530,7 +530,7 @@ channel with the primary's. It acts on the events of the primary as follows:
   primary's power of 4 us earlier (the rise reference) by more than
   ``NBR_MARGIN``.
 - **Onset.** While a subchannel exceeds the rise reference by more than
-  ``NBR_MARGIN`` - 15 dB, a relative rise is taken only from the fifth
+  ``NBR_MARGIN`` - 11 dB, a relative rise is taken only from the fifth
   consecutive such update without a level or reference block.
 - **Settle.** A relative rise is taken only from the 83rd update after the last
   gain write or settle, so that its reference was measured at the current gain.
@@ -545,10 +545,32 @@ While the primary is blocked:
   updates, so the gain is restored before the level block ends.
 
 A packet on another subchannel shows on the primary leg at least 35 dB below
-its own level, 15 dB beyond the default margin. A transmitter at the limit of
-the 802.11 transmit spectrum mask puts its splatter into the adjacent
-subchannel's leg about 25 dB below its own level, 5 dB beyond the default
-margin. The reference and onset rules
+its own level, 19 dB beyond the default margin. A transmitter at the limit of
+the 802.11 transmit spectrum mask puts its splatter into the leg of the
+subchannel next to it below the level of one 20 MHz part of its PPDU by the
+figures below (median of the primary's long-window power over a 1 ms
+neighbour at -55 dBm per 20 MHz, ``top-dir-neighbour-wide-160``). The margin is sized from the 80 MHz neighbour, because
+the difference of two short-window readings spreads by about 1.6 dB (one
+standard deviation), and the level hold must not run out within a long
+neighbour PPDU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - neighbour PPDU
+     - splatter in the adjacent primary leg
+     - beyond the default margin
+   * - 20 MHz
+     - 25.75 dB
+     - 9.75 dB
+   * - 40 MHz
+     - 23.0 dB
+     - 7.0 dB
+   * - 80 MHz
+     - 21.5 dB
+     - 5.5 dB
+
+The reference and onset rules
 cover its turn-on, whose splatter reaches the primary window before the
 subchannel's own window has filled, and the level hold covers its end. While
 it is on the air and up to 10 us after it ends, it must not lead to a lock, a
@@ -1065,7 +1087,7 @@ are in ``clk`` cycles (320 per microsecond).
      - NBR_MARGIN
      - 11:0
      - RW
-     - 80
+     - 64
      - neighbour guard margin, dB (see Neighbour guard)
    * - 0x140
      - TARGET

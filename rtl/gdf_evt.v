@@ -55,7 +55,7 @@ module gdf_evt #(
   localparam integer RISE_WAIT = 82;
   localparam integer RISE_WAIT_W = 7;
   localparam integer NEAR_W = GDF_DB_W + 2;
-  localparam integer NEAR_DROP = 60;  // q-dB, near a neighbour onset 15 dB under the margin
+  localparam integer NEAR_DROP = 44;  // q-dB, near a neighbour onset 11 dB under the margin
   localparam integer ONSET_WAIT = 4;  // short updates a rise waits out near an onset
   localparam integer ONSET_W = 3;
 

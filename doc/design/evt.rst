@@ -57,7 +57,7 @@ Stage 1 registers, from the values in cycle *t*:
 - the 13-bit difference *d* = ``p20_dbm`` - ``p20_old_dbm``;
 - the 13-bit reference *r* = ``p20_dbm`` + ``cfg_nbr_margin`` (the margin is signed);
 - the 13-bit rise reference *r*\ :sub:`o` = ``p20_old_dbm`` + ``cfg_nbr_margin``;
-- the 14-bit near reference *r*\ :sub:`n` = ``p20_old_dbm`` + ``cfg_nbr_margin`` - 60;
+- the 14-bit near reference *r*\ :sub:`n` = ``p20_old_dbm`` + ``cfg_nbr_margin`` - 44;
 - the eight ``sub_dbm`` values and *f* = ``short_full``.
 
 Stage 2 forms, in cycle *t* + 1:
@@ -99,10 +99,14 @@ spent, and a DETECT followed (``make top-neighbour-full``, 160 MHz, primary
 no settle transient, because ``gdf_pwr`` counts a leg sample only once its
 oldest tap follows the settle.
 
-The default margin of 20 dB sits under the lead that a neighbour at the limit
+The default margin of 16 dB sits under the lead that a neighbour at the limit
 of the transmit spectrum mask keeps over its own splatter in the adjacent
-leg, 25.0 to 26.5 dB in ``top-dir-neighbour-mask-40``, ``-80`` and ``-160``.
-At 25 dB such a neighbour counted primary DETECTs.
+leg. That lead shrinks with the neighbour's width, to 21.5 dB for an 80 MHz
+PPDU against one of its 20 MHz parts (``top-dir-neighbour-wide-160``). The
+difference of two short-window readings spreads by about 1.6 dB, so at a
+20 dB margin a run of 25 updates at or under the margin outlasted the hold,
+and a 1 ms 80 MHz neighbour counted a primary DETECT. At 16 dB the 80 MHz
+lead is about 3.4 standard deviations over the margin.
 
 The neighbour block of a sample gates detect and rise of the same sample, not
 of the next one. This is the neighbour guard of the interface
@@ -123,7 +127,7 @@ act on the rise only, because a rise is what the leakage produces first:
   more than the margin above it blocks the rise for as long as the reference
   predates the neighbour;
 - *near* marks a neighbour that exceeds the rise reference by more than the
-  margin less 15 dB. The first four such updates in a row cannot raise a
+  margin less 11 dB, 5 dB at the default margin. The first four such updates in a row cannot raise a
   rise, so the splatter of the first updates is dropped, and the neighbour
   crosses *r*\ :sub:`o` before the wait ends.
 

@@ -68,7 +68,7 @@ std::vector<Register> build_map() {
       {f("DET_THRESH", 0, 12, RW, -340), f("RISE_THRESH", 16, 12, RW, 24)});
   add("LOSS", 0x138, true, false,
       {f("LOSS_THRESH", 0, 12, RW, -360), f("LOSS_HOLD", 16, 16, RW, 1280)});
-  add("NEIGHBOR", 0x13C, true, false, {f("NBR_MARGIN", 0, 12, RW, 80)});
+  add("NEIGHBOR", 0x13C, true, false, {f("NBR_MARGIN", 0, 12, RW, 64)});
   add("TARGET", 0x140, true, false, {f("TA", 0, 12, RW, -60), f("TD", 16, 12, RW, -60)});
   add("LOOP", 0x144, true, false,
       {f("N", 0, 6, RW, 16), f("DEV", 8, 8, RW, 6), f("LARGE", 16, 4, RW, 1),

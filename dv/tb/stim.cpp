@@ -58,11 +58,13 @@ const int BARKER[11] = {1, -1, 1, 1, -1, 1, 1, 1, -1, -1, -1};
 }  // namespace
 
 // TRANSMIT SPECTRUM MASK
-// IEEE 802.11, OFDM PHY, "Transmit spectrum mask", 20 MHz channel spacing: 0 dBr to 9 MHz from
-// the carrier, -20 dBr at 11 MHz, -28 dBr at 20 MHz and -40 dBr at 30 MHz and beyond, linear in dB
-// between these points.
-double mask_dbr(double offset_hz) {
-  static const double points[][2] = {{0.0, 0.0}, {9e6, 0.0}, {11e6, -20.0}, {20e6, -28.0}, {30e6, -40.0}};
+// IEEE 802.11, OFDM, HT and VHT PHYs, "Transmit spectrum mask". For a PPDU of W MHz: 0 dBr to
+// W/2 - 1 MHz from the carrier, -20 dBr at W/2 + 1 MHz, -28 dBr at W and -40 dBr at 1.5 W and
+// beyond, linear in dB between these points (20 MHz: 9, 11, 20 and 30 MHz).
+double mask_dbr(double offset_hz, int subs) {
+  const double width = 20e6 * subs;
+  const double points[][2] = {{0.0, 0.0}, {width / 2 - 1e6, 0.0}, {width / 2 + 1e6, -20.0}, {width, -28.0},
+                              {1.5 * width, -40.0}};
   const double f = std::fabs(offset_hz);
   for (int i = 1; i < 5; i++)
     if (f <= points[i][0]) {
@@ -139,23 +141,26 @@ std::vector<cplx> Generator::upsample(const std::vector<cplx> &in, int factor) {
   return out;
 }
 
-// Complex Gaussian noise through a filter whose power response follows the mask from 9.2 MHz
-// outward, scaled so that 0 dBr is the spectral density of a unit-power legacy OFDM signal
-// (52 subcarriers of 312.5 kHz). Inside 9.2 MHz the OFDM itself is the signal. The target is the
-// lowest mask value within 0.3 MHz, so that the Blackman window, which smooths the corners of the
-// mask, does not lift the response over it (at most 0.03 dB over, 0.4 dB under from 11 MHz out).
-std::vector<cplx> Generator::splatter(size_t samples) {
-  static std::vector<double> taps;
+// Complex Gaussian noise through a filter whose power response follows the mask of a PPDU of
+// `subs` 20 MHz parts from 0.8 MHz inside its edge outward, scaled so that 0 dBr is the spectral
+// density of a unit-power PPDU of that many legacy OFDM parts (52 subcarriers of 312.5 kHz each).
+// Inside that the OFDM itself is the signal. The target is the lowest mask value within 0.3 MHz,
+// so that the Blackman window, which smooths the corners of the mask, does not lift the response
+// over it (at most 0.03 dB over, 0.4 dB under from 1 MHz outside the edge).
+std::vector<cplx> Generator::splatter(size_t samples, int subs) {
+  static std::map<int, std::vector<double>> cache;
+  std::vector<double> &taps = cache[subs];
   const int half = 512;
   if (taps.empty()) {
     const int grid = 4096;
-    const double density = SAMPLE_RATE / (52 * 312.5e3);
+    const double density = SAMPLE_RATE / (subs * 52 * 312.5e3);
+    const double inner = 10e6 * subs - 0.8e6;
     std::vector<double> amplitude(grid);
     for (int k = 0; k < grid; k++) {
       const double f = (k < grid / 2 ? k : k - grid) * SAMPLE_RATE / grid;
       double dbr = 0.0;
-      for (int d = -4; d <= 4; d++) dbr = std::min(dbr, mask_dbr(std::fabs(f) + d * 75e3));
-      amplitude[k] = std::fabs(f) < 9.2e6 ? 0.0 : std::sqrt(density * std::pow(10.0, dbr / 10.0));
+      for (int d = -4; d <= 4; d++) dbr = std::min(dbr, mask_dbr(std::fabs(f) + d * 75e3, subs));
+      amplitude[k] = std::fabs(f) < inner ? 0.0 : std::sqrt(density * std::pow(10.0, dbr / 10.0));
     }
     taps.assign(2 * half + 1, 0.0);
     for (int n = -half; n <= half; n++) {
@@ -312,9 +317,8 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   const double scale = 1.0 / std::sqrt(energy / (double)total);
   for (auto &x : baseband) x *= scale;
   if (spec.at_mask) {
-    if (subs != 1) throw std::invalid_argument("splatter at the transmit mask needs a 20 MHz PPDU");
-    std::vector<cplx> splash = splatter(total);
-    const double fc = op.sub_center_hz(block);
+    std::vector<cplx> splash = splatter(total, subs);
+    const double fc = (op.sub_center_hz(block) + op.sub_center_hz(block + subs - 1)) / 2.0;
     for (size_t n = 0; n < total; n++) baseband[n] += splash[n] * std::polar(1.0, 2.0 * PI * fc * (double)n / SAMPLE_RATE);
   }
   place(ppdu, baseband, spec.power_dbm, spec.channel);

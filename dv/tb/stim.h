@@ -44,7 +44,7 @@ struct PpduSpec {
   Channel channel;
   int dsss_rate_mbps = 1;
   std::vector<double> sub_dbm;  // power of each 20 MHz part in dBm, overrides power_dbm when set
-  // 20 MHz PPDU only: adds splatter at the limit of the transmit spectrum mask around the OFDM,
+  // adds splatter at the limit of the transmit spectrum mask of the PPDU's width around the OFDM,
   // which keeps power_dbm
   bool at_mask = false;
 };
@@ -116,7 +116,7 @@ class Generator {
   std::vector<cplx> ofdm_symbols20(int symbols, int cp, int body, bool repeat_body);
   std::vector<cplx> upsample(const std::vector<cplx> &in, int factor);
   void place(Ppdu &ppdu, const std::vector<cplx> &baseband, double power_dbm, const Channel &ch);
-  std::vector<cplx> splatter(size_t samples);
+  std::vector<cplx> splatter(size_t samples, int subs = 1);
 
   std::mt19937_64 rng_;
   int chains_;
@@ -125,5 +125,5 @@ class Generator {
 // L-STF frequency-domain sequence, subcarriers -26..26.
 const std::vector<cplx> &lstf_tones();
 // Limit of the 20 MHz OFDM transmit spectrum mask in dBr at an offset from the carrier.
-double mask_dbr(double offset_hz);
+double mask_dbr(double offset_hz, int subs = 1);
 double dbm_to_mw(double dbm);

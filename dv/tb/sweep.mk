@@ -1,4 +1,4 @@
-.PHONY: top-sweep-full top-random-full top-neighbour-full
+.PHONY: top-sweep-full top-random-full top-neighbour-full top-neighbour-wide-full
 
 # Long variants of the configuration sweep and the random test, outside CI
 top-sweep-full: tb-top
@@ -18,3 +18,8 @@ top-random-full: tb-top
 top-neighbour-full: tb-top
 	python3 $(ROOT)/dv/scripts/shard.py --name top-neighbour-full --shards 14 --jobs $(JOBS) --bin $(TB_TOP_BIN) \
 	  --test neighbour-all --seed 4000
+
+# Wide neighbours at the transmit mask next to every primary, 1 ms each
+top-neighbour-wide-full: tb-top
+	python3 $(ROOT)/dv/scripts/shard.py --name top-neighbour-wide-full --shards 8 --jobs $(JOBS) --bin $(TB_TOP_BIN) \
+	  --test neighbour-wide-all --seed 4100

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdio>
 #include <map>
 #include <memory>
@@ -218,6 +219,146 @@ std::string test_neighbour_mask_40(Env &env, Args &) { return run_neighbours(env
 std::string test_neighbour_mask_80(Env &env, Args &) { return run_neighbours(env, 2, 1, nullptr, 0, kMaskLevels, 1, -1, true); }
 std::string test_neighbour_mask_160(Env &env, Args &) { return run_neighbours(env, 3, 6, nullptr, 0, kMaskLevels, 1, -1, true); }
 
+// WIDE NEIGHBOUR AT THE TRANSMIT MASK
+// A 20, 40 or 80 MHz PPDU next to the primary, at one level per 20 MHz part, with its splatter at
+// the mask of its own width. It lasts about 1 ms, so that the short-window spread of the primary
+// against the neighbour is sampled some 20,000 times. The primary must see no DETECT, RISE, lock
+// or PD busy, and the ED bitmap must follow the rule on the model's long-window powers.
+struct WideCase {
+  int bw, primary, subs, block;
+};
+
+// Every aligned block of 20, 40 or 80 MHz that borders the primary, for one placement.
+std::vector<WideCase> wide_cases(int bw, int primary) {
+  std::vector<WideCase> cases;
+  for (int subs = 1; subs < (1 << bw); subs *= 2)
+    for (int block = 0; block < (1 << bw); block += subs) {
+      const bool contains = primary >= block && primary < block + subs;
+      if (!contains && (block == primary + 1 || block + subs == primary)) cases.push_back({bw, primary, subs, block});
+    }
+  return cases;
+}
+
+std::string run_wide_neighbours(Env &env, const std::vector<WideCase> &cases, double dbm_per_20, int symbols,
+                                std::vector<std::string> *records = nullptr) {
+  int ed_raw = static_cast<int>(field_value("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value()));
+  const double ed_thresh = (ed_raw >= 2048 ? ed_raw - 4096 : ed_raw) / 4.0;
+  const double ed_hyst = field_value("CCA_ED", "HYST", reg("CCA_ED").reset_value()) / 4.0;
+  EdFollow follow;
+  for (const WideCase &c : cases) {
+    env.channel.bw = c.bw;
+    bring_up(env, [&] { env.write("MODE", neighbour_mode(c.bw, c.primary)); });
+    const int width = 20 * c.subs, block_end = c.block + c.subs - 1;
+    if (!wait_quiet(env, us(5), us(600))) {
+      env.check.error("W=%d primary %d: no quiet LISTEN before the %d MHz neighbour", 20 << c.bw, c.primary, width);
+      return fail_if_errors(env);
+    }
+    PpduSpec spec;
+    spec.bw = __builtin_ctz(c.subs);
+    spec.power_dbm = dbm_per_20 + 10.0 * std::log10((double)c.subs);
+    spec.data_symbols = symbols;
+    spec.subchannel = c.block;
+    spec.at_mask = true;
+    auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2)));
+    size_t from = env.trace.size(), locks = env.enables.size();
+    uint32_t detects = env.counter(CNT_DETECT), rises = env.counter(CNT_RISE);
+    env.transmit(ppdu);
+    follow.start(ed_thresh, ed_hyst, c.bw, c.primary);
+    follow.primary_dbm.clear();
+    uint32_t ed_seen = 0;
+    env.run_until([&] {
+      if (env.now() > ppdu->start && env.now() < ppdu->end + us(4)) ed_seen |= env.dut->cca_ed_bitmap;
+      follow.cycle(env, env.now() > ppdu->start + us(5) && env.now() < ppdu->end);
+      return env.now() > ppdu->end + us(10);
+    }, ppdu->end - env.now() + us(600));
+    std::vector<double> readings = follow.primary_dbm;
+    std::sort(readings.begin(), readings.end());
+    const double median = readings.empty() ? -999.0 : readings[readings.size() / 2];
+    int pd = 0;
+    for (size_t i = from; i < env.trace.size(); i++) pd |= (env.trace[i].value >> 12) & 1;
+    const uint32_t detect_inc = env.counter(CNT_DETECT) - detects, rise_inc = env.counter(CNT_RISE) - rises;
+    const size_t lock_inc = env.enables.size() - locks;
+    note("W=%d primary %d, %d MHz neighbour on %d-%d at %.0f dBm per 20 MHz, %.0f us: DETECT +%u RISE +%u locks %zu "
+         "PD %d, ED bits seen 0x%02x; primary long-window power %.2f dBm (model, median), %.2f dB under one part; "
+         "ED bits compared with the model power %llu times, %llu differ",
+         20 << c.bw, c.primary, width, c.block, block_end, dbm_per_20, (ppdu->end - ppdu->start) / 320.0, detect_inc,
+         rise_inc, lock_inc, pd, ed_seen, median, dbm_per_20 - median, (unsigned long long)follow.compared,
+         (unsigned long long)follow.mismatches);
+    if (lock_inc || pd || detect_inc || rise_inc)
+      env.check.error("W=%d primary %d, %d MHz neighbour on %d-%d: primary DETECT +%u RISE +%u locks %zu PD %d",
+                      20 << c.bw, c.primary, width, c.block, block_end, detect_inc, rise_inc, lock_inc, pd);
+    if (follow.compared == 0) env.check.error("W=%d primary %d: no ED bit compared with the model power", 20 << c.bw, c.primary);
+    if (records) {
+      char line[160];
+      std::snprintf(line, sizeof line, "wide %d %d %d %d %u %u %zu %d %llu %llu", 20 << c.bw, c.primary, width, c.block,
+                    detect_inc, rise_inc, lock_inc, pd, (unsigned long long)follow.compared,
+                    (unsigned long long)follow.mismatches);
+      record(*records, line);
+    }
+    follow.compared = follow.mismatches = 0;
+  }
+  return fail_if_errors(env);
+}
+
+// One primary per width with a neighbour of every width next to it. The full run covers every
+// primary (make top-neighbour-wide-full).
+std::string test_neighbour_wide_40(Env &env, Args &args) {
+  return run_wide_neighbours(env, wide_cases(1, 0), args.number("dbm", -55.0), (int)args.number("symbols", 245));
+}
+std::string test_neighbour_wide_80(Env &env, Args &args) {
+  return run_wide_neighbours(env, wide_cases(2, 1), args.number("dbm", -55.0), (int)args.number("symbols", 245));
+}
+std::string test_neighbour_wide_160(Env &env, Args &args) {
+  std::vector<WideCase> cases;
+  for (const WideCase &c : wide_cases(3, 3))
+    if (c.block > c.primary) cases.push_back(c);
+  return run_wide_neighbours(env, cases, args.number("dbm", -55.0), (int)args.number("symbols", 245));
+}
+
+std::string neighbour_wide_merge(const std::vector<std::string> &records, Args &) {
+  int expected = 0, seen = 0, reached = 0;
+  uint64_t compared = 0, differ = 0;
+  for (int bw = 1; bw <= 3; bw++)
+    for (int primary = 0; primary < (1 << bw); primary++) expected += (int)wide_cases(bw, primary).size();
+  std::map<int, std::array<int, 2>> by_width;
+  for (const auto &line : records) {
+    auto w = split(line);
+    if (w.size() < 11 || w[0] != "wide") continue;
+    seen++;
+    const bool hit = std::stoi(w[5]) || std::stoi(w[6]) || std::stoi(w[7]) || std::stoi(w[8]);
+    by_width[std::stoi(w[3])][0]++;
+    by_width[std::stoi(w[3])][1] += hit;
+    reached += hit;
+    compared += std::stoull(w[9]);
+    differ += std::stoull(w[10]);
+    if (hit)
+      std::printf("MISS W=%s primary %s, %s MHz neighbour at %s: DETECT +%s RISE +%s locks %s PD %s\n", w[1].c_str(),
+                  w[2].c_str(), w[3].c_str(), w[4].c_str(), w[5].c_str(), w[6].c_str(), w[7].c_str(), w[8].c_str());
+  }
+  for (auto &entry : by_width)
+    std::printf("%d MHz neighbours: %d cases, %d reached the primary\n", entry.first, entry.second[0], entry.second[1]);
+  std::printf("ED bits compared with the model power %llu times, %llu differ\n", (unsigned long long)compared,
+              (unsigned long long)differ);
+  if (seen != expected) return std::to_string(seen) + " case records of " + std::to_string(expected);
+  if (reached) return std::to_string(reached) + " of " + std::to_string(seen) + " wide neighbours reached the primary";
+  if (differ || compared == 0) return "ED bitmap differs from the model power";
+  return "";
+}
+
+std::string test_neighbour_wide_all(Env &env, Args &args) {
+  std::vector<std::string> records;
+  std::vector<WideCase> mine;
+  int index = 0;
+  for (int bw = 1; bw <= 3; bw++)
+    for (int primary = 0; primary < (1 << bw); primary++)
+      for (const WideCase &c : wide_cases(bw, primary))
+        if (index++ % args.shards == args.shard) mine.push_back(c);
+  std::string reason = run_wide_neighbours(env, mine, args.number("dbm", -55.0), (int)args.number("symbols", 245),
+                                           &records);
+  if (!reason.empty() || args.shards > 1) return reason;
+  return neighbour_wide_merge(records, args);
+}
+
 // EVERY PRIMARY
 // Every width with a non-primary subchannel (40, 80 and 160 MHz) and every
 // primary index, one configuration per shard in turn. A 20 MHz channel has no
@@ -293,6 +434,10 @@ TestRegistrar r5("neighbour-onset", 40000000, test_neighbour_onset);
 TestRegistrar r6("neighbour-mask-40", 4000000, test_neighbour_mask_40);
 TestRegistrar r7("neighbour-mask-80", 8000000, test_neighbour_mask_80);
 TestRegistrar r8("neighbour-mask-160", 16000000, test_neighbour_mask_160);
+TestRegistrar r9("neighbour-wide-40", 8000000, test_neighbour_wide_40);
+TestRegistrar r10("neighbour-wide-80", 16000000, test_neighbour_wide_80);
+TestRegistrar r11("neighbour-wide-160", 24000000, test_neighbour_wide_160);
+TestRegistrar r12("neighbour-wide-all", 200000000, test_neighbour_wide_all, neighbour_wide_merge);
 TestRegistrar r4("neighbour-all", 200000000, test_neighbour_all, neighbour_all_merge);
 
 }  // namespace

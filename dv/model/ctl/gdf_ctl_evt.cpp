@@ -7,7 +7,7 @@ namespace {
 constexpr uint32_t kNbrHold = 24;  // short updates after the last one over the margin
 constexpr uint32_t kNbrQuiet = 8;  // short updates below the margin before nbr_quiet
 constexpr uint32_t kRiseWait = 82;  // short updates after a settle before a rise can be taken
-constexpr int kNearDrop = 60;  // q-dB under the margin at which a neighbour is near an onset
+constexpr int kNearDrop = 44;  // q-dB under the margin at which a neighbour is near an onset
 constexpr uint32_t kOnsetWait = 4;  // near updates a rise waits out
 }  // namespace
 

@@ -94,7 +94,7 @@ std::vector<Field> spec_fields() {
       {0x134, "RISE_THRESH", 16, 12, RW, 24},
       {0x138, "LOSS_THRESH", 0, 12, RW, tc12(-360)},
       {0x138, "LOSS_HOLD", 16, 16, RW, 1280},
-      {0x13C, "NBR_MARGIN", 0, 12, RW, 80},
+      {0x13C, "NBR_MARGIN", 0, 12, RW, 64},
       {0x140, "TA", 0, 12, RW, tc12(-60)},
       {0x140, "TD", 16, 12, RW, tc12(-60)},
       {0x144, "N", 0, 6, RW, 16},

@@ -131,7 +131,7 @@ struct Model {
       d1 = x.p20 - x.old;
       r1 = x.p20 + x.margin;
       r_old1 = x.old + x.margin;
-      r_near1 = x.old + x.margin - 60;
+      r_near1 = x.old + x.margin - 44;
       for (int k = 0; k < 8; ++k) sub1[k] = x.sub[k];
     }
     if (!ok || x.gain_write || x.settling)
@@ -482,7 +482,7 @@ void test_nbr_rise() {
   for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait");
   check(sample(x).rise, "no rise after the onset wait");
   // Just under the near level there is no wait, just over it the wait starts again.
-  x.sub[1] = x.old + x.margin - 60;
+  x.sub[1] = x.old + x.margin - 44;
   check(sample(x).rise, "rise held with a neighbour at the near level");
   x.sub[1] = x.old + x.margin - 59;
   for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait after the near level");
