@@ -484,7 +484,7 @@ void test_nbr_rise() {
   // Just under the near level there is no wait, just over it the wait starts again.
   x.sub[1] = x.old + x.margin - 44;
   check(sample(x).rise, "rise held with a neighbour at the near level");
-  x.sub[1] = x.old + x.margin - 59;
+  x.sub[1] = x.old + x.margin - 43;
   for (int i = 1; i <= 4; ++i) check(!sample(x).rise, "rise inside the onset wait after the near level");
   check(sample(x).rise, "no rise after the second onset wait");
   // A level guard hit inside the wait restarts it.
