@@ -1,5 +1,7 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <string>
 
 #include "tests.h"
 #include "test_sweep.h"
@@ -200,7 +202,73 @@ std::string test_cca_release(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// IDLE MEDIUM THROUGH LONG SETTLES
+// RFIC.SETTLE at 1023 and a legacy PPDU whose L-SIG fails or whose lock comes past the deadline,
+// so IGNORE ends at loss and INIT writes coarse step 0 on every chain with nothing on the air.
+// That settle outlasts the ED ring. Once CCA has gone idle after the PPDU, the write must not turn
+// it busy again.
+std::string test_cca_settle_idle(Env &env, Args &args) {
+  const int settle = (int)args.number("settle", 1023);
+  const int rounds = (int)args.number("rounds", 6);
+  const double dbm = args.number("dbm", -50.0);
+  env.rfic.settle_cycles = settle;
+  bring_up(env, [&] { env.write("RFIC", (uint32_t)settle); });
+  int busy_cycles = 0, emptied_rounds = 0;
+  for (int round = 0; round < rounds; round++) {
+    wait_quiet(env, us(5), us(200));
+    auto ppdu = legacy(env, dbm, env.now() + us(2), 20);
+    ppdu->reports[0].ok = false;
+    const size_t from = env.trace.size();
+    env.transmit(ppdu);
+    uint64_t strobes = env.rfic.strobes(0);
+    std::array<uint64_t, 4> chain_strobes{};
+    int64_t idle_at = -1, write_at = -1, busy_at = -1;
+    int writes = 0, round_busy = 0, chains_written = 0;
+    env.run_until([&] {
+      const bool busy = env.dut->cca_primary_busy || env.dut->cca_ed_bitmap;
+      if (env.now() >= ppdu->end && idle_at < 0 && !busy) {
+        idle_at = env.now();
+        for (int c = 0; c < 4; c++) chain_strobes[c] = env.rfic.strobes(c);
+      }
+      if (env.rfic.strobes(0) != strobes) {
+        strobes = env.rfic.strobes(0);
+        if (idle_at >= 0) {
+          writes++;
+          if (write_at < 0) write_at = env.now();
+        }
+      }
+      if (idle_at >= 0 && busy) {
+        round_busy++;
+        if (busy_at < 0) busy_at = env.now();
+      }
+      return env.now() >= ppdu->end + us(60);
+    }, ppdu->end + us(60) - env.now() + 1);
+    if (idle_at >= 0)
+      for (int c = 0; c < 4; c++) chains_written += env.rfic.strobes(c) != chain_strobes[c];
+    int ignores = 0, last_state = -1;
+    for (size_t i = from; i < env.trace.size(); i++) {
+      const int state = (int)(env.trace[i].value & 15);
+      ignores += state == ST_IGNORE && last_state != ST_IGNORE;
+      last_state = state;
+    }
+    auto after_end = [&](int64_t cycle) { return cycle < 0 ? -1.0 : (cycle - ppdu->end) / 320.0; };
+    note("round %d: IGNORE entered %d times, CCA idle %.2f us after the end, %d gain writes after that (first at "
+         "%.2f us) on %d chains, then busy on %d cycles (first at %.2f us)", round, ignores, after_end(idle_at), writes,
+         after_end(write_at), chains_written, round_busy, after_end(busy_at));
+    if (chains_written == 4) emptied_rounds++;
+    if (ignores == 0) env.check.error("round %d: the packet led to no IGNORE", round);
+    if (idle_at < 0) env.check.error("round %d: CCA never went idle after the packet", round);
+    busy_cycles += round_busy;
+  }
+  note("SETTLE %d, %.0f dBm: CCA busy again on %d cycles over %d rounds, %d rounds with every chain written on the "
+       "idle medium", settle, dbm, busy_cycles, rounds, emptied_rounds);
+  if (emptied_rounds == 0) env.check.error("no round wrote every chain on the idle medium, so no window was emptied");
+  if (busy_cycles) env.check.error("CCA busy on %d cycles of an idle medium", busy_cycles);
+  return fail_if_errors(env);
+}
+
 TestRegistrar c1("cca-reaction", 20000000, test_cca_reaction);
 TestRegistrar c2("cca-release", 4000000, test_cca_release);
+TestRegistrar c3("cca-settle-idle", 4000000, test_cca_settle_idle);
 
 }  // namespace
