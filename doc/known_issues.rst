@@ -103,6 +103,24 @@ Weaknesses found by tests, probes or reasoning
   noise from before the packet, reads below ``LOSS_THRESH`` and arms the
   loss, which is then fresh in COARSE (``top-loss-gain-step``, -57 dBm with
   ``LOSS_THRESH`` 8 dB below). The default hold of 1280 cycles hides it.
+- A window emptied by settles holds the ED state of the last window with a
+  counted block, which can still be busy. With ``SETTLE`` = 1023 and a
+  -20 dBm PPDU ignored at the coarse gain, the ED of the primary went idle
+  3.8 to 5.7 us after the PPDU in a probe of six rounds (the
+  antenna-referred floor at that gain sits near ``ED_THRESH`` - ``HYST``), so
+  in four rounds the INIT write 5.2 us after the end came first and CCA stayed
+  busy until 9.4 us, the first block after its settle. At -50 dBm
+  (``top-cca-settle-idle``) CCA is idle by 3.5 us and stays idle.
+- A level held 1 dB under ``ED_THRESH`` sets its ED bit on a reading at the
+  threshold (about 0.4 dB standard deviation, so Q(2.5) = 0.6% a reading and
+  some 333 independent readings a millisecond) and keeps it to the end of the
+  signal, because clearing needs a reading ``HYST`` (3 dB) under the threshold.
+  By that estimate about 87% of 1 ms signals at ``ED_THRESH`` - 1 dB latch
+  busy, and a level at ``ED_THRESH`` - 2 dB entered from busy latches idle
+  alike. This is the cause of the ``top-cca-reaction`` failures. A rule taking a
+  state change only after two consecutive updates past the threshold was not
+  tried, because busy at ``ED_THRESH`` + 1 dB already takes up to 3.90 us of
+  the 4 us window (one 0.1 us block to spare) and 4.075 us on seed 271.
 - The spread of the long-window reading also shows on other seeds of
   ``top-cca-reaction`` (this revision): seed 171 gave one ED change in a
   hold, and seed 271 gave three and one busy reaction at ED_THRESH + 1 dB of
@@ -185,14 +203,15 @@ Weaknesses found by tests, probes or reasoning
 - With ``SHORT_WIN`` above 16 the neighbour hold (24 updates) was not
   derived. ``scripts/meas_step_span.py`` gives 21 updates at the default
   window, and only the default window was run.
-- A transmitter at the limit of the 802.11 transmit spectrum mask reads 25.25
-  to 26.5 dB above its splatter in the adjacent subchannel's leg
-  (``top-dir-neighbour-mask-40``, ``-80``, ``-160``), 5 dB over the default
-  margin of 20 dB. A neighbour with more splatter than the mask allows, or one
-  that clips the ADC at a high gain, can come within the margin. With the
-  margin at 20 dB, a primary packet next to a neighbour more than 20 dB
-  stronger is not received. Its signal-to-splatter ratio against a
-  transmitter at the mask would be at most about 5 dB.
+- A transmitter at the limit of the 802.11 transmit spectrum mask reads 25.75
+  dB above its splatter in the adjacent subchannel's leg for a 20 MHz PPDU,
+  23.0 dB for 40 MHz and 21.5 dB for 80 MHz, against one 20 MHz part
+  (``top-dir-neighbour-wide-160``). The default margin of 16 dB leaves 5.5 dB
+  for the 80 MHz case, about 3.4 standard deviations of the difference of two
+  short-window readings. A neighbour with more splatter than the mask allows,
+  or one that clips the ADC at a high gain, can come within the margin. A
+  primary packet next to a neighbour more than 16 dB stronger is not
+  received. ``make top-neighbour-wide-full`` (every primary) was not run.
 - The neighbour hold counts down through the refilling windows after a gain
   write, and only a running hold is restarted by a refilling window over the
   margin. A neighbour whose hold has run out before its refilling windows

@@ -499,6 +499,36 @@ With the default ``NBR_MARGIN`` at 20 dB:
        a refilling window restarting a running neighbour hold. Without that
        rule one DETECT remained (160 MHz, primary 3, -52 dBm on subchannel 2).
 
+With the default ``NBR_MARGIN`` at 16 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``top-dir-neighbour-wide-40``, ``-80``, ``-160``
+     - 1 ms neighbours of 20, 40 and 80 MHz at -55 dBm per 20 MHz next to
+       the primary (seven cases): no DETECT, RISE, PD or lock on the
+       primary, and no ED bitmap difference in 384,560 block comparisons.
+       The primary reads 25.75 to 26.0 dB under one 20 MHz part of a 20 MHz
+       neighbour, 23.0 dB for 40 MHz and 21.5 dB for 80 MHz (median of the
+       model's long-window power). At 20 dB the 80 MHz case counted one
+       primary DETECT in 1 ms
+   * - ``top-cca-settle-idle``
+     - CCA idle 3.3 to 3.5 us after each PPDU and not busy again through the
+       INIT write on every chain and its 1023-cycle settle, six rounds.
+       Without the hold of an emptied window the same test read busy on
+       1,772 cycles (290 to 322 a round, from 3.2 us after the write), with
+       the reference model agreeing
+   * - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``-onset``,
+       ``-mask-40``, ``-80``, ``-160``, ``top-secondary-only``,
+       ``top-ed-steps``, ``top-cca-release``, ``top-outside-20``, ``-40``,
+       ``-80``, ``top-lock``, ``top-random-1``
+     - pass
+   * - ``top-cca-reaction``
+     - known failure, unchanged: 2 ED changes in 68 steps that must hold,
+       busy at threshold + 1 dB at most 3.90 us
+
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
 DSSS detectors.
@@ -689,6 +719,21 @@ the maximum against the window.
 each of the 18 channels and measures the time from its end to the cycle in
 which every CCA output is idle again. Its end is followed by ``rx_end`` and
 the INIT gain write, which the wandering-power steps never see.
+
+``cca-settle-idle`` sets ``SETTLE`` to 1023 and sends a -50 dBm legacy PPDU
+whose L-SIG fails, six times. IGNORE ends at loss and INIT writes step 0
+about 5.2 us after the PPDU, with nothing on the air. That settle drops
+every block of the ED ring. From the first cycle after the PPDU in which CCA
+is idle until 60 us after it, ``cca_primary_busy`` and ``cca_ed_bitmap``
+must stay 0, and at least one gain write must fall in that time.
+
+``neighbour-wide-40``, ``-80`` and ``-160`` send a 1 ms legacy PPDU of 20,
+40 and 80 MHz next to the primary (40 MHz primary 0, 80 MHz primary 1,
+160 MHz primary 3 with the neighbours above it) at -55 dBm per 20 MHz, with
+splatter shaped to the transmit spectrum mask of its own width. They expect
+no primary DETECT, RISE, lock or PD, and compare the ED bitmap with the
+threshold rule on the model's long-window powers. ``make
+top-neighbour-wide-full`` runs every primary of every width.
 
 Random test
 ~~~~~~~~~~~
