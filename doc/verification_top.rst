@@ -528,6 +528,9 @@ With the default ``NBR_MARGIN`` at 16 dB:
    * - ``top-cca-reaction``
      - known failure, unchanged: 2 ED changes in 68 steps that must hold,
        busy at threshold + 1 dB at most 3.90 us
+   * - ``make top-neighbour-full``
+     - 490 packets (14 at 40 MHz, 84 at 80 MHz, 392 at 160 MHz): no lock,
+       PD, DETECT or RISE on the primary, every ED bit set where wanted
 
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
