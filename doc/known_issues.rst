@@ -201,8 +201,8 @@ Weaknesses found by tests, probes or reasoning
   rule was changed for it. The testbench packets may start less abruptly
   than the model's, which was not checked.
 - With ``SHORT_WIN`` above 16 the neighbour hold (24 updates) was not
-  derived. ``scripts/meas_step_span.py`` gives 21 updates at the default
-  window, and only the default window was run.
+  derived. ``scripts/meas_step_span.py`` gives 15 updates at the default
+  window and margin, and only the default window was run.
 - A transmitter at the limit of the 802.11 transmit spectrum mask reads 25.75
   dB above its splatter in the adjacent subchannel's leg for a 20 MHz PPDU,
   23.0 dB for 40 MHz and 21.5 dB for 80 MHz, against one 20 MHz part

@@ -20,7 +20,7 @@ BEAT = 16  # cycles between leg beats
 LIMIT_DB = -20.0
 STF_EDGE_MHZ = 7.5
 SHORT_WIN = 16  # default short window, updates
-NBR_MARGIN_DB = 20.0
+NBR_MARGIN_DB = 16.0
 NOISE_DB = -70.0  # primary noise floor against the neighbour level
 
 

@@ -86,8 +86,9 @@ in the primary window after the neighbour's own window has fallen below the
 margin at the end of its packet. ``scripts/meas_step_span.py`` drives band
 noise that fills the adjacent subchannel and stops at once, 70 dB above the
 primary noise, through the prototype and the default window. The primary
-window then reads more than 3 dB above its noise for at most 21 updates after
-the last update over the margin, so 24 leaves three updates of margin. A
+window then reads more than 3 dB above its noise for at most 15 updates after
+the last update over the default margin of 16 dB (21 at 20 dB), so 24 leaves
+nine updates of margin. A
 refilling window never starts a hold, but its updates count down a running
 one, because a hold that counted full updates only lasted through the
 settle to the lock decision of full-width packets. A refilling update with a
