@@ -211,7 +211,7 @@ Weaknesses found by tests, probes or reasoning
   short-window readings. A neighbour with more splatter than the mask allows,
   or one that clips the ADC at a high gain, can come within the margin. A
   primary packet next to a neighbour more than 16 dB stronger is not
-  received. ``make top-neighbour-wide-full`` (every primary) was not run.
+  received.
 - The neighbour hold counts down through the refilling windows after a gain
   write, and only a running hold is restarted by a refilling window over the
   margin. A neighbour whose hold has run out before its refilling windows

@@ -531,6 +531,11 @@ With the default ``NBR_MARGIN`` at 16 dB:
    * - ``make top-neighbour-full``
      - 490 packets (14 at 40 MHz, 84 at 80 MHz, 392 at 160 MHz): no lock,
        PD, DETECT or RISE on the primary, every ED bit set where wanted
+   * - ``make top-neighbour-wide-full``
+     - every primary at 40, 80 and 160 MHz with each 20, 40 and 80 MHz
+       neighbour that borders it, 1 ms at -55 dBm per 20 MHz (22, 8 and 2
+       cases): none reached the primary, and no ED bitmap difference in
+       2,145,440 block comparisons
 
 ``top-detect-full`` (seed 2000, two shards at a time) detected and typed
 1,000 of 1,000 packets at commit ae38a22, which has the time-shared OFDM and
