@@ -377,3 +377,18 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - low
      - Fixed in the notes and the specification: with ``cfg_dc_acq`` or ``cfg_dc_en`` at 0 no acquisition runs, and the first corrected sample is the one taken in cycle *e* + 257, *e* being the first cycle after the settle count.
      - ``adc-bitexact`` (``DC_ACQ`` drawn at random against the model)
+   * - R7-1
+     - A neighbour wider than 20 MHz at its mask limit reads closer to the primary than a 20 MHz one: the primary leg reads 23.0 dB under one 20 MHz part of a 40 MHz neighbour and 21.5 dB under an 80 MHz one (model long-window power, median), against 25.75 to 26.0 dB for 20 MHz. With the 20 dB margin and the short-window spread the hold ran out, and an 80 MHz neighbour at -55 dBm per 20 MHz next to primary 3 at 160 MHz counted a primary DETECT in 1 ms.
+     - high
+     - Fixed: the default ``NBR_MARGIN`` is 16 dB (5.5 dB, about 3.4 standard deviations of the short-window difference, inside the 80 MHz figure). The onset rule keeps its absolute level, 5 dB over the rise reference, so it now sits 11 dB under the margin. A primary packet with a neighbour more than 16 dB stronger is not received. The generator shapes 40 and 80 MHz neighbours to their own mask.
+     - ``top-dir-neighbour-wide-40``, ``-80``, ``-160``, ``make top-neighbour-wide-full``, ``top-dir-neighbour-mask-40``, ``-80``, ``-160``
+   * - R7-6
+     - A level held 1 dB under ``ED_THRESH`` reads at the threshold now and then (0.4 dB standard deviation) and, with 3 dB of hysteresis, then stays busy to the end of the signal: about 87% of 1 ms signals by that estimate.
+     - medium
+     - Not fixed. A state change taken only after two readings past the threshold does not fit the one-window reaction, which already takes up to 3.90 us of the 4 us window. Listed in the known issues with ``top-cca-reaction``.
+     - ``top-cca-reaction`` (listed as failing)
+   * - R7-8
+     - With ``SETTLE`` around 784 cycles or more, one INIT gain write empties the ED ring of every chain, and the validity rule then read every in-channel subchannel busy on an idle medium after each such write.
+     - low
+     - Fixed in ``gdf_pwr``: when settles empty a window that followed a full one, the full flag stays high and the ED and secondary powers hold, so CCA keeps the last counted window. After enable or a swap the window still reads busy until it refills.
+     - ``top-cca-settle-idle``
