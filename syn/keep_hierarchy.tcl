@@ -9,7 +9,7 @@
 # "Channelizer units"), so the full design maps each stage as one module.
 if { $::env(DESIGN_NAME) == "gdf_top" } {
   # flatten skips a module that still holds processes
-  proc
+  yosys proc
   flatten *gdf_chz_hb_const *gdf_chz_hb
 }
 setattr -mod -set keep_hierarchy 1 *gdf_*
