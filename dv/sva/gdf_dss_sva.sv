@@ -40,7 +40,9 @@ module gdf_dss_sva (
 
   // THRESHOLD PRODUCT
   // The product is accumulated over cycles 14 and 15 of every visit, so neither cycle may be
-  // skipped, and at the decision it must equal the threshold times the symbol sum.
+  // skipped, and at the decision it must equal the threshold times the symbol sum. The threshold
+  // changes only with the swap that flushes the detector, so a decision in or just after a flush
+  // cycle is left out: the flush discards it or it comes from a symbol taken before the flush.
   a_threshold_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_late[14] && !flush |=> stage_late[15] ##1 (stage_late[16] || $past(
@@ -49,7 +51,7 @@ module gdf_dss_sva (
 
   a_threshold_product :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stage_late[16] && eval) |-> (rhs == 53'(thresh) * 53'(sum)))
+      (stage_late[16] && eval && !flush && !$past(flush)) |-> (rhs == 53'(thresh) * 53'(sum)))
   else $error("gdf_dss: accumulated threshold product differs from the threshold times the sum");
 
   // DETECT LEVEL
