@@ -580,6 +580,14 @@ While the primary is blocked:
   for INIT once the subchannels have stayed within the margin for eight
   updates, so the gain is restored before the level block ends.
 
+An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
+primary, on an update taken after its start outside the 27 cycles after a
+gain write or settle, does not lock either. Its lock decision goes to IGNORE
+in the same way even when the level block has ended by then. The short
+windows are empty for about 0.8 us after every settle, so a neighbour that
+ends in that span is never seen ending and its hold can run out before the
+lock decision.
+
 A packet on another subchannel shows on the primary leg at least 35 dB below
 its own level, 15 dB beyond the default margin. A transmitter at the limit of
 the 802.11 transmit spectrum mask puts its splatter into the adjacent

@@ -217,6 +217,15 @@ primary of 40 MHz, primary 0, and checks that the IGNORE that follows ends
 within the bound of the interface specification (see the top-level notes,
 section "Configuration sweep").
 
+``top-dir-sweep-neighbour-end`` runs the sweep shard of seed 602 that ends
+with the 160 MHz channel of primary 7 on chain 2 and a -48.7 dBm packet on
+subchannel 2 alone. That packet saturates, and it ends in the empty windows
+after the fine write, so its hold ran out before the lock decision and the
+machine locked on the primary. The seed is pinned here because the case
+needs the random draws of the combinations before it. A subset of the
+shard (every 128th or 256th combination) draws other values and does not
+show it.
+
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each to be refused
 (``STATUS.REFUSED``, REFUSED +1, no pending request, active ``MODE`` kept and

@@ -34,6 +34,7 @@ module gdf_evt #(
     output wire                    loss,
     output wire                    nbr_block,
     output wire                    nbr_quiet,
+    output wire                    nbr_seen,
     output wire [             3:0] cnt_inc
 );
 
@@ -159,6 +160,7 @@ module gdf_evt #(
   // SHORT-WINDOW SAMPLE, STAGE 1
   reg                      evt_valid_s1;
   reg                      evt_full_s1;
+  reg                      evt_fresh_s1;
   reg                      evt_qual_s1;
   reg                      evt_ready_s1;
   reg                      evt_det_s1;
@@ -180,6 +182,7 @@ module gdf_evt #(
     if (!rst_n) begin
       evt_valid_s1 <= 1'b0;
       evt_full_s1 <= 1'b0;
+      evt_fresh_s1 <= 1'b0;
       evt_qual_s1 <= 1'b0;
       evt_ready_s1 <= 1'b0;
       evt_det_s1 <= 1'b0;
@@ -193,6 +196,7 @@ module gdf_evt #(
       evt_valid_s1 <= short_valid & evt_ok;
       if (short_valid) begin
         evt_full_s1 <= short_full;
+        evt_fresh_s1 <= ~evt_write_blank;
         evt_qual_s1 <= short_full & ~evt_write_blank & ~evt_load_blank;
         evt_ready_s1 <= ~gain_write & ~settling & (evt_rise_wait == {RISE_WAIT_W{1'b0}});
         evt_det_s1 <= p20_now >= det_thresh;
@@ -295,6 +299,7 @@ module gdf_evt #(
   reg evt_rise_s2;
   reg evt_nbr_s2;
   reg evt_quiet_s2;
+  reg evt_seen_s2;  // over the margin on a window taken after the last gain write
 
   wire evt_detect_d = evt_valid_s1 ? evt_det_s1 & evt_qual_s1 & ~evt_nbr : evt_detect_s2;
   wire evt_rise_d = evt_valid_s1 ? evt_rise_hit & evt_qual_s1 & evt_ready_s1 & ~evt_rise_guard :
@@ -346,6 +351,7 @@ module gdf_evt #(
       evt_rise_s2   <= 1'b0;
       evt_nbr_s2    <= 1'b0;
       evt_quiet_s2  <= 1'b0;
+      evt_seen_s2   <= 1'b0;
       evt_loss_s2   <= 1'b0;
       evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
     end else if (!evt_ok) begin
@@ -354,6 +360,7 @@ module gdf_evt #(
       evt_rise_s2   <= 1'b0;
       evt_nbr_s2    <= 1'b0;
       evt_quiet_s2  <= 1'b0;
+      evt_seen_s2   <= 1'b0;
       evt_loss_s2   <= 1'b0;
       evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
     end else begin
@@ -362,6 +369,7 @@ module gdf_evt #(
       evt_rise_s2   <= evt_rise_d;
       evt_nbr_s2    <= evt_nbr_d;
       evt_quiet_s2  <= evt_quiet_d;
+      evt_seen_s2   <= evt_valid_s1 & evt_fresh_s1 & (evt_nbr_now | evt_nbr_again);
       evt_loss_s2   <= evt_loss_d;
       evt_inc_s2    <= evt_level_d & ~evt_level;
     end
@@ -373,6 +381,7 @@ module gdf_evt #(
   assign loss = evt_loss_s2;
   assign nbr_block = evt_nbr_s2;
   assign nbr_quiet = evt_quiet_s2;
+  assign nbr_seen = evt_seen_s2;
   assign cnt_inc = evt_inc_s2;
 
 endmodule

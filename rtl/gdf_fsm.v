@@ -27,6 +27,7 @@ module gdf_fsm (
     input  wire        evt_loss,
     input  wire        evt_nbr_block,
     input  wire        evt_nbr_quiet,
+    input  wire        evt_nbr_seen,
     input  wire        ofd_detect,
     input  wire        dss_detect,
     input  wire        short_valid,
@@ -151,6 +152,7 @@ module gdf_fsm (
   reg fsm_relocked_q;
   reg fsm_end_known_q;
   reg fsm_nbr_ignore_q;  // IGNORE entered on the neighbour block
+  reg fsm_nbr_seen_q;  // neighbour over the margin since the acquisition began
   reg fsm_defer_q;  // lock deferred for event queue room
   reg [GDF_DB_W-1:0] fsm_ign_ref_q;  // highest p20_dbm of the packet
   reg [GDF_DB_W-1:0] fsm_cap_ref_q;  // packet reference at the IGNORE entry
@@ -332,7 +334,7 @@ module gdf_fsm (
   // lock on a classified packet
   task try_lock;
     begin
-      if (evt_nbr_block) begin
+      if (evt_nbr_block | fsm_nbr_seen_q) begin
         nxt_nbr_ignore = 1'b1;
         go_ignore;
       end else if (lock_want & ~evq_room) begin
@@ -663,6 +665,7 @@ module gdf_fsm (
       fsm_relocked_q    <= 1'b0;
       fsm_end_known_q   <= 1'b0;
       fsm_nbr_ignore_q  <= 1'b0;
+      fsm_nbr_seen_q    <= 1'b0;
       fsm_defer_q       <= 1'b0;
       fsm_ign_ref_q     <= DBM_MIN;
       fsm_end_m1_q      <= {GDF_TS_W{1'b0}};
@@ -684,6 +687,12 @@ module gdf_fsm (
       // coarse steps 2 and 3 the primary noise floor reads above the detect and loss thresholds.
       if (nxt_nbr_ignore) fsm_nbr_ignore_q <= 1'b1;
       else if (nxt_state != GDF_ST_IGNORE) fsm_nbr_ignore_q <= 1'b0;
+
+      // The windows are empty for the settle span after every gain write, so a neighbour can end
+      // unseen and let its hold run out before the lock decision. An acquisition that has seen
+      // one over the margin therefore never locks.
+      if (nxt_load_wdog) fsm_nbr_seen_q <= 1'b0;
+      else if (evt_nbr_seen & detect_phase) fsm_nbr_seen_q <= 1'b1;
 
       fsm_defer_q <= nxt_defer;
 

@@ -196,6 +196,7 @@ module gdf_top #(
   wire evt_loss;
   wire evt_nbr_block;
   wire evt_nbr_quiet;
+  wire evt_nbr_seen;
   wire fsm_flushing;
   // Events stay off while the state machine flushes after a swap or enable.
   wire evt_enable = cfg_enable & ~fsm_flushing;
@@ -433,6 +434,7 @@ module gdf_top #(
       .loss            (evt_loss),
       .nbr_block       (evt_nbr_block),
       .nbr_quiet       (evt_nbr_quiet),
+      .nbr_seen        (evt_nbr_seen),
       .cnt_inc         (evt_cnt_inc)
   );
 
@@ -566,6 +568,7 @@ module gdf_top #(
       .evt_loss         (evt_loss),
       .evt_nbr_block    (evt_nbr_block),
       .evt_nbr_quiet    (evt_nbr_quiet),
+      .evt_nbr_seen     (evt_nbr_seen),
       .ofd_detect       (ofd_detect),
       .dss_detect       (dss_detect),
       .short_valid      (pwr_short_valid),

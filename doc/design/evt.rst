@@ -55,6 +55,7 @@ Stage 1 registers, from the values in cycle *t*:
 - the rise qualifier *a* = (*w* = 0) & !``gain_write`` & !``settling``, with
   *w* the rise wait count of cycle *t* (see Rise wait);
 - *det* = ``p20_dbm`` >= ``cfg_det_thresh``;
+- the fresh bit *fr* = !*wb*, set on a window taken after the last gain write;
 - the 13-bit difference *d* = ``p20_dbm`` - ``p20_old_dbm``;
 - the 13-bit reference *r* = ``p20_dbm`` + ``cfg_nbr_margin`` (the margin is signed);
 - the 13-bit rise reference *r*\ :sub:`o` = ``p20_old_dbm`` + ``cfg_nbr_margin``;
@@ -77,6 +78,7 @@ and updates the levels and the count:
 - ``detect`` = *det* & *q* & !*nbr*;
 - ``rise`` = *rise* & *q* & *a* & !*guard*;
 - ``nbr_quiet`` = *quiet*;
+- ``nbr_seen`` = *fr* & (*over* | *again*), a one-cycle pulse, where *again* is the refilling restart of *h* below;
 - *h* = 24 when *over*, or when !*f*, *h* > 0 and some in-channel ``sub_dbm[k]`` other than the primary is > *r*; else *h* - 1 when *h* > 0;
 - *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* < 4.
 
@@ -236,7 +238,7 @@ Latency summary
      - ``sat``
      - 2
    * - ``short_valid`` sample in *t*
-     - ``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``
+     - ``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``, ``nbr_seen``
      - 2
    * - ``short_valid`` sample in *t*, first low sample
      - ``loss``

@@ -106,7 +106,15 @@ this exit the machine stays deaf until ``cfg_ign_max`` and counts DETECT on its
 own noise once the guard opens. The INIT write and the refill of the short
 window cover the rest of the hold. A packet that
 saturates the ADC reaches FINE through COARSE, where the neighbour block has
-not gated it yet. Otherwise, when ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed,
+not gated it yet. A second bit is cleared at the start of every acquisition
+(the watchdog load) and set by ``evt_nbr_seen`` in COARSE, FINE or CLASSIFY,
+and it takes the same IGNORE path as ``evt_nbr_block``. After a gain write
+``gdf_pwr`` reads empty windows until the leg span has passed the settle,
+and then the DC load follows, so a neighbour that saturated the ADC and ended
+in that span left no refilling update to restart its hold. The hold ran out
+before the lock decision and ``ofd_detect`` locked on the primary
+(``top-sweep`` seed 602 shard 2, 160 MHz, primary 7, -48.7 dBm on
+subchannel 2). Otherwise, when ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed,
 is high while ``evq_room`` is low, the lock is deferred (see Event queue room).
 Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
 DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,

@@ -256,6 +256,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   fsm_in.evt_loss = evt_out.loss;
   fsm_in.evt_nbr_block = evt_out.nbr_block;
   fsm_in.evt_nbr_quiet = evt_out.nbr_quiet;
+  fsm_in.evt_nbr_seen = evt_out.nbr_seen;
   fsm_in.ofd_detect = ofd_detect;
   fsm_in.dss_detect = dss_detect;
   fsm_in.short_valid = short_valid;

@@ -18,7 +18,7 @@ void EvtModel::reset() {
   mask_count_ = 0;
   sat1_ = false;
   valid1_ = false;
-  qual1_ = ready1_ = det1_ = full1_ = low1_ = false;
+  qual1_ = ready1_ = det1_ = full1_ = fresh1_ = low1_ = false;
   diff1_ = ref1_ = 0;
   sub1_.fill(0);
   below_ = false;
@@ -35,6 +35,7 @@ void EvtModel::step(const EvtIn &in) {
   const EvtConfig &cfg = in.cfg;
   const bool ok = in.enable && !in.clear;
   EvtOut next = out_;
+  next.nbr_seen = false;
 
   // BLANKS: windows from before a write, and windows that hold a DC load
   const bool write_blank = in.gain_write || in.settling || flight_count_ != 0;
@@ -86,6 +87,7 @@ void EvtModel::step(const EvtIn &in) {
     const bool rise = diff1_ >= cfg.rise_thresh;
     next.nbr_block = nbr;
     next.nbr_quiet = !over && nbr_hold_ <= kNbrHold - kNbrQuiet;
+    next.nbr_seen = fresh1_ && (over || again);
     next.detect = det1_ && qual1_ && !nbr;
     next.rise = rise && qual1_ && ready1_ && !rise_guard;
   }
@@ -122,9 +124,10 @@ void EvtModel::step(const EvtIn &in) {
     near_ref1_ = in.p20_old_dbm + cfg.nbr_margin - kNearDrop;
     sub1_ = in.sub_dbm;
     full1_ = in.short_full;
+    fresh1_ = !write_blank;
     low1_ = in.p20_dbm < cfg.loss_thresh || (in.ign_loss_en && in.p20_dbm < in.ign_loss_dbm);
   } else if (!ok) {
-    qual1_ = ready1_ = det1_ = full1_ = low1_ = false;
+    qual1_ = ready1_ = det1_ = full1_ = fresh1_ = low1_ = false;
     diff1_ = ref1_ = old_ref1_ = near_ref1_ = 0;
     sub1_.fill(0);
   }

@@ -127,7 +127,7 @@ void FsmModel::lock_rules(const FsmIn &in) {
   bool lock = false;
   bool ofdm = false;
   const bool dsss_lock = in.dss_detect && in.cfg.band == 0 && in.cfg.dsss_en;
-  if (in.evt_nbr_block) {
+  if (in.evt_nbr_block || nbr_seen_) {
     nbr_entry_ = true;
     go(kIgnore);
     timer_load_ = true;
@@ -499,6 +499,11 @@ void FsmModel::step(const FsmIn &in) {
   prev_sat_ = in.evt_sat;
   prev_cap_rise_ = cap_rise;
   nbr_ignore_ = nbr_entry_ || (nbr_ignore_ && next_.state == kIgnore);
+  // a neighbour may end unseen while the windows restart after a settle
+  if (wdog_load_)
+    nbr_seen_ = false;
+  else if (in.evt_nbr_seen && (state == kCoarse || state == kFine || state == kClassify))
+    nbr_seen_ = true;
   reg_ = next_;
 }
 

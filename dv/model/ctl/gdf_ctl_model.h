@@ -62,6 +62,7 @@ struct EvtOut {
   bool loss = false;
   bool nbr_block = false;
   bool nbr_quiet = false;
+  bool nbr_seen = false;  // over the margin on a window taken after the last gain write
   uint32_t cnt_inc = 0;
 };
 
@@ -82,6 +83,7 @@ class EvtModel {
   bool ready1_ = false;  // rise wait over for the sample in stage 1
   bool det1_ = false;
   bool full1_ = false;
+  bool fresh1_ = false;  // stage 1 sample outside the write blank
   bool low1_ = false;
   int diff1_ = 0;
   int ref1_ = 0;
@@ -328,6 +330,7 @@ struct FsmIn {
   bool evt_loss = false;
   bool evt_nbr_block = false;
   bool evt_nbr_quiet = false;
+  bool evt_nbr_seen = false;
   bool ofd_detect = false;
   bool dss_detect = false;
   bool short_valid = false;
@@ -450,6 +453,7 @@ class FsmModel {
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
   bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
   bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
+  bool nbr_seen_ = false;  // neighbour over the margin since the acquisition began
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
   int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry
   static constexpr int kCaptureMargin = 24;  // q-dB
