@@ -332,6 +332,11 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - low (testbench)
      - The sweep also takes a lock from the PD bit of ``RX_STATUS`` in the noise window, and tallies it as a lock on noise.
      - ``make top-sweep-full``
+   * - L-4
+     - ``top-sweep`` shard 2 (160 MHz, primary 7): a -48.7 dBm packet on subchannel 2 alone ended 9 cycles after the settle of a fine write. After a settle the short windows refill for about 250 cycles, so no refilling update saw the neighbour over the margin, the hold ran out 24 updates after the last full window, and a lock decision 274 cycles later locked on the primary 1.9 us after the neighbour ended, with PD busy.
+     - high
+     - Fixed: ``gdf_evt`` reports every update that shows a subchannel over the margin on a window taken after the last gain write (``nbr_seen``), and ``gdf_fsm`` keeps a bit, cleared at every acquisition start, that sends a lock decision after such an update to IGNORE (interface specification, section Neighbour guard).
+     - ``top-dir-sweep-neighbour-end``, ``top-sweep``
    * - V-1
      - ``LOSS_HOLD`` = 0, a -57 dBm legacy PPDU that saturates at step 0: the updates of ``gdf_pwr`` in flight at the coarse write hold noise from before the packet and arm the loss during the settle, so LOSS counts and the packet is taken again from INIT (1 count at 20 MHz, 2 at 160 MHz). The default hold hid it.
      - medium
