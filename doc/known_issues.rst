@@ -346,16 +346,15 @@ Weaknesses found by tests, probes or reasoning
   earlier, because the flush loads the age counter with 0 where 1 would count
   that cycle (``gdf_ofd_chain`` loads 1). No test sees a different ``detect``.
 
-- The channelizer split costs area, because the flow maps every kept
-  module on its own. Stage A maps to 186,651 cells in its parts against
-  140,490 as one module, and stage B to 110,389 against 75,070, while a
-  generic mapping of the same RTL gives equal counts. Four chains would grow
-  by about 350,000 cells, which would put the full design above its target
-  of 2.5 million cells. ``make synth`` was not run on the split RTL. The
-  growth comes from the delay-driven mapping step of the abc script. An
-  area-only mapping, tried by hand on flat netlists, left the split within
-  4% to 8% of one module and made every module smaller, but it was not
-  adopted because it changes every unit.
+- The channelizer split costs area where a leaf is mapped on its own: stage
+  A maps to 186,651 cells in its parts against 140,490 as one module, and
+  stage B to 110,389 against 75,070. With every leaf kept the four-chain
+  design came to 2,551,123 cells (``make synth``, RTL commit 4c77337), so the
+  full design now maps each data-tree stage as one module (2,363,785 cells at
+  9955895), while the layout units are still mapped one by one. The growth
+  comes from the delay-driven mapping step of the abc script; an area-only
+  mapping, tried by hand on flat netlists, left the split within 4% to 8% of
+  one module, but it was not adopted because it changes every unit.
 
 Not yet done
 ------------
@@ -368,10 +367,10 @@ Not yet done
   one-chain netlist the method gave the flat figures to within 1.6 ps, but
   a path into a tree whose input sees a better slew than the worst one is
   read slightly pessimistic.
-- The four-chain margin is +982.2 ps before placement (``make
-  synth-timing-hier``, RTL with an earlier DC acquisition in ``gdf_adc``).
-  It was not run on the acquisition now in the design and not checked after
-  placement.
+- The four-chain margin is +844.0 ps before placement (``make
+  synth-timing-hier``, RTL commit 9955895). It was not checked after
+  placement, and the neighbour-seen path added after that commit was not
+  synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
   ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see

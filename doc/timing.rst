@@ -165,7 +165,25 @@ Full design
      - Worst setup slack (ps)
      - Run time
    * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - this revision, with a DC acquisition in ``gdf_adc`` (see below)
+     - 9955895 (split channelizer, each data-tree stage mapped as one module)
+     - 2,363,785
+     - 69
+     - +844.0
+     - 20 minutes with the report (three cores)
+   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
+     - 4c77337 (split channelizer, every leaf kept)
+     - 2,551,123
+     - 69
+     - +764.0
+     - 24 minutes with the report (two cores)
+   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
+     - 772431d (time-shared power unit and detectors, before the split)
+     - 2,208,207
+     - 69
+     - +831.5
+     - 37 minutes with the report (two cores)
+   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
+     - eb16b3a, with an earlier DC acquisition in ``gdf_adc``
      - 2,228,889
      - 69
      - +982.2
@@ -184,11 +202,16 @@ Full design
      - yosys step 40 minutes (two cores), report 9 minutes
 
 The times are wall-clock times on a machine that ran other builds. The
-four-chain run of this revision meets with +982.2 ps (worst path from the ADC
-conditioning into the power engine), +1834 ps inside the measurement bank and
-+1966 ps inside the data tree (their timing models). Its RTL also held an earlier DC
-acquisition in ``gdf_adc``, which put ``gdf_adc`` at 27,708 cells against
-25,312 without it.
+four-chain run of 9955895 meets with +844.0 ps (35 levels, the sample
+sequence of the power unit into the squarer of an engine), +1864.1 ps inside
+the measurement bank and +1989.4 ps inside the data tree (their timing
+models). Between the runs the channelizer went from 1,782,839 cells
+(772431d) to 2,125,081 with every leaf of the split kept (4c77337) and to
+1,933,605 with each data-tree stage mapped as one module (9955895), because a
+leaf mapped alone comes out larger (section "Channelizer units"). The layout
+units are still synthesized one by one. The later commits of this revision
+add the neighbour-seen path of ``gdf_evt`` and ``gdf_fsm``, which was not
+synthesized.
 
 The last four-chain report with every unit pair is that of d810f34. Its worst
 path, +325 ps (29 levels), runs from ``u_csr/csr_enable`` through

@@ -141,11 +141,10 @@ OFDM detector (45,365) and the DSSS detector (24,873) are below that size
 | `gdf_chz_meas_out` (`syn/units`) | 1 | 33,575 | +1545.6 | not run |
 | `gdf_chz_streams` | 1 | 58,799 | +1785.4 | floorplan only |
 
-No size was reduced. The split costs area in our flow, because each module is
-mapped alone: stage A grew from 140,490 to 186,651 cells and stage B from
-75,070 to 110,389, which at four chains would put the design above its
-2.5 million cell target (timing notes, Channelizer units, and the known
-issues).
+No size was reduced. A leaf mapped alone comes out larger than its stage
+mapped whole (stage A 186,651 cells in parts against 140,490), so the
+four-chain `make synth` maps each data-tree stage as one module (timing
+notes, Full design and Channelizer units).
 `make pnr-report` writes the table of the runs, which the timing notes give.
 
 Tests that fail and are kept are listed with a reason in
@@ -252,7 +251,7 @@ that measured it. Targets are the requirements' figures.
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc`: every net routed, no DRC violation, least setup slack +1029.6 ps (`gdf_gcl`, slow), least hold slack +5.6 ps (`gdf_cca`, slow) at RTL commit 7f716c0; `gdf_csr` not finished; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
-| full design synthesis, four chains | 2,228,889 cells, 69 RAM macros, worst setup slack +982.2 ps before placement (with an earlier DC acquisition in `gdf_adc`, about 2,400 cells; the acquisition now in the design was not synthesized); 5,019,773 cells and +325 ps at main commit d810f34 before the filter bank | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
+| full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL commit 9955895, each data-tree stage mapped as one module); 2,208,207 cells and +831.5 ps at 772431d before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
