@@ -187,6 +187,49 @@ int test_at_restart(const char* name, int peaks) {
   return pass(name);
 }
 
+// Restart with the STF on the air at the template phase, so the first full template window after
+// the restart, ending at post-restart sample 15, is aligned. With PEAKS = 2 its peak and the next
+// one at sample 31 give the hit, so detect rises 17 cycles after the meas_valid of sample 31.
+int test_aligned_restart(const char* name) {
+  Sim sim;
+  sim.m->cfg_ofd_peaks = 2;
+  Scene sc(0x0fd8);
+  wave stf = det::legacy_stf();
+  const double expect = 31 * kPeriod + kPipe - 1;
+  int missed = 0, off = 0;
+  std::vector<double> lat;
+  const int trials = 100;
+  // The rho change out of reset reads as a gain write, so its taint span is let pass first.
+  for (int k = 0; k < 200; ++k) sim.tick();
+  for (int p = 0; p < trials; ++p) {
+    sc.draw(2000);
+    wave w[kChains];
+    build(sc, stf, 0, 0, 20.0, w);
+    sim.restart();
+    int rises0 = sim.rises;
+    int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
+    uint64_t first = 0;
+    for (int n = skip; n < 160; ++n) {
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
+      uint64_t t = sim.sample(x);
+      if (n == skip) first = t;
+    }
+    if (sim.rises == rises0) {
+      ++missed;
+      continue;
+    }
+    double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(first);
+    if (l != expect) ++off;
+    lat.push_back(l);
+  }
+  std::printf("%s: trials %d, missed %d, not at %.0f cycles %d\n", name, trials, missed, expect, off);
+  std::printf("%s: latency from first post-restart sample, cycles: min %.0f median %.0f max %.0f\n", name,
+              pct(lat, 0), pct(lat, 0.5), pct(lat, 1.0));
+  if (missed + off > 0) return fail(name, "detection not at post-restart sample 31");
+  return pass(name);
+}
+
 // Noise only, restart after every detection, like the state machine.
 int test_noise(const char* name, uint64_t cycles, int peaks) {
   Sim sim;
@@ -424,6 +467,7 @@ int main(int argc, char** argv) {
   if (t == "ofd_detect_20db") return test_detect(t.c_str(), 20.0, 100);
   if (t == "ofd_at_restart") return test_at_restart(t.c_str(), 2);
   if (t == "ofd_at_restart_k1") return test_at_restart(t.c_str(), 1);
+  if (t == "ofd_aligned_restart") return test_aligned_restart(t.c_str());
   if (t == "ofd_noise") return test_noise(t.c_str(), 3200000, 2);
   if (t == "ofd_noise_k1") return test_noise(t.c_str(), 3200000, 1);
   if (t == "ofd_dsss_reject") return test_dsss_reject(t.c_str());
