@@ -392,6 +392,10 @@ chains at one sample per 16 cycles.
    * - ofd_at_restart_k1
      - the same with ``PEAKS`` = 1, budget 530 cycles
      - 99 of 100 within the budget, median 497, maximum 673
+   * - ofd_aligned_restart
+     - restart with the STF on the air at the template phase, so the window
+       ending at post-restart sample 15 is aligned, 20 dB SNR, ``PEAKS`` = 2
+     - 100 of 100 detected at 513 cycles (sample 31 plus 17)
    * - ofd_noise, ofd_noise_k1
      - 3.2 million cycles of noise at 600 and then 20 LSB rms, restart after every detect
      - 0 false detects with ``PEAKS`` = 2 and with 1
