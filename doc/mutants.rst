@@ -35,7 +35,14 @@ Rows 33 to 35 (control) and 36 and 37 (datapath) replace them, drawn by
 ``dv/scripts/draw_mutants.py --groups control --count 3`` and ``--groups
 datapath --count 2`` with seed ``gigue-dfe-redraw-1``. The datapath draw ran on
 a tree whose ``gdf_adc`` held more candidate lines, so the same call gives
-other lines on this revision.
+other lines on this revision. Rows 20 and 31 (``gdf_chz_hb.v``) lost their
+lines when the half-band stage was split into rails. Rows 38 and 39 were drawn
+for them by ``--groups datapath --count 2`` with seed ``gigue-dfe-redraw-2``.
+Row 38 narrows a zero replication below its register width, which the unit
+build refuses, so it left the table, and row 40 was drawn for it by
+``--groups datapath --count 1`` with seed ``gigue-dfe-redraw-3``. Rows 38 and
+40 are reset or flush constants that the constant-load filter misses, because
+their replication count is an expression.
 
 Results
 -------
@@ -102,9 +109,15 @@ Survivors
   elaborated only for chains at or above ``NUM_CHAINS``, so not in the product
   build. In the one-chain build the chain's enable is 0 and the combine stage
   zeroes its p2 sum. It is waived.
-- Row 31 (``gdf_chz_hb.v``, the third-level pad of the I adder tree) is never
-  elaborated, because no instance of ``gdf_chz_hb`` has three adder levels
-  since stage A moved to ``gdf_chz_hb_const``. It is waived.
+- Row 40 (``gdf_ofd_chain.v``) sets the reset value of ``ofd_clean`` to ones.
+  The block leaves reset with ``CTRL.ENABLE`` at 0, which flushes every OFDM
+  chain and loads zeros before the first sample, so no output can see it. It
+  is waived. The equivalence holds only with the flush that the top drives, so
+  an eqy proof of the chain alone would not hold.
+- Row 39 (``gdf_ofd_chain.v``, the template window counted full one sample
+  late) survived the restart tests, whose budget allows a second STF period.
+  ``ofd_aligned_restart`` restarts at the template phase and requires the
+  detection at sample 31 exactly, and catches it.
 - Row 37 turns a ``>`` into ``>=`` in the output saturation of the measurement
   DFT (``gdf_chz_meas_dft.v``), where both give 32767 at the limit, so no test
   can catch it. Its CI entry runs the proof of ``dv/mutants/eqy/37.eqy`` that
