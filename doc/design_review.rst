@@ -395,5 +395,5 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
    * - R7-8
      - With ``SETTLE`` around 784 cycles or more, one INIT gain write empties the ED ring of every chain, and the validity rule then read every in-channel subchannel busy on an idle medium after each such write.
      - low
-     - Fixed in ``gdf_pwr``: when settles empty a window that followed a full one, the full flag stays high and the ED and secondary powers hold, so CCA keeps the last counted window. After enable or a swap the window still reads busy until it refills.
-     - ``top-cca-settle-idle``
+     - Not fixed. Holding the last counted window through a window emptied by settles kept CCA idle on the idle medium, but it also held an idle ED through the settles of a packet's own coarse steps, so ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023`` (ED busy within one window of a packet at ``SETTLE`` 1023, rows R4) failed, and the change was taken out. Listed in the known issues.
+     - ``top-cca-settle-idle`` (listed as failing)

@@ -518,20 +518,18 @@ The long window is kept in 0.1 us blocks. A block is left out of a chain's
 window when a settle of that chain falls within the span of ADC samples that
 carry its measurement (all but -60 dB of the leg's impulse response, about
 0.65 us around the block), so a gain write neither moves the ED state nor holds
-the power from before it. When every block of a full window has been left out,
-the ED and secondary states and the ``ED_DBM`` readings of the last window with
-a counted block are held until a block is counted again, so the block's own
-gain writes never turn CCA busy on an idle medium.
+the power from before it. A window with no block left on any active chain is
+handled like a refilling window (see Validity below).
 
 **Preamble detect.** PD busy is set when the state machine classifies a packet
 (OFDM or DSSS detected on the primary) and cleared at ``rx_end``, at SIG
 failure, at loss, at OBSS-PD termination, on every entry to INIT or IGNORE and
 when ``ENABLE`` falls. ``cca_primary_busy`` is ED of the primary OR PD.
 
-**Validity.** While ``ENABLE`` is 0, and after ``ENABLE`` rises or a
-configuration swap until the long window has refilled with samples taken under
-the new configuration and holds a counted block on an active chain, the CCA
-outputs read busy: ``cca_primary_busy`` is 1, the in-channel bits of
+**Validity.** While ``ENABLE`` is 0, after ``ENABLE`` rises or a configuration
+swap until the long window has refilled with samples taken under the new
+configuration, and while no active chain has a block left in its long window,
+the CCA outputs read busy: ``cca_primary_busy`` is 1, the in-channel bits of
 ``cca_ed_bitmap`` are 1 and each secondary the width has reads busy.
 
 **Measurement legs.** Power, events, detection and CCA are taken on one 20 MHz

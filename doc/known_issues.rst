@@ -18,6 +18,8 @@ Failing tests
      - survives and is waived: the line is only elaborated for chains beyond NUM_CHAINS, whose p2 sums the combine stage zeroes, so no output can see it; the eqy proof did not finish
    * - ``mutant-40``
      - survives and is waived: the mutated line is the reset value of ``ofd_clean``, which no sample can see, because the block leaves reset with ``CTRL.ENABLE`` at 0, which flushes every OFDM chain (flush = restart | clear | !enable) and loads the same zeros before the first sample is taken; no eqy proof, because the equivalence holds only with the flush that the top drives
+   * - ``top-cca-settle-idle``
+     - with ``RFIC.SETTLE`` 1023 the INIT write after each ignored -50 dBm PPDU empties the long window of every chain, and by the Validity rule CCA reads busy with nothing on the air (1,772 busy cycles in six rounds). Holding the last window's state instead (tried on RTL commit 461439e) broke ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023``, whose ED must turn busy within one window while the settles of the packet's own gain steps empty the window, so it was taken out
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannel 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once, 9 to 10 us into the step. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The blocks dumped from the reference model, which the design matches, show all 30 blocks of every chain counted and no gain write in the step. The 3 us reading of the OFDM signal, which is common to the four chains, has a standard deviation of 0.37 to 0.45 dB there and reaches ED_THRESH. A ring long enough to hold the reading does not fit in the one-window reaction (design review row R6-2). The scoreboard reports no divergence
 
@@ -97,14 +99,6 @@ Weaknesses found by tests, probes or reasoning
   can still lock on an OFDM detection of the data and end on SIG failure. No
   current test shows it. On an earlier tree it happened at ``SETTLE`` = 640
   (design review R4-5).
-- A window emptied by settles holds the ED state of the last window with a
-  counted block, which can still be busy. With ``SETTLE`` = 1023 and a
-  -20 dBm PPDU ignored at the coarse gain, the ED of the primary went idle
-  3.8 to 5.7 us after the PPDU in a probe of six rounds (the
-  antenna-referred floor at that gain sits near ``ED_THRESH`` - ``HYST``), so
-  in four rounds the INIT write 5.2 us after the end came first and CCA stayed
-  busy until 9.4 us, the first block after its settle. At -50 dBm
-  (``top-cca-settle-idle``) CCA is idle by 3.5 us and stays idle.
 - A level held 1 dB under ``ED_THRESH`` sets its ED bit on a reading at the
   threshold (about 0.4 dB standard deviation, so Q(2.5) = 0.6% a reading and
   some 333 independent readings a millisecond) and keeps it to the end of the

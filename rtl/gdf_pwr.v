@@ -590,13 +590,6 @@ module gdf_pwr #(
   // cycle that decides the flag, so a restart loads 2 and reset loads 1.
   wire pwr_refill_done = pwr_refill_cnt >= {1'b0, pwr_long_win, 5'd0};
 
-  // A whole window whose every block was dropped by settles keeps the last outputs and the full
-  // flag, so a gain write on an idle medium does not read as a refilling window.
-  wire pwr_window_whole = (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring) &&
-      pwr_refill_done;
-  wire pwr_long_hold = enable && !pwr_long_restart && pwr_long_full_q && pwr_window_whole &&
-      !pwr_counted_stage;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_refill_cnt <= 12'd1;
@@ -622,7 +615,7 @@ module gdf_pwr #(
         pwr_s40_hold <= pwr_round(pwr_pair_sum, pwr_pair_nz);
       end
       pwr_long_valid_q <= pwr_sec_delay[5];
-      if (pwr_sec_delay[5] && !pwr_long_hold) begin
+      if (pwr_sec_delay[5]) begin
         for (k = 0; k < GDF_LEGS; k = k + 1) begin
           pwr_ed_dbm_q[12*k+:12] <= pwr_ed_stage[k];
         end
@@ -634,8 +627,9 @@ module gdf_pwr #(
       end else if (pwr_sec_delay[5]) begin
         // A block closed before a long restart is still in flight for up to 37 cycles after it and
         // carries the old count, so the live count must be full as well. A window whose every
-        // block was dropped is full only when it follows a full one, and then holds its outputs.
-        pwr_long_full_q <= pwr_window_whole && (pwr_counted_stage || pwr_long_full_q);
+        // block was dropped reads -2048 and is not full, so CCA holds it busy like a refilling one.
+        pwr_long_full_q <= (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring) &&
+            pwr_counted_stage && pwr_refill_done;
       end
     end
   end

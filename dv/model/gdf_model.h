@@ -362,8 +362,6 @@ struct PwrLong {
   int ed_dbm[kLegs];
   int s40_dbm, s80_dbm;
   bool long_full;  // final only from the step of the long_valid cycle, block_cycle + 37
-  bool emptied;    // a whole window with no counted block, final like long_full
-  bool counted;    // an active chain has a counted block
   int64_t block_cycle;
 };
 
@@ -412,7 +410,7 @@ class PwrModel {
   std::array<bool, kMaxChains> settle_or_{};
   std::deque<Word> ring_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
-  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, n = R
+  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, n = R with a counted block
   // history
   struct PendingShort {
     int64_t m;

@@ -151,18 +151,15 @@ void PwrModel::step(const PwrIn &in) {
   // cycle from the block count of that cycle, so a restart between a block and its long_valid
   // leaves the block's flag low. It also waits for a whole long window since the restart. A block
   // whose long_valid falls in the clear cycle was computed before it and keeps its flag. A window
-  // with no counted block on any active chain is marked emptied instead of full.
+  // with no counted block on any active chain is not full.
   unsigned long_wait = 32 * std::max(cfg.long_win & 63u, kK + 2);
   while (!long_full_due_.empty() && long_full_due_.front().first + 37 <= c) {
     auto due = long_full_due_.front();
     long_full_due_.pop_front();
     if (due.first + 37 < c) continue;
-    bool whole = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait;
+    bool full = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait;
     for (auto &lo : long_out)
-      if (lo.block_cycle == due.first) {
-        lo.emptied = whole && !lo.counted;
-        lo.long_full = whole && lo.counted;
-      }
+      if (lo.block_cycle == due.first) lo.long_full = full;
   }
 
   // RESTARTS
@@ -435,9 +432,7 @@ void PwrModel::step(const PwrIn &in) {
         lo.s80_dbm = round_q4(la(la(term(b80), term(b80 + 1)), la(term(b80 + 2), term(b80 + 3))));
         lo.block_cycle = c;
         lo.long_full = false;
-        lo.emptied = false;
-        lo.counted = counted;
-        long_full_due_.push_back({c, long_count_ == r_len});
+        long_full_due_.push_back({c, long_count_ == r_len && counted});
         long_out.push_back(lo);
       }
     }

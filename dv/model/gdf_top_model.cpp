@@ -75,8 +75,6 @@ void TopModel::reset() {
   for (int k = 0; k < kLegs; ++k) long_.ed_dbm[k] = -2048;
   long_.s40_dbm = long_.s80_dbm = -2048;
   long_.long_full = false;
-  long_.emptied = false;
-  long_.counted = false;
   hist_pending_ = false;
   prev_enable_ = false;
   fsm_state_ = ctl::kInit;
@@ -372,13 +370,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   if (drop_long_full_) long_.long_full = false;
   while (!pwr_.long_out.empty() && pwr_.long_out.front().block_cycle + 37 <= static_cast<int64_t>(c)) {
     if (pwr_.long_out.front().block_cycle + 37 == static_cast<int64_t>(c)) {
-      // A window emptied by settles after a full one keeps the powers and the full flag.
-      const PwrLong &next = pwr_.long_out.front();
-      if (next.emptied && long_.long_full) {
-        long_.block_cycle = next.block_cycle;
-      } else {
-        long_ = next;
-      }
+      long_ = pwr_.long_out.front();
       long_valid = true;
     }
     pwr_.long_out.pop_front();

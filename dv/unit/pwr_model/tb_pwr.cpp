@@ -188,7 +188,6 @@ int main(int argc, char **argv) {
   int64_t restart_at[kN] = {-1, -1, -1, -1};
   int64_t long_restart_at = -1;
   bool prev_en = false;
-  gdf::PwrLong held_long{};
   uint64_t fp_short_checked = 0, fp_long_checked = 0;
 
   for (uint64_t cyc = 0; cyc < kCycles; ++cyc) {
@@ -530,13 +529,6 @@ int main(int argc, char **argv) {
     } else if (dut.long_valid) {
       gdf::PwrLong e = model.long_out.front();
       model.long_out.pop_front();
-      // a window emptied by settles after a full one keeps the last outputs and the flag
-      if (e.emptied && held_long.long_full) {
-        const int64_t block = e.block_cycle;
-        e = held_long;
-        e.block_cycle = block;
-      }
-      held_long = e;
       uint64_t bcyc = blk_cycles.front();
       blk_cycles.pop_front();
       bool skip = before_change(bcyc, 36);
@@ -568,7 +560,6 @@ int main(int argc, char **argv) {
       }
       ++n_long;
     }
-    if (!in.enable || in.clear || long_restart_at == static_cast<int64_t>(cyc)) held_long.long_full = false;
     dut.clk = 1;
     dut.eval();
     dut.clk = 0;
