@@ -202,8 +202,9 @@ in "Coverage", section "CI time".
 
 ## Measured results
 
-Figures from the runs of this revision. Each names the make target or test
-that measured it. Targets are the requirements' figures.
+Each figure names the make target or test that measured it, and the RTL
+commit where it was not measured on this revision. Targets are the
+requirements' figures.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
@@ -212,7 +213,7 @@ that measured it. Targets are the requirements' figures.
 | the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% on seed 1000 (median 3.92 us, 99th percentile 4.54 us, max 5.19 us), 99.8% on seed 5000 (median 3.79 us, 99th percentile 4.53 us, max 5.04 us) and 99.8% on seed 6000 (median 3.84 us, 99th percentile 4.50 us, max 5.60 us), RTL commit 5c40962, scoreboard off | at least 99% | `make top-lock-full-80` (`LOCK_SEED=1000`, `5000`, `6000`) |
 | the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% on seed 1000 (median 3.95 us, 99th percentile 4.54 us, max 4.91 us, scoreboard on), 99.8% on seed 5000 (median 3.88 us, 99th percentile 4.51 us, max 5.18 us) and 99.4% on seed 6000 (median 3.95 us, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), scoreboard off on those two, RTL commit 5c40962 | at least 99% | `make top-lock-full-160` (`LOCK_SEED=1000`, `5000`, `6000`) |
 | lock at -10 dBm / +5 dBm total, 40, 80 and 160 MHz | max 4.08 / 4.39 us, 4.46 / 4.44 us and 4.49 / 4.47 us on seed 1000, 4.49 / 4.43 us, 4.46 / 4.35 us and 4.47 / 4.46 us on seed 5000, 4.16 / 4.47 us, 4.16 / 4.53 us and 4.16 / 4.47 us on seed 6000 (10 of 10 within 4.8 us each), RTL commit 5c40962 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
-| lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), this revision, scoreboard off | 4.8 us | `make top-lock-full` |
+| lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000, 4.48 / 4.57 us on seed 5000 and 4.25 / 4.44 us on seed 6000 (10 of 10 within 4.8 us each), RTL commit 5c40962, scoreboard off | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640 and 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 cases met: 53 locked within the limit with at least 1.6 us of L-STF left (max 6.26 us, at 1023 and -82 dBm), 16 not received past the deadline with LOCK_LATE, 3 locked too late for the demodulator and lost with SIG_FAIL (1023 and -82 dBm at 40 to 160 MHz), LISTEN at most 8.53 us after the packet end, 0 divergences | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, lock deadline 6.4 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
 | strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80 and 5.99 us at 0, 64 and 192; not received at 256, 640 and 1023 (LOCK_LATE) | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
@@ -220,7 +221,7 @@ that measured it. Targets are the requirements' figures.
 | post-lock ADC RMS within 1.5 dB of TA, 40, 80 and 160 MHz | on the RTL of commit 5c40962, before the DC acquisition, 2 to 7 of 1,010 outside a seed at 40 and 160 MHz and up to 4 at 80 MHz (max 3.88 dB); with the acquisition the eight shards of seed 1000 that held those packets had none of 1,012 outside (max 0.83 dB), the full runs not repeated; none of 144 in the CI shards | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
 | lock of a 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total, above the range), from reset, primaries 0, 3, 7 | 4.56, 4.83 and 4.49 us, RTL commit 5c40962 | 6.3 us at the reset settle count | `top-lock-strong-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on this revision; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at RTL commit 5c40962; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
@@ -232,17 +233,17 @@ that measured it. Targets are the requirements' figures.
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 3.90, 3.28, 1.21, 3.57 us on the filter bank, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure, the spread of the 3 us reading) | one 4 us window, no change | `top-cca-reaction` |
 | configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 270 of 270 pass, 0 divergences from the model (filter bank) | every allowed combination | `top-sweep` |
 | CCA release after a reception, all 18 widths and primaries | max 3.21 us on the filter bank | one 4 us window | `top-cca-release` |
-| neighbour guard: a legacy packet at -82 to -20 dBm on every other subchannel, every primary at 40, 80 and 160 MHz (490 packets) | no primary lock, PD, DETECT or RISE, every ED bit set where wanted, this revision | no DETECT, RISE, PD or lock on the primary | `make top-neighbour-full` |
+| neighbour guard: a legacy packet at -82 to -20 dBm on every other subchannel, every primary at 40, 80 and 160 MHz (490 packets) | no primary lock, PD, DETECT or RISE, every ED bit set where wanted, RTL commit 461439e (16 dB margin) | no DETECT, RISE, PD or lock on the primary | `make top-neighbour-full` |
 | neighbour with splatter at the 802.11 transmit spectrum mask, -62 to -20 dBm on every other subchannel at 40, 80 and 160 MHz | no primary DETECT, RISE, PD or lock; the primary reads 25.25 to 26.5 dB under an adjacent neighbour; ED bitmap against the rule on the model's long-window powers: 195,964 block comparisons, 0 differ | no DETECT, RISE, PD or lock; ED as the splatter's own power | `top-dir-neighbour-mask-40`, `-80`, `-160` |
 | neighbour of 20, 40 and 80 MHz with splatter at the transmit mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock; the primary reads 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part; ED bitmap against the rule on the model's long-window powers: 384,560 block comparisons, 0 differ | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
-| the same at every primary of 40, 80 and 160 MHz with every bordering 20, 40 and 80 MHz neighbour (32 cases) | none reached the primary; 2,145,440 ED block comparisons, 0 differ, this revision | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
+| the same at every primary of 40, 80 and 160 MHz with every bordering 20, 40 and 80 MHz neighbour (32 cases) | none reached the primary; 2,145,440 ED block comparisons, 0 differ, RTL commit 461439e | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
 | CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | busy on 1,772 cycles after the INIT writes (known failure) | CCA idle on an idle medium | `top-cca-settle-idle` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss, and INIT from IGNORE in the next cycle | proved within the stated bound | | `make formal` (`fsm_loss`) |
 | event queue never full at a push, any detector timing | proved (pdr) | | `make formal` (`evq_bound`) |
-| IGNORE over after the signal that caused it ends, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS, 20 MHz | 5.15 to 5.31 us after the signal end, this revision | 5.49 us, the bound of the interface specification at the reset values | `top-ignore-strong`, `top-ignore-bound` |
-| the same at 40, 80 and 160 MHz (SIG failure at -60 and -20 dBm, SIG timeout, watchdog, 5 GHz DSSS, primary drawn) | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the signal end, this revision | 5.49 us | `top-ignore-bound-40`, `-80`, `-160` |
+| IGNORE over after the signal that caused it ends, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS, 20 MHz | 5.15 to 5.31 us after the signal end, RTL commit 5c40962 | 5.49 us, the bound of the interface specification at the reset values | `top-ignore-strong`, `top-ignore-bound` |
+| the same at 40, 80 and 160 MHz (SIG failure at -60 and -20 dBm, SIG timeout, watchdog, 5 GHz DSSS, primary drawn) | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the signal end, RTL commit 5c40962 | 5.49 us | `top-ignore-bound-40`, `-80`, `-160` |
 | lock and close events pending at once in the event queue, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast, no divergence | | `top-evq-burst` |
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
