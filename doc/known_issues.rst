@@ -369,18 +369,18 @@ Not yet done
   synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
-  ``gdf_cca`` and ``gdf_adc`` meet every layout check at both corners (see
-  the synthesis and timing notes, section "Layout"), ``gdf_adc`` on its RTL
-  before the DC acquisition. The run of ``gdf_csr``
-  had not finished when the notes were written, and ``gdf_evt``, ``gdf_fsm``
-  and ``gdf_reset_sync`` have not been laid out on their current RTL.
-- The channelizer is in ``make pnr`` as 15 units, each below 60,000 cells
-  in its synthesis run (synthesis and timing notes, section "Channelizer
-  units"), but none of them has been laid out yet. Only ``gdf_chz_a_out``
-  and ``gdf_chz_streams`` were taken through the floorplan. At one chain
-  the power unit (50,252 cells and 11 RAM macros), the OFDM detector (45,365)
-  and the DSSS detector (24,873) are below the 60,000 cells that route
-  (``make synth-unit-<unit>``), but none has been laid out.
+  ``gdf_cca``, ``gdf_adc`` (RTL commit 7f716c0), ``gdf_reset_sync`` and
+  ``gdf_csr`` (5c40962) meet every layout check at both corners (synthesis
+  and timing notes, section "Layout"). Every one of them except
+  ``gdf_reset_sync`` has changed since, and the other units of
+  ``PNR_UNITS`` (the power unit, the two detectors, the state machine, the
+  event unit and the 15 channelizer units) have no finished layout run.
+- The layout of ``gdf_chz_a_sum1`` stopped in clock tree synthesis on hold:
+  its first adder level takes operands straight from its input ports, and
+  the SDC's 20 ps minimum input delay leaves the clock insertion delay to be
+  made up by hold buffers, beyond the flow's limit. The channelizer units
+  need a minimum input delay that includes the launch clock latency of the
+  unit that drives them; that constraint is not written yet.
 - The fast library of the simple cells has a non-unate arc on XOR, XNOR and
   half-adder cells that the slow library lacks, and OpenSTA drops it at the
   fast corner. A fast-corner hold slack of a few picoseconds on a path

@@ -835,10 +835,75 @@ least 16.6 ps of slack in the three units. Routing took most of each run time
 The row of ``gdf_gcl`` is from a run whose constraint file differed from the
 final one only in the exception for the synchronizer alone. Its run
 directory also holds the early steps of a stopped second run, which ``make
-pnr-report`` adds to the run time. ``gdf_csr`` had not finished when the
-table was made (``make pnr-report``: in step 3_4_place_resized, no
-``6_report.log``). ``gdf_evt``, ``gdf_fsm`` and ``gdf_reset_sync`` are in
-``PNR_UNITS`` but were not laid out, because their RTL is being changed.
+pnr-report`` adds to the run time.
+
+Later runs, each ``make pnr-unit-<unit>`` with the table by ``make
+pnr-report``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - State
+     - Routed nets
+     - DRC
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Cells
+     - Utilization
+     - Run time
+   * - ``gdf_reset_sync``
+     - 5c40962
+     - meets
+     - 22 of 22
+     - 0
+     - +2299.9
+     - +2407.1
+     - +70.3
+     - +31.6
+     - 34
+     - 73.6%
+     - 2 min
+   * - ``gdf_csr``
+     - 5c40962
+     - meets
+     - 27,523 of 27,523
+     - 0
+     - +809.3
+     - +1319.1
+     - +82.8
+     - +37.2
+     - 28,464
+     - 47.8%
+     - 122 min
+   * - ``gdf_chz_a_sum1``
+     - 23e1f9c
+     - not finished
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 23,600 at synthesis
+     - not reached
+     - stopped in clock tree synthesis
+
+The ``gdf_csr`` run predates the LOCK_LATE counter and the ``DC_ACQ`` field,
+so it is not the layout of this revision's register block. The run of
+``gdf_chz_a_sum1`` stopped in clock tree synthesis (RSZ-0060, the flow's
+limit on inserted buffers): 931 endpoints, the first adder level of the sum
+tree, which takes its operands straight from the unit's input ports, missed
+hold by up to 201 ps after 5,027 hold buffers. The clock insertion delay at
+those flops is far above the 20 ps minimum input delay of the SDC, which
+stands for a launching flop outside the block with no clock latency. A unit
+whose inputs come from the flops of another unit of the same clock tree
+needs a minimum input delay that includes the launch clock latency. That
+constraint was not written, so the channelizer units with wide registered
+inputs are expected to stop alike.
 
 The fast library of the simple cells is a later release than the slow one.
 For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from
