@@ -63,6 +63,11 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
+- The 1,000-packet lock and post-lock RMS runs at 20 MHz (``make
+  top-lock-full``) ran on RTL commit 6204321, before the 6.4 us lock
+  deadline, the 16 dB neighbour margin and the neighbour-seen rule of the
+  state machine. They were not repeated on this revision; the CI shards
+  (``top-lock``, ``top-lock-40``, ``-80``, ``-160``) pass on it.
 - The 1,000-packet lock runs at 40, 80 and 160 MHz (``make top-lock-full-40``,
   ``-80``, ``-160``) ran on the RTL of commit 5c40962, before the DC
   acquisition. They met the lock target and missed the post-lock RMS target
