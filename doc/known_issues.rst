@@ -373,13 +373,13 @@ Not yet done
   placement, and the neighbour-seen path added after that commit was not
   synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
-- ``make pnr`` lays out the one-chain build unit by unit. ``gdf_gcl``,
-  ``gdf_cca``, ``gdf_adc`` (RTL commit 7f716c0), ``gdf_reset_sync`` and
-  ``gdf_csr`` (5c40962) meet every layout check at both corners (synthesis
-  and timing notes, section "Layout"). Every one of them except
-  ``gdf_reset_sync`` has changed since, and the other units of
-  ``PNR_UNITS`` (the power unit, the two detectors, the state machine, the
-  event unit and the 15 channelizer units) have no finished layout run.
+- ``make pnr`` lays out the one-chain build unit by unit. ``gdf_reset_sync``,
+  ``gdf_evt``, ``gdf_fsm`` and ``gdf_dss`` meet every layout check at both
+  corners on the RTL of this revision, and ``gdf_gcl``, ``gdf_cca``,
+  ``gdf_adc`` (RTL commit 7f716c0) and ``gdf_csr`` (5c40962) on RTL that has
+  changed since (synthesis and timing notes, section "Layout"). The power
+  unit, the OFDM detector and the 15 channelizer units have no finished
+  layout run.
 - The layout of ``gdf_chz_a_sum1`` stopped in clock tree synthesis on hold:
   its first adder level takes operands straight from its input ports, and
   the SDC's 20 ps minimum input delay leaves the clock insertion delay to be

@@ -879,6 +879,42 @@ pnr-report``:
      - 28,464
      - 47.8%
      - 122 min
+   * - ``gdf_evt``
+     - 4abdc27
+     - meets
+     - 4,098 of 4,098
+     - 0
+     - +2035.1
+     - +2296.2
+     - +3.9
+     - +5.4
+     - 4,144
+     - 48.1%
+     - 34 min
+   * - ``gdf_fsm``
+     - 4abdc27
+     - meets
+     - 4,728 of 4,728
+     - 0
+     - +1381.1
+     - +1761.1
+     - +4.8
+     - +8.1
+     - 4,718
+     - 51.1%
+     - 38 min
+   * - ``gdf_dss``
+     - 23e1f9c
+     - meets
+     - 27,964 of 27,964
+     - 0
+     - +1099.6
+     - +1895.5
+     - +74.1
+     - +27.4
+     - 29,209
+     - 43.4%
+     - 86 min
    * - ``gdf_chz_a_sum1``
      - 23e1f9c
      - not finished
@@ -893,7 +929,9 @@ pnr-report``:
      - stopped in clock tree synthesis
 
 The ``gdf_csr`` run predates the LOCK_LATE counter and the ``DC_ACQ`` field,
-so it is not the layout of this revision's register block. The run of
+so it is not the layout of this revision's register block. The RTL of
+``gdf_evt``, ``gdf_fsm``, ``gdf_dss`` and ``gdf_reset_sync`` is that of this
+revision. Every port bit of each finished run has both delays. The run of
 ``gdf_chz_a_sum1`` stopped in clock tree synthesis (RSZ-0060, the flow's
 limit on inserted buffers): 931 endpoints, the first adder level of the sum
 tree, which takes its operands straight from the unit's input ports, missed

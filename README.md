@@ -249,7 +249,7 @@ requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1270.5 ps (`gdf_ofd`, RTL commit bac3677); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| unit layout at 3125 ps, one chain, slow and fast corners | `gdf_gcl`, `gdf_cca`, `gdf_adc` (RTL commit 7f716c0), `gdf_reset_sync` and `gdf_csr` (5c40962): every net routed, no DRC violation, least setup slack +809.3 ps (`gdf_csr`, slow), least hold slack +5.6 ps (`gdf_cca`, slow); `gdf_chz_a_sum1` stopped in clock tree synthesis on hold at its input ports; the other units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
+| unit layout at 3125 ps, one chain, slow and fast corners | `gdf_reset_sync`, `gdf_evt`, `gdf_fsm`, `gdf_dss` on this revision, and `gdf_gcl`, `gdf_cca`, `gdf_adc` (RTL commit 7f716c0) and `gdf_csr` (5c40962): every net routed, no DRC violation, least setup slack +809.3 ps (`gdf_csr`, slow), least hold slack +3.9 ps (`gdf_evt`, slow); `gdf_chz_a_sum1` stopped in clock tree synthesis on hold at its input ports; the power unit, the OFDM detector and the other channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL commit 9955895, each data-tree stage mapped as one module); 2,208,207 cells and +831.5 ps at 772431d before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
