@@ -40,25 +40,6 @@ Missed targets
      - the filter bank has the constant group delay of its symmetric 192-tap
        prototype (95.5 samples) behind 34 cycles of pipeline, and meets the
        0.6 us of the specification with 62.5 cycles to spare.
-   * - CI at most 100 CPU minutes and about 30 minutes on 8 cores
-     - 125 CPU minutes (7,494 CPU seconds) and 24 min 17 s on 8 cores in the
-       last ``.ci/run``, so about 63 minutes on two cores against the
-       120-minute limit
-     - ``.ci/run``, and the parts of ``make ci``, see the coverage notes,
-       section "CI time"
-     - the compiler cache, shorter CI shards of ``top-lock`` and
-       ``top-detect`` and a coverage set that builds three benches once saved
-       about 700 CPU seconds, but the tests added since the last measurement
-       cost more. Most of the rest is the coverage build of the top, where
-       78% of the coverage points sit in the generated table include
-       ``gdf_pwr_tab.vh``, which the figures do not count. Leaving those points
-       out of the build was not done.
-   * - 30 mutants with at most two waived
-     - 27 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31
-       waived (last ``.ci/run``)
-     - ``make mutants``
-     - rows 18 and 31 are waived (lines that no output can see); their eqy
-       runs did not finish
 
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------

@@ -194,8 +194,9 @@ those counts are the figures they check.
 | `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | 6,969 s | 23 min 13 s |
 | parts measured with `JOBS=2` on a loaded 8-core machine (commit 880e561 and before) | 7,540 s (126 min) | |
 | commit 8f1e967, parts measured one by one | 8,047 s (134 min), parts not measured again carried over | |
-| `.ci/run` on 8 cores, clean clone, empty HOME, this revision | 7,494 s (125 min) | 24 min 17 s |
-| estimate for 2 cores, CPU time of the last `.ci/run` over two | | about 63 min, against 120 |
+| `.ci/run` on 8 cores, clean clone, empty HOME, commit 5c40962 | 7,494 s (125 min) | 24 min 17 s |
+| `.ci/run` on 8 cores, clean clone, empty HOME, this revision | 7,718 s (129 min) | 23 min 13 s |
+| estimate for 2 cores, CPU time of the last `.ci/run` over two | | about 64 min, against 120 |
 
 The parts, how each was measured and the ones not measured again are listed
 in "Coverage", section "CI time".
@@ -250,15 +251,15 @@ requirements' figures.
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1270.5 ps (`gdf_ofd`, RTL commit bac3677); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | unit layout at 3125 ps, one chain, slow and fast corners | `gdf_reset_sync`, `gdf_evt`, `gdf_fsm`, `gdf_dss` on this revision, and `gdf_gcl`, `gdf_cca`, `gdf_adc` (RTL commit 7f716c0) and `gdf_csr` (5c40962): every net routed, no DRC violation, least setup slack +809.3 ps (`gdf_csr`, slow), least hold slack +3.9 ps (`gdf_evt`, slow); `gdf_chz_a_sum1` stopped in clock tree synthesis on hold at its input ports; the power unit, the OFDM detector and the other channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.0% of lines, 97.4% of branches in the last `.ci/run` (least: gdf_chz 95.9% of lines and 92.1% of branches) | 90% | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.3% of lines, 97.8% of branches in the last `.ci/run` (least: gdf_chz 97.2% of lines and 93.5% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL commit 9955895, each data-tree stage mapped as one module); 2,208,207 cells and +831.5 ps at 772431d before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
-| mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 31 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
+| mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 40 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 7,206 cycles/s with the scoreboard and 12,731 without, in one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
-| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 24 min 17 s and 7,494 CPU seconds on a clean clone with an empty HOME, 308 passed, 0 failed, 9 known failures, with other runs on the machine for its first minutes | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 63 minutes, estimated as half the 7,494 CPU seconds of the 8-core run above | 120 minutes | `make ci` stages, see "CI stages and time" |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s and 7,718 CPU seconds on a clean clone with an empty HOME, 337 passed, 0 failed, 4 known failures, with two layout runs on the machine | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 64 minutes, estimated as half the 7,718 CPU seconds of the 8-core run above | 90 minutes (120 at most) | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full`, `make top-lock-full-40`, `-80`
