@@ -47,9 +47,9 @@ their replication count is an expression.
 Results
 -------
 
-The last ``.ci/run`` caught 27 of the 30 rows with a test. Row 37 is proved
-equivalent by eqy, and rows 18 and 31 survive and are the two waivers (see the
-Survivors section). No row failed to build. Each log under ``build/logs/ci``
+The last ``.ci/run`` of this revision caught 27 of the 30 rows with a test.
+Row 37 is proved equivalent by eqy, and rows 18 and 40 survive and are the two
+waivers (see the Survivors section). No row of the table fails to build. Each log under ``build/logs/ci``
 (or ``build/logs/mutants`` for ``make mutants``) names the catching test.
 
 .. list-table::
@@ -63,44 +63,41 @@ Survivors section). No row failed to build. Each log under ``build/logs/ci``
    * - ``dv/unit/cca/tests.list``
      - - 3, ``rtl/gdf_cca.v`` 152, caught by ``cca_wander``
    * - ``dv/unit/fsm/tests.list``
-     - - 4, ``rtl/gdf_fsm.v`` 576, caught by ``fsm_rifs_wdog``
-       - 5, ``rtl/gdf_fsm.v`` 512, caught by ``fsm_relock_htmf``
-       - 9, ``rtl/gdf_fsm.v`` 507, caught by ``fsm_legacy``
-       - 12, ``rtl/gdf_fsm.v`` 397, caught by ``fsm_legacy``
-       - 15, ``rtl/gdf_fsm.v`` 767, caught by ``fsm_hold``
-       - 34, ``rtl/gdf_fsm.v`` 785, caught by ``fsm_legacy``
-       - 35, ``rtl/gdf_fsm.v`` 404, caught by ``fsm_legacy``
+     - - 4, ``rtl/gdf_fsm.v`` 596, caught by ``fsm_rifs_wdog``
+       - 5, ``rtl/gdf_fsm.v`` 532, caught by ``fsm_relock_htmf``
+       - 9, ``rtl/gdf_fsm.v`` 527, caught by ``fsm_legacy``
+       - 12, ``rtl/gdf_fsm.v`` 410, caught by ``fsm_legacy``
+       - 15, ``rtl/gdf_fsm.v`` 799, caught by ``fsm_hold``
+       - 34, ``rtl/gdf_fsm.v`` 818, caught by ``fsm_legacy``
+       - 35, ``rtl/gdf_fsm.v`` 417, caught by ``fsm_legacy``
    * - ``dv/unit/csr/tests.list``
-     - - 6, ``rtl/gdf_csr.v`` 182, caught by ``csr_commit``
-       - 14, ``rtl/gdf_csr.v`` 245, caught by ``csr_reset``
-       - 33, ``rtl/gdf_csr.v`` 150, caught by ``csr_reset``
+     - - 6, ``rtl/gdf_csr.v`` 184, caught by ``csr_commit``
+       - 14, ``rtl/gdf_csr.v`` 247, caught by ``csr_reset``
+       - 33, ``rtl/gdf_csr.v`` 152, caught by ``csr_reset``
    * - ``dv/unit/evt/tests.list``
-     - - 11, ``rtl/gdf_evt.v`` 321, caught by ``evt_sat``
-       - 13, ``rtl/gdf_evt.v`` 86, caught by ``evt_sat``
+     - - 11, ``rtl/gdf_evt.v`` 374, caught by ``evt_sat``
+       - 13, ``rtl/gdf_evt.v`` 130, caught by ``evt_sat``
    * - ``dv/unit/ofd/tests.list``
-     - - 16, ``rtl/gdf_ofd_chain.v`` 448, caught by ``ofd_detect_10db``
+     - - 16, ``rtl/gdf_ofd_chain.v`` 457, caught by ``ofd_detect_10db``
        - 18, ``rtl/gdf_ofd.v`` 94, survives, waived
-       - 36, ``rtl/gdf_ofd_chain.v`` 517, caught by ``ofd_detect_10db``
+       - 36, ``rtl/gdf_ofd_chain.v`` 526, caught by ``ofd_detect_10db``
+       - 39, ``rtl/gdf_ofd_chain.v`` 181, caught by ``ofd_aligned_restart``
+       - 40, ``rtl/gdf_ofd_chain.v`` 139, survives, waived
    * - ``dv/unit/pwr/tests.list``
      - - 17, ``rtl/gdf_pwr_hist.v`` 308, caught by ``pwr_hist``
        - 23, ``rtl/gdf_pwr_hist.v`` 187, caught by ``pwr_hist``
-       - 25, ``rtl/gdf_pwr.v`` 359, caught by ``pwr_settle``
+       - 25, ``rtl/gdf_pwr.v`` 361, caught by ``pwr_settle``
    * - ``dv/unit/pwr_model/tests.list``
-     - - 21, ``rtl/gdf_pwr_engine.v`` 411, caught by ``pwr-random``
-       - 24, ``rtl/gdf_pwr.v`` 575, caught by ``pwr-random``
+     - - 21, ``rtl/gdf_pwr_engine.v`` 412, caught by ``pwr-random``
+       - 24, ``rtl/gdf_pwr.v`` 567, caught by ``pwr-random``
        - 29, ``rtl/gdf_pwr_hist.v`` 197, caught by ``pwr-random``
    * - ``dv/unit/dss_exact/tests.list``
-     - - 28, ``rtl/gdf_dss.v`` 194, caught by ``dssx_sync``
-   * - ``dv/unit/chz/tests.list``
-     - - 20, ``rtl/gdf_chz_hb.v`` 212, caught by ``chz-bitexact-bw20``
-   * - ``dv/unit/chz_tree/tests.list``
-     - - 31, ``rtl/gdf_chz_hb.v`` 288, survives, waived
+     - - 28, ``rtl/gdf_dss.v`` 211, caught by ``dssx_sync``
    * - ``dv/unit/chz_streams/tests.list``
      - - 30, ``rtl/gdf_chz_out.v`` 113, caught by ``chz_streams_timing``
        - 32, ``rtl/gdf_chz_theta.v`` 180, caught by ``chz_streams_theta``
    * - eqy
-     - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy
-         (``dv/mutants/eqy/37.eqy``)
+     - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy (``dv/mutants/eqy/37.eqy``)
 
 Survivors
 ---------

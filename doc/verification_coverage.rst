@@ -199,7 +199,7 @@ CPU times are, if anything, high.
 
    * - stage
      - part
-     - CPU seconds, this revision
+     - CPU seconds, earlier revision
      - measured by
    * - 1
      - coverage builds of the coverage-set benches and the top, from a clean tree
