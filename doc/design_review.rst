@@ -26,6 +26,7 @@ with their case and fix. The rows marked R7 come from a review of the lock
 deadline, the DC acquisition, the neighbour guard and the CCA reading, given
 the requirements and the changed notes. Its mask, CFO and reading figures come
 from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
+The rows marked A come from a release audit of the stream interface.
 
 .. list-table::
    :header-rows: 1
@@ -397,3 +398,8 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - low
      - Not fixed. Holding the last counted window through a window emptied by settles kept CCA idle on the idle medium, but it also held an idle ED through the settles of a packet's own coarse steps, so ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023`` (ED busy within one window of a packet at ``SETTLE`` 1023, rows R4) failed, and the change was taken out. Listed in the known issues.
      - ``top-cca-settle-idle`` (listed as failing)
+   * - A-1
+     - The stream rules ORed the tags of a window and of dropped beats. A lock and close in one beat window, or a reception whose beats were all dropped, put ``START`` and ``tlast`` on the beat that also carried the neighbouring reception's tags, so a demodulator could not tell a close followed by a lock from a whole short reception, and a dropped abort could mark the previous reception aborted.
+     - high
+     - Fixed: the interface specification reads the events of a beat in time order (``tlast`` the first a close, ``START`` the last a lock, the enable bits of the reception started or of the one open before), and a reception without a beat of its own gets no tag and is shown by ``RX_NUM``. ``gdf_chz_out`` keeps an event summary per window and per pending run in place of the OR, and the reference model, the bound checker and the ``chz_out`` proof follow the rule.
+     - ``top-dir-stream-merge``, ``chz_streams_merge``, ``make formal-chz_out``, ``chz-ovf-cycle``

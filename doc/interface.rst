@@ -356,6 +356,32 @@ the MAC saw ``rx_start``. ``START`` of the next reception never comes before
 ``tlast`` of the previous one. Two receptions may be in flight in the delay at
 once (a RIFS burst), and the tags of both are delivered.
 
+**Merged tags.** A beat can stand for more than one lock or close: those in its
+window (the ADC times after the previous beat up to its own ``TS``) and, after a
+``GAP``, those in the windows of the beats dropped before it. The events of a
+beat are read in ADC-time order, a close before a lock of the same time, and
+its tags say:
+
+- ``tlast``: the first event is a close, the close of the reception that was
+  open on the stream before this beat, and ``ABORT`` is that close's flag;
+- ``START``: the last event is a lock, and this beat is the first beat of
+  reception ``RX_NUM``, which is open after it;
+- ``OFDM_EN`` and ``DSSS_EN``: on a ``START`` beat the kind of the reception it
+  starts, otherwise the kind of the reception that was open before the beat.
+
+A beat with both ``tlast`` and ``START`` therefore closes the previous
+reception and then starts reception ``RX_NUM`` with itself. A reception whose
+lock and close both fall in the events of one beat has no beat of its own on
+that stream and is lost whole there. It gets no ``START``, no ``tlast`` and no
+tag of its own, and ``RX_NUM`` shows it: a reception number that a beat passes
+over without a ``START`` beat of its own was lost whole on that stream. On a
+``START`` beat the receptions lost are those numbered between the previous
+``START`` and ``RX_NUM``, and on another beat those after the previous
+``START`` up to ``RX_NUM``. Without ``GAP`` a beat passes over at most one
+number. Behind a ``GAP`` more than 15 lost receptions are counted modulo 16.
+A demodulator that follows these rules keeps every beat of a reception that
+reached the stream and never joins two receptions.
+
 **Demodulator enables.** ``ofdm_en`` and ``dsss_en`` are levels in ADC time plus
 L: ``ofdm_en`` is high in cycle *c* exactly when *c* - L lies in [*t0*, *t1*] of
 an OFDM reception, and likewise ``dsss_en``. With ``tready`` held high they are
@@ -367,10 +393,11 @@ which travel with the beats, are the qualifiers a demodulator must use.
 leg produces a beat and the FIFO is full after that cycle's pop, the new beat is
 dropped, the stream's ``OVF`` counter increments and its ``STATUS.OVF`` bit is
 set. A beat that arrives in the cycle the demodulator takes one from a full
-FIFO is kept. The next accepted beat carries ``GAP``. The tags ``START``,
-``RELOCK``, ``ABORT``, ``tlast`` and the enable bits of a dropped beat are not
-lost: they are ORed into the next accepted beat, so a ``tlast`` that falls on a
-dropped beat moves to the next accepted beat. Nothing upstream ever waits.
+FIFO is kept. The next accepted beat carries ``GAP``. The locks and closes of
+a dropped beat are not lost: they are read with those of the next accepted
+beat by the rule of merged tags above, so a ``tlast`` or ``START`` that falls on
+a dropped beat moves to the next accepted beat. ``RELOCK`` of a dropped beat is
+ORed into it. Nothing upstream ever waits.
 The stream handshake is AXI4-Stream: once ``tvalid`` is high it stays high,
 with ``tdata``, ``tuser`` and ``tlast`` stable, until ``tready`` is high.
 

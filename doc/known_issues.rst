@@ -208,11 +208,9 @@ Weaknesses found by tests, probes or reasoning
   seen from ``top-evq-burst`` with ``--short_win=8`` and ``--short_win=4``.
 - Two relock pulses must be at least L apart, because a relock pulse replaces
   a relock window that is still open.
-- The stream rules merge tags. A reception whose lock and close fall in the
-  window of one beat, or whose beats are all dropped under backpressure,
-  shares its ``START`` and ``tlast`` beat with the tags of the neighbouring
-  reception, and a demodulator cannot tell the two apart on that beat. This
-  follows from the interface rules, not from an RTL fault.
+- A reception lost whole on a stream is shown only by ``RX_NUM`` passing its
+  number (interface specification, Output streams, merged tags). Behind a
+  ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
 - The pairing of ``rx_start`` and ``rx_end`` is proven as safety, and an
   open reception is proven to end when ``ENABLE`` falls (``fsm_pair``).
   That it ends at the reported PPDU end is not proven, because that end has

@@ -18,7 +18,8 @@ alone with::
     make tb-top
     build/tb-top/Vgdf_top --test dir-relock-80 --name top-dir-relock-80 --seed 49
 
-The list also holds ``top-evq-burst`` (stream notes, Reception events) and
+The list also holds ``top-evq-burst`` (stream notes, Reception events),
+``top-dir-stream-merge`` (stream notes, Beat tags) and
 ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` (events notes),
 which are described with their units.
 

@@ -51,7 +51,7 @@ induction. A job passes only on PASS. An undecided induction, a time-out
    * - ``chz_out``
      - ``gdf_chz_out``, one chain, its 16-word FIFO
      - k-induction, depth 24
-     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
+     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules, the starts and lasts behind it read in cursor order (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
    * - ``chz_evq``
      - ``gdf_chz_evq``, 11 entries
      - abc pdr
@@ -92,13 +92,18 @@ in three parts, split at the unit ports:
 - ``chz_evq`` assumes that alternation and a queue that never overflows, and
   guarantees that ``cursor_start`` and ``cursor_last`` come once per lock and
   close, in the same order, and alternate;
-- ``chz_out`` assumes nothing of the cursor, and guarantees that the tags in
-  the window of every admitted beat reach exactly one word, the beat itself or
-  the next written beat after a drop.
+- ``chz_out`` assumes nothing of the cursor, and guarantees that the starts
+  and lasts in the window of every admitted beat reach exactly one word, the
+  beat itself or the next written beat after a drop, and that the word's tags
+  are those of the merged-tag rule of the interface specification (the first
+  event a last gives ``tlast``, the latest a start gives ``START``).
 
-A reception whose lock and close both fall in the window of one beat, or whose
-beats are all dropped, shares its ``START`` and ``tlast`` with the beat that
-carries the neighbouring reception's tags, as the stream rules merge them.
+Together they give the merged cases their defined order: a close and the next
+lock on one beat read as the close first, and a reception whose lock and close
+both reach one word shows no tag and is seen through ``RX_NUM``. The bound
+checker of each stream adds the demodulator's view in simulation: a ``START``
+alone finds the stream closed, a ``tlast`` finds it open, and a beat without
+``START`` carries the kind of the reception open before it.
 
 Assumptions and limits
 ----------------------
@@ -150,7 +155,7 @@ test.
      - ``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)
      - ``chz``, ``chz_streams``
    * - ``chz_out``
-     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``
+     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for the reading of merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``
      - ``chz``, ``chz_streams``
    * - ``chz_evq``
      - ``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``
@@ -184,7 +189,9 @@ breaks an invariant written from the stream rules, so it counts as well.
 Each fault was caught in its last run. The last run of all of them caught
 faults 1 to 9, ``python3 dv/formal/run_faults.py 5 9 10 11 14`` caught the
 ``csr_swap`` faults 5, 9, 10, 11 and 14, and ``python3
-dv/formal/run_faults.py 12 13`` caught faults 12 and 13. Fault 12 takes about 4 minutes, the
+dv/formal/run_faults.py 12 13`` caught faults 12 and 13. On the event summary
+of ``gdf_chz_out``, ``python3 dv/formal/run_faults.py 2 3 7`` and ``python3
+dv/formal/run_faults.py 15`` caught faults 2, 3, 7 and 15. Fault 12 takes about 4 minutes, the
 time the k-induction engine needs to reach the overflow at step 49, and fault
 13 needs the ``fsm_loss`` depth of 6.
 
@@ -251,6 +258,10 @@ time the k-induction engine needs to reach the overflow at step 49, and fault
      - ``csr_swap``
      - ``gdf_reset_sync`` drives the reset net from the second stage
      - ``p_release_third_edge``, ``p_release_with_reset``
+   * - 15
+     - ``chz_out``
+     - ``gdf_chz_out`` keeps a start through a later last when it merges events, so a reception locked and closed before a beat still raises ``START``
+     - ``h_offer``
 
 Faults 2, 5 and 6 were also applied by hand to copies of the tree and run in
 simulation, where the concurrent checkers fail on them: fault 2 in

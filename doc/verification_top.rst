@@ -107,9 +107,9 @@ On every stream it checks:
 - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` hold until ``tready``;
 - ``TS`` is a multiple of the beat spacing and steps by it unless ``GAP`` is set;
 - with ``tready`` never low, each beat is offered in cycle ``TS`` + L;
-- ``START`` never comes while a reception is open, carries the next number, and exactly one enable bit;
+- a beat is read as the interface's merged-tag rule says: ``tlast`` closes the open reception (and only an open one), then ``START`` opens reception ``RX_NUM`` with exactly one enable bit;
 - every beat from ``START`` to ``tlast`` carries the enable bit of its reception, and no beat outside one does;
-- ``RX_NUM`` is the number of the latest reception, ``ABORT`` only comes with ``tlast``.
+- ``ABORT`` only comes with ``tlast``, and a number that ``RX_NUM`` passes over without a ``START`` is recorded as a reception lost whole on that stream, at most one per beat without ``GAP``.
 
 Ports and invariants
 ~~~~~~~~~~~~~~~~~~~~

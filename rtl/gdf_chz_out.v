@@ -38,34 +38,81 @@ module gdf_chz_out #(
   localparam integer WORD_W = DATA_W + GDF_TUSER_W + 1;
   localparam integer FIFO_DEPTH = 16;
   localparam integer FIFO_ADDR_W = 4;
-  // STICKY TAG VECTOR
-  localparam integer TAG_START = 0;
-  localparam integer TAG_LAST = 1;
-  localparam integer TAG_ABORT = 2;
-  localparam integer TAG_RELOCK = 3;
-  localparam integer TAG_OFDM = 4;
-  localparam integer TAG_DSSS = 5;
-  localparam integer TAGS = 6;
+  // EVENT SUMMARY
+  // The lock and close events of a window, or of a run of dropped beats, are
+  // kept in cursor order as far as the beat tags need them.
+  localparam integer SUM_START = 0;  // the latest event is a lock
+  localparam integer SUM_LAST = 1;  // the first event is a close
+  localparam integer SUM_ABORT = 2;  // that close is an abort
+  localparam integer SUM_RELOCK = 3;
+  localparam integer SUM_OPEN_OFDM = 4;  // kind up to the first event, unless it is a lock
+  localparam integer SUM_OPEN_DSSS = 5;
+  localparam integer SUM_LOCK_OFDM = 6;  // kind of the latest lock
+  localparam integer SUM_LOCK_DSSS = 7;
+  localparam integer SUM_SEEN = 8;  // any event
+  localparam integer SUM_CLOSED = 9;  // any close
+  localparam integer SUM_W = 10;
+
+  // Summary of the events of `early` followed by those of `late`.
+  function [SUM_W-1:0] merge;
+    input [SUM_W-1:0] early;
+    input [SUM_W-1:0] late;
+    begin
+      merge[SUM_SEEN]   = early[SUM_SEEN] | late[SUM_SEEN];
+      merge[SUM_CLOSED] = early[SUM_CLOSED] | late[SUM_CLOSED];
+      merge[SUM_RELOCK] = early[SUM_RELOCK] | late[SUM_RELOCK];
+      if (early[SUM_SEEN]) begin
+        merge[SUM_ABORT:SUM_LAST]          = early[SUM_ABORT:SUM_LAST];
+        merge[SUM_OPEN_DSSS:SUM_OPEN_OFDM] = early[SUM_OPEN_DSSS:SUM_OPEN_OFDM];
+      end else begin
+        merge[SUM_ABORT:SUM_LAST] = late[SUM_ABORT:SUM_LAST];
+        merge[SUM_OPEN_DSSS:SUM_OPEN_OFDM] = early[SUM_OPEN_DSSS:SUM_OPEN_OFDM] |
+            late[SUM_OPEN_DSSS:SUM_OPEN_OFDM];
+      end
+      if (late[SUM_SEEN]) begin
+        merge[SUM_START]                   = late[SUM_START];
+        merge[SUM_LOCK_DSSS:SUM_LOCK_OFDM] = late[SUM_LOCK_DSSS:SUM_LOCK_OFDM];
+      end else begin
+        merge[SUM_START]                   = early[SUM_START];
+        merge[SUM_LOCK_DSSS:SUM_LOCK_OFDM] = early[SUM_LOCK_DSSS:SUM_LOCK_OFDM];
+      end
+    end
+  endfunction
 
   // CURSOR WINDOW
-  reg  [TAGS-1:0] window_acc;
-  reg             fall_acc;
-  wire [TAGS-1:0] window_tags;
-  wire            admit;
+  // A close and a lock of one cursor time count as the close first.
+  wire [      1:0] cursor_kind;
+  wire             cursor_lock_only;
+  wire [SUM_W-1:0] cursor_sum;
+  reg  [SUM_W-1:0] window_acc;
+  reg              fall_acc;
+  wire [SUM_W-1:0] window_sum;
+  wire             admit;
 
-  assign window_tags = window_acc | {cursor_dsss, cursor_ofdm, cursor_relock, cursor_abort,
-                                     cursor_last, cursor_start};
+  assign cursor_kind = {cursor_dsss, cursor_ofdm};
+  assign cursor_lock_only = cursor_start & ~cursor_last;
+  assign cursor_sum = {
+    cursor_last,
+    cursor_start | cursor_last,
+    cursor_start ? cursor_kind : 2'b00,
+    cursor_lock_only ? 2'b00 : cursor_kind,
+    cursor_relock,
+    cursor_last & cursor_abort,
+    cursor_last,
+    cursor_start
+  };
+  assign window_sum = merge(window_acc, cursor_sum);
   assign admit = cursor_enable | cursor_fall | fall_acc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_acc <= {TAGS{1'b0}};
+      window_acc <= {SUM_W{1'b0}};
       fall_acc   <= 1'b0;
     end else if (beat_valid) begin
-      window_acc <= {TAGS{1'b0}};
+      window_acc <= {SUM_W{1'b0}};
       fall_acc   <= 1'b0;
     end else begin
-      window_acc <= window_tags;
+      window_acc <= window_sum;
       fall_acc   <= fall_acc | cursor_fall;
     end
   end
@@ -75,15 +122,15 @@ module gdf_chz_out #(
   reg [     DATA_W-1:0] tag_data;
   reg [   GDF_TS_W-1:0] tag_ts;
   reg [GDF_RXNUM_W-1:0] tag_rx_num;
-  reg [       TAGS-1:0] tag_flags;
+  reg [      SUM_W-1:0] tag_flags;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid <= 1'b0;
-      tag_flags <= {TAGS{1'b0}};
+      tag_flags <= {SUM_W{1'b0}};
     end else begin
       tag_valid <= beat_valid & admit;
-      tag_flags <= beat_valid ? window_tags : {TAGS{1'b0}};
+      tag_flags <= beat_valid ? window_sum : {SUM_W{1'b0}};
     end
   end
 
@@ -93,7 +140,7 @@ module gdf_chz_out #(
     tag_rx_num <= cursor_rx_num;
   end
 
-  assign close_wait = window_acc[TAG_LAST] | (tag_valid & tag_flags[TAG_LAST]);
+  assign close_wait = window_acc[SUM_CLOSED] | (tag_valid & tag_flags[SUM_CLOSED]);
 
   // DROP AND PENDING TAGS
   wire              fifo_empty;
@@ -101,29 +148,33 @@ module gdf_chz_out #(
   wire              pop;
   wire              drop;
   wire              write;
-  reg  [  TAGS-1:0] pend_flags;
+  reg  [ SUM_W-1:0] pend_flags;
   reg               pend_gap;
-  wire [  TAGS-1:0] word_flags;
+  wire [ SUM_W-1:0] word_flags;
+  wire              word_ofdm;
+  wire              word_dsss;
   wire [DATA_W-1:0] masked_data;
   wire [WORD_W-1:0] word_in;
   wire [WORD_W-1:0] word_out;
 
-  assign pop   = tvalid & tready;
-  assign drop  = tag_valid & fifo_full & ~pop;
+  assign pop = tvalid & tready;
+  assign drop = tag_valid & fifo_full & ~pop;
   assign write = tag_valid & ~drop;
+
+  assign word_flags = merge(pend_flags, tag_flags);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_flags <= {TAGS{1'b0}};
+      pend_flags <= {SUM_W{1'b0}};
       pend_gap   <= 1'b0;
       ovf_inc    <= 1'b0;
     end else begin
       ovf_inc <= drop;
       if (drop) begin
-        pend_flags <= pend_flags | tag_flags;
+        pend_flags <= word_flags;
         pend_gap   <= 1'b1;
       end else if (write) begin
-        pend_flags <= {TAGS{1'b0}};
+        pend_flags <= {SUM_W{1'b0}};
         pend_gap   <= 1'b0;
       end
     end
@@ -138,15 +189,17 @@ module gdf_chz_out #(
     end
   endgenerate
 
-  assign word_flags = tag_flags | pend_flags;
+  // A START beat carries the kind of its own reception.
+  assign word_ofdm = word_flags[SUM_START] ? word_flags[SUM_LOCK_OFDM] : word_flags[SUM_OPEN_OFDM];
+  assign word_dsss = word_flags[SUM_START] ? word_flags[SUM_LOCK_DSSS] : word_flags[SUM_OPEN_DSSS];
   assign word_in = {
-    word_flags[TAG_LAST],
-    word_flags[TAG_DSSS],
-    word_flags[TAG_OFDM],
-    word_flags[TAG_ABORT],
+    word_flags[SUM_LAST],
+    word_dsss,
+    word_ofdm,
+    word_flags[SUM_ABORT],
     pend_gap,
-    word_flags[TAG_RELOCK],
-    word_flags[TAG_START],
+    word_flags[SUM_RELOCK],
+    word_flags[SUM_START],
     tag_rx_num,
     tag_ts,
     masked_data

@@ -207,8 +207,8 @@ and it protects the queue when they do not. ``ENABLE`` toggled right after
 each lock, back-to-back aborts, RIFS and short packets only move events inside
 this pattern. ``top-evq-burst`` keeps ten events within L - 1 cycles, with
 locks every 288 cycles that are closed at once by ``ENABLE`` = 0 or by the
-L-SIG report of a PPDU that has already ended, and requires a ``START`` and a
-``tlast`` for every reception.
+L-SIG report of a PPDU that has already ended, and requires every reception
+to get a ``START`` and a ``tlast`` or to be shown lost whole by ``RX_NUM``.
 
 A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
 each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0
@@ -258,17 +258,39 @@ timestamp or fall is 1 anywhere in its window, and it carries:
 
 - ``TS``, its timestamp;
 - ``RX_NUM``, rx_num at its timestamp;
-- ``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN`` and ``DSSS_EN``, each
-  the OR over its window of start, last, abort, relock, ofdm and dsss;
+- ``RELOCK``, the OR over its window of relock;
+- ``START``, ``tlast``, ``ABORT``, ``OFDM_EN`` and ``DSSS_EN`` from the starts
+  and lasts of its window, read in cursor order as below;
 - ``GAP`` from the FIFO rule below.
+
+Each stream keeps a summary of the events of the open window, updated at every
+cursor time: whether any start or last came, whether the first of them was a
+last and its abort, the OR of ofdm and dsss up to the first event (and at it
+when it is a last), and whether the latest was a start and its kind. A start
+and a last at one cursor time count as the last first. ``tlast`` is the first
+event being a last, ``ABORT`` its abort, ``START`` the latest event being a
+start, and the enable bits are the kind of that start on a ``START`` beat and
+the OR up to the first event otherwise. Two summaries in a row combine into
+one, which is how the FIFO stage adds the events of dropped beats.
 
 This places ``START`` on the first beat with ``TS`` >= *t0*, ``tlast`` on the
 first beat with ``TS`` >= *t1*, ``RELOCK`` on the first beat at or after the
 relock time and the enable bits on every beat from ``START`` to ``tlast``.
 Because the queue is applied in order, ``START`` of a reception never comes
-before ``tlast`` of the previous one, and both fall on one beat when the close
-and the next lock fall in one window. A close whose lock has not yet been
-applied waits for it, so the stream gets ``START`` and then ``tlast``.
+before ``tlast`` of the previous one. A close and the next lock in one window
+give one beat with ``tlast`` and ``START``, which the interface reads as the
+close first. A lock and its close in one window leave the reception without a
+beat: neither tag is raised, and ``RX_NUM`` moves past its number. A close whose
+lock has not yet been applied waits for it, so the stream gets ``START`` and
+then ``tlast``.
+
+``top-dir-stream-merge`` runs one RIFS burst of ten receptions on the top-level
+bench. Three end at once, so their lock and close tend to share a ``p20``
+window, and ``tready`` is held low on every stream over a whole reception,
+over a close and the next lock, and over a close, a whole reception and the
+next lock. Every delivered beat of the burst is checked against the rule worked
+from the lock and close times that ``ofdm_en`` shows, and each merged case must
+appear on every stream (the one-window case on ``p20``).
 
 After ``enable`` falls in cycle *d*, the first beat with ``TS`` >= *d* is the
 last admitted one. Beats from ``TS`` >= *e* are admitted again once ``enable``
@@ -285,19 +307,18 @@ dropped:
 
 - ``ovf_inc`` of the stream is high in the next cycle, once per dropped beat;
 - a GAP flag is set;
-- its ``START``, ``RELOCK``, ``ABORT``, ``tlast``, ``OFDM_EN`` and ``DSSS_EN``
-  are ORed into a pending set.
+- its event summary is added behind the pending summary.
 
-The next written beat carries ``GAP`` if the flag is set and its own tags ORed
-with the pending set, and both are cleared. ``TS`` and ``RX_NUM`` are always
-the beat's own. The pending set survives a period with ``enable`` low. Lanes
+The next written beat carries ``GAP`` if the flag is set and the tags of the
+pending summary followed by its own, and both are cleared. ``TS`` and ``RX_NUM`` are always
+the beat's own. The pending summary survives a period with ``enable`` low. Lanes
 are written as {Q, I} of chain *n* in bits [32n+31:32n], and a lane is zero
 when bit *n* of ``cfg_chain_mask``, taken in the write cycle, is 0, or when
 *n* >= ``NUM_CHAINS``.
 
 ``tvalid`` is high while the FIFO is not empty, and ``tdata``, ``tuser`` and
 ``tlast`` show the oldest beat until ``tready`` takes it. Reset empties every
-FIFO and clears the pending sets, so ``tvalid`` is low during reset and in the
+FIFO and clears the pending summaries, so ``tvalid`` is low during reset and in the
 first cycle after it.
 
 Stream idle
@@ -309,7 +330,7 @@ register for its beat, and neither ``rx_lock`` nor ``rx_close`` is high in the
 same cycle. Apart from those two inputs it is computed from registers. When a
 close with time *t1* is the last event and is pushed before cycle *t1* + L - 2,
 ``streams_idle`` rises by cycle *t1* + L + 15, the cycle the ``p20`` ``tlast``
-beat is offered. A ``tlast`` that was dropped and waits in a pending set does
+beat is offered. A ``tlast`` that was dropped and waits in a pending summary does
 not hold it low, because a stream stalled for good would otherwise block every
 configuration swap.
 
@@ -317,7 +338,7 @@ Unit tests
 ----------
 
 ``make -f dv/unit/chz_streams/unit.mk unit-chz_streams`` builds ``gdf_chz``
-with the trees and the bound checkers and runs seven tests. The expected values
+with the trees and the bound checkers and runs eight tests. The expected values
 come from the interface rules and the formulas above, computed in the
 testbench.
 
@@ -340,6 +361,11 @@ testbench.
      - random ``tready`` with the FIFOs forced full at a ``START`` beat and at a
        ``tlast`` beat: ``GAP``, tags of dropped beats on the next beat, one
        ``ovf_inc`` per missing beat
+   * - ``chz_streams_merge``
+     - tready held low over a whole reception, over a close and the next lock,
+       and over a close, a whole reception and the next lock, and a lock and
+       close inside one ``p20`` window: the tags of every beat from the events
+       behind it read in time order
    * - ``chz_streams_enable``
      - the beats delivered around an ``enable`` fall and rise, with the abort
        ``tlast`` at the fall

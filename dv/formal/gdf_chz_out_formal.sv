@@ -64,66 +64,147 @@ module gdf_chz_out_formal (
       .ovf_inc       (ovf_inc)
   );
 
-  // TAG WINDOW
-  // Tag order: start, last, abort, relock, ofdm, dsss.
-  wire [5:0] cursor_tags = {
-    cursor_dsss, cursor_ofdm, cursor_relock, cursor_abort, cursor_last, cursor_start
-  };
-  reg [5:0] seen_tags;
+  // EVENTS SINCE THE LAST WRITTEN BEAT
+  // Followed in cursor order: whether any came, whether the first was a close
+  // and an abort, the kind held up to the first event, whether the latest was
+  // a lock and its kind. A close and a lock of one cursor time count as the
+  // close first.
+  reg win_any;
+  reg win_close;
+  reg win_abort;
+  reg win_relock;
+  reg [1:0] win_open;
+  reg win_lock;
+  reg [1:0] win_lock_kind;
   reg seen_fall;
+  wire [1:0] cursor_kind = {cursor_dsss, cursor_ofdm};
+  wire now_any = win_any || cursor_start || cursor_last;
+  wire now_close = win_any ? win_close : cursor_last;
+  wire now_abort = win_any ? win_abort : (cursor_last && cursor_abort);
+  wire now_relock = win_relock || cursor_relock;
+  wire [1:0] now_open = (win_any || (cursor_start && !cursor_last)) ? win_open :
+      (win_open | cursor_kind);
+  wire now_lock = cursor_start || (!cursor_last && win_lock);
+  wire [1:0] now_lock_kind = cursor_start ? cursor_kind : win_lock_kind;
+
   always @(posedge clk) begin
     if (!rst_n || beat_valid) begin
-      seen_tags <= 6'd0;
-      seen_fall <= 1'b0;
+      win_any       <= 1'b0;
+      win_close     <= 1'b0;
+      win_abort     <= 1'b0;
+      win_relock    <= 1'b0;
+      win_open      <= 2'b00;
+      win_lock      <= 1'b0;
+      win_lock_kind <= 2'b00;
+      seen_fall     <= 1'b0;
     end else begin
-      seen_tags <= seen_tags | cursor_tags;
-      seen_fall <= seen_fall | cursor_fall;
+      win_any       <= now_any;
+      win_close     <= now_close;
+      win_abort     <= now_abort;
+      win_relock    <= now_relock;
+      win_open      <= now_open;
+      win_lock      <= now_lock;
+      win_lock_kind <= now_lock_kind;
+      seen_fall     <= seen_fall | cursor_fall;
     end
   end
 
   // OFFERED BEAT
   reg        offer;
-  reg [ 5:0] offer_tags;
+  reg        offer_any;
+  reg        offer_close;
+  reg        offer_abort;
+  reg        offer_relock;
+  reg [ 1:0] offer_open;
+  reg        offer_lock;
+  reg [ 1:0] offer_lock_kind;
   reg [23:0] offer_ts;
   reg [ 3:0] offer_num;
   reg [31:0] offer_data;
   always @(posedge clk) begin
     if (!rst_n) begin
-      offer      <= 1'b0;
-      offer_tags <= 6'd0;
+      offer           <= 1'b0;
+      offer_any       <= 1'b0;
+      offer_close     <= 1'b0;
+      offer_abort     <= 1'b0;
+      offer_relock    <= 1'b0;
+      offer_open      <= 2'b00;
+      offer_lock      <= 1'b0;
+      offer_lock_kind <= 2'b00;
     end else begin
-      offer      <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
-      offer_tags <= seen_tags | cursor_tags;
-      offer_ts   <= cursor_ts;
-      offer_num  <= cursor_rx_num;
-      offer_data <= beat_data;
+      offer           <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
+      offer_any       <= beat_valid && now_any;
+      offer_close     <= beat_valid && now_close;
+      offer_abort     <= beat_valid && now_abort;
+      offer_relock    <= beat_valid && now_relock;
+      offer_open      <= beat_valid ? now_open : 2'b00;
+      offer_lock      <= beat_valid && now_lock;
+      offer_lock_kind <= beat_valid ? now_lock_kind : 2'b00;
+      offer_ts        <= cursor_ts;
+      offer_num       <= cursor_rx_num;
+      offer_data      <= beat_data;
     end
   end
 
   // FIFO MODEL
-  wire pop = tvalid && tready;
-  reg [4:0] held;
-  wire room = (held != DEPTH[4:0]) || pop;
-  wire written = offer && room;
-  wire dropped = offer && !room;
-  reg [5:0] pend_tags;
-  reg pend_gap;
-  wire [6:0] word_tags = {pend_gap, offer_tags | pend_tags};
+  // The events of dropped beats run ahead of those of the next written beat.
+  wire        pop = tvalid && tready;
+  reg  [ 4:0] held;
+  wire        room = (held != DEPTH[4:0]) || pop;
+  wire        written = offer && room;
+  wire        dropped = offer && !room;
+  reg         pend_any;
+  reg         pend_close;
+  reg         pend_abort;
+  reg         pend_relock;
+  reg  [ 1:0] pend_open;
+  reg         pend_lock;
+  reg  [ 1:0] pend_lock_kind;
+  reg         pend_gap;
+  wire        word_any = pend_any || offer_any;
+  wire        word_close = pend_any ? pend_close : offer_close;
+  wire        word_abort = pend_any ? pend_abort : offer_abort;
+  wire        word_relock = pend_relock || offer_relock;
+  wire [ 1:0] word_open = pend_any ? pend_open : (pend_open | offer_open);
+  wire        word_lock = offer_any ? offer_lock : pend_lock;
+  wire [ 1:0] word_lock_kind = offer_any ? offer_lock_kind : pend_lock_kind;
+  // a START beat carries the kind of the reception it starts
+  wire [ 1:0] word_kind = word_lock ? word_lock_kind : word_open;
+  // tag order: start, last, abort, relock, ofdm, dsss, gap
+  wire [ 6:0] word_tags = {pend_gap, word_kind, word_relock, word_abort, word_close, word_lock};
   wire [31:0] word_data = cfg_chain_mask[0] ? offer_data : 32'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held      <= 5'd0;
-      pend_tags <= 6'd0;
-      pend_gap  <= 1'b0;
+      held           <= 5'd0;
+      pend_any       <= 1'b0;
+      pend_close     <= 1'b0;
+      pend_abort     <= 1'b0;
+      pend_relock    <= 1'b0;
+      pend_open      <= 2'b00;
+      pend_lock      <= 1'b0;
+      pend_lock_kind <= 2'b00;
+      pend_gap       <= 1'b0;
     end else begin
       held <= held + {4'd0, written} - {4'd0, pop};
       if (dropped) begin
-        pend_tags <= pend_tags | offer_tags;
-        pend_gap  <= 1'b1;
+        pend_any       <= word_any;
+        pend_close     <= word_close;
+        pend_abort     <= word_abort;
+        pend_relock    <= word_relock;
+        pend_open      <= word_open;
+        pend_lock      <= word_lock;
+        pend_lock_kind <= word_lock_kind;
+        pend_gap       <= 1'b1;
       end else if (written) begin
-        pend_tags <= 6'd0;
-        pend_gap  <= 1'b0;
+        pend_any       <= 1'b0;
+        pend_close     <= 1'b0;
+        pend_abort     <= 1'b0;
+        pend_relock    <= 1'b0;
+        pend_open      <= 2'b00;
+        pend_lock      <= 1'b0;
+        pend_lock_kind <= 2'b00;
+        pend_gap       <= 1'b0;
       end
     end
   end
@@ -187,12 +268,20 @@ module gdf_chz_out_formal (
       h_slot :
       assert (!armed || ((slot_tags == token) && (slot_word[31:0] == token_data) &&
           (slot_word[55:32] == token_ts) && (slot_word[59:56] == token_num)));
-      h_window : assert ((u_out.window_acc == seen_tags) && (u_out.fall_acc == seen_fall));
-      h_offer : assert ((u_out.tag_valid == offer) && (!offer || (u_out.tag_flags == offer_tags)));
+      h_window :
+      assert ((u_out.window_acc[8:0] == {win_any, win_lock ? win_lock_kind : 2'b00, win_open,
+                                          win_relock, win_abort, win_close, win_lock}) &&
+          (u_out.fall_acc == seen_fall));
+      h_offer :
+      assert ((u_out.tag_valid == offer) && (u_out.tag_flags[8:0] == {offer_any, offer_lock ?
+          offer_lock_kind : 2'b00, offer_open, offer_relock, offer_abort, offer_close, offer_lock}));
       h_offer_fields :
       assert (!offer || ((u_out.tag_ts == offer_ts) && (u_out.tag_rx_num == offer_num) &&
           (u_out.tag_data == offer_data)));
-      h_pending : assert ((u_out.pend_flags == pend_tags) && (u_out.pend_gap == pend_gap));
+      h_pending :
+      assert ((u_out.pend_flags[8:0] == {pend_any, pend_lock ? pend_lock_kind : 2'b00, pend_open,
+                                          pend_relock, pend_abort, pend_close, pend_lock}) &&
+          (u_out.pend_gap == pend_gap));
     end
   end
 

@@ -304,17 +304,28 @@ class ChzModel {
   uint64_t relock_tag_time_valid_ = 0;
   uint32_t relock_tag_time_ = 0;
   std::deque<std::pair<uint32_t, Cursor>> cursor_hist_;
+  // Lock and close events since the last written beat of a stream, in cursor
+  // order, with the reception state of the cursor before the first of them.
+  struct StreamEvent {
+    bool lock, kind, abort;
+  };
+  struct Span {
+    bool begun = false;
+    bool open = false, kind = false;
+    std::vector<StreamEvent> events;
+    bool relock = false;
+  };
+  static void span_tags(const Span &span, Beat &b);
   // per stream window accumulation and FIFO
   struct StreamState {
-    uint64_t window = 0;  // OR of tag bits
+    Span window;
     bool window_fall = false;
     bool have_tag_reg = false;
     Beat tag_reg;
+    Span tag_span;
     std::deque<Beat> fifo;
     bool gap = false;
-    uint64_t pending = 0;
-    bool pending_last = false;
-    bool window_last = false;
+    Span pending;
   } st_[kStreams];
   uint64_t dropped_[kStreams] = {};
   unsigned ovf_next_ = 0;  // a drop is reported in the cycle after its write cycle

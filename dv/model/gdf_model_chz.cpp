@@ -110,17 +110,21 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
       Beat b = ss.tag_reg;
       for (int n = 0; n < kMaxChains; ++n)
         if (!((in.cfg.chain_mask >> n) & 1) || n >= num_chains_) b.lane[n] = 0;
+      // the events of dropped beats run ahead of those of the next written beat
+      Span span = ss.gap ? ss.pending : ss.tag_span;
+      if (ss.gap) {
+        span.events.insert(span.events.end(), ss.tag_span.events.begin(), ss.tag_span.events.end());
+        span.relock |= ss.tag_span.relock;
+      }
       if (ss.fifo.size() >= static_cast<size_t>(kFifoDepth)) {
         ovf_next_ |= 1u << s;
         ss.gap = true;
-        ss.pending |= b.tuser & (kTuserStart | kTuserRelock | kTuserAbort | kTuserOfdm | kTuserDsss);
-        ss.pending_last |= b.tlast;
+        ss.pending = span;
         ++dropped_[s];
       } else {
-        b.tuser |= ss.pending | (ss.gap ? kTuserGap : 0);
-        b.tlast |= ss.pending_last;
-        ss.pending = 0;
-        ss.pending_last = false;
+        span_tags(span, b);
+        if (ss.gap) b.tuser |= kTuserGap;
+        ss.pending = Span();
         ss.gap = false;
         ss.fifo.push_back(b);
       }
@@ -178,8 +182,11 @@ void ChzModel::step(const ChzIn &in, ChzOut &out) {
 
 bool ChzModel::streams_idle_registers() const {
   if (!queue_.empty() || open_) return false;
+  auto has_close = [](const Span &span) {
+    return std::any_of(span.events.begin(), span.events.end(), [](const StreamEvent &e) { return !e.lock; });
+  };
   for (const auto &ss : st_)
-    if (ss.window_last || (ss.have_tag_reg && ss.tag_reg.tlast)) return false;
+    if (has_close(ss.window) || (ss.have_tag_reg && has_close(ss.tag_span))) return false;
   return true;
 }
 
@@ -219,20 +226,23 @@ void ChzModel::cursor_step(uint32_t T, uint64_t cycle) {
 
   en_out_.push_back({cycle + 2, {cur.ofdm, cur.dsss}});
 
-  uint64_t tags = (cur.start ? kTuserStart : 0) | (cur.relock ? kTuserRelock : 0) |
-                  (cur.abort ? kTuserAbort : 0) | (cur.ofdm ? kTuserOfdm : 0) |
-                  (cur.dsss ? kTuserDsss : 0);
   for (int s = 0; s < kStreams; ++s) {
     StreamState &ss = st_[s];
-    ss.window |= tags;
-    ss.window_last |= cur.last;
+    Span &w = ss.window;
+    if (!w.begun) {
+      w.begun = true;
+      w.open = was_open;
+      w.kind = was_kind;
+    }
+    if (cur.last) w.events.push_back({false, false, cur.abort});
+    if (cur.start) w.events.push_back({true, kind_, false});
+    w.relock |= cur.relock;
     ss.window_fall |= cur.fall;
     if (T % kSpacing[s] != 0) continue;
     bool admit = cur.en || ss.window_fall;
     if (admit) {
       Beat b;
-      b.tuser = T | (static_cast<uint64_t>(cur.rx_num) << kTuserRxNum) | ss.window;
-      b.tlast = ss.window_last;
+      b.tuser = T | (static_cast<uint64_t>(cur.rx_num) << kTuserRxNum);
       for (int n = 0; n < num_chains_; ++n) {
         Cplx v;
         if (!tree_[n].data_leg(s, T, v)) throw std::runtime_error("data leg sample not ready");
@@ -242,12 +252,27 @@ void ChzModel::cursor_step(uint32_t T, uint64_t cycle) {
         b.lane[n] = (yq << 16) | yi;
       }
       ss.tag_reg = b;
+      ss.tag_span = w;
       ss.have_tag_reg = true;
     }
-    ss.window = 0;
-    ss.window_last = false;
+    w = Span();
     ss.window_fall = false;
   }
+}
+
+// Tags of a beat from the events since the last written beat: tlast closes the
+// reception open before them, START opens the one open after them, and a
+// reception locked and closed in between shows no tag.
+void ChzModel::span_tags(const Span &span, Beat &b) {
+  const auto &ev = span.events;
+  bool start = !ev.empty() && ev.back().lock;
+  bool last = !ev.empty() && !ev.front().lock;
+  bool abort = last && ev.front().abort;
+  bool open_kind_shown = !start && span.open;
+  b.tuser |= (start ? kTuserStart : 0) | (span.relock ? kTuserRelock : 0) | (abort ? kTuserAbort : 0);
+  if (start) b.tuser |= ev.back().kind ? kTuserDsss : kTuserOfdm;
+  if (open_kind_shown) b.tuser |= span.kind ? kTuserDsss : kTuserOfdm;
+  b.tlast = last;
 }
 
 }  // namespace gdf

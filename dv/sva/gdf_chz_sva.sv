@@ -183,61 +183,122 @@ module gdf_chz_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(write && drop));
 
   // RECEPTION ORDER
-  // A START that is not also a tlast must find the previous reception closed.
-  // Locks are at least 275 cycles apart, so a beat with START and tlast and no
-  // GAP holds either a close and the next lock or one whole short reception,
-  // and the open state is the same after it. With GAP the merged window can
-  // hold more events, so the order is not known until the next beat with only
-  // one of the two tags.
-  reg  open_written;
-  reg  open_known;
-  wire word_start;
-  wire word_last;
-  wire word_gap;
+  // Read in cursor order, tlast closes the reception open on the stream and
+  // START opens the next one, so a START alone finds the stream closed, a
+  // tlast finds it open, and a beat without START carries the kind of the
+  // reception open before it.
+  reg        open_written;
+  reg  [1:0] open_kind;
+  wire       word_start;
+  wire       word_last;
+  wire       word_abort;
+  wire [1:0] word_kind;
 
   assign word_start = word_in[TUSER_LSB+START];
   assign word_last  = word_in[LAST];
-  assign word_gap   = word_in[TUSER_LSB+GAP];
+  assign word_abort = word_in[TUSER_LSB+ABORT];
+  assign word_kind  = {word_in[TUSER_LSB+DSSS], word_in[TUSER_LSB+OFDM]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_written <= 1'b0;
-      open_known   <= 1'b1;
+      open_kind    <= 2'b00;
     end else if (write) begin
-      if (word_start && word_last) begin
-        open_known <= open_known && !word_gap;
-      end else if (word_start) begin
+      if (word_start) begin
         open_written <= 1'b1;
-        open_known   <= 1'b1;
+        open_kind    <= word_kind;
       end else if (word_last) begin
         open_written <= 1'b0;
-        open_known   <= 1'b1;
       end
     end
   end
 
   a_start_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write && word_start && !word_last && open_known |-> !open_written);
+                   write && word_start && !word_last |-> !open_written);
+
+  a_last_closes_open :
+  assert property (@(posedge clk) disable iff (!rst_n) write && word_last |-> open_written);
+
+  a_abort_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n) write && word_abort |-> word_last);
+
+  a_start_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && word_start |-> (word_kind == 2'b01) || (word_kind == 2'b10));
+
+  a_open_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write && !word_start |-> word_kind == (open_written ? open_kind : 2'b00));
 
   // TAGS OF EVERY BEAT
   // A model of the window, admission, drop and pending rules gives the tags of
-  // each written beat, kept in order of writing.
+  // each written beat, kept in order of writing. The events since the last
+  // written beat are followed in cursor order: whether any came, whether the
+  // first was a close and an abort, the kind held up to the first event,
+  // whether the latest was a lock and its kind.
   localparam integer DEPTH = 16;
-  reg [5:0] seen_tags;
+  // cursor tags: start, last, abort, relock, ofdm, dsss
+  wire at_start = cursor_tags[0];
+  wire at_last = cursor_tags[1];
+  wire at_abort = cursor_tags[2];
+  wire at_relock = cursor_tags[3];
+  wire [1:0] at_kind = cursor_tags[5:4];
+  // span state: any, first close, its abort, relock, open kind, latest lock, its kind
+  reg win_any;
+  reg win_close;
+  reg win_abort;
+  reg win_relock;
+  reg [1:0] win_open;
+  reg win_lock;
+  reg [1:0] win_lock_kind;
   reg seen_fall;
   reg offer;
-  reg [5:0] offer_tags;
+  reg offer_any;
+  reg offer_close;
+  reg offer_abort;
+  reg offer_relock;
+  reg [1:0] offer_open;
+  reg offer_lock;
+  reg [1:0] offer_lock_kind;
+  reg pend_any;
+  reg pend_close;
+  reg pend_abort;
+  reg pend_relock;
+  reg [1:0] pend_open;
+  reg pend_lock;
+  reg [1:0] pend_lock_kind;
   reg [4:0] held;
-  reg [5:0] pend_tags;
   reg pend_gap;
   reg dropped_q;
   reg [6:0] model_tags[0:DEPTH-1];
+
+  // window with this cursor time
+  wire now_any = win_any || at_start || at_last;
+  wire now_close = win_any ? win_close : at_last;
+  wire now_abort = win_any ? win_abort : (at_last && at_abort);
+  wire now_relock = win_relock || at_relock;
+  wire [1:0] now_open = (win_any || (at_start && !at_last)) ? win_open : (win_open | at_kind);
+  wire now_lock = at_start || (!at_last && win_lock);
+  wire [1:0] now_lock_kind = at_start ? at_kind : win_lock_kind;
+
+  // pending runs ahead of the offered beat
+  wire word_any = pend_any || offer_any;
+  wire word_close = pend_any ? pend_close : offer_close;
+  wire word_abort_m = pend_any ? pend_abort : offer_abort;
+  wire word_relock = pend_relock || offer_relock;
+  wire [1:0] word_open = pend_any ? pend_open : (pend_open | offer_open);
+  wire word_lock = offer_any ? offer_lock : pend_lock;
+  wire [1:0] word_lock_kind = offer_any ? offer_lock_kind : pend_lock_kind;
+  wire [1:0] word_kind_m = word_lock ? word_lock_kind : word_open;
+
   wire pop = tvalid && tready;
   wire room = (held != DEPTH[4:0]) || pop;
   wire offer_written = offer && room;
   wire offer_dropped = offer && !room;
-  wire [6:0] word_tags = {pend_gap, offer_tags | pend_tags};
+  wire [6:0] word_tags = {
+    pend_gap, word_kind_m[1], word_kind_m[0], word_relock, word_abort_m, word_close, word_lock
+  };
   wire [4:0] write_slot = held - {4'd0, pop};
   wire [6:0] out_tags = {
     tuser[GAP], tuser[DSSS], tuser[OFDM], tuser[RELOCK], tuser[ABORT], tlast, tuser[START]
@@ -246,33 +307,81 @@ module gdf_chz_out_sva #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_tags  <= 6'd0;
-      seen_fall  <= 1'b0;
-      offer      <= 1'b0;
-      offer_tags <= 6'd0;
-      held       <= 5'd0;
-      pend_tags  <= 6'd0;
-      pend_gap   <= 1'b0;
-      dropped_q  <= 1'b0;
+      win_any         <= 1'b0;
+      win_close       <= 1'b0;
+      win_abort       <= 1'b0;
+      win_relock      <= 1'b0;
+      win_open        <= 2'b00;
+      win_lock        <= 1'b0;
+      win_lock_kind   <= 2'b00;
+      seen_fall       <= 1'b0;
+      offer           <= 1'b0;
+      offer_any       <= 1'b0;
+      offer_close     <= 1'b0;
+      offer_abort     <= 1'b0;
+      offer_relock    <= 1'b0;
+      offer_open      <= 2'b00;
+      offer_lock      <= 1'b0;
+      offer_lock_kind <= 2'b00;
+      pend_any        <= 1'b0;
+      pend_close      <= 1'b0;
+      pend_abort      <= 1'b0;
+      pend_relock     <= 1'b0;
+      pend_open       <= 2'b00;
+      pend_lock       <= 1'b0;
+      pend_lock_kind  <= 2'b00;
+      held            <= 5'd0;
+      pend_gap        <= 1'b0;
+      dropped_q       <= 1'b0;
       for (slot = 0; slot < DEPTH; slot = slot + 1) model_tags[slot] <= 7'd0;
     end else begin
       if (beat_valid) begin
-        seen_tags <= 6'd0;
-        seen_fall <= 1'b0;
+        win_any       <= 1'b0;
+        win_close     <= 1'b0;
+        win_abort     <= 1'b0;
+        win_relock    <= 1'b0;
+        win_open      <= 2'b00;
+        win_lock      <= 1'b0;
+        win_lock_kind <= 2'b00;
+        seen_fall     <= 1'b0;
       end else begin
-        seen_tags <= seen_tags | cursor_tags;
-        seen_fall <= seen_fall | cursor_fall;
+        win_any       <= now_any;
+        win_close     <= now_close;
+        win_abort     <= now_abort;
+        win_relock    <= now_relock;
+        win_open      <= now_open;
+        win_lock      <= now_lock;
+        win_lock_kind <= now_lock_kind;
+        seen_fall     <= seen_fall | cursor_fall;
       end
-      offer      <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
-      offer_tags <= seen_tags | cursor_tags;
-      held       <= held + {4'd0, offer_written} - {4'd0, pop};
-      dropped_q  <= offer_dropped;
+      offer           <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
+      offer_any       <= beat_valid && now_any;
+      offer_close     <= beat_valid && now_close;
+      offer_abort     <= beat_valid && now_abort;
+      offer_relock    <= beat_valid && now_relock;
+      offer_open      <= beat_valid ? now_open : 2'b00;
+      offer_lock      <= beat_valid && now_lock;
+      offer_lock_kind <= beat_valid ? now_lock_kind : 2'b00;
+      held            <= held + {4'd0, offer_written} - {4'd0, pop};
+      dropped_q       <= offer_dropped;
       if (offer_dropped) begin
-        pend_tags <= pend_tags | offer_tags;
-        pend_gap  <= 1'b1;
+        pend_any       <= word_any;
+        pend_close     <= word_close;
+        pend_abort     <= word_abort_m;
+        pend_relock    <= word_relock;
+        pend_open      <= word_open;
+        pend_lock      <= word_lock;
+        pend_lock_kind <= word_lock_kind;
+        pend_gap       <= 1'b1;
       end else if (offer_written) begin
-        pend_tags <= 6'd0;
-        pend_gap  <= 1'b0;
+        pend_any       <= 1'b0;
+        pend_close     <= 1'b0;
+        pend_abort     <= 1'b0;
+        pend_relock    <= 1'b0;
+        pend_open      <= 2'b00;
+        pend_lock      <= 1'b0;
+        pend_lock_kind <= 2'b00;
+        pend_gap       <= 1'b0;
       end
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
         if (offer_written && (slot[4:0] == write_slot)) model_tags[slot] <= word_tags;

@@ -91,55 +91,58 @@ void StreamMonitor::observe(int64_t now, bool valid, bool ready, const uint32_t 
   last_ts_ = ts_abs;
 
   // RECEPTION TAGS
-  if (beat.start) {
+  // Read in order: tlast closes the reception open before the beat, START opens
+  // reception RX_NUM with it. A number passed over without a START is a
+  // reception lost whole on this stream.
+  if (beat.abort && !beat.last) check.error("%s: ABORT without tlast at TS %u", n, beat.ts);
+  if (beat.last) {
     if (open()) {
-      if (beat.last) {
-        // the previous close and this lock fell in one window
-        receptions.back().closed = true;
-        receptions.back().last_ts = ts_abs;
-        receptions.back().last_gap = beat.gap;
-      } else {
-        check.error("%s: START at TS %u while reception %d is open", n, beat.ts, receptions.back().num);
-      }
+      StreamReception &rx = receptions.back();
+      rx.beats++;
+      if (beat.ofdm != rx.ofdm || beat.dsss != rx.dsss)
+        if (!beat.start)
+          check.error("%s: enable bits OFDM %d DSSS %d on the tlast beat of reception %d at TS %u", n, beat.ofdm,
+                      beat.dsss, rx.num, beat.ts);
+      if (beat.relock && rx.relock_ts < 0 && !beat.start) rx.relock_ts = ts_abs;
+      rx.closed = true;
+      rx.last_ts = ts_abs;
+      rx.last_gap = beat.gap;
+      rx.abort = beat.abort;
+    } else {
+      check.error("%s: tlast at TS %u with no reception open", n, beat.ts);
     }
-    int expected = any_ ? (current_num_ + 1) & 15 : 1;
-    if (any_ && beat.rx_num != expected)
-      check.error("%s: START RX_NUM %d, expected %d", n, beat.rx_num, expected);
+  }
+  const int passed = (beat.rx_num - current_num_ - (beat.start ? 1 : 0)) & 15;
+  for (int k = 1; k <= passed; k++) lost.push_back({(current_num_ + k) & 15, ts_abs, beat.gap});
+  if (passed && !beat.gap && passed > 1)
+    check.error("%s: %d receptions lost at TS %u without GAP", n, passed, beat.ts);
+  current_num_ = beat.rx_num;
+  if (beat.start) {
+    if (open()) check.error("%s: START at TS %u while reception %d is open", n, beat.ts, receptions.back().num);
     StreamReception rx;
     rx.num = beat.rx_num;
     rx.ofdm = beat.ofdm;
     rx.dsss = beat.dsss;
     rx.start_ts = ts_abs;
     rx.start_gap = beat.gap;
+    rx.beats = 1;
+    if (beat.relock) rx.relock_ts = ts_abs;
     receptions.push_back(rx);
-    current_num_ = beat.rx_num;
     any_ = true;
     if (beat.ofdm == beat.dsss)
       check.error("%s: START beat at TS %u with OFDM_EN %d DSSS_EN %d", n, beat.ts, beat.ofdm, beat.dsss);
-  } else if (beat.rx_num != current_num_ && !(beat.last && open())) {
-    check.error("%s: RX_NUM %d at TS %u, latest reception is %d", n, beat.rx_num, beat.ts, current_num_);
-  }
-
-  if (open()) {
-    StreamReception &rx = receptions.back();
-    rx.beats++;
-    if (beat.ofdm != rx.ofdm || beat.dsss != rx.dsss)
-      check.error("%s: enable bits OFDM %d DSSS %d inside reception %d at TS %u", n, beat.ofdm,
-                  beat.dsss, rx.num, beat.ts);
-    if (beat.relock && rx.relock_ts < 0) rx.relock_ts = ts_abs;
-    if (beat.last) {
-      rx.closed = true;
-      rx.last_ts = ts_abs;
-      rx.last_gap = beat.gap;
-      rx.abort = beat.abort;
-    }
-  } else {
-    if (beat.ofdm || beat.dsss)
+  } else if (!beat.last) {
+    if (open()) {
+      StreamReception &rx = receptions.back();
+      rx.beats++;
+      if (beat.ofdm != rx.ofdm || beat.dsss != rx.dsss)
+        check.error("%s: enable bits OFDM %d DSSS %d inside reception %d at TS %u", n, beat.ofdm, beat.dsss, rx.num,
+                    beat.ts);
+      if (beat.relock && rx.relock_ts < 0) rx.relock_ts = ts_abs;
+    } else if (beat.ofdm || beat.dsss) {
       check.error("%s: enable bits set outside a reception at TS %u", n, beat.ts);
-    if (beat.last && !beat.start) check.error("%s: tlast without START at TS %u", n, beat.ts);
-    if (beat.abort && !beat.last) check.error("%s: ABORT without tlast at TS %u", n, beat.ts);
+    }
   }
-  if (beat.abort && !beat.last) check.error("%s: ABORT without tlast at TS %u", n, beat.ts);
 }
 
 void Demod::drive(int64_t now) {
@@ -212,5 +215,6 @@ void Demod::observe_p20(const Beat &beat, int64_t now,
       ++it;
     }
   }
-  if (beat.last) session.closed = true;
+  // on a beat with tlast and START the tlast closed the session before this one
+  if (beat.last && !beat.start) session.closed = true;
 }

@@ -43,6 +43,13 @@ struct Backpressure {
   std::vector<std::pair<int64_t, int64_t>> hold_low;  // absolute cycle windows with tready low
 };
 
+// A reception whose number passed on a stream without a START beat.
+struct LostReception {
+  int num;
+  int64_t ts;  // absolute ADC time of the beat that showed it
+  bool gap;
+};
+
 class StreamMonitor {
  public:
   std::string name;
@@ -50,6 +57,7 @@ class StreamMonitor {
   int index = 0;
   Backpressure pressure;
   std::vector<StreamReception> receptions;
+  std::vector<LostReception> lost;
   std::vector<Beat> history;  // accepted beats, kept when `keep` is set
   bool keep = false;
   uint64_t beats = 0, gaps = 0;

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
 
 #include "tests.h"
@@ -52,21 +53,55 @@ struct Closing {
   bool abort;
 };
 
-// Every reception from `mark` on gets START and tlast on every stream, in order,
-// with ABORT exactly when `aborts` says so. Returns the receptions seen on p20.
-std::vector<Closing> check_receptions(Env &env, const std::vector<size_t> &marks, const std::vector<bool> &aborts,
+struct StreamMarks {
+  size_t receptions, lost;
+};
+
+std::vector<StreamMarks> stream_marks(Env &env) {
+  std::vector<StreamMarks> marks;
+  for (auto &stream : env.demod.streams) marks.push_back({stream.receptions.size(), stream.lost.size()});
+  return marks;
+}
+
+// Every reception from `marks` on either gets START and tlast on every stream,
+// in order, with ABORT exactly when `aborts` says so, or is lost whole there
+// (its lock and close fell in the window of one beat). Returns the receptions
+// seen on p20, a lost one as a lock and a close at the beat that showed it.
+std::vector<Closing> check_receptions(Env &env, const std::vector<StreamMarks> &marks, const std::vector<bool> &aborts,
                                       const char *phase) {
   std::vector<Closing> seen;
   const int wanted = (int)aborts.size();
   for (size_t s = 0; s < 5; s++) {
     const auto &stream = env.demod.streams[s];
-    const int count = (int)(stream.receptions.size() - marks[s]);
-    if (count != wanted)
-      env.check.error("%s, %s: %d receptions with START for %d locks", phase, stream.name.c_str(), count, wanted);
+    // receptions and lost ones in stream order, a lost one ahead of a START on its beat
+    struct Entry {
+      int64_t ts;
+      bool lost;
+      size_t index;
+    };
+    std::vector<Entry> order;
+    for (size_t k = marks[s].receptions; k < stream.receptions.size(); k++)
+      order.push_back({stream.receptions[k].start_ts, false, k});
+    for (size_t k = marks[s].lost; k < stream.lost.size(); k++) {
+      order.push_back({stream.lost[k].ts, true, k});
+      if (stream.lost[k].gap)
+        env.check.error("%s, %s: reception %d lost behind a GAP with tready high", phase, stream.name.c_str(),
+                        stream.lost[k].num);
+    }
+    std::stable_sort(order.begin(), order.end(),
+                     [](const Entry &a, const Entry &b) { return a.ts < b.ts || (a.ts == b.ts && a.lost && !b.lost); });
+    if ((int)order.size() != wanted)
+      env.check.error("%s, %s: %d receptions with START and %d lost whole for %d locks", phase, stream.name.c_str(),
+                      (int)(stream.receptions.size() - marks[s].receptions), (int)(stream.lost.size() - marks[s].lost),
+                      wanted);
     int64_t previous_last = -1;
-    for (size_t k = marks[s]; k < stream.receptions.size(); k++) {
-      const auto &rx = stream.receptions[k];
-      const size_t index = k - marks[s];
+    for (size_t index = 0; index < order.size(); index++) {
+      if (order[index].lost) {
+        const int64_t at = order[index].ts;
+        if (s == 0) seen.push_back({at, at, false});
+        continue;
+      }
+      const auto &rx = stream.receptions[order[index].index];
       const bool abort = index < aborts.size() && aborts[index];
       if (!rx.closed || rx.last_ts < 0)
         env.check.error("%s, %s: reception %d has no tlast", phase, stream.name.c_str(), rx.num);
@@ -116,8 +151,7 @@ std::string test_evq_burst(Env &env, Args &args) {
     env.write_field("RIFS", "WAIT", 0);
     env.write_field("RIFS", "RANGE", 400);
   });
-  std::vector<size_t> marks;
-  for (auto &stream : env.demod.streams) marks.push_back(stream.receptions.size());
+  std::vector<StreamMarks> marks = stream_marks(env);
 
   env.transmit(endless_stf(env, dbm, env.now() + us(1), us(30) * (wanted + burst + 4)));
   int locks = 0;
@@ -144,7 +178,7 @@ std::string test_evq_burst(Env &env, Args &args) {
   if (locks < wanted) env.check.error("only %d of %d receptions locked", locks, wanted);
 
   // RIFS burst: a report of an ended PPDU for every lock but the last
-  for (size_t s = 0; s < 5; s++) marks[s] = env.demod.streams[s].receptions.size();
+  marks = stream_marks(env);
   const size_t packets = env.mac.packets.size();
   const uint32_t rifs_before = env.counter(CNT_RIFS), stale_before = env.counter(CNT_STALE);
   std::vector<int64_t> burst_locks;
@@ -211,6 +245,222 @@ std::string test_evq_burst(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// MERGED RECEPTION TAGS
+// One RIFS burst on an endless L-STF, each lock closed by an L-SIG report whose
+// PPDU ends at once or 1 us later. Three receptions end at once, so their lock
+// and close tend to fall in the window of one p20 beat. Then tready is held low
+// on every stream over a whole reception, over a close and the next lock, and
+// over a close, a whole reception and the next lock. Every delivered beat of
+// the burst is checked against the tag rules worked from the lock and close
+// times that ofdm_en shows, and the three merged cases must each appear.
+struct MergeHold {
+  int from;
+  bool from_close;
+  int to;
+  bool to_close;
+};
+
+// expected tags of a beat whose events are those after `after` up to `ts`
+struct MergeTags {
+  bool start = false, last = false, abort = false, ofdm = false, dsss = false;
+  int rx_num = -1;
+};
+
+std::string test_stream_merge(Env &env, Args &args) {
+  const double dbm = args.number("dbm", -45);
+  // ppdu end after the lock (cycles), 0 for a PPDU that has already ended
+  const std::vector<int64_t> length = {0, 0, 0, 320, 320, 320, 320, 320, 320, 320};
+  const std::vector<MergeHold> holds = {{3, false, 3, true}, {4, true, 5, false}, {6, true, 8, false}};
+  const int receptions = (int)length.size();
+  bring_up(env, [&] {
+    env.write_field("MODE", "RIFS_EN", 1);
+    env.write_field("FLUSH", "FLUSH", 0);
+    env.write_field("RFIC", "SETTLE", 16);
+    env.write_field("LOOP", "N", 1);
+    env.write_field("LOOP", "DEV", 255);
+    env.write_field("OFDM", "WIN", 2);
+    env.write_field("OFDM", "PLATEAU", 1);
+    env.write_field("OFDM_X", "XTHRESH", 0);
+    env.write_field("RIFS", "WAIT", 0);
+    env.write_field("RIFS", "RANGE", 400);
+  });
+  env.demod.report_false_ofdm = false;
+  std::vector<StreamMarks> marks = stream_marks(env);
+  for (auto &stream : env.demod.streams) {
+    stream.keep = true;
+    stream.history.clear();
+  }
+  const int64_t burst_start = env.now();
+  env.transmit(endless_stf(env, dbm, env.now() + us(1), us(30) * (receptions + 4)));
+
+  // lock (polled) and close time of each reception, -1 until known
+  std::vector<int64_t> lock_seen, close_at;
+  std::vector<int> nums;
+  std::vector<std::vector<size_t>> hold_slot(holds.size());
+  auto anchor = [&](int rx, bool close) -> int64_t {
+    if (rx >= (int)lock_seen.size()) return -1;
+    return close ? close_at[rx] : lock_seen[rx];
+  };
+  int last_num = -1;
+  env.on_cycle = [&](Env &e) {
+    if (e.state() != ST_OFDM_SIG) return;
+    const int num = (int)(e.status() >> 4) & 15;
+    if (num == last_num || (int)lock_seen.size() == receptions) return;
+    last_num = num;
+    const int index = (int)lock_seen.size();
+    lock_seen.push_back(e.now());
+    nums.push_back(num);
+    close_at.push_back(-1);
+    if (index + 1 < receptions) {
+      Report report;
+      report.rx_num = num;
+      report.kind = FB_LSIG;
+      report.ok = true;
+      report.format = FMT_LEGACY;
+      report.ppdu_end = e.now() + length[index];
+      report.field_end = e.now();
+      e.demod.queue(report);
+      close_at[index] = report.ppdu_end;
+    }
+    // A hold starts 16 beats and 48 cycles before the beat of its first event
+    // is offered, so that beat finds the FIFO full, and ends 40 cycles after
+    // the beat of its last event.
+    for (size_t h = 0; h < holds.size(); h++) {
+      const int64_t from = anchor(holds[h].from, holds[h].from_close);
+      const int64_t to = anchor(holds[h].to, holds[h].to_close);
+      for (auto &stream : e.demod.streams) {
+        auto &windows = stream.pressure.hold_low;
+        if (hold_slot[h].size() < 5 && from >= 0) {
+          hold_slot[h].push_back(windows.size());
+          windows.push_back({from + LATENCY - 16 * stream.spacing - 48, INT64_MAX});
+        }
+        if (hold_slot[h].size() == 5 && to >= 0)
+          windows[hold_slot[h][stream.index]].second = to + LATENCY + 40 + stream.spacing;
+      }
+    }
+  };
+  env.enable(true);
+  const bool all = env.run_until([&] { return (int)lock_seen.size() == receptions; }, us(20) * (receptions + 1));
+  env.run(us(2));
+  env.on_cycle = nullptr;
+  if (!all) env.check.error("%d of %d receptions locked (state %s)", (int)lock_seen.size(), receptions,
+                            state_name(env.state()));
+  env.enable(false);
+  env.run(2 * LATENCY + us(4));
+  for (auto &stream : env.demod.streams) stream.pressure.hold_low.clear();
+  env.reconcile();
+
+  // LOCK AND CLOSE TIMES FROM OFDM_EN
+  struct Rx {
+    int64_t t0, t1;
+    int num;
+    bool abort;
+  };
+  std::vector<Rx> rx;
+  for (const auto &en : env.enables)
+    if (en.t0 >= burst_start && !en.dsss) rx.push_back({en.t0, en.t1, -1, false});
+  if (rx.size() != nums.size()) {
+    env.check.error("%zu enable rises for %zu locks", rx.size(), nums.size());
+    return fail_if_errors(env);
+  }
+  for (size_t k = 0; k < rx.size(); k++) {
+    rx[k].num = nums[k];
+    rx[k].abort = (int)k + 1 == receptions;
+    if (rx[k].t1 < 0) env.check.error("reception %d never closed", nums[k]);
+  }
+  // the last beat checked is the first at or after the close by ENABLE = 0
+  const int64_t fall = rx.empty() ? env.now() : rx.back().t1 + 16;
+  auto beat_at_or_after = [&](const Env &e, int64_t t, int spacing) {
+    const int64_t offset = t - e.ts0();
+    return e.ts0() + (offset + spacing - 1) / spacing * spacing;
+  };
+
+  // TAGS OF EVERY BEAT
+  auto tags_of = [&](int spacing, int64_t after, int64_t ts) {
+    MergeTags want;
+    struct Event {
+      int64_t time;
+      bool lock;
+      bool abort;
+    };
+    std::vector<Event> events;
+    bool open_before = false;
+    for (const Rx &r : rx) {
+      const int64_t start = beat_at_or_after(env, r.t0, spacing), last = beat_at_or_after(env, r.t1, spacing);
+      if (start > after && start <= ts) events.push_back({r.t0, true, false});
+      if (last > after && last <= ts) events.push_back({r.t1, false, r.abort});
+      if (start <= after && last > after) open_before = true;
+      if (r.t0 <= ts) want.rx_num = r.num;
+    }
+    std::sort(events.begin(), events.end(), [](const Event &a, const Event &b) { return a.time < b.time; });
+    want.last = !events.empty() && !events.front().lock;
+    want.abort = want.last && events.front().abort;
+    want.start = !events.empty() && events.back().lock;
+    want.ofdm = want.start || open_before;
+    return want;
+  };
+  int checked = 0;
+  for (int s = 0; s < 5; s++) {
+    const StreamMonitor &stream = env.demod.streams[s];
+    int64_t after = -1;
+    for (const Beat &beat : stream.history) {
+      const int64_t ts = env.abs_of_ts(beat.ts);
+      const int64_t span_after = after < 0 ? ts - stream.spacing : after;
+      after = ts;
+      if (ts < burst_start || ts > fall) continue;
+      MergeTags want = tags_of(stream.spacing, span_after, ts);
+      if (want.rx_num < 0) want.rx_num = beat.rx_num;  // before the burst
+      checked++;
+      if (beat.start != want.start || beat.last != want.last || beat.abort != want.abort || beat.ofdm != want.ofdm ||
+          beat.dsss || beat.rx_num != want.rx_num)
+        env.check.error("%s TS %lld: START %d tlast %d ABORT %d OFDM_EN %d DSSS_EN %d RX_NUM %d, the rules give "
+                        "%d %d %d %d 0 %d", stream.name.c_str(), (long long)ts, beat.start, beat.last, beat.abort,
+                        beat.ofdm, beat.dsss, beat.rx_num, want.start, want.last, want.abort, want.ofdm, want.rx_num);
+    }
+  }
+
+  // THE MERGED CASES
+  auto lost_on = [&](const StreamMonitor &stream, int num, bool gap) {
+    for (size_t k = marks[stream.index].lost; k < stream.lost.size(); k++)
+      if (stream.lost[k].num == num && stream.lost[k].gap == gap) return true;
+    return false;
+  };
+  auto merged_beat = [&](const StreamMonitor &stream, int num) {
+    for (const Beat &beat : stream.history)
+      if (beat.start && beat.last && beat.gap && beat.rx_num == num) return true;
+    return false;
+  };
+  int in_window = 0;
+  if (rx.size() == (size_t)receptions) {
+    const StreamMonitor &p20 = env.demod.streams[0];
+    for (int k = 0; k < 3; k++)
+      if (beat_at_or_after(env, rx[k].t0, 16) == beat_at_or_after(env, rx[k].t1, 16)) {
+        in_window++;
+        if (!lost_on(p20, rx[k].num, false))
+          env.check.error("p20: reception %d locked and closed in one window is not shown lost", rx[k].num);
+      }
+    int dropped_whole = 0, close_start = 0, close_whole_start = 0;
+    for (const StreamMonitor &stream : env.demod.streams) {
+      dropped_whole += lost_on(stream, rx[3].num, true);
+      close_start += merged_beat(stream, rx[5].num);
+      close_whole_start += merged_beat(stream, rx[8].num) && lost_on(stream, rx[7].num, true);
+    }
+    std::printf("receptions %d, beats checked %d, p20 lock and close in one window %d of 3, dropped whole on %d of 5 "
+                "streams, tlast and START on one beat on %d of 5, tlast, a whole reception and START on one beat on "
+                "%d of 5\n", receptions, checked, in_window, dropped_whole, close_start, close_whole_start);
+    if (!in_window) env.check.error("no reception locked and closed in one p20 window");
+    if (dropped_whole != 5) env.check.error("reception %d dropped whole on %d of 5 streams", rx[3].num, dropped_whole);
+    if (close_start != 5) env.check.error("tlast and the START of %d on one beat on %d of 5 streams", rx[5].num,
+                                          close_start);
+    if (close_whole_start != 5)
+      env.check.error("tlast, whole reception %d and the START of %d on one beat on %d of 5 streams", rx[7].num,
+                      rx[8].num, close_whole_start);
+  }
+  if (checked < 1000) env.check.error("only %d beats checked", checked);
+  return fail_if_errors(env);
+}
+
 TestRegistrar evq_burst("evq-burst", 20000000, test_evq_burst);
+TestRegistrar stream_merge("stream-merge", 20000000, test_stream_merge);
 
 }  // namespace

@@ -229,29 +229,53 @@ struct Expect {
   int rx_num = 0;
 };
 
-Expect expect_tags(int s, int64_t ts, const std::vector<Reception>& rx, const std::vector<Relock>& rl) {
+// Tags of the beat with timestamp ts whose events are those of the windows
+// after the delivered beat `after` (its own window, and those of the beats
+// dropped before it). The events are read in time order: tlast when the first
+// is a close, START when the latest is a lock, and a reception locked and
+// closed in between shows no tag.
+Expect expect_span(int s, int64_t after, int64_t ts, const std::vector<Reception>& rx, const std::vector<Relock>& rl) {
+  struct Event {
+    int64_t beat, time;
+    bool lock, abort;
+    int kind;
+  };
   Expect e;
   const int sp = kSpacing[s];
+  std::vector<Event> events;
   int64_t latest = -1;
+  int open_kind = -1;
   for (const auto& r : rx) {
     const int64_t ts_start = first_at_or_after(r.t0, sp);
     const int64_t ts_last = first_at_or_after(r.t1, sp);
-    if (ts == ts_start) e.start = true;
-    if (ts == ts_last) {
-      e.last = true;
-      e.abort |= r.abort;
-    }
-    if (ts >= ts_start && ts <= ts_last) (r.kind ? e.dsss : e.ofdm) = true;
+    if (ts_start > after && ts_start <= ts) events.push_back({ts_start, r.t0, true, false, r.kind});
+    if (ts_last > after && ts_last <= ts) events.push_back({ts_last, r.t1, false, r.abort, r.kind});
+    if (ts_start <= after && ts_last > after) open_kind = r.kind;
     if (r.t0 <= ts && r.t0 > latest) {
       latest = r.t0;
       e.rx_num = r.num;
     }
   }
+  std::sort(events.begin(), events.end(), [](const Event& a, const Event& b) { return a.time < b.time; });
+  if (!events.empty() && !events.front().lock) {
+    e.last = true;
+    e.abort = events.front().abort;
+  }
+  int kind = open_kind;
+  if (!events.empty() && events.back().lock) {
+    e.start = true;
+    kind = events.back().kind;
+  }
+  if (kind >= 0) (kind ? e.dsss : e.ofdm) = true;
   for (const auto& x : rl) {
-    const int64_t at = std::max(x.r, x.cycle - kRelockReach);
-    if (ts == first_at_or_after(at, sp)) e.relock = true;
+    const int64_t at = first_at_or_after(std::max(x.r, x.cycle - kRelockReach), sp);
+    if (at > after && at <= ts) e.relock = true;
   }
   return e;
+}
+
+Expect expect_tags(int s, int64_t ts, const std::vector<Reception>& rx, const std::vector<Relock>& rl) {
+  return expect_span(s, ts - kSpacing[s], ts, rx, rl);
 }
 
 void check_tags(int s, const Beat& b, const Expect& e, bool gap) {
@@ -321,38 +345,33 @@ std::vector<Relock> relock_schedule() {
   return {{4503, 3803}, {13500, 12200}, {16500, 16530}};
 }
 
-void check_stream_tags(Dut& d, const std::vector<Reception>& rx, const std::vector<Relock>& rl, bool drops) {
+// Returns the number of streams on which the events of a dropped beat reached
+// a later beat.
+int check_stream_tags(Dut& d, const std::vector<Reception>& rx, const std::vector<Relock>& rl, bool drops) {
+  int merged_streams = 0;
   for (int s = 0; s < kStreams; ++s) {
     const auto& v = d.beats[s];
     const int sp = kSpacing[s];
     int64_t dropped = 0;
-    bool start_dropped = false, last_dropped = false;
+    bool merged = false;
     for (size_t k = 0; k < v.size(); ++k) {
-      Expect e = expect_tags(s, v[k].ts, rx, rl);
-      bool gap = false;
-      if (k) {
-        for (int64_t t = v[k - 1].ts + sp; t < v[k].ts; t += sp) {
-          Expect x = expect_tags(s, t, rx, rl);
-          gap = true;
-          ++dropped;
-          e.start |= x.start;
-          e.last |= x.last;
-          e.abort |= x.abort;
-          e.relock |= x.relock;
-          e.ofdm |= x.ofdm;
-          e.dsss |= x.dsss;
-          start_dropped |= x.start;
-          last_dropped |= x.last;
+      const int64_t after = k ? int64_t(v[k - 1].ts) : int64_t(v[k].ts) - sp;
+      const bool gap = v[k].ts > after + sp;
+      if (gap) {
+        dropped += (v[k].ts - after) / sp - 1;
+        for (const auto& r : rx) {
+          const int64_t a = first_at_or_after(r.t0, sp), b = first_at_or_after(r.t1, sp);
+          if ((a > after && a < v[k].ts) || (b > after && b < v[k].ts)) merged = true;
         }
       }
-      check_tags(s, v[k], e, gap);
+      check_tags(s, v[k], expect_span(s, after, v[k].ts, rx, rl), gap);
     }
     if (dropped != d.ovf[s])
       fail("%s: %lld beats missing, ovf_inc pulsed %lld times", kName[s], (long long)dropped, (long long)d.ovf[s]);
     if (!drops && dropped) fail("%s: beats dropped with tready high", kName[s]);
-    if (drops && !(start_dropped && last_dropped))
-      fail("%s: forced overflow missed (start dropped %d, tlast dropped %d)", kName[s], start_dropped, last_dropped);
+    merged_streams += merged;
   }
+  return merged_streams;
 }
 
 int test_tags() {
@@ -410,7 +429,46 @@ int test_backpressure() {
     for (int s = 0; s < kStreams; ++s) *d.tready(s) = !stalled && (c > end - 1500 || ready(rng));
     d.step();
   }
-  check_stream_tags(d, rx, rl, true);
+  if (check_stream_tags(d, rx, rl, true) != kStreams) fail("forced overflow missed a tag on some stream");
+  return failures;
+}
+
+// MERGED TAGS
+// A reception locked and closed inside one p20 window, one whose beats are all
+// dropped, a close and the next lock on one beat after drops, and a close, a
+// whole reception and the next lock on one beat.
+int test_merge() {
+  Dut d;
+  defaults(d);
+  d.reset();
+  const std::vector<Reception> rx = {
+      {3001, 3001, 0, 1, 3006, 3006, true},    // one p20 window
+      {3800, 3800, 1, 2, 4400, 4400, false},   // every beat dropped
+      {5500, 5500, 0, 3, 6000, 6000, false},   // its tlast ...
+      {6300, 6300, 1, 4, 7000, 7000, true},    // ... and this START on one beat
+      {8000, 8000, 1, 5, 8400, 8400, true},    // its tlast ...
+      {8700, 8700, 0, 6, 9000, 9000, false},   // ... this whole reception
+      {9300, 9300, 0, 7, 10000, 10000, false}, // ... and this START on one beat
+  };
+  const std::vector<std::pair<int64_t, int64_t>> stalls = {
+      {3800 + kLatency - 300, 4400 + kLatency + 40},
+      {6000 + kLatency - 300, 6300 + kLatency + 40},
+      {8400 + kLatency - 300, 9300 + kLatency + 40},
+  };
+  const int64_t end = 12500;
+  while (d.cycle < end) {
+    d.m->enable = d.cycle >= 100;
+    drive_events(d, rx, {});
+    bool stalled = false;
+    for (const auto& w : stalls) stalled |= d.cycle >= w.first && d.cycle < w.second;
+    d.set_tready(!stalled);
+    d.step();
+  }
+  if (check_stream_tags(d, rx, {}, true) != kStreams) fail("a stall dropped no reception tag on some stream");
+  // The rule itself, on p20: the whole short reception and the dropped ones show no tag.
+  int starts = 0;
+  for (const auto& b : d.beats[0]) starts += static_cast<int>(b.tuser >> kStart & 1);
+  if (starts != 4) fail("p20: %d START beats, expected 4 (receptions 3, 4, 5 and 7)", starts);
   return failures;
 }
 
@@ -598,6 +656,7 @@ int main(int argc, char** argv) {
   if (name == "tags") fn = test_tags;
   if (name == "backpressure") fn = test_backpressure;
   if (name == "enable") fn = test_enable;
+  if (name == "merge") fn = test_merge;
   if (name == "theta") fn = test_theta;
   if (name == "gain") fn = test_gain;
   if (name == "wrap") {

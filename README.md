@@ -245,7 +245,8 @@ requirements' figures.
 | event queue never full at a push, any detector timing | proved (pdr) | | `make formal` (`evq_bound`) |
 | IGNORE over after the signal that caused it ends, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS, 20 MHz | 5.15 to 5.31 us after the signal end, RTL commit 5c40962 | 5.49 us, the bound of the interface specification at the reset values | `top-ignore-strong`, `top-ignore-bound` |
 | the same at 40, 80 and 160 MHz (SIG failure at -60 and -20 dBm, SIG timeout, watchdog, 5 GHz DSSS, primary drawn) | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the signal end, RTL commit 5c40962 | 5.49 us | `top-ignore-bound-40`, `-80`, `-160` |
-| lock and close events pending at once in the event queue, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast, no divergence | | `top-evq-burst` |
+| lock and close events pending at once in the event queue, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast or shown lost whole by RX_NUM, no divergence | | `top-evq-burst` |
+| merged reception tags: lock and close in one beat window, a reception dropped whole, a close and the next START on one beat, a close, a whole reception and the next START on one beat | every case produced (3 of 3 in one `p20` window, the others on 5 of 5 streams), 4,465 beats checked against the rule, no divergence | every beat as the merged-tag rule of the specification gives | `top-dir-stream-merge` |
 | stream FIFO, stream tags and event queue: nothing lost, duplicated or reordered | proved (pdr, k-induction) | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
