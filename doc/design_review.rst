@@ -403,3 +403,8 @@ The rows marked A come from a release audit of the stream interface.
      - high
      - Fixed: the interface specification reads the events of a beat in time order (``tlast`` the first a close, ``START`` the last a lock, the enable bits of the reception started or of the one open before), and a reception without a beat of its own gets no tag and is shown by ``RX_NUM``. ``gdf_chz_out`` keeps an event summary per window and per pending run in place of the OR, and the reference model, the bound checker and the ``chz_out`` proof follow the rule.
      - ``top-dir-stream-merge``, ``chz_streams_merge``, ``make formal-chz_out``, ``chz-ovf-cycle``
+   * - A-2
+     - Nothing asserted that relock pulses are at least L apart, which the channelizer needs because a pulse replaces an open relock window.
+     - medium
+     - ``a_relock_spacing`` in the channelizer checker. The state machine notes (Relock spacing) show why the pulses keep L while the demodulator reports after the ``START`` beat, and the known issues list the case of a demodulator that does not.
+     - every top-level test and the ``chz`` and ``chz_streams`` unit tests (bound checker)

@@ -344,7 +344,8 @@ that one control decision lines up on every stream.
 DSSS enable rises) in cycle *t0*. Its lock time is *t0* and its number is the
 previous number plus one, modulo 16. The reception is closed at a close time
 *t1* in ADC time: the reported PPDU end for a normal end, or the cycle of the
-decision for an abnormal one. On every stream:
+decision for an abnormal one. On every stream (merged tags below give the
+order when one beat stands for more than one lock or close):
 
 - ``START`` is set on the first beat with ``TS`` >= *t0*;
 - ``tlast`` is set on the first beat with ``TS`` >= *t1*, and ``ABORT`` with it when the end is abnormal;
@@ -373,8 +374,8 @@ A beat with both ``tlast`` and ``START`` therefore closes the previous
 reception and then starts reception ``RX_NUM`` with itself. A reception whose
 lock and close both fall in the events of one beat has no beat of its own on
 that stream and is lost whole there. It gets no ``START``, no ``tlast`` and no
-tag of its own, and ``RX_NUM`` shows it: a reception number that a beat passes
-over without a ``START`` beat of its own was lost whole on that stream. On a
+tag of its own, and ``RX_NUM`` shows it: a number that ``RX_NUM`` passes over
+without a ``START`` beat of its own is a reception lost whole on that stream. On a
 ``START`` beat the receptions lost are those numbered between the previous
 ``START`` and ``RX_NUM``, and on another beat those after the previous
 ``START`` up to ``RX_NUM``. Without ``GAP`` a beat passes over at most one

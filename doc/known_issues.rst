@@ -206,8 +206,12 @@ Weaknesses found by tests, probes or reasoning
   ``meas_valid`` while the new window length applies at once. The engine
   itself restarts its windows, so this looks like a checker fault. It was
   seen from ``top-evq-burst`` with ``--short_win=8`` and ``--short_win=4``.
-- Two relock pulses must be at least L apart, because a relock pulse replaces
-  a relock window that is still open.
+- Two relock pulses are more than L apart only while the demodulator names a
+  reception in a report after its ``START`` beat (state machine notes, Relock
+  spacing). A demodulator that reported ahead of its beats could bring two
+  pulses within L, and the later pulse would replace the open relock window.
+  ``a_relock_spacing`` flags it in simulation, and nothing in the design
+  guards against it.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its
   number (interface specification, Output streams, merged tags). Behind a
   ``GAP`` that hides more than 15 receptions the count is known only modulo 16.

@@ -171,7 +171,9 @@ The theta line first reads the relock register for the beat timestamp
 relock (*r* earlier than that) starts the new theta at *ts* = *c* - L + 19.
 The ``RELOCK`` tag is raised at time max(*r*, *c* - L + 19), on the first beat
 of every stream with the new theta. A relock pulse while a previous window is
-still open replaces it, so relock pulses must be at least L cycles apart.
+still open replaces it, so relock pulses must be at least L cycles apart. The
+bound checker asserts it at the port (``a_relock_spacing``), and the state
+machine notes (Relock spacing) show why the pulses keep it.
 
 Reception events
 ----------------

@@ -385,6 +385,23 @@ by the queue. This holds for any detector timing. With the detector timing
 of the stream notes at most nine events are pending at a lock decision, so
 the deferral is not expected in operation. ``make formal-evq_bound`` proves it.
 
+Relock spacing
+--------------
+
+Two ``relock_valid`` pulses at the channelizer must be at least L apart,
+because a pulse replaces a relock window that is still open (channelizer
+notes, Relock). The machine gives at most one ``cmd_relock`` per reception
+(``fsm_relocked_q`` is cleared at the lock and set by the relock), only from a
+report taken while the reception is open, and ``gdf_gcl`` pulses
+``relock_valid`` at most 257 cycles after the command, so the pulse of
+reception *n* comes at most 257 cycles after its close. The next OFDM lock
+comes at least 274 cycles after that close (correlator restart), and the
+relock report of the next reception names its number, which the demodulator
+reads from its ``START`` beat, offered no earlier than L after the lock. The
+next pulse therefore comes at least L + 274 + 2 - 257 cycles, more than L,
+after the first. ``a_relock_spacing`` of the channelizer checker asserts the
+spacing in every simulation.
+
 Counters
 --------
 

@@ -1,4 +1,4 @@
-// Bound checks of the channelizer output stage: stream handshake, FIFOs, tag order and stream idle.
+// Bound checks of the channelizer output stage: stream handshake, FIFOs, tag order, stream idle and relock spacing.
 
 // TOP
 module gdf_chz_sva #(
@@ -8,7 +8,8 @@ module gdf_chz_sva #(
     parameter integer DELAY_S20  = 2,
     parameter integer DELAY_P40  = 2,
     parameter integer DELAY_P80  = 2,
-    parameter integer DELAY_W160 = 2
+    parameter integer DELAY_W160 = 2,
+    parameter integer DATA_LAT   = 1216
 ) (
     input wire          clk,
     input wire          rst_n,
@@ -24,6 +25,7 @@ module gdf_chz_sva #(
     input wire [NC-1:0] meas_chain_valid,
     input wire          rx_lock,
     input wire          rx_close,
+    input wire          relock_valid,
     input wire          cursor_start,
     input wire          cursor_last,
     input wire          cursor_enable,
@@ -100,6 +102,28 @@ module gdf_chz_sva #(
       streams_idle |-> (entries == 4'd0) && !applied_open && (last_window == 5'd0) &&
       (last_offer == 5'd0) && !cursor_last && !rx_lock && !rx_close);
 
+  // RELOCK SPACING
+  // A relock pulse replaces the window of the pulse before it, so two pulses
+  // must be at least L apart.
+  reg [10:0] since_relock;
+  reg        relock_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_relock <= 11'd0;
+      relock_seen  <= 1'b0;
+    end else if (relock_valid) begin
+      since_relock <= 11'd1;
+      relock_seen  <= 1'b1;
+    end else if (since_relock < DATA_LAT[10:0]) begin
+      since_relock <= since_relock + 11'd1;
+    end
+  end
+
+  a_relock_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   relock_valid && relock_seen |-> since_relock >= DATA_LAT[10:0]);
+
 endmodule
 
 bind gdf_chz_streams gdf_chz_sva #(
@@ -108,7 +132,8 @@ bind gdf_chz_streams gdf_chz_sva #(
     .DELAY_S20 (DELAY_S20),
     .DELAY_P40 (DELAY_P40),
     .DELAY_P80 (DELAY_P80),
-    .DELAY_W160(DELAY_W160)
+    .DELAY_W160(DELAY_W160),
+    .DATA_LAT  (GDF_DATA_LAT)
 ) u_chz_top_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -124,6 +149,7 @@ bind gdf_chz_streams gdf_chz_sva #(
     .meas_chain_valid(meas_chain_valid),
     .rx_lock         (rx_lock),
     .rx_close        (rx_close),
+    .relock_valid    (relock_valid),
     .cursor_start    (cursor_start),
     .cursor_last     (cursor_last),
     .cursor_enable   (cursor_enable),
