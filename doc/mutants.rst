@@ -27,30 +27,35 @@ Draw
   the line, to the one line of the file with the same text. Text that stands
   on several other lines cannot be told apart, so the line counts as gone.
 
-Rows 19 (``gdf_chz_delay.v``) and 26 (``gdf_pwr_hist.v``) make width changes
-that are lint errors and do not build, and rows 31 and 32 replace them. Rows
-2, 7 and 8 (``gdf_fsm.v``) and 22 and 27 (``gdf_dss_chain.v``, whose lines had
-gone and which had been pointed at other lines by hand) have lost their lines.
-Rows 33 to 35 (control) and 36 and 37 (datapath) replace them, drawn by
-``dv/scripts/draw_mutants.py --groups control --count 3`` and ``--groups
-datapath --count 2`` with seed ``gigue-dfe-redraw-1``. The datapath draw ran on
-a tree whose ``gdf_adc`` held more candidate lines, so the same call gives
-other lines on this revision. Rows 20 and 31 (``gdf_chz_hb.v``) lost their
-lines when the half-band stage was split into rails. Rows 38 and 39 were drawn
-for them by ``--groups datapath --count 2`` with seed ``gigue-dfe-redraw-2``.
-Row 38 narrows a zero replication below its register width, which the unit
-build refuses, so it left the table, and row 40 was drawn for it by
-``--groups datapath --count 1`` with seed ``gigue-dfe-redraw-3``. Rows 38 and
-40 are reset or flush constants that the constant-load filter misses, because
-their replication count is an expression.
+Rows left the table as follows, each replaced by rows drawn with
+``dv/scripts/draw_mutants.py`` (``--groups``, ``--count`` and the seed given):
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows gone and reason
+     - rows drawn for them, and the draw
+   * - 19 and 26, width changes that are lint errors
+     - 31 and 32
+   * - 2, 7, 8 (``gdf_fsm.v``), 22 and 27 (``gdf_dss_chain.v``), lines gone
+     - 33 to 35 (``control``, 3) and 36, 37 (``datapath``, 2), seed ``gigue-dfe-redraw-1``
+   * - 20 and 31 (``gdf_chz_hb.v``), lines gone with the split into rails
+     - 38 and 39 (``datapath``, 2), seed ``gigue-dfe-redraw-2``
+   * - 38, a zero replication narrower than its register, refused by the build
+     - 40 (``datapath``, 1), seed ``gigue-dfe-redraw-3``
+
+The datapath draw of the first seed ran on a tree whose ``gdf_adc`` held more
+candidate lines, so it gives other lines on this revision. Rows 38 and 40 are
+reset or flush constants that the constant-load filter misses, because their
+replication count is an expression.
 
 Results
 -------
 
 The last ``.ci/run`` of this revision caught 27 of the 30 rows with a test.
-Row 37 is proved equivalent by eqy, and rows 18 and 40 survive and are the two
-waivers (see the Survivors section). No row of the table fails to build. Each log under ``build/logs/ci``
-(or ``build/logs/mutants`` for ``make mutants``) names the catching test.
+Row 37 is proved equivalent by eqy, and rows 18 and 40 survive as the two
+waivers. No row fails to build. Each log under ``build/logs/ci`` (or
+``build/logs/mutants``) names the catching test.
 
 .. list-table::
    :header-rows: 1
@@ -111,10 +116,6 @@ Survivors
   chain and loads zeros before the first sample, so no output can see it. It
   is waived. The equivalence holds only with the flush that the top drives, so
   an eqy proof of the chain alone would not hold.
-- Row 39 (``gdf_ofd_chain.v``, the template window counted full one sample
-  late) survived the restart tests, whose budget allows a second STF period.
-  ``ofd_aligned_restart`` restarts at the template phase and requires the
-  detection at sample 31 exactly, and catches it.
 - Row 37 turns a ``>`` into ``>=`` in the output saturation of the measurement
   DFT (``gdf_chz_meas_dft.v``), where both give 32767 at the limit, so no test
   can catch it. Its CI entry runs the proof of ``dv/mutants/eqy/37.eqy`` that
@@ -122,7 +123,7 @@ Survivors
 
 ``dv/mutants/eqy/run_eqy.sh <row>`` applies a row to a copy under
 ``build/mutant-verif/eqy/`` and runs every ``<row>*.eqy`` against the product
-RTL. A run passes only when eqy proves every partition. Row 37 proves in about
-40 s. The runs of rows 18 and 31 have not completed: eqy splits ``gdf_ofd``
-into 39,004 partitions, about 8 a second at two jobs, and grouping each module
-into one partition left the SAT step undecided after 500 s.
+RTL, and passes only when eqy proves every partition. Row 37 proves in about
+40 s. The run of row 18 has not completed: eqy splits ``gdf_ofd`` into 39,004
+partitions, about 8 a second at two jobs, and one partition per module left
+the SAT step undecided after 500 s.

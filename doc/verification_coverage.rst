@@ -1,13 +1,12 @@
 Coverage
 ========
 
-We measure code coverage of the shipped design, the files of ``rtl/gdf.f``
-built with four chains, and the cover points of the test plan. Both come from
-one run of ``make coverage``, which builds every testbench it needs a second
-time with Verilator coverage, runs the tests of ``dv/coverage/tests.list``,
-merges their data with ``verilator_coverage`` and checks the targets. The
-figures, the holes and the cover-point table are written to
-``build/coverage/``.
+We measure code coverage of the files of ``rtl/gdf.f`` built with four
+chains, and the cover points of the test plan, in one run of ``make
+coverage``. It builds every testbench it needs again with Verilator coverage,
+runs the tests of ``dv/coverage/tests.list``, merges their data with
+``verilator_coverage`` and checks the targets. The figures, the holes and the
+cover-point table are written to ``build/coverage/``.
 
 Targets
 -------
@@ -24,21 +23,20 @@ an entry of ``dv/coverage/exclusions.txt`` that matches nothing.
 How the run works
 -----------------
 
-The coverage models are built again under ``build/cov-tree/`` through a
-wrapper placed first on ``PATH`` (``dv/coverage/bin/verilator``). It adds
-``--coverage-line --coverage-user``, the cover groups of the bench's own units
-and ``dv/coverage/cov_dump.cpp``, which writes one data file per model into
+The coverage models are built under ``build/cov-tree/`` through a wrapper
+placed first on ``PATH`` (``dv/coverage/bin/verilator``). It adds
+``--coverage-line --coverage-user``, the cover groups of the bench's units and
+``dv/coverage/cov_dump.cpp``, which writes one data file per model into
 ``GDF_COVERAGE_DIR`` when the model is deleted. It compiles at ``-O1`` with
 ``--output-split-cfuncs 2000``, because gcc takes many minutes at ``-O2`` on
-the coverage set-up functions of the larger units. A bench that leaves
-through ``exit()`` without deleting its model writes no data, and the run fails
-if that test passed.
+the coverage set-up functions. A test that passes without writing data fails
+the run.
 
 Verilator 5.052 has no separate branch coverage. Its line coverage places a
 point on every procedural block and on every arm of an ``if``, ``else``,
 ``else if`` and ``case``. From the lcov records of ``verilator_coverage
---write-info`` we count a line (``DA``) as covered when its count is not zero,
-and every arm of a decision (``BRDA`` of a kind other than ``block``) as a
+--write-info`` a line (``DA``) is covered when its count is not zero, and
+every arm of a decision (``BRDA`` of a kind other than ``block``) is a
 branch. Points are merged over every instance and parameter set of a file.
 Toggle and expression coverage are not measured. The ``GDF_SYNTH_MACROS``
 branch of the RAM wrappers, generate branches not elaborated with four chains
@@ -115,9 +113,9 @@ commands and seeds. It holds every unit and top-level test except:
   no Verilator coverage.
 
 Seven cases of the state machine bench drive report sequences that the
-demodulator model does not send. They run the control model (``FsmModel``)
-beside gdf_fsm, compare every registered output and ``swap`` in every cycle,
-and check that their path was taken.
+demodulator model does not send. They run ``FsmModel`` beside gdf_fsm,
+compare every registered output and ``swap`` in every cycle, and check that
+their path was taken.
 
 .. list-table::
    :header-rows: 1
@@ -170,29 +168,20 @@ Use in CI
 CI results of the tests of ``dv/coverage/tests.list``, which are not run again.
 The coverage build compiles the same RTL, bound checkers and testbench as the
 ordinary build. A cover point never fails a test. A test that fails in the
-coverage run fails CI, unless it is listed in ``dv/known_failures.txt``.
-``make ci`` deletes ``build/coverage/run.txt`` when it
-starts, and a test left without a result (a cut run or a failed coverage
-build) is built and run on the ordinary build in the second stage.
+coverage run fails CI unless it is listed in ``dv/known_failures.txt``.
+``make ci`` deletes ``build/coverage/run.txt`` when it starts, and a test left
+without a result is built and run on the ordinary build in the second stage.
 
 CI time
 -------
 
-The CI must pass within 120 minutes on two cores, and we aim at about 30
-minutes on eight and an estimate within 90 minutes on two. The last
-``.ci/run`` of this revision took 23 min 13 s and 7,718 CPU seconds on eight
-cores (about 64 minutes on two). The coverage build leaves out the case arms
-of the generated table include ``gdf_pwr_tab.vh``, which the figures never
-counted. The breakdown by part below is that of an earlier revision. Builds compile through ccache
-when it is installed. ``top-lock`` and ``top-detect`` run 100 packets in CI
-(1,000 in ``make top-lock-full`` and ``make top-detect-full``), while
-``top-noise`` keeps its 3.2 million cycles and ``top-sweep`` its 270
-combinations, because the tests check those counts.
-
-The table gives the CPU time (user and system, of the check and every process
-it waited for) of each part of ``make ci``, measured apart with at most two
-processes at a time on a shared 8-core machine with a load of 12 to 20, so the
-CPU times are, if anything, high.
+The CI must pass within 120 minutes on two cores. We aim at about 30 minutes
+on eight and an estimate within 90 minutes on two, and the README gives the
+measured time of ``.ci/run``. The table gives the CPU time (user and system,
+of the check and every process it waited for) of each part of ``make ci`` on
+an earlier revision, measured apart with at most two processes at a time on a
+shared 8-core machine with a load of 12 to 20, so the figures are, if
+anything, high.
 
 .. list-table::
    :header-rows: 1
@@ -227,7 +216,7 @@ CPU times are, if anything, high.
      - ``run_tests.py --jobs 2``
    * - 2
      - the thirty mutants, each built in its own copy
-     - 1,262 (28 caught, rows 18 and 31 survive as waived)
+     - 1,262
      - ``run_tests.py --jobs 1 dv/mutants/tests.list``, ccache on with an empty cache
    * - 2
      - unit tests outside the coverage set
@@ -238,32 +227,24 @@ CPU times are, if anything, high.
      - 8,047, of which 408 not measured again
      -
 
-The mutant run hit the cache on 157 of 304 compiles. ``mutant-4``
-(``gdf_fsm``) took 30.2 CPU seconds with the cache off and 10.0 s after
-``mutant-2`` had filled it. The channelizer copies gain little, because their
-model files hold the absolute paths of the checker sources, and rows 20, 30,
-31 and 32 took 771 of the 1,262 s. The top-level coverage build took 1,239 s
-of the 1,564 s wall time of the coverage builds. Of its 63,208 points, 48,996
-(78%) are lines of the generated table include ``gdf_pwr_tab.vh``, which is
-not a file of ``rtl/gdf.f`` and is never counted. The include also takes the
-coverage model of the power unit bench from 1.3 MB to 9.0 MB of C++ (582 s
-wall, against 38 s for its ordinary build).
+``top-lock-40``, ``-80`` and ``-160`` (66, 75 and 72 CPU seconds on a machine
+loaded at about 20) and ``top-ignore-bound-40``, ``-80`` and ``-160`` (12 to
+19 s each) joined CI after that measurement and are not in the totals. With
+both workers busy, each stage takes about half its CPU time on two cores.
 
-The lock and IGNORE runs at 40, 80 and 160 MHz joined CI after that
-measurement and are not in the totals. On a machine loaded at about 20,
-``top-lock-40``, ``-80`` and ``-160`` took 66, 75 and 72 CPU seconds, and
-``top-ignore-bound-40``, ``-80`` and ``-160`` 12 to 19 s each, about 270 s
-in all.
-
-With both workers busy through each stage, each stage takes about half its CPU
-time on two cores. By that reckoning that revision took about 37 minutes for
-the first stage and 30 for the second, about 67 minutes against 120.
+The mutant run hit the cache on 157 of 304 compiles. The channelizer copies
+gain little, because their model files hold the absolute paths of the checker
+sources (rows 20, 30, 31 and 32 took 771 of the 1,262 s). The top-level
+coverage build took 1,239 s of the 1,564 s wall time of the coverage builds.
+Of its 63,208 points, 48,996 are lines of the generated table include
+``gdf_pwr_tab.vh``, which is not a file of ``rtl/gdf.f``, is never counted and
+is left out of the coverage build.
 
 Results
 -------
 
 Measured by the coverage run of the last ``.ci/run`` of this revision, on a
-clean clone with an empty HOME. Of the 198 tests, 196 passed and two failed as
+clean clone with an empty HOME: of the 198 tests, 196 passed and two failed as
 listed (``top-cca-reaction``, ``top-cca-settle-idle``).
 
 .. list-table::
@@ -339,8 +320,7 @@ Exclusions
 - the saturation points of the counters, except the eight reached at 4 bits
   (27 points).
 
-The 32-bit counters have no preset path (they are read-only and
-``CTRL.CNT_CLEAR`` only clears them), so saturation needs 2^32 events, about
-13 s of block time. The same RTL (``gdf_csr_cnt``) is run to saturation at
-4 bits by ``csr_counter_saturation``, which binds the same counter points and
-hits the saturation points of the first eight counters.
+The 32-bit counters have no preset path, so saturation needs 2^32 events,
+about 13 s of block time. The same RTL (``gdf_csr_cnt``) is run to saturation
+at 4 bits by ``csr_counter_saturation``, which binds the same counter points
+and hits the saturation points of the first eight counters.
