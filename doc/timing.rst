@@ -72,18 +72,14 @@ Three settings in ``syn/config.mk`` keep the four-chain mapping short:
 ``make lint`` and ``make elab`` keep reading the design with slang. To cover
 the frontend difference, ``make synth-frontend-check`` reads the channelizer
 with the yosys frontend, writes it back as Verilog and runs the five
-bit-exact tests of ``make unit-chz`` on it. All five passed on RTL commit
-9b595b3, before the new measurement tree. The other units are covered
-through the netlist check only.
+bit-exact tests of ``make unit-chz`` on it (all five passed on RTL commit
+9b595b3). The other units are covered by the netlist check only.
 
 Timing report
 -------------
 
 ``syn/timing.tcl`` runs in the standalone OpenSTA on the yosys netlist and
-reads the slow-corner libraries only. One timing update gives every figure,
-because every filtered query repeats the arrival search:
-
-Startpoints are placed in path groups by the unit that holds them (the ADC
+reads the slow-corner libraries only. Startpoints are placed in path groups by the unit that holds them (the ADC
 of every chain as ``u_adc``), the APB inputs or the other input ports, and
 endpoints are sorted the same way with the outputs split into RFIC, MAC, APB
 and other ports. The groups change no slack. One query per endpoint set
@@ -108,12 +104,9 @@ synth`` runs for more than one chain, therefore times it in two levels:
 
 Against flat runs the models after the second extraction gave the same
 figures to within 1.6 ps on the one-chain netlist (``make synth
-SYN_CHAINS=1``, RTL commit 480ebe1, for example +2193.3 ps flat and +2191.7 ps
-with models from ``u_fsm`` into ``u_chz``) and to within 2.1 ps on the OFDM
-unit (``make synth-unit-ofd`` netlist). Paths that do not enter a tree, and
-the trees' own register-to-register paths, equal the flat figures. A model at
-zero input slew read up to 76 ps optimistic, so only figures after the second
-extraction are used.
+SYN_CHAINS=1``, RTL commit 480ebe1) and within 2.1 ps on the OFDM unit. A
+model at zero input slew read up to 76 ps optimistic, so only figures after
+the second extraction are used.
 
 Port budgets and reset
 ----------------------
@@ -139,18 +132,12 @@ fields) is timed with its full load on one driver and reads pessimistic
 until placement buffers it.
 
 The synchronized reset drives reset pins only. ``gdf_csr`` gates its APB
-logic (``prdata``, ``pready``, ``pslverr`` and every write enable) with
-``rst_done``, a copy of the release. The synchronizer has three stages. The
-third drives the reset net, and the copy is a flop that samples the second
-stage on the same edge, so both rise together and the D pin of the copy is
-not on the reset net. The copy holds itself once set, which keeps yosys from
-merging it into the third stage. It must not sample the first stage, which
-can go metastable at the release. The structure was checked in yosys on the
+logic with ``rst_done``, the copy of the release described in the register
+notes (APB4 timing), so no data pin sits on the reset net. In yosys on the
 four-chain design after ``read_slang``, ``proc``, ``flatten`` and ``opt
--full``: ``sync_q[2]`` is on the asynchronous reset of 2,439 flop cells and
-on no other pin, and ``rst_n`` is on the two synchronizer cells only. The
-block-level checker asserts that the copy equals the synchronized reset in
-every cycle. No other unit uses the synchronized reset as data.
+-full``, ``sync_q[2]`` is on the asynchronous reset of 2,439 flop cells and
+on no other pin, and ``rst_n`` is on the two synchronizer cells only. No
+other unit uses the synchronized reset as data.
 
 Full design
 -----------
@@ -170,56 +157,22 @@ Full design
      - 69
      - +844.0
      - 20 minutes with the report (three cores)
-   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - 4c77337 (split channelizer, every leaf kept)
-     - 2,551,123
-     - 69
-     - +764.0
-     - 24 minutes with the report (two cores)
-   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - 772431d (time-shared power unit and detectors, before the split)
-     - 2,208,207
-     - 69
-     - +831.5
-     - 37 minutes with the report (two cores)
-   * - ``make synth`` (four chains), report by ``make synth-timing-hier``
-     - eb16b3a, with an earlier DC acquisition in ``gdf_adc``
-     - 2,228,889
-     - 69
-     - +982.2
-     - 31 minutes with the report (three cores)
    * - ``make synth SYN_CHAINS=1``, report by ``make synth-timing``
      - 480ebe1
      - 1,394,287
      - 28
      - +1261
      - synthesis 54 minutes (two cores), report 9 minutes
-   * - ``make synth`` (four chains), yosys step, then ``make synth-timing-hier``
-     - main commit d810f34, before the filter bank
-     - 5,019,773
-     - 69
-     - +325
-     - yosys step 40 minutes (two cores), report 9 minutes
 
 The times are wall-clock times on a machine that ran other builds. The
-four-chain run of 9955895 meets with +844.0 ps (35 levels, the sample
-sequence of the power unit into the squarer of an engine), +1864.1 ps inside
-the measurement bank and +1989.4 ps inside the data tree (their timing
-models). Between the runs the channelizer went from 1,782,839 cells
-(772431d) to 2,125,081 with every leaf of the split kept (4c77337) and to
-1,933,605 with each data-tree stage mapped as one module (9955895), because a
-leaf mapped alone comes out larger (section "Channelizer units"). The layout
-units are still synthesized one by one. The later commits of this revision
-add the neighbour-seen path of ``gdf_evt`` and ``gdf_fsm``, which was not
+four-chain run meets with +844.0 ps (35 levels, the sample sequence of the
+power unit into the squarer of an engine), +1864.1 ps inside the measurement
+bank and +1989.4 ps inside the data tree (their timing models). Its
+channelizer is 1,933,605 cells. A leaf of the data tree mapped alone comes
+out larger than its stage mapped whole (section "Channelizer units"), so this
+run maps each stage as one module while the layout units are synthesized one
+by one. The later neighbour-seen path of ``gdf_evt`` and ``gdf_fsm`` was not
 synthesized.
-
-The last four-chain report with every unit pair is that of d810f34. Its worst
-path, +325 ps (29 levels), runs from ``u_csr/csr_enable`` through
-``fsm_swap`` into ``gcl_rho_q`` of a chain. The other requested figures are
-+2319 ps from the gain control to the RFIC port, +729 ps from the state
-machine to the gain control, +2577 ps from power to events, +2405 ps from
-events to the state machine, +1147 ps into the channelizer and +325 ps for
-the swap and clear fan-out.
 
 Slack by unit and across units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -296,15 +249,14 @@ commit 480ebe1). Levels count the cells on the path.
      - 28
      - ``u_csr/csr_enable`` to ``gcl_rho_q``
 
-The configuration fan-out starts at ``csr_enable`` in nearly every unit. That
-flop drives every unit of every chain and is timed unbuffered with its full
-load before placement, which is where most of the margin between one and four
-chains goes.
+The worst path into nearly every unit starts at ``csr_enable``, which drives
+every unit of every chain and is timed unbuffered with its full load before
+placement. Most of the margin between one and four chains goes there.
 
 Area
 ----
 
-The four-chain design of the run above (``make synth-area``):
+The four-chain design at RTL commit eb16b3a (``make synth-area``):
 
 .. list-table::
    :header-rows: 1
@@ -372,11 +324,10 @@ synth-unit-chz_tree``, RTL commit 6902a2d), by stage:
      - 317,393
      - 35,300
 
-The worst setup slack of that run, +1,964.5 ps, is in stage B. The worst path
-inside stage A, from a pre-added pair to its product, has +2,211.2 ps. Stages
-B, C and D keep their time-shared generic multipliers, because with four or
-more cycles per output they would need 4 to 15 times as many constant
-multipliers.
+The worst setup slack of that run, +1,964.5 ps, is in stage B, and stage A
+has +2,211.2 ps from a pre-added pair to its product. Stages B, C and D keep
+their time-shared generic multipliers, because with four or more cycles per
+output they would need 4 to 15 times as many constant multipliers.
 
 RAM macros
 ----------
@@ -410,9 +361,8 @@ the old word, as in the behavioural model.
 
 Simulation models of the macros are in ``syn/models``, because the platform's
 own models do not compile. They return the old word on a read during a write
-and drive X after an edge without a read, so a wrapper that relied on a held
-macro output would show it. The flow's macro list (``GDF_MACROS``) and
-``syn/models`` still hold ``fakeram7_256x32``, which nothing instantiates.
+and drive X after an edge without a read. ``GDF_MACROS`` and ``syn/models``
+still hold ``fakeram7_256x32``, which nothing instantiates.
 
 The tests of ``dv/unit/ram_map`` (``ram_map_*``, in CI) build each shape
 twice in Icarus, with the macros and with the behavioural model, drive both
@@ -422,10 +372,9 @@ quarter of the reads on the address being written, sparse reads so that
 the two read-data traces cycle by cycle. The 13 shapes are every depth and width pair that the
 four-chain and the one-chain builds instantiate (1198x41, 1198x11, 128x12,
 128x32, 128x84, 186x128, 186x32, 487x128, 487x32, 512x22, 512x32, 63x128)
-and one shape on the 32-word tile (20x60). The bench caught each of three
-deliberate faults applied to copies of the wrappers and of a macro model (the
-hold copy dropped, a macro returning the new word on a collision, and a fault
-in a single-port wrapper that has since been removed).
+and one shape on the 32-word tile (20x60). The bench caught the deliberate
+faults applied to copies of the wrappers and of a macro model (the hold copy
+dropped, a macro returning the new word on a collision).
 
 Netlist check
 -------------
@@ -472,9 +421,8 @@ beat counts, keeps every other check, and ends with ``PASS gate-short``.
    * - ``make gate`` (about 4,100 cycles)
      - not run, it would take several hours
 
-The netlist took 11 minutes and 15 GB to compile and the short run 45 minutes
-and 6.1 GB, about 20 minutes of it loading, because Icarus interprets every
-cell instance.
+The netlist takes 11 minutes and 15 GB to compile and the short run 45
+minutes and 6.1 GB in Icarus.
 
 Unit results
 ------------
@@ -565,34 +513,17 @@ engines, to the square ``eng_sq_i_s1``.
 Time-shared arithmetic in the detectors and the power unit
 ----------------------------------------------------------
 
-A referred sample reaches ``gdf_ofd`` and ``gdf_dss`` once every 16 cycles
-(20 Msps per chain), and the measurement legs reach ``gdf_pwr`` at the same
-rate, so arithmetic on operands that change once per sample is spread over
-the 16 cycles of a sample. The ADC power path of ``gdf_pwr`` takes a sample
-in every cycle and is not shared. Every output keeps its latency and its
-values cycle for cycle.
-
-- ``gdf_ofd``. The template correlation and the decision stages are
-  time-shared. The complex multiplier of each chain forms three real
-  products, *c*\ (*a* + *b*), *b*\ (*d* - *c*) and *a*\ (*c* + *d*), in cycles
-  2 to 9. Two multipliers would not fit, because the 18 real products of a
-  sample must end in cycle 9 for the window sums.
-- ``gdf_dss``. The multiplier and the Barker filter of the chain are
-  time-shared. The 8 by 45 bit product of the threshold and the symbol sum
-  is accumulated over the visits of a symbol by one 4 by 40 bit multiplier,
-  a nibble of the threshold in each of cycles 14 and 15.
-- ``gdf_pwr``. The engine is scheduled over the eight legs with one squarer
-  pair for the legs, and the three secondary sums of a long update share two
-  log-adds. The two chain combiners stay apart, because one would move
-  ``long_valid`` by three cycles, and so do the two converters of an engine,
-  because a sample that closes a long block needs 17 conversions (power
-  notes, section "Resources").
-
-The results of the three units are in "Unit results". No path exception was
-added. All three are below the 60,000 cells that route on our machines as one
-layout run, so none was split. None of the three has been laid out.
+A referred sample reaches ``gdf_ofd`` and ``gdf_dss`` once every 16 cycles,
+and the measurement legs reach ``gdf_pwr`` at the same rate, so arithmetic on
+operands that change once per sample is spread over the 16 cycles of a sample
+(detector notes, Timing; power notes, section "Resources"). The ADC power
+path of ``gdf_pwr`` takes a sample in every cycle and is not shared. Every
+output keeps its latency and its values cycle for cycle, and no path
+exception was added. All three units are below the 60,000 cells that route
+as one layout run, so none was split.
 
 Channelizer units
+-----------------Channelizer units
 -----------------
 
 One chain of the channelizer is far above what routes on our machines, so it
@@ -714,20 +645,16 @@ register-to-register paths of the largest units run from a coefficient or
 twiddle register into its product.
 
 The bank is as large in its parts as in one piece (96,880 cells, see "Area"),
-but the data tree is not. The same flow maps stage A as one module to 140,490
-cells and stage B to 75,070 (``make synth-unit-<unit>`` of a wrapper of each
-stage at RTL commit 5c40962, not kept), against 110,389 for stage B in its
-parts. The logic is the same: a generic yosys mapping without the cell
-library, run by hand, gives one rail of stage B 29,192 cells in the new module
-and 58,434 for both rails in the old one. The flow's abc script maps for delay
-(``map -B 0.9``) and then recovers area, and how much it recovers depends on
-what else is in the module. With ``map -a`` in that step, also by hand, the
-split costs 4% to 8% and every module is smaller, but that changes the
-mapping and timing of every unit, so it is not used. At four chains the growth is about 350,000 cells, which would
-put the full design above its target of 2.5 million cells. ``make synth`` was
-not run on this RTL.
+but the data tree is not: the same flow maps stage A as one module to 140,490
+cells and stage B to 75,070 (wrappers of each stage at RTL commit 5c40962),
+against 186,651 and 110,389 in their parts. The logic is the same, and the
+difference comes from the area recovery of the flow's delay-driven abc
+mapping (``map -B 0.9``), which depends on what else is in the module. At
+four chains the growth would be about 350,000 cells, above the 2.5 million
+cell target, so ``make synth`` maps each stage whole (known issues).
 
 Layout
+------Layout
 ------
 
 The one-chain top (1,394,287 cells) is far above what routes on our
