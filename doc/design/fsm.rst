@@ -47,12 +47,10 @@ goes to INIT. The flush counter is loaded with ``cfg_flush`` at a swap and in
 the first cycle with ``enable`` high after it was low (or after reset). The
 registered output ``flushing`` is high exactly while the counter is not 0.
 ``gdf_top`` drives the ``enable`` of ``gdf_evt`` low with it, so no event is
-raised or counted during the flush. The state machine waits in SETTLE for the
-flush to end and reads no event before that. The reset value of ``FLUSH``
-(2560 cycles) is well above the refill of the measurement path: after the
-clear of a swap the first leg sample without a pre-clear sample in its
-response leaves 225 cycles later, and the default short window is full after
-225 + 16 x 16 = 481 cycles.
+raised or counted during the flush, and the state machine waits in SETTLE for
+the flush to end. The reset value of ``FLUSH`` (2560 cycles) is well above the
+refill of the measurement path, 225 + 16 x 16 = 481 cycles for the default
+short window after a clear.
 
 .. list-table::
    :header-rows: 1
@@ -94,38 +92,37 @@ wait is a lower bound, because ``short_full`` can still be low after the 16th
 sample (a window restarted by a settle), and the fine command then follows
 the rise of ``short_full``.
 
-Lock rules, with ``gcl_settled`` high: ``evt_nbr_block`` goes to IGNORE
-without a count, because a neighbouring subchannel is stronger than the
-primary by more than the margin and the packet is not ours. A bit records
-this entry and is cleared when the state leaves IGNORE. Such an IGNORE is left
-for INIT when ``evt_nbr_quiet`` is high, that is, eight updates after the
-neighbour fell below the margin and 16 updates before the guard opens. A strong
-neighbour leaves the gain at coarse step 2 or 3, where the primary noise floor
-reads about -83 dBm (above the default detect and loss thresholds), so without
-this exit the machine stays deaf until ``cfg_ign_max`` and counts DETECT on its
-own noise once the guard opens. The INIT write and the refill of the short
-window cover the rest of the hold. A packet that
-saturates the ADC reaches FINE through COARSE, where the neighbour block has
-not gated it yet. A second bit is cleared at the start of every acquisition
-(the watchdog load) and set by ``evt_nbr_seen`` in COARSE, FINE or CLASSIFY,
-and it takes the same IGNORE path as ``evt_nbr_block``. After a gain write
-``gdf_pwr`` reads empty windows until the leg span has passed the settle,
-and then the DC load follows, so a neighbour that saturated the ADC and ended
-in that span left no refilling update to restart its hold. The hold ran out
-before the lock decision and ``ofd_detect`` locked on the primary
-(``top-sweep`` seed 602 shard 2, 160 MHz, primary 7, -48.7 dBm on
-subchannel 2). Otherwise, when ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed,
-is high while ``evq_room`` is low, the lock is deferred (see Event queue room).
-Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM). Otherwise ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks
-DSSS (DSSS_SFD). ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE,
-and in 2.4 GHz with ``cfg_dsss_en`` clear it goes to IGNORE without a count.
-FINE without a detector goes to CLASSIFY. The ``p20_dbm`` of the lock cycle
-is stored for RIFS and OBSS-PD. It is a window of L-STF taken after the fine
-write, so it is steady to a few tenths of a dB. The window at the HE-SIG-A
-report holds data or HE-STF samples and spreads by about +/-3 dB over 0.8 us,
-which decided ``top-obss`` (HE-SU 2 dB under ``OBSS_THRESH``) by chance.
+Lock rules, with ``gcl_settled`` high:
+
+- ``evt_nbr_block`` goes to IGNORE without a count, because a neighbouring
+  subchannel leads the primary by more than the margin and the packet is not
+  ours. A bit records this entry and is cleared when the state leaves IGNORE,
+  and such an IGNORE is left for INIT when ``evt_nbr_quiet`` is high (eight
+  updates after the neighbour fell below the margin, 16 updates before the
+  guard opens). A strong neighbour leaves the gain at coarse step 2 or 3,
+  where the primary noise reads about -83 dBm, so without this exit the
+  machine would stay deaf until ``cfg_ign_max``.
+- A second bit, cleared at the start of every acquisition (the watchdog load)
+  and set by ``evt_nbr_seen`` in COARSE, FINE or CLASSIFY, takes the same
+  IGNORE path. It covers a neighbour that saturated the ADC and ended while
+  the windows were empty after a gain write, so that no refilling update
+  restarted its hold (design review L-4). A packet that saturates reaches FINE
+  through COARSE, where the block has not gated it.
+- Otherwise, when ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed,
+  is high while ``evq_room`` is low, the lock is deferred (see Event queue
+  room).
+- Otherwise ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM), and
+  ``dss_detect`` in 2.4 GHz with ``cfg_dsss_en`` locks DSSS (DSSS_SFD).
+  ``dss_detect`` in 5 GHz counts DSSS_5G and goes to IGNORE, and in 2.4 GHz
+  with ``cfg_dsss_en`` clear it goes to IGNORE without a count.
+
+FINE without a detector goes to CLASSIFY. The ``p20_dbm`` of the lock cycle,
+a window of L-STF taken after the fine write, is stored for RIFS and OBSS-PD,
+because a window at the HE-SIG-A report holds data or HE-STF samples and
+spreads by about +/-3 dB.
 
 OFDM_SIG
+--------OFDM_SIG
 --------
 
 Priority: reported end reached (rx-open only) gives a normal end. Then loss
@@ -188,23 +185,17 @@ while ``enable`` is low. gdf_top ORs it into the ``dc_freeze`` of every chain.
 ``dc_restore`` pulses in the first cycle of every hold, and every gdf_adc then
 returns its estimate to the one it saved before the packet.
 
-We hold the loop because the short-term mean of a strong packet is not the
-offset. The loop (time constant 1024 cycles at ``DC_SHIFT`` = 10) follows the
-lowest L-STF tones at 1.25 MHz about 28 dB down, so an estimate learned on a
-packet near the saturation level before a 30 dB coarse step stays far too
-large for the weaker samples after it, and the fine measurement then reads the
-residual offset as signal. The hold alone does not help, because the estimate
-has already followed the packet while it was being detected. That is why the
-estimate is restored. With the loop free, 35
-of 1,010 packets of ``make top-lock-full`` ended more than 1.5 dB from TA. We
-ran the shards of seeds 1000 and 1001 again with ``ADC.DC_EN`` = 0, and every
-packet of them was then within 1.2 dB (worst 2.25 dB with the loop free). The
-loop runs again from the fine write on, so IGNORE and a long reception track
-the offset as before. The hold does not stop the DC acquisition of gdf_adc after
-each settle, which replaces the estimate with the offset at the new gain (see
-the ADC notes).
+The short-term mean of a strong packet is not the offset: the loop (time
+constant 1024 cycles at ``DC_SHIFT`` = 10) follows the lowest L-STF tones at
+1.25 MHz about 28 dB down, so an estimate learned near the saturation level
+stays far too large after a 30 dB coarse step. The hold alone does not help,
+because the estimate has already followed the packet while it was being
+detected, so the estimate saved before the packet is restored. The loop runs
+again from the fine write on, and the hold does not stop the DC acquisition
+of gdf_adc after each settle (ADC notes).
 
 Feedback reports
+----------------Feedback reports
 ----------------
 
 A report is accepted when the stream-open bit is set and ``fb_rx_num`` equals
@@ -299,11 +290,8 @@ IGNORE capture
 A relative rise compares one short window with the one 4 us before it. A
 0.8 us window of OFDM data spreads by about +/-3 dB, so inside a long packet
 two windows 4 us apart now and then differ by ``cfg_rise_thresh`` (6 dB at
-reset). On the measurement filter bank ``top-sig-not-found`` (a -72 dBm legacy
-PPDU of 100 data symbols whose L-SIG is not found) left IGNORE for FINE while
-the packet was on the air, on seeds 4, 7 and 9 of seeds 1 to 11. In IGNORE we
-therefore take a rise only when it also stands above the packet that is being
-ignored.
+reset). In IGNORE we therefore take a rise only when it also stands above the
+packet that is being ignored.
 
 The machine keeps a capture reference ``fsm_cap_ref_q``. Outside IGNORE it
 takes the next value of ``fsm_ign_ref_q`` in every cycle, and in IGNORE it is
@@ -317,8 +305,7 @@ edge (``fsm_cap_rise_q`` holds the value of the cycle before). The edge is
 taken on the combined condition, because at the start of a stronger packet
 ``evt_rise`` is usually raised before the window has climbed 6 dB above the
 reference. A reference of -2048 (no full window read since the acquisition
-began) lets every rise through, as before. The packet reference itself keeps
-its rules, so the loss level in IGNORE is unchanged.
+began) lets every rise through.
 
 A window of the ignored packet exceeds the reference by 6 dB only when it
 reads four times the highest window of the packet before IGNORE, which the data
@@ -329,12 +316,12 @@ mean of the ignored packet, that takes a packet about 7 dB stronger.
 Lock deadline
 -------------
 
-The demodulator needs the last 1.6 us of the L-STF after the lock, so the
-deadline is 6.4 us. The deadline timer ``fsm_late_q`` is loaded with 2047 in
+The deadline timer ``fsm_late_q`` is loaded with 2047 in
 every cycle that loads the watchdog and counts down to 0, so it reads 0 in
 the decision of cycle *a* + 2048, where *a* is the decision that began the
 acquisition. The last lock it allows is decided in cycle *a* + 2047, with
-lock time *a* + 2048 (6.4 us). In COARSE, FINE and CLASSIFY, after the loss
+lock time *a* + 2048 (6.4 us), the limit of the interface specification
+(RFIC gain port, Lock deadline). In COARSE, FINE and CLASSIFY, after the loss
 and watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and
 pulses ``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of
 IGNORE. The rule does not wait for ``gcl_settled``, so a packet that would
@@ -356,9 +343,8 @@ The timer cannot see the first L-STF sample, so a lock at the deadline leaves
 found by detect. Only a packet whose lock limit lies past 6.4 us, at settle
 counts above 192, comes that close, and the demodulator then fails its SIG.
 
-IGNORE follows its own rules after this exit. The packet reference keeps
-taking full windows outside a settle in IGNORE, so a packet that gave up in a
-settle still sets the loss level once a window of it has been read.
+IGNORE follows its own rules after this exit, and the packet reference keeps
+taking full windows outside a settle there.
 
 Event queue room
 ----------------
@@ -377,13 +363,11 @@ lock rules would lock with ``evq_room`` low, the machine defers the lock:
 - ``lock_defer_inc`` pulses in the cycle after the first deferred decision
   of a run of deferred decisions (a decision that does not defer ends the run).
 
-Locks and closes alternate, and a lock is only taken from FINE or CLASSIFY,
-where the stream is closed. The queue count plus the pending pulses plus one
-for an open stream (its close is still owed) is therefore at most eleven in
-every cycle, so no push can find the queue full and no tag is lost or merged
-by the queue. This holds for any detector timing. With the detector timing
-of the stream notes at most nine events are pending at a lock decision, so
-the deferral is not expected in operation. ``make formal-evq_bound`` proves it.
+Locks and closes alternate, and a lock is only taken where the stream is
+closed, so the queue count plus the pending pulses plus one for an open
+stream is at most eleven in every cycle, for any detector timing (``make
+formal-evq_bound``). With the detector timing the deferral is not expected
+in operation (stream notes, Reception events).
 
 Counters
 --------
@@ -401,9 +385,8 @@ Lock budget
 Defaults: settle 0.2 us, clip window 0.1 us, short window 0.8 us, N = 16.
 After every settle the short window counts a leg sample only once its oldest
 tap follows the settle, 225 cycles (0.70 us) after it (*E* of the power
-notes). That wait enters twice, once for the fine measurement and once for
-the digital loop. Figures are derived from the rules
-above, not measured.
+notes), and that wait enters twice. The figures are derived from the rules,
+not measured (``top-lock`` measures the lock).
 
 .. list-table::
    :header-rows: 1
@@ -431,9 +414,8 @@ above, not measured.
      - 4.2
 
 Detect without saturation: detect, 16 samples (0.8 us), fine write and
-settle (0.2 us), loop (1.5 us), so lock follows detect by about 2.5 us. The
-loop figure assumes every sample after the fine write is within DEV.
-The lock test must measure these.
+settle (0.2 us), loop (1.5 us), so lock follows detect by about 2.5 us,
+assuming every sample after the fine write is within DEV.
 
 With a settle count *S* every write waits *S* cycles, so each write adds
 *S* - 64 cycles to the figures above. By this budget a packet that takes
@@ -441,10 +423,10 @@ every coarse step at once locks about 4*S* + 1049 cycles after its
 saturation: two steps of *S* + 38 cycles up to the next saturation decision,
 the third step and its window (*S* + 483), then the fine write and the loop
 (*S* + 490). That is 4.1 us at *S* = 64, and it reaches the 2048-cycle lock
-deadline at *S* = 250. ``top-dir-plus5`` measured the steps 0.32 us apart
-(*S* + 38 at *S* = 64) and the lock at 3.22 us, so the window waits of the
-budget are longer than those of the design. The interface specification
-takes its largest count (192) from the 4.8 us limit, not from this budget.
+deadline at *S* = 250. ``top-dir-plus5`` measured the lock at 3.22 us, so the
+window waits of the budget are longer than those of the design. The largest
+count of the specification (192) comes from the 4.8 us limit, not from this
+budget.
 
 The fine write does not restart the OFDM detector (``corr_restart`` is sent
 only on entry to LISTEN and COARSE, at the capture rise in IGNORE and on entry
@@ -453,11 +435,3 @@ the blank at its 16-sample phase (OFDM detector notes, Decision). With
 ``PEAKS`` = 2 the fine settle therefore adds no new 256-cycle search, and the
 budget above holds for both values. The second peak costs its extra period
 only after a restart, that is after LISTEN or a coarse step.
-
-We looked once, by reasoning on these rules and not by simulation, for a
-schedule that saves a settle. A coarse step is already taken on the
-saturation count alone one clip window after the settle, and the count
-cannot skip a step, because it reads the same 30 dB and 75 dB above the
-step's aim. Leaving out the fine strobe when its change is small would save
-the fine settle but leave the ADC off TA against the 1.5 dB post-lock target
-that a few packets already miss, so nothing was built.
