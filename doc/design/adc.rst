@@ -77,11 +77,10 @@ the hold and over the update, and has no effect while ``cfg_dc_en`` is 0.
 Acquisition after a settle
 --------------------------
 
-Every gain write steps the analog offset, and the hold keeps the estimate of
-the old gain. At coarse step 2 the packet sits at -31 to -38 dBFS, so that
-residual reads as signal in the fine window and the fine gain lands low. While
-``cfg_dc_acq`` and ``cfg_dc_en`` are both 1, the loop therefore restarts after
-every settle of its chain:
+Every gain write steps the analog offset, while the hold keeps the estimate
+of the old gain, and at coarse step 2 the residual reads as signal in the fine
+window. While ``cfg_dc_acq`` and ``cfg_dc_en`` are both 1 the loop therefore
+restarts after every settle of its chain:
 
 - ``settle_end`` in cycle *e* (from gdf_gcl, the first cycle of the new gain)
   clears two 20-bit sums and loads a count of 256;
@@ -112,15 +111,12 @@ Limits of the acquisition
 -------------------------
 
 The fine window after a coarse step is not clean of the load. For a -10 dBm
-packet with two coarse steps the reference model takes ``cmd_fine`` in cycle
-*e* + 496 of the last coarse settle, while the load comes in *e* + 257 and the
-first short window clean of it ends near *e* + 753, so every leg sample of that
-window still holds samples corrected with the old estimate. We accept this.
-Taking ``cmd_fine`` only on a window clean of the load would cost about 270
-cycles per coarse step and bring the largest settle count that meets the
-6.4 us deadline below 192, while the post-lock RMS error already stays within
-1.5 dB (at most 1.40 dB on every packet of ``make top-lock-full`` at
-``LOCK_SEED`` 1000, 5000 and 6000).
+packet with two coarse steps ``cmd_fine`` comes in cycle *e* + 496 of the last
+coarse settle, while the load comes in *e* + 257 and the first short window
+clean of it ends near *e* + 753. We accept this, because waiting for a clean
+window would cost about 270 cycles per coarse step and bring the largest
+settle count that meets the 6.4 us deadline below 192, while the post-lock
+RMS error stays within 1.5 dB (``make top-lock-full``).
 
 With CFO the L-STF is not mean-free over 256 samples, and the estimate loaded
 after the fine settle is subtracted from the start of the reception. The table
@@ -152,11 +148,9 @@ chain, relative to TA) for 50 locked packets from -82 to -10 dBm at ``BW`` =
      - -27.2 / -23.3 dBc
 
 At 100 kHz and above the acquisition leaves a larger offset than the analog
-step it replaces. The post-lock RMS error does not move with it (at most
+step it replaces, while the post-lock RMS error does not move (at most
 0.95 dB in every run above), and the loop removes the offset with its own
-time constant once the packet is no longer held. Skipping the acquisition
-after the fine write would keep the packet out of the estimate, but it was not
-done.
+time constant once the packet is no longer held (known issues).
 
 Clip window
 -----------

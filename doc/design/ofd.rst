@@ -16,13 +16,12 @@ the same sample, and falls only on ``restart``, ``clear`` or ``enable`` low.
 
 Every chain has its own engine (``gdf_ofd_chain``): one complex multiplier
 built from three real products, time-shared over the 16 cycles of a 20 Msps
-sample, a 128-word sample RAM
-behind ``gdf_ram_1r1w``, and one complex template tap of 4 by 16 bits that
-steps through the 16 taps. The combine stage and the decision logic are
-shared. A fine gain write does not restart the
-detector. Samples touched by the settle are left out of the window sums, and
-every sample is referred to the gain in force at the first clean sample after
-the restart, so a window can span the write.
+sample, a 128-word sample RAM behind ``gdf_ram_1r1w``, and one complex
+template tap of 4 by 16 bits that steps through the 16 taps. The combine
+stage and the decision logic are shared. A fine gain write does not restart
+the detector: samples touched by the settle are left out of the window sums,
+and every sample is referred to the gain at the first clean sample after the
+restart, so a window can span the write.
 
 Notation
 --------
@@ -43,14 +42,10 @@ Per-chain input
 ---------------
 
 **Settle mask.** The mask leaves out only the samples that the gain transition
-actually disturbs. A sample arriving in cycle *t* has its output centre at ADC
-time *t* - ``GDF_MEAS_LAT``. We computed the response of the measurement legs
-(the quantized prototype, which every leg shares) to a gain step at the ADC,
-driven by tones across the L-STF band (-7.5 to +7.5 MHz), with
-
-  ``python3 scripts/meas_step_span.py``
-
-An output misses the old-gain value by more than -20 dB of the step when its
+disturbs. A sample arriving in cycle *t* has its output centre at ADC time
+*t* - ``GDF_MEAS_LAT``. ``python3 scripts/meas_step_span.py`` computes the
+response of the shared prototype to a gain step at the ADC, driven by tones
+across the L-STF band (-7.5 to +7.5 MHz). An output misses the old-gain value by more than -20 dB of the step when its
 centre is at most 41 cycles before the first new-gain ADC sample, and it misses
 the new-gain value by more than -20 dB when its centre is at most 39 cycles
 after it. The prototype is symmetric, so the span lies evenly around the step.
@@ -191,8 +186,8 @@ plateau test is *evaluated* only when *A* > 0, 2 *Es* >= *We* x *A* and
 4 *Vs* >= *We* x *A*. The first condition waits until the combined window is
 half filled after the first clean sample, as a fresh window must be. The
 second lets the test run through a settle blank as long as a quarter of the
-window is valid. A window of one term meets any ``THRESH`` up to 256 and a
-window of a few terms meets it often, so a floor is needed. When no sample
+window is valid. A floor is needed because a window of a few terms meets
+any ``THRESH`` often. When no sample
 after the first clean one is tainted, *Vs* = *Es* and the rule reduces to
 2 *Vs* >= *We* x *A*.
 
@@ -224,10 +219,8 @@ dependence:
   otherwise. It starts at 31.
 
 ``detect`` is set at a sample where *R* >= *Me* and *H* <= 15, both as
-updated by that sample. Requiring the two at once, rather than each at some
-time since the restart, keeps a noise plateau and an unrelated noise peak
-minutes apart from adding up to a detection while the detector sits in
-LISTEN.
+updated by that sample. Requiring the two at once keeps a noise plateau and an
+unrelated noise peak far apart from adding up to a detection in LISTEN.
 
 Restart, clear, enable and settling
 -----------------------------------
@@ -353,13 +346,8 @@ Every further peak needs the next window at the same phase, 16 samples
 later, so the *K*-th aligned window ends between samples 15 + 16 (*K* - 1)
 and 30 + 16 (*K* - 1). The test budget is therefore 1.6 us plus 0.8 us for
 every peak after the first, plus the pipeline (530 cycles at *K* = 1, 786 at
-*K* = 2). The interface specification sets no bound on the detector alone.
-Its bound is the lock latency, which ``top-lock`` measures at the reset
-value. The ``top-lock`` line of ``dv/tb/tests.list`` run with ``--peaks=2``
-locked 99 of 100 packets of the range within 4.8 us (maximum 5.04 us, at
--30.7 dBm), against 100 of 100 (maximum 4.53 us) at *K* = 1 on the same
-seeds, so a later detection after a coarse step can delay the lock. The
-measured figures of the unit tests are in the test section below.
+*K* = 2). The specification sets no bound on the detector alone, only the
+lock latency (for ``PEAKS`` = 2 see the known issues).
 
 Verification
 ------------
@@ -428,13 +416,6 @@ than the template allows, and the hit comes at sample 47 (769 cycles). The
 blank of a 64-cycle settle is at most 10 samples, so it can taint two
 neighbouring aligned template windows only when it straddles the end of one.
 
-With ``PEAKS`` = 2 the template needs two peaks at the STF phase of the
-template, which come 16 samples apart. After a restart inside the STF the
-first full aligned window ends anywhere from sample 15 to 30, so the detection
-falls between samples 31 and 46 (1.6 to 2.35 us). A template window that
-counts while it is still filling after the restart would shorten this, but a
-window of two samples passes the template test for about three quarters of
-random inputs, so
-``PEAKS`` = 2 would act as 1 after every restart. The design keeps full
-windows. With ``PEAKS`` = 1, the reset value, the plateau decides at sample
-30 and the false-detect count of the noise run is 0.
+A template window counted while still filling after a restart would detect
+sooner, but a window of two samples passes the template test for about three
+quarters of random inputs, so the design keeps full windows.
