@@ -1,16 +1,14 @@
 Channelizer output stage (gdf_chz)
 ===================================
 
-``gdf_chz`` holds one data tree (``gdf_chz_tree``) and one measurement tree
+``gdf_chz`` holds one data tree (``gdf_chz_tree``) and one measurement bank
 (``gdf_chz_meas``) per chain, and behind the data trees the output stage
 (``gdf_chz_streams``) that turns the five data legs into the ``p20``,
-``s20``, ``p40``, ``p80`` and ``w160`` streams. ``gdf_chz`` itself holds only
-these instances and their wiring. The output stage delays every leg to the common latency L,
-applies theta, attaches the timestamp and the reception tags, and buffers each
-stream in a 16-beat FIFO. Because every leg reaches its FIFO L cycles after its
-timestamp, one cursor in ADC time decides the tags of every stream, and one
-delayed copy of theta serves every leg. The tree numerics are in the notes of
-the trees.
+``s20``, ``p40``, ``p80`` and ``w160`` streams. The output stage delays every
+leg to the common latency L, applies theta, attaches the timestamp and the
+reception tags, and buffers each stream in a 16-beat FIFO. Because every leg
+reaches its FIFO L cycles after its timestamp, one cursor in ADC time decides
+the tags of every stream, and one delayed copy of theta serves every leg.
 
 Measurement outputs
 -------------------
@@ -191,9 +189,7 @@ queue would be lost and is flagged by the bound checker
 happens.
 
 The depth of eleven is the number of events that can be pending while the
-detectors keep to their notes. An entry is pushed in the cycle after its
-decision with a time at or before the push, so it waits at most L - 1 = 1215
-cycles. Locks and closes alternate, and every path from a close to the next
+detectors keep to their notes. An entry waits at most L - 1 = 1215 cycles. Locks and closes alternate, and every path from a close to the next
 lock restarts the correlators (``enable`` low, INIT and LISTEN after a disable
 or loss, ``corr_restart`` on the way to RIFS, COARSE or FINE from IGNORE). The
 OFDM detector has no valid term before sample 16 after a restart, so it rises
@@ -201,14 +197,13 @@ no earlier than 16 x 16 + 18 = 274 cycles after it, and the DSSS detector
 needs 39 samples. Two lock decisions are therefore at least 275 cycles apart,
 and 1215 cycles hold at most five locks (4 x 275 = 1100) and six closes, for
 every register setting. At a lock decision at most nine events are pending,
-because ten and a new lock would make six locks within L - 1 cycles. The room
-rule therefore never defers a lock while the detectors keep to their notes,
-and it protects the queue when they do not. ``ENABLE`` toggled right after
-each lock, back-to-back aborts, RIFS and short packets only move events inside
-this pattern. ``top-evq-burst`` keeps ten events within L - 1 cycles, with
-locks every 288 cycles that are closed at once by ``ENABLE`` = 0 or by the
-L-SIG report of a PPDU that has already ended, and requires a ``START`` and a
-``tlast`` for every reception.
+because ten and a new lock would make six locks within L - 1 cycles, so the
+room rule never defers a lock while the detectors keep to their notes.
+``ENABLE`` toggled after each lock, back-to-back aborts, RIFS and short
+packets only move events inside this pattern. ``top-evq-burst`` keeps ten
+events within L - 1 cycles, with locks every 288 cycles closed at once by
+``ENABLE`` = 0 or by the report of a PPDU that has already ended, and
+requires a ``START`` and a ``tlast`` for every reception.
 
 A cursor walks ADC time, one step per cycle, at *T* = ``ts_now`` - (L - 2). At
 each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0
