@@ -3,9 +3,8 @@ Control path verification
 
 The control units (``gdf_evt``, ``gdf_cca``, ``gdf_gcl`` and ``gdf_fsm``) and
 the two detectors (``gdf_ofd``, ``gdf_dss``) are checked against an
-event-exact C++ model written from their design notes and
-``doc/interface.rst``. Only the port lists and the include files of the RTL
-were read to write it.
+event-exact C++ model written from their design notes and the interface
+specification, with only the port lists and include files of the RTL read.
 
 Model
 -----

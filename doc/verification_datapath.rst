@@ -186,14 +186,10 @@ Results
 -------
 
 The figures are from the last run of the lists in ``dv/unit/chz`` and
-``dv/unit/chz_tree`` on the filter bank (RTL at commit 5337a89) and of
-``dv/unit/pwr_model`` on the power unit of commit 8f24f42 (output centre
-``GDF_MEAS_LAT`` = 130, fill from the oldest tap). The ``gdf_adc`` figures are
-from the last run of ``dv/unit/adc_model``, whose unit and model did not change
-with the bank. None of the tests of these lists fails at present. The chz
-tests take about 25 s of simulation, 61 s for ``chz-filters-data`` and 120 to
-225 s for ``chz-filters-meas`` (about 160 captures of 8,192 cycles) on one core
-each, depending on the load of the machine.
+``dv/unit/chz_tree`` (RTL at commit 5337a89), of ``dv/unit/pwr_model`` (RTL
+at commit 8f24f42) and of ``dv/unit/adc_model``. None of these tests fails.
+The chz tests take about 25 s each on one core, ``chz-filters-data`` 61 s and
+``chz-filters-meas`` 120 to 225 s.
 
 Weaknesses and questions
 ------------------------
@@ -218,10 +214,9 @@ Weaknesses and questions
   ``clear`` with a different ``cfg_chain_mask``, ``cfg_primary``,
   ``cfg_short_win``, ``cfg_long_win`` or ``cfg_cal``. Nothing else is
   excluded, and ``enable`` edges are compared in full.
-- History requests come 40 cycles after a block. Runs of ``pwr-random`` by
-  hand with ``+req_offset=13`` and ``+req_offset=14``, on both sides of the
-  write in *m* + 13 (power notes, Relock history), pass but are not in the
-  list.
+- History requests come 40 cycles after a block. ``pwr-random`` with
+  ``+req_offset=13`` and ``14``, on both sides of the write in *m* + 13 (power
+  notes, Relock history), passed by hand but is not in the list.
 - ``long_full`` set and cleared in one cycle is not reached, because
   ``long_valid`` and the ``enable`` edges of the testbench fall on different
   phases of the 16-cycle period.

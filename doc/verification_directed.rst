@@ -1,12 +1,11 @@
 Directed top-level tests
 ========================
 
-The directed tests drive ``gdf_top`` through its ports on the top-level
-harness of the top-level verification notes. They take the corner cases of the
-requirements, the cases of the design review and the configuration sweep, one
-test each, and measure every figure against the requirement's target. Expected
-values come from the interface specification and the design notes, not from
-the RTL bodies.
+The directed tests drive ``gdf_top`` through its ports on the harness of
+"Top-level verification". They take the corner cases of the requirements, the
+cases of the design review and the configuration sweep, one test each, and
+measure every figure against the requirement's target, with expected values
+from the interface specification and the design notes.
 
 The tests are in ``dv/tb/test_directed.cpp`` (second-review cases),
 ``dv/tb/test_directed_corner.cpp`` (requirement and architecture cases) and
@@ -218,13 +217,10 @@ within the bound of the interface specification (see the top-level notes,
 section "Configuration sweep").
 
 ``top-dir-sweep-neighbour-end`` runs the sweep shard of seed 602 that ends
-with the 160 MHz channel of primary 7 on chain 2 and a -48.7 dBm packet on
-subchannel 2 alone. That packet saturates, and it ends in the empty windows
-after the fine write, so its hold ran out before the lock decision and the
-machine locked on the primary. The seed is pinned here because the case
-needs the random draws of the combinations before it. A subset of the
-shard (every 128th or 256th combination) draws other values and does not
-show it.
+with the 160 MHz channel of primary 7 on chain 2 and a saturating -48.7 dBm
+packet on subchannel 2 alone, which ends in the empty windows after the fine
+write (design review L-4). The seed is pinned because the case needs the
+random draws of the combinations before it.
 
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each to be refused

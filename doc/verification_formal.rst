@@ -1,12 +1,11 @@
 Formal verification
 ===================
 
-Every proof has its own formal top in ``dv/formal``. The top instantiates the
+Every proof has its own formal top in ``dv/formal``, which instantiates the
 RTL unchanged at a small size, leaves every other input free, holds reset for
-the first two cycles and states its properties as immediate assertions in one
-clocked block. Targets are named ``p_*``, and helper invariants that make an
-induction go through are named ``h_*`` and proven with them. History is kept in
-the top's own counters and flags, so each assertion is a single expression.
+the first two cycles and states its properties as immediate assertions.
+Targets are named ``p_*``, and helper invariants that make an induction go
+through are named ``h_*`` and proven with them.
 
 A FIFO or queue property is stated on a tracked word. A free input ``watch``
 picks one write, the top records what that word must carry and how many words
@@ -73,13 +72,9 @@ induction. A job passes only on PASS. An undecided induction, a time-out
      - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
      - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
 
-The last full ``make formal``, jobs one after another on a loaded machine,
-took 160 s, with ``fsm_loss`` 4 s and ``evq_bound`` 10 s. ``make
-formal-csr_swap`` takes 14 s.
-
-A job that is expected to fail is listed in ``dv/known_failures.txt`` as
-``formal-<job>`` with its reason and in the known issues. ``make formal`` and
-the CI runner then report it as ``KNOWN``. No job is listed today.
+The last full ``make formal`` took 160 s on a loaded machine. A job expected
+to fail would be listed in ``dv/known_failures.txt`` as ``formal-<job>`` and
+reported as ``KNOWN``; no job is listed.
 
 Reception tags end to end
 -------------------------
@@ -181,12 +176,9 @@ job named. A fault is caught only when the job ends in FAIL with a
 counterexample. A helper that fails in the base case is a real trace that
 breaks an invariant written from the stream rules, so it counts as well.
 
-Each fault was caught in its last run. The last run of all of them caught
-faults 1 to 9, ``python3 dv/formal/run_faults.py 5 9 10 11 14`` caught the
-``csr_swap`` faults 5, 9, 10, 11 and 14, and ``python3
-dv/formal/run_faults.py 12 13`` caught faults 12 and 13. Fault 12 takes about 4 minutes, the
-time the k-induction engine needs to reach the overflow at step 49, and fault
-13 needs the ``fsm_loss`` depth of 6.
+Every fault was caught in its last run (``python3 dv/formal/run_faults.py
+<ids>``). Fault 12 takes about 4 minutes, for the k-induction engine to reach
+the overflow at step 49, and fault 13 needs the ``fsm_loss`` depth of 6.
 
 .. list-table::
    :header-rows: 1
