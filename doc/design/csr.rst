@@ -21,7 +21,8 @@ reset and an access phase in the first cycle after reset (cycle 3 after
 The copy keeps data logic off the reset net. It must not sample the first
 stage, because two flops that sample a metastable stage can resolve a cycle
 apart, and it holds itself once set to keep synthesis from merging it into the
-third stage.
+third stage. A bound checker asserts that it equals the synchronized reset in
+every cycle.
 
 ``prdata`` is 0 outside the access phase of a read. A write takes effect at
 the end of its access phase, so a read in the next cycle returns the new value.
@@ -92,8 +93,8 @@ clear in one cycle leave the bit set.
 
 Counter *i* (0 to 36) is a 32-bit register that increments in cycle *c* when
 its event pulses and it is below 2^32 - 1, and stays at 2^32 - 1 once there.
-The events are ``cnt_inc[i]`` for *i* < 33, a refusal for 33, a swap for 34 and
-``lock_defer_inc`` for 35. Several counters may increment in one cycle. A write
+The events are ``cnt_inc[i]`` for *i* < 33, a refusal for 33, a swap for 34,
+``lock_defer_inc`` for 35 and ``lock_late_inc`` for 36. Several counters may increment in one cycle. A write
 of ``CTRL.CNT_CLEAR`` in cycle *c* sets every counter to 0 from *c* + 1 and
 drops any increment of cycle *c*.
 
