@@ -40,6 +40,13 @@ Missed targets
      - the constant group delay of the symmetric 192-tap prototype (95.5
        samples) behind 34 cycles of pipeline; the 0.6 us of the
        specification is met with 62.5 cycles to spare
+   * - use case 5: CCA ED within one long window (4 us) of a step, and no
+       change while the level stays inside the hysteresis
+     - busy at ``ED_THRESH`` + 1 dB after 4.075 us on seed 271; 2 of 68 holds
+       changed state on the CI seed
+     - ``top-cca-reaction`` (``--seed 271`` for the reaction)
+     - the spread of the 3 us reading of an OFDM signal common to the chains
+       (see CCA and energy detect below, design review R6-2 and R7-6)
 
 Weaknesses
 ----------
@@ -80,7 +87,6 @@ CCA and energy detect
 - A state change taken only after two readings past the threshold does not fit the one-window reaction, which already takes up to 3.90 us at ``ED_THRESH`` + 1 dB; on other seeds of ``top-cca-reaction`` seed 171 gave one ED change in a hold, and seed 271 three and one reaction of 4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0), past the window.
 - With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB), which is worked from the drop rule and not measured.
 - One gain write at the reset settle count drops 8 or 9 of the 30 blocks of the long-window ring, because a block is dropped whenever its 192-tap measurement reaches a settle.
-- When every block of every active chain is dropped (settles following each other for 3 us), ``ed_dbm`` reads -2048 and ``gdf_cca`` reads the subchannel idle until a block is counted again; no test reaches it.
 - The drop span and the detector spans are generated from ``dv/tests/cases/meas_coef.json`` (``scripts/gen_pwr_tab.py``, ``scripts/meas_step_span.py``), and nothing checks that ``gdf_pwr_tab.vh``, ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow a prototype change.
 - ``top-sweep`` starts its idle checks after a reception one settle count and one block past one long window, a margin kept from the half-band measurement tree; its busy and refill checks use the plain window.
 - At 20 MHz the sweep's packet just outside the channel is checked only for an idle ED bitmap and idle secondaries, because the specification says nothing of a preamble that leaks in from outside the channel.
