@@ -1360,9 +1360,10 @@ are in ``clk`` cycles (320 per microsecond).
 
 Default gains follow the four coarse steps aimed at -70, -40, -10 and +5 dBm:
 rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
-default neighbour margin of 20 dB lies 15 dB inside the 35 dB rejection of the
-measurement legs and about 5 dB inside the splatter that a transmitter at the
-transmit spectrum mask puts into the adjacent subchannel.
+default neighbour margin of 16 dB lies 19 dB inside the 35 dB rejection of the
+measurement legs and 5.5 dB inside the splatter that an 80 MHz transmitter at
+the transmit spectrum mask puts into the adjacent subchannel (see Neighbour
+guard).
 
 .. list-table:: Receive states (``RX_STATUS.STATE``)
    :header-rows: 1
