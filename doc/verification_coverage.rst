@@ -175,9 +175,8 @@ without a result is built and run on the ordinary build in the second stage.
 CI time
 -------
 
-The CI must pass within 120 minutes on two cores. We aim at about 30 minutes
-on eight and an estimate within 90 minutes on two, and the README gives the
-measured time of ``.ci/run``. The table gives the CPU time (user and system,
+The CI must pass within 120 minutes on two cores, and we aim at about 30
+minutes on eight. The README gives the measured time of ``.ci/run``. The table gives the CPU time (user and system,
 of the check and every process it waited for) of each part of ``make ci`` on
 an earlier revision, measured apart with at most two processes at a time on a
 shared 8-core machine with a load of 12 to 20, so the figures are, if

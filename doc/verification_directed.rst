@@ -230,12 +230,11 @@ no swap). A valid commit must then go through.
 Results
 -------
 
-Every line of the list passed in a run of ``make tb-top`` and ``python3
-dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list`` on the RTL of commit
-5c40962, on a shared machine with a load near 20. The 30 lines took 344 s of
-wall time and 416 s of CPU, the sweep lines 34 to 43 s each and the neighbour
-tests 22 to 179 s. None is listed in ``dv/known_failures.txt``. The measured
-figures of that run are given with each test above.
+Every line of the list passes in the last ``.ci/run`` (README), and none is
+listed in ``dv/known_failures.txt``. The measured figures given with each test
+above are from the last run of the list alone (``python3
+dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list``) on the RTL of commit
+5c40962, which then held 30 of its present 38 lines.
 
 ``dir-sweep`` locked and received 72 of 72 combinations, at 2.13 to 2.28 us,
 and ``dir-sweep-invalid`` refused 47 of 47 with the active copy kept.

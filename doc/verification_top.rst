@@ -197,7 +197,8 @@ A divergence fails the test. The first one on each port is printed as an
 ones are only counted in the ``scoreboard:`` summary line
 (``--scoreboard-all=1`` prints up to 200 a port). The model does not
 resynchronise, so only the first divergence is a case. ``--scoreboard=0``
-turns the model off, and only ``make top-rate`` uses it.
+turns the model off, for the rate of the design alone in ``make top-rate`` and
+in the 1,000-packet runs that say so (Results).
 
 The comparisons were shown to fail with three rows of the mutant table
 applied to copies of the tree (deliberate test bugs, never in the product):
@@ -603,11 +604,10 @@ nothing per cycle beyond the short queues of the power and stream models.
 Not covered
 -----------
 
-- The relock tests at the maximum decode latency (HT-MF, VHT, HE-SU at 40, 80
-  and 160 MHz) are not written; only ``top-obss`` and the directed relock
-  tests check a relock tag.
-- A STATUS W1C write in the same cycle as a new overflow, and the late-report
-  case across a RIFS burst, are not tested.
+- The top-level relock tests at the on-time decode limit are VHT at 40 and
+  160 MHz and HE-SU at 80 MHz (``top-dir-relock-40``, ``-80``, ``-160``); an
+  HT-MF relock is tested on the state machine bench only (``fsm_relock_htmf``).
+- A STATUS W1C write in the same cycle as a new overflow is not tested.
 - A counter at saturation is not reached in simulation.
 - A short ``ENABLE`` pulse (low for less than L) is not drawn, because the
   stream monitor allows one ``TS`` jump per fall of ``ENABLE``.
