@@ -3,21 +3,18 @@ Verification of the datapath
 
 The datapath (``gdf_adc``, ``gdf_chz`` and ``gdf_pwr``) is checked against a
 C++ reference model written from the interface specification and the design
-notes of the three units, without reference to their RTL. The model lives in
-``dv/model`` (``gdf_model.h`` with ``gdf_model_adc.cpp``,
-``gdf_model_chz.cpp``, ``gdf_model_tree.cpp`` and ``gdf_model_pwr.cpp``). It
-is stepped one cycle at a time with the port values of the unit and gives the
-outputs of that cycle, so the top-level testbench links it as well.
+notes, without reference to the RTL (``dv/model/gdf_model.h`` with
+``gdf_model_adc.cpp``, ``_chz.cpp``, ``_tree.cpp`` and ``_pwr.cpp``). It is
+stepped one cycle at a time with the port values of the unit, and the
+top-level testbench links it as well.
 
 Expected values
 ---------------
 
-- ``gdf_adc`` is modelled register by register from the ADC conditioning
-  notes.
+- ``gdf_adc`` is modelled register by register from its notes.
 - The data tree of ``gdf_chz`` is modelled in ADC time from the shipped
-  coefficients (``dv/tests/cases/chz_coef.json``) and the arithmetic of the
-  tree notes. The measurement legs come from an integer model of the bank
-  arithmetic of the tree notes, with the prototype read from
+  coefficients (``dv/tests/cases/chz_coef.json``) and the tree notes, and the
+  measurement legs from an integer model of the bank with the prototype of
   ``dv/tests/cases/meas_coef.json`` and the rotation and twiddle tables
   computed from their definitions (loading fails if the shipped tables
   differ). The rotation takes the width of the sample's cycle and the leg
@@ -37,17 +34,16 @@ Expected values
   window once its oldest tap follows the restart (*E* = 225 cycles from the
   ADC port), the long ring is *K* = 10 blocks shorter than the window, and a
   block is visible to a history request from *m* + 14.
-- The floating-point references are independent of the model. The filter
+- The floating-point references are independent of the model: the filter
   script runs the quantized taps in double precision with NumPy, and the power
   testbench forms 10log10 of the mean power of the samples it drives.
 
 Tests
 -----
 
-The targets are the requirement figures. Each test prints every figure next to
-its target and ends with one ``PASS`` or ``FAIL`` line. The measured column
-gives the last run of each list (see Results), with the target in
-parentheses.
+Each test prints every figure next to its target (the requirement figure) and
+ends with one ``PASS`` or ``FAIL`` line. The measured column gives the last
+run of each list, with the target in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +160,9 @@ The filter figures are measured as follows:
   tree notes, and the delay adds the largest group delay of the prototype over
   the L-STF band. ``chz-meas-latency`` measures the delay on the RTL alone from
   the phase of tone pairs.
-- **Double-precision bank.** The reference leg mixes the 12-bit input down by
-  the leg centre, filters it with the quantized prototype (SciPy ``lfilter``)
-  at a gain of 8 and takes the beat timestamps.
+- **Double-precision bank.** The input mixed down by the leg centre, filtered
+  with the quantized prototype (SciPy ``lfilter``) at a gain of 8 and taken at
+  the beat timestamps.
 - **Measurement-leg readings.** One leg at a time carries, on four chains, the
   L-STF tones, the HE-STF tones (+/-8.75 MHz), 52 legacy tones or a filled HE
   subchannel (245 tones over +/-9.53 MHz) at -15 dBFS, every tone a multiple
@@ -220,9 +216,8 @@ Weaknesses and questions
 - ``long_full`` set and cleared in one cycle is not reached, because
   ``long_valid`` and the ``enable`` edges of the testbench fall on different
   phases of the 16-cycle period.
-- Relock pulses are spaced L after the later of pulse and relock time, because
-  a window for a relock time after the pulse stays open until the cursor
-  passes it.
+- Relock pulses are spaced L after the later of pulse and relock time (known
+  issues).
 - ``streams_idle`` is not checked, because the output stage notes give only a
   bound. ``gdf_pwr`` is not tested with ``enable`` low for long, nor with a
   history request abandoned by a new one.
