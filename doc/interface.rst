@@ -188,21 +188,19 @@ but later than 6.4 us, so that the demodulator fails its SIG (``SIG_FAIL``).
 All three end in IGNORE (see Lock deadline and Ignored packets).
 
 **Lock deadline.** An OFDM lock time is at most 2048 cycles (6.4 us) after the
-decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS. For
-a packet that saturates, that decision falls two cycles before the strobe of
-coarse step 1. The block cannot see where the L-STF began, so the deadline
-leaves the demodulator 1.6 us less the delay from the first L-STF sample to
-that decision. That delay is at least ``SAT_THRESH`` cycles for a packet that
-saturates and longer for one that clips only on its peaks or is detected. A
-PPDU that meets the 6.4 us of the limit above is therefore never refused by
-the deadline, while one locked close to the deadline can still be too late
-for the demodulator. A weak PPDU detected about 1 us into its L-STF can lock
-up to about 7.4 us after its start and is then lost at its SIG. When the OFDM
-detection is high in COARSE, FINE or CLASSIFY in the cycle of the deadline or
-later, the packet is not received:
-the state machine goes to IGNORE and counts ``LOCK_LATE``, with no lock, so
-no ``START`` tag, no ``rx_start`` and nothing on the streams for it. IGNORE
-then ends by its own rules (see Ignored packets). With the last sample of the
+decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS (for
+a packet that saturates, two cycles before the strobe of coarse step 1). The
+deadline therefore leaves the demodulator 1.6 us less the delay from the first
+L-STF sample to that decision, which is at least ``SAT_THRESH`` cycles for a
+packet that saturates and longer for one that clips only on its peaks or is
+detected. A PPDU that meets the 6.4 us of the limit above is never refused by
+the deadline, while one locked close to the deadline can be too late for the
+demodulator (a weak PPDU detected about 1 us into its L-STF can lock up to
+about 7.4 us after its start and is lost at its SIG). When the OFDM detection
+is high in COARSE, FINE or CLASSIFY in the cycle of the deadline or later,
+the packet is not received: the state machine goes to IGNORE and counts
+``LOCK_LATE``, with no lock, no ``START`` tag, no ``rx_start`` and nothing on
+the streams for it. IGNORE then ends by its own rules (see Ignored packets). With the last sample of the
 packet in cycle *e* and, as that bound assumes, noise after it that reads below
 the loss level, the state machine is back in LISTEN no later than cycle
 
