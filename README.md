@@ -52,28 +52,10 @@ one complex sample per chain per cycle, with APB4 on the same clock.
 - APB4 registers with program and active copies swapped at idle, 37 counters,
   and a C header (`sw/gdf_regs.h`).
 
-## Layout
-
-| folder | contents |
-|---|---|
-| `rtl/` | the design, `rtl/gdf.f` lists the shipped build, `rtl/include/` holds the localparam include files |
-| `dv/sva/` | bound SystemVerilog checkers |
-| `dv/unit/` | unit testbenches, one folder a unit or a model comparison |
-| `dv/tb/` | top-level C++ Verilator harness and tests |
-| `dv/model/` | C++ reference models (datapath bit-exact, control event-exact) |
-| `dv/formal/` | SymbiYosys proofs at small sizes and their deliberate test faults |
-| `dv/mutants/` | the mutant table and its test list |
-| `dv/tests/cases/` | test inputs the project writes itself |
-| `doc/` | interface specification, design notes, verification notes, design review, known issues |
-| `scripts/` | generators of the constant tables |
-| `syn/` | elaboration script, synthesis set-up, timing script and the RAM macro simulation models |
-| `dv/gate/` | netlist check bench (Icarus) |
-| `sw/` | register header |
-
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, and a C++17 compiler. The CI command is
+The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
+SymbiYosys, Python 3 with NumPy and SciPy, and a C++17 compiler. The CI command is
 
 ```
 make ci
@@ -97,9 +79,9 @@ scoreboard"). A divergence fails the test.
 
 The top-level suite also sweeps the 270 allowed combinations of chain mask,
 band, width and primary (`top-sweep`), measures the CCA reaction and release
-on every width and primary, and runs a random test on three seeds. Their long
-runs are `make top-sweep-full` and `make top-random-full`, outside CI. The RFIC
-model of every test steps a DC offset at each gain write.
+on every width and primary, and runs a random test on three seeds. The long
+runs outside CI are listed in "Top-level verification", section "Targeted
+runs outside CI".
 
 Synthesis, timing and the netlist check run outside CI: `make synth` (four
 chains, timed with the channelizer trees as timing models), `make
@@ -152,7 +134,7 @@ Tests that fail and are kept are listed with a reason in
 as failed. `doc/known_issues.rst` is the one list of failing tests, missed
 targets and features not yet built.
 
-### CI stages and time
+### CI stages
 
 `make ci` runs on `JOBS` workers (`nproc` unless set), and `.ci/run` calls it
 after installing NumPy, SciPy and ccache and checking the tools. It has two
@@ -163,43 +145,18 @@ stages:
    benches of `chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the ten
    proofs and lint.
 2. Every test without a result from stage 1 and the thirty mutants, the
-   sharded runs first. These are the sharded runs `top-lock`, `top-detect`,
-   `top-noise` and `top-sweep`, the other top-level tests outside the
-   coverage set (random seeds, neighbour, review, IGNORE, settle and
-   outside-interferer tests), the datapath model benches and the OFDM and DSSS
-   cases of `ctl_model`.
+   sharded runs (`top-lock`, `top-detect`, `top-noise`, `top-sweep`) first.
 
-The 194 tests of the coverage set run once, in the coverage build, and that
+The 197 tests of the coverage set run once, in the coverage build, and that
 run gives their pass or fail (see "Coverage", section "Use in CI"). A sharded
-run keeps to `JOBS` processes. The runner prints the wall and CPU seconds of
-every check.
-
-Every Verilator build compiles through ccache when it is installed. The cache
-lives in `build/ccache`, and its base directory is the tree, so a mutant copy
-under `build/mutants/` hits on the testbench, reference model and Verilator
-runtime objects. Generated model files that name a source path miss, which
-leaves the channelizer mutants at nearly their full build time.
-Without ccache the builds run in full and nothing else changes.
-
-`top-lock` and `top-detect` run 100 packets over the range in CI (with the
-ten packets at -10 dBm and the ten at +5 dBm of `top-lock`), and check every
-beat against the whole-block model as before. Their 1,000-packet runs are
-`make top-lock-full` and `make top-detect-full`, outside CI. `top-noise`
-keeps its 3.2 million cycles and `top-sweep` its 270 combinations, because
-those counts are the figures they check.
-
-| run | CPU | wall |
-|---|---|---|
-| earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | 131.8 min | 25 min 51 s |
-| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | 6,969 s | 23 min 13 s |
-| parts measured with `JOBS=2` on a loaded 8-core machine (commit 880e561 and before) | 7,540 s (126 min) | |
-| commit 8f1e967, parts measured one by one | 8,047 s (134 min), parts not measured again carried over | |
-| `.ci/run` on 8 cores, clean clone, empty HOME, commit 5c40962 | 7,494 s (125 min) | 24 min 17 s |
-| `.ci/run` on 8 cores, clean clone, empty HOME, this revision | 7,718 s (129 min) | 23 min 13 s |
-| estimate for 2 cores, CPU time of the last `.ci/run` over two | | about 64 min, against 120 |
-
-The parts, how each was measured and the ones not measured again are listed
-in "Coverage", section "CI time".
+run keeps to `JOBS` processes, and the runner prints the wall and CPU seconds
+of every check. Every Verilator build compiles through ccache when it is
+installed (`build/ccache`, base directory the tree, so a mutant copy under
+`build/mutants/` hits on the testbench, model and runtime objects).
+`top-lock` and `top-detect` run 100 packets in CI with the scoreboard on, and
+`top-noise` and `top-sweep` keep their 3.2 million cycles and 270
+combinations, because those counts are the figures they check. The CI time by
+part is in "Coverage", section "CI time".
 
 ## Measured results
 
@@ -227,7 +184,7 @@ requirements' figures.
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
 | adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
-| measurement-leg rejection by power, other subchannels of the channel / filled 20 MHz slots outside the channel | 44.50 dB / 44.43 dB | at least 35 dB | `chz-filters-meas` |
+| measurement-leg rejection by power, other subchannels of the channel / filled 20 MHz slots outside the channel | 44.50 dB / 44.43 dB | at least 35 dB, from the interface specification (Measurement legs); the 45 dB of use case 4 applies to the five stream legs | `chz-filters-meas` |
 | measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.405 us (129.5 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
@@ -259,7 +216,7 @@ requirements' figures.
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 40 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 7,206 cycles/s with the scoreboard and 12,731 without, in one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s and 7,718 CPU seconds on a clean clone with an empty HOME, 337 passed, 0 failed, 4 known failures, with two layout runs on the machine | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 64 minutes, estimated as half the 7,718 CPU seconds of the 8-core run above | 90 minutes (120 at most) | `make ci` stages, see "CI stages and time" |
+| CI time on 2 cores | about 64 minutes, estimated as half the 7,718 CPU seconds of the 8-core run above | 120 minutes, the project's limit on 2 cores | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full`, `make top-lock-full-40`, `-80`
