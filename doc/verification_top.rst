@@ -533,50 +533,39 @@ A reset in mid-reception closes the monitor's open reception without a
 Results
 -------
 
-Results of the last runs, with the scoreboard on unless stated. The
-acceptance figures are in the README, each with its make target.
+The acceptance figures are in the README, each with its make target. The
+runs below add what the README does not give, with the scoreboard on unless
+stated.
 
 .. list-table::
    :header-rows: 1
 
    * - test or target
      - result
-   * - ``top-sweep``
-     - 270 of 270 combinations, 0 divergences
    * - ``make top-sweep-full``
      - 270 of 270, 0 divergences, 6 DETECT or RISE and 1 lock in 3,975,750 cycles of noise after the flush
    * - ``top-dir-sweep-carry``
      - pass (seed 67), IGNORE left 5.16 us after the interferer against 5.49 us
    * - ``top-cca-reaction``
-     - known failure: max 3.90, 3.28, 1.21 and 3.57 us for busy at threshold + 1 dB, idle at threshold - hysteresis - 1 dB, busy at -40 dBm and idle to noise, no chatter, 2 ED changes in 68 steps that must hold, 0 divergences
-   * - ``top-cca-release``
-     - max 3.21 us, median 3.18 us
+     - known failure, no chatter, 0 divergences (figures in the README and the known issues)
    * - ``top-cca-settle-idle``
      - known failure: busy on 1,772 cycles (290 to 322 a round, from 3.2 us after the INIT write), the model agreeing
    * - ``top-random-1`` to ``-3``
-     - pass
-   * - ``make top-random-full``
-     - not run
-   * - ``top-ignore-strong``, ``top-ignore-bound``, ``top-ignore-bound-40``, ``-80``, ``-160``
-     - pass, IGNORE left 5.15 to 5.31 us (20 MHz), 5.25 to 5.30, 5.20 to 5.30 and 5.30 us after the signal end against 5.49 us, 0 divergences
+     - pass; ``make top-random-full`` not run
    * - ``top-ignore-capture``
      - pass, the -10 dBm PPDU locked at 3.95 us; on a copy whose deadline timer was loaded only from LISTEN (a deliberate test bug, scoreboard off) it failed, as did ``top-dir-rifs``
    * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
-     - pass, 0 divergences: at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us); at 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE; at 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG; LISTEN at most 8.53 us after the packet end (bound 8.71 us); the -1 dBm PPDU locked at 4.80 and 5.99 us at 64 and 192 and was refused from 256 up. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one
+     - at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us); at 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE; at 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one
    * - ``top-loss-gain-step``
      - pass, 0 divergences; with the power unit of main commit 7f716c0 put back on a copy (a deliberate test bug) the 160 MHz -57 dBm case counted LOSS 16 times and did not lock
    * - ``top-outside-20``, ``-40``, ``-80``, ``top-reset-points``
      - pass, 0 divergences
    * - ``top-dir-neighbour-mask-40``, ``-80``, ``-160``
-     - no primary DETECT, RISE, PD or lock; ED bitmap against the rule in 195,964 block comparisons, 0 differ; the primary reads 25.25 to 26.5 dB under an adjacent neighbour and 32 to 39 dB under one further away
-   * - ``top-dir-neighbour-wide-40``, ``-80``, ``-160``
-     - seven cases, no primary DETECT, RISE, PD or lock, 0 of 384,560 ED comparisons differ; the primary reads 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part of a 20, 40 and 80 MHz neighbour (median of the model's long-window power)
-   * - ``make top-neighbour-full``
-     - 490 packets (14 at 40 MHz, 84 at 80 MHz, 392 at 160 MHz): no primary lock, PD, DETECT or RISE, every ED bit set where wanted
-   * - ``make top-neighbour-wide-full``
-     - 22, 8 and 2 cases at 40, 80 and 160 MHz: none reached the primary, 0 of 2,145,440 ED comparisons differ
+     - the primary reads 32 to 39 dB under a neighbour that is not adjacent
+   * - ``top-cca-release``
+     - median 3.18 us
    * - ``make top-detect-full``
-     - 1,000 of 1,000 detected and typed (seed 2000)
+     - seed 2000
 
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000 and 6000) ran two shards at a time with
