@@ -90,9 +90,10 @@ modulated interferer (random QPSK at 20, 10, 5 or 2.5 Msym/s through the same
 interpolator, one symbol stream on every chain with a random phase per chain).
 A 20 MHz legacy PPDU can carry splatter at the limit of the 802.11 transmit
 spectrum mask (``PpduSpec::at_mask``): Gaussian noise through a 1025-tap filter
-that follows the mask from 9.2 MHz outward (within 0.03 dB of it, 0.4 dB under
-it from 11 MHz out), which puts 23.9 dB under the PPDU power into the adjacent
-20 MHz. ``OperatingChannel::outside_center_hz`` places an interferer on the
+that follows the mask from 9.2 MHz outward, 0 dBr at the density of the
+OFDM part (within 0.03 dB of the mask, and within 0.4 dB under it from 11 MHz
+out), which puts 23.9 dB under the PPDU power into the adjacent 20 MHz;
+``power_dbm`` stays the power of the OFDM part. ``OperatingChannel::outside_center_hz`` places an interferer on the
 slot just outside the channel, and ``sub_dbm`` gives each 20 MHz part its own
 power.
 
