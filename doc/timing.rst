@@ -79,9 +79,9 @@ Timing report
 -------------
 
 ``syn/timing.tcl`` runs in the standalone OpenSTA on the yosys netlist and
-reads the slow-corner libraries only. Startpoints are placed in path groups by the unit that holds them (the ADC
-of every chain as ``u_adc``), the APB inputs or the other input ports, and
-endpoints are sorted the same way with the outputs split into RFIC, MAC, APB
+reads the slow-corner libraries only. Startpoints are placed in path groups
+by the unit that holds them (the ADC of every chain as ``u_adc``), the APB
+inputs or the other input ports, and endpoints are sorted the same way with the outputs split into RFIC, MAC, APB
 and other ports. The groups change no slack. One query per endpoint set
 returns the worst path of every start group, which gives the worst path
 between every pair of units, and the worst path into a unit is the worst over
