@@ -105,6 +105,7 @@ Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
 - Two relock pulses are more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing); a demodulator that reported ahead of its beats could bring two pulses within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
+- A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every configuration swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
 - The pairing of ``rx_start`` and ``rx_end`` and the end of a reception at ``ENABLE`` low are proven (``fsm_pair``), but the end at the reported PPDU end is not, because that end has no bound in cycles.
 - The lock deferral is reached in no top-level test, because the detector timing keeps the queue to ten entries; it is covered by ``fsm_lock_defer``, ``ctlm_fsm_random_1..4`` (8 to 19 deferrals a run), the ``evq_bound`` proof and the assertions of every top-level test.

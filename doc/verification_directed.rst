@@ -4,8 +4,8 @@ Directed top-level tests
 The directed tests drive ``gdf_top`` through its ports on the harness of
 "Top-level verification", one test for each corner case of the requirements,
 case of the design review and sweep of the configuration. They are in
-``dv/tb/test_directed.cpp``, ``test_directed_corner.cpp`` and
-``test_directed_sweep.cpp``, listed in ``dv/tb/directed.list`` as
+``dv/tb/test_directed.cpp``, ``test_directed_corner.cpp``,
+``test_directed_drain.cpp`` and ``test_directed_sweep.cpp``, listed in ``dv/tb/directed.list`` as
 ``top-dir-*`` with fixed seeds. One test runs alone with::
 
     make tb-top
@@ -147,6 +147,62 @@ Requirement and architecture cases
      - the swap takes the program copy, SWAP once, normal reception
 
 The primary change requested mid-packet is ``dir-primary-swap``.
+
+Swap against a full stream FIFO
+-------------------------------
+
+``dir-swap-drain`` runs six cases in 5 GHz, each swapped in from LISTEN and
+then given a -68 dBm legacy PPDU of four data symbols at the full width:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cases
+     - stimulus
+   * - 20 MHz mask 0xF to 0xD, 40 MHz primary 0 to 1, 80 MHz primary 1 to 2,
+       160 MHz primary 5 to 2
+     - The new ``MODE`` is committed in RX_HOLD. Every ``tready`` is low from
+       3 us before the cycle the ``tlast`` beat would be offered (PPDU end +
+       L) to 10 us after it, so every FIFO is full when ``tlast`` arrives.
+       After the hold ``tready`` is high, or high 30% of the cycles for 8 us
+       (40 and 160 MHz).
+   * - 20 MHz mask 0xF to 0xD, 160 MHz primary 2 to 7
+     - Every ``tready`` is low from 1 us after the ``tlast`` offer for 8 us,
+       and the commit is made 2 us into that hold, in LISTEN with every FIFO
+       full. The drain after it is as above.
+
+The checks follow the Shadowing and FIFO rules of the interface
+specification:
+
+- in RX_HOLD cases, no swap inside the hold, with the machine in LISTEN or
+  IGNORE and the MAC reception closed by its end. The swap comes no earlier
+  than the cycle the ``tlast`` beat enters its FIFO (``TS`` + L) on every
+  stream and within 40 cycles of the last entry. At 20 MHz that beat is
+  written under the old mask, so its p20 lane of the masked chain is not
+  zero;
+- in the drain cases, the swap within 40 cycles of the commit and before the
+  hold ends, since the ``tlast`` beat has entered;
+- on every stream, exactly 16 beats without ``GAP`` after the hold, then a
+  ``GAP`` beat that carries ``tlast`` and ``OFDM_EN`` without ``ABORT`` (no
+  reception tag in the drain cases), and no earlier than the end of the
+  hold;
+- every OVF counter equal to the beats missing from its ``TS`` sequence,
+  ``STATUS.OVF`` set for every stream and cleared by W1C, SWAP counted once,
+  the active ``MODE`` equal to the one written;
+- at 20 MHz, p20 beats written before the swap and taken after it keep the
+  lane of the chain the swap masks, and every beat written after the swap
+  reads zero there on every stream;
+- a normal ``rx_start`` and ``rx_end`` for the first PPDU, and a legacy PPDU
+  on the new configuration after the flush, received normally with the next
+  ``RX_NUM`` on every stream.
+
+On RTL commit 8dc4ec3 the four RX_HOLD cases failed: the swap came 5 to 19
+cycles after the ``tlast`` beat met the full FIFO, because ``streams_idle`` did
+not wait for a close behind dropped beats. With that close held as waiting the
+test passes. Measured: the swap 3 to 5 cycles after the last ``tlast`` entry
+in the RX_HOLD cases, 3 cycles after the commit in the drain cases, and no
+divergence in 263,338 cycles.
 
 Configuration sweep
 -------------------

@@ -66,7 +66,7 @@ induction. A job passes only on PASS. An undecided induction, a time-out
    * - ``swap_idle``
      - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
      - abc pdr
-     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO, and a pending swap is taken in the first cycle in which all of these hold
+     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet been written to its FIFO (also behind dropped beats), and a pending swap is taken in the first cycle in which all of these hold
    * - ``evq_bound``
      - ``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts
      - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
@@ -252,6 +252,10 @@ the overflow at step 49, and fault 13 needs the ``fsm_loss`` depth of 6.
      - ``chz_out``
      - ``gdf_chz_out`` keeps a start through a later last when it merges events, so a reception locked and closed before a beat still raises ``START``
      - ``h_offer``
+   * - 16
+     - ``swap_idle``
+     - ``gdf_chz_out`` no longer counts a close behind dropped beats as waiting
+     - ``p_swap_drained``
 
 Faults 2, 5 and 6 were also applied by hand to copies of the tree and run in
 simulation, where the concurrent checkers fail on them: fault 2 in

@@ -140,7 +140,6 @@ module gdf_chz_out #(
     tag_rx_num <= cursor_rx_num;
   end
 
-  assign close_wait = window_acc[SUM_CLOSED] | (tag_valid & tag_flags[SUM_CLOSED]);
 
   // DROP AND PENDING TAGS
   wire              fifo_empty;
@@ -162,6 +161,10 @@ module gdf_chz_out #(
   assign write = tag_valid & ~drop;
 
   assign word_flags = merge(pend_flags, tag_flags);
+
+  // A close waits until it is written to the FIFO, also behind dropped beats.
+  assign close_wait = window_acc[SUM_CLOSED] | (tag_valid & tag_flags[SUM_CLOSED]) |
+      pend_flags[SUM_CLOSED];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -323,14 +323,16 @@ Stream idle
 -----------
 
 ``streams_idle`` is high when the event queue is empty, no reception is open at
-the cursor, no applied close is still waiting in a window or in the tag
-register for its beat, and neither ``rx_lock`` nor ``rx_close`` is high in the
+the cursor, no applied close is still waiting in a window, in the tag
+register or in a pending summary for its beat to be written, and neither ``rx_lock`` nor ``rx_close`` is high in the
 same cycle. Apart from those two inputs it is computed from registers. When a
 close with time *t1* is the last event and is pushed before cycle *t1* + L - 2,
 ``streams_idle`` rises by cycle *t1* + L + 15, the cycle the ``p20`` ``tlast``
-beat is offered. A ``tlast`` that was dropped and waits in a pending summary does
-not hold it low, because a stream stalled for good would otherwise block every
-configuration swap.
+beat is offered. A ``tlast`` that was dropped holds it low until the next
+written beat carries it, so a configuration swap never comes before the
+``tlast`` has entered every FIFO (interface specification, Shadowing), and a
+stream whose ``tready`` stays low after a dropped ``tlast`` holds off every
+swap.
 
 Unit tests
 ----------

@@ -267,12 +267,29 @@ module gdf_swap_idle_formal (
     else if (cursor_last) applied_open <= 1'b0;
   end
 
-  // CLOSE NOT YET OFFERED TO THE FIFO
+  // CLOSE NOT YET WRITTEN TO THE FIFO
   // An applied close waits in the window of the next beat, then one cycle in
-  // the tag register. A beat that is not admitted discards it.
+  // the tag register, and behind dropped beats until a beat is written. A
+  // beat that is not admitted discards it. Which beats are dropped is taken
+  // from each stream, whose drop rule chz_out proves.
   reg [4:0] last_window;
   reg [4:0] fall_window;
   reg [4:0] last_offer;
+  reg [4:0] last_pending;
+  wire [4:0] stream_drop = {
+    g_out[4].u_out.drop,
+    g_out[3].u_out.drop,
+    g_out[2].u_out.drop,
+    g_out[1].u_out.drop,
+    g_out[0].u_out.drop
+  };
+  wire [4:0] stream_write = {
+    g_out[4].u_out.write,
+    g_out[3].u_out.write,
+    g_out[2].u_out.write,
+    g_out[1].u_out.write,
+    g_out[0].u_out.write
+  };
   integer index;
   always @(posedge clk) begin
     for (index = 0; index < 5; index = index + 1) begin
@@ -283,14 +300,19 @@ module gdf_swap_idle_formal (
         last_window[index] <= last_window[index] || cursor_last;
         fall_window[index] <= fall_window[index] || cursor_fall;
       end
-      if (!rst_n) last_offer[index] <= 1'b0;
-      else
+      if (!rst_n) begin
+        last_offer[index]   <= 1'b0;
+        last_pending[index] <= 1'b0;
+      end else begin
         last_offer[index] <= beat_valid[index] && (last_window[index] || cursor_last) &&
             (cursor_enable || cursor_fall || fall_window[index]);
+        if (stream_drop[index]) last_pending[index] <= last_pending[index] || last_offer[index];
+        else if (stream_write[index]) last_pending[index] <= 1'b0;
+      end
     end
   end
 
-  wire last_waiting = (|last_window) || (|last_offer) || cursor_last;
+  wire last_waiting = (|last_window) || (|last_offer) || (|last_pending) || cursor_last;
 
   always @(posedge clk) begin
     if (rst_n) begin

@@ -186,7 +186,8 @@ bool ChzModel::streams_idle_registers() const {
     return std::any_of(span.events.begin(), span.events.end(), [](const StreamEvent &e) { return !e.lock; });
   };
   for (const auto &ss : st_)
-    if (has_close(ss.window) || (ss.have_tag_reg && has_close(ss.tag_span))) return false;
+    if (has_close(ss.window) || (ss.have_tag_reg && has_close(ss.tag_span)) || (ss.gap && has_close(ss.pending)))
+      return false;
   return true;
 }
 
