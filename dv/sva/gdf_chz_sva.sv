@@ -30,7 +30,9 @@ module gdf_chz_sva #(
     input wire          cursor_last,
     input wire          cursor_enable,
     input wire          cursor_fall,
-    input wire [   4:0] beat_valid
+    input wire [   4:0] beat_valid,
+    input wire [   4:0] stream_drop,
+    input wire [   4:0] stream_write
 );
 
   // DELAY BUDGET
@@ -62,12 +64,14 @@ module gdf_chz_sva #(
 
   // DRAINED AT IDLE
   // Entries are counted from the queue ports, and an applied close is followed
-  // through the window of the next beat and the tag register of every stream.
+  // through the window of the next beat, the tag register and the dropped
+  // beats of every stream until a beat is written.
   reg [3:0] entries;
   reg applied_open;
   reg [4:0] last_window;
   reg [4:0] fall_window;
   reg [4:0] last_offer;
+  reg [4:0] last_pending;
   wire [3:0] entries_next = entries + {3'd0, rx_lock} + {3'd0, rx_close} -
       {3'd0, cursor_start || cursor_last};
   integer stream;
@@ -79,11 +83,14 @@ module gdf_chz_sva #(
       last_window  <= 5'd0;
       fall_window  <= 5'd0;
       last_offer   <= 5'd0;
+      last_pending <= 5'd0;
     end else begin
       entries <= (entries_next > 4'd11) ? 4'd11 : entries_next;
       if (cursor_start) applied_open <= 1'b1;
       else if (cursor_last) applied_open <= 1'b0;
       for (stream = 0; stream < 5; stream = stream + 1) begin
+        if (stream_drop[stream]) last_pending[stream] <= last_pending[stream] || last_offer[stream];
+        else if (stream_write[stream]) last_pending[stream] <= 1'b0;
         last_offer[stream] <= beat_valid[stream] && (last_window[stream] || cursor_last) &&
             (cursor_enable || cursor_fall || fall_window[stream]);
         if (beat_valid[stream]) begin
@@ -100,7 +107,7 @@ module gdf_chz_sva #(
   a_idle_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       streams_idle |-> (entries == 4'd0) && !applied_open && (last_window == 5'd0) &&
-      (last_offer == 5'd0) && !cursor_last && !rx_lock && !rx_close);
+      (last_offer == 5'd0) && (last_pending == 5'd0) && !cursor_last && !rx_lock && !rx_close);
 
   // RELOCK SPACING
   // A relock pulse replaces the window of the pulse before it, so two pulses
@@ -135,26 +142,40 @@ bind gdf_chz_streams gdf_chz_sva #(
     .DELAY_W160(DELAY_W160),
     .DATA_LAT  (GDF_DATA_LAT)
 ) u_chz_top_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .streams_idle    (streams_idle),
-    .queue_empty     (queue_empty),
-    .queue_lost      (queue_lost),
-    .rx_open         (rx_open),
-    .line_valid      (line_valid),
-    .w160_valid      (w160_valid),
-    .p80_valid       (p80_valid),
-    .p40_valid       (p40_valid),
-    .p20_valid       (p20_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .streams_idle(streams_idle),
+    .queue_empty(queue_empty),
+    .queue_lost(queue_lost),
+    .rx_open(rx_open),
+    .line_valid(line_valid),
+    .w160_valid(w160_valid),
+    .p80_valid(p80_valid),
+    .p40_valid(p40_valid),
+    .p20_valid(p20_valid),
     .meas_chain_valid(meas_chain_valid),
-    .rx_lock         (rx_lock),
-    .rx_close        (rx_close),
-    .relock_valid    (relock_valid),
-    .cursor_start    (cursor_start),
-    .cursor_last     (cursor_last),
-    .cursor_enable   (cursor_enable),
-    .cursor_fall     (cursor_fall),
-    .beat_valid      (beat_valid)
+    .rx_lock(rx_lock),
+    .rx_close(rx_close),
+    .relock_valid(relock_valid),
+    .cursor_start(cursor_start),
+    .cursor_last(cursor_last),
+    .cursor_enable(cursor_enable),
+    .cursor_fall(cursor_fall),
+    .beat_valid(beat_valid),
+    .stream_drop({
+      g_out[4].u_out.drop,
+      g_out[3].u_out.drop,
+      g_out[2].u_out.drop,
+      g_out[1].u_out.drop,
+      g_out[0].u_out.drop
+    }),
+    .stream_write({
+      g_out[4].u_out.write,
+      g_out[3].u_out.write,
+      g_out[2].u_out.write,
+      g_out[1].u_out.write,
+      g_out[0].u_out.write
+    })
 );
 
 // STREAM
