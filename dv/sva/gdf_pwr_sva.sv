@@ -157,8 +157,41 @@ module gdf_pwr_engine_sva (
       long_rd |=> long_wr && (long_wr_addr[8:6] == $past(
       long_rd_addr[8:6]
   )));
+
+  // WINDOW FILL
+  // A swap clears the windows, but the fill count restarts only at the next update while a
+  // shorter SHORT_WIN applies at once. The stale count is allowed until the first fill change
+  // after the window moved, which must come within two update periods.
+  localparam int RestartLimit = 32;
+  logic [5:0] win_q;
+  logic [5:0] fill_q;
+  logic       fill_stale_q;
+  logic [5:0] stale_cycles_q;
+  logic       win_moved;
+  logic       fill_stale;
+
+  assign win_moved  = win != win_q;
+  assign fill_stale = (win_moved && fill > win) || (fill_stale_q && fill == fill_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_q <= '0;
+      fill_q <= '0;
+      fill_stale_q <= 1'b0;
+      stale_cycles_q <= '0;
+    end else begin
+      win_q <= win;
+      fill_q <= fill;
+      fill_stale_q <= fill_stale;
+      stale_cycles_q <= fill_stale ? stale_cycles_q + 6'd1 : 6'd0;
+    end
+  end
+
   a_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= win);
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= win || fill_stale);
+  a_fill_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_cycles_q < 6'(RestartLimit))
+  else $error("gdf_pwr_engine: fill count not restarted after a shorter window was swapped in");
 
 endmodule
 /* verilator lint_on DECLFILENAME */

@@ -205,6 +205,9 @@ std::string test_evq_burst(Env &env, Args &args) {
               locks, (long long)closest(lock_cycles), toggled_pending);
   std::printf("RIFS burst: receptions %d, closest locks %lld cycles apart, most events within L - 1 cycles %d\n",
               (int)burst_locks.size(), (long long)closest(burst_locks), rifs_pending);
+  std::string spacing;
+  for (size_t k = 1; k < burst_locks.size(); k++) spacing += std::to_string(burst_locks[k] - burst_locks[k - 1]) + " ";
+  note("RIFS burst lock spacing, cycles: %s", spacing.c_str());
   // Ten is the most the correlator restart allows: five locks and their closes.
   figure("evq_events_pending_at_once", pending, ">=", 10, "");
   if (pending < 10) env.check.error("the bursts kept at most %d events pending, not the ten the restart rule allows", pending);
