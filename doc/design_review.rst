@@ -45,7 +45,7 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
        after the report arrives, and the new theta applies from the first LTF
        sample through the common latency. Analog gain is frozen for the whole
        lock window. A report later than the on-time limit is counted.
-     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160``, ``top-dir-late-relock``, ``fsm_relock_htmf``, ``fsm_relock_vht``, ``fsm_relock_hesu``, ``fsm_relock_hemu``, ``gcl_relock``, proof ``agc_lock`` and the block checker ``no_strobe_in_window``
+     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160``, ``top-dir-relock-htmf``, ``top-dir-late-relock``, ``fsm_relock_htmf``, ``fsm_relock_vht``, ``fsm_relock_hesu``, ``fsm_relock_hemu``, ``gcl_relock``, proof ``agc_lock`` and the block checker ``no_strobe_in_window``
    * - 2
      - Legacy packet: the enable rises while the beat leaving p20 is still
        noise, and drops while the last 3.4 us of the packet are still in the
@@ -90,7 +90,7 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - medium
      - Relock uses the power per 20 MHz, Cd = P_bw - 10log10(BW/20), on the
        sum of the 20 MHz measurement legs.
-     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160`` (output RMS against TD after relock), ``gcl_relock``, ``pwr_hist``
+     - ``top-dir-relock-40``, ``top-dir-relock-80``, ``top-dir-relock-160``, ``top-dir-relock-htmf`` (output RMS against TD before and after relock), ``gcl_relock``, ``pwr_hist``
    * - 7
      - 40 MHz BSS with a -50 dBm OBSS packet only on the secondary: the
        measurement leg leaks it onto the primary and detect fires.

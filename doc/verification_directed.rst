@@ -94,18 +94,23 @@ Second-review cases
        long hold drops beats on every stream and ``tlast`` still arrives on the
        first accepted beat at or after the PPDU end. Measured: ``ofdm_en`` from
        ``START`` ``TS`` + L - 1 to PPDU end + L in both holds.
-   * - ``dir-relock-40``, ``dir-relock-80``, ``dir-relock-160``
-     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2) and VHT 160 MHz
-       (primary 5) at -68 dBm, demodulator decode latency 3.0 us. From its
+   * - ``dir-relock-40``, ``dir-relock-80``, ``dir-relock-160``,
+       ``dir-relock-htmf``
+     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz
+       (primary 5) and HT-MF 40 MHz (primary 0) at -68 dBm, demodulator
+       decode latency 3.0 us, the longest that relocks on time. From its
        STF on, the packet is 4 dB stronger, as a beamformed portion would be.
      - ``RELOCK`` on the first beat at or after the first LTF sample on every
        stream, no LATE_RELOCK, no strobe in the lock window, normal end. The
        STF at the old theta must read at least 2.5 dB over TD, which shows the
-       boost reached the leg. After relock the RMS of the reported leg
-       (``p40``, ``p80``, ``w160``) is within 1.5 dB of TD on every chain.
-       Measured: RMS error at most 0.02, 0.04 and 0.04 dB at 40, 80 and 160
-       MHz, STF at the old theta 3.98 to 4.24 dB over TD at 40 MHz, report at
-       field end + L + 952.
+       boost reached the leg. The RMS of the reported leg (``p40``, ``p80``,
+       ``w160``) is within 1.5 dB of TD on every chain, both before the
+       relock (from 6 us after the lock to the STF) and after it (from the
+       first LTF sample to the PPDU end). Measured: RMS error before the
+       relock at most 0.31, 0.23, 0.34 and 0.24 dB and after it at most 0.03,
+       0.04, 0.04 and 0.03 dB for VHT 40, HE-SU 80, VHT 160 and HT-MF 40 MHz,
+       STF at the old theta 3.98 to 4.37 dB over TD at 40 MHz, report at field
+       end + L + 952.
 
 Requirement corner cases
 ------------------------

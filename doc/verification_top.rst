@@ -1084,9 +1084,6 @@ wall time at two shards at a time, about 1,740 core seconds.
 Not covered
 -----------
 
-- The relock tests (HT-MF, VHT, HE-SU at the maximum decode latency, at 40, 80
-  and 160 MHz) are not written. The generator and the demodulator model carry
-  the field timing they need, and only ``top-obss`` checks a relock tag.
 - A STATUS W1C write in the same cycle as a new overflow, and the late-report
   case across a RIFS burst, are not tested.
 - A counter at saturation is not reached in simulation.

@@ -478,7 +478,8 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
   if (!result.rx_start || result.reason != 0) env.check.error("no normal rx_start/rx_end");
   int64_t report = -1;
   for (const Report &sent : env.demod.sent)
-    if (sent.cycle > ppdu->start && (sent.kind == FB_VHTSIGA || sent.kind == FB_HESIGA)) report = sent.cycle;
+    if (sent.cycle > ppdu->start && (sent.kind == FB_HTSIG || sent.kind == FB_VHTSIGA || sent.kind == FB_HESIGA))
+      report = sent.cycle;
   note("%s %d MHz: STF %lld, first LTF %lld, relock report at %lld (field end + L + %lld)", format_name(format),
        20 << bw, (long long)ppdu->stf2, (long long)ppdu->ltf2, (long long)report,
        (long long)(report - ppdu->stf2 - LATENCY));
@@ -501,6 +502,7 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
   if (strobes) env.check.error("%d RFIC strobes inside the lock window", strobes);
 
   // RMS of the reported leg before and after relock
+  // Before the relock the leg carries the fields from the L-LTF to the last SIG at the gain of the L-STF lock.
   const StreamMonitor &stream = env.demod.streams[leg];
   const double target = db_field("TARGET", "TD", reg("TARGET").reset_value());
   const double limit = 1.5;
@@ -512,8 +514,11 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
     std::printf("%s chain %d: RMS before relock %.2f dBFS, boosted STF at the old theta %.2f, after %.2f dBFS "
                 "(p20 %.2f), target %.2f\n", stream.name.c_str(), c, before, stf, after, p20_after, target);
     if (!(stf > target + 2.5)) env.check.error("%s chain %d: the 4 dB boost is not seen before the relock", stream.name.c_str(), c);
-    char name[64];
-    std::snprintf(name, sizeof name, "relock_%dmhz_chain%d_rms_error_db", 20 << bw, c);
+    char name[80];
+    std::snprintf(name, sizeof name, "relock_%s_%dmhz_chain%d_rms_before_error_db", format_name(format), 20 << bw, c);
+    if (!figure(name, std::isnan(before) ? 99 : std::fabs(before - target), "<=", limit, "dB"))
+      env.check.error("%s chain %d RMS %.2f dBFS before relock, target %.2f", stream.name.c_str(), c, before, target);
+    std::snprintf(name, sizeof name, "relock_%s_%dmhz_chain%d_rms_error_db", format_name(format), 20 << bw, c);
     if (!figure(name, std::isnan(after) ? 99 : std::fabs(after - target), "<=", limit, "dB"))
       env.check.error("%s chain %d RMS %.2f dBFS after relock, target %.2f", stream.name.c_str(), c, after, target);
   }
@@ -523,6 +528,7 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
 std::string test_relock40(Env &env, Args &) { return relock_case(env, 1, FMT_VHT, 1); }
 std::string test_relock80(Env &env, Args &) { return relock_case(env, 2, FMT_HE_SU, 2); }
 std::string test_relock160(Env &env, Args &) { return relock_case(env, 3, FMT_VHT, 5); }
+std::string test_relock_htmf(Env &env, Args &) { return relock_case(env, 1, FMT_HT_MF, 0); }
 
 // COMMIT BEFORE ENABLE: the swap waits for ENABLE, then the packet is received
 std::string test_commit_before_enable(Env &env, Args &) {
@@ -548,5 +554,6 @@ TestRegistrar c5("dir-enable-backpressure", 1500000, test_enable_backpressure);
 TestRegistrar c6a("dir-relock-40", 1000000, test_relock40);
 TestRegistrar c6b("dir-relock-80", 1000000, test_relock80);
 TestRegistrar c6c("dir-relock-160", 1000000, test_relock160);
+TestRegistrar c6d("dir-relock-htmf", 1000000, test_relock_htmf);
 
 }  // namespace
