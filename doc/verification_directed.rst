@@ -159,6 +159,31 @@ Requirement corner cases
        Measured: busy 3.19 us after the start, no change while wandering, one
        to idle after the drop.
 
+   * - ``dir-range-weak`` (``top-dir-range-90``, ``-86``)
+     - A legacy packet of 100 us at -90 or -86 dBm with multipath and CFO,
+       the bottom of the -90 to +10 dBm AGC range and below ``DET_THRESH``
+       (-85 dBm), over noise at -95 dBm per 20 MHz.
+     - The event rules are applied to the reference model's primary
+       short-window reading on every full-window update in LISTEN: absolute
+       detect at or above ``DET_THRESH``, relative rise at or above
+       ``RISE_THRESH`` (6 dB) over the reading 4 us earlier. LISTEN is left
+       within 16 cycles of the first update that meets a rule and not
+       before, with that event counted. Without such an update there is no
+       event, lock, strobe, ``rx_start`` or PD. A locked packet must end
+       normally with ``tlast`` at the PPDU end on every stream. ED of the
+       primary stays idle. Measured: both taken by relative rise (6.0 and
+       7.75 dB, at 1.36 and 0.66 us), never by detect (highest reading
+       -89.5 dBm), locked at 4.37 and 3.67 us and received.
+   * - ``dir-range-strong`` (``top-dir-range-plus10``)
+     - Four legacy packets at +10 dBm, the top of the AGC range, with
+       multipath and CFO, each from a fresh reset.
+     - Coarse steps 1, 2 and 3 once each, in order, each on all four chains
+       in one cycle, then a lock within the strong-signal bound of the
+       interface specification, min(6.3 us + *k* x max(0, ``SETTLE`` - 64)
+       cycles, 6.4 us) with *k* strobe cycles before the lock, and a normal
+       reception. Measured: steps at 0.02, 0.34 and 0.66 us, lock 3.22 to
+       3.26 us against 6.3 us.
+
 The primary-channel change requested mid-packet is ``dir-primary-swap``.
 
 Architecture review cases

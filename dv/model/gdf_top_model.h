@@ -65,7 +65,8 @@ class TopModel {
   bool enabled() const { return enable_; }
   uint64_t cycle() const { return cycle_; }
   int64_t last_swap() const { return last_swap_; }
-  // long-window powers as the CCA unit sees them
+  // short-window and long-window powers as the event and CCA units see them
+  const PwrShort &short_power() const { return short_; }
   const PwrLong &long_power() const { return long_; }
   // DC-offset accumulator of a chain, 16 fraction bits
   int64_t dc_accumulator(int chain, int rail) const { return adc_[chain].accumulator(rail); }

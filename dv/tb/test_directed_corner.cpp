@@ -2,6 +2,7 @@
 #include <cmath>
 
 #include "tests.h"
+#include "test_sweep.h"
 
 namespace directed {
 uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
@@ -469,6 +470,159 @@ std::string test_stale(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// INPUT RANGE ENDS: WEAK PACKET
+// A legacy packet near or below DET_THRESH is taken only where the spec's event rules hold on the
+// primary short-window reading, so every update of the model's reading in LISTEN is judged against
+// them: absolute detect at or above DET_THRESH, relative rise at or above RISE_THRESH over the
+// reading 4 us earlier, each on a full window. LISTEN must be left on the update after the first
+// reading that meets a rule, and not before.
+std::string test_range_weak(Env &env, Args &args) {
+  const double dbm = args.number("dbm", -90);
+  bring_up(env);
+  if (!env.scoreboard || !env.scoreboard->ready()) return fail_if_errors(env, "the test needs the reference model");
+  const int detect_q = (int)std::lround(4 * db_field("DETECT", "DET_THRESH", reg("DETECT").reset_value()));
+  const int rise_q = (int)std::lround(4 * db_field("DETECT", "RISE_THRESH", reg("DETECT").reset_value()));
+  const double ed_threshold = db_field("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value());
+  auto ppdu = legacy(env, dbm, env.now() + us(2), 20, true);
+  uint32_t before[NUM_COUNTERS];
+  env.counters(before);
+  const size_t locks = env.enables.size(), strobes = env.strobes.size(), packets = env.mac.packets.size();
+  const size_t cca_from = env.mac.cca.size(), trace_from = env.trace.size();
+  std::vector<size_t> marks = reception_marks(env);
+
+  // READINGS IN LISTEN, FROM THE PACKET START TO THE FIRST EXIT
+  int64_t last_update = -1, exit = -1, first_detect = -1, first_rise = -1;
+  int updates = 0, highest = -8192, largest_rise = -8192;
+  PacketResult result = receive(env, ppdu, us(10), [&] {
+    const gdf::TopModel &model = env.scoreboard->model();
+    if (env.now() < ppdu->start || exit >= 0) return;
+    if (model.state() != (uint32_t)ST_LISTEN) {
+      exit = env.now();
+      return;
+    }
+    const gdf::PwrShort &power = model.short_power();
+    if (power.update_cycle == last_update) return;
+    last_update = power.update_cycle;
+    if (!power.short_full) return;
+    updates++;
+    highest = std::max(highest, power.p20_dbm);
+    largest_rise = std::max(largest_rise, power.p20_dbm - power.p20_old_dbm);
+    if (power.p20_dbm >= detect_q && first_detect < 0) first_detect = env.now();
+    if (power.p20_dbm - power.p20_old_dbm >= rise_q && first_rise < 0) first_rise = env.now();
+  });
+  uint32_t after[NUM_COUNTERS];
+  env.counters(after);
+  const uint32_t detects = after[CNT_DETECT] - before[CNT_DETECT], rises = after[CNT_RISE] - before[CNT_RISE];
+  int pd = 0;
+  for (size_t i = trace_from; i < env.trace.size(); i++) pd |= (env.trace[i].value >> 12) & 1;
+  int ed_busy = cca_at(env, ppdu->start).bitmap & 1;
+  for (size_t i = cca_from; i < env.mac.cca.size(); i++) ed_busy |= env.mac.cca[i].bitmap & 1;
+  const bool detect_first = first_detect >= 0 && (first_rise < 0 || first_detect <= first_rise);
+  const int64_t event = detect_first ? first_detect : first_rise;
+  auto from_start = [&](int64_t cycle) { return cycle < 0 ? -1.0 : (double)(cycle - ppdu->start) / CYCLES_PER_US; };
+
+  note("%.0f dBm legacy packet, noise %.1f dBm per 20 MHz: %d full-window updates in LISTEN from the packet start, "
+       "highest reading %.2f dBm (DET_THRESH %.2f), largest rise %.2f dB (RISE_THRESH %.2f)", dbm,
+       noise_dbm_20mhz(env), updates, highest / 4.0, detect_q / 4.0, largest_rise / 4.0, rise_q / 4.0);
+  note("rule met by detect at %.3f us, by rise at %.3f us (-1 for never); LISTEN left at %.3f us; DETECT +%u RISE +%u "
+       "over the run; lock %s (%.3f us), rx_start %d reason %d, %zu strobes, PD %d", from_start(first_detect),
+       from_start(first_rise), from_start(exit), detects, rises, result.rx ? "yes" : "no", result.lock_us,
+       result.rx_start, result.reason, env.strobes.size() - strobes, pd);
+  if (result.rx) {
+    char name[64];
+    std::snprintf(name, sizeof name, "lock_%+.0fdBm_us (below the lock range)", dbm);
+    figure(name, result.lock_us, "<=", 6.4, "us");
+  }
+
+  // EVENTS AGAINST THE RULE
+  if (event < 0) {
+    if (exit >= 0) env.check.error("left LISTEN at %.3f us with no reading that meets a rule", from_start(exit));
+    if (detects || rises) env.check.error("DETECT +%u RISE +%u with no reading that meets a rule", detects, rises);
+    if (env.enables.size() != locks) env.check.error("lock without an event");
+    if (env.strobes.size() != strobes) env.check.error("gain write without an event");
+    if (env.mac.packets.size() != packets) env.check.error("rx_start without an event");
+    if (pd) env.check.error("PD busy without an event");
+  } else {
+    if (exit < 0 || exit < event || exit > event + 16)
+      env.check.error("the rule is met at %.3f us, LISTEN left at %.3f us", from_start(event), from_start(exit));
+    if (detect_first && !detects) env.check.error("DETECT not counted");
+    if (!detect_first && !rises) env.check.error("RISE not counted");
+  }
+  if (result.rx) {
+    if (!result.rx_start || result.reason != 0) env.check.error("locked, but no normal rx_start/rx_end");
+    expect_closed(env, marks, false, ppdu->end, "weak packet");
+  }
+
+  // ED far below its threshold
+  if (dbm > ed_threshold - 20) return fail_if_errors(env, "level too close to ED_THRESH for this check");
+  if (ed_busy) env.check.error("ED bit of the primary busy on a %.0f dBm packet", dbm);
+  return fail_if_errors(env);
+}
+
+// INPUT RANGE ENDS: +10 DBM
+// Above the range a packet takes every coarse step and locks within the strong-signal bound,
+// min(6.3 us + k x max(0, SETTLE - 64) / 320 MHz, 6.4 us) for k strobe cycles before the lock.
+std::string test_range_strong(Env &env, Args &args) {
+  const double dbm = args.number("dbm", 10);
+  const int count = args.packets > 0 ? args.packets : 4;
+  int index[4], lna[4];
+  for (int s = 0; s < 4; s++) {
+    const Register &step = reg("STEP" + std::to_string(s));
+    index[s] = (int)field_value(step.name, "INDEX", step.reset_value());
+    lna[s] = (int)field_value(step.name, "LNA", step.reset_value());
+  }
+  const int settle = (int)field_value("RFIC", "SETTLE", reg("RFIC").reset_value());
+  Stats lock;
+  double tightest = 6.4;
+  for (int i = 0; i < count; i++) {
+    bring_up(env);
+    const size_t from = env.strobes.size();
+    const uint32_t step3 = env.counter(CNT_SAT_STEP3);
+    auto ppdu = legacy(env, dbm, env.now() + us(1) + env.gen.pick(0, 319), 2, true);
+    std::vector<size_t> marks = reception_marks(env);
+    PacketResult result = receive(env, ppdu, us(10));
+    std::vector<int> taken;
+    std::string list;
+    int cycles_written = 0;
+    int64_t previous = -1;
+    for (size_t k = from; k < env.strobes.size(); k++) {
+      const Strobe &strobe = env.strobes[k];
+      if (strobe.cycle < ppdu->start || (result.rx && strobe.cycle >= result.rx->t0)) continue;
+      if (strobe.cycle != previous) cycles_written++;
+      previous = strobe.cycle;
+      if (strobe.chain != 0) continue;
+      for (int s = 1; s < 4; s++)
+        if (strobe.index == index[s] && strobe.lna == lna[s]) {
+          taken.push_back(s);
+          list += std::to_string(s) + "@" + std::to_string((strobe.cycle - ppdu->start) / 320.0).substr(0, 4) + "us ";
+          int chains = 0;
+          for (const Strobe &other : env.strobes) chains += other.cycle == strobe.cycle;
+          if (chains != 4) env.check.error("%+.0f dBm packet %d: coarse step %d written on %d chains", dbm, i, s, chains);
+        }
+    }
+    const double bound = std::min(6.3 + cycles_written * std::max(0, settle - 64) / 320.0, 6.4);
+    note("%+.0f dBm packet %d: coarse steps on chain 0 %s, %d strobe cycles before the lock, lock %.3f us (bound "
+         "%.2f us), SAT_STEP3 +%u, rx_start %d reason %d", dbm, i, list.c_str(), cycles_written, result.lock_us, bound,
+         env.counter(CNT_SAT_STEP3) - step3, result.rx_start, result.reason);
+    if (taken != std::vector<int>({1, 2, 3}))
+      env.check.error("%+.0f dBm packet %d: coarse steps %s, expected 1 2 3 once each", dbm, i, list.c_str());
+    if (!result.rx) {
+      env.check.error("%+.0f dBm packet %d not locked", dbm, i);
+      lock.add(1e9);
+      continue;
+    }
+    lock.add(result.lock_us);
+    tightest = std::min(tightest, bound);
+    if (result.lock_us > bound) env.check.error("%+.0f dBm packet %d: lock %.3f us, bound %.2f us", dbm, i, result.lock_us, bound);
+    if (!result.rx_start || result.reason != 0) env.check.error("%+.0f dBm packet %d not received normally", dbm, i);
+    expect_closed(env, marks, false, ppdu->end, "strong packet");
+  }
+  std::printf("%+.0f dBm: %zu packets, min %.3f us, mean %.3f us, max %.3f us\n", dbm, lock.size(), lock.min(),
+              lock.mean(), lock.max());
+  figure("lock_+10dBm_max_us", lock.max(), "<=", tightest, "us");
+  return fail_if_errors(env);
+}
+
 TestRegistrar r1("dir-rifs", 1000000, test_rifs);
 TestRegistrar r2("dir-plus5", 1000000, test_plus5);
 TestRegistrar r3("dir-greenfield40", 1000000, test_greenfield40);
@@ -478,5 +632,7 @@ TestRegistrar r6("dir-secondary-only", 1000000, test_secondary_only);
 TestRegistrar r7("dir-ed-reaction", 1000000, test_ed_reaction);
 TestRegistrar r8("dir-late-relock", 1000000, test_late_relock);
 TestRegistrar r9("dir-stale-report", 1000000, test_stale);
+TestRegistrar r10("dir-range-weak", 1000000, test_range_weak);
+TestRegistrar r11("dir-range-strong", 2000000, test_range_strong);
 
 }  // namespace
