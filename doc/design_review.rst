@@ -127,7 +127,7 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - Long-window blocks are stored antenna-referred with the rho at capture,
        settle blocks are dropped, and the ring is the window less the
        measurement latency.
-     - ``pwr_ed_rho_step``, ``pwr_ed_react_up``, ``pwr_ed_react_down``, ``top-ed-steps``, ``top-dir-ed-reaction``
+     - ``pwr_ed_rho_step``, ``pwr_ed_react_up``, ``pwr_ed_react_down``, ``top-ed-steps``, ``top-dir-ed-reaction``, ``top-dir-secondary-ed-step``
    * - 11
      - CI time: the acceptance runs are about 24 million cycles with 2,000
        multiplies per cycle.

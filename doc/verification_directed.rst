@@ -202,6 +202,17 @@ Architecture review cases
        and ED bit 1 busy from 40 us into the packet to its end. Measured: no
        DETECT, RISE, lock or PD, secondary 20 and ED bit 1 busy over the whole
        packet (``ED_POWER1`` -50.00 dBm).
+   * - ``dir-secondary-ed-step``
+     - 40 MHz channel, primary 0, ``ED_THRESH`` and ``S20_THRESH`` at
+       -75 dBm. A steady OFDM-like signal of 220 us at -70 dBm on subchannel
+       1, then legacy packets on the primary at -45 dBm (coarse step 1) and
+       -20 dBm (steps 1 and 2). The thresholds are lowered because a
+       secondary above the reset threshold of -62 dBm clips at coarse step 0.
+     - ED bit 1 and ``cca_sec20_busy`` busy two long windows after the
+       secondary starts and unchanged from then to its end, across every
+       gain write (architecture review row 10). The coarse steps must be
+       taken. Measured: ``ED_POWER1`` -70.25 dBm before the packets, no
+       change, both packets received (locks at 3.61 and 3.86 us).
    * - ``dir-ed-reaction``
      - Steps on the primary at the ADC: noise to -61 dBm, -61 to -66 dBm,
        -66 to -40 dBm and -40 dBm to noise, 30 us apart.

@@ -623,6 +623,96 @@ std::string test_range_strong(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// SECONDARY ED ACROSS A COARSE STEP ON THE PRIMARY
+// A steady OFDM-like signal on subchannel 1 of a 40 MHz channel, 5 dB above ED_THRESH and
+// S20_THRESH, while primary packets take coarse steps 1 and 1-2. The thresholds are lowered to
+// -75 dBm so that the secondary alone does not clip at coarse step 0, whose gain is aimed at -70 dBm.
+std::string test_secondary_ed_step(Env &env, Args &args) {
+  const double threshold = args.number("thresh", -75);
+  const double secondary_dbm = threshold + 5;
+  env.channel.bw = 1;
+  env.channel.primary = 0;
+  const uint32_t thresh_q = (uint32_t)(int)std::lround(threshold * 4) & 0xfffu;
+  bring_up_running(env, [&] {
+    env.write("MODE", directed_mode(1, 1, 0));
+    env.write("CCA_ED", field_insert("CCA_ED", "ED_THRESH", reg("CCA_ED").reset_value(), thresh_q));
+    env.write("CCA_SEC", field_insert("CCA_SEC", "S20_THRESH", reg("CCA_SEC").reset_value(), thresh_q));
+  });
+  const double window_us = field_value("WINDOW", "LONG_WIN", reg("WINDOW").reset_value()) * 0.1;
+  int index[4], lna[4];
+  for (int s = 0; s < 4; s++) {
+    const Register &step = reg("STEP" + std::to_string(s));
+    index[s] = (int)field_value(step.name, "INDEX", step.reset_value());
+    lna[s] = (int)field_value(step.name, "LNA", step.reset_value());
+  }
+
+  const int64_t start = env.now() + us(2);
+  const int length_us = 220;
+  env.transmit(env.gen.wander(env.channel, 1, std::vector<double>(length_us, secondary_dbm), start));
+  const int64_t from = start + us(2 * window_us + 2);
+  const int64_t to = start + us(length_us);
+  env.run_until([&] { return env.now() >= from; }, us(40));
+  const CcaWord settled = cca_at(env, from);
+  const double ed1 = db_field("ED_POWER1", "ED_DBM", env.read("ED_POWER1"));
+  note("secondary %.1f dBm on subchannel 1: ED_POWER1 %.2f dBm, CCA %s before the primary packets", secondary_dbm,
+       ed1, cca_text(settled).c_str());
+  if (!((settled.bitmap >> 1) & 1) || !settled.sec20)
+    env.check.error("secondary %.1f dBm not busy after two long windows (%s)", secondary_dbm, cca_text(settled).c_str());
+
+  // PRIMARY PACKETS: ONE COARSE STEP, THEN TWO
+  struct Packet { double dbm; std::vector<int> steps; } plan[] = {{-45, {1}}, {-20, {1, 2}}};
+  int64_t at = env.now() + us(4);
+  for (const Packet &entry : plan) {
+    const size_t strobes = env.strobes.size();
+    auto ppdu = legacy(env, entry.dbm, at, 8, false);
+    PacketResult result = receive(env, ppdu, us(10));
+    std::vector<int> taken;
+    std::string list;
+    for (size_t k = strobes; k < env.strobes.size(); k++) {
+      const Strobe &strobe = env.strobes[k];
+      if (strobe.chain != 0 || strobe.cycle < ppdu->start || strobe.cycle >= ppdu->end) continue;
+      for (int s = 1; s < 4; s++)
+        if (strobe.index == index[s] && strobe.lna == lna[s]) {
+          taken.push_back(s);
+          list += std::to_string(s) + "@" + std::to_string((strobe.cycle - ppdu->start) / 320.0).substr(0, 4) + "us ";
+        }
+    }
+    note("primary %.0f dBm: coarse steps on chain 0 %s, lock %s (%.3f us), rx_start %d reason %d", entry.dbm,
+         list.c_str(), result.rx ? "yes" : "no", result.lock_us, result.rx_start, result.reason);
+    if (taken.size() < entry.steps.size() || !std::equal(entry.steps.begin(), entry.steps.end(), taken.begin()))
+      env.check.error("primary %.0f dBm: coarse steps %s, expected to begin with the steps of the plan", entry.dbm,
+                      list.c_str());
+    at = env.now() + us(10);
+    if (at + us(40) > to) env.check.error("primary packets run past the secondary signal");
+  }
+  env.run_until([&] { return env.now() >= to + us(1); }, us(400));
+
+  // ED BIT 1 AND SECONDARY 20 OVER THE WHOLE SPAN
+  int changes = 0;
+  std::string list;
+  CcaWord previous = settled;
+  for (const CcaEvent &event : env.mac.cca) {
+    if (event.cycle <= from || event.cycle >= to) continue;
+    const int bit = (event.bitmap >> 1) & 1;
+    if (bit != ((previous.bitmap >> 1) & 1) || event.sec20 != previous.sec20) {
+      changes++;
+      if (list.size() < 300) {
+        char text[64];
+        std::snprintf(text, sizeof text, "%.2fus:ed1=%d,sec20=%d ", (double)(event.cycle - start) / CYCLES_PER_US, bit,
+                      event.sec20);
+        list += text;
+      }
+    }
+    previous.bitmap = event.bitmap;
+    previous.sec20 = event.sec20;
+  }
+  note("ED bit 1 and cca_sec20_busy changes from %.1f to %d us after the secondary start: %d %s", (double)(from - start) / CYCLES_PER_US,
+       length_us, changes, list.c_str());
+  figure("secondary_ed_changes_across_coarse_steps", changes, "==", 0, "changes");
+  if (changes) env.check.error("ED bit 1 or cca_sec20_busy changed %d times under a steady secondary", changes);
+  return fail_if_errors(env);
+}
+
 TestRegistrar r1("dir-rifs", 1000000, test_rifs);
 TestRegistrar r2("dir-plus5", 1000000, test_plus5);
 TestRegistrar r3("dir-greenfield40", 1000000, test_greenfield40);
@@ -634,5 +724,6 @@ TestRegistrar r8("dir-late-relock", 1000000, test_late_relock);
 TestRegistrar r9("dir-stale-report", 1000000, test_stale);
 TestRegistrar r10("dir-range-weak", 1000000, test_range_weak);
 TestRegistrar r11("dir-range-strong", 2000000, test_range_strong);
+TestRegistrar r12("dir-secondary-ed-step", 1500000, test_secondary_ed_step);
 
 }  // namespace
