@@ -20,6 +20,8 @@ Failing tests
      - survives, waived: the reset value of ``ofd_clean`` is overwritten by the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) before the first sample; no eqy proof, because the equivalence needs the flush that the top drives
    * - ``top-cca-settle-idle``
      - with ``RFIC.SETTLE`` 1023 the INIT write after each ignored -50 dBm PPDU empties the long window of every chain, so by the Validity rule CCA reads busy on an idle medium (1,772 cycles in six rounds); holding the last window's state breaks ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023`` (design review R7-8)
+   * - ``top-noise-mask1``
+     - missed target, see the table below
    * - ``top-evq-burst-short-win-4``
      - with ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart in turn (288 at the default window), so at most 6 lock and close events are pending at once, short of the 10 the test requires; no assertion fails, 0 divergences
    * - ``top-cca-reaction``
@@ -49,6 +51,14 @@ Missed targets
      - ``top-cca-reaction`` (``--seed 271`` for the reaction)
      - the spread of the 3 us reading of an OFDM signal common to the chains
        (see CCA and energy detect below, design review R6-2 and R7-6)
+   * - use case 3: at most five false triggers in 3.2 million cycles of noise
+       alone, with one active chain
+     - 68 with ``CHAIN_MASK`` 0x1 (RISE 46, locks 22, DETECT 0); 0 with 0x3,
+       at 160 MHz and in ``top-noise``
+     - ``top-noise-mask1``
+     - with one chain the primary short-window reading rests on 16 samples,
+       so two readings 4 us apart differ by about 1.5 dB (one standard
+       deviation) on noise and reach the 6 dB reset ``RISE_THRESH``
 
 Weaknesses
 ----------

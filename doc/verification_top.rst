@@ -262,9 +262,11 @@ is not the subject, so that detect finds the packet without a coarse step.
    * - ``top-detect``
      - 100 packets at 10 dB SNR, OFDM and DSSS alternating, four shards
      - fraction detected and typed (at least 0.99), misses listed
-   * - ``top-noise``
-     - noise alone, 8 shards of 400,000 cycles
-     - false triggers in 3.2 million cycles, at most 5
+   * - ``top-noise``, ``-mask1``, ``-mask3``, ``-160``
+     - noise alone, 8 shards of 400,000 cycles, four chains at 20 MHz, then
+       ``CHAIN_MASK`` 0x1 and 0x3 (``--mask``) and 160 MHz (``--bw=3``)
+     - false triggers in 3.2 million cycles, at most 5. Measured: 68 with
+       one chain (known failure), 0 with two chains and at 160 MHz
    * - ``top-plus5``
      - +5 dBm burst
      - coarse steps 1, 2 and 3 in order, lock, normal end

@@ -420,7 +420,8 @@ std::string test_detect(Env &env, Args &args) {
 }
 
 // NOISE ALONE: false triggers are detect and rise counter increments plus locks
-std::string noise_merge(const std::vector<std::string> &records, Args &) {
+// --mask and --bw set CHAIN_MASK and the operating width (5 GHz at 80 and 160 MHz), primary 0.
+std::string noise_merge(const std::vector<std::string> &records, Args &args) {
   long cycles = 0, triggers = 0;
   for (const auto &line : records) {
     auto w = split(line);
@@ -431,7 +432,8 @@ std::string noise_merge(const std::vector<std::string> &records, Args &) {
                 w[3].c_str(), w[4].c_str(), w[5].c_str());
   }
   if (!cycles) return "no noise records";
-  std::printf("noise alone: %ld cycles, %ld false triggers\n", cycles, triggers);
+  std::printf("noise alone: CHAIN_MASK 0x%X, %d MHz, %ld cycles, %ld false triggers\n",
+              (int)args.number("mask", 15), 20 << (int)args.number("bw", 0), cycles, triggers);
   bool ok = figure("noise_cycles", cycles, ">=", 3.2e6, "cycles");
   ok &= figure("false_triggers", triggers, "<=", 5, "");
   return ok ? "" : "false-trigger figure missed";
@@ -440,7 +442,14 @@ std::string noise_merge(const std::vector<std::string> &records, Args &) {
 std::string test_noise(Env &env, Args &args) {
   std::vector<std::string> records;
   const int64_t cycles = args.cycles > 0 ? args.cycles : 3200000 / args.shards;
-  bring_up(env);
+  const int mask = (int)args.number("mask", 15);
+  const int bw = (int)args.number("bw", 0);
+  if (mask != 15 || bw != 0) {
+    env.channel.bw = bw;
+    bring_up(env, [&] { env.write("MODE", directed_mode(bw, bw >= 2, 0, 0, mask)); });
+  } else {
+    bring_up(env);
+  }
   uint32_t before[NUM_COUNTERS];
   env.counters(before);
   size_t locks = env.enables.size();
