@@ -491,13 +491,13 @@ std::string test_range_weak(Env &env, Args &args) {
   std::vector<size_t> marks = reception_marks(env);
 
   // READINGS IN LISTEN, FROM THE PACKET START TO THE FIRST EXIT
-  int64_t last_update = -1, exit = -1, first_detect = -1, first_rise = -1;
+  int64_t last_update = -1, left_at = -1, first_detect = -1, first_rise = -1;
   int updates = 0, highest = -8192, largest_rise = -8192;
   PacketResult result = receive(env, ppdu, us(10), [&] {
     const gdf::TopModel &model = env.scoreboard->model();
-    if (env.now() < ppdu->start || exit >= 0) return;
+    if (env.now() < ppdu->start || left_at >= 0) return;
     if (model.state() != (uint32_t)ST_LISTEN) {
-      exit = env.now();
+      left_at = env.now();
       return;
     }
     const gdf::PwrShort &power = model.short_power();
@@ -526,7 +526,7 @@ std::string test_range_weak(Env &env, Args &args) {
        noise_dbm_20mhz(env), updates, highest / 4.0, detect_q / 4.0, largest_rise / 4.0, rise_q / 4.0);
   note("rule met by detect at %.3f us, by rise at %.3f us (-1 for never); LISTEN left at %.3f us; DETECT +%u RISE +%u "
        "over the run; lock %s (%.3f us), rx_start %d reason %d, %zu strobes, PD %d", from_start(first_detect),
-       from_start(first_rise), from_start(exit), detects, rises, result.rx ? "yes" : "no", result.lock_us,
+       from_start(first_rise), from_start(left_at), detects, rises, result.rx ? "yes" : "no", result.lock_us,
        result.rx_start, result.reason, env.strobes.size() - strobes, pd);
   if (result.rx) {
     char name[64];
@@ -536,15 +536,15 @@ std::string test_range_weak(Env &env, Args &args) {
 
   // EVENTS AGAINST THE RULE
   if (event < 0) {
-    if (exit >= 0) env.check.error("left LISTEN at %.3f us with no reading that meets a rule", from_start(exit));
+    if (left_at >= 0) env.check.error("left LISTEN at %.3f us with no reading that meets a rule", from_start(left_at));
     if (detects || rises) env.check.error("DETECT +%u RISE +%u with no reading that meets a rule", detects, rises);
     if (env.enables.size() != locks) env.check.error("lock without an event");
     if (env.strobes.size() != strobes) env.check.error("gain write without an event");
     if (env.mac.packets.size() != packets) env.check.error("rx_start without an event");
     if (pd) env.check.error("PD busy without an event");
   } else {
-    if (exit < 0 || exit < event || exit > event + 16)
-      env.check.error("the rule is met at %.3f us, LISTEN left at %.3f us", from_start(event), from_start(exit));
+    if (left_at < 0 || left_at < event || left_at > event + 16)
+      env.check.error("the rule is met at %.3f us, LISTEN left at %.3f us", from_start(event), from_start(left_at));
     if (detect_first && !detects) env.check.error("DETECT not counted");
     if (!detect_first && !rises) env.check.error("RISE not counted");
   }
