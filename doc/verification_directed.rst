@@ -144,7 +144,12 @@ Requirement and architecture cases
        -45 dBm (step 1) and -20 dBm (steps 1 and 2)
      - ED bit 1 and ``cca_sec20_busy`` busy two long windows after the
        secondary starts and unchanged to its end (design review row 10).
-       Measured: no change, ``ED_POWER1`` -70.25 dBm, both packets received
+       Measured: no change, ``ED_POWER1`` -70.25 dBm, both packets received.
+       ``top-dir-secondary-ed-step-62`` keeps the reset thresholds with the
+       secondary at -57 dBm, which takes steps of its own, so each packet need
+       only take a coarse step. Measured: no change; the -20 dBm packet
+       arrived in an acquisition of the secondary, locked at 7.96 us and got
+       no ``rx_start``, as the model does
    * - ``dir-secondary-only``
      - 40 MHz, primary 0, -50 dBm 20 MHz packet on subchannel 1
      - no lock, DETECT, RISE or PD; ``cca_sec20_busy`` and ED bit 1 busy from

@@ -627,8 +627,11 @@ std::string test_range_strong(Env &env, Args &args) {
 // A steady OFDM-like signal on subchannel 1 of a 40 MHz channel, 5 dB above ED_THRESH and
 // S20_THRESH, while primary packets take coarse steps 1 and 1-2. The thresholds are lowered to
 // -75 dBm so that the secondary alone does not clip at coarse step 0, whose gain is aimed at -70 dBm.
+// With --plan=0 (for higher thresholds, where the secondary takes steps of its own) each packet
+// need only take some coarse step.
 std::string test_secondary_ed_step(Env &env, Args &args) {
   const double threshold = args.number("thresh", -75);
+  const bool plan_steps = args.number("plan", 1) != 0;
   const double secondary_dbm = threshold + 5;
   env.channel.bw = 1;
   env.channel.primary = 0;
@@ -679,9 +682,11 @@ std::string test_secondary_ed_step(Env &env, Args &args) {
     }
     note("primary %.0f dBm: coarse steps on chain 0 %s, lock %s (%.3f us), rx_start %d reason %d", entry.dbm,
          list.c_str(), result.rx ? "yes" : "no", result.lock_us, result.rx_start, result.reason);
-    if (taken.size() < entry.steps.size() || !std::equal(entry.steps.begin(), entry.steps.end(), taken.begin()))
+    if (plan_steps &&
+        (taken.size() < entry.steps.size() || !std::equal(entry.steps.begin(), entry.steps.end(), taken.begin())))
       env.check.error("primary %.0f dBm: coarse steps %s, expected to begin with the steps of the plan", entry.dbm,
                       list.c_str());
+    if (taken.empty()) env.check.error("primary %.0f dBm: no coarse step", entry.dbm);
     at = env.now() + us(10);
     if (at + us(40) > to) env.check.error("primary packets run past the secondary signal");
   }
