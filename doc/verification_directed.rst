@@ -210,13 +210,15 @@ Every line of the list passes in the last ``.ci/run`` (README), and none is
 listed in ``dv/known_failures.txt``. The measured figures above are from the
 last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
 dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 43 lines. ``top-evq-burst`` held 10 events at once with locks
+its present 44 lines. ``top-evq-burst`` held 10 events at once with locks
 288 cycles apart, and ``top-dir-neighbour-40``, ``-80``, ``-160`` and
 ``-onset`` sent 7, 21, 49 and 36 neighbour packets with no primary DETECT,
 RISE, lock or PD and each ED bit set. The figures of ``dir-relock-htmf``,
 ``dir-range-weak``, ``dir-range-strong``, ``dir-secondary-ed-step`` and the
-relock RMS before the relock are from this tree, where all 43 lines passed
-(``run_tests.py --jobs 1``, 812 CPU seconds on a machine loaded at about 18).
+relock RMS before the relock are from this tree, where the 43 lines before
+``top-dir-secondary-ed-step-62`` passed in one run (``run_tests.py --jobs
+1``, 812 CPU seconds on a machine loaded at about 18) and that line passed
+alone.
 
 Limits of these tests
 ---------------------
