@@ -395,5 +395,5 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
    * - R7-8
      - With ``SETTLE`` around 784 cycles or more, one INIT gain write empties the ED ring of every chain, and the validity rule then read every in-channel subchannel busy on an idle medium after each such write.
      - low
-     - Not fixed. Holding the last counted window through a window emptied by settles kept CCA idle on the idle medium, but it also held an idle ED through the settles of a packet's own coarse steps, so ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023`` (ED busy within one window of a packet at ``SETTLE`` 1023, rows R4) failed, and the change was taken out. Listed in the known issues.
-     - ``top-cca-settle-idle`` (listed as failing)
+     - Fixed in ``gdf_pwr`` by the cause of the drops. A gain write in the cycle after the state machine's ``cmd_init`` is the INIT write, any other write an acquisition step, and a block dropped for a step settle is marked. A window emptied after a full one keeps its full flag and its ED and secondary powers only when none of its blocks is marked, so the INIT restore keeps CCA as it was, while the settles of a packet's own coarse and fine steps still read busy as a refilling window. A plain hold of every emptied window (tried first) held an idle ED through those steps and failed ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023``.
+     - ``top-cca-settle-idle``, ``top-review-ed-settle1023``, ``top-review-ed-interferer-settle1023``, ``pwr-emptied``

@@ -518,8 +518,21 @@ The long window is kept in 0.1 us blocks. A block is left out of a chain's
 window when a settle of that chain falls within the span of ADC samples that
 carry its measurement (all but -60 dB of the leg's impulse response, about
 0.65 us around the block), so a gain write neither moves the ED state nor holds
-the power from before it. A window with no block left on any active chain is
-handled like a refilling window (see Validity below).
+the power from before it.
+
+A window with no block left on any active chain is judged by the gain writes
+whose settles left its blocks out. When every one of them is an INIT write
+(coarse step 0 on every active chain, issued on entry to INIT), the ED and
+secondary states and the ``ED_DBM`` readings of the last window with a counted
+block are held until a block is counted again, so the gain restore after an
+ignored or received PPDU keeps CCA as it was. When any block of the window was
+left out for another gain write (a coarse or fine step of an acquisition), the
+window is handled like a refilling window (see Validity below), because the
+acquisition has found a signal. A signal that begins in the settle of an INIT
+write, or less than about 0.75 us before its strobe, is not seen until the
+first block after the settle is counted, which changes the CCA outputs no later
+than ``SETTLE`` + 326 cycles after the strobe (4.2 us at ``SETTLE`` = 1023),
+unless an acquisition step comes first.
 
 **Preamble detect.** PD busy is set when the state machine classifies a packet
 (OFDM or DSSS detected on the primary) and cleared at ``rx_end``, at SIG
@@ -528,7 +541,8 @@ when ``ENABLE`` falls. ``cca_primary_busy`` is ED of the primary OR PD.
 
 **Validity.** While ``ENABLE`` is 0, after ``ENABLE`` rises or a configuration
 swap until the long window has refilled with samples taken under the new
-configuration, and while no active chain has a block left in its long window,
+configuration and holds a counted block on an active chain, and while no active
+chain has a block left in its long window unless the window is held as above,
 the CCA outputs read busy: ``cca_primary_busy`` is 1, the in-channel bits of
 ``cca_ed_bitmap`` are 1 and each secondary the width has reads busy.
 

@@ -141,6 +141,13 @@ parentheses.
        cycles after an update for *d* = 0 to 31 in turn, and the ``sub_dbm``
        legs that differ for each *d*
      - short 0 of 4,374, long 0 of 2,182, history 0 of 389 differ (0)
+   * - ``pwr-emptied`` (``unit-pwr_model``)
+     - the same checks with settles of 700 to 1,199 cycles that empty the
+       ring, half of the writes INIT writes announced by ``gain_init``, writes
+       inside a settle and stray ``gain_init`` pulses, over 400,000 cycles
+     - short 0 of 24,999, long 0 of 12,428, history 0 of 2,149 differ (0).
+       667 blocks held, 24 full windows emptied with a step inside (at least
+       20 and 3)
 
 The filter figures are measured as follows:
 

@@ -671,11 +671,13 @@ With the default ``NBR_MARGIN`` at 16 dB:
        model's long-window power). At 20 dB the 80 MHz case counted one
        primary DETECT in 1 ms
    * - ``top-cca-settle-idle``
-     - known failure: busy on 1,772 cycles (290 to 322 a round, from 3.2 us
-       after the INIT write), with the reference model agreeing. With the
-       hold of an emptied window (RTL commit 461439e, taken out again) it
-       passed, but ``top-review-ed-settle1023`` and
-       ``top-review-ed-interferer-settle1023`` failed
+     - CCA idle 3.3 to 3.5 us after each PPDU and not busy again through the
+       INIT write on every chain (5.18 to 5.33 us after the PPDU) and its
+       1023-cycle settle, six rounds. Before the hold of a window emptied by
+       INIT settles it read busy on 1,772 cycles, and a hold of every emptied
+       window (RTL commit 461439e) failed ``top-review-ed-settle1023`` and
+       ``top-review-ed-interferer-settle1023``, which pass with the hold
+       keyed to the INIT write
    * - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``-onset``,
        ``-mask-40``, ``-80``, ``-160``, ``top-secondary-only``,
        ``top-ed-steps``, ``top-cca-release``, ``top-outside-20``, ``-40``,

@@ -21,6 +21,8 @@ module gdf_pwr #(
     input  wire [  NUM_CHAINS*8-1:0] rho,
     input  wire [    NUM_CHAINS-1:0] settling,
     input  wire [    NUM_CHAINS-1:0] settle_end,
+    input  wire                      gain_write,
+    input  wire                      gain_init,
     input  wire                      hist_req,
     input  wire [               1:0] hist_bw,
     input  wire [              23:0] hist_ts,
@@ -69,7 +71,7 @@ module gdf_pwr #(
   localparam integer CHAIN_ALL_N = (1 << NUM_CHAINS) - 1;
   localparam [3:0] CHAIN_ALL = CHAIN_ALL_N[3:0];
   localparam integer SIDE_SHORT_W = 4 + 8 + 48;
-  localparam integer SIDE_LONG_W = 3 + 6 + 1;
+  localparam integer SIDE_LONG_W = 3 + 6 + 1 + 1;
 
   integer k;
 
@@ -162,6 +164,42 @@ module gdf_pwr #(
         pwr_per_count <= pwr_long_count;
         pwr_per_count_new <= pwr_long_count_next;
         pwr_block_ts <= ts_now - BLOCK_TS_BACK;
+      end
+    end
+  end
+
+  // SETTLES OF ACQUISITION STEPS
+  // The write in the cycle after gain_init restores coarse step 0 at INIT, and any other write is a
+  // step of an acquisition. Settle cycles take the kind of the latest write, and their groups mark
+  // a closing block like the drop of the engines does, one flag for all active chains.
+  reg pwr_init_d;
+  reg pwr_step_write;  // the latest gain write was an acquisition step
+  reg pwr_step_seen;
+  reg [PWR_TAINT_LAST-1:0] pwr_step_line;
+  reg pwr_per_step;
+
+  wire pwr_step_kind = gain_write ? !pwr_init_d : pwr_step_write;
+  wire pwr_step_settling = pwr_step_kind && |(settling & pwr_active[NUM_CHAINS-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_init_d <= 1'b0;
+      pwr_step_write <= 1'b1;
+      pwr_step_seen <= 1'b0;
+      pwr_step_line <= {PWR_TAINT_LAST{1'b0}};
+      pwr_per_step <= 1'b0;
+    end else begin
+      pwr_init_d <= gain_init;
+      pwr_step_write <= pwr_step_kind;
+      if (meas_valid) begin
+        pwr_step_seen <= 1'b0;
+        pwr_step_line <= {pwr_step_line[PWR_TAINT_LAST-2:0], pwr_step_seen || pwr_step_settling};
+      end else if (pwr_step_settling) begin
+        pwr_step_seen <= 1'b1;
+      end
+      // The line is read before its shift, so group j - i sits at index i - 1.
+      if (pwr_long_close) begin
+        pwr_per_step <= |pwr_step_line[PWR_TAINT_LAST-1:PWR_TAINT_FIRST-1];
       end
     end
   end
@@ -289,6 +327,7 @@ module gdf_pwr #(
       pwr_lc_side[2:0] <= eng_long_index[2:0];
       pwr_lc_side[8:3] <= pwr_per_count_new;
       pwr_lc_side[9] <= |(pwr_active[NUM_CHAINS-1:0] & ~eng_long_empty);
+      pwr_lc_side[10] <= pwr_per_step;
       for (k = 0; k < NUM_CHAINS; k = k + 1) begin
         pwr_sc_term[18*k+:18] <= pwr_term(
             eng_short_db[12*k+:12], pwr_update_rho[8*k+:8], cfg_cal[12*k+:12], 1'b1
@@ -485,6 +524,7 @@ module gdf_pwr #(
   reg [11:0] pwr_ed_stage[0:GDF_LEGS-1];
   reg [5:0] pwr_count_stage;
   reg pwr_counted_stage;  // an active chain has a counted block
+  reg pwr_step_stage;  // the block was dropped for an acquisition step
   reg pwr_sec_start;
 
   always @(posedge clk or negedge rst_n) begin
@@ -494,6 +534,7 @@ module gdf_pwr #(
       end
       pwr_count_stage <= 6'd0;
       pwr_counted_stage <= 1'b0;
+      pwr_step_stage <= 1'b0;
       pwr_sec_start   <= 1'b0;
     end else begin
       pwr_sec_start <= pwr_lco_valid && (pwr_lco_side[2:0] == 3'd7);
@@ -502,6 +543,7 @@ module gdf_pwr #(
         if (pwr_lco_side[2:0] == 3'd7) begin
           pwr_count_stage <= pwr_lco_side[8:3];
           pwr_counted_stage <= pwr_lco_side[9];
+          pwr_step_stage <= pwr_lco_side[10];
         end
       end
     end
@@ -583,12 +625,22 @@ module gdf_pwr #(
   reg [11:0] pwr_s80_q;
   reg pwr_long_full_q;
   reg [11:0] pwr_refill_cnt;  // cycles since the last long restart, saturating
+  reg [5:0] pwr_step_age;  // blocks since the last one dropped for an acquisition step, saturating
 
   // The ring is shorter than the window by the measurement latency, so the ring refills before a
   // whole window of samples under the new configuration exists. Full also waits for that window.
   // The count reads the cycles since the restart as of the long_valid cycle, one ahead of the
   // cycle that decides the flag, so a restart loads 2 and reset loads 1.
   wire pwr_refill_done = pwr_refill_cnt >= {1'b0, pwr_long_win, 5'd0};
+
+  // A whole window whose every block was dropped for INIT settles keeps the last outputs and the
+  // full flag, so the gain restore does not read as a refilling window. A block dropped for an
+  // acquisition step anywhere in the window lets it fall to busy, because a signal has arrived.
+  wire pwr_window_whole = (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring) &&
+      pwr_refill_done;
+  wire pwr_init_only = !pwr_step_stage && (pwr_step_age >= pwr_ring - 6'd1);
+  wire pwr_long_hold = enable && !pwr_long_restart && pwr_long_full_q && pwr_window_whole &&
+      !pwr_counted_stage && pwr_init_only;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -609,27 +661,30 @@ module gdf_pwr #(
       pwr_s40_q <= DB_FLOOR;
       pwr_s80_q <= DB_FLOOR;
       pwr_long_full_q <= 1'b0;
+      pwr_step_age <= 6'd63;
     end else begin
       pwr_sec_delay <= {pwr_sec_delay[4:0], pwr_sec_start};
       if (pwr_sec_delay[3]) begin
         pwr_s40_hold <= pwr_round(pwr_pair_sum, pwr_pair_nz);
       end
       pwr_long_valid_q <= pwr_sec_delay[5];
-      if (pwr_sec_delay[5]) begin
+      if (pwr_sec_delay[5] && !pwr_long_hold) begin
         for (k = 0; k < GDF_LEGS; k = k + 1) begin
           pwr_ed_dbm_q[12*k+:12] <= pwr_ed_stage[k];
         end
         pwr_s40_q <= pwr_s40_hold;
         pwr_s80_q <= pwr_round(pwr_hi_sum, pwr_hi_nz);
       end
+      if (pwr_sec_delay[5]) begin
+        pwr_step_age <= pwr_step_stage ? 6'd0 : (pwr_step_age == 6'd63) ? 6'd63 :
+            pwr_step_age + 6'd1;
+      end
       if (!enable || pwr_long_restart) begin
         pwr_long_full_q <= 1'b0;
       end else if (pwr_sec_delay[5]) begin
         // A block closed before a long restart is still in flight for up to 37 cycles after it and
-        // carries the old count, so the live count must be full as well. A window whose every
-        // block was dropped reads -2048 and is not full, so CCA holds it busy like a refilling one.
-        pwr_long_full_q <= (pwr_count_stage == pwr_ring) && (pwr_long_count == pwr_ring) &&
-            pwr_counted_stage && pwr_refill_done;
+        // carries the old count, so the live count must be full as well.
+        pwr_long_full_q <= pwr_window_whole && (pwr_counted_stage || pwr_long_hold);
       end
     end
   end

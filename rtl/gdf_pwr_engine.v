@@ -62,10 +62,8 @@ module gdf_pwr_engine (
 
   // A block is dropped when a settle group reaches any ADC sample that carries weight in either of
   // its two samples, from the oldest tap of the first to the newest tap of the second.
-  localparam integer STAMP_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT;
-  localparam integer TAINT_FIRST = (STAMP_LAT - PWR_SPAN_NEW) / GDF_CYCLES_PER_S20;
-  localparam integer TAINT_LAST = (GDF_CYCLES_PER_S20 + STAMP_LAT + PWR_SPAN_OLD) /
-      GDF_CYCLES_PER_S20;
+  localparam integer TAINT_FIRST = PWR_TAINT_FIRST;
+  localparam integer TAINT_LAST = PWR_TAINT_LAST;
   localparam integer TAINT_N = TAINT_LAST + 1;
   localparam [21:0] DROP_WORD = {16'd0, 6'd63};  // no clean block produces it
   localparam integer OFF_ADC_N = 26 * PWR_LOG2_Q10;

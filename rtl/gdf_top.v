@@ -378,6 +378,8 @@ module gdf_top #(
       .rho            (gcl_rho),
       .settling       (gcl_settling),
       .settle_end     (gcl_settle_end),
+      .gain_write     (|gcl_rfic_strobe),
+      .gain_init      (fsm_cmd_init),
       .hist_req       (gcl_hist_req),
       .hist_bw        (gcl_hist_bw),
       .hist_ts        (gcl_hist_ts),

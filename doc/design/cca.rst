@@ -41,9 +41,11 @@ from the values in cycle *t*. In cycle *t* + 1 each state becomes:
 - unchanged otherwise.
 
 The new state is seen from cycle *t* + 2. A hysteresis of 0 gives a plain
-threshold. A ``long_valid`` with ``long_full`` low updates nothing. Note that
-``long_full`` is also low when gain-write drops leave no counted block on any
-active chain, so such a window is treated like a refilling one.
+threshold. A ``long_valid`` with ``long_full`` low updates nothing. When
+gain-write drops leave no counted block on any active chain, gdf_pwr keeps
+``long_full`` high and holds its powers if only INIT writes dropped the window's
+blocks, so the states stay as they were. A window emptied with an acquisition
+step among its drops has ``long_full`` low and is treated like a refilling one.
 
 Every state is forced idle, and a *fresh* flag cleared, at the edge after any
 cycle with ``clear`` high, ``enable`` low or ``long_full`` low. *fresh* is set

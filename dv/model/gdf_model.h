@@ -343,6 +343,8 @@ struct PwrIn {
   unsigned rho[kMaxChains] = {};
   bool settling[kMaxChains] = {};
   bool settle_end[kMaxChains] = {};
+  bool gain_write = false;  // an RFIC strobe on any chain
+  bool gain_init = false;   // cmd_init, so the write of the next cycle is the INIT restore
   bool hist_req = false;
   unsigned hist_bw = 0;
   uint32_t hist_ts = 0;
@@ -362,6 +364,9 @@ struct PwrLong {
   int ed_dbm[kLegs];
   int s40_dbm, s80_dbm;
   bool long_full;  // final only from the step of the long_valid cycle, block_cycle + 37
+  bool emptied;    // a whole window left out for INIT settles only, final like long_full
+  bool counted;    // an active chain has a counted block
+  bool stepped;    // an active chain has a block left out for an acquisition step
   int64_t block_cycle;
 };
 
@@ -387,6 +392,7 @@ class PwrModel {
     uint64_t m;
     int s;
     bool live;  // false for a dropped block
+    bool step;  // dropped for the settle of an acquisition step
   };
   int num_chains_;
   uint64_t cycle_ = 0;
@@ -408,9 +414,13 @@ class PwrModel {
   std::deque<std::array<bool, kMaxChains>> taint_;
   std::deque<std::array<unsigned, kMaxChains>> rho_hist_;
   std::array<bool, kMaxChains> settle_or_{};
+  bool init_d_ = false;
+  bool step_write_ = true;  // the latest gain write was an acquisition step
+  std::deque<std::array<bool, kMaxChains>> step_recent_;
+  std::deque<std::array<bool, kMaxChains>> step_taint_;
   std::deque<Word> ring_[kMaxChains][kLegs];
   unsigned long_count_ = 0;
-  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, n = R with a counted block
+  std::deque<std::pair<int64_t, bool>> long_full_due_;  // block cycle, n = R
   // history
   struct PendingShort {
     int64_t m;

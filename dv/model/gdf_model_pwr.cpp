@@ -115,6 +115,10 @@ void PwrModel::reset() {
   prev_enable_ = false;
   half_ = false;
   taint_.clear();
+  step_taint_.clear();
+  step_recent_.clear();
+  init_d_ = false;
+  step_write_ = true;
   rho_hist_.clear();
   settle_or_.fill(false);
   long_count_ = 0;
@@ -146,20 +150,33 @@ void PwrModel::step(const PwrIn &in) {
   settle_recent_.push_back(s_now);
   if (settle_recent_.size() > 16) settle_recent_.pop_front();
 
+  // A write in the cycle after cmd_init is the INIT restore, any other write an acquisition step,
+  // and a settle cycle belongs to the latest write.
+  if (in.gain_write) step_write_ = !init_d_;
+  init_d_ = in.gain_init;
+  std::array<bool, kMaxChains> step_now{};
+  for (int n = 0; n < num_chains_; ++n) step_now[n] = in.settling[n] && step_write_ && active(n);
+  step_recent_.push_back(step_now);
+  if (step_recent_.size() > 16) step_recent_.pop_front();
+
   // LONG_FULL IN THE LONG_VALID CYCLE
   // The flag is cleared from the cycle after enable low or a long restart and set in the long_valid
   // cycle from the block count of that cycle, so a restart between a block and its long_valid
   // leaves the block's flag low. It also waits for a whole long window since the restart. A block
   // whose long_valid falls in the clear cycle was computed before it and keeps its flag. A window
-  // with no counted block on any active chain is not full.
+  // with no counted block on any active chain is not full. It is marked emptied when it follows
+  // from INIT settles alone, and the consumer then keeps the last full outputs.
   unsigned long_wait = 32 * std::max(cfg.long_win & 63u, kK + 2);
   while (!long_full_due_.empty() && long_full_due_.front().first + 37 <= c) {
     auto due = long_full_due_.front();
     long_full_due_.pop_front();
     if (due.first + 37 < c) continue;
-    bool full = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait;
+    bool whole = due.second && in.enable && long_restart_ <= due.first && c - long_restart_ >= long_wait;
     for (auto &lo : long_out)
-      if (lo.block_cycle == due.first) lo.long_full = full;
+      if (lo.block_cycle == due.first) {
+        lo.long_full = whole && lo.counted;
+        lo.emptied = whole && !lo.counted && !lo.stepped;
+      }
   }
 
   // RESTARTS
@@ -316,18 +333,22 @@ void PwrModel::step(const PwrIn &in) {
     pending_short_.push_back(ps);
 
     // TAINT AND RHO OF THIS UPDATE
-    std::array<bool, kMaxChains> g{};
+    std::array<bool, kMaxChains> g{}, g_step{};
     std::array<unsigned, kMaxChains> rho{};
     for (int n = 0; n < num_chains_; ++n) {
       for (auto &s : settle_recent_) g[n] = g[n] || s[n];
+      for (auto &s : step_recent_) g_step[n] = g_step[n] || s[n];
       rho[n] = in.rho[n] & 0xFF;
     }
     taint_.push_back(g);
+    step_taint_.push_back(g_step);
     rho_hist_.push_back(rho);
     // taint_ holds g[j-kTaintLast] .. g[j], rho_hist_ holds rho[j-D] .. rho[j]
     while (taint_.size() < kTaintLast + 1) taint_.push_front({});
     while (rho_hist_.size() < kD + 1) rho_hist_.push_front({});
     while (taint_.size() > kTaintLast + 1) taint_.pop_front();
+    while (step_taint_.size() < kTaintLast + 1) step_taint_.push_front({});
+    while (step_taint_.size() > kTaintLast + 1) step_taint_.pop_front();
     while (rho_hist_.size() > kD + 1) rho_hist_.pop_front();
 
     // LONG WINDOW BLOCKS
@@ -347,16 +368,19 @@ void PwrModel::step(const PwrIn &in) {
         PwrLong lo{};
         long_count_ = std::min(long_count_ + 1, r_len);
         for (int n = 0; n < num_chains_; ++n) {
-          bool tainted = false;
-          for (int back = kTaintFirst; back <= kTaintLast; ++back) tainted = tainted || taint_[kTaintLast - back][n];
+          bool tainted = false, step_tainted = false;
+          for (int back = kTaintFirst; back <= kTaintLast; ++back) {
+            tainted = tainted || taint_[kTaintLast - back][n];
+            step_tainted = step_tainted || step_taint_[kTaintLast - back][n];
+          }
           unsigned r = rho_hist_[0][n];
           uint64_t b[kLegs];
           for (int k = 0; k < kLegs; ++k) {
             int64_t i = in.meas[n][k].i, q = in.meas[n][k].q;
             b[k] = first_p_[n][k] + static_cast<uint64_t>(i * i + q * q);
-            Word word{0, 0, true};
+            Word word{0, 0, true, false};
             if (tainted) {
-              word = {0, 63, false};
+              word = {0, 63, false, step_tainted};
             } else {
               unsigned __int128 z = static_cast<unsigned __int128>(b[k]) * tab.gm[r];
               uint64_t z64 = static_cast<uint64_t>(z);
@@ -366,9 +390,9 @@ void PwrModel::step(const PwrIn &in) {
                 uint64_t m = z64 >> sh;
                 int s = sh + 7 - static_cast<int>(tab.ge[r]);
                 if (s >= 0)
-                  word = {m, s, true};
+                  word = {m, s, true, false};
                 else
-                  word = {-s >= 16 ? 0 : (m >> -s), 0, true};
+                  word = {-s >= 16 ? 0 : (m >> -s), 0, true, false};
               }
             }
             ring_[n][k].push_back(word);
@@ -398,7 +422,10 @@ void PwrModel::step(const PwrIn &in) {
 
         // A dropped block is not counted, and a chain whose ring holds no counted block is left out
         // of the mean.
-        bool counted = false;
+        bool counted = false, stepped = false;
+        for (int n = 0; n < num_chains_; ++n)
+          if (active(n))
+            for (auto &wd : ring_[n][0]) stepped = stepped || wd.step;
         for (int k = 0; k < kLegs; ++k) {
           Term t[kMaxChains];
           int count = 0;
@@ -432,7 +459,10 @@ void PwrModel::step(const PwrIn &in) {
         lo.s80_dbm = round_q4(la(la(term(b80), term(b80 + 1)), la(term(b80 + 2), term(b80 + 3))));
         lo.block_cycle = c;
         lo.long_full = false;
-        long_full_due_.push_back({c, long_count_ == r_len && counted});
+        lo.emptied = false;
+        lo.counted = counted;
+        lo.stepped = stepped;
+        long_full_due_.push_back({c, long_count_ == r_len});
         long_out.push_back(lo);
       }
     }

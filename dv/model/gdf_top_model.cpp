@@ -75,6 +75,9 @@ void TopModel::reset() {
   for (int k = 0; k < kLegs; ++k) long_.ed_dbm[k] = -2048;
   long_.s40_dbm = long_.s80_dbm = -2048;
   long_.long_full = false;
+  long_.emptied = false;
+  long_.counted = false;
+  long_.stepped = false;
   hist_pending_ = false;
   prev_enable_ = false;
   fsm_state_ = ctl::kInit;
@@ -346,8 +349,10 @@ void TopModel::step(const TopIn &in, TopOut &out) {
     pwr_in.rho[n] = gcl_out.rho[n];
     pwr_in.settling[n] = gcl_out.settling[n];
     pwr_in.settle_end[n] = gcl_out.settle_end[n];
+    pwr_in.gain_write = pwr_in.gain_write || (n < num_chains_ && gcl_out.rfic_strobe[n]);
     for (int k = 0; k < kLegs; ++k) pwr_in.meas[n][k] = chz_out.meas[n][k];
   }
+  pwr_in.gain_init = fsm_reg.cmd_init;
   pwr_in.meas_valid = chz_out.meas_valid;
   pwr_in.hist_req = gcl_out.hist_req;
   pwr_in.hist_bw = gcl_out.hist_bw;
@@ -370,7 +375,13 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   if (drop_long_full_) long_.long_full = false;
   while (!pwr_.long_out.empty() && pwr_.long_out.front().block_cycle + 37 <= static_cast<int64_t>(c)) {
     if (pwr_.long_out.front().block_cycle + 37 == static_cast<int64_t>(c)) {
-      long_ = pwr_.long_out.front();
+      // A window emptied by INIT settles after a full one keeps the powers and the full flag.
+      const PwrLong &next = pwr_.long_out.front();
+      if (next.emptied && long_.long_full) {
+        long_.block_cycle = next.block_cycle;
+      } else {
+        long_ = next;
+      }
       long_valid = true;
     }
     pwr_.long_out.pop_front();

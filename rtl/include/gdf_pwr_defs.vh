@@ -4,3 +4,12 @@
 // FILL LATENCY
 // Cycles from the ADC port to the first leg sample whose oldest tap is at a given ADC time.
 localparam integer PWR_FILL_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT + PWR_SPAN_OLD;
+
+// SETTLE GROUPS OF A BLOCK
+// A block whose second sample closes update j is dropped when a settle reaches any of the 16-cycle
+// groups j - PWR_TAINT_LAST to j - PWR_TAINT_FIRST, from the oldest tap of its first sample to the
+// newest tap of its second.
+localparam integer PWR_TAINT_FIRST = (GDF_ADC_LAT + GDF_MEAS_TREE_LAT - PWR_SPAN_NEW) /
+    GDF_CYCLES_PER_S20;
+localparam integer PWR_TAINT_LAST = (GDF_CYCLES_PER_S20 + GDF_ADC_LAT + GDF_MEAS_TREE_LAT +
+    PWR_SPAN_OLD) / GDF_CYCLES_PER_S20;

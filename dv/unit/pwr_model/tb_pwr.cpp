@@ -101,6 +101,8 @@ int main(int argc, char **argv) {
     dut.rho = rho;
     dut.settling = settling;
     dut.settle_end = settle_end;
+    dut.gain_write = in.gain_write;
+    dut.gain_init = in.gain_init;
     dut.hist_req = in.hist_req;
     dut.hist_bw = in.hist_bw;
     dut.hist_ts = in.hist_ts;
@@ -123,7 +125,9 @@ int main(int argc, char **argv) {
   const bool step_mode = mode == "gainstep";
   const bool sweep_mode = mode == "winsweep";  // every short and long window setting in turn
   const bool phase_mode = mode == "rhophase";  // rho steps without a settle at every offset from an update
-  const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : 300000;
+  // settles longer than the ring, from INIT writes and acquisition steps, alone and one after the other
+  const bool empty_mode = mode == "emptied";
+  const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : empty_mode ? 400000 : 300000;
   double leg_amp[kN][gdf::kLegs];
   double adc_amp[kN];
   auto new_levels = [&]() {
@@ -188,6 +192,9 @@ int main(int argc, char **argv) {
   int64_t restart_at[kN] = {-1, -1, -1, -1};
   int64_t long_restart_at = -1;
   bool prev_en = false;
+  gdf::PwrLong held_long{};
+  bool init_next = false;  // cmd_init was given, the INIT write follows in this cycle
+  uint64_t init_writes = 0, step_writes = 0, held_blocks = 0, stepped_empty = 0;
   uint64_t fp_short_checked = 0, fp_long_checked = 0;
 
   for (uint64_t cyc = 0; cyc < kCycles; ++cyc) {
@@ -240,7 +247,20 @@ int main(int argc, char **argv) {
       if (settle_left[n] > 0 && --settle_left[n] == 0) end_pulse[n] = true;
     }
     bool write = false;
-    if (step_mode) {
+    in.gain_init = false;
+    in.gain_write = false;
+    if (empty_mode) {
+      // one write in about 4,000 cycles, half of them INIT writes announced by cmd_init a cycle
+      // ahead, and a stray cmd_init with no write after it now and then
+      write = init_next || uni(rng) < 1.0 / 8000;
+      if (write) ++(init_next ? init_writes : step_writes);
+      init_next = false;
+      if (!write && uni(rng) < 1.0 / 8000) {
+        in.gain_init = true;
+        init_next = true;
+      }
+      if (!write && !init_next && uni(rng) < 1.0 / 40000) in.gain_init = true;
+    } else if (step_mode) {
       write = cyc == 30000;
     } else if (phase_mode) {
       // write k lands k mod 32 cycles after an update, one write every 1,024 cycles
@@ -249,6 +269,7 @@ int main(int argc, char **argv) {
     } else {
       write = (write_phase < 0 || phase16 == write_phase) && uni(rng) < 1.0 / 9600;
     }
+    in.gain_write = write;
     if (write) {
       write_cycles.push_back(cyc);
       if (cyc >= trace_from && cyc <= trace_to) std::printf("trace %" PRIu64 ": gain write\n", cyc);
@@ -262,8 +283,10 @@ int main(int argc, char **argv) {
           gain_lin[n] = std::pow(10.0, (nr - 50.0) / 20.0);
           continue;
         }
-        settle_left[n] = 64;
-        gain_sched[n].push_back({cyc + 64, g});
+        const int64_t settle = empty_mode ? 700 + static_cast<int64_t>(rng() % 500) : 64;
+        settle_left[n] = settle;
+        if (empty_mode) gain_sched[n].clear();  // a write in a settle replaces the gain still to come
+        gain_sched[n].push_back({cyc + static_cast<uint64_t>(settle), g});
       }
     }
     for (int n = 0; n < kN; ++n) {
@@ -529,6 +552,16 @@ int main(int argc, char **argv) {
     } else if (dut.long_valid) {
       gdf::PwrLong e = model.long_out.front();
       model.long_out.pop_front();
+      // a window emptied by INIT settles after a full one keeps the last outputs and the flag
+      if (e.emptied && held_long.long_full) {
+        const int64_t block = e.block_cycle;
+        e = held_long;
+        e.block_cycle = block;
+        ++held_blocks;
+      } else if (!e.counted && e.stepped && held_long.long_full) {
+        ++stepped_empty;
+      }
+      held_long = e;
       uint64_t bcyc = blk_cycles.front();
       blk_cycles.pop_front();
       bool skip = before_change(bcyc, 36);
@@ -560,6 +593,7 @@ int main(int argc, char **argv) {
       }
       ++n_long;
     }
+    if (!in.enable || in.clear || long_restart_at == static_cast<int64_t>(cyc)) held_long.long_full = false;
     dut.clk = 1;
     dut.eval();
     dut.clk = 0;
@@ -585,6 +619,12 @@ int main(int argc, char **argv) {
                fp_long_checked > 10;
   bool pass = fp_ok && mism_short == 0 && mism_long == 0 && mism_hist == 0 && n_short > 100 && n_long > 50 && n_hist > 10 &&
               model.short_out.size() <= 4 && lat_const;
+  if (empty_mode) {
+    std::printf("gain writes: %" PRIu64 " INIT, %" PRIu64 " acquisition steps; emptied windows held %" PRIu64
+                " blocks, full windows emptied with a step inside %" PRIu64 " (targets >= 20 and >= 3)\n",
+                init_writes, step_writes, held_blocks, stepped_empty);
+    pass = pass && held_blocks >= 20 && stepped_empty >= 3;
+  }
   if (step_mode) {
     double swing = ed_max - ed_min;
     std::printf("ED of subchannel 0 across a 30 dB coarse step at cycle %" PRId64 ": %.2f to %.2f dBm, swing %.2f dB (target <= 1.00)\n",
