@@ -182,7 +182,7 @@ from the top-level verification runs.
      - After a run of settles the reading rests on one or two blocks, and with one block a level 1 dB above ``ED_THRESH`` reads below ``ED_THRESH`` - ``HYST`` in about one case of five.
      - low
      - Not fixed, listed in the known issues (worked from the drop rule).
-     - no test
+     - ``top-cca-settle-arrival`` (known failure, one case)
    * - R4-5
      - ``RFIC.SETTLE`` = 1023, 40 MHz PPDU at -50 dBm is never locked: the machine returns from FINE to INIT twice in the PPDU, and at 640 a fourth acquisition locks at 35.7 us on the data and fails its SIG.
      - medium
@@ -263,6 +263,11 @@ from the top-level verification runs.
      - medium
      - A DC acquisition after every settle (``ADC.DC_ACQ``), whose load step ``gdf_evt`` skips for detect, rise and loss.
      - ``make top-lock-full``, ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``
+   * - V-3
+     - With the hold of R7-8, a signal that begins in an INIT settle of 1023 cycles is not seen until the first block after the settle: a -59 dBm interferer starting at the strobe set the ED bit 4.17 us later, past one long window.
+     - low
+     - Not changed, because nothing is measured during the settle and reading busy there is the fault of R7-8. The specification bounds it at ``SETTLE`` + 326 cycles after the strobe (Energy detect); a coarse step after the settle sets it sooner (3.61 us at -55 dBm).
+     - ``top-cca-settle-arrival`` (known failure for row R4-4)
    * - R7-1
      - A wider neighbour at its mask limit reads closer to the primary (23.0 dB for 40 MHz, 21.5 dB for 80 MHz, against 25.75 to 26.0 dB), and an 80 MHz neighbour at -55 dBm a part counted a primary DETECT at a 20 dB margin.
      - high

@@ -527,10 +527,10 @@ ignored or received PPDU keeps CCA as it was. When any block of the window was
 left out for another gain write (a coarse or fine step of an acquisition), the
 window is handled like a refilling window (see Validity below), because the
 acquisition has found a signal. A signal that begins in the settle of an INIT
-write, or less than about 0.75 us before its strobe, is not seen until the
-first block after the settle is counted, which changes the CCA outputs no later
-than ``SETTLE`` + 326 cycles after the strobe (4.2 us at ``SETTLE`` = 1023),
-unless an acquisition step comes first.
+write, or less than about 0.75 us before its strobe, is followed by the ED
+state only from the first block after the settle, whose result reaches the CCA
+outputs no later than ``SETTLE`` + 326 cycles after the strobe (4.2 us at
+``SETTLE`` = 1023).
 
 **Preamble detect.** PD busy is set when the state machine classifies a packet
 (OFDM or DSSS detected on the primary) and cleared at ``rx_end``, at SIG

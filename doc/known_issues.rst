@@ -18,6 +18,8 @@ Failing tests
      - survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes; the eqy proof did not finish
    * - ``mutant-40``
      - survives, waived: the reset value of ``ofd_clean`` is overwritten by the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) before the first sample; no eqy proof, because the equivalence needs the flush that the top drives
+   * - ``top-cca-settle-arrival``
+     - a -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start: the settle of its fine write empties the window, and the first block after it reads -63.25 dBm, under ``ED_THRESH``, so the refill decides idle (design review R4-4); every reaction is within ``SETTLE`` + 326 cycles of the strobe (at most 4.17 us against 4.22 us), 0 divergences
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it (level held at ``ED_THRESH`` - 1 dB after an idle step: 2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7), with every block counted and no gain write; the 3 us reading of the OFDM common to the chains spreads by 0.37 to 0.45 dB and reaches the threshold (design review R6-2); every reaction meets the window, 0 divergences
 
@@ -83,8 +85,10 @@ CCA and energy detect
 
 - A level 1 dB under ``ED_THRESH`` reads at the threshold now and then (about 0.4 dB standard deviation, some 333 readings a millisecond) and then stays busy, because clearing needs a reading ``HYST`` (3 dB) under; about 87% of 1 ms signals latch by that estimate, which is the cause of ``top-cca-reaction`` (design review R7-6).
 - A state change taken only after two readings past the threshold does not fit the one-window reaction, which already takes up to 3.90 us at ``ED_THRESH`` + 1 dB; on other seeds of ``top-cca-reaction`` seed 171 gave one ED change in a hold, and seed 271 three and one reaction of 4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0), past the window.
-- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB), which is worked from the drop rule and not measured.
+- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB), worked from the drop rule; ``top-cca-settle-arrival`` shows it once, a -59 dBm interferer read at -63.25 dBm on the first block after a 1023-cycle fine settle.
 - One gain write at the reset settle count drops 8 or 9 of the 30 blocks of the long-window ring, because a block is dropped whenever its 192-tap measurement reaches a settle.
+- A window emptied by INIT settles holds a busy state as well: with ``SETTLE`` 1023 and a -20 dBm PPDU ignored at the coarse gain (``cca-settle-idle`` with ``--dbm=-20``, seed 73), the INIT write came before the ED had gone idle in four of six rounds, and CCA went idle 8.3 to 9.5 us after the PPDU, at the first block after the settle, as it did before the hold.
+- A signal that begins in an INIT settle longer than the ring, or less than about 0.75 us before its strobe, sets ED only from the first block after the settle, up to ``SETTLE`` + 326 cycles after the strobe and so past one long window of the signal (``top-cca-settle-arrival``: 4.17 us at -59 dBm begun at the strobe, design review V-3).
 - The drop span and the detector spans are generated from ``dv/tests/cases/meas_coef.json`` (``scripts/gen_pwr_tab.py``, ``scripts/meas_step_span.py``), and nothing checks that ``gdf_pwr_tab.vh``, ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow a prototype change.
 - ``top-sweep`` starts its idle checks after a reception one settle count and one block past one long window, a margin kept from the half-band measurement tree; its busy and refill checks use the plain window.
 - At 20 MHz the sweep's packet just outside the channel is checked only for an idle ED bitmap and idle secondaries, because the specification says nothing of a preamble that leaks in from outside the channel.

@@ -319,8 +319,8 @@ is not the subject, so that detect finds the packet without a coarse step.
    * - ``top-sweep``
      - the 270 allowed combinations, 8 shards
      - see Configuration sweep
-   * - ``top-cca-reaction``, ``top-cca-release``, ``top-cca-settle-idle``
-     - CCA steps, release and the idle medium at ``SETTLE`` 1023
+   * - ``top-cca-reaction``, ``top-cca-release``, ``top-cca-settle-idle``, ``top-cca-settle-arrival``
+     - CCA steps, release, the idle medium at ``SETTLE`` 1023 and a signal in its INIT settle
      - see CCA reaction
    * - ``top-random-1``, ``-2``, ``-3``
      - 40 random events on seeds 81, 82 and 83
@@ -485,6 +485,13 @@ after the PPDU in which CCA is idle until 60 us after it,
 ``cca_primary_busy`` and ``cca_ed_bitmap`` must stay 0, and at least one gain
 write must fall in that time.
 
+``cca-settle-arrival`` repeats those rounds and starts a 30 us modulated
+interferer 0, 0.8, 1.6, 2.4 and 3.1 us after each INIT strobe, at -55 dBm
+(which saturates at step 0) and at -59 dBm. The ED bit of the primary must be
+set no later than ``SETTLE`` + 326 cycles after the strobe and stay set from
+then, or from one long window after the interferer start if that is later, to
+its end.
+
 ``neighbour-wide-40``, ``-80`` and ``-160`` send a 1 ms legacy PPDU of 20, 40
 and 80 MHz next to the primary (40 MHz primary 0, 80 MHz primary 1, 160 MHz
 primary 3) at -55 dBm a 20 MHz part, with splatter at the mask of its width.
@@ -551,6 +558,8 @@ stated.
      - known failure, no chatter, 0 divergences (figures in the README and the known issues)
    * - ``top-cca-settle-idle``
      - pass: no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU), against 1,772 before the hold of a window emptied by INIT settles
+   * - ``top-cca-settle-arrival``
+     - known failure (one block idle at -59 dBm, known issues); ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
    * - ``top-random-1`` to ``-3``
      - pass; ``make top-random-full`` not run
    * - ``top-ignore-capture``

@@ -267,8 +267,103 @@ std::string test_cca_settle_idle(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// SIGNAL ARRIVING IN THE INIT SETTLE
+// As above, and at the INIT write on the idle medium a modulated interferer starts `offset` into
+// the settle, a later offset each round. The held window cannot see it, so the ED bit of the
+// primary must be set no later than SETTLE + 326 cycles after the strobe, and stay set from then,
+// or from one long window after the interferer start if that is later, to its end. The strong
+// level saturates at step 0 and is taken by a coarse step after the settle, the weak one by the
+// first block counted after it.
+std::string test_cca_settle_arrival(Env &env, Args &args) {
+  const int settle = (int)args.number("settle", 1023);
+  const double levels[] = {args.number("dbm", -55.0), args.number("weak", -59.0)};
+  const double offsets[] = {0.0, 0.8, 1.6, 2.4, 3.1};
+  env.rfic.settle_cycles = settle;
+  bring_up(env, [&] { env.write("RFIC", (uint32_t)settle); });
+  int arrivals = 0;
+  double worst_after_bound = -1e9, worst_reaction = 0;
+  for (int round = 0; round < 10; round++) {
+    const double dbm = levels[round / 5];
+    const double offset = offsets[round % 5];
+    wait_quiet(env, us(5), us(200));
+    auto ppdu = legacy(env, -50.0, env.now() + us(2), 20);
+    ppdu->reports[0].ok = false;
+    env.transmit(ppdu);
+    uint64_t strobes = env.rfic.strobes(0);
+    bool idle = false;
+    int64_t write_at = -1;
+    env.run_until([&] {
+      const bool busy = env.dut->cca_primary_busy || env.dut->cca_ed_bitmap;
+      if (env.now() >= ppdu->end && !busy) idle = true;
+      if (env.rfic.strobes(0) != strobes) {
+        strobes = env.rfic.strobes(0);
+        if (idle) write_at = env.now();
+      }
+      return write_at >= 0 || env.now() >= ppdu->end + us(20);
+    }, ppdu->end + us(20) - env.now() + 1);
+    if (write_at < 0) {
+      env.check.error("offset %.1f us: no INIT write on the idle medium within 20 us of the PPDU", offset);
+      continue;
+    }
+
+    Interferer spec;
+    spec.kind = Interferer::MODULATED;
+    spec.freq_hz = 0;
+    spec.rate_hz = 10e6;
+    spec.power_dbm = dbm;
+    const int64_t start = write_at + us(offset);
+    const int64_t length = us(30);
+    env.transmit(env.gen.interferer(spec, start, length));
+    const int64_t bound = write_at + settle + 326;
+    const int64_t window = us(cca_limits().window_us);
+    int64_t busy_at = -1, idle_cycles = 0, late_idle = 0, dip_at = -1;
+    double dip_dbm = 0;
+    int writes = 0;
+    env.run_until([&] {
+      const bool ed = env.dut->cca_ed_bitmap & 1;
+      if (env.rfic.strobes(0) != strobes) {
+        strobes = env.rfic.strobes(0);
+        writes++;
+      }
+      if (env.now() >= start && busy_at < 0 && ed) busy_at = env.now();
+      if (busy_at >= 0 && !ed) {
+        idle_cycles++;
+        if (dip_at < 0 && env.scoreboard) {
+          dip_at = env.now();
+          dip_dbm = env.scoreboard->model().long_power().ed_dbm[0] / 4.0;
+        }
+      }
+      late_idle += env.now() >= std::max(start + window, bound) && !ed;
+      return env.now() >= start + length;
+    }, start + length - env.now() + 1);
+    arrivals++;
+    const double reaction = busy_at < 0 ? 1e9 : (busy_at - start) / 320.0;
+    const double past = busy_at < 0 ? 1e9 : (busy_at - bound) / 320.0;
+    note("interferer %.1f dBm from %.1f us after the INIT strobe: ED busy %.2f us after its start, %.2f us after the "
+         "strobe (bound %.2f us), %d gain writes after the strobe, then idle on %lld cycles",
+         dbm, offset, reaction, busy_at < 0 ? 1e9 : (busy_at - write_at) / 320.0, (bound - write_at) / 320.0, writes,
+         (long long)idle_cycles);
+    if (dip_at >= 0)
+      note("  first idle cycle %.2f us after the interferer start, model ED_DBM of subchannel 0 there %.2f dBm",
+           (dip_at - start) / 320.0, dip_dbm);
+    worst_after_bound = std::max(worst_after_bound, past);
+    worst_reaction = std::max(worst_reaction, reaction);
+    if (busy_at < 0 || busy_at > bound)
+      env.check.error("%.1f dBm, offset %.1f us: ED busy %.2f us past the bound of SETTLE + 326 cycles after the "
+                      "INIT strobe", dbm, offset, past);
+    if (late_idle)
+      env.check.error("%.1f dBm, offset %.1f us: ED idle on %lld cycles after the bound and one long window",
+                      dbm, offset, (long long)late_idle);
+  }
+  std::printf("interferer in the INIT settle: %d arrivals, ED busy at most %.2f us after the start, %.2f us from the "
+              "bound\n", arrivals, worst_reaction, worst_after_bound);
+  if (arrivals == 0) env.check.error("no interferer was sent in an INIT settle");
+  return fail_if_errors(env);
+}
+
 TestRegistrar c1("cca-reaction", 20000000, test_cca_reaction);
 TestRegistrar c2("cca-release", 4000000, test_cca_release);
 TestRegistrar c3("cca-settle-idle", 4000000, test_cca_settle_idle);
+TestRegistrar c4("cca-settle-arrival", 4000000, test_cca_settle_arrival);
 
 }  // namespace

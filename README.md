@@ -196,6 +196,7 @@ requirements' figures.
 | neighbour of 20, 40 and 80 MHz with splatter at the transmit mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock; the primary reads 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part; ED bitmap against the rule on the model's long-window powers: 384,560 block comparisons, 0 differ | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
 | the same at every primary of 40, 80 and 160 MHz with every bordering 20, 40 and 80 MHz neighbour (32 cases) | none reached the primary; 2,145,440 ED block comparisons, 0 differ, RTL commit 461439e | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
 | CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | idle from 3.3 to 3.5 us after each PPDU, no busy cycle through the INIT write and its settle | CCA idle on an idle medium | `top-cca-settle-idle` |
+| ED of a signal begun in the INIT settle at SETTLE 1023, ten rounds | set at most 4.17 us after the strobe; one block idle at -59 dBm after the fine settle (known failure) | SETTLE + 326 cycles (4.22 us) | `top-cca-settle-arrival` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss, and INIT from IGNORE in the next cycle | proved within the stated bound | | `make formal` (`fsm_loss`) |
