@@ -414,15 +414,16 @@ beat counts, keeps every other check, and ends with ``PASS gate-short``.
 
    * - Run
      - Result
-   * - ``make gate-short``, one-chain netlist (1,394,287 cells, RTL commit 480ebe1)
-     - passes: reset values held, every control output known in each of the 390 cycles after reset, APB checks and the ``ENABLE`` and ``COMMIT`` writes pass. No stream beat falls in so short a run, so the swap and the zero lanes were not checked on the netlist.
+   * - ``make gate``, one-chain netlist of RTL commit 8dc4ec3 (672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps)
+     - ``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392), with zero lanes on the 17, 17, 35, 69 and 137 beats past the filter fill
+   * - ``make gate-short``, one-chain netlist of RTL commit 480ebe1 (1,394,287 cells, before the area work)
+     - passes over 390 cycles after reset (no stream beat in so short a run)
    * - ``make gate-rtl`` (RTL commit 480ebe1)
      - passes, in about 15 seconds
-   * - ``make gate`` (about 4,100 cycles)
-     - not run, it would take several hours
 
-The netlist takes 11 minutes and 15 GB to compile and the short run 45
-minutes and 6.1 GB in Icarus.
+On the 672,702-cell netlist, ``make synth SYN_CHAINS=1`` took 24 minutes
+(2.8 GB), and ``make gate`` one hour of wall time for the compile and the
+4,100-cycle run together, at 7.7 GB, on a loaded machine.
 
 Unit results
 ------------
