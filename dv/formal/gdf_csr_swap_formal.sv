@@ -266,7 +266,7 @@ module gdf_csr_swap_formal (
 
   reg [ACTIVE_W-1:0] active_q;
   reg swap_q;
-  reg [37*32-1:0] program_q;  // every program word, before a same-cycle write
+  reg [42*32-1:0] program_q;  // every program word, before a same-cycle write
   reg primed;
   always @(posedge clk) begin
     active_q <= active;

@@ -25,6 +25,8 @@ constexpr uint32_t kTarget = 0x140, kLoop = 0x144, kOfdm = 0x148, kOfdmX = 0x14C
 constexpr uint32_t kDsss = 0x160, kWatchdog = 0x164, kSigTimeout = 0x168, kSfdTimeout = 0x16C;
 constexpr uint32_t kHdrTimeout = 0x170, kIgnoreMax = 0x174, kRifs = 0x178, kFlush = 0x17C;
 constexpr uint32_t kDecode = 0x180, kCcaEd = 0x184, kCcaSec = 0x188, kCcaSec80 = 0x18C, kObssPd = 0x190;
+constexpr uint32_t kGuard = 0x194, kMargin = 0x198, kLockTime = 0x19C, kDcAcqLen = 0x1A0, kSamples = 0x1A4;
+constexpr uint32_t kConfigLast = kConfigBase + 4 * (kConfigWords - 1);
 
 uint32_t bits_of(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
@@ -189,8 +191,9 @@ bool TopModel::commit_valid(uint32_t mode) const {
 
 // REGISTERS
 bool TopModel::mapped(uint32_t a) const {
-  return a <= 0x05C || (a >= kConfigBase && a <= 0x190) || (a >= kCounterBase && a < kCounterBase + 4 * kCounters) ||
-         (a >= kActiveBase && a <= 0x390);
+  return a <= 0x05C || (a >= kConfigBase && a <= kConfigLast) ||
+         (a >= kCounterBase && a < kCounterBase + 4 * kCounters) ||
+         (a >= kActiveBase && a <= kConfigLast + 0x200);
 }
 
 uint32_t TopModel::read(uint32_t a) const {
@@ -205,8 +208,8 @@ uint32_t TopModel::read(uint32_t a) const {
   if (a >= kChainGain && a < kChainGain + 16) return status_.chain_gain[(a - kChainGain) >> 2];
   if (a >= kChainPower && a < kChainPower + 16) return status_.chain_power[(a - kChainPower) >> 2];
   if (a >= kEdPower && a < kEdPower + 32) return status_.ed_power[(a - kEdPower) >> 2];
-  if (a >= kConfigBase && a <= 0x190) return program_[(a - kConfigBase) >> 2];
-  if (a >= kActiveBase && a <= 0x390) return active_[(a - kActiveBase) >> 2];
+  if (a >= kConfigBase && a <= kConfigLast) return program_[(a - kConfigBase) >> 2];
+  if (a >= kActiveBase && a <= kConfigLast + 0x200) return active_[(a - kActiveBase) >> 2];
   if (a >= kCounterBase && a < kCounterBase + 4 * kCounters) return counter_[(a - kCounterBase) >> 2];
   return 0;
 }
@@ -488,7 +491,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
       clear_refused = in.pwdata & 2;
       clear_swapped = in.pwdata & 4;
       clear_ovf = (in.pwdata >> 3) & 0x1F;
-    } else if (word_addr >= kConfigBase && word_addr <= 0x190) {
+    } else if (word_addr >= kConfigBase && word_addr <= kConfigLast) {
       const int w = (word_addr - kConfigBase) >> 2;
       uint32_t strobe_mask = 0;
       for (int b = 0; b < 4; ++b)

@@ -10,7 +10,7 @@ namespace gdf {
 
 constexpr int kCounters = 37;
 constexpr uint32_t kConfigBase = 0x100;
-constexpr int kConfigWords = 37;  // 0x100 to 0x190
+constexpr int kConfigWords = 42;  // 0x100 to 0x1A4
 
 struct TopIn {
   uint8_t adc_valid = 0;

@@ -95,6 +95,15 @@ std::vector<Register> build_map() {
       {f("S20_THRESH", 0, 12, RW, -248), f("S40_THRESH", 16, 12, RW, -236)});
   add("CCA_SEC80", 0x18C, true, false, {f("S80_THRESH", 0, 12, RW, -224)});
   add("OBSS_PD", 0x190, true, false, {f("OBSS_THRESH", 0, 12, RW, -328)});
+  add("GUARD", 0x194, true, false,
+      {f("NBR_HOLD", 0, 5, RW, 24), f("NBR_QUIET", 8, 5, RW, 8), f("ONSET_WAIT", 16, 3, RW, 4),
+       f("RISE_WAIT", 24, 7, RW, 82)});
+  add("MARGIN", 0x198, true, false,
+      {f("ONSET_DROP", 0, 8, RW, 44), f("IGN_DROP", 8, 8, RW, 80), f("CAP_MARGIN", 16, 8, RW, 24)});
+  add("LOCK_TIME", 0x19C, true, false, {f("DEADLINE", 0, 12, RW, 2047), f("HIST_WAIT", 16, 8, RW, 255)});
+  add("DC_ACQ_LEN", 0x1A0, true, false, {f("LOG2", 0, 4, RW, 8)});
+  add("SAMPLES", 0x1A4, true, false,
+      {f("FINE_WAIT", 0, 5, RW, 16), f("RIFS_WIN", 8, 5, RW, 28), f("TMPL_MISS", 16, 5, RW, 4)});
 
   // COUNTERS
   for (int i = 0; i < NUM_COUNTERS; i++)

@@ -109,7 +109,7 @@ std::string test_regs(Env &env, Args &) {
   }
 
   // UNMAPPED ADDRESSES
-  std::vector<uint32_t> holes = {0x060, 0x0fc, 0x194, 0x1fc, 0x294, 0x2fc, 0x394, 0x3fc, 0x400, 0x800, 0xffc};
+  std::vector<uint32_t> holes = {0x060, 0x0fc, 0x1a8, 0x1fc, 0x294, 0x2fc, 0x3a8, 0x3fc, 0x400, 0x800, 0xffc};
   for (int i = 0; i < 24; i++) {
     uint32_t addr = (uint32_t)(rng() & 0xffc);
     if (!reg_mapped(addr)) holes.push_back(addr);
@@ -187,6 +187,13 @@ std::string test_regs(Env &env, Args &) {
   // SWAP ONCE ENABLED, A SECOND COMMIT WHILE PENDING GIVES ONE SWAP
   env.write("MODE", mode_ok);
   env.write("DETECT", field_insert("DETECT", "DET_THRESH", reg("DETECT").reset_value(), (uint32_t)-320));
+  // the lowest bit of every field of the timing and margin words flipped
+  const char *const tuned[] = {"GUARD", "MARGIN", "LOCK_TIME", "DC_ACQ_LEN", "SAMPLES"};
+  for (const char *name : tuned) {
+    uint32_t flip = 0;
+    for (const Field &entry : reg(name).fields) flip |= 1u << entry.lsb;
+    env.write(name, reg(name).reset_value() ^ flip);
+  }
   env.commit();
   env.commit();
   env.polling = true;
@@ -201,6 +208,11 @@ std::string test_regs(Env &env, Args &) {
   if (env.counter(CNT_SWAP) != 1) env.check.error("SWAP counter %u, expected 1", env.counter(CNT_SWAP));
   if (env.read(reg("MODE").addr + 0x200) != mode_ok) env.check.error("active MODE not updated by the swap");
   if (env.read(reg("DETECT").addr + 0x200) != env.read("DETECT")) env.check.error("active DETECT not updated");
+  for (const char *name : tuned) {
+    const uint32_t program = env.read(name), active = env.read(reg(name).addr + 0x200);
+    if (program == reg(name).reset_value()) env.check.error("%s program copy still at its reset value", name);
+    if (active != program) env.check.error("active %s reads 0x%08x, program 0x%08x", name, active, program);
+  }
   env.write("STATUS", 0x4);
   if (env.read("STATUS") & 4u) env.check.error("STATUS.SWAPPED not cleared by W1C");
 

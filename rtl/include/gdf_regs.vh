@@ -52,7 +52,7 @@ localparam integer GDF_CP_ADC_LSB = 0;
 localparam integer GDF_CP_P20_LSB = 16;
 
 // CONFIGURATION WORDS (offset from 0x100 in words)
-localparam integer GDF_CFG_WORDS = 37;
+localparam integer GDF_CFG_WORDS = 42;
 localparam integer GDF_CW_MODE = 0;
 localparam integer GDF_CW_ADC = 1;
 localparam integer GDF_CW_RFIC = 2;
@@ -81,6 +81,11 @@ localparam integer GDF_CW_CCA_ED = 33;
 localparam integer GDF_CW_CCA_SEC = 34;
 localparam integer GDF_CW_CCA_SEC80 = 35;
 localparam integer GDF_CW_OBSS_PD = 36;
+localparam integer GDF_CW_GUARD = 37;
+localparam integer GDF_CW_MARGIN = 38;
+localparam integer GDF_CW_LOCK_TIME = 39;
+localparam integer GDF_CW_DC_ACQ_LEN = 40;
+localparam integer GDF_CW_SAMPLES = 41;
 
 // MODE FIELDS
 localparam integer GDF_MODE_CHAIN_MASK_LSB = 0;
@@ -129,6 +134,26 @@ localparam integer GDF_DSSS_SYMS_LSB = 8;
 // CCA_ED FIELDS
 localparam integer GDF_CCA_ED_HYST_LSB = 16;
 
+// GUARD FIELDS
+localparam integer GDF_GUARD_NBR_HOLD_LSB = 0;
+localparam integer GDF_GUARD_NBR_QUIET_LSB = 8;
+localparam integer GDF_GUARD_ONSET_WAIT_LSB = 16;
+localparam integer GDF_GUARD_RISE_WAIT_LSB = 24;
+
+// MARGIN FIELDS
+localparam integer GDF_MARGIN_ONSET_DROP_LSB = 0;
+localparam integer GDF_MARGIN_IGN_DROP_LSB = 8;
+localparam integer GDF_MARGIN_CAP_MARGIN_LSB = 16;
+
+// LOCK_TIME FIELDS
+localparam integer GDF_LOCK_TIME_DEADLINE_LSB = 0;
+localparam integer GDF_LOCK_TIME_HIST_WAIT_LSB = 16;
+
+// SAMPLES FIELDS
+localparam integer GDF_SAMPLES_FINE_WAIT_LSB = 0;
+localparam integer GDF_SAMPLES_RIFS_WIN_LSB = 8;
+localparam integer GDF_SAMPLES_TMPL_MISS_LSB = 16;
+
 // WRITABLE BITS OF EACH CONFIGURATION WORD
 localparam [31:0] GDF_MSK_MODE = 32'h003F_FF7F;
 localparam [31:0] GDF_MSK_ADC = 32'h00FF_FFF3;
@@ -155,6 +180,11 @@ localparam [31:0] GDF_MSK_CCA_ED = 32'h00FF_0FFF;
 localparam [31:0] GDF_MSK_CCA_SEC = 32'h0FFF_0FFF;
 localparam [31:0] GDF_MSK_CCA_SEC80 = 32'h0000_0FFF;
 localparam [31:0] GDF_MSK_OBSS_PD = 32'h0000_0FFF;
+localparam [31:0] GDF_MSK_GUARD = 32'h7F07_1F1F;
+localparam [31:0] GDF_MSK_MARGIN = 32'h00FF_FFFF;
+localparam [31:0] GDF_MSK_LOCK_TIME = 32'h00FF_0FFF;
+localparam [31:0] GDF_MSK_DC_ACQ_LEN = 32'h0000_000F;
+localparam [31:0] GDF_MSK_SAMPLES = 32'h001F_1F1F;
 
 // RESET VALUES (negative dB values as 12-bit two's complement)
 localparam [31:0] GDF_RST_MODE = 32'h0000_080F;  // 4 chains, 20 MHz, 2.4 GHz, DSSS on
@@ -191,9 +221,19 @@ localparam [31:0] GDF_RST_CCA_ED = 32'h000C_0F08;  // -248, hyst 12
 localparam [31:0] GDF_RST_CCA_SEC = 32'h0F14_0F08;  // -248, -236
 localparam [31:0] GDF_RST_CCA_SEC80 = 32'h0000_0F20;  // -224
 localparam [31:0] GDF_RST_OBSS_PD = 32'h0000_0EB8;  // -328
+localparam [31:0] GDF_RST_GUARD = 32'h5204_0818;  // hold 24, quiet 8, onset wait 4, rise wait 82
+localparam [31:0] GDF_RST_MARGIN = 32'h0018_502C;  // onset drop 44, ignore drop 80, capture 24
+localparam [31:0] GDF_RST_LOCK_TIME = 32'h00FF_07FF;  // deadline 2047, history wait 255
+localparam [31:0] GDF_RST_DC_ACQ_LEN = 32'h0000_0008;  // 256 samples
+localparam [31:0] GDF_RST_SAMPLES = 32'h0004_1C10;  // fine wait 16, RIFS window 28, miss 4
 
 // PACKED TABLES, WORD 0 IN BITS 31:0
 localparam [GDF_CFG_WORDS*32-1:0] GDF_CFG_MASK = {
+  GDF_MSK_SAMPLES,
+  GDF_MSK_DC_ACQ_LEN,
+  GDF_MSK_LOCK_TIME,
+  GDF_MSK_MARGIN,
+  GDF_MSK_GUARD,
   GDF_MSK_OBSS_PD,
   GDF_MSK_CCA_SEC80,
   GDF_MSK_CCA_SEC,
@@ -234,6 +274,11 @@ localparam [GDF_CFG_WORDS*32-1:0] GDF_CFG_MASK = {
 };
 
 localparam [GDF_CFG_WORDS*32-1:0] GDF_CFG_RESET = {
+  GDF_RST_SAMPLES,
+  GDF_RST_DC_ACQ_LEN,
+  GDF_RST_LOCK_TIME,
+  GDF_RST_MARGIN,
+  GDF_RST_GUARD,
   GDF_RST_OBSS_PD,
   GDF_RST_CCA_SEC80,
   GDF_RST_CCA_SEC,

@@ -47,6 +47,10 @@ struct Field {
   uint32_t reset;
 };
 
+constexpr int kCfgWords = 42;  // 0x100 to 0x1A4
+constexpr uint32_t kCfgLast = 0x100 + 4 * (kCfgWords - 1);
+constexpr int kCounters = 37;
+
 uint32_t tc12(int v) { return (uint32_t)v & 0xFFFu; }
 
 std::vector<Field> spec_fields() {
@@ -124,6 +128,19 @@ std::vector<Field> spec_fields() {
       {0x188, "S40_THRESH", 16, 12, RW, tc12(-236)},
       {0x18C, "S80_THRESH", 0, 12, RW, tc12(-224)},
       {0x190, "OBSS_THRESH", 0, 12, RW, tc12(-328)},
+      {0x194, "NBR_HOLD", 0, 5, RW, 24},
+      {0x194, "NBR_QUIET", 8, 5, RW, 8},
+      {0x194, "ONSET_WAIT", 16, 3, RW, 4},
+      {0x194, "RISE_WAIT", 24, 7, RW, 82},
+      {0x198, "ONSET_DROP", 0, 8, RW, 44},
+      {0x198, "IGN_DROP", 8, 8, RW, 80},
+      {0x198, "CAP_MARGIN", 16, 8, RW, 24},
+      {0x19C, "DEADLINE", 0, 12, RW, 2047},
+      {0x19C, "HIST_WAIT", 16, 8, RW, 255},
+      {0x1A0, "LOG2", 0, 4, RW, 8},
+      {0x1A4, "FINE_WAIT", 0, 5, RW, 16},
+      {0x1A4, "RIFS_WIN", 8, 5, RW, 28},
+      {0x1A4, "TMPL_MISS", 16, 5, RW, 4},
   };
   for (uint32_t n = 0; n < 4; ++n) {
     f.push_back({0x020 + 4 * n, "INDEX", 0, 7, RO, 0});
@@ -142,7 +159,7 @@ std::vector<Field> spec_fields() {
     f.push_back({0x150 + 4 * s, "TAP", 0, 32, RW, tmpl[s]});
   }
   for (uint32_t k = 0; k < 8; ++k) f.push_back({0x040 + 4 * k, "ED_DBM", 0, 12, RO, 0});
-  for (uint32_t i = 0; i < 37; ++i) f.push_back({0x200 + 4 * i, "COUNT", 0, 32, RO, 0});
+  for (uint32_t i = 0; i < kCounters; ++i) f.push_back({0x200 + 4 * i, "COUNT", 0, 32, RO, 0});
   return f;
 }
 
@@ -166,14 +183,14 @@ void build_map() {
     if (f.access == RW) w.rw_mask |= field_mask(f);
   }
   // Active copies, read-only, same reset values.
-  for (uint32_t a = 0x100; a <= 0x190; a += 4) {
+  for (uint32_t a = 0x100; a <= kCfgLast; a += 4) {
     WordSpec &w = g_map[(a + 0x200) >> 2];
     w.mapped = true;
     w.reset = g_map[a >> 2].reset;
   }
 }
 
-bool is_cfg(uint32_t a) { return a >= 0x100 && a <= 0x190; }
+bool is_cfg(uint32_t a) { return a >= 0x100 && a <= kCfgLast; }
 
 // DUT HARNESS
 Vgdf_csr *dut = nullptr;
@@ -309,16 +326,16 @@ void release_reset() {
 }
 
 // SOFTWARE VIEW OF THE BLOCK
-uint32_t g_prog[37];
-uint32_t g_act[37];
-uint64_t g_count[37];
+uint32_t g_prog[kCfgWords];
+uint32_t g_act[kCfgWords];
+uint64_t g_count[kCounters];
 
 void model_reset() {
-  for (int w = 0; w < 37; ++w) {
+  for (int w = 0; w < kCfgWords; ++w) {
     g_prog[w] = g_map[(0x100 >> 2) + w].reset;
     g_act[w] = g_prog[w];
   }
-  for (int i = 0; i < 37; ++i) g_count[i] = 0;
+  for (int i = 0; i < kCounters; ++i) g_count[i] = 0;
 }
 
 bool mode_valid(uint32_t mode) {
@@ -343,14 +360,14 @@ void prog_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
 }
 
 void check_all_cfg(const std::string &what) {
-  for (int w = 0; w < 37; ++w) {
+  for (int w = 0; w < kCfgWords; ++w) {
     expect_rd(0x100 + 4 * w, g_prog[w], what + " program");
     expect_rd(0x300 + 4 * w, g_act[w], what + " active");
   }
 }
 
 void check_counters(const std::string &what) {
-  for (int i = 0; i < 37; ++i) expect_rd(0x200 + 4 * i, (uint32_t)g_count[i], what + " counter " + std::to_string(i));
+  for (int i = 0; i < kCounters; ++i) expect_rd(0x200 + 4 * i, (uint32_t)g_count[i], what + " counter " + std::to_string(i));
 }
 
 void do_swap() {
@@ -360,7 +377,7 @@ void do_swap() {
   tick();
   dut->swap = 0;
   eval_low();
-  for (int w = 0; w < 37; ++w) g_act[w] = g_prog[w];
+  for (int w = 0; w < kCfgWords; ++w) g_act[w] = g_prog[w];
   ++g_count[34];
 }
 
@@ -439,7 +456,7 @@ void check_cfg_outputs(const std::string &what) {
       {"s20_thresh", dut->cfg_s20_thresh, 0x188, 0, 12},
       {"s40_thresh", dut->cfg_s40_thresh, 0x188, 16, 12},
       {"s80_thresh", dut->cfg_s80_thresh, 0x18C, 0, 12},
-      {"obss_thresh", dut->cfg_obss_thresh, 0x190, 0, 12},
+      {"obss_thresh", dut->cfg_obss_thresh, 0x190, 0, 12}
   };
   for (const Out &o : outs) {
     uint64_t exp = field_of(o.addr, o.lsb, o.width);
@@ -530,7 +547,7 @@ void test_reset_values() {
 }
 
 void test_unmapped() {
-  std::vector<uint32_t> holes = {0x060, 0x064, 0x0FC, 0x194, 0x1FC, 0x294, 0x2FC, 0x394, 0x3FC, 0x400, 0x7F0, 0xFFC};
+  std::vector<uint32_t> holes = {0x060, 0x064, 0x0FC, 0x1A8, 0x1FC, 0x294, 0x2FC, 0x3A8, 0x3FC, 0x400, 0x7F0, 0xFFC};
   for (int i = 0; i < 40; ++i) {
     uint32_t a = rnd() & 0xFFC;
     if (!g_map[a >> 2].mapped) holes.push_back(a);
@@ -554,7 +571,7 @@ void test_unmapped() {
 
 void test_rw_and_pstrb() {
   for (int round = 0; round < 6; ++round) {
-    for (uint32_t a = 0x100; a <= 0x190; a += 4) {
+    for (uint32_t a = 0x100; a <= kCfgLast; a += 4) {
       if (a == 0x100) continue;  // MODE is exercised with the commit tests
       uint32_t strb = round < 2 ? 0xF : (rnd() & 0xF);
       prog_write(a, rnd(), strb);
@@ -567,7 +584,7 @@ void test_rw_and_pstrb() {
   expect_rd(0x100, g_prog[0], "MODE after byte 2 write");
   check_cfg_outputs("no swap yet");
   // Read-only registers ignore writes.
-  std::vector<uint32_t> ro = {0x000, 0x004, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x02C, 0x030, 0x040, 0x05C, 0x200, 0x288, 0x300, 0x390};
+  std::vector<uint32_t> ro = {0x000, 0x004, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x02C, 0x030, 0x040, 0x05C, 0x200, 0x288, 0x300, 0x390, 0x3A4};
   for (uint32_t a : ro) wr(a, 0xFFFFFFFFu);
   expect_rd(0x000, 0x47444645u, "ID after write");
   expect_rd(0x004, 0x00010000u, "VERSION after write");
@@ -684,7 +701,7 @@ void test_commit_refuse() {
 
 void test_swap_all_fields() {
   for (int round = 0; round < 4; ++round) {
-    for (uint32_t a = 0x104; a <= 0x190; a += 4) prog_write(a, rnd());
+    for (uint32_t a = 0x104; a <= kCfgLast; a += 4) prog_write(a, rnd());
     prog_write(0x100, 0x00000070u | (rnd() & 0x003FF800u) | (rnd() & 0xF) | 1u);
     check_all_cfg("before commit");
     wr(0x008, 0x2);
@@ -716,7 +733,7 @@ void test_meeting_cases() {
   prog_write(0x134, 0x00111222u);
   wr(0x008, 0x2);
   apb(true, 0x008, 0x2, 0xF, [] { dut->swap = 1; });
-  for (int w = 0; w < 37; ++w) g_act[w] = g_prog[w];
+  for (int w = 0; w < kCfgWords; ++w) g_act[w] = g_prog[w];
   ++g_count[34];
   check(dut->commit_pending, "COMMIT in the swap cycle did not make a new request");
   expect_rd(0x334, g_act[(0x134 - 0x100) >> 2], "active after swap with COMMIT");
@@ -733,7 +750,7 @@ void test_meeting_cases() {
   uint32_t before = g_prog[(0x140 - 0x100) >> 2];
   ApbResult r = apb(true, 0x140, 0x05550666u, 0xF, [] { dut->swap = 1; });
   (void)r;
-  for (int w = 0; w < 37; ++w) g_act[w] = g_prog[w];
+  for (int w = 0; w < kCfgWords; ++w) g_act[w] = g_prog[w];
   g_act[(0x140 - 0x100) >> 2] = before;
   g_prog[(0x140 - 0x100) >> 2] = 0x05550666u & 0x0FFF0FFFu;
   ++g_count[34];
@@ -744,7 +761,7 @@ void test_meeting_cases() {
   // A MODE write in the swap cycle never withdraws the request being swapped.
   wr(0x008, 0x2);
   apb(true, 0x100, 0x0, 0xF, [] { dut->swap = 1; });
-  for (int w = 0; w < 37; ++w) g_act[w] = g_prog[w];
+  for (int w = 0; w < kCfgWords; ++w) g_act[w] = g_prog[w];
   g_prog[0] = 0;
   ++g_count[34];
   expect_rd(0x00C, 0x4, "MODE write in swap cycle: SWAPPED only");
@@ -802,7 +819,7 @@ void test_meeting_cases() {
     dut->swap = 1;
     dut->st_ovf = 0x5;
   });
-  for (int w = 0; w < 37; ++w) g_act[w] = g_prog[w];
+  for (int w = 0; w < kCfgWords; ++w) g_act[w] = g_prog[w];
   ++g_count[34];
   expect_rd(0x00C, 0x4 | (0x5 << 3), "SWAPPED and OVF set in the W1C cycle");
   apb(true, 0x00C, 0xFC, 0xF, [] { dut->st_ovf = 0x10; });
@@ -836,7 +853,7 @@ void set_inc(int i, bool on) {
 void test_counters() {
   // Random pulses on every unit counter, several in one cycle.
   for (int c = 0; c < 3000; ++c) {
-    for (int i = 0; i < 37; ++i) {
+    for (int i = 0; i < kCounters; ++i) {
       if (i == 33 || i == 34) continue;
       bool on = (rnd() % (2 + i % 5)) == 0;
       set_inc(i, on);
@@ -867,7 +884,7 @@ void test_counters() {
     for (int i = 0; i < 33; ++i) set_inc(i, true);
     dut->st_ovf = 0;
   });
-  for (int i = 0; i < 37; ++i) g_count[i] = 0;
+  for (int i = 0; i < kCounters; ++i) g_count[i] = 0;
   check_counters("clear against increment");
   // CNT_CLEAR without pstrb[0] does nothing.
   set_inc(3, true);
@@ -886,7 +903,7 @@ void test_counters() {
   // swap against clear instead.
   wr(0x008, 0x2);
   apb(true, 0x008, 0x4, 0xF, [] { dut->swap = 1; });
-  for (int w = 0; w < 37; ++w) g_act[w] = g_prog[w];
+  for (int w = 0; w < kCfgWords; ++w) g_act[w] = g_prog[w];
   check_counters("swap against clear");
   wr(0x00C, 0xFE);
 }
