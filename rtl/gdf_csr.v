@@ -95,7 +95,12 @@ module gdf_csr #(
     output wire [ 11:0] cfg_s20_thresh,
     output wire [ 11:0] cfg_s40_thresh,
     output wire [ 11:0] cfg_s80_thresh,
-    output wire [ 11:0] cfg_obss_thresh
+    output wire [ 11:0] cfg_obss_thresh,
+    output wire [  4:0] cfg_nbr_hold,
+    output wire [  4:0] cfg_nbr_quiet,
+    output wire [  2:0] cfg_onset_wait,
+    output wire [  6:0] cfg_rise_wait,
+    output wire [  7:0] cfg_onset_drop
 );
   // The shared includes hold constants for every unit.
   /* verilator lint_off UNUSEDPARAM */
@@ -439,5 +444,11 @@ module gdf_csr #(
   assign cfg_s40_thresh = csr_act[32*GDF_CW_CCA_SEC+GDF_HI_FIELD_LSB+:12];
   assign cfg_s80_thresh = csr_act[32*GDF_CW_CCA_SEC80+:12];
   assign cfg_obss_thresh = csr_act[32*GDF_CW_OBSS_PD+:12];
+
+  assign cfg_nbr_hold = csr_act[32*GDF_CW_GUARD+GDF_GUARD_NBR_HOLD_LSB+:5];
+  assign cfg_nbr_quiet = csr_act[32*GDF_CW_GUARD+GDF_GUARD_NBR_QUIET_LSB+:5];
+  assign cfg_onset_wait = csr_act[32*GDF_CW_GUARD+GDF_GUARD_ONSET_WAIT_LSB+:3];
+  assign cfg_rise_wait = csr_act[32*GDF_CW_GUARD+GDF_GUARD_RISE_WAIT_LSB+:7];
+  assign cfg_onset_drop = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_ONSET_DROP_LSB+:8];
 
 endmodule

@@ -16,6 +16,11 @@ module gdf_evt #(
     input  wire [            11:0] cfg_loss_thresh,
     input  wire [            15:0] cfg_loss_hold,
     input  wire [            11:0] cfg_nbr_margin,
+    input  wire [             4:0] cfg_nbr_hold,
+    input  wire [             4:0] cfg_nbr_quiet,
+    input  wire [             6:0] cfg_rise_wait,
+    input  wire [             7:0] cfg_onset_drop,
+    input  wire [             2:0] cfg_onset_wait,
     input  wire [             5:0] cfg_short_win,
     input  wire                    ign_loss_en,
     input  wire [            11:0] ign_loss_dbm,
@@ -48,18 +53,12 @@ module gdf_evt #(
   localparam integer MASK_W = 9;  // clip window + ADC lag
   localparam integer HOLD_W = 16;
   localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
-  localparam integer NBR_HOLD = 24;  // short updates, 1.2 us
   localparam integer NBR_HOLD_W = 5;
-  localparam integer NBR_QUIET = 8;  // short updates below the margin before nbr_quiet
-  localparam integer QUIET_LEVEL_N = NBR_HOLD - NBR_QUIET;
-  localparam [NBR_HOLD_W-1:0] QUIET_LEVEL = QUIET_LEVEL_N[NBR_HOLD_W-1:0];
   // The updates in flight in gdf_pwr at a gain write leave it after the write with windows of the
-  // old gain, so the rise waits two updates beyond the 4 us history.
-  localparam integer RISE_WAIT = 82;
+  // old gain, so the rise waits at least two updates beyond the 4 us history.
+  localparam integer RISE_WAIT_MIN = 82;
   localparam integer RISE_WAIT_W = 7;
   localparam integer NEAR_W = GDF_DB_W + 2;
-  localparam integer NEAR_DROP = 44;  // q-dB, near a neighbour onset 11 dB under the margin
-  localparam integer ONSET_WAIT = 4;  // short updates a rise waits out near an onset
   localparam integer ONSET_W = 3;
   localparam integer FLIGHT = 27;  // cycles from meas_valid to short_valid in gdf_pwr
   localparam integer FLIGHT_W = 5;
@@ -146,12 +145,14 @@ module gdf_evt #(
   // The reference 4 us back must be a window taken after the last gain write, settle and DC load,
   // or a settle transient, a load step and the gain step itself read as a rise.
   reg [RISE_WAIT_W-1:0] evt_rise_wait;
+  wire [RISE_WAIT_W-1:0] evt_rise_load = (cfg_rise_wait < RISE_WAIT_MIN[RISE_WAIT_W-1:0]) ?
+      RISE_WAIT_MIN[RISE_WAIT_W-1:0] : cfg_rise_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_rise_wait <= RISE_WAIT[RISE_WAIT_W-1:0];
+      evt_rise_wait <= RISE_WAIT_MIN[RISE_WAIT_W-1:0];
     end else if (!evt_ok | gain_write | settling | evt_load_blank) begin
-      evt_rise_wait <= RISE_WAIT[RISE_WAIT_W-1:0];
+      evt_rise_wait <= evt_rise_load;
     end else if (short_valid & (evt_rise_wait != {RISE_WAIT_W{1'b0}})) begin
       evt_rise_wait <= evt_rise_wait - 1'b1;
     end
@@ -205,7 +206,7 @@ module gdf_evt #(
         evt_ref_s1 <= {p20_now[DB_W-1], p20_now} + {nbr_margin[DB_W-1], nbr_margin};
         evt_old_ref_s1 <= {p20_old[DB_W-1], p20_old} + {nbr_margin[DB_W-1], nbr_margin};
         evt_near_ref_s1 <= {{2{p20_old[DB_W-1]}}, p20_old} +
-            {{2{nbr_margin[DB_W-1]}}, nbr_margin} - NEAR_DROP[NEAR_W-1:0];
+            {{2{nbr_margin[DB_W-1]}}, nbr_margin} - {{(NEAR_W - 8) {1'b0}}, cfg_onset_drop};
         evt_sub_s1 <= sub_dbm;
       end
     end
@@ -259,15 +260,18 @@ module gdf_evt #(
       evt_nbr_hold <= {NBR_HOLD_W{1'b0}};
     end else if (evt_valid_s1) begin
       if (evt_nbr_now | evt_nbr_again) begin
-        evt_nbr_hold <= NBR_HOLD[NBR_HOLD_W-1:0];
+        evt_nbr_hold <= cfg_nbr_hold;
       end else if (evt_nbr_hold != {NBR_HOLD_W{1'b0}}) begin
         evt_nbr_hold <= evt_nbr_hold - 1'b1;
       end
     end
   end
 
+  // A quiet count above the hold acts as the hold.
+  wire [NBR_HOLD_W-1:0] evt_quiet_level = (cfg_nbr_quiet >= cfg_nbr_hold) ? {NBR_HOLD_W{1'b0}} :
+      cfg_nbr_hold - cfg_nbr_quiet;
   wire evt_nbr = evt_nbr_now | (evt_nbr_hold != {NBR_HOLD_W{1'b0}});
-  wire evt_quiet = ~evt_nbr_now & (evt_nbr_hold <= QUIET_LEVEL);
+  wire evt_quiet = ~evt_nbr_now & (evt_nbr_hold <= evt_quiet_level);
   wire evt_rise_hit = evt_diff_s1 >= rise_thresh;
   wire evt_old_now = |evt_old_hit;
   wire evt_near_now = |evt_near_hit;
@@ -286,14 +290,14 @@ module gdf_evt #(
     end else if (evt_valid_s1) begin
       if (evt_nbr | evt_old_now | ~evt_near_now) begin
         evt_onset_cnt <= {ONSET_W{1'b0}};
-      end else if (evt_onset_cnt != ONSET_WAIT[ONSET_W-1:0]) begin
+      end else if (evt_onset_cnt != cfg_onset_wait) begin
         evt_onset_cnt <= evt_onset_cnt + 1'b1;
       end
     end
   end
 
   wire evt_rise_guard = evt_nbr | evt_old_now |
-      (evt_near_now & (evt_onset_cnt != ONSET_WAIT[ONSET_W-1:0]));
+      (evt_near_now & (evt_onset_cnt != cfg_onset_wait));
 
   reg evt_detect_s2;
   reg evt_rise_s2;

@@ -154,6 +154,11 @@ module gdf_top #(
   wire [11:0] cfg_s40_thresh;
   wire [11:0] cfg_s80_thresh;
   wire [11:0] cfg_obss_thresh;
+  wire [4:0] cfg_nbr_hold;
+  wire [4:0] cfg_nbr_quiet;
+  wire [2:0] cfg_onset_wait;
+  wire [6:0] cfg_rise_wait;
+  wire [7:0] cfg_onset_drop;
 
   wire [23:0] ts_now;
   wire csr_commit_pending;
@@ -416,6 +421,11 @@ module gdf_top #(
       .cfg_loss_thresh (cfg_loss_thresh),
       .cfg_loss_hold   (cfg_loss_hold),
       .cfg_nbr_margin  (cfg_nbr_margin),
+      .cfg_nbr_hold    (cfg_nbr_hold),
+      .cfg_nbr_quiet   (cfg_nbr_quiet),
+      .cfg_rise_wait   (cfg_rise_wait),
+      .cfg_onset_drop  (cfg_onset_drop),
+      .cfg_onset_wait  (cfg_onset_wait),
       .cfg_short_win   (cfg_short_win),
       .ign_loss_en     (fsm_ign_loss_en),
       .ign_loss_dbm    (fsm_ign_loss_dbm),
@@ -769,7 +779,12 @@ module gdf_top #(
       .cfg_s20_thresh   (cfg_s20_thresh),
       .cfg_s40_thresh   (cfg_s40_thresh),
       .cfg_s80_thresh   (cfg_s80_thresh),
-      .cfg_obss_thresh  (cfg_obss_thresh)
+      .cfg_obss_thresh  (cfg_obss_thresh),
+      .cfg_nbr_hold     (cfg_nbr_hold),
+      .cfg_nbr_quiet    (cfg_nbr_quiet),
+      .cfg_onset_wait   (cfg_onset_wait),
+      .cfg_rise_wait    (cfg_rise_wait),
+      .cfg_onset_drop   (cfg_onset_drop)
   );
 
 endmodule

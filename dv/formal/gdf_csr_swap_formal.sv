@@ -106,6 +106,11 @@ module gdf_csr_swap_formal (
   wire [11:0] cfg_s40_thresh;
   wire [11:0] cfg_s80_thresh;
   wire [11:0] cfg_obss_thresh;
+  wire [4:0] cfg_nbr_hold;
+  wire [4:0] cfg_nbr_quiet;
+  wire [2:0] cfg_onset_wait;
+  wire [6:0] cfg_rise_wait;
+  wire [7:0] cfg_onset_drop;
 
   gdf_csr #(
       .NUM_CHAINS(1)
@@ -200,11 +205,16 @@ module gdf_csr_swap_formal (
       .cfg_s20_thresh (cfg_s20_thresh),
       .cfg_s40_thresh (cfg_s40_thresh),
       .cfg_s80_thresh (cfg_s80_thresh),
-      .cfg_obss_thresh(cfg_obss_thresh)
+      .cfg_obss_thresh(cfg_obss_thresh),
+      .cfg_nbr_hold   (cfg_nbr_hold),
+      .cfg_nbr_quiet  (cfg_nbr_quiet),
+      .cfg_onset_wait (cfg_onset_wait),
+      .cfg_rise_wait  (cfg_rise_wait),
+      .cfg_onset_drop (cfg_onset_drop)
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 690;
+  localparam integer ACTIVE_W = 718;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -261,7 +271,12 @@ module gdf_csr_swap_formal (
     cfg_s20_thresh,
     cfg_s40_thresh,
     cfg_s80_thresh,
-    cfg_obss_thresh
+    cfg_obss_thresh,
+    cfg_nbr_hold,
+    cfg_nbr_quiet,
+    cfg_onset_wait,
+    cfg_rise_wait,
+    cfg_onset_drop
   };
 
   reg [ACTIVE_W-1:0] active_q;

@@ -127,6 +127,11 @@ void TopModel::decode() {
   evt_cfg_.loss_hold = field(kLoss, 16, 16);
   evt_cfg_.nbr_margin = signed_field(kNeighbor, 0, 12);
   evt_cfg_.short_win = field(kWindow, 0, 6);
+  evt_cfg_.nbr_hold = field(kGuard, 0, 5);
+  evt_cfg_.nbr_quiet = field(kGuard, 8, 5);
+  evt_cfg_.onset_wait = field(kGuard, 16, 3);
+  evt_cfg_.rise_wait = field(kGuard, 24, 7);
+  evt_cfg_.onset_drop = static_cast<int>(field(kMargin, 0, 8));
 
   cca_cfg_.bw = bw;
   cca_cfg_.primary = primary;

@@ -1,14 +1,13 @@
 #include "gdf_ctl_model.h"
 
+#include <algorithm>
+
 namespace gdf {
 namespace ctl {
 
 namespace {
-constexpr uint32_t kNbrHold = 24;  // short updates after the last one over the margin
-constexpr uint32_t kNbrQuiet = 8;  // short updates below the margin before nbr_quiet
-constexpr uint32_t kRiseWait = 82;  // short updates after a settle before a rise can be taken
-constexpr int kNearDrop = 44;  // q-dB under the margin at which a neighbour is near an onset
-constexpr uint32_t kOnsetWait = 4;  // near updates a rise waits out
+// the rise reference is 80 updates back, and two more leave gdf_pwr with windows of the old gain
+constexpr uint32_t kRiseWaitMin = 82;
 constexpr uint32_t kFlight = 27;  // gdf_pwr latency from meas_valid to short_valid
 constexpr uint32_t kLoadSpan = 15;  // updates from a DC load to the first leg sample after it
 }  // namespace
@@ -24,7 +23,7 @@ void EvtModel::reset() {
   below_ = false;
   hold_count_ = 0;
   nbr_hold_ = 0;
-  rise_wait_ = kRiseWait;
+  rise_wait_ = kRiseWaitMin;
   onset_count_ = 0;
   old_ref1_ = near_ref1_ = 0;
   flight_count_ = 0;
@@ -78,15 +77,17 @@ void EvtModel::step(const EvtIn &in) {
     const bool nbr = over || nbr_hold_ != 0;
     // a neighbour still over the margin in a refilling window restarts a running hold
     const bool again = refill_over && nbr_hold_ != 0;
-    nbr_hold_next = (over || again) ? kNbrHold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : nbr_hold_);
-    const bool rise_guard = nbr || over_old || (near && onset_count_ != kOnsetWait);
+    nbr_hold_next = (over || again) ? cfg.nbr_hold : (nbr_hold_ != 0 ? nbr_hold_ - 1 : nbr_hold_);
+    const bool rise_guard = nbr || over_old || (near && onset_count_ != cfg.onset_wait);
     if (nbr || over_old || !near)
       onset_next = 0;
-    else if (onset_count_ != kOnsetWait)
+    else if (onset_count_ != cfg.onset_wait)
       onset_next = onset_count_ + 1;
     const bool rise = diff1_ >= cfg.rise_thresh;
     next.nbr_block = nbr;
-    next.nbr_quiet = !over && nbr_hold_ <= kNbrHold - kNbrQuiet;
+    // a quiet count above the hold acts as the hold
+    const uint32_t quiet = std::min(cfg.nbr_quiet, cfg.nbr_hold);
+    next.nbr_quiet = !over && nbr_hold_ <= cfg.nbr_hold - quiet;
     next.nbr_seen = fresh1_ && (over || again);
     next.detect = det1_ && qual1_ && !nbr;
     next.rise = rise && qual1_ && ready1_ && !rise_guard;
@@ -121,7 +122,7 @@ void EvtModel::step(const EvtIn &in) {
     diff1_ = in.p20_dbm - in.p20_old_dbm;
     ref1_ = in.p20_dbm + cfg.nbr_margin;
     old_ref1_ = in.p20_old_dbm + cfg.nbr_margin;
-    near_ref1_ = in.p20_old_dbm + cfg.nbr_margin - kNearDrop;
+    near_ref1_ = in.p20_old_dbm + cfg.nbr_margin - cfg.onset_drop;
     sub1_ = in.sub_dbm;
     full1_ = in.short_full;
     fresh1_ = !write_blank;
@@ -138,7 +139,7 @@ void EvtModel::step(const EvtIn &in) {
                  (next.rise && !out_.rise ? 4u : 0u) | (next.loss && !out_.loss ? 8u : 0u);
 
   if (!ok || in.gain_write || in.settling || load_blank)
-    rise_wait_ = kRiseWait;
+    rise_wait_ = std::max(cfg.rise_wait, kRiseWaitMin);
   else if (in.short_valid && rise_wait_ > 0)
     --rise_wait_;
 

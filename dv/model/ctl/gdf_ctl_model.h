@@ -36,6 +36,11 @@ struct EvtConfig {
   uint32_t loss_hold = 0;
   int nbr_margin = 0;
   uint32_t short_win = 16;
+  uint32_t nbr_hold = 24;  // short updates after the last one over the margin
+  uint32_t nbr_quiet = 8;  // short updates below the margin before nbr_quiet
+  uint32_t onset_wait = 4;  // near updates a rise waits out
+  uint32_t rise_wait = 82;  // short updates after a settle before a rise can be taken
+  int onset_drop = 44;  // q-dB under the margin at which a neighbour is near an onset
 };
 
 struct EvtIn {

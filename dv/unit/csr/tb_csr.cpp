@@ -456,7 +456,12 @@ void check_cfg_outputs(const std::string &what) {
       {"s20_thresh", dut->cfg_s20_thresh, 0x188, 0, 12},
       {"s40_thresh", dut->cfg_s40_thresh, 0x188, 16, 12},
       {"s80_thresh", dut->cfg_s80_thresh, 0x18C, 0, 12},
-      {"obss_thresh", dut->cfg_obss_thresh, 0x190, 0, 12}
+      {"obss_thresh", dut->cfg_obss_thresh, 0x190, 0, 12},
+      {"nbr_hold", dut->cfg_nbr_hold, 0x194, 0, 5},
+      {"nbr_quiet", dut->cfg_nbr_quiet, 0x194, 8, 5},
+      {"onset_wait", dut->cfg_onset_wait, 0x194, 16, 3},
+      {"rise_wait", dut->cfg_rise_wait, 0x194, 24, 7},
+      {"onset_drop", dut->cfg_onset_drop, 0x198, 0, 8}
   };
   for (const Out &o : outs) {
     uint64_t exp = field_of(o.addr, o.lsb, o.width);

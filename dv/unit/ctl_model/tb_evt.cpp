@@ -38,6 +38,11 @@ struct Bench {
     d.cfg_loss_hold = in.cfg.loss_hold;
     d.cfg_nbr_margin = in.cfg.nbr_margin & 0xFFF;
     d.cfg_short_win = in.cfg.short_win & 0x3F;
+    d.cfg_nbr_hold = in.cfg.nbr_hold & 0x1F;
+    d.cfg_nbr_quiet = in.cfg.nbr_quiet & 0x1F;
+    d.cfg_rise_wait = in.cfg.rise_wait & 0x7F;
+    d.cfg_onset_drop = in.cfg.onset_drop & 0xFF;
+    d.cfg_onset_wait = in.cfg.onset_wait & 7;
     uint32_t clips = 0;
     for (int n = 0; n < 4; ++n) clips |= (in.clip_count[n] & 0xFF) << (8 * n);
     d.clip_count = tb::chains_only(clips, 8);
@@ -112,6 +117,15 @@ EvtConfig random_config(std::mt19937_64 &rng) {
                                    : tb::rand_int(rng, 0, 65535);
   cfg.nbr_margin = tb::chance(rng, 0.7) ? tb::rand_int(rng, -100, 200) : tb::rand_int(rng, -2048, 2047);
   cfg.short_win = tb::chance(rng, 0.5) ? 16 : tb::rand_int(rng, 0, 63);
+  // The guard fields draw from their own generator, so the other draws stay as they were.
+  static std::mt19937_64 guard_rng(0x67756172ull);
+  if (tb::chance(guard_rng, 0.5)) {
+    cfg.nbr_hold = tb::rand_int(guard_rng, 0, 31);
+    cfg.nbr_quiet = tb::rand_int(guard_rng, 0, 31);
+    cfg.onset_wait = tb::rand_int(guard_rng, 0, 7);
+    cfg.rise_wait = tb::rand_int(guard_rng, 0, 127);
+    cfg.onset_drop = tb::rand_int(guard_rng, 0, 255);
+  }
   return cfg;
 }
 

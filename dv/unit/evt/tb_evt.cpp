@@ -167,6 +167,11 @@ void apply(const In &x) {
   dut->cfg_loss_thresh = tc12(x.loss);
   dut->cfg_loss_hold = x.hold;
   dut->cfg_nbr_margin = tc12(x.margin);
+  dut->cfg_nbr_hold = 24;
+  dut->cfg_nbr_quiet = 8;
+  dut->cfg_rise_wait = 82;
+  dut->cfg_onset_drop = 44;
+  dut->cfg_onset_wait = 4;
   dut->ign_loss_en = x.ign_en;
   dut->ign_loss_dbm = tc12(x.ign);
   dut->clip_count = x.clip[0] | (x.clip[1] << 8) | (x.clip[2] << 16) | (x.clip[3] << 24);
