@@ -100,7 +100,12 @@ module gdf_csr #(
     output wire [  4:0] cfg_nbr_quiet,
     output wire [  2:0] cfg_onset_wait,
     output wire [  6:0] cfg_rise_wait,
-    output wire [  7:0] cfg_onset_drop
+    output wire [  7:0] cfg_onset_drop,
+    output wire [  7:0] cfg_ign_drop,
+    output wire [  7:0] cfg_cap_margin,
+    output wire [ 11:0] cfg_lock_deadline,
+    output wire [  4:0] cfg_fine_wait,
+    output wire [  4:0] cfg_rifs_win
 );
   // The shared includes hold constants for every unit.
   /* verilator lint_off UNUSEDPARAM */
@@ -450,5 +455,10 @@ module gdf_csr #(
   assign cfg_onset_wait = csr_act[32*GDF_CW_GUARD+GDF_GUARD_ONSET_WAIT_LSB+:3];
   assign cfg_rise_wait = csr_act[32*GDF_CW_GUARD+GDF_GUARD_RISE_WAIT_LSB+:7];
   assign cfg_onset_drop = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_ONSET_DROP_LSB+:8];
+  assign cfg_ign_drop = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_IGN_DROP_LSB+:8];
+  assign cfg_cap_margin = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_CAP_MARGIN_LSB+:8];
+  assign cfg_lock_deadline = csr_act[32*GDF_CW_LOCK_TIME+GDF_LOCK_TIME_DEADLINE_LSB+:12];
+  assign cfg_fine_wait = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_FINE_WAIT_LSB+:5];
+  assign cfg_rifs_win = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_RIFS_WIN_LSB+:5];
 
 endmodule

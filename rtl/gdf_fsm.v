@@ -21,6 +21,11 @@ module gdf_fsm (
     input  wire [15:0] cfg_flush,
     input  wire [15:0] cfg_decode_max,
     input  wire [11:0] cfg_obss_thresh,
+    input  wire [11:0] cfg_lock_deadline,
+    input  wire [ 7:0] cfg_ign_drop,
+    input  wire [ 7:0] cfg_cap_margin,
+    input  wire [ 4:0] cfg_fine_wait,
+    input  wire [ 4:0] cfg_rifs_win,
     input  wire        evt_sat,
     input  wire        evt_detect,
     input  wire        evt_rise,
@@ -92,23 +97,13 @@ module gdf_fsm (
   localparam integer TIMER_W = 24;
   localparam integer HOLDOFF_W = 17;
   localparam integer SAMPLE_W = 5;
-  // samples counted after a detect before the fine measurement is taken
-  localparam [SAMPLE_W-1:0] FINE_WAIT = 5'd16;
-  // RIFS measurement: tree delay plus one short window, in 20 Msps samples
-  localparam [SAMPLE_W-1:0] RIFS_SAMPLES = 5'd28;
   // L-SIG ends 20 us after the L-STF start, which is before the lock
   localparam [HOLDOFF_W-1:0] LSIG_END = 17'd6400;
   localparam [23:0] LTF_OFFSET = 24'd1280;
-  // The demodulator needs the last 1.6 us of the 8 us L-STF after the lock, so an OFDM lock
-  // comes at most 6.4 us after the start of the acquisition. The timer holds one less, so
-  // that it reads 0 in the decision of cycle start + 2048.
+  // The lock deadline timer loads the field, one less than the deadline, so that it reads 0 in
+  // the decision of cycle start + deadline.
   localparam integer LATE_W = 12;
-  localparam [LATE_W-1:0] LOCK_DEADLINE = 12'd2047;
   localparam [GDF_DB_W-1:0] DBM_MIN = 12'h800;
-  // IGNORE loss level below the packet reference, 20 dB
-  localparam [GDF_DB_W:0] IGN_DROP = 13'd80;
-  // rise in IGNORE above the capture reference, 6 dB
-  localparam signed [GDF_DB_W:0] CAP_MARGIN = 13'sd24;
 
   // fine sub-phases
   localparam [1:0] FINE_COUNT = 2'd0;
@@ -198,14 +193,16 @@ module gdf_fsm (
   wire end_reached = ~end_diff[GDF_TS_W-1];
   wire step_last = (gcl_step == 2'd3);
   wire sat_edge = evt_sat & ~fsm_sat_q;
-  // A window of OFDM data spreads by several dB, so in IGNORE a rise also has to stand 6 dB
-  // above the packet reference held at the entry, or the ignored packet captures itself.
+  // A window of OFDM data spreads by several dB, so in IGNORE a rise also has to stand
+  // CAP_MARGIN above the packet reference held at the entry, or the ignored packet captures
+  // itself.
   wire signed [GDF_DB_W:0] cap_diff = $signed(
       {p20_dbm[GDF_DB_W-1], p20_dbm}
   ) - $signed(
       {fsm_cap_ref_q[GDF_DB_W-1], fsm_cap_ref_q}
   );
-  wire cap_rise = evt_rise & (cap_diff >= CAP_MARGIN);
+  wire signed [GDF_DB_W:0] cap_margin = {5'd0, cfg_cap_margin};
+  wire cap_rise = evt_rise & (cap_diff >= cap_margin);
   wire rise_edge = cap_rise & ~fsm_cap_rise_q;
   wire fb_take = fb_valid & fsm_stream_open_q & (fb_rx_num == fsm_rx_num_q);
   wire [GDF_TS_W-1:0] fb_end_m1 = fb_ppdu_end - 24'd1;
@@ -213,6 +210,8 @@ module gdf_fsm (
   wire [12:0] rifs_diff = {p20_dbm[GDF_DB_W-1], p20_dbm} - {fsm_lock_dbm_q[GDF_DB_W-1], fsm_lock_dbm_q};
   wire [12:0] rifs_abs = rifs_diff[12] ? (13'd0 - rifs_diff) : rifs_diff;
   wire rifs_match = (rifs_abs <= {1'b0, cfg_rifs_range});
+  // A RIFS window of 0 samples acts as 1.
+  wire [SAMPLE_W-1:0] rifs_last = (cfg_rifs_win == 5'd0) ? 5'd0 : cfg_rifs_win - 5'd1;
   // OBSS-PD compares the L-STF power of the lock, because a 0.8 us window of data at the
   // HE-SIG-A report spreads by +/-3 dB.
   wire obss_hit = cfg_color_en & cfg_obss_en & (fb_bss_color != cfg_bss_color) & ($signed(
@@ -244,7 +243,7 @@ module gdf_fsm (
   ) > $signed(
       fsm_ign_ref_q
   ));
-  wire [GDF_DB_W:0] ign_level = {fsm_ign_ref_q[GDF_DB_W-1], fsm_ign_ref_q} - IGN_DROP;
+  wire [GDF_DB_W:0] ign_level = {fsm_ign_ref_q[GDF_DB_W-1], fsm_ign_ref_q} - {5'd0, cfg_ign_drop};
   wire ign_level_low = ign_level[GDF_DB_W] & ~ign_level[GDF_DB_W-1];
 
   // NEXT STATE
@@ -491,7 +490,7 @@ module gdf_fsm (
           end else if (lock_ready) begin
             try_lock;
           end else if (fsm_state_q == GDF_ST_FINE) begin
-            if ((fsm_fine_mode_q == FINE_COUNT) & (fsm_samples_q >= FINE_WAIT) & short_full) begin
+            if ((fsm_fine_mode_q == FINE_COUNT) & (fsm_samples_q >= cfg_fine_wait) & short_full) begin
               nxt_fine_mode = FINE_LOOP;
               nxt_fine      = 1'b1;
             end else if ((fsm_fine_mode_q == FINE_FULL) & short_full) begin
@@ -594,7 +593,7 @@ module gdf_fsm (
               nxt_state       = GDF_ST_FINE;
               nxt_fine_mode   = FINE_COUNT;
               nxt_load_wdog   = 1'b1;
-            end else if (fsm_samples_q == RIFS_SAMPLES - 5'd1) begin
+            end else if (fsm_samples_q == rifs_last) begin
               nxt_state = GDF_ST_INIT;
             end
           end
@@ -718,7 +717,7 @@ module gdf_fsm (
       else if (nxt_load_timer) fsm_timer_q <= nxt_timer;
       else if (!timer_done) fsm_timer_q <= fsm_timer_q - 24'd1;
 
-      if (nxt_load_wdog) fsm_late_q <= LOCK_DEADLINE;
+      if (nxt_load_wdog) fsm_late_q <= cfg_lock_deadline;
       else if (!late_done) fsm_late_q <= fsm_late_q - 12'd1;
 
       if (lock_entry) fsm_holdoff_q <= holdoff_load;

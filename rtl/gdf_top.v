@@ -159,6 +159,11 @@ module gdf_top #(
   wire [2:0] cfg_onset_wait;
   wire [6:0] cfg_rise_wait;
   wire [7:0] cfg_onset_drop;
+  wire [7:0] cfg_ign_drop;
+  wire [7:0] cfg_cap_margin;
+  wire [11:0] cfg_lock_deadline;
+  wire [4:0] cfg_fine_wait;
+  wire [4:0] cfg_rifs_win;
 
   wire [23:0] ts_now;
   wire csr_commit_pending;
@@ -572,6 +577,11 @@ module gdf_top #(
       .cfg_flush        (cfg_flush),
       .cfg_decode_max   (cfg_decode_max),
       .cfg_obss_thresh  (cfg_obss_thresh),
+      .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_ign_drop     (cfg_ign_drop),
+      .cfg_cap_margin   (cfg_cap_margin),
+      .cfg_fine_wait    (cfg_fine_wait),
+      .cfg_rifs_win     (cfg_rifs_win),
       .evt_sat          (evt_sat),
       .evt_detect       (evt_detect),
       .evt_rise         (evt_rise),
@@ -784,7 +794,12 @@ module gdf_top #(
       .cfg_nbr_quiet    (cfg_nbr_quiet),
       .cfg_onset_wait   (cfg_onset_wait),
       .cfg_rise_wait    (cfg_rise_wait),
-      .cfg_onset_drop   (cfg_onset_drop)
+      .cfg_onset_drop   (cfg_onset_drop),
+      .cfg_ign_drop     (cfg_ign_drop),
+      .cfg_cap_margin   (cfg_cap_margin),
+      .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_fine_wait    (cfg_fine_wait),
+      .cfg_rifs_win     (cfg_rifs_win)
   );
 
 endmodule

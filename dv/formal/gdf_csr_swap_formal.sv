@@ -111,6 +111,11 @@ module gdf_csr_swap_formal (
   wire [2:0] cfg_onset_wait;
   wire [6:0] cfg_rise_wait;
   wire [7:0] cfg_onset_drop;
+  wire [7:0] cfg_ign_drop;
+  wire [7:0] cfg_cap_margin;
+  wire [11:0] cfg_lock_deadline;
+  wire [4:0] cfg_fine_wait;
+  wire [4:0] cfg_rifs_win;
 
   gdf_csr #(
       .NUM_CHAINS(1)
@@ -210,11 +215,16 @@ module gdf_csr_swap_formal (
       .cfg_nbr_quiet  (cfg_nbr_quiet),
       .cfg_onset_wait (cfg_onset_wait),
       .cfg_rise_wait  (cfg_rise_wait),
-      .cfg_onset_drop (cfg_onset_drop)
+      .cfg_onset_drop (cfg_onset_drop),
+      .cfg_ign_drop   (cfg_ign_drop),
+      .cfg_cap_margin (cfg_cap_margin),
+      .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_fine_wait  (cfg_fine_wait),
+      .cfg_rifs_win   (cfg_rifs_win)
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 718;
+  localparam integer ACTIVE_W = 756;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -276,7 +286,12 @@ module gdf_csr_swap_formal (
     cfg_nbr_quiet,
     cfg_onset_wait,
     cfg_rise_wait,
-    cfg_onset_drop
+    cfg_onset_drop,
+    cfg_ign_drop,
+    cfg_cap_margin,
+    cfg_lock_deadline,
+    cfg_fine_wait,
+    cfg_rifs_win
   };
 
   reg [ACTIVE_W-1:0] active_q;

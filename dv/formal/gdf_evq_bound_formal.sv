@@ -88,6 +88,11 @@ module gdf_evq_bound_formal (
       .cfg_flush      (cfg_flush),
       .cfg_decode_max (cfg_decode_max),
       .cfg_obss_thresh(cfg_obss_thresh),
+      .cfg_lock_deadline(12'd2047),  // reset values of the fields
+      .cfg_ign_drop   (8'd80),
+      .cfg_cap_margin (8'd24),
+      .cfg_fine_wait  (5'd16),
+      .cfg_rifs_win   (5'd28),
       .evt_sat        (evt_sat),
       .evt_detect     (evt_detect),
       .evt_rise       (evt_rise),

@@ -174,6 +174,11 @@ void TopModel::decode() {
   fsm_cfg_.flush = field(kFlush, 0, 16);
   fsm_cfg_.decode_max = field(kDecode, 0, 16);
   fsm_cfg_.obss_thresh = signed_field(kObssPd, 0, 12);
+  fsm_cfg_.ign_drop = static_cast<int>(field(kMargin, 8, 8));
+  fsm_cfg_.cap_margin = static_cast<int>(field(kMargin, 16, 8));
+  fsm_cfg_.lock_deadline = field(kLockTime, 0, 12);
+  fsm_cfg_.fine_wait = field(kSamples, 0, 5);
+  fsm_cfg_.rifs_win = field(kSamples, 8, 5);
 
   det_cfg_.chain_mask = mask;
   det_cfg_.ofd_win = field(kOfdm, 0, 6);

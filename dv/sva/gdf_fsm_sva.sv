@@ -28,7 +28,9 @@ module gdf_fsm_sva (
     input wire        lock_late_inc,
     input wire        ign_loss_en,
     input wire [11:0] ign_loss_dbm,
-    input wire [11:0] ign_ref
+    input wire [11:0] ign_ref,
+    input wire [11:0] cfg_lock_deadline,
+    input wire [ 7:0] cfg_ign_drop
 );
   // The shared include holds constants that this checker does not use.
   /* verilator lint_off UNUSEDPARAM */
@@ -135,7 +137,7 @@ module gdf_fsm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) stale_run_q <= STALE_BOUND);
 
   // IGNORE LOSS LEVEL
-  wire [12:0] ign_level = {ign_ref[11], ign_ref} - 13'd80;
+  wire [12:0] ign_level = {ign_ref[11], ign_ref} - {5'd0, cfg_ign_drop};
   wire [11:0] ign_expect = (ign_level[12] && !ign_level[11]) ? 12'h800 : ign_level[11:0];
 
   a_ignore_loss_exit :
@@ -158,29 +160,29 @@ module gdf_fsm_sva (
 
   // OFDM LOCK DEADLINE
   // cycles since the decision that began the acquisition, saturating
-  localparam [11:0] DEADLINE = 12'd2048;
+  wire [12:0] deadline = {1'b0, cfg_lock_deadline} + 13'd1;
   reg [3:0] prev_state_q;
-  reg [11:0] age_q;
+  reg [12:0] age_q;
   wire acquire_entry = ((prev_state_q == GDF_ST_LISTEN) || (prev_state_q == GDF_ST_IGNORE) ||
       (prev_state_q == GDF_ST_RIFS)) && ((state == GDF_ST_COARSE) || (state == GDF_ST_FINE));
-  wire [11:0] age = acquire_entry ? 12'd1 : age_q;
+  wire [12:0] age = acquire_entry ? 13'd1 : age_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_state_q <= GDF_ST_INIT;
-      age_q        <= 12'hFFF;
+      age_q        <= 13'h1FFF;
     end else begin
       prev_state_q <= state;
-      age_q        <= (age == 12'hFFF) ? age : age + 12'd1;
+      age_q        <= (age == 13'h1FFF) ? age : age + 13'd1;
     end
   end
 
   a_lock_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_lock && (rx_lock_kind == GDF_KIND_OFDM)) |-> age <= DEADLINE);
+      (rx_lock && (rx_lock_kind == GDF_KIND_OFDM)) |-> age <= deadline);
 
   a_late_quit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lock_late_inc |-> !rx_lock && (state == GDF_ST_IGNORE) && (age > DEADLINE));
+      lock_late_inc |-> !rx_lock && (state == GDF_ST_IGNORE) && (age > deadline));
 
   // SWAP GATING
   a_swap_gate :
@@ -221,5 +223,7 @@ bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
     .lock_late_inc (lock_late_inc),
     .ign_loss_en   (ign_loss_en),
     .ign_loss_dbm  (ign_loss_dbm),
-    .ign_ref       (fsm_ign_ref_q)
+    .ign_ref       (fsm_ign_ref_q),
+    .cfg_lock_deadline(cfg_lock_deadline),
+    .cfg_ign_drop  (cfg_ign_drop)
 );

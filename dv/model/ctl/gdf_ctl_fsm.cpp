@@ -8,11 +8,7 @@ namespace ctl {
 namespace {
 
 constexpr uint32_t kHoldOffBase = 6400 + kDataLat;
-constexpr uint32_t kCountWait = 16;
-constexpr uint32_t kRifsSamples = 28;
 constexpr uint32_t kLtfAfterStf = 1280;
-// An OFDM lock time is at most 6.4 us after the decision that began the acquisition.
-constexpr int kLockDeadline = 2048;
 
 bool hold_state(uint32_t state) {
   return state == kOfdmSig || state == kRxHold || state == kDsssSfd || state == kDsssHdr || state == kRifs ||
@@ -111,7 +107,8 @@ void FsmModel::normal_end(const FsmIn &in) {
 
 // An OFDM detection whose lock time would fall after the deadline.
 bool FsmModel::past_deadline(const FsmIn &in) const {
-  return in.ofd_detect && ts_diff(in.ts_now, acquire_ts_) + 1 > kLockDeadline;
+  // An OFDM lock time is at most DEADLINE + 1 cycles after the decision that began the acquisition.
+  return in.ofd_detect && ts_diff(in.ts_now, acquire_ts_) + 1 > static_cast<int64_t>(in.cfg.lock_deadline) + 1;
 }
 
 bool FsmModel::end_reached(const FsmIn &in) const {
@@ -248,8 +245,8 @@ void FsmModel::step(const FsmIn &in) {
   // Open question: a settle_done acts from the cycle after its pulse (registered seen flag).
   const bool done_now = in.gcl_settle_done && age_ > 0;
   const bool done = done_seen_;
-  // a rise in IGNORE counts only 6 dB above the capture reference
-  const bool cap_rise = in.evt_rise && in.p20_dbm - cap_ref_ >= kCaptureMargin;
+  // a rise in IGNORE counts only CAP_MARGIN above the capture reference
+  const bool cap_rise = in.evt_rise && in.p20_dbm - cap_ref_ >= in.cfg.cap_margin;
 
   if (in.gcl_relock_late) count(kCntLateRelock);
   if (in.enable && !prev_enable_) flush_load_ = true;
@@ -320,7 +317,7 @@ void FsmModel::step(const FsmIn &in) {
         } else {
           // Open question: the 16 pulses are those before the decision cycle.
           const uint32_t seen = sv_count_;
-          if ((fine_mode_ == kFull || seen >= kCountWait) && in.short_full) {
+          if ((fine_mode_ == kFull || seen >= cfg.fine_wait) && in.short_full) {
             fine_mode_ = kLoop;
             next_.cmd_fine = true;
           }
@@ -415,7 +412,7 @@ void FsmModel::step(const FsmIn &in) {
             count(kCntRifs);
             load_watchdog(in);
             enter_fine(kCount);
-          } else if (++rifs_samples_ >= kRifsSamples) {
+          } else if (++rifs_samples_ >= std::max(cfg.rifs_win, 1u)) {  // 0 acts as 1
             go(kInit);
           }
         }
@@ -476,7 +473,7 @@ void FsmModel::step(const FsmIn &in) {
   }
 
   // IGNORE LOSS LEVEL from the reference of this cycle, then the reference
-  next_.ign_loss_dbm = std::max(ign_ref_ - 80, -2048);
+  next_.ign_loss_dbm = std::max(ign_ref_ - in.cfg.ign_drop, -2048);
   if (wdog_load_)
     ign_ref_ = -2048;
   else if (in.short_valid && in.short_full && !in.gcl_settle_busy && in.p20_dbm > ign_ref_)

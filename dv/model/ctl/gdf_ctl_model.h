@@ -323,6 +323,11 @@ struct FsmConfig {
   uint32_t flush = 100;
   uint32_t decode_max = 960;
   int obss_thresh = 0;
+  int ign_drop = 80;  // q-dB, IGNORE loss level below the packet reference
+  int cap_margin = 24;  // q-dB, IGNORE capture above the capture reference
+  uint32_t lock_deadline = 2047;  // OFDM lock deadline less one, cycles
+  uint32_t fine_wait = 16;  // short updates after a detect before the fine measurement
+  uint32_t rifs_win = 28;  // short updates of the RIFS power match
 };
 
 struct FsmIn {
@@ -461,7 +466,6 @@ class FsmModel {
   bool nbr_seen_ = false;  // neighbour over the margin since the acquisition began
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
   int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry
-  static constexpr int kCaptureMargin = 24;  // q-dB
   bool defer_ = false;  // this step defers a lock
   bool defer_run_ = false;  // the last lock decision was deferred
   bool past_deadline(const FsmIn &in) const;

@@ -461,7 +461,12 @@ void check_cfg_outputs(const std::string &what) {
       {"nbr_quiet", dut->cfg_nbr_quiet, 0x194, 8, 5},
       {"onset_wait", dut->cfg_onset_wait, 0x194, 16, 3},
       {"rise_wait", dut->cfg_rise_wait, 0x194, 24, 7},
-      {"onset_drop", dut->cfg_onset_drop, 0x198, 0, 8}
+      {"onset_drop", dut->cfg_onset_drop, 0x198, 0, 8},
+      {"ign_drop", dut->cfg_ign_drop, 0x198, 8, 8},
+      {"cap_margin", dut->cfg_cap_margin, 0x198, 16, 8},
+      {"lock_deadline", dut->cfg_lock_deadline, 0x19C, 0, 12},
+      {"fine_wait", dut->cfg_fine_wait, 0x1A4, 0, 5},
+      {"rifs_win", dut->cfg_rifs_win, 0x1A4, 8, 5}
   };
   for (const Out &o : outs) {
     uint64_t exp = field_of(o.addr, o.lsb, o.width);

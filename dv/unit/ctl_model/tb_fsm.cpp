@@ -44,6 +44,11 @@ struct Bench {
     d.cfg_flush = c.flush;
     d.cfg_decode_max = c.decode_max;
     d.cfg_obss_thresh = c.obss_thresh & 0xFFF;
+    d.cfg_lock_deadline = c.lock_deadline & 0xFFF;
+    d.cfg_ign_drop = c.ign_drop & 0xFF;
+    d.cfg_cap_margin = c.cap_margin & 0xFF;
+    d.cfg_fine_wait = c.fine_wait & 0x1F;
+    d.cfg_rifs_win = c.rifs_win & 0x1F;
     d.evt_sat = in.evt_sat;
     d.evt_detect = in.evt_detect;
     d.evt_rise = in.evt_rise;
@@ -183,6 +188,15 @@ FsmConfig random_config(std::mt19937_64 &rng) {
   c.flush = tb::chance(rng, 0.2) ? 0 : tb::rand_int(rng, 1, 1500);
   c.decode_max = tb::chance(rng, 0.7) ? tb::rand_int(rng, 0, 1200) : tb::rand_int(rng, 0, 65535);
   c.obss_thresh = tb::rand_int(rng, -500, -100);
+  // These fields draw from their own generator, so the other draws stay as they were.
+  static std::mt19937_64 field_rng(0x6c6f636bull);
+  if (tb::chance(field_rng, 0.5)) {
+    c.lock_deadline = tb::rand_int(field_rng, 0, 4095);
+    c.ign_drop = tb::rand_int(field_rng, 0, 255);
+    c.cap_margin = tb::rand_int(field_rng, 0, 255);
+    c.fine_wait = tb::rand_int(field_rng, 0, 31);
+    c.rifs_win = tb::rand_int(field_rng, 0, 31);
+  }
   return c;
 }
 

@@ -54,6 +54,11 @@ struct Fsm {
     m->cfg_flush = 100;
     m->cfg_decode_max = 1280;
     m->cfg_obss_thresh = (uint16_t)(-328) & 0xFFF;
+    m->cfg_lock_deadline = 2047;
+    m->cfg_ign_drop = 80;
+    m->cfg_cap_margin = 24;
+    m->cfg_fine_wait = 16;
+    m->cfg_rifs_win = 28;
     m->streams_idle = 1;
     m->evq_room = 1;
     m->p20_dbm = (uint16_t)(-200) & 0xFFF;
@@ -852,6 +857,11 @@ struct Bench {
     m->cfg_flush = c.flush;
     m->cfg_decode_max = c.decode_max;
     m->cfg_obss_thresh = c.obss_thresh & 0xFFF;
+    m->cfg_lock_deadline = c.lock_deadline & 0xFFF;
+    m->cfg_ign_drop = c.ign_drop & 0xFF;
+    m->cfg_cap_margin = c.cap_margin & 0xFF;
+    m->cfg_fine_wait = c.fine_wait & 0x1F;
+    m->cfg_rifs_win = c.rifs_win & 0x1F;
     m->evt_sat = in.evt_sat;
     m->evt_detect = in.evt_detect;
     m->evt_rise = in.evt_rise;
