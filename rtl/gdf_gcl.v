@@ -19,6 +19,7 @@ module gdf_gcl #(
     input  wire [              3:0] cfg_loop_large,
     input  wire [              3:0] cfg_loop_small,
     input  wire                     cfg_track_en,
+    input  wire [              7:0] cfg_hist_wait,
     input  wire [             23:0] ts_now,
     input  wire                     cmd_init,
     input  wire                     cmd_coarse,
@@ -60,7 +61,6 @@ module gdf_gcl #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SETTLE_W = 10;
-  localparam integer HIST_WAIT = 255;  // cycles after hist_req
   localparam integer HIST_WAIT_W = 8;
 
   wire [NUM_CHAINS-1:0] active = cfg_chain_mask[NUM_CHAINS-1:0];
@@ -130,7 +130,7 @@ module gdf_gcl #(
 
   // The history answers within 59 cycles, so a request still open after
   // HIST_WAIT cycles has been abandoned by a restart of the power unit. The
-  // margin is kept wide because nothing is gained by dropping the relock early.
+  // reset margin is wide because nothing is gained by dropping the relock early.
   wire relock_drop = run & gcl_relock_wait_q & ~hist_done & ~cmd_relock & ~relock_cancel &
       (gcl_hist_wait_q == {HIST_WAIT_W{1'b0}});
 
@@ -165,7 +165,7 @@ module gdf_gcl #(
         gcl_hist_ts_q     <= cmd_stf_ts;
         gcl_ltf_ts_q      <= cmd_ltf_ts;
         gcl_relock_wait_q <= 1'b1;
-        gcl_hist_wait_q   <= HIST_WAIT[HIST_WAIT_W-1:0];
+        gcl_hist_wait_q   <= cfg_hist_wait;
       end else if (relock_apply | relock_drop | relock_cancel) begin
         gcl_relock_wait_q <= 1'b0;
       end else if (gcl_relock_wait_q) begin

@@ -162,6 +162,7 @@ module gdf_top #(
   wire [7:0] cfg_ign_drop;
   wire [7:0] cfg_cap_margin;
   wire [11:0] cfg_lock_deadline;
+  wire [7:0] cfg_hist_wait;
   wire [4:0] cfg_fine_wait;
   wire [4:0] cfg_rifs_win;
 
@@ -518,6 +519,7 @@ module gdf_top #(
       .cfg_loop_large (cfg_loop_large),
       .cfg_loop_small (cfg_loop_small),
       .cfg_track_en   (cfg_track_en),
+      .cfg_hist_wait  (cfg_hist_wait),
       .ts_now         (ts_now),
       .cmd_init       (fsm_cmd_init),
       .cmd_coarse     (fsm_cmd_coarse),
@@ -798,6 +800,7 @@ module gdf_top #(
       .cfg_ign_drop     (cfg_ign_drop),
       .cfg_cap_margin   (cfg_cap_margin),
       .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_hist_wait    (cfg_hist_wait),
       .cfg_fine_wait    (cfg_fine_wait),
       .cfg_rifs_win     (cfg_rifs_win)
   );

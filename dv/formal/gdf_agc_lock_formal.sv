@@ -117,6 +117,7 @@ module gdf_agc_lock_formal (
       .cfg_loop_large(cfg_loop_large),
       .cfg_loop_small(cfg_loop_small),
       .cfg_track_en  (cfg_track_en),
+      .cfg_hist_wait (8'd255),  // reset value of the field
       .ts_now        (ts_now),
       .cmd_init      (fsm_cmd_init),
       .cmd_coarse    (fsm_cmd_coarse),

@@ -114,6 +114,7 @@ module gdf_csr_swap_formal (
   wire [7:0] cfg_ign_drop;
   wire [7:0] cfg_cap_margin;
   wire [11:0] cfg_lock_deadline;
+  wire [7:0] cfg_hist_wait;
   wire [4:0] cfg_fine_wait;
   wire [4:0] cfg_rifs_win;
 
@@ -219,12 +220,13 @@ module gdf_csr_swap_formal (
       .cfg_ign_drop   (cfg_ign_drop),
       .cfg_cap_margin (cfg_cap_margin),
       .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_hist_wait  (cfg_hist_wait),
       .cfg_fine_wait  (cfg_fine_wait),
       .cfg_rifs_win   (cfg_rifs_win)
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 756;
+  localparam integer ACTIVE_W = 764;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -290,6 +292,7 @@ module gdf_csr_swap_formal (
     cfg_ign_drop,
     cfg_cap_margin,
     cfg_lock_deadline,
+    cfg_hist_wait,
     cfg_fine_wait,
     cfg_rifs_win
   };

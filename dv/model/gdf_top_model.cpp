@@ -156,6 +156,7 @@ void TopModel::decode() {
   gcl_cfg_.loop_large = field(kLoop, 16, 4);
   gcl_cfg_.loop_small = field(kLoop, 20, 4);
   gcl_cfg_.track_en = field(kMode, 13, 1);
+  gcl_cfg_.hist_wait = field(kLockTime, 16, 8);
 
   fsm_cfg_.band = field(kMode, 6, 1);
   fsm_cfg_.bw = bw;

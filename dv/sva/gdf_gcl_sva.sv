@@ -20,7 +20,8 @@ module gdf_gcl_sva #(
     input wire                    relock_valid,
     input wire                    relock_done,
     input wire                    relock_late,
-    input wire                    hist_req
+    input wire                    hist_req,
+    input wire [             7:0] cfg_hist_wait
 );
 
   // NO WRITE WHILE HELD
@@ -77,10 +78,11 @@ module gdf_gcl_sva #(
   a_relock_done :
   assert property (@(posedge clk) disable iff (!rst_n) relock_valid == relock_done);
 
-  // A late pulse without relock_done is a relock dropped for want of hist_done.
+  // A late pulse without relock_done is a relock dropped for want of hist_done. With a history
+  // wait of 0 the drop follows the request at once.
   a_late_drop_waited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (relock_late && !relock_done) |-> !$past(hist_req));
+      (relock_late && !relock_done && ($past(cfg_hist_wait) != 8'd0)) |-> !$past(hist_req));
 
   a_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hist_req |=> !hist_req);
@@ -108,5 +110,6 @@ bind gdf_gcl gdf_gcl_sva #(
     .relock_valid  (relock_valid),
     .relock_done   (relock_done),
     .relock_late   (relock_late),
-    .hist_req      (hist_req)
+    .hist_req      (hist_req),
+    .cfg_hist_wait (cfg_hist_wait)
 );

@@ -5,9 +5,6 @@ namespace ctl {
 
 namespace {
 
-// hist_done is taken up to cycle r + kRelockWait for a cmd_relock in cycle r
-const uint32_t kRelockWait = 256;
-
 int clamp_index(int value) { return value < 0 ? 0 : (value > 127 ? 127 : value); }
 
 int lna_gain(const GclConfig &cfg, int lna) { return static_cast<int>(cfg.lna_gain[lna & 3] & 0xFF); }
@@ -98,7 +95,9 @@ void GclModel::step(const GclIn &in) {
   const bool relock_end = relock_pending_ && (any_cmd || in.cmd_relock);
   const bool relock_apply = relock_pending_ && !relock_end && in.hist_done;
   const uint32_t relock_age = relock_age_ + 1;
-  const bool relock_drop = relock_pending_ && !relock_end && !in.hist_done && relock_age >= kRelockWait;
+  // hist_done is taken up to cycle r + HIST_WAIT + 1 for a cmd_relock in cycle r
+  const bool relock_drop =
+      relock_pending_ && !relock_end && !in.hist_done && relock_age >= in.cfg.hist_wait + 1;
 
   // LOOP PIPELINE
   // A relock theta lands next cycle, so the two samples still short of their third cycle are dropped.

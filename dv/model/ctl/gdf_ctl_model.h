@@ -168,6 +168,7 @@ struct GclConfig {
   uint32_t loop_large = 1;
   uint32_t loop_small = 3;
   bool track_en = false;
+  uint32_t hist_wait = 255;  // cycles a relock waits for its history after hist_req
 };
 
 struct GclIn {

@@ -47,6 +47,7 @@ struct Bench {
     d.cfg_loop_large = c.loop_large;
     d.cfg_loop_small = c.loop_small;
     d.cfg_track_en = c.track_en;
+    d.cfg_hist_wait = c.hist_wait & 0xFF;
     d.ts_now = in.ts_now;
     d.cmd_init = in.cmd_init;
     d.cmd_coarse = in.cmd_coarse;
@@ -171,6 +172,9 @@ GclConfig random_config(std::mt19937_64 &rng, bool long_runs) {
   c.loop_large = tb::rand_int(rng, 0, tb::chance(rng, 0.8) ? 3 : 15);
   c.loop_small = tb::rand_int(rng, 0, tb::chance(rng, 0.8) ? 5 : 15);
   c.track_en = tb::chance(rng, 0.5);
+  // own generator, so the other draws stay as they were
+  static std::mt19937_64 wait_rng(0x68697374ull);
+  if (tb::chance(wait_rng, 0.5)) c.hist_wait = tb::rand_int(wait_rng, 0, 255);
   if (long_runs && tb::chance(rng, 0.1)) {
     c.loop_n = 63;  // longest run, every sample within
     c.loop_dev = 255;

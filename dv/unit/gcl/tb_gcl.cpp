@@ -39,6 +39,7 @@ struct Tb {
     m->cfg_loop_large = 1;
     m->cfg_loop_small = 4;
     m->cfg_track_en = 0;
+    m->cfg_hist_wait = 255;
     idle();
     m->eval();
     tick();
