@@ -6,6 +6,7 @@ module gdf_adc (
     input  wire        clear,
     input  wire        cfg_dc_en,
     input  wire        cfg_dc_acq,
+    input  wire [ 3:0] cfg_dc_acq_len,
     input  wire [ 3:0] cfg_dc_shift,
     input  wire [ 7:0] cfg_clip_win,
     input  wire        adc_valid,
@@ -33,9 +34,11 @@ module gdf_adc (
   localparam integer ADC_ACC_W = GDF_ADC_W + ADC_FRAC_W;
   localparam integer ADC_HIST_N = 256;
   localparam integer ADC_SNAP_W = 9;  // one saved estimate every 512 cycles
-  localparam integer ADC_ACQ_N = 256;  // one L-STF period, so the mean over it holds no tone
-  localparam integer ADC_ACQ_CNT_W = 9;
-  localparam integer ADC_ACQ_W = GDF_ADC_W + 8;
+  // The acquisition spans 1, 2 or 4 L-STF periods of 256 cycles, so its mean holds no tone.
+  localparam [3:0] ADC_ACQ_LOG2_MIN = 4'd8;
+  localparam [3:0] ADC_ACQ_LOG2_MAX = 4'd10;
+  localparam integer ADC_ACQ_CNT_W = 11;
+  localparam integer ADC_ACQ_W = GDF_ADC_W + 10;
   localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
   localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
 
@@ -110,9 +113,14 @@ module gdf_adc (
 
   // ACQUISITION AFTER A SETTLE
   // Every gain write steps the analog offset, so the estimate kept through the write is wrong at
-  // the new gain. The mean of the first ADC_ACQ_N samples after the settle replaces it. A clip, an
-  // invalid cycle or a new settle abandons the acquisition and the estimate is kept.
+  // the new gain. The mean of the first 2^DC_ACQ_LEN samples after the settle replaces it. A clip,
+  // an invalid cycle or a new settle abandons the acquisition and the estimate is kept.
+  // The length is kept from the start of the acquisition, because a swap can fall inside it.
+  wire [3:0] adc_acq_log2 = (cfg_dc_acq_len < ADC_ACQ_LOG2_MIN) ? ADC_ACQ_LOG2_MIN :
+      (cfg_dc_acq_len > ADC_ACQ_LOG2_MAX) ? ADC_ACQ_LOG2_MAX : cfg_dc_acq_len;
+  wire [ADC_ACQ_CNT_W-1:0] adc_acq_len = {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1} << adc_acq_log2;
   reg [ADC_ACQ_CNT_W-1:0] adc_acq_cnt;
+  reg [3:0] adc_acq_log2_q;
   reg signed [ADC_ACQ_W-1:0] adc_acq_sum_i;
   reg signed [ADC_ACQ_W-1:0] adc_acq_sum_q;
   reg adc_acq_load;
@@ -122,6 +130,7 @@ module gdf_adc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
+      adc_acq_log2_q <= ADC_ACQ_LOG2_MIN;
       adc_acq_sum_i <= {ADC_ACQ_W{1'b0}};
       adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
       adc_acq_load <= 1'b0;
@@ -129,7 +138,8 @@ module gdf_adc (
       adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
       adc_acq_load <= 1'b0;
     end else if (settle_end) begin
-      adc_acq_cnt <= ADC_ACQ_N[ADC_ACQ_CNT_W-1:0];
+      adc_acq_cnt <= adc_acq_len;
+      adc_acq_log2_q <= adc_acq_log2;
       adc_acq_sum_i <= {ADC_ACQ_W{1'b0}};
       adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
       adc_acq_load <= 1'b0;
@@ -138,17 +148,35 @@ module gdf_adc (
       adc_acq_load <= 1'b0;
     end else if (adc_acq_run) begin
       adc_acq_cnt <= adc_acq_cnt - {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
-      adc_acq_sum_i <= adc_acq_sum_i + {{8{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
-      adc_acq_sum_q <= adc_acq_sum_q + {{8{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
+      adc_acq_sum_i <= adc_acq_sum_i + {{10{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
+      adc_acq_sum_q <= adc_acq_sum_q + {{10{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
       adc_acq_load <= adc_acq_cnt == {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
     end else begin
       adc_acq_load <= 1'b0;
     end
   end
 
-  // The sum of 256 samples shifted up by 8 is the mean with 16 fraction bits.
-  wire signed [ADC_ACC_W-1:0] adc_acq_mean_i = {adc_acq_sum_i, 8'd0};
-  wire signed [ADC_ACC_W-1:0] adc_acq_mean_q = {adc_acq_sum_q, 8'd0};
+  // The sum of 2^n samples shifted up by 16 - n is the mean with 16 fraction bits. The sum of
+  // 2^n samples fits in 12 + n bits, so the upper bits dropped here are copies of its sign.
+  reg signed [ADC_ACC_W-1:0] adc_acq_mean_i;
+  reg signed [ADC_ACC_W-1:0] adc_acq_mean_q;
+
+  always @* begin
+    case (adc_acq_log2_q)
+      4'd9: begin
+        adc_acq_mean_i = {adc_acq_sum_i[ADC_ACQ_W-2:0], 7'd0};
+        adc_acq_mean_q = {adc_acq_sum_q[ADC_ACQ_W-2:0], 7'd0};
+      end
+      4'd10: begin
+        adc_acq_mean_i = {adc_acq_sum_i, 6'd0};
+        adc_acq_mean_q = {adc_acq_sum_q, 6'd0};
+      end
+      default: begin
+        adc_acq_mean_i = {adc_acq_sum_i[ADC_ACQ_W-3:0], 8'd0};
+        adc_acq_mean_q = {adc_acq_sum_q[ADC_ACQ_W-3:0], 8'd0};
+      end
+    endcase
+  end
 
   // SAVED ESTIMATES
   // The estimate follows the low tones of a strong packet while its detection

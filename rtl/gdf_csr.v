@@ -105,6 +105,7 @@ module gdf_csr #(
     output wire [  7:0] cfg_cap_margin,
     output wire [ 11:0] cfg_lock_deadline,
     output wire [  7:0] cfg_hist_wait,
+    output wire [  3:0] cfg_dc_acq_len,
     output wire [  4:0] cfg_fine_wait,
     output wire [  4:0] cfg_rifs_win
 );
@@ -460,6 +461,7 @@ module gdf_csr #(
   assign cfg_cap_margin = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_CAP_MARGIN_LSB+:8];
   assign cfg_lock_deadline = csr_act[32*GDF_CW_LOCK_TIME+GDF_LOCK_TIME_DEADLINE_LSB+:12];
   assign cfg_hist_wait = csr_act[32*GDF_CW_LOCK_TIME+GDF_LOCK_TIME_HIST_WAIT_LSB+:8];
+  assign cfg_dc_acq_len = csr_act[32*GDF_CW_DC_ACQ_LEN+:4];
   assign cfg_fine_wait = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_FINE_WAIT_LSB+:5];
   assign cfg_rifs_win = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_RIFS_WIN_LSB+:5];
 

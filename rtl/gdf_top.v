@@ -163,6 +163,7 @@ module gdf_top #(
   wire [7:0] cfg_cap_margin;
   wire [11:0] cfg_lock_deadline;
   wire [7:0] cfg_hist_wait;
+  wire [3:0] cfg_dc_acq_len;
   wire [4:0] cfg_fine_wait;
   wire [4:0] cfg_rifs_win;
 
@@ -284,6 +285,7 @@ module gdf_top #(
           .clear          (fsm_swap),
           .cfg_dc_en      (cfg_dc_en),
           .cfg_dc_acq     (cfg_dc_acq),
+          .cfg_dc_acq_len (cfg_dc_acq_len),
           .cfg_dc_shift   (cfg_dc_shift),
           .cfg_clip_win   (cfg_clip_win),
           .adc_valid      (adc_valid[chain]),
@@ -801,6 +803,7 @@ module gdf_top #(
       .cfg_cap_margin   (cfg_cap_margin),
       .cfg_lock_deadline(cfg_lock_deadline),
       .cfg_hist_wait    (cfg_hist_wait),
+      .cfg_dc_acq_len   (cfg_dc_acq_len),
       .cfg_fine_wait    (cfg_fine_wait),
       .cfg_rifs_win     (cfg_rifs_win)
   );

@@ -115,6 +115,7 @@ module gdf_csr_swap_formal (
   wire [7:0] cfg_cap_margin;
   wire [11:0] cfg_lock_deadline;
   wire [7:0] cfg_hist_wait;
+  wire [3:0] cfg_dc_acq_len;
   wire [4:0] cfg_fine_wait;
   wire [4:0] cfg_rifs_win;
 
@@ -221,12 +222,13 @@ module gdf_csr_swap_formal (
       .cfg_cap_margin (cfg_cap_margin),
       .cfg_lock_deadline(cfg_lock_deadline),
       .cfg_hist_wait  (cfg_hist_wait),
+      .cfg_dc_acq_len (cfg_dc_acq_len),
       .cfg_fine_wait  (cfg_fine_wait),
       .cfg_rifs_win   (cfg_rifs_win)
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 764;
+  localparam integer ACTIVE_W = 768;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -293,6 +295,7 @@ module gdf_csr_swap_formal (
     cfg_cap_margin,
     cfg_lock_deadline,
     cfg_hist_wait,
+    cfg_dc_acq_len,
     cfg_fine_wait,
     cfg_rifs_win
   };

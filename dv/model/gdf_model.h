@@ -65,6 +65,7 @@ struct AdcConfig {
   bool dc_acq = true;
   unsigned dc_shift = 10;
   unsigned clip_win = 32;
+  unsigned acq_log2 = 8;  // acquisition of 2^acq_log2 samples, 8 to 10
 };
 
 struct AdcOut {
@@ -94,6 +95,7 @@ class AdcModel {
   std::array<int64_t, 2> snap_old_{};
   unsigned snap_count_ = 0;
   unsigned acq_count_ = 0;  // samples of the acquisition still to take
+  unsigned acq_log2_ = 8;  // log2 of the length of the running acquisition
   std::array<int64_t, 2> acq_sum_{};
   bool acq_load_ = false;
   std::array<uint8_t, 256> hist_{};

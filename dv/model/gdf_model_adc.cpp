@@ -1,5 +1,7 @@
 #include "gdf_model.h"
 
+#include <algorithm>
+
 namespace gdf {
 
 void AdcModel::reset() {
@@ -11,6 +13,7 @@ void AdcModel::reset() {
   snap_new_[0] = snap_new_[1] = snap_old_[0] = snap_old_[1] = 0;
   snap_count_ = 0;
   acq_count_ = 0;
+  acq_log2_ = 8;
   acq_sum_[0] = acq_sum_[1] = 0;
   acq_load_ = false;
   hist_.fill(0);
@@ -20,14 +23,17 @@ void AdcModel::reset() {
 
 void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q,
                     bool dc_freeze, bool dc_restore, bool settling, bool settle_end) {
-  // ACQUISITION AFTER A SETTLE, the mean of 256 samples loaded in the cycle after the last
+  // ACQUISITION AFTER A SETTLE, the mean of 2^n samples (n of the acquisition's start, 8 to 10)
+  // loaded in the cycle after the last
   const bool load = acq_load_;
-  const std::array<int64_t, 2> mean = {acq_sum_[0] * 256, acq_sum_[1] * 256};
+  const int64_t scale = int64_t{1} << (16 - acq_log2_);
+  const std::array<int64_t, 2> mean = {acq_sum_[0] * scale, acq_sum_[1] * scale};
   if (!cfg.dc_en || !cfg.dc_acq) {
     acq_count_ = 0;
     acq_load_ = false;
   } else if (settle_end) {
-    acq_count_ = 256;
+    acq_log2_ = std::min(std::max(cfg.acq_log2, 8u), 10u);
+    acq_count_ = 1u << acq_log2_;
     acq_sum_ = {0, 0};
     acq_load_ = false;
   } else if (acq_count_ != 0 && (settling || !s1_valid_ || s1_clip_)) {

@@ -104,6 +104,7 @@ void TopModel::decode() {
   adc_cfg_.dc_acq = field(kAdc, 1, 1);
   adc_cfg_.dc_shift = field(kAdc, 4, 4);
   adc_cfg_.clip_win = field(kAdc, 8, 8);
+  adc_cfg_.acq_log2 = field(kDcAcqLen, 0, 4);
 
   chz_cfg_.chain_mask = mask;
   chz_cfg_.bw = bw;

@@ -6,6 +6,7 @@ module gdf_adc_sva (
     input logic [11:0] adc_i,
     input logic [11:0] adc_q,
     input logic [ 7:0] cfg_clip_win,
+    input logic [ 3:0] cfg_dc_acq_len,
     input logic [11:0] cond_i,
     input logic [11:0] cond_q,
     input logic        clip,
@@ -37,16 +38,26 @@ module gdf_adc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) clip |-> clip_count != 8'd0);
 
   // DC LOAD
-  logic [8:0] since_settle;  // cycles since the last settle end, saturating
+  // The load follows the settle end by the length in force at that settle end, plus one.
+  logic [10:0] since_settle;  // cycles since the last settle end, saturating
+  logic [10:0] load_at;
+  wire  [ 3:0] acq_log2 = (cfg_dc_acq_len < 4'd8) ? 4'd8 : (cfg_dc_acq_len > 4'd10) ? 4'd10 :
+      cfg_dc_acq_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) since_settle <= 9'd511;
-    else if (settle_end) since_settle <= 9'd1;
-    else if (since_settle != 9'd511) since_settle <= since_settle + 9'd1;
+    if (!rst_n) begin
+      since_settle <= 11'd2047;
+      load_at <= 11'd257;
+    end else if (settle_end) begin
+      since_settle <= 11'd1;
+      load_at <= (11'd1 << acq_log2) + 11'd1;
+    end else if (since_settle != 11'd2047) begin
+      since_settle <= since_settle + 11'd1;
+    end
   end
 
   a_load_after_settle :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_load |-> since_settle == 9'd257);
+  assert property (@(posedge clk) disable iff (!rst_n) dc_load |-> since_settle == load_at);
   a_load_single :
   assert property (@(posedge clk) disable iff (!rst_n) dc_load |=> !dc_load);
 
@@ -59,6 +70,7 @@ bind gdf_adc gdf_adc_sva u_adc_sva (
     .adc_i       (adc_i),
     .adc_q       (adc_q),
     .cfg_clip_win(cfg_clip_win),
+    .cfg_dc_acq_len(cfg_dc_acq_len),
     .cond_i      (cond_i),
     .cond_q      (cond_q),
     .clip        (clip),

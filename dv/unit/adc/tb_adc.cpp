@@ -43,6 +43,7 @@ class Bench {
     dut.clear = 0;
     dut.cfg_dc_en = dc_en;
     dut.cfg_dc_acq = 1;
+    dut.cfg_dc_acq_len = 8;
     dut.cfg_dc_shift = shift;
     dut.cfg_clip_win = win;
     dut.adc_valid = 0;

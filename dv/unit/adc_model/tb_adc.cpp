@@ -27,6 +27,7 @@ int main(int argc, char **argv) {
     }
   std::printf("seed %" PRIu64 "\n", seed);
   std::mt19937_64 rng(seed);
+  std::mt19937_64 length_rng(seed ^ 0x5A5Aull);
   std::normal_distribution<double> noise(0.0, 1.0);
   std::uniform_real_distribution<double> uni(0.0, 1.0);
 
@@ -38,6 +39,7 @@ int main(int argc, char **argv) {
   dut.clear = 0;
   dut.cfg_dc_en = 1;
   dut.cfg_dc_acq = 1;
+  dut.cfg_dc_acq_len = 8;
   dut.cfg_dc_shift = 10;
   dut.cfg_clip_win = 32;
   dut.adc_valid = 1;
@@ -86,6 +88,8 @@ int main(int argc, char **argv) {
       s.cfg.dc_acq = (rng() % 4) != 0;
       s.clear = true;
       s.cfg.clip_win = static_cast<unsigned>(rng() % 256);
+      // own generator, so the other draws stay as they were
+      s.cfg.acq_log2 = (length_rng() % 2) ? 8u : static_cast<unsigned>(length_rng() % 16);
       if (cyc == 0) {
         // fixed phase for the settling figure
         phase = -1;
@@ -138,6 +142,7 @@ int main(int argc, char **argv) {
     // DRIVE
     dut.cfg_dc_en = s.cfg.dc_en;
     dut.cfg_dc_acq = s.cfg.dc_acq;
+    dut.cfg_dc_acq_len = s.cfg.acq_log2 & 0xF;
     dut.cfg_dc_shift = s.cfg.dc_shift;
     dut.cfg_clip_win = s.cfg.clip_win;
     dut.clear = s.clear;

@@ -466,6 +466,7 @@ void check_cfg_outputs(const std::string &what) {
       {"cap_margin", dut->cfg_cap_margin, 0x198, 16, 8},
       {"lock_deadline", dut->cfg_lock_deadline, 0x19C, 0, 12},
       {"hist_wait", dut->cfg_hist_wait, 0x19C, 16, 8},
+      {"dc_acq_len", dut->cfg_dc_acq_len, 0x1A0, 0, 4},
       {"fine_wait", dut->cfg_fine_wait, 0x1A4, 0, 5},
       {"rifs_win", dut->cfg_rifs_win, 0x1A4, 8, 5}
   };
