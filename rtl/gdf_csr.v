@@ -107,7 +107,8 @@ module gdf_csr #(
     output wire [  7:0] cfg_hist_wait,
     output wire [  3:0] cfg_dc_acq_len,
     output wire [  4:0] cfg_fine_wait,
-    output wire [  4:0] cfg_rifs_win
+    output wire [  4:0] cfg_rifs_win,
+    output wire [  4:0] cfg_tmpl_miss
 );
   // The shared includes hold constants for every unit.
   /* verilator lint_off UNUSEDPARAM */
@@ -464,5 +465,6 @@ module gdf_csr #(
   assign cfg_dc_acq_len = csr_act[32*GDF_CW_DC_ACQ_LEN+:4];
   assign cfg_fine_wait = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_FINE_WAIT_LSB+:5];
   assign cfg_rifs_win = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_RIFS_WIN_LSB+:5];
+  assign cfg_tmpl_miss = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_TMPL_MISS_LSB+:5];
 
 endmodule

@@ -7,6 +7,7 @@ module gdf_ofd_chain (
     input  wire [ 10:0] stage,
     input  wire [  5:0] cfg_win,
     input  wire [127:0] cfg_tmpl,
+    input  wire [  4:0] cfg_miss,
     input  wire [ 15:0] in_i,
     input  wire [ 15:0] in_q,
     input  wire [  7:0] rho,
@@ -89,9 +90,9 @@ module gdf_ofd_chain (
   end
 
   // SAMPLE BOOKKEEPING (cycle 0)
-  localparam integer OFD_TMPL_MISS = 4;  // tainted samples allowed in a template window
   localparam [4:0] OFD_TMPL_FULL = OFD_TAPS[4:0] - 5'd1;
-  localparam [4:0] OFD_TMPL_NEED = OFD_TAPS[4:0] - OFD_TMPL_MISS[4:0];
+  // clean samples a template window needs, from the tainted samples it may hold
+  wire [4:0] ofd_tmpl_need = (cfg_miss >= OFD_TAPS[4:0]) ? 5'd0 : OFD_TAPS[4:0] - cfg_miss;
   wire [OFD_WIN_W-1:0] ofd_win_eff = (cfg_win == 0) ? 6'd1 : cfg_win;
   reg [4:0] ofd_since;  // post-restart samples, saturating at 31
   reg ofd_armed;
@@ -178,7 +179,7 @@ module gdf_ofd_chain (
       if (ofd_term_exists & (exist_count < ofd_win_eff)) begin
         exist_count <= exist_count + 1'b1;
       end
-      tmpl_ok <= (ofd_since >= OFD_TMPL_FULL) & (ofd_tmpl_clean_next >= OFD_TMPL_NEED);
+      tmpl_ok <= (ofd_since >= OFD_TMPL_FULL) & (ofd_tmpl_clean_next >= ofd_tmpl_need);
       ofd_x_i_s0 <= in_i;
       ofd_x_q_s0 <= in_q;
       ofd_u_s0 <= ofd_u;

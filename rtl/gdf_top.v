@@ -166,6 +166,7 @@ module gdf_top #(
   wire [3:0] cfg_dc_acq_len;
   wire [4:0] cfg_fine_wait;
   wire [4:0] cfg_rifs_win;
+  wire [4:0] cfg_tmpl_miss;
 
   wire [23:0] ts_now;
   wire csr_commit_pending;
@@ -472,6 +473,7 @@ module gdf_top #(
       .cfg_ofd_thresh  (cfg_ofd_thresh),
       .cfg_ofd_xthresh (cfg_ofd_xthresh),
       .cfg_ofd_tmpl    (cfg_ofd_tmpl),
+      .cfg_tmpl_miss   (cfg_tmpl_miss),
       .meas_valid      (chz_meas_valid),
       .meas_p20_i      (chz_meas_p20_i),
       .meas_p20_q      (chz_meas_p20_q),
@@ -805,7 +807,8 @@ module gdf_top #(
       .cfg_hist_wait    (cfg_hist_wait),
       .cfg_dc_acq_len   (cfg_dc_acq_len),
       .cfg_fine_wait    (cfg_fine_wait),
-      .cfg_rifs_win     (cfg_rifs_win)
+      .cfg_rifs_win     (cfg_rifs_win),
+      .cfg_tmpl_miss    (cfg_tmpl_miss)
   );
 
 endmodule

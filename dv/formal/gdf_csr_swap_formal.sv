@@ -118,6 +118,7 @@ module gdf_csr_swap_formal (
   wire [3:0] cfg_dc_acq_len;
   wire [4:0] cfg_fine_wait;
   wire [4:0] cfg_rifs_win;
+  wire [4:0] cfg_tmpl_miss;
 
   gdf_csr #(
       .NUM_CHAINS(1)
@@ -224,11 +225,12 @@ module gdf_csr_swap_formal (
       .cfg_hist_wait  (cfg_hist_wait),
       .cfg_dc_acq_len (cfg_dc_acq_len),
       .cfg_fine_wait  (cfg_fine_wait),
-      .cfg_rifs_win   (cfg_rifs_win)
+      .cfg_rifs_win   (cfg_rifs_win),
+      .cfg_tmpl_miss  (cfg_tmpl_miss)
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 768;
+  localparam integer ACTIVE_W = 773;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -297,7 +299,8 @@ module gdf_csr_swap_formal (
     cfg_hist_wait,
     cfg_dc_acq_len,
     cfg_fine_wait,
-    cfg_rifs_win
+    cfg_rifs_win,
+    cfg_tmpl_miss
   };
 
   reg [ACTIVE_W-1:0] active_q;

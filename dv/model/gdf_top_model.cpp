@@ -188,6 +188,7 @@ void TopModel::decode() {
   det_cfg_.ofd_peaks = field(kOfdm, 16, 4);
   det_cfg_.ofd_thresh = field(kOfdm, 24, 8);
   det_cfg_.ofd_xthresh = field(kOfdmX, 0, 8);
+  det_cfg_.ofd_miss = field(kSamples, 16, 5);
   for (int t = 0; t < 16; ++t) det_cfg_.ofd_tmpl[t] = static_cast<uint8_t>(field(kTemplate + 4 * (t / 4), 8 * (t % 4), 8));
   det_cfg_.dss_thresh = field(kDsss, 0, 8);
   det_cfg_.dss_syms = field(kDsss, 8, 4);

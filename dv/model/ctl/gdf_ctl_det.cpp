@@ -1,5 +1,7 @@
 #include "gdf_ctl_model.h"
 
+#include <algorithm>
+
 namespace gdf {
 namespace ctl {
 
@@ -9,7 +11,6 @@ constexpr uint32_t kMeasLat = 130;  // GDF_MEAS_LAT
 constexpr uint32_t kLead = kMeasLat - 41;  // DET_LEAD
 constexpr uint32_t kTail = kMeasLat + 40;  // DET_TAIL
 constexpr uint32_t kFresh = 15;  // DET_FRESH
-constexpr int kTemplateMiss = 4;  // tainted samples allowed in a template window
 constexpr int kOfdLatency = 17;  // decision registers update at the end of cycle 17
 constexpr int kDssLatency = 16;
 constexpr int kGain[6] = {4096, 4596, 5157, 5786, 6492, 7284};
@@ -195,7 +196,8 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
       p16s += uint64_t(int64_t(ch.s_i[idx]) * ch.s_i[idx] + int64_t(ch.s_q[idx]) * ch.s_q[idx]);
     }
     x2s += uint64_t(xi * xi + xq * xq);
-    if (n < 15 || clean_taps < 16 - kTemplateMiss) evaluable_all = false;
+    const int miss = static_cast<int>(std::min(in.ofd_miss, 16u));
+    if (n < 15 || clean_taps < 16 - miss) evaluable_all = false;
   }
 
   // plateau test

@@ -485,6 +485,7 @@ struct DetIn {
   uint32_t ofd_peaks = 2;
   uint32_t ofd_thresh = 64;
   uint32_t ofd_xthresh = 64;
+  uint32_t ofd_miss = 4;  // tainted samples allowed in a template window
   std::array<uint8_t, 16> ofd_tmpl{};  // tap k: I in bits 3:0, Q in bits 7:4
   // DSSS registers
   uint32_t dss_thresh = 48;

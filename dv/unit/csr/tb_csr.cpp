@@ -468,7 +468,8 @@ void check_cfg_outputs(const std::string &what) {
       {"hist_wait", dut->cfg_hist_wait, 0x19C, 16, 8},
       {"dc_acq_len", dut->cfg_dc_acq_len, 0x1A0, 0, 4},
       {"fine_wait", dut->cfg_fine_wait, 0x1A4, 0, 5},
-      {"rifs_win", dut->cfg_rifs_win, 0x1A4, 8, 5}
+      {"rifs_win", dut->cfg_rifs_win, 0x1A4, 8, 5},
+      {"tmpl_miss", dut->cfg_tmpl_miss, 0x1A4, 16, 5},
   };
   for (const Out &o : outs) {
     uint64_t exp = field_of(o.addr, o.lsb, o.width);

@@ -24,6 +24,8 @@ class DetTraffic {
     base.ofd_xthresh = chance(rng_, 0.8) ? rand_int(rng_, 16, 160) : rand_int(rng_, 0, 255);
     base.dss_thresh = chance(rng_, 0.8) ? rand_int(rng_, 24, 80) : rand_int(rng_, 0, 255);
     base.dss_syms = chance(rng_, 0.8) ? rand_int(rng_, 0, 5) : rand_int(rng_, 0, 15);
+    // own generator, so the other draws stay as they were
+    base.ofd_miss = chance(miss_rng_, 0.5) ? 4 : rand_int(miss_rng_, 0, 31);
 
     // training pattern and its 4-bit template
     double peak = 0;
@@ -106,6 +108,7 @@ class DetTraffic {
   }
 
  private:
+  std::mt19937_64 miss_rng_{0x6d697373ull};
   std::mt19937_64 &rng_;
   std::array<double, 16> pattern_i_{}, pattern_q_{};
   std::array<double, gdf::ctl::kChains> gain_{}, phase_{};

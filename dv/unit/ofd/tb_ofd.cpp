@@ -40,6 +40,7 @@ struct Sim : det::Bench<Vgdf_ofd, kChains, kPeriod, kWatchdog> {
     m->cfg_ofd_peaks = 2;
     m->cfg_ofd_thresh = 64;
     m->cfg_ofd_xthresh = 64;
+    m->cfg_tmpl_miss = 4;
     m->cfg_ofd_tmpl[0] = 0xF7CF0A22u;
     m->cfg_ofd_tmpl[1] = 0x0ACFF705u;
     m->cfg_ofd_tmpl[2] = 0x7FFCA022u;
