@@ -83,7 +83,8 @@ drawn on four bits. ``CTLM_TRACE=a:b`` prints a per-cycle trace of the
    * - ``ctlm_evt_random_1..3``
      - 60 segments of 4,000 cycles, each with a new random configuration (chain
        mask, width, primary, every threshold over its full signed range,
-       ``loss_hold`` up to 65535), short samples every 16 cycles, powers
+       ``loss_hold`` up to 65535, and in half of the segments every GUARD
+       field and ``ONSET_DROP`` over its whole range), short samples every 16 cycles, powers
        walking around the detect and loss thresholds, neighbour powers at the
        margin, clip counts at the saturation threshold, gain writes with settle
        counts of 0 to 300, window refills, ``p20_old_dbm`` held at +2047 for up
@@ -105,8 +106,9 @@ drawn on four bits. ``CTLM_TRACE=a:b`` prints a per-cycle trace of the
      - commands as the state machine issues them (init, zero to five coarse
        steps including steps past 3, fine, loop until settled, hold, relock
        with the history answered after 1 to 60 cycles, around the 256-cycle
-       wait limit or never, and late and on-time LTF times), random registers
-       per segment (one in ten with ``loop_n`` = 63 and every sample within), a
+       wait limit of the reset ``HIST_WAIT`` or never, and late and on-time
+       LTF times), random registers per segment (``HIST_WAIT`` drawn in half
+       of them) (one in ten with ``loop_n`` = 63 and every sample within), a
        timestamp wrap and a reset in mid-run
    * - ``ctlm_gcl_random_1..4``
      - the script above with random init, coarse and fine commands added
@@ -123,7 +125,9 @@ drawn on four bits. ``CTLM_TRACE=a:b`` prints a per-cycle trace of the
        right and wrong reception numbers for legacy, HT-MF, HT-GF, VHT, HE-SU,
        HE-ER-SU, HE-MU and DSSS receptions, SIG failures, short packets, stray
        reports, neighbour blocks (more frequent in FINE and CLASSIFY),
-       ``enable`` drops, configuration swaps with new random registers, event
+       ``enable`` drops, configuration swaps with new random registers (in half
+       of them ``DEADLINE``, ``IGN_DROP``, ``CAP_MARGIN``, ``FINE_WAIT`` and
+       ``RIFS_WIN`` over their whole range), event
        queue room low in 30% of cycles (at least 5 lock deferrals a run) and a
        reset in mid-run. OFDM detections past the lock deadline are printed:
        7, 1, 2 and 0 on seeds 1 to 4
@@ -144,7 +148,7 @@ drawn on four bits. ``CTLM_TRACE=a:b`` prints a per-cycle trace of the
    * - ``ctlm_ofd_random_1..3``, ``ctlm_dss_random_1..3``
      - 40 segments of 20,000 cycles with random registers (window, plateau,
        peaks, thresholds, template matched to the field or random, DSSS
-       threshold and symbols), noise, a 16-sample periodic training field and
+       threshold and symbols, ``TMPL_MISS`` 0 to 31 in half of them), noise, a 16-sample periodic training field and
        Barker-spread symbols on four chains with random gains and phases,
        samples 16 to 40 cycles apart, gain writes with settles of 1 to 80
        cycles and rho steps, restarts, clears, ``enable`` drops and a reset in

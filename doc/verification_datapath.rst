@@ -111,7 +111,7 @@ parentheses.
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
        ``DC_SHIFT``, freeze, restores, settles with the DC acquisition on and
-       off, invalid cycles, clips, clip windows and clears, pulse counts, the
+       off and ``DC_ACQ_LEN`` 0 to 15 in half of the phases, invalid cycles, clips, clip windows and clears, pulse counts, the
        settled DC residual and at least 20 DC loads
      - 0 mismatches (0). DC residual -0.02 LSB at ``DC_SHIFT`` 8 after eight
        time constants (1 LSB or less)

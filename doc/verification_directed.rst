@@ -107,6 +107,27 @@ Second-review cases
        MHz, STF at the old theta 3.98 to 4.24 dB over TD at 40 MHz, report at
        field end + L + 952.
 
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks and figures
+   * - ``dir-tuned-fields``
+     - every field of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES away
+       from its reset value (``DC_ACQ_LEN`` 9, ``DEADLINE`` 2200,
+       ``HIST_WAIT`` 200, ``IGN_DROP`` 18 dB, ``CAP_MARGIN`` 7 dB and so on),
+       committed before ``ENABLE``. A -72 dBm legacy PPDU whose L-SIG is
+       reported not ok, then a -66 dBm VHT PPDU with a decode latency of
+       3.0 us.
+     - the active copy reads every written value; the first packet reaches
+       IGNORE, counts SIG_FAIL once and IGNORE is left; the VHT packet locks
+       with a normal end and no LATE_RELOCK. Every port against the
+       whole-block model throughout, which is what checks the fields.
+
 Requirement corner cases
 ------------------------
 

@@ -252,7 +252,7 @@ a sharded test is the same code as that of a single run.
      - checks and figures
    * - ``top-regs``
      - register sweep with ``ENABLE`` = 0, then one swap
-     - reset value of every field and of every active copy, RW patterns and unlisted bits, ``pstrb`` per byte, RO and active copies ignore writes without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations (no chain, 80 and 160 MHz in 2.4 GHz, primary beyond the width) with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap, counter clear against a counter that increments in every cycle (reads 1 two cycles later)
+     - reset value of every field and of every active copy, RW patterns and unlisted bits, ``pstrb`` per byte, RO and active copies ignore writes without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations (no chain, 80 and 160 MHz in 2.4 GHz, primary beyond the width) with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap that also takes GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES with the lowest bit of every field flipped, counter clear against a counter that increments in every cycle (reads 1 two cycles later)
    * - ``top-commit-mid-packet``
      - COMMIT written in RX_HOLD of a 140 us packet
      - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards

@@ -94,6 +94,7 @@ int main(int argc, char **argv) {
         // fixed phase for the settling figure
         phase = -1;
         s.cfg.dc_shift = 8;
+        s.cfg.acq_log2 = 8;
         s.cfg.dc_en = true;
         phase_len = 8000;
         invalid_rate = clip_rate = freeze_rate = 0.0;
