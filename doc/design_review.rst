@@ -26,6 +26,8 @@ with their case and fix. The rows marked R7 come from a review of the lock
 deadline, the DC acquisition, the neighbour guard and the CCA reading, given
 the requirements and the changed notes. Its mask, CFO and reading figures come
 from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
+The row marked A1 comes from a release audit of the RTL constants against the
+requirement that every threshold, window and step is chosen at run time.
 
 .. list-table::
    :header-rows: 1
@@ -397,3 +399,8 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - low
      - Not fixed. Holding the last counted window through a window emptied by settles kept CCA idle on the idle medium, but it also held an idle ED through the settles of a packet's own coarse steps, so ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023`` (ED busy within one window of a packet at ``SETTLE`` 1023, rows R4) failed, and the change was taken out. Listed in the known issues.
      - ``top-cca-settle-idle`` (listed as failing)
+   * - A1
+     - Thresholds, windows and steps fixed in the RTL: the neighbour hold (24) and quiet count (8), the rise wait (82), the onset drop (11 dB) and wait (4), the IGNORE loss drop (20 dB) and capture margin (6 dB), the OFDM lock deadline (2047), the relock history wait (255), the DC acquisition length (256), the fine-measurement wait (16), the RIFS match window (28) and the template taint allowance (4). None could be changed from software.
+     - medium
+     - Fixed: shadowed fields in GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES (0x194 to 0x1A4) with these reset values, so the reset configuration behaves as before. The relock on-time limit stays fixed, because no time is compared against it (interface specification, Demodulator feedback port).
+     - ``csr_reset``, ``csr_regs``, ``top-regs``, ``top-dir-tuned-fields``, the random ``ctlm_evt``, ``ctlm_fsm``, ``ctlm_gcl``, ``ctlm_ofd`` tests and ``adc-bitexact`` (fields drawn against the model)

@@ -116,19 +116,22 @@ While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 the chain to the end of its settle, and while a packet is acquired. Every gain
 write steps the analog offset, so with ``ADC.DC_ACQ`` set (the reset value)
 the loop restarts after every settle. With *e* the first cycle after the settle
-count, the mean of the 256 samples taken at the ADC port in cycles *e* to
-*e* + 255 (one L-STF period) replaces the estimate, and the first sample it is
-subtracted from is the one taken in cycle *e* + 257. A clip or an invalid
-sample among the 256, or a new gain write, abandons the acquisition and the
-estimate is kept.
+count and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset), the
+mean of the *A* samples taken at the ADC port in cycles *e* to *e* + *A* - 1
+replaces the estimate, and the first sample it is subtracted from is the one
+taken in cycle *e* + *A* + 1. A clip or an invalid sample among the *A*, or a
+new gain write, abandons the acquisition and the estimate is kept. The length
+in force at *e* holds for the whole acquisition, even when a swap falls inside
+it. The length is a power of two because the mean is taken by a shift, and a
+whole number of 0.8 us L-STF periods so that the mean holds no L-STF tone.
 
 The short-window events are not taken on a window that holds samples from
 both sides of a gain write or of such a load. Absolute detect, relative rise
 and loss skip the updates that leave the power unit up to 27 cycles after the
 last cycle of a gain write or settle, and the first ``SHORT_WIN`` + 15 updates
-after a load of any chain. The relative rise waits 83 updates after that (see
-Neighbour guard, Settle). The neighbour level block keeps acting on these
-updates.
+after a load of any chain. The relative rise waits ``RISE_WAIT`` + 1 updates
+after that (see Neighbour guard, Settle). The neighbour level block keeps
+acting on these updates.
 
 RFIC gain port
 --------------
@@ -187,9 +190,10 @@ when nothing detects it (``WATCHDOG``), or when it locks inside the deadline
 but later than 6.4 us, so that the demodulator fails its SIG (``SIG_FAIL``).
 All three end in IGNORE (see Lock deadline and Ignored packets).
 
-**Lock deadline.** An OFDM lock time is at most 2048 cycles (6.4 us) after the
-decision that began the acquisition, the exit from LISTEN, IGNORE or RIFS. For
-a packet that saturates, that decision falls two cycles before the strobe of
+**Lock deadline.** An OFDM lock time is at most ``LOCK_TIME.DEADLINE`` + 1
+cycles (2048 cycles, 6.4 us, at reset) after the decision that began the
+acquisition, the exit from LISTEN, IGNORE or RIFS. For a packet that
+saturates, that decision falls two cycles before the strobe of
 coarse step 1. The block cannot see where the L-STF began, so the deadline
 leaves the demodulator 1.6 us less the delay from the first L-STF sample to
 that decision. That delay is at least ``SAT_THRESH`` cycles for a packet that
@@ -450,8 +454,16 @@ A relock report that arrives no later than cycle ``field_end`` + L + 960
 (3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
 digital gain land on the first LTF sample. A later report relocks at the next
 beat and increments ``LATE_RELOCK``. A relock whose history read has not
-completed 256 cycles after the report is dropped: the digital gain is kept, no
-``RELOCK`` tag is sent, and ``LATE_RELOCK`` increments.
+completed ``LOCK_TIME.HIST_WAIT`` + 1 cycles (256 at reset) after the report
+is dropped: the digital gain is kept, no ``RELOCK`` tag is sent, and
+``LATE_RELOCK`` increments.
+
+The on-time limit is not a register, because the block compares no time
+against it. A relock is late only when its history read completes after the
+first LTF beat has entered the stream FIFOs, so the limit follows from the
+4 us STF of the standard (1280 cycles) less the report-to-gain latency of the
+block. The 960 cycles are the decode latency that the block guarantees, with
+1 us of that span kept for the history read and as margin.
 
 **OBSS-PD.** An accepted HE-SIG-A with ``COLOR_EN`` and ``OBSS_EN`` set, a
 BSS color other than ``BSS_COLOR``, and a primary power below
@@ -554,22 +566,25 @@ channel with the primary's. It acts on the events of the primary as follows:
 
 - **Level.** The primary is blocked while a subchannel exceeds the primary by
   more than ``NBR_MARGIN`` (default 16 dB) on an update with a full short
-  window, and for 24 more updates (1.2 us at the default window) after the
-  last such update. Updates of a refilling window after a gain change do not
-  start the block, but they count toward the 24, so a block raised before a
-  gain write has ended by the lock decision that follows it. A refilling
-  update on which a subchannel exceeds the primary by more than
+  window, and for ``NBR_HOLD`` more updates (24, 1.2 us at the reset values)
+  after the last such update. Updates of a refilling window after a gain
+  change do not start the block, but they count toward the hold, so a block
+  raised before a gain write has ended by the lock decision that follows it. A
+  refilling update on which a subchannel exceeds the primary by more than
   ``NBR_MARGIN`` restarts a block that is still running, so a neighbour that
-  ends during the refill stays covered for 24 updates.
+  ends during the refill stays covered for ``NBR_HOLD`` updates.
 - **Reference.** A relative rise is also blocked while a subchannel exceeds the
   primary's power of 4 us earlier (the rise reference) by more than
   ``NBR_MARGIN``.
 - **Onset.** While a subchannel exceeds the rise reference by more than
-  ``NBR_MARGIN`` - 11 dB, a relative rise is taken only from the fifth
-  consecutive such update without a level or reference block.
-- **Settle.** A relative rise is taken only from the 83rd update after the last
-  gain write or settle, or after the updates skipped at a DC load (see ADC
-  input), so that its reference was measured at the current gain and offset.
+  ``NBR_MARGIN`` - ``ONSET_DROP`` (11 dB at reset), a relative rise is taken
+  only from update ``ONSET_WAIT`` + 1 (the fifth at reset) of a run of such
+  updates without a level or reference block. ``ONSET_WAIT`` = 0 turns the
+  onset rule off.
+- **Settle.** A relative rise is taken only from update ``RISE_WAIT`` + 1 (the
+  83rd at reset) after the last gain write or settle, or after the updates
+  skipped at a DC load (see ADC input), so that its reference was measured at
+  the current gain and offset.
 
 While the primary is blocked:
 
@@ -577,8 +592,9 @@ While the primary is blocked:
   RISE counters do not count;
 - the state machine does not lock. A lock decision taken while blocked goes to
   IGNORE, so PD stays idle and no ``rx_start`` follows. That IGNORE is left
-  for INIT once the subchannels have stayed within the margin for eight
-  updates, so the gain is restored before the level block ends.
+  for INIT once the subchannels have stayed within the margin for
+  ``NBR_QUIET`` updates (eight at reset), so the gain is restored before the
+  level block ends. A ``NBR_QUIET`` above ``NBR_HOLD`` acts as ``NBR_HOLD``.
 
 An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
 primary, on an update taken after its start outside the 27 cycles after a
@@ -634,16 +650,18 @@ blocked by the neighbour guard. Absolute detect is off in
 IGNORE. A saturation edge still captures a new packet. A relative rise
 captures one only when it also stands clear of the ignored packet. The capture
 is taken when the relative rise is raised while the primary power is at least
-6 dB above the capture reference, in a cycle after one in which that did not
-hold. The capture reference is the packet reference (below) as it stands when
-IGNORE is entered, and it is held while the state machine stays in IGNORE. A
+``CAP_MARGIN`` (6 dB at reset) above the capture reference, in a cycle after
+one in which that did not hold. The capture reference is the packet reference
+(below) as it stands when IGNORE is entered, and it is held while the state
+machine stays in IGNORE. A
 0.8 us window of OFDM data spreads by several dB, so the relative rise alone is
 raised now and then within a long packet and must not end the IGNORE.
 
 IGNORE ends at the end reported for the packet, after ``IGNORE_MAX`` cycles,
 on the neighbour rule above, or at loss. In IGNORE the loss level is the
-higher of ``LOSS_THRESH`` and the packet reference minus 20 dB. The reference
-is the highest chain-combined primary short-window power read on an update
+higher of ``LOSS_THRESH`` and the packet reference minus ``IGN_DROP`` (20 dB
+at reset). The reference is the highest chain-combined primary short-window
+power read on an update
 with a full window and no settle since the acquisition of the packet began
 (the exit from LISTEN, IGNORE or RIFS).
 
@@ -705,9 +723,9 @@ A read of an unmapped address returns 0, and a write to one changes nothing.
 Writes to read-only registers are ignored without error. Fields not listed read
 0.
 
-**Shadowing.** Every configuration register (0x100 to 0x190) has a program copy,
+**Shadowing.** Every configuration register (0x100 to 0x1A4) has a program copy,
 which APB reads and writes at the addresses below, and an active copy, which the
-hardware uses and which reads at the same offset plus 0x200 (0x300 to 0x390).
+hardware uses and which reads at the same offset plus 0x200 (0x300 to 0x3A4).
 Writing ``CTRL.COMMIT`` requests a swap. The request is checked first: a
 program copy with no active chain (``CHAIN_MASK`` & ((1 << NUM_CHAINS) - 1) = 0),
 an 80 or 160 MHz width with ``BAND`` = 2.4 GHz, or ``PRIMARY`` >= W/20 is refused.
@@ -1343,9 +1361,100 @@ are in ``clk`` cycles (320 per microsecond).
      - RW
      - -328
      - OBSS-PD threshold, dBm
-   * - 0x300 to 0x390
+   * - 0x194
+     - GUARD
+     - NBR_HOLD
+     - 4:0
+     - RW
+     - 24
+     - neighbour level hold, short updates (0 to 31)
+   * -
+     -
+     - NBR_QUIET
+     - 12:8
+     - RW
+     - 8
+     - updates within the margin that end a neighbour IGNORE (0 to ``NBR_HOLD``, a larger value acts as ``NBR_HOLD``)
+   * -
+     -
+     - ONSET_WAIT
+     - 18:16
+     - RW
+     - 4
+     - onset updates a relative rise waits out (0 to 7, 0 turns the onset rule off)
+   * -
+     -
+     - RISE_WAIT
+     - 30:24
+     - RW
+     - 82
+     - updates a relative rise waits after a gain write, settle or DC load (82 to 127, a smaller value acts as 82)
+   * - 0x198
+     - MARGIN
+     - ONSET_DROP
+     - 7:0
+     - RW
+     - 44
+     - onset level below ``NBR_MARGIN``, dB (unsigned, 0 to 63.75)
+   * -
+     -
+     - IGN_DROP
+     - 15:8
+     - RW
+     - 80
+     - IGNORE loss level below the packet reference, dB (unsigned, 0 to 63.75)
+   * -
+     -
+     - CAP_MARGIN
+     - 23:16
+     - RW
+     - 24
+     - IGNORE capture level above the capture reference, dB (unsigned, 0 to 63.75)
+   * - 0x19C
+     - LOCK_TIME
+     - DEADLINE
+     - 11:0
+     - RW
+     - 2047
+     - OFDM lock deadline less one, cycles (0 to 4095)
+   * -
+     -
+     - HIST_WAIT
+     - 23:16
+     - RW
+     - 255
+     - relock history wait less one, cycles (64 to 255, see below)
+   * - 0x1A0
+     - DC_ACQ_LEN
+     - LOG2
+     - 3:0
+     - RW
+     - 8
+     - DC acquisition of 2^LOG2 samples (8 to 10, a smaller value acts as 8 and a larger one as 10)
+   * - 0x1A4
+     - SAMPLES
+     - FINE_WAIT
+     - 4:0
+     - RW
+     - 16
+     - short updates after a detect before the fine measurement (0 to 31)
+   * -
+     -
+     - RIFS_WIN
+     - 12:8
+     - RW
+     - 28
+     - short updates after ``RIFS.WAIT`` in which a RIFS packet is matched (1 to 31, 0 acts as 1)
+   * -
+     -
+     - TMPL_MISS
+     - 20:16
+     - RW
+     - 4
+     - tainted samples a 16-sample OFDM template window may hold and still be evaluated (0 to 16, a larger value acts as 16)
+   * - 0x300 to 0x3A4
      - ACTIVE
-     - as 0x100 to 0x190
+     - as 0x100 to 0x1A4
      -
      - RO
      - as above
@@ -1363,6 +1472,32 @@ rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
 default neighbour margin of 20 dB lies 15 dB inside the 35 dB rejection of the
 measurement legs and about 5 dB inside the splatter that a transmitter at the
 transmit spectrum mask puts into the adjacent subchannel.
+
+Fields of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES are used as
+written over the range given in the map, and a value outside that range acts
+as stated there. ``RISE_WAIT`` stops at 82 because the rise reference is 80
+updates old and two more updates leave the power unit with windows of the old
+gain after a write, so a shorter wait compares against the old gain. The
+history read of a relock answers within 59 cycles, so a ``HIST_WAIT`` below 64
+is taken as written but drops relocks that are merely slow. ``FINE_WAIT``
+should be at least ``SHORT_WIN``, so that the fine window holds only samples
+of the packet.
+
+These times stay fixed, and the reason is given with each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - reason
+   * - relock on-time limit, ``field_end`` + L + 960
+     - no time is compared, a relock is late when its gain cannot reach the first LTF beat (see Demodulator feedback port)
+   * - 4 us of the rise reference and of the relock history
+     - depth of the power-unit histories, fixed by their memories; the rise wait minimum follows from it
+   * - updates skipped up to 27 cycles after a gain write or settle and for ``SHORT_WIN`` + 15 updates after a DC load
+     - pipeline latencies of the power unit, not choices
+   * - L-SIG end 20 us and LTF 4 us after the STF
+     - preamble timing of IEEE 802.11
 
 .. list-table:: Receive states (``RX_STATUS.STATE``)
    :header-rows: 1

@@ -383,3 +383,14 @@ Not yet done
   for the window sums and two multipliers would not fit.
 - The eqy proofs of mutant rows 18 and 31 (``dv/mutants/eqy/``) did not
   finish in the time tried.
+- Two windows stay fixed without a register: the 4 us age of the rise
+  reference (80 short updates, the depth of the power unit's delay line) and
+  the spacing of the saved DC estimates (512 cycles, so that a restore takes
+  an estimate 512 to 1023 cycles old). Making them fields needs a read offset
+  into the power unit's history and a programmable snapshot counter in
+  ``gdf_adc``. The interface specification gives the reason for the first.
+- No unit synthesis was run after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN
+  and SAMPLES fields were added. Each field feeds a comparator or a counter
+  load straight from its register, but ``make synth-unit-<unit>`` was not
+  rerun for ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``
+  and ``gdf_csr``, so their slack on this revision is not measured.

@@ -84,16 +84,21 @@ residual reads as signal in the fine window and the fine gain lands low. While
 every settle of its chain:
 
 - ``settle_end`` in cycle *e* (from gdf_gcl, the first cycle of the new gain)
-  clears two 20-bit sums and loads a count of 256;
-- in cycles *e* + 1 to *e* + 256 the sample in stage 1 (ADC samples *e* to
-  *e* + 255) is added to the sums;
-- in cycle *e* + 257 ``dc_load`` is high, and the accumulator and both saved
-  estimates are loaded with sum << 8, the mean with 16 fraction bits. The
-  sample in stage 1 in cycle *e* + 258 (ADC sample *e* + 257) is the first one
-  it is subtracted from.
+  clears two 22-bit sums, loads a count of *A* = 2^*n* and keeps *n*, with
+  *n* = ``cfg_dc_acq_len`` limited to 8 to 10 (8 at reset);
+- in cycles *e* + 1 to *e* + *A* the sample in stage 1 (ADC samples *e* to
+  *e* + *A* - 1) is added to the sums;
+- in cycle *e* + *A* + 1 ``dc_load`` is high, and the accumulator and both
+  saved estimates are loaded with sum << (16 - *n*), the mean with 16 fraction
+  bits. The sample in stage 1 in cycle *e* + *A* + 2 (ADC sample *e* + *A* + 1)
+  is the first one it is subtracted from.
 
-256 samples are one L-STF period, so at zero CFO the L-STF adds nothing to
-the mean (see Limits of the acquisition for CFO). A
+*n* is kept from *e*, because a swap can change the field inside an
+acquisition. 256 samples are one L-STF period, and 512 and 1024 are two and
+four, so at zero CFO the L-STF adds nothing to the mean (see Limits of the
+acquisition for CFO). A shorter length would leave L-STF tones in the mean,
+which is why the field stops at 8. The figures below are those of the reset
+length. A
 clip, an invalid sample or ``settling`` in stage 1 during the count abandons
 the acquisition without a load, and a new ``settle_end`` starts it again. The
 load takes precedence over the restore, the hold and the update. The saved

@@ -59,7 +59,7 @@ Stage 1 registers, from the values in cycle *t*:
 - the 13-bit difference *d* = ``p20_dbm`` - ``p20_old_dbm``;
 - the 13-bit reference *r* = ``p20_dbm`` + ``cfg_nbr_margin`` (the margin is signed);
 - the 13-bit rise reference *r*\ :sub:`o` = ``p20_old_dbm`` + ``cfg_nbr_margin``;
-- the 14-bit near reference *r*\ :sub:`n` = ``p20_old_dbm`` + ``cfg_nbr_margin`` - 44;
+- the 14-bit near reference *r*\ :sub:`n` = ``p20_old_dbm`` + ``cfg_nbr_margin`` - ``cfg_onset_drop`` (44 at reset);
 - the eight ``sub_dbm`` values and *f* = ``short_full``.
 
 Stage 2 forms, in cycle *t* + 1:
@@ -68,8 +68,8 @@ Stage 2 forms, in cycle *t* + 1:
 - *over* = *f* & OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
 - *over*\ :sub:`o` and *near*, the OR alone against *r*\ :sub:`o` and *r*\ :sub:`n`;
 - *nbr* = *over* | (*h* != 0), where *h* is a 5-bit hold count;
-- *quiet* = !*over* & (*h* <= 16);
-- *guard* = *nbr* | *over*\ :sub:`o` | (*near* & (*o* != 4)), where *o* is a
+- *quiet* = !*over* & (*h* <= ``cfg_nbr_hold`` - min(``cfg_nbr_quiet``, ``cfg_nbr_hold``)), 16 at reset;
+- *guard* = *nbr* | *over*\ :sub:`o` | (*near* & (*o* != ``cfg_onset_wait``)), where *o* is a
   3-bit onset count;
 
 and updates the levels and the count:
@@ -79,8 +79,13 @@ and updates the levels and the count:
 - ``rise`` = *rise* & *q* & *a* & !*guard*;
 - ``nbr_quiet`` = *quiet*;
 - ``nbr_seen`` = *fr* & (*over* | *again*), a one-cycle pulse, where *again* is the refilling restart of *h* below;
-- *h* = 24 when *over*, or when !*f*, *h* > 0 and some in-channel ``sub_dbm[k]`` other than the primary is > *r*; else *h* - 1 when *h* > 0;
-- *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* < 4.
+- *h* = ``cfg_nbr_hold`` when *over*, or when !*f*, *h* > 0 and some in-channel ``sub_dbm[k]`` other than the primary is > *r*; else *h* - 1 when *h* > 0;
+- *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* != ``cfg_onset_wait``.
+
+The quiet level is formed from the two fields alone, so it adds a 5-bit
+subtract beside the stage-2 compare and nothing to its path. The figures below
+are those of the reset values (hold 24, quiet 8, onset wait 4, onset drop
+11 dB, rise wait 82).
 
 *h* and *o* are cleared in every cycle without *ok*. The block holds for the
 24 updates (1.2 us at the default window) after the last update over the
@@ -187,10 +192,11 @@ transient read as a rise. ``gdf_pwr`` marks a refilling window with
 
 A 7-bit count *w* therefore holds the rise off:
 
-- *w*\ (*c*\ +1) = 82 when !*ok*\ (*c*), ``gain_write``, ``settling`` or *lb*\ (*c*) is high in *c*;
+- *w*\ (*c*\ +1) = max(``cfg_rise_wait``, 82) when !*ok*\ (*c*), ``gain_write``, ``settling`` or *lb*\ (*c*) is high in *c*;
 - otherwise *w*\ (*c*\ +1) = *w*\ (*c*) - 1 on ``short_valid`` when *w*\ (*c*) > 0.
 
-*w* resets to 82. The first 82 samples after the last cycle with a write, a
+*w* resets to 82. A wait below 82 is raised to 82, because a shorter one takes
+a reference from before the write. The first 82 samples after the last cycle with a write, a
 settle or the load blank have *a* = 0, so the first sample that can raise ``rise`` has its
 reference at least two updates after that cycle, past the update in flight.
 The count depends on the ``gdf_pwr`` pipeline (``short_valid`` 27 cycles after

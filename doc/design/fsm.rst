@@ -80,7 +80,7 @@ response leaves 225 cycles later, and the default short window is full after
    * - DSSS_HDR
      - loss: INIT. Timer ``cfg_hdr_to`` from entry: TIMEOUT, IGNORE. Header ok: ``rx_start``, DSSS, end stored, RX_HOLD. Not ok: SIG_FAIL, IGNORE
    * - RIFS
-     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). After 28 samples without a match: INIT
+     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). After ``cfg_rifs_win`` samples (28 at reset, 0 acts as 1) without a match: INIT
    * - IGNORE
      - loss, judged against the IGNORE loss level (below): INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of the capture rise (IGNORE capture, below): FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
@@ -88,18 +88,20 @@ Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. When the step is
 already 3, it instead counts SAT_STEP3 and goes to FINE, in full mode after a
 coarse step and in count mode from LISTEN or IGNORE. The watchdog runs once
 from LISTEN, IGNORE or RIFS through COARSE, FINE and CLASSIFY, and is not
-reloaded inside that phase. The count-mode wait of 16 samples (the default
-short window) lets the window after a detect hold only packet samples. The
-wait is a lower bound, because ``short_full`` can still be low after the 16th
-sample (a window restarted by a settle), and the fine command then follows
-the rise of ``short_full``.
+reloaded inside that phase. The count-mode wait of ``cfg_fine_wait`` samples
+(16 at reset, the default short window) lets the window after a detect hold
+only packet samples, so it should be kept at ``SHORT_WIN`` or above. The wait
+is a lower bound, because ``short_full`` can still be low after the last
+sample of the wait (a window restarted by a settle), and the fine command then
+follows the rise of ``short_full``.
 
 Lock rules, with ``gcl_settled`` high: ``evt_nbr_block`` goes to IGNORE
 without a count, because a neighbouring subchannel is stronger than the
 primary by more than the margin and the packet is not ours. A bit records
 this entry and is cleared when the state leaves IGNORE. Such an IGNORE is left
 for INIT when ``evt_nbr_quiet`` is high, that is, eight updates after the
-neighbour fell below the margin and 16 updates before the guard opens. A strong
+neighbour fell below the margin and 16 updates before the guard opens (at the
+reset values of ``NBR_QUIET`` and ``NBR_HOLD``). A strong
 neighbour leaves the gain at coarse step 2 or 3, where the primary noise floor
 reads about -83 dBm (above the default detect and loss thresholds), so without
 this exit the machine stays deaf until ``cfg_ign_max`` and counts DETECT on its
@@ -260,8 +262,9 @@ the packet:
 - otherwise, in a cycle with ``short_valid`` and ``short_full`` high and
   ``gcl_settle_busy`` low, it takes ``p20_dbm`` when that is higher.
 
-The registered output ``ign_loss_dbm`` is the reference minus 80 (20 dB),
-limited to -2048, taken from the reference of the cycle before.
+The registered output ``ign_loss_dbm`` is the reference minus ``cfg_ign_drop``
+(80, 20 dB at reset), limited to -2048, taken from the reference of the cycle
+before.
 ``ign_loss_en`` is high while the state is IGNORE. ``gdf_evt`` reads a full
 short-window sample as low when ``p20_dbm`` < ``cfg_loss_thresh``, or when
 ``ign_loss_en`` is high and ``p20_dbm`` < ``ign_loss_dbm``, both in the
@@ -269,7 +272,7 @@ short-window sample as low when ``p20_dbm`` < ``cfg_loss_thresh``, or when
 notes unchanged, and ``loss`` in IGNORE goes to INIT, whose write returns the
 gain to coarse step 0.
 
-The 20 dB are far enough below the packet that a packet still on the air never
+The 20 dB of the reset value are far enough below the packet that a packet still on the air never
 reads low (a window of OFDM data spreads by about +/-3 dB), and far enough
 above the noise at the gain the packet chose. The gain was set for the packet,
 so its level at the ADC is within a few dB of TA after a fine write and at
@@ -320,7 +323,9 @@ reference. A reference of -2048 (no full window read since the acquisition
 began) lets every rise through, as before. The packet reference itself keeps
 its rules, so the loss level in IGNORE is unchanged.
 
-A window of the ignored packet exceeds the reference by 6 dB only when it
+The capture margin is ``cfg_cap_margin`` (24, 6 dB at reset), compared in
+13 bits with the field zero-extended. A window of the ignored packet exceeds
+the reference by 6 dB only when it
 reads four times the highest window of the packet before IGNORE, which the data
 spread does not reach. A stronger packet is captured once the two packets
 together read 6 dB above the reference. With the reference about 2 dB above the
@@ -330,11 +335,12 @@ Lock deadline
 -------------
 
 The demodulator needs the last 1.6 us of the L-STF after the lock, so the
-deadline is 6.4 us. The deadline timer ``fsm_late_q`` is loaded with 2047 in
-every cycle that loads the watchdog and counts down to 0, so it reads 0 in
-the decision of cycle *a* + 2048, where *a* is the decision that began the
-acquisition. The last lock it allows is decided in cycle *a* + 2047, with
-lock time *a* + 2048 (6.4 us). In COARSE, FINE and CLASSIFY, after the loss
+deadline is 6.4 us at reset. The deadline timer ``fsm_late_q`` is loaded with
+``cfg_lock_deadline`` (2047 at reset) in every cycle that loads the watchdog
+and counts down to 0, so it reads 0 in the decision of cycle *a* + *D* + 1,
+where *D* is the field and *a* the decision that began the acquisition. The
+last lock it allows is decided in cycle *a* + *D*, with lock time
+*a* + *D* + 1 (6.4 us at reset). In COARSE, FINE and CLASSIFY, after the loss
 and watchdog rules, ``ofd_detect`` with the timer at 0 goes to IGNORE and
 pulses ``lock_late_inc`` (counter 36, LOCK_LATE) in the first cycle of
 IGNORE. The rule does not wait for ``gcl_settled``, so a packet that would

@@ -136,10 +136,12 @@ A pending relock ends without effect in these cases:
 - A new ``cmd_relock`` arrives, in the ``hist_done`` cycle or before it. The
   new request replaces the old one, and a ``hist_done`` in that cycle belongs
   to the old one and is not taken.
-- No ``hist_done`` has come by cycle *r* + 256. The relock is dropped in that
-  cycle, theta is kept, no ``relock_valid`` is given, and ``relock_late``
-  pulses alone in cycle *r* + 257, so the state machine counts LATE_RELOCK.
+- No ``hist_done`` has come by cycle *r* + *W* + 1, with *W* = ``cfg_hist_wait``
+  (255 at reset). The relock is dropped in that cycle, theta is kept, no
+  ``relock_valid`` is given, and ``relock_late`` pulses alone in cycle
+  *r* + *W* + 2, so the state machine counts LATE_RELOCK.
 
 The power unit answers within 59 cycles of ``hist_req`` or abandons the read
 at a long restart, which also stops this unit, so the wait limit is reached
-only when the history is lost.
+only when the history is lost. A *W* below 59 drops relocks whose read is
+merely slow, and is used as written.

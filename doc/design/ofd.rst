@@ -250,7 +250,8 @@ A fine gain write on chain *c* therefore:
   terms whose near partner is blanked take the far partner where that one is
   clean, so a blank of up to 16 samples that follows at least 16 clean
   samples leaves no run of invalid terms after it;
-- evaluates a template window with at most 4 tainted samples and holds the
+- evaluates a template window with at most ``cfg_tmpl_miss`` tainted samples
+  (4 at reset, ``SAMPLES.TMPL_MISS``) and holds the
   test on a window with more, with the peak chains bridged as described
   above. The tainted samples add nothing to *X* or *P16*, while *Et* stays the
   energy of all 16 taps, so a partial window has to correlate better to pass.
