@@ -199,7 +199,10 @@ Every line of the list passes in the last ``.ci/run`` (README), and none is
 listed in ``dv/known_failures.txt``. The measured figures above are from the
 last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
 dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 38 lines. ``top-evq-burst`` held 10 events at once with locks
+its present 39 lines. On the RTL of commit 62d38c3, with the register fields
+of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES, every line passed again
+together with ``tests.list`` and ``cover.list`` (the two known failures as
+listed). ``top-evq-burst`` held 10 events at once with locks
 288 cycles apart, and ``top-dir-neighbour-40``, ``-80``, ``-160`` and
 ``-onset`` sent 7, 21, 49 and 36 neighbour packets with no primary DETECT,
 RISE, lock or PD and each ED bit set.
