@@ -11,8 +11,9 @@ the measurement filter bank (figures from the shipped prototype), R6 from
 checks of the lock bound at long settle counts and of the CCA reading, and R7
 from the review of the lock deadline, the DC acquisition, the neighbour guard
 and the CCA reading (figures from NumPy with an ideal leg edge). Rows L come
-from failures of long runs and of tests kept as known failures, and rows V
-from the top-level verification runs.
+from failures of long runs and of tests kept as known failures, rows V
+from the top-level verification runs, and row A1 from a release audit of the
+RTL constants against the run-time configuration requirement.
 
 .. list-table::
    :header-rows: 1
@@ -318,3 +319,8 @@ from the top-level verification runs.
      - low
      - Notes and specification agree: no acquisition with ``DC_ACQ`` or ``DC_EN`` at 0, first corrected sample taken in *e* + 257.
      - ``adc-bitexact``
+   * - A1
+     - Thirteen thresholds, windows and steps were constants: neighbour hold 24 and quiet count 8, rise wait 82, onset drop 11 dB and wait 4, IGNORE drop 20 dB and capture margin 6 dB, lock deadline 2047, history wait 255, DC acquisition 256, fine wait 16, RIFS window 28, template allowance 4.
+     - medium
+     - Shadowed fields in GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES (0x194 to 0x1A4), reset to these values. The relock on-time limit stays fixed, because nothing is compared against it.
+     - ``csr_regs``, ``top-regs``, ``top-dir-tuned-fields``, random ``ctlm_evt``, ``ctlm_fsm``, ``ctlm_gcl``, ``ctlm_ofd``, ``adc-bitexact``

@@ -165,3 +165,5 @@ Not yet done
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.
 - The eqy proof of mutant row 18 (``dv/mutants/eqy/``) did not finish in the time tried.
+- Two windows stay fixed without a register: the 4 us age of the rise reference (80 short updates, the depth of the power unit's delay line) and the 512-cycle spacing of the saved DC estimates. Fields for them need a read offset into the power history and a programmable snapshot counter.
+- No unit synthesis was rerun after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. Each field feeds a comparator or a counter load straight from its register, but the slack of ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd`` and ``gdf_csr`` on this revision is not measured.

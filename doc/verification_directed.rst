@@ -80,6 +80,26 @@ Second-review cases
        0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz,
        report at field end + L + 952
 
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks and figures
+   * - ``dir-tuned-fields``
+     - every field of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES away
+       from its reset value (``LOG2`` 9, ``DEADLINE`` 2200, ``HIST_WAIT`` 200,
+       ``IGN_DROP`` 18 dB, ``CAP_MARGIN`` 7 dB and so on), committed before
+       ``ENABLE``; a -72 dBm legacy PPDU with L-SIG reported not ok, then a
+       -66 dBm VHT PPDU, decode latency 3.0 us
+     - active copies read the written values; the first packet goes through
+       IGNORE with one SIG_FAIL, the VHT packet locks with a normal end and no
+       LATE_RELOCK; every port against the model, which is what checks the
+       fields
+
 Requirement and architecture cases
 ----------------------------------
 
@@ -210,7 +230,10 @@ Every line of the list passes in the last ``.ci/run`` (README), and none is
 listed in ``dv/known_failures.txt``. The measured figures above are from the
 last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
 dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 44 lines. ``top-evq-burst`` held 10 events at once with locks
+its present 45 lines. On the RTL of commit 62d38c3, with the register fields
+of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES, every line passed again
+together with ``tests.list`` and ``cover.list`` (the two known failures as
+listed). ``top-evq-burst`` held 10 events at once with locks
 288 cycles apart, and ``top-dir-neighbour-40``, ``-80``, ``-160`` and
 ``-onset`` sent 7, 21, 49 and 36 neighbour packets with no primary DETECT,
 RISE, lock or PD and each ED bit set. The figures of ``dir-relock-htmf``,

@@ -234,7 +234,7 @@ is not the subject, so that detect finds the packet without a coarse step.
      - checks and figures
    * - ``top-regs``
      - register sweep with ``ENABLE`` = 0, then one swap
-     - reset value of every field and active copy, RW patterns and unlisted bits, ``pstrb`` per byte, writes to RO and active copies ignored without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap, counter clear against an increment in every cycle (reads 1 two cycles later)
+     - reset value of every field and active copy, RW patterns and unlisted bits, ``pstrb`` per byte, writes to RO and active copies ignored without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap that also takes GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES with the lowest bit of every field flipped, counter clear against an increment in every cycle (reads 1 two cycles later)
    * - ``top-commit-mid-packet``
      - COMMIT in RX_HOLD of a 140 us packet
      - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards

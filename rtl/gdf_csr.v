@@ -95,7 +95,20 @@ module gdf_csr #(
     output wire [ 11:0] cfg_s20_thresh,
     output wire [ 11:0] cfg_s40_thresh,
     output wire [ 11:0] cfg_s80_thresh,
-    output wire [ 11:0] cfg_obss_thresh
+    output wire [ 11:0] cfg_obss_thresh,
+    output wire [  4:0] cfg_nbr_hold,
+    output wire [  4:0] cfg_nbr_quiet,
+    output wire [  2:0] cfg_onset_wait,
+    output wire [  6:0] cfg_rise_wait,
+    output wire [  7:0] cfg_onset_drop,
+    output wire [  7:0] cfg_ign_drop,
+    output wire [  7:0] cfg_cap_margin,
+    output wire [ 11:0] cfg_lock_deadline,
+    output wire [  7:0] cfg_hist_wait,
+    output wire [  3:0] cfg_dc_acq_len,
+    output wire [  4:0] cfg_fine_wait,
+    output wire [  4:0] cfg_rifs_win,
+    output wire [  4:0] cfg_tmpl_miss
 );
   // The shared includes hold constants for every unit.
   /* verilator lint_off UNUSEDPARAM */
@@ -439,5 +452,19 @@ module gdf_csr #(
   assign cfg_s40_thresh = csr_act[32*GDF_CW_CCA_SEC+GDF_HI_FIELD_LSB+:12];
   assign cfg_s80_thresh = csr_act[32*GDF_CW_CCA_SEC80+:12];
   assign cfg_obss_thresh = csr_act[32*GDF_CW_OBSS_PD+:12];
+
+  assign cfg_nbr_hold = csr_act[32*GDF_CW_GUARD+GDF_GUARD_NBR_HOLD_LSB+:5];
+  assign cfg_nbr_quiet = csr_act[32*GDF_CW_GUARD+GDF_GUARD_NBR_QUIET_LSB+:5];
+  assign cfg_onset_wait = csr_act[32*GDF_CW_GUARD+GDF_GUARD_ONSET_WAIT_LSB+:3];
+  assign cfg_rise_wait = csr_act[32*GDF_CW_GUARD+GDF_GUARD_RISE_WAIT_LSB+:7];
+  assign cfg_onset_drop = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_ONSET_DROP_LSB+:8];
+  assign cfg_ign_drop = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_IGN_DROP_LSB+:8];
+  assign cfg_cap_margin = csr_act[32*GDF_CW_MARGIN+GDF_MARGIN_CAP_MARGIN_LSB+:8];
+  assign cfg_lock_deadline = csr_act[32*GDF_CW_LOCK_TIME+GDF_LOCK_TIME_DEADLINE_LSB+:12];
+  assign cfg_hist_wait = csr_act[32*GDF_CW_LOCK_TIME+GDF_LOCK_TIME_HIST_WAIT_LSB+:8];
+  assign cfg_dc_acq_len = csr_act[32*GDF_CW_DC_ACQ_LEN+:4];
+  assign cfg_fine_wait = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_FINE_WAIT_LSB+:5];
+  assign cfg_rifs_win = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_RIFS_WIN_LSB+:5];
+  assign cfg_tmpl_miss = csr_act[32*GDF_CW_SAMPLES+GDF_SAMPLES_TMPL_MISS_LSB+:5];
 
 endmodule

@@ -154,6 +154,19 @@ module gdf_top #(
   wire [11:0] cfg_s40_thresh;
   wire [11:0] cfg_s80_thresh;
   wire [11:0] cfg_obss_thresh;
+  wire [4:0] cfg_nbr_hold;
+  wire [4:0] cfg_nbr_quiet;
+  wire [2:0] cfg_onset_wait;
+  wire [6:0] cfg_rise_wait;
+  wire [7:0] cfg_onset_drop;
+  wire [7:0] cfg_ign_drop;
+  wire [7:0] cfg_cap_margin;
+  wire [11:0] cfg_lock_deadline;
+  wire [7:0] cfg_hist_wait;
+  wire [3:0] cfg_dc_acq_len;
+  wire [4:0] cfg_fine_wait;
+  wire [4:0] cfg_rifs_win;
+  wire [4:0] cfg_tmpl_miss;
 
   wire [23:0] ts_now;
   wire csr_commit_pending;
@@ -273,6 +286,7 @@ module gdf_top #(
           .clear          (fsm_swap),
           .cfg_dc_en      (cfg_dc_en),
           .cfg_dc_acq     (cfg_dc_acq),
+          .cfg_dc_acq_len (cfg_dc_acq_len),
           .cfg_dc_shift   (cfg_dc_shift),
           .cfg_clip_win   (cfg_clip_win),
           .adc_valid      (adc_valid[chain]),
@@ -418,6 +432,11 @@ module gdf_top #(
       .cfg_loss_thresh (cfg_loss_thresh),
       .cfg_loss_hold   (cfg_loss_hold),
       .cfg_nbr_margin  (cfg_nbr_margin),
+      .cfg_nbr_hold    (cfg_nbr_hold),
+      .cfg_nbr_quiet   (cfg_nbr_quiet),
+      .cfg_rise_wait   (cfg_rise_wait),
+      .cfg_onset_drop  (cfg_onset_drop),
+      .cfg_onset_wait  (cfg_onset_wait),
       .cfg_short_win   (cfg_short_win),
       .ign_loss_en     (fsm_ign_loss_en),
       .ign_loss_dbm    (fsm_ign_loss_dbm),
@@ -456,6 +475,7 @@ module gdf_top #(
       .cfg_ofd_thresh  (cfg_ofd_thresh),
       .cfg_ofd_xthresh (cfg_ofd_xthresh),
       .cfg_ofd_tmpl    (cfg_ofd_tmpl),
+      .cfg_tmpl_miss   (cfg_tmpl_miss),
       .meas_valid      (chz_meas_valid),
       .meas_p20_i      (chz_meas_p20_i),
       .meas_p20_q      (chz_meas_p20_q),
@@ -505,6 +525,7 @@ module gdf_top #(
       .cfg_loop_large (cfg_loop_large),
       .cfg_loop_small (cfg_loop_small),
       .cfg_track_en   (cfg_track_en),
+      .cfg_hist_wait  (cfg_hist_wait),
       .ts_now         (ts_now),
       .cmd_init       (fsm_cmd_init),
       .cmd_coarse     (fsm_cmd_coarse),
@@ -564,6 +585,11 @@ module gdf_top #(
       .cfg_flush        (cfg_flush),
       .cfg_decode_max   (cfg_decode_max),
       .cfg_obss_thresh  (cfg_obss_thresh),
+      .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_ign_drop     (cfg_ign_drop),
+      .cfg_cap_margin   (cfg_cap_margin),
+      .cfg_fine_wait    (cfg_fine_wait),
+      .cfg_rifs_win     (cfg_rifs_win),
       .evt_sat          (evt_sat),
       .evt_detect       (evt_detect),
       .evt_rise         (evt_rise),
@@ -771,7 +797,20 @@ module gdf_top #(
       .cfg_s20_thresh   (cfg_s20_thresh),
       .cfg_s40_thresh   (cfg_s40_thresh),
       .cfg_s80_thresh   (cfg_s80_thresh),
-      .cfg_obss_thresh  (cfg_obss_thresh)
+      .cfg_obss_thresh  (cfg_obss_thresh),
+      .cfg_nbr_hold     (cfg_nbr_hold),
+      .cfg_nbr_quiet    (cfg_nbr_quiet),
+      .cfg_onset_wait   (cfg_onset_wait),
+      .cfg_rise_wait    (cfg_rise_wait),
+      .cfg_onset_drop   (cfg_onset_drop),
+      .cfg_ign_drop     (cfg_ign_drop),
+      .cfg_cap_margin   (cfg_cap_margin),
+      .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_hist_wait    (cfg_hist_wait),
+      .cfg_dc_acq_len   (cfg_dc_acq_len),
+      .cfg_fine_wait    (cfg_fine_wait),
+      .cfg_rifs_win     (cfg_rifs_win),
+      .cfg_tmpl_miss    (cfg_tmpl_miss)
   );
 
 endmodule
