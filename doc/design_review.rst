@@ -11,9 +11,10 @@ the measurement filter bank (figures from the shipped prototype), R6 from
 checks of the lock bound at long settle counts and of the CCA reading, and R7
 from the review of the lock deadline, the DC acquisition, the neighbour guard
 and the CCA reading (figures from NumPy with an ideal leg edge). Rows L come
-from failures of long runs and of tests kept as known failures, and rows V
-from the top-level verification runs, and rows A from a release audit of the
-stream interface.
+from failures of long runs and of tests kept as known failures, rows V
+from the top-level verification runs, and row A1 from a release audit of the
+RTL constants against the run-time configuration requirement, and rows A2
+and A3 from a release audit of the stream interface.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,7 @@ stream interface.
      - HT-MF or VHT: the last SIG report leaves the tree and the decoder after the STF has started, so an analog relock lands in the LTF (HE-SU 4 us later).
      - high
      - Relock is digital from a 12 us history, and the new theta applies from the first LTF sample through the common latency. Analog gain is frozen for the lock window, and a report past the on-time limit is counted.
-     - ``top-dir-relock-40``, ``-80``, ``-160``, ``top-dir-late-relock``, ``fsm_relock_htmf``, ``fsm_relock_vht``, ``fsm_relock_hesu``, ``fsm_relock_hemu``, ``gcl_relock``, proof ``agc_lock``, checker ``no_strobe_in_window``
+     - ``top-dir-relock-40``, ``-80``, ``-160``, ``-htmf``, ``top-dir-late-relock``, ``fsm_relock_htmf``, ``fsm_relock_vht``, ``fsm_relock_hesu``, ``fsm_relock_hemu``, ``gcl_relock``, proof ``agc_lock``, checker ``no_strobe_in_window``
    * - 2
      - Legacy packet: the enable rises while the beat leaving p20 is still noise and drops while the last 3.4 us are still in the tree.
      - high
@@ -53,7 +54,7 @@ stream interface.
      - A VHT80 relock measured on the 80 MHz leg lowers it by 6 dB (9 dB at 160).
      - medium
      - Relock uses the power per 20 MHz, Cd = P_bw - 10log10(BW/20), on the sum of the 20 MHz measurement legs.
-     - ``top-dir-relock-40``, ``-80``, ``-160``, ``gcl_relock``, ``pwr_hist``
+     - ``top-dir-relock-40``, ``-80``, ``-160``, ``-htmf`` (RMS against TD before and after relock), ``gcl_relock``, ``pwr_hist``
    * - 7
      - 40 MHz BSS with a -50 dBm OBSS packet on the secondary only: the measurement leg leaks it onto the primary and detect fires.
      - medium
@@ -73,7 +74,7 @@ stream interface.
      - CCA release from -40 dBm takes 4.4 us on a 4 us window, and a 30 dB coarse step moves a secondary's reading for 3.9 us.
      - high
      - Long-window blocks are stored antenna-referred with the rho at capture, settle blocks are dropped, and the ring is the window less the measurement latency.
-     - ``pwr_ed_rho_step``, ``pwr_ed_react_up``, ``pwr_ed_react_down``, ``top-ed-steps``, ``top-dir-ed-reaction``
+     - ``pwr_ed_rho_step``, ``pwr_ed_react_up``, ``pwr_ed_react_down``, ``top-ed-steps``, ``top-dir-ed-reaction``, ``top-dir-secondary-ed-step``
    * - 11
      - CI time: the acceptance runs are about 24 million cycles with 2,000 multiplies per cycle.
      - medium
@@ -183,7 +184,7 @@ stream interface.
      - After a run of settles the reading rests on one or two blocks, and with one block a level 1 dB above ``ED_THRESH`` reads below ``ED_THRESH`` - ``HYST`` in about one case of five.
      - low
      - Not fixed, listed in the known issues (worked from the drop rule).
-     - no test
+     - ``top-cca-settle-arrival`` (known failure, one case)
    * - R4-5
      - ``RFIC.SETTLE`` = 1023, 40 MHz PPDU at -50 dBm is never locked: the machine returns from FINE to INIT twice in the PPDU, and at 640 a fourth acquisition locks at 35.7 us on the data and fails its SIG.
      - medium
@@ -264,6 +265,11 @@ stream interface.
      - medium
      - A DC acquisition after every settle (``ADC.DC_ACQ``), whose load step ``gdf_evt`` skips for detect, rise and loss.
      - ``make top-lock-full``, ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``
+   * - V-3
+     - With the hold of R7-8, a signal that begins in an INIT settle of 1023 cycles is not seen until the first block after the settle: a -59 dBm interferer starting at the strobe set the ED bit 4.17 us later, past one long window.
+     - low
+     - Not changed, because nothing is measured during the settle and reading busy there is the fault of R7-8. The specification bounds it at ``SETTLE`` + 326 cycles after the strobe (Energy detect); a coarse step after the settle sets it sooner (3.61 us at -55 dBm).
+     - ``top-cca-settle-arrival`` (known failure for row R4-4)
    * - R7-1
      - A wider neighbour at its mask limit reads closer to the primary (23.0 dB for 40 MHz, 21.5 dB for 80 MHz, against 25.75 to 26.0 dB), and an 80 MHz neighbour at -55 dBm a part counted a primary DETECT at a 20 dB margin.
      - high
@@ -302,8 +308,8 @@ stream interface.
    * - R7-8
      - With ``SETTLE`` around 784 cycles or more one INIT write empties the ring of every chain, and the Validity rule reads every subchannel busy on an idle medium.
      - low
-     - Not fixed, because holding the last window also holds an idle ED through a packet's own settles (R4-1 tests fail). Listed.
-     - ``top-cca-settle-idle`` (known failure)
+     - Fixed in ``gdf_pwr`` by the cause of the drops: a write in the cycle after ``cmd_init`` is the INIT write, any other an acquisition step, and a block dropped for a step settle is marked. A full window emptied with no marked block keeps ``long_full`` and its powers, one with a marked block reads busy. A hold of every emptied window (tried first) held an idle ED through a packet's own settles and failed the R4-1 tests.
+     - ``top-cca-settle-idle``, ``top-review-ed-settle1023``, ``top-review-ed-interferer-settle1023``, ``pwr-emptied``
    * - R7-9
      - Above the largest settle count the lock formula and the deadline gave two pass criteria.
      - low
@@ -314,12 +320,17 @@ stream interface.
      - low
      - Notes and specification agree: no acquisition with ``DC_ACQ`` or ``DC_EN`` at 0, first corrected sample taken in *e* + 257.
      - ``adc-bitexact``
-   * - A-1
+   * - A1
+     - Thirteen thresholds, windows and steps were constants: neighbour hold 24 and quiet count 8, rise wait 82, onset drop 11 dB and wait 4, IGNORE drop 20 dB and capture margin 6 dB, lock deadline 2047, history wait 255, DC acquisition 256, fine wait 16, RIFS window 28, template allowance 4.
+     - medium
+     - Shadowed fields in GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES (0x194 to 0x1A4), reset to these values. The relock on-time limit stays fixed, because nothing is compared against it.
+     - ``csr_regs``, ``top-regs``, ``top-dir-tuned-fields``, random ``ctlm_evt``, ``ctlm_fsm``, ``ctlm_gcl``, ``ctlm_ofd``, ``adc-bitexact``
+   * - A2
      - The stream rules ORed the tags of a window and of dropped beats, so a lock and close in one beat window, or a reception dropped whole, put ``START`` and ``tlast`` on a beat with the neighbouring reception's tags, and a close then a lock could not be told from a whole short reception.
      - high
      - The specification reads the events of a beat in time order and shows a reception without a beat by ``RX_NUM``. ``gdf_chz_out`` combines event summaries in place of the OR, and the model, the checker and the ``chz_out`` proof follow.
      - ``top-dir-stream-merge``, ``chz_streams_merge``, ``make formal-chz_out``
-   * - A-2
+   * - A3
      - Nothing asserted that relock pulses are at least L apart, which the channelizer needs.
      - medium
      - ``a_relock_spacing`` in the channelizer checker, and the state machine notes (Relock spacing) show why the pulses keep it.

@@ -73,7 +73,8 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
      - stimulus
    * - ``ctlm_evt_random_1..3``
      - 60 segments of 4,000 cycles, each with a random configuration (every
-       threshold over its full range, ``loss_hold`` up to 65535), powers
+       threshold over its full range, ``loss_hold`` up to 65535, every GUARD field
+       and ``ONSET_DROP`` in half of the segments), powers
        walking around the detect and loss thresholds, neighbours at the
        margin, clip counts at the saturation threshold, gain writes with
        settles of 0 to 300, refills, ``p20_old_dbm`` at +2047 for up to 1,280
@@ -91,8 +92,9 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
    * - ``ctlm_gcl_script_1..2``
      - commands as the state machine issues them (init, zero to five coarse
        steps, fine, loop until settled, hold, relock answered after 1 to 60
-       cycles, around the 256-cycle limit or never, late and on-time LTF
-       times), random registers a segment, a timestamp wrap and a reset
+       cycles, around the 256-cycle limit of the reset ``HIST_WAIT`` or never, late
+       and on-time LTF times), random registers a segment (``HIST_WAIT`` in
+       half of them), a timestamp wrap and a reset
    * - ``ctlm_gcl_random_1..4``
      - the script with random init, coarse and fine commands added
    * - ``ctlm_gcl_fine_cancel``
@@ -104,7 +106,8 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
      - 400,000 cycles of random events, detectors, gain control and reports
        that react to the commands (every format, wrong numbers, SIG failures,
        short packets, stray reports, neighbour blocks, ``enable`` drops,
-       swaps, event queue room low in 30% of cycles) and a reset. OFDM
+       swaps, in half of them with ``DEADLINE``, ``IGN_DROP``, ``CAP_MARGIN``,
+       ``FINE_WAIT`` and ``RIFS_WIN`` drawn, event queue room low in 30% of cycles) and a reset. OFDM
        detections past the lock deadline: 7, 1, 2 and 0 on seeds 1 to 4
    * - ``ctlm_fsm_stray_2``, ``ctlm_fsm_stray_fail``
      - stray reports more often and with ok = 0; a DSSS header with ok = 0 in
@@ -115,7 +118,8 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
    * - ``ctlm_fsm_count_full``
      - FINE in count mode while the short window refills
    * - ``ctlm_ofd_random_1..3``, ``ctlm_dss_random_1..3``
-     - 40 segments of 20,000 cycles with random registers, noise, a 16-sample
+     - 40 segments of 20,000 cycles with random registers (``TMPL_MISS`` in half
+       of them), noise, a 16-sample
        periodic field and Barker symbols on four chains with random gains and
        phases, samples 16 to 40 cycles apart, gain writes with settles of 1 to
        80 cycles, restarts, clears, ``enable`` drops and a reset

@@ -107,7 +107,7 @@ run of each list, with the target in parentheses.
    * - ``adc-bitexact`` (``unit-adc_model``)
      - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every
        ``DC_SHIFT``, freeze, restores, settles with the DC acquisition on and
-       off, invalid cycles, clips, clip windows and clears, pulse counts, the
+       off and ``DC_ACQ_LEN`` 0 to 15 in half of the phases, invalid cycles, clips, clip windows and clears, pulse counts, the
        settled DC residual and at least 20 DC loads
      - 0 mismatches (0). DC residual -0.02 LSB at ``DC_SHIFT`` 8 after eight
        time constants (1 LSB or less)
@@ -137,6 +137,13 @@ run of each list, with the target in parentheses.
        cycles after an update for *d* = 0 to 31 in turn, and the ``sub_dbm``
        legs that differ for each *d*
      - short 0 of 4,374, long 0 of 2,182, history 0 of 389 differ (0)
+   * - ``pwr-emptied`` (``unit-pwr_model``)
+     - the same checks with settles of 700 to 1,199 cycles that empty the
+       ring, half of the writes INIT writes announced by ``gain_init``, writes
+       inside a settle and stray ``gain_init`` pulses, over 400,000 cycles
+     - short 0 of 24,999, long 0 of 12,428, history 0 of 2,149 differ (0).
+       667 blocks held, 24 full windows emptied with a step inside (at least
+       20 and 3)
 
 The filter figures are measured as follows:
 

@@ -106,6 +106,19 @@ module gdf_csr_swap_formal (
   wire [11:0] cfg_s40_thresh;
   wire [11:0] cfg_s80_thresh;
   wire [11:0] cfg_obss_thresh;
+  wire [4:0] cfg_nbr_hold;
+  wire [4:0] cfg_nbr_quiet;
+  wire [2:0] cfg_onset_wait;
+  wire [6:0] cfg_rise_wait;
+  wire [7:0] cfg_onset_drop;
+  wire [7:0] cfg_ign_drop;
+  wire [7:0] cfg_cap_margin;
+  wire [11:0] cfg_lock_deadline;
+  wire [7:0] cfg_hist_wait;
+  wire [3:0] cfg_dc_acq_len;
+  wire [4:0] cfg_fine_wait;
+  wire [4:0] cfg_rifs_win;
+  wire [4:0] cfg_tmpl_miss;
 
   gdf_csr #(
       .NUM_CHAINS(1)
@@ -200,11 +213,24 @@ module gdf_csr_swap_formal (
       .cfg_s20_thresh (cfg_s20_thresh),
       .cfg_s40_thresh (cfg_s40_thresh),
       .cfg_s80_thresh (cfg_s80_thresh),
-      .cfg_obss_thresh(cfg_obss_thresh)
+      .cfg_obss_thresh(cfg_obss_thresh),
+      .cfg_nbr_hold   (cfg_nbr_hold),
+      .cfg_nbr_quiet  (cfg_nbr_quiet),
+      .cfg_onset_wait (cfg_onset_wait),
+      .cfg_rise_wait  (cfg_rise_wait),
+      .cfg_onset_drop (cfg_onset_drop),
+      .cfg_ign_drop   (cfg_ign_drop),
+      .cfg_cap_margin (cfg_cap_margin),
+      .cfg_lock_deadline(cfg_lock_deadline),
+      .cfg_hist_wait  (cfg_hist_wait),
+      .cfg_dc_acq_len (cfg_dc_acq_len),
+      .cfg_fine_wait  (cfg_fine_wait),
+      .cfg_rifs_win   (cfg_rifs_win),
+      .cfg_tmpl_miss  (cfg_tmpl_miss)
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 690;
+  localparam integer ACTIVE_W = 773;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -261,12 +287,25 @@ module gdf_csr_swap_formal (
     cfg_s20_thresh,
     cfg_s40_thresh,
     cfg_s80_thresh,
-    cfg_obss_thresh
+    cfg_obss_thresh,
+    cfg_nbr_hold,
+    cfg_nbr_quiet,
+    cfg_onset_wait,
+    cfg_rise_wait,
+    cfg_onset_drop,
+    cfg_ign_drop,
+    cfg_cap_margin,
+    cfg_lock_deadline,
+    cfg_hist_wait,
+    cfg_dc_acq_len,
+    cfg_fine_wait,
+    cfg_rifs_win,
+    cfg_tmpl_miss
   };
 
   reg [ACTIVE_W-1:0] active_q;
   reg swap_q;
-  reg [37*32-1:0] program_q;  // every program word, before a same-cycle write
+  reg [42*32-1:0] program_q;  // every program word, before a same-cycle write
   reg primed;
   always @(posedge clk) begin
     active_q <= active;
