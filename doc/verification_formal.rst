@@ -8,6 +8,11 @@ clocked block. Targets are named ``p_*``, and helper invariants that make an
 induction go through are named ``h_*`` and proven with them. History is kept in
 the top's own counters and flags, so each assertion is a single expression.
 
+The five tops that hold ``gdf_fsm`` take its instance from
+``dv/formal/gdf_fsm_formal_inst.svh``, which takes the inputs by name from the
+top's own signals and declares the outputs the tops use. ``evt_nbr_seen`` is
+left open there, so the solver drives it freely as it does every other input.
+
 A FIFO or queue property is stated on a tracked word. A free input ``watch``
 picks one write, the top records what that word must carry and how many words
 are ahead of it, and asserts what leaves when that count reaches zero. The

@@ -14,4 +14,5 @@ prep -top gdf_agc_lock_formal
 ../../rtl/gdf_gcl.v
 ../../rtl/gdf_fsm.v
 ../../rtl/include/gdf_defs.vh
+gdf_fsm_formal_inst.svh
 gdf_agc_lock_formal.sv

@@ -14,4 +14,5 @@ prep -top gdf_evq_bound_formal
 ../../rtl/gdf_fsm.v
 ../../rtl/gdf_chz_evq.v
 ../../rtl/include/gdf_defs.vh
+gdf_fsm_formal_inst.svh
 gdf_evq_bound_formal.sv

@@ -13,4 +13,5 @@ prep -top gdf_fsm_loss_formal
 ../../rtl/gdf_fsm.v
 ../../rtl/include/gdf_defs.vh
 gdf_fsm_loss_check.sv
+gdf_fsm_formal_inst.svh
 gdf_fsm_loss_formal.sv

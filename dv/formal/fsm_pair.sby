@@ -11,4 +11,5 @@ prep -top gdf_fsm_pair_formal
 [files]
 ../../rtl/gdf_fsm.v
 ../../rtl/include/gdf_defs.vh
+gdf_fsm_formal_inst.svh
 gdf_fsm_pair_formal.sv

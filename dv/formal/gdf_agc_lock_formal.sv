@@ -89,13 +89,11 @@ module gdf_agc_lock_formal (
     if (rst_n) assume (cfg_now == cfg_q);
   end
 
-  wire fsm_cmd_init, fsm_cmd_coarse, fsm_cmd_fine, fsm_cmd_hold, fsm_cmd_relock;
-  wire [1:0] fsm_cmd_relock_bw;
-  wire [23:0] fsm_cmd_stf_ts, fsm_cmd_ltf_ts;
-  wire fsm_rx_lock, fsm_rx_close, fsm_swap;
   wire [1:0] gcl_step;
   wire gcl_settle_busy, gcl_settle_done, gcl_settled, gcl_relock_done, gcl_relock_late;
   wire [1:0] gcl_strobe;
+
+  `include "gdf_fsm_formal_inst.svh"
 
   gdf_gcl #(
       .NUM_CHAINS(2)
@@ -103,7 +101,7 @@ module gdf_agc_lock_formal (
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (enable),
-      .clear         (fsm_swap),
+      .clear         (swap),
       .cfg_chain_mask(cfg_chain_mask),
       .cfg_bw        (cfg_bw),
       .cfg_settle    (cfg_settle),
@@ -118,14 +116,14 @@ module gdf_agc_lock_formal (
       .cfg_loop_small(cfg_loop_small),
       .cfg_track_en  (cfg_track_en),
       .ts_now        (ts_now),
-      .cmd_init      (fsm_cmd_init),
-      .cmd_coarse    (fsm_cmd_coarse),
-      .cmd_fine      (fsm_cmd_fine),
-      .cmd_hold      (fsm_cmd_hold),
-      .cmd_relock    (fsm_cmd_relock),
-      .cmd_relock_bw (fsm_cmd_relock_bw),
-      .cmd_stf_ts    (fsm_cmd_stf_ts),
-      .cmd_ltf_ts    (fsm_cmd_ltf_ts),
+      .cmd_init      (cmd_init),
+      .cmd_coarse    (cmd_coarse),
+      .cmd_fine      (cmd_fine),
+      .cmd_hold      (cmd_hold),
+      .cmd_relock    (cmd_relock),
+      .cmd_relock_bw (cmd_relock_bw),
+      .cmd_stf_ts    (cmd_stf_ts),
+      .cmd_ltf_ts    (cmd_ltf_ts),
       .short_valid   (short_valid),
       .adc_dbfs      (adc_dbfs),
       .p20_dbfs      (p20_dbfs),
@@ -153,96 +151,18 @@ module gdf_agc_lock_formal (
       .relock_late   (gcl_relock_late)
   );
 
-  gdf_fsm u_fsm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (enable),
-      .ts_now         (ts_now),
-      .cfg_band       (cfg_band),
-      .cfg_bw         (cfg_bw),
-      .cfg_dsss_en    (cfg_dsss_en),
-      .cfg_rifs_en    (cfg_rifs_en),
-      .cfg_color_en   (cfg_color_en),
-      .cfg_obss_en    (cfg_obss_en),
-      .cfg_bss_color  (cfg_bss_color),
-      .cfg_wdog       (cfg_wdog),
-      .cfg_sig_to     (cfg_sig_to),
-      .cfg_sfd_to     (cfg_sfd_to),
-      .cfg_hdr_to     (cfg_hdr_to),
-      .cfg_ign_max    (cfg_ign_max),
-      .cfg_rifs_range (cfg_rifs_range),
-      .cfg_rifs_wait  (cfg_rifs_wait),
-      .cfg_flush      (cfg_flush),
-      .cfg_decode_max (cfg_decode_max),
-      .cfg_obss_thresh(cfg_obss_thresh),
-      .evt_sat        (evt_sat),
-      .evt_detect     (evt_detect),
-      .evt_rise       (evt_rise),
-      .evt_loss       (evt_loss),
-      .evt_nbr_block  (evt_nbr_block),
-      .evt_nbr_quiet  (evt_nbr_quiet),
-      .ofd_detect     (ofd_detect),
-      .dss_detect     (dss_detect),
-      .short_valid    (short_valid),
-      .short_full     (short_full),
-      .p20_dbm        (p20_dbm),
-      .gcl_step       (gcl_step),
-      .gcl_settle_busy(gcl_settle_busy),
-      .gcl_settle_done(gcl_settle_done),
-      .gcl_settled    (gcl_settled),
-      .gcl_relock_done(gcl_relock_done),
-      .gcl_relock_late(gcl_relock_late),
-      .cmd_init       (fsm_cmd_init),
-      .cmd_coarse     (fsm_cmd_coarse),
-      .cmd_fine       (fsm_cmd_fine),
-      .cmd_hold       (fsm_cmd_hold),
-      .cmd_relock     (fsm_cmd_relock),
-      .cmd_relock_bw  (fsm_cmd_relock_bw),
-      .cmd_stf_ts     (fsm_cmd_stf_ts),
-      .cmd_ltf_ts     (fsm_cmd_ltf_ts),
-      .corr_restart   (),
-      .fb_valid       (fb_valid),
-      .fb_rx_num      (fb_rx_num),
-      .fb_kind        (fb_kind),
-      .fb_ok          (fb_ok),
-      .fb_format      (fb_format),
-      .fb_bw          (fb_bw),
-      .fb_bss_color   (fb_bss_color),
-      .fb_ppdu_end    (fb_ppdu_end),
-      .fb_field_end   (fb_field_end),
-      .rx_lock        (fsm_rx_lock),
-      .rx_lock_kind   (),
-      .rx_lock_ts     (),
-      .rx_lock_num    (),
-      .rx_close       (fsm_rx_close),
-      .rx_close_abort (),
-      .rx_close_ts    (),
-      .streams_idle   (streams_idle),
-      .evq_room       (evq_room),
-      .rx_start       (),
-      .rx_end         (),
-      .rx_end_reason  (),
-      .pd_busy        (),
-      .commit_pending (commit_pending),
-      .swap           (fsm_swap),
-      .state          (),
-      .rx_num         (),
-      .rx_open        (),
-      .cnt_inc        ()
-  );
-
   always @(posedge clk) begin
     if (rst_n) begin
-      p_lock_settled : assert (!fsm_rx_lock || gcl_settled);
+      p_lock_settled : assert (!rx_lock || gcl_settled);
       // the lock window runs from the rx_lock cycle to the cycle before rx_close
       p_no_strobe_in_window : assert (!(u_fsm.fsm_stream_open_q && (gcl_strobe != 2'b00)));
       h_open_state :
       assert (!u_fsm.fsm_stream_open_q || (u_fsm.fsm_state_q == 4'd6) ||
           (u_fsm.fsm_state_q == 4'd7) || (u_fsm.fsm_state_q == 4'd8) || (u_fsm.fsm_state_q == 4'd9));
-      h_cmd_fine : assert (!fsm_cmd_fine || (u_fsm.fsm_state_q == 4'd4));
-      h_cmd_coarse : assert (!fsm_cmd_coarse || (u_fsm.fsm_state_q == 4'd3));
-      h_cmd_init : assert (!fsm_cmd_init || (u_fsm.fsm_state_q == 4'd1));
-      h_open_hold : assert (!u_fsm.fsm_stream_open_q || fsm_cmd_hold);
+      h_cmd_fine : assert (!cmd_fine || (u_fsm.fsm_state_q == 4'd4));
+      h_cmd_coarse : assert (!cmd_coarse || (u_fsm.fsm_state_q == 4'd3));
+      h_cmd_init : assert (!cmd_init || (u_fsm.fsm_state_q == 4'd1));
+      h_open_hold : assert (!u_fsm.fsm_stream_open_q || cmd_hold);
       h_fine0 :
       assert (!(u_gcl.g_chain[0].u_chain.gcl_fine_s1 || u_gcl.g_chain[0].u_chain.gcl_fine_s2) ||
           !u_gcl.g_chain[0].u_chain.gcl_settled_q);

@@ -14,4 +14,5 @@ prep -top gdf_swap_idle_formal
 ../../rtl/gdf_chz_fifo.v
 ../../rtl/gdf_chz_out.v
 ../../rtl/include/gdf_defs.vh
+gdf_fsm_formal_inst.svh
 gdf_swap_idle_formal.sv
