@@ -41,8 +41,13 @@ for them by ``--groups datapath --count 2`` with seed ``gigue-dfe-redraw-2``.
 Row 38 narrows a zero replication below its register width, which the unit
 build refuses, so it left the table, and row 40 was drawn for it by
 ``--groups datapath --count 1`` with seed ``gigue-dfe-redraw-3``. Rows 38 and
-40 are reset or flush constants that the constant-load filter misses, because
-their replication count is an expression.
+40 are reset or flush constants whose replication count is an expression, which
+the constant-load filter of those draws missed. The filter now also takes a
+count in parentheses (``{(2 * OFD_LAG) {1'b0}}``), which leaves out 25 more
+lines of this revision, every one a zero fill, so a new draw would not take
+row 40. Row 40 is plainly a constant load, and it stays in the table because a
+row leaves only when it does not build or its line is gone. No other row of the
+table is a constant load by the new filter.
 
 Results
 -------

@@ -35,8 +35,10 @@ SKIP = re.compile(r"^\s*(//|`include|module|endmodule|input|output|parameter|loc
                   r"end|begin|else\s*begin|always|generate|endgenerate|genvar|integer|\)|\(|case|endcase|default)")
 
 
-# Lines that only load a constant are left out, because nearly all of them are reset values.
-CONSTANT_LOAD = re.compile(r"<=\s*(\{\s*\w+\s*\{\s*1'b[01]\s*\}\s*\}|[0-9]*'[bdh][0-9a-fA-F_]+|-?[0-9]+'s?d[0-9]+|[0-9]+)\s*;")
+# Lines that only load a constant are left out, because nearly all of them are reset values. The
+# replication count of a zero or ones fill may be a name or a parenthesized expression.
+CONSTANT_LOAD = re.compile(r"<=\s*(\{\s*(\w+|\([^{}]*\))\s*\{\s*1'b[01]\s*\}\s*\}|[0-9]*'[bdh][0-9a-fA-F_]+|"
+                           r"-?[0-9]+'s?d[0-9]+|[0-9]+)\s*;")
 
 
 def candidate_lines(unit):
