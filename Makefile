@@ -20,6 +20,7 @@ endif
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
+-include dv/eqy/eqy.mk
 -include dv/coverage/coverage.mk
 
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))

@@ -138,6 +138,42 @@ Assumptions and limits
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit is
   proven in ``swap_idle``.
 
+Equivalence of restructured RTL
+-------------------------------
+
+RTL that is restructured without a change of behaviour is proved equivalent to
+the revision before the change with eqy. ``make eqy-<proof>`` runs one proof of
+``dv/eqy`` and ``make eqy`` runs all of them. ``dv/eqy/run_eqy.sh`` takes
+``rtl/`` of ``EQY_BASE`` (by default commit ``89ecacf``, the revision before
+these changes) as the gold design, and a proof passes only when eqy proves
+every partition. Modules below the top that the change leaves alone are read as
+black boxes, and the script fails the proof when the file of such a module
+differs from ``EQY_BASE``. Partitions are taken per net. Without black boxes
+a whole unit takes long: ``gdf_pwr`` at one chain splits into 12,968
+partitions per bit or 2,696 per net, and the per-net run proved about one a
+second on a machine loaded at about 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - gold and gate
+     - result
+   * - ``evt``
+     - ``gdf_evt`` fed ``cfg_short_win``, against the new ``gdf_evt`` fed the
+       window clamped as ``gdf_pwr`` clamps it (``gdf_evt_gold.v`` and
+       ``gdf_evt_gate.v`` hold the two with the old ports)
+     - proved
+   * - ``pwr``, ``pwr_one_chain``
+     - ``gdf_pwr`` at four and one chains, engines, history, combiners and RAM
+       wrapper as black boxes, the new ``short_win`` output against the old
+       internal clamped window
+     - proved
+
+The ``evt`` and ``pwr`` proofs together cover the move of the window clamp
+from ``gdf_evt`` to ``gdf_pwr``, where ``gdf_top`` now hands ``short_win`` to
+``gdf_evt``. A copy with the clamp of ``gdf_pwr`` at 31 fails its proof.
+
 Concurrent checkers
 -------------------
 

@@ -16,7 +16,6 @@ module gdf_evt #(
     input  wire [            11:0] cfg_loss_thresh,
     input  wire [            15:0] cfg_loss_hold,
     input  wire [            11:0] cfg_nbr_margin,
-    input  wire [             5:0] cfg_short_win,
     input  wire                    ign_loss_en,
     input  wire [            11:0] ign_loss_dbm,
     input  wire [NUM_CHAINS*8-1:0] clip_count,
@@ -24,6 +23,7 @@ module gdf_evt #(
     input  wire                    settling,
     input  wire                    dc_load,
     input  wire                    short_valid,
+    input  wire [             5:0] short_win,
     input  wire [            11:0] p20_dbm,
     input  wire [            11:0] p20_old_dbm,
     input  wire [            95:0] sub_dbm,
@@ -38,9 +38,12 @@ module gdf_evt #(
     output wire [             3:0] cnt_inc
 );
 
-  // The shared include holds constants for every unit.
+  // The shared includes hold constants for every unit and the power unit's latencies.
   /* verilator lint_off UNUSEDPARAM */
   `include "gdf_defs.vh"
+  `include "gdf_chz_lat.vh"
+  `include "gdf_pwr_tab.vh"
+  `include "gdf_pwr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DB_W = GDF_DB_W;
@@ -61,7 +64,7 @@ module gdf_evt #(
   localparam integer NEAR_DROP = 44;  // q-dB, near a neighbour onset 11 dB under the margin
   localparam integer ONSET_WAIT = 4;  // short updates a rise waits out near an onset
   localparam integer ONSET_W = 3;
-  localparam integer FLIGHT = 27;  // cycles from meas_valid to short_valid in gdf_pwr
+  localparam integer FLIGHT = PWR_SHORT_LAT;
   localparam integer FLIGHT_W = 5;
   localparam integer LOAD_SPAN = 15;  // updates from a DC load to the first leg sample after it
   localparam integer LOAD_W = 6;
@@ -89,8 +92,7 @@ module gdf_evt #(
   // stays in the window until the window holds only leg samples whose oldest tap follows it,
   // that is for the window length plus LOAD_SPAN updates. The blank counts them down.
   reg [LOAD_W-1:0] evt_load_cnt;
-  wire [LOAD_W-1:0] evt_win = (cfg_short_win < 6'd4) ? 6'd4 :
-      (cfg_short_win > 6'd32) ? 6'd32 : cfg_short_win;
+  wire [LOAD_W-1:0] evt_win = short_win;
   wire evt_load_blank = dc_load | (evt_load_cnt != {LOAD_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin

@@ -26,6 +26,7 @@ module gdf_pwr #(
     input  wire [              23:0] hist_ts,
     output wire                      hist_done,
     output wire [ NUM_CHAINS*12-1:0] hist_dbfs,
+    output wire [               5:0] short_win,
     output wire                      short_valid,
     output wire [ NUM_CHAINS*12-1:0] adc_dbfs,
     output wire [ NUM_CHAINS*12-1:0] p20_dbfs,
@@ -76,6 +77,7 @@ module gdf_pwr #(
   // CONFIGURATION
   wire [5:0] pwr_win = (cfg_short_win < 6'd4) ? 6'd4 :
       (cfg_short_win > 6'd32) ? 6'd32 : cfg_short_win;
+  assign short_win = pwr_win;
   wire [5:0] pwr_long_win = (cfg_long_win < LAT_BLOCKS[5:0] + 6'd2) ? LAT_BLOCKS[5:0] + 6'd2 :
       cfg_long_win;
   wire [5:0] pwr_ring = pwr_long_win - LAT_BLOCKS[5:0];
@@ -409,9 +411,9 @@ module gdf_pwr #(
 
   reg [4:0] pwr_clear_age;  // cycles since the last clear, saturating
 
-  // An update committed up to 26 cycles after a clear had its meas_valid before the clear, so
-  // it is stored and reported as not full.
-  wire pwr_clear_recent = clear || (pwr_clear_age < 5'd26);
+  // An update committed up to PWR_COMMIT_LAT cycles after a clear had its meas_valid before the
+  // clear, so it is stored and reported as not full.
+  wire pwr_clear_recent = clear || (pwr_clear_age < PWR_COMMIT_LAT[4:0]);
   wire [3:0] pwr_chain_full = pwr_meas_full_stage & pwr_sco_side[11:8];
   assign pwr_update_full = ((pwr_chain_full & pwr_active) == pwr_active) && !pwr_clear_recent;
 

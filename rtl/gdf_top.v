@@ -175,6 +175,7 @@ module gdf_top #(
   wire chz_streams_idle;
 
   wire pwr_short_valid;
+  wire [5:0] pwr_short_win;
   wire [N*12-1:0] pwr_adc_dbfs;
   wire [N*12-1:0] pwr_p20_dbfs;
   wire [11:0] pwr_p20_dbm;
@@ -383,6 +384,7 @@ module gdf_top #(
       .hist_ts        (gcl_hist_ts),
       .hist_done      (pwr_hist_done),
       .hist_dbfs      (pwr_hist_dbfs),
+      .short_win      (pwr_short_win),
       .short_valid    (pwr_short_valid),
       .adc_dbfs       (pwr_adc_dbfs),
       .p20_dbfs       (pwr_p20_dbfs),
@@ -416,7 +418,6 @@ module gdf_top #(
       .cfg_loss_thresh (cfg_loss_thresh),
       .cfg_loss_hold   (cfg_loss_hold),
       .cfg_nbr_margin  (cfg_nbr_margin),
-      .cfg_short_win   (cfg_short_win),
       .ign_loss_en     (fsm_ign_loss_en),
       .ign_loss_dbm    (fsm_ign_loss_dbm),
       .clip_count      (adc_clip_count),
@@ -424,6 +425,7 @@ module gdf_top #(
       .settling        (gcl_settle_busy),
       .dc_load         (|adc_dc_load),
       .short_valid     (pwr_short_valid),
+      .short_win       (pwr_short_win),
       .p20_dbm         (pwr_p20_dbm),
       .p20_old_dbm     (pwr_p20_old_dbm),
       .sub_dbm         (pwr_sub_dbm),

@@ -156,14 +156,14 @@ gains or two DC estimates. They leave the saturation mask and the neighbour
 block alone, so a neighbour hit on such a window still blocks.
 
 - The write blank *wb*\ (*c*) = ``gain_write`` | ``settling`` | (*f*\ (*c*)
-  != 0). The 5-bit count *f* loads 27 in every cycle with ``gain_write`` or
-  ``settling`` and counts down to 0 otherwise. Updates of ``gdf_pwr`` taken
+  != 0). The 5-bit count *f* loads ``PWR_SHORT_LAT`` (27) in every cycle with
+  ``gain_write`` or ``settling`` and counts down to 0 otherwise. Updates of ``gdf_pwr`` taken
   before a write leave it up to 27 cycles later with full windows of the old
   gain, after a settle shorter than that as well. Later updates were emptied
   by the restart at the settle.
 - The load blank *lb*\ (*c*) = ``dc_load`` | (*b*\ (*c*) != 0). The 6-bit
   count *b* is cleared by ``clear``, loads *W* + 15 on ``dc_load``
-  (*W* = ``cfg_short_win`` clamped to [4, 32]) and counts down on
+  (*W* = ``short_win``, the window of ``gdf_pwr``) and counts down on
   ``short_valid``. The load of ``gdf_adc`` does not restart the windows. A
   window is clean of it once its oldest leg sample has its oldest tap after
   the load, *E* + 16 (*W* - 1) cycles after it (*E* = 225, see the power
@@ -193,8 +193,8 @@ A 7-bit count *w* therefore holds the rise off:
 *w* resets to 82. The first 82 samples after the last cycle with a write, a
 settle or the load blank have *a* = 0, so the first sample that can raise ``rise`` has its
 reference at least two updates after that cycle, past the update in flight.
-The count depends on the ``gdf_pwr`` pipeline (``short_valid`` 27 cycles after
-``meas_valid``), not on the leg response. Detect and loss do not wait.
+The count depends on the ``gdf_pwr`` pipeline (``short_valid``
+``PWR_SHORT_LAT`` = 27 cycles after ``meas_valid``), not on the leg response. Detect and loss do not wait.
 
 Loss
 ----

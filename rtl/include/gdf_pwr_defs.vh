@@ -4,3 +4,12 @@
 // FILL LATENCY
 // Cycles from the ADC port to the first leg sample whose oldest tap is at a given ADC time.
 localparam integer PWR_FILL_LAT = GDF_ADC_LAT + GDF_MEAS_TREE_LAT + PWR_SPAN_OLD;
+
+// SHORT UPDATE LATENCY
+// Cycles from meas_valid to the commit of a short update in gdf_pwr: the sequencer start, the
+// eight leg slots ahead of the ADC stream, engine stages s1 to s3, the log converter, the combiner
+// input register, the combiner and the staging register. short_valid follows one cycle later.
+localparam integer PWR_LOG_LAT = 5;  // gdf_pwr_log
+localparam integer PWR_COMB_LAT = 7;  // gdf_pwr_comb, two log-adds and the mean
+localparam integer PWR_COMMIT_LAT = 1 + GDF_LEGS + 3 + PWR_LOG_LAT + 1 + PWR_COMB_LAT + 1;
+localparam integer PWR_SHORT_LAT = PWR_COMMIT_LAT + 1;

@@ -9,7 +9,11 @@ constexpr uint32_t kNbrQuiet = 8;  // short updates below the margin before nbr_
 constexpr uint32_t kRiseWait = 82;  // short updates after a settle before a rise can be taken
 constexpr int kNearDrop = 44;  // q-dB under the margin at which a neighbour is near an onset
 constexpr uint32_t kOnsetWait = 4;  // near updates a rise waits out
-constexpr uint32_t kFlight = 27;  // gdf_pwr latency from meas_valid to short_valid
+// gdf_pwr from meas_valid to short_valid: the sequencer start, eight leg slots, three engine
+// stages, the log converter, the combiner input register, the combiner, the commit and the output
+constexpr uint32_t kPwrLogLat = 5;  // PWR_LOG_LAT
+constexpr uint32_t kPwrCombLat = 7;  // PWR_COMB_LAT
+constexpr uint32_t kPwrShortLat = 1 + 8 + 3 + kPwrLogLat + 1 + kPwrCombLat + 2;  // PWR_SHORT_LAT
 constexpr uint32_t kLoadSpan = 15;  // updates from a DC load to the first leg sample after it
 }  // namespace
 
@@ -143,7 +147,7 @@ void EvtModel::step(const EvtIn &in) {
     --rise_wait_;
 
   if (in.gain_write || in.settling)
-    flight_count_ = kFlight;
+    flight_count_ = kPwrShortLat;
   else if (flight_count_ != 0)
     --flight_count_;
   if (in.clear)

@@ -37,7 +37,9 @@ struct Bench {
     d.cfg_loss_thresh = in.cfg.loss_thresh & 0xFFF;
     d.cfg_loss_hold = in.cfg.loss_hold;
     d.cfg_nbr_margin = in.cfg.nbr_margin & 0xFFF;
-    d.cfg_short_win = in.cfg.short_win & 0x3F;
+    // the window as gdf_pwr clamps it
+    const uint32_t win = in.cfg.short_win & 0x3F;
+    d.short_win = win < 4 ? 4 : (win > 32 ? 32 : win);
     uint32_t clips = 0;
     for (int n = 0; n < 4; ++n) clips |= (in.clip_count[n] & 0xFF) << (8 * n);
     d.clip_count = tb::chains_only(clips, 8);

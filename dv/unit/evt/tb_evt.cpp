@@ -25,6 +25,9 @@ void check(bool ok, const std::string &msg) {
 int sx12(uint32_t v) { return (v & 0x800) ? (int)(v & 0xFFF) - 4096 : (int)(v & 0xFFF); }
 uint32_t tc12(int v) { return (uint32_t)v & 0xFFFu; }
 
+// SHORT_WIN as gdf_pwr clamps it before handing it on
+uint32_t clamp_win(uint32_t win) { return win < 4 ? 4 : win > 32 ? 32 : win; }
+
 // INPUTS OF ONE CYCLE
 struct In {
   bool enable = true, clear = false;
@@ -60,7 +63,7 @@ struct Model {
     bool ok = x.enable && !x.clear;
     bool write_blank = x.gain_write || x.settling || flight != 0;
     bool load_blank = x.dc_load || load != 0;
-    uint32_t win = x.win < 4 ? 4 : x.win > 32 ? 32 : x.win;
+    uint32_t win = clamp_win(x.win);
     // Stage 2 decisions from the stage 1 registers and this cycle's configuration.
     uint32_t inch = (1u << (1u << x.bw)) - 1u;
     bool over = false, refill_over = false, over_old = false, near = false;
@@ -173,7 +176,7 @@ void apply(const In &x) {
   dut->gain_write = x.gain_write;
   dut->settling = x.settling;
   dut->dc_load = x.dc_load;
-  dut->cfg_short_win = x.win;
+  dut->short_win = clamp_win(x.win);
   dut->short_valid = x.short_valid;
   dut->p20_dbm = tc12(x.p20);
   dut->p20_old_dbm = tc12(x.old);
@@ -651,7 +654,7 @@ void test_load_blank() {
     x.win = win;
     x.hold = 0;
     x.p20 = x.det + 10;
-    uint32_t blank = (win < 4 ? 4 : win > 32 ? 32 : win) + 15;
+    uint32_t blank = clamp_win(win) + 15;
     for (int i = 0; i < 16 * 100; ++i) {
       x.short_valid = (i % 16) == 0;
       cycle(x);

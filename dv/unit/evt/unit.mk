@@ -13,7 +13,7 @@ EVT_VFLAGS := --cc --exe --build -j 2 --assert -Wall -Wno-SYNCASYNCNET \
 
 .PHONY: unit-evt unit-evt-build unit-evt-lint
 
-$(EVT_BUILD)/Vgdf_evt: $(EVT_RTL) $(EVT_SVA) $(EVT_TB) $(ROOT)/rtl/include/gdf_defs.vh
+$(EVT_BUILD)/Vgdf_evt: $(EVT_RTL) $(EVT_SVA) $(EVT_TB) $(wildcard $(ROOT)/rtl/include/*.vh)
 	mkdir -p $(EVT_BUILD)
 	verilator $(EVT_VFLAGS) -Mdir $(EVT_BUILD) $(EVT_RTL) $(EVT_SVA) $(EVT_TB) \
 	  -o Vgdf_evt >$(EVT_BUILD)/build.log

@@ -148,6 +148,7 @@ int main(int argc, char **argv) {
   uint64_t missing_long = 0, extra_long = 0;
   uint64_t offsets_shown = 0;  // write offsets already reported in the rho phase mode
   uint64_t mism_short = 0, mism_long = 0, mism_hist = 0, n_short = 0, n_long = 0, n_hist = 0;
+  uint64_t mism_win = 0;
   int64_t settle_left[kN] = {0, 0, 0, 0};
   bool end_pulse[kN] = {};
   double gain_lin[kN];
@@ -564,6 +565,8 @@ int main(int argc, char **argv) {
     dut.eval();
     dut.clk = 0;
     dut.eval();
+    // the clamped short window that gdf_evt takes
+    if (dut.short_win != w) ++mism_win;
     (void)long_lat;
   }
 
@@ -576,6 +579,7 @@ int main(int argc, char **argv) {
               ", long_valid with no block due %" PRIu64 "\n", n_long, mism_long, missing_long, extra_long);
   std::printf("history requests compared %" PRIu64 ", mismatches %" PRIu64 " (target 0), latency %" PRId64 " cycles\n",
               n_hist, mism_hist, hist_lat);
+  std::printf("cycles with short_win other than SHORT_WIN clamped to [4, 32]: %" PRIu64 " (target 0)\n", mism_win);
   std::printf("float estimate, p20 dBFS per chain: max error %.3f dB over %" PRIu64 " updates (target <= 0.25)\n",
               max_fp_err_chain, fp_short_checked);
   std::printf("float estimate, combined p20 dBm: max error %.3f dB (target <= 0.50)\n", max_fp_err_comb);
@@ -583,7 +587,7 @@ int main(int argc, char **argv) {
               max_fp_err_long, fp_long_checked);
   bool fp_ok = max_fp_err_chain <= 0.25 && max_fp_err_comb <= 0.5 && max_fp_err_long <= 0.5 && fp_short_checked > 100 &&
                fp_long_checked > 10;
-  bool pass = fp_ok && mism_short == 0 && mism_long == 0 && mism_hist == 0 && n_short > 100 && n_long > 50 && n_hist > 10 &&
+  bool pass = fp_ok && mism_short == 0 && mism_long == 0 && mism_hist == 0 && mism_win == 0 && n_short > 100 && n_long > 50 && n_hist > 10 &&
               model.short_out.size() <= 4 && lat_const;
   if (step_mode) {
     double swing = ed_max - ed_min;
