@@ -9,6 +9,48 @@
 
 namespace tb {
 
+// TRAINING PATTERN
+// 16 samples of unit variance; returns the largest magnitude of either part.
+inline double draw_pattern(std::mt19937_64 &rng, double *pattern_i, double *pattern_q) {
+  double peak = 0;
+  for (int k = 0; k < 16; ++k) {
+    pattern_i[k] = std::normal_distribution<double>(0, 1)(rng);
+    pattern_q[k] = std::normal_distribution<double>(0, 1)(rng);
+    peak = std::max(peak, std::max(std::fabs(pattern_i[k]), std::fabs(pattern_q[k])));
+  }
+  return peak;
+}
+
+// One 4-bit template entry of a pattern sample, the peak at 7.
+inline uint8_t template_entry(double i, double q, double peak) {
+  const int ti = static_cast<int>(std::lround(i / peak * 7));
+  const int tq = static_cast<int>(std::lround(q / peak * 7));
+  return static_cast<uint8_t>((ti & 0xF) | ((tq & 0xF) << 4));
+}
+
+// DETECTOR INPUTS
+// The ports that gdf_ofd and gdf_dss share.
+template <typename Dut>
+inline void drive_common(Dut &d, const gdf::ctl::DetIn &in) {
+  d.enable = in.enable;
+  d.clear = in.clear;
+  d.restart = in.restart;
+  d.cfg_chain_mask = in.chain_mask;
+  d.meas_valid = in.meas_valid;
+  uint64_t mi = 0, mq = 0;
+  uint32_t rho = 0, settling = 0;
+  for (int c = 0; c < 4; ++c) {
+    mi = put64(mi, 16 * c, 16, static_cast<uint32_t>(in.meas_i[c]) & 0xFFFF);
+    mq = put64(mq, 16 * c, 16, static_cast<uint32_t>(in.meas_q[c]) & 0xFFFF);
+    rho |= (in.rho[c] & 0xFF) << (8 * c);
+    settling |= (in.settling[c] ? 1u : 0u) << c;
+  }
+  d.meas_p20_i = chains_only(mi, 16);
+  d.meas_p20_q = chains_only(mq, 16);
+  d.rho = chains_only(rho, 8);
+  d.settling = chains_only(settling, 1);
+}
+
 // Measurement leg samples for both detectors: noise, a 16-sample periodic
 // training field or Barker-spread symbols, with gain writes and restarts.
 class DetTraffic {
@@ -26,21 +68,16 @@ class DetTraffic {
     base.dss_syms = chance(rng_, 0.8) ? rand_int(rng_, 0, 5) : rand_int(rng_, 0, 15);
 
     // training pattern and its 4-bit template
-    double peak = 0;
-    for (int k = 0; k < 16; ++k) {
-      pattern_i_[k] = std::normal_distribution<double>(0, 1)(rng_);
-      pattern_q_[k] = std::normal_distribution<double>(0, 1)(rng_);
-      peak = std::max(peak, std::max(std::fabs(pattern_i_[k]), std::fabs(pattern_q_[k])));
-    }
+    const double peak = draw_pattern(rng_, pattern_i_.data(), pattern_q_.data());
     const bool matched = chance(rng_, 0.8);
     for (int k = 0; k < 16; ++k) {
-      int ti = static_cast<int>(std::lround(pattern_i_[k] / peak * 7));
-      int tq = static_cast<int>(std::lround(pattern_q_[k] / peak * 7));
-      if (!matched) {
-        ti = rand_int(rng_, -8, 7);
-        tq = rand_int(rng_, -8, 7);
+      if (matched) {
+        base.ofd_tmpl[k] = template_entry(pattern_i_[k], pattern_q_[k], peak);
+      } else {
+        const int ti = rand_int(rng_, -8, 7);
+        const int tq = rand_int(rng_, -8, 7);
+        base.ofd_tmpl[k] = static_cast<uint8_t>((ti & 0xF) | ((tq & 0xF) << 4));
       }
-      base.ofd_tmpl[k] = static_cast<uint8_t>((ti & 0xF) | ((tq & 0xF) << 4));
     }
     for (int c = 0; c < gdf::ctl::kChains; ++c) {
       gain_[c] = std::pow(10.0, rand_int(rng_, -12, 0) / 20.0);

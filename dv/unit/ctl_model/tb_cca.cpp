@@ -45,23 +45,10 @@ struct Bench {
   void reset(tb::Result &result) {
     CcaIn idle;
     drive(idle);
-    dut->clk = 0;
-    dut->rst_n = 1;
-    dut->eval();
-    dut->rst_n = 0;
-    dut->eval();
-    for (int i = 0; i < 3; ++i) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-    }
-    dut->clk = 0;
-    dut->eval();
+    tb::hold_reset(*dut);
     model.reset();
     compare(result);
-    dut->rst_n = 1;
-    dut->eval();
+    tb::release_reset(*dut);
   }
 
   void compare(tb::Result &result) {

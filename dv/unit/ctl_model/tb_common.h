@@ -95,6 +95,32 @@ class Result {
   std::string first_;
 };
 
+// RESET
+// Reset asserted with the clock low and held over three rising edges. The reset stays asserted,
+// so that the caller can compare the reset values before release_reset().
+template <typename Dut>
+inline void hold_reset(Dut &dut) {
+  dut.clk = 0;
+  dut.rst_n = 1;
+  dut.eval();
+  dut.rst_n = 0;
+  dut.eval();
+  for (int i = 0; i < 3; ++i) {
+    dut.clk = 0;
+    dut.eval();
+    dut.clk = 1;
+    dut.eval();
+  }
+  dut.clk = 0;
+  dut.eval();
+}
+
+template <typename Dut>
+inline void release_reset(Dut &dut) {
+  dut.rst_n = 1;
+  dut.eval();
+}
+
 inline int rand_int(std::mt19937_64 &rng, int lo, int hi) {
   return std::uniform_int_distribution<int>(lo, hi)(rng);
 }

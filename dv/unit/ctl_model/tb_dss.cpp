@@ -29,45 +29,16 @@ struct Bench {
 
   void drive(const DetIn &in) {
     Vgdf_dss &d = *dut;
-    d.enable = in.enable;
-    d.clear = in.clear;
-    d.restart = in.restart;
-    d.cfg_chain_mask = in.chain_mask;
+    tb::drive_common(d, in);
     d.cfg_dss_thresh = in.dss_thresh;
     d.cfg_dss_syms = in.dss_syms;
-    d.meas_valid = in.meas_valid;
-    uint64_t mi = 0, mq = 0;
-    uint32_t rho = 0, settling = 0;
-    for (int c = 0; c < 4; ++c) {
-      mi = tb::put64(mi, 16 * c, 16, static_cast<uint32_t>(in.meas_i[c]) & 0xFFFF);
-      mq = tb::put64(mq, 16 * c, 16, static_cast<uint32_t>(in.meas_q[c]) & 0xFFFF);
-      rho |= (in.rho[c] & 0xFF) << (8 * c);
-      settling |= (in.settling[c] ? 1u : 0u) << c;
-    }
-    d.meas_p20_i = tb::chains_only(mi, 16);
-    d.meas_p20_q = tb::chains_only(mq, 16);
-    d.rho = tb::chains_only(rho, 8);
-    d.settling = tb::chains_only(settling, 1);
   }
 
   void reset() {
     DetIn idle;
     drive(idle);
-    dut->clk = 0;
-    dut->rst_n = 1;
-    dut->eval();
-    dut->rst_n = 0;
-    dut->eval();
-    for (int i = 0; i < 3; ++i) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-    }
-    dut->clk = 0;
-    dut->eval();
-    dut->rst_n = 1;
-    dut->eval();
+    tb::hold_reset(*dut);
+    tb::release_reset(*dut);
     model.reset();
   }
 

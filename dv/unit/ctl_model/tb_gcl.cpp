@@ -104,21 +104,8 @@ struct Bench {
   void reset() {
     GclIn idle;
     drive(idle);
-    dut->clk = 0;
-    dut->rst_n = 1;
-    dut->eval();
-    dut->rst_n = 0;
-    dut->eval();
-    for (int i = 0; i < 3; ++i) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-    }
-    dut->clk = 0;
-    dut->eval();
-    dut->rst_n = 1;
-    dut->eval();
+    tb::hold_reset(*dut);
+    tb::release_reset(*dut);
     model.reset();
   }
 

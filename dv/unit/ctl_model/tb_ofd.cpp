@@ -29,49 +29,20 @@ struct Bench {
 
   void drive(const DetIn &in) {
     Vgdf_ofd &d = *dut;
-    d.enable = in.enable;
-    d.clear = in.clear;
-    d.restart = in.restart;
-    d.cfg_chain_mask = in.chain_mask;
+    tb::drive_common(d, in);
     d.cfg_ofd_win = in.ofd_win;
     d.cfg_ofd_plateau = in.ofd_plateau;
     d.cfg_ofd_peaks = in.ofd_peaks;
     d.cfg_ofd_thresh = in.ofd_thresh;
     d.cfg_ofd_xthresh = in.ofd_xthresh;
     for (int k = 0; k < 16; ++k) tb::put_field(d.cfg_ofd_tmpl, 8 * k, 8, in.ofd_tmpl[k]);
-    d.meas_valid = in.meas_valid;
-    uint64_t mi = 0, mq = 0;
-    uint32_t rho = 0, settling = 0;
-    for (int c = 0; c < 4; ++c) {
-      mi = tb::put64(mi, 16 * c, 16, static_cast<uint32_t>(in.meas_i[c]) & 0xFFFF);
-      mq = tb::put64(mq, 16 * c, 16, static_cast<uint32_t>(in.meas_q[c]) & 0xFFFF);
-      rho |= (in.rho[c] & 0xFF) << (8 * c);
-      settling |= (in.settling[c] ? 1u : 0u) << c;
-    }
-    d.meas_p20_i = tb::chains_only(mi, 16);
-    d.meas_p20_q = tb::chains_only(mq, 16);
-    d.rho = tb::chains_only(rho, 8);
-    d.settling = tb::chains_only(settling, 1);
   }
 
   void reset() {
     DetIn idle;
     drive(idle);
-    dut->clk = 0;
-    dut->rst_n = 1;
-    dut->eval();
-    dut->rst_n = 0;
-    dut->eval();
-    for (int i = 0; i < 3; ++i) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-    }
-    dut->clk = 0;
-    dut->eval();
-    dut->rst_n = 1;
-    dut->eval();
+    tb::hold_reset(*dut);
+    tb::release_reset(*dut);
     model.reset();
   }
 
@@ -148,19 +119,11 @@ int run_settle(const std::string &name) {
   Bench bench;
   bench.reset();
   std::mt19937_64 rng(7);
-  double pattern_i[16], pattern_q[16], peak = 0;
-  for (int k = 0; k < 16; ++k) {
-    pattern_i[k] = std::normal_distribution<double>(0, 1)(rng);
-    pattern_q[k] = std::normal_distribution<double>(0, 1)(rng);
-    peak = std::max(peak, std::max(std::fabs(pattern_i[k]), std::fabs(pattern_q[k])));
-  }
+  double pattern_i[16], pattern_q[16];
+  const double peak = tb::draw_pattern(rng, pattern_i, pattern_q);
   DetIn base;
   base.enable = true;
-  for (int k = 0; k < 16; ++k) {
-    const int ti = static_cast<int>(std::lround(pattern_i[k] / peak * 7));
-    const int tq = static_cast<int>(std::lround(pattern_q[k] / peak * 7));
-    base.ofd_tmpl[k] = static_cast<uint8_t>((ti & 0xF) | ((tq & 0xF) << 4));
-  }
+  for (int k = 0; k < 16; ++k) base.ofd_tmpl[k] = tb::template_entry(pattern_i[k], pattern_q[k], peak);
   base.rho.fill(40);
   const int deltas[] = {0, -6, 6, -12, 9, 1, -1};
   const char *sweep = std::getenv("CTLM_OFD_OFFSET");
@@ -196,19 +159,11 @@ int run_coarse(const std::string &name) {
   Bench bench;
   bench.reset();
   std::mt19937_64 rng(11);
-  double pattern_i[16], pattern_q[16], peak = 0;
-  for (int k = 0; k < 16; ++k) {
-    pattern_i[k] = std::normal_distribution<double>(0, 1)(rng);
-    pattern_q[k] = std::normal_distribution<double>(0, 1)(rng);
-    peak = std::max(peak, std::max(std::fabs(pattern_i[k]), std::fabs(pattern_q[k])));
-  }
+  double pattern_i[16], pattern_q[16];
+  const double peak = tb::draw_pattern(rng, pattern_i, pattern_q);
   DetIn base;
   base.enable = true;
-  for (int k = 0; k < 16; ++k) {
-    const int ti = static_cast<int>(std::lround(pattern_i[k] / peak * 7));
-    const int tq = static_cast<int>(std::lround(pattern_q[k] / peak * 7));
-    base.ofd_tmpl[k] = static_cast<uint8_t>((ti & 0xF) | ((tq & 0xF) << 4));
-  }
+  for (int k = 0; k < 16; ++k) base.ofd_tmpl[k] = tb::template_entry(pattern_i[k], pattern_q[k], peak);
   int rho = 60;
   uint64_t rises = 0;
   bool prev = false;

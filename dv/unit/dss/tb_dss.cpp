@@ -10,6 +10,9 @@
 #include "verilated.h"
 
 using det::cplx;
+using det::fail;
+using det::pass;
+using det::pct;
 using det::wave;
 
 namespace {
@@ -22,81 +25,22 @@ constexpr int kStepPre = 41;
 constexpr int kStepPost = 39;
 constexpr uint64_t kWatchdog = 60000000;
 constexpr double kLockLimit = 23.0 * 320;  // DSSS lock limit of the requirements, cycles
+constexpr double kCfoMax = 60e3;
 
 struct Sim : det::Bench<Vgdf_dss, kChains, kPeriod, kWatchdog> {
-  int rho[kChains] = {60, 60, 60, 60};
-
   Sim() {
-    m->clk = 0;
-    m->rst_n = 0;
-    m->enable = 1;
-    m->clear = 0;
-    m->restart = 0;
-    m->cfg_chain_mask = 0xF;
     m->cfg_dss_thresh = 48;
     m->cfg_dss_syms = 4;
-    m->meas_valid = 0;
-    m->settling = 0;
-    drive_rho();
-    for (int i = 0; i < 4; ++i) tick();
-    m->rst_n = 1;
-    for (int i = 0; i < 4; ++i) tick();
-  }
-
-  void drive_rho() {
-    uint32_t r = 0;
-    for (int c = 0; c < kChains; ++c) r |= static_cast<uint32_t>(rho[c] & 0xFF) << (8 * c);
-    m->rho = r;
+    leave_reset();
   }
 };
 
-struct Scene {
-  std::mt19937_64 rng;
-  double amp[kChains];
-  double phase[kChains];
-  double cfo;
-  explicit Scene(uint64_t seed) : rng(seed) {}
-  void draw(double base) {
-    std::uniform_real_distribution<double> u(0, 1);
-    for (int c = 0; c < kChains; ++c) {
-      amp[c] = base * std::pow(10.0, (u(rng) * 12.0 - 6.0) / 20.0);
-      phase[c] = u(rng) * 2 * det::kPi;
-    }
-    cfo = (u(rng) * 2 - 1) * 60e3;
-  }
-};
-
-void build(Scene& s, const wave& sig, int lead, double snr_db, wave out[kChains]) {
-  for (int c = 0; c < kChains; ++c) {
-    wave w(lead, cplx(0, 0));
-    for (auto v : sig) w.push_back(v);
-    det::rotate(w, s.cfo, s.phase[c]);
-    for (auto& v : w) v *= s.amp[c];
-    det::add_noise(w, s.amp[c] * std::pow(10.0, -snr_db / 20.0), s.rng);
-    out[c] = w;
-  }
-}
-
-double pct(std::vector<double> v, double p) {
-  if (v.empty()) return -1;
-  std::sort(v.begin(), v.end());
-  return v[static_cast<size_t>(p * (v.size() - 1))];
-}
-
-int fail(const char* name, const std::string& why) {
-  std::printf("FAIL %s: %s\n", name, why.c_str());
-  return 1;
-}
-
-int pass(const char* name) {
-  std::printf("PASS %s\n", name);
-  return 0;
-}
+using Scene = det::Scene<kChains>;
 
 // SYNC at 10 dB SNR after a noise lead, four chains with different gains and a CFO.
 int test_detect(const char* name, double snr_db, int packets) {
   Sim sim;
-  Scene sc(0xd551);
+  Scene sc(0xd551, kCfoMax);
   std::vector<double> lat;
   int bad = 0;
   for (int p = 0; p < packets; ++p) {
@@ -104,14 +48,12 @@ int test_detect(const char* name, double snr_db, int packets) {
     wave sig = det::dsss_dbpsk(40, sc.rng, (sc.rng() % 11) * 0.1);
     int lead = 10 + static_cast<int>(sc.rng() % 50);
     wave w[kChains];
-    build(sc, sig, lead, snr_db, w);
+    det::build(sc, sig, lead, 0, snr_db, w);
     sim.restart();
     int r0 = sim.rises;
     uint64_t start = 0;
     for (size_t n = 0; n < w[0].size(); ++n) {
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
-      uint64_t t = sim.sample(x);
+      uint64_t t = sim.sample_at(w, n);
       if (static_cast<int>(n) == lead) start = t;
     }
     if (sim.rises == r0 || sim.last_rise - 1 < static_cast<int64_t>(start)) {
@@ -131,33 +73,13 @@ int test_detect(const char* name, double snr_db, int packets) {
 
 int test_noise(const char* name, uint64_t cycles) {
   Sim sim;
-  std::mt19937_64 rng(0xd552);
-  sim.restart();
-  uint64_t end = sim.cyc + cycles;
-  uint64_t half = sim.cyc + cycles / 2;
-  int falses = 0;
-  while (sim.cyc < end) {
-    double sigma = (sim.cyc < half) ? 600.0 : 20.0;
-    std::normal_distribution<double> g(0.0, sigma / std::sqrt(2.0));
-    cplx x[kChains];
-    for (int c = 0; c < kChains; ++c) x[c] = cplx(g(rng), g(rng));
-    int r0 = sim.rises;
-    sim.sample(x);
-    if (sim.rises != r0) {
-      ++falses;
-      sim.restart();
-    }
-  }
-  std::printf("%s: %llu cycles of noise (rms 600 then 20 LSB), false detects %d\n", name,
-              static_cast<unsigned long long>(cycles), falses);
-  if (falses > 5) return fail(name, "more than five false detects");
-  return pass(name);
+  return det::noise_test(name, sim, 0xd552, cycles);
 }
 
 // OFDM packets (STF and random symbols) at 10 dB SNR must not read as DSSS.
 int test_ofdm_reject(const char* name) {
   Sim sim;
-  Scene sc(0xd553);
+  Scene sc(0xd553, kCfoMax);
   int hits = 0;
   const int packets = 100;
   for (int p = 0; p < packets; ++p) {
@@ -166,14 +88,10 @@ int test_ofdm_reject(const char* name) {
     wave more = det::ofdm_symbols(20, sc.rng);
     sig.insert(sig.end(), more.begin(), more.end());
     wave w[kChains];
-    build(sc, sig, 10, 10.0, w);
+    det::build(sc, sig, 10, 0, 10.0, w);
     sim.restart();
     int r0 = sim.rises;
-    for (size_t n = 0; n < w[0].size(); ++n) {
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
-      sim.sample(x);
-    }
+    for (size_t n = 0; n < w[0].size(); ++n) sim.sample_at(w, n);
     if (sim.rises != r0) ++hits;
   }
   std::printf("%s: %d OFDM packets of 88 us, DSSS detects %d\n", name, packets, hits);
@@ -183,19 +101,14 @@ int test_ofdm_reject(const char* name) {
 
 int test_restart(const char* name) {
   Sim sim;
-  Scene sc(0xd554);
+  Scene sc(0xd554, kCfoMax);
   sc.draw(2000);
   wave sig = det::dsss_dbpsk(100, sc.rng);
   wave w[kChains];
-  build(sc, sig, 0, 20.0, w);
+  det::build(sc, sig, 0, 0, 20.0, w);
   sim.restart();
   size_t n = 0;
-  auto feed = [&](bool rs) {
-    cplx x[kChains];
-    for (int c = 0; c < kChains; ++c) x[c] = w[c][n % w[c].size()];
-    ++n;
-    return sim.sample(x, rs);
-  };
+  auto feed = [&](bool rs) { return sim.sample_at(w, n++ % w[0].size(), rs); };
   while (n < 400 && !sim.m->detect) feed(false);
   if (!sim.m->detect) return fail(name, "no detection on a clean SYNC");
   sim.restart();
@@ -237,7 +150,7 @@ int test_restart(const char* name) {
 // and the write may cost no more than the symbols its blank keeps from being evaluated.
 int test_gain_step(const char* name, int step_db, int lead, int write_sample) {
   Sim sim;
-  Scene sc(0xd555 + static_cast<uint64_t>(step_db + 100));
+  Scene sc(0xd555 + static_cast<uint64_t>(step_db + 100), kCfoMax);
   const int trials = 30;
   const int settle = 64;
   const int64_t edge = 64;
@@ -250,7 +163,7 @@ int test_gain_step(const char* name, int step_db, int lead, int write_sample) {
     sc.draw(1500);
     wave sig = det::dsss_dbpsk(60, sc.rng);
     wave w[kChains];
-    build(sc, sig, lead, 10.0, w);
+    det::build(sc, sig, lead, 0, 10.0, w);
     uint64_t seed = sc.rng();
     double l_ref = 0, l_step = 0;
     bool ok = true;
@@ -290,13 +203,7 @@ int test_gain_step(const char* name, int step_db, int lead, int write_sample) {
         }
         if (with_step && t <= strobe && strobe < t + kPeriod) {
           // Rho and settling change in the cycle of the strobe, inside this sample period.
-          uint64_t vi = 0, vq = 0;
-          for (int c = 0; c < kChains; ++c) {
-            vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].real()))) << (16 * c);
-            vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].imag()))) << (16 * c);
-          }
-          sim.m->meas_p20_i = vi;
-          sim.m->meas_p20_q = vq;
+          sim.present(x);
           for (int64_t k = 0; k < kPeriod; ++k) {
             sim.m->meas_valid = (k == 0);
             if (k == strobe - t) {
@@ -339,18 +246,7 @@ int test_gain_step(const char* name, int step_db, int lead, int write_sample) {
 
 int test_full_rate(const char* name) {
   Sim sim;
-  std::mt19937_64 rng(0xd556);
-  std::normal_distribution<double> g(0.0, 3000.0);
-  uint64_t samples = 0;
-  while (sim.cyc < 400000) {
-    cplx x[kChains];
-    for (int c = 0; c < kChains; ++c) x[c] = cplx(g(rng), g(rng));
-    sim.sample(x, (rng() % 97) == 0);
-    ++samples;
-  }
-  std::printf("%s: %llu samples at one per 16 cycles on four chains\n", name,
-              static_cast<unsigned long long>(samples));
-  return pass(name);
+  return det::full_rate_test(name, sim, 0xd556);
 }
 
 }  // namespace

@@ -173,12 +173,16 @@ struct Fsm {
     m->enable = 1;
     until_state(LISTEN, 2000);
   }
-  // detect and lock, returning in the first OFDM_SIG or DSSS_SFD cycle
-  void lock(bool dsss = false) {
-    m->short_full = 1;
+  // one cycle of absolute detect
+  void detect_pulse() {
     m->evt_detect = 1;
     tick();
     m->evt_detect = 0;
+  }
+  // detect and lock, returning in the first OFDM_SIG or DSSS_SFD cycle
+  void lock(bool dsss = false) {
+    m->short_full = 1;
+    detect_pulse();
     check(m->state == FINE, "detect to FINE", m->state, FINE);
     int fines = n_fine;
     for (int i = 0; i < 600 && n_fine == fines; i++) tick();
@@ -203,6 +207,18 @@ struct Fsm {
     return 0;
   }
 };
+
+// RIFS enabled, a legacy packet at -50 dBm locked and run to its reported end
+static void legacy_to_rifs(Fsm &f) {
+  f.m->cfg_rifs_en = 1;
+  f.listen();
+  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
+  f.lock();
+  f.run(1000);
+  uint32_t end = f.ts + 3000;
+  f.report(K_LSIG, 1, F_LEG, end);
+  while (f.ts < end + 1) f.tick();
+}
 
 // legacy packet to its reported end
 static int t_legacy() {
@@ -315,9 +331,7 @@ static int t_dsss5g() {
   Fsm f("fsm_dsss_5g");
   f.listen();
   f.m->short_full = 1;
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.m->dss_detect = 1;
   f.until_state(IGNORE, 2000);
   f.run(20000);
@@ -382,10 +396,8 @@ static int t_watchdog() {
   f.auto_settled = false;
   f.listen();
   f.m->short_full = 1;
-  f.m->evt_detect = 1;
   uint32_t t0 = f.ts;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.until_state(IGNORE, 10000);
   f.check(f.ts - 1 - (t0 + 1) == 7680, "watchdog time", f.ts - 1 - (t0 + 1), 7680);
   f.check(f.cnt[C_WDOG] == 1 && f.n_lock == 0, "watchdog counted");
@@ -455,14 +467,7 @@ static int t_obss_level() {
 // RIFS: next packet within range goes straight to FINE
 static int t_rifs() {
   Fsm f("fsm_rifs");
-  f.m->cfg_rifs_en = 1;
-  f.listen();
-  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
-  f.lock();
-  f.run(1000);
-  uint32_t end = f.ts + 3000;
-  f.report(K_LSIG, 1, F_LEG, end);
-  while (f.ts < end + 1) f.tick();
+  legacy_to_rifs(f);
   f.check(f.m->state == RIFS && f.m->cmd_hold == 1, "RIFS held");
   f.m->p20_dbm = (uint16_t)(-200 + 100) & 0xFFF;  // 25 dB away
   f.run(640);
@@ -480,9 +485,7 @@ static int t_loss() {
   Fsm f("fsm_loss");
   f.listen();
   f.m->short_full = 1;
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.run(20);
   f.m->evt_loss = 1;
   f.tick();
@@ -639,9 +642,7 @@ static int t_stale_loss() {
   // detect with loss already high: FINE waits, the fine command is issued
   f.m->evt_loss = 1;
   f.run(20);
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.check(f.m->state == FINE, "detect to FINE with loss high");
   int fines = f.n_fine;
   for (int i = 0; i < 600 && f.n_fine == fines; i++) f.tick();
@@ -656,10 +657,8 @@ static int t_stale_loss() {
   // a stale loss that never falls ends at the watchdog, then IGNORE takes the loss
   f.auto_settled = false;
   f.m->evt_loss = 1;
-  f.m->evt_detect = 1;
   uint32_t t0 = f.ts;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.until_state(IGNORE, 10000);
   f.check(f.ts - 1 - (t0 + 1) == 7680, "watchdog ends a stale loss", f.ts - 1 - (t0 + 1), 7680);
   f.check(f.cnt[C_WDOG] == 1, "watchdog counted");
@@ -672,14 +671,7 @@ static int t_stale_loss() {
 // the RIFS capture loads the watchdog for the new detect phase
 static int t_rifs_wdog() {
   Fsm f("fsm_rifs_wdog");
-  f.m->cfg_rifs_en = 1;
-  f.listen();
-  f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
-  f.lock();
-  f.run(1000);
-  uint32_t end = f.ts + 3000;
-  f.report(K_LSIG, 1, F_LEG, end);
-  while (f.ts < end + 1) f.tick();
+  legacy_to_rifs(f);
   f.check(f.m->state == RIFS, "RIFS after the end");
   f.auto_settled = false;
   f.until_state(FINE, 2000);
@@ -718,9 +710,7 @@ static int t_hold() {
   f.run(10);
   f.check(f.m->cmd_hold == 0, "no hold in LISTEN");
   f.m->short_full = 1;
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   bool held = false;
   for (int i = 0; i < 600 && f.m->state == FINE; i++) {
     held |= f.m->cmd_hold != 0;
@@ -1181,9 +1171,7 @@ static int t_nbr_quiet() {
   for (int j = 0; j < 16; j++) counted += f.cnt[j];
   f.check(counted == 0, "nothing counted", counted, 0);
   // IGNORE entered by the watchdog does not leave on nbr_quiet
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.auto_settled = false;
   f.until_state(IGNORE, 20000);
   f.check(f.cnt[C_WDOG] == 1, "watchdog not counted", f.cnt[C_WDOG], 1);
@@ -1204,9 +1192,7 @@ static int t_ignore_level() {
   f.m->p20_dbm = ign_dbm(-100);
   f.run(40);
   f.m->p20_dbm = ign_dbm(-180);
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.check(f.m->state == FINE, "detect to FINE", f.m->state, FINE);
   f.run(64);
   // a higher reading during a settle or with a refilling window is skipped
@@ -1240,9 +1226,7 @@ static int t_ignore_level() {
   // a reference near the bottom of the range limits the level at -2048
   f.until_state(LISTEN, 2000);
   f.m->p20_dbm = ign_dbm(-2040);
-  f.m->evt_detect = 1;
-  f.tick();
-  f.m->evt_detect = 0;
+  f.detect_pulse();
   f.until_state(IGNORE, 10000);
   f.check(f.m->ign_loss_dbm == 0x800, "level limited at -2048", f.m->ign_loss_dbm, 0x800);
   return f.finish();

@@ -93,10 +93,37 @@ inline int16_t sat16(double v) {
   return static_cast<int16_t>(r);
 }
 
-// Per-chain channel: complex gain, own noise, shared CFO.
-struct Chain {
-  double amp;
-  double phase;
+// Per-chain channel: gain within 6 dB of the base, own phase and noise, shared CFO.
+template <int kChains>
+struct Scene {
+  std::mt19937_64 rng;
+  double cfo_max;
+  double amp[kChains];
+  double phase[kChains];
+  double cfo;
+  Scene(uint64_t seed, double cfo_max_hz) : rng(seed), cfo_max(cfo_max_hz) {}
+  void draw(double base) {
+    std::uniform_real_distribution<double> u(0, 1);
+    for (int c = 0; c < kChains; ++c) {
+      amp[c] = base * std::pow(10.0, (u(rng) * 12.0 - 6.0) / 20.0);
+      phase[c] = u(rng) * 2 * kPi;
+    }
+    cfo = (u(rng) * 2 - 1) * cfo_max;
+  }
 };
+
+// Chain waveforms: noise lead, signal, noise tail, at snr_db per chain.
+template <int kChains>
+void build(Scene<kChains>& s, const wave& sig, int lead, int tail, double snr_db, wave out[kChains]) {
+  for (int c = 0; c < kChains; ++c) {
+    wave w(lead, cplx(0, 0));
+    for (auto v : sig) w.push_back(v);
+    for (int i = 0; i < tail; ++i) w.push_back(0);
+    rotate(w, s.cfo, s.phase[c]);
+    for (auto& v : w) v *= s.amp[c];
+    add_noise(w, s.amp[c] * std::pow(10.0, -snr_db / 20.0), s.rng);
+    out[c] = w;
+  }
+}
 
 }  // namespace det

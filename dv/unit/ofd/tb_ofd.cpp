@@ -11,6 +11,9 @@
 #include "verilated.h"
 
 using det::cplx;
+using det::fail;
+using det::pass;
+using det::pct;
 using det::wave;
 
 namespace {
@@ -24,17 +27,10 @@ constexpr int kStepPre = 41;
 constexpr int kStepPost = 39;
 constexpr int kPipe = 18;  // meas_valid to detect, from the design notes
 constexpr uint64_t kWatchdog = 60000000;
+constexpr double kCfoMax = 200e3;
 
 struct Sim : det::Bench<Vgdf_ofd, kChains, kPeriod, kWatchdog> {
-  int rho[kChains] = {60, 60, 60, 60};
-
   Sim() {
-    m->clk = 0;
-    m->rst_n = 0;
-    m->enable = 1;
-    m->clear = 0;
-    m->restart = 0;
-    m->cfg_chain_mask = 0xF;
     m->cfg_ofd_win = 16;
     m->cfg_ofd_plateau = 8;
     m->cfg_ofd_peaks = 2;
@@ -44,71 +40,16 @@ struct Sim : det::Bench<Vgdf_ofd, kChains, kPeriod, kWatchdog> {
     m->cfg_ofd_tmpl[1] = 0x0ACFF705u;
     m->cfg_ofd_tmpl[2] = 0x7FFCA022u;
     m->cfg_ofd_tmpl[3] = 0xA0FC7F50u;
-    m->meas_valid = 0;
-    m->settling = 0;
-    drive_rho();
-    for (int i = 0; i < 4; ++i) tick();
-    m->rst_n = 1;
-    for (int i = 0; i < 4; ++i) tick();
-  }
-
-  void drive_rho() {
-    uint32_t r = 0;
-    for (int c = 0; c < kChains; ++c) r |= static_cast<uint32_t>(rho[c] & 0xFF) << (8 * c);
-    m->rho = r;
+    leave_reset();
   }
 };
 
-struct Scene {
-  std::mt19937_64 rng;
-  double amp[kChains];
-  double phase[kChains];
-  double cfo;
-  explicit Scene(uint64_t seed) : rng(seed) {}
-  void draw(double base) {
-    std::uniform_real_distribution<double> u(0, 1);
-    for (int c = 0; c < kChains; ++c) {
-      amp[c] = base * std::pow(10.0, (u(rng) * 12.0 - 6.0) / 20.0);
-      phase[c] = u(rng) * 2 * det::kPi;
-    }
-    cfo = (u(rng) * 2 - 1) * 200e3;
-  }
-};
-
-// Builds chain waveforms: noise lead, signal, noise tail, at snr_db per chain.
-void build(Scene& s, const wave& sig, int lead, int tail, double snr_db, wave out[kChains]) {
-  for (int c = 0; c < kChains; ++c) {
-    wave w(lead, cplx(0, 0));
-    for (auto v : sig) w.push_back(v);
-    for (int i = 0; i < tail; ++i) w.push_back(0);
-    det::rotate(w, s.cfo, s.phase[c]);
-    for (auto& v : w) v *= s.amp[c];
-    det::add_noise(w, s.amp[c] * std::pow(10.0, -snr_db / 20.0), s.rng);
-    out[c] = w;
-  }
-}
-
-double pct(std::vector<double> v, double p) {
-  if (v.empty()) return -1;
-  std::sort(v.begin(), v.end());
-  size_t i = static_cast<size_t>(p * (v.size() - 1));
-  return v[i];
-}
-
-int fail(const char* name, const std::string& why) {
-  std::printf("FAIL %s: %s\n", name, why.c_str());
-  return 1;
-}
-
-int pass(const char* name) {
-  std::printf("PASS %s\n", name);
-  return 0;
-}
+using Scene = det::Scene<kChains>;
 
 // STF after a noise lead of random length, 10 dB SNR, four chains with different gains.
 int test_detect(const char* name, double snr_db, int packets) {
   Sim sim;
-  Scene sc(0x0fd1);
+  Scene sc(0x0fd1, kCfoMax);
   wave stf = det::legacy_stf();
   const double budget = (16 + 16 + 8) * kPeriod + kPipe;  // lag, window and plateau
   std::vector<double> lat;
@@ -120,14 +61,12 @@ int test_detect(const char* name, double snr_db, int packets) {
     sig.insert(sig.end(), more.begin(), more.end());
     int lead = 24 + static_cast<int>(sc.rng() % 57);
     wave w[kChains];
-    build(sc, sig, lead, 0, snr_db, w);
+    det::build(sc, sig, lead, 0, snr_db, w);
     sim.restart();
     int rises0 = sim.rises;
     uint64_t stf_start = 0;
     for (size_t n = 0; n < w[0].size(); ++n) {
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
-      uint64_t t = sim.sample(x);
+      uint64_t t = sim.sample_at(w, n);
       if (static_cast<int>(n) == lead) stf_start = t;
     }
     if (sim.rises == rises0) {
@@ -152,7 +91,7 @@ int test_detect(const char* name, double snr_db, int packets) {
 int test_at_restart(const char* name, int peaks) {
   Sim sim;
   sim.m->cfg_ofd_peaks = peaks;
-  Scene sc(0x0fd2);
+  Scene sc(0x0fd2, kCfoMax);
   wave stf = det::legacy_stf();
   const double budget = (32 + kStfPeriod * (peaks - 1)) * kPeriod + kPipe;
   std::vector<double> lat;
@@ -161,15 +100,13 @@ int test_at_restart(const char* name, int peaks) {
   for (int p = 0; p < trials; ++p) {
     sc.draw(2000);
     wave w[kChains];
-    build(sc, stf, 0, 0, 10.0, w);
+    det::build(sc, stf, 0, 0, 10.0, w);
     sim.restart();
     int rises0 = sim.rises;
     int skip = 4 + static_cast<int>(sc.rng() % 40);
     uint64_t first = 0;
     for (int n = skip; n < 160; ++n) {
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
-      uint64_t t = sim.sample(x);
+      uint64_t t = sim.sample_at(w, n);
       if (n == skip) first = t;
     }
     if (sim.rises == rises0) {
@@ -193,7 +130,7 @@ int test_at_restart(const char* name, int peaks) {
 int test_aligned_restart(const char* name) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 2;
-  Scene sc(0x0fd8);
+  Scene sc(0x0fd8, kCfoMax);
   wave stf = det::legacy_stf();
   const double expect = 31 * kPeriod + kPipe - 1;
   int missed = 0, off = 0;
@@ -204,15 +141,13 @@ int test_aligned_restart(const char* name) {
   for (int p = 0; p < trials; ++p) {
     sc.draw(2000);
     wave w[kChains];
-    build(sc, stf, 0, 0, 20.0, w);
+    det::build(sc, stf, 0, 0, 20.0, w);
     sim.restart();
     int rises0 = sim.rises;
     int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
     uint64_t first = 0;
     for (int n = skip; n < 160; ++n) {
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
-      uint64_t t = sim.sample(x);
+      uint64_t t = sim.sample_at(w, n);
       if (n == skip) first = t;
     }
     if (sim.rises == rises0) {
@@ -230,51 +165,26 @@ int test_aligned_restart(const char* name) {
   return pass(name);
 }
 
-// Noise only, restart after every detection, like the state machine.
 int test_noise(const char* name, uint64_t cycles, int peaks) {
   Sim sim;
   sim.m->cfg_ofd_peaks = peaks;
-  std::mt19937_64 rng(0x0fd3);
-  sim.restart();
-  uint64_t end = sim.cyc + cycles;
-  int falses = 0;
-  uint64_t half = sim.cyc + cycles / 2;
-  while (sim.cyc < end) {
-    double sigma = (sim.cyc < half) ? 600.0 : 20.0;
-    std::normal_distribution<double> g(0.0, sigma / std::sqrt(2.0));
-    cplx x[kChains];
-    for (int c = 0; c < kChains; ++c) x[c] = cplx(g(rng), g(rng));
-    int r0 = sim.rises;
-    sim.sample(x);
-    if (sim.rises != r0) {
-      ++falses;
-      sim.restart();
-    }
-  }
-  std::printf("%s: %llu cycles of noise (rms 600 then 20 LSB), false detects %d\n", name,
-              static_cast<unsigned long long>(cycles), falses);
-  if (falses > 5) return fail(name, "more than five false detects");
-  return pass(name);
+  return det::noise_test(name, sim, 0x0fd3, cycles);
 }
 
 // DSSS at 10 dB SNR must not read as OFDM.
 int test_dsss_reject(const char* name) {
   Sim sim;
-  Scene sc(0x0fd4);
+  Scene sc(0x0fd4, kCfoMax);
   int hits = 0;
   const int packets = 100;
   for (int p = 0; p < packets; ++p) {
     sc.draw(2000);
     wave sig = det::dsss_dbpsk(40, sc.rng, (sc.rng() % 11) * 0.1);
     wave w[kChains];
-    build(sc, sig, 10, 0, 10.0, w);
+    det::build(sc, sig, 10, 0, 10.0, w);
     sim.restart();
     int r0 = sim.rises;
-    for (size_t n = 0; n < w[0].size(); ++n) {
-      cplx x[kChains];
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][n];
-      sim.sample(x);
-    }
+    for (size_t n = 0; n < w[0].size(); ++n) sim.sample_at(w, n);
     if (sim.rises != r0) ++hits;
   }
   std::printf("%s: %d DSSS packets of 40 us, OFDM detects %d\n", name, packets, hits);
@@ -285,21 +195,16 @@ int test_dsss_reject(const char* name) {
 // Restart, clear and enable low drop detect at once, and detection restarts from scratch.
 int test_restart(const char* name) {
   Sim sim;
-  Scene sc(0x0fd5);
+  Scene sc(0x0fd5, kCfoMax);
   sc.draw(2000);
   wave stf = det::legacy_stf();
   wave sig;
   for (int i = 0; i < 4; ++i) sig.insert(sig.end(), stf.begin(), stf.end());
   wave w[kChains];
-  build(sc, sig, 0, 0, 20.0, w);
+  det::build(sc, sig, 0, 0, 20.0, w);
   sim.restart();
   size_t n = 0;
-  auto feed = [&](bool rs) {
-    cplx x[kChains];
-    for (int c = 0; c < kChains; ++c) x[c] = w[c][n % w[c].size()];
-    ++n;
-    return sim.sample(x, rs);
-  };
+  auto feed = [&](bool rs) { return sim.sample_at(w, n++ % w[0].size(), rs); };
   while (n < 100 && !sim.m->detect) feed(false);
   if (!sim.m->detect) return fail(name, "no detection on a clean STF");
   // Restart in the meas_valid cycle: that sample is dropped and detect falls.
@@ -351,7 +256,7 @@ int test_restart(const char* name) {
 // of the strobe and every sample taken at the old gain is garbage, as after a saturation.
 int test_gain_step(const char* name, int step_db, int write_sample, bool coarse, double budget) {
   Sim sim;
-  Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100) + (coarse ? 7 : 0) + 31 * write_sample);
+  Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100) + (coarse ? 7 : 0) + 31 * write_sample, kCfoMax);
   wave stf = det::legacy_stf();
   const int trials = 50;
   const int settle = 64;
@@ -367,7 +272,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
     sig.insert(sig.end(), more.begin(), more.end());
     int lead = 30;
     wave w[kChains];
-    build(sc, sig, lead, 0, 10.0, w);
+    det::build(sc, sig, lead, 0, 10.0, w);
     sim.restart();
     int r0 = sim.rises;
     int64_t base = static_cast<int64_t>(sim.cyc);
@@ -400,13 +305,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
       // Strobe and rho change when the cycle count reaches the strobe.
       if (t <= strobe && strobe < t + kPeriod) {
         int64_t d = strobe - t;
-        uint64_t vi = 0, vq = 0;
-        for (int c = 0; c < kChains; ++c) {
-          vi |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].real()))) << (16 * c);
-          vq |= static_cast<uint64_t>(static_cast<uint16_t>(det::sat16(x[c].imag()))) << (16 * c);
-        }
-        sim.m->meas_p20_i = vi;
-        sim.m->meas_p20_q = vq;
+        sim.present(x);
         for (int64_t k = 0; k < kPeriod; ++k) {
           sim.m->meas_valid = (k == 0);
           sim.m->restart = (coarse && k + 1 == d) ? 1 : 0;
@@ -441,21 +340,9 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
   return pass(name);
 }
 
-// Full rate with four chains and random restarts, the bound checkers watch the schedule.
 int test_full_rate(const char* name) {
   Sim sim;
-  std::mt19937_64 rng(0x0fd7);
-  std::normal_distribution<double> g(0.0, 3000.0);
-  uint64_t samples = 0;
-  while (sim.cyc < 400000) {
-    cplx x[kChains];
-    for (int c = 0; c < kChains; ++c) x[c] = cplx(g(rng), g(rng));
-    sim.sample(x, (rng() % 97) == 0);
-    ++samples;
-  }
-  std::printf("%s: %llu samples at one per 16 cycles on four chains\n", name,
-              static_cast<unsigned long long>(samples));
-  return pass(name);
+  return det::full_rate_test(name, sim, 0x0fd7);
 }
 
 }  // namespace
