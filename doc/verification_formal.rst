@@ -169,10 +169,15 @@ second on a machine loaded at about 20.
        wrapper as black boxes, the new ``short_win`` output against the old
        internal clamped window
      - proved
+   * - ``ofd``, ``ofd_one_chain``
+     - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper
+       as black boxes
+     - proved
 
 The ``evt`` and ``pwr`` proofs together cover the move of the window clamp
 from ``gdf_evt`` to ``gdf_pwr``, where ``gdf_top`` now hands ``short_win`` to
-``gdf_evt``. A copy with the clamp of ``gdf_pwr`` at 31 fails its proof.
+``gdf_evt``. A copy with the clamp of ``gdf_pwr`` at 31, or with two lanes of a
+sum of ``gdf_ofd`` swapped, fails its proof.
 
 Concurrent checkers
 -------------------

@@ -247,6 +247,49 @@ module gdf_ofd #(
     end
   endfunction
 
+  // Balanced sums of the four lanes, lanes off at zero
+  function automatic [OFD_CS_W-1:0] ofd_sum_c;
+    input [GDF_MAX_CHAINS*OFD_C_W-1:0] value;
+    input [3:0] on;
+    begin
+      ofd_sum_c = (ofd_sext_c(value[0+:OFD_C_W], on[0]) + ofd_sext_c(value[OFD_C_W+:OFD_C_W], on[1])
+          ) + (ofd_sext_c(value[2*OFD_C_W+:OFD_C_W], on[2]) +
+               ofd_sext_c(value[3*OFD_C_W+:OFD_C_W], on[3]));
+    end
+  endfunction
+
+  function automatic [OFD_PS_W-1:0] ofd_sum_p;
+    input [GDF_MAX_CHAINS*OFD_P_W-1:0] value;
+    input [3:0] on;
+    begin
+      ofd_sum_p = (ofd_zext_p(value[0+:OFD_P_W], on[0]) + ofd_zext_p(value[OFD_P_W+:OFD_P_W], on[1])
+          ) + (ofd_zext_p(value[2*OFD_P_W+:OFD_P_W], on[2]) +
+               ofd_zext_p(value[3*OFD_P_W+:OFD_P_W], on[3]));
+    end
+  endfunction
+
+  function automatic [OFD_P16S_W-1:0] ofd_sum_p16;
+    input [GDF_MAX_CHAINS*OFD_P16_W-1:0] value;
+    input [3:0] on;
+    begin
+      ofd_sum_p16 = (ofd_zext_p16(value[0+:OFD_P16_W], on[0]) +
+                     ofd_zext_p16(value[OFD_P16_W+:OFD_P16_W], on[1])) +
+          (ofd_zext_p16(value[2*OFD_P16_W+:OFD_P16_W], on[2]) +
+           ofd_zext_p16(value[3*OFD_P16_W+:OFD_P16_W], on[3]));
+    end
+  endfunction
+
+  function automatic [7:0] ofd_sum_n;
+    input [GDF_MAX_CHAINS*OFD_WIN_W-1:0] value;
+    input [3:0] on;
+    begin
+      ofd_sum_n = (ofd_zext_n(value[0+:OFD_WIN_W], on[0]) +
+                   ofd_zext_n(value[OFD_WIN_W+:OFD_WIN_W], on[1])) +
+          (ofd_zext_n(value[2*OFD_WIN_W+:OFD_WIN_W], on[2]) +
+           ofd_zext_n(value[3*OFD_WIN_W+:OFD_WIN_W], on[3]));
+    end
+  endfunction
+
   wire [3:0] ofd_on = ofd_active;
   reg [OFD_CS_W-1:0] ofd_cs_i;
   reg [OFD_CS_W-1:0] ofd_cs_q;
@@ -263,10 +306,7 @@ module gdf_ofd #(
     if (!rst_n) begin
       ofd_p16s <= {OFD_P16S_W{1'b0}};
     end else if (ofd_stage[8]) begin
-      ofd_p16s <= (ofd_zext_p16(ofd_p16[0+:OFD_P16_W], ofd_on[0]) +
-                   ofd_zext_p16(ofd_p16[OFD_P16_W+:OFD_P16_W], ofd_on[1])) +
-          (ofd_zext_p16(ofd_p16[2*OFD_P16_W+:OFD_P16_W], ofd_on[2]) +
-           ofd_zext_p16(ofd_p16[3*OFD_P16_W+:OFD_P16_W], ofd_on[3]));
+      ofd_p16s <= ofd_sum_p16(ofd_p16, ofd_on);
     end
   end
 
@@ -281,60 +321,12 @@ module gdf_ofd #(
       ofd_nact      <= 3'd0;
       ofd_tmpl_eval <= 1'b0;
     end else if (ofd_stage[11]) begin
-      ofd_cs_i <= (ofd_sext_c(
-          ofd_c_i[0+:OFD_C_W], ofd_on[0]
-      ) + ofd_sext_c(
-          ofd_c_i[OFD_C_W+:OFD_C_W], ofd_on[1]
-      )) + (ofd_sext_c(
-          ofd_c_i[2*OFD_C_W+:OFD_C_W], ofd_on[2]
-      ) + ofd_sext_c(
-          ofd_c_i[3*OFD_C_W+:OFD_C_W], ofd_on[3]
-      ));
-      ofd_cs_q <= (ofd_sext_c(
-          ofd_c_q[0+:OFD_C_W], ofd_on[0]
-      ) + ofd_sext_c(
-          ofd_c_q[OFD_C_W+:OFD_C_W], ofd_on[1]
-      )) + (ofd_sext_c(
-          ofd_c_q[2*OFD_C_W+:OFD_C_W], ofd_on[2]
-      ) + ofd_sext_c(
-          ofd_c_q[3*OFD_C_W+:OFD_C_W], ofd_on[3]
-      ));
-      ofd_p1s <= (ofd_zext_p(
-          ofd_p1[0+:OFD_P_W], ofd_on[0]
-      ) + ofd_zext_p(
-          ofd_p1[OFD_P_W+:OFD_P_W], ofd_on[1]
-      )) + (ofd_zext_p(
-          ofd_p1[2*OFD_P_W+:OFD_P_W], ofd_on[2]
-      ) + ofd_zext_p(
-          ofd_p1[3*OFD_P_W+:OFD_P_W], ofd_on[3]
-      ));
-      ofd_p2s <= (ofd_zext_p(
-          ofd_p2[0+:OFD_P_W], ofd_on[0]
-      ) + ofd_zext_p(
-          ofd_p2[OFD_P_W+:OFD_P_W], ofd_on[1]
-      )) + (ofd_zext_p(
-          ofd_p2[2*OFD_P_W+:OFD_P_W], ofd_on[2]
-      ) + ofd_zext_p(
-          ofd_p2[3*OFD_P_W+:OFD_P_W], ofd_on[3]
-      ));
-      ofd_vs <= (ofd_zext_n(
-          ofd_nvalid[0+:OFD_WIN_W], ofd_on[0]
-      ) + ofd_zext_n(
-          ofd_nvalid[OFD_WIN_W+:OFD_WIN_W], ofd_on[1]
-      )) + (ofd_zext_n(
-          ofd_nvalid[2*OFD_WIN_W+:OFD_WIN_W], ofd_on[2]
-      ) + ofd_zext_n(
-          ofd_nvalid[3*OFD_WIN_W+:OFD_WIN_W], ofd_on[3]
-      ));
-      ofd_es <= (ofd_zext_n(
-          ofd_nexist[0+:OFD_WIN_W], ofd_on[0]
-      ) + ofd_zext_n(
-          ofd_nexist[OFD_WIN_W+:OFD_WIN_W], ofd_on[1]
-      )) + (ofd_zext_n(
-          ofd_nexist[2*OFD_WIN_W+:OFD_WIN_W], ofd_on[2]
-      ) + ofd_zext_n(
-          ofd_nexist[3*OFD_WIN_W+:OFD_WIN_W], ofd_on[3]
-      ));
+      ofd_cs_i <= ofd_sum_c(ofd_c_i, ofd_on);
+      ofd_cs_q <= ofd_sum_c(ofd_c_q, ofd_on);
+      ofd_p1s <= ofd_sum_p(ofd_p1, ofd_on);
+      ofd_p2s <= ofd_sum_p(ofd_p2, ofd_on);
+      ofd_vs <= ofd_sum_n(ofd_nvalid, ofd_on);
+      ofd_es <= ofd_sum_n(ofd_nexist, ofd_on);
       ofd_nact <= ({2'b00, ofd_on[0]} + {2'b00, ofd_on[1]}) + ({2'b00, ofd_on[2]} + {2'b00, ofd_on[3]});
       ofd_tmpl_eval <= (ofd_on != 4'd0) & ((ofd_tmpl_ok & ofd_on) == ofd_on);
     end
