@@ -1,17 +1,15 @@
 Formal verification
 ===================
 
-Every proof has its own formal top in ``dv/formal``. The top instantiates the
+Every proof has its own formal top in ``dv/formal``, which instantiates the
 RTL unchanged at a small size, leaves every other input free, holds reset for
-the first two cycles and states its properties as immediate assertions in one
-clocked block. Targets are named ``p_*``, and helper invariants that make an
-induction go through are named ``h_*`` and proven with them. History is kept in
-the top's own counters and flags, so each assertion is a single expression.
+the first two cycles and states its properties as immediate assertions.
+Targets are named ``p_*``, and helper invariants that make an induction go
+through are named ``h_*`` and proven with them.
 
-The five tops that hold ``gdf_fsm`` take its instance from
+The five tops that hold ``gdf_fsm`` include its instance from
 ``dv/formal/gdf_fsm_formal_inst.svh``, which takes the inputs by name from the
-top's own signals and declares the outputs the tops use. ``evt_nbr_seen`` is
-left open there, so the solver drives it freely as it does every other input.
+top and leaves ``evt_nbr_seen`` free.
 
 A FIFO or queue property is stated on a tracked word. A free input ``watch``
 picks one write, the top records what that word must carry and how many words
@@ -78,13 +76,9 @@ induction. A job passes only on PASS. An undecided induction, a time-out
      - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
      - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
 
-The last full ``make formal``, jobs one after another on a loaded machine,
-took 160 s, with ``fsm_loss`` 4 s and ``evq_bound`` 10 s. ``make
-formal-csr_swap`` takes 14 s.
-
-A job that is expected to fail is listed in ``dv/known_failures.txt`` as
-``formal-<job>`` with its reason and in the known issues. ``make formal`` and
-the CI runner then report it as ``KNOWN``. No job is listed today.
+The last full ``make formal`` took 160 s on a loaded machine. A job expected
+to fail would be listed in ``dv/known_failures.txt`` as ``formal-<job>`` and
+reported as ``KNOWN``; no job is listed.
 
 Reception tags end to end
 -------------------------
@@ -141,17 +135,14 @@ Assumptions and limits
 Equivalence of restructured RTL
 -------------------------------
 
-RTL that is restructured without a change of behaviour is proved equivalent to
-the revision before the change with eqy. ``make eqy-<proof>`` runs one proof of
-``dv/eqy`` and ``make eqy`` runs all of them. ``dv/eqy/run_eqy.sh`` takes
-``rtl/`` of ``EQY_BASE`` (by default commit ``89ecacf``, the revision before
-these changes) as the gold design, and a proof passes only when eqy proves
-every partition. Modules below the top that the change leaves alone are read as
-black boxes, and the script fails the proof when the file of such a module
-differs from ``EQY_BASE``. Partitions are taken per net. Without black boxes
-a whole unit takes long: ``gdf_pwr`` at one chain splits into 12,968
-partitions per bit or 2,696 per net, and the per-net run proved about one a
-second on a machine loaded at about 20.
+Restructured RTL is proved equivalent to the revision before it with eqy
+(``make eqy-<proof>``, or ``make eqy`` for every proof of ``dv/eqy``).
+``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` (default ``89ecacf``) as
+the gold design, and a proof passes only when every partition is proved.
+Unchanged submodules are black boxes, and the script fails the proof when one
+of their files differs from ``EQY_BASE``. Partitions are per net, because whole
+units split per bit run for about an hour on a loaded machine (``gdf_pwr`` at
+one chain gives 12,968 partitions).
 
 .. list-table::
    :header-rows: 1
@@ -174,10 +165,9 @@ second on a machine loaded at about 20.
        as black boxes
      - proved
 
-The ``evt`` and ``pwr`` proofs together cover the move of the window clamp
-from ``gdf_evt`` to ``gdf_pwr``, where ``gdf_top`` now hands ``short_win`` to
-``gdf_evt``. A copy with the clamp of ``gdf_pwr`` at 31, or with two lanes of a
-sum of ``gdf_ofd`` swapped, fails its proof.
+Together ``evt`` and ``pwr`` cover the move of the window clamp into
+``gdf_pwr``. A copy with that clamp at 31, or with two lanes of a ``gdf_ofd``
+sum swapped, fails its proof.
 
 Concurrent checkers
 -------------------
@@ -227,12 +217,9 @@ job named. A fault is caught only when the job ends in FAIL with a
 counterexample. A helper that fails in the base case is a real trace that
 breaks an invariant written from the stream rules, so it counts as well.
 
-Each fault was caught in its last run. The last run of all of them caught
-faults 1 to 9, ``python3 dv/formal/run_faults.py 5 9 10 11 14`` caught the
-``csr_swap`` faults 5, 9, 10, 11 and 14, and ``python3
-dv/formal/run_faults.py 12 13`` caught faults 12 and 13. Fault 12 takes about 4 minutes, the
-time the k-induction engine needs to reach the overflow at step 49, and fault
-13 needs the ``fsm_loss`` depth of 6.
+Every fault was caught in its last run (``python3 dv/formal/run_faults.py
+<ids>``). Fault 12 takes about 4 minutes, for the k-induction engine to reach
+the overflow at step 49, and fault 13 needs the ``fsm_loss`` depth of 6.
 
 .. list-table::
    :header-rows: 1
