@@ -124,7 +124,7 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``), and yosys reports a latch on the loop variable ``state`` of ``gdf_gcl_chain``, which nothing reads after the loop.
+- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient; only ``make gate-short`` (390 cycles) was run on the one-chain netlist, so the swap and the stream beats were not checked at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped as one module (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, against 2,551,123 with every leaf kept at 4c77337); an area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.

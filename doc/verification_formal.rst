@@ -164,6 +164,9 @@ one chain gives 12,968 partitions).
      - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper
        as black boxes
      - proved
+   * - ``gcl_chain``
+     - ``gdf_gcl_chain``, whose LNA search loop index now has a default
+     - proved
 
 Together ``evt`` and ``pwr`` cover the move of the window clamp into
 ``gdf_pwr``. A copy with that clamp at 31, or with two lanes of a ``gdf_ofd``

@@ -107,6 +107,7 @@ module gdf_gcl_chain (
   always @(*) begin
     lna_pick = gcl_lna_q;
     lna_cand = {(DIFF_W - 1) {1'b0}};
+    state = 0;
     if (index_under) begin
       lna_pick = 2'd0;
       for (state = 0; state < 4; state = state + 1) begin
