@@ -68,15 +68,37 @@ Second-review cases
        one ``w160`` beat) to PPDU end + L; ``tlast`` on the first accepted
        beat at or after the end. Measured: ``START`` ``TS`` + L - 1 to PPDU
        end + L in both holds
-   * - ``dir-relock-40``, ``-80``, ``-160``
+   * - ``dir-relock-40``, ``-80``, ``-160``, ``-htmf``
      - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz
-       (primary 5) at -68 dBm, decode latency 3.0 us, 4 dB stronger from the
-       STF on
+       (primary 5), HT-MF 40 MHz (primary 0) at -68 dBm, decode latency
+       3.0 us, 4 dB stronger from the STF on
      - ``RELOCK`` on the first beat at or after the first LTF sample, no
        LATE_RELOCK, no strobe in the lock window, normal end; STF at the old
-       theta at least 2.5 dB over TD; after relock the reported leg within
-       1.5 dB of TD on every chain. Measured: at most 0.02, 0.04 and 0.04 dB,
-       STF 3.98 to 4.24 dB over TD at 40 MHz, report at field end + L + 952
+       theta at least 2.5 dB over TD; the reported leg within 1.5 dB of TD on
+       every chain before the relock (6 us after the lock to the STF) and
+       after it. Measured: at most 0.31, 0.23, 0.34, 0.24 dB before and 0.03,
+       0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz,
+       report at field end + L + 952
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks and figures
+   * - ``dir-tuned-fields``
+     - every field of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES away
+       from its reset value (``LOG2`` 9, ``DEADLINE`` 2200, ``HIST_WAIT`` 200,
+       ``IGN_DROP`` 18 dB, ``CAP_MARGIN`` 7 dB and so on), committed before
+       ``ENABLE``; a -72 dBm legacy PPDU with L-SIG reported not ok, then a
+       -66 dBm VHT PPDU, decode latency 3.0 us
+     - active copies read the written values; the first packet goes through
+       IGNORE with one SIG_FAIL, the VHT packet locks with a normal end and no
+       LATE_RELOCK; every port against the model, which is what checks the
+       fields
 
 Requirement and architecture cases
 ----------------------------------
@@ -119,6 +141,35 @@ Requirement and architecture cases
      - primary CCA busy once and never idle while wandering, idle once after
        the drop, no PD. Measured: busy after 3.19 us, no change while
        wandering
+   * - ``dir-range-weak`` (``top-dir-range-90``, ``-86``)
+     - 100 us legacy packet at -90 or -86 dBm (below ``DET_THRESH``) with
+       multipath and CFO, noise at -95 dBm per 20 MHz
+     - on every full-window update of the model's primary short-window
+       reading in LISTEN, detect at ``DET_THRESH`` and rise at
+       ``RISE_THRESH`` (6 dB) over the reading 4 us earlier; LISTEN left
+       within 16 cycles of the first update that meets a rule, with that
+       event counted, and not before; without one, no event, lock, strobe,
+       ``rx_start`` or PD; a lock ends normally; primary ED idle. Measured:
+       both taken by rise (6.0 and 7.75 dB), locks at 4.37 and 3.67 us
+   * - ``dir-range-strong`` (``top-dir-range-plus10``)
+     - four +10 dBm legacy packets with multipath and CFO, each from reset
+     - coarse steps 1, 2 and 3 once each, in order, on all chains in one
+       cycle, lock within the strong-signal bound of the interface
+       specification (6.3 us at the reset ``SETTLE``), normal end. Measured:
+       steps at 0.02, 0.34 and 0.66 us, locks at 3.22 to 3.26 us
+   * - ``dir-secondary-ed-step``
+     - 40 MHz, primary 0, ``ED_THRESH`` and ``S20_THRESH`` at -75 dBm (a
+       secondary above -62 dBm clips at coarse step 0); a steady OFDM-like
+       signal at -70 dBm on subchannel 1 for 220 us, primary packets at
+       -45 dBm (step 1) and -20 dBm (steps 1 and 2)
+     - ED bit 1 and ``cca_sec20_busy`` busy two long windows after the
+       secondary starts and unchanged to its end (design review row 10).
+       Measured: no change, ``ED_POWER1`` -70.25 dBm, both packets received.
+       ``top-dir-secondary-ed-step-62`` keeps the reset thresholds with the
+       secondary at -57 dBm, which takes steps of its own, so each packet need
+       only take a coarse step. Measured: no change; the -20 dBm packet
+       arrived in an acquisition of the secondary, locked at 7.96 us and got
+       no ``rx_start``, as the model does
    * - ``dir-secondary-only``
      - 40 MHz, primary 0, -50 dBm 20 MHz packet on subchannel 1
      - no lock, DETECT, RISE or PD; ``cca_sec20_busy`` and ED bit 1 busy from
@@ -179,10 +230,18 @@ Every line of the list passes in the last ``.ci/run`` (README), and none is
 listed in ``dv/known_failures.txt``. The measured figures above are from the
 last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
 dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 38 lines. ``top-evq-burst`` held 10 events at once with locks
+its present 45 lines. On the RTL of commit 62d38c3, with the register fields
+of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES, every line passed again
+together with ``tests.list`` and ``cover.list`` (the two known failures as
+listed). ``top-evq-burst`` held 10 events at once with locks
 288 cycles apart, and ``top-dir-neighbour-40``, ``-80``, ``-160`` and
 ``-onset`` sent 7, 21, 49 and 36 neighbour packets with no primary DETECT,
-RISE, lock or PD and each ED bit set.
+RISE, lock or PD and each ED bit set. The figures of ``dir-relock-htmf``,
+``dir-range-weak``, ``dir-range-strong``, ``dir-secondary-ed-step`` and the
+relock RMS before the relock are from this tree, where the 43 lines before
+``top-dir-secondary-ed-step-62`` passed in one run (``run_tests.py --jobs
+1``, 812 CPU seconds on a machine loaded at about 18) and that line passed
+alone.
 
 Limits of these tests
 ---------------------

@@ -137,8 +137,9 @@ Equivalence of restructured RTL
 
 Restructured RTL is proved equivalent to the revision before it with eqy
 (``make eqy-<proof>``, or ``make eqy`` for every proof of ``dv/eqy``).
-``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` (default ``89ecacf``) as
-the gold design, and a proof passes only when every partition is proved.
+``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` (default ``d7bb93c``, the
+revision the clean-up was merged onto; its commits were first proved against
+``89ecacf``) as the gold design, and a proof passes only when every partition is proved.
 Unchanged submodules are black boxes, and the script fails the proof when one
 of their files differs from ``EQY_BASE``. Partitions are per net, because whole
 units split per bit run for about an hour on a loaded machine (``gdf_pwr`` at

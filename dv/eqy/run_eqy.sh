@@ -2,7 +2,7 @@
 # Usage: dv/eqy/run_eqy.sh NAME, from the repository root
 set -u
 name=$1
-base=${EQY_BASE:-89ecacfa891096b13784bb843423f929b763696c}
+base=${EQY_BASE:-d7bb93c1202eab1fa3aac57c0904855071be5891}
 config=dv/eqy/$name.eqy
 work=build/eqy/run-$name
 [ -f "$config" ] || { echo "FAIL eqy-$name: no such proof $config"; exit 1; }

@@ -25,6 +25,8 @@ constexpr uint32_t kTarget = 0x140, kLoop = 0x144, kOfdm = 0x148, kOfdmX = 0x14C
 constexpr uint32_t kDsss = 0x160, kWatchdog = 0x164, kSigTimeout = 0x168, kSfdTimeout = 0x16C;
 constexpr uint32_t kHdrTimeout = 0x170, kIgnoreMax = 0x174, kRifs = 0x178, kFlush = 0x17C;
 constexpr uint32_t kDecode = 0x180, kCcaEd = 0x184, kCcaSec = 0x188, kCcaSec80 = 0x18C, kObssPd = 0x190;
+constexpr uint32_t kGuard = 0x194, kMargin = 0x198, kLockTime = 0x19C, kDcAcqLen = 0x1A0, kSamples = 0x1A4;
+constexpr uint32_t kConfigLast = kConfigBase + 4 * (kConfigWords - 1);
 
 uint32_t bits_of(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
@@ -75,6 +77,9 @@ void TopModel::reset() {
   for (int k = 0; k < kLegs; ++k) long_.ed_dbm[k] = -2048;
   long_.s40_dbm = long_.s80_dbm = -2048;
   long_.long_full = false;
+  long_.emptied = false;
+  long_.counted = false;
+  long_.stepped = false;
   hist_pending_ = false;
   prev_enable_ = false;
   fsm_state_ = ctl::kInit;
@@ -102,6 +107,7 @@ void TopModel::decode() {
   adc_cfg_.dc_acq = field(kAdc, 1, 1);
   adc_cfg_.dc_shift = field(kAdc, 4, 4);
   adc_cfg_.clip_win = field(kAdc, 8, 8);
+  adc_cfg_.acq_log2 = field(kDcAcqLen, 0, 4);
 
   chz_cfg_.chain_mask = mask;
   chz_cfg_.bw = bw;
@@ -125,6 +131,11 @@ void TopModel::decode() {
   evt_cfg_.loss_hold = field(kLoss, 16, 16);
   evt_cfg_.nbr_margin = signed_field(kNeighbor, 0, 12);
   evt_cfg_.short_win = field(kWindow, 0, 6);
+  evt_cfg_.nbr_hold = field(kGuard, 0, 5);
+  evt_cfg_.nbr_quiet = field(kGuard, 8, 5);
+  evt_cfg_.onset_wait = field(kGuard, 16, 3);
+  evt_cfg_.rise_wait = field(kGuard, 24, 7);
+  evt_cfg_.onset_drop = static_cast<int>(field(kMargin, 0, 8));
 
   cca_cfg_.bw = bw;
   cca_cfg_.primary = primary;
@@ -149,6 +160,7 @@ void TopModel::decode() {
   gcl_cfg_.loop_large = field(kLoop, 16, 4);
   gcl_cfg_.loop_small = field(kLoop, 20, 4);
   gcl_cfg_.track_en = field(kMode, 13, 1);
+  gcl_cfg_.hist_wait = field(kLockTime, 16, 8);
 
   fsm_cfg_.band = field(kMode, 6, 1);
   fsm_cfg_.bw = bw;
@@ -167,6 +179,11 @@ void TopModel::decode() {
   fsm_cfg_.flush = field(kFlush, 0, 16);
   fsm_cfg_.decode_max = field(kDecode, 0, 16);
   fsm_cfg_.obss_thresh = signed_field(kObssPd, 0, 12);
+  fsm_cfg_.ign_drop = static_cast<int>(field(kMargin, 8, 8));
+  fsm_cfg_.cap_margin = static_cast<int>(field(kMargin, 16, 8));
+  fsm_cfg_.lock_deadline = field(kLockTime, 0, 12);
+  fsm_cfg_.fine_wait = field(kSamples, 0, 5);
+  fsm_cfg_.rifs_win = field(kSamples, 8, 5);
 
   det_cfg_.chain_mask = mask;
   det_cfg_.ofd_win = field(kOfdm, 0, 6);
@@ -174,6 +191,7 @@ void TopModel::decode() {
   det_cfg_.ofd_peaks = field(kOfdm, 16, 4);
   det_cfg_.ofd_thresh = field(kOfdm, 24, 8);
   det_cfg_.ofd_xthresh = field(kOfdmX, 0, 8);
+  det_cfg_.ofd_miss = field(kSamples, 16, 5);
   for (int t = 0; t < 16; ++t) det_cfg_.ofd_tmpl[t] = static_cast<uint8_t>(field(kTemplate + 4 * (t / 4), 8 * (t % 4), 8));
   det_cfg_.dss_thresh = field(kDsss, 0, 8);
   det_cfg_.dss_syms = field(kDsss, 8, 4);
@@ -189,8 +207,9 @@ bool TopModel::commit_valid(uint32_t mode) const {
 
 // REGISTERS
 bool TopModel::mapped(uint32_t a) const {
-  return a <= 0x05C || (a >= kConfigBase && a <= 0x190) || (a >= kCounterBase && a < kCounterBase + 4 * kCounters) ||
-         (a >= kActiveBase && a <= 0x390);
+  return a <= 0x05C || (a >= kConfigBase && a <= kConfigLast) ||
+         (a >= kCounterBase && a < kCounterBase + 4 * kCounters) ||
+         (a >= kActiveBase && a <= kConfigLast + 0x200);
 }
 
 uint32_t TopModel::read(uint32_t a) const {
@@ -205,8 +224,8 @@ uint32_t TopModel::read(uint32_t a) const {
   if (a >= kChainGain && a < kChainGain + 16) return status_.chain_gain[(a - kChainGain) >> 2];
   if (a >= kChainPower && a < kChainPower + 16) return status_.chain_power[(a - kChainPower) >> 2];
   if (a >= kEdPower && a < kEdPower + 32) return status_.ed_power[(a - kEdPower) >> 2];
-  if (a >= kConfigBase && a <= 0x190) return program_[(a - kConfigBase) >> 2];
-  if (a >= kActiveBase && a <= 0x390) return active_[(a - kActiveBase) >> 2];
+  if (a >= kConfigBase && a <= kConfigLast) return program_[(a - kConfigBase) >> 2];
+  if (a >= kActiveBase && a <= kConfigLast + 0x200) return active_[(a - kActiveBase) >> 2];
   if (a >= kCounterBase && a < kCounterBase + 4 * kCounters) return counter_[(a - kCounterBase) >> 2];
   return 0;
 }
@@ -346,8 +365,10 @@ void TopModel::step(const TopIn &in, TopOut &out) {
     pwr_in.rho[n] = gcl_out.rho[n];
     pwr_in.settling[n] = gcl_out.settling[n];
     pwr_in.settle_end[n] = gcl_out.settle_end[n];
+    pwr_in.gain_write = pwr_in.gain_write || (n < num_chains_ && gcl_out.rfic_strobe[n]);
     for (int k = 0; k < kLegs; ++k) pwr_in.meas[n][k] = chz_out.meas[n][k];
   }
+  pwr_in.gain_init = fsm_reg.cmd_init;
   pwr_in.meas_valid = chz_out.meas_valid;
   pwr_in.hist_req = gcl_out.hist_req;
   pwr_in.hist_bw = gcl_out.hist_bw;
@@ -370,7 +391,13 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   if (drop_long_full_) long_.long_full = false;
   while (!pwr_.long_out.empty() && pwr_.long_out.front().block_cycle + 37 <= static_cast<int64_t>(c)) {
     if (pwr_.long_out.front().block_cycle + 37 == static_cast<int64_t>(c)) {
-      long_ = pwr_.long_out.front();
+      // A window emptied by INIT settles after a full one keeps the powers and the full flag.
+      const PwrLong &next = pwr_.long_out.front();
+      if (next.emptied && long_.long_full) {
+        long_.block_cycle = next.block_cycle;
+      } else {
+        long_ = next;
+      }
       long_valid = true;
     }
     pwr_.long_out.pop_front();
@@ -488,7 +515,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
       clear_refused = in.pwdata & 2;
       clear_swapped = in.pwdata & 4;
       clear_ovf = (in.pwdata >> 3) & 0x1F;
-    } else if (word_addr >= kConfigBase && word_addr <= 0x190) {
+    } else if (word_addr >= kConfigBase && word_addr <= kConfigLast) {
       const int w = (word_addr - kConfigBase) >> 2;
       uint32_t strobe_mask = 0;
       for (int b = 0; b < 4; ++b)

@@ -36,6 +36,11 @@ struct EvtConfig {
   uint32_t loss_hold = 0;
   int nbr_margin = 0;
   uint32_t short_win = 16;
+  uint32_t nbr_hold = 24;  // short updates after the last one over the margin
+  uint32_t nbr_quiet = 8;  // short updates below the margin before nbr_quiet
+  uint32_t onset_wait = 4;  // near updates a rise waits out
+  uint32_t rise_wait = 82;  // short updates after a settle before a rise can be taken
+  int onset_drop = 44;  // q-dB under the margin at which a neighbour is near an onset
 };
 
 struct EvtIn {
@@ -163,6 +168,7 @@ struct GclConfig {
   uint32_t loop_large = 1;
   uint32_t loop_small = 3;
   bool track_en = false;
+  uint32_t hist_wait = 255;  // cycles a relock waits for its history after hist_req
 };
 
 struct GclIn {
@@ -318,6 +324,11 @@ struct FsmConfig {
   uint32_t flush = 100;
   uint32_t decode_max = 960;
   int obss_thresh = 0;
+  int ign_drop = 80;  // q-dB, IGNORE loss level below the packet reference
+  int cap_margin = 24;  // q-dB, IGNORE capture above the capture reference
+  uint32_t lock_deadline = 2047;  // OFDM lock deadline less one, cycles
+  uint32_t fine_wait = 16;  // short updates after a detect before the fine measurement
+  uint32_t rifs_win = 28;  // short updates of the RIFS power match
 };
 
 struct FsmIn {
@@ -456,7 +467,6 @@ class FsmModel {
   bool nbr_seen_ = false;  // neighbour over the margin since the acquisition began
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
   int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry
-  static constexpr int kCaptureMargin = 24;  // q-dB
   bool defer_ = false;  // this step defers a lock
   bool defer_run_ = false;  // the last lock decision was deferred
   bool past_deadline(const FsmIn &in) const;
@@ -475,6 +485,7 @@ struct DetIn {
   uint32_t ofd_peaks = 2;
   uint32_t ofd_thresh = 64;
   uint32_t ofd_xthresh = 64;
+  uint32_t ofd_miss = 4;  // tainted samples allowed in a template window
   std::array<uint8_t, 16> ofd_tmpl{};  // tap k: I in bits 3:0, Q in bits 7:4
   // DSSS registers
   uint32_t dss_thresh = 48;
