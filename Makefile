@@ -25,7 +25,7 @@ include $(wildcard dv/unit/*/unit.mk)
 
 UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(wildcard dv/unit/*/unit.mk))
 
-.PHONY: all ci lint elab test build-tests mutants clean
+.PHONY: all ci lint format elab test build-tests mutants clean
 
 all: lint elab test
 
@@ -40,7 +40,19 @@ lint:
 	  slang --quiet -Irtl/include -f $(RTL_F) --top $(TOP) -G NUM_CHAINS=$$chains \
 	    -Wextra -Werror || exit 1; \
 	done
+	@$(MAKE) -s --no-print-directory format
 	@echo "lint: clean"
+
+# FORMAT
+# Every file below must be exactly as verible-verilog-format writes it.
+FORMAT_FILES = $(sort $(wildcard rtl/*.v syn/units/*.v dv/sva/*.sv))
+
+format:
+	@command -v verible-verilog-format >/dev/null || { echo "missing tool: verible-verilog-format"; echo "FAIL format"; exit 1; }
+	@bad=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "format: $$file differs"; bad=1; }; \
+	done; \
+	if [ $$bad = 0 ]; then echo "format: clean, $(words $(FORMAT_FILES)) files"; else echo "FAIL format"; exit 1; fi
 
 # ELABORATION
 elab:

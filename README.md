@@ -65,7 +65,7 @@ which runs, in one summary ending with `N passed, N failed`:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and the one-chain build, every waiver in the source with its reason |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and the one-chain build, every waiver in the source with its reason, then `make format`: every file of `rtl/`, `syn/units/` and `dv/sva/` exactly as `verible-verilog-format` writes it |
 | `make elab` | Yosys `read_slang` of both builds, then `check -assert` and no latch |
 | `make formal` | the ten SymbiYosys proofs of `doc/verification_formal.rst`, each also a CI entry of its own (`formal-<job>`) |
 | `make test` | every unit and top-level test (builds first) |
