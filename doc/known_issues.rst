@@ -24,6 +24,8 @@ Failing tests
      - with ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart in turn (288 at the default window), so at most 6 lock and close events are pending at once, short of the 10 the test requires; no assertion fails, 0 divergences
    * - ``top-cca-settle-arrival``
      - a -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start: the settle of its fine write empties the window, and the first block after it reads -63.25 dBm, under ``ED_THRESH``, so the refill decides idle (design review R4-4); every reaction is within ``SETTLE`` + 326 cycles of the strobe (at most 4.17 us against 4.22 us), 0 divergences
+   * - ``format``, ``lint``
+     - ``rtl/gdf_adc.v``, ``gdf_evt.v``, ``gdf_pwr.v`` and ``gdf_top.v`` and ``dv/sva/gdf_adc_sva.sv``, ``gdf_cover.sv``, ``gdf_dss_sva.sv``, ``gdf_fsm_sva.sv`` and ``gdf_gcl_sva.sv`` differ from the ``verible-verilog-format`` output, so the format check and ``make lint``, which runs it, fail; Verilator and slang are clean
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it (level held at ``ED_THRESH`` - 1 dB after an idle step: 2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7), with every block counted and no gain write; the 3 us reading of the OFDM common to the chains spreads by 0.37 to 0.45 dB and reaches the threshold (design review R6-2); every reaction meets the window, 0 divergences
 
@@ -138,7 +140,7 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``), and yosys reports a latch on the loop variable ``state`` of ``gdf_gcl_chain``, which nothing reads after the loop.
+- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient; ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later RTL changes (power unit CCA hold, registers, stream tags) were not run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped as one module (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, against 2,551,123 with every leaf kept at 4c77337); an area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.

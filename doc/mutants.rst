@@ -46,8 +46,11 @@ Rows left the table as follows, each replaced by rows drawn with
 
 The datapath draw of the first seed ran on a tree whose ``gdf_adc`` held more
 candidate lines, so it gives other lines on this revision. Rows 38 and 40 are
-reset or flush constants that the constant-load filter misses, because their
-replication count is an expression.
+reset or flush constants whose replication count is an expression, which the
+filter of those draws missed. The filter now also takes a count in parentheses,
+which leaves out 25 more lines of this revision, all zero fills. Row 40 is
+plainly a constant load and stays, because a row leaves only when it does not
+build or its line is gone. No other row is a constant load by the new filter.
 
 Results
 -------

@@ -7,6 +7,10 @@ the first two cycles and states its properties as immediate assertions.
 Targets are named ``p_*``, and helper invariants that make an induction go
 through are named ``h_*`` and proven with them.
 
+The five tops that hold ``gdf_fsm`` include its instance from
+``dv/formal/gdf_fsm_formal_inst.svh``, which takes the inputs by name from the
+top and leaves ``evt_nbr_seen`` free.
+
 A FIFO or queue property is stated on a tracked word. A free input ``watch``
 picks one write, the top records what that word must carry and how many words
 are ahead of it, and asserts what leaves when that count reaches zero. The
@@ -132,6 +136,47 @@ Assumptions and limits
   shows the data logic on the reset net.
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit is
   proven in ``swap_idle``.
+
+Equivalence of restructured RTL
+-------------------------------
+
+Restructured RTL is proved equivalent to the revision before it with eqy
+(``make eqy-<proof>``, or ``make eqy`` for every proof of ``dv/eqy``).
+``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` (default ``d7bb93c``, the
+revision the clean-up was merged onto; its commits were first proved against
+``89ecacf``) as the gold design, and a proof passes only when every partition is proved.
+Unchanged submodules are black boxes, and the script fails the proof when one
+of their files differs from ``EQY_BASE``. Partitions are per net, because whole
+units split per bit run for about an hour on a loaded machine (``gdf_pwr`` at
+one chain gives 12,968 partitions).
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - gold and gate
+     - result
+   * - ``evt``
+     - ``gdf_evt`` fed ``cfg_short_win``, against the new ``gdf_evt`` fed the
+       window clamped as ``gdf_pwr`` clamps it (``gdf_evt_gold.v`` and
+       ``gdf_evt_gate.v`` hold the two with the old ports)
+     - proved
+   * - ``pwr``, ``pwr_one_chain``
+     - ``gdf_pwr`` at four and one chains, engines, history, combiners and RAM
+       wrapper as black boxes, the new ``short_win`` output against the old
+       internal clamped window
+     - proved
+   * - ``ofd``, ``ofd_one_chain``
+     - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper
+       as black boxes
+     - proved
+   * - ``gcl_chain``
+     - ``gdf_gcl_chain``, whose LNA search loop index now has a default
+     - proved
+
+Together ``evt`` and ``pwr`` cover the move of the window clamp into
+``gdf_pwr``. A copy with that clamp at 31, or with two lanes of a ``gdf_ofd``
+sum swapped, fails its proof.
 
 Concurrent checkers
 -------------------

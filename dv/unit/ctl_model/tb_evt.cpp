@@ -37,7 +37,9 @@ struct Bench {
     d.cfg_loss_thresh = in.cfg.loss_thresh & 0xFFF;
     d.cfg_loss_hold = in.cfg.loss_hold;
     d.cfg_nbr_margin = in.cfg.nbr_margin & 0xFFF;
-    d.cfg_short_win = in.cfg.short_win & 0x3F;
+    // the window as gdf_pwr clamps it
+    const uint32_t win = in.cfg.short_win & 0x3F;
+    d.short_win = win < 4 ? 4 : (win > 32 ? 32 : win);
     d.cfg_nbr_hold = in.cfg.nbr_hold & 0x1F;
     d.cfg_nbr_quiet = in.cfg.nbr_quiet & 0x1F;
     d.cfg_rise_wait = in.cfg.rise_wait & 0x7F;
@@ -61,21 +63,8 @@ struct Bench {
   void reset() {
     EvtIn idle;
     drive(idle);
-    dut->clk = 0;
-    dut->rst_n = 1;
-    dut->eval();
-    dut->rst_n = 0;
-    dut->eval();
-    for (int i = 0; i < 3; ++i) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-    }
-    dut->clk = 0;
-    dut->eval();
-    dut->rst_n = 1;
-    dut->eval();
+    tb::hold_reset(*dut);
+    tb::release_reset(*dut);
     model.reset();
   }
 
