@@ -24,8 +24,6 @@ Failing tests
      - with ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart in turn (288 at the default window), so at most 6 lock and close events are pending at once, short of the 10 the test requires; no assertion fails, 0 divergences
    * - ``top-cca-settle-arrival``
      - a -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start: the settle of its fine write empties the window, and the first block after it reads -63.25 dBm, under ``ED_THRESH``, so the refill decides idle (design review R4-4); every reaction is within ``SETTLE`` + 326 cycles of the strobe (at most 4.17 us against 4.22 us), 0 divergences
-   * - ``format``, ``lint``
-     - ``rtl/gdf_adc.v``, ``gdf_evt.v``, ``gdf_pwr.v`` and ``gdf_top.v`` and ``dv/sva/gdf_adc_sva.sv``, ``gdf_cover.sv``, ``gdf_dss_sva.sv``, ``gdf_fsm_sva.sv`` and ``gdf_gcl_sva.sv`` differ from the ``verible-verilog-format`` output, so the format check and ``make lint``, which runs it, fail; Verilator and slang are clean
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it (level held at ``ED_THRESH`` - 1 dB after an idle step: 2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7), with every block counted and no gain write; the 3 us reading of the OFDM common to the chains spreads by 0.37 to 0.45 dB and reaches the threshold (design review R6-2); every reaction meets the window, 0 divergences
 

@@ -135,7 +135,7 @@ module gdf_adc (
       adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
       adc_acq_load <= 1'b0;
     end else if (!cfg_dc_en || !cfg_dc_acq) begin
-      adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
+      adc_acq_cnt  <= {ADC_ACQ_CNT_W{1'b0}};
       adc_acq_load <= 1'b0;
     end else if (settle_end) begin
       adc_acq_cnt <= adc_acq_len;
@@ -144,13 +144,13 @@ module gdf_adc (
       adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
       adc_acq_load <= 1'b0;
     end else if (adc_acq_run && adc_acq_bad) begin
-      adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
+      adc_acq_cnt  <= {ADC_ACQ_CNT_W{1'b0}};
       adc_acq_load <= 1'b0;
     end else if (adc_acq_run) begin
-      adc_acq_cnt <= adc_acq_cnt - {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
+      adc_acq_cnt   <= adc_acq_cnt - {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
       adc_acq_sum_i <= adc_acq_sum_i + {{10{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
       adc_acq_sum_q <= adc_acq_sum_q + {{10{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
-      adc_acq_load <= adc_acq_cnt == {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
+      adc_acq_load  <= adc_acq_cnt == {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
     end else begin
       adc_acq_load <= 1'b0;
     end

@@ -68,7 +68,7 @@ module gdf_evt #(
   localparam integer LOAD_SPAN = 15;  // updates from a DC load to the first leg sample after it
   localparam integer LOAD_W = 6;
 
-  wire              evt_ok = enable & ~clear;
+  wire evt_ok = enable & ~clear;
 
   // WRITE BLANK
   // The updates in flight at a gain write leave gdf_pwr up to FLIGHT cycles after it with windows
@@ -298,8 +298,7 @@ module gdf_evt #(
     end
   end
 
-  wire evt_rise_guard = evt_nbr | evt_old_now |
-      (evt_near_now & (evt_onset_cnt != cfg_onset_wait));
+  wire evt_rise_guard = evt_nbr | evt_old_now | (evt_near_now & (evt_onset_cnt != cfg_onset_wait));
 
   reg evt_detect_s2;
   reg evt_rise_s2;

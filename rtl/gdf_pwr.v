@@ -225,41 +225,41 @@ module gdf_pwr #(
   generate
     for (gchain = 0; gchain < NUM_CHAINS; gchain = gchain + 1) begin : g_engine
       gdf_pwr_engine u_engine (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .clear         (clear),
-          .cfg_win       (pwr_win),
-          .cfg_ring      (pwr_ring),
-          .cfg_primary   (cfg_primary),
-          .meas_valid    (meas_valid),
-          .leg_i         (meas_i[128*gchain+:128]),
-          .leg_q         (meas_q[128*gchain+:128]),
-          .adc_i         (adc_i[12*gchain+:12]),
-          .adc_q         (adc_q[12*gchain+:12]),
-          .rho           (rho[8*gchain+:8]),
-          .settling      (settling[gchain]),
-          .settle_end    (settle_end[gchain]),
-          .seq_valid     (pwr_seq_run),
-          .seq_index     (pwr_seq_index),
-          .short_ptr     (pwr_short_ptr),
-          .long_restart  (pwr_long_restart),
-          .long_first    (pwr_per_first),
-          .long_close    (pwr_per_close),
-          .long_ptr      (pwr_long_ptr),
-          .long_count    (pwr_per_count),
-          .short_valid   (eng_short_valid[gchain]),
-          .short_index   (eng_short_index[4*gchain+:4]),
-          .short_db      (eng_short_db[12*gchain+:12]),
-          .short_zero    (eng_short_zero[gchain]),
-          .short_fill    (eng_short_fill[gchain]),
-          .short_full    (eng_short_full[gchain]),
-          .long_valid    (eng_long_valid[gchain]),
-          .long_index    (eng_long_index[3*gchain+:3]),
-          .long_db       (eng_long_db[12*gchain+:12]),
-          .long_zero     (eng_long_zero[gchain]),
-          .long_empty    (eng_long_empty[gchain]),
-          .hist_wr       (eng_hist_wr[gchain]),
-          .hist_word     (eng_hist_word[84*gchain+:84])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (clear),
+          .cfg_win     (pwr_win),
+          .cfg_ring    (pwr_ring),
+          .cfg_primary (cfg_primary),
+          .meas_valid  (meas_valid),
+          .leg_i       (meas_i[128*gchain+:128]),
+          .leg_q       (meas_q[128*gchain+:128]),
+          .adc_i       (adc_i[12*gchain+:12]),
+          .adc_q       (adc_q[12*gchain+:12]),
+          .rho         (rho[8*gchain+:8]),
+          .settling    (settling[gchain]),
+          .settle_end  (settle_end[gchain]),
+          .seq_valid   (pwr_seq_run),
+          .seq_index   (pwr_seq_index),
+          .short_ptr   (pwr_short_ptr),
+          .long_restart(pwr_long_restart),
+          .long_first  (pwr_per_first),
+          .long_close  (pwr_per_close),
+          .long_ptr    (pwr_long_ptr),
+          .long_count  (pwr_per_count),
+          .short_valid (eng_short_valid[gchain]),
+          .short_index (eng_short_index[4*gchain+:4]),
+          .short_db    (eng_short_db[12*gchain+:12]),
+          .short_zero  (eng_short_zero[gchain]),
+          .short_fill  (eng_short_fill[gchain]),
+          .short_full  (eng_short_full[gchain]),
+          .long_valid  (eng_long_valid[gchain]),
+          .long_index  (eng_long_index[3*gchain+:3]),
+          .long_db     (eng_long_db[12*gchain+:12]),
+          .long_zero   (eng_long_zero[gchain]),
+          .long_empty  (eng_long_empty[gchain]),
+          .hist_wr     (eng_hist_wr[gchain]),
+          .hist_word   (eng_hist_word[84*gchain+:84])
       );
     end
   endgenerate
@@ -537,7 +537,7 @@ module gdf_pwr #(
       pwr_count_stage <= 6'd0;
       pwr_counted_stage <= 1'b0;
       pwr_step_stage <= 1'b0;
-      pwr_sec_start   <= 1'b0;
+      pwr_sec_start <= 1'b0;
     end else begin
       pwr_sec_start <= pwr_lco_valid && (pwr_lco_side[2:0] == 3'd7);
       if (pwr_lco_valid) begin

@@ -64,19 +64,19 @@ module gdf_adc_sva (
 endmodule
 
 bind gdf_adc gdf_adc_sva u_adc_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .adc_valid   (adc_valid),
-    .adc_i       (adc_i),
-    .adc_q       (adc_q),
-    .cfg_clip_win(cfg_clip_win),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .adc_valid     (adc_valid),
+    .adc_i         (adc_i),
+    .adc_q         (adc_q),
+    .cfg_clip_win  (cfg_clip_win),
     .cfg_dc_acq_len(cfg_dc_acq_len),
-    .cond_i      (cond_i),
-    .cond_q      (cond_q),
-    .clip        (clip),
-    .clip_count  (clip_count),
-    .clip_inc    (clip_inc),
-    .invalid_inc (invalid_inc),
-    .settle_end  (settle_end),
-    .dc_load     (dc_load)
+    .cond_i        (cond_i),
+    .cond_q        (cond_q),
+    .clip          (clip),
+    .clip_count    (clip_count),
+    .clip_inc      (clip_inc),
+    .invalid_inc   (invalid_inc),
+    .settle_end    (settle_end),
+    .dc_load       (dc_load)
 );

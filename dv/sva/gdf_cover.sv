@@ -120,7 +120,8 @@ module gdf_cover_fsm (
   `GDF_ARC(IGNORE, INIT)
   `GDF_ARC(IGNORE, COARSE)
   `GDF_ARC(IGNORE, FINE)
-  `GDF_COVER(c_coarse_again, (state_prev == GDF_ST_COARSE) && (state == GDF_ST_COARSE) && cmd_coarse)
+  `GDF_COVER(c_coarse_again,
+             (state_prev == GDF_ST_COARSE) && (state == GDF_ST_COARSE) && cmd_coarse)
 
   // FEEDBACK REPORTS
   `GDF_REPORT(OFDM_SIG, LSIG)
@@ -134,8 +135,9 @@ module gdf_cover_fsm (
   `GDF_REPORT(RX_HOLD, HESIGB)
   `GDF_REPORT(DSSS_SFD, SFD)
   `GDF_REPORT(DSSS_HDR, HDR)
-  `GDF_COVER(c_report_htgf_first, fb_take && (state == GDF_ST_OFDM_SIG) && (fb_kind == GDF_FB_HTSIG)
-                                  && (fb_format == GDF_FMT_HT_GF))
+  `GDF_COVER(
+      c_report_htgf_first,
+      fb_take && (state == GDF_ST_OFDM_SIG) && (fb_kind == GDF_FB_HTSIG) && (fb_format == GDF_FMT_HT_GF))
   `GDF_COVER(c_report_sig_not_ok, fb_take && (state == GDF_ST_OFDM_SIG) && !fb_ok)
   `GDF_COVER(c_report_relock_not_ok, fb_take && (state == GDF_ST_RX_HOLD) && !fb_ok)
   `GDF_COVER(c_report_sfd_not_ok, fb_take && (state == GDF_ST_DSSS_SFD) && !fb_ok)
@@ -154,11 +156,11 @@ module gdf_cover_fsm (
 
   // OBSS-PD AND RIFS
   `GDF_COVER(c_obss_terminate, fb_take && (fb_kind == GDF_FB_HESIGA) && fb_ok && obss_hit)
-  `GDF_COVER(c_obss_other_color_above, fb_take && (fb_kind == GDF_FB_HESIGA) && fb_ok && color_other
-                                       && !obss_hit)
+  `GDF_COVER(c_obss_other_color_above,
+             fb_take && (fb_kind == GDF_FB_HESIGA) && fb_ok && color_other && !obss_hit)
   `GDF_COVER(c_rifs_taken, (state_prev == GDF_ST_RIFS) && (state == GDF_ST_FINE))
-  `GDF_COVER(c_rifs_refused, (state_prev == GDF_ST_RIFS) && (state == GDF_ST_INIT) && enable
-                             && !evt_loss)
+  `GDF_COVER(c_rifs_refused,
+             (state_prev == GDF_ST_RIFS) && (state == GDF_ST_INIT) && enable && !evt_loss)
 
   // COARSE STEP 3
   `GDF_COVER(c_sat_step3, cnt_inc[GDF_CNT_SAT_STEP3-GDF_FSM_CNT_LSB])
@@ -167,8 +169,8 @@ module gdf_cover_fsm (
   // SWAP
   `GDF_COVER(c_swap_taken, swap)
   `GDF_COVER(c_swap_held_rx, enable && commit_pending && stream_open)
-  `GDF_COVER(c_swap_held_drain, enable && commit_pending && in_swap_state && !stream_open
-                                && !streams_idle)
+  `GDF_COVER(c_swap_held_drain,
+             enable && commit_pending && in_swap_state && !stream_open && !streams_idle)
 endmodule
 
 `ifdef GDF_COVER_FSM
@@ -503,41 +505,41 @@ module gdf_cover_counters #(
   /* verilator lint_on UNUSEDPARAM */
 
   generate
-  `GDF_COUNTER(GDF_CNT_SAT, sat)
-  `GDF_COUNTER(GDF_CNT_DETECT, detect)
-  `GDF_COUNTER(GDF_CNT_RISE, rise)
-  `GDF_COUNTER(GDF_CNT_LOSS, loss)
-  `GDF_COUNTER(GDF_CNT_LEGACY, legacy)
-  `GDF_COUNTER(GDF_CNT_HT, ht)
-  `GDF_COUNTER(GDF_CNT_VHT, vht)
-  `GDF_COUNTER(GDF_CNT_HE, he)
-  `GDF_COUNTER(GDF_CNT_DSSS, dsss)
-  `GDF_COUNTER(GDF_CNT_DSSS_5G, dsss_5g)
-  `GDF_COUNTER(GDF_CNT_WATCHDOG, watchdog)
-  `GDF_COUNTER(GDF_CNT_SIG_FAIL, sig_fail)
-  `GDF_COUNTER(GDF_CNT_TIMEOUT, timeout)
-  `GDF_COUNTER(GDF_CNT_OBSS, obss)
-  `GDF_COUNTER(GDF_CNT_STALE, stale)
-  `GDF_COUNTER(GDF_CNT_LATE_RELOCK, late_relock)
-  `GDF_COUNTER(GDF_CNT_SAT_STEP3, sat_step3)
-  `GDF_COUNTER(GDF_CNT_RX_START, rx_start)
-  `GDF_COUNTER(GDF_CNT_RX_ABORT, rx_abort)
-  `GDF_COUNTER(GDF_CNT_RIFS, rifs)
-  `GDF_COUNTER(GDF_CNT_OVF0, ovf_p20)
-  `GDF_COUNTER(GDF_CNT_OVF0 + 1, ovf_s20)
-  `GDF_COUNTER(GDF_CNT_OVF0 + 2, ovf_p40)
-  `GDF_COUNTER(GDF_CNT_OVF0 + 3, ovf_p80)
-  `GDF_COUNTER(GDF_CNT_OVF0 + 4, ovf_w160)
-  `GDF_COUNTER(GDF_CNT_CLIP0, clip0)
-  `GDF_COUNTER(GDF_CNT_CLIP0 + 1, clip1)
-  `GDF_COUNTER(GDF_CNT_CLIP0 + 2, clip2)
-  `GDF_COUNTER(GDF_CNT_CLIP0 + 3, clip3)
-  `GDF_COUNTER(GDF_CNT_INVALID0, invalid0)
-  `GDF_COUNTER(GDF_CNT_INVALID0 + 1, invalid1)
-  `GDF_COUNTER(GDF_CNT_INVALID0 + 2, invalid2)
-  `GDF_COUNTER(GDF_CNT_INVALID0 + 3, invalid3)
-  `GDF_COUNTER(GDF_CNT_REFUSED, refused)
-  `GDF_COUNTER(GDF_CNT_SWAP, swap)
+    `GDF_COUNTER(GDF_CNT_SAT, sat)
+    `GDF_COUNTER(GDF_CNT_DETECT, detect)
+    `GDF_COUNTER(GDF_CNT_RISE, rise)
+    `GDF_COUNTER(GDF_CNT_LOSS, loss)
+    `GDF_COUNTER(GDF_CNT_LEGACY, legacy)
+    `GDF_COUNTER(GDF_CNT_HT, ht)
+    `GDF_COUNTER(GDF_CNT_VHT, vht)
+    `GDF_COUNTER(GDF_CNT_HE, he)
+    `GDF_COUNTER(GDF_CNT_DSSS, dsss)
+    `GDF_COUNTER(GDF_CNT_DSSS_5G, dsss_5g)
+    `GDF_COUNTER(GDF_CNT_WATCHDOG, watchdog)
+    `GDF_COUNTER(GDF_CNT_SIG_FAIL, sig_fail)
+    `GDF_COUNTER(GDF_CNT_TIMEOUT, timeout)
+    `GDF_COUNTER(GDF_CNT_OBSS, obss)
+    `GDF_COUNTER(GDF_CNT_STALE, stale)
+    `GDF_COUNTER(GDF_CNT_LATE_RELOCK, late_relock)
+    `GDF_COUNTER(GDF_CNT_SAT_STEP3, sat_step3)
+    `GDF_COUNTER(GDF_CNT_RX_START, rx_start)
+    `GDF_COUNTER(GDF_CNT_RX_ABORT, rx_abort)
+    `GDF_COUNTER(GDF_CNT_RIFS, rifs)
+    `GDF_COUNTER(GDF_CNT_OVF0, ovf_p20)
+    `GDF_COUNTER(GDF_CNT_OVF0 + 1, ovf_s20)
+    `GDF_COUNTER(GDF_CNT_OVF0 + 2, ovf_p40)
+    `GDF_COUNTER(GDF_CNT_OVF0 + 3, ovf_p80)
+    `GDF_COUNTER(GDF_CNT_OVF0 + 4, ovf_w160)
+    `GDF_COUNTER(GDF_CNT_CLIP0, clip0)
+    `GDF_COUNTER(GDF_CNT_CLIP0 + 1, clip1)
+    `GDF_COUNTER(GDF_CNT_CLIP0 + 2, clip2)
+    `GDF_COUNTER(GDF_CNT_CLIP0 + 3, clip3)
+    `GDF_COUNTER(GDF_CNT_INVALID0, invalid0)
+    `GDF_COUNTER(GDF_CNT_INVALID0 + 1, invalid1)
+    `GDF_COUNTER(GDF_CNT_INVALID0 + 2, invalid2)
+    `GDF_COUNTER(GDF_CNT_INVALID0 + 3, invalid3)
+    `GDF_COUNTER(GDF_CNT_REFUSED, refused)
+    `GDF_COUNTER(GDF_CNT_SWAP, swap)
   endgenerate
 endmodule
 

@@ -50,8 +50,9 @@ module gdf_dss_sva (
   )));
 
   a_threshold_product :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (stage_late[16] && eval && !flush && !$past(flush)) |-> (rhs == 53'(thresh) * 53'(sum)))
+  assert property (@(posedge clk) disable iff (!rst_n) (stage_late[16] && eval && !flush && !$past(
+      flush
+  )) |-> (rhs == 53'(thresh) * 53'(sum)))
   else $error("gdf_dss: accumulated threshold product differs from the threshold times the sum");
 
   // DETECT LEVEL

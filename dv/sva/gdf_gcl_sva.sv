@@ -34,8 +34,9 @@ module gdf_gcl_sva #(
   // The strobe is registered, so it is checked against the mask it was formed
   // from. A swap may change the mask in the cycle after a strobe.
   a_strobe_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rfic_strobe & ~$past(cfg_chain_mask[NUM_CHAINS-1:0])) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (rfic_strobe & ~$past(
+      cfg_chain_mask[NUM_CHAINS-1:0]
+  )) == '0);
 
   // SETTLE SEQUENCE
   a_strobe_settling :
@@ -81,8 +82,11 @@ module gdf_gcl_sva #(
   // A late pulse without relock_done is a relock dropped for want of hist_done. With a history
   // wait of 0 the drop follows the request at once.
   a_late_drop_waited :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (relock_late && !relock_done && ($past(cfg_hist_wait) != 8'd0)) |-> !$past(hist_req));
+  assert property (@(posedge clk) disable iff (!rst_n) (relock_late && !relock_done && ($past(
+      cfg_hist_wait
+  ) != 8'd0)) |-> !$past(
+      hist_req
+  ));
 
   a_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hist_req |=> !hist_req);
