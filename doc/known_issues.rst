@@ -22,6 +22,8 @@ Failing tests
      - with ``RFIC.SETTLE`` 1023 the INIT write after each ignored -50 dBm PPDU empties the long window of every chain, and by the Validity rule CCA reads busy with nothing on the air (1,772 busy cycles in six rounds). Holding the last window's state instead (tried on RTL commit 461439e) broke ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023``, whose ED must turn busy within one window while the settles of the packet's own gain steps empty the window, so it was taken out
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it: with the level held at ED_THRESH - 1 dB after an idle step, subchannel 1 of the 2.4 GHz 40 MHz channel (primary 0) and subchannel 7 of the 160 MHz channel (primary 7) go busy once, 9 to 10 us into the step. Every reaction meets the window (busy at ED_THRESH + 1 dB at most 3.90 us). The blocks dumped from the reference model, which the design matches, show all 30 blocks of every chain counted and no gain write in the step. The 3 us reading of the OFDM signal, which is common to the four chains, has a standard deviation of 0.37 to 0.45 dB there and reaches ED_THRESH. A ring long enough to hold the reading does not fit in the one-window reaction (design review row R6-2). The scoreboard reports no divergence
+   * - ``top-dir-swap-drain``
+     - with every ``tready`` held low over the end of a reception and a commit made in RX_HOLD, the swap comes 5 to 19 cycles after the ``tlast`` beat meets a full FIFO and is dropped, at every width, and not once the ``tlast`` has entered every FIFO on the next accepted beat (interface specification, APB4 register port, Shadowing). The closing beat is then written under the new configuration (at 20 MHz its lane of the chain the swap masks reads zero). The reference model swaps in the same cycle, so the scoreboard reports no divergence
 
 Missed targets
 --------------

@@ -9,7 +9,8 @@ values come from the interface specification and the design notes, not from
 the RTL bodies.
 
 The tests are in ``dv/tb/test_directed.cpp`` (second-review cases),
-``dv/tb/test_directed_corner.cpp`` (requirement and architecture cases) and
+``dv/tb/test_directed_corner.cpp`` (requirement and architecture cases),
+``dv/tb/test_directed_drain.cpp`` (swap against a full stream FIFO) and
 ``dv/tb/test_directed_sweep.cpp`` (configuration sweep), listed in
 ``dv/tb/directed.list`` under names starting with ``top-dir-``, each with a
 fixed seed. ``make test`` runs them with the other lists, and one test runs
@@ -197,6 +198,64 @@ Architecture review cases
        -70 dBm packet.
      - The swap takes the program copy, SWAP counts once, the packet is
        received normally.
+
+Swap against a full stream FIFO
+-------------------------------
+
+``dir-swap-drain`` runs six cases in 5 GHz, each swapped in from LISTEN and
+then given a -68 dBm legacy PPDU of four data symbols at the full width:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cases
+     - stimulus
+   * - 20 MHz mask 0xF to 0xD, 40 MHz primary 0 to 1, 80 MHz primary 1 to 2,
+       160 MHz primary 5 to 2
+     - The new ``MODE`` is committed in RX_HOLD. Every ``tready`` is low from
+       3 us before the cycle the ``tlast`` beat would be offered (PPDU end +
+       L) to 10 us after it, so every FIFO is full when ``tlast`` arrives.
+       After the hold ``tready`` is high, or high 30% of the cycles for 8 us
+       (40 and 160 MHz).
+   * - 20 MHz mask 0xF to 0xD, 160 MHz primary 2 to 7
+     - Every ``tready`` is low from 1 us after the ``tlast`` offer for 8 us,
+       and the commit is made 2 us into that hold, in LISTEN with every FIFO
+       full. The drain after it is as above.
+
+The checks follow the Shadowing and FIFO rules of the interface
+specification:
+
+- in RX_HOLD cases, no swap inside the hold, with the machine in LISTEN or
+  IGNORE and the MAC reception closed by its end. The swap comes no earlier
+  than the cycle the ``tlast`` beat enters its FIFO (``TS`` + L) on every
+  stream and within 40 cycles of the last entry. At 20 MHz that beat is
+  written under the old mask, so its p20 lane of the masked chain is not
+  zero;
+- in the drain cases, the swap within 40 cycles of the commit and before the
+  hold ends, since the ``tlast`` beat has entered;
+- on every stream, exactly 16 beats without ``GAP`` after the hold, then a
+  ``GAP`` beat that carries ``tlast`` and ``OFDM_EN`` without ``ABORT`` (no
+  reception tag in the drain cases), and no earlier than the end of the
+  hold;
+- every OVF counter equal to the beats missing from its ``TS`` sequence,
+  ``STATUS.OVF`` set for every stream and cleared by W1C, SWAP counted once,
+  the active ``MODE`` equal to the one written;
+- at 20 MHz, p20 beats written before the swap and taken after it keep the
+  lane of the chain the swap masks, and every beat written after the swap
+  reads zero there on every stream;
+- a normal ``rx_start`` and ``rx_end`` for the first PPDU, and a legacy PPDU
+  on the new configuration after the flush, received normally with the next
+  ``RX_NUM`` on every stream.
+
+The test is a known failure on RTL commit 8dc4ec3. In the four RX_HOLD cases
+the swap came 5 to 19 cycles after the ``tlast`` beat met the full FIFO, about
+10 us before that ``tlast`` entered a FIFO on the first beat accepted after
+the hold. The p20 ``tlast`` beat of the 20 MHz case read zero on chain 1.
+Every other check passed: 16 beats held on every stream of the six cases,
+every OVF count equal to the dropped beats, both drain cases saw the swap 3
+cycles after the commit, and the scoreboard reported no divergence in 263,338
+cycles, because the reference model swaps in the same cycle.
 
 Configuration sweep
 -------------------
