@@ -20,8 +20,8 @@ struct DrainCase {
   int bw;
   int from_primary, from_mask;
   int to_primary, to_mask;
-  bool in_drain;        // commit after the reception, with every FIFO full
-  double drain_ready;   // tready probability after the hold
+  bool in_drain;       // commit after the reception, with every FIFO full
+  double drain_ready;  // tready probability after the hold
 };
 
 const DrainCase kCases[] = {
@@ -35,9 +35,9 @@ const DrainCase kCases[] = {
 
 // What one stream delivered from the end of the hold on.
 struct Release {
-  int held = 0;                  // beats without GAP before the first GAP beat
+  int held = 0;         // beats without GAP before the first GAP beat
   const Beat *first_gap = nullptr;
-  int64_t dropped = 0;           // beats missing from the TS sequence over the whole case
+  int64_t dropped = 0;  // beats missing from the TS sequence over the whole case
 };
 
 Release release_view(Env &env, const StreamMonitor &stream, int64_t release) {
@@ -121,7 +121,8 @@ void drain_case(Env &env, const DrainCase &c) {
   commit_at = env.now();
   // the commit is checked first, so a request taken at once reads as swapped
   uint32_t status = env.read("STATUS");
-  if ((status & 2u) || !(status & 5u)) env.check.error("%s: commit neither pending nor swapped, STATUS 0x%x", what, status);
+  if ((status & 2u) || !(status & 5u))
+    env.check.error("%s: commit neither pending nor swapped, STATUS 0x%x", what, status);
 
   // SWAP AGAINST THE HOLD
   bool swapped = false;
@@ -181,7 +182,8 @@ void drain_case(Env &env, const DrainCase &c) {
   if (env.read(reg("MODE").addr + 0x200) != new_mode) env.check.error("%s: active MODE not the committed one", what);
   status = env.read("STATUS");
   if (status & 1u) env.check.error("%s: COMMIT_PENDING still set after the swap", what);
-  if (((status >> 3) & 31) != 31) env.check.error("%s: STATUS.OVF 0x%x, expected every stream", what, (status >> 3) & 31);
+  if (((status >> 3) & 31) != 31)
+    env.check.error("%s: STATUS.OVF 0x%x, expected every stream", what, (status >> 3) & 31);
   env.write("STATUS", 0xfc);
   if ((env.read("STATUS") >> 3) & 31) env.check.error("%s: STATUS.OVF not cleared by W1C", what);
   if (env.counter(CNT_SWAP) != swaps_before + 1)
@@ -242,7 +244,8 @@ void drain_case(Env &env, const DrainCase &c) {
           env.check.error("%s: p20 tlast beat TS %lld reads zero on chain %d, masked by the swap", what,
                           (long long)gap_ts, chain);
     }
-    if (s == 0 && c.in_drain && held_seen == 0) env.check.error("%s: p20 took no beat written before the swap after it", what);
+    if (s == 0 && c.in_drain && held_seen == 0)
+      env.check.error("%s: p20 took no beat written before the swap after it", what);
     if (held_zero)
       env.check.error("%s: p20 %d of %d beats written before the swap read zero on the chain the swap masks", what,
                       held_zero, held_seen);
