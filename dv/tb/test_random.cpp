@@ -76,6 +76,9 @@ uint32_t RandomRun::random_mode(bool valid) {
 // IGN_MAX is drawn short (100 to 400 us), because a weak detection without a
 // loss holds IGNORE for all of it and the 5.5 ms default would dominate the run.
 void RandomRun::start(bool after_reset) {
+  // Clear the rx_start list with the reset, as the counters are. A PPDU cut by the
+  // reset can still be received while the configuration is written.
+  env_.mac.packets.clear();
   ignore_max_ = us(gen().uniform(100, 400));
   auto writes = [&] { env_.write("IGNORE_MAX", (uint32_t)ignore_max_); };
   if (after_reset) {
@@ -89,7 +92,6 @@ void RandomRun::start(bool after_reset) {
   pending_ = false;
   env_.channel = OperatingChannel();
   band_ = 0;
-  env_.mac.packets.clear();
 }
 
 // The active copy decides where the stimulus goes, once a pending swap has happened.
