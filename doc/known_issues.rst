@@ -18,8 +18,12 @@ Failing tests
      - survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes; the eqy proof did not finish
    * - ``mutant-40``
      - survives, waived: the reset value of ``ofd_clean`` is overwritten by the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) before the first sample; no eqy proof, because the equivalence needs the flush that the top drives
-   * - ``top-cca-settle-idle``
-     - with ``RFIC.SETTLE`` 1023 the INIT write after each ignored -50 dBm PPDU empties the long window of every chain, so by the Validity rule CCA reads busy on an idle medium (1,772 cycles in six rounds); holding the last window's state breaks ``top-review-ed-settle1023`` and ``top-review-ed-interferer-settle1023`` (design review R7-8)
+   * - ``top-noise-mask1``
+     - missed target, see the table below
+   * - ``top-evq-burst-short-win-4``
+     - with ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart in turn (288 at the default window), so at most 6 lock and close events are pending at once, short of the 10 the test requires; no assertion fails, 0 divergences
+   * - ``top-cca-settle-arrival``
+     - a -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start: the settle of its fine write empties the window, and the first block after it reads -63.25 dBm, under ``ED_THRESH``, so the refill decides idle (design review R4-4); every reaction is within ``SETTLE`` + 326 cycles of the strobe (at most 4.17 us against 4.22 us), 0 divergences
    * - ``top-cca-reaction``
      - 2 of the 68 steps that must hold an ED bit change it (level held at ``ED_THRESH`` - 1 dB after an idle step: 2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7), with every block counted and no gain write; the 3 us reading of the OFDM common to the chains spreads by 0.37 to 0.45 dB and reaches the threshold (design review R6-2); every reaction meets the window, 0 divergences
    * - ``top-dir-swap-drain``
@@ -49,6 +53,14 @@ Missed targets
      - ``top-cca-reaction`` (``--seed 271`` for the reaction)
      - the spread of the 3 us reading of an OFDM signal common to the chains
        (see CCA and energy detect below, design review R6-2 and R7-6)
+   * - use case 3: at most five false triggers in 3.2 million cycles of noise
+       alone, with one active chain
+     - 68 with ``CHAIN_MASK`` 0x1 (RISE 46, locks 22, DETECT 0); 0 with 0x3,
+       at 160 MHz and in ``top-noise``
+     - ``top-noise-mask1``
+     - with one chain the primary short-window reading rests on 16 samples,
+       so two readings 4 us apart differ by about 1.5 dB (one standard
+       deviation) on noise and reach the 6 dB reset ``RISE_THRESH``
 
 Weaknesses
 ----------
@@ -87,8 +99,10 @@ CCA and energy detect
 
 - A level 1 dB under ``ED_THRESH`` reads at the threshold now and then (about 0.4 dB standard deviation, some 333 readings a millisecond) and then stays busy, because clearing needs a reading ``HYST`` (3 dB) under; about 87% of 1 ms signals latch by that estimate, which is the cause of ``top-cca-reaction`` (design review R7-6).
 - A state change taken only after two readings past the threshold does not fit the one-window reaction, which already takes up to 3.90 us at ``ED_THRESH`` + 1 dB; on other seeds of ``top-cca-reaction`` seed 171 gave one ED change in a hold, and seed 271 three and one reaction of 4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0), past the window.
-- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB), which is worked from the drop rule and not measured.
+- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB), worked from the drop rule; ``top-cca-settle-arrival`` shows it once, a -59 dBm interferer read at -63.25 dBm on the first block after a 1023-cycle fine settle.
 - One gain write at the reset settle count drops 8 or 9 of the 30 blocks of the long-window ring, because a block is dropped whenever its 192-tap measurement reaches a settle.
+- A window emptied by INIT settles holds a busy state as well: with ``SETTLE`` 1023 and a -20 dBm PPDU ignored at the coarse gain (``cca-settle-idle`` with ``--dbm=-20``, seed 73), the INIT write came before the ED had gone idle in four of six rounds, and CCA went idle 8.3 to 9.5 us after the PPDU, at the first block after the settle, as it did before the hold.
+- A signal that begins in an INIT settle longer than the ring, or less than about 0.75 us before its strobe, sets ED only from the first block after the settle, up to ``SETTLE`` + 326 cycles after the strobe and so past one long window of the signal (``top-cca-settle-arrival``: 4.17 us at -59 dBm begun at the strobe, design review V-3).
 - The drop span and the detector spans are generated from ``dv/tests/cases/meas_coef.json`` (``scripts/gen_pwr_tab.py``, ``scripts/meas_step_span.py``), and nothing checks that ``gdf_pwr_tab.vh``, ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow a prototype change.
 - ``top-sweep`` starts its idle checks after a reception one settle count and one block past one long window, a margin kept from the half-band measurement tree; its busy and refill checks use the plain window.
 - At 20 MHz the sweep's packet just outside the channel is checked only for an idle ED bitmap and idle secondaries, because the specification says nothing of a preamble that leaks in from outside the channel.
@@ -114,7 +128,6 @@ Streams and control
 Verification
 ~~~~~~~~~~~~
 
-- ``a_fill`` of the power engine checker fails after a swap to a shorter ``SHORT_WIN`` (``top-evq-burst`` with ``--short_win=8`` or ``4``), because its fill counts restart only at the next ``meas_valid``; the engine restarts its windows, so this is taken as a checker fault.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path; their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only in the ``-O2`` build would be missed there; ``make test`` runs them on the ordinary builds.
@@ -127,7 +140,7 @@ Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``), and yosys reports a latch on the loop variable ``state`` of ``gdf_gcl_chain``, which nothing reads after the loop.
-- The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient; only ``make gate-short`` (390 cycles) was run on the one-chain netlist, so the swap and the stream beats were not checked at gate level.
+- The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient; ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later RTL changes (power unit CCA hold, registers, stream tags) were not run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped as one module (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, against 2,551,123 with every leaf kept at 4c77337); an area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
 
@@ -154,3 +167,5 @@ Not yet done
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.
 - The eqy proof of mutant row 18 (``dv/mutants/eqy/``) did not finish in the time tried.
+- Two windows stay fixed without a register: the 4 us age of the rise reference (80 short updates, the depth of the power unit's delay line) and the 512-cycle spacing of the saved DC estimates. Fields for them need a read offset into the power history and a programmable snapshot counter.
+- No unit synthesis was rerun after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. Each field feeds a comparator or a counter load straight from its register, but the slack of ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd`` and ``gdf_csr`` on this revision is not measured.

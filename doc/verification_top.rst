@@ -234,7 +234,7 @@ is not the subject, so that detect finds the packet without a coarse step.
      - checks and figures
    * - ``top-regs``
      - register sweep with ``ENABLE`` = 0, then one swap
-     - reset value of every field and active copy, RW patterns and unlisted bits, ``pstrb`` per byte, writes to RO and active copies ignored without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap, counter clear against an increment in every cycle (reads 1 two cycles later)
+     - reset value of every field and active copy, RW patterns and unlisted bits, ``pstrb`` per byte, writes to RO and active copies ignored without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap that also takes GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES with the lowest bit of every field flipped, counter clear against an increment in every cycle (reads 1 two cycles later)
    * - ``top-commit-mid-packet``
      - COMMIT in RX_HOLD of a 140 us packet
      - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards
@@ -262,9 +262,11 @@ is not the subject, so that detect finds the packet without a coarse step.
    * - ``top-detect``
      - 100 packets at 10 dB SNR, OFDM and DSSS alternating, four shards
      - fraction detected and typed (at least 0.99), misses listed
-   * - ``top-noise``
-     - noise alone, 8 shards of 400,000 cycles
-     - false triggers in 3.2 million cycles, at most 5
+   * - ``top-noise``, ``-mask1``, ``-mask3``, ``-160``
+     - noise alone, 8 shards of 400,000 cycles, four chains at 20 MHz, then
+       ``CHAIN_MASK`` 0x1 and 0x3 (``--mask``) and 160 MHz (``--bw=3``)
+     - false triggers in 3.2 million cycles, at most 5. Measured: 68 with
+       one chain (known failure), 0 with two chains and at 160 MHz
    * - ``top-plus5``
      - +5 dBm burst
      - coarse steps 1, 2 and 3 in order, lock, normal end
@@ -319,8 +321,8 @@ is not the subject, so that detect finds the packet without a coarse step.
    * - ``top-sweep``
      - the 270 allowed combinations, 8 shards
      - see Configuration sweep
-   * - ``top-cca-reaction``, ``top-cca-release``, ``top-cca-settle-idle``
-     - CCA steps, release and the idle medium at ``SETTLE`` 1023
+   * - ``top-cca-reaction``, ``top-cca-release``, ``top-cca-settle-idle``, ``top-cca-settle-arrival``
+     - CCA steps, release, the idle medium at ``SETTLE`` 1023 and a signal in its INIT settle
      - see CCA reaction
    * - ``top-random-1``, ``-2``, ``-3``
      - 40 random events on seeds 81, 82 and 83
@@ -485,6 +487,13 @@ after the PPDU in which CCA is idle until 60 us after it,
 ``cca_primary_busy`` and ``cca_ed_bitmap`` must stay 0, and at least one gain
 write must fall in that time.
 
+``cca-settle-arrival`` repeats those rounds and starts a 30 us modulated
+interferer 0, 0.8, 1.6, 2.4 and 3.1 us after each INIT strobe, at -55 dBm
+(which saturates at step 0) and at -59 dBm. The ED bit of the primary must be
+set no later than ``SETTLE`` + 326 cycles after the strobe and stay set from
+then, or from one long window after the interferer start if that is later, to
+its end.
+
 ``neighbour-wide-40``, ``-80`` and ``-160`` send a 1 ms legacy PPDU of 20, 40
 and 80 MHz next to the primary (40 MHz primary 0, 80 MHz primary 1, 160 MHz
 primary 3) at -55 dBm a 20 MHz part, with splatter at the mask of its width.
@@ -550,7 +559,9 @@ stated.
    * - ``top-cca-reaction``
      - known failure, no chatter, 0 divergences (figures in the README and the known issues)
    * - ``top-cca-settle-idle``
-     - known failure: busy on 1,772 cycles (290 to 322 a round, from 3.2 us after the INIT write), the model agreeing
+     - pass: no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU), against 1,772 before the hold of a window emptied by INIT settles
+   * - ``top-cca-settle-arrival``
+     - known failure (one block idle at -59 dBm, known issues); ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
    * - ``top-random-1`` to ``-3``
      - pass; ``make top-random-full`` not run
    * - ``top-ignore-capture``
@@ -594,9 +605,6 @@ nothing per cycle beyond the short queues of the power and stream models.
 Not covered
 -----------
 
-- The top-level relock tests at the on-time decode limit are VHT at 40 and
-  160 MHz and HE-SU at 80 MHz (``top-dir-relock-40``, ``-80``, ``-160``); an
-  HT-MF relock is tested on the state machine bench only (``fsm_relock_htmf``).
 - A STATUS W1C write in the same cycle as a new overflow is not tested.
 - A counter at saturation is not reached in simulation.
 - A short ``ENABLE`` pulse (low for less than L) is not drawn, because the
