@@ -223,12 +223,12 @@ high, or high 30% of the cycles for 8 us. It checks:
 - a normal reception before the swap and one on the new configuration, with
   the next ``RX_NUM``.
 
-On RTL commit 8dc4ec3 it fails in the four RX_HOLD cases (known issues): the
-swap comes 5 to 19 cycles after the ``tlast`` beat is dropped at the full
-FIFO, about 10 us before the ``tlast`` enters a FIFO, and the 20 MHz ``tlast``
-beat reads zero on chain 1. Every other check passes, and the scoreboard
-shows no divergence because the model swaps in the same cycle. It takes
-about 26 s of one core.
+On RTL commits 8dc4ec3 and d7bb93c it fails in the four RX_HOLD cases (known
+issues): the swap comes 5 to 19 cycles after the ``tlast`` beat is dropped at
+the full FIFO, about 10 us before the ``tlast`` enters a FIFO, and the 20 MHz
+``tlast`` beat reads zero on chain 1. Every other check passes, and the
+scoreboard shows no divergence because the model swaps in the same cycle. It
+takes 19 to 26 s of one core.
 
 Configuration sweep
 -------------------
