@@ -199,61 +199,32 @@ Requirement and architecture cases
 
 The primary change requested mid-packet is ``dir-primary-swap``.
 
-Swap against a full stream FIFO
--------------------------------
+Swap against full stream FIFOs
+------------------------------
 
-``dir-swap-drain`` runs six cases in 5 GHz, each swapped in from LISTEN and
-then given a -68 dBm legacy PPDU of four data symbols at the full width:
+``dir-swap-drain`` commits a new ``MODE`` in 5 GHz at 20 MHz (mask 0xF to
+0xD), 40 MHz (primary 0 to 1), 80 MHz (1 to 2) and 160 MHz (5 to 2) in
+RX_HOLD of a -68 dBm legacy PPDU, with every ``tready`` low from 3 us before
+the ``tlast`` offer (PPDU end + L) to 10 us after it. Two more cases commit in
+LISTEN 2 us into an 8 us hold that starts after the ``tlast`` was taken
+(20 MHz mask 0xF to 0xD, 160 MHz primary 2 to 7). After the hold ``tready`` is
+high, or high 30% of the cycles for 8 us. It checks:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+- in RX_HOLD, no swap inside the hold, then the swap no earlier than the
+  ``tlast`` beat's entry (``TS`` + L) on every stream and within 40 cycles of
+  the last one, so at 20 MHz that beat keeps the lane of the masked chain;
+- in LISTEN, the swap within 40 cycles of the commit, inside the hold;
+- after the hold, exactly 16 beats without ``GAP`` on every stream, then a
+  ``GAP`` beat with ``tlast`` and ``OFDM_EN`` and no ``ABORT`` (no tag in
+  LISTEN);
+- each OVF counter equal to the beats missing from its ``TS`` sequence,
+  ``STATUS.OVF`` set and cleared by W1C, SWAP once, the active ``MODE``;
+- at 20 MHz, held p20 beats keep the masked chain's lane and every beat
+  written after the swap reads zero there;
+- a normal reception before the swap and one on the new configuration, with
+  the next ``RX_NUM``.
 
-   * - cases
-     - stimulus
-   * - 20 MHz mask 0xF to 0xD, 40 MHz primary 0 to 1, 80 MHz primary 1 to 2,
-       160 MHz primary 5 to 2
-     - The new ``MODE`` is committed in RX_HOLD. Every ``tready`` is low from
-       3 us before the cycle the ``tlast`` beat would be offered (PPDU end +
-       L) to 10 us after it, so every FIFO is full when ``tlast`` arrives.
-       After the hold ``tready`` is high, or high 30% of the cycles for 8 us
-       (40 and 160 MHz).
-   * - 20 MHz mask 0xF to 0xD, 160 MHz primary 2 to 7
-     - Every ``tready`` is low from 1 us after the ``tlast`` offer for 8 us,
-       and the commit is made 2 us into that hold, in LISTEN with every FIFO
-       full. The drain after it is as above.
-
-The checks follow the Shadowing and FIFO rules of the interface
-specification:
-
-- in RX_HOLD cases, no swap inside the hold, with the machine in LISTEN or
-  IGNORE and the MAC reception closed by its end. The swap comes no earlier
-  than the cycle the ``tlast`` beat enters its FIFO (``TS`` + L) on every
-  stream and within 40 cycles of the last entry. At 20 MHz that beat is
-  written under the old mask, so its p20 lane of the masked chain is not
-  zero;
-- in the drain cases, the swap within 40 cycles of the commit and before the
-  hold ends, since the ``tlast`` beat has entered;
-- on every stream, exactly 16 beats without ``GAP`` after the hold, then a
-  ``GAP`` beat that carries ``tlast`` and ``OFDM_EN`` without ``ABORT`` (no
-  reception tag in the drain cases), and no earlier than the end of the
-  hold;
-- every OVF counter equal to the beats missing from its ``TS`` sequence,
-  ``STATUS.OVF`` set for every stream and cleared by W1C, SWAP counted once,
-  the active ``MODE`` equal to the one written;
-- at 20 MHz, p20 beats written before the swap and taken after it keep the
-  lane of the chain the swap masks, and every beat written after the swap
-  reads zero there on every stream;
-- a normal ``rx_start`` and ``rx_end`` for the first PPDU, and a legacy PPDU
-  on the new configuration after the flush, received normally with the next
-  ``RX_NUM`` on every stream.
-
-On RTL commit 8dc4ec3 the four RX_HOLD cases failed: the swap came 5 to 19
-cycles after the ``tlast`` beat met the full FIFO, because ``streams_idle`` did
-not wait for a close behind dropped beats. With that close held as waiting the
-test passes. Measured: the swap 3 to 5 cycles after the last ``tlast`` entry
-in the RX_HOLD cases, 3 cycles after the commit in the drain cases, and no
-divergence in 263,338 cycles.
+It takes 19 to 26 s of one core.
 
 Configuration sweep
 -------------------
@@ -283,11 +254,12 @@ the draws of the combinations before it.
 Results
 -------
 
-Every line of the list passes in the last ``.ci/run`` (README), and none is
-listed in ``dv/known_failures.txt``. The measured figures above are from the
+Every line of the list passes in the last ``.ci/run`` (README), and only
+``top-dir-swap-drain``, added after it, is listed in
+``dv/known_failures.txt``. The measured figures above are from the
 last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
 dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 45 lines. On the RTL of commit 62d38c3, with the register fields
+its present 46 lines. On the RTL of commit 62d38c3, with the register fields
 of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES, every line passed again
 together with ``tests.list`` and ``cover.list`` (the two known failures as
 listed). ``top-evq-burst`` held 10 events at once with locks
