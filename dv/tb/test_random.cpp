@@ -277,6 +277,11 @@ void RandomRun::packet() {
                                                                                       : SIG_FAILURE;
   }
   const bool clean = quiet && kind == NONE && env_.demod.decode_latency <= 960 && chance(0.6);
+
+  // A tready hold can drop the START beat that the demodulator model needs, so a
+  // clean packet keeps only the random tready.
+  if (clean)
+    for (auto &stream : env_.demod.streams) stream.pressure.hold_low.clear();
   double dbm = clean ? gen().uniform(-72, -20) : gen().uniform(-88, 0);
   auto ppdu = random_packet(env_.now() + us(1) + gen().pick(0, 319), dbm, clean);
   if (kind == SIG_FAILURE) {
