@@ -347,6 +347,11 @@ from NumPy with an ideal leg edge and Gaussian OFDM-like signals.
      - medium
      - Fixed in ``gdf_adc``: after every settle the mean of the next 256 samples (one L-STF period) is loaded into the loop (``ADC.DC_ACQ``, on at reset). ``gdf_evt`` skips the short windows that hold the load step for detect, rise and loss, and restarts the rise wait after them, so the load raises no DETECT or RISE at a neighbour's turn-on.
      - ``make top-lock-full`` (post-lock RMS), ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``
+   * - V-3
+     - Noise alone with ``CHAIN_MASK`` 0x1 (20 MHz, every other register at reset): 68 false triggers in 3,200,592 cycles (RISE 46, locks 22), against at most 5 for use case 3. One chain's short window holds 16 samples, so the difference of two readings 4 us apart spreads by about 1.5 dB and reaches the 6 dB ``RISE_THRESH``. The acquisition that follows runs the plateau test on the 16 terms of one chain, which holds for 8 samples on noise often enough to lock about every second time. Two and four chains counted 0.
+     - high
+     - Fixed for one active chain only, so two to four chains keep their behaviour exactly. In ``gdf_evt`` the rise threshold is ``RISE_THRESH`` + ``RISE_ONE`` (DETECT[31:28], 2 dB at reset). In ``gdf_ofd`` the plateau test takes ``THRESH_ONE`` (OFDM_X[15:8], 0.5 at reset) in place of ``THRESH``, so an acquisition that something else starts does not lock on the noise either (``ofd_noise_one``: 22 false detects in 3.2 million cycles at 0.25, 0 at 0.5).
+     - ``top-noise-mask1``, ``top-detect-mask1``, ``evt_rise_one``, ``ofd_noise_one``, ``ofd_detect_10db_one``
    * - R7-4
      - A lock at the 7.8 us deadline leaves the demodulator 0.2 us of L-STF, 4 samples at 20 Msps, too few for coarse CFO and timing. From the L-LTF alone the CFO is known only to +/-156 kHz, while +/-20 ppm at each end reaches 236 kHz at 5.9 GHz. The specification did not say what the demodulator needs.
      - medium

@@ -1119,6 +1119,13 @@ are in ``clk`` cycles (320 per microsecond).
      - RW
      - 24
      - relative rise threshold, dB
+   * -
+     -
+     - RISE_ONE
+     - 31:28
+     - RW
+     - 8
+     - added to ``RISE_THRESH`` with one active chain, 0.25 dB (unsigned)
    * - 0x138
      - LOSS
      - LOSS_THRESH
@@ -1217,6 +1224,13 @@ are in ``clk`` cycles (320 per microsecond).
      - RW
      - 64
      - template peak threshold: abs(X)^2 >= XTHRESH/256 x E_t x P_16
+   * -
+     -
+     - THRESH_ONE
+     - 15:8
+     - RW
+     - 128
+     - plateau threshold in place of ``OFDM.THRESH`` with one active chain
    * - 0x150 + 4r
      - TEMPLATE[r]
      - TAP
@@ -1363,6 +1377,25 @@ rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
 default neighbour margin of 20 dB lies 15 dB inside the 35 dB rejection of the
 measurement legs and about 5 dB inside the splatter that a transmitter at the
 transmit spectrum mask puts into the adjacent subchannel.
+
+A relative rise is raised when the chain-combined primary short-window power
+exceeds its value 4 us earlier by at least ``RISE_THRESH``, or by at least
+``RISE_THRESH`` + ``RISE_ONE`` when exactly one chain is active. A one-chain
+window holds 16 samples at the reset ``SHORT_WIN``, so on noise the
+difference of two readings spreads by about 1.5 dB (one standard deviation),
+against 1.1 dB with two chains. The reset margin of 2 dB puts the one-chain
+threshold at 8 dB, about 5 standard deviations, where two chains have 6 dB
+at 5.4. With two or more active chains ``RISE_ONE`` has no effect.
+
+The OFDM plateau test compares the correlation of the active chains, summed
+over the window, with ``OFDM.THRESH``/256 of the product of the two summed
+powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes the place
+of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms exceeds
+a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the 16
+terms of one chain pass the reset 0.25 for a run of plateau samples now and
+then, while 32 and more do not. The reset 128 (0.5) keeps the one-chain
+noise rate below that of two chains at 0.25, and an L-STF at 10 dB SNR
+(squared correlation 0.83) still passes.
 
 .. list-table:: Receive states (``RX_STATUS.STATE``)
    :header-rows: 1

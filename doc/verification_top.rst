@@ -283,6 +283,9 @@ a sharded test is the same code as that of a single run.
    * - ``top-noise``
      - noise alone, 8 shards of 400,000 cycles
      - false triggers in 3.2 million cycles, at most 5
+   * - ``top-noise-mask1``, ``top-detect-mask1``
+     - ``top-noise`` and ``top-detect`` with ``CHAIN_MASK`` 0x1 committed (option ``--mask``)
+     - the same figures on one chain
    * - ``top-plus5``
      - +5 dBm burst
      - coarse steps 1, 2 and 3 in order, lock, normal end; lock time reported

@@ -64,6 +64,7 @@ module gdf_csr #(
     output wire [  5:0] cfg_long_win,
     output wire [ 11:0] cfg_det_thresh,
     output wire [ 11:0] cfg_rise_thresh,
+    output wire [  3:0] cfg_rise_one,
     output wire [ 11:0] cfg_loss_thresh,
     output wire [ 15:0] cfg_loss_hold,
     output wire [ 11:0] cfg_nbr_margin,
@@ -77,6 +78,7 @@ module gdf_csr #(
     output wire [  5:0] cfg_ofd_plateau,
     output wire [  3:0] cfg_ofd_peaks,
     output wire [  7:0] cfg_ofd_thresh,
+    output wire [  7:0] cfg_ofd_thresh_one,
     output wire [  7:0] cfg_ofd_xthresh,
     output wire [127:0] cfg_ofd_tmpl,
     output wire [  7:0] cfg_dss_thresh,
@@ -404,6 +406,7 @@ module gdf_csr #(
   assign cfg_long_win = csr_act[32*GDF_CW_WINDOW+GDF_WINDOW_LONG_LSB+:6];
   assign cfg_det_thresh = csr_act[32*GDF_CW_DETECT+GDF_LO_FIELD_LSB+:12];
   assign cfg_rise_thresh = csr_act[32*GDF_CW_DETECT+GDF_HI_FIELD_LSB+:12];
+  assign cfg_rise_one = csr_act[32*GDF_CW_DETECT+GDF_DETECT_RISE_ONE_LSB+:4];
   assign cfg_loss_thresh = csr_act[32*GDF_CW_LOSS+GDF_LO_FIELD_LSB+:12];
   assign cfg_loss_hold = csr_act[32*GDF_CW_LOSS+GDF_HI_FIELD_LSB+:16];
   assign cfg_nbr_margin = csr_act[32*GDF_CW_NEIGHBOR+:12];
@@ -420,6 +423,7 @@ module gdf_csr #(
   assign cfg_ofd_peaks = csr_act[32*GDF_CW_OFDM+GDF_OFDM_PEAKS_LSB+:4];
   assign cfg_ofd_thresh = csr_act[32*GDF_CW_OFDM+GDF_OFDM_THRESH_LSB+:8];
   assign cfg_ofd_xthresh = csr_act[32*GDF_CW_OFDM_X+:8];
+  assign cfg_ofd_thresh_one = csr_act[32*GDF_CW_OFDM_X+GDF_OFDM_X_THRESH_ONE_LSB+:8];
   assign cfg_dss_thresh = csr_act[32*GDF_CW_DSSS+GDF_DSSS_THRESH_LSB+:8];
   assign cfg_dss_syms = csr_act[32*GDF_CW_DSSS+GDF_DSSS_SYMS_LSB+:4];
 

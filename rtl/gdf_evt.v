@@ -13,6 +13,7 @@ module gdf_evt #(
     input  wire [             7:0] cfg_clip_win,
     input  wire [            11:0] cfg_det_thresh,
     input  wire [            11:0] cfg_rise_thresh,
+    input  wire [             3:0] cfg_rise_one,
     input  wire [            11:0] cfg_loss_thresh,
     input  wire [            15:0] cfg_loss_hold,
     input  wire [            11:0] cfg_nbr_margin,
@@ -240,7 +241,22 @@ module gdf_evt #(
     end
   end
 
-  wire signed [SUM_W-1:0] rise_thresh = {cfg_rise_thresh[DB_W-1], cfg_rise_thresh};
+  // ONE-CHAIN RISE MARGIN
+  // A single chain's window rests on a quarter of the samples of four, so two readings 4 us apart
+  // spread further on noise. The rise threshold is raised by cfg_rise_one for that case only.
+  reg [2:0] evt_chains;
+  integer c;
+
+  always @* begin
+    evt_chains = 3'd0;
+    for (c = 0; c < NUM_CHAINS; c = c + 1) begin
+      evt_chains = evt_chains + {2'd0, cfg_chain_mask[c]};
+    end
+  end
+
+  wire [3:0] evt_rise_add = (evt_chains == 3'd1) ? cfg_rise_one : 4'd0;
+  wire signed [SUM_W-1:0] rise_thresh = {cfg_rise_thresh[DB_W-1], cfg_rise_thresh} +
+      {{(SUM_W - 4) {1'b0}}, evt_rise_add};
   wire evt_nbr_now = evt_full_s1 & (|evt_nbr_hit);
 
   // NEIGHBOUR HOLD

@@ -12,6 +12,7 @@ module gdf_ofd #(
     input  wire [              5:0] cfg_ofd_plateau,
     input  wire [              3:0] cfg_ofd_peaks,
     input  wire [              7:0] cfg_ofd_thresh,
+    input  wire [              7:0] cfg_ofd_thresh_one,
     input  wire [              7:0] cfg_ofd_xthresh,
     input  wire [            127:0] cfg_ofd_tmpl,
     input  wire                     meas_valid,
@@ -430,6 +431,21 @@ module gdf_ofd #(
     end
   end
 
+  // ONE-CHAIN PLATEAU THRESHOLD
+  // One chain's window holds a quarter of the terms of four, so on noise its correlation spreads
+  // further and the plateau test of that case takes its own threshold.
+  reg [2:0] ofd_chains;
+  integer m;
+
+  always @* begin
+    ofd_chains = 3'd0;
+    for (m = 0; m < GDF_MAX_CHAINS; m = m + 1) begin
+      ofd_chains = ofd_chains + {2'd0, ofd_active[m]};
+    end
+  end
+
+  wire [7:0] ofd_thresh = (ofd_chains == 3'd1) ? cfg_ofd_thresh_one : cfg_ofd_thresh;
+
   // SHARED MULTIPLIER
   // Cycle 10 forms XTHRESH x Et, cycle 11 that product x P16', cycle 14 THRESH x P1' and cycle 15
   // that product x P2', so each threshold side is exact.
@@ -439,7 +455,7 @@ module gdf_ofd #(
   reg [OFD_KX_W+17:0] ofd_rhs_x;
   wire [OFD_MA_W-1:0] ofd_mul_a = ofd_stage[10] ? {16'd0, cfg_ofd_xthresh} :
       ofd_stage[11] ? {{(OFD_MA_W - OFD_KX_W) {1'b0}}, ofd_prod[OFD_KX_W-1:0]} :
-      ofd_stage[14] ? {16'd0, cfg_ofd_thresh} : ofd_prod[OFD_MA_W-1:0];
+      ofd_stage[14] ? {16'd0, ofd_thresh} : ofd_prod[OFD_MA_W-1:0];
   wire [OFD_MB_W-1:0] ofd_mul_b = ofd_stage[10] ? {{(OFD_MB_W - OFD_ET_W) {1'b0}}, ofd_energy} :
       ofd_norm;
 

@@ -122,6 +122,7 @@ module gdf_top #(
   wire [5:0] cfg_long_win;
   wire [11:0] cfg_det_thresh;
   wire [11:0] cfg_rise_thresh;
+  wire [3:0] cfg_rise_one;
   wire [11:0] cfg_loss_thresh;
   wire [15:0] cfg_loss_hold;
   wire [11:0] cfg_nbr_margin;
@@ -135,6 +136,7 @@ module gdf_top #(
   wire [5:0] cfg_ofd_plateau;
   wire [3:0] cfg_ofd_peaks;
   wire [7:0] cfg_ofd_thresh;
+  wire [7:0] cfg_ofd_thresh_one;
   wire [7:0] cfg_ofd_xthresh;
   wire [127:0] cfg_ofd_tmpl;
   wire [7:0] cfg_dss_thresh;
@@ -413,6 +415,7 @@ module gdf_top #(
       .cfg_clip_win    (cfg_clip_win),
       .cfg_det_thresh  (cfg_det_thresh),
       .cfg_rise_thresh (cfg_rise_thresh),
+      .cfg_rise_one    (cfg_rise_one),
       .cfg_loss_thresh (cfg_loss_thresh),
       .cfg_loss_hold   (cfg_loss_hold),
       .cfg_nbr_margin  (cfg_nbr_margin),
@@ -452,6 +455,7 @@ module gdf_top #(
       .cfg_ofd_plateau (cfg_ofd_plateau),
       .cfg_ofd_peaks   (cfg_ofd_peaks),
       .cfg_ofd_thresh  (cfg_ofd_thresh),
+      .cfg_ofd_thresh_one(cfg_ofd_thresh_one),
       .cfg_ofd_xthresh (cfg_ofd_xthresh),
       .cfg_ofd_tmpl    (cfg_ofd_tmpl),
       .meas_valid      (chz_meas_valid),
@@ -738,6 +742,7 @@ module gdf_top #(
       .cfg_long_win     (cfg_long_win),
       .cfg_det_thresh   (cfg_det_thresh),
       .cfg_rise_thresh  (cfg_rise_thresh),
+      .cfg_rise_one     (cfg_rise_one),
       .cfg_loss_thresh  (cfg_loss_thresh),
       .cfg_loss_hold    (cfg_loss_hold),
       .cfg_nbr_margin   (cfg_nbr_margin),
@@ -751,6 +756,7 @@ module gdf_top #(
       .cfg_ofd_plateau  (cfg_ofd_plateau),
       .cfg_ofd_peaks    (cfg_ofd_peaks),
       .cfg_ofd_thresh   (cfg_ofd_thresh),
+      .cfg_ofd_thresh_one(cfg_ofd_thresh_one),
       .cfg_ofd_xthresh  (cfg_ofd_xthresh),
       .cfg_ofd_tmpl     (cfg_ofd_tmpl),
       .cfg_dss_thresh   (cfg_dss_thresh),

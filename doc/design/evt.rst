@@ -64,7 +64,9 @@ Stage 1 registers, from the values in cycle *t*:
 
 Stage 2 forms, in cycle *t* + 1:
 
-- *rise* = *d* >= ``cfg_rise_thresh`` (sign-extended to 13 bits);
+- *rise* = *d* >= ``cfg_rise_thresh`` + *u* (13 bits), where *u* is
+  ``cfg_rise_one`` when exactly one chain *n* < ``NUM_CHAINS`` has its
+  ``cfg_chain_mask`` bit set, and 0 otherwise;
 - *over* = *f* & OR over in-channel *k* other than ``cfg_primary`` of ``sub_dbm[k]`` > *r*, where in-channel means *k* < 2^``cfg_bw``;
 - *over*\ :sub:`o` and *near*, the OR alone against *r*\ :sub:`o` and *r*\ :sub:`n`;
 - *nbr* = *over* | (*h* != 0), where *h* is a 5-bit hold count;
@@ -147,6 +149,20 @@ the adjacent subchannel of a 40 MHz channel at -65, -60 and -55 dBm.
 still holds for 16 more updates. The state machine uses it to leave an IGNORE
 entered on the block and restore the gain before the guard opens (see the
 state machine notes).
+
+One-chain rise margin
+---------------------
+
+A single chain's short window holds a quarter of the samples of four, so on
+noise the difference *d* spreads by about 1.5 dB (one standard deviation)
+against 1.1 dB with two chains, and at the 6 dB reset threshold noise alone
+raises the rise. Every such rise starts an acquisition whose OFDM plateau
+test rests on the 16 terms of one chain, and abs(*C*)^2 >= 0.25 *P1* *P2*
+holds on noise for 8 samples in a row often enough to lock within the
+watchdog span (design review, row V-3). ``cfg_rise_one`` raises the threshold
+for one chain only, by 2 dB at reset, so two to four chains keep their
+behaviour exactly. *u* depends on configuration alone, one add ahead of the
+compare.
 
 Blanks
 ------
@@ -270,11 +286,11 @@ The rise wait count resets to 82 and the onset count to 0.
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs ten tests.
+``make unit-evt`` builds the unit with its bound checker and runs eleven tests.
 The testbench carries its own cycle model of these notes and compares every
 output in every cycle, over directed cases (mask timing for clip windows of 1
 to 255 and settle counts of 0 to 300, thresholds at and around each compare,
-12-bit overflow of the rise difference, neighbour exclusion of the primary and
+12-bit overflow of the rise difference, the one-chain margin on every mask, neighbour exclusion of the primary and
 of out-of-channel subchannels, the rise wait after reset, writes, settles of 0
 to 300 cycles, ``enable`` low and ``clear``, ``nbr_quiet`` against the hold,
 the rise reference and near levels at and around their compare, the onset

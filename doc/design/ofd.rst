@@ -184,9 +184,18 @@ Over active chains we form *Cs* (41-bit), *P1s*, *P2s* (39-bit), *P16s*
 *CI'* = *CsI* >>> *sp*, *CQ'* = *CsQ* >>> *sp* (17-bit signed). The sample is
 a plateau sample when
 
-  256 (*CI'*\ ^2 + *CQ'*\ ^2) >= ``cfg_ofd_thresh`` x *P1'* x *P2'*
+  256 (*CI'*\ ^2 + *CQ'*\ ^2) >= *T* x *P1'* x *P2'*
 
-and *P1s* and *P2s* are both non-zero. Both sides are exact (42 bits). The
+and *P1s* and *P2s* are both non-zero. *T* is ``cfg_ofd_thresh``, or
+``cfg_ofd_thresh_one`` when exactly one chain is active. On noise the squared
+correlation of *n* terms passes a threshold *a* with a probability of about
+(1 - *a*)^(*n* - 1). With 16 terms and *a* = 0.25 that is about 1.3%, and a
+run of *M* plateau samples came often enough to lock about every second
+acquisition that a rise started on one chain of noise. At the reset
+``cfg_ofd_thresh_one`` of 128 (0.5) it is about 0.003%, below the 0.013% of two
+chains at 0.25, and the L-STF at 10 dB SNR, at 0.83, still passes. Two to
+four chains keep ``cfg_ofd_thresh`` exactly. *T* depends on configuration
+alone and enters the multiplier in cycle 14 as ``THRESH`` did. Both sides are exact (42 bits). The
 plateau test is *evaluated* only when *A* > 0, 2 *Es* >= *We* x *A* and
 4 *Vs* >= *We* x *A*. The first condition waits until the combined window is
 half filled after the first clean sample, as a fresh window must be. The
@@ -294,7 +303,7 @@ The combine has one squarer, one unsigned multiplier of 24 by 18 bits,
 one bit-length encoder, one logical and one arithmetic shifter, each used in
 the cycles below. Every result is registered at the end of its cycle. The
 threshold products are formed as (``XTHRESH`` x *Et*) x *P16'* and
-(``THRESH`` x *P1'*) x *P2'*, which are the exact values of the comparisons
+(*T* x *P1'*) x *P2'*, which are the exact values of the comparisons
 above. Both comparisons are made in cycle 16.
 
 .. list-table::
@@ -327,7 +336,7 @@ above. Both comparisons are made in cycle 16.
    * - 14
      - *CI'*\ ^2
      - *CQ'*, *P2'*
-     - ``THRESH`` x *P1'*
+     - *T* x *P1'*
    * - 15
      - *CQ'*\ ^2
      - *X2'*
@@ -341,7 +350,7 @@ Defaults and figures
 --------------------
 
 Registers at their reset values: *W* = 16, *M* = 8, *K* = 1, ``THRESH`` = 64
-(0.25), ``XTHRESH`` = 64 (0.25), template the first 16 samples of the legacy
+(0.25), ``THRESH_ONE`` = 128 (0.5), ``XTHRESH`` = 64 (0.25), template the first 16 samples of the legacy
 STF quantized to 4 bits, *Et* = 478.
 
 In an STF that is already on the air at the restart, terms become valid at
@@ -370,7 +379,8 @@ is synthesized in C++: the legacy STF from its frequency-domain definition,
 random QPSK OFDM symbols, Barker DBPSK, AWGN, a CFO up to 200 kHz and four
 chains with gains spread over 12 dB and random phases. The checks are the
 figures of the requirements, not a bit-exact model. Every test runs four
-chains at one sample per 16 cycles.
+chains at one sample per 16 cycles, except those ending in ``_one``, which
+activate chain 0 alone.
 
 .. list-table::
    :header-rows: 1
@@ -421,6 +431,10 @@ chains at one sample per 16 cycles.
    * - ofd_full_rate
      - 25,000 samples with random restarts
      - no assertion
+   * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
+     - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
+     - 300 of 300 detected (median 545, maximum 593 cycles); 0 false detects
+       (22 with ``THRESH_ONE`` at 64); 0 DSSS detects
 
 With the write at STF sample 24 the blank takes in STF samples 22 to 30, so
 the aligned template window ending at sample 31 holds more tainted samples

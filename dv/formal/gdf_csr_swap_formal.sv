@@ -74,6 +74,7 @@ module gdf_csr_swap_formal (
   wire [5:0] cfg_long_win;
   wire [11:0] cfg_det_thresh;
   wire [11:0] cfg_rise_thresh;
+  wire [3:0] cfg_rise_one;
   wire [11:0] cfg_loss_thresh;
   wire [15:0] cfg_loss_hold;
   wire [11:0] cfg_nbr_margin;
@@ -88,6 +89,7 @@ module gdf_csr_swap_formal (
   wire [3:0] cfg_ofd_peaks;
   wire [7:0] cfg_ofd_thresh;
   wire [7:0] cfg_ofd_xthresh;
+  wire [7:0] cfg_ofd_thresh_one;
   wire [127:0] cfg_ofd_tmpl;
   wire [7:0] cfg_dss_thresh;
   wire [3:0] cfg_dss_syms;
@@ -169,6 +171,7 @@ module gdf_csr_swap_formal (
       .cfg_long_win   (cfg_long_win),
       .cfg_det_thresh (cfg_det_thresh),
       .cfg_rise_thresh(cfg_rise_thresh),
+      .cfg_rise_one   (cfg_rise_one),
       .cfg_loss_thresh(cfg_loss_thresh),
       .cfg_loss_hold  (cfg_loss_hold),
       .cfg_nbr_margin (cfg_nbr_margin),
@@ -183,6 +186,7 @@ module gdf_csr_swap_formal (
       .cfg_ofd_peaks  (cfg_ofd_peaks),
       .cfg_ofd_thresh (cfg_ofd_thresh),
       .cfg_ofd_xthresh(cfg_ofd_xthresh),
+      .cfg_ofd_thresh_one(cfg_ofd_thresh_one),
       .cfg_ofd_tmpl   (cfg_ofd_tmpl),
       .cfg_dss_thresh (cfg_dss_thresh),
       .cfg_dss_syms   (cfg_dss_syms),
@@ -204,7 +208,7 @@ module gdf_csr_swap_formal (
   );
 
   // ACTIVE COPY
-  localparam integer ACTIVE_W = 690;
+  localparam integer ACTIVE_W = 702;
 
   wire [ACTIVE_W-1:0] active = {
     cfg_chain_mask,
@@ -230,6 +234,7 @@ module gdf_csr_swap_formal (
     cfg_long_win,
     cfg_det_thresh,
     cfg_rise_thresh,
+    cfg_rise_one,
     cfg_loss_thresh,
     cfg_loss_hold,
     cfg_nbr_margin,
@@ -244,6 +249,7 @@ module gdf_csr_swap_formal (
     cfg_ofd_peaks,
     cfg_ofd_thresh,
     cfg_ofd_xthresh,
+    cfg_ofd_thresh_one,
     cfg_ofd_tmpl,
     cfg_dss_thresh,
     cfg_dss_syms,

@@ -121,6 +121,7 @@ void TopModel::decode() {
   evt_cfg_.clip_win = field(kAdc, 8, 8);
   evt_cfg_.det_thresh = signed_field(kDetect, 0, 12);
   evt_cfg_.rise_thresh = signed_field(kDetect, 16, 12);
+  evt_cfg_.rise_one = field(kDetect, 28, 4);
   evt_cfg_.loss_thresh = signed_field(kLoss, 0, 12);
   evt_cfg_.loss_hold = field(kLoss, 16, 16);
   evt_cfg_.nbr_margin = signed_field(kNeighbor, 0, 12);
@@ -174,6 +175,7 @@ void TopModel::decode() {
   det_cfg_.ofd_peaks = field(kOfdm, 16, 4);
   det_cfg_.ofd_thresh = field(kOfdm, 24, 8);
   det_cfg_.ofd_xthresh = field(kOfdmX, 0, 8);
+  det_cfg_.ofd_thresh_one = field(kOfdmX, 8, 8);
   for (int t = 0; t < 16; ++t) det_cfg_.ofd_tmpl[t] = static_cast<uint8_t>(field(kTemplate + 4 * (t / 4), 8 * (t % 4), 8));
   det_cfg_.dss_thresh = field(kDsss, 0, 8);
   det_cfg_.dss_syms = field(kDsss, 8, 4);

@@ -65,7 +65,7 @@ std::vector<Register> build_map() {
     add("CAL" + std::to_string(n), 0x120 + 4 * n, true, false, {f("CAL", 0, 12, RW, 104)});
   add("WINDOW", 0x130, true, false, {f("SHORT_WIN", 0, 6, RW, 16), f("LONG_WIN", 8, 6, RW, 40)});
   add("DETECT", 0x134, true, false,
-      {f("DET_THRESH", 0, 12, RW, -340), f("RISE_THRESH", 16, 12, RW, 24)});
+      {f("DET_THRESH", 0, 12, RW, -340), f("RISE_THRESH", 16, 12, RW, 24), f("RISE_ONE", 28, 4, RW, 8)});
   add("LOSS", 0x138, true, false,
       {f("LOSS_THRESH", 0, 12, RW, -360), f("LOSS_HOLD", 16, 16, RW, 1280)});
   add("NEIGHBOR", 0x13C, true, false, {f("NBR_MARGIN", 0, 12, RW, 64)});
@@ -76,7 +76,7 @@ std::vector<Register> build_map() {
   add("OFDM", 0x148, true, false,
       {f("WIN", 0, 6, RW, 16), f("PLATEAU", 8, 6, RW, 8), f("PEAKS", 16, 4, RW, 1),
        f("THRESH", 24, 8, RW, 64)});
-  add("OFDM_X", 0x14C, true, false, {f("XTHRESH", 0, 8, RW, 64)});
+  add("OFDM_X", 0x14C, true, false, {f("XTHRESH", 0, 8, RW, 64), f("THRESH_ONE", 8, 8, RW, 128)});
   const uint32_t taps[4] = {0xF7CF0A22u, 0x0ACFF705u, 0x7FFCA022u, 0xA0FC7F50u};
   for (int r = 0; r < 4; r++)
     add("TEMPLATE" + std::to_string(r), 0x150 + 4 * r, true, false,

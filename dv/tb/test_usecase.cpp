@@ -380,12 +380,23 @@ std::string detect_merge(const std::vector<std::string> &records, Args &) {
   return figure("detect_classify_fraction", (double)good / total, ">=", 0.99, "") ? "" : "detection figure missed";
 }
 
+// --mask=M commits MODE with chain mask M (20 MHz, 2.4 GHz, primary 0), the reset MODE otherwise
+void bring_up_masked(Env &env, Args &args) {
+  const int mask = (int)args.number("mask", 0xF);
+  if (mask == 0xF) {
+    bring_up(env);
+    return;
+  }
+  note("chain mask 0x%X", mask);
+  bring_up(env, [&] { env.write("MODE", directed_mode(0, 0, 0, 0, mask)); });
+}
+
 std::string test_detect(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 100);
   const double dbm = noise_dbm_20mhz(env) + 10.0;
   note("noise %.2f dBm in 20 MHz, packets at %.2f dBm", noise_dbm_20mhz(env), dbm);
-  bring_up(env);
+  bring_up_masked(env, args);
   for (int i = 0; i < packets; i++) {
     if (!mine(args, i)) continue;
     if (!wait_quiet(env, us(6), us(400))) {
@@ -440,7 +451,7 @@ std::string noise_merge(const std::vector<std::string> &records, Args &) {
 std::string test_noise(Env &env, Args &args) {
   std::vector<std::string> records;
   const int64_t cycles = args.cycles > 0 ? args.cycles : 3200000 / args.shards;
-  bring_up(env);
+  bring_up_masked(env, args);
   uint32_t before[NUM_COUNTERS];
   env.counters(before);
   size_t locks = env.enables.size();

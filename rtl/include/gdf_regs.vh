@@ -109,6 +109,7 @@ localparam integer GDF_STEP_LNA_LSB = 8;
 localparam integer GDF_LO_FIELD_LSB = 0;
 localparam integer GDF_HI_FIELD_LSB = 16;
 localparam integer GDF_WINDOW_LONG_LSB = 8;
+localparam integer GDF_DETECT_RISE_ONE_LSB = 28;
 
 // LOOP FIELDS
 localparam integer GDF_LOOP_N_LSB = 0;
@@ -121,6 +122,7 @@ localparam integer GDF_OFDM_WIN_LSB = 0;
 localparam integer GDF_OFDM_PLATEAU_LSB = 8;
 localparam integer GDF_OFDM_PEAKS_LSB = 16;
 localparam integer GDF_OFDM_THRESH_LSB = 24;
+localparam integer GDF_OFDM_X_THRESH_ONE_LSB = 8;
 
 // DSSS FIELDS
 localparam integer GDF_DSSS_THRESH_LSB = 0;
@@ -137,13 +139,13 @@ localparam [31:0] GDF_MSK_LNA_GAIN = 32'hFFFF_FFFF;
 localparam [31:0] GDF_MSK_STEP = 32'h0000_037F;
 localparam [31:0] GDF_MSK_CAL = 32'h0000_0FFF;
 localparam [31:0] GDF_MSK_WINDOW = 32'h0000_3F3F;
-localparam [31:0] GDF_MSK_DETECT = 32'h0FFF_0FFF;
+localparam [31:0] GDF_MSK_DETECT = 32'hFFFF_0FFF;
 localparam [31:0] GDF_MSK_LOSS = 32'hFFFF_0FFF;
 localparam [31:0] GDF_MSK_NEIGHBOR = 32'h0000_0FFF;
 localparam [31:0] GDF_MSK_TARGET = 32'h0FFF_0FFF;
 localparam [31:0] GDF_MSK_LOOP = 32'h00FF_FF3F;
 localparam [31:0] GDF_MSK_OFDM = 32'hFF0F_3F3F;
-localparam [31:0] GDF_MSK_OFDM_X = 32'h0000_00FF;
+localparam [31:0] GDF_MSK_OFDM_X = 32'h0000_FFFF;
 localparam [31:0] GDF_MSK_TEMPLATE = 32'hFFFF_FFFF;
 localparam [31:0] GDF_MSK_DSSS = 32'h0000_0FFF;
 localparam [31:0] GDF_MSK_TIMEOUT = 32'h000F_FFFF;  // WATCHDOG and the three timeouts
@@ -167,13 +169,13 @@ localparam [31:0] GDF_RST_STEP2 = 32'h0000_0100;  // index 0, LNA 1
 localparam [31:0] GDF_RST_STEP3 = 32'h0000_0000;  // index 0, LNA 0
 localparam [31:0] GDF_RST_CAL = 32'h0000_0068;  // 104
 localparam [31:0] GDF_RST_WINDOW = 32'h0000_2810;  // short 16, long 40
-localparam [31:0] GDF_RST_DETECT = 32'h0018_0EAC;  // -340, rise 24
+localparam [31:0] GDF_RST_DETECT = 32'h8018_0EAC;  // -340, rise 24, one-chain margin 8
 localparam [31:0] GDF_RST_LOSS = 32'h0500_0E98;  // -360, hold 1280
 localparam [31:0] GDF_RST_NEIGHBOR = 32'h0000_0040;  // 64, 16 dB
 localparam [31:0] GDF_RST_TARGET = 32'h0FC4_0FC4;  // -60, -60
 localparam [31:0] GDF_RST_LOOP = 32'h0041_0610;  // N 16, D 6, large 1, small 4
 localparam [31:0] GDF_RST_OFDM = 32'h4001_0810;  // W 16, M 8, K 1, thresh 64
-localparam [31:0] GDF_RST_OFDM_X = 32'h0000_0040;  // 64
+localparam [31:0] GDF_RST_OFDM_X = 32'h0000_8040;  // 64, one-chain plateau 128
 localparam [31:0] GDF_RST_TEMPLATE0 = 32'hF7CF_0A22;
 localparam [31:0] GDF_RST_TEMPLATE1 = 32'h0ACF_F705;
 localparam [31:0] GDF_RST_TEMPLATE2 = 32'h7FFC_A022;

@@ -203,6 +203,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   const bool plateau_eval = active > 0 && 2 * es >= need && 4 * vs >= need;
   bool plateau = false;
   double plateau_margin = 0, peak_margin = 0;
+  const uint32_t thresh = active == 1 ? in.ofd_thresh_one : in.ofd_thresh;
   if (plateau_eval) {
     const int b = bit_length(p1s | p2s);
     const int sp = b > 16 ? b - 16 : 0;
@@ -210,9 +211,9 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
     const int64_t ci = cs_i >> sp, cq = cs_q >> sp;
     plateau = p1s != 0 && p2s != 0 &&
               static_cast<__int128>(256) * (ci * ci + cq * cq) >=
-                  static_cast<__int128>(in.ofd_thresh) * p1 * p2;
+                  static_cast<__int128>(thresh) * p1 * p2;
     plateau_run_ = plateau ? (plateau_run_ < 63 ? plateau_run_ + 1 : 63) : 0;
-    plateau_margin = 256.0 * double(ci * ci + cq * cq) / (double(in.ofd_thresh) * double(p1) * double(p2) + 1e-9);
+    plateau_margin = 256.0 * double(ci * ci + cq * cq) / (double(thresh) * double(p1) * double(p2) + 1e-9);
   }
 
   // template test

@@ -84,7 +84,9 @@ void EvtModel::step(const EvtIn &in) {
       onset_next = 0;
     else if (onset_count_ != kOnsetWait)
       onset_next = onset_count_ + 1;
-    const bool rise = diff1_ >= cfg.rise_thresh;
+    int chains = 0;
+    for (int n = 0; n < num_chains_; ++n) chains += (cfg.chain_mask >> n) & 1;
+    const bool rise = diff1_ >= cfg.rise_thresh + (chains == 1 ? static_cast<int>(cfg.rise_one) : 0);
     next.nbr_block = nbr;
     next.nbr_quiet = !over && nbr_hold_ <= kNbrHold - kNbrQuiet;
     next.nbr_seen = fresh1_ && (over || again);

@@ -32,6 +32,7 @@ struct EvtConfig {
   uint32_t clip_win = 0;
   int det_thresh = 0;
   int rise_thresh = 0;
+  uint32_t rise_one = 0;  // added to rise_thresh with one active chain
   int loss_thresh = 0;
   uint32_t loss_hold = 0;
   int nbr_margin = 0;
@@ -475,6 +476,7 @@ struct DetIn {
   uint32_t ofd_peaks = 2;
   uint32_t ofd_thresh = 64;
   uint32_t ofd_xthresh = 64;
+  uint32_t ofd_thresh_one = 128;  // plateau threshold with one active chain
   std::array<uint8_t, 16> ofd_tmpl{};  // tap k: I in bits 3:0, Q in bits 7:4
   // DSSS registers
   uint32_t dss_thresh = 48;

@@ -22,6 +22,7 @@ class DetTraffic {
     base.ofd_peaks = chance(rng_, 0.8) ? rand_int(rng_, 0, 3) : rand_int(rng_, 0, 15);
     base.ofd_thresh = chance(rng_, 0.8) ? rand_int(rng_, 16, 160) : rand_int(rng_, 0, 255);
     base.ofd_xthresh = chance(rng_, 0.8) ? rand_int(rng_, 16, 160) : rand_int(rng_, 0, 255);
+    base.ofd_thresh_one = chance(rng_, 0.8) ? rand_int(rng_, 16, 160) : rand_int(rng_, 0, 255);
     base.dss_thresh = chance(rng_, 0.8) ? rand_int(rng_, 24, 80) : rand_int(rng_, 0, 255);
     base.dss_syms = chance(rng_, 0.8) ? rand_int(rng_, 0, 5) : rand_int(rng_, 0, 15);
 

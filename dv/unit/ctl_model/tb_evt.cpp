@@ -34,6 +34,7 @@ struct Bench {
     d.cfg_clip_win = in.cfg.clip_win;
     d.cfg_det_thresh = in.cfg.det_thresh & 0xFFF;
     d.cfg_rise_thresh = in.cfg.rise_thresh & 0xFFF;
+    d.cfg_rise_one = in.cfg.rise_one & 0xF;
     d.cfg_loss_thresh = in.cfg.loss_thresh & 0xFFF;
     d.cfg_loss_hold = in.cfg.loss_hold;
     d.cfg_nbr_margin = in.cfg.nbr_margin & 0xFFF;
@@ -112,6 +113,7 @@ EvtConfig random_config(std::mt19937_64 &rng) {
                                    : tb::rand_int(rng, 0, 65535);
   cfg.nbr_margin = tb::chance(rng, 0.7) ? tb::rand_int(rng, -100, 200) : tb::rand_int(rng, -2048, 2047);
   cfg.short_win = tb::chance(rng, 0.5) ? 16 : tb::rand_int(rng, 0, 63);
+  cfg.rise_one = tb::chance(rng, 0.5) ? 8 : tb::rand_int(rng, 0, 15);
   return cfg;
 }
 
@@ -212,7 +214,8 @@ struct Traffic {
       else
         level = tb::clamp12(level + tb::rand_int(rng, -6, 6) + (centre > level ? 1 : -1));
       in.p20_dbm = level;
-      const int rise_step = tb::chance(rng, 0.5) ? cfg.rise_thresh + tb::rand_int(rng, -2, 2)
+      const int rise_step = tb::chance(rng, 0.5) ? cfg.rise_thresh + tb::rand_int(rng, -2, 2) +
+                                                       (tb::chance(rng, 0.5) ? (int)cfg.rise_one : 0)
                                                  : tb::rand_int(rng, -100, 100);
       in.p20_old_dbm = tb::chance(rng, 0.03) ? tb::rand_int(rng, -2048, 2047) : tb::clamp12(level - rise_step);
       if (no_ref_left > 0) {

@@ -38,6 +38,7 @@ struct Bench {
     d.cfg_ofd_peaks = in.ofd_peaks;
     d.cfg_ofd_thresh = in.ofd_thresh;
     d.cfg_ofd_xthresh = in.ofd_xthresh;
+    d.cfg_ofd_thresh_one = in.ofd_thresh_one;
     for (int k = 0; k < 16; ++k) tb::put_field(d.cfg_ofd_tmpl, 8 * k, 8, in.ofd_tmpl[k]);
     d.meas_valid = in.meas_valid;
     uint64_t mi = 0, mq = 0;

@@ -30,6 +30,7 @@ struct In {
   bool enable = true, clear = false;
   uint32_t chain_mask = 0xF, bw = 0, primary = 0, sat_thresh = 4, clip_win = 32;
   int det = -340, rise = 24, loss = -360, margin = 100;
+  uint32_t rise_one = 8;  // added to the rise threshold with one active chain
   uint32_t hold = 1280;
   uint32_t clip[4] = {0, 0, 0, 0};
   bool gain_write = false, settling = false, short_valid = false, short_full = true;
@@ -79,7 +80,9 @@ struct Model {
     uint32_t n_hold = !ok ? 0 : !v1 ? nbr_hold : (over || again) ? 24u : (nbr_hold ? nbr_hold - 1 : nbr_hold);
     bool rise_guard = nbr_hit || over_old || (near && onset != 4);
     uint32_t n_onset = !ok ? 0 : !v1 ? onset : (nbr_hit || over_old || !near) ? 0 : (onset != 4 ? onset + 1 : 4);
-    bool rise_hit = d1 >= x.rise;
+    int chains = 0;
+    for (int c = 0; c < 4; ++c) chains += (x.chain_mask >> c) & 1u;
+    bool rise_hit = d1 >= x.rise + (chains == 1 ? (int)x.rise_one : 0);
     bool arm = v1 && q1 && low1;
     bool restart = v1 && q1 && !low1;
 
@@ -164,6 +167,7 @@ void apply(const In &x) {
   dut->cfg_clip_win = x.clip_win;
   dut->cfg_det_thresh = tc12(x.det);
   dut->cfg_rise_thresh = tc12(x.rise);
+  dut->cfg_rise_one = x.rise_one;
   dut->cfg_loss_thresh = tc12(x.loss);
   dut->cfg_loss_hold = x.hold;
   dut->cfg_nbr_margin = tc12(x.margin);
@@ -769,6 +773,36 @@ void test_ign_loss() {
   check(rise_at == t + 3 + 100, "loss under LOSS_THRESH with a lower IGNORE level");
 }
 
+// One-chain margin: the rise threshold is raised by rise_one with exactly one active chain.
+void test_rise_one() {
+  reset();
+  In x;
+  for (int i = 0; i < 82; ++i) sample(x);
+  x.p20 = -300;
+  for (uint32_t mask : {0x1u, 0x2u, 0x4u, 0x8u, 0x3u, 0x6u, 0x9u, 0x7u, 0xFu, 0x0u}) {
+    for (uint32_t one : {0u, 1u, 8u, 15u}) {
+      x.chain_mask = mask;
+      x.rise_one = one;
+      const bool single = mask == 1 || mask == 2 || mask == 4 || mask == 8;
+      const int thresh = x.rise + (single ? (int)one : 0);
+      const std::string what = "mask " + std::to_string(mask) + ", margin " + std::to_string(one);
+      x.old = x.p20 - thresh + 1;
+      check(!sample(x).rise, "rise under the threshold, " + what);
+      x.old = x.p20 - thresh;
+      check(sample(x).rise, "no rise at the threshold, " + what);
+    }
+  }
+  // The sum is formed one bit wider, so the largest threshold does not wrap.
+  x.chain_mask = 0x1;
+  x.rise_one = 15;
+  x.rise = 2047;
+  x.p20 = 2047;
+  x.old = -14;
+  check(!sample(x).rise, "rise under 2047 plus the margin");
+  x.old = -15;
+  check(sample(x).rise, "no rise at 2047 plus the margin");
+}
+
 void test_random() {
   reset();
   In x;
@@ -783,6 +817,7 @@ void test_random() {
       x.clip_win = rnd_range(1, 40);
       x.det = rnd_range(-400, -300);
       x.rise = rnd_range(-10, 40);
+      x.rise_one = rnd() & 0xF;
       x.loss = rnd_range(-420, -330);
       x.margin = rnd_range(-20, 120);
       x.hold = rnd_range(0, 600);
@@ -838,6 +873,7 @@ int main(int argc, char **argv) {
   if (all || which == "ign_loss") test_ign_loss();
   if (all || which == "write_blank") test_write_blank();
   if (all || which == "load_blank") test_load_blank();
+  if (all || which == "rise_one") test_rise_one();
   if (all || which == "random") test_random();
   dut->final();
   delete dut;

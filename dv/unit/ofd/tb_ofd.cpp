@@ -25,6 +25,8 @@ constexpr int kStepPost = 39;
 constexpr int kPipe = 18;  // meas_valid to detect, from the design notes
 constexpr uint64_t kWatchdog = 60000000;
 
+uint32_t g_mask = 0xF;  // active chains, 0x1 for the one-chain tests
+
 struct Sim : det::Bench<Vgdf_ofd, kChains, kPeriod, kWatchdog> {
   int rho[kChains] = {60, 60, 60, 60};
 
@@ -34,12 +36,13 @@ struct Sim : det::Bench<Vgdf_ofd, kChains, kPeriod, kWatchdog> {
     m->enable = 1;
     m->clear = 0;
     m->restart = 0;
-    m->cfg_chain_mask = 0xF;
+    m->cfg_chain_mask = g_mask;
     m->cfg_ofd_win = 16;
     m->cfg_ofd_plateau = 8;
     m->cfg_ofd_peaks = 2;
     m->cfg_ofd_thresh = 64;
     m->cfg_ofd_xthresh = 64;
+    m->cfg_ofd_thresh_one = 128;
     m->cfg_ofd_tmpl[0] = 0xF7CF0A22u;
     m->cfg_ofd_tmpl[1] = 0x0ACFF705u;
     m->cfg_ofd_tmpl[2] = 0x7FFCA022u;
@@ -478,6 +481,11 @@ int main(int argc, char** argv) {
   if (t == "ofd_gain_up_mid") return test_gain_step(t.c_str(), 9, 24, false, 48 * kPeriod + kPipe);
   if (t == "ofd_coarse_restart") return test_gain_step(t.c_str(), -24, 8, true, 160 * kPeriod);
   if (t == "ofd_full_rate") return test_full_rate(t.c_str());
+  // one active chain, which takes the one-chain plateau threshold
+  g_mask = 0x1;
+  if (t == "ofd_detect_10db_one") return test_detect(t.c_str(), 10.0, 300);
+  if (t == "ofd_noise_one") return test_noise(t.c_str(), 3200000, 1);
+  if (t == "ofd_dsss_reject_one") return test_dsss_reject(t.c_str());
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }

@@ -224,6 +224,8 @@ requirements' figures.
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at RTL commit 5c40962; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
+| false triggers on noise with one active chain (`CHAIN_MASK` 0x1), 3.2 million cycles | 0 | at most 5 | `top-noise-mask1` |
+| OFDM and DSSS detected and typed at 10 dB SNR with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed) | at least 99% | `top-detect-mask1` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
 | adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
