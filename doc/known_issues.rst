@@ -44,6 +44,13 @@ Missed targets
 Weaknesses found by tests, probes or reasoning
 ----------------------------------------------
 
+- With one active chain, detection at 10 dB SNR rests on the 100 packets of
+  ``top-detect-mask1`` (99 of 100, the target exactly). The one miss, an
+  OFDM packet at -85 dBm, is found with ``RISE_ONE`` written to 0, so the
+  2 dB one-chain rise margin costs it. A rise taken later in its L-STF is
+  the likely mechanism, not traced further. No 1,000-packet detection run on
+  one chain was made, and the one-chain noise and detection runs cover
+  20 MHz only.
 - The 1,000-packet lock and post-lock RMS runs at 20 MHz (``make
   top-lock-full``) ran on RTL commit 6204321, before the 6.4 us lock
   deadline, the 16 dB neighbour margin and the neighbour-seen rule of the
