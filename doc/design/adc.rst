@@ -77,23 +77,27 @@ the hold and over the update, and has no effect while ``cfg_dc_en`` is 0.
 Acquisition after a settle
 --------------------------
 
-Every gain write steps the analog offset, and the hold keeps the estimate of
-the old gain. At coarse step 2 the packet sits at -31 to -38 dBFS, so that
-residual reads as signal in the fine window and the fine gain lands low. While
-``cfg_dc_acq`` and ``cfg_dc_en`` are both 1, the loop therefore restarts after
-every settle of its chain:
+Every gain write steps the analog offset, while the hold keeps the estimate
+of the old gain, and at coarse step 2 the residual reads as signal in the fine
+window. While ``cfg_dc_acq`` and ``cfg_dc_en`` are both 1 the loop therefore
+restarts after every settle of its chain:
 
 - ``settle_end`` in cycle *e* (from gdf_gcl, the first cycle of the new gain)
-  clears two 20-bit sums and loads a count of 256;
-- in cycles *e* + 1 to *e* + 256 the sample in stage 1 (ADC samples *e* to
-  *e* + 255) is added to the sums;
-- in cycle *e* + 257 ``dc_load`` is high, and the accumulator and both saved
-  estimates are loaded with sum << 8, the mean with 16 fraction bits. The
-  sample in stage 1 in cycle *e* + 258 (ADC sample *e* + 257) is the first one
-  it is subtracted from.
+  clears two 22-bit sums, loads a count of *A* = 2^*n* and keeps *n*, with
+  *n* = ``cfg_dc_acq_len`` limited to 8 to 10 (8 at reset);
+- in cycles *e* + 1 to *e* + *A* the sample in stage 1 (ADC samples *e* to
+  *e* + *A* - 1) is added to the sums;
+- in cycle *e* + *A* + 1 ``dc_load`` is high, and the accumulator and both
+  saved estimates are loaded with sum << (16 - *n*), the mean with 16 fraction
+  bits. The sample in stage 1 in cycle *e* + *A* + 2 (ADC sample *e* + *A* + 1)
+  is the first one it is subtracted from.
 
-256 samples are one L-STF period, so at zero CFO the L-STF adds nothing to
-the mean (see Limits of the acquisition for CFO). A
+*n* is kept from *e*, because a swap can change the field inside an
+acquisition. 256 samples are one L-STF period, and 512 and 1024 are two and
+four, so at zero CFO the L-STF adds nothing to the mean (see Limits of the
+acquisition for CFO). A shorter length would leave L-STF tones in the mean,
+which is why the field stops at 8. The figures below are those of the reset
+length. A
 clip, an invalid sample or ``settling`` in stage 1 during the count abandons
 the acquisition without a load, and a new ``settle_end`` starts it again. The
 load takes precedence over the restore, the hold and the update. The saved
@@ -112,15 +116,12 @@ Limits of the acquisition
 -------------------------
 
 The fine window after a coarse step is not clean of the load. For a -10 dBm
-packet with two coarse steps the reference model takes ``cmd_fine`` in cycle
-*e* + 496 of the last coarse settle, while the load comes in *e* + 257 and the
-first short window clean of it ends near *e* + 753, so every leg sample of that
-window still holds samples corrected with the old estimate. We accept this.
-Taking ``cmd_fine`` only on a window clean of the load would cost about 270
-cycles per coarse step and bring the largest settle count that meets the
-6.4 us deadline below 192, while the post-lock RMS error already stays within
-1.5 dB (at most 1.40 dB on every packet of ``make top-lock-full`` at
-``LOCK_SEED`` 1000, 5000 and 6000).
+packet with two coarse steps ``cmd_fine`` comes in cycle *e* + 496 of the last
+coarse settle, while the load comes in *e* + 257 and the first short window
+clean of it ends near *e* + 753. We accept this, because waiting for a clean
+window would cost about 270 cycles per coarse step and bring the largest
+settle count that meets the 6.4 us deadline below 192, while the post-lock
+RMS error stays within 1.5 dB (``make top-lock-full``).
 
 With CFO the L-STF is not mean-free over 256 samples, and the estimate loaded
 after the fine settle is subtracted from the start of the reception. The table
@@ -152,11 +153,9 @@ chain, relative to TA) for 50 locked packets from -82 to -10 dBm at ``BW`` =
      - -27.2 / -23.3 dBc
 
 At 100 kHz and above the acquisition leaves a larger offset than the analog
-step it replaces. The post-lock RMS error does not move with it (at most
+step it replaces, while the post-lock RMS error does not move (at most
 0.95 dB in every run above), and the loop removes the offset with its own
-time constant once the packet is no longer held. Skipping the acquisition
-after the fine write would keep the packet out of the estimate, but it was not
-done.
+time constant once the packet is no longer held (known issues).
 
 Clip window
 -----------

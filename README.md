@@ -52,28 +52,10 @@ one complex sample per chain per cycle, with APB4 on the same clock.
 - APB4 registers with program and active copies swapped at idle, 37 counters,
   and a C header (`sw/gdf_regs.h`).
 
-## Layout
-
-| folder | contents |
-|---|---|
-| `rtl/` | the design, `rtl/gdf.f` lists the shipped build, `rtl/include/` holds the localparam include files |
-| `dv/sva/` | bound SystemVerilog checkers |
-| `dv/unit/` | unit testbenches, one folder a unit or a model comparison |
-| `dv/tb/` | top-level C++ Verilator harness and tests |
-| `dv/model/` | C++ reference models (datapath bit-exact, control event-exact) |
-| `dv/formal/` | SymbiYosys proofs at small sizes and their deliberate test faults |
-| `dv/mutants/` | the mutant table and its test list |
-| `dv/tests/cases/` | test inputs the project writes itself |
-| `doc/` | interface specification, design notes, verification notes, design review, known issues |
-| `scripts/` | generators of the constant tables |
-| `syn/` | elaboration script, synthesis set-up, timing script and the RAM macro simulation models |
-| `dv/gate/` | netlist check bench (Icarus) |
-| `sw/` | register header |
-
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, and a C++17 compiler. The CI command is
+The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
+SymbiYosys, Python 3 with NumPy and SciPy, and a C++17 compiler. The CI command is
 
 ```
 make ci
@@ -97,9 +79,9 @@ scoreboard"). A divergence fails the test.
 
 The top-level suite also sweeps the 270 allowed combinations of chain mask,
 band, width and primary (`top-sweep`), measures the CCA reaction and release
-on every width and primary, and runs a random test on three seeds. Their long
-runs are `make top-sweep-full` and `make top-random-full`, outside CI. The RFIC
-model of every test steps a DC offset at each gain write.
+on every width and primary, and runs a random test on three seeds. The long
+runs outside CI are listed in "Top-level verification", section "Targeted
+runs outside CI".
 
 Synthesis, timing and the netlist check run outside CI: `make synth` (four
 chains, timed with the channelizer trees as timing models), `make
@@ -152,7 +134,7 @@ Tests that fail and are kept are listed with a reason in
 as failed. `doc/known_issues.rst` is the one list of failing tests, missed
 targets and features not yet built.
 
-### CI stages and time
+### CI stages
 
 `make ci` runs on `JOBS` workers (`nproc` unless set), and `.ci/run` calls it
 after installing NumPy, SciPy and ccache and checking the tools. It has two
@@ -163,43 +145,18 @@ stages:
    benches of `chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the ten
    proofs and lint.
 2. Every test without a result from stage 1 and the thirty mutants, the
-   sharded runs first. These are the sharded runs `top-lock`, `top-detect`,
-   `top-noise` and `top-sweep`, the other top-level tests outside the
-   coverage set (random seeds, neighbour, review, IGNORE, settle and
-   outside-interferer tests), the datapath model benches and the OFDM and DSSS
-   cases of `ctl_model`.
+   sharded runs (`top-lock`, `top-detect`, `top-noise`, `top-sweep`) first.
 
-The 194 tests of the coverage set run once, in the coverage build, and that
+The 197 tests of the coverage set run once, in the coverage build, and that
 run gives their pass or fail (see "Coverage", section "Use in CI"). A sharded
-run keeps to `JOBS` processes. The runner prints the wall and CPU seconds of
-every check.
-
-Every Verilator build compiles through ccache when it is installed. The cache
-lives in `build/ccache`, and its base directory is the tree, so a mutant copy
-under `build/mutants/` hits on the testbench, reference model and Verilator
-runtime objects. Generated model files that name a source path miss, which
-leaves the channelizer mutants at nearly their full build time.
-Without ccache the builds run in full and nothing else changes.
-
-`top-lock` and `top-detect` run 100 packets over the range in CI (with the
-ten packets at -10 dBm and the ten at +5 dBm of `top-lock`), and check every
-beat against the whole-block model as before. Their 1,000-packet runs are
-`make top-lock-full` and `make top-detect-full`, outside CI. `top-noise`
-keeps its 3.2 million cycles and `top-sweep` its 270 combinations, because
-those counts are the figures they check.
-
-| run | CPU | wall |
-|---|---|---|
-| earlier flow, every coverage-set test run twice, `.ci/run` on 8 cores | 131.8 min | 25 min 51 s |
-| `.ci/run` on 8 cores, coverage-set tests taken from the coverage run (commit 4f94038) | 6,969 s | 23 min 13 s |
-| parts measured with `JOBS=2` on a loaded 8-core machine (commit 880e561 and before) | 7,540 s (126 min) | |
-| commit 8f1e967, parts measured one by one | 8,047 s (134 min), parts not measured again carried over | |
-| `.ci/run` on 8 cores, clean clone, empty HOME, commit 5c40962 | 7,494 s (125 min) | 24 min 17 s |
-| `.ci/run` on 8 cores, clean clone, empty HOME, this revision | 7,718 s (129 min) | 23 min 13 s |
-| estimate for 2 cores, CPU time of the last `.ci/run` over two | | about 64 min, against 120 |
-
-The parts, how each was measured and the ones not measured again are listed
-in "Coverage", section "CI time".
+run keeps to `JOBS` processes, and the runner prints the wall and CPU seconds
+of every check. Every Verilator build compiles through ccache when it is
+installed (`build/ccache`, base directory the tree, so a mutant copy under
+`build/mutants/` hits on the testbench, model and runtime objects).
+`top-lock` and `top-detect` run 100 packets in CI with the scoreboard on, and
+`top-noise` and `top-sweep` keep their 3.2 million cycles and 270
+combinations, because those counts are the figures they check. The CI time by
+part is in "Coverage", section "CI time".
 
 ## Measured results
 
@@ -229,7 +186,7 @@ requirements' figures.
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
 | adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
-| measurement-leg rejection by power, other subchannels of the channel / filled 20 MHz slots outside the channel | 44.50 dB / 44.43 dB | at least 35 dB | `chz-filters-meas` |
+| measurement-leg rejection by power, other subchannels of the channel / filled 20 MHz slots outside the channel | 44.50 dB / 44.43 dB | at least 35 dB, from the interface specification (Measurement legs); the 45 dB of use case 4 applies to the five stream legs | `chz-filters-meas` |
 | measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.405 us (129.5 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
@@ -240,7 +197,8 @@ requirements' figures.
 | neighbour with splatter at the 802.11 transmit spectrum mask, -62 to -20 dBm on every other subchannel at 40, 80 and 160 MHz | no primary DETECT, RISE, PD or lock; the primary reads 25.25 to 26.5 dB under an adjacent neighbour; ED bitmap against the rule on the model's long-window powers: 195,964 block comparisons, 0 differ | no DETECT, RISE, PD or lock; ED as the splatter's own power | `top-dir-neighbour-mask-40`, `-80`, `-160` |
 | neighbour of 20, 40 and 80 MHz with splatter at the transmit mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock; the primary reads 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part; ED bitmap against the rule on the model's long-window powers: 384,560 block comparisons, 0 differ | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
 | the same at every primary of 40, 80 and 160 MHz with every bordering 20, 40 and 80 MHz neighbour (32 cases) | none reached the primary; 2,145,440 ED block comparisons, 0 differ, RTL commit 461439e | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
-| CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | busy on 1,772 cycles after the INIT writes (known failure) | CCA idle on an idle medium | `top-cca-settle-idle` |
+| CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | idle from 3.3 to 3.5 us after each PPDU, no busy cycle through the INIT write and its settle | CCA idle on an idle medium | `top-cca-settle-idle` |
+| ED of a signal begun in the INIT settle at SETTLE 1023, ten rounds | set at most 4.17 us after the strobe; one block idle at -59 dBm after the fine settle (known failure) | SETTLE + 326 cycles (4.22 us) | `top-cca-settle-arrival` |
 | relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss, and INIT from IGNORE in the next cycle | proved within the stated bound | | `make formal` (`fsm_loss`) |
@@ -256,12 +214,12 @@ requirements' figures.
 | line and branch coverage of the design, every unit at least 90% | 99.3% of lines, 97.8% of branches in the last `.ci/run` (least: gdf_chz 97.2% of lines and 93.5% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL commit 9955895, each data-tree stage mapped as one module); 2,208,207 cells and +831.5 ps at 772431d before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
-| one-chain design synthesis for the netlist check | 1,394,287 cells, 28 RAM macros (RTL 480ebe1), worst setup slack +1261 ps; `make gate-short` passes on it (reset values, known control outputs and APB over 390 cycles, no stream beat in so short a run); the full `make gate` (about 4,100 cycles, several hours in Icarus) not run | 3125 ps | `make synth SYN_CHAINS=1`, `make synth-timing`, `make gate-short` |
+| one-chain design synthesis and netlist check | 672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps (RTL 8dc4ec3); `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 40 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 7,206 cycles/s with the scoreboard and 12,731 without, in one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s and 7,718 CPU seconds on a clean clone with an empty HOME, 337 passed, 0 failed, 4 known failures, with two layout runs on the machine | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 64 minutes, estimated as half the 7,718 CPU seconds of the 8-core run above | 90 minutes (120 at most) | `make ci` stages, see "CI stages and time" |
+| CI time on 2 cores | about 64 minutes, estimated as half the 7,718 CPU seconds of the 8-core run above | 120 minutes, the project's limit on 2 cores | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full`, `make top-lock-full-40`, `-80`
