@@ -270,6 +270,11 @@ and A3 from a release audit of the stream interface.
      - low
      - Not changed, because nothing is measured during the settle and reading busy there is the fault of R7-8. The specification bounds it at ``SETTLE`` + 326 cycles after the strobe (Energy detect); a coarse step after the settle sets it sooner (3.61 us at -55 dBm).
      - ``top-cca-settle-arrival`` (known failure for row R4-4)
+   * - V-4
+     - ``CHAIN_MASK`` 0x1, noise alone at 20 MHz: 68 false triggers in 3.2 million cycles (RISE 46, locks 22) against at most 5. One chain's short window holds 16 samples, so two readings 4 us apart spread by about 1.5 dB and reach the 6 dB ``RISE_THRESH``, and the acquisition that follows runs the plateau test on 16 terms, which noise passes at 0.25 for 8 samples about every second time.
+     - high
+     - For exactly one active chain only, so two to four chains keep their behaviour: the rise threshold is ``RISE_THRESH`` + ``RISE_ONE`` (DETECT[31:28], 2 dB at reset), and the plateau test takes ``THRESH_ONE`` (OFDM_X[15:8], 0.5 at reset) in place of ``THRESH`` (``ofd_noise_one``: 22 false detects at 0.25, 0 at 0.5).
+     - ``top-noise-mask1``, ``top-detect-mask1``, ``evt_rise_one``, ``ofd_noise_one``, ``ofd_detect_10db_one``
    * - R7-1
      - A wider neighbour at its mask limit reads closer to the primary (23.0 dB for 40 MHz, 21.5 dB for 80 MHz, against 25.75 to 26.0 dB), and an 80 MHz neighbour at -55 dBm a part counted a primary DETECT at a 20 dB margin.
      - high

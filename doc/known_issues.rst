@@ -18,8 +18,6 @@ Failing tests
      - survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes; the eqy proof did not finish
    * - ``mutant-40``
      - survives, waived: the reset value of ``ofd_clean`` is overwritten by the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) before the first sample; no eqy proof, because the equivalence needs the flush that the top drives
-   * - ``top-noise-mask1``
-     - missed target, see the table below
    * - ``top-evq-burst-short-win-4``
      - with ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart in turn (288 at the default window), so at most 6 lock and close events are pending at once, short of the 10 the test requires; no assertion fails, 0 divergences
    * - ``top-cca-settle-arrival``
@@ -51,14 +49,6 @@ Missed targets
      - ``top-cca-reaction`` (``--seed 271`` for the reaction)
      - the spread of the 3 us reading of an OFDM signal common to the chains
        (see CCA and energy detect below, design review R6-2 and R7-6)
-   * - use case 3: at most five false triggers in 3.2 million cycles of noise
-       alone, with one active chain
-     - 68 with ``CHAIN_MASK`` 0x1 (RISE 46, locks 22, DETECT 0); 0 with 0x3,
-       at 160 MHz and in ``top-noise``
-     - ``top-noise-mask1``
-     - with one chain the primary short-window reading rests on 16 samples,
-       so two readings 4 us apart differ by about 1.5 dB (one standard
-       deviation) on noise and reach the 6 dB reset ``RISE_THRESH``
 
 Weaknesses
 ----------
@@ -127,6 +117,7 @@ Streams and control
 Verification
 ~~~~~~~~~~~~
 
+- With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly); the miss, an OFDM packet at -85 dBm, is found with ``RISE_ONE`` written to 0, so the 2 dB one-chain rise margin costs it (a later rise in its L-STF is the likely mechanism, not traced), and no 1,000-packet run on one chain was made.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path; their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only in the ``-O2`` build would be missed there; ``make test`` runs them on the ordinary builds.

@@ -87,7 +87,9 @@ void EvtModel::step(const EvtIn &in) {
       onset_next = 0;
     else if (onset_count_ != cfg.onset_wait)
       onset_next = onset_count_ + 1;
-    const bool rise = diff1_ >= cfg.rise_thresh;
+    int chains = 0;
+    for (int n = 0; n < num_chains_; ++n) chains += (cfg.chain_mask >> n) & 1;
+    const bool rise = diff1_ >= cfg.rise_thresh + (chains == 1 ? static_cast<int>(cfg.rise_one) : 0);
     next.nbr_block = nbr;
     // a quiet count above the hold acts as the hold
     const uint32_t quiet = std::min(cfg.nbr_quiet, cfg.nbr_hold);
