@@ -183,6 +183,10 @@ requirements' figures.
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | false triggers on noise with one active chain (`CHAIN_MASK` 0x1), 3.2 million cycles | 0 | at most 5 | `top-noise-mask1` |
 | OFDM and DSSS detected and typed at 10 dB SNR with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed) | at least 99% | `top-detect-mask1` |
+| false triggers on noise with two active chains (`CHAIN_MASK` 0x3) and at 160 MHz, 3.2 million cycles each | 0 and 0 | at most 5 | `top-noise-mask3`, `top-noise-160` |
+| weak legacy PPDU at -90 and -86 dBm, reset thresholds | both taken by the relative rise, as the rules give from the model's readings (highest -89.5 dBm, under `DET_THRESH`), locked at 4.37 and 3.67 us and received | leave LISTEN exactly when a rule holds | `top-dir-range-90`, `top-dir-range-86` |
+| lock at +10 dBm, four packets from reset | coarse steps 1, 2, 3 in order on every chain, locked at 3.22 to 3.26 us | 6.3 us (strong-signal bound) | `top-dir-range-plus10` |
+| secondary ED across a coarse step of a primary packet (-70 dBm secondary at lowered thresholds, -57 dBm at reset thresholds) | ED bit and `cca_sec20_busy` unchanged through every step | no change | `top-dir-secondary-ed-step`, `-62` |
 | every stream and measurement leg against the C++ model, every width and primary | 0 mismatches | exact | `chz-bitexact-bw20` to `-bw160` |
 | data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc | at most -60 dBc | `chz-filters-data` |
 | adjacent-channel rejection, data legs | at least 52.2 dB | at least 45 dB | `chz-filters-data` |
@@ -192,14 +196,16 @@ requirements' figures.
 | CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
 | CCA ED reaction on all 18 widths and primaries: steps to ED_THRESH + 1 dB, to ED_THRESH - HYST - 1 dB, to -40 dBm, to noise | max 3.90, 3.28, 1.21, 3.57 us on the filter bank, and 2 ED changes in 68 steps held inside the hysteresis or below the threshold (known failure, the spread of the 3 us reading) | one 4 us window, no change | `top-cca-reaction` |
 | configuration sweep: 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU with a power per subchannel and a secondary-only PPDU, against the model | 270 of 270 pass, 0 divergences from the model (filter bank) | every allowed combination | `top-sweep` |
+| the configuration sweep with relock, interferers and 40 us of noise a combination | 270 of 270 pass, 4 DETECT or RISE and no lock in 3,975,750 cycles of noise after the flushes, RTL commit 8dc4ec3 | every allowed combination | `make top-sweep-full` |
+| random test, 20 seeds of 80 packets with swaps, resets, ENABLE toggles and SIG failures | 15 of 20 seeds run on RTL commit 8dc4ec3 (9001 to 9011, 9017 to 9020): 14 passed; 9010 failed on the test's own clean-packet check (a drawn `tready` hold dropped the START beat), since fixed in the test; 9012 to 9016 not run | every seed | `make top-random-full` |
 | CCA release after a reception, all 18 widths and primaries | max 3.21 us on the filter bank | one 4 us window | `top-cca-release` |
-| neighbour guard: a legacy packet at -82 to -20 dBm on every other subchannel, every primary at 40, 80 and 160 MHz (490 packets) | no primary lock, PD, DETECT or RISE, every ED bit set where wanted, RTL commit 461439e (16 dB margin) | no DETECT, RISE, PD or lock on the primary | `make top-neighbour-full` |
+| neighbour guard: a legacy packet at -82 to -20 dBm on every other subchannel, every primary at 40, 80 and 160 MHz (490 packets) | no primary lock, PD, DETECT or RISE, every ED bit set where wanted, RTL commit 8dc4ec3 (16 dB margin) | no DETECT, RISE, PD or lock on the primary | `make top-neighbour-full` |
 | neighbour with splatter at the 802.11 transmit spectrum mask, -62 to -20 dBm on every other subchannel at 40, 80 and 160 MHz | no primary DETECT, RISE, PD or lock; the primary reads 25.25 to 26.5 dB under an adjacent neighbour; ED bitmap against the rule on the model's long-window powers: 195,964 block comparisons, 0 differ | no DETECT, RISE, PD or lock; ED as the splatter's own power | `top-dir-neighbour-mask-40`, `-80`, `-160` |
 | neighbour of 20, 40 and 80 MHz with splatter at the transmit mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock; the primary reads 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part; ED bitmap against the rule on the model's long-window powers: 384,560 block comparisons, 0 differ | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
-| the same at every primary of 40, 80 and 160 MHz with every bordering 20, 40 and 80 MHz neighbour (32 cases) | none reached the primary; 2,145,440 ED block comparisons, 0 differ, RTL commit 461439e | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
+| the same at every primary of 40, 80 and 160 MHz with every bordering 20, 40 and 80 MHz neighbour (32 cases) | none reached the primary; 2,145,440 ED block comparisons, 0 differ, RTL commit 8dc4ec3 | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
 | CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | idle from 3.3 to 3.5 us after each PPDU, no busy cycle through the INIT write and its settle | CCA idle on an idle medium | `top-cca-settle-idle` |
 | ED of a signal begun in the INIT settle at SETTLE 1023, ten rounds | set at most 4.17 us after the strobe; one block idle at -59 dBm after the fine settle (known failure) | SETTLE + 326 cycles (4.22 us) | `top-cca-settle-arrival` |
-| relock at 40, 80, 160 MHz, output RMS against TD | within 0.04 dB | 1.5 dB | `top-dir-relock-40/80/160` |
+| relock of VHT 40, HE-SU 80, VHT 160 and HT-MF 40 MHz at the 3.0 us decode latency, output RMS against TD | at most 0.31, 0.23, 0.34 and 0.24 dB before the relock and 0.03 to 0.04 dB after it | 1.5 dB | `top-dir-relock-40`, `-80`, `-160`, `-htmf` |
 | settled before lock, and no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
 | return to INIT or IGNORE after loss, and INIT from IGNORE in the next cycle | proved within the stated bound | | `make formal` (`fsm_loss`) |
 | event queue never full at a push, any detector timing | proved (pdr) | | `make formal` (`evq_bound`) |
