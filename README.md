@@ -9,6 +9,10 @@ delivers five AXI4-Stream sample streams to the demodulators. It is written in
 Verilog-2005 with bound SystemVerilog checkers and targets ASAP7 at 320 MHz,
 one complex sample per chain per cycle, with APB4 on the same clock.
 
+This is release 1.0, and the `VERSION` register reads 0x00010000. The
+measured results below are those of this release, except where a row names
+an earlier RTL commit, and the known issues list what is not met.
+
 ```
  ADC x4 --> gdf_adc x4 --> gdf_chz data tree (A 320>160, B >80, C >40, D >20 x2)
                  |            |  fs/4 rotations, delay to L, theta, 5 FIFOs
