@@ -392,6 +392,19 @@ static int t_timeouts() {
   f.until_state(IGNORE, 30000);
   f.check(f.ts - 1 == sfd + 20480, "header timeout from DSSS_HDR entry", f.ts - 1 - sfd, 20480);
   f.check(f.cnt[C_TIMEOUT] == 3 && f.n_close == 3, "header timeout");
+
+  // HT-MF whose HT-SIG never comes: the open reception ends on TIMEOUT
+  f.until_state(INIT, 400);
+  f.until_state(LISTEN, 2000);
+  f.lock();
+  f.run(100);
+  f.report(K_LSIG, 1, F_HTMF, f.ts + 30000, f.ts - 100);
+  f.check(f.m->rx_start == 1 && f.m->state == OFDM_SIG, "rx_start, waiting for HT-SIG");
+  uint32_t lsig = f.ts;
+  f.until_state(IGNORE, 20000);
+  f.check(f.ts - 1 == lsig + 10240, "HT-SIG timeout from the L-SIG report", f.ts - 1 - lsig, 10240);
+  f.check(f.cnt[C_TIMEOUT] == 4 && f.n_end == 1 && f.last_reason == R_TIMEOUT && f.last_abort == 1,
+          "HT-SIG timeout ends the reception");
   return f.finish();
 }
 
