@@ -43,6 +43,10 @@ Rows left the table as follows, each replaced by rows drawn with
      - 38 and 39 (``datapath``, 2), seed ``gigue-dfe-redraw-2``
    * - 38, a zero replication narrower than its register, refused by the build
      - 40 (``datapath``, 1), seed ``gigue-dfe-redraw-3``
+   * - 39 (``gdf_ofd_chain.v``), line gone when the template allowance became a register field
+     - 41 (``datapath``, 1), seed ``gigue-dfe-redraw-4``
+   * - 41, a zero replication wider than its bus, refused by the build
+     - 42 (``datapath``, 1), seed ``gigue-dfe-redraw-6`` (seed ``-redraw-5`` drew a line with no fault to apply)
 
 The datapath draw of the first seed ran on a tree whose ``gdf_adc`` held more
 candidate lines, so it gives other lines on this revision. Rows 38 and 40 are
@@ -89,7 +93,6 @@ waivers. No row fails to build. Each log under ``build/logs/ci`` (or
      - - 16, ``rtl/gdf_ofd_chain.v`` 457, caught by ``ofd_detect_10db``
        - 18, ``rtl/gdf_ofd.v`` 94, survives, waived
        - 36, ``rtl/gdf_ofd_chain.v`` 526, caught by ``ofd_detect_10db``
-       - 39, ``rtl/gdf_ofd_chain.v`` 181, caught by ``ofd_aligned_restart``
        - 40, ``rtl/gdf_ofd_chain.v`` 139, survives, waived
    * - ``dv/unit/pwr/tests.list``
      - - 17, ``rtl/gdf_pwr_hist.v`` 308, caught by ``pwr_hist``
@@ -104,6 +107,7 @@ waivers. No row fails to build. Each log under ``build/logs/ci`` (or
    * - ``dv/unit/chz_streams/tests.list``
      - - 30, ``rtl/gdf_chz_out.v`` 113, caught by ``chz_streams_timing``
        - 32, ``rtl/gdf_chz_theta.v`` 180, caught by ``chz_streams_theta``
+       - 42, ``rtl/gdf_chz_theta_line.v`` 79, caught by ``chz_streams_tags``
    * - eqy
      - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy (``dv/mutants/eqy/37.eqy``)
 
