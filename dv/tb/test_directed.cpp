@@ -525,6 +525,28 @@ std::string relock_case(Env &env, int bw, int format, int primary) {
   return fail_if_errors(env);
 }
 
+// HT-MF WHOSE HT-SIG REPORT NEVER COMES
+// The L-SIG report opens the reception, so the SIG timeout ends it with rx_end
+// reason 4 (timeout), an ABORT close on every stream and IGNORE.
+std::string test_htsig_timeout(Env &env, Args &) {
+  bring_up(env);
+  auto ppdu = make_ofdm(env, FMT_HT_MF, 0, -68, env.now() + us(2), 40);
+  ppdu->reports.resize(1);
+  std::vector<size_t> marks = reception_marks(env);
+  uint32_t timeouts = env.counter(CNT_TIMEOUT);
+  PacketResult result = receive(env, ppdu, us(20));
+  if (!result.rx) return fail_if_errors(env, "HT-MF packet not locked");
+  if (!result.rx_start) env.check.error("no rx_start after the L-SIG report");
+  if (result.reason != 4) env.check.error("rx_end reason %d, expected 4 (timeout)", result.reason);
+  const int64_t timeout_at = result.rx->t0 + reg("SIG_TIMEOUT").reset_value();
+  note("HT-SIG timeout: lock %lld, rx_end %lld, lock + SIG_TIMEOUT %lld", (long long)result.rx->t0,
+       (long long)result.rx_end, (long long)timeout_at);
+  if (env.counter(CNT_TIMEOUT) != timeouts + 1)
+    env.check.error("TIMEOUT counted %u times", env.counter(CNT_TIMEOUT) - timeouts);
+  expect_closed(env, marks, true, -1, "HT-SIG timeout");
+  return fail_if_errors(env);
+}
+
 std::string test_relock40(Env &env, Args &) { return relock_case(env, 1, FMT_VHT, 1); }
 std::string test_relock80(Env &env, Args &) { return relock_case(env, 2, FMT_HE_SU, 2); }
 std::string test_relock160(Env &env, Args &) { return relock_case(env, 3, FMT_VHT, 5); }
@@ -547,6 +569,7 @@ TestRegistrar c0("dir-commit-before-enable", 1000000, test_commit_before_enable)
 TestRegistrar c1("dir-primary-swap", 1500000, test_primary_swap);
 TestRegistrar c2a("dir-sig-not-ok", 1500000, test_sig_not_ok);
 TestRegistrar c2b("dir-sig-timeout", 1500000, test_sig_timeout);
+TestRegistrar c2h("dir-htsig-timeout", 1500000, test_htsig_timeout);
 TestRegistrar c2c("dir-loss-before-sig", 1500000, test_loss_before_sig);
 TestRegistrar c3("dir-late-ack", 1000000, test_late_ack);
 TestRegistrar c4("dir-lock-extremes", 2000000, test_lock_extremes);
