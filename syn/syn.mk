@@ -91,10 +91,11 @@ synth-unit-%:
 # modules hold only instances and wiring. Stages C and D go whole, and a
 # wrapper of syn/units gives each instance whose parameters are not the
 # module defaults.
-PNR_CHZ_UNITS = chz_a_line chz_a_sum0 chz_a_sum1 chz_a_out chz_b_seq chz_b_rail chz_c chz_d \
-  chz_tree_rot chz_meas_seq chz_meas_rot chz_meas_seg chz_meas_branch chz_meas_out \
-  chz_streams
-PNR_UNITS ?= gcl cca adc csr evt fsm reset_sync pwr ofd dss $(PNR_CHZ_UNITS)
+# The units go smallest first by the cells of their synthesis runs, so a make
+# pnr that is stopped early leaves the most units finished.
+PNR_UNITS ?= reset_sync chz_meas_seq chz_b_seq chz_meas_seg chz_tree_rot chz_a_out cca evt fsm \
+  gcl adc chz_meas_rot csr chz_a_sum1 dss chz_a_line chz_d chz_meas_out chz_a_sum0 \
+  chz_meas_branch chz_c ofd pwr chz_b_rail chz_streams
 PNR_NETLIST = $(SYN_WORK)/results/asap7/gdf/pnr_$(1)_c1/1_2_yosys.v
 PNR_TABLE = $(ROOT)/build/syn/pnr_table.rst
 
