@@ -119,11 +119,28 @@ Port budgets and reset
 ----------------------
 
 Every port other than the clock gets a maximum delay of 625 ps (a fifth of
-the period) and a minimum delay of 20 ps, on inputs and outputs alike. The
-ADC, RFIC, demodulator, MAC and APB sides are assumed to register the
-signals on their own side. In a unit run the unit's ports take the same
-budgets, so the figures show the unit's own logic, and a path that crosses a
-unit boundary in the top is only seen in ``make synth``.
+the period) and a minimum delay of 20 ps on inputs, and a maximum delay of
+625 ps and a minimum delay of -20 ps on outputs. The ADC, RFIC, demodulator,
+MAC and APB sides are assumed to register the signals on their own side. In
+a unit run the unit's ports take the same budgets, so the figures show the
+unit's own logic, and a setup path that crosses a unit boundary in the top is
+only seen in ``make synth``.
+
+The delays are taken from the clock at one register of the design
+(``-reference_pin`` on the clock pin of the first register that OpenSTA
+lists), not from the ideal clock edge. In the chip the flop that launches
+into a unit sits on the same clock tree as the unit's own flops, so its data
+leaves after a comparable insertion delay, and the reference pin carries
+that delay at each corner once the clock is propagated. With an ideal clock,
+as in every synthesis report, it adds nothing. The minimum delays are the
+hold budget of a boundary: an output must hold its data until 20 ps after
+the clock of its reference flop, and an input assumes exactly that, so the
+budgets of the sending and the receiving unit add up. They assume that the
+tree of the chip brings the clock to the reference flops of two neighbouring
+units at the same time, and any skew between them is left to the chip's
+clock tree. OpenSTA keeps one reference pin for both delays of a port, so the
+625 ps maximum delays start at that clock too, which costs an input path the
+insertion delay and gives an output path as much.
 
 There is one timing exception. ``rst_n`` is a false path from the port,
 because it is asynchronous and enters through the reset synchronizer
