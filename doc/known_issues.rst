@@ -338,6 +338,16 @@ Weaknesses found by tests, probes or reasoning
   mapping, tried by hand on flat netlists, left the split within 4% to 8% of
   one module, but it was not adopted because it changes every unit.
 
+- The port delays of a unit laid out alone are taken from the clock of the
+  first register that OpenSTA lists, wherever the clock tree puts it. A flop
+  of the unit whose clock arrives earlier than that reference sees its input
+  hold check read optimistic by the difference, which is bounded by the
+  spread of clock arrival over the unit's flops. In the routed
+  ``gdf_chz_a_sum1``, ``report_clock_latency`` over both corners together
+  gives 90.2 ps to 180.2 ps. The spread within one corner was not measured.
+  The skew between the reference flops of two neighbouring units in the chip
+  is not budgeted and is left to the clock tree of the chip.
+
 Not yet done
 ------------
 
@@ -354,19 +364,16 @@ Not yet done
   placement, and the neighbour-seen path added after that commit was not
   synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
-- ``make pnr`` lays out the one-chain build unit by unit. ``gdf_reset_sync``,
-  ``gdf_evt``, ``gdf_fsm`` and ``gdf_dss`` meet every layout check at both
-  corners on the RTL of this revision, and ``gdf_gcl``, ``gdf_cca``,
-  ``gdf_adc`` (RTL commit 7f716c0) and ``gdf_csr`` (5c40962) on RTL that has
-  changed since (synthesis and timing notes, section "Layout"). The power
-  unit, the OFDM detector and the 15 channelizer units have no finished
-  layout run.
-- The layout of ``gdf_chz_a_sum1`` stopped in clock tree synthesis on hold:
-  its first adder level takes operands straight from its input ports, and
-  the SDC's 20 ps minimum input delay leaves the clock insertion delay to be
-  made up by hold buffers, beyond the flow's limit. The channelizer units
-  need a minimum input delay that includes the launch clock latency of the
-  unit that drives them; that constraint is not written yet.
+- ``make pnr`` lays out the one-chain build unit by unit. On this revision
+  12 units meet every layout check at both corners: ``gdf_reset_sync``,
+  ``gdf_cca``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and the
+  channelizer units ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``,
+  ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``,
+  ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` (synthesis and timing notes,
+  section "Layout"). ``gdf_csr`` and ``gdf_dss`` met on earlier RTL with the
+  earlier port delays and were not laid out again. The run of ``gdf_adc``
+  did not finish (detailed routing). The power unit, the OFDM
+  detector and the eight larger channelizer units have no layout run.
 - The fast library of the simple cells has a non-unate arc on XOR, XNOR and
   half-adder cells that the slow library lacks, and OpenSTA drops it at the
   fast corner. A fast-corner hold slack of a few picoseconds on a path

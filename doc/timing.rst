@@ -776,86 +776,199 @@ adds the flow's final metrics (cells with tap cells, utilization, and worst
 slacks that must agree with ours to 0.1 ps), the violations of the last
 detailed-routing pass and the step times. A run without all of these is
 written as not finished, with the step it reached. Run time is the sum of the
-step times with two cores on a shared machine.
+step times on a machine that ran other long jobs (a load of about 20 on 8
+cores), with the flow threads given in the table.
 
 Results
 ~~~~~~~
 
-RTL commit 7f716c0, ``make pnr-unit-<unit>`` for each row and the table by
-``make pnr-report``:
+RTL commit 8dc4ec3 with the port delays of "Port budgets and reset" (taken
+from the clock of a reference flop), ``make pnr-unit-<unit>`` for each row and
+the figures by ``make pnr-report``. Peak memory is the largest resident size
+of one flow step.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - State
-     - Routed nets
-     - DRC
+     - Cells
      - Setup WC (ps)
      - Setup BC (ps)
      - Hold WC (ps)
      - Hold BC (ps)
-     - Cells
-     - Utilization
+     - DRC
+     - Routed nets
      - Run time
-     - Port bits with both delays
-   * - ``gdf_gcl``
+     - Peak memory
+   * - ``gdf_reset_sync``
      - meets
-     - 4,298 of 4,298
+     - 34
+     - +2348.3
+     - +2431.0
+     - +70.3
+     - +31.6
      - 0
-     - +1029.6
-     - +1811.8
-     - +7.3
-     - +6.2
-     - 4,343
-     - 46.9%
-     - 19 min
-     - 342 of 342
+     - 22 of 22
+     - 3 min (1 core)
+     - 0.9 GB
+   * - ``gdf_chz_meas_seq``
+     - meets
+     - 88
+     - +1777.6
+     - +1830.7
+     - +14.8
+     - +15.5
+     - 0
+     - 67 of 67
+     - 3 min (1 core)
+     - 0.9 GB
+   * - ``gdf_chz_b_seq``
+     - meets
+     - 110
+     - +2284.0
+     - +2401.8
+     - +15.7
+     - +19.4
+     - 0
+     - 81 of 81
+     - 3 min (1 core)
+     - 0.9 GB
+   * - ``gdf_chz_meas_seg``
+     - meets
+     - 1,523
+     - +1837.6
+     - +2232.9
+     - +27.5
+     - +24.9
+     - 0
+     - 1,363 of 1,363
+     - 12 min (1 core)
+     - 1.1 GB
+   * - ``gdf_chz_tree_rot``
+     - meets
+     - 1,633
+     - +1265.5
+     - +1610.3
+     - +12.3
+     - +14.5
+     - 0
+     - 1,601 of 1,601
+     - 8 min (1 core)
+     - 0.9 GB
+   * - ``gdf_chz_a_out``
+     - meets
+     - 1,939
+     - +2157.3
+     - +2344.0
+     - +8.0
+     - +11.4
+     - 0
+     - 1,899 of 1,899
+     - 10 min (1 core)
+     - 1.1 GB
    * - ``gdf_cca``
      - meets
-     - 2,791 of 2,791
+     - 2,741
+     - +1829.4
+     - +2203.7
+     - +9.9
+     - +14.2
      - 0
-     - +1946.2
-     - +2260.1
-     - +5.6
-     - +8.0
-     - 2,851
-     - 46.9%
-     - 19 min
-     - 199 of 199
-   * - ``gdf_adc``
+     - 2,681 of 2,681
+     - 24 min (1 core)
+     - 3.2 GB
+   * - ``gdf_evt``
      - meets
-     - 6,638 of 6,638
+     - 3,611
+     - +1949.6
+     - +2264.5
+     - +9.0
+     - +14.5
      - 0
-     - +1346.4
-     - +1966.5
-     - +16.6
-     - +11.3
-     - 7,016
-     - 41.9%
-     - 49 min
-     - 78 of 78
+     - 3,565 of 3,565
+     - 25 min (1 core)
+     - 1.4 GB
+   * - ``gdf_fsm``
+     - meets
+     - 4,111
+     - +1297.9
+     - +1784.7
+     - +7.1
+     - +12.3
+     - 0
+     - 4,121 of 4,121
+     - 19 min (1 core)
+     - 1.5 GB
+   * - ``gdf_gcl``
+     - meets
+     - 4,075
+     - +949.5
+     - +1821.8
+     - +11.4
+     - +16.4
+     - 0
+     - 4,030 of 4,030
+     - 24 min (1 core)
+     - 1.4 GB
+   * - ``gdf_chz_meas_rot``
+     - meets
+     - 8,902
+     - +1804.7
+     - +2174.4
+     - +37.2
+     - +23.3
+     - 0
+     - 8,472 of 8,472
+     - 42 min (1 core)
+     - 2.5 GB
+   * - ``gdf_chz_a_sum1``
+     - meets
+     - 25,142
+     - +1678.7
+     - +2134.5
+     - +3.4
+     - +10.9
+     - 0
+     - 24,627 of 24,627
+     - 98 min (2 cores)
+     - 6.7 GB
+   * - ``gdf_adc``
+     - not finished (in step 5_2_route, no 6_report.log)
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     -
 
-The three finished runs have every net routed, no violation left after
-detailed routing and no negative slack at either corner. In each the worst
-setup path starts at a configuration port (``cfg_lna_gain`` into the fine
-index ``gcl_index_s2`` of the chain, ``cfg_primary`` into ``cca_diff_s1``,
-``cfg_dc_shift`` into the DC accumulator ``adc_acc_i``), so 625 ps of it is
-the port budget. The worst hold paths also start at an input port (``ts_now``
-into ``gcl_relock_ts_q``, ``ed_dbm`` into ``cca_diff_s1``, ``dc_restore``
-into ``adc_acc_i``), because the minimum input delay of 20 ps is shorter than
-the clock latency at the flop. The flow closed them with hold buffers (267
-in ``gdf_gcl`` after clock tree synthesis). Removal from ``rst_n`` has at
-least 16.6 ps of slack in the three units. Routing took most of each run time
-(14 of the 19 minutes of ``gdf_gcl``).
+Every finished run has every net routed, no violation left after detailed
+routing, no negative slack at either corner, and both a minimum and a
+maximum delay on every port bit. The least setup slack is +949.5 ps
+(``gdf_gcl``, slow corner), the least hold slack +3.4 ps
+(``gdf_chz_a_sum1``, slow corner).
 
-The row of ``gdf_gcl`` is from a run whose constraint file differed from the
-final one only in the exception for the synchronizer alone. Its run
-directory also holds the early steps of a stopped second run, which ``make
-pnr-report`` adds to the run time.
+Clock tree synthesis is where the reference pin matters. In the earlier run
+of ``gdf_chz_a_sum1`` (RTL commit 23e1f9c), whose minimum input delay of
+20 ps was taken from the ideal edge, the first adder level of the sum tree
+missed hold at 931 endpoints by up to 201 ps after clock tree synthesis, and
+the flow stopped at its limit on inserted buffers (RSZ-0060) after 5,027 hold
+buffers. With the delays taken from the reference flop the same step found
+19 endpoints and closed them with 19 buffers.
 
-Later runs, each ``make pnr-unit-<unit>`` with the table by ``make
-pnr-report``:
+The other units have no run with these port delays: ``gdf_csr`` and
+``gdf_dss``, which met with the earlier delays (below), the channelizer units
+``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
+``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail`` and
+``gdf_chz_streams``, the OFDM detector and the power unit. Each would take
+from about 90 minutes (``gdf_dss``) to several hours on our machines.
+
+The last runs on the earlier constraint file, whose port delays were taken
+from the ideal edge, are given below for the two units that were not laid
+out again. Their figures do not hold for this revision.
 
 .. list-table::
    :header-rows: 1
@@ -863,102 +976,36 @@ pnr-report``:
    * - Unit
      - RTL commit
      - State
-     - Routed nets
-     - DRC
+     - Cells
      - Setup WC (ps)
      - Setup BC (ps)
      - Hold WC (ps)
      - Hold BC (ps)
-     - Cells
-     - Utilization
+     - DRC
+     - Routed nets
      - Run time
-   * - ``gdf_reset_sync``
-     - 5c40962
-     - meets
-     - 22 of 22
-     - 0
-     - +2299.9
-     - +2407.1
-     - +70.3
-     - +31.6
-     - 34
-     - 73.6%
-     - 2 min
    * - ``gdf_csr``
      - 5c40962
-     - meets
-     - 27,523 of 27,523
-     - 0
+     - met
+     - 28,464
      - +809.3
      - +1319.1
      - +82.8
      - +37.2
-     - 28,464
-     - 47.8%
-     - 122 min
-   * - ``gdf_evt``
-     - 4abdc27
-     - meets
-     - 4,098 of 4,098
      - 0
-     - +2035.1
-     - +2296.2
-     - +3.9
-     - +5.4
-     - 4,144
-     - 48.1%
-     - 34 min
-   * - ``gdf_fsm``
-     - 4abdc27
-     - meets
-     - 4,728 of 4,728
-     - 0
-     - +1381.1
-     - +1761.1
-     - +4.8
-     - +8.1
-     - 4,718
-     - 51.1%
-     - 38 min
+     - 27,523 of 27,523
+     - 122 min (2 cores)
    * - ``gdf_dss``
      - 23e1f9c
-     - meets
-     - 27,964 of 27,964
-     - 0
+     - met
+     - 29,209
      - +1099.6
      - +1895.5
      - +74.1
      - +27.4
-     - 29,209
-     - 43.4%
-     - 86 min
-   * - ``gdf_chz_a_sum1``
-     - 23e1f9c
-     - not finished
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 23,600 at synthesis
-     - not reached
-     - stopped in clock tree synthesis
-
-The ``gdf_csr`` run predates the LOCK_LATE counter and the ``DC_ACQ`` field,
-so it is not the layout of this revision's register block. The RTL of
-``gdf_evt``, ``gdf_fsm``, ``gdf_dss`` and ``gdf_reset_sync`` is that of this
-revision. Every port bit of each finished run has both delays. The run of
-``gdf_chz_a_sum1`` stopped in clock tree synthesis (RSZ-0060, the flow's
-limit on inserted buffers): 931 endpoints, the first adder level of the sum
-tree, which takes its operands straight from the unit's input ports, missed
-hold by up to 201 ps after 5,027 hold buffers. The clock insertion delay at
-those flops is far above the 20 ps minimum input delay of the SDC, which
-stands for a launching flop outside the block with no clock latency. A unit
-whose inputs come from the flops of another unit of the same clock tree
-needs a minimum input delay that includes the launch clock latency. That
-constraint was not written, so the channelizer units with wide registered
-inputs are expected to stop alike.
+     - 0
+     - 27,964 of 27,964
+     - 86 min (2 cores)
 
 The fast library of the simple cells is a later release than the slow one.
 For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from

@@ -119,27 +119,29 @@ run (`make synth-unit-<unit>`, RTL commit 7683db2, slack at 3125 ps at the
 slow corner). A unit named in `syn/units` is a wrapper holding one instance
 with the parameters of the one-chain build. The power unit (50,252 cells and
 11 RAM macros at one chain), the OFDM detector (45,365) and the DSSS detector
-(24,873) go whole. The layouts that finished are listed below; the
-channelizer units need a minimum input delay that includes the launch clock
-latency before they can pass clock tree synthesis (known issues).
+(24,873) go whole. The port delays of every unit are taken from the clock
+of one of its own flops, because the unit that drives it sits on the same
+clock tree (timing notes, section "Port budgets and reset"). The last column
+gives the layout of each channelizer unit on this revision, and the timing
+notes (section "Layout") give the figures of every unit.
 
-| unit | instances a chain | cells | worst slack (ps) | layout |
+| unit | instances a chain | cells | worst slack (ps) | layout at RTL 8dc4ec3 |
 |---|---|---|---|---|
 | `gdf_chz_a_line` (`syn/units`) | 2 | 31,485 | +2249.5 | not run |
 | `gdf_chz_a_sum0` (`syn/units`) | 2 | 37,399 | +1737.1 | not run |
 | `gdf_chz_a_sum1` (`syn/units`) | 2 | 23,600 | +1847.5 | not run |
-| `gdf_chz_a_out` (`syn/units`) | 1 | 1,683 | +2220.3 | floorplan only |
-| `gdf_chz_b_seq` (`syn/units`) | 1 | 48 | +2333.8 | not run |
+| `gdf_chz_a_out` (`syn/units`) | 1 | 1,683 | +2220.3 | meets |
+| `gdf_chz_b_seq` (`syn/units`) | 1 | 48 | +2333.8 | meets |
 | `gdf_chz_b_rail` (`syn/units`) | 2 | 54,676 | +1751.7 | not run |
 | `gdf_chz_c` (`syn/units`) | 1 | 44,751 | +2101.5 | not run |
 | `gdf_chz_d` (`syn/units`) | 2 | 31,741 | +2121.8 | not run |
-| `gdf_chz_tree_rot` | 1 | 1,319 | +1527.7 | not run |
-| `gdf_chz_meas_seq` | 1 | 40 | +1845.1 | not run |
-| `gdf_chz_meas_rot` | 1 | 8,522 | +1875.8 | not run |
-| `gdf_chz_meas_seg` | 12 | 1,294 | +2363.9 | not run |
+| `gdf_chz_tree_rot` | 1 | 1,319 | +1527.7 | meets |
+| `gdf_chz_meas_seq` | 1 | 40 | +1845.1 | meets |
+| `gdf_chz_meas_rot` | 1 | 8,522 | +1875.8 | meets |
+| `gdf_chz_meas_seg` | 12 | 1,294 | +2363.9 | meets |
 | `gdf_chz_meas_branch` | 1 | 39,338 | +1490.2 | not run |
 | `gdf_chz_meas_out` (`syn/units`) | 1 | 33,575 | +1545.6 | not run |
-| `gdf_chz_streams` | 1 | 58,799 | +1785.4 | floorplan only |
+| `gdf_chz_streams` | 1 | 58,799 | +1785.4 | not run |
 
 No size was reduced. A leaf mapped alone comes out larger than its stage
 mapped whole (stage A 186,651 cells in parts against 140,490), so the
@@ -250,7 +252,7 @@ requirements' figures.
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr) | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1270.5 ps (`gdf_ofd`, RTL commit bac3677); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
-| unit layout at 3125 ps, one chain, slow and fast corners | `gdf_reset_sync`, `gdf_evt`, `gdf_fsm`, `gdf_dss` on this revision, and `gdf_gcl`, `gdf_cca`, `gdf_adc` (RTL commit 7f716c0) and `gdf_csr` (5c40962): every net routed, no DRC violation, least setup slack +809.3 ps (`gdf_csr`, slow), least hold slack +3.9 ps (`gdf_evt`, slow); `gdf_chz_a_sum1` stopped in clock tree synthesis on hold at its input ports; the power unit, the OFDM detector and the other channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
+| unit layout at 3125 ps, one chain, slow and fast corners | 12 units on this revision with the port delays taken from a reference flop's clock (`gdf_reset_sync`, `gdf_cca`, `gdf_evt`, `gdf_fsm`, `gdf_gcl` and the channelizer units `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`): every net routed, no DRC violation, least setup slack +949.5 ps (`gdf_gcl`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow); `gdf_csr` and `gdf_dss` met on earlier RTL and port delays; `gdf_adc` not finished (in detailed routing); the power unit, the OFDM detector and eight channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
 | line and branch coverage of the design, every unit at least 90% | 99.3% of lines, 97.8% of branches in the last `.ci/run` (least: gdf_chz 97.2% of lines and 93.5% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL commit 9955895, each data-tree stage mapped as one module); 2,208,207 cells and +831.5 ps at 772431d before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
