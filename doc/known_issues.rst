@@ -365,14 +365,13 @@ Not yet done
   synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. On this revision
-  12 units meet every layout check at both corners: ``gdf_reset_sync``,
-  ``gdf_cca``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and the
+  13 units meet every layout check at both corners: ``gdf_reset_sync``,
+  ``gdf_cca``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc`` and the
   channelizer units ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``,
   ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``,
   ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` (synthesis and timing notes,
   section "Layout"). ``gdf_csr`` and ``gdf_dss`` met on earlier RTL with the
-  earlier port delays and were not laid out again. The run of ``gdf_adc``
-  did not finish (detailed routing). The power unit, the OFDM
+  earlier port delays and were not laid out again. The power unit, the OFDM
   detector and the eight larger channelizer units have no layout run.
 - The fast library of the simple cells has a non-unate arc on XOR, XNOR and
   half-adder cells that the slow library lacks, and OpenSTA drops it at the

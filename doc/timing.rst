@@ -911,6 +911,17 @@ of one flow step.
      - 4,030 of 4,030
      - 24 min (1 core)
      - 1.4 GB
+   * - ``gdf_adc``
+     - meets
+     - 7,307
+     - +1268.0
+     - +1943.6
+     - +14.2
+     - +18.2
+     - 0
+     - 6,921 of 6,921
+     - 34 min (1 core)
+     - 2.4 GB
    * - ``gdf_chz_meas_rot``
      - meets
      - 8,902
@@ -933,17 +944,6 @@ of one flow step.
      - 24,627 of 24,627
      - 98 min (2 cores)
      - 6.7 GB
-   * - ``gdf_adc``
-     - not finished (in step 5_2_route, no 6_report.log)
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     -
 
 Every finished run has every net routed, no violation left after detailed
 routing, no negative slack at either corner, and both a minimum and a
