@@ -111,7 +111,7 @@ notes (section "Layout") give the figures of every unit.
 |---|---|---|---|---|
 | `gdf_chz_a_line` (`syn/units`) | 2 | 31,485 | +2249.5 | not run |
 | `gdf_chz_a_sum0` (`syn/units`) | 2 | 37,399 | +1737.1 | not run |
-| `gdf_chz_a_sum1` (`syn/units`) | 2 | 23,600 | +1847.5 | not run |
+| `gdf_chz_a_sum1` (`syn/units`) | 2 | 23,600 | +1847.5 | meets |
 | `gdf_chz_a_out` (`syn/units`) | 1 | 1,683 | +2220.3 | meets |
 | `gdf_chz_b_seq` (`syn/units`) | 1 | 48 | +2333.8 | meets |
 | `gdf_chz_b_rail` (`syn/units`) | 2 | 54,676 | +1751.7 | not run |
