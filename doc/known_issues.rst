@@ -159,12 +159,12 @@ Not yet done
 - The four-chain margin is +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895); it was not checked after placement, and the later neighbour-seen path was not synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. With the port
-  delays taken from a reference flop, ``gdf_reset_sync``, ``gdf_cca`` and
-  the channelizer units ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``,
-  ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``,
-  ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` meet every layout check at both
-  corners on the RTL of this revision. ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``
-  and ``gdf_adc`` met on RTL commit 8dc4ec3, before their new register
+  delays taken from a reference flop, ``gdf_reset_sync``, ``gdf_cca``,
+  ``gdf_fsm`` and the channelizer units ``gdf_chz_meas_seq``,
+  ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``,
+  ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` meet every
+  layout check at both corners on the RTL of this revision. ``gdf_evt``,
+  ``gdf_gcl`` and ``gdf_adc`` met on RTL commit 8dc4ec3, before their new register
   fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the earlier
   port delays (synthesis and timing notes, section "Layout"). The power
   unit, the OFDM detector and the eight larger channelizer units have no

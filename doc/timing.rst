@@ -819,13 +819,13 @@ of one flow step.
      - 1.4 GB
    * - ``gdf_fsm``
      - meets
-     - 4,111
-     - +1297.9
-     - +1784.7
-     - +7.1
-     - +12.3
+     - 4,180
+     - +1266.0
+     - +1784.2
+     - +7.4
+     - +12.6
      - 0
-     - 4,121 of 4,121
+     - 4,225 of 4,225
      - 19 min (1 core)
      - 1.5 GB
    * - ``gdf_gcl``
@@ -878,8 +878,10 @@ routing, no negative slack at either corner, and both a minimum and a
 maximum delay on every port bit. The least setup slack is +949.5 ps
 (``gdf_gcl``, slow corner), the least hold slack +3.4 ps
 (``gdf_chz_a_sum1``, slow corner). The RTL of ``gdf_evt``, ``gdf_fsm``,
-``gdf_gcl`` and ``gdf_adc`` has changed since (new register fields), so their
-rows are of older RTL. The other units of the table are unchanged.
+``gdf_gcl`` and ``gdf_adc`` has changed since (new register fields). The row
+of ``gdf_fsm`` is a second run on the RTL of this revision, and the rows of
+the other three are of the older RTL. The other units of the table are
+unchanged.
 
 Clock tree synthesis is where the reference pin matters. In the earlier run
 of ``gdf_chz_a_sum1`` (RTL commit 23e1f9c), whose minimum input delay of
