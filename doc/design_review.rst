@@ -13,7 +13,8 @@ from the review of the lock deadline, the DC acquisition, the neighbour guard
 and the CCA reading (figures from NumPy with an ideal leg edge). Rows L come
 from failures of long runs and of tests kept as known failures, rows V
 from the top-level verification runs, and row A1 from a release audit of the
-RTL constants against the run-time configuration requirement.
+RTL constants against the run-time configuration requirement, and rows A2
+and A3 from a release audit of the stream interface.
 
 .. list-table::
    :header-rows: 1
@@ -324,3 +325,13 @@ RTL constants against the run-time configuration requirement.
      - medium
      - Shadowed fields in GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES (0x194 to 0x1A4), reset to these values. The relock on-time limit stays fixed, because nothing is compared against it.
      - ``csr_regs``, ``top-regs``, ``top-dir-tuned-fields``, random ``ctlm_evt``, ``ctlm_fsm``, ``ctlm_gcl``, ``ctlm_ofd``, ``adc-bitexact``
+   * - A2
+     - The stream rules ORed the tags of a window and of dropped beats, so a lock and close in one beat window, or a reception dropped whole, put ``START`` and ``tlast`` on a beat with the neighbouring reception's tags, and a close then a lock could not be told from a whole short reception.
+     - high
+     - The specification reads the events of a beat in time order and shows a reception without a beat by ``RX_NUM``. ``gdf_chz_out`` combines event summaries in place of the OR, and the model, the checker and the ``chz_out`` proof follow.
+     - ``top-dir-stream-merge``, ``chz_streams_merge``, ``make formal-chz_out``
+   * - A3
+     - Nothing asserted that relock pulses are at least L apart, which the channelizer needs.
+     - medium
+     - ``a_relock_spacing`` in the channelizer checker, and the state machine notes (Relock spacing) show why the pulses keep it.
+     - every top-level test, ``chz`` and ``chz_streams`` unit tests

@@ -118,8 +118,9 @@ Neighbour guard
 Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
-- Two relock pulses must be at least L apart, because a relock pulse replaces a relock window that is still open.
-- A reception whose lock and close fall in the window of one beat, or whose beats are all dropped, shares its ``START`` and ``tlast`` beat with the neighbouring reception's tags, as the stream rules require.
+- Two relock pulses are more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing); a demodulator that reported ahead of its beats could bring two pulses within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
+- A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every configuration swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
+- A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
 - The pairing of ``rx_start`` and ``rx_end`` and the end of a reception at ``ENABLE`` low are proven (``fsm_pair``), but the end at the reported PPDU end is not, because that end has no bound in cycles.
 - The lock deferral is reached in no top-level test, because the detector timing keeps the queue to ten entries; it is covered by ``fsm_lock_defer``, ``ctlm_fsm_random_1..4`` (8 to 19 deferrals a run), the ``evq_bound`` proof and the assertions of every top-level test.
 
@@ -137,7 +138,7 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``), and yosys reports a latch on the loop variable ``state`` of ``gdf_gcl_chain``, which nothing reads after the loop.
+- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient; ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later RTL changes (power unit CCA hold, registers, stream tags) were not run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped as one module (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, against 2,551,123 with every leaf kept at 4c77337); an area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.

@@ -4,14 +4,15 @@ Directed top-level tests
 The directed tests drive ``gdf_top`` through its ports on the harness of
 "Top-level verification", one test for each corner case of the requirements,
 case of the design review and sweep of the configuration. They are in
-``dv/tb/test_directed.cpp``, ``test_directed_corner.cpp`` and
-``test_directed_sweep.cpp``, listed in ``dv/tb/directed.list`` as
+``dv/tb/test_directed.cpp``, ``test_directed_corner.cpp``,
+``test_directed_drain.cpp`` and ``test_directed_sweep.cpp``, listed in ``dv/tb/directed.list`` as
 ``top-dir-*`` with fixed seeds. One test runs alone with::
 
     make tb-top
     build/tb-top/Vgdf_top --test dir-relock-80 --name top-dir-relock-80 --seed 49
 
-The list also holds ``top-evq-burst`` (stream notes, Reception events) and
+The list also holds ``top-evq-burst`` (stream notes, Reception events),
+``top-dir-stream-merge`` (stream notes, Beat tags) and
 ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` (events notes).
 
 Times are ADC times in cycles (320 per microsecond, L = 1216). "The first beat
@@ -198,6 +199,33 @@ Requirement and architecture cases
 
 The primary change requested mid-packet is ``dir-primary-swap``.
 
+Swap against full stream FIFOs
+------------------------------
+
+``dir-swap-drain`` commits a new ``MODE`` in 5 GHz at 20 MHz (mask 0xF to
+0xD), 40 MHz (primary 0 to 1), 80 MHz (1 to 2) and 160 MHz (5 to 2) in
+RX_HOLD of a -68 dBm legacy PPDU, with every ``tready`` low from 3 us before
+the ``tlast`` offer (PPDU end + L) to 10 us after it. Two more cases commit in
+LISTEN 2 us into an 8 us hold that starts after the ``tlast`` was taken
+(20 MHz mask 0xF to 0xD, 160 MHz primary 2 to 7). After the hold ``tready`` is
+high, or high 30% of the cycles for 8 us. It checks:
+
+- in RX_HOLD, no swap inside the hold, then the swap no earlier than the
+  ``tlast`` beat's entry (``TS`` + L) on every stream and within 40 cycles of
+  the last one, so at 20 MHz that beat keeps the lane of the masked chain;
+- in LISTEN, the swap within 40 cycles of the commit, inside the hold;
+- after the hold, exactly 16 beats without ``GAP`` on every stream, then a
+  ``GAP`` beat with ``tlast`` and ``OFDM_EN`` and no ``ABORT`` (no tag in
+  LISTEN);
+- each OVF counter equal to the beats missing from its ``TS`` sequence,
+  ``STATUS.OVF`` set and cleared by W1C, SWAP once, the active ``MODE``;
+- at 20 MHz, held p20 beats keep the masked chain's lane and every beat
+  written after the swap reads zero there;
+- a normal reception before the swap and one on the new configuration, with
+  the next ``RX_NUM``.
+
+It takes 19 to 26 s of one core.
+
 Configuration sweep
 -------------------
 
@@ -226,11 +254,12 @@ the draws of the combinations before it.
 Results
 -------
 
-Every line of the list passes in the last ``.ci/run`` (README), and none is
-listed in ``dv/known_failures.txt``. The measured figures above are from the
+Every line of the list passes in the last ``.ci/run`` (README), and only
+``top-dir-swap-drain``, added after it, is listed in
+``dv/known_failures.txt``. The measured figures above are from the
 last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
 dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 45 lines. On the RTL of commit 62d38c3, with the register fields
+its present 46 lines. On the RTL of commit 62d38c3, with the register fields
 of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES, every line passed again
 together with ``tests.list`` and ``cover.list`` (the two known failures as
 listed). ``top-evq-burst`` held 10 events at once with locks

@@ -7,6 +7,10 @@ the first two cycles and states its properties as immediate assertions.
 Targets are named ``p_*``, and helper invariants that make an induction go
 through are named ``h_*`` and proven with them.
 
+The five tops that hold ``gdf_fsm`` include its instance from
+``dv/formal/gdf_fsm_formal_inst.svh``, which takes the inputs by name from the
+top and leaves ``evt_nbr_seen`` free.
+
 A FIFO or queue property is stated on a tracked word. A free input ``watch``
 picks one write, the top records what that word must carry and how many words
 are ahead of it, and asserts what leaves when that count reaches zero. The
@@ -50,7 +54,7 @@ induction. A job passes only on PASS. An undecided induction, a time-out
    * - ``chz_out``
      - ``gdf_chz_out``, one chain, its 16-word FIFO
      - k-induction, depth 24
-     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
+     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules, the starts and lasts behind it read in cursor order (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
    * - ``chz_evq``
      - ``gdf_chz_evq``, 11 entries
      - abc pdr
@@ -66,7 +70,7 @@ induction. A job passes only on PASS. An undecided induction, a time-out
    * - ``swap_idle``
      - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
      - abc pdr
-     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet reached the FIFO, and a pending swap is taken in the first cycle in which all of these hold
+     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet been written to its FIFO (also behind dropped beats), and a pending swap is taken in the first cycle in which all of these hold
    * - ``evq_bound``
      - ``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts
      - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
@@ -87,13 +91,18 @@ in three parts, split at the unit ports:
 - ``chz_evq`` assumes that alternation and a queue that never overflows, and
   guarantees that ``cursor_start`` and ``cursor_last`` come once per lock and
   close, in the same order, and alternate;
-- ``chz_out`` assumes nothing of the cursor, and guarantees that the tags in
-  the window of every admitted beat reach exactly one word, the beat itself or
-  the next written beat after a drop.
+- ``chz_out`` assumes nothing of the cursor, and guarantees that the starts
+  and lasts in the window of every admitted beat reach exactly one word, the
+  beat itself or the next written beat after a drop, and that the word's tags
+  are those of the merged-tag rule of the interface specification (the first
+  event a last gives ``tlast``, the latest a start gives ``START``).
 
-A reception whose lock and close both fall in the window of one beat, or whose
-beats are all dropped, shares its ``START`` and ``tlast`` with the beat that
-carries the neighbouring reception's tags, as the stream rules merge them.
+Together they give the merged cases their defined order: a close and the next
+lock on one beat read as the close first, and a reception whose lock and close
+both reach one word shows no tag and is seen through ``RX_NUM``. The bound
+checker of each stream adds the demodulator's view in simulation: a ``START``
+alone finds the stream closed, a ``tlast`` finds it open, and a beat without
+``START`` carries the kind of the reception open before it.
 
 Assumptions and limits
 ----------------------
@@ -128,6 +137,47 @@ Assumptions and limits
 - ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit is
   proven in ``swap_idle``.
 
+Equivalence of restructured RTL
+-------------------------------
+
+Restructured RTL is proved equivalent to the revision before it with eqy
+(``make eqy-<proof>``, or ``make eqy`` for every proof of ``dv/eqy``).
+``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` (default ``d7bb93c``, the
+revision the clean-up was merged onto; its commits were first proved against
+``89ecacf``) as the gold design, and a proof passes only when every partition is proved.
+Unchanged submodules are black boxes, and the script fails the proof when one
+of their files differs from ``EQY_BASE``. Partitions are per net, because whole
+units split per bit run for about an hour on a loaded machine (``gdf_pwr`` at
+one chain gives 12,968 partitions).
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - gold and gate
+     - result
+   * - ``evt``
+     - ``gdf_evt`` fed ``cfg_short_win``, against the new ``gdf_evt`` fed the
+       window clamped as ``gdf_pwr`` clamps it (``gdf_evt_gold.v`` and
+       ``gdf_evt_gate.v`` hold the two with the old ports)
+     - proved
+   * - ``pwr``, ``pwr_one_chain``
+     - ``gdf_pwr`` at four and one chains, engines, history, combiners and RAM
+       wrapper as black boxes, the new ``short_win`` output against the old
+       internal clamped window
+     - proved
+   * - ``ofd``, ``ofd_one_chain``
+     - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper
+       as black boxes
+     - proved
+   * - ``gcl_chain``
+     - ``gdf_gcl_chain``, whose LNA search loop index now has a default
+     - proved
+
+Together ``evt`` and ``pwr`` cover the move of the window clamp into
+``gdf_pwr``. A copy with that clamp at 31, or with two lanes of a ``gdf_ofd``
+sum swapped, fails its proof.
+
 Concurrent checkers
 -------------------
 
@@ -145,7 +195,7 @@ test.
      - ``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)
      - ``chz``, ``chz_streams``
    * - ``chz_out``
-     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``
+     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for the reading of merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``
      - ``chz``, ``chz_streams``
    * - ``chz_evq``
      - ``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``
@@ -243,6 +293,14 @@ the overflow at step 49, and fault 13 needs the ``fsm_loss`` depth of 6.
      - ``csr_swap``
      - ``gdf_reset_sync`` drives the reset net from the second stage
      - ``p_release_third_edge``, ``p_release_with_reset``
+   * - 15
+     - ``chz_out``
+     - ``gdf_chz_out`` keeps a start through a later last when it merges events, so a reception locked and closed before a beat still raises ``START``
+     - ``h_offer``
+   * - 16
+     - ``swap_idle``
+     - ``gdf_chz_out`` no longer counts a close behind dropped beats as waiting
+     - ``p_swap_drained``
 
 Faults 2, 5 and 6 were also applied by hand to copies of the tree and run in
 simulation, where the concurrent checkers fail on them: fault 2 in

@@ -373,6 +373,24 @@ stream is at most eleven in every cycle, for any detector timing (``make
 formal-evq_bound``). With the detector timing the deferral is not expected
 in operation (stream notes, Reception events).
 
+Relock spacing
+--------------
+
+Two ``relock_valid`` pulses at the channelizer must be at least L apart,
+because a pulse replaces a relock window that is still open (channelizer
+notes, Relock). The machine gives at most one ``cmd_relock`` per reception
+(``fsm_relocked_q`` is cleared at the lock and set by the relock), only from a
+report taken while the reception is open, and ``gdf_gcl`` pulses
+``relock_valid`` at most ``LOCK_TIME.HIST_WAIT`` + 2 cycles (257 at its largest
+value) after the command, so the pulse of reception *n* comes at most 257
+cycles after its close. The next OFDM lock
+comes at least 274 cycles after that close (correlator restart), and the
+relock report of the next reception names its number, which the demodulator
+reads from its ``START`` beat, offered no earlier than L after the lock. The
+next pulse therefore comes at least L + 274 + 2 - 257 cycles, more than L,
+after the first. ``a_relock_spacing`` of the channelizer checker asserts the
+spacing in every simulation.
+
 Counters
 --------
 

@@ -57,102 +57,10 @@ module gdf_swap_idle_formal (
   wire rst_n = (reset_count == 2'd2);
   always @(posedge clk) if (!rst_n) reset_count <= reset_count + 2'd1;
 
-  wire        rx_lock;
-  wire        rx_lock_kind;
-  wire [23:0] rx_lock_ts;
-  wire [ 3:0] rx_lock_num;
-  wire        rx_close;
-  wire        rx_close_abort;
-  wire [23:0] rx_close_ts;
-  wire        rx_start;
-  wire        rx_end;
-  wire        swap;
-  wire [ 3:0] state;
   wire        streams_idle;
   wire        evq_room;
 
-  gdf_fsm u_fsm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (enable),
-      .ts_now         (ts_now),
-      .cfg_band       (cfg_band),
-      .cfg_bw         (cfg_bw),
-      .cfg_dsss_en    (cfg_dsss_en),
-      .cfg_rifs_en    (cfg_rifs_en),
-      .cfg_color_en   (cfg_color_en),
-      .cfg_obss_en    (cfg_obss_en),
-      .cfg_bss_color  (cfg_bss_color),
-      .cfg_wdog       (cfg_wdog),
-      .cfg_sig_to     (cfg_sig_to),
-      .cfg_sfd_to     (cfg_sfd_to),
-      .cfg_hdr_to     (cfg_hdr_to),
-      .cfg_ign_max    (cfg_ign_max),
-      .cfg_rifs_range (cfg_rifs_range),
-      .cfg_rifs_wait  (cfg_rifs_wait),
-      .cfg_flush      (cfg_flush),
-      .cfg_decode_max (cfg_decode_max),
-      .cfg_obss_thresh(cfg_obss_thresh),
-      .cfg_lock_deadline(12'd2047),  // reset values of the fields
-      .cfg_ign_drop   (8'd80),
-      .cfg_cap_margin (8'd24),
-      .cfg_fine_wait  (5'd16),
-      .cfg_rifs_win   (5'd28),
-      .evt_sat        (evt_sat),
-      .evt_detect     (evt_detect),
-      .evt_rise       (evt_rise),
-      .evt_loss       (evt_loss),
-      .evt_nbr_block  (evt_nbr_block),
-      .evt_nbr_quiet  (evt_nbr_quiet),
-      .ofd_detect     (ofd_detect),
-      .dss_detect     (dss_detect),
-      .short_valid    (short_valid),
-      .short_full     (short_full),
-      .p20_dbm        (p20_dbm),
-      .gcl_step       (gcl_step),
-      .gcl_settle_busy(gcl_settle_busy),
-      .gcl_settle_done(gcl_settle_done),
-      .gcl_settled    (gcl_settled),
-      .gcl_relock_done(gcl_relock_done),
-      .gcl_relock_late(gcl_relock_late),
-      .cmd_init       (),
-      .cmd_coarse     (),
-      .cmd_fine       (),
-      .cmd_hold       (),
-      .cmd_relock     (),
-      .cmd_relock_bw  (),
-      .cmd_stf_ts     (),
-      .cmd_ltf_ts     (),
-      .corr_restart   (),
-      .fb_valid       (fb_valid),
-      .fb_rx_num      (fb_rx_num),
-      .fb_kind        (fb_kind),
-      .fb_ok          (fb_ok),
-      .fb_format      (fb_format),
-      .fb_bw          (fb_bw),
-      .fb_bss_color   (fb_bss_color),
-      .fb_ppdu_end    (fb_ppdu_end),
-      .fb_field_end   (fb_field_end),
-      .rx_lock        (rx_lock),
-      .rx_lock_kind   (rx_lock_kind),
-      .rx_lock_ts     (rx_lock_ts),
-      .rx_lock_num    (rx_lock_num),
-      .rx_close       (rx_close),
-      .rx_close_abort (rx_close_abort),
-      .rx_close_ts    (rx_close_ts),
-      .streams_idle   (streams_idle),
-      .evq_room       (evq_room),
-      .rx_start       (rx_start),
-      .rx_end         (rx_end),
-      .rx_end_reason  (),
-      .pd_busy        (),
-      .commit_pending (commit_pending),
-      .swap           (swap),
-      .state          (state),
-      .rx_num         (),
-      .rx_open        (),
-      .cnt_inc        ()
-  );
+  `include "gdf_fsm_formal_inst.svh"
 
   // EVENT QUEUE AND ONE STREAM
   wire [23:0] cursor_ts;
@@ -272,12 +180,29 @@ module gdf_swap_idle_formal (
     else if (cursor_last) applied_open <= 1'b0;
   end
 
-  // CLOSE NOT YET OFFERED TO THE FIFO
+  // CLOSE NOT YET WRITTEN TO THE FIFO
   // An applied close waits in the window of the next beat, then one cycle in
-  // the tag register. A beat that is not admitted discards it.
+  // the tag register, and behind dropped beats until a beat is written. A
+  // beat that is not admitted discards it. Which beats are dropped is taken
+  // from each stream, whose drop rule chz_out proves.
   reg [4:0] last_window;
   reg [4:0] fall_window;
   reg [4:0] last_offer;
+  reg [4:0] last_pending;
+  wire [4:0] stream_drop = {
+    g_out[4].u_out.drop,
+    g_out[3].u_out.drop,
+    g_out[2].u_out.drop,
+    g_out[1].u_out.drop,
+    g_out[0].u_out.drop
+  };
+  wire [4:0] stream_write = {
+    g_out[4].u_out.write,
+    g_out[3].u_out.write,
+    g_out[2].u_out.write,
+    g_out[1].u_out.write,
+    g_out[0].u_out.write
+  };
   integer index;
   always @(posedge clk) begin
     for (index = 0; index < 5; index = index + 1) begin
@@ -288,14 +213,19 @@ module gdf_swap_idle_formal (
         last_window[index] <= last_window[index] || cursor_last;
         fall_window[index] <= fall_window[index] || cursor_fall;
       end
-      if (!rst_n) last_offer[index] <= 1'b0;
-      else
+      if (!rst_n) begin
+        last_offer[index]   <= 1'b0;
+        last_pending[index] <= 1'b0;
+      end else begin
         last_offer[index] <= beat_valid[index] && (last_window[index] || cursor_last) &&
             (cursor_enable || cursor_fall || fall_window[index]);
+        if (stream_drop[index]) last_pending[index] <= last_pending[index] || last_offer[index];
+        else if (stream_write[index]) last_pending[index] <= 1'b0;
+      end
     end
   end
 
-  wire last_waiting = (|last_window) || (|last_offer) || cursor_last;
+  wire last_waiting = (|last_window) || (|last_offer) || (|last_pending) || cursor_last;
 
   always @(posedge clk) begin
     if (rst_n) begin

@@ -76,6 +76,9 @@ uint32_t RandomRun::random_mode(bool valid) {
 // IGN_MAX is drawn short (100 to 400 us), because a weak detection without a
 // loss holds IGNORE for all of it and the 5.5 ms default would dominate the run.
 void RandomRun::start(bool after_reset) {
+  // Clear the rx_start list with the reset, as the counters are. A PPDU cut by the
+  // reset can still be received while the configuration is written.
+  env_.mac.packets.clear();
   ignore_max_ = us(gen().uniform(100, 400));
   auto writes = [&] { env_.write("IGNORE_MAX", (uint32_t)ignore_max_); };
   if (after_reset) {
@@ -89,7 +92,6 @@ void RandomRun::start(bool after_reset) {
   pending_ = false;
   env_.channel = OperatingChannel();
   band_ = 0;
-  env_.mac.packets.clear();
 }
 
 // The active copy decides where the stimulus goes, once a pending swap has happened.
@@ -275,6 +277,11 @@ void RandomRun::packet() {
                                                                                       : SIG_FAILURE;
   }
   const bool clean = quiet && kind == NONE && env_.demod.decode_latency <= 960 && chance(0.6);
+
+  // A tready hold can drop the START beat that the demodulator model needs, so a
+  // clean packet keeps only the random tready.
+  if (clean)
+    for (auto &stream : env_.demod.streams) stream.pressure.hold_low.clear();
   double dbm = clean ? gen().uniform(-72, -20) : gen().uniform(-88, 0);
   auto ppdu = random_packet(env_.now() + us(1) + gen().pick(0, 319), dbm, clean);
   if (kind == SIG_FAILURE) {

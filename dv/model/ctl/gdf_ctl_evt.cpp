@@ -8,7 +8,11 @@ namespace ctl {
 namespace {
 // the rise reference is 80 updates back, and two more leave gdf_pwr with windows of the old gain
 constexpr uint32_t kRiseWaitMin = 82;
-constexpr uint32_t kFlight = 27;  // gdf_pwr latency from meas_valid to short_valid
+// gdf_pwr from meas_valid to short_valid: the sequencer start, eight leg slots, three engine
+// stages, the log converter, the combiner input register, the combiner, the commit and the output
+constexpr uint32_t kPwrLogLat = 5;  // PWR_LOG_LAT
+constexpr uint32_t kPwrCombLat = 7;  // PWR_COMB_LAT
+constexpr uint32_t kPwrShortLat = 1 + 8 + 3 + kPwrLogLat + 1 + kPwrCombLat + 2;  // PWR_SHORT_LAT
 constexpr uint32_t kLoadSpan = 15;  // updates from a DC load to the first leg sample after it
 }  // namespace
 
@@ -144,7 +148,7 @@ void EvtModel::step(const EvtIn &in) {
     --rise_wait_;
 
   if (in.gain_write || in.settling)
-    flight_count_ = kFlight;
+    flight_count_ = kPwrShortLat;
   else if (flight_count_ != 0)
     --flight_count_;
   if (in.clear)
