@@ -710,10 +710,11 @@ cores), with the flow threads given in the table.
 Results
 ~~~~~~~
 
-RTL commit 8dc4ec3 with the port delays of "Port budgets and reset" (taken
-from the clock of a reference flop), ``make pnr-unit-<unit>`` for each row and
-the figures by ``make pnr-report``. Peak memory is the largest resident size
-of one flow step.
+Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
+budgets and reset", with the figures of ``make pnr-report``. The RTL is that
+of this revision, except in the rows of ``gdf_evt`` and ``gdf_adc``, which
+are of RTL commit 8dc4ec3, before their new register fields. Peak memory is
+the largest resident size of one flow step.
 
 .. list-table::
    :header-rows: 1
@@ -830,14 +831,14 @@ of one flow step.
      - 1.5 GB
    * - ``gdf_gcl``
      - meets
-     - 4,075
-     - +949.5
-     - +1821.8
-     - +11.4
-     - +16.4
+     - 4,207
+     - +943.7
+     - +1819.0
+     - +24.8
+     - +24.8
      - 0
-     - 4,030 of 4,030
-     - 24 min (1 core)
+     - 4,165 of 4,165
+     - 16 min (1 core)
      - 1.4 GB
    * - ``gdf_adc``
      - meets
@@ -875,13 +876,9 @@ of one flow step.
 
 Every finished run has every net routed, no violation left after detailed
 routing, no negative slack at either corner, and both a minimum and a
-maximum delay on every port bit. The least setup slack is +949.5 ps
+maximum delay on every port bit. The least setup slack is +943.7 ps
 (``gdf_gcl``, slow corner), the least hold slack +3.4 ps
-(``gdf_chz_a_sum1``, slow corner). The RTL of ``gdf_evt``, ``gdf_fsm``,
-``gdf_gcl`` and ``gdf_adc`` has changed since (new register fields). The row
-of ``gdf_fsm`` is a second run on the RTL of this revision, and the rows of
-the other three are of the older RTL. The other units of the table are
-unchanged.
+(``gdf_chz_a_sum1``, slow corner).
 
 Clock tree synthesis is where the reference pin matters. In the earlier run
 of ``gdf_chz_a_sum1`` (RTL commit 23e1f9c), whose minimum input delay of
@@ -891,12 +888,14 @@ the flow stopped at its limit on inserted buffers (RSZ-0060) after 5,027 hold
 buffers. With the delays taken from the reference flop the same step found
 19 endpoints and closed them with 19 buffers.
 
-The other units have no run with these port delays: ``gdf_csr`` and
-``gdf_dss``, which met with the earlier delays (below), the channelizer units
-``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
-``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail`` and
-``gdf_chz_streams``, the OFDM detector and the power unit. Each would take
-from about 90 minutes (``gdf_dss``) to several hours on our machines.
+When these notes were written, the runs of ``gdf_adc`` on this revision and
+of the OFDM detector (``gdf_ofd``, 45,365 cells at synthesis) were in
+detailed routing and had not finished. Queued behind them, in this order,
+are the channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
+``gdf_chz_meas_out``, ``gdf_chz_a_sum0``, ``gdf_chz_meas_branch``,
+``gdf_chz_c``, ``gdf_chz_b_rail`` and ``gdf_chz_streams``, then ``gdf_csr``,
+``gdf_dss``, the power unit and ``gdf_evt`` on this revision. None of them
+has a run with these port delays yet.
 
 The last runs on the earlier constraint file, whose port delays were taken
 from the ideal edge, are given below for the two units that were not laid
@@ -938,6 +937,8 @@ out again. Their figures do not hold for this revision.
      - 0
      - 27,964 of 27,964
      - 86 min (2 cores)
+
+
 
 The fast library of the simple cells is a later release than the slow one.
 For XOR, XNOR and half-adder cells it has a third, non-unate timing arc from
