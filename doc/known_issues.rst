@@ -161,15 +161,15 @@ Not yet done
 - The data tree stages B to D keep their time-shared generic multipliers.
 - ``make pnr`` lays out the one-chain build unit by unit. With the port
   delays taken from a reference flop, ``gdf_reset_sync``, ``gdf_cca``,
-  ``gdf_fsm``, ``gdf_gcl`` and the channelizer units ``gdf_chz_meas_seq``,
-  ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``,
-  ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` meet every
-  layout check at both corners on the RTL of this revision. ``gdf_evt`` and
-  ``gdf_adc`` met on RTL commit 8dc4ec3, before their new register fields,
-  and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the earlier port delays
-  (synthesis and timing notes, section "Layout"). The runs of ``gdf_adc`` on
-  this revision and of the OFDM detector had not finished. The power unit and
-  the eight larger channelizer units have no layout run.
+  ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc`` and the channelizer units
+  ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``,
+  ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and
+  ``gdf_chz_a_sum1`` meet every layout check at both corners on the RTL of
+  this revision. ``gdf_evt`` met on RTL commit 8dc4ec3, before its new
+  register fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the
+  earlier port delays (synthesis and timing notes, section "Layout"). The run
+  of the OFDM detector had not finished. The power unit and the eight larger
+  channelizer units have no layout run.
 - The fast library drops a non-unate arc of XOR, XNOR and half-adder cells in OpenSTA, so a fast-corner hold slack of a few picoseconds through such cells can read about 1 ps per cell optimistic.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.

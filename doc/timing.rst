@@ -711,10 +711,10 @@ Results
 ~~~~~~~
 
 Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
-budgets and reset", with the figures of ``make pnr-report``. The RTL is that
-of this revision, except in the rows of ``gdf_evt`` and ``gdf_adc``, which
-are of RTL commit 8dc4ec3, before their new register fields. Peak memory is
-the largest resident size of one flow step.
+budgets and reset", with the figures of ``make pnr-report``. The RTL is that of this revision, except in the row of
+``gdf_evt``, which is of RTL commit 8dc4ec3, before its new register
+fields. Peak
+memory is the largest resident size of one flow step.
 
 .. list-table::
    :header-rows: 1
@@ -842,15 +842,15 @@ the largest resident size of one flow step.
      - 1.4 GB
    * - ``gdf_adc``
      - meets
-     - 7,307
-     - +1268.0
-     - +1943.6
-     - +14.2
-     - +18.2
+     - 7,572
+     - +1247.1
+     - +1937.1
+     - +9.4
+     - +17.1
      - 0
-     - 6,921 of 6,921
-     - 34 min (1 core)
-     - 2.4 GB
+     - 7,176 of 7,176
+     - 49 min (1 core)
+     - 2.5 GB
    * - ``gdf_chz_meas_rot``
      - meets
      - 8,902
@@ -888,14 +888,14 @@ the flow stopped at its limit on inserted buffers (RSZ-0060) after 5,027 hold
 buffers. With the delays taken from the reference flop the same step found
 19 endpoints and closed them with 19 buffers.
 
-When these notes were written, the runs of ``gdf_adc`` on this revision and
-of the OFDM detector (``gdf_ofd``, 45,365 cells at synthesis) were in
-detailed routing and had not finished. Queued behind them, in this order,
-are the channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
-``gdf_chz_meas_out``, ``gdf_chz_a_sum0``, ``gdf_chz_meas_branch``,
-``gdf_chz_c``, ``gdf_chz_b_rail`` and ``gdf_chz_streams``, then ``gdf_csr``,
-``gdf_dss``, the power unit and ``gdf_evt`` on this revision. None of them
-has a run with these port delays yet.
+When these notes were written, the run of the OFDM detector (``gdf_ofd``,
+45,365 cells at synthesis) was in detailed routing and had not finished.
+Queued behind it, in this order, are the channelizer units
+``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
+``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail`` and
+``gdf_chz_streams``, then ``gdf_csr``, ``gdf_dss``, the power unit and
+``gdf_evt`` on this revision. None of them has a run with these port delays
+yet.
 
 The last runs on the earlier constraint file, whose port delays were taken
 from the ideal edge, are given below for the two units that were not laid
