@@ -135,25 +135,33 @@ Synthesis and layout
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped as one module (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, against 2,551,123 with every leaf kept at 4c77337); an area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
 
+- The port delays of a unit laid out alone are taken from the clock of the
+  first register that OpenSTA lists, wherever the clock tree puts it. A flop
+  of the unit whose clock arrives earlier than that reference sees its input
+  hold check read optimistic by the difference, which is bounded by the
+  spread of clock arrival over the unit's flops. In the routed
+  ``gdf_chz_a_sum1``, ``report_clock_latency`` over both corners together
+  gives 90.2 ps to 180.2 ps. The spread within one corner was not measured.
+  The skew between the reference flops of two neighbouring units in the chip
+  is not budgeted and is left to the clock tree of the chip.
+
 Not yet done
 ------------
 
 - The four-chain design is not timed flat, because it does not fit in memory (OpenSTA stopped at 16.8 GB); ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
 - The four-chain margin is +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895); it was not checked after placement, and the later neighbour-seen path was not synthesized.
 - The data tree stages B to D keep their time-shared generic multipliers.
-- ``make pnr`` lays out the one-chain build unit by unit. ``gdf_reset_sync``,
-  ``gdf_evt``, ``gdf_fsm`` and ``gdf_dss`` meet every layout check at both
-  corners on the RTL of this revision, and ``gdf_gcl``, ``gdf_cca``,
-  ``gdf_adc`` (RTL commit 7f716c0) and ``gdf_csr`` (5c40962) on RTL that has
-  changed since (synthesis and timing notes, section "Layout"). The power
-  unit, the OFDM detector and the 15 channelizer units have no finished
-  layout run.
-- The layout of ``gdf_chz_a_sum1`` stopped in clock tree synthesis on hold:
-  its first adder level takes operands straight from its input ports, and
-  the SDC's 20 ps minimum input delay leaves the clock insertion delay to be
-  made up by hold buffers, beyond the flow's limit. The channelizer units
-  need a minimum input delay that includes the launch clock latency of the
-  unit that drives them; that constraint is not written yet.
+- ``make pnr`` lays out the one-chain build unit by unit. With the port
+  delays taken from a reference flop, ``gdf_reset_sync``, ``gdf_cca``,
+  ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc`` and the channelizer units
+  ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``,
+  ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and
+  ``gdf_chz_a_sum1`` meet every layout check at both corners on the RTL of
+  this revision. ``gdf_evt`` met on RTL commit 8dc4ec3, before its new
+  register fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the
+  earlier port delays (synthesis and timing notes, section "Layout"). The run
+  of the OFDM detector had not finished. The power unit and the eight larger
+  channelizer units have no layout run.
 - The fast library drops a non-unate arc of XOR, XNOR and half-adder cells in OpenSTA, so a fast-corner hold slack of a few picoseconds through such cells can read about 1 ps per cell optimistic.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.
