@@ -57,7 +57,7 @@ Lock and gain
 ~~~~~~~~~~~~~
 
 - The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``, ``-160``) of the README ran on RTL commit 8dc4ec3, the last revision before the release added the register fields, the CCA hold, the one-chain rules and the stream tag rule; with reset values the fields leave ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd_chain`` equivalent (eqy) and the other changes do not act on a four-chain lock, but ``gdf_adc`` was not proven (its sums are wider) and the runs were not repeated on the release; the CI shards pass on it.
-- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 40, 80 and 160 MHz (5c40962, before the DC acquisition, then 2 to 7 packets a run outside the post-lock RMS target) were not repeated on RTL commit 8dc4ec3; every run repeated there met both targets.
+- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (5c40962, before the DC acquisition, then 2 to 7 packets a run outside the post-lock RMS target) were not repeated on RTL commit 8dc4ec3; every run repeated there met both targets.
 - The 1,000-packet detection run (``make top-detect-full``) is from RTL commit 5c40962 and was not repeated; its CI shards (``top-detect``, 100 packets, and ``top-detect-mask1``) pass on the release.
 - The lock deadline cannot see the first L-STF sample, so a lock close to it leaves the demodulator 1.6 us less that delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet found by detect) and is lost at its SIG; only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL), and a fixed lead would not bound a packet found late.
 - A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), shown by ``top-lock-settle-strong-160`` at ``SETTLE`` 640; giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE.

@@ -173,16 +173,16 @@ requirements' figures.
 | figure | measured | target | measured by |
 |---|---|---|---|
 | OFDM gain lock within 4.8 us at 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.8% on seed 1000 (median 3.94 us, 99th percentile 4.49 us, max 5.40 us, scoreboard on), RTL commit 8dc4ec3; 99.6% on seed 5000 (median 3.92 us, 99th percentile 4.54 us, max 5.13 us) and 99.5% on seed 6000 (median 3.90 us, 99th percentile 4.53 us, max 5.17 us) on RTL commit 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| OFDM gain lock within 4.8 us at 40 MHz, 1,000 packets at -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn, multipath, CFO, AWGN | 99.7% on seed 1000 (median 3.93 us, 99th percentile 4.50 us, max 4.88 us, scoreboard on) and 99.5% on seed 5000 (median 3.92 us, 99th percentile 4.57 us, max 5.27 us), RTL commit 8dc4ec3, scoreboard off on seed 5000; 99.5% on seed 6000 (median 3.94 us, 99th percentile 4.53 us, max 5.30 us) on RTL commit 5c40962, not repeated | at least 99% | `make top-lock-full-40` (`LOCK_SEED=1000`, `5000`, `6000`) |
+| OFDM gain lock within 4.8 us at 40 MHz, 1,000 packets at -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn, multipath, CFO, AWGN | 99.7% on seed 1000 (median 3.93 us, 99th percentile 4.50 us, max 4.88 us, scoreboard on), 99.5% on seed 5000 (median 3.92 us, 99th percentile 4.57 us, max 5.27 us) and 99.5% on seed 6000 (median 3.94 us, 99th percentile 4.53 us, max 5.30 us), RTL commit 8dc4ec3, scoreboard off on seeds 5000 and 6000 | at least 99% | `make top-lock-full-40` (`LOCK_SEED=1000`, `5000`, `6000`) |
 | the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% on seed 1000 (median 3.94 us, 99th percentile 4.55 us, max 5.19 us, scoreboard on) and 99.8% on seed 5000 (median 3.84 us, 99th percentile 4.53 us, max 5.04 us), RTL commit 8dc4ec3, scoreboard off on seed 5000; 99.8% on seed 6000 (median 3.84 us, 99th percentile 4.50 us, max 5.60 us) on RTL commit 5c40962, not repeated | at least 99% | `make top-lock-full-80` (`LOCK_SEED=1000`, `5000`, `6000`) |
 | the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% on seed 1000 (median 3.95 us, 99th percentile 4.54 us, max 4.91 us, scoreboard on) and 99.8% on seed 5000 (median 3.92 us, 99th percentile 4.52 us, max 5.18 us), RTL commit 8dc4ec3, scoreboard off on seed 5000; 99.4% on seed 6000 (median 3.95 us, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked) on RTL commit 5c40962, not repeated | at least 99% | `make top-lock-full-160` (`LOCK_SEED=1000`, `5000`, `6000`) |
-| lock at -10 dBm / +5 dBm total, 40, 80 and 160 MHz | 40 MHz: max 4.08 / 4.39 us on seed 1000, 4.47 / 4.43 us on seed 5000; 80 MHz: max 4.46 / 4.44 us on seed 1000, 4.46 / 4.35 us on seed 5000; 160 MHz: max 4.49 / 4.47 us on seed 1000, 4.47 / 4.46 us on seed 5000 (10 of 10 within 4.8 us in each run), RTL commit 8dc4ec3 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
+| lock at -10 dBm / +5 dBm total, 40, 80 and 160 MHz | 40 MHz: max 4.08 / 4.39 us on seed 1000, 4.47 / 4.43 us on seed 5000, 4.16 / 4.47 us on seed 6000; 80 MHz: max 4.46 / 4.44 us on seed 1000, 4.46 / 4.35 us on seed 5000; 160 MHz: max 4.49 / 4.47 us on seed 1000, 4.47 / 4.46 us on seed 5000 (10 of 10 within 4.8 us in each run), RTL commit 8dc4ec3 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
 | lock at -10 dBm / +5 dBm | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL commit 8dc4ec3; the other seeds not repeated | 4.8 us | `make top-lock-full` |
 | lock at -10 dBm / +5 dBm, four packets each from reset | max 4.37 us / max 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640 and 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 cases met: 53 locked within the limit with at least 1.6 us of L-STF left (max 6.26 us, at 1023 and -82 dBm), 16 not received past the deadline with LOCK_LATE, 3 locked too late for the demodulator and lost with SIG_FAIL (1023 and -82 dBm at 40 to 160 MHz), LISTEN at most 8.53 us after the packet end, 0 divergences | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, lock deadline 6.4 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
 | strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80 and 5.99 us at 0, 64 and 192; not received at 256, 640 and 1023 (LOCK_LATE) | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
 | post-lock ADC RMS within 1.5 dB of TA | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL commit 8dc4ec3; seeds 5000 and 6000 on RTL commit 6204321: none of 1,010 outside (max 1.40 and 1.20 dB); none of 110 in the CI shards (max 1.13 dB) | every packet | `make top-lock-full`, `top-lock` |
-| post-lock ADC RMS within 1.5 dB of TA, 40, 80 and 160 MHz | 40 MHz: none of 1,010 outside on seeds 1000 and 5000 (max 1.19, 1.39 dB); 80 MHz: none of 1,010 outside on seeds 1000 and 5000 (max 1.08, 1.26 dB); 160 MHz: none of 1,010 outside on seeds 1000 and 5000 (max 1.11, 1.21 dB), RTL commit 8dc4ec3, with the DC acquisition; seed 6000 at these widths not repeated since RTL commit 5c40962, before the acquisition (2 to 7 outside a run then); none of 144 in the CI shards | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
+| post-lock ADC RMS within 1.5 dB of TA, 40, 80 and 160 MHz | 40 MHz: none of 1,010 outside on seeds 1000, 5000 and 6000 (max 1.19, 1.39 and 1.20 dB); 80 MHz: none of 1,010 outside on seeds 1000 and 5000 (max 1.08, 1.26 dB); 160 MHz: none of 1,010 outside on seeds 1000 and 5000 (max 1.11, 1.21 dB), RTL commit 8dc4ec3, with the DC acquisition; seed 6000 at 80 and 160 MHz not repeated since RTL commit 5c40962, before the acquisition (2 to 7 outside a run then); none of 144 in the CI shards | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
 | lock of a 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total, above the range), from reset, primaries 0, 3, 7 | 4.56, 4.83 and 4.49 us, RTL commit 5c40962 | 6.3 us at the reset settle count | `top-lock-strong-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us | 23 us | `top-dsss` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 at RTL commit 5c40962; 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
