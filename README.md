@@ -95,7 +95,7 @@ and timing notes (`doc/timing.rst`) give their figures.
 
 `make pnr` lays out the one-chain build with the shared control unit by unit,
 from the one config and SDC of synthesis (`make pnr-unit-<unit>` for one
-unit). The one-chain top is 1,394,287 cells, and about 60,000 cells take 18 GB
+unit). The one-chain top is 672,702 cells (RTL 8dc4ec3), and about 60,000 cells take 18 GB
 of the 24 GB on our machines, so the top is not laid out whole. These units
 go whole, each far below that size: `gdf_gcl`, `gdf_cca`, `gdf_adc`,
 `gdf_csr`, `gdf_evt`, `gdf_fsm` and `gdf_reset_sync`. One chain of the
