@@ -243,8 +243,8 @@ Results
 -------
 
 Measured by the coverage run of the last ``.ci/run`` of this revision, on a
-clean clone with an empty HOME: of the 198 tests, 196 passed and two failed as
-listed (``top-cca-reaction``, ``top-cca-settle-idle``).
+clean clone with an empty HOME: of the 198 tests, 197 passed and one failed as
+listed (``top-cca-reaction``).
 
 .. list-table::
    :header-rows: 1
@@ -253,29 +253,29 @@ listed (``top-cca-reaction``, ``top-cca-settle-idle``).
      - lines
      - branches
    * - gdf_adc
-     - 108 of 108, 100.0%
-     - 40 of 40, 100.0%
+     - 123 of 123, 100.0%
+     - 47 of 47, 100.0%
    * - gdf_chz (``gdf_chz*``)
-     - 649 of 668, 97.2%
-     - 244 of 261, 93.5%
+     - 668 of 687, 97.2%
+     - 252 of 269, 93.7%
    * - gdf_pwr (``gdf_pwr*``)
-     - 757 of 760, 99.6%
-     - 273 of 283, 96.5%
+     - 781 of 784, 99.6%
+     - 288 of 298, 96.6%
    * - gdf_evt
-     - 150 of 150, 100.0%
-     - 65 of 65, 100.0%
+     - 157 of 157, 100.0%
+     - 67 of 67, 100.0%
    * - gdf_ofd (``gdf_ofd*``)
-     - 525 of 525, 100.0%
-     - 242 of 243, 99.6%
+     - 508 of 508, 100.0%
+     - 245 of 247, 99.2%
    * - gdf_dss (``gdf_dss*``)
      - 336 of 336, 100.0%
      - 167 of 168, 99.4%
    * - gdf_gcl (``gdf_gcl*``)
-     - 170 of 170, 100.0%
+     - 171 of 171, 100.0%
      - 95 of 95, 100.0%
    * - gdf_fsm
-     - 413 of 413, 100.0%
-     - 163 of 165, 98.8%
+     - 414 of 414, 100.0%
+     - 165 of 167, 98.8%
    * - gdf_cca
      - 65 of 65, 100.0%
      - 18 of 18, 100.0%
@@ -289,8 +289,8 @@ listed (``top-cca-reaction``, ``top-cca-settle-idle``).
      - no points (no procedural code)
      -
    * - design
-     - 3306 of 3328, 99.3%
-     - 1370 of 1401, 97.8%
+     - 3356 of 3378, 99.3%
+     - 1407 of 1439, 97.8%
 
 Every unit and the design meet both targets. Of the code points, 72 are
 excluded (70 in gdf_chz, 2 in gdf_fsm). Of the 270 cover points, 243 were hit,

@@ -153,7 +153,7 @@ stages:
 2. Every test without a result from stage 1 and the thirty mutants, the
    sharded runs (`top-lock`, `top-detect`, `top-noise`, `top-sweep`) first.
 
-The 197 tests of the coverage set run once, in the coverage build, and that
+The 198 tests of the coverage set run once, in the coverage build, and that
 run gives their pass or fail (see "Coverage", section "Use in CI"). A sharded
 run keeps to `JOBS` processes, and the runner prints the wall and CPU seconds
 of every check. Every Verilator build compiles through ccache when it is
@@ -224,7 +224,7 @@ requirements' figures.
 | lock and close, rx_start and rx_end alternate | proved (pdr) | | `make formal` (`fsm_pair`) |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit run meets, least slack +1270.5 ps (`gdf_ofd`, RTL commit bac3677); the 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`) at RTL commit 7683db2 | 3125 ps | `make synth-unit-<unit>`, see `doc/timing.rst` |
 | unit layout at 3125 ps, one chain, slow and fast corners | 13 units with the port delays taken from a reference flop's clock, 12 of them on this revision (`gdf_reset_sync`, `gdf_cca`, `gdf_fsm`, `gdf_gcl`, `gdf_adc` and the channelizer units `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`) and `gdf_evt` on RTL commit 8dc4ec3: every net routed, no DRC violation, least setup slack +943.7 ps (`gdf_gcl`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow); `gdf_csr` and `gdf_dss` met on earlier RTL and port delays; `gdf_ofd` not finished (detailed routing); the power unit and eight channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report`, see `doc/timing.rst` |
-| line and branch coverage of the design, every unit at least 90% | 99.3% of lines, 97.8% of branches in the last `.ci/run` (least: gdf_chz 97.2% of lines and 93.5% of branches) | 90% | `make coverage` |
+| line and branch coverage of the design, every unit at least 90% | 99.3% of lines, 97.8% of branches in the last `.ci/run` (least: gdf_chz 97.2% of lines and 93.7% of branches) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL commit 9955895, each data-tree stage mapped as one module); 2,208,207 cells and +831.5 ps at 772431d before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain design synthesis and netlist check | 672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps (RTL 8dc4ec3); `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
