@@ -59,7 +59,7 @@ build or its line is gone. No other row is a constant load by the new filter.
 Results
 -------
 
-The last ``.ci/run`` of this revision caught 27 of the 30 rows with a test.
+The last ``.ci/run`` of this revision caught 27 of the 30 rows with a test (row 42 among them).
 Row 37 is proved equivalent by eqy, and rows 18 and 40 survive as the two
 waivers. No row fails to build. Each log under ``build/logs/ci`` (or
 ``build/logs/mutants``) names the catching test.

@@ -231,8 +231,8 @@ requirements' figures.
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 40 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
 | simulation rate of the full top, four chains | 7,206 cycles/s with the scoreboard and 12,731 without, in one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
-| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 13 s and 7,718 CPU seconds on a clean clone with an empty HOME, 337 passed, 0 failed, 4 known failures, with two layout runs on the machine | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 64 minutes, estimated as half the 7,718 CPU seconds of the 8-core run above | 120 minutes, the project's limit on 2 cores | `make ci` stages, see "CI stages and time" |
+| CI time (`.ci/run` on 8 cores: lint, elab, formal, builds, coverage, every test and the mutants) | 23 min 48 s and 8,183 CPU seconds on a clean clone with an empty HOME (code commit 0e582ea), 360 passed, 0 failed, 5 known failures, with a layout run and other work on the machine | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 68 minutes, estimated as half the 8,183 CPU seconds of the 8-core run above | 120 minutes, the project's limit on 2 cores | `make ci` stages, see "CI stages and time" |
 
 The DSSS figure comes from the CI shards (6 packets). The 1,000-packet lock
 and detection runs are `make top-lock-full`, `make top-lock-full-40`, `-80`
