@@ -60,6 +60,7 @@ module gdf_evt_eqy #(
       .cfg_clip_win(cfg_clip_win),
       .cfg_det_thresh(cfg_det_thresh),
       .cfg_rise_thresh(cfg_rise_thresh),
+      .cfg_rise_one(4'd0),  // one-chain margin off, as at the base
       .cfg_loss_thresh(cfg_loss_thresh),
       .cfg_loss_hold(cfg_loss_hold),
       .cfg_nbr_margin(cfg_nbr_margin),
