@@ -293,6 +293,21 @@ module gdf_ofd #(
     end
   endfunction
 
+  // ONE-CHAIN PLATEAU THRESHOLD
+  // One chain's window holds a quarter of the terms of four, so on noise its correlation spreads
+  // further and the plateau test of that case takes its own threshold.
+  reg [2:0] ofd_chains;
+  integer m;
+
+  always @* begin
+    ofd_chains = 3'd0;
+    for (m = 0; m < GDF_MAX_CHAINS; m = m + 1) begin
+      ofd_chains = ofd_chains + {2'd0, ofd_active[m]};
+    end
+  end
+
+  wire [7:0] ofd_thresh = (ofd_chains == 3'd1) ? cfg_ofd_thresh_one : cfg_ofd_thresh;
+
   wire [3:0] ofd_on = ofd_active;
   reg [OFD_CS_W-1:0] ofd_cs_i;
   reg [OFD_CS_W-1:0] ofd_cs_q;
@@ -330,7 +345,7 @@ module gdf_ofd #(
       ofd_p2s <= ofd_sum_p(ofd_p2, ofd_on);
       ofd_vs <= ofd_sum_n(ofd_nvalid, ofd_on);
       ofd_es <= ofd_sum_n(ofd_nexist, ofd_on);
-      ofd_nact <= ({2'b00, ofd_on[0]} + {2'b00, ofd_on[1]}) + ({2'b00, ofd_on[2]} + {2'b00, ofd_on[3]});
+      ofd_nact <= ofd_chains;
       ofd_tmpl_eval <= (ofd_on != 4'd0) & ((ofd_tmpl_ok & ofd_on) == ofd_on);
     end
   end
@@ -424,21 +439,6 @@ module gdf_ofd #(
       end
     end
   end
-
-  // ONE-CHAIN PLATEAU THRESHOLD
-  // One chain's window holds a quarter of the terms of four, so on noise its correlation spreads
-  // further and the plateau test of that case takes its own threshold.
-  reg [2:0] ofd_chains;
-  integer m;
-
-  always @* begin
-    ofd_chains = 3'd0;
-    for (m = 0; m < GDF_MAX_CHAINS; m = m + 1) begin
-      ofd_chains = ofd_chains + {2'd0, ofd_active[m]};
-    end
-  end
-
-  wire [7:0] ofd_thresh = (ofd_chains == 3'd1) ? cfg_ofd_thresh_one : cfg_ofd_thresh;
 
   // SHARED MULTIPLIER
   // Cycle 10 forms XTHRESH x Et, cycle 11 that product x P16', cycle 14 THRESH x P1' and cycle 15
