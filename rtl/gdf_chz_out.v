@@ -140,7 +140,6 @@ module gdf_chz_out #(
     tag_rx_num <= cursor_rx_num;
   end
 
-
   // DROP AND PENDING TAGS
   wire              fifo_empty;
   wire              fifo_full;
