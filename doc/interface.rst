@@ -2,77 +2,56 @@ Gigue-DFE interface specification
 =================================
 
 Gigue-DFE is the receive digital front end of a four-chain 802.11ax access point.
-It takes complex samples from four 320 Msps ADCs, drives the RFIC gain, delivers
-five AXI4-Stream sample streams to the OFDM and 802.11b demodulators, takes
-decoded values back from them, and reports CCA and rx_start/rx_end to the MAC.
-Everything in this document is seen at the ports of ``gdf_top`` or in its
-registers, and it is the reference for the testbench and the reference model.
-The internal arithmetic that a bit-exact model needs is in the design notes.
+It takes complex samples from four 320 Msps ADCs, drives the RFIC gain,
+delivers five AXI4-Stream sample streams to the OFDM and 802.11b demodulators,
+takes decoded values back from them, and reports CCA and rx_start/rx_end to the
+MAC. This specification covers what is seen at the ports of ``gdf_top`` and in
+its registers. The testbench and the reference model are written from it, and
+the internal arithmetic that a bit-exact model needs is in the design notes.
 
 Clock, reset and build size
 ---------------------------
 
-There is one clock, ``clk``, at 320 MHz. The ADCs, the RFIC port, the streams,
-the feedback port, the MAC outputs and APB4 all run on it, so the block has no
-clock crossing.
+Every port, APB4 included, runs on one clock ``clk`` at 320 MHz, so the block
+has no clock crossing.
 
 ``rst_n`` is active low. It is asserted asynchronously and released through a
-three-stage reset synchronizer. We count the cycles after the release from
-the first rising edge of ``clk`` that samples ``rst_n`` high, which starts
-cycle 1. The block leaves reset on the third such edge, and we call cycle 3
-the first cycle after reset. While reset is asserted, and up to the end of
-cycle 2:
+three-stage reset synchronizer. Cycle 1 starts at the first rising edge of
+``clk`` that samples ``rst_n`` high. Every unit and the APB port leave reset
+on the third such edge, so cycle 3 is the first cycle after reset. Reset
+returns every register to its reset value, every counter and the timestamp
+counter to 0 and the receive state machine to INIT.
 
-- ADC samples and ``adc_valid`` are ignored;
-- ``tvalid`` of every stream is low and ``tready`` is ignored;
-- the feedback port is ignored;
-- ``rfic_gain_strobe`` is low, ``rfic_gain_index`` and ``rfic_lna_state`` are 0;
-- ``rx_start`` and ``rx_end`` are low and ``rx_end_reason`` is 0;
-- ``cca_primary_busy`` is 1, ``cca_ed_bitmap`` is 0, the secondary busy outputs are 0;
-- ``ofdm_en`` and ``dsss_en`` are low;
-- ``pready`` and ``pslverr`` are low, so no APB transfer completes.
+======================== ====================================== ====================================================
+port                     while reset is asserted, to the end of from cycle 3
+                         cycle 2
+======================== ====================================== ====================================================
+ADC input                ignored                                the sample of cycle 3 is taken with timestamp 0
+output streams           ``tvalid`` low, ``tready`` ignored     ``tready`` is sampled. No beat is offered before
+                                                                ``CTRL.ENABLE`` is set
+feedback port            ignored                                a report is taken (and dropped as stale, because no
+                                                                reception is open)
+RFIC gain port           ``rfic_gain_strobe`` low,              driven. No strobe comes before ``CTRL.ENABLE`` is
+                         ``rfic_gain_index`` and                set
+                         ``rfic_lna_state`` 0
+MAC outputs              ``rx_start`` and ``rx_end`` low,       driven. No ``rx_start`` comes before ``CTRL.ENABLE``
+                         ``rx_end_reason`` 0,                   is set
+                         ``cca_primary_busy`` 1,
+                         ``cca_ed_bitmap`` 0, secondary busy
+                         outputs 0
+``ofdm_en``, ``dsss_en`` low                                    driven
+APB4                     ``pready`` and ``pslverr`` low, so no  an access phase in cycle 3 completes there with no
+                         transfer completes                     wait state. A write takes effect at the end of the
+                                                                cycle and a read returns the value of the cycle
+                                                                (``TIMESTAMP`` reads 0)
+======================== ====================================== ====================================================
 
-Reset returns every register to its reset value, every counter to 0, the
-receive state machine to INIT and the timestamp counter to 0. Every unit and
-the APB port leave reset on the same edge, and every port takes its first
-transfer in the first cycle after reset:
+``CTRL.ENABLE`` resets to 0, so the front end stays idle until software sets it.
 
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - first transfer
-     - cycle after ``rst_n`` rises
-   * - ADC input
-     - the sample of the first cycle after reset, with timestamp 0
-     - 3
-   * - output streams
-     - ``tready`` is sampled from the first cycle after reset. No beat is
-       offered before ``CTRL.ENABLE`` is set
-     - 3
-   * - feedback port
-     - a report in the first cycle after reset is taken (and dropped as
-       stale, because no reception is open)
-     - 3
-   * - RFIC gain port, MAC outputs
-     - driven from the first cycle after reset. No strobe and no
-       ``rx_start`` come before ``CTRL.ENABLE`` is set
-     - 3
-   * - APB4
-     - an access phase in the first cycle after reset completes there with
-       no wait state
-     - 3
-
-A write in the first cycle after reset takes effect at the end of that cycle,
-and a read returns the value of that cycle (``TIMESTAMP`` reads 0). The APB
-port is released by a flop that rises on the same edge as the reset of the
-registers, so it never leads them. ``CTRL.ENABLE`` resets to 0, so the front
-end stays idle until software sets it.
-
-The product build has four chains. The parameter ``NUM_CHAINS`` (default 4)
-exists only for the layout run of one chain with the shared control. With fewer
-chains, the missing chains read as inactive everywhere: their stream lanes are
-zero and their status registers read 0.
+The product build has four chains. The parameter ``NUM_CHAINS`` (default 4) is
+lowered only for the layout run of one chain with the shared control. With
+fewer chains the missing chains read as inactive everywhere: their stream lanes
+are zero and their status registers read 0.
 
 Timestamps
 ----------
@@ -80,9 +59,8 @@ Timestamps
 A 24-bit counter (``TIMESTAMP``) counts ``clk`` cycles from 0 in the first
 cycle after reset and wraps. The ADC sample presented in cycle *c* has ADC
 timestamp *c*. Every time on the streams and on the feedback port is an ADC
-timestamp. Comparisons of timestamps are made modulo 2^24 over a signed
-difference, so that a time up to 2^23 cycles (26 ms) in the past or the future
-is ordered correctly.
+timestamp. Timestamps are compared modulo 2^24 over a signed difference, so a
+time up to 2^23 cycles (26 ms) in the past or the future is ordered correctly.
 
 ADC input
 ---------
