@@ -65,151 +65,128 @@ time up to 2^23 cycles (26 ms) in the past or the future is ordered correctly.
 ADC input
 ---------
 
-.. list-table::
-   :header-rows: 1
+==================== === =============== ========================================================
+port                 dir width           description
+==================== === =============== ========================================================
+``adc_valid``        in  NUM_CHAINS      sample valid, one bit per chain
+``adc_i``, ``adc_q`` in  12 x NUM_CHAINS two's complement I and Q, chain *n* in bits [12n+11:12n]
+==================== === =============== ========================================================
 
-   * - port
-     - dir
-     - width
-     - description
-   * - ``adc_valid``
-     - in
-     - NUM_CHAINS
-     - sample valid, one bit per chain
-   * - ``adc_i``, ``adc_q``
-     - in
-     - 12 x NUM_CHAINS
-     - two's complement I and Q, chain *n* in bits [12n+11:12n]
+The block takes one sample per chain in every cycle and never stalls.
 
-The block takes one sample per chain in every cycle and never stalls. A cycle
-with ``adc_valid`` low on a chain is processed as a zero sample on both rails,
-is never counted as a clip, and increments that chain's ``ADC_INVALID``
-counter. A sample with either rail at -2048 or +2047 is a clip and increments
-the chain's ``CLIP`` counter. Chains cleared in ``MODE.CHAIN_MASK`` are still
-conditioned and counted, but take no part in any decision and their stream
-lanes read zero.
+- A cycle with ``adc_valid`` low on a chain is processed as a zero sample on
+  both rails. It is never a clip and it increments that chain's
+  ``ADC_INVALID`` counter.
+- A sample with either rail at -2048 or +2047 is a clip and increments the
+  chain's ``CLIP`` counter.
+- Chains cleared in ``MODE.CHAIN_MASK`` are still conditioned and counted, but
+  take no part in any decision, and their stream lanes read zero.
 
 While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
-the chain to the end of its settle, and while a packet is acquired. Every gain
-write steps the analog offset, so with ``ADC.DC_ACQ`` set (the reset value)
-the loop restarts after every settle. With *e* the first cycle after the settle
-count and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset), the
-mean of the *A* samples taken at the ADC port in cycles *e* to *e* + *A* - 1
-replaces the estimate, and the first sample it is subtracted from is the one
-taken in cycle *e* + *A* + 1. A clip or an invalid sample among the *A*, or a
-new gain write, abandons the acquisition and the estimate is kept. The length
-in force at *e* holds for the whole acquisition, even when a swap falls inside
-it. The length is a power of two because the mean is taken by a shift, and a
-whole number of 0.8 us L-STF periods so that the mean holds no L-STF tone.
+the chain to the end of its settle, and while a packet is acquired. With
+``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle.
+Let *e* be the first cycle after the settle count and *A* =
+2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The mean of the *A*
+samples taken at the ADC port in cycles *e* to *e* + *A* - 1 replaces the
+estimate, and the first sample it is subtracted from is the one taken in cycle
+*e* + *A* + 1. A clip or an invalid sample among the *A*, or a new gain write,
+abandons the acquisition and the estimate is kept. The length in force at *e*
+holds for the whole acquisition, even when a swap falls inside it.
 
-The short-window events are not taken on a window that holds samples from
-both sides of a gain write or of such a load. Absolute detect, relative rise
-and loss skip the updates that leave the power unit up to 27 cycles after the
-last cycle of a gain write or settle, and the first ``SHORT_WIN`` + 15 updates
-after a load of any chain. The relative rise waits ``RISE_WAIT`` + 1 updates
-after that (see Neighbour guard, Settle). The neighbour level block keeps
-acting on these updates.
+No short-window event is taken on a window that holds samples from both sides
+of a gain write or of a DC load. Absolute detect, relative rise and loss skip
+the updates that leave the power unit up to 27 cycles after the last cycle of
+a gain write or settle, and the first ``SHORT_WIN`` + 15 updates after a load
+of any chain. The relative rise waits longer (see Neighbour guard, Settle).
+The neighbour level block keeps acting on the skipped updates.
 
 RFIC gain port
 --------------
 
-.. list-table::
-   :header-rows: 1
+==================== === ============== =====================================================
+port                 dir width          description
+==================== === ============== =====================================================
+``rfic_gain_index``  out 7 x NUM_CHAINS gain index in 1 dB steps, chain *n* in bits [7n+6:7n]
+``rfic_lna_state``   out 2 x NUM_CHAINS LNA state 0 to 3
+``rfic_gain_strobe`` out NUM_CHAINS     one-cycle write strobe
+==================== === ============== =====================================================
 
-   * - port
-     - dir
-     - width
-     - description
-   * - ``rfic_gain_index``
-     - out
-     - 7 x NUM_CHAINS
-     - gain index in 1 dB steps, chain *n* in bits [7n+6:7n]
-   * - ``rfic_lna_state``
-     - out
-     - 2 x NUM_CHAINS
-     - LNA state 0 to 3
-   * - ``rfic_gain_strobe``
-     - out
-     - NUM_CHAINS
-     - one-cycle write strobe
-
-Index and LNA state change only in a cycle with the strobe high and hold their
-value otherwise. After a strobe the block treats the chain as settling for
-``RFIC.SETTLE`` cycles. The cycle after the settle count ends is the first in
-which the new gain is assumed at the ADC. The gain in dB seen by the block is
-rho = index + ``LNA_GAIN`` of the LNA state. Strobes on different chains may
-fall in the same cycle, and every chain written in one gain step is written in
-the same cycle. No strobe is issued while a lock window is open (from the rise
-of the OFDM or DSSS lock to the end of that reception), because relock is
-digital.
+Index and LNA state change only in a cycle with the strobe high. After a strobe
+the chain settles for ``RFIC.SETTLE`` cycles, and the cycle after the settle
+count ends is the first in which the new gain is assumed at the ADC. The gain
+in dB seen by the block is rho = index + ``LNA_GAIN`` of the LNA state.
+Strobes on different chains may fall in the same cycle, and every chain
+written in one gain step is written in the same cycle. No strobe is issued
+while a lock window is open (from the rise of the OFDM or DSSS lock to the end
+of that reception), because relock is digital.
 
 **Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
 sample at the ADC to the lock time *t0* of its reception (see Output
-streams). The demodulator synchronizes on the L-STF that follows *t0*: its
-coarse CFO and timing estimate needs the last two L-STF periods (1.6 us, 32
-samples at 20 Msps) on the stream. A lock latency of at most 6.4 us leaves
-them, and a PPDU locked later is lost at its SIG. For PPDUs from -82 to
--10 dBm of total power at the antenna, whatever their width, the target is
-4.8 us for at least 99% of packets with ``RFIC.SETTLE`` at its reset value of
-64 cycles or below. Every gain write must settle before the next measurement,
-so a longer settle count adds its excess once for every gain write before the
-lock, and the limit is
+streams). The demodulator synchronizes on the L-STF after *t0* and needs its
+last two periods (1.6 us, 32 samples at 20 Msps), so a PPDU locked later than
+6.4 us is lost at its SIG. For PPDUs from -82 to -10 dBm of total power at the
+antenna, of any width, the target is 4.8 us for at least 99% of packets with
+``RFIC.SETTLE`` at its reset value of 64 cycles or below. Every gain write
+settles before the next measurement, so a longer settle count adds its excess
+once for every gain write before the lock:
 
   T_lock <= min(4.8 us + k x max(0, ``SETTLE`` - 64) / 320 MHz, 6.4 us)
 
 where *k* is the number of strobe cycles at the RFIC port from the first L-STF
-sample to *t0*. The 99% target applies for ``SETTLE`` up to 192 cycles, where
-the first term is the smaller for every PPDU of the range (see Largest settle
-count). Above that count a PPDU whose first term exceeds 6.4 us either locks
-within 6.4 us or is not received, and no fraction of such PPDUs is required
-to lock. It is not received when it reaches the lock deadline (``LOCK_LATE``),
-when nothing detects it (``WATCHDOG``), or when it locks inside the deadline
-but later than 6.4 us, so that the demodulator fails its SIG (``SIG_FAIL``).
-All three end in IGNORE (see Lock deadline and Ignored packets).
+sample to *t0*. The 99% target applies for ``SETTLE`` up to 192 cycles (see
+Largest settle count). Above that count a PPDU whose first term exceeds 6.4 us
+either locks within 6.4 us or is not received, and no fraction of such PPDUs
+is required to lock. It is not received when it reaches the lock deadline
+(``LOCK_LATE``), when nothing detects it (``WATCHDOG``), or when it locks
+inside the deadline but later than 6.4 us (``SIG_FAIL``). All three end in
+IGNORE.
 
 **Lock deadline.** An OFDM lock time is at most ``LOCK_TIME.DEADLINE`` + 1
-cycles (2048, 6.4 us, at reset) after the decision that began the acquisition,
-the exit from LISTEN, IGNORE or RIFS (for a packet that saturates, two cycles
-before the strobe of coarse step 1). The
-deadline therefore leaves the demodulator 1.6 us less the delay from the first
-L-STF sample to that decision, which is at least ``SAT_THRESH`` cycles for a
-packet that saturates and longer for one that clips only on its peaks or is
-detected. A PPDU that meets the 6.4 us of the limit above is never refused by
-the deadline, while one locked close to the deadline can be too late for the
-demodulator (a weak PPDU detected about 1 us into its L-STF can lock up to
-about 7.4 us after its start and is lost at its SIG). When the OFDM detection
-is high in COARSE, FINE or CLASSIFY in the cycle of the deadline or later,
-the packet is not received: the state machine goes to IGNORE and counts
-``LOCK_LATE``, with no lock, no ``START`` tag, no ``rx_start`` and nothing on
-the streams for it. IGNORE then ends by its own rules (see Ignored packets).
-With the last sample of the
-packet in cycle *e* and, as that bound assumes, noise after it that reads below
-the loss level, the state machine is back in LISTEN no later than cycle
+cycles (2048, 6.4 us, at reset) after the decision that began the
+acquisition. That decision is the exit from LISTEN, IGNORE or RIFS, or for a
+packet that saturates, the cycle two cycles before the strobe of coarse step
+1. When the OFDM detection is high in COARSE, FINE or CLASSIFY in the cycle of
+the deadline or later, the packet is not received. The state machine goes to
+IGNORE and counts ``LOCK_LATE``, with no lock, no ``START`` tag, no
+``rx_start`` and nothing on the streams for it, and IGNORE ends by its own
+rules (see Ignored packets).
+
+The decision comes at least ``SAT_THRESH`` cycles after the first L-STF sample
+for a packet that saturates, and later for one that clips only on its peaks or
+is detected, so the deadline leaves the demodulator 1.6 us less that delay. A
+PPDU that meets 6.4 us in the limit above is never refused by the deadline.
+One locked close to the deadline can still be too late for the demodulator: a
+weak PPDU detected about 1 us into its L-STF can lock up to about 7.4 us after
+its start and is lost at its SIG.
+
+With the last sample of the packet in cycle *e* and noise after it that reads
+below the loss level, the state machine is back in LISTEN no later than cycle
 
   *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1),
 
 2,786 cycles (8.7 us) after *e* at ``SETTLE`` = 1023 and the other reset
-values. An acquisition without an OFDM detection goes on as before, to a DSSS
-lock, a DSSS detection or the watchdog. At long settle counts the L-STF of a
-PPDU can end inside the settles of its coarse steps, so that nothing detects
-it. Such a PPDU is not received either: the watchdog sends the state machine
-to IGNORE and counts ``WATCHDOG``, and the LISTEN bound above holds from the
-later of *e* and the first cycle of that IGNORE.
+values.
+
+An acquisition without an OFDM detection goes on to a DSSS lock, a DSSS
+detection or the watchdog. At long settle counts the L-STF of a PPDU can end
+inside the settles of its coarse steps, so that nothing detects it. Such a
+PPDU is not received either. The watchdog sends the state machine to IGNORE
+and counts ``WATCHDOG``, and the LISTEN bound above holds from the later of
+*e* and the first cycle of that IGNORE.
 
 **Largest settle count.** A PPDU that takes every coarse step (three coarse
 writes and the fine write, *k* = 4) meets the first term of the limit within
 6.4 us while 4.8 us + 4 x (*S* - 64) / 320 MHz <= 6.4 us, that is for
 ``SETTLE`` up to *S* = 192 cycles. A PPDU of the range that takes two coarse
 steps and the fine write (*k* = 3, -10 dBm) does so up to 234 cycles. Above
-these counts such a PPDU may reach the deadline and is then not received as
-above.
+these counts such a PPDU may reach the deadline and is then not received.
 
 **Strong signals.** Above the range a PPDU takes every coarse step. One that
 clips at coarse step 2 only now and then, such as a 160 MHz PPDU at -10 dBm
 in every 20 MHz part (-1 dBm in all), can take the third step as late as the
 end of the fine measurement window at step 2, one window wait (1.5 us at the
-reset values) more than the range allows. Its limit is
+reset values) later than the range allows. Its limit is
 
   T_lock <= min(6.3 us + k x max(0, ``SETTLE`` - 64) / 320 MHz, 6.4 us)
 
