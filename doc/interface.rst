@@ -197,106 +197,58 @@ Output streams
 
 There are five AXI4-Stream masters with the same signals:
 
-.. list-table::
-   :header-rows: 1
+======== =============================================== ========= =====================
+stream   leg                                             beat rate beat spacing (cycles)
+======== =============================================== ========= =====================
+``p20``  primary 20 MHz                                  20 Msps   16
+``s20``  secondary 20 MHz (the other half of the primary 20 Msps   16
+         40)
+``p40``  primary 40 MHz                                  40 Msps   8
+``p80``  primary 80 MHz                                  80 Msps   4
+``w160`` full 160 MHz band                               160 Msps  2
+======== =============================================== ========= =====================
 
-   * - stream
-     - leg
-     - beat rate
-     - beat spacing (cycles)
-   * - ``p20``
-     - primary 20 MHz
-     - 20 Msps
-     - 16
-   * - ``s20``
-     - secondary 20 MHz (the other half of the primary 40)
-     - 20 Msps
-     - 16
-   * - ``p40``
-     - primary 40 MHz
-     - 40 Msps
-     - 8
-   * - ``p80``
-     - primary 80 MHz
-     - 80 Msps
-     - 4
-   * - ``w160``
-     - full 160 MHz band
-     - 160 Msps
-     - 2
+============== === ===== ============================================================
+signal         dir width description
+============== === ===== ============================================================
+``<s>_tvalid`` out 1     beat valid
+``<s>_tready`` in  1     demodulator ready
+``<s>_tdata``  out 128   lane *n* in bits [32n+31:32n] is {Q[15:0], I[15:0]} of chain
+                         *n*
+``<s>_tuser``  out 34    beat tags, below
+``<s>_tlast``  out 1     last beat of a reception
+============== === ===== ============================================================
 
-.. list-table::
-   :header-rows: 1
+Lanes of chains cleared in ``CHAIN_MASK`` are zero, and samples saturate to 16
+bits. Legs outside the operating channel (for example ``p80`` when the channel
+is 20 MHz wide) still run and carry no meaning.
 
-   * - signal
-     - dir
-     - width
-     - description
-   * - ``<s>_tvalid``
-     - out
-     - 1
-     - beat valid
-   * - ``<s>_tready``
-     - in
-     - 1
-     - demodulator ready
-   * - ``<s>_tdata``
-     - out
-     - 128
-     - lane *n* in bits [32n+31:32n] is {Q[15:0], I[15:0]} of chain *n*
-   * - ``<s>_tuser``
-     - out
-     - 34
-     - beat tags, below
-   * - ``<s>_tlast``
-     - out
-     - 1
-     - last beat of a reception
+.. table:: tuser fields
 
-Lanes of chains cleared in ``CHAIN_MASK`` are zero. Samples saturate to 16 bits.
-Legs outside the operating channel (for example ``p80`` when the channel is
-20 MHz wide) still run and carry no meaning.
+   ===== =========== ==================================================================
+   bits  field       meaning
+   ===== =========== ==================================================================
+   23:0  ``TS``      ADC timestamp of the sample at the centre tap of the leg's filters
+   27:24 ``RX_NUM``  number of the latest reception whose lock time is at or before
+                     ``TS``
+   28    ``START``   first beat of a reception, the first sample at locked gain
+   29    ``RELOCK``  first beat at the relocked digital gain
+   30    ``GAP``     one or more beats were dropped just before this beat
+   31    ``ABORT``   the reception ended abnormally, set on its ``tlast`` beat
+   32    ``OFDM_EN`` the beat belongs to an OFDM reception
+   33    ``DSSS_EN`` the beat belongs to a DSSS reception
+   ===== =========== ==================================================================
 
-.. list-table:: tuser fields
-   :header-rows: 1
-
-   * - bits
-     - field
-     - meaning
-   * - 23:0
-     - ``TS``
-     - ADC timestamp of the sample at the centre tap of the leg's filters
-   * - 27:24
-     - ``RX_NUM``
-     - number of the latest reception whose lock time is at or before ``TS``
-   * - 28
-     - ``START``
-     - first beat of a reception, the first sample at locked gain
-   * - 29
-     - ``RELOCK``
-     - first beat at the relocked digital gain
-   * - 30
-     - ``GAP``
-     - one or more beats were dropped just before this beat
-   * - 31
-     - ``ABORT``
-     - the reception ended abnormally; set on its ``tlast`` beat
-   * - 32
-     - ``OFDM_EN``
-     - the beat belongs to an OFDM reception
-   * - 33
-     - ``DSSS_EN``
-     - the beat belongs to a DSSS reception
-
-Successive beats of one stream differ in ``TS`` by the beat spacing unless beats
-were dropped, and ``TS`` is a multiple of the beat spacing. Streams run continuously while ``CTRL.ENABLE`` is 1, so a
-demodulator sees noise between receptions, and a beat is offered whether or
-not a reception is open.
+Streams run continuously while ``CTRL.ENABLE`` is 1, so a demodulator sees
+noise between receptions, and a beat is offered whether or not a reception is
+open. Successive beats of one stream differ in ``TS`` by the beat spacing
+unless beats were dropped, and ``TS`` is a multiple of the beat spacing. The
+handshake is AXI4-Stream: once ``tvalid`` is high it stays high, with
+``tdata``, ``tuser`` and ``tlast`` stable, until ``tready`` is high.
 
 **Common latency.** Every leg is delayed to one latency L = 1216 cycles
 (3.8 us). With ``tready`` high and the FIFO empty, the beat with timestamp *ts*
-is offered (``tvalid`` high) in cycle *ts* + L. One latency for every leg means
-that one control decision lines up on every stream.
+is offered (``tvalid`` high) in cycle *ts* + L.
 
 **Receptions.** A reception starts when the state machine locks (the OFDM or
 DSSS enable rises) in cycle *t0*. Its lock time is *t0* and its number is the
@@ -306,9 +258,12 @@ decision for an abnormal one. On every stream (merged tags below give the
 order when one beat stands for more than one lock or close):
 
 - ``START`` is set on the first beat with ``TS`` >= *t0*;
-- ``tlast`` is set on the first beat with ``TS`` >= *t1*, and ``ABORT`` with it when the end is abnormal;
-- ``OFDM_EN`` or ``DSSS_EN`` is set on every beat from the ``START`` beat to the ``tlast`` beat inclusive;
-- ``RELOCK`` is set on the first beat with ``TS`` >= the relock time (the first LTF sample).
+- ``tlast`` is set on the first beat with ``TS`` >= *t1*, and ``ABORT`` with it
+  when the end is abnormal;
+- ``OFDM_EN`` or ``DSSS_EN`` is set on every beat from the ``START`` beat to the
+  ``tlast`` beat inclusive;
+- ``RELOCK`` is set on the first beat with ``TS`` >= the relock time (the first
+  LTF sample).
 
 Every reception that got a ``START`` beat gets a ``tlast`` beat, whether or not
 the MAC saw ``rx_start``. ``START`` of the next reception never comes before
@@ -331,34 +286,32 @@ its tags say:
 A beat with both ``tlast`` and ``START`` therefore closes the previous
 reception and then starts reception ``RX_NUM`` with itself. A reception whose
 lock and close both fall in the events of one beat has no beat of its own on
-that stream and is lost whole there. It gets no ``START``, no ``tlast`` and no
-tag of its own, and ``RX_NUM`` shows it: a number that ``RX_NUM`` passes over
-without a ``START`` beat of its own is a reception lost whole on that stream. On a
-``START`` beat the receptions lost are those numbered between the previous
+that stream and is lost whole there, with no ``START``, no ``tlast`` and no tag
+of its own. ``RX_NUM`` shows it: a number that ``RX_NUM`` passes over without a
+``START`` beat of its own is a reception lost whole on that stream. On a
+``START`` beat the lost receptions are those numbered between the previous
 ``START`` and ``RX_NUM``, and on another beat those after the previous
 ``START`` up to ``RX_NUM``. Without ``GAP`` a beat passes over at most one
-number. Behind a ``GAP`` more than 15 lost receptions are counted modulo 16.
-A demodulator that follows these rules keeps every beat of a reception that
+number. Behind a ``GAP`` more than 15 lost receptions are counted modulo 16. A
+demodulator that follows these rules keeps every beat of a reception that
 reached the stream and never joins two receptions.
 
 **Demodulator enables.** ``ofdm_en`` and ``dsss_en`` are levels in ADC time plus
 L: ``ofdm_en`` is high in cycle *c* exactly when *c* - L lies in [*t0*, *t1*] of
 an OFDM reception, and likewise ``dsss_en``. With ``tready`` held high they are
 high from the cycle the ``START`` beat is offered to the cycle the ``tlast``
-beat is offered. Under backpressure the ``OFDM_EN`` and ``DSSS_EN`` tuser bits,
-which travel with the beats, are the qualifiers a demodulator must use.
+beat is offered. Under backpressure a demodulator must qualify the beats by
+their ``OFDM_EN`` and ``DSSS_EN`` tuser bits, which travel with them.
 
-**FIFO and overflow.** Each stream has a FIFO of 16 beats. In a cycle where the
-leg produces a beat and the FIFO is full after that cycle's pop, the new beat is
-dropped, the stream's ``OVF`` counter increments and its ``STATUS.OVF`` bit is
-set. A beat that arrives in the cycle the demodulator takes one from a full
-FIFO is kept. The next accepted beat carries ``GAP``. The locks and closes of
-a dropped beat are not lost: they are read with those of the next accepted
-beat by the rule of merged tags above, so a ``tlast`` or ``START`` that falls on
-a dropped beat moves to the next accepted beat. ``RELOCK`` of a dropped beat is
-ORed into it. Nothing upstream ever waits.
-The stream handshake is AXI4-Stream: once ``tvalid`` is high it stays high,
-with ``tdata``, ``tuser`` and ``tlast`` stable, until ``tready`` is high.
+**FIFO and overflow.** Each stream has a FIFO of 16 beats, and nothing upstream
+ever waits. In a cycle where the leg produces a beat and the FIFO is full after
+that cycle's pop, the new beat is dropped, the stream's ``OVF`` counter
+increments and its ``STATUS.OVF`` bit is set. A beat that arrives in the cycle
+the demodulator takes one from a full FIFO is kept. The next accepted beat
+carries ``GAP``. The locks and closes of a dropped beat are read with those of
+the next accepted beat by the rule of merged tags, so a ``tlast`` or ``START``
+that falls on a dropped beat moves to the next accepted beat. ``RELOCK`` of a
+dropped beat is ORed into it.
 
 **ENABLE = 0.** When ``CTRL.ENABLE`` falls in cycle *d*, an open reception is
 closed with close time *d* (abort). Beats up to and including the first beat
