@@ -322,94 +322,69 @@ set again. When ``ENABLE`` rises in cycle *e*, beats resume from ``TS`` >= *e*.
 Demodulator feedback port
 -------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - width
-     - description
-   * - ``fb_valid``
-     - 1
-     - one report in this cycle, never back-pressured
-   * - ``fb_rx_num``
-     - 4
-     - reception number of the beats the report was decoded from
-   * - ``fb_kind``
-     - 3
-     - 0 L-SIG, 1 HT-SIG, 2 VHT-SIG-A, 3 HE-SIG-A, 4 HE-SIG-B, 5 DSSS SFD, 6 DSSS header
-   * - ``fb_ok``
-     - 1
-     - 1 field found and valid, 0 not found or check failed
-   * - ``fb_format``
-     - 3
-     - 0 legacy, 1 HT-MF, 2 HT-GF, 3 VHT, 4 HE-SU, 5 HE-ER-SU, 6 HE-MU, 7 DSSS
-   * - ``fb_bw``
-     - 2
-     - PPDU bandwidth, 0 to 3 for 20, 40, 80 and 160 MHz
-   * - ``fb_bss_color``
-     - 6
-     - BSS color, with HE-SIG-A
-   * - ``fb_ppdu_end``
-     - 24
-     - ADC timestamp of the first sample after the PPDU
-   * - ``fb_field_end``
-     - 24
-     - ADC timestamp of the first sample after the reported field
+================ === ===== ==========================================================================
+port             dir width description
+================ === ===== ==========================================================================
+``fb_valid``     in  1     one report in this cycle, never back-pressured
+``fb_rx_num``    in  4     reception number of the beats the report was decoded from
+``fb_kind``      in  3     0 L-SIG, 1 HT-SIG, 2 VHT-SIG-A, 3 HE-SIG-A, 4 HE-SIG-B, 5 DSSS SFD, 6 DSSS
+                           header
+``fb_ok``        in  1     1 field found and valid, 0 not found or check failed
+``fb_format``    in  3     0 legacy, 1 HT-MF, 2 HT-GF, 3 VHT, 4 HE-SU, 5 HE-ER-SU, 6 HE-MU, 7 DSSS
+``fb_bw``        in  2     PPDU bandwidth, 0 to 3 for 20, 40, 80 and 160 MHz
+``fb_bss_color`` in  6     BSS color, with HE-SIG-A
+``fb_ppdu_end``  in  24    ADC timestamp of the first sample after the PPDU
+``fb_field_end`` in  24    ADC timestamp of the first sample after the reported field
+================ === ===== ==========================================================================
 
 A report is accepted only while a reception is open on the streams (from its
 lock to its close) and only if ``fb_rx_num`` equals that reception's number.
 Any other report is dropped and counts in ``STALE``. Times are ADC timestamps
-read from ``tuser``, so they stay exact when beats are dropped.
+read from ``tuser``, so they stay exact when beats are dropped. Each kind
+carries these fields:
 
-Which fields each kind must carry:
+=================== ====================================================================
+kind                fields used
+=================== ====================================================================
+L-SIG               ok, format (legacy, or the format the demodulator has found so far),
+                    ppdu_end, field_end
+HT-SIG              ok, format (HT-MF or HT-GF), bw, field_end, and ppdu_end for HT-GF
+VHT-SIG-A, HE-SIG-A ok, format, bw, bss_color (HE), field_end
+HE-SIG-B            ok, field_end (HE-MU)
+DSSS SFD            ok
+DSSS header         ok, ppdu_end
+=================== ====================================================================
 
-.. list-table::
-   :header-rows: 1
-
-   * - kind
-     - fields used
-   * - L-SIG
-     - ok, format (legacy, or the format the demodulator has found so far), ppdu_end, field_end
-   * - HT-SIG
-     - ok, format (HT-MF or HT-GF), bw, field_end, and ppdu_end for HT-GF
-   * - VHT-SIG-A, HE-SIG-A
-     - ok, format, bw, bss_color (HE), field_end
-   * - HE-SIG-B
-     - ok, field_end (HE-MU)
-   * - DSSS SFD
-     - ok
-   * - DSSS header
-     - ok, ppdu_end
-
-The last SIG field before an STF (HT-SIG for HT-MF, VHT-SIG-A for VHT,
-HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock: its
+**Relock.** The last SIG field before an STF (HT-SIG for HT-MF, VHT-SIG-A for
+VHT, HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock. Its
 ``field_end`` is the first sample of the STF, and the first LTF sample follows
 4 us later.
-A relock report that arrives no later than cycle ``field_end`` + L + 960
-(3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
-digital gain land on the first LTF sample. A later report relocks at the next
-beat and increments ``LATE_RELOCK``. A relock whose history read has not
-completed ``LOCK_TIME.HIST_WAIT`` + 1 cycles (256 at reset) after the report
-is dropped: the digital gain is kept, no ``RELOCK`` tag is sent, and
-``LATE_RELOCK`` increments.
 
-The on-time limit is not a register, because the block compares no time
-against it. A relock is late only when its history read completes after the
-first LTF beat has entered the stream FIFOs, so the limit follows from the
-4 us STF of the standard (1280 cycles) less the report-to-gain latency of the
-block. The 960 cycles are the decode latency that the block guarantees, with
-1 us of that span kept for the history read and as margin.
+- A relock report that arrives no later than cycle ``field_end`` + L + 960
+  (3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
+  digital gain land on the first LTF sample.
+- A later report relocks at the next beat and increments ``LATE_RELOCK``.
+- A relock whose history read has not completed ``LOCK_TIME.HIST_WAIT`` + 1
+  cycles (256 at reset) after the report is dropped. The digital gain is kept,
+  no ``RELOCK`` tag is sent and ``LATE_RELOCK`` increments.
+
+The block compares no time against the on-time limit, so it is not a
+register. A relock is late only when its history read completes after the
+first LTF beat has entered the stream FIFOs. The block guarantees that for a
+decode latency up to 960 cycles, which keeps 1 us of the 4 us STF (1280
+cycles) for the history read and as margin.
 
 **OBSS-PD.** An accepted HE-SIG-A with ``COLOR_EN`` and ``OBSS_EN`` set, a
-BSS color other than ``BSS_COLOR``, and a primary power below
-``OBSS_THRESH`` ends the reception early: ``rx_end`` with reason 2, ``OBSS``
-counted, PD cleared and the state machine in IGNORE. The power compared
-is the chain-combined primary 20 short-window power in the cycle of the lock,
-which is taken on the L-STF, not the power at the report.
+BSS color other than ``BSS_COLOR``, and a primary power below ``OBSS_THRESH``
+ends the reception early: ``rx_end`` with reason 2, ``OBSS`` counted, PD
+cleared and the state machine in IGNORE. The power compared is the
+chain-combined primary 20 short-window power in the cycle of the lock, taken on
+the L-STF, not the power at the report.
 
-A report and a state change in the same cycle: an exit of the reception caused
-in that cycle by ``ENABLE`` = 0, loss, a timeout or a watchdog takes precedence,
-and the report is dropped and counted in ``STALE``.
+**Report against state change.** When a report and an exit of the reception
+fall in the same cycle, the exit caused in that cycle by ``ENABLE`` = 0, loss,
+a timeout or a watchdog takes precedence, and the report is dropped and
+counted in ``STALE``.
 
 MAC outputs
 -----------
