@@ -389,30 +389,20 @@ counted in ``STALE``.
 MAC outputs
 -----------
 
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - width
-     - description
-   * - ``rx_start``
-     - 1
-     - one-cycle pulse, a PPDU was accepted (L-SIG, HT-SIG for greenfield, or DSSS header)
-   * - ``rx_end``
-     - 1
-     - one-cycle pulse, the PPDU accepted by ``rx_start`` has ended
-   * - ``rx_end_reason``
-     - 3
-     - valid with ``rx_end``: 0 end, 1 loss, 2 OBSS-PD termination, 3 SIG error, 4 timeout, 5 disable
-   * - ``cca_primary_busy``
-     - 1
-     - primary 20 busy, ED or preamble
-   * - ``cca_ed_bitmap``
-     - 8
-     - bit *k* is the energy-detect state of 20 MHz subchannel *k*
-   * - ``cca_sec20_busy``, ``cca_sec40_busy``, ``cca_sec80_busy``
-     - 1 each
-     - secondary 20, 40 and 80 busy
+==================== === ===== ======================================================================
+port                 dir width description
+==================== === ===== ======================================================================
+``rx_start``         out 1     one-cycle pulse, a PPDU was accepted (L-SIG, HT-SIG for greenfield, or
+                               DSSS header)
+``rx_end``           out 1     one-cycle pulse, the PPDU accepted by ``rx_start`` has ended
+``rx_end_reason``    out 3     valid with ``rx_end``: 0 end, 1 loss, 2 OBSS-PD termination, 3 SIG
+                               error, 4 timeout, 5 disable
+``cca_primary_busy`` out 1     primary 20 busy, ED or preamble
+``cca_ed_bitmap``    out 8     bit *k* is the energy-detect state of 20 MHz subchannel *k*
+``cca_sec20_busy``   out 1     secondary 20 busy
+``cca_sec40_busy``   out 1     secondary 40 busy
+``cca_sec80_busy``   out 1     secondary 80 busy
+==================== === ===== ======================================================================
 
 Subchannel *k* of an operating channel of width W is centred at -W/2 + 10 + 20k
 MHz from the LO. The primary is subchannel ``PRIMARY``. The secondary 20 is the
@@ -436,37 +426,43 @@ one long window. The secondary 20, 40 and 80 busy outputs use the same rule on
 the secondary 20 power, the sum of the secondary 40's two subchannels and the
 sum of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
 ``S80_THRESH`` and the same ``HYST``.
+
 The long window is kept in 0.1 us blocks. A block is left out of a chain's
 window when a settle of that chain falls within the span of ADC samples that
 carry its measurement (all but -60 dB of the leg's impulse response, about
 0.65 us around the block), so a gain write neither moves the ED state nor holds
-the power from before it.
+the power from before it. A window with no block left on any active chain is
+judged by the gain writes whose settles left its blocks out:
 
-A window with no block left on any active chain is judged by the gain writes
-whose settles left its blocks out. When every one of them is an INIT write
-(coarse step 0 on every active chain, issued on entry to INIT), the ED and
-secondary states and the ``ED_DBM`` readings of the last window with a counted
-block are held until a block is counted again, so the gain restore after an
-ignored or received PPDU keeps CCA as it was. When any block of the window was
-left out for another gain write (a coarse or fine step of an acquisition), the
-window is handled like a refilling window (see Validity below), because the
-acquisition has found a signal. A signal that begins in the settle of an INIT
-write, or less than about 0.75 us before its strobe, is followed by the ED
-state only from the first block after the settle, whose result reaches the CCA
-outputs no later than ``SETTLE`` + 326 cycles after the strobe (4.2 us at
-``SETTLE`` = 1023).
+- When every one of them is an INIT write (coarse step 0 on every active
+  chain, issued on entry to INIT), the ED and secondary states and the
+  ``ED_DBM`` readings of the last window with a counted block are held until a
+  block is counted again. CCA is thus kept across the gain restore after an
+  ignored or received PPDU.
+- When any block of the window was left out for another gain write (a coarse
+  or fine step of an acquisition), the window is handled like a refilling
+  window (see Validity), because the acquisition has found a signal.
+
+A signal that begins in the settle of an INIT write, or less than about 0.75 us
+before its strobe, is followed by the ED state only from the first block after
+the settle. That result reaches the CCA outputs no later than ``SETTLE`` + 326
+cycles after the strobe (4.2 us at ``SETTLE`` = 1023).
 
 **Preamble detect.** PD busy is set when the state machine classifies a packet
-(OFDM or DSSS detected on the primary) and cleared at ``rx_end``, at SIG
+(OFDM or DSSS detected on the primary). It is cleared at ``rx_end``, at SIG
 failure, at loss, at OBSS-PD termination, on every entry to INIT or IGNORE and
 when ``ENABLE`` falls. ``cca_primary_busy`` is ED of the primary OR PD.
 
-**Validity.** While ``ENABLE`` is 0, after ``ENABLE`` rises or a configuration
-swap until the long window has refilled with samples taken under the new
-configuration and holds a counted block on an active chain, and while no active
-chain has a block left in its long window unless the window is held as above,
-the CCA outputs read busy: ``cca_primary_busy`` is 1, the in-channel bits of
-``cca_ed_bitmap`` are 1 and each secondary the width has reads busy.
+**Validity.** The CCA outputs read busy (``cca_primary_busy`` 1, the
+in-channel bits of ``cca_ed_bitmap`` 1 and each secondary the width has busy)
+in three cases:
+
+- while ``ENABLE`` is 0;
+- after ``ENABLE`` rises or a configuration swap, until the long window has
+  refilled with samples taken under the new configuration and holds a counted
+  block on an active chain;
+- while no active chain has a block left in its long window, unless the window
+  is held as above.
 
 **Measurement legs.** Power, events, detection and CCA are taken on one 20 MHz
 measurement leg per subchannel and chain. Two figures of a leg are specified,
@@ -486,7 +482,8 @@ both for a single chain with every other chain idle:
 
 **Neighbour guard.** The guard compares, on each short-window update, the
 chain-combined short-window power of every other subchannel of the operating
-channel with the primary's. It acts on the events of the primary as follows:
+channel with the primary's. It acts on the events of the primary by four
+rules:
 
 - **Level.** The primary is blocked while a subchannel exceeds the primary by
   more than ``NBR_MARGIN`` (default 16 dB) on an update with a full short
@@ -510,58 +507,48 @@ channel with the primary's. It acts on the events of the primary as follows:
   skipped at a DC load (see ADC input), so that its reference was measured at
   the current gain and offset.
 
-While the primary is blocked:
-
-- no detect or relative-rise event is raised on the primary, so the DETECT and
-  RISE counters do not count;
-- the state machine does not lock. A lock decision taken while blocked goes to
-  IGNORE, so PD stays idle and no ``rx_start`` follows. That IGNORE is left
-  for INIT once the subchannels have stayed within the margin for
-  ``NBR_QUIET`` updates (eight at reset), so the gain is restored before the
-  level block ends. A ``NBR_QUIET`` above ``NBR_HOLD`` acts as ``NBR_HOLD``.
+While the primary is blocked, no detect or relative-rise event is raised on it,
+so the DETECT and RISE counters do not count, and the state machine does not
+lock. A lock decision taken while blocked goes to IGNORE, so PD stays idle and
+no ``rx_start`` follows. That IGNORE is left for INIT once the subchannels have
+stayed within the margin for ``NBR_QUIET`` updates (eight at reset), so the
+gain is restored before the level block ends. A ``NBR_QUIET`` above
+``NBR_HOLD`` acts as ``NBR_HOLD``.
 
 An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
-primary, on an update taken after its start outside the 27 cycles after a
-gain write or settle, does not lock either. Its lock decision goes to IGNORE
-in the same way even when the level block has ended by then. The short
-windows are empty for about 0.8 us after every settle, so a neighbour that
-ends in that span is never seen ending and its hold can run out before the
-lock decision.
+primary, on an update taken after its start outside the 27 cycles after a gain
+write or settle, does not lock either. Its lock decision goes to IGNORE in the
+same way even when the level block has ended by then. This rule is needed
+because the short windows are empty for about 0.8 us after every settle, so the
+hold of a neighbour that ends in that span can run out before the lock
+decision.
 
 A packet on another subchannel shows on the primary leg at least 35 dB below
-its own level, 19 dB beyond the default margin. A transmitter at the limit of
-the 802.11 transmit spectrum mask puts its splatter into the leg of the
-subchannel next to it below the level of one 20 MHz part of its PPDU by the
-figures below (median of the primary's long-window power over a 1 ms
-neighbour at -55 dBm per 20 MHz, ``top-dir-neighbour-wide-160``). The margin is sized from the 80 MHz neighbour, because
-the difference of two short-window readings spreads by about 1.6 dB (one
-standard deviation), and the level hold must not run out within a long
-neighbour PPDU.
+its own level, 19 dB beyond the default margin. The splatter that a
+transmitter at the limit of the 802.11 transmit spectrum mask puts into the leg
+of the subchannel next to it lies below the level of one 20 MHz part of its
+PPDU by the figures below (median of the primary's long-window power over a 1 ms neighbour at -55
+dBm per 20 MHz, ``top-dir-neighbour-wide-160``). The default margin is sized
+from the 80 MHz row, because the difference of two short-window readings
+spreads by about 1.6 dB (one standard deviation) and the level hold must not
+run out within a long neighbour PPDU.
 
-.. list-table::
-   :header-rows: 1
+============== ==================================== =========================
+neighbour PPDU splatter in the adjacent primary leg beyond the default margin
+============== ==================================== =========================
+20 MHz         25.75 dB                             9.75 dB
+40 MHz         23.0 dB                              7.0 dB
+80 MHz         21.5 dB                              5.5 dB
+============== ==================================== =========================
 
-   * - neighbour PPDU
-     - splatter in the adjacent primary leg
-     - beyond the default margin
-   * - 20 MHz
-     - 25.75 dB
-     - 9.75 dB
-   * - 40 MHz
-     - 23.0 dB
-     - 7.0 dB
-   * - 80 MHz
-     - 21.5 dB
-     - 5.5 dB
-
-The reference and onset rules
-cover its turn-on, whose splatter reaches the primary window before the
-subchannel's own window has filled, and the level hold covers its end. While
-it is on the air and up to 10 us after it ends, it must not lead to a lock, a
-PD busy or a DETECT or RISE count on the primary. Saturation events and ED CCA
-are not blocked. A primary packet with a neighbour more than ``NBR_MARGIN``
-stronger is not received, and one whose neighbour exceeds the rise reference by
-more than ``NBR_MARGIN`` is taken by absolute detect only.
+The reference and onset rules cover the turn-on of such a neighbour, whose
+splatter reaches the primary window before the subchannel's own window has
+filled, and the level hold covers its end. While it is on the air and up to
+10 us after it ends, it must not lead to a lock, a PD busy or a DETECT or RISE
+count on the primary. Saturation events and ED CCA are not blocked. A primary
+packet with a neighbour more than ``NBR_MARGIN`` stronger is not received, and
+one whose neighbour exceeds the rise reference by more than ``NBR_MARGIN`` is
+taken by absolute detect only.
 
 Ignored packets
 ---------------
