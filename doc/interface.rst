@@ -553,28 +553,32 @@ taken by absolute detect only.
 Ignored packets
 ---------------
 
-The state machine goes to IGNORE (state 11) when a packet is acquired but
-not received: on a watchdog expiry, an OFDM detection past the lock deadline
-(see RFIC gain port), a SIG failure, a SIG, SFD or header timeout, an OBSS-PD
-termination, a DSSS detection in 5 GHz or with DSSS off, and a lock decision
-blocked by the neighbour guard. Absolute detect is off in
-IGNORE. A saturation edge still captures a new packet. A relative rise
-captures one only when it also stands clear of the ignored packet. The capture
-is taken when the relative rise is raised while the primary power is at least
-``CAP_MARGIN`` (6 dB at reset) above the capture reference, in a cycle after
-one in which that did not hold. The capture reference is the packet reference
-(below) as it stands when IGNORE is entered, and it is held while the state
-machine stays in IGNORE. A
-0.8 us window of OFDM data spreads by several dB, so the relative rise alone is
-raised now and then within a long packet and must not end the IGNORE.
+The state machine goes to IGNORE (state 11) when a packet is acquired but not
+received:
+
+- on a watchdog expiry;
+- on an OFDM detection past the lock deadline (see RFIC gain port);
+- on a SIG failure, or a SIG, SFD or header timeout;
+- on an OBSS-PD termination;
+- on a DSSS detection in 5 GHz or with DSSS off;
+- on a lock decision blocked by the neighbour guard.
+
+Absolute detect is off in IGNORE, and a saturation edge still captures a new
+packet. A relative rise captures one only when it is raised while the primary
+power is at least ``CAP_MARGIN`` (6 dB at reset) above the capture reference,
+in a cycle after one in which that did not hold. The capture reference is the
+packet reference (below) as it stands when IGNORE is entered, and it is held
+while the state machine stays in IGNORE. The margin is needed because a 0.8 us
+window of OFDM data spreads by several dB, so the relative rise alone is raised
+now and then within a long packet.
 
 IGNORE ends at the end reported for the packet, after ``IGNORE_MAX`` cycles,
-on the neighbour rule above, or at loss. In IGNORE the loss level is the
-higher of ``LOSS_THRESH`` and the packet reference minus ``IGN_DROP`` (20 dB
-at reset). The reference is the highest chain-combined primary short-window
-power read on an update
-with a full window and no settle since the acquisition of the packet began
-(the exit from LISTEN, IGNORE or RIFS).
+on the neighbour rule (see Neighbour guard), or at loss. In IGNORE the loss
+level is the higher of ``LOSS_THRESH`` and the packet reference minus
+``IGN_DROP`` (20 dB at reset). The packet reference is the highest
+chain-combined primary short-window power read on an update with a full window
+and no settle since the acquisition of the packet began (the exit from LISTEN,
+IGNORE or RIFS).
 
 If the last sample of the packet enters the ADC port in cycle *e* and nothing
 but noise follows, the state machine leaves IGNORE no later than cycle
@@ -591,12 +595,12 @@ Lock deferral
 Every lock and every close is queued for the streams in a queue of eleven
 entries. A lock is taken only while the queue has room for it and for its
 close, that is, while the queued entries and the lock and close being written
-number at most nine. A lock decision without that room is deferred: the state
+number at most nine. A lock decision without that room is deferred. The state
 machine waits in CLASSIFY and locks once room is free while a detector is
-still high, or the watchdog or the lock deadline sends it to IGNORE. Each run of deferred lock
-decisions counts ``LOCK_DEFER`` once. No queue entry, and so no ``START``,
-``tlast`` or ``ABORT`` tag, is ever lost to a full queue. With the detector
-timing of the design a deferral cannot occur.
+still high, or the watchdog or the lock deadline sends it to IGNORE. Each run
+of deferred lock decisions counts ``LOCK_DEFER`` once. No queue entry, and so
+no ``START``, ``tlast`` or ``ABORT`` tag, is ever lost to a full queue. With
+the detector timing of the design a deferral cannot occur.
 
 APB4 register port
 ------------------
