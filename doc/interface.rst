@@ -140,7 +140,7 @@ either locks within 6.4 us or is not received, and no fraction of such PPDUs
 is required to lock. It is not received when it reaches the lock deadline
 (``LOCK_LATE``), when nothing detects it (``WATCHDOG``), or when it locks
 inside the deadline but later than 6.4 us (``SIG_FAIL``). All three end in
-IGNORE.
+IGNORE (see Ignored packets).
 
 **Lock deadline.** An OFDM lock time is at most ``LOCK_TIME.DEADLINE`` + 1
 cycles (2048, 6.4 us, at reset) after the decision that began the
@@ -528,10 +528,7 @@ its own level, 19 dB beyond the default margin. The splatter that a
 transmitter at the limit of the 802.11 transmit spectrum mask puts into the leg
 of the subchannel next to it lies below the level of one 20 MHz part of its
 PPDU by the figures below (median of the primary's long-window power over a 1 ms neighbour at -55
-dBm per 20 MHz, ``top-dir-neighbour-wide-160``). The default margin is sized
-from the 80 MHz row, because the difference of two short-window readings
-spreads by about 1.6 dB (one standard deviation) and the level hold must not
-run out within a long neighbour PPDU.
+dBm per 20 MHz, ``top-dir-neighbour-wide-160``).
 
 ============== ==================================== =========================
 neighbour PPDU splatter in the adjacent primary leg beyond the default margin
