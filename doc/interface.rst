@@ -602,963 +602,302 @@ the detector timing of the design a deferral cannot occur.
 APB4 register port
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - width
-     - description
-   * - ``psel``, ``penable``, ``pwrite``
-     - 1 each
-     - APB4 control
-   * - ``paddr``
-     - 12
-     - byte address, bits [1:0] ignored
-   * - ``pwdata``, ``prdata``
-     - 32
-     - write and read data
-   * - ``pstrb``
-     - 4
-     - write byte strobes; a byte whose strobe is 0 keeps its value
-   * - ``pprot``
-     - 3
-     - ignored
-   * - ``pready``
-     - 1
-     - high in every access phase (no wait states) once out of reset, low in
-       reset
-   * - ``pslverr``
-     - 1
-     - high in the access phase of an access to an unmapped address
+=========== === ===== =====================================================================
+port        dir width description
+=========== === ===== =====================================================================
+``psel``    in  1     APB4 select
+``penable`` in  1     APB4 enable
+``pwrite``  in  1     APB4 write
+``paddr``   in  12    byte address, bits [1:0] ignored
+``pwdata``  in  32    write data
+``prdata``  out 32    read data
+``pstrb``   in  4     write byte strobes, a byte whose strobe is 0 keeps its value
+``pprot``   in  3     ignored
+``pready``  out 1     high in every access phase (no wait states) once out of reset, low in
+                      reset
+``pslverr`` out 1     high in the access phase of an access to an unmapped address
+=========== === ===== =====================================================================
 
 A read of an unmapped address returns 0, and a write to one changes nothing.
 Writes to read-only registers are ignored without error. Fields not listed read
 0.
 
-**Shadowing.** Every configuration register (0x100 to 0x1A4) has a program copy,
-which APB reads and writes at the addresses below, and an active copy, which the
-hardware uses and which reads at the same offset plus 0x200 (0x300 to 0x3A4).
-Writing ``CTRL.COMMIT`` requests a swap. The request is checked first: a
-program copy with no active chain (``CHAIN_MASK`` & ((1 << NUM_CHAINS) - 1) = 0),
-an 80 or 160 MHz width with ``BAND`` = 2.4 GHz, or ``PRIMARY`` >= W/20 is refused.
-A refused request sets ``STATUS.REFUSED``, increments ``REFUSED`` and keeps the
-active copy. An accepted request sets ``STATUS.COMMIT_PENDING``. The swap takes
-place in the first cycle in which the state machine is in LISTEN or IGNORE, no
-reception is open on the streams, and the ``tlast`` beat of the last reception
-has entered every stream FIFO. In that cycle every active field takes the value
-of its program copy, ``STATUS.SWAPPED`` is set, ``SWAP`` increments, the state
-machine goes to INIT, and the measurement tree, power windows and histories,
-correlators and every hysteresis state are cleared. Detection stays off for
-``FLUSH`` cycles, and CCA reads busy until the long window refills.
+**Shadowing.** Every configuration register (0x100 to 0x1A4) has a program
+copy, which APB reads and writes at the addresses of the map, and an active
+copy, which the hardware uses. The active copy is read-only at the same offset
+plus 0x200 (0x300 to 0x3A4), with the fields and reset values of the program
+copy. Writing ``CTRL.COMMIT`` requests a swap, and the request is checked
+first. It is refused when the program copy has no active chain
+(``CHAIN_MASK`` & ((1 << NUM_CHAINS) - 1) = 0), an 80 or 160 MHz width with
+``BAND`` = 2.4 GHz, or ``PRIMARY`` >= W/20. A refused request sets
+``STATUS.REFUSED``, increments ``REFUSED`` and keeps the active copy. An
+accepted request sets ``STATUS.COMMIT_PENDING``.
+
+The swap takes place in the first cycle in which the state machine is in
+LISTEN or IGNORE, no reception is open on the streams, and the ``tlast`` beat
+of the last reception has entered every stream FIFO. In that cycle:
+
+- every active field takes the value of its program copy;
+- ``STATUS.SWAPPED`` is set and ``SWAP`` increments;
+- the state machine goes to INIT;
+- the measurement tree, power windows and histories, correlators and every
+  hysteresis state are cleared.
+
+Detection then stays off for ``FLUSH`` cycles, and CCA reads busy until the
+long window refills (see Validity).
 
 Meeting cases on one register or resource:
 
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - outcome
-   * - counter clear and increment in the same cycle
-     - the clear wins and the counter reads 0
-   * - ``COMMIT`` written while a commit is pending
-     - no effect beyond the pending request, one swap follows
-   * - ``COMMIT`` written in the swap cycle
-     - the swap completes and a new request is checked and made pending
-   * - program field written while a commit is pending
-     - the swap copies the program copy as it is in the swap cycle; a write in the swap cycle itself is not copied
-   * - program write that makes a pending request invalid
-     - the request is withdrawn, ``STATUS.REFUSED`` is set and ``REFUSED`` increments
-   * - ``STATUS`` W1C write in the cycle a sticky bit is set again
-     - the bit stays set
-   * - ``ENABLE`` cleared while a commit is pending
-     - the request stays pending; the swap happens after ``ENABLE`` is set again
-   * - ``ENABLE`` cleared in any state
-     - the state machine goes to INIT and waits there, an open reception gets ``rx_end`` with reason disable and an abort ``tlast`` beat, PD busy clears, the RFIC gain is left as it is, and no strobe is issued until ``ENABLE`` is set again, when INIT writes coarse step 0
+=========================================================== =======================================================================
+case                                                        outcome
+=========================================================== =======================================================================
+counter clear and increment in the same cycle               the clear wins and the counter reads 0
+``COMMIT`` written while a commit is pending                no effect beyond the pending request, one swap follows
+``COMMIT`` written in the swap cycle                        the swap completes and a new request is checked and made pending
+program field written while a commit is pending             the swap copies the program copy as it is in the swap cycle. A write in
+                                                            the swap cycle itself is not copied
+program write that makes a pending request invalid          the request is withdrawn, ``STATUS.REFUSED`` is set and ``REFUSED``
+                                                            increments
+``STATUS`` W1C write in the cycle a sticky bit is set again the bit stays set
+``ENABLE`` cleared while a commit is pending                the request stays pending, and the swap happens after ``ENABLE`` is set
+                                                            again
+``ENABLE`` cleared in any state                             the state machine goes to INIT and waits there. An open reception gets
+                                                            ``rx_end`` with reason disable and an abort ``tlast`` beat, and PD busy
+                                                            clears. The RFIC gain is left as it is, and no strobe is issued until
+                                                            ``ENABLE`` is set again, when INIT writes coarse step 0
+=========================================================== =======================================================================
 
 Register map
 ~~~~~~~~~~~~
 
-Access: RO read-only, RW read-write, W1 write 1 to act (reads 0 unless stated),
-W1C write 1 to clear. dB fields are two's complement in 0.25 dB. Cycle counts
-are in ``clk`` cycles (320 per microsecond).
+Access is RO read-only, RW read-write, W1 write 1 to act (reads 0 unless
+stated) or W1C write 1 to clear. dB fields are two's complement in 0.25 dB.
+Cycle counts are in ``clk`` cycles (320 per microsecond). Chains are *n* = 0 to
+3 and subchannels *k* = 0 to 7.
 
-.. list-table::
-   :header-rows: 1
+========== ============== ============== ===== ====== ========== ============================================================
+address    register       field          bits  access reset      description
+========== ============== ============== ===== ====== ========== ============================================================
+0x000      ID             ID             31:0  RO     0x47444645 block identifier
+0x004      VERSION        VERSION        31:0  RO     0x00010000 register map version
+0x008      CTRL           ENABLE         0     RW     0          run the front end, not shadowed
+\                         COMMIT         1     W1     0          request a configuration swap, reads as ``COMMIT_PENDING``
+\                         CNT_CLEAR      2     W1     0          clear every counter
+0x00C      STATUS         COMMIT_PENDING 0     RO     0          a swap request is pending
+\                         REFUSED        1     W1C    0          a commit was refused
+\                         SWAPPED        2     W1C    0          a swap has taken place
+\                         OVF            7:3   W1C    0          stream overflow, bit 3 p20, 4 s20, 5 p40, 6 p80, 7 w160
+0x010      RX_STATUS      STATE          3:0   RO     0          receive state (table below)
+\                         RX_NUM         7:4   RO     0          number of the latest reception
+\                         RX_OPEN        8     RO     0          a reception accepted by ``rx_start`` is open
+\                         SETTLED        9     RO     0          digital gain loop settled
+\                         OFDM_EN        10    RO     0          ``ofdm_en`` output
+\                         DSSS_EN        11    RO     0          ``dsss_en`` output
+\                         PD_BUSY        12    RO     0          preamble-detect CCA
+0x014      TIMESTAMP      TS             23:0  RO     0          timestamp counter
+0x018      CCA_STATUS     PRIMARY        0     RO     1          ``cca_primary_busy``
+\                         SEC20          1     RO     0          ``cca_sec20_busy``
+\                         SEC40          2     RO     0          ``cca_sec40_busy``
+\                         SEC80          3     RO     0          ``cca_sec80_busy``
+\                         ED_BITMAP      15:8  RO     0          ``cca_ed_bitmap``
+0x01C      P20_POWER      P20_DBM        11:0  RO     0          combined primary 20 power, short window, dBm
+0x020 + 4n CHAIN_GAIN[n]  INDEX          6:0   RO     0          gain index of chain *n*
+\                         LNA            9:8   RO     0          LNA state of chain *n*
+\                         THETA          25:16 RO     0          digital gain of chain *n*, dB
+0x030 + 4n CHAIN_POWER[n] ADC_DBFS       11:0  RO     0          ADC short-window power of chain *n*, dBFS
+\                         P20_DBFS       27:16 RO     0          measurement primary 20 short-window power of chain *n*, dBFS
+0x040 + 4k ED_POWER[k]    ED_DBM         11:0  RO     0          long-window combined power of subchannel *k*, dBm
+0x200 + 4i COUNTER[i]     COUNT          31:0  RO     0          32-bit saturating counter *i*, *i* = 0 to 36 (table below)
+========== ============== ============== ===== ====== ========== ============================================================
 
-   * - address
-     - name
-     - field
-     - bits
-     - access
-     - reset
-     - description
-   * - 0x000
-     - ID
-     - ID
-     - 31:0
-     - RO
-     - 0x47444645
-     - block identifier
-   * - 0x004
-     - VERSION
-     - VERSION
-     - 31:0
-     - RO
-     - 0x00010000
-     - register map version
-   * - 0x008
-     - CTRL
-     - ENABLE
-     - 0
-     - RW
-     - 0
-     - run the front end; not shadowed
-   * -
-     -
-     - COMMIT
-     - 1
-     - W1
-     - 0
-     - request a configuration swap; reads as ``COMMIT_PENDING``
-   * -
-     -
-     - CNT_CLEAR
-     - 2
-     - W1
-     - 0
-     - clear every counter
-   * - 0x00C
-     - STATUS
-     - COMMIT_PENDING
-     - 0
-     - RO
-     - 0
-     - a swap request is pending
-   * -
-     -
-     - REFUSED
-     - 1
-     - W1C
-     - 0
-     - a commit was refused
-   * -
-     -
-     - SWAPPED
-     - 2
-     - W1C
-     - 0
-     - a swap has taken place
-   * -
-     -
-     - OVF
-     - 7:3
-     - W1C
-     - 0
-     - stream overflow, bit 3 p20, 4 s20, 5 p40, 6 p80, 7 w160
-   * - 0x010
-     - RX_STATUS
-     - STATE
-     - 3:0
-     - RO
-     - 0
-     - receive state (table below)
-   * -
-     -
-     - RX_NUM
-     - 7:4
-     - RO
-     - 0
-     - number of the latest reception
-   * -
-     -
-     - RX_OPEN
-     - 8
-     - RO
-     - 0
-     - a reception accepted by ``rx_start`` is open
-   * -
-     -
-     - SETTLED
-     - 9
-     - RO
-     - 0
-     - digital gain loop settled
-   * -
-     -
-     - OFDM_EN
-     - 10
-     - RO
-     - 0
-     - ``ofdm_en`` output
-   * -
-     -
-     - DSSS_EN
-     - 11
-     - RO
-     - 0
-     - ``dsss_en`` output
-   * -
-     -
-     - PD_BUSY
-     - 12
-     - RO
-     - 0
-     - preamble-detect CCA
-   * - 0x014
-     - TIMESTAMP
-     - TS
-     - 23:0
-     - RO
-     - 0
-     - timestamp counter
-   * - 0x018
-     - CCA_STATUS
-     - PRIMARY
-     - 0
-     - RO
-     - 1
-     - ``cca_primary_busy``
-   * -
-     -
-     - SEC20, SEC40, SEC80
-     - 3:1
-     - RO
-     - 0
-     - secondary busy outputs
-   * -
-     -
-     - ED_BITMAP
-     - 15:8
-     - RO
-     - 0
-     - ``cca_ed_bitmap``
-   * - 0x01C
-     - P20_POWER
-     - P20_DBM
-     - 11:0
-     - RO
-     - 0
-     - combined primary 20 power, short window, dBm
-   * - 0x020 + 4n
-     - CHAIN_GAIN[n]
-     - INDEX
-     - 6:0
-     - RO
-     - 0
-     - gain index of chain *n*
-   * -
-     -
-     - LNA
-     - 9:8
-     - RO
-     - 0
-     - LNA state of chain *n*
-   * -
-     -
-     - THETA
-     - 25:16
-     - RO
-     - 0
-     - digital gain of chain *n*, dB
-   * - 0x030 + 4n
-     - CHAIN_POWER[n]
-     - ADC_DBFS
-     - 11:0
-     - RO
-     - 0
-     - ADC short-window power of chain *n*, dBFS
-   * -
-     -
-     - P20_DBFS
-     - 27:16
-     - RO
-     - 0
-     - measurement primary 20 short-window power of chain *n*, dBFS
-   * - 0x040 + 4k
-     - ED_POWER[k]
-     - ED_DBM
-     - 11:0
-     - RO
-     - 0
-     - long-window combined power of subchannel *k*, dBm
-   * - 0x100
-     - MODE
-     - CHAIN_MASK
-     - 3:0
-     - RW
-     - 0xF
-     - active chains
-   * -
-     -
-     - BW
-     - 5:4
-     - RW
-     - 0
-     - operating width: 0 20, 1 40, 2 80, 3 160 MHz
-   * -
-     -
-     - BAND
-     - 6
-     - RW
-     - 0
-     - 0 2.4 GHz, 1 5 GHz
-   * -
-     -
-     - PRIMARY
-     - 10:8
-     - RW
-     - 0
-     - primary subchannel index
-   * -
-     -
-     - DSSS_EN
-     - 11
-     - RW
-     - 1
-     - DSSS detection (2.4 GHz only)
-   * -
-     -
-     - RIFS_EN
-     - 12
-     - RW
-     - 0
-     - RIFS handling
-   * -
-     -
-     - TRACK_EN
-     - 13
-     - RW
-     - 0
-     - digital gain keeps tracking after settled
-   * -
-     -
-     - COLOR_EN
-     - 14
-     - RW
-     - 0
-     - check the HE BSS color
-   * -
-     -
-     - OBSS_EN
-     - 15
-     - RW
-     - 0
-     - OBSS-PD early termination
-   * -
-     -
-     - BSS_COLOR
-     - 21:16
-     - RW
-     - 0
-     - own BSS color
-   * - 0x104
-     - ADC
-     - DC_EN
-     - 0
-     - RW
-     - 1
-     - DC-offset loop on
-   * -
-     -
-     - DC_ACQ
-     - 1
-     - RW
-     - 1
-     - DC acquisition after every settle (with DC_EN)
-   * -
-     -
-     - DC_SHIFT
-     - 7:4
-     - RW
-     - 10
-     - DC loop time constant 2^DC_SHIFT cycles
-   * -
-     -
-     - CLIP_WIN
-     - 15:8
-     - RW
-     - 32
-     - clip window, cycles (1 to 255)
-   * -
-     -
-     - SAT_THRESH
-     - 23:16
-     - RW
-     - 4
-     - saturation when the clips in the window reach this count
-   * - 0x108
-     - RFIC
-     - SETTLE
-     - 9:0
-     - RW
-     - 64
-     - gain settle count, cycles
-   * - 0x10C
-     - LNA_GAIN
-     - G0, G1, G2, G3
-     - 31:0
-     - RW
-     - 0x2D1E0F00
-     - LNA gain of states 0 to 3 in whole dB, state *s* in bits [8s+7:8s]
-   * - 0x110 + 4s
-     - STEP[s]
-     - INDEX
-     - 6:0
-     - RW
-     - 30, 15, 0, 0
-     - gain index of coarse step *s*
-   * -
-     -
-     - LNA
-     - 9:8
-     - RW
-     - 3, 2, 1, 0
-     - LNA state of coarse step *s*
-   * - 0x120 + 4n
-     - CAL[n]
-     - CAL
-     - 11:0
-     - RW
-     - 104
-     - antenna calibration of chain *n*, dB
-   * - 0x130
-     - WINDOW
-     - SHORT_WIN
-     - 5:0
-     - RW
-     - 16
-     - short window in 20 Msps samples (4 to 32)
-   * -
-     -
-     - LONG_WIN
-     - 13:8
-     - RW
-     - 40
-     - long window in 0.1 us blocks (8 to 63)
-   * - 0x134
-     - DETECT
-     - DET_THRESH
-     - 11:0
-     - RW
-     - -340
-     - absolute detect threshold, dBm
-   * -
-     -
-     - RISE_THRESH
-     - 27:16
-     - RW
-     - 24
-     - relative rise threshold, dB
-   * -
-     -
-     - RISE_ONE
-     - 31:28
-     - RW
-     - 8
-     - added to ``RISE_THRESH`` with one active chain, 0.25 dB (unsigned)
-   * - 0x138
-     - LOSS
-     - LOSS_THRESH
-     - 11:0
-     - RW
-     - -360
-     - loss threshold, dBm
-   * -
-     -
-     - LOSS_HOLD
-     - 31:16
-     - RW
-     - 1280
-     - loss hold time, cycles
-   * - 0x13C
-     - NEIGHBOR
-     - NBR_MARGIN
-     - 11:0
-     - RW
-     - 64
-     - neighbour guard margin, dB (see Neighbour guard)
-   * - 0x140
-     - TARGET
-     - TA
-     - 11:0
-     - RW
-     - -60
-     - ADC target, dBFS
-   * -
-     -
-     - TD
-     - 27:16
-     - RW
-     - -60
-     - digital target at the primary 20 leg, dBFS
-   * - 0x144
-     - LOOP
-     - N
-     - 5:0
-     - RW
-     - 16
-     - consecutive samples within DEV to settle
-   * -
-     -
-     - DEV
-     - 15:8
-     - RW
-     - 6
-     - deviation D, dB
-   * -
-     -
-     - LARGE
-     - 19:16
-     - RW
-     - 1
-     - large step 2^-LARGE
-   * -
-     -
-     - SMALL
-     - 23:20
-     - RW
-     - 4
-     - small step 2^-SMALL
-   * - 0x148
-     - OFDM
-     - WIN
-     - 5:0
-     - RW
-     - 16
-     - delay-and-correlate window W, samples
-   * -
-     -
-     - PLATEAU
-     - 13:8
-     - RW
-     - 8
-     - plateau length M, samples
-   * -
-     -
-     - PEAKS
-     - 19:16
-     - RW
-     - 1
-     - template peaks K at 16-sample spacing
-   * -
-     -
-     - THRESH
-     - 31:24
-     - RW
-     - 64
-     - plateau threshold: abs(C)^2 >= THRESH/256 x P1 x P2
-   * - 0x14C
-     - OFDM_X
-     - XTHRESH
-     - 7:0
-     - RW
-     - 64
-     - template peak threshold: abs(X)^2 >= XTHRESH/256 x E_t x P_16
-   * -
-     -
-     - THRESH_ONE
-     - 15:8
-     - RW
-     - 128
-     - plateau threshold in place of ``OFDM.THRESH`` with one active chain
-   * - 0x150 + 4r
-     - TEMPLATE[r]
-     - TAP
-     - 31:0
-     - RW
-     - 0xF7CF0A22, 0x0ACFF705, 0x7FFCA022, 0xA0FC7F50
-     - template taps 4r to 4r+3, tap *t* in bits [8t+7:8t] as {Q[3:0], I[3:0]}
-   * - 0x160
-     - DSSS
-     - THRESH
-     - 7:0
-     - RW
-     - 48
-     - peak bin over mean: peak >= THRESH/16 x mean
-   * -
-     -
-     - SYMS
-     - 11:8
-     - RW
-     - 4
-     - consecutive symbols K
-   * - 0x164
-     - WATCHDOG
-     - WDOG
-     - 19:0
-     - RW
-     - 7680
-     - watchdog between LISTEN and lock, cycles
-   * - 0x168
-     - SIG_TIMEOUT
-     - SIG_TO
-     - 19:0
-     - RW
-     - 10240
-     - SIG report timeout from lock, cycles
-   * - 0x16C
-     - SFD_TIMEOUT
-     - SFD_TO
-     - 19:0
-     - RW
-     - 51200
-     - DSSS SFD report timeout from lock, cycles
-   * - 0x170
-     - HDR_TIMEOUT
-     - HDR_TO
-     - 19:0
-     - RW
-     - 20480
-     - DSSS header report timeout from SFD, cycles
-   * - 0x174
-     - IGNORE_MAX
-     - IGN_MAX
-     - 23:0
-     - RW
-     - 1760000
-     - longest stay in IGNORE, cycles
-   * - 0x178
-     - RIFS
-     - RANGE
-     - 11:0
-     - RW
-     - 40
-     - RIFS power range, dB
-   * -
-     -
-     - WAIT
-     - 27:16
-     - RW
-     - 640
-     - RIFS gain hold, cycles
-   * - 0x17C
-     - FLUSH
-     - FLUSH
-     - 15:0
-     - RW
-     - 2560
-     - detection off after a swap or enable, cycles
-   * - 0x180
-     - DECODE
-     - DECODE_MAX
-     - 15:0
-     - RW
-     - 1280
-     - longest report latency after a field leaves the streams, cycles
-   * - 0x184
-     - CCA_ED
-     - ED_THRESH
-     - 11:0
-     - RW
-     - -248
-     - ED threshold, dBm
-   * -
-     -
-     - HYST
-     - 23:16
-     - RW
-     - 12
-     - hysteresis, dB (unsigned)
-   * - 0x188
-     - CCA_SEC
-     - S20_THRESH
-     - 11:0
-     - RW
-     - -248
-     - secondary 20 threshold, dBm
-   * -
-     -
-     - S40_THRESH
-     - 27:16
-     - RW
-     - -236
-     - secondary 40 threshold, dBm
-   * - 0x18C
-     - CCA_SEC80
-     - S80_THRESH
-     - 11:0
-     - RW
-     - -224
-     - secondary 80 threshold, dBm
-   * - 0x190
-     - OBSS_PD
-     - OBSS_THRESH
-     - 11:0
-     - RW
-     - -328
-     - OBSS-PD threshold, dBm
-   * - 0x194
-     - GUARD
-     - NBR_HOLD
-     - 4:0
-     - RW
-     - 24
-     - neighbour level hold, short updates (0 to 31)
-   * -
-     -
-     - NBR_QUIET
-     - 12:8
-     - RW
-     - 8
-     - updates within the margin that end a neighbour IGNORE (0 to ``NBR_HOLD``, a larger value acts as ``NBR_HOLD``)
-   * -
-     -
-     - ONSET_WAIT
-     - 18:16
-     - RW
-     - 4
-     - onset updates a relative rise waits out (0 to 7, 0 turns the onset rule off)
-   * -
-     -
-     - RISE_WAIT
-     - 30:24
-     - RW
-     - 82
-     - updates a relative rise waits after a gain write, settle or DC load (82 to 127, a smaller value acts as 82)
-   * - 0x198
-     - MARGIN
-     - ONSET_DROP
-     - 7:0
-     - RW
-     - 44
-     - onset level below ``NBR_MARGIN``, dB (unsigned, 0 to 63.75)
-   * -
-     -
-     - IGN_DROP
-     - 15:8
-     - RW
-     - 80
-     - IGNORE loss level below the packet reference, dB (unsigned, 0 to 63.75)
-   * -
-     -
-     - CAP_MARGIN
-     - 23:16
-     - RW
-     - 24
-     - IGNORE capture level above the capture reference, dB (unsigned, 0 to 63.75)
-   * - 0x19C
-     - LOCK_TIME
-     - DEADLINE
-     - 11:0
-     - RW
-     - 2047
-     - OFDM lock deadline less one, cycles (0 to 4095)
-   * -
-     -
-     - HIST_WAIT
-     - 23:16
-     - RW
-     - 255
-     - relock history wait less one, cycles (64 to 255, see below)
-   * - 0x1A0
-     - DC_ACQ_LEN
-     - LOG2
-     - 3:0
-     - RW
-     - 8
-     - DC acquisition of 2^LOG2 samples (8 to 10, a smaller value acts as 8 and a larger one as 10)
-   * - 0x1A4
-     - SAMPLES
-     - FINE_WAIT
-     - 4:0
-     - RW
-     - 16
-     - short updates after a detect before the fine measurement (0 to 31)
-   * -
-     -
-     - RIFS_WIN
-     - 12:8
-     - RW
-     - 28
-     - short updates after ``RIFS.WAIT`` in which a RIFS packet is matched (1 to 31, 0 acts as 1)
-   * -
-     -
-     - TMPL_MISS
-     - 20:16
-     - RW
-     - 4
-     - tainted samples a 16-sample OFDM template window may hold and still be evaluated (0 to 16, a larger value acts as 16)
-   * - 0x300 to 0x3A4
-     - ACTIVE
-     - as 0x100 to 0x1A4
-     -
-     - RO
-     - as above
-     - active copy of each configuration register
-   * - 0x200 + 4i
-     - COUNTER[i]
-     - COUNT
-     - 31:0
-     - RO
-     - 0
-     - 32-bit saturating counter *i* (table below)
+Every field of the configuration registers is RW and shadowed.
 
-Default gains follow the four coarse steps aimed at -70, -40, -10 and +5 dBm:
-rho = 75, 45, 15 and 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS. The
-default neighbour margin of 16 dB lies 19 dB inside the 35 dB rejection of the
-measurement legs and 5.5 dB inside the splatter that an 80 MHz transmitter at
-the transmit spectrum mask puts into the adjacent subchannel (see Neighbour
-guard).
+========== =========== =========== ===== ============ ================================================================
+address    register    field       bits  reset        description
+========== =========== =========== ===== ============ ================================================================
+0x100      MODE        CHAIN_MASK  3:0   0xF          active chains
+\                      BW          5:4   0            operating width: 0 20, 1 40, 2 80, 3 160 MHz
+\                      BAND        6     0            0 2.4 GHz, 1 5 GHz
+\                      PRIMARY     10:8  0            primary subchannel index
+\                      DSSS_EN     11    1            DSSS detection (2.4 GHz only)
+\                      RIFS_EN     12    0            RIFS handling
+\                      TRACK_EN    13    0            digital gain keeps tracking after settled
+\                      COLOR_EN    14    0            check the HE BSS color
+\                      OBSS_EN     15    0            OBSS-PD early termination
+\                      BSS_COLOR   21:16 0            own BSS color
+0x104      ADC         DC_EN       0     1            DC-offset loop on
+\                      DC_ACQ      1     1            DC acquisition after every settle (with DC_EN)
+\                      DC_SHIFT    7:4   10           DC loop time constant 2^DC_SHIFT cycles
+\                      CLIP_WIN    15:8  32           clip window, cycles (1 to 255)
+\                      SAT_THRESH  23:16 4            saturation when the clips in the window reach this count
+0x108      RFIC        SETTLE      9:0   64           gain settle count, cycles
+0x10C      LNA_GAIN    G0          7:0   0            LNA gain of state 0, whole dB
+\                      G1          15:8  15           LNA gain of state 1, whole dB
+\                      G2          23:16 30           LNA gain of state 2, whole dB
+\                      G3          31:24 45           LNA gain of state 3, whole dB
+0x110 + 4s STEP[s]     INDEX       6:0   30, 15, 0, 0 gain index of coarse step *s*, *s* = 0 to 3
+\                      LNA         9:8   3, 2, 1, 0   LNA state of coarse step *s*
+0x120 + 4n CAL[n]      CAL         11:0  104          antenna calibration of chain *n*, dB
+0x130      WINDOW      SHORT_WIN   5:0   16           short window in 20 Msps samples (4 to 32)
+\                      LONG_WIN    13:8  40           long window in 0.1 us blocks (8 to 63)
+0x134      DETECT      DET_THRESH  11:0  -340         absolute detect threshold, dBm
+\                      RISE_THRESH 27:16 24           relative rise threshold, dB
+\                      RISE_ONE    31:28 8            added to ``RISE_THRESH`` with one active chain, 0.25 dB
+                                                      (unsigned)
+0x138      LOSS        LOSS_THRESH 11:0  -360         loss threshold, dBm
+\                      LOSS_HOLD   31:16 1280         loss hold time, cycles
+0x13C      NEIGHBOR    NBR_MARGIN  11:0  64           neighbour guard margin, dB (see Neighbour guard)
+0x140      TARGET      TA          11:0  -60          ADC target, dBFS
+\                      TD          27:16 -60          digital target at the primary 20 leg, dBFS
+0x144      LOOP        N           5:0   16           consecutive samples within DEV to settle
+\                      DEV         15:8  6            deviation D, dB
+\                      LARGE       19:16 1            large step 2^-LARGE
+\                      SMALL       23:20 4            small step 2^-SMALL
+0x148      OFDM        WIN         5:0   16           delay-and-correlate window W, samples
+\                      PLATEAU     13:8  8            plateau length M, samples
+\                      PEAKS       19:16 1            template peaks K at 16-sample spacing
+\                      THRESH      31:24 64           plateau threshold: abs(C)^2 >= THRESH/256 x P1 x P2
+0x14C      OFDM_X      XTHRESH     7:0   64           template peak threshold: abs(X)^2 >= XTHRESH/256 x E_t x P_16
+\                      THRESH_ONE  15:8  128          plateau threshold in place of ``OFDM.THRESH`` with one active
+                                                      chain
+0x150      TEMPLATE[0] TAP         31:0  0xF7CF0A22   template taps 0 to 3. In TEMPLATE[r] tap 4r + *t* is in bits
+                                                      [8t+7:8t] as {Q[3:0], I[3:0]}
+0x154      TEMPLATE[1] TAP         31:0  0x0ACFF705   template taps 4 to 7
+0x158      TEMPLATE[2] TAP         31:0  0x7FFCA022   template taps 8 to 11
+0x15C      TEMPLATE[3] TAP         31:0  0xA0FC7F50   template taps 12 to 15
+0x160      DSSS        THRESH      7:0   48           peak bin over mean: peak >= THRESH/16 x mean
+\                      SYMS        11:8  4            consecutive symbols K
+0x164      WATCHDOG    WDOG        19:0  7680         watchdog between LISTEN and lock, cycles
+0x168      SIG_TIMEOUT SIG_TO      19:0  10240        SIG report timeout from lock, cycles
+0x16C      SFD_TIMEOUT SFD_TO      19:0  51200        DSSS SFD report timeout from lock, cycles
+0x170      HDR_TIMEOUT HDR_TO      19:0  20480        DSSS header report timeout from SFD, cycles
+0x174      IGNORE_MAX  IGN_MAX     23:0  1760000      longest stay in IGNORE, cycles
+0x178      RIFS        RANGE       11:0  40           RIFS power range, dB
+\                      WAIT        27:16 640          RIFS gain hold, cycles
+0x17C      FLUSH       FLUSH       15:0  2560         detection off after a swap or enable, cycles
+0x180      DECODE      DECODE_MAX  15:0  1280         longest report latency after a field leaves the streams, cycles
+0x184      CCA_ED      ED_THRESH   11:0  -248         ED threshold, dBm
+\                      HYST        23:16 12           hysteresis, dB (unsigned)
+0x188      CCA_SEC     S20_THRESH  11:0  -248         secondary 20 threshold, dBm
+\                      S40_THRESH  27:16 -236         secondary 40 threshold, dBm
+0x18C      CCA_SEC80   S80_THRESH  11:0  -224         secondary 80 threshold, dBm
+0x190      OBSS_PD     OBSS_THRESH 11:0  -328         OBSS-PD threshold, dBm
+0x194      GUARD       NBR_HOLD    4:0   24           neighbour level hold, short updates (0 to 31)
+\                      NBR_QUIET   12:8  8            updates within the margin that end a neighbour IGNORE (0 to
+                                                      ``NBR_HOLD``, a larger value acts as ``NBR_HOLD``)
+\                      ONSET_WAIT  18:16 4            onset updates a relative rise waits out (0 to 7, 0 turns the
+                                                      onset rule off)
+\                      RISE_WAIT   30:24 82           updates a relative rise waits after a gain write, settle or DC
+                                                      load (82 to 127, a smaller value acts as 82)
+0x198      MARGIN      ONSET_DROP  7:0   44           onset level below ``NBR_MARGIN``, dB (unsigned, 0 to 63.75)
+\                      IGN_DROP    15:8  80           IGNORE loss level below the packet reference, dB (unsigned, 0 to
+                                                      63.75)
+\                      CAP_MARGIN  23:16 24           IGNORE capture level above the capture reference, dB (unsigned,
+                                                      0 to 63.75)
+0x19C      LOCK_TIME   DEADLINE    11:0  2047         OFDM lock deadline less one, cycles (0 to 4095)
+\                      HIST_WAIT   23:16 255          relock history wait less one, cycles (64 to 255, see below)
+0x1A0      DC_ACQ_LEN  LOG2        3:0   8            DC acquisition of 2^LOG2 samples (8 to 10, a smaller value acts
+                                                      as 8 and a larger one as 10)
+0x1A4      SAMPLES     FINE_WAIT   4:0   16           short updates after a detect before the fine measurement (0 to
+                                                      31)
+\                      RIFS_WIN    12:8  28           short updates after ``RIFS.WAIT`` in which a RIFS packet is
+                                                      matched (1 to 31, 0 acts as 1)
+\                      TMPL_MISS   20:16 4            tainted samples a 16-sample OFDM template window may hold and
+                                                      still be evaluated (0 to 16, a larger value acts as 16)
+========== =========== =========== ===== ============ ================================================================
 
-Fields of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES are used as
-written over the range given in the map, and a value outside that range acts
-as stated there. ``RISE_WAIT`` stops at 82 because the rise reference is 80
-updates old and two more updates leave the power unit with windows of the old
-gain after a write, so a shorter wait compares against the old gain. The
-history read of a relock answers within 59 cycles, so a ``HIST_WAIT`` below 64
-is taken as written but drops relocks that are merely slow. ``FINE_WAIT``
-should be at least ``SHORT_WIN``, so that the fine window holds only samples
-of the packet.
+The reset coarse steps aim at -70, -40, -10 and +5 dBm: rho = 75, 45, 15 and
+0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS.
 
-These times stay fixed, and the reason is given with each:
+Fields of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES are used as written
+over the range given in the map, and a value outside that range acts as stated
+there. Three ranges need a word:
 
-.. list-table::
-   :header-rows: 1
+- ``RISE_WAIT`` stops at 82 because the rise reference is 80 updates old and
+  two more updates leave the power unit with windows of the old gain after a
+  write, so a shorter wait would compare against the old gain.
+- The history read of a relock answers within 59 cycles, so a ``HIST_WAIT``
+  below 64 is taken as written but drops relocks that are merely slow.
+- ``FINE_WAIT`` should be at least ``SHORT_WIN``, so that the fine window holds
+  only samples of the packet.
 
-   * - value
-     - reason
-   * - relock on-time limit, ``field_end`` + L + 960
-     - no time is compared, a relock is late when its gain cannot reach the first LTF beat (see Demodulator feedback port)
-   * - 4 us of the rise reference and of the relock history
-     - depth of the power-unit histories, fixed by their memories; the rise wait minimum follows from it
-   * - updates skipped up to 27 cycles after a gain write or settle and for ``SHORT_WIN`` + 15 updates after a DC load
-     - pipeline latencies of the power unit, not choices
-   * - L-SIG end 20 us and LTF 4 us after the STF
-     - preamble timing of IEEE 802.11
+These times are not registers:
 
-A relative rise is raised when the chain-combined primary short-window power
-exceeds its value 4 us earlier by at least ``RISE_THRESH``, or by at least
-``RISE_THRESH`` + ``RISE_ONE`` when exactly one chain is active. A one-chain
-window holds 16 samples at the reset ``SHORT_WIN``, so on noise the
-difference of two readings spreads by about 1.5 dB (one standard deviation),
-against 1.1 dB with two chains. The reset margin of 2 dB puts the one-chain
-threshold at 8 dB, about 5 standard deviations, where two chains have 6 dB
-at 5.4. With two or more active chains ``RISE_ONE`` has no effect.
+===================================================== ====================================================================
+value                                                 reason
+===================================================== ====================================================================
+relock on-time limit, ``field_end`` + L + 960         no time is compared (see Demodulator feedback port)
+4 us of the rise reference and of the relock history  depth of the power-unit histories, fixed by their memories. The rise
+                                                      wait minimum follows from it
+updates skipped after a gain write, settle or DC load up to 27 cycles after a gain write or settle and ``SHORT_WIN`` + 15
+                                                      updates after a DC load, the pipeline latencies of the power unit
+L-SIG end 20 us and LTF 4 us after the STF            preamble timing of IEEE 802.11
+===================================================== ====================================================================
 
-The OFDM plateau test compares the correlation of the active chains, summed
-over the window, with ``OFDM.THRESH``/256 of the product of the two summed
-powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes the place
-of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms exceeds
-a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the 16
-terms of one chain pass the reset 0.25 for a run of plateau samples now and
-then, while 32 and more do not. The reset 128 (0.5) keeps the one-chain
-noise rate below that of two chains at 0.25, and an L-STF at 10 dB SNR
-(squared correlation 0.83) still passes.
+**Relative rise.** A relative rise is raised when the chain-combined primary
+short-window power exceeds its value 4 us earlier by at least ``RISE_THRESH``,
+or by at least ``RISE_THRESH`` + ``RISE_ONE`` when exactly one chain is active
+(8 dB against 6 dB at reset). One chain needs the higher threshold because
+the difference of its readings spreads more on noise (about 1.5 dB, one
+standard deviation, against 1.1 dB with two chains).
 
-.. list-table:: Receive states (``RX_STATUS.STATE``)
-   :header-rows: 1
+**OFDM plateau.** The plateau test compares the correlation of the active
+chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
+two summed powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes
+the place of ``OFDM.THRESH``, because the 16 terms of one chain pass 0.25 on
+noise now and then. The reset 128 (0.5) keeps the one-chain noise rate below
+that of two chains at 0.25 and still passes an L-STF at 10 dB SNR (squared
+correlation 0.83).
 
-   * - code
-     - state
-   * - 0
-     - INIT
-   * - 1
-     - SETTLE
-   * - 2
-     - LISTEN
-   * - 3
-     - COARSE
-   * - 4
-     - FINE
-   * - 5
-     - CLASSIFY
-   * - 6
-     - OFDM_SIG
-   * - 7
-     - RX_HOLD
-   * - 8
-     - DSSS_SFD
-   * - 9
-     - DSSS_HDR
-   * - 10
-     - RIFS
-   * - 11
-     - IGNORE
+.. table:: Receive states (``RX_STATUS.STATE``)
 
-.. list-table:: Counters
-   :header-rows: 1
+   ==== ========
+   code state
+   ==== ========
+   0    INIT
+   1    SETTLE
+   2    LISTEN
+   3    COARSE
+   4    FINE
+   5    CLASSIFY
+   6    OFDM_SIG
+   7    RX_HOLD
+   8    DSSS_SFD
+   9    DSSS_HDR
+   10   RIFS
+   11   IGNORE
+   ==== ========
 
-   * - i
-     - name
-     - increments on
-   * - 0
-     - SAT
-     - rising edge of the saturation event
-   * - 1
-     - DETECT
-     - rising edge of the absolute detect event
-   * - 2
-     - RISE
-     - rising edge of the relative rise event
-   * - 3
-     - LOSS
-     - rising edge of the loss event
-   * - 4
-     - LEGACY
-     - rx_start of a legacy OFDM PPDU
-   * - 5
-     - HT
-     - rx_start of an HT PPDU
-   * - 6
-     - VHT
-     - a VHT-SIG-A accepted
-   * - 7
-     - HE
-     - an HE-SIG-A accepted
-   * - 8
-     - DSSS
-     - rx_start of a DSSS PPDU
-   * - 9
-     - DSSS_5G
-     - a DSSS detection in 5 GHz, once per entry to IGNORE
-   * - 10
-     - WATCHDOG
-     - a watchdog expiry
-   * - 11
-     - SIG_FAIL
-     - a SIG report with ok = 0
-   * - 12
-     - TIMEOUT
-     - a SIG, SFD or header timeout
-   * - 13
-     - OBSS
-     - an OBSS-PD early termination
-   * - 14
-     - STALE
-     - a dropped feedback report
-   * - 15
-     - LATE_RELOCK
-     - a relock report after its on-time limit, or a dropped relock
-   * - 16
-     - SAT_STEP3
-     - saturation still present at coarse step 3
-   * - 17
-     - RX_START
-     - ``rx_start``
-   * - 18
-     - RX_ABORT
-     - ``rx_end`` with a reason other than end
-   * - 19
-     - RIFS
-     - a RIFS packet taken straight to FINE
-   * - 20 to 24
-     - OVF
-     - a dropped beat on p20, s20, p40, p80, w160
-   * - 25 to 28
-     - CLIP
-     - a clipped sample on chain 0 to 3
-   * - 29 to 32
-     - ADC_INVALID
-     - a cycle with ``adc_valid`` low on chain 0 to 3
-   * - 33
-     - REFUSED
-     - a refused commit
-   * - 34
-     - SWAP
-     - a configuration swap
-   * - 35
-     - LOCK_DEFER
-     - a run of lock decisions deferred for lack of event queue room
-   * - 36
-     - LOCK_LATE
-     - an OFDM acquisition given up at the lock deadline
+.. table:: Counters
+
+   ======== =========== =============================================================
+   i        name        increments on
+   ======== =========== =============================================================
+   0        SAT         rising edge of the saturation event
+   1        DETECT      rising edge of the absolute detect event
+   2        RISE        rising edge of the relative rise event
+   3        LOSS        rising edge of the loss event
+   4        LEGACY      rx_start of a legacy OFDM PPDU
+   5        HT          rx_start of an HT PPDU
+   6        VHT         a VHT-SIG-A accepted
+   7        HE          an HE-SIG-A accepted
+   8        DSSS        rx_start of a DSSS PPDU
+   9        DSSS_5G     a DSSS detection in 5 GHz, once per entry to IGNORE
+   10       WATCHDOG    a watchdog expiry
+   11       SIG_FAIL    a SIG report with ok = 0
+   12       TIMEOUT     a SIG, SFD or header timeout
+   13       OBSS        an OBSS-PD early termination
+   14       STALE       a dropped feedback report
+   15       LATE_RELOCK a relock report after its on-time limit, or a dropped relock
+   16       SAT_STEP3   saturation still present at coarse step 3
+   17       RX_START    ``rx_start``
+   18       RX_ABORT    ``rx_end`` with a reason other than end
+   19       RIFS        a RIFS packet taken straight to FINE
+   20 to 24 OVF         a dropped beat on p20, s20, p40, p80, w160
+   25 to 28 CLIP        a clipped sample on chain 0 to 3
+   29 to 32 ADC_INVALID a cycle with ``adc_valid`` low on chain 0 to 3
+   33       REFUSED     a refused commit
+   34       SWAP        a configuration swap
+   35       LOCK_DEFER  a run of lock decisions deferred for lack of event queue room
+   36       LOCK_LATE   an OFDM acquisition given up at the lock deadline
+   ======== =========== =============================================================
