@@ -22,29 +22,26 @@ on the third such edge, so cycle 3 is the first cycle after reset. Reset
 returns every register to its reset value, every counter and the timestamp
 counter to 0 and the receive state machine to INIT.
 
-======================== ====================================== ====================================================
-port                     while reset is asserted, to the end of from cycle 3
-                         cycle 2
-======================== ====================================== ====================================================
-ADC input                ignored                                the sample of cycle 3 is taken with timestamp 0
-output streams           ``tvalid`` low, ``tready`` ignored     ``tready`` is sampled. No beat is offered before
-                                                                ``CTRL.ENABLE`` is set
-feedback port            ignored                                a report is taken (and dropped as stale, because no
-                                                                reception is open)
-RFIC gain port           ``rfic_gain_strobe`` low,              driven. No strobe comes before ``CTRL.ENABLE`` is
-                         ``rfic_gain_index`` and                set
-                         ``rfic_lna_state`` 0
-MAC outputs              ``rx_start`` and ``rx_end`` low,       driven. No ``rx_start`` comes before ``CTRL.ENABLE``
-                         ``rx_end_reason`` 0,                   is set
-                         ``cca_primary_busy`` 1,
-                         ``cca_ed_bitmap`` 0, secondary busy
-                         outputs 0
-``ofdm_en``, ``dsss_en`` low                                    driven
-APB4                     ``pready`` and ``pslverr`` low, so no  an access phase in cycle 3 completes there with no
-                         transfer completes                     wait state. A write takes effect at the end of the
-                                                                cycle and a read returns the value of the cycle
-                                                                (``TIMESTAMP`` reads 0)
-======================== ====================================== ====================================================
+======================== ============================================ ====================================================
+port                     in reset and to the end of cycle 2           from cycle 3
+======================== ============================================ ====================================================
+ADC input                ignored                                      the sample of cycle 3 is taken with timestamp 0
+output streams           ``tvalid`` low, ``tready`` ignored           ``tready`` is sampled. No beat is offered before
+                                                                      ``CTRL.ENABLE`` is set
+feedback port            ignored                                      a report is taken (and dropped as stale, because no
+                                                                      reception is open)
+RFIC gain port           ``rfic_gain_strobe`` low,                    driven. No strobe comes before ``CTRL.ENABLE`` is
+                         ``rfic_gain_index`` and ``rfic_lna_state`` 0 set
+MAC outputs              ``rx_start`` and ``rx_end`` low,             driven. No ``rx_start`` comes before ``CTRL.ENABLE``
+                         ``rx_end_reason`` 0, ``cca_primary_busy`` 1, is set
+                         ``cca_ed_bitmap`` 0, secondary busy outputs
+                         0
+``ofdm_en``, ``dsss_en`` low                                          driven
+APB4                     ``pready`` and ``pslverr`` low, so no        an access phase in cycle 3 completes there with no
+                         transfer completes                           wait state. A write takes effect at the end of the
+                                                                      cycle and a read returns the value of the cycle
+                                                                      (``TIMESTAMP`` reads 0)
+======================== ============================================ ====================================================
 
 ``CTRL.ENABLE`` resets to 0, so the front end stays idle until software sets it.
 
@@ -197,27 +194,25 @@ Output streams
 
 There are five AXI4-Stream masters with the same signals:
 
-======== =============================================== ========= =====================
-stream   leg                                             beat rate beat spacing (cycles)
-======== =============================================== ========= =====================
-``p20``  primary 20 MHz                                  20 Msps   16
-``s20``  secondary 20 MHz (the other half of the primary 20 Msps   16
-         40)
-``p40``  primary 40 MHz                                  40 Msps   8
-``p80``  primary 80 MHz                                  80 Msps   4
-``w160`` full 160 MHz band                               160 Msps  2
-======== =============================================== ========= =====================
+======== =================================================== ========= =====================
+stream   leg                                                 beat rate beat spacing (cycles)
+======== =================================================== ========= =====================
+``p20``  primary 20 MHz                                      20 Msps   16
+``s20``  secondary 20 MHz (the other half of the primary 40) 20 Msps   16
+``p40``  primary 40 MHz                                      40 Msps   8
+``p80``  primary 80 MHz                                      80 Msps   4
+``w160`` full 160 MHz band                                   160 Msps  2
+======== =================================================== ========= =====================
 
-============== === ===== ============================================================
+============== === ===== ================================================================
 signal         dir width description
-============== === ===== ============================================================
+============== === ===== ================================================================
 ``<s>_tvalid`` out 1     beat valid
 ``<s>_tready`` in  1     demodulator ready
-``<s>_tdata``  out 128   lane *n* in bits [32n+31:32n] is {Q[15:0], I[15:0]} of chain
-                         *n*
+``<s>_tdata``  out 128   lane *n* in bits [32n+31:32n] is {Q[15:0], I[15:0]} of chain *n*
 ``<s>_tuser``  out 34    beat tags, below
 ``<s>_tlast``  out 1     last beat of a reception
-============== === ===== ============================================================
+============== === ===== ================================================================
 
 Lanes of chains cleared in ``CHAIN_MASK`` are zero, and samples saturate to 16
 bits. Legs outside the operating channel (for example ``p80`` when the channel
@@ -225,19 +220,18 @@ is 20 MHz wide) still run and carry no meaning.
 
 .. table:: tuser fields
 
-   ===== =========== ==================================================================
+   ===== =========== =====================================================================
    bits  field       meaning
-   ===== =========== ==================================================================
+   ===== =========== =====================================================================
    23:0  ``TS``      ADC timestamp of the sample at the centre tap of the leg's filters
-   27:24 ``RX_NUM``  number of the latest reception whose lock time is at or before
-                     ``TS``
+   27:24 ``RX_NUM``  number of the latest reception whose lock time is at or before ``TS``
    28    ``START``   first beat of a reception, the first sample at locked gain
    29    ``RELOCK``  first beat at the relocked digital gain
    30    ``GAP``     one or more beats were dropped just before this beat
    31    ``ABORT``   the reception ended abnormally, set on its ``tlast`` beat
    32    ``OFDM_EN`` the beat belongs to an OFDM reception
    33    ``DSSS_EN`` the beat belongs to a DSSS reception
-   ===== =========== ==================================================================
+   ===== =========== =====================================================================
 
 Streams run continuously while ``CTRL.ENABLE`` is 1, so a demodulator sees
 noise between receptions, and a beat is offered whether or not a reception is
@@ -257,11 +251,11 @@ previous number plus one, modulo 16. The reception is closed at a close time
 decision for an abnormal one. On every stream (merged tags below give the
 order when one beat stands for more than one lock or close):
 
-- ``START`` is set on the first beat with ``TS`` >= *t0*;
+- ``START`` is set on the first beat with ``TS`` >= *t0*.
 - ``tlast`` is set on the first beat with ``TS`` >= *t1*, and ``ABORT`` with it
-  when the end is abnormal;
+  when the end is abnormal.
 - ``OFDM_EN`` or ``DSSS_EN`` is set on every beat from the ``START`` beat to the
-  ``tlast`` beat inclusive;
+  ``tlast`` beat inclusive.
 - ``RELOCK`` is set on the first beat with ``TS`` >= the relock time (the first
   LTF sample).
 
@@ -277,9 +271,9 @@ beat are read in ADC-time order, a close before a lock of the same time, and
 its tags say:
 
 - ``tlast``: the first event is a close, the close of the reception that was
-  open on the stream before this beat, and ``ABORT`` is that close's flag;
+  open on the stream before this beat, and ``ABORT`` is that close's flag.
 - ``START``: the last event is a lock, and this beat is the first beat of
-  reception ``RX_NUM``, which is open after it;
+  reception ``RX_NUM``, which is open after it.
 - ``OFDM_EN`` and ``DSSS_EN``: on a ``START`` beat the kind of the reception it
   starts, otherwise the kind of the reception that was open before the beat.
 
@@ -457,12 +451,12 @@ when ``ENABLE`` falls. ``cca_primary_busy`` is ED of the primary OR PD.
 in-channel bits of ``cca_ed_bitmap`` 1 and each secondary the width has busy)
 in three cases:
 
-- while ``ENABLE`` is 0;
+- while ``ENABLE`` is 0
 - after ``ENABLE`` rises or a configuration swap, until the long window has
   refilled with samples taken under the new configuration and holds a counted
-  block on an active chain;
+  block on an active chain
 - while no active chain has a block left in its long window, unless the window
-  is held as above.
+  is held as above
 
 **Measurement legs.** Power, events, detection and CCA are taken on one 20 MHz
 measurement leg per subchannel and chain. Two figures of a leg are specified,
@@ -553,12 +547,12 @@ Ignored packets
 The state machine goes to IGNORE (state 11) when a packet is acquired but not
 received:
 
-- on a watchdog expiry;
-- on an OFDM detection past the lock deadline (see RFIC gain port);
-- on a SIG failure, or a SIG, SFD or header timeout;
-- on an OBSS-PD termination;
-- on a DSSS detection in 5 GHz or with DSSS off;
-- on a lock decision blocked by the neighbour guard.
+- on a watchdog expiry
+- on an OFDM detection past the lock deadline (see RFIC gain port)
+- on a SIG failure, or a SIG, SFD or header timeout
+- on an OBSS-PD termination
+- on a DSSS detection in 5 GHz or with DSSS off
+- on a lock decision blocked by the neighbour guard
 
 Absolute detect is off in IGNORE, and a saturation edge still captures a new
 packet. A relative rise captures one only when it is raised while the primary
@@ -637,11 +631,11 @@ The swap takes place in the first cycle in which the state machine is in
 LISTEN or IGNORE, no reception is open on the streams, and the ``tlast`` beat
 of the last reception has entered every stream FIFO. In that cycle:
 
-- every active field takes the value of its program copy;
-- ``STATUS.SWAPPED`` is set and ``SWAP`` increments;
-- the state machine goes to INIT;
+- every active field takes the value of its program copy
+- ``STATUS.SWAPPED`` is set and ``SWAP`` increments
+- the state machine goes to INIT
 - the measurement tree, power windows and histories, correlators and every
-  hysteresis state are cleared.
+  hysteresis state are cleared
 
 Detection then stays off for ``FLUSH`` cycles, and CCA reads busy until the
 long window refills (see Validity).
