@@ -521,8 +521,9 @@ A packet on another subchannel shows on the primary leg at least 35 dB below
 its own level, 19 dB beyond the default margin. The splatter that a
 transmitter at the limit of the 802.11 transmit spectrum mask puts into the leg
 of the subchannel next to it lies below the level of one 20 MHz part of its
-PPDU by the figures below (median of the primary's long-window power over a 1 ms neighbour at -55
-dBm per 20 MHz, ``top-dir-neighbour-wide-160``).
+PPDU by the figures below. They come from the median of the primary's long-window
+power over a 1 ms neighbour at -55 dBm per 20 MHz
+(``top-dir-neighbour-wide-160``).
 
 ============== ==================================== =========================
 neighbour PPDU splatter in the adjacent primary leg beyond the default margin
