@@ -12,13 +12,13 @@ the internal arithmetic that a bit-exact model needs is in the design notes.
 Clock, reset and build size
 ---------------------------
 
-Every port, APB4 included, runs on one clock ``clk`` at 320 MHz, so the block
-has no clock crossing.
+Every port, APB4 included, runs on one clock ``clk`` at 320 MHz. The block has
+no clock crossing.
 
 ``rst_n`` is active low. It is asserted asynchronously and released through a
 three-stage reset synchronizer. Cycle 1 starts at the first rising edge of
 ``clk`` that samples ``rst_n`` high. Every unit and the APB port leave reset
-on the third such edge, so cycle 3 is the first cycle after reset. Reset
+on the third such edge, which makes cycle 3 the first cycle after reset. Reset
 returns every register to its reset value, every counter and the timestamp
 counter to 0 and the receive state machine to INIT.
 
@@ -43,7 +43,8 @@ APB4                     ``pready`` and ``pslverr`` low, so no        an access 
                                                                       (``TIMESTAMP`` reads 0)
 ======================== ============================================ ====================================================
 
-``CTRL.ENABLE`` resets to 0, so the front end stays idle until software sets it.
+``CTRL.ENABLE`` resets to 0, and the front end stays idle until software sets
+it.
 
 The product build has four chains. The parameter ``NUM_CHAINS`` (default 4) is
 lowered only for the layout run of one chain with the shared control. With
@@ -121,8 +122,8 @@ of that reception), because relock is digital.
 **Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
 sample at the ADC to the lock time *t0* of its reception (see Output
 streams). The demodulator synchronizes on the L-STF after *t0* and needs its
-last two periods (1.6 us, 32 samples at 20 Msps), so a PPDU locked later than
-6.4 us is lost at its SIG. For PPDUs from -82 to -10 dBm of total power at the
+last two periods (1.6 us, 32 samples at 20 Msps). A PPDU locked later than
+6.4 us is therefore lost at its SIG. For PPDUs from -82 to -10 dBm of total power at the
 antenna, of any width, the target is 4.8 us for at least 99% of packets with
 ``RFIC.SETTLE`` at its reset value of 64 cycles or below. Every gain write
 settles before the next measurement, so a longer settle count adds its excess
@@ -233,9 +234,8 @@ is 20 MHz wide) still run and carry no meaning.
    33    ``DSSS_EN`` the beat belongs to a DSSS reception
    ===== =========== =====================================================================
 
-Streams run continuously while ``CTRL.ENABLE`` is 1, so a demodulator sees
-noise between receptions, and a beat is offered whether or not a reception is
-open. Successive beats of one stream differ in ``TS`` by the beat spacing
+Streams run continuously while ``CTRL.ENABLE`` is 1. A demodulator sees noise
+between receptions, and a beat is offered whether or not a reception is open. Successive beats of one stream differ in ``TS`` by the beat spacing
 unless beats were dropped, and ``TS`` is a multiple of the beat spacing. The
 handshake is AXI4-Stream: once ``tvalid`` is high it stays high, with
 ``tdata``, ``tuser`` and ``tlast`` stable, until ``tready`` is high.
@@ -334,7 +334,7 @@ port             dir width description
 A report is accepted only while a reception is open on the streams (from its
 lock to its close) and only if ``fb_rx_num`` equals that reception's number.
 Any other report is dropped and counts in ``STALE``. Times are ADC timestamps
-read from ``tuser``, so they stay exact when beats are dropped. Each kind
+read from ``tuser`` and stay exact when beats are dropped. Each kind
 carries these fields:
 
 =================== ====================================================================
@@ -362,8 +362,8 @@ VHT, HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock. Its
   cycles (256 at reset) after the report is dropped. The digital gain is kept,
   no ``RELOCK`` tag is sent and ``LATE_RELOCK`` increments.
 
-The block compares no time against the on-time limit, so it is not a
-register. A relock is late only when its history read completes after the
+The on-time limit is not a register, because the block compares no time
+against it. A relock is late only when its history read completes after the
 first LTF beat has entered the stream FIFOs. The block guarantees that for a
 decode latency up to 960 cycles, which keeps 1 us of the 4 us STF (1280
 cycles) for the history read and as margin.
@@ -503,8 +503,8 @@ rules:
 
 While the primary is blocked, no detect or relative-rise event is raised on it,
 so the DETECT and RISE counters do not count, and the state machine does not
-lock. A lock decision taken while blocked goes to IGNORE, so PD stays idle and
-no ``rx_start`` follows. That IGNORE is left for INIT once the subchannels have
+lock. A lock decision taken while blocked goes to IGNORE. PD stays idle and no
+``rx_start`` follows. That IGNORE is left for INIT once the subchannels have
 stayed within the margin for ``NBR_QUIET`` updates (eight at reset), so the
 gain is restored before the level block ends. A ``NBR_QUIET`` above
 ``NBR_HOLD`` acts as ``NBR_HOLD``.
@@ -561,7 +561,7 @@ power is at least ``CAP_MARGIN`` (6 dB at reset) above the capture reference,
 in a cycle after one in which that did not hold. The capture reference is the
 packet reference (below) as it stands when IGNORE is entered, and it is held
 while the state machine stays in IGNORE. The margin is needed because a 0.8 us
-window of OFDM data spreads by several dB, so the relative rise alone is raised
+window of OFDM data spreads by several dB and raises the relative rise alone
 now and then within a long packet.
 
 IGNORE ends at the end reported for the packet, after ``IGNORE_MAX`` cycles,
