@@ -121,9 +121,9 @@ of that reception), because relock is digital.
 
 **Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
 sample at the ADC to the lock time *t0* of its reception (see Output
-streams). The demodulator synchronizes on the L-STF after *t0* and needs its
-last two periods (1.6 us, 32 samples at 20 Msps). A PPDU locked later than
-6.4 us is therefore lost at its SIG. For PPDUs from -82 to -10 dBm of total power at the
+streams). The demodulator synchronizes on the L-STF after *t0*, and its coarse
+CFO and timing estimate needs the last two L-STF periods (1.6 us, 32 samples
+at 20 Msps). A PPDU locked later than 6.4 us is therefore lost at its SIG. For PPDUs from -82 to -10 dBm of total power at the
 antenna, of any width, the target is 4.8 us for at least 99% of packets with
 ``RFIC.SETTLE`` at its reset value of 64 cycles or below. Every gain write
 settles before the next measurement, so a longer settle count adds its excess
