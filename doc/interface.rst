@@ -806,7 +806,7 @@ The reset coarse steps aim at -70, -40, -10 and +5 dBm: rho = 75, 45, 15 and
 
 Fields of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES are used as written
 over the range given in the map, and a value outside that range acts as stated
-there. Three ranges need a word:
+there. Three fields need a note:
 
 - ``RISE_WAIT`` stops at 82 because the rise reference is 80 updates old and
   two more updates leave the power unit with windows of the old gain after a
