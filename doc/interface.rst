@@ -375,10 +375,20 @@ cleared and the state machine in IGNORE. The power compared is the
 chain-combined primary 20 short-window power in the cycle of the lock, taken on
 the L-STF, not the power at the report.
 
-**Report against state change.** When a report and an exit of the reception
-fall in the same cycle, the exit caused in that cycle by ``ENABLE`` = 0, loss,
-a timeout or a watchdog takes precedence, and the report is dropped and
-counted in ``STALE``.
+**Report against state change.** A report can meet the lock or the close of a
+reception in one cycle:
+
+============== =========================================== ========================================================
+report meets   cycle                                       outcome
+============== =========================================== ========================================================
+abnormal close the cycle of an exit caused by ``ENABLE`` = the exit takes precedence, and the report is dropped and
+               0, loss, a timeout or a watchdog            counted in ``STALE``
+normal end     the cycle in which the timestamp counter    the normal end takes precedence, and the report is
+               reaches the reported PPDU end               dropped and counted in ``STALE``
+lock           the lock cycle *t0*, with the number of the the report is either accepted for the new reception or
+               new reception in ``fb_rx_num``              dropped and counted in ``STALE``. Which of the two
+                                                           happens is free
+============== =========================================== ========================================================
 
 MAC outputs
 -----------
