@@ -3,185 +3,153 @@ ADC input conditioning (gdf_adc)
 
 One ``gdf_adc`` sits on each chain. It registers the ADC word, flags clips
 and invalid cycles, removes the DC offset with a leaky integrator per rail and
-counts clips over a sliding window. The conditioned sample of ADC cycle *t*
-leaves the unit in cycle *t* + ``GDF_ADC_LAT`` (2), together with its clip flag
-and clip count. Nothing in the unit stalls, and ``enable`` has no effect on it.
+counts clips over a sliding window. Nothing in the unit stalls, and ``enable``
+has no effect on it.
 
 Pipeline
 --------
 
-We name the register stages after the cycle in which they are visible.
+Stage 1 (cycle *t* + 1 for the ADC sample of cycle *t*) holds the sample *x*
+(both rails, 12-bit two's complement), its valid bit and its clip flag. An
+invalid cycle loads *x* = 0 on both rails. Stage 2 (cycle *t* + 2, so
+``GDF_ADC_LAT`` = 2) holds the outputs:
 
-- **Stage 1** (cycle *t* + 1) holds the input sample *x* (both rails, 12-bit
-  two's complement), the valid bit and the clip flag. An invalid cycle loads
-  *x* = 0 on both rails.
-- **Stage 2** (cycle *t* + 2) holds ``cond_i``, ``cond_q``, ``clip``,
-  ``clip_count``, ``clip_inc`` and ``invalid_inc``. These are the unit outputs.
+======================  ============================================================
+output                  value in cycle *t* + 2
+======================  ============================================================
+``cond_i``, ``cond_q``  0 when the sample is invalid, else sat12(*x* - *dc*)
+``clip``, ``clip_inc``  1 when the sample is valid and either rail is -2048 or +2047
+``invalid_inc``         1 when ``adc_valid`` was low
+``clip_count``          clips among the last *W* samples, this one included
+======================  ============================================================
 
-.. list-table::
-   :header-rows: 1
-
-   * - output
-     - value in cycle *t* + 2 for the ADC sample of cycle *t*
-   * - ``cond_i``, ``cond_q``
-     - 0 when the sample is invalid, else sat12(*x* - *dc*)
-   * - ``clip``, ``clip_inc``
-     - 1 when the sample is valid and either rail is -2048 or +2047
-   * - ``invalid_inc``
-     - 1 when ``adc_valid`` was low
-   * - ``clip_count``
-     - clips among the last *W* samples, this one included
-
-``clip`` and ``clip_inc`` carry the same value. ``clip_inc`` is the counter
-pulse for ``CLIP``, and ``invalid_inc`` the pulse for ``ADC_INVALID``.
+``clip_inc`` is the pulse of the ``CLIP`` counter and ``invalid_inc`` that of
+``ADC_INVALID``.
 
 DC-offset loop
 --------------
 
-Each rail has a 28-bit signed accumulator *A* with 16 fractional bits, reset
-to 0. The estimate subtracted from a sample is
-
-    *dc* = (*A* + 2^15) >>> 16
-
-taken from the value of *A* before the sample updates it, so *dc* is a 12-bit
-signed integer. The subtraction is done on 13 bits and saturated to
-[-2048, 2047]. With *k* = ``cfg_dc_shift`` (0 to 15), a valid sample *x*
-updates the accumulator as
+Each rail has a 28-bit signed accumulator *A* with 16 fraction bits, reset to
+0. The estimate subtracted from a sample is *dc* = (*A* + 2^15) >>> 16, a
+12-bit signed integer taken from *A* before the sample updates it. The
+subtraction is made on 13 bits and saturated to [-2048, 2047]. With *k* =
+``cfg_dc_shift`` (0 to 15) a valid sample updates the accumulator as
 
     *A* <= *A* + (*x* << (16 - *k*)) - (*A* >>> *k*)
 
-where ``>>>`` is an arithmetic shift (floor). This is a first-order loop with a
+with ``>>>`` an arithmetic shift (floor). This is a first-order loop with a
 time constant of 2^k samples. The bounds -2048 x 2^16 <= *A* <= 2047 x 2^16 +
-2^k - 1 hold for every input, so *A* never wraps. For a constant input *x* the
-loop settles with *dc* = *x* for every *k*.
+2^k - 1 hold for every input, so *A* never wraps, and a constant input *x*
+settles to *dc* = *x* for every *k*.
 
-The accumulator is held (not updated) when any of these is true in the cycle
-the sample sits in stage 1:
+The accumulator is held when, in the cycle the sample sits in stage 1:
 
-- ``dc_freeze`` is high (gdf_gcl holds it from a gain strobe until that write's
-  settle count ends, and gdf_fsm holds it while a packet is acquired). An
-  acquisition load still takes place under the hold (below);
-- the sample is invalid, so a gap in the ADC stream does not pull the estimate
+- ``dc_freeze`` is high (``gdf_gcl`` holds it from a gain strobe to the end of
+  the settle, ``gdf_fsm`` while a packet is acquired), though an acquisition
+  load still takes place;
+- the sample is invalid, so a gap in the stream does not pull the estimate
   towards zero;
-- the sample is a clip (either rail at -2048 or 2047), because the mean of a
-  packet clipped at too high a gain is far from the offset and would stay in
-  the estimate after the gain steps down.
+- the sample is a clip, because the mean of a packet clipped at too high a gain
+  is far from the offset and would stay in the estimate after the gain steps
+  down.
 
-Two saved estimates are kept. Every 512 cycles from reset (counter at 0) the
-newer one moves to the older one and the accumulator is saved as the newer
-one. A ``dc_restore`` pulse from gdf_fsm loads the accumulator with the older
-one, which is 512 to 1023 cycles old and so predates the packet being
-acquired, and copies it into the newer one. The restore takes precedence over
-the hold and over the update, and has no effect while ``cfg_dc_en`` is 0.
+Two estimates are saved. Every 512 cycles from reset (counter at 0) the newer
+moves to the older and the accumulator is saved as the newer. A ``dc_restore``
+pulse from ``gdf_fsm`` loads the accumulator with the older one, which is 512
+to 1023 cycles old and so predates the packet being acquired, and copies it
+into the newer one. The restore takes precedence over the hold and the update,
+and has no effect while ``cfg_dc_en`` is 0.
+
+With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and
+*dc* = 0. When the loop is turned on again it starts from 0.
 
 Acquisition after a settle
 --------------------------
 
-Every gain write steps the analog offset, while the hold keeps the estimate
-of the old gain, and at coarse step 2 the residual reads as signal in the fine
+Every gain write steps the analog offset while the hold keeps the estimate of
+the old gain, and at coarse step 2 the residual reads as signal in the fine
 window. While ``cfg_dc_acq`` and ``cfg_dc_en`` are both 1 the loop therefore
 restarts after every settle of its chain:
 
-- ``settle_end`` in cycle *e* (from gdf_gcl, the first cycle of the new gain)
-  clears two 22-bit sums, loads a count of *A* = 2^*n* and keeps *n*, with
-  *n* = ``cfg_dc_acq_len`` limited to 8 to 10 (8 at reset);
+- ``settle_end`` in cycle *e* (from ``gdf_gcl``, the first cycle of the new
+  gain) clears two 22-bit sums and loads a count of *A* = 2^*n*, with *n* =
+  ``cfg_dc_acq_len`` limited to 8 to 10 (8 at reset) and kept from *e*,
+  because a swap can change the field inside an acquisition;
 - in cycles *e* + 1 to *e* + *A* the sample in stage 1 (ADC samples *e* to
   *e* + *A* - 1) is added to the sums;
 - in cycle *e* + *A* + 1 ``dc_load`` is high, and the accumulator and both
   saved estimates are loaded with sum << (16 - *n*), the mean with 16 fraction
-  bits. The sample in stage 1 in cycle *e* + *A* + 2 (ADC sample *e* + *A* + 1)
-  is the first one it is subtracted from.
+  bits. ADC sample *e* + *A* + 1 (in stage 1 in cycle *e* + *A* + 2) is the
+  first one it is subtracted from.
 
-*n* is kept from *e*, because a swap can change the field inside an
-acquisition. 256 samples are one L-STF period, and 512 and 1024 are two and
-four, so at zero CFO the L-STF adds nothing to the mean (see Limits of the
-acquisition for CFO). A shorter length would leave L-STF tones in the mean,
-which is why the field stops at 8. The figures below are those of the reset
-length. A
-clip, an invalid sample or ``settling`` in stage 1 during the count abandons
-the acquisition without a load, and a new ``settle_end`` starts it again. The
-load takes precedence over the restore, the hold and the update. The saved
-estimates take the load as well, so a later restore never returns an estimate
-of the old gain. With ``cfg_dc_acq`` or ``cfg_dc_en`` at 0 no acquisition runs,
-no ``dc_load`` is raised and the loop keeps the estimate of the old gain.
-
-``dc_load`` goes to gdf_evt, which skips the short windows that hold the load
-step (see the events notes).
-
-With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and no
-subtraction is made (*dc* = 0). When the loop is turned on again it starts
-from 0.
+256 samples are one L-STF period, and 512 and 1024 are two and four, so at zero
+CFO the L-STF adds nothing to the mean. A shorter length would leave L-STF
+tones in the mean, which is why the field stops at 8. A clip, an invalid sample
+or ``settling`` in stage 1 during the count abandons the acquisition without a
+load, and the next ``settle_end`` starts it again. The load takes precedence
+over the restore, the hold and the update. The saved estimates take the load
+too, so a later restore never returns an estimate of the old gain. With
+``cfg_dc_acq`` or ``cfg_dc_en`` at 0 no acquisition runs and no ``dc_load`` is
+raised. ``dc_load`` goes to ``gdf_evt``, which skips the short windows that
+hold the load step (events notes).
 
 Limits of the acquisition
 -------------------------
 
+The figures below are those of the reset length.
+
 The fine window after a coarse step is not clean of the load. For a -10 dBm
 packet with two coarse steps ``cmd_fine`` comes in cycle *e* + 496 of the last
-coarse settle, while the load comes in *e* + 257 and the first short window
-clean of it ends near *e* + 753. We accept this, because waiting for a clean
-window would cost about 270 cycles per coarse step and bring the largest
-settle count that meets the 6.4 us deadline below 192, while the post-lock
-RMS error stays within 1.5 dB (``make top-lock-full``).
+coarse settle, the load in *e* + 257, and the first short window clean of it
+ends near *e* + 753. We accept this, because waiting for a clean window would
+cost about 270 cycles per coarse step and bring the largest settle count that
+meets the 6.4 us deadline below 192, while the post-lock RMS error stays
+within 1.5 dB (``make top-lock-full``).
 
 With CFO the L-STF is not mean-free over 256 samples, and the estimate loaded
 after the fine settle is subtracted from the start of the reception. The table
 gives the residual offset at the lock (RFIC offset less the estimate, worst
 chain, relative to TA) for 50 locked packets from -82 to -10 dBm at ``BW`` =
 20, measured with ``Vgdf_top --test lock --seed 300 --packets 40 --fixed=10
---cfo=F`` and ``--dc_acq=0`` for the second column.
+--cfo=F``, and with ``--dc_acq=0`` for the last column.
 
-.. list-table::
-   :header-rows: 1
-
-   * - CFO
-     - ``DC_ACQ`` = 1, mean / max
-     - ``DC_ACQ`` = 0, mean / max
-   * - 0
-     - -29.7 / -20.6 dBc
-     - -27.9 / -25.1 dBc
-   * - +100 kHz
-     - -25.5 / -22.1 dBc
-     - -27.4 / -24.5 dBc
-   * - -100 kHz
-     - -26.7 / -21.6 dBc
-     - -28.4 / -25.0 dBc
-   * - +236 kHz
-     - -20.6 / -17.2 dBc
-     - -26.4 / -22.2 dBc
-   * - -236 kHz
-     - -19.8 / -16.0 dBc
-     - -27.2 / -23.3 dBc
+========  ================================  ================================
+CFO       ``DC_ACQ`` = 1, mean / max (dBc)  ``DC_ACQ`` = 0, mean / max (dBc)
+========  ================================  ================================
+0         -29.7 / -20.6                     -27.9 / -25.1
++100 kHz  -25.5 / -22.1                     -27.4 / -24.5
+-100 kHz  -26.7 / -21.6                     -28.4 / -25.0
++236 kHz  -20.6 / -17.2                     -26.4 / -22.2
+-236 kHz  -19.8 / -16.0                     -27.2 / -23.3
+========  ================================  ================================
 
 At 100 kHz and above the acquisition leaves a larger offset than the analog
-step it replaces, while the post-lock RMS error does not move (at most
-0.95 dB in every run above), and the loop removes the offset with its own
-time constant once the packet is no longer held (known issues).
+step it replaces. The post-lock RMS error does not move (at most 0.95 dB in
+every run above), and the loop removes the offset with its own time constant
+once the packet is no longer held (known issues).
 
 Clip window
 -----------
 
-*W* = ``cfg_clip_win`` (1 to 255, a value of 0 behaves as 1). A 256-entry bit
-history is written with the clip flag of every sample, valid or not, one entry
-per cycle. The count is kept incrementally:
-
-    *count* <= *count* + clip(new) - clip(*W* samples ago)
-
-so ``clip_count`` in the cycle of a sample is the number of clips among that
-sample and the *W* - 1 before it. An invalid cycle is a sample that never
-clips. ``clip_count`` is 8 bits and cannot overflow because *W* <= 255.
+*W* = ``cfg_clip_win`` (1 to 255, 0 behaves as 1). A 256-entry bit history
+takes the clip flag of every sample, valid or not, one entry per cycle, and the
+count is kept as *count* <= *count* + clip(new) - clip(*W* samples ago). So
+``clip_count`` in the cycle of a sample counts the clips among that sample and
+the *W* - 1 before it, an invalid cycle being a sample that never clips. The
+count is 8 bits and cannot overflow because *W* <= 255. A change of
+``cfg_clip_win`` is meaningful only with a ``clear`` in the same cycle, which
+the shadow swap gives.
 
 Clear and reset
 ---------------
 
-The configuration swap pulse ``clear`` empties the clip window: every history
-bit and the count go to 0 in the cycle after the pulse, so the sample in stage
-1 during the pulse is the first one counted after it. The DC accumulator is
-not cleared by the swap, because the offset belongs to the analog chain and not
-to the configuration. Reset clears the accumulators, the history, the count
-and both pipeline stages (outputs read 0, no pulses). Stage 1 carries a bit
-that is 0 in reset and 1 from the first clock edge after it, so the reset
-value of stage 1 in the first cycle after reset is not counted as an invalid
-sample and ``invalid_inc`` stays low in the first two cycles after reset.
+The swap pulse ``clear`` empties the clip window: every history bit and the
+count are 0 in the cycle after the pulse, so the sample in stage 1 during the
+pulse is the first one counted after it. The DC accumulator is not cleared,
+because the offset belongs to the analog chain and not to the configuration.
 
-A change of ``cfg_clip_win`` is only meaningful with a ``clear`` in the same
-cycle, which is what the shadow swap does.
+Reset clears the accumulators, the history, the count and both stages, so the
+outputs read 0 and no pulse is given. Stage 1 carries a bit that is 0 in reset
+and 1 from the first clock edge after it, so the reset value of stage 1 is not
+counted as an invalid sample and ``invalid_inc`` stays low in the first two
+cycles after reset.
