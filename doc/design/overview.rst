@@ -5,6 +5,20 @@ The front end runs on one 320 MHz clock and takes one complex sample per chain
 in every cycle. Nothing in the datapath stalls. The only backpressure is the
 ``tready`` of the five output streams, which their FIFOs absorb.
 
+===============================  =========================================================  =====================================
+unit                             function                                                   notes
+===============================  =========================================================  =====================================
+``gdf_adc`` (per chain)          clip flags and counts, DC-offset loop                      ``adc.rst``
+``gdf_chz``                      data trees, measurement banks, output stage, streams       ``chz_tree.rst``, ``chz_streams.rst``
+``gdf_pwr``                      short, long and history powers in dB                       ``pwr.rst``
+``gdf_evt``                      saturation, detect, rise, loss, neighbour levels           ``evt.rst``
+``gdf_ofd``, ``gdf_dss``         OFDM and DSSS preamble detectors                           ``ofd.rst``, ``dss.rst``
+``gdf_fsm``                      receive state machine                                      ``fsm.rst``
+``gdf_gcl``                      RFIC gain, settle sequencer, fine gain, theta loop         ``gcl.rst``
+``gdf_cca``                      energy-detect, primary and secondary CCA                   ``cca.rst``
+``gdf_csr``, ``gdf_reset_sync``  APB4 registers, shadow copies, counters, timestamp, reset  ``csr.rst``
+===============================  =========================================================  =====================================
+
 Conventions shared by every unit
 --------------------------------
 
@@ -15,8 +29,9 @@ Conventions shared by every unit
 - **Unit latencies.** ``gdf_adc`` delivers the conditioned sample of ADC cycle
   *c* in cycle *c* + ``GDF_ADC_LAT`` (2). A measurement 20 MHz leg sample whose
   centre tap is ADC sample *c* leaves ``gdf_chz`` in cycle *c* +
-  ``GDF_MEAS_LAT``. A data-leg beat with ``TS`` = *c* enters its stream FIFO in
-  cycle *c* + ``GDF_DATA_LAT`` (L). Both constants are in ``gdf_defs.vh``.
+  ``GDF_MEAS_LAT`` (130). A data-leg beat with ``TS`` = *c* enters its stream
+  FIFO in cycle *c* + ``GDF_DATA_LAT`` (L = 1216). The constants are in
+  ``gdf_defs.vh``.
 - **Leg scale.** Every leg sample is a 16-bit two's complement word. Stage A
   has unit passband gain and each later half-band stage a gain of 2, so an ADC
   tone of *A* LSB in a leg's passband appears as 2\ *A* on ``p80``, 4\ *A* on
