@@ -3,65 +3,64 @@ Gain control (gdf_gcl)
 
 The unit holds the RFIC gain of every chain, writes it through a per-chain
 sequencer, computes the fine gain and runs the digital loop that sets theta.
-It is split into ``gdf_gcl`` (commands, coarse step, settle counter, relock)
-and one ``gdf_gcl_chain`` per chain (gain registers, fine arithmetic, loop).
-All dB quantities are two's complement in 0.25 dB unless stated, rho and the
-gain index are whole dB. ``cfg_bw`` is not used.
+``gdf_gcl`` holds the commands, the coarse step, the settle counter and the
+relock, and one ``gdf_gcl_chain`` per chain the gain registers, the fine
+arithmetic and the loop. dB quantities are two's complement in 0.25 dB, rho
+and the gain index whole dB. ``cfg_bw`` is not used.
 
 The unit runs while ``run`` = ``enable`` and not ``clear`` (the swap pulse).
 When ``run`` is low, theta, settled, the loop, the settle counter and any
 relock in progress return to their reset values in the next cycle, and no
 strobe is issued. The RFIC index, LNA state, rho and ``step`` are kept, so the
-RFIC word is left as it is. The INIT write of the state machine reloads step 0.
+RFIC word is left as it is. The INIT write of the state machine reloads
+step 0.
 
 Commands
 --------
 
 A command is taken only while ``run`` is high and ``cmd_hold`` is low, except
-``cmd_relock``, which is taken whenever ``run`` is high. Priority is
-``cmd_init`` over ``cmd_coarse`` over ``cmd_fine``. ``cmd_coarse`` at step 3 is
+``cmd_relock``, which is taken whenever ``run`` is high. The priority is
+``cmd_init``, ``cmd_coarse``, ``cmd_fine``, and ``cmd_coarse`` at step 3 is
 ignored (no strobe, no settle).
 
-.. list-table::
-   :header-rows: 1
-
-   * - command in cycle *c*
-     - visible effect
-   * - ``cmd_init``
-     - cycle *c*\ +1: strobe on every active chain, index and LNA of step 0, rho, ``step`` = 0, theta = 0
-   * - ``cmd_coarse`` (step < 3)
-     - cycle *c*\ +1: strobe on every active chain with step + 1, theta = 0
-   * - ``cmd_fine``
-     - cycle *c*\ +3: new index and LNA state (strobe only on chains where either changed) and new theta on every active chain
-   * - ``cmd_relock``
-     - cycle *c*\ +1: ``hist_req`` pulse, theta at ``hist_done`` + 1
+===========================  ===================================================================================
+command in cycle *c*         visible effect
+===========================  ===================================================================================
+``cmd_init``                 cycle *c* + 1: strobe on every active chain, index and LNA of step 0, rho,
+                             ``step`` = 0, theta = 0
+``cmd_coarse`` (step < 3)    cycle *c* + 1: strobe on every active chain with step + 1, theta = 0
+``cmd_fine``                 cycle *c* + 3: new index and LNA state (strobe only on chains where either
+                             changed) and new theta on every active chain
+``cmd_relock``               cycle *c* + 1: ``hist_req`` pulse, theta at ``hist_done`` + 1
+===========================  ===================================================================================
 
 Step *s* uses index ``cfg_step_index[7s+6:7s]`` and LNA state
 ``cfg_step_lna[2s+1:2s]``. rho = index + ``LNA_GAIN[lna]``, saturated at 255.
-rho, index and LNA change in the strobe cycle and hold otherwise. Inactive
-chains (``cfg_chain_mask`` bit clear) are never written and keep theta = 0.
+rho, index and LNA state change in the strobe cycle and hold otherwise.
+Inactive chains (``cfg_chain_mask`` bit clear) are never written and keep
+theta = 0.
 
 Settle sequencer
 ----------------
 
-One counter serves every chain, because all chains of one write are strobed
-in the same cycle. A write (an init or coarse command, or a fine write with at
-least one strobe) loads S = max(``cfg_settle``, 1) in the strobe cycle *s*.
-An init or coarse write runs the counter even when no chain is active.
+One counter serves every chain, because all chains of one write are strobed in
+the same cycle. A write (an init or coarse command, or a fine write with at
+least one strobe) loads S = max(``cfg_settle``, 1) in its strobe cycle *s*,
+and an init or coarse write runs the counter even when no chain is active.
 
 - ``settling[n]`` is high in cycles *s* to *s* + S - 1 for each chain written.
 - ``settle_end[n]`` and ``settle_done`` pulse in cycle *s* + S, the first
   cycle with the new gain at the ADC.
-- ``dc_freeze`` = ``settling``, ``settle_busy`` = OR of ``settling``.
+- ``dc_freeze`` = ``settling``, and ``settle_busy`` is the OR of ``settling``.
 
-A new write during a settle restarts the count. ``settle_done`` is a single
-pulse per write and is not issued for a fine command without a strobe.
+A new write during a settle restarts the count. ``settle_done`` is one pulse
+per write and is not given for a fine command without a strobe.
 
 Fine gain
 ---------
 
 ``cmd_fine`` in cycle *c* samples, per chain, Ca = ``adc_dbfs[n]`` and
-Cd = ``p20_dbfs[n]`` in cycle *c*. With TA = ``cfg_ta`` and TD = ``cfg_td``
+Cd = ``p20_dbfs[n]`` of cycle *c*. With TA = ``cfg_ta`` and TD = ``cfg_td``
 (12-bit signed):
 
 1. d = floor((TA - Ca + 2) / 4), the change in whole dB rounded half up
@@ -72,27 +71,27 @@ Cd = ``p20_dbfs[n]`` in cycle *c*. With TA = ``cfg_ta`` and TD = ``cfg_td``
    s < lna with G(s) <= rho', or 0 when there is none. Above 127, lna' is the
    lowest state s > lna with rho' - G(s) <= 127, or 3 when there is none. Then
    index' = clamp(rho' - G(lna'), 0, 127).
-4. theta = sat10(TD - Cd - 4 (index' + G(lna') - index - G(lna))).
+4. theta = sat10(TD - Cd - 4 (index' + G(lna') - index - G(lna))), with sat10
+   saturating to -512..511.
 
-sat10 saturates to -512..511. Index, LNA state, rho, the strobe (if index' or
-lna' differs) and theta all change in cycle *c* + 3. An init or coarse command, or a
-new ``cmd_fine``, taken in cycle *c* + 1 or *c* + 2 cancels the whole write
-(index, LNA state, rho, strobe and theta), and so does ``cmd_hold`` high in
-cycle *c* + 2. A second ``cmd_fine`` then starts its own write, which lands
-three cycles after it.
+Index, LNA state, rho, the strobe (if index' or lna' differs) and theta all
+change in cycle *c* + 3. An init or coarse command or a new ``cmd_fine`` taken
+in cycle *c* + 1 or *c* + 2 cancels the whole write, and so does ``cmd_hold``
+high in cycle *c* + 2. A second ``cmd_fine`` then starts its own write, which
+lands three cycles after it.
 
 Digital loop
 ------------
 
 This is the two-step loop of "Adaptive automatic gain control for OFDM
 receivers", section 3.3, in the dB domain. The loop of chain *n* starts after
-the fine write: in the cycle after ``settle_end[n]`` if the chain was strobed,
-else in cycle *c* + 3. It stops at any init, coarse or fine command and while
-``run`` is low.
+the fine write, in the cycle after ``settle_end[n]`` if the chain was strobed
+and in cycle *c* + 3 otherwise. It stops at any init, coarse or fine command
+and while ``run`` is low.
 
 A sample is taken in a cycle *t* with ``short_valid``, ``short_fill[n]``, the
-loop started, ``cmd_hold`` low, and either settled[n] low or
-``cfg_track_en`` high:
+loop started, ``cmd_hold`` low, and either settled[n] low or ``cfg_track_en``
+high:
 
 1. e = TD - ``p20_dbfs[n]`` - theta (14-bit signed), in cycle *t*.
 2. k = ``cfg_loop_large`` while settled[n] is low, else ``cfg_loop_small``.
@@ -100,15 +99,15 @@ loop started, ``cmd_hold`` low, and either settled[n] low or
    half up). within = \|e\| <= ``cfg_loop_dev``.
 3. theta = sat10(theta + step) in cycle *t* + 3.
 
-While settled[n] is low, a run counter (6 bits, saturating at 63) counts
+A relock, a fine write or ``cmd_hold`` in cycle *t* + 1 or *t* + 2 discards the
+sample. While settled[n] is low, a 6-bit run counter (saturating at 63) counts
 consecutive samples with within set and clears on any other sample. settled[n]
-is set in cycle *t* + 3 when the counter reaches max(``cfg_loop_n``, 1). The
-sample that completes the run is applied with the large step. Once set,
-settled[n] stays until the next init, coarse or fine command, and theta is then
+is set in cycle *t* + 3 when the counter reaches max(``cfg_loop_n``, 1), and
+the sample that completes the run is applied with the large step. Once set,
+settled[n] stays until the next init, coarse or fine command, and theta is
 frozen unless ``cfg_track_en`` is set, when the small step keeps running.
 ``settled`` is high when at least one chain is active and every active chain
-has settled[n]. A relock, a fine write or ``cmd_hold`` in cycles *t* + 1 or
-*t* + 2 discards the sample.
+has settled[n].
 
 Relock
 ------
@@ -116,32 +115,32 @@ Relock
 Relock is digital and never strobes. ``cmd_relock`` in cycle *r* registers
 ``cmd_relock_bw``, ``cmd_stf_ts`` and ``cmd_ltf_ts`` and pulses ``hist_req``
 in cycle *r* + 1 with ``hist_bw`` and ``hist_ts`` = the STF time. When
-``hist_done`` is high in cycle *h* (with ``hist_dbfs`` valid in that cycle),
-cycle *v* = *h* + 1 carries, on every active chain,
-theta = sat10(TD - ``hist_dbfs[n]``), and pulses ``relock_valid`` and
-``relock_done`` together. The history places a block at the centre of its
-symmetric leg response, so the 4 us window from the STF time needs no offset.
+``hist_done`` is high in cycle *h* (``hist_dbfs`` valid in that cycle), cycle
+*v* = *h* + 1 carries theta = sat10(TD - ``hist_dbfs[n]``) on every active
+chain and pulses ``relock_valid`` and ``relock_done`` together. The history
+places a block at the centre of its symmetric leg response, so the 4 us window
+from the STF time needs no offset.
 
-The relock is late when the first LTF beat entered the stream FIFOs before
-*v*, that is when (*v* - L) - ltf_ts, taken as a signed 24-bit difference, is
-greater than zero (L = ``GDF_DATA_LAT`` = 1216). Then ``relock_late`` pulses in
-cycle *v* and ``relock_ts`` = *v* - L, else ``relock_ts`` = ltf_ts. A
-``hist_done`` without a pending request is ignored.
+The relock is late when the first LTF beat entered the stream FIFOs before *v*,
+that is when (*v* - L) - ltf_ts, taken as a signed 24-bit difference, is above
+zero (L = ``GDF_DATA_LAT`` = 1216). Then ``relock_late`` pulses in cycle *v*
+and ``relock_ts`` = *v* - L, else ``relock_ts`` = ltf_ts. A ``hist_done``
+without a pending request is ignored.
 
-A pending relock ends without effect in these cases:
+A pending relock ends without effect when:
 
-- An init, coarse or fine command is taken, in any cycle from *r* + 1 on,
-  including the ``hist_done`` cycle. The command wins, so an init in the
-  ``hist_done`` cycle gives theta = 0 and no ``relock_valid``.
-- A new ``cmd_relock`` arrives, in the ``hist_done`` cycle or before it. The
-  new request replaces the old one, and a ``hist_done`` in that cycle belongs
-  to the old one and is not taken.
-- No ``hist_done`` has come by cycle *r* + *W* + 1, with *W* = ``cfg_hist_wait``
-  (255 at reset). The relock is dropped in that cycle, theta is kept, no
-  ``relock_valid`` is given, and ``relock_late`` pulses alone in cycle
-  *r* + *W* + 2, so the state machine counts LATE_RELOCK.
+- an init, coarse or fine command is taken in any cycle from *r* + 1 on,
+  including the ``hist_done`` cycle, where the command wins (an init there
+  gives theta = 0 and no ``relock_valid``);
+- a new ``cmd_relock`` arrives in the ``hist_done`` cycle or before it, and
+  replaces the old request, while a ``hist_done`` in that cycle belongs to the
+  old one and is not taken;
+- no ``hist_done`` has come by cycle *r* + *W* + 1, with *W* =
+  ``cfg_hist_wait`` (255 at reset). The relock is dropped in that cycle, theta
+  is kept, no ``relock_valid`` is given, and ``relock_late`` pulses alone in
+  cycle *r* + *W* + 2, so the state machine counts LATE_RELOCK.
 
-The power unit answers within 59 cycles of ``hist_req`` or abandons the read
-at a long restart, which also stops this unit, so the wait limit is reached
-only when the history is lost. A *W* below 59 drops relocks whose read is
-merely slow, and is used as written.
+The power unit answers within 59 cycles of ``hist_req`` or abandons the read at
+a long restart, which also stops this unit, so the wait limit is reached only
+when the history is lost. A *W* below 59 drops relocks whose read is merely
+slow, and is used as written.
