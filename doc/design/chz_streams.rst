@@ -144,18 +144,19 @@ always find a free entry. A push to a full queue is flagged by the bound
 checker (``a_queue_never_lost``), and ``make formal-evq_bound`` proves that it
 never happens.
 
-Eleven is the number of events that can be pending while the detectors keep to
-their notes. An entry waits at most L - 1 = 1215 cycles. Locks and closes
+Eleven is the number of events that can be pending while the detectors keep
+to their notes. An entry waits at most L - 1 = 1215 cycles. Locks and closes
 alternate, and every path from a close to the next lock restarts the
 correlators (``enable`` low, INIT and LISTEN after a disable or loss,
 ``corr_restart`` on the way to RIFS, COARSE or FINE from IGNORE). The OFDM
-detector rises no earlier than 16 x 16 + 18 = 274 cycles after a restart, as it
-has no valid term before sample 16, and the DSSS detector needs 39 samples. Two
-lock decisions are therefore at least 275 cycles apart, and 1215 cycles hold at
-most five locks (4 x 275 = 1100) and six closes for every register setting. At
-a lock decision at most nine events are pending, so the room rule never defers
-a lock while the detectors keep to their notes. ``ENABLE`` toggled after each
-lock, back-to-back aborts, RIFS and short packets only move events inside this
+detector has no valid term before sample 16 and rises no earlier than
+16 x 16 + 18 = 274 cycles after a restart, and the DSSS detector needs 39
+samples. Two lock decisions are therefore at least 275 cycles apart, and 1215
+cycles hold at most five locks (4 x 275 = 1100) and six closes for every
+register setting. At a lock decision at most nine events are pending, because
+ten and a new lock would make six locks within L - 1 cycles, so the room rule
+never defers a lock. ``ENABLE`` toggled after each lock,
+back-to-back aborts, RIFS and short packets only move events inside this
 pattern. ``top-evq-burst`` keeps ten events within L - 1 cycles, with locks
 every 288 cycles closed at once by ``ENABLE`` = 0 or by the report of a PPDU
 that has already ended, and requires every reception to get a ``START`` and a
@@ -208,14 +209,11 @@ bits are the kind of that start on a ``START`` beat and the OR up to the first
 event otherwise. Two summaries in a row combine into one, which is how the FIFO
 stage adds the events of dropped beats.
 
-This gives the placement and merged-tag rules of the interface specification
-(Output streams). The queue is applied in order, so ``START`` of a reception
-never comes before ``tlast`` of the previous one. A close whose lock has not
-yet been applied waits for it, so the stream gets ``START`` and then
-``tlast``. After ``enable`` falls in cycle *d* the first beat with ``TS`` >= *d*
-is the last admitted one, and beats from ``TS`` >= *e* are admitted again once
-``enable`` rises in cycle *e*. The tags in the windows of beats not admitted
-are discarded.
+These summaries give the placement and merged-tag rules of the interface
+specification (Output streams), and the admission rule gives its beats around
+``ENABLE`` = 0. The queue is applied in order, so a close whose lock has
+not yet been applied waits for it and the stream gets ``START`` and then
+``tlast``. The tags in the windows of beats not admitted are discarded.
 
 ``top-dir-stream-merge`` runs a RIFS burst of ten receptions on the top-level
 bench. Three end at once, so their lock and close tend to share a ``p20``
