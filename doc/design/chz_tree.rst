@@ -154,11 +154,13 @@ The data tree and the bank each keep a 5-bit phase counter equal to the ADC
 timestamp, modulo 32, of the sample on ``in_i``/``in_q``. It resets to
 ``GDF_CHZ_PHASE_RESET`` = 30, which is -``GDF_ADC_LAT`` modulo 32, because in
 the first cycle after reset the timestamp counter is 0 and the sample on the
-input has timestamp -2. The phase selects the centre-tap samples, so every beat
-has a centre-tap timestamp that is a multiple of its spacing: 2 for ``w160``,
-4 for ``p80``, 8 for ``p40`` and 16 for ``p20``, ``s20`` and the measurement
-legs. The bank also clears its datapath in the first cycle after reset, so its
-first beats are those of a zero input.
+input has timestamp -2. The phase selects the centre-tap samples and, with the
+stage latencies, gives the timestamp bits of the samples entering each level.
+Every beat so has a centre-tap timestamp that is a multiple of its spacing: 2
+for ``w160``, 4 for ``p80``, 8 for ``p40`` and 16 for ``p20``, ``s20`` and the
+measurement legs. The bank also clears its datapath in the first cycle after
+reset, as a ``clear`` in that cycle would, so its first beats are those of a
+zero input.
 
 Stage structure and latency
 ---------------------------
