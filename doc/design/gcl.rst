@@ -144,3 +144,27 @@ The power unit answers within 59 cycles of ``hist_req`` or abandons the read at
 a long restart, which also stops this unit, so the wait limit is reached only
 when the history is lost. A *W* below 59 drops relocks whose read is merely
 slow, and is used as written.
+
+Verification
+------------
+
+``make -f dv/unit/gcl/unit.mk ROOT=$PWD unit-gcl`` builds the unit with its
+bound checker, and ``dv/unit/gcl/tests.list`` runs five tests against a model
+written from these notes:
+
+- ``gcl_coarse``: init and every coarse step with one chain masked (strobe,
+  step, index, LNA state, rho, ``settling``, ``dc_freeze``, ``settle_busy``
+  and the one-cycle ``settle_end`` and ``settle_done``), step 3 ignored, and a
+  command blocked by ``cmd_hold``;
+- ``gcl_fine``: 400 fine writes from every coarse step with random TA, TD and
+  measurements, nothing before cycle *c* + 3, then index, LNA state, rho,
+  theta and the strobe mask;
+- ``gcl_loop`` and ``gcl_loop_track``: the loop on two chains, one strobed by
+  the fine write, with theta after every sample, ``settled``, and theta frozen
+  under ``cmd_hold``, once with ``cfg_track_en`` low and once high;
+- ``gcl_relock``: an on-time and a late relock (``hist_req`` and its fields,
+  ``relock_valid``, ``relock_done``, ``relock_late``, ``relock_ts``, theta of
+  active and inactive chains, no strobe), and ``clear`` returning theta to 0.
+
+The random command tests of the control model are described in the control
+path verification notes.
