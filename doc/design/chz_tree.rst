@@ -363,12 +363,12 @@ Verification
 ------------
 
 ``make -f dv/unit/chz_tree/unit.mk ROOT=$PWD unit-chz_tree`` (test
-``chz_tree``) builds a Verilator testbench of one data tree and one bank with
-the bound checkers ``dv/sva/gdf_chz_tree_sva.sv`` and
-``dv/sva/gdf_chz_meas_sva.sv``. For every width and primary it drives tones,
-compares the data legs with a double-precision model of the quantized
-coefficients, and compares every ``w160`` word of the tone and random runs with
-an integer model of stage A. Its last run on the data tree gave:
+``chz_tree``) runs one data tree and one bank with the bound checkers
+``dv/sva/gdf_chz_tree_sva.sv`` and ``dv/sva/gdf_chz_meas_sva.sv``. For every
+width and primary it drives tones, compares the data legs with a
+double-precision model of the quantized coefficients, and compares every
+``w160`` word of the tone and random runs with an integer model of stage A. Its
+last run on the data tree gave:
 
 - error of every data leg at most -71.5 dB of a full-scale tone of the leg
   (target -60 dB), and at most -85.0 dB on ``w160`` (full scale 4 x 2047);
@@ -379,14 +379,14 @@ an integer model of stage A. Its last run on the data tree gave:
   ``gdf_chz_lat.vh``.
 
 ``make -f dv/unit/chz_stage_a/unit.mk ROOT=$PWD unit-chz_stage_a``
-(``chz_stage_a``, ``chz_stage_a_seed2``) drives ``gdf_chz_hb_const`` and
-``gdf_chz_hb`` with the stage A parameters with uniform noise, full-scale
-signs, a small signal on one rail with the other at full scale and a
-full-scale square wave. It compares the strobe in every cycle and both words
-once the lines hold only post-reset samples. Each test runs 40,000 cycles, and
-the last run found all 19,716 outputs of each seed equal. An eqy check of the
-two forms gave no result, because internal words of the same name differ in
-width, so the equivalence rests on these tests.
+(``chz_stage_a``, ``chz_stage_a_seed2``) runs ``gdf_chz_hb_const`` and
+``gdf_chz_hb`` with the stage A parameters on uniform noise, full-scale signs,
+a small signal on one rail with the other at full scale, and a full-scale
+square wave. It compares the strobe in every cycle and both words once the
+lines hold only post-reset samples, and in 40,000 cycles per seed all 19,716
+outputs were equal. An eqy check of the two forms gave no result, because
+internal words of the same name differ in width, so the equivalence rests on
+these tests.
 
 The tree checker asserts the strobe spacing and phase of each level, and that
 every rotation code is none, up or down, nonzero only at the widths that allow
