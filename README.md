@@ -29,22 +29,21 @@ This is release 1.0, and the `VERSION` register reads 0x00010000.
 
 ## Features
 
-- Four chains at 320 Msps, one sample per chain per cycle, with no stall but
-  the stream `tready`.
-- Linear-phase polyphase half-band data tree with exact fs/4 rotations for
-  every width (20, 40, 80, 160 MHz) and primary index.
-- A critically sampled polyphase filter bank per chain (192-tap prototype,
-  16 branches, 16-point DFT, half-subchannel rotation) for all eight 20 MHz
-  measurement legs, 0.405 us from the ADC.
-- One common latency L (1216 cycles, 3.8 us) on every leg, so theta, tags and
-  demodulator enables line up on every stream. `tuser` carries the ADC
+- Four chains at 320 Msps, one sample per chain per cycle, no stall but the
+  stream `tready`.
+- Linear-phase polyphase half-band data tree with exact fs/4 rotations for every width
+  (20, 40, 80, 160 MHz) and primary index.
+- Critically sampled polyphase filter bank per chain (192-tap prototype,
+  16 branches, 16-point DFT, half-subchannel rotation) for all eight 20 MHz measurement legs, 0.405 us
+  from the ADC.
+- One latency L (1216 cycles, 3.8 us) on every leg. `tuser` carries the ADC
   timestamp, the reception number, the start, relock, gap and abort tags and
   the OFDM and DSSS enables. 16-beat FIFOs with sticky tags.
-- Sliding-window power in 0.25 dB, per chain and chain-combined,
-  antenna-referred, with a long CCA window stored at the gain of capture.
+- Sliding-window power in 0.25 dB, per chain and combined, antenna-referred,
+  with a long CCA window stored at the gain of capture.
 - Saturation, absolute detect, relative rise, loss and neighbour blocking.
-- L-STF delay-and-correlate and template detector and a Barker-11 detector,
-  each on one shared multiplier per chain.
+- L-STF delay-and-correlate and template detector and Barker-11 detector, each
+  on one shared multiplier per chain.
 - Four coarse gain steps, fine gain and the settle-and-track digital loop of
   "Adaptive automatic gain control for OFDM receivers" (section 3.3) with its
   settled flag, digital relock on HT, VHT and HE STFs, and an RFIC sequencer
@@ -64,69 +63,49 @@ Python 3 with NumPy and SciPy, and a C++17 compiler. CI runs
 make ci
 ```
 
-which ends in one summary line `N passed, N failed`. It covers these targets:
+which ends in one line `N passed, N failed` and covers the targets below.
+`make` alone runs lint, elab and test.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and one-chain builds (every waiver has its reason in the source), then `make format`, which checks `rtl/`, `syn/units/` and `dv/sva/` against `verible-verilog-format` |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four-chain and one-chain builds (every waiver has its reason in the source), then `make format` against `verible-verilog-format` |
 | `make elab` | Yosys `read_slang` of both builds, `check -assert`, no latch |
 | `make formal` | the ten SymbiYosys proofs of `doc/verification_formal.rst` (`formal-<job>` for one) |
 | `make test` | every unit and top-level test, after building them |
-| `make coverage` | Verilator line and branch coverage of `rtl/gdf.f` over `dv/coverage/tests.list`, and the cover points of `dv/sva/gdf_cover.sv` (`doc/verification_coverage.rst`) |
+| `make coverage` | line and branch coverage of `rtl/gdf.f` over `dv/coverage/tests.list`, and the cover points (`doc/verification_coverage.rst`) |
 | `make mutants` | the thirty one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 
-Every top-level test runs the whole-block reference model beside the design
-and compares every stream beat, RFIC write, MAC and CCA output and APB read
-in every cycle ("Top-level verification", section "Reference model and
-scoreboard"). A divergence fails the test.
+Every top-level test runs the reference model beside the design and fails on
+any divergence of a stream beat, RFIC write, MAC or CCA output or APB read
+("Top-level verification", section "Reference model and scoreboard").
 
-The suite also sweeps the 270 allowed combinations of chain mask, band, width
-and primary (`top-sweep`) and runs a random test on three seeds.
+`make ci` runs on `JOBS` workers (`nproc` unless set) in two stages. The
+first runs `dv/ci_checks.list`: the coverage run, which gives the result of
+the 198 tests of the coverage set, the builds of the other tests, elab, the
+proofs and lint. The second runs the remaining tests and the mutants, the
+sharded runs first. `.ci/run` installs NumPy, SciPy and ccache and checks the
+tools before it. Tests listed in `dv/known_failures.txt` are reported apart
+and not counted as failed.
 
-`make ci` runs on `JOBS` workers (`nproc` unless set), and a sharded test
-keeps to that count. `.ci/run` installs NumPy, SciPy and ccache and checks
-the tools first. The first stage runs `dv/ci_checks.list`: the coverage run,
-the ordinary builds that the other tests need (`tb-top` and the benches of
-`chz`, `chz_tree`, `pwr_model` and `ram_map`), elab, the ten proofs and
-lint. The 198 tests of the coverage set take their result from the coverage
-build ("Coverage", section "Use in CI"). The second stage runs every test
-without a result and the thirty mutants, the sharded runs first. The runner
-prints the wall and CPU seconds of every check. Verilator builds compile
-through ccache where it is installed (`build/ccache`, with the tree as base
-directory, so a mutant copy hits on the testbench and model objects).
+Outside CI are the 1,000-packet runs `make top-lock-full`, `-40`, `-80`,
+`-160` (`LOCK_SEED` picks the seeds) and `make top-detect-full`, whose CI
+shards `top-lock` (120 packets), `top-lock-40`, `-80`, `-160` (48 each) and
+`top-detect` (100) run with the scoreboard on. Also outside CI are the long
+runs of "Top-level verification", section "Targeted runs outside CI", and the
+synthesis, netlist check and layout targets of the synthesis and timing notes
+(`doc/timing.rst`): `make synth`, `make synth-unit-<unit>`, `make gate` and
+`make pnr`.
 
-Tests that fail and are kept are listed in `dv/known_failures.txt`. The
-runner reports them apart and does not count them as failed.
-
-### Outside CI
-
-- `make top-lock-full`, `-40`, `-80`, `-160` and `make top-detect-full`: the
-  1,000-packet acceptance runs (`LOCK_SEED` picks the seed set). The CI
-  shards `top-lock` (120 packets) and `top-lock-40`, `-80`, `-160` (48 each)
-  run the same tests smaller.
-- `make top-sweep-full`, `top-random-full`, `top-neighbour-full`,
-  `top-neighbour-wide-full` and `top-rate` ("Top-level verification",
-  section "Targeted runs outside CI").
-- `make synth` (four chains, `SYN_CHAINS=1` for one), `make
-  synth-unit-<unit>`, `make synth-frontend-check`, and `make gate` and `make
-  gate-short` on the one-chain netlist. The synthesis and timing notes
-  (`doc/timing.rst`) describe them.
-- `make pnr`, and `make pnr-unit-<unit>` for one unit, then `make
-  pnr-report` for the table.
-
-`make pnr` lays out the one-chain build unit by unit from the one config and
-SDC of synthesis. The one-chain top is 672,702 cells (RTL 8dc4ec3), and about
-60,000 cells take 18 GB of the 24 GB of our machines, so the top is not laid
-out whole and no size was reduced. These units go whole: `gdf_gcl`,
-`gdf_cca`, `gdf_adc`, `gdf_csr`, `gdf_evt`, `gdf_fsm`, `gdf_reset_sync`, the
-power unit (50,252 cells and 11 RAM macros), the OFDM detector (45,365) and
-the DSSS detector (24,873). One chain of the channelizer is about 561,000
-cells and goes as 15 units, every module of it that holds logic, each below
-60,000 cells in its own synthesis run. A unit's port delays are taken from
-the clock of one of its own flops, because the driving unit sits on the same
-clock tree (timing notes, section "Port budgets and reset"). The channelizer
-units are listed in the timing notes, section "Channelizer units", and the
-state of every layout in section "Layout".
+`make pnr` lays out the one-chain build unit by unit, from the one config and
+SDC of synthesis, because the one-chain top is 672,702 cells (RTL 8dc4ec3)
+and about 60,000 cells take 18 GB of our 24 GB. No size was reduced. These go
+whole: `gdf_gcl`, `gdf_cca`, `gdf_adc`, `gdf_csr`, `gdf_evt`, `gdf_fsm`,
+`gdf_reset_sync`, the power unit (50,252 cells and 11 RAM macros), the OFDM
+detector (45,365) and the DSSS detector (24,873). One chain of the
+channelizer (about 561,000 cells) goes as its 15 modules that hold logic,
+each below 60,000 cells. Their cells and slacks are in the timing notes,
+section "Channelizer units", and the state of every layout in section
+"Layout".
 
 ## Measured results
 
@@ -191,7 +170,7 @@ percentile and the maximum.
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
 | mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 40 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
-| full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL 9955895, each data-tree stage mapped as one module). 2,208,207 cells and +831.5 ps at 772431d, before the channelizer split | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
+| full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL 9955895, each data-tree stage mapped as one module) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain synthesis and netlist check | 672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps (RTL 8dc4ec3). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
 | unit layout at 3125 ps, one chain, slow and fast corners | 13 units with port delays from a reference flop's clock, 12 on this revision (`gdf_reset_sync`, `gdf_cca`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`) and `gdf_evt` on RTL 8dc4ec3: every net routed, no DRC violation, least setup slack +943.7 ps (`gdf_gcl`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow). `gdf_csr` and `gdf_dss` met on earlier RTL and port delays. `gdf_ofd` not finished (detailed routing). The power unit and eight channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
