@@ -73,7 +73,7 @@ which ends in one line `N passed, N failed` and covers the targets below.
 | `make formal` | the ten SymbiYosys proofs of `doc/verification_formal.rst` (`formal-<job>` for one) |
 | `make test` | every unit and top-level test, after building them |
 | `make coverage` | line and branch coverage of `rtl/gdf.f` over `dv/coverage/tests.list`, and the cover points (`doc/verification_coverage.rst`) |
-| `make mutants` | the thirty one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+| `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 
 Every top-level test runs the reference model beside the design and fails on
 any divergence of a stream beat, RFIC write, MAC or CCA output or APB read
