@@ -253,20 +253,20 @@ X. The four-chain netlist is too large for Icarus. The bench
 (``dv/gate/tb_gate.v``) takes its expected values from the interface
 specification and checks:
 
-- the reset value of every output that has one, while reset is asserted;
+- the reset value of every output that has one, while reset is asserted
 - from the first cycle after reset, that every control output is known
   (``tvalid`` and ``tlast`` of all five streams, the RFIC strobe,
   ``rx_start``, ``rx_end`` and its reason, the CCA outputs, ``ofdm_en``,
-  ``dsss_en``, ``pready``, ``pslverr``);
+  ``dsss_en``, ``pready``, ``pslverr``)
 - APB from the first cycle after reset: ``ID``, ``VERSION`` and reset values,
   ``PSLVERR`` and a zero read on an unmapped address, a write to a read-only
   register, ``TIMESTAMP`` counting, byte strobes on a program copy, and a
-  ``COMMIT`` that swaps the program copy into the active copy;
+  ``COMMIT`` that swaps the program copy into the active copy
 - on every stream with ``tready`` high, each beat offered exactly L = 1216
   cycles after its ``TS``, ``TS`` stepping by the beat spacing and never
   before ``ENABLE``, no tag or ``tlast`` without a reception, and zero lanes
   for the zero ADC input once the filters hold only post-reset samples
-  (``TS`` from 2600 on).
+  (``TS`` from 2600 on)
 
 The data check is weak (zero in, zero out), so it catches unknown or stuck
 lanes but not a wrong coefficient. ``make gate-short`` runs with
