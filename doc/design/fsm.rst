@@ -157,8 +157,8 @@ hold-off counter is not 0. It is loaded at the lock with 6400 + L +
 lock, so the L-SIG ends within 6400 cycles (20 us) and its report arrives
 inside the hold-off.
 
-**Short packets.** The end is stored as end - 1 and is reached when ``ts_now``
-- (end - 1) >= 0, so ``rx_end`` falls in the cycle ``ts_now`` = end. An end
+**Short packets.** The end is stored as end - 1 and is reached when
+``ts_now`` - (end - 1) >= 0, so ``rx_end`` falls in the cycle ``ts_now`` = end. An end
 already past at the report gives ``rx_start`` and, in the next cycle,
 ``rx_end`` (END) with the reported end as close time. The end test comes
 before loss in OFDM_SIG and RX_HOLD.
@@ -176,7 +176,9 @@ its strobe brings the settle freeze of gdf_gcl. ``dc_hold`` is 0 while
 ``enable`` is low, and gdf_top ORs it into the ``dc_freeze`` of every chain.
 ``dc_restore`` pulses in the first cycle of every hold, and every gdf_adc then
 returns to the estimate saved before the packet, because the loop has
-followed the lowest L-STF tones while the packet was detected.
+followed the lowest L-STF tones while the packet was detected. The loop runs
+again from the fine write on, and the hold does not stop the DC acquisition of
+gdf_adc after each settle (ADC notes).
 
 Feedback reports
 ----------------
@@ -295,10 +297,10 @@ lock with ``evq_room`` low is deferred:
 - ``lock_defer_inc`` pulses in the cycle after the first deferred decision of
   a run.
 
-Locks and closes alternate, so the queue count plus the pending pulses plus
-one for an open stream is at most eleven in every cycle for any detector
-timing (``make formal-evq_bound``). A deferral is not expected in operation
-(stream notes, Reception events).
+Locks and closes alternate and a lock is taken only with the stream closed, so
+the queue count plus the pending pulses plus one for an open stream is at most
+eleven in every cycle for any detector timing (``make formal-evq_bound``). A
+deferral is not expected in operation (stream notes, Reception events).
 
 Relock spacing
 --------------
