@@ -200,8 +200,8 @@ before the beat timestamp outside which a leg keeps less than -60 dB of its
 impulse energy. The prototype's end taps are too large to cut, so the span is
 all 192 taps. ``scripts/gen_pwr_tab.py`` computes it from
 ``dv/tests/cases/meas_coef.json`` and must be rerun when the prototype changes.
-The groups cover every ADC sample with weight in the block, from *u*\ :sub:`j`
-- 241 to *u*\ :sub:`j` - 34. The block's rho is rho\ :sub:`j-D`, equal to the
+The groups cover every ADC sample with weight in the block, from
+*u*\ :sub:`j` - 241 to *u*\ :sub:`j` - 34. The block's rho is rho\ :sub:`j-D`, equal to the
 rho of every group of a block that is kept. Updates before the first
 ``meas_valid`` after reset read *g* = 0 and rho = 0. With the shipped settle of
 64 cycles a gain write drops 8 or 9 blocks.
