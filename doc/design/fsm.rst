@@ -25,9 +25,9 @@ Stream-open and rx-open bits
   ``rx_lock``, clears it. ``rx_lock_ts`` is the timestamp of the ``rx_lock``
   cycle and ``rx_lock_num`` = ``rx_num`` = previous number + 1 (modulo 16).
 - ``rx_start`` sets the rx-open bit and ``rx_end`` clears it.
-- An exit with the stream-open bit set sends ``rx_close``: abort 0 with the
-  reported PPDU end as ``rx_close_ts`` for a normal end, else abort 1 with
-  ``ts_now`` of the decision cycle.
+- An exit with the stream-open bit set sends ``rx_close``. A normal end has
+  ``rx_close_abort`` = 0 and the reported PPDU end as ``rx_close_ts``, and any
+  other exit ``rx_close_abort`` = 1 and ``ts_now`` of the decision cycle.
 - An exit with the rx-open bit set sends ``rx_end`` with a reason.
 - PD busy is set with the lock and cleared on every close and every entry to
   INIT or IGNORE.
