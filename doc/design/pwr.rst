@@ -22,7 +22,8 @@ Quantities and notation
 
 - dB values are signed 0.25 dB units (q-dB). Q.10 and Q.4 are q-dB with 10
   and 4 fractional bits.
-- *C* = ``PWR_LOG2_Q10`` = 12330 = round(1024 x 40 log10 2).
+- *C* = ``PWR_LOG2_Q10`` = 12330 = round(1024 x 40 log10 2), the Q.10 value of
+  3.01 dB.
 - ``>>>`` is an arithmetic right shift (floor). sat12 clamps to [-2048, 2047].
 - ``ts_now`` in cycle *c* is the timestamp of the ADC sample at the top port in
   *c*. The conditioned sample on ``adc_i``/``adc_q`` in *c* is the ADC sample
@@ -32,7 +33,8 @@ Quantities and notation
 - *E* = ``PWR_FILL_LAT`` = ``GDF_ADC_LAT`` + ``GDF_MEAS_TREE_LAT`` +
   ``PWR_SPAN_OLD`` = 225 cycles from the ADC port to the first leg sample
   whose oldest tap is at a given ADC time.
-- *W* = ``cfg_short_win`` clamped to [4, 32], also the ``short_win`` output.
+- *W* = ``cfg_short_win`` clamped to [4, 32], also the ``short_win`` output
+  that ``gdf_evt`` uses for its load blank.
 - *K* = ceil(*E* / 32) + 2 = 10 and *R* = max(``cfg_long_win``, *K* + 2) -
   *K*. *K* covers the first block clear of a step plus two blocks of alignment
   and pipeline, so a flushed ring reaches the output within one window of the
@@ -189,7 +191,8 @@ a restart is the first half of a block. The block power of leg *k* is *B*
 second sample arrives in update *j* is dropped when any of *g*\ :sub:`j-T` ..
 *g*\ :sub:`j-F` is set, with
 
-    *A* = ``GDF_ADC_LAT`` + ``GDF_MEAS_TREE_LAT`` = 34
+    *A* = ``GDF_ADC_LAT`` + ``GDF_MEAS_TREE_LAT`` = 34 (ADC port to the beat
+    timestamp of a leg sample)
 
     *F* = floor((*A* - ``PWR_SPAN_NEW``) / 16) = 2
 
@@ -199,12 +202,12 @@ second sample arrives in update *j* is dropped when any of *g*\ :sub:`j-T` ..
 before the beat timestamp outside which a leg keeps less than -60 dB of its
 impulse energy. The prototype's end taps are too large to cut, so the span is
 all 192 taps. ``scripts/gen_pwr_tab.py`` computes it from
-``dv/tests/cases/meas_coef.json`` and must be rerun when the prototype changes.
-The groups cover every ADC sample with weight in the block, from
-*u*\ :sub:`j` - 241 to *u*\ :sub:`j` - 34. The block's rho is rho\ :sub:`j-D`, equal to the
-rho of every group of a block that is kept. Updates before the first
-``meas_valid`` after reset read *g* = 0 and rho = 0. With the shipped settle of
-64 cycles a gain write drops 8 or 9 blocks.
+``dv/tests/cases/meas_coef.json`` into ``gdf_pwr_tab.vh`` and must be rerun
+when the prototype changes. The groups cover every ADC sample with weight in
+the block, from *u*\ :sub:`j` - 241 to *u*\ :sub:`j` - 34. The block's rho is
+rho\ :sub:`j-D`, equal to the rho of every group of a block that is kept.
+Updates before the first ``meas_valid`` after reset read *g* = 0 and rho = 0.
+With the shipped settle of 64 cycles a gain write drops 8 or 9 blocks.
 
 **Antenna reference.** With ``GE``\ [r] = ceil(r log2(10)/10) and ``GM``\ [r] =
 round(2^15 x 2^(``GE`` - r log2(10)/10)) (at most 65535) from the generated
