@@ -95,10 +95,10 @@ At the reset values (hold 24, quiet 8, onset wait 4, onset drop 11 dB, margin
   restarts it when a subchannel is over the margin (*again*), so a neighbour
   that ended during the refill after a gain write leaves no detect
   (``make top-neighbour-full``).
-- The margin is below the 21.5 dB lead that an 80 MHz PPDU at the limit of the
+- The margin lies 3.4 standard deviations of the reading difference (about
+  1.6 dB) below the 21.5 dB lead that an 80 MHz PPDU at the limit of the
   transmit spectrum mask keeps over its own splatter in one 20 MHz part
-  (``top-dir-neighbour-wide-160``), about 3.4 standard deviations of the
-  reading difference.
+  (``top-dir-neighbour-wide-160``).
 - At a neighbour's turn-on both legs are formed from the same short head of
   the prototype for about 100 cycles, so the neighbour leads the primary by a
   few dB only (in steady state the adjacent leg rejects filled band noise by
