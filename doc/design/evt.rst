@@ -83,22 +83,18 @@ and updates:
 gates detect and rise of the same sample (the neighbour guard of the interface
 specification).
 
-At the reset values (hold 24, quiet 8, onset wait 4, onset drop 11 dB, margin
-16 dB) the rules give:
+The margin is sized in the interface specification (MAC outputs, Neighbour
+guard). At the reset values (hold 24, quiet 8, onset wait 4, onset drop
+11 dB, margin 16 dB) the rules give:
 
 - The block holds for 24 updates (1.2 us) after the last update over the
   margin. ``scripts/meas_step_span.py`` puts band noise 70 dB above the primary
   noise on the adjacent subchannel and stops it at once, and the primary
-  window then reads more than 3 dB above its noise for at most 15 updates
-  (21 at a 20 dB margin).
+  window then reads more than 3 dB above its noise for at most 15 updates.
 - A refilling window never starts a hold, but counts a running one down, and
   restarts it when a subchannel is over the margin (*again*), so a neighbour
   that ended during the refill after a gain write leaves no detect
   (``make top-neighbour-full``).
-- The margin lies 3.4 standard deviations of the reading difference (about
-  1.6 dB) below the 21.5 dB lead that an 80 MHz PPDU at the limit of the
-  transmit spectrum mask keeps over its own splatter in one 20 MHz part
-  (``top-dir-neighbour-wide-160``).
 - At a neighbour's turn-on both legs are formed from the same short head of
   the prototype for about 100 cycles, so the neighbour leads the primary by a
   few dB only (in steady state the adjacent leg rejects filled band noise by
@@ -107,8 +103,7 @@ At the reset values (hold 24, quiet 8, onset wait 4, onset drop 11 dB, margin
   rise while the reference predates the neighbour. *near* (the neighbour more
   than 5 dB above the reference) blocks the first four updates of a run, so a
   primary rise near an onset is 0.2 us late.
-- Detect keeps the level rule alone, so a primary packet up to the margin
-  below a neighbour is still received.
+- Detect keeps the level rule alone.
 - ``nbr_quiet`` rises with the ninth update below the margin, 16 updates
   before the block ends, and the state machine leaves an IGNORE entered on the
   block with it.
@@ -120,11 +115,9 @@ subchannel of a 40 MHz channel at -65, -60 and -55 dBm.
 One-chain rise margin
 ---------------------
 
-One chain's window holds a quarter of the samples of four, so on noise *d*
-spreads by about 1.5 dB (1.1 dB with two chains) and rises at the 6 dB
-threshold start acquisitions that can lock on noise (design review, row V-4).
-``cfg_rise_one`` (2 dB at reset) raises the threshold for one active chain
-only, so two to four chains keep their behaviour exactly.
+``cfg_rise_one`` (2 dB at reset) raises the rise threshold when exactly one
+chain is active, because one chain's readings spread more on noise (design
+review, row V-4). Two to four chains keep their behaviour exactly.
 
 Blanks
 ------
