@@ -159,10 +159,10 @@ exactly one chain is active. The plateau test is *evaluated* when *A* > 0,
 and 4 *Vs* >= *We* x *A* (a quarter of it valid through a blank). Without a
 tainted sample after the first clean one, *Vs* = *Es*.
 
-On noise a plateau test of *n* terms passes a threshold *a* with a probability
-of about (1 - *a*)^(*n* - 1), 1.3% for the 16 terms of one chain at 0.25. The
-reset ``THRESH_ONE`` of 128 (0.5) gives about 0.003%, below the 0.013% of two
-chains at 0.25, and the L-STF at 10 dB SNR (0.83) still passes.
+The one-chain threshold is sized in the interface specification (Register
+map). By (1 - *a*)^(*n* - 1) the noise passes one sample at about 1.3%
+for 16 terms at 0.25, 0.003% at the reset ``THRESH_ONE`` of 0.5 and 0.013% for
+two chains at 0.25.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18,
 0). With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, a peak has *P16s*
