@@ -363,8 +363,8 @@ alone.
      - no assertion
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
-     - 300 of 300 detected (median 545, maximum 593 cycles); 0 false detects
-       (22 with ``THRESH_ONE`` at 64); 0 DSSS detects
+     - 300 of 300 detected (median 545, maximum 593 cycles), 0 false detects
+       (22 with ``THRESH_ONE`` at 64) and 0 DSSS detects
 
 With the write at STF sample 24 the blank takes in STF samples 22 to 30, so
 the aligned template window ending at sample 31 holds too many tainted
