@@ -334,30 +334,16 @@ window 0.1 us, short window 0.8 us, N = 16), not measured. The wait of *E*
 (225 cycles, power notes) after each settle enters twice. ``top-lock``
 measures the lock.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - step, us
-     - two coarse steps (-10 dBm)
-     - every coarse step (+5 dBm)
-   * - first saturation
-     - 0.1
-     - 0.1
-   * - coarse steps, settle plus clip window each
-     - 0.6
-     - 0.9
-   * - window full after the last settle (short window plus wait)
-     - 1.5
-     - 1.5
-   * - fine write (3 cycles) and settle
-     - 0.2
-     - 0.2
-   * - digital loop, wait plus N samples
-     - 1.5
-     - 1.5
-   * - settled and locked
-     - 3.9
-     - 4.2
+   "step, us",two coarse steps (-10 dBm),every coarse step (+5 dBm)
+   first saturation,0.1,0.1
+   "coarse steps, settle plus clip window each",0.6,0.9
+   window full after the last settle (short window plus wait),1.5,1.5
+   fine write (3 cycles) and settle,0.2,0.2
+   "digital loop, wait plus N samples",1.5,1.5
+   settled and locked,3.9,4.2
 
 Without saturation the lock follows detect by about 2.5 us (16 samples, fine
 write and settle, loop), if every sample after the fine write is within DEV.
