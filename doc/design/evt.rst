@@ -186,33 +186,17 @@ with the level. A level that is cleared and rises again pulses again.
 Latency summary
 ---------------
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - input
-     - output
-     - latency (cycles)
-   * - ``clip_count``, ``gain_write``, ``settling`` in *c*
-     - ``sat``
-     - 2
-   * - ``short_valid`` sample in *t*
-     - ``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``, ``nbr_seen``
-     - 2
-   * - ``short_valid`` sample in *t*, first low sample
-     - ``loss``
-     - 3 + ``cfg_loss_hold`` with no settling (``below`` at 2)
-   * - ``short_valid`` sample in *t*, high sample
-     - ``loss`` low
-     - 2
-   * - level rise
-     - ``cnt_inc``
-     - 0
-   * - ``clear`` or ``enable`` low in *c*
-     - every level low
-     - 1
-   * - ``gain_write`` in *c*
-     - ``loss`` low
-     - 1
+   input,output,latency (cycles)
+   "``clip_count``, ``gain_write``, ``settling`` in *c*",``sat``,2
+   ``short_valid`` sample in *t*,"``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``, ``nbr_seen``",2
+   "``short_valid`` sample in *t*, first low sample",``loss``,3 + ``cfg_loss_hold`` with no settling (``below`` at 2)
+   "``short_valid`` sample in *t*, high sample",``loss`` low,2
+   level rise,``cnt_inc``,0
+   ``clear`` or ``enable`` low in *c*,every level low,1
+   ``gain_write`` in *c*,``loss`` low,1
 
 Reset
 -----
