@@ -78,23 +78,11 @@ a flush. A sample is *clean* when it is untainted.
 *u* - 6\ *q* (floor(*u*/6) and *u* mod 6 for *u* in 0 to 95). With
 *G*\ [*r*] = round(4096 x 10^(*r*/20)):
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - *r*
-     - 0
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-   * - *G*\ [*r*]
-     - 4096
-     - 4596
-     - 5157
-     - 5786
-     - 6492
-     - 7284
+   *r*,0,1,2,3,4,5
+   *G*\ [*r*],4096,4596,5157,5786,6492,7284
 
 and *k* = 20 - *q* (5 to 20), the referred sample is, in I and Q,
 
@@ -238,41 +226,17 @@ bit-length encoder and one logical and one arithmetic shifter, with every
 result registered. The products are formed as (``XTHRESH`` x *Et*) x *P16'*
 and (*T* x *P1'*) x *P2'*, and both comparisons are made in cycle 16.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - cycle
-     - squarer
-     - encoder and shifters
-     - multiplier
-   * - 6 to 13
-     - *XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycles 6 + 2\ *c* and 7 + 2\ *c*
-     - *P16s* formed in cycle 8, *sx* in cycle 9
-     -
-   * - 10
-     -
-     - *P16'*
-     - ``XTHRESH`` x *Et*
-   * - 11
-     -
-     - *Cs*, *P1s*, *P2s*, *Vs*, *Es* formed
-     - x *P16'*
-   * - 12
-     -
-     - *sp*
-     -
-   * - 13
-     -
-     - *CI'*, *P1'*
-     -
-   * - 14
-     - *CI'*\ ^2
-     - *CQ'*, *P2'*
-     - *T* x *P1'*
-   * - 15
-     - *CQ'*\ ^2
-     - *X2'*
-     - x *P2'*
+   cycle,squarer,encoder and shifters,multiplier
+   6 to 13,*XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycles 6 + 2\ *c* and 7 + 2\ *c*,"*P16s* formed in cycle 8, *sx* in cycle 9",
+   10,,*P16'*,``XTHRESH`` x *Et*
+   11,,"*Cs*, *P1s*, *P2s*, *Vs*, *Es* formed",x *P16'*
+   12,,*sp*,
+   13,,"*CI'*, *P1'*",
+   14,*CI'*\ ^2,"*CQ'*, *P2'*",*T* x *P1'*
+   15,*CQ'*\ ^2,*X2'*,x *P2'*
 
 Samples must be at least 16 cycles apart, and a bound checker asserts that
 ``meas_valid`` never comes within 15 cycles of the previous one.
