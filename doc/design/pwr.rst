@@ -69,24 +69,14 @@ generates the tables into ``rtl/include/gdf_pwr_tab.vh``, and no table value
 lands exactly on .5. With ``TN``\ [*n*] = round(1024 x 40 log10 *n*) for *n* =
 1 to 63 the offsets are:
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - value
-     - *X*
-     - *OFF*
-   * - ``adc_dbfs`` (per chain)
-     - ADC window sum of *n* blocks
-     - 26 *C* + ``TN``\ [*n*]
-   * - short leg dBFS (per chain and leg)
-     - leg window sum of *n* samples
-     - 30 *C* + ``TN``\ [*n*]
-   * - long leg power (per chain and leg, antenna-referred, before ``CAL``)
-     - long window sum of *n* blocks
-     - 53 *C* + ``TN``\ [*n*]
-   * - ``hist_dbfs``
-     - history sum of *n* blocks
-     - (31 + ``hist_bw``) *C* + ``TN``\ [*n*]
+   value,*X*,*OFF*
+   ``adc_dbfs`` (per chain),ADC window sum of *n* blocks,26 *C* + ``TN``\ [*n*]
+   short leg dBFS (per chain and leg),leg window sum of *n* samples,30 *C* + ``TN``\ [*n*]
+   "long leg power (per chain and leg, antenna-referred, before ``CAL``)",long window sum of *n* blocks,53 *C* + ``TN``\ [*n*]
+   ``hist_dbfs``,history sum of *n* blocks,(31 + ``hist_bw``) *C* + ``TN``\ [*n*]
 
 The offsets hold the full scale (2^22 for 16 ADC samples, 2^30 for a leg), the
 long window's fixed point (22 *C*), two samples a block (*C*) and
