@@ -117,23 +117,16 @@ Timing
 The schedule from the ``meas_valid`` cycle (cycle 0), each number the end of
 the cycle in which the value is registered:
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
 
-   * - cycle
-     - step
-   * - 1 to 3
-     - mantissa look-up, then I and Q scaled by the multiplier
-   * - 4, 5
-     - referred sample into the sample line, *y* of I and then of Q final
-   * - 5 to 9
-     - four real parts of the lag product (*zI* final in 7, *zQ* in 9), *yt* into the lag line in 8
-   * - 6 to 11
-     - filter steps for the next sample, magnitude final in 11
-   * - 12 to 15
-     - chain sum, bin write, running peak and sum, threshold products (one 4 by 40 bit multiplier, the low nibble of ``THRESH`` in 14 and the high nibble in 15)
-   * - 16
-     - *N* and ``detect`` update, so ``detect`` rises in cycle 17
+   cycle,step
+   1 to 3,"mantissa look-up, then I and Q scaled by the multiplier"
+   "4, 5","referred sample into the sample line, *y* of I and then of Q final"
+   5 to 9,"four real parts of the lag product (*zI* final in 7, *zQ* in 9), *yt* into the lag line in 8"
+   6 to 11,"filter steps for the next sample, magnitude final in 11"
+   12 to 15,"chain sum, bin write, running peak and sum, threshold products (one 4 by 40 bit multiplier, the low nibble of ``THRESH`` in 14 and the high nibble in 15)"
+   16,"*N* and ``detect`` update, so ``detect`` rises in cycle 17"
 
 The bins form a ring that rotates by one place at every visit, so the visited
 bin is always read and written in the same place, and a flush zeroes the ring
