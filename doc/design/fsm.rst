@@ -62,7 +62,7 @@ cycles at the default short window).
    * - COARSE
      - fresh loss: INIT. Watchdog 0: IGNORE, WATCHDOG. Lock deadline passed with ``ofd_detect``: IGNORE, LOCK_LATE. After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
    * - FINE
-     - fresh loss: INIT. Watchdog: IGNORE. Lock deadline passed with ``ofd_detect``: IGNORE, LOCK_LATE. ``evt_sat`` and step < 3: COARSE. Loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` once 16 ``short_valid`` have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
+     - fresh loss: INIT. Watchdog: IGNORE. Lock deadline passed with ``ofd_detect``: IGNORE, LOCK_LATE. ``evt_sat`` and step < 3: COARSE. Loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` once at least ``cfg_fine_wait`` ``short_valid`` have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
    * - CLASSIFY
      - as FINE, with the lock rules on ``gcl_settled``
    * - OFDM_SIG
@@ -85,10 +85,10 @@ Further rules of the acquisition:
   after a coarse step and in count mode from LISTEN or IGNORE.
 - The watchdog runs once from LISTEN, IGNORE or RIFS through COARSE, FINE and
   CLASSIFY and is not reloaded inside that phase.
-- The count-mode wait is ``cfg_fine_wait`` samples (16 at reset) and should be
-  at least ``SHORT_WIN``, so the window holds only packet samples. It is a
-  lower bound, because ``short_full`` can still be low after it (a window
-  restarted by a settle).
+- The count-mode wait ``cfg_fine_wait`` (16 samples at reset) should be at
+  least ``SHORT_WIN``, so the window holds only packet samples. It is a lower
+  bound, because ``short_full`` can still be low after it (a window restarted
+  by a settle).
 - The ``p20_dbm`` of the lock cycle, an L-STF window after the fine write, is
   stored for RIFS and OBSS-PD.
 
