@@ -83,30 +83,23 @@ and updates:
 gates detect and rise of the same sample (the neighbour guard of the interface
 specification).
 
-The margin is sized in the interface specification (MAC outputs, Neighbour
-guard). At the reset values (hold 24, quiet 8, onset wait 4, onset drop
-11 dB, margin 16 dB) the rules give:
+The guard rules and the margin are those of the interface specification (MAC
+outputs, Neighbour guard). At the reset values (hold 24, quiet 8, onset wait
+4, onset drop 11 dB, margin 16 dB):
 
-- The block holds for 24 updates (1.2 us) after the last update over the
-  margin. ``scripts/meas_step_span.py`` puts band noise 70 dB above the primary
-  noise on the adjacent subchannel and stops it at once, and the primary
-  window then reads more than 3 dB above its noise for at most 15 updates.
-- A refilling window never starts a hold, but counts a running one down, and
-  restarts it when a subchannel is over the margin (*again*), so a neighbour
-  that ended during the refill after a gain write leaves no detect
+- The block holds for 24 updates (1.2 us). ``scripts/meas_step_span.py`` puts
+  band noise 70 dB above the primary noise on the adjacent subchannel and
+  stops it at once, after which the primary reads more than 3 dB above its
+  noise for at most 15 updates.
+- The restart of a hold by a refilling update (*again*) covers a neighbour
+  that ends during the refill after a gain write
   (``make top-neighbour-full``).
-- At a neighbour's turn-on both legs are formed from the same short head of
-  the prototype for about 100 cycles, so the neighbour leads the primary by a
-  few dB only (in steady state the adjacent leg rejects filled band noise by
-  45 dB, ``scripts/gen_meas_coef.py``). *over*\ :sub:`o` compares the
-  neighbour with the primary before the neighbour started, so it blocks the
-  rise while the reference predates the neighbour. *near* (the neighbour more
-  than 5 dB above the reference) blocks the first four updates of a run, so a
-  primary rise near an onset is 0.2 us late.
-- Detect keeps the level rule alone.
-- ``nbr_quiet`` rises with the ninth update below the margin, 16 updates
-  before the block ends, and the state machine leaves an IGNORE entered on the
-  block with it.
+- The reference and near rules cover a neighbour's turn-on, when both legs are
+  formed from the same short head of the prototype for about 100 cycles (in
+  steady state the adjacent leg rejects filled band noise by 45 dB,
+  ``scripts/gen_meas_coef.py``). A primary rise near an onset is 0.2 us late.
+- ``nbr_quiet`` rises with the ninth update below the margin, 16 updates before
+  the block ends.
 
 ``top-dir-neighbour-40``, ``-80`` and ``-160`` check the rules at the top
 level, and ``top-dir-neighbour-onset`` the abrupt turn-on of the adjacent
@@ -128,31 +121,30 @@ them.
 
 - Write blank *wb* = ``gain_write`` | ``settling`` | (*f* != 0). The 5-bit
   count *f* loads ``PWR_SHORT_LAT`` (27) in every cycle with ``gain_write`` or
-  ``settling`` and counts down otherwise, because updates taken before a write
-  leave ``gdf_pwr`` up to 27 cycles later with full windows of the old gain.
+  ``settling`` and counts down otherwise, covering the updates in flight at a
+  write.
 - Load blank *lb* = ``dc_load`` | (*b* != 0). The 6-bit count *b* is cleared by
   ``clear``, loads *W* + 15 on ``dc_load`` (*W* = ``short_win``) and counts
-  down on ``short_valid``. The load does not restart the windows. A window
-  is clean of the load *E* + 16 (*W* - 1) cycles after it (*E* = 225, power
-  notes) and its update arrives 27 cycles later, so the (*W* + 16)-th
-  ``short_valid`` after the load is the first clean one.
+  down on ``short_valid``. The load does not restart the windows, and the
+  (*W* + 16)-th ``short_valid`` after it is the first whose window is clean of
+  it (*E* + 16 (*W* - 1) cycles, *E* = 225 of the power notes, plus the 27 of
+  the update).
 
 Rise wait
 ---------
 
-A rise compares the window with the one 80 updates (4 us) back. Both must be
-taken at one gain and after the last settle. ``gdf_pwr`` marks a refilling
-window with ``p20_old_dbm`` = +2047, and a 7-bit count *w* also holds the rise
-off for the windows in flight at a write and the settle transient:
+A rise compares the window with the one 80 updates (4 us) back, and
+``p20_old_dbm`` reads +2047 while that one was refilling. A 7-bit count *w*
+also holds the rise off for the windows in flight at a write and the settle
+transient:
 
 - *w*\ (*c*\ +1) = max(``cfg_rise_wait``, 82) when !*ok*\ (*c*),
   ``gain_write``, ``settling`` or *lb*\ (*c*) is high;
 - else *w*\ (*c*) - 1 on ``short_valid`` when *w*\ (*c*) > 0.
 
-*w* resets to 82. The first sample that can raise ``rise`` therefore has its
+*w* resets to 82, and the first sample that can raise ``rise`` has its
 reference at least two updates after the last write, settle or load blank.
-The 82 follows from ``PWR_SHORT_LAT`` = 27, not from the leg response. Detect
-and loss do not wait.
+Detect and loss do not wait.
 
 Loss
 ----
@@ -207,22 +199,16 @@ the rise wait count to 82 and the onset count to 0.
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs eleven tests.
-The testbench carries its own cycle model of these notes and compares every
-output in every cycle. The directed cases cover:
-
-- mask timing for clip windows of 1 to 255 and settle counts of 0 to 300;
-- thresholds at and around each compare, 12-bit overflow of the rise
-  difference and the one-chain margin on every mask;
-- neighbour exclusion of the primary and of out-of-channel subchannels,
-  ``nbr_quiet`` against the hold, the rise reference and near levels, the
-  onset wait and a hold that skips refilling updates;
-- the rise wait after reset, writes, settles of 0 to 300 cycles, ``enable``
-  low and ``clear``;
-- loss hold timing with settle and refill, the write blank 1 to 40 cycles
-  after a write without a settle, the load blank for windows of 0 to 63 on
-  detect, loss and the rise wait, and the IGNORE loss level on and off, below
-  and above ``cfg_loss_thresh``.
-
+``make unit-evt`` builds the unit with its bound checker and runs eleven tests
+against a cycle model of these notes in the testbench, which compares every
+output in every cycle. The directed cases cover the mask timing (clip windows
+of 1 to 255, settles of 0 to 300 cycles), every compare at and around its
+threshold with the 12-bit overflow of the rise difference, the one-chain
+margin on every mask, the neighbour rules (primary and out-of-channel
+exclusion, quiet, reference, near, onset wait, a hold over refilling updates),
+the rise wait after reset, writes, settles of 0 to 300 cycles, ``enable`` low
+and ``clear``, the loss hold with settle and refill, the write blank 1 to 40
+cycles after a write without a settle, the load blank for windows of 0 to 63,
+and the IGNORE loss level on and off, below and above ``cfg_loss_thresh``.
 400,000 random cycles follow, with random configuration, IGNORE level,
 ``clear`` and ``enable``.
