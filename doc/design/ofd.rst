@@ -2,25 +2,20 @@ OFDM short-training detector (gdf_ofd)
 ======================================
 
 ``gdf_ofd`` looks for the legacy short training field on the measurement
-primary 20 MHz leg of every active chain with two tests:
+primary 20 MHz leg of every active chain. A delay-and-correlate at lag 16 over
+*W* samples must pass its power test for *M* evaluated samples in a row (the
+plateau), and a cross-correlation with the 16-tap template of
+``TEMPLATE0..3`` must peak *K* times at exactly 16-sample spacing. Both are
+combined across active chains before any comparison. ``detect`` rises when the
+plateau and a recent run of peaks hold at the same sample, and falls only on
+``restart``, ``clear`` or ``enable`` low.
 
-- a delay-and-correlate at lag 16 (0.8 us) over a window of *W* samples,
-  compared against the powers of both halves, which must hold for *M*
-  evaluated samples in a row (the plateau);
-- a cross-correlation with the 16-tap template of ``TEMPLATE0..3``, which
-  must peak *K* times at exactly 16-sample spacing.
-
-Both are combined across active chains before any comparison. ``detect`` is a
-level that rises when the plateau and a recent run of template peaks hold at
-the same sample, and falls only on ``restart``, ``clear`` or ``enable`` low.
-
-Every chain has its own engine (``gdf_ofd_chain``): one complex multiplier of
-three real products, time-shared over the 16 cycles of a sample, a 128-word
-sample RAM (``gdf_ram_1r1w``) and one 4 by 16 bit complex template tap that
-steps through the 16 taps. The combine stage and the decision are shared. A
-fine gain write does not restart the detector. The samples it disturbs are
-left out of the sums and every sample is referred to one gain, so a window can
-span the write.
+Each chain engine (``gdf_ofd_chain``) has one complex multiplier of three real
+products, time-shared over the 16 cycles of a sample, a 128-word sample RAM
+(``gdf_ram_1r1w``) and one 4 by 16 bit complex template tap stepping through
+the 16 taps. The combine stage and the decision are shared. A fine gain write
+does not restart the detector: the samples it disturbs are left out and every
+sample is referred to one gain.
 
 Notation
 --------
@@ -37,13 +32,11 @@ Per-chain input
 ---------------
 
 **Settle mask.** A sample arriving in cycle *t* has its output centre at ADC
-time *t* - ``GDF_MEAS_LAT``. By ``scripts/meas_step_span.py`` (L-STF tones of
--7.5 to +7.5 MHz through the shared prototype) an output misses its old-gain
-value by more than -20 dB of a gain step when its centre is at most 41 cycles
-before the first new-gain ADC sample, and its new-gain value when it is at
-most 39 cycles after. These are ``DET_STEP_PRE`` = 41 and ``DET_STEP_POST`` =
-39 in ``gdf_det_defs.vh``, and a monotone ramp inside the settle stays within
-the same bound.
+time *t* - ``GDF_MEAS_LAT``. An output whose centre lies at most
+``DET_STEP_PRE`` = 41 cycles before or ``DET_STEP_POST`` = 39 cycles after the
+first new-gain ADC sample misses its value by more than -20 dB of the step
+(``scripts/meas_step_span.py``, L-STF tones of -7.5 to +7.5 MHz through the
+prototype, constants in ``gdf_det_defs.vh``).
 
 An *event* on chain *c* is a cycle with ``settling`` high or with a ``rho``
 that differs from the cycle before (the previous rho is 0 after reset). Two
@@ -62,13 +55,13 @@ is referred with the old rho (the previous rho in the cluster's first cycle,
 the latched one while the lead counter is non-zero), and every other sample
 with the current ``rho``. This rho is the sample's *gain*.
 
-A 4-bit counter gives the cycles since the last ``restart``, ``clear`` or
-``enable`` low (saturating at 15, 15 after reset). A *fresh* flag is set when
+A flush cycle is one with ``restart``, ``clear`` or ``enable`` low, and a
+4-bit counter gives the cycles since the last one (saturating at 15, 15 after
+reset). A *fresh* flag is set when
 a cluster starts in a flush cycle or while this counter is below 15, or when a
 flush cycle finds the lead counter non-zero. It is cleared at the end of a
-cycle with the lead counter at 0 where it is not set again. This marks a
-coarse step, whose samples before the blank were taken at the gain that
-saturated. Chain *c* is *tainted* in cycle *t* when it is blanked, when the
+cycle with the lead counter at 0 where it is not set again, and marks the
+samples of a coarse step taken at the gain that saturated. Chain *c* is *tainted* in cycle *t* when it is blanked, when the
 fresh flag is set, or when a cluster starts in *t* less than 15 cycles after
 a flush. A sample is *clean* when it is untainted.
 
@@ -102,8 +95,7 @@ terms of sample *n* are
   32-bit unsigned.
 
 The partner distance *m* is 16, or 32 when *s*\ [*n*-16] is tainted and
-*s*\ [*n*-32] is clean and post-restart, which uses the 16-sample period of the
-L-STF to keep the window filling after a blank. Term *n* is *valid* when
+*s*\ [*n*-32] is clean and post-restart. Term *n* is *valid* when
 *s*\ [*n*] and its partner are clean and post-restart. It *exists* when
 *s*\ [*n*-16] comes at or after the chain's first clean sample since the
 restart, tainted or not. 63-bit histories of the valid flags and of the
@@ -142,15 +134,11 @@ sample has *P1s* and *P2s* non-zero and
   256 (*CI'*\ ^2 + *CQ'*\ ^2) >= *T* x *P1'* x *P2'*
 
 exactly (42 bits). *T* is ``cfg_ofd_thresh``, or ``cfg_ofd_thresh_one`` when
-exactly one chain is active. The plateau test is *evaluated* when *A* > 0,
+exactly one chain is active (sized in the interface specification, Register
+map). The plateau test is *evaluated* when *A* > 0,
 2 *Es* >= *We* x *A* (the window half filled after the first clean sample)
 and 4 *Vs* >= *We* x *A* (a quarter of it valid through a blank). Without a
 tainted sample after the first clean one, *Vs* = *Es*.
-
-The one-chain threshold is sized in the interface specification (Register
-map). By (1 - *a*)^(*n* - 1) the noise passes one sample at about 1.3%
-for 16 terms at 0.25, 0.003% at the reset ``THRESH_ONE`` of 0.5 and 0.013% for
-two chains at 0.25.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18,
 0). With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, a peak has *P16s*
@@ -159,8 +147,7 @@ non-zero and
   256 *X2'* >= (``cfg_ofd_xthresh`` x *Et*) x *P16'*
 
 The template test is evaluated when *A* > 0 and the template is evaluable on
-every active chain. Tainted samples add nothing to *X* or *P16* while *Et*
-keeps all 16 taps, so a partial window must correlate better to pass.
+every active chain.
 
 Decision
 --------
@@ -203,23 +190,17 @@ Timing
 
 The engine runs a fixed schedule from the ``meas_valid`` cycle (cycle 0). The
 multiplier is busy in cycles 2 to 9 and the last sum is final at the end of
-cycle 10. For (*a* + j\ *b*) times the conjugate of (*c* + j\ *d*) it
-registers *c*\ (*a* + *b*), *b*\ (*d* - *c*) and *a*\ (*c* + *d*), the real
-part being the sum of the first two and the imaginary part the first less the
-third. A power uses *c* = *a*, *d* = *b*, and the gain scaling *d* = 0. The
-shared combine works in cycles 6 to 16, the decision registers update at the
-end of cycle 17, and ``detect`` rises in cycle 18 after the ``meas_valid`` of
-the completing sample.
+cycle 10. The shared combine works in cycles 6 to 16, the decision registers
+update at the end of cycle 17, and ``detect`` rises in cycle 18 after the
+``meas_valid`` of the completing sample.
 
 The referred sample enters the template line at the end of cycle 3, and the
-template tap then steps once a cycle for 16 cycles. The first step multiplies
-tap 15 with the new sample, so *X* is final at the end of cycle 5. The other
-15 multiply taps 0 to 14 with the samples the next window shares and wait in
-an accumulator for the next sample's first step. The last can fall in the
-cycle the next sample enters the line, which still reads the old line. The
-line shift starts the steps, and they run through a flush. The taps are read
-at every step, so a change of ``TEMPLATE0..3`` is complete from the second
-sample after it (in the block only at a swap, which restarts the detector).
+line shift starts 16 tap steps, one a cycle, which run through a flush. The
+first multiplies tap 15 with the new sample, so *X* is final at the end of
+cycle 5. The other 15 multiply taps 0 to 14 with the samples the next window
+shares, into an accumulator for the next sample. The last can fall in the
+cycle the next sample enters the line, which still reads the old line. A
+change of ``TEMPLATE0..3`` is complete from the second sample after it.
 
 The combine has one squarer, one 24 by 18 bit unsigned multiplier, one
 bit-length encoder and one logical and one arithmetic shifter, with every
@@ -330,8 +311,6 @@ alone.
      - 300 of 300 detected (median 545, maximum 593 cycles), 0 false detects
        (22 with ``THRESH_ONE`` at 64) and 0 DSSS detects
 
-With the write at STF sample 24 the blank takes in STF samples 22 to 30, so
-the aligned template window ending at sample 31 holds too many tainted
-samples and the hit comes at sample 47. The blank of a 64-cycle settle (at
-most 10 samples) can taint two aligned template windows only when it
-straddles the end of one.
+With the write at STF sample 24 the blank covers STF samples 22 to 30, so the
+aligned template window ending at sample 31 holds too many tainted samples and
+the hit comes at sample 47.
