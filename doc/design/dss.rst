@@ -2,18 +2,18 @@ DSSS detector (gdf_dss)
 =======================
 
 ``gdf_dss`` finds the 1 Mbps Barker-11 SYNC of an 802.11b preamble on the
-measurement primary 20 MHz leg. Every active chain runs a 20-tap matched filter
-of +/-1 taps and a differential product at the symbol lag of 20 samples, which
-removes the DBPSK data and the carrier phase. The product magnitudes are summed
-over active chains into 20 leaky bins, one per sample position in the 1 us
-symbol. ``detect`` rises when the strongest bin stands above the mean of the
-bins by ``DSSS.THRESH``/16 for ``DSSS.SYMS`` symbols in a row, with the peak
-moving by at most one bin from symbol to symbol.
+measurement primary 20 MHz leg. Every active chain runs a 20-tap +/-1 matched
+filter and a differential product at the symbol lag of 20 samples, which
+removes the DBPSK data and the carrier phase. The product magnitudes, summed
+over active chains, feed 20 leaky bins, one per sample position of the 1 us
+symbol. ``detect`` rises when the strongest bin stands above the bin mean by
+``DSSS.THRESH``/16 (48, 3.0 at reset) for ``DSSS.SYMS`` (4) symbols in a row,
+with the peak moving by at most one bin between symbols.
 
 Each chain engine (``gdf_dss_chain``) has one real 18 by 18 bit multiplier,
-used in six cycles of a sample (twice to refer I and Q to the gain reference,
-four times for the lag product), and updates the matched filter in place with
-one adder per part. The bins, the peak tracking and the decision are shared.
+used in six cycles of a sample (I and Q gain referral, four lag product
+parts), and updates the filter in place with one adder per part. The bins,
+peak tracking and decision are shared.
 
 Notation
 --------
@@ -25,97 +25,79 @@ Per-chain datapath
 ------------------
 
 **Settle mask and gain reference.** The settle mask (clusters, blank, old rho,
-fresh flag, the sample's gain) and the gain reference, with its mantissa table
-and rounding, are those of the OFDM detector (OFDM short-training detector,
+fresh flag, sample gain) and the gain reference with its mantissa table and
+rounding are those of the OFDM detector (OFDM short-training detector,
 Per-chain input). Every sample *x* is referred to the gain of the first clean
-sample after the restart before it enters the filter, so the bins of one
-restart stay on one scale across gain writes. The clean run *run* counts clean
-post-restart samples in a row, saturating at 127.
+sample after the restart before it enters the filter. The clean run *run*
+counts clean post-restart samples in a row, saturating at 127.
 
 **Matched filter.** Tap *j* = 0..19 is chip floor((2\ *j* + 1) x 11 / 40) of
-the Barker sequence +1 -1 +1 +1 -1 +1 +1 +1 -1 -1 -1, so chips 2 and 8 appear
-once and every other chip twice. The taps *h*\ [0..19] are
+the Barker sequence +1 -1 +1 +1 -1 +1 +1 +1 -1 -1 -1, so the taps
+*h*\ [0..19] are
 
   \+ \+ \- \- \+ \+ \+ \- \- \+ \+ \+ \+ \+ \+ \- \- \- \- \-
 
-and the output, in I and Q separately over the referred samples, is
-
-  *y*\ [*n*] = sum over *j* = 0..19 of *h*\ [*j*] *x*\ [*n*-19+*j*]
-
-(21-bit signed), truncated to *yt* = *y* >>> 3 (18-bit signed). The engine
-updates the sum in place:
+and *y*\ [*n*] = sum over *j* of *h*\ [*j*] *x*\ [*n*-19+*j*] in I and Q
+(21-bit signed), truncated to *yt* = *y* >>> 3 (18-bit signed). The
+accumulator of each part is updated in place by
 
   *y*\ [*n*\ +1] - *y*\ [*n*] = *h*\ [19] *x*\ [*n*\ +1] - *h*\ [0] *x*\ [*n*-19]
   + sum over *j* = 0..18 of (*h*\ [*j*] - *h*\ [*j*\ +1]) *x*\ [*n*-18+*j*]
 
-where *h*\ [*j*] - *h*\ [*j*\ +1] is +2 or -2 at the five sign changes (*j* =
-1, 3, 6, 8 and 14) and 0 elsewhere. After every shift of the sample line the
-accumulator of each part takes the new sample and then, one a cycle, the six
-terms that prepare the next sample. The sums are exact modulo 2^21, so the
-accumulator equals the tap sum over the line while every shift is followed by
-all seven steps. The shift starts the steps and they run through a flush.
+whose middle terms are +/-2 at the five sign changes (*j* = 1, 3, 6, 8, 14).
+Every line shift starts seven steps, one a cycle, which run through a flush:
+the new sample, then the six terms that prepare the next sample. The sums are
+exact modulo 2^21.
 
-**Differential product.** *z*\ [*n*] = *yt*\ [*n*] conj(*yt*\ [*n*-20]), 37-bit
-signed I and Q, with the magnitude estimate
-
-  *m* = max(abs(*zI*), abs(*zQ*)) + (min(abs(*zI*), abs(*zQ*)) >> 1)
-
-(36-bit unsigned, 1 to 1.118 times abs(*z*)). *z*\ [*n*] is valid when *run*
->= 40 after sample *n*, so *x*\ [*n*-39..*n*] are all clean and post-restart.
+**Differential product.** *z*\ [*n*] = *yt*\ [*n*] conj(*yt*\ [*n*-20]) (37-bit
+signed I and Q) with the magnitude *m* = max(abs(*zI*), abs(*zQ*)) +
+(min(abs(*zI*), abs(*zQ*)) >> 1) (36-bit unsigned, 1 to 1.118 times
+abs(*z*)). *z*\ [*n*] is valid when *run* >= 40 after sample *n*.
 
 Bins and symbols
 ----------------
 
-The bin index *b* counts samples modulo 20 from the restart (0 for the first
-post-restart sample). Every sample visits bin *b*, and the visit is valid when
-*A* > 0 and *z* is valid on every active chain. With *mt* the 38-bit sum of
-*m* over active chains, a valid visit updates
+The bin index *b* counts samples modulo 20 from the restart (0 first). The
+visit of bin *b* is valid when *A* > 0 and *z* is valid on every active chain,
+and then updates
 
   *Q*\ [*b*] = *Q*\ [*b*] - (*Q*\ [*b*] >> 2) + *mt*
 
-(40-bit unsigned, steady state 4 *mt*, no overflow). An invalid visit leaves
-the bin unchanged, and bins are 0 after a restart.
+with *mt* the 38-bit sum of *m* over active chains (40-bit bins, no
+overflow). An invalid visit leaves the bin, and bins are 0 after a restart.
 
-A symbol is the 20 visits with *b* = 0 to 19, over which we keep the 45-bit
-running sum *S* of the bin values after each visit and the peak *Pk* with its
-index *I*. The first visit sets them and a later one replaces them only when
-strictly greater, so *I* is the lowest index holding the largest bin. A symbol
-is evaluated when all 20 visits were valid. At its visit with *b* = 19:
+A symbol is the 20 visits *b* = 0 to 19. Over it we keep the 45-bit sum *S* of
+the bin values after each visit and the peak *Pk* with its index *I* (the
+first visit sets them, a strictly greater value replaces them). A symbol is
+evaluated when all 20 visits were valid, and at its visit *b* = 19:
 
-- it *passes* when 320 *Pk* >= ``cfg_dss_thresh`` x *S* and *S* > 0 (*Pk* >=
-  THRESH/16 x *S*/20);
-- the peak is *stable* when the circular distance between *I* and the peak
-  index of the previous passing symbol is at most 1 (19 and 0 are adjacent).
+- it *passes* when 320 *Pk* >= ``cfg_dss_thresh`` x *S* and *S* > 0;
+- its peak is *stable* when *I* is within circular distance 1 (19 and 0
+  adjacent) of the peak index of the previous passing symbol.
 
-The symbol run *N* (4 bits, saturating at 15) becomes *N* + 1 for a passing
-stable symbol with *N* > 0, 1 for any other passing symbol and 0 for a failing
-one. A passing symbol records *I* as the previous peak index, and a symbol not
-evaluated leaves *N* and that index unchanged. ``detect`` is set when *N* >=
-*Ke*.
-
-The first valid *z* is at sample 39, so the first two symbols are never
-evaluated, and the earliest detection with *K* = 4 is at the end of symbol 5,
-6 us after the first clean sample.
+The run *N* (4 bits, saturating at 15) becomes *N* + 1 for a passing stable
+symbol with *N* > 0, 1 for another passing symbol and 0 for a failing one. A
+passing symbol records *I* as the previous peak index, and a symbol not
+evaluated leaves *N* and that index. ``detect`` is set when *N* >= *Ke*. The
+first valid *z* is at sample 39, so the earliest detection with *K* = 4 is at
+the end of symbol 5, 6 us after the first clean sample.
 
 Restart, clear, enable and settling
 -----------------------------------
 
 ``restart``, ``clear`` and ``enable`` low clear in the next cycle the clean
-runs, the gain references, the bins, the symbol state and ``detect``, and
-drop any sample in flight, including one whose ``meas_valid`` falls in such a
-cycle. The sample line, the filter accumulator and the lag line keep their
-contents, which no valid product reads.
-
-A gain write during a SYNC blanks the visits whose products touch a tainted
-sample and freezes the symbol run over those symbols. A 64-cycle settle taints
-at most 10 samples, so at most 49 visits in a row are invalid and at most four
-symbols are not evaluated.
+runs, gain references, bins, symbol state and ``detect``, and drop any sample
+in flight, including one whose ``meas_valid`` falls in such a cycle. The
+sample line, filter accumulator and lag line keep their contents, which no
+valid product reads. A 64-cycle settle taints at most 10 samples, so at most 49
+visits in a row are invalid and at most four symbols are not evaluated, over
+which the run is frozen.
 
 Timing
 ------
 
-The schedule from the ``meas_valid`` cycle (cycle 0), each number the end of
-the cycle in which the value is registered:
+Cycle numbers count from the ``meas_valid`` cycle (0) and give the end of the
+cycle in which a value is registered.
 
 .. csv-table::
    :header-rows: 1
@@ -128,32 +110,23 @@ the cycle in which the value is registered:
    12 to 15,"chain sum, bin write, running peak and sum, threshold products (one 4 by 40 bit multiplier, the low nibble of ``THRESH`` in 14 and the high nibble in 15)"
    16,"*N* and ``detect`` update, so ``detect`` rises in cycle 17"
 
-The bins form a ring that rotates by one place at every visit, so the visited
-bin is always read and written in the same place, and a flush zeroes the ring
-with the bin index.
-
-A bound checker asserts that ``meas_valid`` never comes within 15 cycles of the
-previous one. ``gdf_dss_chain_sva`` asserts that a line shift never comes
-before the seven steps of the previous one have ended, that the accumulator
-equals the sum of taps 0 to 18 over the line in every cycle between the steps,
-and that *yt* of I and Q equals the full tap sum over the line after every
-sample. It is built into ``unit-dss``, ``unit-dss_exact`` and the top-level
-testbench.
-
-Defaults
---------
-
-``THRESH`` = 48 (3.0) and ``SYMS`` = 4. The settle mask counter runs every
-cycle and is cleared only by reset.
+The bins form a ring that rotates by one place at every visit, and a flush
+zeroes it with the bin index. A bound checker asserts that ``meas_valid`` never
+comes within 15 cycles of the previous one. ``gdf_dss_chain_sva``, built into
+``unit-dss``, ``unit-dss_exact`` and the top-level testbench, asserts that a
+line shift never comes before the seven steps of the previous one have ended,
+that the accumulator equals the sum of taps 0 to 18 over the line in every
+cycle between the steps, and that *yt* equals the full tap sum after every
+sample.
 
 Verification
 ------------
 
 ``make -f dv/unit/dss/unit.mk ROOT=$PWD unit-dss`` builds a Verilator testbench
 (``dv/unit/dss/tb_dss.cpp``) with the bound checker and the C++ stimulus of
-the OFDM detector (11 Mchip/s Barker DBPSK sampled at 20 Msps with a random
-chip phase, CFO up to 60 kHz, four chains with gains spread over 12 dB). Every
-test runs four chains at one sample per 16 cycles.
+the OFDM detector (11 Mchip/s Barker DBPSK at 20 Msps with a random chip phase,
+CFO up to 60 kHz, four chains with gains spread over 12 dB). Every test runs
+four chains at one sample per 16 cycles.
 
 .. list-table::
    :header-rows: 1
