@@ -55,15 +55,15 @@ is referred with the old rho (the previous rho in the cluster's first cycle,
 the latched one while the lead counter is non-zero), and every other sample
 with the current ``rho``. This rho is the sample's *gain*.
 
-A flush cycle is one with ``restart``, ``clear`` or ``enable`` low, and a
-4-bit counter gives the cycles since the last one (saturating at 15, 15 after
-reset). A *fresh* flag is set when
-a cluster starts in a flush cycle or while this counter is below 15, or when a
-flush cycle finds the lead counter non-zero. It is cleared at the end of a
-cycle with the lead counter at 0 where it is not set again, and marks the
-samples of a coarse step taken at the gain that saturated. Chain *c* is *tainted* in cycle *t* when it is blanked, when the
-fresh flag is set, or when a cluster starts in *t* less than 15 cycles after
-a flush. A sample is *clean* when it is untainted.
+A flush cycle is one with ``restart``, ``clear`` or ``enable`` low, and a 4-bit
+counter gives the cycles since the last one (saturating at 15, 15 after reset).
+A *fresh* flag is set when a cluster starts in a flush cycle or while this
+counter is below 15, or when a flush cycle finds the lead counter non-zero. It
+is cleared at the end of a cycle with the lead counter at 0 where it is not set
+again, and marks the samples of a coarse step taken at the gain that saturated.
+Chain *c* is *tainted* in cycle *t* when it is blanked, when the fresh flag is
+set, or when a cluster starts in *t* less than 15 cycles after a flush. A
+sample is *clean* when it is untainted.
 
 **Gain reference.** The first clean sample after a restart latches its gain as
 *ref*\ :sub:`c`. A sample with gain *g* has *d* = clamp(*ref* - *g*, -48, 47)
@@ -229,31 +229,28 @@ before it.
 Defaults and figures
 --------------------
 
-At reset *W* = 16, *M* = 8, *K* = 1, ``THRESH`` = 64 (0.25), ``THRESH_ONE`` =
-128 (0.5), ``XTHRESH`` = 64 (0.25) and the template is the first 16 samples of
-the legacy STF quantized to 4 bits (*Et* = 478).
-
-For an STF already on the air at a restart, terms become valid at sample 16,
-the plateau is first evaluated at sample 23 and *R* reaches 8 at sample 30.
-The first full template window at the STF phase ends between samples 15 and
-30, so with *K* = 1 detection is expected at sample 30 (497 cycles after the
-first clean sample). The *K*-th aligned window ends between samples 15 + 16
-(*K* - 1) and 30 + 16 (*K* - 1), so the test budget is 1.6 us plus 0.8 us per
-further peak plus the pipeline (530 cycles at *K* = 1, 786 at *K* = 2). The
-specification sets no bound on the detector alone, only the lock latency (for
-``PEAKS`` = 2 see the known issues).
+The reset template is the first 16 samples of the legacy STF quantized to
+4 bits (*Et* = 478), and the other reset values are in the register map of the
+interface specification. For an STF already on the air at a restart, terms
+become valid at sample 16, the plateau is first evaluated at sample 23 and *R*
+reaches 8 at sample 30. The *K*-th aligned template window ends between
+samples 15 + 16 (*K* - 1) and 30 + 16 (*K* - 1), so the test budget is 1.6 us
+plus 0.8 us per further peak plus the pipeline: 530 cycles at *K* = 1 (the
+reset value, detection expected at sample 30, 497 cycles after the first clean
+sample) and 786 at *K* = 2. The specification bounds only the lock latency
+(for ``PEAKS`` = 2 see the known issues).
 
 Verification
 ------------
 
 ``make -f dv/unit/ofd/unit.mk ROOT=$PWD unit-ofd`` builds a Verilator
-testbench (``dv/unit/ofd/tb_ofd.cpp``) with the bound checker. The C++
-stimulus is the legacy STF from its frequency-domain definition, random QPSK
-OFDM symbols, Barker DBPSK, AWGN, a CFO up to 200 kHz and four chains with
-gains spread over 12 dB and random phases. The checks are the figures of the
-requirements, not a bit-exact model. Every test runs four chains at one
-sample per 16 cycles, except those ending in ``_one``, which activate chain 0
-alone.
+testbench (``dv/unit/ofd/tb_ofd.cpp``) with the bound checker. Its C++ stimulus
+is the legacy STF from its frequency-domain definition, random QPSK OFDM
+symbols, Barker DBPSK, AWGN, a CFO up to 200 kHz and four chains with gains
+spread over 12 dB and random phases, at one sample per 16 cycles. Tests ending
+in ``_one`` activate chain 0 alone. The checks are the figures of the
+requirements, not a bit-exact model. Latencies are in cycles from the first
+STF sample unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -263,22 +260,20 @@ alone.
      - result (``unit-ofd``)
    * - ofd_detect_10db
      - 300 STFs at 10 dB SNR after 24 to 80 noise samples
-     - 300 detected, 513 cycles from the first STF sample in every case (sample 31 plus 17)
+     - 300 detected, 513 in every case
    * - ofd_detect_20db
      - 100 STFs at 20 dB SNR
-     - 100 detected, 513 cycles
+     - 100 detected, 513
    * - ofd_at_restart
-     - restart with the STF on the air, random phase, ``PEAKS`` = 2, budget
-       786 cycles
-     - 100 of 100 within the budget, median 657, maximum 753 (sample 46 plus
-       17)
+     - restart with the STF on the air, random phase, ``PEAKS`` = 2, budget 786
+     - 100 of 100 within the budget, median 657, maximum 753
    * - ofd_at_restart_k1
-     - the same with ``PEAKS`` = 1, budget 530 cycles
+     - the same with ``PEAKS`` = 1, budget 530
      - 99 of 100 within the budget, median 497, maximum 673
    * - ofd_aligned_restart
-     - restart at the template phase (window ending at post-restart sample 15
-       aligned), 20 dB SNR, ``PEAKS`` = 2
-     - 100 of 100 detected at 513 cycles (sample 31 plus 17)
+     - restart at the template phase (window ending at sample 15 aligned),
+       20 dB SNR, ``PEAKS`` = 2
+     - 100 of 100 detected at 513
    * - ofd_noise, ofd_noise_k1
      - 3.2 million cycles of noise at 600 and then 20 LSB rms, restart after
        every detect
@@ -288,29 +283,28 @@ alone.
      - 0 detects
    * - ofd_restart
      - restart, clear and ``enable`` low on a running STF
-     - detect drops in the next cycle, re-detection 753 cycles after the
-       first post-restart sample
+     - detect drops in the next cycle, re-detection 753 after the first
+       post-restart sample
    * - ofd_gain_down, ofd_gain_up
      - -12 and +9 dB fine write at STF sample 8, 64-cycle settle, leg samples
        inside the step span random, -20 dB error 64 cycles beyond it
-     - 50 of 50 detected inside the STF, 769 cycles from the first STF sample
-       (sample 47 plus 17)
+     - 50 of 50 detected inside the STF, 769
    * - ofd_gain_down_mid, ofd_gain_up_mid
      - the same write at STF sample 24, detection expected by sample 48
-     - 50 of 50 detected, 769 cycles in every trial (sample 47 plus 17)
-       against 786
+     - 50 of 50 detected, 769 in every trial against 786
    * - ofd_coarse_restart
      - -24 dB step one cycle after a restart at STF sample 8, every old-gain
        sample saturated
-     - 50 of 50 detected, 769 cycles
+     - 50 of 50 detected, 769
    * - ofd_full_rate
      - 25,000 samples with random restarts
      - no assertion
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
-     - 300 of 300 detected (median 545, maximum 593 cycles), 0 false detects
-       (22 with ``THRESH_ONE`` at 64) and 0 DSSS detects
+     - 300 of 300 detected (median 545, maximum 593), 0 false detects (22 with
+       ``THRESH_ONE`` at 64) and 0 DSSS detects
 
-With the write at STF sample 24 the blank covers STF samples 22 to 30, so the
-aligned template window ending at sample 31 holds too many tainted samples and
-the hit comes at sample 47.
+Detection at sample *s* reads *s* x 16 + 17 cycles (513 at sample 31, 769 at
+47). With the write at STF sample 24 the blank covers STF samples 22 to 30,
+so the aligned template window ending at sample 31 holds too many tainted
+samples and the hit comes at sample 47.
