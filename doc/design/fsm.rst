@@ -307,8 +307,8 @@ power notes) twice after each settle. ``top-lock`` measures the lock.
 Without saturation the lock follows detect by about 2.5 us, if every sample
 after the fine write is within DEV. Every write adds *S* - 64 cycles at settle
 count *S* (interface specification, RFIC gain port). ``top-dir-plus5`` measured
-3.22 us against the 4.2 us of the table, so the budget's window waits are
-longer than the design's. The fine write does not restart the OFDM detector,
-whose peak runs bridge its blank (OFDM detector notes, Decision), so the
-budget holds for ``PEAKS`` = 1 and 2. The second peak costs its 16-sample
-period only after a restart (LISTEN or a coarse step).
+3.22 us, so the budget's window waits are longer than the design's. The fine
+write does not restart the OFDM detector, whose peak runs bridge its blank
+(OFDM detector notes, Decision), so the budget holds for ``PEAKS`` = 1 and 2.
+The second peak costs its 16-sample period only after a restart (LISTEN or a
+coarse step).
