@@ -286,15 +286,11 @@ Per chain, the short ring (9 streams x 32 entries x 32 bits), the long ring
 instances, and the ``p20_old_dbm`` ring is one 128 x 12 RAM. Every ring is read
 at least one cycle before the same address is written, and a read and a write
 never meet on one address in a cycle (asserted). Every multiplier output is
-registered and no stage has more than two adds. The log converter takes five
-cycles.
-
-The three secondary sums share two log-adds (the S80 pairs in the cycle after
-the last ED leg, the S40 pair one cycle later with the primary of the cycle
-before, the S80 pair sums three cycles after the start). The short and long
-combiners stay apart, because the long legs arrive five cycles after the short
-legs and one combiner would move ``long_valid`` by three cycles. The two
-converters of an engine stay apart, because a sample that closes a long block
+registered, no stage has more than two adds and the log converter takes five
+cycles. The three secondary sums share two log-adds. The short and long
+combiners are not shared, because the long legs arrive five cycles after the
+short legs and one combiner would move ``long_valid`` by three cycles, nor are
+the two converters of an engine, because a sample that closes a long block
 needs nine short and eight long conversions in its 16 cycles.
 
 Verification
