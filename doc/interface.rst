@@ -849,8 +849,9 @@ standard deviation, against 1.1 dB with two chains).
 **OFDM plateau.** The plateau test compares the correlation of the active
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
 two summed powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes
-the place of ``OFDM.THRESH``, because the 16 terms of one chain pass 0.25 on
-noise now and then. The reset 128 (0.5) keeps the one-chain noise rate below
+the place of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms
+passes a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the
+16 terms of one chain pass 0.25 now and then. The reset 128 (0.5) keeps the one-chain noise rate below
 that of two chains at 0.25 and still passes an L-STF at 10 dB SNR (squared
 correlation 0.83).
 
