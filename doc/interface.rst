@@ -851,9 +851,9 @@ chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
 two summed powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes
 the place of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms
 passes a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the
-16 terms of one chain pass 0.25 now and then. The reset 128 (0.5) keeps the one-chain noise rate below
-that of two chains at 0.25 and still passes an L-STF at 10 dB SNR (squared
-correlation 0.83).
+16 terms of one chain pass 0.25 now and then. The reset 128 (0.5) keeps the
+one-chain noise rate below that of two chains at 0.25 and still passes an L-STF
+at 10 dB SNR (squared correlation 0.83).
 
 .. table:: Receive states (``RX_STATUS.STATE``)
 
