@@ -1,8 +1,8 @@
 Gigue-DFE interface specification
 =================================
 
-Gigue-DFE is the receive digital front end of a four-chain 802.11ax access point.
-It takes complex samples from four 320 Msps ADCs, drives the RFIC gain,
+Gigue-DFE is the receive digital front end of a four-chain 802.11ax access
+point. It takes complex samples from four 320 Msps ADCs, drives the RFIC gain,
 delivers five AXI4-Stream sample streams to the OFDM and 802.11b demodulators,
 takes decoded values back from them, and reports CCA and rx_start/rx_end to the
 MAC. This specification covers what is seen at the ports of ``gdf_top`` and in
@@ -120,14 +120,14 @@ while a lock window is open (from the rise of the OFDM or DSSS lock to the end
 of that reception), because relock is digital.
 
 **Lock latency.** The lock latency of an OFDM PPDU runs from its first L-STF
-sample at the ADC to the lock time *t0* of its reception (see Output
-streams). The demodulator synchronizes on the L-STF after *t0*, and its coarse
-CFO and timing estimate needs the last two L-STF periods (1.6 us, 32 samples
-at 20 Msps). A PPDU locked later than 6.4 us is therefore lost at its SIG. For PPDUs from -82 to -10 dBm of total power at the
-antenna, of any width, the target is 4.8 us for at least 99% of packets with
-``RFIC.SETTLE`` at its reset value of 64 cycles or below. Every gain write
-settles before the next measurement, so a longer settle count adds its excess
-once for every gain write before the lock:
+sample at the ADC to the lock time *t0* of its reception (see Output streams).
+The demodulator synchronizes on the L-STF after *t0*, and its coarse CFO and
+timing estimate needs the last two L-STF periods (1.6 us, 32 samples at 20
+Msps). A PPDU locked later than 6.4 us is therefore lost at its SIG. For PPDUs
+from -82 to -10 dBm of total power at the antenna, of any width, the target is
+4.8 us for at least 99% of packets with ``RFIC.SETTLE`` at its reset value of
+64 cycles or below. Every gain write settles before the next measurement, so a
+longer settle count adds its excess once for every gain write before the lock:
 
   T_lock <= min(4.8 us + k x max(0, ``SETTLE`` - 64) / 320 MHz, 6.4 us)
 
@@ -235,10 +235,11 @@ is 20 MHz wide) still run and carry no meaning.
    ===== =========== =====================================================================
 
 Streams run continuously while ``CTRL.ENABLE`` is 1. A demodulator sees noise
-between receptions, and a beat is offered whether or not a reception is open. Successive beats of one stream differ in ``TS`` by the beat spacing
-unless beats were dropped, and ``TS`` is a multiple of the beat spacing. The
-handshake is AXI4-Stream: once ``tvalid`` is high it stays high, with
-``tdata``, ``tuser`` and ``tlast`` stable, until ``tready`` is high.
+between receptions, and a beat is offered whether or not a reception is open.
+Successive beats of one stream differ in ``TS`` by the beat spacing unless
+beats were dropped, and ``TS`` is a multiple of the beat spacing. The handshake
+is AXI4-Stream: once ``tvalid`` is high it stays high, with ``tdata``,
+``tuser`` and ``tlast`` stable, until ``tready`` is high.
 
 **Common latency.** Every leg is delayed to one latency L = 1216 cycles
 (3.8 us). With ``tready`` high and the FIFO empty, the beat with timestamp *ts*
@@ -528,12 +529,11 @@ hold of a neighbour that ends in that span can run out before the lock
 decision.
 
 A packet on another subchannel shows on the primary leg at least 35 dB below
-its own level, 19 dB beyond the default margin. The splatter that a
-transmitter at the limit of the 802.11 transmit spectrum mask puts into the leg
-of the subchannel next to it lies below the level of one 20 MHz part of its
-PPDU by the figures below. They come from the median of the primary's long-window
-power over a 1 ms neighbour at -55 dBm per 20 MHz
-(``top-dir-neighbour-wide-160``).
+its own level, 19 dB beyond the default margin. The splatter that a transmitter
+at the limit of the 802.11 transmit spectrum mask puts into the leg of the
+subchannel next to it lies below the level of one 20 MHz part of its PPDU by
+the figures below. They come from the median of the primary's long-window power
+over a 1 ms neighbour at -55 dBm per 20 MHz (``top-dir-neighbour-wide-160``).
 
 ============== ==================================== =========================
 neighbour PPDU splatter in the adjacent primary leg beyond the default margin
