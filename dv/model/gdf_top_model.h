@@ -68,6 +68,7 @@ class TopModel {
   // short-window and long-window powers as the event and CCA units see them
   const PwrShort &short_power() const { return short_; }
   const PwrLong &long_power() const { return long_; }
+  const ctl::FsmModel &fsm() const { return fsm_; }
   // DC-offset accumulator of a chain, 16 fraction bits
   int64_t dc_accumulator(int chain, int rail) const { return adc_[chain].accumulator(rail); }
 

@@ -410,6 +410,7 @@ class FsmModel {
   FsmOut out(const FsmIn &in) const;
   void step(const FsmIn &in);
   bool end_stored() const { return end_valid_; }
+  int stored_p20() const { return stored_p20_; }  // p20_dbm taken at the lock, for RIFS and OBSS-PD
 
  private:
   enum FineMode { kCount, kFull, kLoop };
