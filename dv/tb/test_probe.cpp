@@ -498,10 +498,26 @@ void rifs_case(Env &env, const RifsCase &c) {
   Audit audit;
   audit_start(env, audit);
   const size_t strobes = env.strobes.size();
+  // the model's reading at each RIFS match, against the power stored at the lock
+  std::string matches;
+  uint32_t model_state = ST_INIT;
+  env.on_cycle = [&](Env &e) {
+    if (!e.scoreboard || !e.scoreboard->ready()) return;
+    const gdf::TopModel &model = e.scoreboard->model();
+    if (model_state == ST_RIFS && model.state() == ST_FINE && matches.size() < 200) {
+      char text[96];
+      std::snprintf(text, sizeof text, "%lld: %.2f dBm against %.2f; ", (long long)e.now(),
+                    model.short_power().p20_dbm / 4.0, model.fsm().stored_p20() / 4.0);
+      matches += text;
+    }
+    model_state = model.state();
+  };
   env.transmit(first);
   env.transmit(second);
   env.run_until([&] { return env.now() > second->end + us(12); }, us(200));
+  env.on_cycle = nullptr;
   env.reconcile();
+  if (!matches.empty()) note("%s: RIFS matched at %s", c.what, matches.c_str());
   if (env.mac.packets.size() <= audit.packets) {
     env.check.error("%s: first PPDU not received", c.what);
     return;
