@@ -260,6 +260,128 @@ std::string test_fb_exit_order(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// REPORT MEETING THE RECEPTION'S OWN EVENTS
+// Normal end: a VHT PPDU cut at E, whose L-SIG reports the end E. A VHT-SIG-A report in the cycle the
+// timestamp reaches E loses to the normal end (STALE, no VHT count), as one after it does, while one
+// or two cycles before E is accepted (VHT counted). Lock: an L-SIG with the new reception number in
+// the cycle before the lock t0 is stale, in t0 it is either accepted or stale, in t0 + 1 it is
+// accepted. Either way one L-SIG of the two sent is taken and the other counts STALE. t0 comes from a
+// first block on the same seed, since the lock cannot be told in advance.
+void meet_end_case(Env &env, int offset) {
+  char what[64];
+  std::snprintf(what, sizeof what, "VHT-SIG-A at the reported end %+d", offset);
+  bring_up(env);
+  auto ppdu = make_ppdu(env, FMT_VHT, 0, -68, env.now() + us(2), 6);
+  const int64_t end = ppdu->start + us(34);
+  for (auto &chain : ppdu->wave.chain) chain.resize((size_t)(end - ppdu->start));
+  ppdu->end = end;
+  ppdu->reports.clear();
+  const std::vector<size_t> marks = reception_marks(env);
+  Audit audit;
+  audit_start(env, audit);
+  const size_t locks = env.enables.size();
+  env.transmit(ppdu);
+  if (!wait_lock(env, locks, us(20))) {
+    env.check.error("%s: packet not locked", what);
+    return;
+  }
+  std::vector<Injection> plan(2);
+  plan[0].report = report_for(env, *ppdu, FB_LSIG, ppdu->start + us(20));
+  plan[0].at = ppdu->start + us(20) + LATENCY + 640;
+  plan[1].report = report_for(env, *ppdu, FB_VHTSIGA, ppdu->stf2);
+  plan[1].at = end + offset;
+  inject(env, &plan);
+  env.run_until([&] { return env.now() > end + us(12); }, us(60));
+  env.on_cycle = nullptr;
+  env.reconcile();
+  for (const Injection &item : plan)
+    if (!sent_at(env, item.report.kind, item.at)) env.check.error("%s: report kind %d not sent in %lld", what, item.report.kind, (long long)item.at);
+  const MacPacket *packet = env.mac.packets.size() == audit.packets + 1 ? &env.mac.packets.back() : nullptr;
+  note("%s: E %lld, VHT-SIG-A %lld, rx_start %lld, rx_end %lld reason %d", what, (long long)end, (long long)plan[1].at,
+       packet ? (long long)packet->start : -1LL, packet ? (long long)packet->end : -1LL, packet ? packet->reason : -1);
+  if (!packet || packet->end != end || packet->reason != 0) env.check.error("%s: no single normal rx_end at E", what);
+  expect_closed(env, marks, false, end, what);
+  audit.exact[CNT_RX_START] = 1;
+  if (offset < 0) {
+    audit.exact[CNT_VHT] = 1;
+    audit.open = {CNT_LATE_RELOCK};
+  } else {
+    audit.exact[CNT_STALE] = 1;
+  }
+  audit_check(env, audit, what);
+}
+
+struct MeetLock {
+  int64_t t0 = -1;
+  int64_t rx_start = -1;
+};
+
+// offset: the L-SIG cycle against t0, or none for the first block
+void meet_lock_case(Env &env, int64_t t0, int offset, MeetLock &seen) {
+  char what[64];
+  std::snprintf(what, sizeof what, t0 < 0 ? "lock cycle probe" : "L-SIG at the lock %+d", offset);
+  bring_up(env);
+  auto ppdu = legacy(env, -70, env.now() + us(2), 4, false);
+  const std::vector<size_t> marks = reception_marks(env);
+  Audit audit;
+  audit_start(env, audit);
+  const size_t locks = env.enables.size();
+  std::vector<Injection> plan;
+  if (t0 >= 0) {
+    Injection item;
+    item.report = report_for(env, *ppdu, FB_LSIG, ppdu->start + us(20));
+    item.report.rx_num = (current_rx_num(env) + 1) & 15;
+    item.at = t0 + offset;
+    plan.push_back(item);
+  }
+  inject(env, &plan);
+  env.transmit(ppdu);
+  env.run_until([&] { return env.now() > ppdu->end + us(12); }, us(100));
+  env.on_cycle = nullptr;
+  env.reconcile();
+  if (env.enables.size() > locks) seen.t0 = env.enables[locks].t0;
+  const MacPacket *packet = env.mac.packets.size() == audit.packets + 1 ? &env.mac.packets.back() : nullptr;
+  if (packet) seen.rx_start = packet->start;
+  note("%s: lock %lld, rx_start %lld, rx_end %lld reason %d", what, (long long)seen.t0, (long long)seen.rx_start,
+       packet ? (long long)packet->end : -1LL, packet ? packet->reason : -1);
+  if (!packet || packet->reason != 0) env.check.error("%s: no single normal reception", what);
+  expect_closed(env, marks, false, ppdu->end, what);
+  audit.exact = {{CNT_LEGACY, 1}, {CNT_RX_START, 1}};
+  if (t0 < 0) {
+    audit_check(env, audit, what);
+    return;
+  }
+  if (!sent_at(env, FB_LSIG, plan[0].at)) env.check.error("%s: report not sent in %lld", what, (long long)plan[0].at);
+  if (seen.t0 != t0) env.check.error("%s: lock at %lld, the first block locked at %lld", what, (long long)seen.t0, (long long)t0);
+  audit.exact[CNT_STALE] = 1;
+  const bool early_taken = packet && packet->start == plan[0].at + 1;
+  if (offset < 0 && early_taken) env.check.error("%s: report before the lock accepted", what);
+  if (offset > 0 && !early_taken) env.check.error("%s: report after the lock not accepted", what);
+  note("%s: the report in %lld was %s", what, (long long)plan[0].at, early_taken ? "accepted" : "dropped");
+  audit_check(env, audit, what);
+}
+
+std::string test_fb_meet_end(Env &env, Args &) {
+  for (int offset = -2; offset <= 1; offset++) meet_end_case(env, offset);
+  return fail_if_errors(env);
+}
+
+std::string test_fb_meet_lock(Env &env, Args &args) {
+  MeetLock probe;
+  std::string side = side_run(args, env.watchdog_cycles, [&](Env &e) { meet_lock_case(e, -1, 0, probe); });
+  if (!side.empty()) env.check.error("first block: %s", side.c_str());
+  if (probe.t0 < 0) return fail_if_errors(env, "first block did not lock");
+  for (int offset : {-1, 0}) {
+    MeetLock seen;
+    side = side_run(args, env.watchdog_cycles, [&](Env &e) { meet_lock_case(e, probe.t0, offset, seen); });
+    if (!side.empty()) env.check.error("block with the report at the lock %+d: %s", offset, side.c_str());
+  }
+  // this block, fresh like the others, takes the report one cycle after the lock
+  MeetLock seen;
+  meet_lock_case(env, probe.t0, 1, seen);
+  return fail_if_errors(env);
+}
+
 // DURATION THAT ENDS THE RECEPTION
 // A 24 us ACK whose L-SIG report comes from 2 cycles before to 2 cycles after its end e. rx_start
 // follows the report by one cycle and rx_end falls at max(e, rx_start + 1); tlast closes every
@@ -1142,6 +1264,8 @@ std::string test_ed_rule(Env &env, Args &) {
 
 TestRegistrar p1("probe-fb-exit-order", 1500000, test_fb_exit_order);
 TestRegistrar p2("probe-fb-end", 1000000, test_fb_end);
+TestRegistrar p2b("probe-fb-meet-end", 1000000, test_fb_meet_end);
+TestRegistrar p2c("probe-fb-meet-lock", 1000000, test_fb_meet_lock);
 TestRegistrar p3("probe-relock-edge", 1000000, test_relock_edge);
 TestRegistrar p4("probe-obss-edge", 1500000, test_obss_edge);
 TestRegistrar p5("probe-rifs-range", 1000000, test_rifs_range);
