@@ -1121,6 +1121,63 @@ std::string test_gf40_24(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// STRONG BURSTS, COUNTED
+// A +5 dBm legacy burst takes coarse steps 1, 2 and 3, each once and on every chain in one cycle, and
+// is received: LEGACY and RX_START once, SAT at least once, SAT_STEP3 never, since step 3 aims at
+// +5 dBm. A +25 dBm burst takes the same steps and still saturates at step 3: SAT_STEP3 counted once
+// or twice, and the machine back in LISTEN after it.
+std::string test_strong_counts(Env &env, Args &) {
+  int index[4], lna[4];
+  for (int s = 0; s < 4; s++) {
+    index[s] = reset_field("STEP" + std::to_string(s), "INDEX");
+    lna[s] = reset_field("STEP" + std::to_string(s), "LNA");
+  }
+  for (double dbm : {5.0, 25.0}) {
+    char what[48];
+    std::snprintf(what, sizeof what, "%+.0f dBm burst", dbm);
+    bring_up(env);
+    auto ppdu = legacy(env, dbm, env.now() + us(2), 10, false);
+    const std::vector<size_t> marks = reception_marks(env);
+    Audit audit;
+    audit_start(env, audit);
+    const size_t strobes = env.strobes.size();
+    PacketResult result = receive(env, ppdu, us(12));
+    std::vector<int> taken;
+    for (size_t i = strobes; i < env.strobes.size(); i++) {
+      const Strobe &strobe = env.strobes[i];
+      if (strobe.chain != 0 || strobe.cycle < ppdu->start || (result.rx && strobe.cycle >= result.rx->t0)) continue;
+      for (int s = 1; s < 4; s++)
+        if (strobe.index == index[s] && strobe.lna == lna[s]) {
+          taken.push_back(s);
+          int chains = 0;
+          for (size_t k = strobes; k < env.strobes.size(); k++) chains += env.strobes[k].cycle == strobe.cycle;
+          if (chains != 4) env.check.error("%s: coarse step %d written on %d chains", what, s, chains);
+        }
+      if (taken.size() > 3) break;
+    }
+    std::string list;
+    for (int s : taken) list += std::to_string(s) + " ";
+    note("%s: coarse steps %s, lock %s (%.3f us), rx_start %d reason %d", what, list.c_str(), result.rx ? "yes" : "no",
+         result.lock_us, result.rx_start, result.reason);
+    if (taken.size() < 3 || !std::equal(taken.begin(), taken.begin() + 3, std::vector<int>({1, 2, 3}).begin()))
+      env.check.error("%s: coarse steps %s, expected 1 2 3", what, list.c_str());
+    audit.range[CNT_SAT] = {1, 1000};
+    if (dbm < 10) {
+      if (!result.rx || !result.rx_start || result.reason != 0) env.check.error("%s: not received normally", what);
+      else expect_closed(env, marks, false, ppdu->end, what);
+      audit.exact = {{CNT_LEGACY, 1}, {CNT_RX_START, 1}};
+    } else {
+      if (!wait_listen(env, us(200))) env.check.error("%s: not back in LISTEN", what);
+      audit.range[CNT_SAT_STEP3] = {1, 2};
+      // what follows step 3 at this level is the model's reading
+      audit.open = {CNT_SAT_STEP3, CNT_LEGACY, CNT_RX_START, CNT_RX_ABORT, CNT_SIG_FAIL, CNT_WATCHDOG, CNT_LOCK_LATE,
+                    CNT_STALE, CNT_TIMEOUT};
+    }
+    audit_check(env, audit, what);
+  }
+  return fail_if_errors(env);
+}
+
 // EVERY OFDM FORMAT, COUNTED ONCE
 // One PPDU of each format at -68 dBm in 5 GHz: the counter of its type once (LEGACY for legacy,
 // HT for HT-MF and HT-GF, VHT, HE for the three HE formats), RX_START once and no other fixed
@@ -1280,5 +1337,6 @@ TestRegistrar p11("probe-loss-bound", 1500000, test_loss_bound);
 TestRegistrar p12("probe-gf40-24", 1000000, test_gf40_24);
 TestRegistrar p13("probe-ed-rule", 1500000, test_ed_rule);
 TestRegistrar p14("probe-formats", 1000000, test_formats);
+TestRegistrar p15("probe-strong-counts", 1000000, test_strong_counts);
 
 }  // namespace
