@@ -382,6 +382,77 @@ std::string test_fb_meet_lock(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// REPORT MEETING A LOSS EXIT
+// An HT-MF PPDU cut 30 us in, in its HT-STF, after its L-SIG was accepted, so the loss ends it in
+// OFDM_SIG with rx_end LOSS. A first run on the seed finds the decision cycle D of that exit, the
+// cycle before its rx_end; an HT-SIG report in D loses to the exit and counts STALE, one in D - 1 is accepted
+// (no STALE), and the reception ends with rx_end LOSS either way.
+struct MeetLoss {
+  int64_t decision = -1;
+  int64_t rx_end = -1;
+};
+
+void meet_loss_case(Env &env, int64_t decision, int offset, MeetLoss &seen) {
+  char what[64];
+  std::snprintf(what, sizeof what, decision < 0 ? "loss exit probe" : "HT-SIG at the loss exit %+d", offset);
+  bring_up(env);
+  auto ppdu = make_ppdu(env, FMT_HT_MF, 0, -70, env.now() + us(2), 20);
+  const int64_t cut = ppdu->start + us(30);
+  for (auto &chain : ppdu->wave.chain) chain.resize((size_t)(cut - ppdu->start));
+  ppdu->reports.resize(1);
+  const std::vector<size_t> marks = reception_marks(env);
+  Audit audit;
+  audit_start(env, audit);
+  std::vector<Injection> plan;
+  if (decision >= 0) {
+    Injection item;
+    item.report = report_for(env, *ppdu, FB_HTSIG, ppdu->stf2);
+    item.report.rx_num = (current_rx_num(env) + 1) & 15;
+    item.at = decision + offset;
+    plan.push_back(item);
+  }
+  inject(env, &plan);
+  env.transmit(ppdu);
+  env.run_until([&] { return env.now() > cut + us(12); }, us(100));
+  env.on_cycle = nullptr;
+  env.reconcile();
+  const MacPacket *packet = env.mac.packets.size() == audit.packets + 1 ? &env.mac.packets.back() : nullptr;
+  // the exit is decided in the cycle before its rx_end (state machine notes, Timing conventions)
+  if (packet) {
+    seen.rx_end = packet->end;
+    seen.decision = packet->end - 1;
+  }
+  note("%s: cut %lld, exit decision %lld, rx_end %lld reason %d", what, (long long)cut, (long long)seen.decision,
+       packet ? (long long)packet->end : -1LL, packet ? packet->reason : -1);
+  if (!packet || packet->reason != 1) env.check.error("%s: no single rx_end with reason LOSS", what);
+  expect_closed(env, marks, true, -1, what);
+  audit.exact = {{CNT_HT, 1}, {CNT_RX_START, 1}, {CNT_RX_ABORT, 1}};
+  audit.range[CNT_LOSS] = {1, 1000};
+  if (decision >= 0) {
+    if (!sent_at(env, FB_HTSIG, plan[0].at)) env.check.error("%s: report not sent in %lld", what, (long long)plan[0].at);
+    if (seen.decision != decision)
+      env.check.error("%s: exit decided in %lld, the first run in %lld", what, (long long)seen.decision, (long long)decision);
+    if (offset == 0) audit.exact[CNT_STALE] = 1;
+    else audit.open = {CNT_LATE_RELOCK};
+  }
+  audit_check(env, audit, what);
+}
+
+std::string test_fb_meet_loss(Env &env, Args &args) {
+  MeetLoss probe;
+  std::string side = side_run(args, env.watchdog_cycles, [&](Env &e) { meet_loss_case(e, -1, 0, probe); });
+  if (!side.empty()) env.check.error("first run: %s", side.c_str());
+  if (probe.decision < 0) return fail_if_errors(env, "first run: no loss exit found");
+  side = side_run(args, env.watchdog_cycles, [&](Env &e) {
+    MeetLoss seen;
+    meet_loss_case(e, probe.decision, -1, seen);
+  });
+  if (!side.empty()) env.check.error("run with the report one cycle before the exit: %s", side.c_str());
+  MeetLoss seen;
+  meet_loss_case(env, probe.decision, 0, seen);
+  return fail_if_errors(env);
+}
+
 // DURATION THAT ENDS THE RECEPTION
 // A 24 us ACK whose L-SIG report comes from 2 cycles before to 2 cycles after its end e. rx_start
 // follows the report by one cycle and rx_end falls at max(e, rx_start + 1); tlast closes every
@@ -1323,6 +1394,7 @@ TestRegistrar p1("probe-fb-exit-order", 1500000, test_fb_exit_order);
 TestRegistrar p2("probe-fb-end", 1000000, test_fb_end);
 TestRegistrar p2b("probe-fb-meet-end", 1000000, test_fb_meet_end);
 TestRegistrar p2c("probe-fb-meet-lock", 1000000, test_fb_meet_lock);
+TestRegistrar p2d("probe-fb-meet-loss", 1000000, test_fb_meet_loss);
 TestRegistrar p3("probe-relock-edge", 1000000, test_relock_edge);
 TestRegistrar p4("probe-obss-edge", 1500000, test_obss_edge);
 TestRegistrar p5("probe-rifs-range", 1000000, test_rifs_range);
