@@ -891,6 +891,68 @@ std::string test_swap_wait(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// COMMIT AGAINST THE SWAP CYCLE
+// A commit made in RX_HOLD of a -70 dBm PPDU swaps in cycle S, once the tlast has entered every FIFO.
+// A first run on the seed takes S from the model. A second COMMIT whose access phase falls in S - 1
+// meets a pending request and gives no second swap; one in S is checked and made pending by the
+// swap cycle itself, and one in S + 1 is a new request, so both of these give a second swap once the
+// machine is back in LISTEN (meeting cases of the register map).
+void commit_case(Env &env, int64_t swap, int offset, int64_t &seen_swap) {
+  char what[64];
+  std::snprintf(what, sizeof what, swap < 0 ? "swap cycle probe" : "COMMIT at the swap cycle %+d", offset);
+  bring_up(env);
+  auto ppdu = legacy(env, -70, env.now() + us(2), 20, false);
+  Audit audit;
+  audit_start(env, audit);
+  env.transmit(ppdu);
+  if (!wait_state(env, [](int s) { return s == ST_RX_HOLD; }, us(40))) {
+    env.check.error("%s: RX_HOLD not reached", what);
+    return;
+  }
+  env.write("LOSS", field_insert("LOSS", "LOSS_HOLD", reg("LOSS").reset_value(), 1281));
+  env.commit();
+  env.polling = false;
+  if (swap >= 0) {
+    env.run_until([&] { return env.now() >= swap + offset - 1; }, us(200));
+    ApbTransfer again;
+    again.addr = reg("CTRL").addr;
+    again.write = true;
+    again.data = 3;
+    const int64_t access = env.issue(again)->access_cycle;
+    if (access != swap + offset) env.check.error("%s: COMMIT access in %lld, planned %lld", what, (long long)access, (long long)(swap + offset));
+  }
+  env.run_until([&] { return env.now() > ppdu->end + us(30); }, us(200));
+  env.polling = true;
+  if (!wait_quiet(env, us(2), us(60))) env.check.error("%s: not back in LISTEN", what);
+  const gdf::TopModel *model = env.scoreboard && env.scoreboard->ready() ? &env.scoreboard->model() : nullptr;
+  const uint32_t status = env.read("STATUS");
+  note("%s: first swap %lld, last swap %lld, STATUS 0x%x", what, (long long)seen_swap,
+       model ? (long long)(env.ts0() + model->last_swap()) : -1LL, status);
+  if (status & 1u) env.check.error("%s: a request still pending in LISTEN", what);
+  if (field_value("LOSS", "LOSS_HOLD", env.read(reg("LOSS").addr + 0x200)) != 1281) env.check.error("%s: active LOSS not swapped in", what);
+  audit.exact = {{CNT_LEGACY, 1}, {CNT_RX_START, 1}, {CNT_SWAP, swap >= 0 && offset >= 0 ? 2 : 1}};
+  audit_check(env, audit, what);
+}
+
+std::string test_commit_swap(Env &env, Args &args) {
+  if (!env.scoreboard || !env.scoreboard->ready()) return "the test needs the reference model";
+  int64_t swap = -1;
+  std::string side = side_run(args, env.watchdog_cycles, [&](Env &e) {
+    int64_t unused = -1;
+    commit_case(e, -1, 0, unused);
+    if (e.scoreboard && e.scoreboard->ready() && e.scoreboard->model().last_swap() >= 0)
+      swap = e.ts0() + e.scoreboard->model().last_swap();
+  });
+  if (!side.empty()) env.check.error("first run: %s", side.c_str());
+  if (swap < 0) return fail_if_errors(env, "first run: no swap");
+  for (int offset : {-1, 0}) {
+    side = side_run(args, env.watchdog_cycles, [&](Env &e) { commit_case(e, swap, offset, swap); });
+    if (!side.empty()) env.check.error("run with COMMIT at the swap %+d: %s", offset, side.c_str());
+  }
+  commit_case(env, swap, 1, swap);
+  return fail_if_errors(env);
+}
+
 // DSSS REPORTS IN 2.4 AND 5 GHZ
 // In 2.4 GHz an SFD or a header reported not found ends the DSSS reception before rx_start with an
 // abort tlast. In 5 GHz, and in 2.4 GHz with MODE.DSSS_EN clear, a DSSS PPDU is not received: no
@@ -1402,6 +1464,7 @@ TestRegistrar p6("probe-rifs-window", 1000000, test_rifs_window);
 TestRegistrar p6b("probe-rifs-strong", 1000000, test_rifs_strong);
 TestRegistrar p6c("probe-rifs-tail", 1000000, test_rifs_tail);
 TestRegistrar p7("probe-swap-wait", 1000000, test_swap_wait);
+TestRegistrar p7b("probe-commit-swap", 1000000, test_commit_swap);
 TestRegistrar p8("probe-dsss-fail", 1500000, test_dsss_fail);
 TestRegistrar p9("probe-dsss-off", 1500000, test_dsss_off);
 TestRegistrar p10("probe-lock-window", 1500000, test_lock_window);
