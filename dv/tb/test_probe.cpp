@@ -385,8 +385,8 @@ std::string test_fb_meet_lock(Env &env, Args &args) {
 // REPORT MEETING A LOSS EXIT
 // An HT-MF PPDU cut 30 us in, in its HT-STF, after its L-SIG was accepted, so the loss ends it in
 // OFDM_SIG with rx_end LOSS. A first run on the seed finds the decision cycle D of that exit, the
-// cycle before its rx_end; an HT-SIG report in D loses to the exit and counts STALE, one in D - 1 is accepted
-// (no STALE), and the reception ends with rx_end LOSS either way.
+// cycle before its rx_end. An HT-SIG report in D loses to the exit and counts STALE, one in D - 1
+// acts (no STALE), and the reception ends with rx_end LOSS either way.
 struct MeetLoss {
   int64_t decision = -1;
   int64_t rx_end = -1;
@@ -664,11 +664,12 @@ std::string test_obss_edge(Env &env, Args &args) {
 
 // RIFS MATCH
 // RIFS_EN set: a second legacy PPDU 2 us after the first ends, 6 dB weaker or stronger, is taken
-// straight to FINE (RIFS once, no gain write from the first rx_end to its lock, both received in
-// order). 13 dB weaker or 14 dB stronger lies outside RANGE (10 dB): no RIFS count, no gain write
-// inside WAIT, then INIT writes coarse step 0. RIFS_EN clear: INIT writes step 0 at the first end.
-// The window cases set RIFS_WIN at 0 (acts as 1) with a WAIT that ends inside the second L-STF,
-// which must match, and at 31 with WAIT 0, whose updates end before the second PPDU reaches the leg.
+// straight to FINE: RIFS after the first end, no gain write inside WAIT, no INIT before its lock,
+// RIFS once and both received in order. 13 dB weaker or 14 dB stronger lies outside RANGE (10 dB):
+// no RIFS count, and INIT no earlier than WAIT after the first end. RIFS_EN clear: INIT at the
+// first end. The window cases set RIFS_WIN at 0 (acts as 1) with a WAIT that ends inside the second
+// L-STF, which must match, and at 31 with WAIT 0, whose updates end before the second PPDU reaches
+// the leg, so nothing may match.
 struct RifsCase {
   double first, second;
   bool enabled;
