@@ -2,9 +2,9 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, weaknesses and work
-not yet done. Every failing test kept in the suite is also named in
-``dv/known_failures.txt``, which the test runner reads so that a listed test
-is reported apart and does not fail CI.
+not done. Every failing test kept in the suite is also named in
+``dv/known_failures.txt``, which the test runner reads, so a listed test is
+reported apart and does not fail CI.
 
 Failing tests
 -------------
@@ -15,15 +15,15 @@ Failing tests
    * - test
      - reason
    * - ``mutant-18``
-     - survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes; the eqy proof did not finish
+     - Survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes. Its eqy proof (``dv/mutants/eqy/``) did not finish.
    * - ``mutant-40``
-     - survives, waived: the reset value of ``ofd_clean`` is overwritten by the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) before the first sample; no eqy proof, because the equivalence needs the flush that the top drives
+     - Survives, waived: the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) overwrites the reset value of ``ofd_clean`` before the first sample. No eqy proof, because the equivalence needs the flush that the top drives.
    * - ``top-evq-burst-short-win-4``
-     - with ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart in turn (288 at the default window), so at most 6 lock and close events are pending at once, short of the 10 the test requires; no assertion fails, 0 divergences
+     - With ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart (288 at the default window), so at most 6 events are pending at once against the 10 required. No assertion fails, 0 divergences.
    * - ``top-cca-settle-arrival``
-     - a -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start: the settle of its fine write empties the window, and the first block after it reads -63.25 dBm, under ``ED_THRESH``, so the refill decides idle (design review R4-4); every reaction is within ``SETTLE`` + 326 cycles of the strobe (at most 4.17 us against 4.22 us), 0 divergences
+     - A -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start, because the first block after the fine settle reads -63.25 dBm (design review R4-4). Every reaction is within ``SETTLE`` + 326 cycles (at most 4.17 us against 4.22 us), 0 divergences.
    * - ``top-cca-reaction``
-     - 2 of the 68 steps that must hold an ED bit change it (level held at ``ED_THRESH`` - 1 dB after an idle step: 2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7), with every block counted and no gain write; the 3 us reading of the OFDM common to the chains spreads by 0.37 to 0.45 dB and reaches the threshold (design review R6-2); every reaction meets the window, 0 divergences
+     - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
 Missed targets
 --------------
@@ -35,20 +35,14 @@ Missed targets
      - best figure
      - make target
      - reason
-   * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's
-       first figure, rebudgeted to 0.6 us by the second design review)
+   * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's figure, rebudgeted to 0.6 us by the second design review)
      - 0.405 us (129.5 cycles) on every width and leg
      - ``chz-meas-latency``
-     - the constant group delay of the symmetric 192-tap prototype (95.5
-       samples) behind 34 cycles of pipeline; the 0.6 us of the
-       specification is met with 62.5 cycles to spare
-   * - use case 5: CCA ED within one long window (4 us) of a step, and no
-       change while the level stays inside the hysteresis
-     - busy at ``ED_THRESH`` + 1 dB after 4.075 us on seed 271; 2 of 68 holds
-       changed state on the CI seed
+     - the group delay of the symmetric 192-tap prototype (95.5 samples) behind 34 cycles of pipeline; the 0.6 us of the specification is met with 62.5 cycles to spare
+   * - use case 5: CCA ED within one long window (4 us) of a step, and no change while the level stays inside the hysteresis
+     - busy at ``ED_THRESH`` + 1 dB after 4.075 us on seed 271; 2 of 68 holds changed state on the CI seed
      - ``top-cca-reaction`` (``--seed 271`` for the reaction)
-     - the spread of the 3 us reading of an OFDM signal common to the chains
-       (see CCA and energy detect below, design review R6-2 and R7-6)
+     - the spread of the 3 us reading of OFDM common to the chains (design review R6-2 and R7-6)
 
 Weaknesses
 ----------
@@ -56,115 +50,99 @@ Weaknesses
 Lock and gain
 ~~~~~~~~~~~~~
 
-- The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``, ``-160``) of the README ran on RTL commit 8dc4ec3, the last revision before the release added the register fields, the CCA hold, the one-chain rules and the stream tag rule; with reset values the fields leave ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd_chain`` equivalent (eqy) and the other changes do not act on a four-chain lock, but ``gdf_adc`` was not proven (its sums are wider) and the runs were not repeated on the release; the CI shards pass on it.
-- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (5c40962, before the DC acquisition, then 2 to 7 packets a run outside the post-lock RMS target) were not repeated on RTL commit 8dc4ec3; every run repeated there met both targets.
-- The 1,000-packet detection run (``make top-detect-full``) is from RTL commit 5c40962 and was not repeated; its CI shards (``top-detect``, 100 packets, and ``top-detect-mask1``) pass on the release.
-- The lock deadline cannot see the first L-STF sample, so a lock close to it leaves the demodulator 1.6 us less that delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet found by detect) and is lost at its SIG; only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL), and a fixed lead would not bound a packet found late.
-- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), shown by ``top-lock-settle-strong-160`` at ``SETTLE`` 640; giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE.
-- The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and end on SIG failure; no current test shows it (design review R4-5).
-- With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock`` with ``--peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm), the edge of the 99% target; no larger run was made.
-- With CFO the L-STF leaks into the 256-sample DC acquisition: at -236 kHz the residual offset at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0, with the post-lock RMS unchanged (ADC notes, Limits of the acquisition).
-- The fine window after a coarse step still holds samples from before the DC load (``cmd_fine`` at *e* + 496, first clean window near *e* + 753), because waiting would cost about 270 cycles of lock budget per coarse step (ADC notes, Limits of the acquisition).
-- The DC load is skipped by detect, rise and loss of ``gdf_evt`` only; the detectors, the digital loop, the IGNORE reference and the ED blocks take it as it comes, with no effect seen and none measured.
-- The RFIC model draws a new DC offset at every gain write, whether or not the gain setting changed.
-- The detectors' settle span assumes a monotone gain change inside the settle count, so an overshooting RFIC transient would disturb more samples.
+- The 1,000-packet lock runs of the README (``make top-lock-full``, ``-40``, ``-80``, ``-160``) ran on RTL commit 8dc4ec3 and were not repeated on the release. At reset values its new fields leave ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd_chain`` equivalent (eqy), ``gdf_adc`` (wider sums) is not proven, the CCA hold, one-chain rules and stream tags do not act on a four-chain lock, and the CI shards pass.
+- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated on 8dc4ec3. Every run repeated there met both targets.
+- The 1,000-packet detection run (``make top-detect-full``) is from RTL commit 5c40962 and was not repeated. Its CI shards (``top-detect``, ``top-detect-mask1``) pass on the release.
+- The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
+- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), as ``top-lock-settle-strong-160`` shows at ``SETTLE`` 640. Giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE.
+- The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
+- With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock --peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm). No larger run was made.
+- With CFO the L-STF leaks into the 256-sample DC acquisition, so at -236 kHz the residual at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0. The post-lock RMS is unchanged (ADC notes, Limits of the acquisition).
+- The fine window after a coarse step holds samples from before the DC load (``cmd_fine`` at *e* + 496, first clean window near *e* + 753), because waiting would cost about 270 cycles of lock budget per coarse step.
+- Only detect, rise and loss of ``gdf_evt`` skip the DC load. The detectors, the digital loop, the IGNORE reference and the ED blocks take it as it comes, with no effect seen and none measured.
+- The RFIC model draws a new DC offset at every gain write, even when the setting is unchanged.
+- The detectors' settle span assumes a monotone gain change within the settle count, so an overshooting RFIC transient would disturb more samples.
 - The detector settle blank is derived from a turn-on step, and a -30 dB coarse step was not run against it on the filter bank (design review R3-8).
-- Through a settle blank the OFDM plateau test runs on as few as a quarter of its window terms (4 of 16 at the defaults), so the template test and the plateau length are what keep a settle from making a false detection.
-- The settle mask of ``gdf_dss_chain`` treats a gain event exactly 15 cycles after a restart as near the restart, because its flush loads the age counter with 0 where ``gdf_ofd_chain`` loads 1; the DSSS note and the control model stop one cycle earlier, and no test sees a different ``detect``.
-- The leg power reading depends on the spectrum (L-STF +0.04 dB, legacy 0.00 dB, HE-STF -0.44 dB, filled HE subchannel -0.47 dB), so an HE relock reads about 0.48 dB differently from the L-STF lock and an HE step to ``ED_THRESH`` + 1 dB reads 0.47 dB short; the testbench sends no HE tone set (design review R3-4, R3-6).
-- The ``p80`` leg meets the -60 dBc error target with 0.15 dB to spare.
+- Through a settle blank the OFDM plateau test runs on as few as 4 of its 16 window terms at the defaults, so only the template test and the plateau length keep a settle from making a false detection.
+- ``gdf_dss_chain`` treats a gain event exactly 15 cycles after a restart as near the restart, because its flush loads the age counter with 0 where ``gdf_ofd_chain`` loads 1. The DSSS note and the control model stop one cycle earlier, and no test sees a different ``detect``.
+- The leg power reading depends on the spectrum (L-STF +0.04 dB, legacy 0.00 dB, HE-STF -0.44 dB, filled HE subchannel -0.47 dB), so an HE relock reads about 0.48 dB off the L-STF lock and an HE step to ``ED_THRESH`` + 1 dB reads 0.47 dB short. The testbench sends no HE tone set (design review R3-4, R3-6).
+- The ``p80`` leg meets the -60 dBc error target with only 0.15 dB to spare.
 
 IGNORE
 ~~~~~~
 
-- The IGNORE bound of the specification (Ignored packets) assumes that noise reads below the IGNORE loss level at the gain the packet left (worked by hand in the state machine notes) and that the leg tail is 20 dB down 192 cycles after the packet; measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.49 us, other register settings not measured.
-- A transient that reads higher than the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, and IGNORE can then end early on a packet still on the air; no test drives it.
-- An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged against ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``; a full window is expected with the default watchdog and window, but this was not checked.
-- A weaker packet that starts inside the IGNORE of a strong one and reads more than 20 dB under it ends that IGNORE when the strong packet ends, and is then not received.
-- A primary signal that is acquired but never received holds IGNORE while it reads above the IGNORE loss level, up to ``IGNORE_MAX`` (5.5 ms), as the specification requires; ``top-dir-sweep-carry`` shows it (IGNORE left 5.16 us after the interferer, bound 5.49 us).
+- The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes) and a leg tail 20 dB down 192 cycles after the packet. We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.49 us, at the reset register values only.
+- A transient that reads above the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, so IGNORE can end early on a packet still on the air. No test drives it.
+- An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged on ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``. A full window is expected with the default watchdog and window, but this was not checked.
+- A weaker packet that starts inside the IGNORE of a strong one and reads more than 20 dB under it ends that IGNORE with the strong packet and is then not received.
+- A primary signal that is acquired but never received holds IGNORE while it reads above the IGNORE loss level, up to ``IGNORE_MAX`` (5.5 ms), as the specification requires (``top-dir-sweep-carry``).
 
 CCA and energy detect
 ~~~~~~~~~~~~~~~~~~~~~
 
-- A level 1 dB under ``ED_THRESH`` reads at the threshold now and then (about 0.4 dB standard deviation, some 333 readings a millisecond) and then stays busy, because clearing needs a reading ``HYST`` (3 dB) under; about 87% of 1 ms signals latch by that estimate, which is the cause of ``top-cca-reaction`` (design review R7-6).
-- A state change taken only after two readings past the threshold does not fit the one-window reaction, which already takes up to 3.90 us at ``ED_THRESH`` + 1 dB; on other seeds of ``top-cca-reaction`` seed 171 gave one ED change in a hold, and seed 271 three and one reaction of 4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0), past the window.
-- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB), worked from the drop rule; ``top-cca-settle-arrival`` shows it once, a -59 dBm interferer read at -63.25 dBm on the first block after a 1023-cycle fine settle.
+- A level 1 dB under ``ED_THRESH`` reads at the threshold now and then (about 0.4 dB standard deviation, some 333 readings a millisecond) and then stays busy, because clearing needs a reading ``HYST`` (3 dB) under. About 87% of 1 ms signals latch by that estimate, which is the cause of ``top-cca-reaction`` (design review R7-6).
+- A change taken only after two readings past the threshold would not fit the one-window reaction, which already takes up to 3.90 us at ``ED_THRESH`` + 1 dB. On other seeds of ``top-cca-reaction``, 171 gave one ED change in a hold and 271 gave three and one reaction of 4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0).
+- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB, worked from the drop rule). ``top-cca-settle-arrival`` shows it once (-59 dBm read at -63.25 dBm after a 1023-cycle fine settle).
 - One gain write at the reset settle count drops 8 or 9 of the 30 blocks of the long-window ring, because a block is dropped whenever its 192-tap measurement reaches a settle.
-- A window emptied by INIT settles holds a busy state as well: with ``SETTLE`` 1023 and a -20 dBm PPDU ignored at the coarse gain (``cca-settle-idle`` with ``--dbm=-20``, seed 73), the INIT write came before the ED had gone idle in four of six rounds, and CCA went idle 8.3 to 9.5 us after the PPDU, at the first block after the settle, as it did before the hold.
-- A signal that begins in an INIT settle longer than the ring, or less than about 0.75 us before its strobe, sets ED only from the first block after the settle, up to ``SETTLE`` + 326 cycles after the strobe and so past one long window of the signal (``top-cca-settle-arrival``: 4.17 us at -59 dBm begun at the strobe, design review V-3).
+- A window emptied by INIT settles also holds a busy state. With ``SETTLE`` 1023 and a -20 dBm PPDU ignored at the coarse gain (``cca-settle-idle --dbm=-20``, seed 73) the INIT write came before ED went idle in four of six rounds, and CCA went idle 8.3 to 9.5 us after the PPDU, at the first block after the settle.
+- A signal that begins in an INIT settle longer than the ring, or less than about 0.75 us before its strobe, sets ED only from the first block after the settle, up to ``SETTLE`` + 326 cycles after the strobe and past one long window of the signal (4.17 us at -59 dBm in ``top-cca-settle-arrival``, design review V-3).
 - The drop span and the detector spans are generated from ``dv/tests/cases/meas_coef.json`` (``scripts/gen_pwr_tab.py``, ``scripts/meas_step_span.py``), and nothing checks that ``gdf_pwr_tab.vh``, ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow a prototype change.
-- ``top-sweep`` starts its idle checks after a reception one settle count and one block past one long window, a margin kept from the half-band measurement tree; its busy and refill checks use the plain window.
+- ``top-sweep`` starts its idle checks after a reception one settle count and one block past one long window, a margin kept from the half-band tree, while its busy and refill checks use the plain window.
 - At 20 MHz the sweep's packet just outside the channel is checked only for an idle ED bitmap and idle secondaries, because the specification says nothing of a preamble that leaks in from outside the channel.
 
 Neighbour guard
 ~~~~~~~~~~~~~~~
 
-- The onset rules act on the rise only, so a turn-on whose splatter alone lifts the primary above the detect threshold while the neighbour leads by less than the margin would count DETECT; the directed tests at -82 to -20 dBm did not show it, and no turn-on steeper than the generator's was driven (design review R3-1).
-- At an abrupt turn-on both legs come from the same head of the prototype for about 100 cycles; a float model gave RISE in 8 of 40 trials at -65 dBm and DETECT in 17 of 40 at -60 dBm, while ``top-dir-neighbour-onset`` (36 turn-ons) counted none, and the onset of the testbench packets was not compared with the model's (design review R5-2).
-- With ``SHORT_WIN`` above 16 the hold of 24 updates was not derived (``scripts/meas_step_span.py`` gives 15 at the default window and margin), and only the default window was run.
-- A neighbour at the transmit mask limit reads 25.75, 23.0 and 21.5 dB above its splatter in the adjacent leg (20, 40 and 80 MHz), so the 16 dB margin leaves 5.5 dB (about 3.4 standard deviations) for 80 MHz, and a neighbour with more splatter or one that clips the ADC can come within it.
+- The onset rules act on the rise only, so a turn-on whose splatter alone lifts the primary over the detect threshold while the neighbour leads by less than the margin would count DETECT. The directed tests at -82 to -20 dBm did not show it, and no turn-on steeper than the generator's was driven (design review R3-1).
+- At an abrupt turn-on both legs come from the same head of the prototype for about 100 cycles, and a float model gave RISE in 8 of 40 trials at -65 dBm and DETECT in 17 of 40 at -60 dBm. ``top-dir-neighbour-onset`` (36 turn-ons) counted none, but its onsets were not compared with the model's (design review R5-2).
+- The hold of 24 updates is not derived for ``SHORT_WIN`` above 16 (``scripts/meas_step_span.py`` gives 15 at the default window and margin), and only the default window was run.
+- A neighbour at the transmit mask limit reads 25.75, 23.0 and 21.5 dB above its splatter in the adjacent leg (20, 40 and 80 MHz), so the 16 dB margin leaves 5.5 dB (about 3.4 standard deviations) at 80 MHz. A neighbour with more splatter, or one that clips the ADC, can come within it.
 - A primary packet next to a neighbour more than ``NBR_MARGIN`` stronger is not received, as the specification states.
 - A neighbour whose hold ran out before its refilling windows held a sample, and which ends before they are full, is blocked only by the level rule on the full windows that follow.
 
 Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
-- Two relock pulses are more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing); a demodulator that reported ahead of its beats could bring two pulses within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
-- A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every configuration swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
+- Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
+- A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
-- The pairing of ``rx_start`` and ``rx_end`` and the end of a reception at ``ENABLE`` low are proven (``fsm_pair``), but the end at the reported PPDU end is not, because that end has no bound in cycles.
-- The lock deferral is reached in no top-level test, because the detector timing keeps the queue to ten entries; it is covered by ``fsm_lock_defer``, ``ctlm_fsm_random_1..4`` (8 to 19 deferrals a run), the ``evq_bound`` proof and the assertions of every top-level test.
+- The end of a reception at the reported PPDU end is not proven, because it has no bound in cycles. The ``rx_start`` and ``rx_end`` pairing and the end at ``ENABLE`` low are (``fsm_pair``).
+- No top-level test reaches the lock deferral, because the detector timing keeps the queue to ten entries. It is covered by ``fsm_lock_defer``, ``ctlm_fsm_random_1..4`` (8 to 19 deferrals a run), the ``evq_bound`` proof and the assertions of every top-level test.
 
 Verification
 ~~~~~~~~~~~~
 
-- With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly); the miss, an OFDM packet at -85 dBm, is found with ``RISE_ONE`` written to 0, so the 2 dB one-chain rise margin costs it (a later rise in its L-STF is the likely mechanism, not traced), and no 1,000-packet run on one chain was made.
+- With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
-- Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path; their saturation cover points are excluded.
-- ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only in the ``-O2`` build would be missed there; ``make test`` runs them on the ordinary builds.
-- The scoreboard does not compare ``tdata`` of legs outside the channel or of beats within 1300 cycles of a reset or a route change, which the specification leaves undefined, and runs on the four-chain build only.
-- The whole-block model shares the unit notes' reading, so a fault that a note and its model share is not caught at the top; ``top-cca-reaction`` and the neighbour tests are such cases.
+- Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
+- ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.
+- The scoreboard does not compare ``tdata`` of legs outside the channel or of beats within 1300 cycles of a reset or a route change, which the specification leaves undefined, and it runs on the four-chain build only.
+- The whole-block model shares the unit notes' reading, so a fault that a note and its model share is not caught at the top (``top-cca-reaction`` and the neighbour tests are such cases).
 - The sweep, CCA and random tests compare ports with the model only through the scoreboard.
-- The random test keeps ``ENABLE`` low for at least L + 1 us, because the stream monitor allows one ``TS`` jump per fall of ``ENABLE``.
+- The random test keeps ``ENABLE`` low for at least L + 1 us, so a short ``ENABLE`` pulse is not drawn, because the stream monitor allows one ``TS`` jump per fall of ``ENABLE``.
 
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator; only the channelizer is compared (``make synth-frontend-check``).
-- The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient; ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later RTL changes (power unit CCA hold, registers, stream tags) were not run at gate level.
+- Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
+- The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
+- ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later changes (power unit CCA hold, registers, stream tags) were not run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
-- A data-tree stage mapped in its layout units is larger than mapped as one module (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, against 2,551,123 with every leaf kept at 4c77337); an area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
-
-- The port delays of a unit laid out alone are taken from the clock of the
-  first register that OpenSTA lists, wherever the clock tree puts it. A flop
-  of the unit whose clock arrives earlier than that reference sees its input
-  hold check read optimistic by the difference, which is bounded by the
-  spread of clock arrival over the unit's flops. In the routed
-  ``gdf_chz_a_sum1``, ``report_clock_latency`` over both corners together
-  gives 90.2 ps to 180.2 ps. The spread within one corner was not measured.
-  The skew between the reference flops of two neighbouring units in the chip
-  is not budgeted and is left to the clock tree of the chip.
+- A data-tree stage mapped in its layout units is larger than mapped whole (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, 2,551,123 with every leaf kept at 4c77337). An area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
+- A unit laid out alone takes its port delays from the clock of the first register OpenSTA lists, so a flop whose clock arrives earlier sees its input hold check read optimistic by up to the unit's clock arrival spread (90.2 to 180.2 ps over both corners in the routed ``gdf_chz_a_sum1``, one corner alone not measured).
+- The skew between the reference flops of two neighbouring units in the chip is not budgeted and is left to the clock tree of the chip.
+- The fast library drops a non-unate arc of XOR, XNOR and half-adder cells in OpenSTA, so a fast-corner hold slack of a few picoseconds through such cells can read about 1 ps per cell optimistic.
 
 Not yet done
 ------------
 
-- The four-chain design is not timed flat, because it does not fit in memory (OpenSTA stopped at 16.8 GB); ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
-- The four-chain margin is +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895); it was not checked after placement, and the later neighbour-seen path was not synthesized.
+- The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
+- The four-chain margin of +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895) was not checked after placement, and the later neighbour-seen path was not synthesized.
+- No unit synthesis was rerun after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added, so the slack of ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd`` and ``gdf_csr`` on this revision is not measured. Each field feeds a comparator or a counter load straight from its register.
+- ``make pnr`` lays out the one-chain build unit by unit. With port delays from a reference flop, ``gdf_reset_sync``, ``gdf_cca``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` meet every layout check at both corners on this revision.
+- ``gdf_evt`` met layout on RTL commit 8dc4ec3, before its new register fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the earlier port delays (synthesis and timing notes, section "Layout").
+- The layout run of the OFDM detector had not finished, and the power unit and the eight larger channelizer units have no layout run.
 - The data tree stages B to D keep their time-shared generic multipliers.
-- ``make pnr`` lays out the one-chain build unit by unit. With the port
-  delays taken from a reference flop, ``gdf_reset_sync``, ``gdf_cca``,
-  ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc`` and the channelizer units
-  ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``,
-  ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and
-  ``gdf_chz_a_sum1`` meet every layout check at both corners on the RTL of
-  this revision. ``gdf_evt`` met on RTL commit 8dc4ec3, before its new
-  register fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the
-  earlier port delays (synthesis and timing notes, section "Layout"). The run
-  of the OFDM detector had not finished. The power unit and the eight larger
-  channelizer units have no layout run.
-- The fast library drops a non-unate arc of XOR, XNOR and half-adder cells in OpenSTA, so a fast-corner hold slack of a few picoseconds through such cells can read about 1 ps per cell optimistic.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.
-- The eqy proof of mutant row 18 (``dv/mutants/eqy/``) did not finish in the time tried.
-- Two windows stay fixed without a register: the 4 us age of the rise reference (80 short updates, the depth of the power unit's delay line) and the 512-cycle spacing of the saved DC estimates. Fields for them need a read offset into the power history and a programmable snapshot counter.
-- No unit synthesis was rerun after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. Each field feeds a comparator or a counter load straight from its register, but the slack of ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd`` and ``gdf_csr`` on this revision is not measured.
+- Two windows stay fixed without a register, the 4 us age of the rise reference (80 short updates, the depth of the power unit's delay line) and the 512-cycle spacing of the saved DC estimates. Fields for them would need a read offset into the power history and a programmable snapshot counter.
