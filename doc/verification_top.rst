@@ -2,7 +2,7 @@ Top-level verification
 ======================
 
 The top-level testbench drives ``gdf_top`` through its ports only. It is a C++
-Verilator harness in ``dv/tb/``, built once by ``make tb-top`` into
+Verilator harness in ``dv/tb/``, built by ``make tb-top`` into
 ``build/tb-top/Vgdf_top`` with ``--assert`` and every bound checker of
 ``dv/sva/``. One executable holds every test, selected by ``--test <name>``,
 with a seeded generator (``--seed``, printed in the log). Expected values come
@@ -24,10 +24,10 @@ and ADC timestamps count from it.
      - what it does
    * - APB4 master
      - ``env.cpp``
-     - register access by name from the map in ``regs.cpp``, written from the specification; flags a wait state from the first cycle after reset and a ``pslverr`` that does not match the map; polls ``RX_STATUS`` back to back whenever no test transfer is pending
+     - access by register name from the map in ``regs.cpp`` (written from the specification), flags a wait state from the first cycle after reset and a ``pslverr`` that does not match the map, polls ``RX_STATUS`` back to back when no test transfer is pending
    * - stimulus generator
      - ``stim.cpp``
-     - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering-power sources, CW and modulated interferers, a power per 20 MHz part, multipath, CFO
+     - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering power, CW and modulated interferers, a power per 20 MHz part, multipath, CFO
    * - RFIC model
      - ``rfic.h``
      - gain rho = index + LNA gain with a linear ramp over the settle count, a DC offset that steps at every gain write, thermal noise
@@ -36,10 +36,10 @@ and ADC timestamps count from it.
      - 12-bit rounding, clipping at -2048 and 2047, DC offset, dropped ``adc_valid``
    * - demodulator model
      - ``demod.cpp``
-     - consumes the five streams with seeded ``tready``, checks the stream rules and returns feedback reports
+     - takes the five streams with seeded ``tready``, checks the stream rules, returns feedback reports
    * - MAC monitor
      - ``mac.cpp``
-     - ``rx_start``/``rx_end`` pairing and timing, reasons, CCA transitions
+     - ``rx_start`` and ``rx_end`` pairing and timing, reasons, CCA transitions
    * - test registry and shards
      - ``tb_top.cpp``, ``dv/scripts/shard.py``
      - runs one test, or merges the records of seeded shards
@@ -50,93 +50,76 @@ Signal levels
 The antenna signal is complex baseband at 320 Msps in units of sqrt(mW), so
 P dBm has a mean \|x\|^2 of 10^(P/10). A 20 MHz leg carries eight times the
 ADC amplitude on a 16-bit scale, 6.02 dB below the same signal on the 12-bit
-scale, so with dBm = dBFS(leg) - rho + CAL an antenna signal of P dBm must read
-P + rho - CAL + 6.02 dBFS at the ADC. The RFIC model therefore multiplies the
-antenna signal of each chain by
+scale. With dBm = dBFS(leg) - rho + CAL, an antenna signal of P dBm must read
+P + rho - CAL + 6.02 dBFS at the ADC, so the RFIC model scales each chain by
 
     2048 x 10^((rho - CAL + 6.0206) / 20)
 
-Thermal noise is -174 dBm/Hz with a 6 dB noise figure over 320 MHz
-(-82.9 dBm), -95.0 dBm in a 20 MHz channel. The default steps put -70, -40,
+Thermal noise is -174 dBm/Hz with a 6 dB noise figure, -82.9 dBm over
+320 MHz and -95.0 dBm in a 20 MHz channel. The default steps put -70, -40,
 -10 and +5 dBm at -15 dBFS, the default TA.
 
 Stimulus
 ~~~~~~~~
 
-Every 20 MHz part of a PPDU is built at 20 Msps, raised to 320 Msps by a
-Kaiser-windowed sinc interpolator (factor 16, 385 taps, cut at 10.5 MHz) and
-shifted to its subchannel. The L-STF is the standard's 12-tone sequence (0.8 us
-period). L-LTF is one random QPSK symbol with a 1.6 us guard and two copies,
-and the SIG fields, LTFs and data are random 4 us symbols. HT, VHT and HE STFs
-reuse the 0.8 us pattern for 4 us. Wider PPDUs duplicate each 20 MHz part with
-the pre-HT rotation. Each chain gets its own channel: taps 25 ns apart with an
-exponential profile (40 ns by default), a fixed first tap and Rayleigh later
-taps normalised to unit energy, a random phase and the common CFO (uniform
-within +-100 kHz).
+.. list-table::
+   :header-rows: 1
 
-The DSSS PPDU is the 1 Mbps long preamble (128 scrambled ones, SFD 0xF3A0, a
-random 48-bit header and the PSDU), DBPSK and Barker-11 at 11 Mchip/s, shaped
-by a 9 MHz low-pass. Field times are kept for the demodulator model: L-SIG end
-at 20 us, HT-SIG or VHT-SIG-A at 28 us, HE-SIG-A at 32 us (40 us for
-HE-ER-SU), the following 4 us STF and first LTF sample, and the SFD and header
-ends at 144 and 192 us after the SYNC start.
+   * - part
+     - model
+   * - OFDM PPDU
+     - each 20 MHz part built at 20 Msps, raised to 320 Msps by a Kaiser-windowed sinc interpolator (factor 16, 385 taps, cut at 10.5 MHz), shifted to its subchannel, and duplicated with the pre-HT rotation in wider PPDUs. L-STF is the 12-tone sequence (0.8 us period), L-LTF one random QPSK symbol with a 1.6 us guard and two copies, SIG fields, LTFs and data random 4 us symbols, and HT, VHT and HE STFs the 0.8 us pattern for 4 us
+   * - DSSS PPDU
+     - 1 Mbps long preamble (128 scrambled ones, SFD 0xF3A0, random 48-bit header, PSDU), DBPSK and Barker-11 at 11 Mchip/s through a 9 MHz low-pass
+   * - field times
+     - L-SIG end at 20 us, HT-SIG or VHT-SIG-A at 28 us, HE-SIG-A at 32 us (40 us for HE-ER-SU), the next 4 us STF and first LTF sample, SFD and header ends 144 and 192 us after the SYNC start
+   * - channel
+     - per chain, taps 25 ns apart with an exponential profile (40 ns by default), a fixed first tap and Rayleigh later taps normalised to unit energy, a random phase, and the common CFO (uniform within +-100 kHz)
+   * - DC offset
+     - per chain and rail after the gain, a new one within +-10 LSB at every gain write, reached over the settle count with a half-sine bump of one step; on in every test (``--dc=<lsb>`` in the sweep, CCA and random tests, ``--dc=0`` off)
+   * - interferers
+     - a CW tone at any offset, or random QPSK at 20, 10, 5 or 2.5 Msym/s through the same interpolator with one random phase per chain; ``OperatingChannel::outside_center_hz`` gives the slot just outside the channel, ``sub_dbm`` a power per 20 MHz part
+   * - mask splatter
+     - ``PpduSpec::at_mask`` adds to a 20 MHz legacy PPDU Gaussian noise through a 1025-tap filter that follows the 802.11 transmit mask from 9.2 MHz out, 0 dBr at the OFDM density (within 0.03 dB of the mask, within 0.4 dB under it from 11 MHz), 23.9 dB under the PPDU power in the adjacent 20 MHz; ``power_dbm`` stays the power of the OFDM part
 
-The RFIC model adds a DC offset per chain and rail after the gain. Every gain
-write draws a new offset within +-10 LSB, reached over the settle count along
-the gain ramp with a half-sine bump of one step on top. It is on in every test
-(``--dc=<lsb>`` sets the range in the sweep, CCA and random tests, ``--dc=0``
-turns it off). The generator also makes a CW tone at any offset and a
-modulated interferer (random QPSK at 20, 10, 5 or 2.5 Msym/s through the same
-interpolator, one symbol stream on every chain with a random phase per chain).
-A 20 MHz legacy PPDU can carry splatter at the limit of the 802.11 transmit
-spectrum mask (``PpduSpec::at_mask``): Gaussian noise through a 1025-tap filter
-that follows the mask from 9.2 MHz outward, 0 dBr at the density of the
-OFDM part (within 0.03 dB of the mask, and within 0.4 dB under it from 11 MHz
-out), which puts 23.9 dB under the PPDU power into the adjacent 20 MHz;
-``power_dbm`` stays the power of the OFDM part. ``OperatingChannel::outside_center_hz`` places an interferer on the
-slot just outside the channel, and ``sub_dbm`` gives each 20 MHz part its own
-power.
-
-Use cases 1 and 3 keep multipath, CFO and AWGN only. ``top-cca-reaction`` has
-a modulated interferer at -75 dBm outside the channel, the long sweep a CW and
-a modulated one outside the channel at -88 to -83 dBm, and the random test
-interferers inside and outside the channel at -85 to -55 dBm, where only the
+Use cases 1 and 3 have multipath, CFO and AWGN only. ``top-cca-reaction``
+adds a modulated interferer at -75 dBm outside the channel, the long sweep a
+CW and a modulated one outside the channel at -88 to -83 dBm, and the random
+test interferers inside and outside at -85 to -55 dBm, where only the
 scoreboard judges the outcome.
 
 Demodulator model
 ~~~~~~~~~~~~~~~~~
 
-The model decodes nothing. It knows the PPDUs on the air. A ``START`` beat on
-``p20`` opens a session, matched to the PPDU on air at that timestamp when
-its kind agrees and the lock left at least 1.6 us of the L-STF
+The model decodes nothing and knows the PPDUs on the air. A ``START`` beat on
+``p20`` opens a session. It is matched to the PPDU on air at that timestamp
+when the kind agrees and the lock left at least 1.6 us of L-STF
 (``min_stf_cycles`` = 512, interface specification, RFIC gain port, Lock
 latency), or came before the SFD for DSSS. Otherwise its L-SIG is reported not
 found, 16 us after the start for a session without a PPDU. Each report is
-sent ``decode_latency`` cycles (640 by default) after the ``p20`` beat that
-carries the field's last sample is taken. ``tlast`` closes the session and
-drops the reports not yet sent.
-
-On every stream it checks:
+sent ``decode_latency`` cycles (640 by default) after the ``p20`` beat with
+the field's last sample is taken. ``tlast`` closes the session and drops the
+reports not yet sent. On every stream it checks that:
 
 - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` hold until ``tready``;
 - ``TS`` is a multiple of the beat spacing and steps by it unless ``GAP`` is set;
 - with ``tready`` never low, each beat is offered in cycle ``TS`` + L;
-- a beat is read as the interface's merged-tag rule says: ``tlast`` closes the open reception (and only an open one), then ``START`` opens reception ``RX_NUM`` with exactly one enable bit;
+- beats follow the merged-tag rule: ``tlast`` closes the open reception (only an open one), then ``START`` opens reception ``RX_NUM`` with exactly one enable bit;
 - every beat from ``START`` to ``tlast`` carries the enable bit of its reception, and no beat outside one does;
-- ``ABORT`` only comes with ``tlast``, and a number that ``RX_NUM`` passes over without a ``START`` is recorded as a reception lost whole on that stream, at most one per beat without ``GAP``.
+- ``ABORT`` comes only with ``tlast``, and a number that ``RX_NUM`` passes over without a ``START`` is recorded as a reception lost whole, at most one per beat without ``GAP``.
 
 Ports and invariants
 ~~~~~~~~~~~~~~~~~~~~
 
-The environment checks, in every test:
+The environment checks in every test:
 
-- the reset values of every control output while reset is asserted and until the first cycle after reset;
-- that ``rfic_gain_index`` and ``rfic_lna_state`` change only with the strobe;
-- that no strobe falls inside a lock window, from *t0* = rise of ``ofdm_en`` or ``dsss_en`` - L to *t1* = last high cycle - L;
-- that ``RX_STATUS.SETTLED`` is 1 at *t0*, from the poll trace (two-cycle resolution);
-- that the ``START`` and ``tlast`` beats of every stream lie within one beat spacing after *t0* and *t1* (later only across a ``GAP``) and agree on the kind;
-- that ``ofdm_en`` and ``dsss_en`` are never high together;
-- that ``rx_end`` never comes without ``rx_start``, ``rx_start`` comes within 32 cycles after an accepting report (L-SIG, HT-SIG of HT-GF, DSSS header), and a normal ``rx_end`` falls in the cycle the timestamp reaches the reported PPDU end, or the cycle after ``rx_start`` when that end has passed.
+- the reset value of every control output while reset is asserted and until the first cycle after reset;
+- ``rfic_gain_index`` and ``rfic_lna_state`` change only with the strobe;
+- no strobe inside a lock window, from *t0* = rise of ``ofdm_en`` or ``dsss_en`` - L to *t1* = last high cycle - L;
+- ``RX_STATUS.SETTLED`` is 1 at *t0*, from the poll trace (two-cycle resolution);
+- the ``START`` and ``tlast`` beats of every stream lie within one beat spacing after *t0* and *t1* (later only across a ``GAP``) and agree on the kind;
+- ``ofdm_en`` and ``dsss_en`` are never high together;
+- ``rx_end`` never comes without ``rx_start``, ``rx_start`` comes within 32 cycles of an accepting report (L-SIG, HT-SIG of HT-GF, DSSS header), and a normal ``rx_end`` falls in the cycle the timestamp reaches the reported PPDU end, or the cycle after ``rx_start`` when that end has passed.
 
 The loss tests check the loss bound of the state machine notes from the poll
 trace: 2 cycles after the loss event (whose latency is the measurement
@@ -161,7 +144,7 @@ with its unit on the unit benches:
   status bits, the 37 saturating counters with clear against increment, and
   the read-back timing.
 
-The model takes the inputs of the design in the same cycle from the pins the
+The model takes the design's inputs in the same cycle from the pins the
 harness drives. It is reset in the first cycle after each reset and does not
 run while reset is asserted. Between units it uses the port timing of the
 design notes. The swap is the ``clear`` of every unit in the swap cycle, and
@@ -173,7 +156,7 @@ the new active copy is seen from the next cycle.
    * - port
      - compared
    * - ``p20``, ``s20``, ``p40``, ``p80``, ``w160``
-     - ``tvalid`` in every cycle; on every valid cycle ``tuser`` (all fields), ``tlast`` and ``tdata`` bit-exact on every lane, under the ``tready`` the harness drove
+     - ``tvalid`` in every cycle, and on every valid cycle ``tuser`` (all fields), ``tlast`` and ``tdata`` bit-exact on every lane, under the ``tready`` the harness drove
    * - ``rfic_gain_strobe``, ``rfic_gain_index``, ``rfic_lna_state``
      - every chain in every cycle
    * - ``rx_start``, ``rx_end``, ``ofdm_en``, ``dsss_en``
@@ -181,9 +164,9 @@ the new active copy is seen from the next cycle.
    * - ``cca_primary_busy``, ``cca_ed_bitmap``, secondary busy outputs
      - every cycle
    * - ``pready``, ``pslverr``, ``prdata``
-     - every access phase, and ``prdata`` on every read, including the ``RX_STATUS`` poll
+     - every access phase, and ``prdata`` on every read, the ``RX_STATUS`` poll included
    * - counters
-     - all 37 are read at the end of every test that ends out of reset
+     - all 37 read at the end of every test that ends out of reset
 
 Not compared: ``tdata`` of a leg outside the channel, ``tdata`` of beats with
 ``TS`` within 1300 cycles after the first cycle after reset or before or after
@@ -192,17 +175,16 @@ specification does not define), ``rx_end_reason`` while ``rx_end`` is low,
 and the one-chain build, which the harness does not run.
 
 A divergence fails the test. The first one on each port is printed as an
-``ERROR`` line with the cycle, the expected and seen values, the active
-``MODE``, the cycles since the last swap and the model's state and
-``ENABLE``, followed by the configuration words that differ from reset. Later
-ones are only counted in the ``scoreboard:`` summary line
-(``--scoreboard-all=1`` prints up to 200 a port). The model does not
-resynchronise, so only the first divergence is a case. ``--scoreboard=0``
-turns the model off, for the rate of the design alone in ``make top-rate`` and
-in the 1,000-packet runs that say so (Results).
+``ERROR`` line with the cycle, expected and seen values, the active ``MODE``,
+the cycles since the last swap, the model's state and ``ENABLE``, and the
+configuration words that differ from reset. Later ones are only counted in
+the ``scoreboard:`` line (``--scoreboard-all=1`` prints up to 200 a port). The
+model does not resynchronise, so only the first divergence is a case.
+``--scoreboard=0`` turns the model off, for ``make top-rate`` and the
+1,000-packet runs that say so (Results).
 
-The comparisons were shown to fail with three rows of the mutant table
-applied to copies of the tree (deliberate test bugs, never in the product):
+Three rows of the mutant table, applied to copies of the tree (deliberate
+test bugs, never in the product), show that the comparison fails:
 
 .. list-table::
    :header-rows: 1
@@ -219,12 +201,12 @@ applied to copies of the tree (deliberate test bugs, never in the product):
 Tests
 -----
 
-Commands are in ``dv/tb/tests.list`` and run from the repository root by
+The commands are in ``dv/tb/tests.list`` and run from the repository root by
 ``make test``. Sharded tests run through ``dv/scripts/shard.py``, which starts
 the shards with seeds base + shard, collects their ``REC`` lines and has the
-executable evaluate the merged records (``--merge``), so a sharded test passes
-on the same code as a single run. The corner cases use -72 dBm where the level
-is not the subject, so that detect finds the packet without a coarse step.
+executable judge the merged records (``--merge``), so a sharded test passes on
+the same code as a single run. Corner cases use -72 dBm where the level is
+not the subject, so that detect finds the packet without a coarse step.
 
 .. list-table::
    :header-rows: 1
@@ -234,10 +216,10 @@ is not the subject, so that detect finds the packet without a coarse step.
      - checks and figures
    * - ``top-regs``
      - register sweep with ``ENABLE`` = 0, then one swap
-     - reset value of every field and active copy, RW patterns and unlisted bits, ``pstrb`` per byte, writes to RO and active copies ignored without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations with the active copy kept, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs giving one swap that also takes GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES with the lowest bit of every field flipped, counter clear against an increment in every cycle (reads 1 two cycles later)
+     - reset value of every field and active copy, RW patterns and unlisted bits, ``pstrb`` per byte, writes to RO and active copies ignored without error, ``pslverr`` and read 0 on unmapped words, ``paddr[1:0]`` ignored, W1C, refused configurations keep the active copy, a pending request kept while ``ENABLE`` is 0 and withdrawn by an invalid MODE write, two COMMITs give one swap that also takes GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES with the lowest bit of every field flipped, counter clear against an increment in every cycle (reads 1 two cycles later)
    * - ``top-commit-mid-packet``
      - COMMIT in RX_HOLD of a 140 us packet
-     - active copy kept during the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards
+     - active copy kept in the packet, swap only after ``tlast`` entered every FIFO, INIT after the swap, no detect or rise on noise afterwards
    * - ``top-reset-traffic``
      - reset 10 cycles after a gain strobe of a -30 dBm packet, every ``tready`` low
      - outputs idle in reset, an APB read issued in reset completes in the first cycle after reset reading TIMESTAMP 0, a clip and an invalid cycle counted only from that cycle, reset values, no beat or strobe with ``ENABLE`` = 0, then a normal packet
@@ -248,29 +230,26 @@ is not the subject, so that detect finds the packet without a coarse step.
      - ``rst_n`` low for 1 to 7 cycles in LISTEN, a coarse settle, RX_HOLD (``tready`` high 60%) and IGNORE
      - as ``top-reset-traffic``, with a write of the LOSS program copy completing in the first cycle after reset at two of the points
    * - ``top-lock``
-     - 100 legacy packets over -82 to -10 dBm with multipath and CFO, plus 10 at -10 dBm and 10 at +5 dBm, four shards
+     - 100 legacy packets over -82 to -10 dBm with multipath and CFO, 10 at -10 dBm and 10 at +5 dBm, four shards
      - fraction locked within 4.8 us over the range and at -10 dBm (at least 0.99), post-lock ADC RMS of every chain within 1.5 dB of TA; +5 dBm is outside the range and only reported
    * - ``top-lock-40``, ``-80``, ``-160``
-     - the same at 40, 80 or 160 MHz in 5 GHz, 40 packets over the range and 4 each at -10 and +5 dBm; each packet draws the primary (with a swap) and a PPDU width up to the operating one, non-HT duplicate
+     - the same at 40, 80 or 160 MHz in 5 GHz, 40 packets over the range and 4 each at -10 and +5 dBm, each drawing the primary (with a swap) and a PPDU width up to the operating one, non-HT duplicate
      - as ``top-lock``, the level being the total PPDU power (a 160 MHz PPDU at -10 dBm carries -19 dBm a 20 MHz part); lock time also given by PPDU width
    * - ``top-dsss``
      - 6 DSSS packets over -80 to -20 dBm in 2.4 GHz, two shards
-     - lock within 23 us of the SYNC start, normal ``rx_start``/``rx_end``, ``tlast`` on the first beat at or after the PPDU end
+     - lock within 23 us of the SYNC start, normal ``rx_start`` and ``rx_end``, ``tlast`` on the first beat at or after the PPDU end
    * - ``top-dsss-5g``
      - one 992 us DSSS packet in 5 GHz
      - no lock or ``rx_start``, DSSS_5G counted once, IGNORE while on air, then LISTEN
    * - ``top-detect``
      - 100 packets at 10 dB SNR, OFDM and DSSS alternating, four shards
      - fraction detected and typed (at least 0.99), misses listed
-   * - ``top-noise``, ``-mask1``, ``-mask3``, ``-160``
-     - noise alone, 8 shards of 400,000 cycles, four chains at 20 MHz, then
-       ``CHAIN_MASK`` 0x1 and 0x3 (``--mask``) and 160 MHz (``--bw=3``)
-     - false triggers in 3.2 million cycles, at most 5. Measured: 0 with one
-       chain (68 before the one-chain thresholds, design review V-4), 0 with
-       two chains and at 160 MHz
    * - ``top-detect-mask1``
      - ``top-detect`` with ``CHAIN_MASK`` 0x1 (``--mask``)
      - fraction detected and typed (at least 0.99)
+   * - ``top-noise``, ``-mask1``, ``-mask3``, ``-160``
+     - noise alone, 8 shards of 400,000 cycles, four chains at 20 MHz, ``CHAIN_MASK`` 0x1 and 0x3 (``--mask``) and 160 MHz (``--bw=3``)
+     - false triggers in 3.2 million cycles, at most 5. Measured 0 with one chain (design review V-4), two chains and at 160 MHz
    * - ``top-plus5``
      - +5 dBm burst
      - coarse steps 1, 2 and 3 in order, lock, normal end
@@ -331,6 +310,9 @@ is not the subject, so that detect finds the packet without a coarse step.
    * - ``top-random-1``, ``-2``, ``-3``
      - 40 random events on seeds 81, 82 and 83
      - see Random test
+   * - ``top-review-ed-*`` (six lines)
+     - the cases of design review rows R4-1, R4-2 and R4-5
+     - see the design review
    * - ``top-ignore-strong``
      - legacy PPDU of 20 data symbols at -20, 0 and +5 dBm with L-SIG not found, each from reset, then a -80 dBm PPDU 16 us after its end
      - SIG_FAIL once, IGNORE, the -80 dBm PPDU locked and received normally
@@ -338,11 +320,11 @@ is not the subject, so that detect finds the packet without a coarse step.
      - from reset each: SIG failure at -20 and -60 dBm, SIG timeout at -20 dBm, watchdog on 60 us of -20 dBm noise in 5 GHz, DSSS in 5 GHz at -20 dBm
      - the cause counted, IGNORE over within the bound of the specification (Ignored packets) after the last signal sample, 1,759 cycles at reset
    * - ``top-ignore-bound-40``, ``-80``, ``-160``
-     - the causes of ``top-ignore-bound`` at 40, 80 or 160 MHz in 5 GHz on a primary from the seed, OFDM PPDUs non-HT duplicates of the operating width
+     - the same causes at 40, 80 or 160 MHz in 5 GHz on a primary from the seed, OFDM PPDUs non-HT duplicates of the operating width
      - as ``top-ignore-bound``
    * - ``top-ignore-capture``
      - -70 dBm PPDU of 30 data symbols with L-SIG not found, and a -10 dBm PPDU 40 us into it
-     - SIG_FAIL once, IGNORE, then the second PPDU captured and locked within 4.8 us and received normally with no LOCK_LATE, because the capture starts its own deadline
+     - SIG_FAIL once, IGNORE, then the second PPDU captured, locked within 4.8 us and received normally with no LOCK_LATE, because the capture starts its own deadline
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
      - one legacy PPDU of the operating width per case at -82 and -50 dBm a 20 MHz part and -10 dBm in all, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 (the RFIC model settling alike), a swap before each case
      - lock within 4.8 us plus *k* settle excesses (*k* strobes on chain 0 up to the lock), with at least 1.6 us of L-STF left and within the 6.4 us deadline, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past 6.4 us, no lock, LOCK_LATE or WATCHDOG once and LISTEN within the bound of the specification (RFIC gain port, Lock deadline)
@@ -355,9 +337,12 @@ is not the subject, so that detect finds the packet without a coarse step.
    * - ``top-outside-20``, ``-40``, ``-80``
      - CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge
      - no DETECT and no lock up to 10 us after the interferer; RISE printed
+   * - ``top-evq-burst-short-win-8``, ``-4``
+     - ``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4
+     - as ``top-evq-burst``; ``-4`` is a known failure
 
-The directed, neighbour, review and cover tests are in "Directed top-level
-tests", the events notes, the design review and "Coverage".
+The directed, neighbour and cover tests are in "Directed top-level tests",
+the events notes and "Coverage".
 
 Definitions
 ~~~~~~~~~~~
@@ -396,15 +381,15 @@ Targeted runs outside CI
      - every primary at 40, 80 and 160 MHz with each bordering 20, 40 and 80 MHz neighbour, 1 ms at -55 dBm a 20 MHz part
 
 ``LOCK_SEED`` selects the seed set of a lock run. A 20 MHz channel has no
-subchannel other than the primary, so the neighbour guard has no case there.
+subchannel besides the primary, so the neighbour guard has no case there.
 
 Configuration sweep
 -------------------
 
 ``sweep`` runs every combination the specification allows: the 15 chain masks
-with the 3 (BW, PRIMARY) pairs of 2.4 GHz and the 15 of 5 GHz, 270 in all, the
-masks varying fastest so that every shard sees every mask. Each combination
-runs:
+with the 3 (BW, PRIMARY) pairs of 2.4 GHz and the 15 of 5 GHz, 270 in all,
+the masks varying fastest so that every shard sees every mask. Each
+combination runs:
 
 #. the commit, with ``STATUS`` read back to back until ``SWAPPED``, ``SWAP``
    counted once and the active ``MODE`` equal to the written one;
@@ -417,13 +402,13 @@ runs:
 #. one PPDU of the full width (non-HT duplicate in CI, HT-MF in 2.4 GHz and
    VHT or HE-SU in 5 GHz in the long run) with its own power in every
    subchannel: the primary 4 dB or more above the ED threshold, each other
-   subchannel 3 dB or more above or below it, none more than 6 dB above the
-   primary, and every ED and secondary decision 2 dB or more from its
-   threshold. It must lock, give ``rx_start`` and a normal ``rx_end``, put
-   ``START`` and ``tlast`` on the right beats of every stream, keep the lanes
-   of inactive chains zero and strobe no inactive chain, put ``RELOCK`` on the
-   first LTF sample for a relock format, and give exactly the CCA word of the
-   powers from one long window after its start to its end;
+   subchannel 3 dB or more from it, none more than 6 dB above the primary,
+   and every ED and secondary decision 2 dB or more from its threshold. It
+   must lock, give ``rx_start`` and a normal ``rx_end``, put ``START`` and
+   ``tlast`` on the right beats of every stream, keep the lanes of inactive
+   chains zero, strobe no inactive chain, put ``RELOCK`` on the first LTF
+   sample of a relock format, and give exactly the CCA word of the powers
+   from one long window after its start to its end;
 #. one 20 MHz PPDU alone on a random other subchannel, 2 dB or more above the
    secondary 80 threshold: no lock, ``rx_start`` or PD, and the ED bit of its
    subchannel and the secondaries that hold it busy. At 20 MHz it sits on the
@@ -439,13 +424,13 @@ combination. The interferers of the long run end with their combination,
 because the slots just outside a narrow channel lie inside the wider one that
 follows it in a shard (design review L-1).
 
-``dir-sweep-carry`` keeps that case on purpose: the modulated interferer of a
+``dir-sweep-carry`` keeps that case on purpose. The modulated interferer of a
 2.4 GHz 20 MHz combination (mask 0x9) stays on the air at -80 dBm across the
 swap to 40 MHz, primary 0, mask 0x2. It must be acquired, the machine must be
-in IGNORE at its last sample and leave IGNORE within
-``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223 cycles after it (interface
-specification, section "Ignored packets"), and the 40 MHz combination then
-runs as in the long sweep.
+in IGNORE at its last sample and leave IGNORE within ``LOSS_HOLD`` + 16 x
+``SHORT_WIN`` + 223 cycles after it (interface specification, section
+"Ignored packets"), and the 40 MHz combination then runs as in the long
+sweep.
 
 CCA reaction
 ------------
@@ -480,29 +465,26 @@ and a second change inside a step counts as chatter. ``cca_primary_busy`` and
 primary only while the poll shows no PD. The test prints the median and
 maximum of every step kind.
 
-``cca-release`` sends one full-width PPDU at -55 to -45 dBm a subchannel on
-each of the 18 channels and measures the time from its end to the cycle in
-which every CCA output is idle again, which includes the INIT gain write.
-
-``cca-settle-idle`` sets ``SETTLE`` to 1023 and sends, six times, a -50 dBm
-legacy PPDU whose L-SIG fails. IGNORE ends at loss and INIT writes step 0
-about 5.2 us after the PPDU, with nothing on the air. From the first cycle
-after the PPDU in which CCA is idle until 60 us after it,
-``cca_primary_busy`` and ``cca_ed_bitmap`` must stay 0, and at least one gain
-write must fall in that time.
-
-``cca-settle-arrival`` repeats those rounds and starts a 30 us modulated
-interferer 0, 0.8, 1.6, 2.4 and 3.1 us after each INIT strobe, at -55 dBm
-(which saturates at step 0) and at -59 dBm. The ED bit of the primary must be
-set no later than ``SETTLE`` + 326 cycles after the strobe and stay set from
-then, or from one long window after the interferer start if that is later, to
-its end.
-
-``neighbour-wide-40``, ``-80`` and ``-160`` send a 1 ms legacy PPDU of 20, 40
-and 80 MHz next to the primary (40 MHz primary 0, 80 MHz primary 1, 160 MHz
-primary 3) at -55 dBm a 20 MHz part, with splatter at the mask of its width.
-They expect no primary DETECT, RISE, lock or PD, and compare the ED bitmap
-with the threshold rule on the model's long-window powers.
+- ``cca-release`` sends one full-width PPDU at -55 to -45 dBm a subchannel on
+  each of the 18 channels and measures the time from its end to the cycle in
+  which every CCA output is idle again, the INIT gain write included.
+- ``cca-settle-idle`` sets ``SETTLE`` to 1023 and sends, six times, a -50 dBm
+  legacy PPDU whose L-SIG fails. IGNORE ends at loss and INIT writes step 0
+  about 5.2 us after the PPDU, with nothing on the air. From the first idle
+  cycle after the PPDU until 60 us after it, ``cca_primary_busy`` and
+  ``cca_ed_bitmap`` must stay 0, and at least one gain write must fall in
+  that time.
+- ``cca-settle-arrival`` repeats those rounds and starts a 30 us modulated
+  interferer 0, 0.8, 1.6, 2.4 and 3.1 us after each INIT strobe, at -55 dBm
+  (which saturates at step 0) and at -59 dBm. The primary's ED bit must be
+  set no later than ``SETTLE`` + 326 cycles after the strobe and stay set
+  from then, or from one long window after the interferer start if later, to
+  its end.
+- ``neighbour-wide-40``, ``-80`` and ``-160`` send a 1 ms legacy PPDU of 20,
+  40 and 80 MHz next to the primary (40 MHz primary 0, 80 MHz primary 1,
+  160 MHz primary 3) at -55 dBm a 20 MHz part, with splatter at the mask of
+  its width. They expect no primary DETECT, RISE, lock or PD, and compare the
+  ED bitmap with the threshold rule on the model's long-window powers.
 
 Random test
 -----------
@@ -525,11 +507,10 @@ Random test
 
 ``IGN_MAX`` is programmed to 100 to 400 us, because a weak detection without a
 loss holds IGNORE for all of it. Before each PPDU every stream gets its own
-``tready`` probability (always high in 40% of cases, else 0.4 to 1), sometimes
-a window with ``tready`` low, and the demodulator model a decode latency of
-100 to 960 cycles, or 961 to 1400 (late relock) in one case of five.
-
-The test checks the environment invariants and the scoreboard, and that:
+``tready`` probability (always high in 40% of cases, else 0.4 to 1),
+sometimes a window with ``tready`` low, and the demodulator model a decode
+latency of 100 to 960 cycles, or 961 to 1400 (late relock) in one case of
+five. Besides the invariants and the scoreboard the test checks that:
 
 - a refused commit sets ``STATUS.REFUSED``, counts once, leaves no request
   pending and keeps the active copy, and a valid one swaps in exactly the
@@ -557,15 +538,15 @@ stated.
    * - test or target
      - result
    * - ``make top-sweep-full``
-     - 270 of 270, 0 divergences, 6 DETECT or RISE and 1 lock in 3,975,750 cycles of noise after the flush
+     - on RTL commit 5c40962: 270 of 270, 0 divergences, 6 DETECT or RISE and 1 lock in 3,975,750 cycles of noise after the flush (the README gives the later run)
    * - ``top-dir-sweep-carry``
      - pass (seed 67), IGNORE left 5.16 us after the interferer against 5.49 us
    * - ``top-cca-reaction``
      - known failure, no chatter, 0 divergences (figures in the README and the known issues)
    * - ``top-cca-settle-idle``
-     - pass: no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU), against 1,772 before the hold of a window emptied by INIT settles
+     - pass, no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU), against 1,772 before the hold of a window emptied by INIT settles
    * - ``top-cca-settle-arrival``
-     - known failure (one block idle at -59 dBm, known issues); ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
+     - known failure (one block idle at -59 dBm); ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
    * - ``top-random-1`` to ``-3``
      - pass; ``make top-random-full`` not run
    * - ``top-ignore-capture``
@@ -587,29 +568,29 @@ The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000 and 6000) ran two shards at a time with
 ``--scoreboard=0``, except the 160 MHz run on seed 1000. Their figures are in
 the README. Every late lock at 20 MHz falls at -30.4 to -27.9 dBm or -59.4
-to -59.3 dBm (4.80 to 5.40 us). At the wider widths they fall at -30.1 to -28.5 dBm, -60.8
-to -59.1 dBm and once at -81.6 dBm, and the packets outside 1.5 dB of TA in
-the same two level bands. The unlocked packet (160 MHz, seed 6000, packet 507)
-is a 160 MHz PPDU at -80.42 dBm in all, about 5.6 dB above the primary noise.
-By PPDU width the fractions within 4.8 us were 0.987 to 1.000. No shard
-reported a check error, and the run with the scoreboard on no divergence.
+to -59.3 dBm (4.80 to 5.40 us). At the wider widths they fall at -30.1 to
+-28.5 dBm, -60.8 to -59.1 dBm and once at -81.6 dBm, and the packets outside
+1.5 dB of TA in the same two level bands. The unlocked packet (160 MHz, seed
+6000, packet 507) is a 160 MHz PPDU at -80.42 dBm in all, about 5.6 dB above
+the primary noise. By PPDU width the fractions within 4.8 us were 0.987 to
+1.000. No shard reported a check error, and the run with the scoreboard on no
+divergence.
 
 Simulation rate and shard plan
 ------------------------------
 
 A CI lock packet takes about 14,500 cycles. ``top-lock``, ``top-detect`` and
-``top-noise`` run in four, four and eight shards, and the other tests are 0.1
-to 0.5 million cycles each. The 1,000-packet
-runs are about 15 million cycles each and stay outside CI. The model runs in
-the same process as the design and takes about 16% of the run time, most of
-it in the bit-exact trees (``ChzLine::get``, ``ChzTree::run``), and allocates
-nothing per cycle beyond the short queues of the power and stream models.
-``make top-rate`` gives the rate with and without the scoreboard in one run.
+``top-noise`` run in four, four and eight shards, and the other tests take
+0.1 to 0.5 million cycles each. The 1,000-packet runs are about 15 million
+cycles each and stay outside CI. The model runs in the same process as the
+design and takes about 16% of the run time, most of it in the bit-exact trees
+(``ChzLine::get``, ``ChzTree::run``), and allocates nothing per cycle beyond
+the short queues of the power and stream models. ``make top-rate`` gives the
+rate with and without the scoreboard in one run.
 
 Not covered
 -----------
 
-- A STATUS W1C write in the same cycle as a new overflow is not tested.
-- A counter at saturation is not reached in simulation.
-- A short ``ENABLE`` pulse (low for less than L) is not drawn, because the
-  stream monitor allows one ``TS`` jump per fall of ``ENABLE``.
+A STATUS W1C write in the same cycle as a new overflow is not tested. The
+other limits of these tests (counter saturation, short ``ENABLE`` pulses, the
+scoreboard's blind spots) are in the known issues.
