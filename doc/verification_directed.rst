@@ -1,25 +1,27 @@
 Directed top-level tests
 ========================
 
-The directed tests drive ``gdf_top`` through its ports on the harness of
-"Top-level verification", one test for each corner case of the requirements,
-case of the design review and sweep of the configuration. They are in
+The directed tests drive ``gdf_top`` on the harness of "Top-level
+verification", one test for each corner case of the requirements, case of the
+design review and sweep of the configuration. They are in
 ``dv/tb/test_directed.cpp``, ``test_directed_corner.cpp``,
-``test_directed_drain.cpp`` and ``test_directed_sweep.cpp``, listed in ``dv/tb/directed.list`` as
-``top-dir-*`` with fixed seeds. One test runs alone with::
+``test_directed_drain.cpp`` and ``test_directed_sweep.cpp`` and listed in
+``dv/tb/directed.list`` as ``top-dir-*`` with fixed seeds. One test runs alone
+with::
 
     make tb-top
     build/tb-top/Vgdf_top --test dir-relock-80 --name top-dir-relock-80 --seed 49
 
 The list also holds ``top-evq-burst`` (stream notes, Reception events),
 ``top-dir-stream-merge`` (stream notes, Beat tags) and
-``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` (events notes).
+``top-dir-neighbour-40``, ``-80``, ``-160``, ``-onset``, ``-mask-*`` and
+``-wide-*`` (events notes, "Top-level verification").
 
 Times are ADC times in cycles (320 per microsecond, L = 1216). "The first beat
 at or after *t*" on a stream of spacing *s* is the beat whose ``TS`` is the
-smallest multiple of *s* not below *t*. Every test also runs under the
-monitors of the harness and every bound checker, and most take their swap
-from LISTEN (``bring_up_running``).
+smallest multiple of *s* not below *t*. Every test runs under the monitors of
+the harness and every bound checker, and most take their swap from LISTEN
+(``bring_up_running``).
 
 Second-review cases
 -------------------
@@ -32,74 +34,38 @@ Second-review cases
      - stimulus
      - checks, and the measured figure
    * - ``dir-primary-swap``
-     - 80 MHz, primary 0, a duplicated legacy packet at -68 dBm of 100 us,
-       ``PRIMARY`` = 3 committed 40 us into it; a second model runs the same
-       seed without the commit
-     - swap (``SWAPPED`` polled every 3 cycles) within 40 cycles after the last
-       ``tlast`` entered its FIFO; every ``p20`` and ``p80`` beat up to
-       ``tlast`` equal to the reference run; no DETECT, RISE, SAT or lock on
-       the quiet channel after it; primary CCA busy from the swap and idle
-       once within the long window plus 0.4 us. Measured: swap 1 cycle after,
-       2001 ``p20`` and 8001 ``p80`` beats equal, idle at 4.08 us
+     - 80 MHz, primary 0, duplicated legacy packet at -68 dBm of 100 us, ``PRIMARY`` = 3 committed 40 us in; a second model runs the same seed without the commit
+     - swap (``SWAPPED`` polled every 3 cycles) within 40 cycles after the last ``tlast`` entered its FIFO; every ``p20`` and ``p80`` beat up to ``tlast`` equal to the reference run; no DETECT, RISE, SAT or lock afterwards; primary CCA busy from the swap and idle once within the long window plus 0.4 us. Measured: swap 1 cycle after, 2001 ``p20`` and 8001 ``p80`` beats equal, idle at 4.08 us
    * - ``dir-sig-not-ok``, ``dir-sig-timeout``, ``dir-loss-before-sig``
-     - -78 dBm legacy packet that locks and then fails before ``rx_start``
-       (L-SIG ok = 0, no report for 80 us, or the signal cut at 12 us), and a
-       -66 dBm packet 0.5 us after OFDM_SIG is left
-     - no ``rx_start``; ``ABORT`` and ``tlast`` on every stream (at ``SIG_TO``
-       after the lock for the timeout); the next ``START`` after that
-       ``tlast`` with the next ``RX_NUM`` and a normal end; SIG_FAIL or
-       TIMEOUT once, LOSS at least once. Measured: OFDM_SIG left 10240 cycles
-       after entry on the timeout and 27.8 us after entry on the loss, next
-       ``START`` 5.75, 5.15 and 4.4 us after the abort
+     - -78 dBm legacy packet that locks and fails before ``rx_start`` (L-SIG ok = 0, no report for 80 us, or the signal cut at 12 us), then a -66 dBm packet 0.5 us after OFDM_SIG is left
+     - no ``rx_start``; ``ABORT`` and ``tlast`` on every stream (at ``SIG_TO`` after the lock for the timeout); the next ``START`` with the next ``RX_NUM`` and a normal end; SIG_FAIL or TIMEOUT once, LOSS at least once. Measured: OFDM_SIG left 10240 cycles after entry on the timeout and 27.8 us after on the loss, next ``START`` 5.75, 5.15 and 4.4 us after the abort
+   * - ``dir-htsig-timeout``
+     - -68 dBm HT-MF packet whose HT-SIG report never comes
+     - ``rx_start`` on the L-SIG report, ``rx_end`` reason timeout, TIMEOUT once, ``ABORT`` and ``tlast`` on every stream
    * - ``dir-late-ack``
      - 24 us legacy ACK at -70 dBm, decode latency 2 us
-     - ``rx_start`` and ``rx_end`` END in the next cycle, ``tlast`` without
-       ``ABORT`` on the first beat at or after the PPDU end. Measured: report
-       1.76 us after the ACK ended
+     - ``rx_start`` and ``rx_end`` END in the next cycle, ``tlast`` without ``ABORT`` on the first beat at or after the PPDU end. Measured: report 1.76 us after the ACK ended
    * - ``dir-lock-extremes``
-     - four legacy packets at -10 dBm and four at +5 dBm with multipath and
-       CFO, each from reset
-     - lock time against 4.8 us, each received normally. Measured: 3.91 to
-       4.10 us at -10 dBm, 4.37 to 4.43 us at +5 dBm
+     - four legacy packets at -10 dBm and four at +5 dBm with multipath and CFO, each from reset
+     - lock time against 4.8 us, normal receptions. Measured: 3.91 to 4.10 us at -10 dBm, 4.37 to 4.43 us at +5 dBm
    * - ``dir-enable-backpressure``
-     - -68 dBm packet with ``tready`` low from 0.6 us before to 0.2 us after
-       the ``tlast`` beat is offered, then one with a 3 us hold, each from reset
-     - ``OFDM_EN`` exactly on the accepted beats from ``START`` to ``tlast``;
-       ``ofdm_en`` one interval from the ``START`` beat's ``TS`` + L (within
-       one ``w160`` beat) to PPDU end + L; ``tlast`` on the first accepted
-       beat at or after the end. Measured: ``START`` ``TS`` + L - 1 to PPDU
-       end + L in both holds
+     - -68 dBm packet with ``tready`` low from 0.6 us before to 0.2 us after the ``tlast`` offer, then one with a 3 us hold, each from reset
+     - ``OFDM_EN`` exactly on the accepted beats from ``START`` to ``tlast``; ``ofdm_en`` one interval from the ``START`` beat's ``TS`` + L (within one ``w160`` beat) to PPDU end + L; ``tlast`` on the first accepted beat at or after the end. Measured: ``START`` ``TS`` + L - 1 to PPDU end + L in both holds
    * - ``dir-relock-40``, ``-80``, ``-160``, ``-htmf``
-     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz
-       (primary 5), HT-MF 40 MHz (primary 0) at -68 dBm, decode latency
-       3.0 us, 4 dB stronger from the STF on
-     - ``RELOCK`` on the first beat at or after the first LTF sample, no
-       LATE_RELOCK, no strobe in the lock window, normal end; STF at the old
-       theta at least 2.5 dB over TD; the reported leg within 1.5 dB of TD on
-       every chain before the relock (6 us after the lock to the STF) and
-       after it. Measured: at most 0.31, 0.23, 0.34, 0.24 dB before and 0.03,
-       0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz,
-       report at field end + L + 952
+     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz (primary 5), HT-MF 40 MHz (primary 0) at -68 dBm, decode latency 3.0 us, 4 dB stronger from the STF on
+     - ``RELOCK`` on the first beat at or after the first LTF sample, no LATE_RELOCK, no strobe in the lock window, normal end; STF at the old theta at least 2.5 dB over TD; the reported leg within 1.5 dB of TD on every chain before the relock (6 us after the lock to the STF) and after it. Measured: at most 0.31, 0.23, 0.34, 0.24 dB before and 0.03, 0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz, report at field end + L + 952
 
 Register fields
 ---------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - stimulus
-     - checks and figures
-   * - ``dir-tuned-fields``
-     - every field of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES away
-       from its reset value (``LOG2`` 9, ``DEADLINE`` 2200, ``HIST_WAIT`` 200,
-       ``IGN_DROP`` 18 dB, ``CAP_MARGIN`` 7 dB and so on), committed before
-       ``ENABLE``; a -72 dBm legacy PPDU with L-SIG reported not ok, then a
-       -66 dBm VHT PPDU, decode latency 3.0 us
-     - active copies read the written values; the first packet goes through
-       IGNORE with one SIG_FAIL, the VHT packet locks with a normal end and no
-       LATE_RELOCK; every port against the model, which is what checks the
-       fields
+``dir-tuned-fields`` commits every field of GUARD, MARGIN, LOCK_TIME,
+DC_ACQ_LEN and SAMPLES away from its reset value (``LOG2`` 9, ``DEADLINE``
+2200, ``HIST_WAIT`` 200, ``IGN_DROP`` 18 dB, ``CAP_MARGIN`` 7 dB and so on)
+before ``ENABLE``, then sends a -72 dBm legacy PPDU with L-SIG reported not ok
+and a -66 dBm VHT PPDU (decode latency 3.0 us). The active copies must read
+the written values, the first packet must go through IGNORE with one SIG_FAIL,
+and the VHT packet must lock and end normally with no LATE_RELOCK. The
+scoreboard checks the fields, because the model runs on the same values.
 
 Requirement and architecture cases
 ----------------------------------
@@ -112,92 +78,47 @@ Requirement and architecture cases
      - stimulus
      - checks, and the measured figure
    * - ``dir-rifs``
-     - ``RIFS_EN`` = 1, legacy packets at -72 and -68 dBm, the second 2 us
-       after the first
-     - two normal receptions, RIFS once, no strobe in the 2 us hold, no step 0
-       between them, the second lock within 4.8 us and its ``START`` after the
-       first ``tlast`` with the next ``RX_NUM``. Measured: second lock at
-       3.23 us, the late report of the first packet counted in STALE
+     - ``RIFS_EN`` = 1, legacy packets at -72 and -68 dBm, the second 2 us after the first
+     - two normal receptions, RIFS once, no strobe in the 2 us hold, no step 0 between them, the second lock within 4.8 us and its ``START`` after the first ``tlast`` with the next ``RX_NUM``. Measured: second lock at 3.23 us, the late report of the first packet counted in STALE
    * - ``dir-plus5``
      - +5 dBm legacy burst without multipath
-     - coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle,
-       lock within 4.8 us. Measured: steps at 0.02, 0.34 and 0.66 us, lock at
-       3.22 us
+     - coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle, lock within 4.8 us. Measured: steps at 0.02, 0.34 and 0.66 us, lock at 3.22 us
    * - ``dir-greenfield40``
      - HT-GF 40 MHz at -68 dBm, primary 1
-     - ``rx_start`` on the HT-SIG report, ``rx_end`` END at the PPDU end, HT
-       counted and LEGACY not, ``tlast`` at the end, no ``RELOCK``. Measured:
-       ``rx_start`` 5.8 us after the HT-SIG end
+     - ``rx_start`` on the HT-SIG report, ``rx_end`` END at the PPDU end, HT counted and LEGACY not, ``tlast`` at the end, no ``RELOCK``. Measured: ``rx_start`` 5.8 us after the HT-SIG end
    * - ``dir-obss``
-     - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` -62 dBm; HE-SU
-       of color 9 at -75 dBm and 160 us, then an own-color one at -72 dBm
-     - ``rx_end`` OBSS-PD within 8 cycles of the HE-SIG-A report, OBSS once,
-       one lock, ``ABORT`` and ``tlast``, primary CCA idle within 4 cycles and
-       not busy again while on air; the own-color packet ends normally with
-       ``RELOCK`` on the first HE-LTF beat. Measured: ``rx_end`` one cycle
-       after the report
+     - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` -62 dBm; HE-SU of color 9 at -75 dBm and 160 us, then an own-color one at -72 dBm
+     - ``rx_end`` OBSS-PD within 8 cycles of the HE-SIG-A report, OBSS once, one lock, ``ABORT`` and ``tlast``, primary CCA idle within 4 cycles and not busy again while on air; the own-color packet ends normally with ``RELOCK`` on the first HE-LTF beat. Measured: ``rx_end`` one cycle after the report
    * - ``dir-wander``
-     - OFDM-like signal, 8 us at -60.5 dBm, 150 us of a random walk between
-       -63 and -61 dBm, then 70 us between -69 and -67 dBm
-     - primary CCA busy once and never idle while wandering, idle once after
-       the drop, no PD. Measured: busy after 3.19 us, no change while
-       wandering
+     - OFDM-like signal, 8 us at -60.5 dBm, 150 us of a random walk between -63 and -61 dBm, then 70 us between -69 and -67 dBm
+     - primary CCA busy once and never idle while wandering, idle once after the drop, no PD. Measured: busy after 3.19 us, no change while wandering
    * - ``dir-range-weak`` (``top-dir-range-90``, ``-86``)
-     - 100 us legacy packet at -90 or -86 dBm (below ``DET_THRESH``) with
-       multipath and CFO, noise at -95 dBm per 20 MHz
-     - on every full-window update of the model's primary short-window
-       reading in LISTEN, detect at ``DET_THRESH`` and rise at
-       ``RISE_THRESH`` (6 dB) over the reading 4 us earlier; LISTEN left
-       within 16 cycles of the first update that meets a rule, with that
-       event counted, and not before; without one, no event, lock, strobe,
-       ``rx_start`` or PD; a lock ends normally; primary ED idle. Measured:
-       both taken by rise (6.0 and 7.75 dB), locks at 4.37 and 3.67 us
+     - 100 us legacy packet at -90 or -86 dBm (below ``DET_THRESH``) with multipath and CFO, noise at -95 dBm per 20 MHz
+     - on every full-window update of the model's primary short-window reading in LISTEN, detect at ``DET_THRESH`` and rise at ``RISE_THRESH`` (6 dB) over the reading 4 us earlier; LISTEN left within 16 cycles of the first update that meets a rule, with that event counted, and not before; without one, no event, lock, strobe, ``rx_start`` or PD; a lock ends normally; primary ED idle. Measured: both taken by rise (6.0 and 7.75 dB), locks at 4.37 and 3.67 us
    * - ``dir-range-strong`` (``top-dir-range-plus10``)
      - four +10 dBm legacy packets with multipath and CFO, each from reset
-     - coarse steps 1, 2 and 3 once each, in order, on all chains in one
-       cycle, lock within the strong-signal bound of the interface
-       specification (6.3 us at the reset ``SETTLE``), normal end. Measured:
-       steps at 0.02, 0.34 and 0.66 us, locks at 3.22 to 3.26 us
+     - coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle, lock within the strong-signal bound (6.3 us at the reset ``SETTLE``), normal end. Measured: steps at 0.02, 0.34 and 0.66 us, locks at 3.22 to 3.26 us
    * - ``dir-secondary-ed-step``
-     - 40 MHz, primary 0, ``ED_THRESH`` and ``S20_THRESH`` at -75 dBm (a
-       secondary above -62 dBm clips at coarse step 0); a steady OFDM-like
-       signal at -70 dBm on subchannel 1 for 220 us, primary packets at
-       -45 dBm (step 1) and -20 dBm (steps 1 and 2)
-     - ED bit 1 and ``cca_sec20_busy`` busy two long windows after the
-       secondary starts and unchanged to its end (design review row 10).
-       Measured: no change, ``ED_POWER1`` -70.25 dBm, both packets received.
-       ``top-dir-secondary-ed-step-62`` keeps the reset thresholds with the
-       secondary at -57 dBm, which takes steps of its own, so each packet need
-       only take a coarse step. Measured: no change; the -20 dBm packet
-       arrived in an acquisition of the secondary, locked at 7.96 us and got
-       no ``rx_start``, as the model does
+     - 40 MHz, primary 0, ``ED_THRESH`` and ``S20_THRESH`` at -75 dBm (a secondary above -62 dBm clips at coarse step 0); a steady OFDM-like signal at -70 dBm on subchannel 1 for 220 us, primary packets at -45 dBm (step 1) and -20 dBm (steps 1 and 2)
+     - ED bit 1 and ``cca_sec20_busy`` busy two long windows after the secondary starts and unchanged to its end (design review row 10). Measured: no change, ``ED_POWER1`` -70.25 dBm, both packets received
+   * - ``top-dir-secondary-ed-step-62``
+     - as above with the reset thresholds and the secondary at -57 dBm, which takes steps of its own
+     - as above, each packet need only take a coarse step. Measured: no change; the -20 dBm packet arrived in an acquisition of the secondary, locked at 7.96 us and got no ``rx_start``, as the model does
    * - ``dir-secondary-only``
      - 40 MHz, primary 0, -50 dBm 20 MHz packet on subchannel 1
-     - no lock, DETECT, RISE or PD; ``cca_sec20_busy`` and ED bit 1 busy from
-       40 us into the packet to its end. Measured: busy over the whole packet
-       (``ED_POWER1`` -50.00 dBm)
+     - no lock, DETECT, RISE or PD; ``cca_sec20_busy`` and ED bit 1 busy from 40 us into the packet to its end. Measured: busy over the whole packet (``ED_POWER1`` -50.00 dBm)
    * - ``dir-ed-reaction``
-     - steps at the ADC: noise to -61 dBm, to -66 dBm, to -40 dBm, to noise,
-       30 us apart
-     - ED bit 0 follows each step within one long window. Measured: 3.09,
-       2.79, 1.19 and 3.49 us
+     - steps at the ADC from noise to -61, -66, -40 dBm and noise, 30 us apart
+     - ED bit 0 follows each step within one long window. Measured: 3.09, 2.79, 1.19 and 3.49 us
    * - ``dir-late-relock``
      - VHT 20 MHz at -68 dBm, decode latency 1 us past the on-time limit
-     - LATE_RELOCK once, ``RELOCK`` from report - L to 83 cycles plus one beat
-       after it (the history read takes at most 59 cycles), normal end, no
-       strobe in the lock window. Measured: report 308 cycles late,
-       ``RELOCK`` 96 cycles after report - L
+     - LATE_RELOCK once, ``RELOCK`` from report - L to 83 cycles plus one beat after it (the history read takes at most 59 cycles), normal end, no strobe in the lock window. Measured: report 308 cycles late, ``RELOCK`` 96 cycles after report - L
    * - ``dir-stale-report``
-     - an L-SIG report in LISTEN, then one with ok = 0 and the previous
-       ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet
-     - STALE +1 for each, no state change or SIG_FAIL, the packet received
-       normally
+     - an L-SIG report in LISTEN, then one with ok = 0 and the previous ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet
+     - STALE +1 for each, no state change or SIG_FAIL, the packet received normally
    * - ``dir-commit-before-enable``
-     - 40 MHz, primary 1, committed with ``ENABLE`` = 0, then enabled, then a
-       -70 dBm packet
+     - 40 MHz, primary 1, committed with ``ENABLE`` = 0, then enabled, then a -70 dBm packet
      - the swap takes the program copy, SWAP once, normal reception
-
-The primary change requested mid-packet is ``dir-primary-swap``.
 
 Swap against full stream FIFOs
 ------------------------------
@@ -219,7 +140,7 @@ high, or high 30% of the cycles for 8 us. It checks:
   LISTEN);
 - each OVF counter equal to the beats missing from its ``TS`` sequence,
   ``STATUS.OVF`` set and cleared by W1C, SWAP once, the active ``MODE``;
-- at 20 MHz, held p20 beats keep the masked chain's lane and every beat
+- at 20 MHz, held ``p20`` beats keep the masked chain's lane and every beat
   written after the swap reads zero there;
 - a normal reception before the swap and one on the new configuration, with
   the next ``RX_NUM``.
@@ -229,15 +150,15 @@ It takes 19 to 26 s of one core.
 Configuration sweep
 -------------------
 
-``dir-sweep`` takes every valid (BW, BAND, PRIMARY) with the chain masks 0xF,
-0x1, 0x5 and 0x8, 72 combinations in four list lines. Each is committed with
-the front end running, then a duplicated legacy packet of 24 us at -70 dBm is
-sent. It checks the swap (SWAP and the active ``MODE``), the lock, a normal
-``rx_start`` and ``rx_end``, no strobe on an inactive chain, ``START`` on the
-first ``p20`` beat at or after the lock, the OFDM tag, ``RX_NUM`` against
-``RX_STATUS``, ``tlast`` at the PPDU end on every stream, and ``p20`` lanes
-zero exactly for the inactive chains. Measured: 72 of 72 locked at 2.13 to
-2.28 us.
+``dir-sweep`` (``top-dir-sweep-1`` to ``-4``) takes every valid (BW, BAND,
+PRIMARY) with the chain masks 0xF, 0x1, 0x5 and 0x8, 72 combinations. Each is
+committed with the front end running, then a duplicated legacy packet of
+24 us at -70 dBm is sent. It checks the swap (SWAP and the active ``MODE``),
+the lock, a normal ``rx_start`` and ``rx_end``, no strobe on an inactive
+chain, ``START`` on the first ``p20`` beat at or after the lock, the OFDM tag,
+``RX_NUM`` against ``RX_STATUS``, ``tlast`` at the PPDU end on every stream,
+and ``p20`` lanes zero exactly for the inactive chains. Measured: 72 of 72
+locked at 2.13 to 2.28 us.
 
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each refused (``REFUSED`` set
@@ -246,39 +167,43 @@ commit to go through. Measured: 47 of 47 refused.
 
 ``dir-sweep-carry`` (``dv/tb/test_sweep.cpp``) carries an interferer over the
 swap into the primary (top-level notes, section "Configuration sweep").
-``top-dir-sweep-neighbour-end`` runs the sweep shard of seed 602 that ends with
-160 MHz, primary 7, chain 2 and a saturating -48.7 dBm packet alone on
-subchannel 2 (design review L-4); the seed is pinned because the case needs
+``top-dir-sweep-neighbour-end`` runs the sweep shard of seed 602 that ends
+with 160 MHz, primary 7, chain 2 and a saturating -48.7 dBm packet alone on
+subchannel 2 (design review L-4). The seed is pinned because the case needs
 the draws of the combinations before it.
 
 Results
 -------
 
-Every line of the list passes in the last ``.ci/run`` (README), and only
-``top-dir-swap-drain``, added after it, is listed in
-``dv/known_failures.txt``. The measured figures above are from the
-last run of the list alone (``python3 dv/scripts/run_tests.py --jobs 2
-dv/tb/directed.list``) on the RTL of commit 5c40962, which then held 30 of
-its present 46 lines. On the RTL of commit 62d38c3, with the register fields
-of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES, every line passed again
-together with ``tests.list`` and ``cover.list`` (the two known failures as
-listed). ``top-evq-burst`` held 10 events at once with locks
-288 cycles apart, and ``top-dir-neighbour-40``, ``-80``, ``-160`` and
-``-onset`` sent 7, 21, 49 and 36 neighbour packets with no primary DETECT,
-RISE, lock or PD and each ED bit set. The figures of ``dir-relock-htmf``,
-``dir-range-weak``, ``dir-range-strong``, ``dir-secondary-ed-step`` and the
-relock RMS before the relock are from this tree, where the 43 lines before
-``top-dir-secondary-ed-step-62`` passed in one run (``run_tests.py --jobs
-1``, 812 CPU seconds on a machine loaded at about 18) and that line passed
-alone.
+Every line of the list passes in the last ``.ci/run`` (README). The measured
+figures above are from the run of the list alone (``python3
+dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list``) on the RTL of commit
+5c40962, when the list held 30 of its lines, except where stated below. On
+the RTL of commit 62d38c3, with the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and
+SAMPLES fields, every line passed again together with ``tests.list`` and
+``cover.list`` (with the two known failures of that revision).
+
+- ``top-evq-burst`` held 10 events at once with locks 288 cycles apart.
+- ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` sent 7, 21, 49
+  and 36 neighbour packets with no primary DETECT, RISE, lock or PD and each
+  ED bit set.
+- The figures of ``dir-relock-htmf``, ``dir-range-weak``,
+  ``dir-range-strong``, ``dir-secondary-ed-step`` and the relock RMS before
+  the relock are from a later tree, where the 43 lines before
+  ``top-dir-secondary-ed-step-62`` passed in one run (``run_tests.py --jobs
+  1``, 812 CPU seconds on a machine loaded at about 18) and that line passed
+  alone.
+- ``top-dir-swap-drain`` put the swap 3 to 5 cycles after the last ``tlast``
+  entry, with no divergence (RTL commit 7c696a5).
 
 Limits of these tests
 ---------------------
 
-- The swap cycle is known only between two ``STATUS`` reads, 3 cycles apart,
-  and the reference comparison covers ``p20`` and ``p80`` only.
+- The swap cycle is known only between two ``STATUS`` reads 3 cycles apart,
+  and the reference comparison of ``dir-primary-swap`` covers ``p20`` and
+  ``p80`` only.
 - The CCA refill bound after a swap (long window plus 0.4 us) and the 83
-  cycles plus one beat of ``dir-late-relock`` are our readings; the
+  cycles plus one beat of ``dir-late-relock`` are our readings, because the
   specification gives no cycle.
 - ``dir-lock-extremes`` has four packets a level, so its figures are worst
   cases of a small sample.
@@ -290,6 +215,7 @@ Limits of these tests
   estimate of this signal spreads by about 0.5 dB, so it does not show
   chatter within 1 dB of the threshold.
 - Greenfield, OBSS, RIFS, stale, relock and sweep packets stay below about
-  -66 dBm so that they do not saturate; saturating packets are the subject of
+  -66 dBm so that they do not saturate. Saturating packets are the subject of
   ``dir-lock-extremes``, ``dir-plus5``, ``dir-wander`` and ``dir-ed-reaction``.
-- The sweep sends OFDM only; DSSS is not swept over the 2.4 GHz combinations.
+- The sweep sends OFDM only, so DSSS is not swept over the 2.4 GHz
+  combinations.
