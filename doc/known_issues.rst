@@ -107,7 +107,7 @@ Streams and control
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
 - The end of a reception at the reported PPDU end is not proven, because it has no bound in cycles. The ``rx_start`` and ``rx_end`` pairing and the end at ``ENABLE`` low are (``fsm_pair``).
-- No top-level test reaches the lock deferral, because the detector timing keeps the queue to ten entries. It is covered by ``fsm_lock_defer``, ``ctlm_fsm_random_1..4`` (8 to 19 deferrals a run), the ``evq_bound`` proof and the assertions of every top-level test.
+- No top-level test reaches the lock deferral, because the detector timing keeps the queue to ten entries. It is covered by ``fsm_lock_defer``, ``ctlm_fsm_random_1..4`` (8 to 13 deferrals a run), the ``evq_bound`` proof and the assertions of every top-level test.
 
 Verification
 ~~~~~~~~~~~~
