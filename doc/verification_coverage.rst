@@ -11,14 +11,14 @@ cover-point table are written to ``build/coverage/``.
 Targets
 -------
 
-- 90% of lines and 90% of branches, for the design as a whole and for each
-  unit of the results table (set in ``dv/coverage/coverage.mk``).
+- 90% of lines and 90% of branches, for the design and for each unit of the
+  results table (set in ``dv/coverage/coverage.mk``).
 - Every cover point of ``dv/sva/gdf_cover.sv`` hit at least once.
 
 The run fails on a unit below either figure, a cover point never hit, a test
 that fails in the coverage build (other than one listed in
-``dv/known_failures.txt``), a test that passes but leaves no coverage data, and
-an entry of ``dv/coverage/exclusions.txt`` that matches nothing.
+``dv/known_failures.txt``), a test that passes but leaves no coverage data,
+and an entry of ``dv/coverage/exclusions.txt`` that matches nothing.
 
 How the run works
 -----------------
@@ -29,13 +29,12 @@ placed first on ``PATH`` (``dv/coverage/bin/verilator``). It adds
 ``dv/coverage/cov_dump.cpp``, which writes one data file per model into
 ``GDF_COVERAGE_DIR`` when the model is deleted. It compiles at ``-O1`` with
 ``--output-split-cfuncs 2000``, because gcc takes many minutes at ``-O2`` on
-the coverage set-up functions. A test that passes without writing data fails
-the run.
+the coverage set-up functions.
 
 Verilator 5.052 has no separate branch coverage. Its line coverage places a
 point on every procedural block and on every arm of an ``if``, ``else``,
 ``else if`` and ``case``. From the lcov records of ``verilator_coverage
---write-info`` a line (``DA``) is covered when its count is not zero, and
+--write-info``, a line (``DA``) is covered when its count is not zero, and
 every arm of a decision (``BRDA`` of a kind other than ``block``) is a
 branch. Points are merged over every instance and parameter set of a file.
 Toggle and expression coverage are not measured. The ``GDF_SYNTH_MACROS``
@@ -56,7 +55,7 @@ bench that binds it.
    * - group
      - bound into
      - points
-   * - states and legal transitions (``c_state_*``, ``c_arc_*``, a second coarse step)
+   * - states and legal transitions (``c_state_*``, ``c_arc_*``), a second coarse step
      - gdf_fsm
      - 12 states, 38 transitions, 1
    * - feedback reports in each state that takes them, HT-GF first report, ok = 0 in OFDM_SIG, RX_HOLD, DSSS_SFD and DSSS_HDR, stale, wrong reception number, report without a reception
@@ -88,17 +87,18 @@ bench that binds it.
      - 70
 
 "Busy" and "idle" at a width are the rising and falling edges of the output
-while ``ENABLE`` is set with that width active. RIFS refused is the return from
-RIFS to INIT without loss or disable. A swap held by an open reception is a
-commit pending while the stream-open bit is set, in any state. A swap held by
-the drain is one pending in LISTEN or IGNORE with the reception closed and the
-streams not yet idle. The LOCK_DEFER (35) and LOCK_LATE (36) counters have no cover point.
+while ``ENABLE`` is set with that width active. RIFS refused is the return
+from RIFS to INIT without loss or disable. A swap held by an open reception
+is a commit pending while the stream-open bit is set, in any state. A swap
+held by the drain is one pending in LISTEN or IGNORE with the reception closed
+and the streams not yet idle. The LOCK_DEFER (35) and LOCK_LATE (36) counters
+have no cover point.
 
 Test set
 --------
 
-``dv/coverage/tests.list`` takes the tests of the ordinary lists with their own
-commands and seeds. It holds every unit and top-level test except:
+``dv/coverage/tests.list`` takes the tests of the ordinary lists with their
+own commands and seeds. It holds every unit and top-level test except:
 
 - the sharded runs ``top-lock``, ``top-detect``, ``top-noise`` and
   ``top-sweep``, which add run time but no new lines over the shorter tests;
@@ -113,7 +113,7 @@ commands and seeds. It holds every unit and top-level test except:
   no Verilator coverage.
 
 Seven cases of the state machine bench drive report sequences that the
-demodulator model does not send. They run ``FsmModel`` beside gdf_fsm,
+demodulator model does not send. They run ``FsmModel`` beside ``gdf_fsm``,
 compare every registered output and ``swap`` in every cycle, and check that
 their path was taken.
 
@@ -123,23 +123,15 @@ their path was taken.
    * - test
      - what it drives
    * - ``fsm_hold_htsig``, ``fsm_hold_vhtsiga``, ``fsm_hold_hesiga``
-     - an L-SIG reported with format legacy, so the reception waits in RX_HOLD
-       with no relock done, then an HT-SIG, VHT-SIG-A or HE-SIG-A (HE-SU) of
-       the same reception: relock with the reported bandwidth and STF, then a
-       second relock report counts STALE
+     - an L-SIG reported with format legacy, so the reception waits in RX_HOLD with no relock done, then an HT-SIG, VHT-SIG-A or HE-SIG-A (HE-SU) of the same reception: relock with the reported bandwidth and STF, then a second relock report counts STALE
    * - ``fsm_hold_hesigb``
-     - the same with an HE-SIG-A of HE-MU, which waits in RX_HOLD, then an
-       HE-SIG-B that relocks with the stored bandwidth
+     - the same with an HE-SIG-A of HE-MU, which waits in RX_HOLD, then an HE-SIG-B that relocks with the stored bandwidth
    * - ``fsm_hold_fail``
-     - a commit requested after the lock, then an HT-SIG with ok = 0 in
-       RX_HOLD: SIG_FAIL, ``rx_end`` SIG error, IGNORE, and the swap held for
-       the whole reception is taken in the first IGNORE cycle
+     - a commit requested after the lock, then an HT-SIG with ok = 0 in RX_HOLD: SIG_FAIL, ``rx_end`` SIG error, IGNORE, and the swap held for the whole reception is taken in the first IGNORE cycle
    * - ``fsm_hdr_fail``
-     - a DSSS lock, an SFD with ok = 1 and a header with ok = 0: SIG_FAIL,
-       abort close without ``rx_start`` or ``rx_end``, IGNORE
+     - a DSSS lock, an SFD with ok = 1 and a header with ok = 0: SIG_FAIL, abort close without ``rx_start`` or ``rx_end``, IGNORE
    * - ``fsm_hold_gf_relock``
-     - a VHT-SIG-A in RX_HOLD after the HT-SIG of an HT-GF reception, which
-       counts as relocked, so the report must not relock and counts STALE
+     - a VHT-SIG-A in RX_HOLD after the HT-SIG of an HT-GF reception, which counts as relocked, so the report must not relock and counts STALE
 
 The cover tests of ``dv/tb/cover.list`` (``dv/tb/test_cover.cpp``) reach
 points that no other test reached, and check what they do against the
@@ -165,10 +157,10 @@ Use in CI
 ---------
 
 ``make ci`` makes the coverage run in its first stage, and its results are the
-CI results of the tests of ``dv/coverage/tests.list``, which are not run again.
-The coverage build compiles the same RTL, bound checkers and testbench as the
-ordinary build. A cover point never fails a test. A test that fails in the
-coverage run fails CI unless it is listed in ``dv/known_failures.txt``.
+CI results of the tests of ``dv/coverage/tests.list``, which are not run
+again. The coverage build compiles the same RTL, bound checkers and testbench
+as the ordinary build. A cover point never fails a test. A test that fails in
+the coverage run fails CI unless it is listed in ``dv/known_failures.txt``.
 ``make ci`` deletes ``build/coverage/run.txt`` when it starts, and a test left
 without a result is built and run on the ordinary build in the second stage.
 
@@ -176,11 +168,11 @@ CI time
 -------
 
 The CI must pass within 120 minutes on two cores, and we aim at about 30
-minutes on eight. The README gives the measured time of ``.ci/run``. The table gives the CPU time (user and system,
-of the check and every process it waited for) of each part of ``make ci`` on
-an earlier revision, measured apart with at most two processes at a time on a
-shared 8-core machine with a load of 12 to 20, so the figures are, if
-anything, high.
+minutes on eight. The README gives the measured time of ``.ci/run``. The table
+gives the CPU time (user and system, of the check and every process it waited
+for) of each part of ``make ci`` on an earlier revision, measured apart with
+at most two processes at a time on a shared 8-core machine loaded 12 to 20,
+so the figures are, if anything, high.
 
 .. list-table::
    :header-rows: 1
@@ -236,14 +228,14 @@ gain little, because their model files hold the absolute paths of the checker
 sources (rows 20, 30, 31 and 32 took 771 of the 1,262 s). The top-level
 coverage build took 1,239 s of the 1,564 s wall time of the coverage builds.
 Of its 63,208 points, 48,996 are lines of the generated table include
-``gdf_pwr_tab.vh``, which is not a file of ``rtl/gdf.f``, is never counted and
-is left out of the coverage build.
+``gdf_pwr_tab.vh``, which is not a file of ``rtl/gdf.f`` and is left out of
+the coverage build.
 
 Results
 -------
 
-Measured by the coverage run of the last ``.ci/run`` of this revision, on a
-clean clone with an empty HOME: of the 198 tests, 197 passed and one failed as
+Measured by the coverage run of the last ``.ci/run`` (README), on a clean
+clone with an empty HOME: of the 198 tests, 197 passed and one failed as
 listed (``top-cca-reaction``).
 
 .. list-table::
