@@ -5,11 +5,9 @@ Every proof has its own formal top in ``dv/formal``, which instantiates the
 RTL unchanged at a small size, leaves every other input free, holds reset for
 the first two cycles and states its properties as immediate assertions.
 Targets are named ``p_*``, and helper invariants that make an induction go
-through are named ``h_*`` and proven with them.
-
-The five tops that hold ``gdf_fsm`` include its instance from
-``dv/formal/gdf_fsm_formal_inst.svh``, which takes the inputs by name from the
-top and leaves ``evt_nbr_seen`` free.
+through are named ``h_*`` and proven with them. The five tops that hold
+``gdf_fsm`` include its instance from ``dv/formal/gdf_fsm_formal_inst.svh``,
+which takes the inputs by name from the top and leaves ``evt_nbr_seen`` free.
 
 A FIFO or queue property is stated on a tracked word. A free input ``watch``
 picks one write, the top records what that word must carry and how many words
@@ -23,10 +21,10 @@ Jobs
 formal-<job>`` runs one, and CI runs each job as its own entry of
 ``dv/ci_checks.list``. Every proof is unbounded. The pdr jobs (yosys-abc) need
 no helpers. The k-induction jobs (yices through yosys-smtbmc) pass the base
-case and the induction step, and their base-case depth is set so that the
+case and the induction step, with a base-case depth set so that the
 deliberate test faults give a counterexample rather than an undecided
 induction. A job passes only on PASS. An undecided induction, a time-out
-(``FORMAL_TIMEOUT``, 900 s) and a missing tool (``missing tool``) fail it.
+(``FORMAL_TIMEOUT``, 900 s) and a missing tool fail it.
 
 .. list-table::
    :header-rows: 1
@@ -70,15 +68,16 @@ induction. A job passes only on PASS. An undecided induction, a time-out
    * - ``swap_idle``
      - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
      - abc pdr
-     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close that has not yet been written to its FIFO (also behind dropped beats), and a pending swap is taken in the first cycle in which all of these hold
+     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close not yet written to its FIFO (also behind dropped beats), and a pending swap is taken in the first cycle in which all of these hold
    * - ``evq_bound``
      - ``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts
      - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
      - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
 
-The last full ``make formal`` took 160 s on a loaded machine. A job expected
-to fail would be listed in ``dv/known_failures.txt`` as ``formal-<job>`` and
-reported as ``KNOWN``; no job is listed.
+``make formal`` passed every job in 112 s of wall time on the RTL of commit
+8b4ce31, on a shared machine. A job expected to fail would be listed in
+``dv/known_failures.txt`` as ``formal-<job>`` and reported as ``KNOWN``. No
+job is listed.
 
 Reception tags end to end
 -------------------------
@@ -92,27 +91,26 @@ in three parts, split at the unit ports:
   guarantees that ``cursor_start`` and ``cursor_last`` come once per lock and
   close, in the same order, and alternate;
 - ``chz_out`` assumes nothing of the cursor, and guarantees that the starts
-  and lasts in the window of every admitted beat reach exactly one word, the
-  beat itself or the next written beat after a drop, and that the word's tags
-  are those of the merged-tag rule of the interface specification (the first
-  event a last gives ``tlast``, the latest a start gives ``START``).
+  and lasts in the window of every admitted beat reach exactly one word (the
+  beat itself, or the next written beat after a drop), with the tags of the
+  merged-tag rule of the interface specification (the first event a last
+  gives ``tlast``, the latest a start gives ``START``).
 
-Together they give the merged cases their defined order: a close and the next
-lock on one beat read as the close first, and a reception whose lock and close
-both reach one word shows no tag and is seen through ``RX_NUM``. The bound
-checker of each stream adds the demodulator's view in simulation: a ``START``
-alone finds the stream closed, a ``tlast`` finds it open, and a beat without
+Together they give the merged cases their order. A close and the next lock on
+one beat read as the close first, and a reception whose lock and close both
+reach one word shows no tag and is seen through ``RX_NUM``. The bound checker
+of each stream adds the demodulator's view in simulation: a ``START`` alone
+finds the stream closed, a ``tlast`` finds it open, and a beat without
 ``START`` carries the kind of the reception open before it.
 
 Assumptions and limits
 ----------------------
 
 - ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. ``evq_bound``
-  discharges that assumption for the state machine of the design with free
-  detectors, because a lock is taken only with room for it and its close
-  (``evq_room``).
-- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level handed to
-  ``gdf_evt``. That ``gdf_evt`` raises loss from that level within
+  discharges that for the state machine of the design with free detectors,
+  because a lock is taken only with room for it and its close (``evq_room``).
+- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level handed
+  to ``gdf_evt``. That ``gdf_evt`` raises loss from that level within
   ``LOSS_HOLD`` + 3 cycles is checked in simulation only (``evt_ign_loss``,
   ``evt_random``), and the bound from the end of a packet also rests on the
   power unit and the leg delay, which no proof covers.
@@ -125,8 +123,8 @@ Assumptions and limits
   ``fsm_loss``.
 - The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
   handled alike, so the width is not expected to matter.
-- ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the registers and
-  the APB port leave reset together in cycle 5. The solver cannot show a
+- ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the registers
+  and the APB port leave reset together in cycle 5. The solver cannot show a
   metastable first stage, but it shows that the release copy equals the
   synchronized reset in every cycle, so a copy from the first or the third
   stage fails (faults 10 and 11).
@@ -142,13 +140,13 @@ Equivalence of restructured RTL
 
 Restructured RTL is proved equivalent to the revision before it with eqy
 (``make eqy-<proof>``, or ``make eqy`` for every proof of ``dv/eqy``).
-``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` (default ``d7bb93c``, the
-revision the clean-up was merged onto; its commits were first proved against
-``89ecacf``) as the gold design, and a proof passes only when every partition is proved.
-Unchanged submodules are black boxes, and the script fails the proof when one
-of their files differs from ``EQY_BASE``. Partitions are per net, because whole
-units split per bit run for about an hour on a loaded machine (``gdf_pwr`` at
-one chain gives 12,968 partitions).
+``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` as the gold design
+(default ``d7bb93c``, the revision the clean-up was merged onto, whose commits
+were first proved against ``89ecacf``). A proof passes only when every
+partition is proved. Unchanged submodules are black boxes, and the script
+fails the proof when one of their files differs from ``EQY_BASE``. Partitions
+are per net, because whole units split per bit run for about an hour on a
+loaded machine (``gdf_pwr`` at one chain gives 12,968 partitions).
 
 .. list-table::
    :header-rows: 1
@@ -157,18 +155,13 @@ one chain gives 12,968 partitions).
      - gold and gate
      - result
    * - ``evt``
-     - ``gdf_evt`` fed ``cfg_short_win``, against the new ``gdf_evt`` fed the
-       window clamped as ``gdf_pwr`` clamps it (``gdf_evt_gold.v`` and
-       ``gdf_evt_gate.v`` hold the two with the old ports)
+     - ``gdf_evt`` fed ``cfg_short_win``, against the new ``gdf_evt`` fed the window clamped as ``gdf_pwr`` clamps it (``gdf_evt_gold.v`` and ``gdf_evt_gate.v`` hold the two with the old ports)
      - proved
    * - ``pwr``, ``pwr_one_chain``
-     - ``gdf_pwr`` at four and one chains, engines, history, combiners and RAM
-       wrapper as black boxes, the new ``short_win`` output against the old
-       internal clamped window
+     - ``gdf_pwr`` at four and one chains, engines, history, combiners and RAM wrapper as black boxes, the new ``short_win`` output against the old internal clamped window
      - proved
    * - ``ofd``, ``ofd_one_chain``
-     - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper
-       as black boxes
+     - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper as black boxes
      - proved
    * - ``gcl_chain``
      - ``gdf_gcl_chain``, whose LNA search loop index now has a default
@@ -195,7 +188,7 @@ test.
      - ``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)
      - ``chz``, ``chz_streams``
    * - ``chz_out``
-     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for the reading of merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``
+     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``
      - ``chz``, ``chz_streams``
    * - ``chz_evq``
      - ``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``
