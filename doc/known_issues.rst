@@ -38,9 +38,9 @@ Missed targets
    * - measurement 20 MHz legs at most 0.4 us from the ADC (the architecture's figure, rebudgeted to 0.6 us by the second design review)
      - 0.405 us (129.5 cycles) on every width and leg
      - ``chz-meas-latency``
-     - the group delay of the symmetric 192-tap prototype (95.5 samples) behind 34 cycles of pipeline; the 0.6 us of the specification is met with 62.5 cycles to spare
+     - the group delay of the symmetric 192-tap prototype (95.5 samples) behind 34 cycles of pipeline, while the 0.6 us of the specification is met with 62.5 cycles to spare
    * - use case 5: CCA ED within one long window (4 us) of a step, and no change while the level stays inside the hysteresis
-     - busy at ``ED_THRESH`` + 1 dB after 4.075 us on seed 271; 2 of 68 holds changed state on the CI seed
+     - busy at ``ED_THRESH`` + 1 dB after 4.075 us on seed 271, and 2 of 68 holds changed state on the CI seed
      - ``top-cca-reaction`` (``--seed 271`` for the reaction)
      - the spread of the 3 us reading of OFDM common to the chains (design review R6-2 and R7-6)
 

@@ -90,7 +90,7 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
    * - ``ctlm_fsm_random_1..4``
      - 400,000 cycles of random events, detectors, gain control and reports that react to the commands (every format, wrong numbers, SIG failures, short packets, stray reports, neighbour blocks, ``enable`` drops, swaps, in half of them ``DEADLINE``, ``IGN_DROP``, ``CAP_MARGIN``, ``FINE_WAIT`` and ``RIFS_WIN`` drawn, event queue room low in 30% of cycles) and a reset
    * - ``ctlm_fsm_stray_2``, ``ctlm_fsm_stray_fail``
-     - stray reports more often and with ok = 0; a DSSS header with ok = 0 in RX_HOLD of a legacy reception and in OFDM_SIG of a VHT one
+     - stray reports more often and with ok = 0, and a DSSS header with ok = 0 in RX_HOLD of a legacy reception and in OFDM_SIG of a VHT one
    * - ``ctlm_fsm_nbr_block``
      - ``evt_nbr_block`` at the settled decision over ``ofd_detect``, over ``dss_detect``, in CLASSIFY and after COARSE, and a lock without it
    * - ``ctlm_fsm_count_full``
@@ -100,7 +100,7 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
    * - ``ctlm_ofd_nogain_1..3``, ``ctlm_dss_nogain_1..3``, ``ctlm_ofd_rho_only_1``
      - the same with no gain write, or with rho steps without a settle
    * - ``ctlm_ofd_settle``, ``ctlm_ofd_coarse``
-     - one rho step of -12 to +9 dB with and without a 20-cycle settle; a rho step 0 to 20 cycles after a restart, and a restart inside a step's lead
+     - one rho step of -12 to +9 dB with and without a 20-cycle settle, a rho step 0 to 20 cycles after a restart, and a restart inside a step's lead
 
 Results
 -------

@@ -76,11 +76,11 @@ Stimulus
    * - channel
      - per chain, taps 25 ns apart, exponential profile (40 ns by default), fixed first tap and Rayleigh later taps normalised to unit energy, random phase, common CFO uniform within +-100 kHz
    * - DC offset
-     - per chain and rail after the gain, new within +-10 LSB at every gain write, reached over the settle count with a half-sine bump of one step; on in every test (``--dc=<lsb>`` in the sweep, CCA and random tests, ``--dc=0`` off)
+     - per chain and rail after the gain, new within +-10 LSB at every gain write, reached over the settle count with a half-sine bump of one step, on in every test (``--dc=<lsb>`` in the sweep, CCA and random tests, ``--dc=0`` off)
    * - interferers
-     - CW at any offset, or random QPSK at 20, 10, 5 or 2.5 Msym/s through the same interpolator with a random phase per chain; ``OperatingChannel::outside_center_hz`` gives the slot just outside the channel, ``sub_dbm`` a power per 20 MHz part
+     - CW at any offset, or random QPSK at 20, 10, 5 or 2.5 Msym/s through the same interpolator with a random phase per chain. ``OperatingChannel::outside_center_hz`` gives the slot just outside the channel, ``sub_dbm`` a power per 20 MHz part
    * - mask splatter
-     - ``PpduSpec::at_mask``: Gaussian noise through a 1025-tap filter on the 802.11 transmit mask from 9.2 MHz out, 0 dBr at the OFDM density (within 0.03 dB of the mask, within 0.4 dB under it from 11 MHz), 23.9 dB under the PPDU in the adjacent 20 MHz; ``power_dbm`` stays the OFDM power
+     - ``PpduSpec::at_mask``: Gaussian noise through a 1025-tap filter on the 802.11 transmit mask from 9.2 MHz out, 0 dBr at the OFDM density (within 0.03 dB of the mask, within 0.4 dB under it from 11 MHz), 23.9 dB under the PPDU in the adjacent 20 MHz. ``power_dbm`` stays the OFDM power
 
 Use cases 1 and 3 have multipath, CFO and AWGN only. ``top-cca-reaction``
 adds a modulated interferer at -75 dBm outside the channel, the long sweep a
@@ -212,9 +212,9 @@ not the subject, so that detect finds the packet without a coarse step.
    * - ``top-reset-random-1``, ``-2``
      - the same from random initial state (``+verilator+rand+reset+2``)
    * - ``top-reset-points``
-     - ``rst_n`` low for 1 to 7 cycles in LISTEN, a coarse settle, RX_HOLD (``tready`` high 60%) and IGNORE, checked as ``top-reset-traffic``; at two points a write of the LOSS program copy completes in the first cycle after reset
+     - ``rst_n`` low for 1 to 7 cycles in LISTEN, a coarse settle, RX_HOLD (``tready`` high 60%) and IGNORE, checked as ``top-reset-traffic``. At two points a write of the LOSS program copy completes in the first cycle after reset
    * - ``top-lock``
-     - 100 legacy packets over -82 to -10 dBm with multipath and CFO, 10 at -10 dBm and 10 at +5 dBm, four shards: fraction locked within 4.8 us over the range and at -10 dBm (at least 0.99), post-lock ADC RMS of every chain within 1.5 dB of TA; +5 dBm is outside the range and only reported
+     - 100 legacy packets over -82 to -10 dBm with multipath and CFO, 10 at -10 dBm and 10 at +5 dBm, four shards: fraction locked within 4.8 us over the range and at -10 dBm (at least 0.99), post-lock ADC RMS of every chain within 1.5 dB of TA. +5 dBm is outside the range and only reported
    * - ``top-lock-40``, ``-80``, ``-160``
      - the same at 40, 80 or 160 MHz in 5 GHz with 40 packets over the range and 4 each at -10 and +5 dBm, each drawing the primary (with a swap) and a non-HT duplicate width up to the operating one. The level is the total PPDU power (a 160 MHz PPDU at -10 dBm carries -19 dBm a 20 MHz part), and lock time is also given by PPDU width
    * - ``top-dsss``
@@ -276,7 +276,7 @@ not the subject, so that detect finds the packet without a coarse step.
    * - ``top-ignore-capture``
      - -70 dBm PPDU of 30 data symbols with L-SIG not found, and a -10 dBm PPDU 40 us into it: SIG_FAIL once, IGNORE, then the second PPDU captured, locked within 4.8 us and received normally with no LOCK_LATE, because the capture starts its own deadline
    * - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``
-     - one legacy PPDU of the operating width per case at -82 and -50 dBm a 20 MHz part and -10 dBm in all, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 (the RFIC model settling alike), a swap before each case. Lock within 4.8 us plus *k* settle excesses (*k* strobes on chain 0 up to the lock) with at least 1.6 us of L-STF left and within the 6.4 us deadline, normal ``rx_start`` and ``rx_end``; or, only where that limit lies past 6.4 us, no lock, LOCK_LATE or WATCHDOG once and LISTEN within the bound of the specification (RFIC gain port, Lock deadline)
+     - one legacy PPDU of the operating width per case at -82 and -50 dBm a 20 MHz part and -10 dBm in all, ``RFIC.SETTLE`` 0, 64, 192, 256, 640 and 1023 (the RFIC model settling alike), a swap before each case. Lock within 4.8 us plus *k* settle excesses (*k* strobes on chain 0 up to the lock) with at least 1.6 us of L-STF left and within the 6.4 us deadline, normal ``rx_start`` and ``rx_end``. Only where that limit lies past 6.4 us, instead no lock, LOCK_LATE or WATCHDOG once and LISTEN within the bound of the specification (RFIC gain port, Lock deadline)
    * - ``top-lock-settle-strong-160``
      - 160 MHz PPDU at -1 dBm in all, the same settle counts, with the strong-signal limit of 6.3 us plus *k* settle excesses
    * - ``top-loss-gain-step``
@@ -284,7 +284,7 @@ not the subject, so that detect finds the packet without a coarse step.
    * - ``top-outside-20``, ``-40``, ``-80``
      - CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge: no DETECT and no lock up to 10 us after the interferer, RISE printed
    * - ``top-evq-burst-short-win-8``, ``-4``
-     - ``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4; ``-4`` is a known failure
+     - ``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4 (``-4`` is a known failure)
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".
@@ -473,15 +473,15 @@ stated.
    * - ``top-cca-settle-idle``
      - pass, no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU), against 1,772 before the hold of a window emptied by INIT settles
    * - ``top-cca-settle-arrival``
-     - known failure (one block idle at -59 dBm); ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
+     - known failure (one block idle at -59 dBm). ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
    * - ``top-random-1`` to ``-3``
-     - pass; ``make top-random-full`` not run
+     - pass (``make top-random-full`` not run)
    * - ``top-ignore-capture``
-     - pass, the -10 dBm PPDU locked at 3.95 us; on a copy whose deadline timer was loaded only from LISTEN (a deliberate test bug, scoreboard off) it failed, as did ``top-dir-rifs``
+     - pass, the -10 dBm PPDU locked at 3.95 us. On a copy whose deadline timer was loaded only from LISTEN (a deliberate test bug, scoreboard off) it failed, as did ``top-dir-rifs``
    * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
-     - at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us); at 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE; at 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one
+     - at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us). At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one
    * - ``top-loss-gain-step``
-     - pass, 0 divergences; with the power unit of main commit 7f716c0 put back on a copy (a deliberate test bug) the 160 MHz -57 dBm case counted LOSS 16 times and did not lock
+     - pass, 0 divergences. With the power unit of main commit 7f716c0 put back on a copy (a deliberate test bug) the 160 MHz -57 dBm case counted LOSS 16 times and did not lock
    * - ``top-outside-20``, ``-40``, ``-80``, ``top-reset-points``
      - pass, 0 divergences
    * - ``top-dir-neighbour-mask-40``, ``-80``, ``-160``
