@@ -25,7 +25,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - 1
      - HT-MF or VHT: the last SIG report comes after the STF has started, so an analog relock lands in the LTF.
      - high
-     - Digital relock from a 12 us history, applied from the first LTF sample. Analog gain frozen for the lock window, and a late report counted.
+     - Digital relock from a 12 us history, applied from the first LTF sample. Analog gain frozen in the lock window, late reports counted.
      - ``top-dir-relock-40``, ``-80``, ``-160``, ``-htmf``, ``top-dir-late-relock``, ``fsm_relock_htmf``, ``fsm_relock_vht``, ``fsm_relock_hesu``, ``fsm_relock_hemu``, ``gcl_relock``, proof ``agc_lock``, checker ``no_strobe_in_window``
    * - 2
      - Legacy packet: the enable rises while the p20 beat is still noise and drops with 3.4 us still in the tree.
@@ -35,17 +35,17 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - 3
      - An other-color HE packet ended early re-triggers on the same PPDU, a +10 dBm burst stays at step 3, and 5 GHz DSSS loops.
      - high
-     - Watchdog between LISTEN and lock. IGNORE with detect off after early termination, SIG failure, timeouts and 5 GHz DSSS. Step 3 goes on to FINE and is counted.
+     - Watchdog between LISTEN and lock, IGNORE with detect off after early termination, SIG failure, timeouts and 5 GHz DSSS, and step 3 goes on to FINE and is counted.
      - ``fsm_watchdog``, ``fsm_dsss_5g``, ``fsm_obss``, ``top-step3``, ``top-dsss-5g``, ``top-obss``, ``top-dir-obss``, ``top-sig-not-found``
    * - 4
      - A missed SFD leaves PD-CCA set, ENABLE = 0 in RX_HOLD gives no rx_end, and loss before rx_start gives rx_end alone.
      - high
-     - An rx-open bit, and every exit with it set gives rx_end with a reason. Every started stream reception gets abort and tlast. PD-CCA clears on INIT, IGNORE and disable.
+     - An rx-open bit, so every exit with it set gives rx_end with a reason. Every started stream reception gets abort and tlast. PD-CCA clears on INIT, IGNORE and disable.
      - ``fsm_loss``, ``fsm_disable``, ``fsm_sig_fail``, ``top-sfd-timeout``, ``top-hdr-timeout``, ``top-loss-before-start``, ``top-loss-after-start``, ``top-disable-hold``, checkers ``end_after_start``, ``start_when_closed``
    * - 5
      - tready low for 0.5 us drops the start beat, and a late report of packet N is taken in packet N+1.
      - high
-     - 24-bit ADC timestamp and reception number in tuser, echoed by reports, mismatches dropped and counted. 16-beat FIFOs with sticky tags and tlast.
+     - 24-bit ADC timestamp and reception number in tuser, echoed by reports, mismatches dropped and counted. 16-beat FIFOs with sticky tags.
      - ``chz_streams_backpressure``, ``chz-bitexact-bw20`` to ``-bw160``, ``top-overflow``, ``top-backpressure``, ``top-dir-stale-report``, ``top-dir-rifs``, ``fsm_stale``
    * - 6
      - A VHT80 relock on the 80 MHz leg lowers it by 6 dB (9 dB at 160).
@@ -70,7 +70,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - 10
      - CCA release from -40 dBm takes 4.4 us on a 4 us window, and a 30 dB coarse step moves a secondary's reading for 3.9 us.
      - high
-     - Long-window blocks stored antenna-referred with the rho at capture, settle blocks dropped, ring the window less the measurement latency.
+     - Blocks stored antenna-referred with the rho at capture, settle blocks dropped, ring the window less the measurement latency.
      - ``pwr_ed_rho_step``, ``pwr_ed_react_up``, ``pwr_ed_react_down``, ``top-ed-steps``, ``top-dir-ed-reaction``, ``top-dir-secondary-ed-step``
    * - 11
      - CI time: the acceptance runs are about 24 million cycles at 2,000 multiplies a cycle.
@@ -80,7 +80,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - 12
      - Primary moved from 0 to 3 at 80 MHz: the old rise history fires at once, and hysteresis keeps a moved secondary busy.
      - medium
-     - The swap clears the tree, rings, histories, correlators and hysteresis. Detection off for the flush, CCA busy until the long window refills.
+     - The swap clears tree, rings, histories, correlators and hysteresis. Detection off for the flush, CCA busy until the window refills.
      - ``top-primary-change``, ``top-dir-primary-swap``, ``cca_refill``, ``fsm_swap_coarse``, ``top-commit-mid-packet``
    * - R2-1
      - A primary committed mid-packet changes the rotations under the last 3 us still in the tree.
@@ -100,7 +100,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - R2-4
      - OFDM at -10 dBm: blanking windows that straddle the fine write delays detection to about 4.5 us, and a 0.4 us tree is too short for 35 dB.
      - high
-     - The correlator drops only products that touch disturbed samples and refers older samples to one gain. Measurement delay budgeted at 0.6 us.
+     - The correlator drops only products that touch disturbed samples. Measurement delay budgeted at 0.6 us.
      - ``top-dir-lock-extremes``, ``top-lock``, ``ofd_gain_down``, ``ofd_gain_up``, ``ofd_gain_down_mid``, ``ofd_gain_up_mid``, ``chz-meas-latency``
    * - R2-5
      - A level enable delayed by L falls before the demodulator takes the last beats of a back-pressured FIFO.
@@ -115,7 +115,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - R3-1
      - A strong 160 MHz neighbour with a 100 ns ramp leads the primary leg by only 18.7 to 22.9 dB at onset and end, so DETECT and RISE fire.
      - high
-     - The end is covered by a hold of 24 updates (1.2 us) counted down by refilling windows, the onset by the reference and onset rules on the rise, which also wait after every gain write. IGNORE on the block ends after eight quiet updates. Detect keeps the level rule.
+     - A hold of 24 updates (1.2 us) for the end, reference and onset rules on the rise (also after every gain write) for the onset. IGNORE on the block ends after eight quiet updates.
      - ``top-dir-neighbour-40``, ``-80``, ``-160``, ``top-dir-secondary-only``, ``evt_rise_wait``, ``evt_nbr_quiet``, ``evt_nbr_rise``, ``fsm_nbr_quiet``
    * - R3-2
      - 160 MHz channel: a -40 dBm BSS 90 MHz from the LO aliases onto leg 0 about 30 dB down, outside the guard's view.
@@ -140,7 +140,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - R3-6
      - A flat 20 MHz signal reads 0.41 to 0.53 dB low on the legs, so a step to threshold + 1 dB may cross late.
      - medium
-     - Not changed. On the bank legacy OFDM reads 0.00 dB, L-STF +0.04 dB and HE content 0.44 to 0.47 dB low (known issues). The testbench sends legacy tones only.
+     - Not changed. On the bank legacy OFDM reads 0.00 dB, L-STF +0.04 dB and HE content 0.44 to 0.47 dB low (known issues).
      - ``chz-filters-meas``, ``top-cca-reaction``
    * - R3-7
      - The 16-tap template loses 0.5 to 1.0 dB on an outer 160 MHz leg, having no leg phase built in.
@@ -153,7 +153,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - Not fixed, listed in the known issues.
      - ``ofd_gain_down``, ``ofd_gain_up``
    * - R3-9
-     - The beat timestamp sits at the centre tap while the minimum-phase energy lies 27 to 108 cycles earlier, so a relock window can read 1.6 dB low.
+     - The beat timestamp sat at the centre tap while the minimum-phase energy lay 27 to 108 cycles earlier, so a relock window could read 1.6 dB low.
      - low
      - Fixed by the filter bank: linear-phase legs, output centre 96 cycles before the beat timestamp (``GDF_MEAS_LAT`` = 130).
      - ``chz-meas-stamp``, ``top-dir-relock-40``, ``-80``, ``-160``
@@ -163,19 +163,19 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - Fixed by the filter bank: 129.5 cycles at every frequency of the leg.
      - ``chz-meas-latency``
    * - R4-1
-     - ``SETTLE`` 1023, 40 MHz PPDU at -50 dBm: each write drops every long-window block, ``ed_dbm`` reads -2048 with ``long_full`` high, and ED and ``cca_sec20_busy`` are idle for 14.25 us in the PPDU (7.8 us at 640, and a -20 dBm interferer idle 4.00 to 7.95 us after its start).
+     - ``SETTLE`` 1023, 40 MHz PPDU at -50 dBm: each write drops every long-window block, ``ed_dbm`` reads -2048 with ``long_full`` high, and ED and ``cca_sec20_busy`` are idle for 14.25 us in the PPDU (7.8 us at 640, and a -20 dBm interferer reads idle 4.00 to 7.95 us after its start).
      - high
      - ``long_full`` is set only when an active chain has a counted block, so ``gdf_cca`` forces an emptied window busy.
      - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-review-ed-interferer-settle1023``, ``top-review-ed-interferer``
    * - R4-2
-     - ``SETTLE`` 300, 40 MHz PPDU at +5 dBm: the writes drop every packet block, the noise blocks leave first, and ED turns busy 4.55 us after the start.
+     - ``SETTLE`` 300, 40 MHz PPDU at +5 dBm: the writes drop every packet block, and ED turns busy 4.55 us after the start.
      - medium
      - As R4-1.
      - ``top-review-ed-settle300-plus5``, ``top-review-ed-plus5``
    * - R4-3
-     - ``gdf_reset_sync`` took the ``rst_done`` copy from the first, metastable stage, so APB could complete with the CSR flops in reset, or ``pready`` be low in the first cycle after reset.
+     - ``gdf_reset_sync`` took the ``rst_done`` copy from the metastable first stage, so APB could complete with the CSR flops in reset, or ``pready`` be low in the first cycle after reset.
      - medium
-     - Three stages, the third drives the reset net and the copy samples the second on the same edge (interface specification, "Clock, reset and build size").
+     - Three stages, the third drives the reset net and the copy samples the second (interface specification, "Clock, reset and build size").
      - ``csr_reset``, ``top-reset-traffic``, ``top-reset-random-1``, ``-2``, ``top-reset-points``, ``formal-csr_swap`` (faults 10, 11 and 14)
    * - R4-4
      - After a run of settles the reading rests on one or two blocks, and with one block a level 1 dB over ``ED_THRESH`` reads under ``ED_THRESH`` - ``HYST`` about one time in five.
@@ -183,29 +183,29 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - Not fixed, listed in the known issues (worked from the drop rule).
      - ``top-cca-settle-arrival`` (known failure)
    * - R4-5
-     - ``SETTLE`` 1023, 40 MHz PPDU at -50 dBm never locks (FINE to INIT twice), and at 640 a fourth acquisition locks at 35.7 us on the data and fails its SIG. The neighbour hold counted only full windows, so a block raised in the refill was still high at the lock decision.
+     - ``SETTLE`` 1023, 40 MHz PPDU at -50 dBm never locks, and at 640 a fourth acquisition locks at 35.7 us on the data, because the neighbour hold, counting only full windows, was still high at the lock decision.
      - medium
-     - The neighbour hold starts only on a full window and counts every update. With the deadline (R6-1) the 1023 case is not received and the 640 case locks at 7.17 us.
+     - The hold starts only on a full window and counts every update. With the deadline (R6-1) the 1023 case is not received and the 640 case locks at 7.17 us.
      - ``top-review-ed-settle1023``, ``top-review-ed-settle640``, ``top-lock-settle-40``
    * - R5-1
-     - Detector settle mask with the spans of the earlier tree: at ``GDF_MEAS_LAT`` = 130 the lead is negative and a 64-cycle settle blanks nothing.
+     - Detector settle mask with the spans of the earlier tree: at ``GDF_MEAS_LAT`` = 130 the lead is negative, so a 64-cycle settle blanks nothing.
      - high
-     - Spans from the bank's prototype (``scripts/meas_step_span.py``, 41 and 39 cycles), ``DET_LEAD`` = 89, ``DET_TAIL`` = 170. The script fails on a lead that is not positive.
+     - Spans from the prototype (``scripts/meas_step_span.py``, 41 and 39 cycles), ``DET_LEAD`` = 89, ``DET_TAIL`` = 170. The script fails on a lead that is not positive.
      - ``ofd_gain_down``, ``ofd_gain_up``, ``ofd_gain_down_mid``, ``ofd_gain_up_mid``, ``ofd_coarse_restart``, ``dss_gain_*``, ``ctlm_ofd_settle``
    * - R5-2
-     - Abrupt neighbour turn-on: both legs come from the same head of the prototype for about 100 cycles. A float model gave RISE in 8 of 40 trials at -65 dBm and DETECT in 17 of 40 at -60 dBm.
+     - Abrupt neighbour turn-on: both legs come from the same prototype head for about 100 cycles. A float model gave RISE in 8 of 40 trials at -65 dBm and DETECT in 17 of 40 at -60 dBm.
      - medium
-     - Not changed: 36 turn-ons on the RTL counted no DETECT, RISE, PD or lock. Listed in the known issues.
+     - Not changed, because 36 turn-ons on the RTL counted no DETECT, RISE, PD or lock (known issues).
      - ``top-dir-neighbour-onset``, ``top-dir-neighbour-40``, ``-80``, ``-160``
    * - R5-3
-     - Long ring with *K* = ceil(*L* / 32) + 2 = 7: the bank response ends 225 cycles after the sample, so a release from -10 dBm reaches ED up to 1336 cycles after the step, against 1280.
+     - A long ring of *K* = ceil(*L* / 32) + 2 = 7 misses the 225 cycles of the bank's response, so a release from -10 dBm reaches ED up to 1336 cycles after the step, against 1280.
      - medium
      - *K* = ceil(*E* / 32) + 2 = 10 with *E* = 225, so *R* = 30 at the reset window.
      - ``top-cca-reaction``, ``top-cca-release``
    * - R5-4
      - Drop constants of the earlier tree leave the newest 14 taps of a block unchecked, so a settle there stores the block with the old rho.
      - medium
-     - Spans 0 and 191 from the prototype (``scripts/gen_pwr_tab.py``), *A* = 34, *F* = 2, *T* = 15, 8 or 9 blocks dropped for a 64-cycle settle.
+     - Spans 0 and 191 from the prototype (``scripts/gen_pwr_tab.py``), *A* = 34, *F* = 2, *T* = 15, 8 or 9 blocks dropped a 64-cycle settle.
      - ``pwr-random``, ``pwr-gainstep``, ``pwr_ed_rho_step``, ``top-cca-reaction``
    * - R5-5
      - Notes still carried figures of the earlier tree.
@@ -213,27 +213,27 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - Rewritten for the bank. The lock budget carries the 225-cycle short-window wait after a settle.
      - ``top-lock``, ``ofd_gain_*_mid``, ``pwr`` unit tests
    * - R6-1
-     - Every gain write settles before the next measurement, so a lock after *k* writes is late by *k* x (``SETTLE`` - 64) cycles where the specification allowed it once. At 1023 a packet with a coarse step locked after its L-STF.
+     - A lock after *k* gain writes is late by *k* x (``SETTLE`` - 64) cycles, where the specification allowed that excess once. At 1023 a packet with a coarse step locked after its L-STF.
      - medium
-     - The specification gives the excess per write, 6.3 us in place of 4.8 us for a strong PPDU, and a lock deadline after which an OFDM detection goes to IGNORE with LOCK_LATE (interface specification, RFIC gain port).
+     - The excess is given per write (6.3 us in place of 4.8 us for a strong PPDU), with a lock deadline after which an OFDM detection goes to IGNORE with LOCK_LATE (interface specification, RFIC gain port).
      - ``top-lock-settle-20``, ``-40``, ``-80``, ``-160``, ``top-lock-settle-strong-160``, ``fsm_lock_deadline``, ``ctlm_fsm_random_1`` to ``_3``
    * - R6-2
      - ``top-cca-reaction``: a level held at ``ED_THRESH`` - 1 dB after an idle step goes busy once, 9 to 10 us in, with every block counted. The 30-block reading (60 samples of OFDM common to four chains) wanders from -63.75 to -62.00 dBm around -62.9 dBm (standard deviation 0.37 and 0.45 dB).
      - medium
-     - Not fixed. A longer ring would hold the reading (a 12 us hold reads 0.875 dB high at least once in 15% of holds with 60 samples, 1% with 80), but the one-window reaction bounds the ring. Listed.
+     - Not fixed, because the one-window reaction bounds the ring. A 12 us hold would read 0.875 dB high at least once in 15% of holds with 60 samples, 1% with 80.
      - ``top-cca-reaction`` (known failure)
    * - R6-3
-     - ``make top-neighbour-full``: a primary DETECT at the end of a -52 dBm packet on subchannel 2 next to primary 3, whose hold ran out during refilling updates.
+     - ``make top-neighbour-full``: a primary DETECT at the end of a -52 dBm packet on subchannel 2 next to primary 3, whose hold ran out in refilling updates.
      - medium
      - A refilling update with a subchannel over ``NBR_MARGIN`` restarts a running hold.
      - ``make top-neighbour-full``, ``evt_nbr_rise``
    * - R6-4
-     - A neighbour at the transmit mask limit puts its splatter 25.0 to 26.5 dB under its level into the adjacent leg, at a 25 dB margin, and the primary counted DETECT 2 to 6 times a packet.
+     - A neighbour at the transmit mask limit puts its splatter 25.0 to 26.5 dB under its level into the adjacent leg, inside a 25 dB margin, and the primary counted DETECT 2 to 6 times a packet.
      - high
-     - Default margin lowered (16 dB, R7-1). The generator makes 20 MHz splatter at the mask limit.
+     - Default margin lowered (16 dB, R7-1), and the generator makes 20 MHz splatter at the mask limit.
      - ``top-dir-neighbour-mask-40``, ``-80``, ``-160``
    * - L-1
-     - ``make top-sweep-full`` failed 23 of 270: interferers of the previous combination stayed on air inside the wider channel and held IGNORE, as the specification requires (Ignored packets).
+     - ``make top-sweep-full`` failed 23 of 270: interferers of the previous combination stayed on air inside the wider channel and held IGNORE, as the specification requires.
      - low (testbench)
      - The sweep ends its interferers with their combination. ``top-dir-sweep-carry`` carries one over on purpose.
      - ``make top-sweep-full``, ``top-dir-sweep-carry``
@@ -248,7 +248,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - The sweep also takes a lock from the PD bit of ``RX_STATUS``.
      - ``make top-sweep-full``
    * - L-4
-     - ``top-sweep`` shard 2 (160 MHz, primary 7): a -48.7 dBm packet on subchannel 2 ended 9 cycles after a fine settle, no refilling update saw it, and the machine locked on the primary 1.9 us later.
+     - ``top-sweep`` shard 2 (160 MHz, primary 7): a -48.7 dBm packet on subchannel 2 ended 9 cycles after a fine settle, unseen by any refilling update, and the primary locked 1.9 us later.
      - high
      - ``gdf_evt`` flags every update after the last gain write with a subchannel over the margin (``nbr_seen``), and ``gdf_fsm`` sends such a lock decision to IGNORE.
      - ``top-dir-sweep-neighbour-end``, ``top-sweep``
@@ -263,24 +263,24 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - DC acquisition after every settle (``ADC.DC_ACQ``), whose load step ``gdf_evt`` skips.
      - ``make top-lock-full``, ``top-lock``, ``top-dir-neighbour-onset``, ``-40``, ``-80``, ``-160``, ``adc_dc_acquire``, ``adc-bitexact``, ``evt_load_blank``
    * - V-3
-     - With the hold of R7-8, a signal begun in a 1023-cycle INIT settle is seen only from the first block after it: -59 dBm at the strobe set ED 4.17 us later, past one long window.
+     - With the R7-8 hold, a signal begun in a 1023-cycle INIT settle is seen only from the first block after it (-59 dBm at the strobe set ED 4.17 us later).
      - low
-     - Not changed, because nothing is measured in the settle. The specification bounds it at ``SETTLE`` + 326 cycles after the strobe (Energy detect). A coarse step sets it sooner (3.61 us at -55 dBm).
+     - Not changed, because nothing is measured in the settle. The specification bounds it at ``SETTLE`` + 326 cycles (Energy detect), and a coarse step sets it sooner (3.61 us at -55 dBm).
      - ``top-cca-settle-arrival`` (known failure for R4-4)
    * - V-4
-     - ``CHAIN_MASK`` 0x1, noise at 20 MHz: 68 false triggers in 3.2 million cycles (RISE 46, locks 22) against at most 5. Two 16-sample readings 4 us apart spread by about 1.5 dB, and the plateau test on 16 terms passes noise at 0.25.
+     - ``CHAIN_MASK`` 0x1, noise at 20 MHz: 68 false triggers in 3.2 million cycles (RISE 46, locks 22) against at most 5, because two 16-sample readings 4 us apart spread by about 1.5 dB and the plateau test on 16 terms passes noise at 0.25.
      - high
-     - For one active chain only: rise threshold ``RISE_THRESH`` + ``RISE_ONE`` (DETECT[31:28], 2 dB at reset), plateau threshold ``THRESH_ONE`` (OFDM_X[15:8], 0.5 at reset). ``ofd_noise_one``: 22 false detects at 0.25, 0 at 0.5.
+     - For one active chain only, the rise threshold is ``RISE_THRESH`` + ``RISE_ONE`` (DETECT[31:28], 2 dB at reset) and the plateau threshold ``THRESH_ONE`` (OFDM_X[15:8], 0.5 at reset). ``ofd_noise_one`` gives 22 false detects at 0.25, 0 at 0.5.
      - ``top-noise-mask1``, ``top-detect-mask1``, ``evt_rise_one``, ``ofd_noise_one``, ``ofd_detect_10db_one``
    * - R7-1
-     - A wider neighbour at its mask reads closer (23.0 dB for 40 MHz, 21.5 dB for 80 MHz), and an 80 MHz one at -55 dBm a part counted DETECT at a 20 dB margin.
+     - A wider neighbour at its mask reads closer (23.0 dB at 40 MHz, 21.5 dB at 80 MHz), and an 80 MHz one at -55 dBm a part counted DETECT at a 20 dB margin.
      - high
-     - Default ``NBR_MARGIN`` 16 dB, onset level 11 dB under the margin. 40 and 80 MHz neighbours shaped to their own mask.
+     - Default ``NBR_MARGIN`` 16 dB, onset level 11 dB under the margin, wider neighbours shaped to their own mask.
      - ``top-dir-neighbour-wide-40``, ``-80``, ``-160``, ``make top-neighbour-wide-full``, ``top-dir-neighbour-mask-40``, ``-80``, ``-160``
    * - R7-2
-     - The fine window after a coarse step straddles the DC load (load at *e* + 257, ``cmd_fine`` at about *e* + 496, first clean window near *e* + 753).
+     - The fine window after a coarse step straddles the DC load (load at *e* + 257, ``cmd_fine`` near *e* + 496, first clean window near *e* + 753).
      - medium
-     - Not changed: a clean window costs about 270 cycles a coarse step, and the RMS target is met (ADC notes, Limits of the acquisition).
+     - Not changed, because a clean window costs about 270 cycles a coarse step and the RMS target is met (ADC notes, Limits of the acquisition).
      - ``make top-lock-full``, ``top-lock``
    * - R7-3
      - With CFO the L-STF is not mean-free over 256 samples, so the acquisition loads part of the packet as DC (-20.6 / -17.2 dB at +236 kHz, -26.4 / -22.2 dB without it).
@@ -295,7 +295,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
    * - R7-5
      - With the range in total power, an 80 or 160 MHz PPDU at -82 dBm reads 3 to 6 dB under ``DET_THRESH`` in the primary, so only the rise can start it.
      - medium
-     - Not changed: use case 1 gives total power, and the lock figure at each width shows the result.
+     - Not changed, because use case 1 gives total power. The lock figure at each width shows the result.
      - ``make top-lock-full-80``, ``-160``, ``top-lock-80``, ``top-lock-160``
    * - R7-6
      - A level held 1 dB under ``ED_THRESH`` reads at the threshold now and then and stays busy (about 87% of 1 ms signals).
@@ -308,9 +308,9 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - The specification gives the margin as 1.6 us less the delay to the decision and names the loss at SIG.
      - ``top-lock-settle-40``, ``-80``, ``-160``
    * - R7-8
-     - With ``SETTLE`` about 784 or more one INIT write empties every ring, and the Validity rule reads every subchannel busy on an idle medium.
+     - With ``SETTLE`` about 784 or more one INIT write empties every ring, and the Validity rule read every subchannel busy on an idle medium.
      - low
-     - ``gdf_pwr`` marks blocks dropped for a step settle (a write in the cycle after ``cmd_init`` is the INIT write). A window emptied with no marked block keeps ``long_full`` and its powers, one with a marked block reads busy.
+     - ``gdf_pwr`` marks blocks dropped for a step settle (a write in the cycle after ``cmd_init`` is the INIT write). A window emptied with no marked block keeps ``long_full`` and its powers, and one with a marked block reads busy.
      - ``top-cca-settle-idle``, ``top-review-ed-settle1023``, ``top-review-ed-interferer-settle1023``, ``pwr-emptied``
    * - R7-9
      - Above the largest settle count the lock formula and the deadline gave two pass criteria.
@@ -328,7 +328,7 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - Shadowed fields in GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES (0x194 to 0x1A4), reset to these values. The relock on-time limit stays fixed, because nothing is compared against it.
      - ``csr_regs``, ``top-regs``, ``top-dir-tuned-fields``, random ``ctlm_evt``, ``ctlm_fsm``, ``ctlm_gcl``, ``ctlm_ofd``, ``adc-bitexact``
    * - A2
-     - The stream rules ORed the tags of a window and of dropped beats, so a lock and close in one window, or a reception dropped whole, took a neighbour's tags, and a close then a lock looked like a short reception.
+     - The stream rules ORed the tags of a window and of dropped beats, so a lock and close in one window, or a reception dropped whole, took a neighbour's tags.
      - high
      - Events of a beat are read in time order and a reception without a beat is shown by ``RX_NUM``. ``gdf_chz_out`` combines event summaries, and the model, checker and ``chz_out`` proof follow.
      - ``top-dir-stream-merge``, ``chz_streams_merge``, ``make formal-chz_out``

@@ -71,7 +71,7 @@ Lock and gain
 IGNORE
 ~~~~~~
 
-- The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes) and a leg tail 20 dB down 192 cycles after the packet. We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.49 us, at the reset register values only.
+- The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes) and a leg tail 20 dB down 192 cycles after the packet. We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.49 us (RTL commit 5c40962), at the reset register values only.
 - A transient that reads above the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, so IGNORE can end early on a packet still on the air. No test drives it.
 - An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged on ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``. A full window is expected with the default watchdog and window, but this was not checked.
 - A weaker packet that starts inside the IGNORE of a strong one and reads more than 20 dB under it ends that IGNORE with the strong packet and is then not received.
