@@ -28,32 +28,32 @@ Second-review cases
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 40 42
+   :widths: 20 55 25
 
    * - test
-     - stimulus
-     - checks, and the measured figure
+     - stimulus and checks
+     - measured
    * - ``dir-primary-swap``
-     - 80 MHz, primary 0, duplicated legacy packet at -68 dBm of 100 us, ``PRIMARY`` = 3 committed 40 us in, and a second model runs the same seed without the commit
-     - swap (``SWAPPED`` polled every 3 cycles) within 40 cycles after the last ``tlast`` entered its FIFO, every ``p20`` and ``p80`` beat up to ``tlast`` equal to the reference run, no DETECT, RISE, SAT or lock afterwards, primary CCA busy from the swap and idle once within the long window plus 0.4 us. Measured: swap 1 cycle after, 2001 ``p20`` and 8001 ``p80`` beats equal, idle at 4.08 us
+     - 80 MHz, primary 0, a duplicated 100 us legacy packet at -68 dBm with ``PRIMARY`` = 3 committed 40 us in, beside a second model on the same seed without the commit. The swap (``SWAPPED`` polled every 3 cycles) comes within 40 cycles after the last ``tlast`` entered its FIFO, every ``p20`` and ``p80`` beat up to ``tlast`` equals the reference run, no DETECT, RISE, SAT or lock follows, and primary CCA is busy from the swap and idle once within the long window plus 0.4 us
+     - swap 1 cycle after, 2001 ``p20`` and 8001 ``p80`` beats equal, idle at 4.08 us
    * - ``dir-sig-not-ok``, ``dir-sig-timeout``, ``dir-loss-before-sig``
-     - -78 dBm legacy packet that locks and fails before ``rx_start`` (L-SIG ok = 0, no report for 80 us, or the signal cut at 12 us), then a -66 dBm packet 0.5 us after OFDM_SIG is left
-     - no ``rx_start``, ``ABORT`` and ``tlast`` on every stream (at ``SIG_TO`` after the lock for the timeout), the next ``START`` with the next ``RX_NUM`` and a normal end, SIG_FAIL or TIMEOUT once, LOSS at least once. Measured: OFDM_SIG left 10240 cycles after entry on the timeout and 27.8 us after on the loss, next ``START`` 5.75, 5.15 and 4.4 us after the abort
+     - -78 dBm legacy packet that locks and fails before ``rx_start`` (L-SIG ok = 0, no report for 80 us, or the signal cut at 12 us), then a -66 dBm packet 0.5 us after OFDM_SIG is left. No ``rx_start``, ``ABORT`` and ``tlast`` on every stream (at ``SIG_TO`` after the lock for the timeout), the next ``START`` with the next ``RX_NUM`` and a normal end, SIG_FAIL or TIMEOUT once, LOSS at least once
+     - OFDM_SIG left 10240 cycles after entry on the timeout and 27.8 us after on the loss, next ``START`` 5.75, 5.15 and 4.4 us after the abort
    * - ``dir-htsig-timeout``
-     - -68 dBm HT-MF packet whose HT-SIG report never comes
-     - ``rx_start`` on the L-SIG report, ``rx_end`` reason timeout, TIMEOUT once, ``ABORT`` and ``tlast`` on every stream
+     - -68 dBm HT-MF packet whose HT-SIG report never comes: ``rx_start`` on the L-SIG report, ``rx_end`` reason timeout, TIMEOUT once, ``ABORT`` and ``tlast`` on every stream
+     -
    * - ``dir-late-ack``
-     - 24 us legacy ACK at -70 dBm, decode latency 2 us
-     - ``rx_start`` and ``rx_end`` END in the next cycle, ``tlast`` without ``ABORT`` on the first beat at or after the PPDU end. Measured: report 1.76 us after the ACK ended
+     - 24 us legacy ACK at -70 dBm, decode latency 2 us: ``rx_start`` and ``rx_end`` END in the next cycle, ``tlast`` without ``ABORT`` on the first beat at or after the PPDU end
+     - report 1.76 us after the ACK ended
    * - ``dir-lock-extremes``
-     - four legacy packets at -10 dBm and four at +5 dBm with multipath and CFO, each from reset
-     - lock time against 4.8 us, normal receptions. Measured: 3.91 to 4.10 us at -10 dBm, 4.37 to 4.43 us at +5 dBm
+     - four legacy packets at -10 dBm and four at +5 dBm with multipath and CFO, each from reset: lock within 4.8 us, normal receptions
+     - 3.91 to 4.10 us at -10 dBm, 4.37 to 4.43 us at +5 dBm
    * - ``dir-enable-backpressure``
-     - -68 dBm packet with ``tready`` low from 0.6 us before to 0.2 us after the ``tlast`` offer, then one with a 3 us hold, each from reset
-     - ``OFDM_EN`` exactly on the accepted beats from ``START`` to ``tlast``, ``ofdm_en`` one interval from the ``START`` beat's ``TS`` + L (within one ``w160`` beat) to PPDU end + L, ``tlast`` on the first accepted beat at or after the end. Measured: ``START`` ``TS`` + L - 1 to PPDU end + L in both holds
+     - -68 dBm packet with ``tready`` low from 0.6 us before to 0.2 us after the ``tlast`` offer, then one with a 3 us hold, each from reset. ``OFDM_EN`` is set exactly on the accepted beats from ``START`` to ``tlast``, ``ofdm_en`` is one interval from the ``START`` beat's ``TS`` + L (within one ``w160`` beat) to PPDU end + L, and ``tlast`` is on the first accepted beat at or after the end
+     - ``START`` ``TS`` + L - 1 to PPDU end + L in both holds
    * - ``dir-relock-40``, ``-80``, ``-160``, ``-htmf``
-     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz (primary 5), HT-MF 40 MHz (primary 0) at -68 dBm, decode latency 3.0 us, 4 dB stronger from the STF on
-     - ``RELOCK`` on the first beat at or after the first LTF sample, no LATE_RELOCK, no strobe in the lock window, normal end, STF at the old theta at least 2.5 dB over TD, the reported leg within 1.5 dB of TD on every chain before the relock (6 us after the lock to the STF) and after it. Measured: at most 0.31, 0.23, 0.34, 0.24 dB before and 0.03, 0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz, report at field end + L + 952
+     - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz (primary 5), HT-MF 40 MHz (primary 0) at -68 dBm, decode latency 3.0 us, 4 dB stronger from the STF on. ``RELOCK`` on the first beat at or after the first LTF sample, no LATE_RELOCK, no strobe in the lock window, normal end, the STF at the old theta at least 2.5 dB over TD, and the reported leg within 1.5 dB of TD on every chain before the relock (6 us after the lock to the STF) and after it
+     - at most 0.31, 0.23, 0.34, 0.24 dB before and 0.03, 0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz, report at field end + L + 952
 
 Register fields
 ---------------
@@ -72,53 +72,53 @@ Requirement and architecture cases
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 40 42
+   :widths: 20 55 25
 
    * - test
-     - stimulus
-     - checks, and the measured figure
+     - stimulus and checks
+     - measured
    * - ``dir-rifs``
-     - ``RIFS_EN`` = 1, legacy packets at -72 and -68 dBm, the second 2 us after the first
-     - two normal receptions, RIFS once, no strobe in the 2 us hold, no step 0 between them, the second lock within 4.8 us and its ``START`` after the first ``tlast`` with the next ``RX_NUM``. Measured: second lock at 3.23 us, the late report of the first packet counted in STALE
+     - ``RIFS_EN`` = 1, legacy packets at -72 and -68 dBm 2 us apart: two normal receptions, RIFS once, no strobe in the 2 us hold, no step 0 between them, the second lock within 4.8 us and its ``START`` after the first ``tlast`` with the next ``RX_NUM``
+     - second lock at 3.23 us, the late report of the first packet counted in STALE
    * - ``dir-plus5``
-     - +5 dBm legacy burst without multipath
-     - coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle, lock within 4.8 us. Measured: steps at 0.02, 0.34 and 0.66 us, lock at 3.22 us
+     - +5 dBm legacy burst without multipath: coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle, lock within 4.8 us
+     - steps at 0.02, 0.34 and 0.66 us, lock at 3.22 us
    * - ``dir-greenfield40``
-     - HT-GF 40 MHz at -68 dBm, primary 1
-     - ``rx_start`` on the HT-SIG report, ``rx_end`` END at the PPDU end, HT counted and LEGACY not, ``tlast`` at the end, no ``RELOCK``. Measured: ``rx_start`` 5.8 us after the HT-SIG end
+     - HT-GF 40 MHz at -68 dBm, primary 1: ``rx_start`` on the HT-SIG report, ``rx_end`` END at the PPDU end, HT counted and LEGACY not, ``tlast`` at the end, no ``RELOCK``
+     - ``rx_start`` 5.8 us after the HT-SIG end
    * - ``dir-obss``
-     - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` -62 dBm, HE-SU of color 9 at -75 dBm and 160 us, then an own-color one at -72 dBm
-     - ``rx_end`` OBSS-PD within 8 cycles of the HE-SIG-A report, OBSS once, one lock, ``ABORT`` and ``tlast``, primary CCA idle within 4 cycles and not busy again while on air, the own-color packet ends normally with ``RELOCK`` on the first HE-LTF beat. Measured: ``rx_end`` one cycle after the report
+     - ``COLOR_EN``, ``OBSS_EN``, own color 5, ``OBSS_THRESH`` -62 dBm, an HE-SU of color 9 at -75 dBm and 160 us, then an own-color one at -72 dBm. ``rx_end`` OBSS-PD within 8 cycles of the HE-SIG-A report, OBSS once, one lock, ``ABORT`` and ``tlast``, primary CCA idle within 4 cycles and not busy again while on air, and the own-color packet ends normally with ``RELOCK`` on the first HE-LTF beat
+     - ``rx_end`` one cycle after the report
    * - ``dir-wander``
-     - OFDM-like signal, 8 us at -60.5 dBm, 150 us of a random walk between -63 and -61 dBm, then 70 us between -69 and -67 dBm
-     - primary CCA busy once and never idle while wandering, idle once after the drop, no PD. Measured: busy after 3.19 us, no change while wandering
+     - OFDM-like signal, 8 us at -60.5 dBm, 150 us of a random walk between -63 and -61 dBm, then 70 us between -69 and -67 dBm: primary CCA busy once and never idle while wandering, idle once after the drop, no PD
+     - busy after 3.19 us, no change while wandering
    * - ``dir-range-weak`` (``top-dir-range-90``, ``-86``)
-     - 100 us legacy packet at -90 or -86 dBm (below ``DET_THRESH``) with multipath and CFO, noise at -95 dBm per 20 MHz
-     - on every full-window update of the model's primary short-window reading in LISTEN, detect at ``DET_THRESH`` and rise at ``RISE_THRESH`` (6 dB) over the reading 4 us earlier. LISTEN left within 16 cycles of the first update that meets a rule, with that event counted, and not before. Without one, no event, lock, strobe, ``rx_start`` or PD. A lock ends normally, and the primary ED stays idle. Measured: both taken by rise (6.0 and 7.75 dB), locks at 4.37 and 3.67 us
+     - 100 us legacy packet at -90 or -86 dBm (below ``DET_THRESH``) with multipath and CFO, noise at -95 dBm per 20 MHz. On every full-window update of the model's primary short-window reading in LISTEN the rules are detect at ``DET_THRESH`` and rise at ``RISE_THRESH`` (6 dB) over the reading 4 us earlier. LISTEN is left within 16 cycles of the first update that meets a rule, with that event counted, and not before. Without one there is no event, lock, strobe, ``rx_start`` or PD. A lock ends normally, and the primary ED stays idle
+     - both taken by rise (6.0 and 7.75 dB), locks at 4.37 and 3.67 us
    * - ``dir-range-strong`` (``top-dir-range-plus10``)
-     - four +10 dBm legacy packets with multipath and CFO, each from reset
-     - coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle, lock within the strong-signal bound (6.3 us at the reset ``SETTLE``), normal end. Measured: steps at 0.02, 0.34 and 0.66 us, locks at 3.22 to 3.26 us
+     - four +10 dBm legacy packets with multipath and CFO, each from reset: coarse steps 1, 2 and 3 once each, in order, on all chains in one cycle, lock within the strong-signal bound (6.3 us at the reset ``SETTLE``), normal end
+     - steps at 0.02, 0.34 and 0.66 us, locks at 3.22 to 3.26 us
    * - ``dir-secondary-ed-step``
-     - 40 MHz, primary 0, ``ED_THRESH`` and ``S20_THRESH`` at -75 dBm (a secondary above -62 dBm clips at coarse step 0), a steady OFDM-like signal at -70 dBm on subchannel 1 for 220 us, primary packets at -45 dBm (step 1) and -20 dBm (steps 1 and 2)
-     - ED bit 1 and ``cca_sec20_busy`` busy two long windows after the secondary starts and unchanged to its end (design review row 10). Measured: no change, ``ED_POWER1`` -70.25 dBm, both packets received
+     - 40 MHz, primary 0, ``ED_THRESH`` and ``S20_THRESH`` at -75 dBm (a secondary above -62 dBm clips at coarse step 0), a steady OFDM-like signal at -70 dBm on subchannel 1 for 220 us, primary packets at -45 dBm (step 1) and -20 dBm (steps 1 and 2). ED bit 1 and ``cca_sec20_busy`` busy two long windows after the secondary starts and unchanged to its end (design review row 10)
+     - no change, ``ED_POWER1`` -70.25 dBm, both packets received
    * - ``top-dir-secondary-ed-step-62``
-     - as above with the reset thresholds and the secondary at -57 dBm, which takes steps of its own
-     - as above, each packet need only take a coarse step. Measured: no change, and the -20 dBm packet arrived in an acquisition of the secondary, locked at 7.96 us and got no ``rx_start``, as the model does
+     - the same with the reset thresholds and the secondary at -57 dBm, which takes steps of its own, so each packet need only take a coarse step
+     - no change, and the -20 dBm packet arrived in an acquisition of the secondary, locked at 7.96 us and got no ``rx_start``, as the model does
    * - ``dir-secondary-only``
-     - 40 MHz, primary 0, -50 dBm 20 MHz packet on subchannel 1
-     - no lock, DETECT, RISE or PD, ``cca_sec20_busy`` and ED bit 1 busy from 40 us into the packet to its end. Measured: busy over the whole packet (``ED_POWER1`` -50.00 dBm)
+     - 40 MHz, primary 0, a -50 dBm 20 MHz packet on subchannel 1: no lock, DETECT, RISE or PD, ``cca_sec20_busy`` and ED bit 1 busy from 40 us into the packet to its end
+     - busy over the whole packet (``ED_POWER1`` -50.00 dBm)
    * - ``dir-ed-reaction``
-     - steps at the ADC from noise to -61, -66, -40 dBm and noise, 30 us apart
-     - ED bit 0 follows each step within one long window. Measured: 3.09, 2.79, 1.19 and 3.49 us
+     - steps at the ADC from noise to -61, -66, -40 dBm and noise, 30 us apart: ED bit 0 follows each step within one long window
+     - 3.09, 2.79, 1.19 and 3.49 us
    * - ``dir-late-relock``
-     - VHT 20 MHz at -68 dBm, decode latency 1 us past the on-time limit
-     - LATE_RELOCK once, ``RELOCK`` from report - L to 83 cycles plus one beat after it (the history read takes at most 59 cycles), normal end, no strobe in the lock window. Measured: report 308 cycles late, ``RELOCK`` 96 cycles after report - L
+     - VHT 20 MHz at -68 dBm, decode latency 1 us past the on-time limit: LATE_RELOCK once, ``RELOCK`` from report - L to 83 cycles plus one beat after it (the history read takes at most 59 cycles), normal end, no strobe in the lock window
+     - report 308 cycles late, ``RELOCK`` 96 cycles after report - L
    * - ``dir-stale-report``
-     - an L-SIG report in LISTEN, then one with ok = 0 and the previous ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet
-     - STALE +1 for each, no state change or SIG_FAIL, the packet received normally
+     - an L-SIG report in LISTEN, then one with ok = 0 and the previous ``RX_NUM`` 1 us into OFDM_SIG of a -68 dBm packet: STALE +1 for each, no state change or SIG_FAIL, the packet received normally
+     -
    * - ``dir-commit-before-enable``
-     - 40 MHz, primary 1, committed with ``ENABLE`` = 0, then enabled, then a -70 dBm packet
-     - the swap takes the program copy, SWAP once, normal reception
+     - 40 MHz, primary 1, committed with ``ENABLE`` = 0, then enabled, then a -70 dBm packet: the swap takes the program copy, SWAP once, normal reception
+     -
 
 Swap against full stream FIFOs
 ------------------------------
