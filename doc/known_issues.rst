@@ -50,7 +50,7 @@ Weaknesses
 Lock and gain
 ~~~~~~~~~~~~~
 
-- The 1,000-packet lock runs of the README (``make top-lock-full``, ``-40``, ``-80``, ``-160``) ran on RTL commit 8dc4ec3 and were not repeated on the release. At reset values its new fields leave ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd_chain`` equivalent (eqy), ``gdf_adc`` (wider sums) is not proven, the CCA hold, one-chain rules and stream tags do not act on a four-chain lock, and the CI shards pass.
+- The 1,000-packet lock runs of the README (``make top-lock-full``, ``-40``, ``-80``, ``-160``) ran on RTL commit 8dc4ec3 and were not repeated on the release, whose CI shards pass. At reset values the new fields leave ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd_chain`` equivalent (eqy) but ``gdf_adc`` (wider sums) unproven, and the CCA hold, one-chain rules and stream tags do not act on a four-chain lock.
 - Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated on 8dc4ec3. Every run repeated there met both targets.
 - The 1,000-packet detection run (``make top-detect-full``) is from RTL commit 5c40962 and was not repeated. Its CI shards (``top-detect``, ``top-detect-mask1``) pass on the release.
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
@@ -139,7 +139,7 @@ Not yet done
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
 - The four-chain margin of +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895) was not checked after placement, and the later neighbour-seen path was not synthesized.
 - No unit synthesis was rerun after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added, so the slack of ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd`` and ``gdf_csr`` on this revision is not measured. Each field feeds a comparator or a counter load straight from its register.
-- ``make pnr`` lays out the one-chain build unit by unit. With port delays from a reference flop, ``gdf_reset_sync``, ``gdf_cca``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot`` and ``gdf_chz_a_sum1`` meet every layout check at both corners on this revision.
+- ``make pnr`` lays out the one-chain build unit by unit, and only 12 units meet every layout check at both corners on this revision with port delays from a reference flop (``gdf_reset_sync``, ``gdf_cca``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
 - ``gdf_evt`` met layout on RTL commit 8dc4ec3, before its new register fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the earlier port delays (synthesis and timing notes, section "Layout").
 - The layout run of the OFDM detector had not finished, and the power unit and the eight larger channelizer units have no layout run.
 - The data tree stages B to D keep their time-shared generic multipliers.
