@@ -27,7 +27,7 @@ ADC timestamps count from it.
      - access by register name (map in ``regs.cpp``, from the specification), flags a wait state from the first cycle after reset and a ``pslverr`` the map does not give, polls ``RX_STATUS`` back to back between test transfers
    * - stimulus
      - ``stim.cpp``
-     - every PPDU format, DSSS long preamble, wandering power, CW and modulated interferers, power per 20 MHz part, multipath, CFO
+     - legacy, HT-MF, HT-GF, VHT, HE-SU, HE-ER-SU and HE-MU field timing, DSSS long preamble, wandering power, CW and modulated interferers, power per 20 MHz part, multipath, CFO
    * - RFIC model
      - ``rfic.h``
      - rho = index + LNA gain, ramped linearly over the settle count, DC offset stepped at every gain write, thermal noise
@@ -132,7 +132,8 @@ Reference model and scoreboard
 Every top-level test runs the whole-block reference model (``gdf::TopModel``,
 ``dv/model/gdf_top_model.cpp``) beside the design and compares the ports in
 every cycle (``dv/tb/scoreboard.cpp``). It is built from the unit models of
-``dv/model/`` (``AdcModel`` per chain, ``ChzModel``, ``PwrModel``,
+``dv/model/`` (``AdcModel`` per chain, ``ChzModel`` with both trees, theta, the reception
+cursor, tags and the five FIFOs, ``PwrModel``,
 ``EvtModel``, ``OfdModel``, ``DssModel``, ``GclModel``, ``FsmModel``,
 ``CcaModel``), each written from its design note and compared with its unit on
 the unit benches. A register block written from the specification and the
