@@ -64,7 +64,6 @@ Lock and gain
 - The detectors' settle span assumes a monotone gain change within the settle count, so an overshooting RFIC transient would disturb more samples.
 - The detector settle blank is derived from a turn-on step, and a -30 dB coarse step was not run against it on the filter bank (design review R3-8).
 - Through a settle blank the OFDM plateau test runs on as few as 4 of its 16 window terms at the defaults, so only the template test and the plateau length keep a settle from making a false detection.
-- ``gdf_dss_chain`` treats a gain event exactly 15 cycles after a restart as near the restart, because its flush loads the age counter with 0 where ``gdf_ofd_chain`` loads 1. The DSSS note and the control model stop one cycle earlier, and no test sees a different ``detect``.
 - The leg power reading depends on the spectrum (L-STF +0.04 dB, legacy 0.00 dB, HE-STF -0.44 dB, filled HE subchannel -0.47 dB), so an HE relock reads about 0.48 dB off the L-STF lock and an HE step to ``ED_THRESH`` + 1 dB reads 0.47 dB short. The testbench sends no HE tone set (design review R3-4, R3-6).
 - The ``p80`` leg meets the -60 dBc error target with only 0.15 dB to spare.
 
