@@ -141,11 +141,13 @@ assumes for a step that ends 1 dB past a threshold.
 Results
 -------
 
-The figures are from the last run of the lists in ``dv/unit/chz`` and
-``dv/unit/chz_tree`` (RTL at commit 5337a89), of ``dv/unit/pwr_model`` (RTL at
-commit 8f24f42) and of ``dv/unit/adc_model``. None of these tests fails. The
-chz tests take about 25 s each on one core, ``chz-filters-data`` 61 s and
-``chz-filters-meas`` 120 to 225 s.
+The figures were first measured on the RTL of commit 5337a89 (``dv/unit/chz``,
+``dv/unit/chz_tree``) and 8f24f42 (``dv/unit/pwr_model``). We ran the lists of
+``dv/unit/chz``, ``chz_tree``, ``pwr_model`` and ``adc_model`` again on the
+RTL of commit 8b4ce31 (``python3 dv/scripts/run_tests.py``), and every test
+passed with the figures of the table. The chz tests take 1 to 5 s each on one
+core, ``chz-meas-latency`` 21 s, ``chz-filters-data`` 30 s and
+``chz-filters-meas`` 94 s, on a machine shared with layout runs.
 
 Weaknesses and questions
 ------------------------
@@ -162,11 +164,13 @@ Weaknesses and questions
 - A ``p20`` leg at the edge of a wider channel has its outer HE tones
   (9.53 MHz from its centre) in the transition band of stage A, B or C, which
   were sized for the wide occupied edges. The droop reaches 2 dB at 160 MHz.
-- Updates whose ``meas_valid`` comes in the 27 cycles before a configuration
-  change, and blocks whose second sample comes in the 37 cycles before it,
+- Updates whose ``meas_valid`` comes in the 26 cycles before a configuration
+  change, and blocks whose second sample comes in the 36 cycles before it,
   have no defined dB values (power notes, Special cases). The testbench
   compares only their ``short_full``, ``short_fill`` and ``long_full`` and
   counts them in the log (21 in ``pwr-random``, 160 in ``pwr-winsweep``). A
+  result whose valid pulse falls in the ``clear`` cycle itself keeps its
+  values and is compared in full. A
   change is a ``clear`` with a different ``cfg_chain_mask``, ``cfg_primary``,
   ``cfg_short_win``, ``cfg_long_win`` or ``cfg_cal``. Nothing else is
   excluded, and ``enable`` edges are compared in full.
