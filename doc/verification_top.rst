@@ -472,7 +472,7 @@ stated.
    * - ``top-cca-reaction``
      - known failure, no chatter, 0 divergences (figures in the README and the known issues)
    * - ``top-cca-settle-idle``
-     - pass, no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU)
+     - pass, no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU), where the RTL before the hold of design review R7-8 gave 1,772
    * - ``top-cca-settle-arrival``
      - known failure (one block idle at -59 dBm). ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences
    * - ``top-random-1`` to ``-3``
