@@ -38,7 +38,7 @@ Second-review cases
      - swap 1 cycle after, 2001 ``p20`` and 8001 ``p80`` beats equal, idle at 4.08 us
    * - ``dir-sig-not-ok``, ``dir-sig-timeout``, ``dir-loss-before-sig``
      - -78 dBm legacy packet that locks and fails before ``rx_start`` (L-SIG ok = 0, no report for 80 us, or the signal cut at 12 us), then a -66 dBm packet 0.5 us after OFDM_SIG is left. No ``rx_start``, ``ABORT`` and ``tlast`` on every stream (at ``SIG_TO`` after the lock for the timeout), the next ``START`` with the next ``RX_NUM`` and a normal end, SIG_FAIL or TIMEOUT once, LOSS at least once
-     - OFDM_SIG left 10240 cycles after entry on the timeout and 27.8 us after on the loss, next ``START`` 5.75, 5.15 and 4.4 us after the abort
+     - OFDM_SIG left 10240 cycles after entry on the timeout and 27.8 us after on the loss, next ``START`` 5.55, 5.15 and 5.30 us after the abort
    * - ``dir-htsig-timeout``
      - -68 dBm HT-MF packet whose HT-SIG report never comes: ``rx_start`` on the L-SIG report, ``rx_end`` reason timeout, TIMEOUT once, ``ABORT`` and ``tlast`` on every stream
      -
@@ -47,13 +47,13 @@ Second-review cases
      - report 1.76 us after the ACK ended
    * - ``dir-lock-extremes``
      - four legacy packets at -10 dBm and four at +5 dBm with multipath and CFO, each from reset: lock within 4.8 us, normal receptions
-     - 3.91 to 4.10 us at -10 dBm, 4.37 to 4.43 us at +5 dBm
+     - 3.91 to 4.09 us at -10 dBm, 4.37 to 4.43 us at +5 dBm
    * - ``dir-enable-backpressure``
      - -68 dBm packet with ``tready`` low from 0.6 us before to 0.2 us after the ``tlast`` offer, then one with a 3 us hold, each from reset. ``OFDM_EN`` is set exactly on the accepted beats from ``START`` to ``tlast``, ``ofdm_en`` is one interval from the ``START`` beat's ``TS`` + L (within one ``w160`` beat) to PPDU end + L, and ``tlast`` is on the first accepted beat at or after the end
      - ``START`` ``TS`` + L - 1 to PPDU end + L in both holds
    * - ``dir-relock-40``, ``-80``, ``-160``, ``-htmf``
      - VHT 40 MHz (primary 1), HE-SU 80 MHz (primary 2), VHT 160 MHz (primary 5), HT-MF 40 MHz (primary 0) at -68 dBm, decode latency 3.0 us, 4 dB stronger from the STF on. ``RELOCK`` on the first beat at or after the first LTF sample, no LATE_RELOCK, no strobe in the lock window, normal end, the STF at the old theta at least 2.5 dB over TD, and the reported leg within 1.5 dB of TD on every chain before the relock (6 us after the lock to the STF) and after it
-     - at most 0.31, 0.23, 0.34, 0.24 dB before and 0.03, 0.04, 0.04, 0.03 dB after, STF 3.98 to 4.37 dB over TD at 40 MHz, report at field end + L + 952
+     - at most 0.31, 0.23, 0.34, 0.24 dB before and 0.02, 0.04, 0.04, 0.03 dB after, STF 3.98 to 4.24 dB over TD at 40 MHz, report at field end + L + 952
 
 Register fields
 ---------------
@@ -91,7 +91,7 @@ Requirement and architecture cases
      - ``rx_end`` one cycle after the report
    * - ``dir-wander``
      - OFDM-like signal, 8 us at -60.5 dBm, 150 us of a random walk between -63 and -61 dBm, then 70 us between -69 and -67 dBm: primary CCA busy once and never idle while wandering, idle once after the drop, no PD
-     - busy after 3.19 us, no change while wandering
+     - busy after 3.29 us, no change while wandering
    * - ``dir-range-weak`` (``top-dir-range-90``, ``-86``)
      - 100 us legacy packet at -90 or -86 dBm (below ``DET_THRESH``) with multipath and CFO, noise at -95 dBm per 20 MHz. On every full-window update of the model's primary short-window reading in LISTEN the rules are detect at ``DET_THRESH`` and rise at ``RISE_THRESH`` (6 dB) over the reading 4 us earlier. LISTEN is left within 16 cycles of the first update that meets a rule, with that event counted, and not before. Without one there is no event, lock, strobe, ``rx_start`` or PD. A lock ends normally, and the primary ED stays idle
      - both taken by rise (6.0 and 7.75 dB), locks at 4.37 and 3.67 us
@@ -109,7 +109,7 @@ Requirement and architecture cases
      - busy over the whole packet (``ED_POWER1`` -50.00 dBm)
    * - ``dir-ed-reaction``
      - steps at the ADC from noise to -61, -66, -40 dBm and noise, 30 us apart: ED bit 0 follows each step within one long window
-     - 3.09, 2.79, 1.19 and 3.49 us
+     - 2.99, 2.79, 1.19 and 3.49 us
    * - ``dir-late-relock``
      - VHT 20 MHz at -68 dBm, decode latency 1 us past the on-time limit: LATE_RELOCK once, ``RELOCK`` from report - L to 83 cycles plus one beat after it (the history read takes at most 59 cycles), normal end, no strobe in the lock window
      - report 308 cycles late, ``RELOCK`` 96 cycles after report - L
@@ -158,7 +158,7 @@ the lock, a normal ``rx_start`` and ``rx_end``, no strobe on an inactive
 chain, ``START`` on the first ``p20`` beat at or after the lock, the OFDM tag,
 ``RX_NUM`` against ``RX_STATUS``, ``tlast`` at the PPDU end on every stream,
 and ``p20`` lanes zero exactly for the inactive chains. Measured: 72 of 72
-locked at 2.13 to 2.28 us.
+locked at 2.08 to 2.34 us.
 
 ``dir-sweep-invalid`` commits all 46 invalid (BW, BAND, PRIMARY) with every
 chain on, and ``CHAIN_MASK`` = 0, and expects each refused (``REFUSED`` set
@@ -175,26 +175,19 @@ the draws of the combinations before it.
 Results
 -------
 
-Every line of the list passes in the last ``.ci/run`` (README). The measured
-figures above are from the run of the list alone (``python3
-dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list``) on the RTL of commit
-5c40962, when the list held 30 of its lines, except where stated below. On
-the RTL of commit 62d38c3, with the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and
-SAMPLES fields, every line passed again together with ``tests.list`` and
-``cover.list`` (with the two known failures of that revision).
+Every line of the list passes on the RTL of commit 8b4ce31 (``python3
+dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list``, 48 of 48, 861 CPU
+seconds on a machine shared with layout runs), and the measured figures above
+are from that run. It also gave:
 
-- ``top-evq-burst`` held 10 events at once with locks 288 cycles apart.
-- ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset`` sent 7, 21, 49
-  and 36 neighbour packets with no primary DETECT, RISE, lock or PD and each
-  ED bit set.
-- The figures of ``dir-relock-htmf``, ``dir-range-weak``,
-  ``dir-range-strong``, ``dir-secondary-ed-step`` and the relock RMS before
-  the relock are from a later tree, where the 43 lines before
-  ``top-dir-secondary-ed-step-62`` passed in one run (``run_tests.py --jobs
-  1``, 812 CPU seconds on a machine loaded at about 18) and that line passed
-  alone.
-- ``top-dir-swap-drain`` put the swap 3 to 5 cycles after the last ``tlast``
-  entry, with no divergence (RTL commit 7c696a5).
+- ``top-evq-burst``: 10 events pending at once, locks 288 cycles apart;
+- ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset``: 7, 21, 49 and
+  36 neighbour packets with no primary DETECT, RISE, lock or PD and each ED
+  bit set;
+- ``top-dir-swap-drain``: the swap 3 to 5 cycles after the last ``tlast``
+  entry, no divergence;
+- ``top-dir-sweep-carry``: IGNORE left 5.16 us after the interferer against a
+  bound of 5.49 us.
 
 Limits of these tests
 ---------------------
