@@ -112,18 +112,18 @@ dv/unit/ctl_model/tests.list``, RTL of commit 8b4ce31, 38 CPU seconds). In
 locks, took 42, 25, 56 and 51 neighbour blocks to IGNORE, and saw 3, 4, 13
 and 8 OFDM detections past the lock deadline.
 
-Readings of the notes
----------------------
+Open questions
+--------------
 
 Where the notes leave a choice, the model takes the reading below. Where the
 RTL reads the other way, the case is kept out of the random stimulus, as
-noted.
+noted, and listed in the known issues.
 
-- ``gdf_gcl``: a write that strobes exactly in the settle-end cycle *s* + S of
-  the previous one pulses ``settle_end`` and ``settle_done`` of the previous
-  write in the model, not in the RTL. Avoided.
+- ``gdf_gcl``: a write that strobes in the settle-end cycle *s* + S of the
+  previous one pulses that write's ``settle_end`` and ``settle_done`` in the
+  model only. Avoided.
 - ``gdf_gcl``: ``run`` low in *c* + 1 or *c* + 2 cancels a pending fine write
-  in the model. Avoided.
+  in the model only. Avoided.
 - ``gdf_gcl``: ``cmd_coarse`` at step 3 is ignored (no loop stop, no cancel of
   a pending fine write, ``settled`` kept).
 - ``gdf_gcl``: after a fine write restarts a settle, ``settling`` follows only
@@ -138,11 +138,11 @@ noted.
   ``short_valid`` pulses have been counted" count pulses before the decision
   cycle, so the move comes one cycle after the pulse, as in the RTL.
 - ``gdf_fsm``: HE-SIG-B without an accepted HE-SIG-A relocks with the last
-  stored bandwidth in the model and with 0 in the RTL. Avoided.
-- ``gdf_fsm``: IGNORE reached by a watchdog of a phase that started from
-  IGNORE drops the end stored by the earlier reception in the model and keeps
-  it in the RTL. Avoided by holding ``evt_sat`` and ``evt_rise`` steady in
-  IGNORE while an end is stored.
+  stored bandwidth in the model, with 0 in the RTL. Avoided.
+- ``gdf_fsm``: IGNORE reached by a watchdog of a phase started from IGNORE
+  drops the end stored by the earlier reception in the model and keeps it in
+  the RTL. Avoided by holding ``evt_sat`` and ``evt_rise`` steady in IGNORE
+  while an end is stored.
 - ``gdf_fsm``: the relock reports act in RX_HOLD "until a relock has been
   done" also after a legacy or HT-GF start. Not sent there.
 - ``gdf_fsm``: a first report that is an HT-SIG of a format other than HT-GF
