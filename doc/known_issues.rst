@@ -121,7 +121,7 @@ Verification
 - The random test keeps ``ENABLE`` low for at least L + 1 us, so a short ``ENABLE`` pulse is not drawn, because the stream monitor allows one ``TS`` jump per fall of ``ENABLE``.
 - The control model and the RTL of ``gdf_gcl`` differ for a write that strobes exactly in the settle-end cycle *s* + S of the previous one (the model pulses ``settle_end`` and ``settle_done`` of the previous write), so the random stimulus avoids that cycle and it is not checked.
 - The control model cancels a pending fine write of ``gdf_gcl`` when ``run`` is low in *c* + 1 or *c* + 2 and the RTL does not, so the random stimulus avoids it and the case is not checked.
-- An HE-SIG-B without an accepted HE-SIG-A relocks ``gdf_fsm`` with the last stored bandwidth in the control model and with 0 in the RTL, because the notes leave it open, so the stimulus never sends it.
+- For an HE-SIG-B without an accepted HE-SIG-A, ``gdf_fsm`` relocks with bandwidth 0 where the control model takes the last stored one, because the notes leave it open, so the stimulus never sends it.
 - IGNORE reached by a watchdog of a phase that started from IGNORE drops the end stored by the earlier reception in the control model and keeps it in the RTL, so the state machine test holds ``evt_sat`` and ``evt_rise`` steady in IGNORE while an end is stored.
 
 Synthesis and layout
