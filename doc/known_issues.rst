@@ -54,7 +54,7 @@ Lock and gain
 - Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated on 8dc4ec3. Every run repeated there met both targets.
 - The 1,000-packet detection run (``make top-detect-full``) is from RTL commit 5c40962 and was not repeated. Its CI shards (``top-detect``, ``top-detect-mask1``) pass on the release.
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
-- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), as ``top-lock-settle-strong-160`` shows at ``SETTLE`` 640. Giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE.
+- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-strong-160`` showed it at ``SETTLE`` 640 on earlier RTL, but on RTL commit 8b4ce31 that case is detected and counted LOCK_LATE, so no current test shows it.
 - The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
 - With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock --peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm). No larger run was made.
 - With CFO the L-STF leaks into the 256-sample DC acquisition, so at -236 kHz the residual at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0. The post-lock RMS is unchanged (ADC notes, Limits of the acquisition).

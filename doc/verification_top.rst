@@ -458,7 +458,10 @@ Results
 
 The acceptance figures are in the README, each with its make target. The
 runs below add what the README does not give, with the scoreboard on unless
-stated.
+stated. The CCA, random, IGNORE capture, lock-settle, loss, outside and
+reset-point lines were run again on the RTL of commit 8b4ce31 (``python3
+dv/scripts/run_tests.py --jobs 2``, 17 passed and the three known failures as
+listed, 626 CPU seconds) with the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -480,7 +483,7 @@ stated.
    * - ``top-ignore-capture``
      - pass, the -10 dBm PPDU locked at 3.95 us. On a copy whose deadline timer was loaded only from LISTEN (a deliberate test bug, scoreboard off) it failed, as did ``top-dir-rifs``
    * - ``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``
-     - at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us). At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one
+     - at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us, the strong one at 5.99 us). At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one
    * - ``top-loss-gain-step``
      - pass, 0 divergences. With the power unit of main commit 7f716c0 put back on a copy (a deliberate test bug) the 160 MHz -57 dBm case counted LOSS 16 times and did not lock
    * - ``top-outside-20``, ``-40``, ``-80``, ``top-reset-points``
