@@ -461,7 +461,8 @@ runs below add what the README does not give, with the scoreboard on unless
 stated. The CCA, random, IGNORE capture, lock-settle, loss, outside and
 reset-point lines were run again on the RTL of commit 8b4ce31 (``python3
 dv/scripts/run_tests.py --jobs 2``, 17 passed and the three known failures as
-listed, 626 CPU seconds) with the same figures.
+listed, 626 CPU seconds) with the same figures. The runs on deliberate test
+bugs were not repeated.
 
 .. list-table::
    :header-rows: 1
