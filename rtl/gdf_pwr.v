@@ -448,21 +448,25 @@ module gdf_pwr #(
   reg [95:0] pwr_sub_dbm_q;
   reg pwr_short_full_q;
 
-  reg [4:0] pwr_clear_age;  // cycles since the last clear, saturating
+  reg [4:0] pwr_restart_age;  // cycles since the last clear or settle end, saturating
 
   // An update committed up to PWR_COMMIT_LAT cycles after a clear had its meas_valid before the
-  // clear, so it is stored and reported as not full.
-  wire pwr_clear_recent = clear || (pwr_clear_age < PWR_COMMIT_LAT[4:0]);
+  // clear, so it is stored and reported as not full. A settle end restarts the windows of its
+  // chain in the same way, and is treated alike, because with a settle count shorter than the
+  // pipeline the window in flight was measured at the gain before the write.
+  wire pwr_settle_restart = |(settle_end & pwr_active[NUM_CHAINS-1:0]);
+  wire pwr_restart = clear || pwr_settle_restart;
+  wire pwr_restart_recent = pwr_restart || (pwr_restart_age < PWR_COMMIT_LAT[4:0]);
   wire [3:0] pwr_chain_full = pwr_meas_full_stage & pwr_sco_side[11:8];
-  assign pwr_update_full = ((pwr_chain_full & pwr_active) == pwr_active) && !pwr_clear_recent;
+  assign pwr_update_full = ((pwr_chain_full & pwr_active) == pwr_active) && !pwr_restart_recent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwr_clear_age <= 5'h1F;
-    end else if (clear) begin
-      pwr_clear_age <= 5'd0;
-    end else if (pwr_clear_age != 5'h1F) begin
-      pwr_clear_age <= pwr_clear_age + 5'd1;
+      pwr_restart_age <= 5'h1F;
+    end else if (pwr_restart) begin
+      pwr_restart_age <= 5'd0;
+    end else if (pwr_restart_age != 5'h1F) begin
+      pwr_restart_age <= pwr_restart_age + 5'd1;
     end
   end
 
@@ -496,7 +500,7 @@ module gdf_pwr #(
         end
         pwr_short_fill_q <= pwr_fill_stage;
         pwr_short_full_q <= pwr_update_full;
-      end else if (clear) begin
+      end else if (pwr_restart) begin
         pwr_short_full_q <= 1'b0;
       end
     end

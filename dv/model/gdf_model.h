@@ -397,6 +397,7 @@ class PwrModel {
   void reset();
   void step(const PwrIn &in);
   std::deque<PwrShort> short_out;
+  bool settle_restart = false;  // settle end of an active chain in the last step
   std::deque<PwrLong> long_out;
   std::deque<PwrHist> hist_out;
 

@@ -193,8 +193,14 @@ void PwrModel::step(const PwrIn &in) {
   if (in.clear) {
     p20_hist_.clear();
     updates_since_clear_ = 0;
+  }
 
-    // clear drops short_full at once for updates still on their way to short_valid
+  // A clear or the settle end of an active chain drops short_full at once for updates still on
+  // their way to short_valid, and the held flag with them.
+  settle_restart = false;
+  for (int n = 0; n < num_chains_; ++n)
+    if (in.settle_end[n] && active(n)) settle_restart = true;
+  if (in.clear || settle_restart) {
     for (auto &ps : pending_short_) ps.so.short_full = false;
     for (auto &so : short_out)
       if (so.update_cycle + 27 > c) so.short_full = false;

@@ -73,6 +73,7 @@ void TopModel::reset() {
   short_.p20_old_dbm = 2047;
   short_.short_full = false;
   short_.short_fill = 0;
+  short_drop_ = false;
   long_ = PwrLong();
   for (int k = 0; k < kLegs; ++k) long_.ed_dbm[k] = -2048;
   long_.s40_dbm = long_.s80_dbm = -2048;
@@ -260,6 +261,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
     }
     pwr_.short_out.pop_front();
   }
+  if (short_drop_) short_.short_full = false;
   bool hist_done = false;
   if (hist_pending_ && hist_due_ == c) {
     hist_done = true;
@@ -377,6 +379,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   pwr_in.hist_ts = gcl_out.hist_ts;
   const size_t hist_before = pwr_.hist_out.size();
   pwr_.step(pwr_in);
+  short_drop_ = pwr_in.clear || pwr_.settle_restart;
 
   // A long restart abandons the history read, and a new request replaces the one in progress.
   const bool enable_before = prev_enable_;

@@ -123,6 +123,7 @@ class TopModel {
 
   // power levels, held between their valid pulses
   PwrShort short_{};
+  bool short_drop_ = false;  // short_full held low from the cycle after a clear or settle end
   PwrLong long_{};
   bool hist_pending_ = false;
   uint64_t hist_due_ = 0;

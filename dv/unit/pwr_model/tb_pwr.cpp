@@ -127,6 +127,8 @@ int main(int argc, char **argv) {
   const bool phase_mode = mode == "rhophase";  // rho steps without a settle at every offset from an update
   // settles longer than the ring, from INIT writes and acquisition steps, alone and one after the other
   const bool empty_mode = mode == "emptied";
+  // settles of 1 to 40 cycles, shorter and longer than the power pipeline, written often
+  const bool short_mode = mode == "shortsettle";
   const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : empty_mode ? 400000 : 300000;
   double leg_amp[kN][gdf::kLegs];
   double adc_amp[kN];
@@ -155,6 +157,11 @@ int main(int argc, char **argv) {
   uint64_t mism_win = 0;
   int64_t settle_left[kN] = {0, 0, 0, 0};
   bool end_pulse[kN] = {};
+  // A full short window reported after the settle end of an active chain holds only samples
+  // taken after it. One reported in the settle-end cycle was committed before it.
+  int64_t last_end[kN] = {-1, -1, -1, -1};
+  int64_t last_clear = -1;
+  uint64_t stale_full = 0, fresh_checked = 0;
   double gain_lin[kN];
   // sample gain follows rho, 0 dB at rho = 50, so the antenna power stays put
   for (int n = 0; n < kN; ++n) gain_lin[n] = std::pow(10.0, (static_cast<double>(in.rho[n]) - 50.0) / 20.0);
@@ -268,7 +275,7 @@ int main(int argc, char **argv) {
       uint64_t k = cyc / 1024;
       write = cyc > 2048 && cyc % 1024 == (gdf::kMeasLat % 16) + k % 32;
     } else {
-      write = (write_phase < 0 || phase16 == write_phase) && uni(rng) < 1.0 / 9600;
+      write = (write_phase < 0 || phase16 == write_phase) && uni(rng) < (short_mode ? 1.0 / 1500 : 1.0 / 9600);
     }
     in.gain_write = write;
     if (write) {
@@ -284,7 +291,7 @@ int main(int argc, char **argv) {
           gain_lin[n] = std::pow(10.0, (nr - 50.0) / 20.0);
           continue;
         }
-        const int64_t settle = empty_mode ? 700 + static_cast<int64_t>(rng() % 500) : 64;
+        const int64_t settle = empty_mode ? 700 + static_cast<int64_t>(rng() % 500) : short_mode ? 1 + static_cast<int64_t>(rng() % 40) : 64;
         settle_left[n] = settle;
         if (empty_mode) gain_sched[n].clear();  // a write in a settle replaces the gain still to come
         gain_sched[n].push_back({cyc + static_cast<uint64_t>(settle), g});
@@ -293,7 +300,9 @@ int main(int argc, char **argv) {
     for (int n = 0; n < kN; ++n) {
       in.settling[n] = settle_left[n] > 0;
       in.settle_end[n] = end_pulse[n];
+      if (end_pulse[n]) last_end[n] = static_cast<int64_t>(cyc);
     }
+    if (in.clear) last_clear = static_cast<int64_t>(cyc);
 
     // ADC SAMPLES (port cycle = ADC time + 2)
     for (int n = 0; n < kN; ++n) {
@@ -351,6 +360,20 @@ int main(int argc, char **argv) {
         std::printf("trace %" PRIu64 ":%s%s%s%s%s%s en %d\n", cyc, in.meas_valid ? " meas_valid" : "", in.clear ? " clear" : "",
                     in.hist_req ? " hist_req" : "", dut.short_valid ? " short_valid" : "", dut.long_valid ? " long_valid" : "",
                     dut.hist_done ? " hist_done" : "", in.enable);
+    }
+    if (dut.short_valid && dut.short_full) {
+      const int64_t span = 16 * static_cast<int64_t>(std::min(std::max(in.cfg.short_win & 63u, 4u), 32u));
+      for (int n = 0; n < kN; ++n)
+        if (((in.cfg.chain_mask >> n) & 1) && last_end[n] > last_clear && last_end[n] >= 0 &&
+            static_cast<int64_t>(cyc) > last_end[n]) {
+          ++fresh_checked;
+          if (static_cast<int64_t>(cyc) - last_end[n] < span) {
+            if (stale_full < 5)
+              std::printf("short_full at cycle %" PRIu64 ", %" PRId64 " cycles after the settle end of chain %d (window %" PRId64 " cycles)\n",
+                          cyc, static_cast<int64_t>(cyc) - last_end[n], n, span);
+            ++stale_full;
+          }
+        }
     }
     if (dut.short_valid) {
       if (model.short_out.empty()) {
@@ -628,6 +651,11 @@ int main(int argc, char **argv) {
                 " blocks, full windows emptied with a step inside %" PRIu64 " (targets >= 20 and >= 3)\n",
                 init_writes, step_writes, held_blocks, stepped_empty);
     pass = pass && held_blocks >= 20 && stepped_empty >= 3;
+  }
+  if (short_mode) {
+    std::printf("full short windows after a settle end: %" PRIu64 " checked, %" PRIu64 " within one window of it (target 0)\n",
+                fresh_checked, stale_full);
+    pass = pass && stale_full == 0 && fresh_checked > 100;
   }
   if (step_mode) {
     double swing = ed_max - ed_min;
