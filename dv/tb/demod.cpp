@@ -29,6 +29,8 @@ void Demod::forget_before(int64_t cycle) {
 bool StreamMonitor::drive_ready(int64_t now, std::mt19937_64 &rng) {
   for (auto &window : pressure.hold_low)
     if (now >= window.first && now < window.second) return false;
+  if (pressure.pattern_period > 0 && now >= pressure.pattern_from)
+    return (now + pressure.pattern_phase) % pressure.pattern_period < pressure.pattern_high;
   if (pressure.ready_probability >= 1.0) return true;
   return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < pressure.ready_probability;
 }

@@ -41,6 +41,9 @@ struct StreamReception {
 struct Backpressure {
   double ready_probability = 1.0;
   std::vector<std::pair<int64_t, int64_t>> hold_low;  // absolute cycle windows with tready low
+  // from cycle `pattern_from` on, tready high in `pattern_high` cycles of every `pattern_period`
+  int pattern_period = 0, pattern_high = 1, pattern_phase = 0;
+  int64_t pattern_from = 0;
 };
 
 // A reception whose number passed on a stream without a START beat.

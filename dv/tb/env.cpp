@@ -196,6 +196,7 @@ void Env::drive_adc() {
     adc.convert(c, x, i, q);
     bool ok = !((adc_force_invalid >> c) & 1) && (adc.drop_probability <= 0.0 ||
               std::uniform_real_distribution<double>(0.0, 1.0)(noise_rng) >= adc.drop_probability);
+    if (adc_override) adc_override(now_, c, i, q, ok);
     if (ok) valid |= 1 << c;
     if (!ok) adc.invalid[c]++;
     else if (Adc::is_clip(i, q)) adc.clips[c]++;
@@ -250,7 +251,7 @@ void Env::drive_apb() {
     dut->paddr = apb_current_->addr & 0xfff;
     dut->pwdata = apb_current_->write ? apb_current_->data : 0;
     dut->pstrb = apb_current_->write ? apb_current_->strb : 0;
-    dut->pprot = 0;
+    dut->pprot = random_prot ? (uint8_t)(prot_rng_() & 7) : 0;
   } else {
     dut->psel = 0;
     dut->penable = 0;

@@ -97,6 +97,7 @@ class Env {
   bool configure(const std::function<void()> &writes, int64_t limit = 200000);
   bool polling = true;
   bool verbose = false;
+  bool random_prot = false;  // drive a random pprot on every transfer, the block must ignore it
   ApbTransfer *issue(const ApbTransfer &transfer);
 
   // STATUS TRACE from the RX_STATUS poll
@@ -113,6 +114,8 @@ class Env {
   void stop_waves(int64_t cycle);
   bool noise = true;
   uint8_t adc_force_invalid = 0;  // chains held at adc_valid low
+  // last word on the ADC pins of a chain, after the converter and the forced invalids
+  std::function<void(int64_t now, int chain, int &i, int &q, bool &valid)> adc_override;
   int active_chains = 4;
   OperatingChannel channel;
 
@@ -173,6 +176,7 @@ class Env {
   bool prev_ofdm_en_ = false, prev_dsss_en_ = false;
   double start_time_;
   std::vector<int64_t> polled_;
+  std::mt19937_64 prot_rng_{0x9e37};
 };
 
 int64_t us(double micro);
