@@ -1008,7 +1008,73 @@ std::string test_port_fields(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+
+// COMMIT WHILE BUSY: the swap waits for LISTEN or IGNORE with every tlast in its FIFO
+std::string test_port_commit_busy(Env &env, Args &) {
+  struct Case {
+    const char *what;
+    int state;
+    double dbm;
+    bool sig_fail;
+  } cases[] = {
+      {"COARSE", ST_COARSE, 5, false},
+      {"FINE", ST_FINE, -70, false},
+      {"OFDM_SIG", ST_OFDM_SIG, -70, false},
+      {"IGNORE", ST_IGNORE, -70, true},
+  };
+  bring_up(env);
+  int value = -330;
+  for (const Case &c : cases) {
+    wait_quiet(env, us(6), us(400));
+    const uint32_t swaps = env.counter(CNT_SWAP);
+    const uint32_t old_detect = env.read(reg("DETECT").addr + 0x200);
+    const uint32_t detect = field_insert("DETECT", "DET_THRESH", reg("DETECT").reset_value(), (uint32_t)value);
+    value += 2;
+    env.write("DETECT", detect);
+    auto ppdu = legacy(env, c.dbm, env.now() + us(2), c.sig_fail ? 30 : 6, false);
+    if (c.sig_fail) ppdu->reports[0].ok = false;
+    env.transmit(ppdu);
+    if (!wait_state(env, [&](int st) { return st == c.state; }, us(80))) {
+      env.check.error("%s: state not reached", c.what);
+      continue;
+    }
+    const int64_t before = model_swap_cycle(env);
+    env.commit();
+    const int64_t commit_cycle = env.now() - 1;
+    if (env.read(reg("DETECT").addr + 0x200) != old_detect) env.check.error("%s: active DETECT changed at the commit", c.what);
+    const uint32_t status = env.read("STATUS");
+    if (!(status & 1u) && model_swap_cycle(env) == before) env.check.error("%s: commit not pending, STATUS 0x%x", c.what, status);
+    env.run_until([&] { return model_swap_cycle(env) != before; }, us(400));
+    const int64_t swap = model_swap_cycle(env);
+    if (swap == before) {
+      env.check.error("%s: no swap after the commit", c.what);
+      continue;
+    }
+    // the trace holds every change of RX_STATUS seen by the back-to-back poll
+    const int state = env.state_at(swap);
+    if (state != ST_LISTEN && state != ST_IGNORE)
+      env.check.error("%s: swap at cycle %lld in state %s", c.what, (long long)swap, state_name(state));
+    for (auto &stream : env.demod.streams) {
+      if (stream.open()) {
+        env.check.error("%s: %s reception open at the swap", c.what, stream.name.c_str());
+        continue;
+      }
+      if (!stream.receptions.empty() && stream.receptions.back().last_ts > commit_cycle - us(60) &&
+          swap + 1 < stream.receptions.back().last_ts + LATENCY - 1)
+        env.check.error("%s: swap at %lld before the %s tlast (TS %lld) entered its FIFO", c.what, (long long)swap,
+                        stream.name.c_str(), (long long)stream.receptions.back().last_ts);
+    }
+    env.run_until([&] { return env.now() > ppdu->end + us(10); }, us(400));
+    if (env.read(reg("DETECT").addr + 0x200) != detect) env.check.error("%s: active DETECT not swapped", c.what);
+    if (env.counter(CNT_SWAP) != swaps + 1) env.check.error("%s: %u swaps for one commit", c.what, env.counter(CNT_SWAP) - swaps);
+    note("%s: commit at %lld, swap at %lld in %s, PPDU end %lld", c.what, (long long)commit_cycle, (long long)swap,
+         state_name(state), (long long)ppdu->end);
+  }
+  return fail_if_errors(env);
+}
+
 TestRegistrar apb("port-apb", 3000000, test_port_apb);
+TestRegistrar commit_busy("port-commit-busy", 4000000, test_port_commit_busy);
 TestRegistrar rfic("port-rfic", 4000000, test_port_rfic);
 TestRegistrar cca("port-cca", 6000000, test_port_cca);
 TestRegistrar adc("port-adc", 4000000, test_port_adc);
