@@ -271,16 +271,18 @@ std::string test_port_meet(Env &env, Args &) {
   const int64_t offset = swap - probe.enable_access;
   note("swap %lld cycles after the ENABLE write", (long long)offset);
 
-  enum Kind { PROGRAM_WRITE, COMMIT_WRITE, INVALID_MODE };
-  const char *const kind_name[3] = {"DETECT write", "COMMIT", "invalid MODE write"};
+  enum Kind { PROGRAM_WRITE, COMMIT_WRITE, INVALID_MODE, SWAPPED_CLEAR, COUNTER_CLEAR };
+  const char *const kind_name[5] = {"DETECT write", "COMMIT", "invalid MODE write", "SWAPPED W1C", "CNT_CLEAR"};
   int cases = 0;
-  for (int kind = 0; kind < 3; kind++) {
+  for (int kind = 0; kind < 5; kind++) {
     for (int delta = -2; delta <= 1; delta++) {
       SwapRun run = start_swap(env, first);
       const int64_t at = run.enable_access + offset + delta;
       if (kind == PROGRAM_WRITE) transfer_at(env, at, detect_addr, true, second);
       else if (kind == COMMIT_WRITE) transfer_at(env, at, 0x008, true, 0x3);
-      else transfer_at(env, at, mode_addr, true, field_insert("MODE", "CHAIN_MASK", mode_reset, 0));
+      else if (kind == INVALID_MODE) transfer_at(env, at, mode_addr, true, field_insert("MODE", "CHAIN_MASK", mode_reset, 0));
+      else if (kind == SWAPPED_CLEAR) transfer_at(env, at, 0x00C, true, 0x4);
+      else transfer_at(env, at, 0x008, true, 0x5);
       env.run(8);
       const int64_t s = model_swap_cycle(env);
       char label[96];
@@ -317,6 +319,15 @@ std::string test_port_meet(Env &env, Args &) {
         if (swaps != (pending_again ? 2u : 1u))
           env.check.error("%s: %u swaps, expected %u", label, swaps, pending_again ? 2u : 1u);
         if (env.read("STATUS") & 1u) env.check.error("%s: a request still pending", label);
+      } else if (kind == SWAPPED_CLEAR) {
+        // a clear in the cycle the bit is set leaves it set
+        bool want = rel <= 0;
+        if (((status >> 2) & 1) != want) env.check.error("%s: STATUS.SWAPPED %u, expected %d", label, (status >> 2) & 1, want);
+      } else if (kind == COUNTER_CLEAR) {
+        // the clear drops the increment of its own cycle
+        uint32_t swaps = env.counter(CNT_SWAP);
+        if (swaps != (rel < 0 ? 1u : 0u)) env.check.error("%s: SWAP counter %u", label, swaps);
+        if (active_detect != first) env.check.error("%s: active DETECT 0x%08x", label, active_detect);
       } else {
         // a MODE write in the swap cycle never withdraws, one before it does
         uint32_t refusals = env.counter(CNT_REFUSED), swaps = env.counter(CNT_SWAP);
@@ -635,6 +646,7 @@ std::string test_port_rfic(Env &env, Args &args) {
   const RficCase all[] = {
       {"settle 0, +5 dBm", 0xb, 0, {30, 15, 0, 0}, {3, 2, 1, 0}, 1, 5, -1, -1},
       {"settle 1023, -40 dBm", 0xf, 1023, {30, 15, 0, 0}, {3, 2, 1, 0}, 1, -40, -1, -1},
+      {"settle 1023, +5 dBm", 0x9, 1023, {30, 15, 0, 0}, {3, 2, 1, 0}, 1, 5, -1, -1},
       {"LNA only, index only, neither", 0x5, 64, {40, 40, 10, 10}, {3, 1, 1, 1}, 1, 5, -1, -1},
       {"fine index at the top", 0xe, 64, {30, 15, 0, 0}, {3, 2, 1, 0}, 2047, -70, 127, 3},
       {"fine index at 0", 0x7, 64, {30, 15, 0, 0}, {3, 2, 1, 0}, -2048, -70, 0, 0},
