@@ -960,26 +960,30 @@ std::string test_port_adc(Env &env, Args &) {
 }
 
 // CONFIGURATION FIELDS AT THE ENDS OF THEIR RANGES
+uint32_t extreme_value(const Field &field, bool high) {
+  static const std::set<std::string> signed_fields = {"CAL", "DET_THRESH", "RISE_THRESH", "LOSS_THRESH", "NBR_MARGIN",
+                                                      "TA", "TD", "ED_THRESH", "S20_THRESH", "S40_THRESH",
+                                                      "S80_THRESH", "OBSS_THRESH"};
+  static const std::map<std::string, std::pair<int, int>> ranges = {
+      {"CLIP_WIN", {1, 255}}, {"SHORT_WIN", {4, 32}}, {"LONG_WIN", {8, 63}}};
+  const uint32_t ones = field.width == 32 ? 0xffffffffu : (1u << field.width) - 1;
+  uint32_t value = high ? ones : 0;
+  if (signed_fields.count(field.name)) value = high ? ones >> 1 : (ones >> 1) + 1;
+  auto range = ranges.find(field.name);
+  if (range != ranges.end()) value = (uint32_t)(high ? range->second.second : range->second.first);
+  return value;
+}
+
 // Fields with a range in the map take its ends, signed dB fields their most
 // negative or most positive code, and every other field all zeros or all ones.
 std::string test_port_fields(Env &env, Args &args) {
   const bool high = args.number("high", 0) != 0;
-  const std::set<std::string> signed_fields = {"CAL", "DET_THRESH", "RISE_THRESH", "LOSS_THRESH", "NBR_MARGIN",
-                                               "TA", "TD", "ED_THRESH", "S20_THRESH", "S40_THRESH",
-                                               "S80_THRESH", "OBSS_THRESH"};
-  const std::map<std::string, std::pair<int, int>> ranges = {{"CLIP_WIN", {1, 255}}, {"SHORT_WIN", {4, 32}}, {"LONG_WIN", {8, 63}}};
   std::map<std::string, uint32_t> words;
   for (const Register &entry : register_map()) {
     if (!entry.shadowed) continue;
     uint32_t word = 0;
-    for (const Field &field : entry.fields) {
-      if (field.access != Access::RW) continue;
-      uint32_t ones = field.width == 32 ? 0xffffffffu : (1u << field.width) - 1, value = high ? ones : 0;
-      if (signed_fields.count(field.name)) value = high ? ones >> 1 : (ones >> 1) + 1;
-      auto range = ranges.find(field.name);
-      if (range != ranges.end()) value = (uint32_t)(high ? range->second.second : range->second.first);
-      word |= (value << field.lsb) & field.mask();
-    }
+    for (const Field &field : entry.fields)
+      if (field.access == Access::RW) word |= (extreme_value(field, high) << field.lsb) & field.mask();
     words[entry.name] = word;
   }
   // MODE stays valid: one chain at 20 MHz in 2.4 GHz, or every chain at 160 MHz primary 7
@@ -1085,7 +1089,63 @@ std::string test_port_commit_busy(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+
+// One field at a time at an end of its range, the others at reset, with a packet
+// at the defaults' working level. The reference model judges every port.
+std::string test_port_field_each(Env &env, Args &args) {
+  const int count = (int)args.number("count", 10);
+  struct Choice {
+    const Register *entry;
+    const Field *field;
+  };
+  std::vector<Choice> choices;
+  for (const Register &entry : register_map()) {
+    if (!entry.shadowed || entry.name == "MODE") continue;
+    for (const Field &field : entry.fields)
+      if (field.access == Access::RW) choices.push_back({&entry, &field});
+  }
+  std::shuffle(choices.begin(), choices.end(), env.gen.rng());
+  bring_up(env);
+  int locked = 0, swapped = 0;
+  std::string tried;
+  for (int i = 0; i < count && i < (int)choices.size(); i++) {
+    const Choice &choice = choices[(size_t)i];
+    const bool high = (env.gen.rng()() & 1) != 0;
+    const uint32_t value = extreme_value(*choice.field, high);
+    const uint32_t word = (choice.entry->reset_value() & ~choice.field->mask()) | ((value << choice.field->lsb) & choice.field->mask());
+    char label[96];
+    std::snprintf(label, sizeof label, "%s.%s = 0x%x", choice.entry->name.c_str(), choice.field->name.c_str(), value);
+    tried += std::string(" ") + label;
+
+    // the swap, and back to the reset word after the packet
+    for (int pass = 0; pass < 2; pass++) {
+      env.write("STATUS", 0x6);
+      env.write(choice.entry->name, pass == 0 ? word : choice.entry->reset_value());
+      env.commit();
+      const int64_t before = model_swap_cycle(env);
+      bool done = env.run_until([&] { return model_swap_cycle(env) != before; }, us(600));
+      if (!done) {
+        // a field can hold the machine away from LISTEN and IGNORE for longer, so start over from reset
+        note("%s: no swap within 600 us (state %s), restarting from reset", label, state_name(env.state()));
+        bring_up(env);
+        break;
+      }
+      swapped += pass == 0;
+      if (pass == 1) break;
+      env.run(us(4));
+      if (env.read(choice.entry->addr + 0x200) != word) env.check.error("%s: active copy not swapped", label);
+      PacketResult result = receive(env, legacy(env, -65, env.now() + us(4), 3), us(30));
+      locked += result.rx != nullptr;
+    }
+  }
+  note("fields tried:%s", tried.c_str());
+  note("%d of %d swapped, %d packets locked", swapped, count, locked);
+  if (swapped == 0) env.check.error("no field swapped in");
+  return fail_if_errors(env);
+}
+
 TestRegistrar apb("port-apb", 3000000, test_port_apb);
+TestRegistrar field_each("port-field-each", 8000000, test_port_field_each);
 TestRegistrar commit_busy("port-commit-busy", 4000000, test_port_commit_busy);
 TestRegistrar rfic("port-rfic", 4000000, test_port_rfic);
 TestRegistrar cca("port-cca", 6000000, test_port_cca);
