@@ -1144,7 +1144,79 @@ std::string test_port_field_each(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+
+// COMMIT PENDING ACROSS ENABLE LOW at the end of RX_HOLD, with FLUSH 0 so that
+// LISTEN comes back on a quiet medium long before the abort tlast has entered
+// the FIFOs. In the second round every FIFO is full when that beat arrives, so
+// the tlast moves to the first beat accepted after ENABLE is set again.
+std::string test_port_enable_commit(Env &env, Args &) {
+  bring_up(env);
+  env.configure([&] { env.write("FLUSH", 0); });
+  int value = -332;
+  for (int round = 0; round < 2; round++) {
+    wait_quiet(env, us(6), us(400));
+    const uint32_t detect = field_insert("DETECT", "DET_THRESH", reg("DETECT").reset_value(), (uint32_t)value);
+    value += 4;
+    const uint32_t swaps = env.counter(CNT_SWAP);
+    auto ppdu = legacy(env, -70, env.now() + us(2), 30, false);
+    env.transmit(ppdu);
+    if (!wait_state(env, [](int st) { return st == ST_RX_HOLD; }, us(80))) return fail_if_errors(env, "RX_HOLD not reached");
+    env.write("DETECT", detect);
+    env.commit();
+    env.run(ppdu->end - 200 - env.now());
+    const int64_t before = model_swap_cycle(env);
+    env.enable(false);
+    const int64_t d = env.now();
+    if (round == 1)
+      for (auto &stream : env.demod.streams) stream.pressure.hold_low = {{d + LATENCY - us(2), d + LATENCY + us(3)}};
+    env.run(100);
+    env.enable(true);
+    const int64_t e = env.now();
+    int swap_state = -1;
+    env.run_until([&] {
+      // the model's state in the swap cycle, which can be a single IGNORE cycle the poll does not see
+      if (env.scoreboard && env.scoreboard->ready()) swap_state = (int)env.scoreboard->model().state();
+      return model_swap_cycle(env) != before;
+    }, us(60));
+    const int64_t swap = model_swap_cycle(env);
+    env.run(us(6));
+    clear_pressure(env);
+    env.reconcile();
+    const char *what = round == 0 ? "ENABLE low in RX_HOLD" : "ENABLE low in RX_HOLD, FIFOs full at the tlast";
+    if (swap == before) {
+      env.check.error("%s: no swap", what);
+      continue;
+    }
+    if (env.mac.packets.empty() || env.mac.packets.back().reason != 5) env.check.error("%s: no rx_end DISABLE", what);
+    for (auto &stream : env.demod.streams) {
+      const StreamReception &rx = stream.receptions.back();
+      if (!rx.closed || !rx.abort || rx.last_ts < d - 1) {
+        env.check.error("%s: %s has no abort tlast at or after %lld", what, stream.name.c_str(), (long long)d);
+        continue;
+      }
+      if (round == 1 && (!rx.last_gap || rx.last_ts < e))
+        env.check.error("%s: %s tlast at TS %lld, GAP %d, expected on the first beat accepted after the hold", what,
+                        stream.name.c_str(), (long long)rx.last_ts, rx.last_gap);
+      if (swap + 1 < rx.last_ts + LATENCY - 1)
+        env.check.error("%s: swap at %lld before the %s tlast (TS %lld) entered its FIFO", what, (long long)swap,
+                        stream.name.c_str(), (long long)rx.last_ts);
+    }
+    if (swap_state != ST_LISTEN && swap_state != ST_IGNORE) env.check.error("%s: model swapped in state %s", what, state_name(swap_state));
+    const int after = env.state_at(swap + 3);
+    if (after != ST_INIT && after != ST_SETTLE) env.check.error("%s: RX_STATUS shows %s after the swap", what, state_name(after));
+    if (swap < d + LATENCY - 1) env.check.error("%s: swap at %lld, ENABLE fell at %lld", what, (long long)swap, (long long)d);
+    env.run_until([&] { return env.now() > ppdu->end + us(10); }, us(400));
+    if (env.read(reg("DETECT").addr + 0x200) != detect) env.check.error("%s: active DETECT not swapped", what);
+    if (env.counter(CNT_SWAP) != swaps + 1) env.check.error("%s: %u swaps", what, env.counter(CNT_SWAP) - swaps);
+    note("%s: ENABLE low %lld to %lld, PPDU end %lld, swap at %lld in %s, p20 tlast TS %lld", what, (long long)d,
+         (long long)e, (long long)ppdu->end, (long long)swap, state_name(swap_state),
+         (long long)env.demod.streams[0].receptions.back().last_ts);
+  }
+  return fail_if_errors(env);
+}
+
 TestRegistrar apb("port-apb", 3000000, test_port_apb);
+TestRegistrar enable_commit("port-enable-commit", 4000000, test_port_enable_commit);
 TestRegistrar field_each("port-field-each", 8000000, test_port_field_each);
 TestRegistrar commit_busy("port-commit-busy", 4000000, test_port_commit_busy);
 TestRegistrar rfic("port-rfic", 4000000, test_port_rfic);
