@@ -650,6 +650,8 @@ std::string test_port_rfic(Env &env, Args &args) {
       {"LNA only, index only, neither", 0x5, 64, {40, 40, 10, 10}, {3, 1, 1, 1}, 1, 5, -1, -1},
       {"fine index at the top", 0xe, 64, {30, 15, 0, 0}, {3, 2, 1, 0}, 2047, -70, 127, 3},
       {"fine index at 0", 0x7, 64, {30, 15, 0, 0}, {3, 2, 1, 0}, -2048, -70, 0, 0},
+      {"fine write moves the LNA from 1 to 3", 0x3, 64, {60, 15, 0, 0}, {1, 2, 1, 0}, 2047, -70, 127, 3},
+      {"fine write per chain, multipath", 0xd, 64, {30, 15, 0, 0}, {3, 2, 1, 0}, 1, -60, -1, -1},
   };
   std::vector<RficCase> cases;
   for (const RficCase &c : all)
@@ -667,7 +669,14 @@ std::string test_port_rfic(Env &env, Args &args) {
     const size_t from = env.strobes.size();
     const int64_t begin = env.now();
     const uint32_t index_word = env.dut->rfic_gain_index, lna_word = env.dut->rfic_lna_state;
-    auto ppdu = legacy(env, c.dbm, env.now() + us(2), 3, false);
+    const bool per_chain = std::string(c.name).find("per chain") != std::string::npos;
+    auto ppdu = legacy(env, c.dbm, env.now() + us(2), 3, per_chain);
+    if (per_chain) {
+      // chains 2 and 3 6 dB above and 5 dB below the others, so each takes its own fine index
+      const float scale[4] = {1.0f, 1.0f, 2.0f, 0.5623f};
+      for (int n = 0; n < 4; n++)
+        for (auto &sample : ppdu->wave.chain[n]) sample *= scale[n];
+    }
     receive(env, ppdu, us(30));
     std::vector<StrobeGroup> groups = strobe_groups(env, from);
 
@@ -724,6 +733,14 @@ std::string test_port_rfic(Env &env, Args &args) {
       std::vector<std::pair<int, int>> wanted = {{c.step_index[1], c.step_lna[1]}, {c.step_index[2], c.step_lna[2]}};
       if (coarse_values.size() < 2 || std::vector<std::pair<int, int>>(coarse_values.begin(), coarse_values.begin() + 2) != wanted)
         env.check.error("%s: %zu coarse writes, the first two not steps 1 and 2", c.name, coarse_values.size());
+    }
+    if (per_chain) {
+      std::set<int> indexes;
+      for (const StrobeGroup &group : groups)
+        if (group.cycle < ppdu->end)
+          for (int n = 0; n < 4; n++)
+            if ((c.mask >> n) & 1 && group.index[n] >= 0) indexes.insert(group.index[n]);
+      if (indexes.size() < 3) env.check.error("%s: %zu distinct fine indexes, the chains differ by 5 and 6 dB", c.name, indexes.size());
     }
     if (c.expect_index >= 0 && !fine_hits)
       env.check.error("%s: no fine write of index %d LNA %d on every active chain", c.name, c.expect_index, c.expect_lna);
