@@ -248,9 +248,14 @@ is offered (``tvalid`` high) in cycle *ts* + L.
 **Receptions.** A reception starts when the state machine locks (the OFDM or
 DSSS enable rises) in cycle *t0*. Its lock time is *t0* and its number is the
 previous number plus one, modulo 16. The reception is closed at a close time
-*t1* in ADC time: the reported PPDU end for a normal end, or the cycle of the
-decision for an abnormal one. On every stream (merged tags below give the
-order when one beat stands for more than one lock or close):
+*t1* in ADC time. *t1* is the reported PPDU end for a normal end, or the cycle
+of the decision for an abnormal one, but never earlier than *t0* + 1 and never
+more than L - 4 cycles (1212) before the cycle of the decision that closes the
+reception. The second bound moves the close of a short packet whose report
+came late, because a close reaches the streams in the cycle after its decision
+and is placed no more than L - 2 cycles back from the cycle after that. On
+every stream (merged tags below give the order when one beat stands for more
+than one lock or close):
 
 - ``START`` is set on the first beat with ``TS`` >= *t0*.
 - ``tlast`` is set on the first beat with ``TS`` >= *t1*, and ``ABORT`` with it
@@ -332,11 +337,11 @@ port             dir width description
 ``fb_field_end`` in  24    ADC timestamp of the first sample after the reported field
 ================ === ===== ==========================================================================
 
-A report is accepted only while a reception is open on the streams (from its
-lock to its close) and only if ``fb_rx_num`` equals that reception's number.
-Any other report is dropped and counts in ``STALE``. Times are ADC timestamps
-read from ``tuser`` and stay exact when beats are dropped. Each kind
-carries these fields:
+A report is accepted only from the lock cycle *t0* of a reception up to the
+cycle before the decision that closes it (see the cases below), and only if
+``fb_rx_num`` equals that reception's number. Any other report is dropped and
+counts in ``STALE``. Times are ADC timestamps read from ``tuser`` and stay
+exact when beats are dropped. Each kind carries these fields:
 
 =================== ====================================================================
 kind                fields used
@@ -382,13 +387,17 @@ reception in one cycle:
 ============== =========================================== ========================================================
 report meets   cycle                                       outcome
 ============== =========================================== ========================================================
-abnormal close the cycle of an exit caused by ``ENABLE`` = the exit takes precedence, and the report is dropped and
-               0, loss, a timeout or a watchdog            counted in ``STALE``
-normal end     the cycle in which the timestamp counter    the normal end takes precedence, and the report is
-               reaches the reported PPDU end               dropped and counted in ``STALE``
-lock           the lock cycle *t0*, with the number of the the report is either accepted for the new reception or
-               new reception in ``fb_rx_num``              dropped and counted in ``STALE``. Which of the two
-                                                           happens is free
+abnormal close the decision cycle of an exit caused by     the exit takes precedence, and the report is dropped and
+               ``ENABLE`` = 0, loss, a timeout or a        counted in ``STALE``
+               watchdog (the cycle before its ``rx_end``,
+               when the MAC saw ``rx_start``)
+normal end     the decision cycle of the normal end, the   the normal end takes precedence, and a report in that
+               cycle before the timestamp counter reaches  cycle or later is dropped and counted in ``STALE``. A
+               the reported PPDU end (and before           report one cycle earlier (two cycles before ``rx_end``)
+               ``rx_end``)                                 is accepted
+lock           the lock cycle *t0*, with the number of the the report is accepted for the new reception (an
+               new reception in ``fb_rx_num``              accepted L-SIG gives ``rx_start`` in *t0* + 1). A report
+                                                           in *t0* - 1 is dropped and counted in ``STALE``
 ============== =========================================== ========================================================
 
 MAC outputs
