@@ -313,11 +313,13 @@ the next accepted beat by the rule of merged tags, so a ``tlast`` or ``START``
 that falls on a dropped beat moves to the next accepted beat. ``RELOCK`` of a
 dropped beat is ORed into it.
 
-**ENABLE = 0.** When ``CTRL.ENABLE`` falls in cycle *d*, an open reception is
-closed with close time *d* (abort). Beats up to and including the first beat
-with ``TS`` >= *d* are still delivered, so the closing ``tlast`` beat reaches
-the demodulator. No beat with a later ``TS`` enters a FIFO until ``ENABLE`` is
-set again. When ``ENABLE`` rises in cycle *e*, beats resume from ``TS`` >= *e*.
+**ENABLE = 0.** ``CTRL.ENABLE`` falls or rises in the cycle after the access
+phase of the APB write that changes it, which is the first cycle in which CTRL
+reads the new value. When it falls in cycle *d*, an open reception is closed
+with close time *d* (abort). Beats up to and including the first beat with
+``TS`` >= *d* are still delivered, so the closing ``tlast`` beat reaches the
+demodulator. No beat with a later ``TS`` enters a FIFO until ``ENABLE`` is set
+again. When ``ENABLE`` rises in cycle *e*, beats resume from ``TS`` >= *e*.
 
 Demodulator feedback port
 -------------------------
@@ -616,21 +618,21 @@ the detector timing of the design a deferral cannot occur.
 APB4 register port
 ------------------
 
-=========== === ===== =====================================================================
+=========== === ===== ==================================================================
 port        dir width description
-=========== === ===== =====================================================================
+=========== === ===== ==================================================================
 ``psel``    in  1     APB4 select
 ``penable`` in  1     APB4 enable
 ``pwrite``  in  1     APB4 write
 ``paddr``   in  12    byte address, bits [1:0] ignored
 ``pwdata``  in  32    write data
-``prdata``  out 32    read data
+``prdata``  out 32    read data, 0 outside the access phase of a read
 ``pstrb``   in  4     write byte strobes, a byte whose strobe is 0 keeps its value
 ``pprot``   in  3     ignored
-``pready``  out 1     high in every access phase (no wait states) once out of reset, low in
-                      reset
+``pready``  out 1     high in every access phase once out of reset (no wait states), low
+                      outside the access phase and in reset
 ``pslverr`` out 1     high in the access phase of an access to an unmapped address
-=========== === ===== =====================================================================
+=========== === ===== ==================================================================
 
 A read of an unmapped address returns 0, and a write to one changes nothing.
 Writes to read-only registers are ignored without error. Fields not listed read
@@ -694,7 +696,8 @@ address    register       field          bits  access reset      description
 ========== ============== ============== ===== ====== ========== ============================================================
 0x000      ID             ID             31:0  RO     0x47444645 block identifier
 0x004      VERSION        VERSION        31:0  RO     0x00010000 register map version
-0x008      CTRL           ENABLE         0     RW     0          run the front end, not shadowed
+0x008      CTRL           ENABLE         0     RW     0          run the front end, not shadowed, in effect from the cycle
+                                                                 after the write (see Output streams, ENABLE = 0)
 \                         COMMIT         1     W1     0          request a configuration swap, reads as ``COMMIT_PENDING``
 \                         CNT_CLEAR      2     W1     0          clear every counter
 0x00C      STATUS         COMMIT_PENDING 0     RO     0          a swap request is pending
@@ -742,7 +745,7 @@ address    register    field       bits  reset        description
 0x104      ADC         DC_EN       0     1            DC-offset loop on
 \                      DC_ACQ      1     1            DC acquisition after every settle (with DC_EN)
 \                      DC_SHIFT    7:4   10           DC loop time constant 2^DC_SHIFT cycles
-\                      CLIP_WIN    15:8  32           clip window, cycles (1 to 255)
+\                      CLIP_WIN    15:8  32           clip window, cycles (1 to 255, 0 acts as 1)
 \                      SAT_THRESH  23:16 4            saturation when the clips in the window reach this count
 0x108      RFIC        SETTLE      9:0   64           gain settle count, cycles
 0x10C      LNA_GAIN    G0          7:0   0            LNA gain of state 0, whole dB
@@ -752,8 +755,10 @@ address    register    field       bits  reset        description
 0x110 + 4s STEP[s]     INDEX       6:0   30, 15, 0, 0 gain index of coarse step *s*, *s* = 0 to 3
 \                      LNA         9:8   3, 2, 1, 0   LNA state of coarse step *s*
 0x120 + 4n CAL[n]      CAL         11:0  104          antenna calibration of chain *n*, dB
-0x130      WINDOW      SHORT_WIN   5:0   16           short window in 20 Msps samples (4 to 32)
-\                      LONG_WIN    13:8  40           long window in 0.1 us blocks (8 to 63)
+0x130      WINDOW      SHORT_WIN   5:0   16           short window in 20 Msps samples (4 to 32, a smaller value acts
+                                                      as 4 and a larger one as 32)
+\                      LONG_WIN    13:8  40           long window in 0.1 us blocks (8 to 63, a value below 12 acts as
+                                                      12)
 0x134      DETECT      DET_THRESH  11:0  -340         absolute detect threshold, dBm
 \                      RISE_THRESH 27:16 24           relative rise threshold, dB
 \                      RISE_ONE    31:28 8            added to ``RISE_THRESH`` with one active chain, 0.25 dB
@@ -763,13 +768,13 @@ address    register    field       bits  reset        description
 0x13C      NEIGHBOR    NBR_MARGIN  11:0  64           neighbour guard margin, dB (see Neighbour guard)
 0x140      TARGET      TA          11:0  -60          ADC target, dBFS
 \                      TD          27:16 -60          digital target at the primary 20 leg, dBFS
-0x144      LOOP        N           5:0   16           consecutive samples within DEV to settle
-\                      DEV         15:8  6            deviation D, dB
+0x144      LOOP        N           5:0   16           consecutive samples within DEV to settle (1 to 63, 0 acts as 1)
+\                      DEV         15:8  6            deviation D, dB (unsigned)
 \                      LARGE       19:16 1            large step 2^-LARGE
 \                      SMALL       23:20 4            small step 2^-SMALL
-0x148      OFDM        WIN         5:0   16           delay-and-correlate window W, samples
-\                      PLATEAU     13:8  8            plateau length M, samples
-\                      PEAKS       19:16 1            template peaks K at 16-sample spacing
+0x148      OFDM        WIN         5:0   16           delay-and-correlate window W, samples (1 to 63, 0 acts as 1)
+\                      PLATEAU     13:8  8            plateau length M, samples (1 to 63, 0 acts as 1)
+\                      PEAKS       19:16 1            template peaks K at 16-sample spacing (1 to 15, 0 acts as 1)
 \                      THRESH      31:24 64           plateau threshold: abs(C)^2 >= THRESH/256 x P1 x P2
 0x14C      OFDM_X      XTHRESH     7:0   64           template peak threshold: abs(X)^2 >= XTHRESH/256 x E_t x P_16
 \                      THRESH_ONE  15:8  128          plateau threshold in place of ``OFDM.THRESH`` with one active
@@ -780,13 +785,13 @@ address    register    field       bits  reset        description
 0x158      TEMPLATE[2] TAP         31:0  0x7FFCA022   template taps 8 to 11
 0x15C      TEMPLATE[3] TAP         31:0  0xA0FC7F50   template taps 12 to 15
 0x160      DSSS        THRESH      7:0   48           peak bin over mean: peak >= THRESH/16 x mean
-\                      SYMS        11:8  4            consecutive symbols K
+\                      SYMS        11:8  4            consecutive symbols K (1 to 15, 0 acts as 1)
 0x164      WATCHDOG    WDOG        19:0  7680         watchdog between LISTEN and lock, cycles
 0x168      SIG_TIMEOUT SIG_TO      19:0  10240        SIG report timeout from lock, cycles
 0x16C      SFD_TIMEOUT SFD_TO      19:0  51200        DSSS SFD report timeout from lock, cycles
 0x170      HDR_TIMEOUT HDR_TO      19:0  20480        DSSS header report timeout from SFD, cycles
 0x174      IGNORE_MAX  IGN_MAX     23:0  1760000      longest stay in IGNORE, cycles
-0x178      RIFS        RANGE       11:0  40           RIFS power range, dB
+0x178      RIFS        RANGE       11:0  40           RIFS power range, dB (unsigned)
 \                      WAIT        27:16 640          RIFS gain hold, cycles
 0x17C      FLUSH       FLUSH       15:0  2560         detection off after a swap or enable, cycles
 0x180      DECODE      DECODE_MAX  15:0  1280         longest report latency after a field leaves the streams, cycles
@@ -823,9 +828,8 @@ address    register    field       bits  reset        description
 The reset coarse steps aim at -70, -40, -10 and +5 dBm: rho = 75, 45, 15 and
 0 dB with ``CAL`` = 26 dB and ``TA`` = -15 dBFS.
 
-Fields of GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES are used as written
-over the range given in the map, and a value outside that range acts as stated
-there. Three fields need a note:
+A field with a range in the map is used as written over that range, and a
+value outside it acts as stated there. Three fields need a note:
 
 - ``RISE_WAIT`` stops at 82 because the rise reference is 80 updates old and
   two more updates leave the power unit with windows of the old gain after a
