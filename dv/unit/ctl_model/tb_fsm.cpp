@@ -383,7 +383,7 @@ struct Env {
       p20 = tb::clamp12(lock_p20 - tb::rand_int(rifs_rng, 20, 160));
       // mostly after the rise reference, SHORT_WIN + 16 updates from the entry
       const int clean = 16 * (static_cast<int>(cfg.short_win) + 17);
-      rifs_rise_in = tb::chance(rifs_rng, 0.9) ? tb::rand_int(rifs_rng, clean - 200, clean + 700) : -1;
+      rifs_rise_in = tb::chance(rifs_rng, 0.9) ? tb::rand_int(rifs_rng, clean - 100, clean + 400) : -1;
       rifs_level = tb::clamp12(lock_p20 + tb::rand_int(rifs_rng, -60, 60));
     }
     in_rifs = o.state == kRifs;
