@@ -972,6 +972,20 @@ std::string test_port_adc(Env &env, Args &) {
   if (!result.rx_start || result.reason != 0) env.check.error("packet with invalid samples in its data not received normally");
   actions.clear();
   compare("packet", clips, invalid, env_clips, env_invalid);
+
+  // a full-scale burst on chain 1 in RX_HOLD: relock is digital, so no strobe and a normal end
+  wait_quiet(env, us(6), us(300));
+  snapshot(clips, invalid, env_clips, env_invalid);
+  auto held = legacy(env, -65, env.now() + us(2), 12, false);
+  actions.push_back({held->start + us(40), held->start + us(40) + 40, 1, AdcAction::CLIP_BOTH});
+  strobes = env.strobes.size();
+  PacketResult hold = receive(env, held, us(10));
+  if (!hold.rx_start || hold.reason != 0) env.check.error("packet with a clip burst in RX_HOLD not received normally");
+  for (size_t i = strobes; i < env.strobes.size(); i++)
+    if (hold.rx && env.strobes[i].cycle >= hold.rx->t0 && env.strobes[i].cycle < held->end)
+      env.check.error("gain strobe at cycle %lld inside the reception", (long long)env.strobes[i].cycle);
+  actions.clear();
+  compare("clip burst in RX_HOLD", clips, invalid, env_clips, env_invalid);
   env.adc_override = nullptr;
   return fail_if_errors(env);
 }
