@@ -398,7 +398,10 @@ std::string test_port_meet(Env &env, Args &) {
 
 
 // STREAMS
-int64_t first_at_or_after(int64_t t, int spacing) { return (t + spacing - 1) / spacing * spacing; }
+// absolute ADC time of the first beat at or after `t`, TS being a multiple of the spacing
+int64_t first_at_or_after(const Env &env, int64_t t, int spacing) {
+  return env.ts0() + (t - env.ts0() + spacing - 1) / spacing * spacing;
+}
 
 // beats missing from the TS sequence of the kept history after index `from`
 uint64_t missing_beats(const StreamMonitor &stream, size_t from, size_t to) {
@@ -547,7 +550,7 @@ std::string test_port_streams(Env &env, Args &) {
         }
       }
       // d and e are the first cycles with ENABLE low and high again; one cycle either way is left to the model
-      const int64_t want_last = first_at_or_after(d, stream.spacing), want_first = first_at_or_after(e, stream.spacing);
+      const int64_t want_last = first_at_or_after(env, d, stream.spacing), want_first = first_at_or_after(env, e, stream.spacing);
       if (last_before < 0) {
         if (want_first - want_last > stream.spacing)
           env.check.error("%s: ENABLE low %lld cycles without a TS jump", stream.name.c_str(), (long long)(e - d));
@@ -579,6 +582,29 @@ std::string test_port_streams(Env &env, Args &) {
   if (env.mac.packets.empty() || env.mac.packets.back().reason != 5)
     env.check.error("ENABLE low in RX_HOLD: rx_end reason %d", env.mac.packets.empty() ? -1 : env.mac.packets.back().reason);
   env.reconcile();
+
+  // RELOCK ON A DROPPED BEAT: every stream but p20 held low around the first LTF beat
+  wait_quiet(env, us(4), us(400));
+  PpduSpec vht_spec;
+  vht_spec.format = FMT_VHT;
+  vht_spec.power_dbm = -68;
+  vht_spec.data_symbols = 4;
+  auto vht = std::make_shared<Ppdu>(env.gen.ofdm(vht_spec, env.channel, env.now() + us(2)));
+  const uint32_t late = env.counter(CNT_LATE_RELOCK);
+  for (int s = 1; s < 5; s++) streams[s].pressure.hold_low = {{vht->ltf2 + LATENCY - us(1), vht->ltf2 + LATENCY + us(1)}};
+  PacketResult relock = receive(env, vht, us(10));
+  clear_pressure(env);
+  if (!relock.rx_start || relock.reason != 0 || env.counter(CNT_LATE_RELOCK) != late)
+    env.check.error("VHT packet under the relock hold not received normally on time");
+  for (int s = 0; s < 5; s++) {
+    const StreamReception &rx = streams[s].receptions.back();
+    const int64_t want = first_at_or_after(env, vht->ltf2, streams[s].spacing);
+    if (s == 0 && rx.relock_ts != want)
+      env.check.error("p20: RELOCK at TS %lld, first LTF beat %lld", (long long)rx.relock_ts, (long long)want);
+    if (s > 0 && (rx.relock_ts <= want || rx.relock_ts > vht->ltf2 + us(1) + streams[s].spacing))
+      env.check.error("%s: RELOCK at TS %lld, the first LTF beat %lld was dropped and the hold ended at TS %lld",
+                      streams[s].name.c_str(), (long long)rx.relock_ts, (long long)want, (long long)(vht->ltf2 + us(1)));
+  }
 
   // SWAP OF THE CHAIN MASK with p20 toggling and w160 one beat in three
   wait_quiet(env, us(4), us(400));
