@@ -1272,7 +1272,76 @@ std::string test_port_enable_commit(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+
+// A REPORT MEETING THE EXIT ON ENABLE LOW
+// The L-SIG report of an open reception is placed from two cycles before to one
+// cycle after the first cycle with ENABLE at 0. The exit takes precedence in its
+// own cycle, and a report after it finds no reception open; either way it is
+// dropped and counted in STALE. An earlier report is accepted and the reception
+// ends with rx_end DISABLE.
+std::string test_port_fb_meet(Env &env, Args &) {
+  bring_up(env);
+  int cases = 0;
+  for (int k = -2; k <= 1; k++) {
+    wait_quiet(env, us(6), us(400));
+    auto ppdu = legacy(env, -70, env.now() + us(2), 12, false);
+    ppdu->reports.clear();  // the report is placed by hand
+    const size_t packets = env.mac.packets.size();
+    const uint32_t stale = env.counter(CNT_STALE);
+    env.transmit(ppdu);
+    if (!wait_state(env, [](int st) { return st == ST_OFDM_SIG; }, us(60))) {
+      env.check.error("report %+d: OFDM_SIG not reached", k);
+      continue;
+    }
+    env.run(us(6));
+    if (env.demod.streams[0].receptions.empty() || !env.demod.streams[0].open()) {
+      env.check.error("report %+d: no reception open on p20", k);
+      continue;
+    }
+    Report report;
+    report.rx_num = env.demod.streams[0].receptions.back().num;
+    report.kind = FB_LSIG;
+    report.ok = true;
+    report.format = FMT_LEGACY;
+    report.ppdu_end = ppdu->end;
+    report.field_end = ppdu->start + us(20);
+    // bus idle, then the ENABLE write and the report each in its own cycle
+    env.polling = false;
+    env.run(4);
+    const int64_t access = env.now() + 8;
+    const int64_t fall = access + 1;  // first cycle with ENABLE at 0
+    const int64_t report_cycle = fall + k;
+    env.on_cycle = [&](Env &e) {
+      if (e.now() == report_cycle - 1) e.demod.queue(report);  // driven from the next cycle
+    };
+    for (auto &stream : env.demod.streams) {
+      stream.allow_jump = true;
+      stream.jump_until = INT64_MAX;
+    }
+    transfer_at(env, access, 0x008, true, 0);
+    env.run(4);
+    env.on_cycle = nullptr;
+    env.polling = true;
+    if (env.last_fb_cycle != report_cycle)
+      env.check.error("report %+d: report driven in cycle %lld, placed for %lld", k, (long long)env.last_fb_cycle, (long long)report_cycle);
+    env.run(us(2));
+    env.enable(true);
+    env.run_until([&] { return env.now() > ppdu->end + us(10); }, us(400));
+    const bool accepted = k < 0;
+    const bool started = env.mac.packets.size() > packets;
+    if (started != accepted) env.check.error("report %+d from the ENABLE fall: rx_start %d, expected %d", k, started, accepted);
+    if (started && env.mac.packets[packets].reason != 5)
+      env.check.error("report %+d: rx_end reason %d, expected DISABLE", k, env.mac.packets[packets].reason);
+    const uint32_t counted = env.counter(CNT_STALE) - stale;
+    if (counted != (accepted ? 0u : 1u)) env.check.error("report %+d: STALE counted %u", k, counted);
+    cases++;
+  }
+  note("%d report placements around the ENABLE fall", cases);
+  return fail_if_errors(env);
+}
+
 TestRegistrar apb("port-apb", 3000000, test_port_apb);
+TestRegistrar fb_meet("port-fb-meet", 4000000, test_port_fb_meet);
 TestRegistrar enable_commit("port-enable-commit", 4000000, test_port_enable_commit);
 TestRegistrar field_each("port-field-each", 8000000, test_port_field_each);
 TestRegistrar commit_busy("port-commit-busy", 4000000, test_port_commit_busy);
