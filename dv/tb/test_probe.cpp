@@ -261,12 +261,12 @@ std::string test_fb_exit_order(Env &env, Args &) {
 }
 
 // REPORT MEETING THE RECEPTION'S OWN EVENTS
-// Normal end: a VHT PPDU cut at E, whose L-SIG reports the end E. A VHT-SIG-A report in the cycle the
-// timestamp reaches E loses to the normal end (STALE, no VHT count), as one after it does, while one
-// or two cycles before E is accepted (VHT counted). Lock: an L-SIG with the new reception number in
-// the cycle before the lock t0 is stale, in t0 it is either accepted or stale, in t0 + 1 it is
-// accepted. Either way one L-SIG of the two sent is taken and the other counts STALE. t0 comes from a
-// first block on the same seed, since the lock cannot be told in advance.
+// Normal end: a VHT PPDU cut at E, whose L-SIG reports the end E. The end is decided in E - 1 and
+// rx_end pulses in E. A VHT-SIG-A report in the decision cycle loses to the normal end (STALE, no VHT
+// count), as one after it does, while one two cycles before E is accepted (VHT counted). Lock: an
+// L-SIG with the new reception number in the cycle before the lock t0 is stale, in t0 and t0 + 1 it
+// is accepted. Either way one L-SIG of the two sent is taken and the other counts STALE. t0 comes
+// from a first block on the same seed, since the lock cannot be told in advance.
 void meet_end_case(Env &env, int offset) {
   char what[64];
   std::snprintf(what, sizeof what, "VHT-SIG-A at the reported end %+d", offset);
@@ -302,7 +302,7 @@ void meet_end_case(Env &env, int offset) {
   if (!packet || packet->end != end || packet->reason != 0) env.check.error("%s: no single normal rx_end at E", what);
   expect_closed(env, marks, false, end, what);
   audit.exact[CNT_RX_START] = 1;
-  if (offset < 0) {
+  if (offset < -1) {
     audit.exact[CNT_VHT] = 1;
     audit.open = {CNT_LATE_RELOCK};
   } else {
@@ -356,7 +356,7 @@ void meet_lock_case(Env &env, int64_t t0, int offset, MeetLock &seen) {
   audit.exact[CNT_STALE] = 1;
   const bool early_taken = packet && packet->start == plan[0].at + 1;
   if (offset < 0 && early_taken) env.check.error("%s: report before the lock accepted", what);
-  if (offset > 0 && !early_taken) env.check.error("%s: report after the lock not accepted", what);
+  if (offset >= 0 && !early_taken) env.check.error("%s: report in or after the lock cycle not accepted", what);
   note("%s: the report in %lld was %s", what, (long long)plan[0].at, early_taken ? "accepted" : "dropped");
   audit_check(env, audit, what);
 }
