@@ -102,6 +102,7 @@ Neighbour guard
 Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
+- A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``).
 - Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
@@ -127,6 +128,7 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
+- Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole, because each is one module without kept submodules of its own and routes within the memory of our machines (about 60,000 cells in 18 GB).
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
 - ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later changes (power unit CCA hold, registers, stream tags) were not run at gate level.

@@ -172,6 +172,55 @@ with 160 MHz, primary 7, chain 2 and a saturating -48.7 dBm packet alone on
 subchannel 2 (design review L-4). The seed is pinned because the case needs
 the draws of the combinations before it.
 
+Port tests
+----------
+
+The ``top-port-*`` lines (``dv/tb/test_ports.cpp``) drive each port of the
+block at the edges of its rule, with the whole-block model beside the design.
+The swap and drop cycles of a case are taken from the model in a first run on
+the same seed, so a design that moved them shows as a divergence.
+
+.. csv-table::
+   :header: "test", "stimulus", "checks"
+
+   "``top-port-apb``", "every word address with random ``pprot``, 400 random writes with every ``pstrb``, partial MODE writes against a pending request", "``pslverr`` from the map, unmapped words read 0, read-only words unchanged, strobed bytes only, VERSION 0x00010000"
+   "``top-port-meet``", "a DETECT write, COMMIT, invalid MODE write, SWAPPED clear and counter clear 2 and 1 cycles before, in and after the swap cycle; an OVF clear in a drop cycle", "the meeting table of the specification in all 20 placements"
+   "``top-port-streams``", "``tready`` toggling every cycle, long low stretches over START, ``tlast``, a whole reception and RELOCK, ENABLE low for 2 to 2,000 cycles, a chain-mask swap", "no drop while toggling, START and ``tlast`` moved with GAP, RX_NUM passed over for a lost reception, each OVF counter equal to the missing beats"
+   "``top-port-rfic``, ``-settle0``", "SETTLE 1023 and 0, a STEP table with LNA-only and index-only steps, TA at both ends, per-chain levels", "one strobe cycle per step, masked chains never written, strobes at least max(SETTLE, 1) apart, a fine write at least max(SETTLE, 1) + 16 x SHORT_WIN after the write before it, index clamps at 0 and 127"
+   "``top-port-cca``", "steady signals at +30 and +50 MHz through width and primary swaps and ENABLE low", "the exact ED and secondary word after each refill, busy from the swap to the refill"
+   "``top-port-adc``", "single invalid cycles and stretches, full-scale bursts on a masked chain, three and four clips in a window", "CLIP and ADC_INVALID exact, invalid samples not clips, SAT on four clips only, none from a masked chain"
+   "``top-port-fields-low``, ``-high``, ``-field-each-1`` to ``-3``", "every field at an end of its range at once, then 24 fields one at a time", "the swap of every word and every port against the model"
+   "``top-port-commit-busy``, ``-enable-commit``, ``-fb-meet``", "COMMIT in COARSE, FINE, OFDM_SIG and IGNORE, across ENABLE low with FLUSH 0, an L-SIG against the ENABLE fall", "the swap only idle and drained, rx_end DISABLE, a report in or after the fall cycle STALE"
+
+``top-port-rfic-settle0`` found a fault at ``SETTLE`` 0: COARSE left for FINE on
+a short-window full flag that the 27-cycle power pipeline had not yet dropped
+for the write, so the fine write was computed from the noise before the step.
+A settle end now drops the flag for the updates in flight, as a clear does
+(power notes), and the unit bench checks it with settles of 1 to 40 cycles
+(``pwr-shortsettle``).
+
+Control probes
+--------------
+
+The ``top-probe-*`` lines (``dv/tb/test_probe.cpp``) place a report, a write
+or a packet in the exact cycle of a state change, found from a first run on
+the same seed, and end each case with an audit of the 20 packet-type, exit and
+swap counters.
+
+.. csv-table::
+   :header: "test", "stimulus", "checks"
+
+   "``top-probe-fb-exit-order``, ``-fb-meet-loss``", "a report in the decision cycle of a SIG timeout, an ENABLE fall or a loss, and one cycle earlier", "STALE in the decision cycle, accepted one cycle earlier"
+   "``top-probe-fb-end``, ``-fb-meet-end``", "an L-SIG around the end of a 24 us ACK; a VHT-SIG-A at *E* - 2 to *E* + 1 of a VHT cut at *E*", "rx_end at max(*e*, rx_start + 1); the report STALE from the normal-end decision cycle *E* - 1"
+   "``top-probe-fb-meet-lock``", "an L-SIG with the new number in *t0* - 1, *t0* and *t0* + 1", "STALE before the lock, accepted from the lock cycle"
+   "``top-probe-relock-edge``, ``-formats``", "a VHT-SIG-A at field end + L + 960 with HIST_WAIT 255, 64, 0; one PPDU of each OFDM format", "RELOCK on the first LTF beat or LATE_RELOCK, one type counter each"
+   "``top-probe-obss-edge``", "an other-color HE-SU at the OBSS threshold and 0.25 dB above, OBSS_EN clear, own color", "OBSS-PD exit within 8 cycles of the report only above the threshold"
+   "``top-probe-rifs-range``, ``-window``, ``-strong``, ``-tail``", "a second legacy PPDU 2 us after the first at -13 to +14 dB, RIFS_WIN 0, WAIT 0", "RIFS only within RANGE, no match on the PPDU that just ended"
+   "``top-probe-swap-wait``, ``-commit-swap``", "a primary change committed in RX_HOLD of a RIFS pair and in OFDM_SIG, a second COMMIT around the swap cycle", "the swap after the last ``tlast`` entry, one or two swaps as the map gives"
+   "``top-probe-dsss-fail``, ``-dsss-off``", "DSSS with SFD or header not found, DSSS in 5 GHz and with DSSS_EN clear", "no rx_start, abort ``tlast``, IGNORE, STALE and DSSS_5G counts"
+   "``top-probe-lock-window``, ``-loss-bound``", "0 dBm bursts inside a lock window with CHAIN_GAIN read back; loss at SHORT_WIN 4 and 32 with LOSS_HOLD 0 to 65535", "no analog change in the window, THETA only at the relock; INIT within LOSS_HOLD + 16 x SHORT_WIN + 223 of the loss"
+   "``top-probe-gf40-24``, ``-strong-counts``, ``-ed-rule``", "a 24 us HT-GF NDP, +5 and +25 dBm bursts, a level wandering across ED_THRESH with HYST 0 and 255", "the late-close ``tlast`` rule, coarse steps 1 to 3, the ED rule on every full block"
+
 Results
 -------
 
