@@ -128,7 +128,7 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-- Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole, because each is one module without kept submodules of its own and routes within the memory of our machines (about 60,000 cells in 18 GB).
+- Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole and are not split into their submodules, because each routes within the memory of our machines (about 60,000 cells in 18 GB).
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
 - ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later changes (power unit CCA hold, registers, stream tags) were not run at gate level.
