@@ -200,11 +200,12 @@ machine goes to INIT before the first clean update.
 
 For a packet 2 us after the end (``RIFS.WAIT`` 640, *W* = 16) the rise comes
 about 12 updates into the 28 that ``cfg_rifs_win`` gives, and the compare 16
-updates later. In ``top-probe-rifs-range`` the match was decided 440 cycles
-after the second packet reached the ADC port, and ``top-dir-rifs`` measured
-its lock 3.13 us after its start. A packet more than ``cfg_rifs_range`` away, or one that does not
-rise within the window, is acquired from INIT as usual. On an L-STF that goes
-on after the reported end there is no rise, so no RIFS match.
+updates later. In ``top-probe-rifs-range`` the state machine entered FINE 440
+cycles after the second packet reached the ADC port, and ``top-dir-rifs``
+measured the lock 3.13 us after the packet's start. A packet more than
+``cfg_rifs_range`` away, or one that does not rise within the window, is
+acquired from INIT as usual. An L-STF that goes on after the reported end
+gives no rise, so no RIFS match.
 
 DC loop hold
 ------------
