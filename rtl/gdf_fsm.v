@@ -1,7 +1,5 @@
 // Receive state machine.
-module gdf_fsm #(
-    parameter integer NUM_CHAINS = 4
-) (
+module gdf_fsm (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        enable,
@@ -28,9 +26,6 @@ module gdf_fsm #(
     input  wire [ 7:0] cfg_cap_margin,
     input  wire [ 4:0] cfg_fine_wait,
     input  wire [ 4:0] cfg_rifs_win,
-    input  wire [ 3:0] cfg_chain_mask,
-    input  wire [11:0] cfg_rise_thresh,
-    input  wire [ 3:0] cfg_rise_one,
     input  wire        evt_sat,
     input  wire        evt_detect,
     input  wire        evt_rise,
@@ -42,7 +37,6 @@ module gdf_fsm #(
     input  wire        dss_detect,
     input  wire        short_valid,
     input  wire        short_full,
-    input  wire [ 5:0] short_win,
     input  wire [11:0] p20_dbm,
     input  wire [ 1:0] gcl_step,
     input  wire        gcl_settle_busy,
@@ -116,11 +110,6 @@ module gdf_fsm #(
   localparam [1:0] FINE_FULL = 2'd1;
   localparam [1:0] FINE_LOOP = 2'd2;
 
-  // RIFS phases
-  localparam [1:0] RIFS_CLEAR = 2'd0;  // window still holds the ended PPDU
-  localparam [1:0] RIFS_WATCH = 2'd1;  // reference taken, waiting for the rise
-  localparam [1:0] RIFS_FILL = 2'd2;  // rise seen, window refilling
-
   // counter bits of cnt_inc
   localparam integer C_LEGACY = GDF_CNT_LEGACY - GDF_FSM_CNT_LSB;
   localparam integer C_HT = GDF_CNT_HT - GDF_FSM_CNT_LSB;
@@ -169,12 +158,6 @@ module gdf_fsm #(
   reg fsm_sat_q;
   reg fsm_cap_rise_q;
   reg [GDF_RXNUM_W-1:0] fsm_rx_num_q;
-  reg [1:0] fsm_rifs_phase_q;
-  reg [5:0] fsm_rifs_count_q;  // updates of the current RIFS phase
-  reg [GDF_DB_W-1:0] fsm_rifs_ref_q;  // first reading clean of the ended PPDU
-  reg fsm_rifs_update_q;  // short update in RIFS in the cycle before
-  reg fsm_rifs_near_q;  // its reading within RANGE of the lock power
-  reg fsm_rifs_rise_q;  // its reading a rise above the reference
 
   // REGISTERED OUTPUTS
   reg fsm_cmd_init_q;
@@ -229,40 +212,6 @@ module gdf_fsm #(
   wire rifs_match = (rifs_abs <= {1'b0, cfg_rifs_range});
   // A RIFS window of 0 samples acts as 1.
   wire [SAMPLE_W-1:0] rifs_last = (cfg_rifs_win == 5'd0) ? 5'd0 : cfg_rifs_win - 5'd1;
-
-  // The reading of the (SHORT_WIN + 16)-th update after the end is the first whose window holds
-  // no sample of the ended PPDU, as for the load blank of gdf_evt. It is the rise reference.
-  wire [5:0] rifs_clean_last = short_win + 6'd15;
-  wire rifs_sample = short_valid & (fsm_state_q == GDF_ST_RIFS);
-  wire rifs_ref_take = rifs_sample & (fsm_rifs_phase_q == RIFS_CLEAR) &
-      (fsm_rifs_count_q == rifs_clean_last);
-
-  // A rise needs the relative rise threshold, with the one-chain margin of gdf_evt.
-  reg [2:0] rifs_chains;
-  integer chain;
-  always @(*) begin
-    rifs_chains = 3'd0;
-    for (chain = 0; chain < NUM_CHAINS; chain = chain + 1)
-    rifs_chains = rifs_chains + {2'd0, cfg_chain_mask[chain]};
-  end
-  wire [3:0] rifs_rise_add = (rifs_chains == 3'd1) ? cfg_rise_one : 4'd0;
-  wire signed [GDF_DB_W:0] rifs_rise_min = $signed(
-      {cfg_rise_thresh[GDF_DB_W-1], cfg_rise_thresh}
-  ) + $signed(
-      {9'd0, rifs_rise_add}
-  );
-  wire signed [GDF_DB_W:0] rifs_step = $signed(
-      {p20_dbm[GDF_DB_W-1], p20_dbm}
-  ) - $signed(
-      {fsm_rifs_ref_q[GDF_DB_W-1], fsm_rifs_ref_q}
-  );
-  wire rifs_rise = (fsm_rifs_phase_q == RIFS_WATCH) & (rifs_step >= rifs_rise_min);
-
-  // The compare waits SHORT_WIN updates after the rise, so that its window holds only samples
-  // of the new packet.
-  wire rifs_risen = (fsm_rifs_phase_q == RIFS_FILL) |
-      ((fsm_rifs_phase_q == RIFS_WATCH) & fsm_rifs_rise_q);
-  wire rifs_ready = (fsm_rifs_phase_q == RIFS_FILL) & (fsm_rifs_count_q >= (short_win - 6'd1));
   // OBSS-PD compares the L-STF power of the lock, because a 0.8 us window of data at the
   // HE-SIG-A report spreads by +/-3 dB.
   wire obss_hit = cfg_color_en & cfg_obss_en & (fb_bss_color != cfg_bss_color) & ($signed(
@@ -638,15 +587,13 @@ module gdf_fsm #(
         GDF_ST_RIFS: begin
           if (evt_loss) begin
             nxt_state = GDF_ST_INIT;
-          end else if (timer_done & fsm_rifs_update_q) begin
-            if (rifs_ready & fsm_rifs_near_q) begin
+          end else if (timer_done & short_valid) begin
+            if (rifs_match) begin
               nxt_cnt[C_RIFS] = 1'b1;
               nxt_state       = GDF_ST_FINE;
-              nxt_fine_mode   = FINE_FULL;
+              nxt_fine_mode   = FINE_COUNT;
               nxt_load_wdog   = 1'b1;
-            end else if (rifs_ready) begin
-              nxt_state = GDF_ST_INIT;
-            end else if ((fsm_samples_q == rifs_last) & ~rifs_risen) begin
+            end else if (fsm_samples_q == rifs_last) begin
               nxt_state = GDF_ST_INIT;
             end
           end
@@ -728,12 +675,6 @@ module gdf_fsm #(
       fsm_cap_rise_q    <= 1'b0;
       fsm_cap_ref_q     <= DBM_MIN;
       fsm_rx_num_q      <= {GDF_RXNUM_W{1'b0}};
-      fsm_rifs_phase_q  <= RIFS_CLEAR;
-      fsm_rifs_count_q  <= 6'd0;
-      fsm_rifs_ref_q    <= DBM_MIN;
-      fsm_rifs_update_q <= 1'b0;
-      fsm_rifs_near_q   <= 1'b0;
-      fsm_rifs_rise_q   <= 1'b0;
     end else begin
       fsm_state_q  <= nxt_state;
       fsm_enable_q <= enable;
@@ -784,37 +725,9 @@ module gdf_fsm #(
 
       // samples since entry to FINE or since the RIFS wait ended
       if (state_change | nxt_fine) fsm_samples_q <= {SAMPLE_W{1'b0}};
-      else if ((fsm_samples_q != 5'd31) & (((fsm_state_q == GDF_ST_FINE) & short_valid) |
-          ((fsm_state_q == GDF_ST_RIFS) & timer_done & fsm_rifs_update_q)))
+      else if (short_valid & (fsm_samples_q != 5'd31) &
+          ((fsm_state_q == GDF_ST_FINE) | ((fsm_state_q == GDF_ST_RIFS) & timer_done)))
         fsm_samples_q <= fsm_samples_q + 5'd1;
-
-      // RIFS compares, registered, and acted on in the next cycle
-      fsm_rifs_update_q <= rifs_sample;
-      fsm_rifs_near_q   <= rifs_match;
-      fsm_rifs_rise_q   <= rifs_rise;
-      if (rifs_ref_take) fsm_rifs_ref_q <= p20_dbm;
-
-      // RIFS phases, from the entry
-      if (state_change) begin
-        fsm_rifs_phase_q <= RIFS_CLEAR;
-        fsm_rifs_count_q <= 6'd0;
-      end else if (fsm_rifs_update_q & (fsm_state_q == GDF_ST_RIFS)) begin
-        case (fsm_rifs_phase_q)
-          RIFS_CLEAR: begin
-            if (fsm_rifs_count_q == rifs_clean_last) fsm_rifs_phase_q <= RIFS_WATCH;
-            fsm_rifs_count_q <= fsm_rifs_count_q + 6'd1;
-          end
-          RIFS_WATCH: begin
-            if (fsm_rifs_rise_q) begin
-              fsm_rifs_phase_q <= RIFS_FILL;
-              fsm_rifs_count_q <= 6'd0;
-            end
-          end
-          default: begin
-            if (fsm_rifs_count_q != 6'd63) fsm_rifs_count_q <= fsm_rifs_count_q + 6'd1;
-          end
-        endcase
-      end
 
       // settle seen after the latest init or coarse command
       if (nxt_init | nxt_coarse) fsm_settle_seen_q <= 1'b0;

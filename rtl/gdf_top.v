@@ -569,9 +569,7 @@ module gdf_top #(
   );
 
   // RECEIVE STATE MACHINE
-  gdf_fsm #(
-      .NUM_CHAINS(N)
-  ) u_fsm (
+  gdf_fsm u_fsm (
       .clk              (clk),
       .rst_n            (rst_n_sync),
       .enable           (cfg_enable),
@@ -598,9 +596,6 @@ module gdf_top #(
       .cfg_cap_margin   (cfg_cap_margin),
       .cfg_fine_wait    (cfg_fine_wait),
       .cfg_rifs_win     (cfg_rifs_win),
-      .cfg_chain_mask   (cfg_chain_mask),
-      .cfg_rise_thresh  (cfg_rise_thresh),
-      .cfg_rise_one     (cfg_rise_one),
       .evt_sat          (evt_sat),
       .evt_detect       (evt_detect),
       .evt_rise         (evt_rise),
@@ -612,7 +607,6 @@ module gdf_top #(
       .dss_detect       (dss_detect),
       .short_valid      (pwr_short_valid),
       .short_full       (pwr_short_full),
-      .short_win        (pwr_short_win),
       .p20_dbm          (pwr_p20_dbm),
       .gcl_step         (gcl_step),
       .gcl_settle_busy  (gcl_settle_busy),

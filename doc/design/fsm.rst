@@ -71,7 +71,7 @@ with it.
    * - DSSS_HDR
      - loss: INIT. Timer ``cfg_hdr_to`` from entry: TIMEOUT, IGNORE. Header ok: ``rx_start``, DSSS, end stored, RX_HOLD. Not ok: SIG_FAIL, IGNORE
    * - RIFS
-     - loss: INIT. Then the RIFS match (below): FINE in full mode (RIFS counted, watchdog loaded) or INIT
+     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). ``cfg_rifs_win`` samples (0 acts as 1) without a match: INIT
    * - IGNORE
      - loss against the IGNORE loss level: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of the capture rise: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
@@ -153,59 +153,6 @@ and ``cmd_ltf_ts`` = ``fb_field_end`` + 1280 and goes to RX_HOLD.
   OFDM_SIG and RX_HOLD.
 - **Normal end.** ``rx_end`` END and a normal ``rx_close``, then RIFS (timer
   ``cfg_rifs_wait``, ``corr_restart``) with ``cfg_rifs_en``, else INIT.
-
-RIFS match
-----------
-
-The gain of the ended PPDU is held in RIFS, and the next packet is compared
-with the ``p20_dbm`` stored at the lock only on a window that holds nothing
-but that packet. The ended PPDU is still in the window for a while after the
-end, and the gap and the start of the new packet follow it, so neither the
-first readings nor the readings around the rise show the packet's level.
-
-Every ``short_valid`` in RIFS is an update. Its two compares are registered
-in the update cycle and acted on in the next cycle, the decision cycle of the
-update:
-
-- *near*: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` (13 bits);
-- *rise*: ``p20_dbm`` - *R* >= ``cfg_rise_thresh`` + *u* (13 bits, signed),
-  with *u* = ``cfg_rise_one`` when exactly one chain *n* < ``NUM_CHAINS`` has
-  its ``cfg_chain_mask`` bit set, else 0, as for the relative rise (events
-  notes).
-
-The updates pass through three phases, counted from the entry with *W* =
-``short_win`` (``SHORT_WIN`` as gdf_pwr clamps it):
-
-1. Clear. The first *W* + 15 updates are skipped, because their windows can
-   hold samples of the ended PPDU. The reading of update *W* + 16 is the first
-   clean one (the same count as the load blank of the events notes) and is
-   stored as the reference *R*.
-2. Watch. A later update with *rise* is the rise of the new packet.
-3. Fill. The update *W* after the rise is the first whose window holds only
-   samples taken after the rising window, so it carries the packet's level.
-
-The decision of an update is taken only once the timer has run out, in this
-order:
-
-- an update at least *W* after the rise: *near* goes to FINE in full mode,
-  with ``cmd_fine`` in the next cycle (its window is already full of the
-  packet), and otherwise INIT;
-- the ``cfg_rifs_win``-th update after the timer ran out (0 acts as 1) goes
-  to INIT unless the rise has been seen, also on that update.
-
-A rise seen during the wait still counts, and a compare that falls inside the
-wait is made on the first update after it. ``cfg_rifs_wait`` 0 is therefore
-safe. With ``cfg_rifs_win`` of at most *W* + 15 and ``cfg_rifs_wait`` 0 the
-machine goes to INIT before the first clean update.
-
-For a packet 2 us after the end (``RIFS.WAIT`` 640, *W* = 16) the rise comes
-about 12 updates into the 28 that ``cfg_rifs_win`` gives, and the compare 16
-updates later. In ``top-probe-rifs-range`` the state machine entered FINE 440
-cycles after the second packet reached the ADC port, and ``top-dir-rifs``
-measured the lock 3.13 us after the packet's start. A packet more than
-``cfg_rifs_range`` away, or one that does not rise within the window, is
-acquired from INIT as usual. An L-STF that goes on after the reported end
-gives no rise, so no RIFS match.
 
 DC loop hold
 ------------

@@ -1,7 +1,5 @@
 // The state machine with every input taken by name from the formal top, which
-// declares them. evt_nbr_seen and the inputs of the RIFS rise (chain mask, rise
-// threshold, one-chain margin, short window) stay open, so the solver drives them
-// freely.
+// declares them. evt_nbr_seen stays open, so the solver drives it freely.
   wire        cmd_init;
   wire        cmd_coarse;
   wire        cmd_fine;

@@ -186,11 +186,6 @@ void TopModel::decode() {
   fsm_cfg_.lock_deadline = field(kLockTime, 0, 12);
   fsm_cfg_.fine_wait = field(kSamples, 0, 5);
   fsm_cfg_.rifs_win = field(kSamples, 8, 5);
-  fsm_cfg_.short_win = std::min(std::max(field(kWindow, 0, 6), 4u), 32u);
-  fsm_cfg_.rise_thresh = signed_field(kDetect, 16, 12);
-  fsm_cfg_.rise_one = field(kDetect, 28, 4);
-  fsm_cfg_.chain_mask = mask;
-  fsm_cfg_.num_chains = num_chains_;
 
   det_cfg_.chain_mask = mask;
   det_cfg_.ofd_win = field(kOfdm, 0, 6);

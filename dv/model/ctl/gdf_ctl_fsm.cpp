@@ -99,8 +99,6 @@ void FsmModel::normal_end(const FsmIn &in) {
     timer_load_ = true;
     timer_value_ = in.cfg.rifs_wait;
     rifs_samples_ = 0;
-    rifs_phase_ = kRifsClear;
-    rifs_count_ = 0;
     next_.corr_restart = true;
   } else {
     go(kInit);
@@ -249,18 +247,6 @@ void FsmModel::step(const FsmIn &in) {
   const bool done = done_seen_;
   // a rise in IGNORE counts only CAP_MARGIN above the capture reference
   const bool cap_rise = in.evt_rise && in.p20_dbm - cap_ref_ >= in.cfg.cap_margin;
-
-  // RIFS compares of this update, acted on in the next step
-  const uint32_t win = cfg.short_win & 63;
-  const uint32_t clean_last = (win + 15) & 63;
-  const bool rifs_sample = in.short_valid && state == kRifs;
-  int chains = 0;
-  for (int n = 0; n < cfg.num_chains; ++n) chains += (cfg.chain_mask >> n) & 1;
-  const int rise_min = cfg.rise_thresh + (chains == 1 ? static_cast<int>(cfg.rise_one & 15) : 0);
-  const int near_diff = in.p20_dbm - stored_p20_;
-  const bool rifs_near = (near_diff < 0 ? -near_diff : near_diff) <= static_cast<int>(cfg.rifs_range);
-  const bool rifs_rise = rifs_phase_ == kRifsWatch && in.p20_dbm - rifs_ref_ >= rise_min;
-  const bool rifs_ref_take = rifs_sample && rifs_phase_ == kRifsClear && rifs_count_ == clean_last;
 
   if (in.gcl_relock_late) count(kCntLateRelock);
   if (in.enable && !prev_enable_) flush_load_ = true;
@@ -417,26 +403,20 @@ void FsmModel::step(const FsmIn &in) {
         }
         break;
 
-      case kRifs: {
-        // The compare waits W updates after the rise, so that its window holds only the new packet.
-        const bool ready = rifs_phase_ == kRifsFill && rifs_count_ >= ((win - 1) & 63);
-        const bool risen = rifs_phase_ == kRifsFill || (rifs_phase_ == kRifsWatch && rifs_rise_);
+      case kRifs:
         if (in.evt_loss) {
           go(kInit);
-        } else if (timer_ == 0 && rifs_update_) {
-          if (ready && rifs_near_) {
+        } else if (timer_ == 0 && in.short_valid) {
+          const int diff = in.p20_dbm - stored_p20_;
+          if ((diff < 0 ? -diff : diff) <= static_cast<int>(cfg.rifs_range)) {
             count(kCntRifs);
             load_watchdog(in);
-            enter_fine(kFull);
-          } else if (ready) {
-            go(kInit);
-          } else if (rifs_samples_ + 1 >= std::max(cfg.rifs_win, 1u) && !risen) {  // 0 acts as 1
+            enter_fine(kCount);
+          } else if (++rifs_samples_ >= std::max(cfg.rifs_win, 1u)) {  // 0 acts as 1
             go(kInit);
           }
-          if (rifs_samples_ < 31) ++rifs_samples_;
         }
         break;
-      }
 
       case kIgnore:
         if (in.evt_loss) {
@@ -462,29 +442,6 @@ void FsmModel::step(const FsmIn &in) {
   }
 
   if (in.fb_valid && !report_used_) count(kCntStale);
-
-  // RIFS PHASES, from the entry, on the update of the step before
-  if (state == kRifs && !entered_ && rifs_update_) {
-    switch (rifs_phase_) {
-      case kRifsClear:
-        if (rifs_count_ == clean_last) rifs_phase_ = kRifsWatch;
-        rifs_count_ = (rifs_count_ + 1) & 63;
-        break;
-      case kRifsWatch:
-        if (rifs_rise_) {
-          rifs_phase_ = kRifsFill;
-          rifs_count_ = 0;
-        }
-        break;
-      default:
-        if (rifs_count_ != 63) ++rifs_count_;
-        break;
-    }
-  }
-  if (rifs_ref_take) rifs_ref_ = in.p20_dbm;
-  rifs_update_ = rifs_sample;
-  rifs_near_ = rifs_near;
-  rifs_rise_ = rifs_rise;
 
   // TIMERS
   if (timer_load_)

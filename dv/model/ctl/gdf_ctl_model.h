@@ -329,12 +329,7 @@ struct FsmConfig {
   int cap_margin = 24;  // q-dB, IGNORE capture above the capture reference
   uint32_t lock_deadline = 2047;  // OFDM lock deadline less one, cycles
   uint32_t fine_wait = 16;  // short updates after a detect before the fine measurement
-  uint32_t rifs_win = 28;  // short updates after RIFS.WAIT in which the RIFS rise must come
-  uint32_t short_win = 16;  // W as gdf_pwr clamps it, 4 to 32
-  int rise_thresh = 24;  // q-dB, relative rise threshold, also for the RIFS rise
-  uint32_t rise_one = 8;  // q-dB added with one active chain
-  uint32_t chain_mask = 0xF;
-  int num_chains = 4;
+  uint32_t rifs_win = 28;  // short updates of the RIFS power match
 };
 
 struct FsmIn {
@@ -466,13 +461,6 @@ class FsmModel {
   uint32_t stored_bw_ = 0;
   int stored_p20_ = 0;
   uint32_t rifs_samples_ = 0;
-  enum RifsPhase { kRifsClear, kRifsWatch, kRifsFill };
-  RifsPhase rifs_phase_ = kRifsClear;
-  uint32_t rifs_count_ = 0;  // updates of the current RIFS phase, 6 bits
-  int rifs_ref_ = -2048;  // first reading clean of the ended PPDU
-  bool rifs_update_ = false;  // short update in RIFS in the step before
-  bool rifs_near_ = false;  // its reading within RANGE of the lock power
-  bool rifs_rise_ = false;  // its reading a rise above the reference
   bool report_used_ = false;
   bool entered_ = false;
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY

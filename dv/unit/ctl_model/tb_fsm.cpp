@@ -49,10 +49,6 @@ struct Bench {
     d.cfg_cap_margin = c.cap_margin & 0xFF;
     d.cfg_fine_wait = c.fine_wait & 0x1F;
     d.cfg_rifs_win = c.rifs_win & 0x1F;
-    d.cfg_chain_mask = c.chain_mask & 0xF;
-    d.cfg_rise_thresh = c.rise_thresh & 0xFFF;
-    d.cfg_rise_one = c.rise_one & 0xF;
-    d.short_win = c.short_win & 0x3F;
     d.evt_sat = in.evt_sat;
     d.evt_detect = in.evt_detect;
     d.evt_rise = in.evt_rise;
@@ -188,14 +184,6 @@ FsmConfig random_config(std::mt19937_64 &rng) {
     c.fine_wait = tb::rand_int(field_rng, 0, 31);
     c.rifs_win = tb::rand_int(field_rng, 0, 31);
   }
-  // the inputs of the RIFS rise, from a third generator
-  static std::mt19937_64 rise_rng(0x72697365ull);
-  if (tb::chance(rise_rng, 0.5)) {
-    c.short_win = tb::rand_int(rise_rng, 4, 32);
-    c.rise_thresh = tb::rand_int(rise_rng, -40, 120);
-    c.rise_one = tb::rand_int(rise_rng, 0, 15);
-    c.chain_mask = tb::rand_int(rise_rng, 1, 15);
-  }
   return c;
 }
 
@@ -214,11 +202,6 @@ struct Env {
   bool sat_high = false;
   bool rise_high = false;  // window restarts at a gain write and refills after its settle
   int p20 = -300;
-  // RIFS: the power falls to noise after the end and a packet may rise near the lock power
-  std::mt19937_64 rifs_rng{0x72696673ull};
-  int lock_p20 = -300;
-  bool in_rifs = false;
-  int rifs_rise_in = -1, rifs_level = 0;
 
   uint32_t step = 0;
   int done_in = -1;
@@ -378,16 +361,6 @@ struct Env {
     rise_high = in.evt_rise;
     if (in.short_valid && tb::chance(rng, 0.3)) p20 = tb::clamp12(p20 + tb::rand_int(rng, -30, 30));
     if (tb::chance(rng, 0.0005)) p20 = tb::rand_int(rng, -600, 0);
-    if (o.rx_lock) lock_p20 = p20;
-    if (o.state == kRifs && !in_rifs) {
-      p20 = tb::clamp12(lock_p20 - tb::rand_int(rifs_rng, 20, 160));
-      // mostly after the rise reference, SHORT_WIN + 16 updates from the entry
-      const int clean = 16 * (static_cast<int>(cfg.short_win) + 17);
-      rifs_rise_in = tb::chance(rifs_rng, 0.9) ? tb::rand_int(rifs_rng, clean - 100, clean + 400) : -1;
-      rifs_level = tb::clamp12(lock_p20 + tb::rand_int(rifs_rng, -60, 60));
-    }
-    in_rifs = o.state == kRifs;
-    if (rifs_rise_in >= 0 && rifs_rise_in-- == 0) p20 = rifs_level;
     in.p20_dbm = p20;
 
     // gain control

@@ -59,10 +59,6 @@ struct Fsm {
     m->cfg_cap_margin = 24;
     m->cfg_fine_wait = 16;
     m->cfg_rifs_win = 28;
-    m->cfg_chain_mask = 15;
-    m->cfg_rise_thresh = 24;
-    m->cfg_rise_one = 8;
-    m->short_win = 16;
     m->streams_idle = 1;
     m->evq_room = 1;
     m->p20_dbm = (uint16_t)(-200) & 0xFFF;
@@ -227,20 +223,6 @@ static void legacy_to_rifs(Fsm &f) {
   uint32_t end = f.ts + 3000;
   f.report(K_LSIG, 1, F_LEG, end);
   while (f.ts < end + 1) f.tick();
-}
-
-// In RIFS: noise while the window clears of the ended packet, then a packet at dbm (q-dB) from
-// a cycle just after the rise reference was taken. Returns the cycle of its first update.
-static long rifs_packet(Fsm &f, int dbm) {
-  f.m->p20_dbm = (uint16_t)(-360) & 0xFFF;
-  int updates = 0;
-  while (updates < 16 + 16 + 2) {
-    if (f.m->short_valid) updates++;
-    f.tick();
-  }
-  f.m->p20_dbm = (uint16_t)dbm & 0xFFF;
-  while (!f.m->short_valid) f.tick();
-  return f.cycle - 1;
 }
 
 // legacy packet to its reported end
@@ -500,59 +482,20 @@ static int t_obss_level() {
   return f.finish();
 }
 
-// RIFS: a packet within range after its rise goes straight to FINE, SHORT_WIN updates after the
-// rise, with the fine write at once; one 14 dB stronger goes to INIT at the same update, and the
-// window of the ended packet is never compared
+// RIFS: next packet within range goes straight to FINE
 static int t_rifs() {
-  {
-    Fsm f("fsm_rifs");
-    legacy_to_rifs(f);
-    f.check(f.m->state == RIFS && f.m->cmd_hold == 1, "RIFS held");
-    const long rise = rifs_packet(f, -200 + 38);  // within 10 dB
-    while (f.m->state == RIFS && f.cycle < rise + 16 * 16 + 40) f.tick();
-    f.check(f.m->state == FINE, "FINE after the rise", f.m->state, FINE);
-    f.check(f.cycle == rise + 16 * 16 + 2, "compare SHORT_WIN updates after the rise", f.cycle - rise, 16 * 16 + 2);
-    f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
-    f.check(f.n_init == 1, "no INIT in between");
-    const int fines = f.n_fine;
-    f.run(2);
-    f.check(f.n_fine == fines + 1, "cmd_fine from the first FINE decision", f.n_fine - fines, 1);
-    if (f.finish()) return 1;
-  }
-  {
-    Fsm f("fsm_rifs_strong");
-    legacy_to_rifs(f);
-    const long rise = rifs_packet(f, -200 + 56);  // 14 dB stronger
-    while (f.m->state == RIFS && f.cycle < rise + 16 * 16 + 40) f.tick();
-    f.check(f.m->state == INIT, "INIT after the compare", f.m->state, INIT);
-    f.check(f.cycle == rise + 16 * 16 + 2, "compare SHORT_WIN updates after the rise", f.cycle - rise, 16 * 16 + 2);
-    f.check(f.cnt[C_RIFS] == 0, "RIFS not counted");
-    if (f.finish()) return 1;
-  }
-  {
-    // WAIT 0 with the level of the ended packet held: the first SHORT_WIN + 15 updates are not
-    // compared and there is no rise after them, so INIT at the RIFS_WIN-th update
-    Fsm f("fsm_rifs_tail");
-    f.m->cfg_rifs_wait = 0;
-    f.m->cfg_rifs_win = 31;
-    legacy_to_rifs(f);
-    const long entry = f.cycle;
-    f.until_state(INIT, 16 * 40);
-    f.check(f.cnt[C_RIFS] == 0, "RIFS not counted");
-    f.check(f.cycle - entry >= 16 * 30 && f.cycle - entry <= 16 * 31 + 2, "INIT after RIFS_WIN updates", f.cycle - entry, 16 * 31);
-    if (f.finish()) return 1;
-  }
-  {
-    // no rise within RIFS_WIN updates after WAIT: INIT
-    Fsm f("fsm_rifs_quiet");
-    legacy_to_rifs(f);
-    const long entry = f.cycle;
-    f.m->p20_dbm = (uint16_t)(-360) & 0xFFF;
-    f.until_state(INIT, 640 + 16 * 40);
-    f.check(f.cnt[C_RIFS] == 0, "RIFS not counted");
-    f.check(f.cycle - entry >= 640 + 16 * 27 && f.cycle - entry <= 640 + 16 * 28 + 2, "INIT after WAIT and RIFS_WIN updates", f.cycle - entry, 640 + 16 * 28);
-    return f.finish();
-  }
+  Fsm f("fsm_rifs");
+  legacy_to_rifs(f);
+  f.check(f.m->state == RIFS && f.m->cmd_hold == 1, "RIFS held");
+  f.m->p20_dbm = (uint16_t)(-200 + 100) & 0xFFF;  // 25 dB away
+  f.run(640);
+  f.check(f.m->state == RIFS, "waiting");
+  f.run(16 * 5);
+  f.m->p20_dbm = (uint16_t)(-200 + 38) & 0xFFF;  // within 10 dB
+  f.until_state(FINE, 40);
+  f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
+  f.check(f.n_init == 1, "no INIT in between");
+  return f.finish();
 }
 
 // loss in FINE, in OFDM_SIG before rx_start, in RX_HOLD after
@@ -749,7 +692,6 @@ static int t_rifs_wdog() {
   legacy_to_rifs(f);
   f.check(f.m->state == RIFS, "RIFS after the end");
   f.auto_settled = false;
-  rifs_packet(f, -200);
   f.until_state(FINE, 2000);
   uint32_t entry = f.ts;  // first FINE cycle
   f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
@@ -923,10 +865,6 @@ struct Bench {
     m->cfg_cap_margin = c.cap_margin & 0xFF;
     m->cfg_fine_wait = c.fine_wait & 0x1F;
     m->cfg_rifs_win = c.rifs_win & 0x1F;
-    m->cfg_chain_mask = c.chain_mask & 0xF;
-    m->cfg_rise_thresh = c.rise_thresh & 0xFFF;
-    m->cfg_rise_one = c.rise_one & 0xF;
-    m->short_win = c.short_win & 0x3F;
     m->evt_sat = in.evt_sat;
     m->evt_detect = in.evt_detect;
     m->evt_rise = in.evt_rise;
@@ -1501,7 +1439,6 @@ static int t_deadline_reload() {
   f.report(K_LSIG, 1, F_LEG, end);
   while (f.ts < end + 1) step(1);
   f.check(f.m->state == RIFS, "RIFS after the end", f.m->state, RIFS);
-  rifs_packet(f, -200);
   f.until_state(FINE, 2000);
   f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
   lock_or_ignore(f.ts, "lock after the RIFS capture");
