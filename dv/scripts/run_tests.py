@@ -189,10 +189,17 @@ def main():
     os.makedirs(args.log_dir, exist_ok=True)
     counts = {"passed": 0, "failed": 0, "known": 0}
     totals = {"cpu": 0.0, "reused": 0}
+    mutants = {"caught": 0, "proved": 0, "waived": 0, "survived": 0}
 
     def report(result, note=""):
         name, ok, code, last, seconds, cpu, log_path = result
         totals["cpu"] += cpu
+        # A mutant passes when a test catches it or a proof holds, and one listed as known is waived.
+        if name.startswith("mutant-"):
+            if ok:
+                mutants["proved" if "proved" in last else "caught"] += 1
+            else:
+                mutants["waived" if name in known else "survived"] += 1
         times = "%7.1fs  cpu %7.1fs" % (seconds, cpu)
         if ok:
             counts["passed"] += 1
@@ -257,6 +264,9 @@ def main():
         print("%d results taken from the coverage run, not run again" % totals["reused"])
     print("wall %.0f s, cpu %.0f s" % (time.time() - start, totals["cpu"]))
     print("%d known failures ran and failed as listed in dv/known_failures.txt" % expected)
+    if sum(mutants.values()):
+        print("mutants: %d caught, %d proved, %d waived, %d survived" %
+              (mutants["caught"], mutants["proved"], mutants["waived"], mutants["survived"]))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 

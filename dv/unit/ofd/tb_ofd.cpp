@@ -170,6 +170,46 @@ int test_aligned_restart(const char* name) {
   return pass(name);
 }
 
+// Reset is the first restart: the chains leave it with every sum, count, history and flag as after
+// a flush. With enable high throughout there is no flush, and an STF aligned to the template phase
+// from the first sample after reset must be detected at sample 31 exactly, as after a restart.
+int test_from_reset(const char* name) {
+  Scene sc(0x0fd9, kCfoMax);
+  wave stf = det::legacy_stf();
+  const double expect = 31 * kPeriod + kPipe - 1;
+  int missed = 0, off = 0;
+  std::vector<double> lat;
+  const int trials = 20;
+  for (int p = 0; p < trials; ++p) {
+    Sim sim;
+    sim.m->cfg_ofd_peaks = 2;
+    // The rho change out of reset reads as a gain write, so its taint span is let pass first.
+    for (int k = 0; k < 200; ++k) sim.tick();
+    sc.draw(2000);
+    wave w[kChains];
+    det::build(sc, stf, 0, 0, 20.0, w);
+    int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
+    uint64_t first = 0;
+    for (int n = skip; n < 160; ++n) {
+      uint64_t t = sim.sample_at(w, n);
+      if (n == skip) first = t;
+    }
+    if (sim.rises == 0) {
+      ++missed;
+      continue;
+    }
+    double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(first);
+    if (l != expect) ++off;
+    lat.push_back(l);
+  }
+  std::printf("%s: trials %d from reset without a flush, missed %d, not at %.0f cycles %d\n", name, trials,
+              missed, expect, off);
+  std::printf("%s: latency from the first sample after reset, cycles: min %.0f median %.0f max %.0f\n", name,
+              pct(lat, 0), pct(lat, 0.5), pct(lat, 1.0));
+  if (missed + off > 0) return fail(name, "detection not at sample 31 after reset");
+  return pass(name);
+}
+
 int test_noise(const char* name, uint64_t cycles, int peaks) {
   Sim sim;
   sim.m->cfg_ofd_peaks = peaks;
@@ -360,6 +400,7 @@ int main(int argc, char** argv) {
   if (t == "ofd_at_restart") return test_at_restart(t.c_str(), 2);
   if (t == "ofd_at_restart_k1") return test_at_restart(t.c_str(), 1);
   if (t == "ofd_aligned_restart") return test_aligned_restart(t.c_str());
+  if (t == "ofd_from_reset") return test_from_reset(t.c_str());
   if (t == "ofd_noise") return test_noise(t.c_str(), 3200000, 2);
   if (t == "ofd_noise_k1") return test_noise(t.c_str(), 3200000, 1);
   if (t == "ofd_dsss_reject") return test_dsss_reject(t.c_str());
