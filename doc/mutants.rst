@@ -27,19 +27,20 @@ Draw
   the line, to the one line of the file with the same text. Text that stands
   on several other lines cannot be told apart, so the line counts as gone.
 
-Rows left the table as follows, each replaced by rows drawn with
-``dv/scripts/draw_mutants.py`` (``--groups``, ``--count`` and the seed given):
+Rows left the table as follows. Each was replaced by rows drawn with
+``dv/scripts/draw_mutants.py`` (``--groups``, ``--count`` and the seed given),
+and every row that left had been caught by a test or had not built.
 
 .. list-table::
    :header-rows: 1
 
    * - rows gone and reason
      - rows drawn for them, and the draw
-   * - 19 and 26, width changes that are lint errors
+   * - 19 (``gdf_chz_delay.v``) and 26 (``gdf_pwr_hist.v``), width changes that are lint errors, so they did not build
      - 31 and 32
-   * - 2, 7, 8 (``gdf_fsm.v``), 22 and 27 (``gdf_dss_chain.v``), lines gone
+   * - 2, 7 and 8 (``gdf_fsm.v``), text on several lines; 22 and 27 (``gdf_dss_chain.v``), lines gone
      - 33 to 35 (``control``, 3) and 36, 37 (``datapath``, 2), seed ``gigue-dfe-redraw-1``
-   * - 20 and 31 (``gdf_chz_hb.v``), lines gone with the split into rails
+   * - 20 and 31, see below
      - 38 and 39 (``datapath``, 2), seed ``gigue-dfe-redraw-2``
    * - 38, a zero replication narrower than its register, refused by the build
      - 40 (``datapath``, 1), seed ``gigue-dfe-redraw-3``
@@ -47,6 +48,27 @@ Rows left the table as follows, each replaced by rows drawn with
      - 41 (``datapath``, 1), seed ``gigue-dfe-redraw-4``
    * - 41, a zero replication wider than its bus, refused by the build
      - 42 (``datapath``, 1), seed ``gigue-dfe-redraw-6`` (seed ``-redraw-5`` drew a line with no fault to apply)
+
+Rows 19, 26 and 38 are in the history of the table with their faults. Row 41
+never reached the table, and only the commit that drew row 42 records that it
+did not build. Before they left, rows 2, 7 and 8 were caught by
+``fsm_timeouts``, ``fsm_sig_reload`` and ``fsm_swap_coarse``, rows 22 and 27
+by ``dssx_sync`` and row 39 by ``ofd_aligned_restart``.
+
+Four rows were changed by hand after their draw:
+
+- Rows 22 and 27 lost their lines when the DSSS chain was reworked, and were
+  put on other lines of ``gdf_dss_chain.v`` with other faults (a lag
+  accumulation and the Barker filter step). They left the table as rewritten
+  rows.
+- Rows 20 (``assign hb_term_q[m] = {ACC_W{1'b0}};``, the pad terms of the Q
+  adder tree) and 31 (``assign pad2_i[m] = {ACC_W{1'b0}};``, the third-level
+  pads of the I adder tree) were moved with the split of ``gdf_chz_hb.v`` into
+  rails onto the lines of ``gdf_chz_hb_rail.v`` that do the same job for both
+  rails (140 and 200). They were then taken out as gone with the split,
+  although both lines still stand. Rows 44 and 43 bring them back with their
+  original faults on those lines, and rows 38 and 39 stay, since later draws
+  only add rows.
 
 The datapath draw of the first seed ran on a tree whose ``gdf_adc`` held more
 candidate lines, so it gives other lines on this revision. Rows 38 and 40 are
@@ -111,26 +133,57 @@ waivers. No row fails to build. Each log under ``build/logs/ci`` (or
    * - eqy
      - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy (``dv/mutants/eqy/37.eqy``)
 
-Survivors
----------
+Proofs
+------
 
-- Row 18 (``gdf_ofd.v``, the p2 sum of a chain outside the build) is
-  elaborated only for chains at or above ``NUM_CHAINS``, so not in the product
-  build. In the one-chain build the chain's enable is 0 and the combine stage
-  zeroes its p2 sum. It is waived.
-- Row 40 (``gdf_ofd_chain.v``) sets the reset value of ``ofd_clean`` to ones.
-  The block leaves reset with ``CTRL.ENABLE`` at 0, which flushes every OFDM
-  chain and loads zeros before the first sample, so no output can see it. It
-  is waived. The equivalence holds only with the flush that the top drives, so
-  an eqy proof of the chain alone would not hold.
+Rows 18, 37 and 43 change logic that no output can see, so no test can catch
+them, and each CI entry runs a proof that passes only when it holds.
+
 - Row 37 turns a ``>`` into ``>=`` in the output saturation of the measurement
-  DFT (``gdf_chz_meas_dft.v``), where both give 32767 at the limit, so no test
-  can catch it. Its CI entry runs the proof of ``dv/mutants/eqy/37.eqy`` that
-  the mutated ``gdf_chz_meas_dft`` is equivalent to the product.
+  DFT (``gdf_chz_meas_dft.v``), where both give 32767 at the limit.
+  ``dv/mutants/eqy/run_eqy.sh 37`` applies the row to a copy under
+  ``build/mutant-verif/eqy/`` and proves the mutated ``gdf_chz_meas_dft``
+  equivalent to the product with eqy (``dv/mutants/eqy/37.eqy``), in about
+  40 s.
+- Row 18 sets the p2 sum of a chain outside the build to ones in
+  ``gdf_ofd.v``. The line is elaborated only for chains at or above
+  ``NUM_CHAINS``, whose lanes the combine stage takes as off, so the value is
+  never read.
+- Row 43 sets the third-level pads of the rail adder tree to ones in
+  ``gdf_chz_hb_rail.v``. The pads exist only in a rail of 17 to 48
+  multipliers. ``gdf_chz_tree`` holds the only instances, stages B, C and D
+  with 14, 4 and 2 multipliers, so no build elaborates the line.
 
-``dv/mutants/eqy/run_eqy.sh <row>`` applies a row to a copy under
-``build/mutant-verif/eqy/`` and runs every ``<row>*.eqy`` against the product
-RTL, and passes only when eqy proves every partition. Row 37 proves in about
-40 s. The run of row 18 has not completed: eqy splits ``gdf_ofd`` into 39,004
-partitions, about 8 a second at two jobs, and one partition per module left
-the SAT step undecided after 500 s.
+``dv/mutants/netlist/run_netlist.py <row>`` proves rows 18 and 43. It applies
+the row to a copy under ``build/mutant-verif/netlist/``, has Yosys read
+``gdf_top`` from both copies at ``NUM_CHAINS`` 4 and 1, runs ``prep`` and
+``opt_clean -purge`` and writes each netlist without attributes. It passes
+only when the two netlists of each build are identical, which makes the
+mutant equivalent to the product at every port, from every initial state.
+Identical netlists are the expected result here, because both faults are
+constants that optimization removes or that are never elaborated. The check
+does fail on a fault that reaches logic: compared the same way on
+``gdf_chz_tree``, row 44 gives different netlists. The two builds take about three minutes.
+
+The eqy runs of row 18 (four chains and one) never completed. eqy split
+``gdf_ofd`` into 39,004 partitions, about 8 a second at two jobs, and one
+partition per module left the SAT step undecided after 500 s. Their files are
+removed. At two and three chains, which no build uses, the netlists of
+``gdf_ofd`` alone with and without row 18 were also compared once by hand and
+are identical.
+
+Reset state
+-----------
+
+Row 40 sets the reset value of ``ofd_clean`` to ones, so a chain that leaves
+reset would take the RAM words before its first sample as clean partners.
+In the block this state never reaches a sample, because ``CTRL.ENABLE``
+resets to 0 and flushes every chain. It was waived on that ground. The unit,
+however, takes ``enable`` as a port, and the OFDM detector notes count
+samples from the last restart, with reset returning the RAM write pointer as
+``clear`` does. ``ofd_from_reset`` tests that reset state: it leaves reset
+with ``enable`` high and no flush, from a random initial state
+(``+verilator+rand+reset+2``), and requires the STF aligned to the template
+phase to be detected at sample 31 exactly, as ``ofd_aligned_restart`` does
+after a restart. It passes on the product and catches row 40, with which the
+template count stays at zero and the chain never detects.
