@@ -7,8 +7,11 @@ unit build, and the test list expected to catch it. ``dv/scripts/run_mutant.py
 <id>`` applies a row to a copy of the tree under ``build/mutants/<id>/``, never
 to the product, runs the unit's tests on the copy and passes when one of them
 fails. A test listed in ``dv/known_failures.txt`` never counts as a catch, and
-a build error or a wall-clock time-out is not a kill. ``make mutants`` runs
-every row, and CI runs them with the other tests.
+a build error or a wall-clock time-out is not a kill. A row that no test can
+catch has a proof as its entry in ``dv/mutants/tests.list`` instead, which
+passes only when the proof holds. ``make mutants`` runs every row, CI runs
+them with the other tests, and the summary of both gives the number of rows
+caught, proved, waived (listed as known failures) and surviving.
 
 Draw
 ----
@@ -19,8 +22,9 @@ Draw
   units (gdf_adc, gdf_chz, gdf_pwr, gdf_ofd, gdf_dss). The fault of a line is
   the first operator of a fixed list that applies to it (compare flips, logic
   and arithmetic operator swaps, constant bit flips, dropped inversions).
-  Lines that only load a constant are left out, because nearly all of them are
-  reset values.
+  Register loads of a constant are left out, because nearly all of them are
+  reset values. The filter looks at ``<=`` lines only, so constant ``assign``
+  lines (the tie-offs and pads of rows 18, 20, 31, 43 and 44) are drawn.
 - The table is committed before its rows run. A row leaves it only when the
   mutant does not build or its line is gone, and later draws only add rows.
 - The runner applies a row to its recorded line or, where edits above it moved
@@ -28,8 +32,7 @@ Draw
   on several other lines cannot be told apart, so the line counts as gone.
 
 Rows left the table as follows. Each was replaced by rows drawn with
-``dv/scripts/draw_mutants.py`` (``--groups``, ``--count`` and the seed given),
-and every row that left had been caught by a test or had not built.
+``dv/scripts/draw_mutants.py`` (``--groups``, ``--count`` and the seed given).
 
 .. list-table::
    :header-rows: 1
@@ -49,9 +52,10 @@ and every row that left had been caught by a test or had not built.
    * - 41, a zero replication wider than its bus, refused by the build
      - 42 (``datapath``, 1), seed ``gigue-dfe-redraw-6`` (seed ``-redraw-5`` drew a line with no fault to apply)
 
-Rows 19, 26 and 38 are in the history of the table with their faults. Row 41
-never reached the table, and only the commit that drew row 42 records that it
-did not build. Before they left, rows 2, 7 and 8 were caught by
+The faults of rows 19, 26 and 38 are in the history of the table, and the
+commits that took them out record that they did not build. Row 41 never
+reached the table, and only the commit that drew row 42 records that it did
+not build. Before they left, rows 2, 7 and 8 were caught by
 ``fsm_timeouts``, ``fsm_sig_reload`` and ``fsm_swap_coarse``, rows 22 and 27
 by ``dssx_sync`` and row 39 by ``ofd_aligned_restart``.
 
@@ -66,7 +70,8 @@ Four rows were changed by hand after their draw:
   pads of the I adder tree) were moved with the split of ``gdf_chz_hb.v`` into
   rails onto the lines of ``gdf_chz_hb_rail.v`` that do the same job for both
   rails (140 and 200). They were then taken out as gone with the split,
-  although both lines still stand. Rows 44 and 43 bring them back with their
+  although both lines still stand. Before the split row 20 was caught by
+  ``chz-bitexact-bw20`` and row 31 was waived, its line never elaborated. Rows 44 and 43 bring them back with their
   original faults on those lines, and rows 38 and 39 stay, since later draws
   only add rows.
 
@@ -81,63 +86,74 @@ build or its line is gone. No other row is a constant load by the new filter.
 Results
 -------
 
-The last ``.ci/run`` of this revision caught 27 of the 30 rows with a test (row 42 among them).
-Row 37 is proved equivalent by eqy, and rows 18 and 40 survive as the two
-waivers. No row fails to build. Each log under ``build/logs/ci`` (or
-``build/logs/mutants``) names the catching test.
+The last ``make mutants`` (``JOBS=2``) on this revision ran all 32 rows and
+printed ``mutants: 29 caught, 3 proved, 0 waived, 0 survived``. No row is
+waived, no row fails to build, and ``dv/known_failures.txt`` lists none. Each
+log under ``build/logs/mutants`` (``build/logs/ci`` in CI) names the catching
+test or the proof. The run took 1,051 s of wall time.
+
+The recorded lines were brought up to this revision, with their text
+unchanged. Row 40's text also stands in the flush branch (line 160), so the
+runner finds it only on its recorded line. On this revision before the
+update, the runner reported row 40's line as gone.
 
 .. list-table::
    :header-rows: 1
 
-   * - tests run
-     - row, file and line now, outcome
+   * - tests run or proof
+     - row, file and line, outcome
    * - ``dv/unit/gcl/tests.list``
-     - - 1, ``rtl/gdf_gcl_chain.v`` 238, caught by ``gcl_fine``
+     - - 1, ``rtl/gdf_gcl_chain.v`` 239, caught by ``gcl_fine``
        - 10, ``rtl/gdf_gcl.v`` 109, caught by ``gcl_coarse``
    * - ``dv/unit/cca/tests.list``
      - - 3, ``rtl/gdf_cca.v`` 152, caught by ``cca_wander``
    * - ``dv/unit/fsm/tests.list``
-     - - 4, ``rtl/gdf_fsm.v`` 596, caught by ``fsm_rifs_wdog``
-       - 5, ``rtl/gdf_fsm.v`` 532, caught by ``fsm_relock_htmf``
-       - 9, ``rtl/gdf_fsm.v`` 527, caught by ``fsm_legacy``
-       - 12, ``rtl/gdf_fsm.v`` 410, caught by ``fsm_legacy``
-       - 15, ``rtl/gdf_fsm.v`` 799, caught by ``fsm_hold``
-       - 34, ``rtl/gdf_fsm.v`` 818, caught by ``fsm_legacy``
-       - 35, ``rtl/gdf_fsm.v`` 417, caught by ``fsm_legacy``
+     - - 4, ``rtl/gdf_fsm.v`` 595, caught by ``fsm_rifs_wdog``
+       - 5, ``rtl/gdf_fsm.v`` 531, caught by ``fsm_relock_htmf``
+       - 9, ``rtl/gdf_fsm.v`` 526, caught by ``fsm_legacy``
+       - 12, ``rtl/gdf_fsm.v`` 409, caught by ``fsm_legacy``
+       - 15, ``rtl/gdf_fsm.v`` 798, caught by ``fsm_hold``
+       - 34, ``rtl/gdf_fsm.v`` 817, caught by ``fsm_legacy``
+       - 35, ``rtl/gdf_fsm.v`` 416, caught by ``fsm_legacy``
    * - ``dv/unit/csr/tests.list``
-     - - 6, ``rtl/gdf_csr.v`` 184, caught by ``csr_commit``
-       - 14, ``rtl/gdf_csr.v`` 247, caught by ``csr_reset``
-       - 33, ``rtl/gdf_csr.v`` 152, caught by ``csr_reset``
+     - - 6, ``rtl/gdf_csr.v`` 199, caught by ``csr_commit``
+       - 14, ``rtl/gdf_csr.v`` 262, caught by ``csr_reset``
+       - 33, ``rtl/gdf_csr.v`` 167, caught by ``csr_reset``
    * - ``dv/unit/evt/tests.list``
-     - - 11, ``rtl/gdf_evt.v`` 374, caught by ``evt_sat``
-       - 13, ``rtl/gdf_evt.v`` 130, caught by ``evt_sat``
+     - - 11, ``rtl/gdf_evt.v`` 395, caught by ``evt_sat``
+       - 13, ``rtl/gdf_evt.v`` 132, caught by ``evt_sat``
    * - ``dv/unit/ofd/tests.list``
-     - - 16, ``rtl/gdf_ofd_chain.v`` 457, caught by ``ofd_detect_10db``
-       - 18, ``rtl/gdf_ofd.v`` 94, survives, waived
-       - 36, ``rtl/gdf_ofd_chain.v`` 526, caught by ``ofd_detect_10db``
-       - 40, ``rtl/gdf_ofd_chain.v`` 139, survives, waived
+     - - 16, ``rtl/gdf_ofd_chain.v`` 458, caught by ``ofd_detect_10db``
+       - 36, ``rtl/gdf_ofd_chain.v`` 527, caught by ``ofd_detect_10db``
+       - 40, ``rtl/gdf_ofd_chain.v`` 140, caught by ``ofd_from_reset``
    * - ``dv/unit/pwr/tests.list``
      - - 17, ``rtl/gdf_pwr_hist.v`` 308, caught by ``pwr_hist``
        - 23, ``rtl/gdf_pwr_hist.v`` 187, caught by ``pwr_hist``
-       - 25, ``rtl/gdf_pwr.v`` 361, caught by ``pwr_settle``
+       - 25, ``rtl/gdf_pwr.v`` 402, caught by ``pwr_settle``
    * - ``dv/unit/pwr_model/tests.list``
-     - - 21, ``rtl/gdf_pwr_engine.v`` 412, caught by ``pwr-random``
-       - 24, ``rtl/gdf_pwr.v`` 567, caught by ``pwr-random``
+     - - 21, ``rtl/gdf_pwr_engine.v`` 410, caught by ``pwr-random``
+       - 24, ``rtl/gdf_pwr.v`` 611, caught by ``pwr-random``
        - 29, ``rtl/gdf_pwr_hist.v`` 197, caught by ``pwr-random``
    * - ``dv/unit/dss_exact/tests.list``
      - - 28, ``rtl/gdf_dss.v`` 211, caught by ``dssx_sync``
    * - ``dv/unit/chz_streams/tests.list``
-     - - 30, ``rtl/gdf_chz_out.v`` 113, caught by ``chz_streams_timing``
+     - - 30, ``rtl/gdf_chz_out.v`` 160, caught by ``chz_streams_timing``
        - 32, ``rtl/gdf_chz_theta.v`` 180, caught by ``chz_streams_theta``
        - 42, ``rtl/gdf_chz_theta_line.v`` 79, caught by ``chz_streams_tags``
+   * - ``dv/unit/chz/tests.list``
+     - - 44, ``rtl/gdf_chz_hb_rail.v`` 140, caught by ``chz-bitexact-bw20``
    * - eqy
-     - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy (``dv/mutants/eqy/37.eqy``)
+     - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy
+   * - netlist comparison
+     - - 18, ``rtl/gdf_ofd.v`` 97, proved, identical netlists
+       - 43, ``rtl/gdf_chz_hb_rail.v`` 200, proved, identical netlists
 
 Proofs
 ------
 
-Rows 18, 37 and 43 change logic that no output can see, so no test can catch
-them, and each CI entry runs a proof that passes only when it holds.
+Rows 18, 37 and 43 make no change that an output can see, so no test can
+catch them, and the CI entry of each runs a proof that passes only when it
+holds.
 
 - Row 37 turns a ``>`` into ``>=`` in the output saturation of the measurement
   DFT (``gdf_chz_meas_dft.v``), where both give 32767 at the limit.
@@ -163,7 +179,8 @@ mutant equivalent to the product at every port, from every initial state.
 Identical netlists are the expected result here, because both faults are
 constants that optimization removes or that are never elaborated. The check
 does fail on a fault that reaches logic: compared the same way on
-``gdf_chz_tree``, row 44 gives different netlists. The two builds take about three minutes.
+``gdf_chz_tree``, row 44 gives different netlists. The two builds took about
+four minutes in the last run.
 
 The eqy runs of row 18 (four chains and one) never completed. eqy split
 ``gdf_ofd`` into 39,004 partitions, about 8 a second at two jobs, and one
@@ -186,4 +203,4 @@ with ``enable`` high and no flush, from a random initial state
 (``+verilator+rand+reset+2``), and requires the STF aligned to the template
 phase to be detected at sample 31 exactly, as ``ofd_aligned_restart`` does
 after a restart. It passes on the product and catches row 40, with which the
-template count stays at zero and the chain never detects.
+template count stays at zero and none of the 20 trials detects.
