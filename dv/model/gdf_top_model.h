@@ -68,6 +68,7 @@ class TopModel {
   // short-window and long-window powers as the event and CCA units see them
   const PwrShort &short_power() const { return short_; }
   const PwrLong &long_power() const { return long_; }
+  const ctl::FsmModel &fsm() const { return fsm_; }
   // DC-offset accumulator of a chain, 16 fraction bits
   int64_t dc_accumulator(int chain, int rail) const { return adc_[chain].accumulator(rail); }
 
@@ -123,6 +124,7 @@ class TopModel {
 
   // power levels, held between their valid pulses
   PwrShort short_{};
+  bool short_drop_ = false;  // short_full held low from the cycle after a clear or settle end
   PwrLong long_{};
   bool hist_pending_ = false;
   uint64_t hist_due_ = 0;
