@@ -90,7 +90,10 @@ The last ``make mutants`` (``JOBS=2``) on this revision ran all 32 rows and
 printed ``mutants: 29 caught, 3 proved, 0 waived, 0 survived``. No row is
 waived, no row fails to build, and ``dv/known_failures.txt`` lists none. Each
 log under ``build/logs/mutants`` (``build/logs/ci`` in CI) names the catching
-test or the proof. The run took 1,051 s of wall time.
+test or the proof. The run took 1,051 s of wall time. A later change of
+``gdf_pwr.v`` moved row 24 to line 615, and the rows of the power unit (17,
+21, 23, 24, 25 and 29) and the proofs of rows 18 and 43 were run again on it
+with the same outcomes.
 
 The recorded lines were brought up to this revision, with their text
 unchanged. Row 40's text also stands in the flush branch (line 160), so the
@@ -132,7 +135,7 @@ update, the runner reported row 40's line as gone.
        - 25, ``rtl/gdf_pwr.v`` 402, caught by ``pwr_settle``
    * - ``dv/unit/pwr_model/tests.list``
      - - 21, ``rtl/gdf_pwr_engine.v`` 410, caught by ``pwr-random``
-       - 24, ``rtl/gdf_pwr.v`` 611, caught by ``pwr-random``
+       - 24, ``rtl/gdf_pwr.v`` 615, caught by ``pwr-random``
        - 29, ``rtl/gdf_pwr_hist.v`` 197, caught by ``pwr-random``
    * - ``dv/unit/dss_exact/tests.list``
      - - 28, ``rtl/gdf_dss.v`` 211, caught by ``dssx_sync``
