@@ -14,10 +14,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``mutant-18``
-     - Survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes. Its eqy proof (``dv/mutants/eqy/``) did not finish.
-   * - ``mutant-40``
-     - Survives, waived: the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) overwrites the reset value of ``ofd_clean`` before the first sample. No eqy proof, because the equivalence needs the flush that the top drives.
    * - ``top-evq-burst-short-win-4``
      - With ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart (288 at the default window), so at most 6 events are pending at once against the 10 required. No assertion fails, 0 divergences.
    * - ``top-cca-settle-arrival``

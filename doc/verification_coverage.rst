@@ -206,7 +206,7 @@ so the figures are, if anything, high.
      - 696
      - ``run_tests.py --jobs 2``
    * - 2
-     - the thirty mutants, each built in its own copy
+     - the mutants of that run (30 rows), each built in its own copy
      - 1,262
      - ``run_tests.py --jobs 1 dv/mutants/tests.list``, ccache on with an empty cache
    * - 2

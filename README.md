@@ -73,7 +73,7 @@ which ends in one line `N passed, N failed` and covers the targets below.
 | `make formal` | the ten SymbiYosys proofs of `doc/verification_formal.rst` (`formal-<job>` for one) |
 | `make test` | every unit and top-level test, after building them |
 | `make coverage` | line and branch coverage of `rtl/gdf.f` over `dv/coverage/tests.list`, and the cover points (`doc/verification_coverage.rst`) |
-| `make mutants` | the thirty deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
+| `make mutants` | the 32 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy |
 
 Every top-level test runs the reference model beside the design and fails on
 any divergence of a stream beat, RFIC write, MAC or CCA output or APB read
@@ -168,7 +168,7 @@ percentile and the maximum.
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch | | `ram_map_*` (`make test`) |
 | line and branch coverage, every unit at least 90% | 99.3% of lines, 97.8% of branches in the last `.ci/run` (least `gdf_chz`, 97.2% and 93.7%) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the last `.ci/run` | every point | `make coverage` |
-| mutants caught | 27 of 30 caught by a test, row 37 proved equivalent by eqy, rows 18 and 40 waived, in the last `.ci/run` | 30, at most two waived | `make mutants` |
+| mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived (`make mutants` on the release RTL) | every row, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL 9955895, each data-tree stage mapped as one module) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain synthesis and netlist check | 672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps (RTL 8dc4ec3). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
