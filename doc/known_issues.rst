@@ -14,14 +14,14 @@ Failing tests
 
    * - test
      - reason
-   * - ``mutant-18``
-     - Survives, waived: the line is elaborated only for chains beyond ``NUM_CHAINS``, whose p2 sum the combine stage zeroes. Its eqy proof (``dv/mutants/eqy/``) did not finish.
-   * - ``mutant-40``
-     - Survives, waived: the flush of ``CTRL.ENABLE`` = 0 (flush = restart | clear | !enable) overwrites the reset value of ``ofd_clean`` before the first sample. No eqy proof, because the equivalence needs the flush that the top drives.
    * - ``top-evq-burst-short-win-4``
      - With ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart (288 at the default window), so at most 6 events are pending at once against the 10 required. No assertion fails, 0 divergences.
    * - ``top-cca-settle-arrival``
      - A -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start, because the first block after the fine settle reads -63.25 dBm (design review R4-4). Every reaction is within ``SETTLE`` + 326 cycles (at most 4.17 us against 4.22 us), 0 divergences.
+   * - ``top-probe-rifs-strong``
+     - A legacy PPDU 14 dB stronger than the one before, 2 us after it, is matched as RIFS and counted, because the match is taken on an update whose window still fills with the new PPDU (-88.75 dBm against -79.75 dBm), so ``RANGE`` bounds only the weaker side. The PPDU is still received through COARSE, 0 divergences.
+   * - ``top-probe-rifs-tail``
+     - With ``RIFS.WAIT`` 0 the match is taken 3 cycles after rx_end on the window of the PPDU that just ended, so RIFS counts a PPDU that is not there and FINE writes a gain for noise. A rule that compares only windows clean of the ended PPDU (first compare SHORT_WIN + 16 updates after the end, then on the update SHORT_WIN after the new packet's rise) passes both RIFS probes, but puts RIFS locks at least 512 cycles apart and so fails the ten pending events of ``top-evq-burst``, which rely on today's match, so it is not in this release.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -102,6 +102,7 @@ Neighbour guard
 Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
+- A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``).
 - Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
@@ -127,6 +128,7 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
+- Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole and are not split into their submodules, because each routes within the memory of our machines (about 60,000 cells in 18 GB).
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
 - ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later changes (power unit CCA hold, registers, stream tags) were not run at gate level.

@@ -398,7 +398,10 @@ std::string test_port_meet(Env &env, Args &) {
 
 
 // STREAMS
-int64_t first_at_or_after(int64_t t, int spacing) { return (t + spacing - 1) / spacing * spacing; }
+// absolute ADC time of the first beat at or after `t`, TS being a multiple of the spacing
+int64_t first_at_or_after(const Env &env, int64_t t, int spacing) {
+  return env.ts0() + (t - env.ts0() + spacing - 1) / spacing * spacing;
+}
 
 // beats missing from the TS sequence of the kept history after index `from`
 uint64_t missing_beats(const StreamMonitor &stream, size_t from, size_t to) {
@@ -547,7 +550,7 @@ std::string test_port_streams(Env &env, Args &) {
         }
       }
       // d and e are the first cycles with ENABLE low and high again; one cycle either way is left to the model
-      const int64_t want_last = first_at_or_after(d, stream.spacing), want_first = first_at_or_after(e, stream.spacing);
+      const int64_t want_last = first_at_or_after(env, d, stream.spacing), want_first = first_at_or_after(env, e, stream.spacing);
       if (last_before < 0) {
         if (want_first - want_last > stream.spacing)
           env.check.error("%s: ENABLE low %lld cycles without a TS jump", stream.name.c_str(), (long long)(e - d));
@@ -579,6 +582,29 @@ std::string test_port_streams(Env &env, Args &) {
   if (env.mac.packets.empty() || env.mac.packets.back().reason != 5)
     env.check.error("ENABLE low in RX_HOLD: rx_end reason %d", env.mac.packets.empty() ? -1 : env.mac.packets.back().reason);
   env.reconcile();
+
+  // RELOCK ON A DROPPED BEAT: every stream but p20 held low around the first LTF beat
+  wait_quiet(env, us(4), us(400));
+  PpduSpec vht_spec;
+  vht_spec.format = FMT_VHT;
+  vht_spec.power_dbm = -68;
+  vht_spec.data_symbols = 4;
+  auto vht = std::make_shared<Ppdu>(env.gen.ofdm(vht_spec, env.channel, env.now() + us(2)));
+  const uint32_t late = env.counter(CNT_LATE_RELOCK);
+  for (int s = 1; s < 5; s++) streams[s].pressure.hold_low = {{vht->ltf2 + LATENCY - us(1), vht->ltf2 + LATENCY + us(1)}};
+  PacketResult relock = receive(env, vht, us(10));
+  clear_pressure(env);
+  if (!relock.rx_start || relock.reason != 0 || env.counter(CNT_LATE_RELOCK) != late)
+    env.check.error("VHT packet under the relock hold not received normally on time");
+  for (int s = 0; s < 5; s++) {
+    const StreamReception &rx = streams[s].receptions.back();
+    const int64_t want = first_at_or_after(env, vht->ltf2, streams[s].spacing);
+    if (s == 0 && rx.relock_ts != want)
+      env.check.error("p20: RELOCK at TS %lld, first LTF beat %lld", (long long)rx.relock_ts, (long long)want);
+    if (s > 0 && (rx.relock_ts <= want || rx.relock_ts > vht->ltf2 + us(1) + streams[s].spacing))
+      env.check.error("%s: RELOCK at TS %lld, the first LTF beat %lld was dropped and the hold ended at TS %lld",
+                      streams[s].name.c_str(), (long long)rx.relock_ts, (long long)want, (long long)(vht->ltf2 + us(1)));
+  }
 
   // SWAP OF THE CHAIN MASK with p20 toggling and w160 one beat in three
   wait_quiet(env, us(4), us(400));
@@ -972,6 +998,20 @@ std::string test_port_adc(Env &env, Args &) {
   if (!result.rx_start || result.reason != 0) env.check.error("packet with invalid samples in its data not received normally");
   actions.clear();
   compare("packet", clips, invalid, env_clips, env_invalid);
+
+  // a full-scale burst on chain 1 in RX_HOLD: relock is digital, so no strobe and a normal end
+  wait_quiet(env, us(6), us(300));
+  snapshot(clips, invalid, env_clips, env_invalid);
+  auto held = legacy(env, -65, env.now() + us(2), 12, false);
+  actions.push_back({held->start + us(40), held->start + us(40) + 40, 1, AdcAction::CLIP_BOTH});
+  strobes = env.strobes.size();
+  PacketResult hold = receive(env, held, us(10));
+  if (!hold.rx_start || hold.reason != 0) env.check.error("packet with a clip burst in RX_HOLD not received normally");
+  for (size_t i = strobes; i < env.strobes.size(); i++)
+    if (hold.rx && env.strobes[i].cycle >= hold.rx->t0 && env.strobes[i].cycle < held->end)
+      env.check.error("gain strobe at cycle %lld inside the reception", (long long)env.strobes[i].cycle);
+  actions.clear();
+  compare("clip burst in RX_HOLD", clips, invalid, env_clips, env_invalid);
   env.adc_override = nullptr;
   return fail_if_errors(env);
 }
@@ -1232,7 +1272,76 @@ std::string test_port_enable_commit(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+
+// A REPORT MEETING THE EXIT ON ENABLE LOW
+// The L-SIG report of an open reception is placed from two cycles before to one
+// cycle after the first cycle with ENABLE at 0. The exit takes precedence in its
+// own cycle, and a report after it finds no reception open; either way it is
+// dropped and counted in STALE. An earlier report is accepted and the reception
+// ends with rx_end DISABLE.
+std::string test_port_fb_meet(Env &env, Args &) {
+  bring_up(env);
+  int cases = 0;
+  for (int k = -2; k <= 1; k++) {
+    wait_quiet(env, us(6), us(400));
+    auto ppdu = legacy(env, -70, env.now() + us(2), 12, false);
+    ppdu->reports.clear();  // the report is placed by hand
+    const size_t packets = env.mac.packets.size();
+    const uint32_t stale = env.counter(CNT_STALE);
+    env.transmit(ppdu);
+    if (!wait_state(env, [](int st) { return st == ST_OFDM_SIG; }, us(60))) {
+      env.check.error("report %+d: OFDM_SIG not reached", k);
+      continue;
+    }
+    env.run(us(6));
+    if (env.demod.streams[0].receptions.empty() || !env.demod.streams[0].open()) {
+      env.check.error("report %+d: no reception open on p20", k);
+      continue;
+    }
+    Report report;
+    report.rx_num = env.demod.streams[0].receptions.back().num;
+    report.kind = FB_LSIG;
+    report.ok = true;
+    report.format = FMT_LEGACY;
+    report.ppdu_end = ppdu->end;
+    report.field_end = ppdu->start + us(20);
+    // bus idle, then the ENABLE write and the report each in its own cycle
+    env.polling = false;
+    env.run(4);
+    const int64_t access = env.now() + 8;
+    const int64_t fall = access + 1;  // first cycle with ENABLE at 0
+    const int64_t report_cycle = fall + k;
+    env.on_cycle = [&](Env &e) {
+      if (e.now() == report_cycle - 1) e.demod.queue(report);  // driven from the next cycle
+    };
+    for (auto &stream : env.demod.streams) {
+      stream.allow_jump = true;
+      stream.jump_until = INT64_MAX;
+    }
+    transfer_at(env, access, 0x008, true, 0);
+    env.run(4);
+    env.on_cycle = nullptr;
+    env.polling = true;
+    if (env.last_fb_cycle != report_cycle)
+      env.check.error("report %+d: report driven in cycle %lld, placed for %lld", k, (long long)env.last_fb_cycle, (long long)report_cycle);
+    env.run(us(2));
+    env.enable(true);
+    env.run_until([&] { return env.now() > ppdu->end + us(10); }, us(400));
+    const bool accepted = k < 0;
+    const bool started = env.mac.packets.size() > packets;
+    if (started != accepted) env.check.error("report %+d from the ENABLE fall: rx_start %d, expected %d", k, started, accepted);
+    if (started && env.mac.packets[packets].reason != 5)
+      env.check.error("report %+d: rx_end reason %d, expected DISABLE", k, env.mac.packets[packets].reason);
+    const uint32_t counted = env.counter(CNT_STALE) - stale;
+    if (counted != (accepted ? 0u : 1u)) env.check.error("report %+d: STALE counted %u", k, counted);
+    cases++;
+  }
+  note("%d report placements around the ENABLE fall", cases);
+  return fail_if_errors(env);
+}
+
 TestRegistrar apb("port-apb", 3000000, test_port_apb);
+TestRegistrar fb_meet("port-fb-meet", 4000000, test_port_fb_meet);
 TestRegistrar enable_commit("port-enable-commit", 4000000, test_port_enable_commit);
 TestRegistrar field_each("port-field-each", 8000000, test_port_field_each);
 TestRegistrar commit_busy("port-commit-busy", 4000000, test_port_commit_busy);
