@@ -757,8 +757,8 @@ address    register    field       bits  reset        description
 0x120 + 4n CAL[n]      CAL         11:0  104          antenna calibration of chain *n*, dB
 0x130      WINDOW      SHORT_WIN   5:0   16           short window in 20 Msps samples (4 to 32, a smaller value acts
                                                       as 4 and a larger one as 32)
-\                      LONG_WIN    13:8  40           long window in 0.1 us blocks (8 to 63, a value below 12 acts as
-                                                      12)
+\                      LONG_WIN    13:8  40           long window in 0.1 us blocks (12 to 63, a smaller value acts
+                                                      as 12)
 0x134      DETECT      DET_THRESH  11:0  -340         absolute detect threshold, dBm
 \                      RISE_THRESH 27:16 24           relative rise threshold, dB
 \                      RISE_ONE    31:28 8            added to ``RISE_THRESH`` with one active chain, 0.25 dB

@@ -3,7 +3,8 @@
 
 #include <stdint.h>
 
-/* Byte addresses on the APB4 port. dB fields are 12-bit two's complement in 0.25 dB. */
+/* Byte addresses on the APB4 port. Signed dB fields are 12-bit two's complement in 0.25 dB; the
+   interface specification marks the unsigned ones. */
 
 #define GDF_FIELD(reg, field, value) \
   (((uint32_t)(value) << GDF_##reg##_##field##_SHIFT) & GDF_##reg##_##field##_MASK)
