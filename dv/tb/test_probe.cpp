@@ -6,6 +6,7 @@
 #include <initializer_list>
 #include <map>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "tests.h"
@@ -1453,6 +1454,260 @@ std::string test_ed_rule(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// ENABLE FALLING AT THE LOCK
+// A -70 dBm PPDU, legacy or DSSS, cut after its preamble starts, with CTRL.ENABLE falling in
+// d = t0 - 1, t0 or t0 + 1 of its lock t0. First blocks on the seed find t0 for packet starts one
+// cycle apart, over one p20 beat for each kind, until t0 has fallen on a beat of every stream. After
+// the drain ENABLE is set again and a legacy PPDU is received. On every stream each START must be
+// followed by the tlast of its reception before the next START, or the reception is lost whole and
+// RX_NUM passes over it. Where the rules of the output streams can all hold, START sits on the first
+// beat at or after t0 and an abort tlast on the first beat at or after max(d, t0 + 1). No beat after
+// the first at or after d is delivered before ENABLE rises, and no lock is taken with ENABLE low.
+struct EnableLock {
+  int64_t t0 = -1;  // TS of the lock, -1 when the first PPDU did not lock
+  bool corner[5] = {};
+  bool broken[5] = {};
+  std::string seen[5];
+};
+
+const char *kStreamNames[5] = {"p20", "s20", "p40", "p80", "w160"};
+const int kSpacings[5] = {16, 16, 8, 4, 2};
+
+std::string stream_outcome(const Env &env, const StreamMonitor &stream, size_t mark, size_t lost_mark, int number) {
+  for (size_t i = mark; i < stream.receptions.size(); i++) {
+    const StreamReception &rx = stream.receptions[i];
+    if (rx.num != number) continue;
+    char text[96];
+    if (rx.closed)
+      std::snprintf(text, sizeof text, "START %lld tlast %lld%s", (long long)(rx.start_ts - env.ts0()),
+                    (long long)(rx.last_ts - env.ts0()), rx.abort ? " ABORT" : "");
+    else
+      std::snprintf(text, sizeof text, "START %lld, no tlast", (long long)(rx.start_ts - env.ts0()));
+    return text;
+  }
+  for (size_t i = lost_mark; i < stream.lost.size(); i++)
+    if (stream.lost[i].num == number) return "lost whole";
+  return "no START, not passed over";
+}
+
+void enable_lock_case(Env &env, bool dsss, int shift, int64_t t0, int offset, EnableLock &seen) {
+  char what[80];
+  const char *kind = dsss ? "DSSS" : "OFDM";
+  if (t0 < 0) std::snprintf(what, sizeof what, "%s start %+d, lock probe", kind, shift);
+  else std::snprintf(what, sizeof what, "%s start %+d, ENABLE falls at t0 %+d", kind, shift, offset);
+  bring_up(env);
+  const int64_t start = env.now() + us(2) + shift;
+  auto first = dsss ? make_ppdu(env, FMT_DSSS, 0, -70, start, 1) : legacy(env, -70, start, 1, false);
+  first->end = first->start + (dsss ? us(20) : us(9));
+  for (auto &chain : first->wave.chain) chain.resize((size_t)(first->end - first->start));
+  first->reports.clear();
+
+  const std::vector<size_t> marks = reception_marks(env);
+  size_t lost_marks[5];
+  for (int s = 0; s < 5; s++) {
+    lost_marks[s] = env.demod.streams[s].lost.size();
+    env.demod.streams[s].keep = true;
+    env.demod.streams[s].history.clear();
+  }
+  Audit audit;
+  audit_start(env, audit);
+  const size_t locks = env.enables.size();
+  const int number = (current_rx_num(env) + 1) & 15;
+  env.transmit(first);
+  // no status poll from here, so the probe and the placed fall see the same bus
+  env.polling = false;
+
+  if (t0 < 0) {
+    if (!wait_lock(env, locks, us(20))) {
+      env.check.error("%s: first PPDU not locked", what);
+    } else {
+      seen.t0 = env.enables[locks].t0 - env.ts0();
+      note("%s: lock at TS %lld, %.2f us after the start, TS modulo 16 %lld", what, (long long)seen.t0,
+           (double)(seen.t0 + env.ts0() - first->start) / CYCLES_PER_US, (long long)(seen.t0 % 16));
+    }
+    env.polling = true;
+    env.run(64);
+    for (auto &stream : env.demod.streams) {
+      stream.keep = false;
+      stream.history.clear();
+    }
+    return;
+  }
+
+  // FALL, the write takes setup in d - 2 and access in d - 1
+  const int64_t fall = env.ts0() + t0 + offset;
+  env.run_until([&] { return env.now() >= fall - 2; }, us(40));
+  if (env.now() != fall - 2) {
+    env.check.error("%s: cycle %lld passed before the write to CTRL", what, (long long)(fall - 2));
+    return;
+  }
+  for (auto &stream : env.demod.streams) {
+    stream.allow_jump = true;
+    stream.jump_until = INT64_MAX;
+  }
+  ApbTransfer off;
+  off.addr = reg("CTRL").addr;
+  off.write = true;
+  off.data = 0;
+  const int64_t access = env.issue(off)->access_cycle;
+  if (access + 1 != fall) env.check.error("%s: ENABLE write access in %lld, planned %lld", what, (long long)access, (long long)(fall - 1));
+
+  // every beat up to the first at or after d has left the delay and the FIFOs
+  env.run_until([&] { return env.now() >= std::max(fall + LATENCY + 64, first->end + 64); }, us(40));
+  env.reconcile();
+  const bool locked = env.enables.size() > locks;
+  EnableReception lock;
+  if (locked) lock = env.enables[locks];
+  const int64_t lock_ts = locked ? lock.t0 - env.ts0() : -1;
+  const int64_t d = t0 + offset;
+  note("%s: probe lock TS %lld, fall TS %lld, lock TS %lld, enable close TS %lld, %llu divergences from the model", what,
+       (long long)t0, (long long)d, (long long)lock_ts, locked && lock.t1 >= 0 ? (long long)(lock.t1 - env.ts0()) : -1LL,
+       env.scoreboard ? (unsigned long long)env.scoreboard->divergences() : 0ULL);
+  if (offset < 0 && locked) env.check.error("%s: locked at TS %lld with ENABLE low from TS %lld", what, (long long)lock_ts, (long long)d);
+  if (offset > 0 && !locked) env.check.error("%s: no lock, ENABLE fell after the probe's lock", what);
+  if (locked && lock_ts != t0) env.check.error("%s: lock at TS %lld, the probe locked at %lld", what, (long long)lock_ts, (long long)t0);
+  if (env.enables.size() > locks + 1) env.check.error("%s: %zu locks with ENABLE low", what, env.enables.size() - locks);
+  if (env.mac.packets.size() != audit.packets) env.check.error("%s: rx_start from the first PPDU", what);
+
+  // FIRST RECEPTION ON EVERY STREAM
+  const int64_t close_ts = std::max(d, t0 + 1);
+  for (int s = 0; s < 5; s++) {
+    StreamMonitor &stream = env.demod.streams[s];
+    const int spacing = stream.spacing;
+    const int64_t start_beat = beat_at_or_after(env, env.ts0() + t0, spacing) - env.ts0();
+    const int64_t close_beat = beat_at_or_after(env, env.ts0() + close_ts, spacing) - env.ts0();
+    const int64_t last_admitted = beat_at_or_after(env, env.ts0() + d, spacing) - env.ts0();
+    seen.seen[s] = locked ? stream_outcome(env, stream, marks[s], lost_marks[s], number) : "no lock";
+    seen.corner[s] = locked && start_beat != close_beat && close_beat > last_admitted;
+    note("%s: %s t0 %s beat, %s%s", what, stream.name.c_str(), t0 % spacing ? "off a" : "on a", seen.seen[s].c_str(),
+         seen.corner[s] ? " (the close beat lies after the last admitted beat)" : "");
+
+    if (stream.open()) {
+      seen.broken[s] = true;
+      env.check.error("%s: %s reception %d from START TS %lld has no tlast, and no later beat is admitted before ENABLE",
+                      what, stream.name.c_str(), stream.receptions.back().num,
+                      (long long)(stream.receptions.back().start_ts - env.ts0()));
+    }
+    if (locked && seen.seen[s] == "no START, not passed over")
+      env.check.error("%s: %s reception %d neither started nor passed over by RX_NUM", what, stream.name.c_str(), number);
+    if (locked && start_beat == close_beat && seen.seen[s] != "lost whole")
+      env.check.error("%s: %s %s, lock and close both in the beat at TS %lld", what, stream.name.c_str(),
+                      seen.seen[s].c_str(), (long long)start_beat);
+    if (locked && start_beat != close_beat && !seen.corner[s]) {
+      const StreamReception *rx = marks[s] < stream.receptions.size() ? &stream.receptions[marks[s]] : nullptr;
+      if (!rx || rx->num != number || rx->start_ts - env.ts0() != start_beat || !rx->closed ||
+          rx->last_ts - env.ts0() != close_beat || !rx->abort)
+        env.check.error("%s: %s %s, expected START %lld and an abort tlast %lld", what, stream.name.c_str(),
+                        seen.seen[s].c_str(), (long long)start_beat, (long long)close_beat);
+    }
+
+    bool delivered = false;
+    for (const Beat &beat : stream.history) {
+      const int64_t ts = env.abs_of_ts(beat.ts) - env.ts0();
+      if (ts == last_admitted) delivered = true;
+      if (ts > last_admitted)
+        env.check.error("%s: %s beat TS %lld delivered after the fall at TS %lld", what, stream.name.c_str(), (long long)ts,
+                        (long long)d);
+    }
+    if (!delivered)
+      env.check.error("%s: %s beat TS %lld, the first at or after the fall, not delivered", what, stream.name.c_str(),
+                      (long long)last_admitted);
+    stream.keep = false;
+    stream.history.clear();
+  }
+
+  // ENABLE AGAIN AND A SECOND PPDU
+  env.polling = true;
+  env.enable(true);
+  if (!wait_quiet(env, 2560 + us(5), us(200))) env.check.error("%s: not back in LISTEN after ENABLE", what);
+  auto second = legacy(env, -70, env.now() + us(2), 1, false);
+  const std::vector<size_t> second_marks = reception_marks(env);
+  PacketResult result = receive(env, second, us(8));
+  env.reconcile();
+  for (int s = 0; s < 5; s++) {
+    const StreamMonitor &stream = env.demod.streams[s];
+    for (size_t i = marks[s]; i + 1 < stream.receptions.size(); i++)
+      if (!stream.receptions[i].closed || stream.receptions[i].last_ts > stream.receptions[i + 1].start_ts)
+        env.check.error("%s: %s START at TS %lld before the tlast of reception %d", what, stream.name.c_str(),
+                        (long long)(stream.receptions[i + 1].start_ts - env.ts0()), stream.receptions[i].num);
+  }
+  if (!result.rx || !result.rx_start || result.reason != 0 || env.mac.packets.size() != audit.packets + 1)
+    env.check.error("%s: second PPDU not received normally", what);
+  else expect_closed(env, second_marks, false, second->end, what);
+  audit.exact = {{CNT_LEGACY, 1}, {CNT_RX_START, 1}};
+  audit_check(env, audit, what);
+}
+
+std::string test_enable_lock(Env &env, Args &args) {
+  // LOCK PROBES
+  // Start shifts over one p20 beat for each lock kind, until t0 has been on a beat of every stream.
+  struct Place {
+    bool dsss;
+    int shift;
+    int64_t t0;
+  };
+  std::vector<Place> places;
+  bool covered[5] = {};
+  for (bool dsss : {false, true}) {
+    for (int shift = 0; shift < 16; shift++) {
+      EnableLock probe;
+      std::string side = side_run(args, env.watchdog_cycles, [&](Env &e) { enable_lock_case(e, dsss, shift, -1, 0, probe); });
+      if (!side.empty()) env.check.error("%s lock probe, start %+d: %s", dsss ? "DSSS" : "OFDM", shift, side.c_str());
+      if (probe.t0 < 0) continue;
+      bool fresh = shift == 0;
+      for (int s = 0; s < 5; s++)
+        if (probe.t0 % kSpacings[s] == 0 && !covered[s]) {
+          covered[s] = true;
+          fresh = true;
+          note("%s start %+d: t0 TS %lld on a %s beat", dsss ? "DSSS" : "OFDM", shift, (long long)probe.t0, kStreamNames[s]);
+        }
+      if (fresh) places.push_back({dsss, shift, probe.t0});
+      if (std::all_of(covered, covered + 5, [](bool c) { return c; })) break;
+    }
+  }
+  // Where no lock lands on a beat the corner cannot arise on that stream, and the falls there still
+  // check the tags. With none at all the test would not reach its case, so that fails.
+  std::string missing;
+  for (int s = 0; s < 5; s++)
+    if (!covered[s]) missing += std::string(" ") + kStreamNames[s];
+  if (!missing.empty()) note("no lock probe put t0 on a beat of:%s", missing.c_str());
+  if (std::none_of(covered, covered + 5, [](bool c) { return c; })) env.check.error("no lock probe put t0 on a beat");
+  if (places.empty()) return fail_if_errors(env, "no lock probe locked");
+
+  // PLACED FALLS, the last in this block
+  struct Run {
+    Place place;
+    int offset;
+  };
+  std::vector<Run> runs;
+  for (const Place &place : places)
+    for (int offset : {-1, 0, 1}) runs.push_back({place, offset});
+  // A fall in the lock cycle with t0 on a beat runs last: if it leaves a reception open, the stream
+  // assertions stop the simulation at the first beat after ENABLE is set again.
+  std::stable_partition(runs.begin(), runs.end(),
+                        [](const Run &run) { return run.offset != 0 || run.place.t0 % 2 != 0; });
+  std::string broken;
+  for (size_t i = 0; i < runs.size(); i++) {
+    const Run &run = runs[i];
+    EnableLock seen;
+    auto body = [&](Env &e) { enable_lock_case(e, run.place.dsss, run.place.shift, run.place.t0, run.offset, seen); };
+    if (i + 1 < runs.size()) {
+      std::string side = side_run(args, env.watchdog_cycles, body);
+      if (!side.empty())
+        env.check.error("%s start %+d, fall at t0 %+d: %s", run.place.dsss ? "DSSS" : "OFDM", run.place.shift, run.offset,
+                        side.c_str());
+    } else {
+      body(env);
+    }
+    for (int s = 0; s < 5; s++)
+      if (seen.broken[s])
+        broken += std::string(" ") + (run.place.dsss ? "DSSS " : "OFDM ") + kStreamNames[s] + " t0" +
+                  (run.offset < 0 ? "-1" : run.offset ? "+1" : "+0");
+  }
+  if (!broken.empty()) note("START without the tlast of its reception:%s", broken.c_str());
+  return fail_if_errors(env);
+}
+
 TestRegistrar p1("probe-fb-exit-order", 1500000, test_fb_exit_order);
 TestRegistrar p2("probe-fb-end", 1000000, test_fb_end);
 TestRegistrar p2b("probe-fb-meet-end", 1000000, test_fb_meet_end);
@@ -1474,5 +1729,6 @@ TestRegistrar p12("probe-gf40-24", 1000000, test_gf40_24);
 TestRegistrar p13("probe-ed-rule", 1500000, test_ed_rule);
 TestRegistrar p14("probe-formats", 1000000, test_formats);
 TestRegistrar p15("probe-strong-counts", 1000000, test_strong_counts);
+TestRegistrar p16("probe-enable-lock", 1000000, test_enable_lock);
 
 }  // namespace
