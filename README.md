@@ -116,20 +116,20 @@ percentile and the maximum.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM lock within 4.8 us, 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.8% (3.94, 4.49, 5.40 us, scoreboard on) on seed 1000, RTL 8dc4ec3. Seeds 5000 and 6000 gave 99.6% (3.92, 4.54, 5.13 us) and 99.5% (3.90, 4.53, 5.17 us) on RTL 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED` 1000, 5000, 6000) |
-| the same at 40 MHz, -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn | 99.7% (3.93, 4.50, 4.88 us, scoreboard on) on seed 1000, 99.5% (3.92, 4.57, 5.27 us) on 5000, 99.5% (3.94, 4.53, 5.30 us) on 6000, RTL 8dc4ec3, scoreboard off on 5000 and 6000 | at least 99% | `make top-lock-full-40` |
+| OFDM lock within 4.8 us, 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.8% (3.94, 4.49, 5.40 us, scoreboard on) on seed 1000, RTL 8b4ce31 (release, see note 1). Seeds 5000 and 6000 gave 99.6% (3.92, 4.54, 5.13 us) and 99.5% (3.90, 4.53, 5.17 us) on RTL 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED` 1000, 5000, 6000) |
+| the same at 40 MHz, -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn | 99.7% (3.93, 4.50, 4.88 us, scoreboard on) on seed 1000, RTL 8b4ce31. 99.5% (3.92, 4.57, 5.27 us) on 5000 and 99.5% (3.94, 4.53, 5.30 us) on 6000, RTL 8dc4ec3, scoreboard off | at least 99% | `make top-lock-full-40` |
 | the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% (3.94, 4.55, 5.19 us, scoreboard on) on seed 1000 and 99.8% (3.84, 4.53, 5.04 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.8% (3.84, 4.50, 5.60 us), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-80` |
-| the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% (3.95, 4.54, 4.91 us, scoreboard on) on seed 1000 and 99.8% (3.92, 4.52, 5.18 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.4% (median 3.95, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-160` |
+| the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% (3.95, 4.54, 4.91 us, scoreboard on) on seed 1000, RTL 8b4ce31, and 99.8% (3.92, 4.52, 5.18 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.4% (median 3.95, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-160` |
 | lock at -10 and +5 dBm total, 40, 80, 160 MHz, 10 packets each | 10 of 10 within 4.8 us in every run, RTL 8dc4ec3. Max at -10 / +5 dBm: 40 MHz 4.08 / 4.39, 4.47 / 4.43, 4.16 / 4.47 us on seeds 1000, 5000, 6000, 80 MHz 4.46 / 4.44, 4.46 / 4.35 us and 160 MHz 4.49 / 4.47, 4.47 / 4.46 us on seeds 1000, 5000 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
-| lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 8dc4ec3, other seeds not repeated | 4.8 us | `make top-lock-full` |
-| lock at -10 and +5 dBm, four packets each from reset | max 4.37 / 4.43 us | 4.8 us | `top-dir-lock-extremes` |
+| lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 8b4ce31, other seeds not repeated | 4.8 us | `make top-lock-full` |
+| lock at -10 and +5 dBm, four packets each from reset | max 4.09 / 4.43 us | 4.8 us | `top-dir-lock-extremes` |
 | OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640, 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 met. 53 locked with at least 1.6 us of L-STF left (max 6.26 us, 1023 at -82 dBm), 16 not received past the deadline (LOCK_LATE), 3 lost with SIG_FAIL after a lock too late for the demodulator (1023 at -82 dBm, 40 to 160 MHz). LISTEN at most 8.53 us after the packet end, 0 divergences | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, deadline 6.4 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
 | strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80, 5.99 us at 0, 64, 192, not received at 256, 640, 1023 (LOCK_LATE) | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
-| post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 8dc4ec3. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.13 dB) | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 8b4ce31. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.13 dB) | every packet | `make top-lock-full`, `top-lock` |
 | post-lock ADC RMS within 1.5 dB of TA, 40, 80, 160 MHz | none of 1,010 outside, RTL 8dc4ec3 with the DC acquisition, at 40 MHz on seeds 1000, 5000, 6000 (max 1.19, 1.39, 1.20 dB), 80 MHz on 1000, 5000 (1.08, 1.26 dB), 160 MHz on 1000, 5000 (1.11, 1.21 dB). Seed 6000 at 80 and 160 MHz only on RTL 5c40962, before the acquisition (2 to 7 outside a run). None of 144 in the CI shards | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
 | 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total), from reset, primaries 0, 3, 7 | locked at 4.56, 4.83, 4.49 us, RTL 5c40962 | 6.3 us at the reset settle count | `top-lock-strong-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.36 us (6 packets) | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000, RTL 5c40962, and 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on seed 2000, RTL 8b4ce31, and 100 of 100 in the CI shards | at least 99% | `make top-detect-full`, `top-detect` |
 | the same with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed) | at least 99% | `top-detect-mask1` |
 | false triggers on noise, 3.2 million cycles | 0 | at most 5 | `top-noise` |
 | the same with `CHAIN_MASK` 0x1, with 0x3, and at 160 MHz | 0, 0, 0 | at most 5 | `top-noise-mask1`, `top-noise-mask3`, `top-noise-160` |
@@ -142,7 +142,7 @@ percentile and the maximum.
 | measurement-leg rejection by power, of other subchannels of the channel and of filled 20 MHz slots outside it | 44.50 and 44.43 dB | at least 35 dB (interface specification, Measurement legs), the 45 dB of use case 4 being for the stream legs | `chz-filters-meas` |
 | measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.405 us (129.5 cycles) | at most 0.6 us | `chz-meas-latency` |
 | common latency L of every stream | 1216 cycles (3.8 us) | | `chz_streams_timing` |
-| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.94, 2.74, 0.54, 3.44 us | one 4 us window | `top-dir-ed-reaction` |
+| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.99, 2.79, 1.19, 3.49 us | one 4 us window | `top-dir-ed-reaction` |
 | CCA ED reaction on all 18 widths and primaries to ED_THRESH + 1 dB, ED_THRESH - HYST - 1 dB, -40 dBm and noise | max 3.90, 3.28, 1.21, 3.57 us on the filter bank. 2 ED changes in the 68 steps held inside the hysteresis or below the threshold (known failure, spread of the 3 us reading) | one 4 us window, no change | `top-cca-reaction` |
 | CCA release after a reception, all 18 widths and primaries | max 3.21 us on the filter bank | one 4 us window | `top-cca-release` |
 | CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | idle 3.3 to 3.5 us after each PPDU, no busy cycle through the INIT write and its settle | CCA idle | `top-cca-settle-idle` |
@@ -171,11 +171,18 @@ percentile and the maximum.
 | mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived (`make mutants` on the release RTL) | every row, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL 9955895, each data-tree stage mapped as one module) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
-| one-chain synthesis and netlist check | 672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps (RTL 8dc4ec3). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
+| one-chain synthesis and netlist check | 675,872 cells, 28 RAM macros, worst setup slack +1237.3 ps, RTL 8b4ce31 (synthesis 21 min, netlist check 33 min in Icarus). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L. The later power-unit settle change (note 1) was not run at gate level | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
 | unit layout at 3125 ps, one chain, slow and fast corners | 13 units with port delays from a reference flop's clock, 12 on this revision (`gdf_reset_sync`, `gdf_cca`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`) and `gdf_evt` on RTL 8dc4ec3: every net routed, no DRC violation, least setup slack +943.7 ps (`gdf_gcl`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow). `gdf_csr` and `gdf_dss` met on earlier RTL and port delays. `gdf_ofd` not finished (detailed routing). The power unit and eight channelizer units not laid out | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 23 min 48 s and 8,183 CPU seconds on a clean clone with an empty HOME (code commit 0e582ea), 360 passed, 0 failed, 5 known failures, with a layout run and other work on the machine | about 30 minutes | `.ci/run` |
 | CI time on 2 cores | about 68 minutes, estimated as half the 8,183 CPU seconds of the 8-core run | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
+
+Note 1: RTL 8b4ce31 is the release RTL except for one later change of the
+power unit (a settle end drops the short-window full flag for the updates in
+flight, as a clear does). It acts only when `RFIC.SETTLE` is shorter than the
+power pipeline, and the long runs use the reset count of 64. One shard of
+`make top-lock-full-160` (33 packets) gave the same record for every packet
+on both revisions.
 
 ## Known issues
 
