@@ -50,9 +50,8 @@ Weaknesses
 Lock and gain
 ~~~~~~~~~~~~~
 
-- The 1,000-packet lock runs of the README (``make top-lock-full``, ``-40``, ``-80``, ``-160``) ran on RTL commit 8dc4ec3 and were not repeated on the release, whose CI shards pass. At reset values the new fields leave ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd_chain`` equivalent (eqy) but ``gdf_adc`` (wider sums) unproven, and the CCA hold, one-chain rules and stream tags do not act on a four-chain lock.
-- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated on 8dc4ec3. Every run repeated there met both targets.
-- The 1,000-packet detection run (``make top-detect-full``) is from RTL commit 5c40962 and was not repeated. Its CI shards (``top-detect``, ``top-detect-mask1``) pass on the release.
+- The 1,000-packet lock runs of seed 1000 (``make top-lock-full``, ``-40``, ``-80``, ``-160``) and the detection run ran on RTL commit 8b4ce31, before the power-unit settle change, which acts only at settle counts shorter than the power pipeline (README, note 1). Seeds 5000 and 6000 ran on RTL commit 8dc4ec3 and were not repeated.
+- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated since.
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
 - A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-strong-160`` showed it at ``SETTLE`` 640 on earlier RTL, but on RTL commit 8b4ce31 that case is detected and counted LOCK_LATE, so no current test shows it.
 - The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
@@ -131,7 +130,7 @@ Synthesis and layout
 - Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole and are not split into their submodules, because each routes within the memory of our machines (about 60,000 cells in 18 GB).
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
-- ``make gate`` ran on the netlist of RTL commit 8dc4ec3, and the later changes (power unit CCA hold, registers, stream tags) were not run at gate level.
+- ``make gate`` ran on the netlist of RTL commit 8b4ce31, before the power-unit settle change, which was not run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped whole (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, 2,551,123 with every leaf kept at 4c77337). An area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
 - A unit laid out alone takes its port delays from the clock of the first register OpenSTA lists, so a flop whose clock arrives earlier sees its input hold check read optimistic by up to the unit's clock arrival spread (90.2 to 180.2 ps over both corners in the routed ``gdf_chz_a_sum1``, one corner alone not measured).
