@@ -142,7 +142,7 @@ Not yet done
 
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
 - The four-chain margin of +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895) was not checked after placement, and the later neighbour-seen path was not synthesized.
-- No unit synthesis was rerun after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added, so the slack of ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd`` and ``gdf_csr`` on this revision is not measured. Each field feeds a comparator or a counter load straight from its register.
+- No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 8b4ce31 times them in place, every unit at least +1237.3 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
 - ``make pnr`` lays out the one-chain build unit by unit, and only 12 units meet every layout check at both corners on this revision with port delays from a reference flop (``gdf_reset_sync``, ``gdf_cca``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
 - ``gdf_evt`` met layout on RTL commit 8dc4ec3, before its new register fields, and ``gdf_csr`` and ``gdf_dss`` on earlier RTL with the earlier port delays (synthesis and timing notes, section "Layout").
 - The layout run of the OFDM detector had not finished, and the power unit and the eight larger channelizer units have no layout run.
