@@ -410,8 +410,7 @@ Results
 
 Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
 budgets and reset", as ``make pnr-report`` gives it. The RTL is that of this
-revision, except for ``gdf_evt``, which is of RTL commit 8dc4ec3, before its
-new register fields. Peak memory is the largest resident size of one flow
+revision. Peak memory is the largest resident size of one flow
 step.
 
 .. list-table::
@@ -507,15 +506,15 @@ step.
      - 3.2 GB
    * - ``gdf_evt``
      - meets
-     - 3,611
-     - +1949.6
-     - +2264.5
-     - +9.0
-     - +14.5
+     - 3,916
+     - +1953.7
+     - +2256.0
+     - +14.3
+     - +18.8
      - 0
-     - 3,565 of 3,565
-     - 25 min (1 core)
-     - 1.4 GB
+     - 3,892 of 3,892
+     - 13 min (2 cores)
+     - 1.9 GB
    * - ``gdf_fsm``
      - meets
      - 4,180
@@ -578,13 +577,17 @@ delay on every port bit. The least setup slack is +943.7 ps (``gdf_gcl``,
 slow corner) and the least hold slack +3.4 ps (``gdf_chz_a_sum1``, slow
 corner).
 
-When these notes were written the OFDM detector (``gdf_ofd``, 45,365 cells at
-synthesis) was in detailed routing. Queued behind it, in this order, are
+Units without a row did not finish a run on the release RTL. The OFDM detector
+(``gdf_ofd``, 45,367 cells at synthesis) was in detailed routing at the
+release: its first run was stopped by the kernel for memory beside two other
+layouts, and the rerun from global routing had not converged. The power unit
+(50,315 cells, 11 macros) was placed, its clock tree built and globally
+routed, and its detailed routing was stopped to leave memory for the OFDM run.
+``gdf_csr`` was stopped in detailed routing after its first pass left 4,510
+violations in 50 minutes. ``gdf_dss`` and the channelizer units
 ``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
-``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail``,
-``gdf_chz_streams``, then ``gdf_csr``, ``gdf_dss``, the power unit and
-``gdf_evt`` on this revision. None of them has a run with these port delays
-yet.
+``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail`` and
+``gdf_chz_streams`` have no run on the release RTL.
 
 The last runs of ``gdf_csr`` and ``gdf_dss`` used the earlier constraint
 file, whose port delays started at the ideal edge. Their figures do not hold
