@@ -1,30 +1,23 @@
 Formal verification
 ===================
 
-Every proof has its own formal top in ``dv/formal``, which instantiates the
-RTL unchanged at a small size, leaves every other input free, holds reset for
-the first two cycles and states its properties as immediate assertions.
-Targets are named ``p_*``, and helper invariants that make an induction go
-through are named ``h_*`` and proven with them. The five tops that hold
-``gdf_fsm`` include its instance from ``dv/formal/gdf_fsm_formal_inst.svh``,
-which takes the inputs by name from the top and leaves ``evt_nbr_seen`` free.
-
-A FIFO or queue property is stated on a tracked word. A free input ``watch``
-picks one write, the top records what that word must carry and how many words
-are ahead of it, and asserts what leaves when that count reaches zero. The
-solver may pick any write, so no word is lost, duplicated or reordered.
+Every proof has its own formal top in ``dv/formal``. It holds the RTL
+unchanged at a small size, leaves every other input free, holds reset for two
+cycles and states immediate assertions, targets ``p_*`` and induction helpers
+``h_*`` (proven with them). The five tops with ``gdf_fsm`` include
+``dv/formal/gdf_fsm_formal_inst.svh``, which leaves ``evt_nbr_seen`` free.
+A FIFO or queue property tracks one word picked by a free input ``watch``, and
+checks what leaves when the count of words ahead of it reaches zero.
 
 Jobs
 ----
 
-``make formal`` runs every job and reports each on its own line, ``make
-formal-<job>`` runs one, and CI runs each job as its own entry of
-``dv/ci_checks.list``. Every proof is unbounded. The pdr jobs (yosys-abc) need
-no helpers. The k-induction jobs (yices through yosys-smtbmc) pass the base
-case and the induction step, with a base-case depth set so that the
-deliberate test faults give a counterexample rather than an undecided
-induction. A job passes only on PASS. An undecided induction, a time-out
-(``FORMAL_TIMEOUT``, 900 s) and a missing tool fail it.
+``make formal`` runs every job, ``make formal-<job>`` one, and CI runs each
+as an entry of ``dv/ci_checks.list``. Every proof is unbounded. The pdr jobs
+(yosys-abc) need no helpers. The k-induction jobs (yices through
+yosys-smtbmc) have a base-case depth at which the deliberate test faults give a
+counterexample. A job passes only on PASS, and an undecided induction, a
+time-out (``FORMAL_TIMEOUT``, 900 s) or a missing tool fails it.
 
 .. list-table::
    :header-rows: 1
@@ -75,78 +68,48 @@ induction. A job passes only on PASS. An undecided induction, a time-out
      - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
 
 ``make formal`` passed every job in 112 s of wall time on the RTL of commit
-8b4ce31, on a shared machine. A job expected to fail would be listed in
-``dv/known_failures.txt`` as ``formal-<job>`` and reported as ``KNOWN``. No
-job is listed.
+8b4ce31. No job is listed in ``dv/known_failures.txt``.
 
 Reception tags end to end
 -------------------------
 
-The delivery of the ``START`` and ``tlast`` tags of every reception is proven
-in three parts, split at the unit ports:
+The ``START`` and ``tlast`` tags are proven in three parts split at the unit
+ports:
 
-- ``fsm_pair`` guarantees that ``rx_lock`` and ``rx_close`` alternate, a close
-  first when both come in one cycle;
-- ``chz_evq`` assumes that alternation and a queue that never overflows, and
-  guarantees that ``cursor_start`` and ``cursor_last`` come once per lock and
-  close, in the same order, and alternate;
-- ``chz_out`` assumes nothing of the cursor, and guarantees that the starts
-  and lasts in the window of every admitted beat reach exactly one word (the
-  beat itself, or the next written beat after a drop), with the tags of the
-  merged-tag rule of the interface specification (the first event a last
-  gives ``tlast``, the latest a start gives ``START``).
+- ``fsm_pair``: ``rx_lock`` and ``rx_close`` alternate, a close first in one
+  cycle.
+- ``chz_evq``: assuming that and no overflow, ``cursor_start`` and
+  ``cursor_last`` come once per lock and close, in order, and alternate.
+- ``chz_out``: with a free cursor, the starts and lasts of every admitted beat
+  reach exactly one word (the beat, or the next written one after a drop) with
+  the merged-tag rule of the interface specification.
 
-Together they give the merged cases their order. A close and the next lock on
-one beat read as the close first, and a reception whose lock and close both
-reach one word shows no tag and is seen through ``RX_NUM``. The bound checker
-of each stream adds the demodulator's view in simulation: a ``START`` alone
-finds the stream closed, a ``tlast`` finds it open, and a beat without
-``START`` carries the kind of the reception open before it.
+A lock and close that reach one word show no tag and are seen through
+``RX_NUM``. The bound checker of each stream adds the demodulator's view in
+simulation (a ``START`` finds the stream closed, a ``tlast`` open, a beat
+without ``START`` the kind of the open reception).
 
 Assumptions and limits
 ----------------------
 
-- ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low. ``evq_bound``
-  discharges that for the state machine of the design with free detectors,
-  because a lock is taken only with room for it and its close (``evq_room``).
-- ``fsm_loss`` proves the IGNORE exit from ``evt_loss`` and the level handed
-  to ``gdf_evt``. That ``gdf_evt`` raises loss from that level within
-  ``LOSS_HOLD`` + 3 cycles is checked in simulation only (``evt_ign_loss``,
-  ``evt_random``), and the bound from the end of a packet also rests on the
-  power unit and the leg delay, which no proof covers.
-- ``swap_idle`` restates the ``streams_idle`` expression over its own five
-  streams, because ``gdf_chz`` with its trees is too large for the proof. The
-  expression in ``gdf_chz`` is checked in simulation only (``a_idle_drained``).
-- ``fsm_pair`` proves only the end of a reception by ``ENABLE`` low. A normal
-  end comes at the reported PPDU end, up to 2^23 cycles ahead, so it has no
-  bound in cycles, and a loss ends a reception within the bound of
-  ``fsm_loss``.
-- The FIFO proofs run with words of 4 and 8 bits. Every bit of a word is
-  handled alike, so the width is not expected to matter.
-- ``csr_swap`` takes its reset through ``gdf_reset_sync``, so the registers
-  and the APB port leave reset together in cycle 5. The solver cannot show a
-  metastable first stage, but it shows that the release copy equals the
-  synchronized reset in every cycle, so a copy from the first or the third
-  stage fails (faults 10 and 11).
-- Gating the APB logic of ``gdf_csr`` with the synchronized reset instead of
-  the copy behaves the same, so no proof or simulation can catch it (as a
-  fault on ``csr_swap`` it passes). Only the timing report of ``make synth``
-  shows the data logic on the reset net.
-- ``csr_swap`` leaves ``swap`` free. That a swap needs a pending commit is
-  proven in ``swap_idle``.
+- ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low, which ``evq_bound`` discharges.
+- ``gdf_evt`` raising loss within ``LOSS_HOLD`` + 3 cycles of the ``fsm_loss`` level is simulated only (``evt_ign_loss``, ``evt_random``), as are the power unit and leg delay.
+- ``swap_idle`` restates ``streams_idle`` over its own five streams (``gdf_chz`` is too large). The ``gdf_chz`` expression is simulated only (``a_idle_drained``).
+- ``fsm_pair`` bounds only the end by ``ENABLE`` low. A normal end (up to 2^23 cycles ahead) has no bound, and loss is in ``fsm_loss``.
+- The FIFO proofs use words of 4 and 8 bits, which we expect not to matter.
+- ``csr_swap`` runs behind ``gdf_reset_sync`` (registers and APB leave reset in cycle 5). It cannot show a metastable first stage, only that the release copy equals the synchronized reset (faults 10 and 11).
+- APB logic gated by the synchronized reset instead of the copy behaves alike and passes ``csr_swap``. Only the ``make synth`` timing report shows it.
+- ``csr_swap`` leaves ``swap`` free. A swap needing a pending commit is proven in ``swap_idle``.
 
 Equivalence of restructured RTL
 -------------------------------
 
-Restructured RTL is proved equivalent to the revision before it with eqy
-(``make eqy-<proof>``, or ``make eqy`` for every proof of ``dv/eqy``).
-``dv/eqy/run_eqy.sh`` takes ``rtl/`` of ``EQY_BASE`` as the gold design
-(default ``d7bb93c``, the revision the clean-up was merged onto, whose commits
-were first proved against ``89ecacf``). A proof passes only when every
-partition is proved. Unchanged submodules are black boxes, and the script
-fails the proof when one of their files differs from ``EQY_BASE``. Partitions
-are per net, because whole units split per bit run for about an hour on a
-loaded machine (``gdf_pwr`` at one chain gives 12,968 partitions).
+``make eqy-<proof>`` (``make eqy`` for all of ``dv/eqy``) proves restructured
+RTL equivalent to ``rtl/`` of ``EQY_BASE`` (default ``d7bb93c``, itself proved
+against ``89ecacf``). A proof passes only when every partition is proved.
+Unchanged submodules are black boxes, and the script fails when one of their
+files differs from ``EQY_BASE``. Partitions are per net, because a split per
+bit runs about an hour (12,968 partitions for ``gdf_pwr`` at one chain).
 
 .. list-table::
    :header-rows: 1
@@ -167,137 +130,59 @@ loaded machine (``gdf_pwr`` at one chain gives 12,968 partitions).
      - ``gdf_gcl_chain``, whose LNA search loop index now has a default
      - proved
 
-Together ``evt`` and ``pwr`` cover the move of the window clamp into
-``gdf_pwr``. A copy with that clamp at 31, or with two lanes of a ``gdf_ofd``
-sum swapped, fails its proof.
+A copy with the window clamp at 31, or two lanes of a ``gdf_ofd`` sum
+swapped, fails its proof.
 
 Concurrent checkers
 -------------------
 
-Each proven property is also written as concurrent SVA in a bound checker,
-which runs with ``--assert`` in the unit tests named and in every top-level
-test.
+Each proven property is also a concurrent assertion of a bound checker, run
+in the unit tests named and in every top-level test.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "proof", "checker and assertions", "unit tests"
 
-   * - proof
-     - checker and assertions
-     - unit tests
-   * - ``chz_fifo``
-     - ``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)
-     - ``chz``, ``chz_streams``
-   * - ``chz_out``
-     - ``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``
-     - ``chz``, ``chz_streams``
-   * - ``chz_evq``
-     - ``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``
-     - ``chz``, ``chz_streams``
-   * - ``csr_swap``
-     - ``gdf_csr_sva``: ``a_active_only_on_swap``, ``a_swap_copies_program``, ``a_swap_needs_request``
-     - ``csr``
-   * - ``fsm_pair``
-     - ``gdf_fsm_pair_sva``: ``a_lock_after_close``, ``a_close_after_lock``, ``a_start_after_end``, ``a_end_after_start``, ``a_start_in_stream``, ``a_end_with_close``, ``a_mac_in_stream``, ``a_disable_ends``, ``a_disable_closes``
-     - ``fsm``
-   * - ``swap_idle``
-     - ``gdf_fsm_sva``: ``a_swap_gate``, and ``gdf_chz_sva``: ``a_idle_drained`` over all five streams
-     - ``fsm``, ``chz``, ``chz_streams``
-   * - ``fsm_loss`` (IGNORE)
-     - ``gdf_fsm_sva``: ``a_ignore_loss_exit``, ``a_ignore_loss_en``, ``a_ignore_loss_level``
-     - ``fsm``
-   * - ``evq_bound``
-     - ``gdf_fsm_sva``: ``a_lock_room``, ``a_defer_no_lock``, and ``gdf_top_sva``: ``evq_total_fits`` (queue count, pushes of the cycle and the close owed by an open stream at most eleven), ``lock_with_room``
-     - ``fsm``, every top-level test
+   "``chz_fifo``", "``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)", "``chz``, ``chz_streams``"
+   "``chz_out``", "``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``", "``chz``, ``chz_streams``"
+   "``chz_evq``", "``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``", "``chz``, ``chz_streams``"
+   "``csr_swap``", "``gdf_csr_sva``: ``a_active_only_on_swap``, ``a_swap_copies_program``, ``a_swap_needs_request``", "``csr``"
+   "``fsm_pair``", "``gdf_fsm_pair_sva``: ``a_lock_after_close``, ``a_close_after_lock``, ``a_start_after_end``, ``a_end_after_start``, ``a_start_in_stream``, ``a_end_with_close``, ``a_mac_in_stream``, ``a_disable_ends``, ``a_disable_closes``", "``fsm``"
+   "``swap_idle``", "``gdf_fsm_sva``: ``a_swap_gate``, and ``gdf_chz_sva``: ``a_idle_drained`` over all five streams", "``fsm``, ``chz``, ``chz_streams``"
+   "``fsm_loss`` (IGNORE)", "``gdf_fsm_sva``: ``a_ignore_loss_exit``, ``a_ignore_loss_en``, ``a_ignore_loss_level``", "``fsm``"
+   "``evq_bound``", "``gdf_fsm_sva``: ``a_lock_room``, ``a_defer_no_lock``, and ``gdf_top_sva``: ``evq_total_fits`` (queue count, pushes of the cycle and the close owed by an open stream at most eleven), ``lock_with_room``", "``fsm``, every top-level test"
 
 Deliberate test faults
 ----------------------
 
-These are deliberate test bugs, one line each, listed in
-``dv/formal/faults.tsv``. ``make formal-faults`` applies each to a copy of the
-tree under ``build/formal_faults/<id>/``, never to the product, and runs the
-job named. A fault is caught only when the job ends in FAIL with a
-counterexample. A helper that fails in the base case is a real trace that
-breaks an invariant written from the stream rules, so it counts as well.
+These deliberate test bugs of ``dv/formal/faults.tsv`` are one line each.
+``make formal-faults`` applies each to a copy under
+``build/formal_faults/<id>/`` and runs its job, and a fault is caught only by
+FAIL with a counterexample (a helper failing in the base case counts). Every
+fault was caught in its last run (``python3 dv/formal/run_faults.py <ids>``).
+Fault 12 takes about 4 minutes (overflow at step 49), and fault 13 needs the
+``fsm_loss`` depth of 6.
 
-Every fault was caught in its last run (``python3 dv/formal/run_faults.py
-<ids>``). Fault 12 takes about 4 minutes, for the k-induction engine to reach
-the overflow at step 49, and fault 13 needs the ``fsm_loss`` depth of 6.
+.. csv-table::
+   :header: "fault", "job", "change", "failed assertions"
 
-.. list-table::
-   :header-rows: 1
+   "1", "``chz_fifo``", "``gdf_chz_fifo`` writes the slot at the read pointer", "``p_token_order``, ``h_slot``"
+   "2", "``chz_out``", "``gdf_chz_out`` keeps the tags of a written beat pending", "``h_pending``"
+   "3", "``chz_out``", "``gdf_chz_out`` drops a beat into a full FIFO that pops in the same cycle", "``p_drop_counted``, ``h_count``, ``h_pointers``, ``h_pending``"
+   "4", "``chz_evq``", "``gdf_chz_evq`` writes a lock into the slot of a close of the same cycle", "``p_last_open``"
+   "5", "``csr_swap``", "``gdf_csr`` copies program to active on any configuration write", "``p_active_on_swap``"
+   "6", "``fsm_pair``", "``gdf_fsm`` gives ``rx_end`` on every abnormal end", "``p_end_open``"
+   "7", "``swap_idle``", "``gdf_chz_out`` no longer counts a close in the tag register as waiting", "``p_swap_drained``"
+   "8", "``chz_fifo16``", "as fault 1", "``h_slot``"
+   "9", "``csr_swap``", "``gdf_csr`` copies a program write of the swap cycle", "``p_swap_copies``"
+   "10", "``csr_swap``", "``gdf_reset_sync`` takes the release copy from the first stage", "``p_release_with_reset``"
+   "11", "``csr_swap``", "``gdf_reset_sync`` takes the release copy from the third stage, the reset net", "``p_release_with_reset``"
+   "12", "``evq_bound``", "``gdf_fsm`` locks without looking at ``evq_room``", "``p_queue_never_lost``"
+   "13", "``fsm_loss``", "``gdf_fsm`` drops the limit of the IGNORE loss level at -2048", "``p_ignore_loss_level``"
+   "14", "``csr_swap``", "``gdf_reset_sync`` drives the reset net from the second stage", "``p_release_third_edge``, ``p_release_with_reset``"
+   "15", "``chz_out``", "``gdf_chz_out`` keeps a start through a later last when it merges events, so a reception locked and closed before a beat still raises ``START``", "``h_offer``"
+   "16", "``swap_idle``", "``gdf_chz_out`` no longer counts a close behind dropped beats as waiting", "``p_swap_drained``"
 
-   * - fault
-     - job
-     - change
-     - failed assertions
-   * - 1
-     - ``chz_fifo``
-     - ``gdf_chz_fifo`` writes the slot at the read pointer
-     - ``p_token_order``, ``h_slot``
-   * - 2
-     - ``chz_out``
-     - ``gdf_chz_out`` keeps the tags of a written beat pending
-     - ``h_pending``
-   * - 3
-     - ``chz_out``
-     - ``gdf_chz_out`` drops a beat into a full FIFO that pops in the same cycle
-     - ``p_drop_counted``, ``h_count``, ``h_pointers``, ``h_pending``
-   * - 4
-     - ``chz_evq``
-     - ``gdf_chz_evq`` writes a lock into the slot of a close of the same cycle
-     - ``p_last_open``
-   * - 5
-     - ``csr_swap``
-     - ``gdf_csr`` copies program to active on any configuration write
-     - ``p_active_on_swap``
-   * - 6
-     - ``fsm_pair``
-     - ``gdf_fsm`` gives ``rx_end`` on every abnormal end
-     - ``p_end_open``
-   * - 7
-     - ``swap_idle``
-     - ``gdf_chz_out`` no longer counts a close in the tag register as waiting
-     - ``p_swap_drained``
-   * - 8
-     - ``chz_fifo16``
-     - as fault 1
-     - ``h_slot``
-   * - 9
-     - ``csr_swap``
-     - ``gdf_csr`` copies a program write of the swap cycle
-     - ``p_swap_copies``
-   * - 10
-     - ``csr_swap``
-     - ``gdf_reset_sync`` takes the release copy from the first stage
-     - ``p_release_with_reset``
-   * - 11
-     - ``csr_swap``
-     - ``gdf_reset_sync`` takes the release copy from the third stage, the reset net
-     - ``p_release_with_reset``
-   * - 12
-     - ``evq_bound``
-     - ``gdf_fsm`` locks without looking at ``evq_room``
-     - ``p_queue_never_lost``
-   * - 13
-     - ``fsm_loss``
-     - ``gdf_fsm`` drops the limit of the IGNORE loss level at -2048
-     - ``p_ignore_loss_level``
-   * - 14
-     - ``csr_swap``
-     - ``gdf_reset_sync`` drives the reset net from the second stage
-     - ``p_release_third_edge``, ``p_release_with_reset``
-   * - 15
-     - ``chz_out``
-     - ``gdf_chz_out`` keeps a start through a later last when it merges events, so a reception locked and closed before a beat still raises ``START``
-     - ``h_offer``
-   * - 16
-     - ``swap_idle``
-     - ``gdf_chz_out`` no longer counts a close behind dropped beats as waiting
-     - ``p_swap_drained``
-
-Faults 2, 5 and 6 were also applied by hand to copies of the tree and run in
-simulation, where the concurrent checkers fail on them: fault 2 in
-``chz_streams_backpressure`` (``a_beat_tags``), fault 5 in ``csr_commit``
-(``a_active_only_on_swap``) and fault 6 in ``fsm_loss`` built without
-``gdf_fsm_sva``, whose ``a_abort_count`` fails first otherwise
-(``a_end_after_start``).
+Applied by hand to copies in simulation, fault 2 fails ``a_beat_tags`` in
+``chz_streams_backpressure``, fault 5 ``a_active_only_on_swap`` in
+``csr_commit`` and fault 6 ``a_end_after_start`` in ``fsm_loss`` (built
+without ``gdf_fsm_sva``, whose ``a_abort_count`` fails first).
