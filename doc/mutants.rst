@@ -19,31 +19,28 @@ Draw
   fault is the first of a fixed list of operators that applies.
 - Constant register loads (``<=`` lines) are left out. Constant ``assign``
   lines are drawn (rows 18, 20, 31, 43 and 44). Rows 38 and 40 are constant
-  loads that the filter of their draws missed, and row 40 stays.
+  loads that the filter of their draws missed, and row 40 stays. The filter
+  now also skips a count in parentheses (25 more zero fills).
+- The first datapath draw ran on a tree with more candidate lines in
+  ``gdf_adc``, so its seed gives other lines on this revision.
 - A row leaves only when it does not build or its line is gone, and draws only
   add rows. The runner applies a row to its recorded line, or else to the one
   line with the same text (text on several lines counts as gone).
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "rows gone and reason", "rows drawn for them, and the draw"
 
-   * - rows gone and reason
-     - rows drawn for them, and the draw
-   * - 19 (``gdf_chz_delay.v``) and 26 (``gdf_pwr_hist.v``), width changes that are lint errors, so they did not build
-     - 31 and 32
-   * - 2, 7 and 8 (``gdf_fsm.v``), text on several lines; 22 and 27 (``gdf_dss_chain.v``), lines gone
-     - 33 to 35 (``control``, 3) and 36, 37 (``datapath``, 2), seed ``gigue-dfe-redraw-1``
-   * - 20 and 31, taken out with the split of ``gdf_chz_hb.v`` into rails
-     - 38 and 39 (``datapath``, 2), seed ``gigue-dfe-redraw-2``
-   * - 38, a zero replication narrower than its register, refused by the build
-     - 40 (``datapath``, 1), seed ``gigue-dfe-redraw-3``
-   * - 39 (``gdf_ofd_chain.v``), line gone when the template allowance became a register field
-     - 41 (``datapath``, 1), seed ``gigue-dfe-redraw-4``
-   * - 41, a zero replication wider than its bus, refused by the build
-     - 42 (``datapath``, 1), seed ``gigue-dfe-redraw-6`` (seed ``-redraw-5`` drew a line with no fault to apply)
+   "19 (``gdf_chz_delay.v``) and 26 (``gdf_pwr_hist.v``), width changes that are lint errors, so they did not build", "31 and 32"
+   "2, 7 and 8 (``gdf_fsm.v``), text on several lines; 22 and 27 (``gdf_dss_chain.v``), lines gone", "33 to 35 (``control``, 3) and 36, 37 (``datapath``, 2), seed ``gigue-dfe-redraw-1``"
+   "20 and 31, taken out with the split of ``gdf_chz_hb.v`` into rails", "38 and 39 (``datapath``, 2), seed ``gigue-dfe-redraw-2``"
+   "38, a zero replication narrower than its register, refused by the build", "40 (``datapath``, 1), seed ``gigue-dfe-redraw-3``"
+   "39 (``gdf_ofd_chain.v``), line gone when the template allowance became a register field", "41 (``datapath``, 1), seed ``gigue-dfe-redraw-4``"
+   "41, a zero replication wider than its bus, refused by the build", "42 (``datapath``, 1), seed ``gigue-dfe-redraw-6`` (seed ``-redraw-5`` drew a line with no fault to apply)"
 
 Rows 44 and 43 put the faults of rows 20 and 31 back on their lines in
-``gdf_chz_hb_rail.v``.
+``gdf_chz_hb_rail.v``. Before they left, rows 2, 7 and 8 were caught by
+``fsm_timeouts``, ``fsm_sig_reload`` and ``fsm_swap_coarse``, rows 22 and 27
+by ``dssx_sync`` and row 39 by ``ofd_aligned_restart``.
 
 Results
 -------
