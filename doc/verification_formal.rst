@@ -104,8 +104,9 @@ Assumptions and limits
 Equivalence of restructured RTL
 -------------------------------
 
-``make eqy-<proof>`` (``make eqy`` for all of ``dv/eqy``) proves restructured
-RTL equivalent to ``rtl/`` of ``EQY_BASE`` (default ``d7bb93c``, itself proved
+``make eqy-<proof>`` (``make eqy`` for all of ``dv/eqy``) runs
+``dv/eqy/run_eqy.sh``, which proves restructured RTL equivalent to ``rtl/`` of
+``EQY_BASE`` (default ``d7bb93c``, itself proved
 against ``89ecacf``). A proof passes only when every partition is proved.
 Unchanged submodules are black boxes, and the script fails when one of their
 files differs from ``EQY_BASE``. Partitions are per net, because a split per
