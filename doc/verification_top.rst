@@ -65,10 +65,11 @@ Demodulator model
 The model decodes nothing and knows the PPDUs on the air. A ``START`` beat on
 ``p20`` is matched to the PPDU on air when the kind agrees and the lock left
 at least 1.6 us of L-STF (``min_stf_cycles`` 512, interface specification,
-RFIC gain port, Lock latency), or came before the SFD of a DSSS PPDU. Otherwise L-SIG is reported not found
-(16 us after the start without a PPDU). Reports go ``decode_latency`` cycles
-(640 by default) after the ``p20`` beat with the field's last sample, and
-``tlast`` drops those not yet sent. On every stream it checks that:
+RFIC gain port, Lock latency), or came before the SFD of a DSSS PPDU.
+Otherwise L-SIG is reported not found (16 us after the start without a PPDU).
+Reports go ``decode_latency`` cycles (640 by default) after the ``p20`` beat
+with the field's last sample, and ``tlast`` drops those not yet sent. On every
+stream it checks that:
 
 - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` hold until ``tready``;
 - ``TS`` is a multiple of the beat spacing and steps by it unless ``GAP`` is set;
@@ -226,13 +227,14 @@ subchannel besides the primary, so the neighbour guard has no case there.
 Configuration sweep
 -------------------
 
-``sweep`` runs all 270 allowed combinations (15 chain masks, fastest, by the
-3 (BW, PRIMARY) pairs of 2.4 GHz and the 15 of 5 GHz). Each runs:
+``sweep`` runs all 270 allowed combinations, the 15 chain masks (varying
+fastest) with the 3 (BW, PRIMARY) pairs of 2.4 GHz and the 15 of 5 GHz. Each
+runs:
 
 #. the commit, ``STATUS`` polled until ``SWAPPED``, ``SWAP`` counted once, the active ``MODE`` as written;
 #. the refill, every CCA output of the width busy from the swap to two 32-cycle blocks short of one long window;
 #. noise, no DETECT, RISE or lock inside ``FLUSH``, every CCA output idle from the swap plus ``FLUSH``, one long window and 2 us for 3 us, DETECT and RISE after the flush tallied;
-#. one full-width PPDU (non-HT duplicate in CI, HT-MF in 2.4 GHz and VHT or HE-SU in 5 GHz in the long run), the primary 4 dB or more over the ED threshold, other subchannels 3 dB or more from it and at most 6 dB over the primary, every ED and secondary decision 2 dB from its threshold. It must lock and end normally, put ``START`` and ``tlast`` on the right beats, keep inactive lanes zero and chains unstrobed, put ``RELOCK`` on the first LTF sample, and give exactly the CCA word of its powers from one long window after its start;
+#. one full-width PPDU (non-HT duplicate in CI, HT-MF in 2.4 GHz and VHT or HE-SU in 5 GHz in the long run), the primary 4 dB or more over the ED threshold, other subchannels 3 dB or more from it and at most 6 dB over the primary, every ED and secondary decision 2 dB or more from its threshold. It must lock and end normally, put ``START`` and ``tlast`` on the right beats, keep inactive lanes zero and chains unstrobed, put ``RELOCK`` on the first LTF sample, and give exactly the CCA word of its powers from one long window after its start;
 #. one 20 MHz PPDU alone on another subchannel, 2 dB over the secondary 80 threshold: no lock, ``rx_start`` or PD, its ED bit and the secondaries that hold it busy (at 20 MHz just outside the channel, all idle).
 
 The CCA word is checked every cycle from the MAC monitor's transitions. After
@@ -242,7 +244,7 @@ after one long window (known issues). The merge needs all 270 passed.
 combination. Long-run interferers end with their combination (design review
 L-1).
 
-``dir-sweep-carry`` keeps that case on purpose. The -80 dBm modulated
+``dir-sweep-carry`` carries one on purpose. The -80 dBm modulated
 interferer of a 2.4 GHz 20 MHz combination (mask 0x9) stays on across the swap
 to 40 MHz, primary 0, mask 0x2. It must be acquired, be in IGNORE at its last
 sample and leave IGNORE within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223 cycles
@@ -270,7 +272,7 @@ printed per step kind.
 Random test
 -----------
 
-``random`` draws 40 events from its seed (``--packets``):
+``random`` draws events from its seed (40 by default, ``--packets``):
 
 - a PPDU (55%), legacy, HT-MF, HT-GF, VHT (5 GHz), HE-SU, HE-MU or DSSS of any width, -88 to 0 dBm, 1 to 6 taps, CFO within +-100 kHz, 1 to 6 symbols, 40% with one disturbance: a commit (30%, four in five valid), ``ENABLE`` low for L + 1 to L + 11 us (15%), a reset of 1 to 40 cycles (10%), a wrong reception number (20%) or a SIG failure (25%);
 - a RIFS pair (10%), HT-MF or VHT then HT-GF 2 us later within +-10 dB;
