@@ -19,53 +19,19 @@ yosys-smtbmc) have a base-case depth at which the deliberate test faults give a
 counterexample. A job passes only on PASS, and an undecided induction, a
 time-out (``FORMAL_TIMEOUT``, 900 s) or a missing tool fails it.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "job", "RTL and size", "engine", "proven"
 
-   * - job
-     - RTL and size
-     - engine
-     - proven
-   * - ``agc_lock``
-     - ``gdf_gcl`` (two chains) and ``gdf_fsm``, configuration held constant
-     - k-induction, depth 10
-     - lock only when settled, no gain strobe while a stream reception is open
-   * - ``fsm_loss``
-     - ``gdf_fsm``
-     - k-induction, depth 6
-     - return from a loss within the bound of the decode limit, from IGNORE in the next cycle, and the IGNORE loss level (``ign_loss_en`` only in IGNORE, ``ign_loss_dbm`` the reference minus 20 dB limited at -2048, the reference only rising or restarting)
-   * - ``chz_fifo``
-     - ``gdf_chz_fifo``, 4 words of 4 bits
-     - abc pdr
-     - ``empty`` and ``full`` match the words held, every word leaves in order of writing with its data
-   * - ``chz_fifo16``
-     - ``gdf_chz_fifo``, 16 words of 8 bits (the stream depth)
-     - k-induction, depth 40
-     - the same, with helpers on the pointers and the slot of the tracked word
-   * - ``chz_out``
-     - ``gdf_chz_out``, one chain, its 16-word FIFO
-     - k-induction, depth 24
-     - ``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules, the starts and lasts behind it read in cursor order (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)
-   * - ``chz_evq``
-     - ``gdf_chz_evq``, 11 entries
-     - abc pdr
-     - every lock and close is applied once, in order of arrival (a close ahead of a lock of the same cycle), with its number, kind and abort flag, and the cursor state follows the applied entries
-   * - ``csr_swap``
-     - ``gdf_csr``, one chain, free ``swap``, behind ``gdf_reset_sync``
-     - k-induction, depth 10
-     - no active field changes except in the cycle after a swap, a swap copies every program word as it was before a write of the same cycle, the registers and the APB port leave reset together on the third edge after the reset input rises, no APB transfer completes in reset, and an access phase in the first cycle after reset completes there
-   * - ``fsm_pair``
-     - ``gdf_fsm``
-     - abc pdr
-     - ``rx_lock`` and ``rx_close`` alternate, ``rx_start`` and ``rx_end`` alternate, ``rx_start`` falls inside an open stream reception, a stream close while the MAC reception is open carries ``rx_end``, and ``ENABLE`` low ends an open reception in the next cycle (``rx_end`` with reason disable, and ``rx_close``)
-   * - ``swap_idle``
-     - ``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``
-     - abc pdr
-     - a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close not yet written to its FIFO (also behind dropped beats), and a pending swap is taken in the first cycle in which all of these hold
-   * - ``evq_bound``
-     - ``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts
-     - abc pdr, with a k-induction engine of depth 52 beside it for counterexamples
-     - no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing
+   "``agc_lock``", "``gdf_gcl`` (two chains) and ``gdf_fsm``, configuration held constant", "k-induction, depth 10", "lock only when settled, no gain strobe while a stream reception is open"
+   "``fsm_loss``", "``gdf_fsm``", "k-induction, depth 6", "return from a loss within the bound of the decode limit, from IGNORE in the next cycle, and the IGNORE loss level (``ign_loss_en`` only in IGNORE, ``ign_loss_dbm`` the reference minus 20 dB limited at -2048, the reference only rising or restarting)"
+   "``chz_fifo``", "``gdf_chz_fifo``, 4 words of 4 bits", "abc pdr", "``empty`` and ``full`` match the words held, every word leaves in order of writing with its data"
+   "``chz_fifo16``", "``gdf_chz_fifo``, 16 words of 8 bits (the stream depth)", "k-induction, depth 40", "the same, with helpers on the pointers and the slot of the tracked word"
+   "``chz_out``", "``gdf_chz_out``, one chain, its 16-word FIFO", "k-induction, depth 24", "``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules, the starts and lasts behind it read in cursor order (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)"
+   "``chz_evq``", "``gdf_chz_evq``, 11 entries", "abc pdr", "every lock and close is applied once, in order of arrival (a close ahead of a lock of the same cycle), with its number, kind and abort flag, and the cursor state follows the applied entries"
+   "``csr_swap``", "``gdf_csr``, one chain, free ``swap``, behind ``gdf_reset_sync``", "k-induction, depth 10", "no active field changes except in the cycle after a swap, a swap copies every program word as it was before a write of the same cycle, the registers and the APB port leave reset together on the third edge after the reset input rises, no APB transfer completes in reset, and an access phase in the first cycle after reset completes there"
+   "``fsm_pair``", "``gdf_fsm``", "abc pdr", "``rx_lock`` and ``rx_close`` alternate, ``rx_start`` and ``rx_end`` alternate, ``rx_start`` falls inside an open stream reception, a stream close while the MAC reception is open carries ``rx_end``, and ``ENABLE`` low ends an open reception in the next cycle (``rx_end`` with reason disable, and ``rx_close``)"
+   "``swap_idle``", "``gdf_fsm``, ``gdf_chz_evq`` and five ``gdf_chz_out`` (one chain each), free ``commit_pending``", "abc pdr", "a swap happens only with a pending commit, ``ENABLE`` set, the state machine in LISTEN or IGNORE, no stream or MAC reception open, the event queue empty, no reception open at the cursor, and no applied close not yet written to its FIFO (also behind dropped beats), and a pending swap is taken in the first cycle in which all of these hold"
+   "``evq_bound``", "``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts", "abc pdr, with a k-induction engine of depth 52 beside it for counterexamples", "no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing"
 
 ``make formal`` passed every job in 112 s of wall time on the RTL of commit
 8b4ce31. No job is listed in ``dv/known_failures.txt``.
@@ -93,7 +59,7 @@ Assumptions and limits
 ----------------------
 
 - ``chz_evq`` and ``swap_idle`` assume ``queue_lost`` low, which ``evq_bound`` discharges.
-- ``gdf_evt`` raising loss within ``LOSS_HOLD`` + 3 cycles of the ``fsm_loss`` level is simulated only (``evt_ign_loss``, ``evt_random``), as are the power unit and leg delay.
+- ``gdf_evt`` raising loss within ``LOSS_HOLD`` + 3 cycles of the ``fsm_loss`` level is simulated only (``evt_ign_loss``, ``evt_random``), and no proof covers the power unit and leg delay in the bound from a packet's end.
 - ``swap_idle`` restates ``streams_idle`` over its own five streams (``gdf_chz`` is too large). The ``gdf_chz`` expression is simulated only (``a_idle_drained``).
 - ``fsm_pair`` bounds only the end by ``ENABLE`` low. A normal end (up to 2^23 cycles ahead) has no bound, and loss is in ``fsm_loss``.
 - The FIFO proofs use words of 4 and 8 bits, which we expect not to matter.
