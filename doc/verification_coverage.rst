@@ -67,7 +67,7 @@ command and seed, except:
 
 - the sharded ``top-lock``, ``top-detect``, ``top-noise`` and ``top-sweep`` (no new lines);
 - the top-level random seeds and the neighbour, review, IGNORE, settle, loss and outside-interferer tests (ordinary build);
-- ``chz-*``, ``pwr-*`` and the OFDM and DSSS cases of ``ctl_model``, the longest builds, whose RTL ``chz_streams_*``, ``pwr_*``, ``ofd_*`` and ``dss_*`` also run;
+- ``chz-*``, ``pwr-*`` and the OFDM and DSSS cases of ``ctl_model``, the longest builds, whose RTL is also run by ``chz_streams_*``, ``pwr_*``, ``ofd_*`` and ``dss_*``;
 - ``chz_tree`` (a separate test top) and ``ram_map_*`` (Icarus, no coverage).
 
 Seven state machine cases drive report sequences the demodulator model never
