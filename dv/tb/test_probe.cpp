@@ -1455,8 +1455,8 @@ std::string test_ed_rule(Env &env, Args &) {
 }
 
 // ENABLE FALLING AT THE LOCK
-// A -70 dBm PPDU, legacy or DSSS, cut after its preamble starts, with CTRL.ENABLE falling in
-// d = t0 - 1, t0 or t0 + 1 of its lock t0. First blocks on the seed find t0 for packet starts one
+// A -70 dBm PPDU, legacy cut 9 us in or DSSS cut 20 us in, with CTRL.ENABLE falling in d = t0 - 1,
+// t0 or t0 + 1 of its lock t0. First blocks on the seed find t0 for packet starts one
 // cycle apart, over one p20 beat for each kind, until t0 has fallen on a beat of every stream. After
 // the drain ENABLE is set again and a legacy PPDU is received. On every stream each START must be
 // followed by the tlast of its reception before the next START, or the reception is lost whole and
