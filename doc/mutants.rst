@@ -37,10 +37,22 @@ Draw
    "39 (``gdf_ofd_chain.v``), line gone when the template allowance became a register field", "41 (``datapath``, 1), seed ``gigue-dfe-redraw-4``"
    "41, a zero replication wider than its bus, refused by the build", "42 (``datapath``, 1), seed ``gigue-dfe-redraw-6`` (seed ``-redraw-5`` drew a line with no fault to apply)"
 
-Rows 44 and 43 put the faults of rows 20 and 31 back on their lines in
-``gdf_chz_hb_rail.v``. Before they left, rows 2, 7 and 8 were caught by
-``fsm_timeouts``, ``fsm_sig_reload`` and ``fsm_swap_coarse``, rows 22 and 27
-by ``dssx_sync`` and row 39 by ``ofd_aligned_restart``.
+Four rows were changed by hand after their draw:
+
+- Rows 22 and 27 lost their lines when the DSSS chain was reworked and were
+  put on other lines of ``gdf_dss_chain.v`` with other faults (a lag
+  accumulation and the Barker filter step). They left as rewritten rows.
+- Rows 20 and 31 were moved with the split of ``gdf_chz_hb.v`` onto the lines
+  of ``gdf_chz_hb_rail.v`` that do the same job (140 and 200), then taken out
+  as gone although both lines still stand. Row 20 had been caught by
+  ``chz-bitexact-bw20`` and row 31 waived. Rows 44 and 43 bring them back with
+  their original faults on those lines, and rows 38 and 39 stay.
+
+Before they left, rows 2, 7 and 8 were caught by ``fsm_timeouts``,
+``fsm_sig_reload`` and ``fsm_swap_coarse``, rows 22 and 27 by ``dssx_sync``
+and row 39 by ``ofd_aligned_restart``. The faults of rows 19, 26 and 38 are in
+the history of the table, and row 41 never reached it (the commit that drew
+row 42 records that it did not build).
 
 Results
 -------
