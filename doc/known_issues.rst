@@ -22,6 +22,8 @@ Failing tests
      - A legacy PPDU 14 dB stronger than the one before, 2 us after it, is matched as RIFS and counted, because the match is taken on an update whose window still fills with the new PPDU (-88.75 dBm against -79.75 dBm), so ``RANGE`` bounds only the weaker side. The PPDU is still received through COARSE, 0 divergences.
    * - ``top-probe-rifs-tail``
      - With ``RIFS.WAIT`` 0 the match is taken 3 cycles after rx_end on the window of the PPDU that just ended, so RIFS counts a PPDU that is not there and FINE writes a gain for noise. A rule that compares only windows clean of the ended PPDU (first compare SHORT_WIN + 16 updates after the end, then on the update SHORT_WIN after the new packet's rise) passes both RIFS probes, but puts RIFS locks at least 512 cycles apart and so fails the ten pending events of ``top-evq-burst``, which rely on today's match, so it is not in this release.
+   * - ``top-probe-enable-lock``
+     - With ``CTRL.ENABLE`` falling in the cycle of a lock that lies on a beat (a DSSS lock at TS 8980, on a p80 and a w160 beat), p80 and w160 get START on that beat and no ``tlast``, because the abort close is put at *t0* + 1 and its beat comes after the first beat at or after the fall, the last one admitted. ``a_open_kind`` then stops the run when ``ENABLE`` is set again, and the model does the same. The fix is to admit, while ``ENABLE`` is low, a beat whose window holds a close (RTL, model, checker and the two stream proofs), and was not made for this release.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -101,6 +103,7 @@ Neighbour guard
 Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
+- No top-level lock falls on a p20, s20 or p40 beat (OFDM locks at TS 1 mod 16 and DSSS locks at 4 mod 16 over 16 start shifts each), so the fall of ``ENABLE`` in a lock cycle on a beat is shown on p80 and w160 only.
 - A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``).
 - Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
