@@ -10,7 +10,11 @@ The design is Verilog-2005 with bound SystemVerilog checkers and targets
 ASAP7 at 320 MHz, one complex sample per chain per cycle, with APB4 on the
 same clock.
 
-This is release 1.0, and the `VERSION` register reads 0x00010000.
+This is release 1.0, and the `VERSION` register reads 0x00010000. Its
+known issues are listed in `doc/known_issues.rst`. Two of them reach the
+outputs: p80 and w160 get START without `tlast` when `ENABLE` falls in the
+cycle of a lock that lies on their beat, and a RIFS packet stronger than the
+one before is taken as RIFS whatever its level.
 
 ```
  ADC x4 --> gdf_adc x4 --> gdf_chz data tree (A 320>160, B >80, C >40, D >20 x2)
