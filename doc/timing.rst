@@ -570,24 +570,35 @@ step.
      - 24,627 of 24,627
      - 98 min (2 cores)
      - 6.7 GB
+   * - ``gdf_ofd``
+     - meets
+     - 49,377
+     - +699.9
+     - +1788.3
+     - +18.8
+     - +14.0
+     - 0
+     - 47,788 of 47,788
+     - 118 min (4 cores)
+     - 12.9 GB
 
 Every finished run has every net routed, no violation left after detailed
 routing, no negative slack at either corner, and a minimum and a maximum
-delay on every port bit. The least setup slack is +943.7 ps (``gdf_gcl``,
+delay on every port bit. The least setup slack is +699.9 ps (``gdf_ofd``,
 slow corner) and the least hold slack +3.4 ps (``gdf_chz_a_sum1``, slow
 corner).
 
-Units without a row did not finish a run on the release RTL. The OFDM detector
-(``gdf_ofd``, 45,367 cells at synthesis) was in detailed routing at the
-release: its first run was stopped by the kernel for memory beside two other
-layouts, and the rerun from global routing had not converged. The power unit
+Units without a row did not finish a run on the release RTL. The power unit
 (50,315 cells, 11 macros) was placed, its clock tree built and globally
 routed, and its detailed routing was stopped to leave memory for the OFDM run.
 ``gdf_csr`` was stopped in detailed routing after its first pass left 4,510
 violations in 50 minutes. ``gdf_dss`` and the channelizer units
 ``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
 ``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail`` and
-``gdf_chz_streams`` have no run on the release RTL.
+``gdf_chz_streams`` have no run on the release RTL. The first run of
+``gdf_ofd`` was stopped by the kernel for memory in detailed routing, beside
+two other layouts, and its row is the rerun from the global routing of that
+run (the run time adds the steps of both).
 
 The last runs of ``gdf_csr`` and ``gdf_dss`` used the earlier constraint
 file, whose port delays started at the ideal edge. Their figures do not hold
