@@ -14,8 +14,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top-evq-burst-short-win-4``
-     - With ``SHORT_WIN`` 4 the RIFS burst locks 292, 556 and 560 cycles apart (288 at the default window), so at most 6 events are pending at once against the 10 required. No assertion fails, 0 divergences.
    * - ``top-cca-settle-arrival``
      - A -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start, because the first block after the fine settle reads -63.25 dBm (design review R4-4). Every reaction is within ``SETTLE`` + 326 cycles (at most 4.17 us against 4.22 us), 0 divergences.
    * - ``top-probe-rifs-strong``

@@ -190,7 +190,7 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-lock-settle-strong-160``", "160 MHz PPDU at -1 dBm in all, the same settle counts, with the strong-signal limit of 6.3 us plus *k* settle excesses"
    "``top-loss-gain-step``", "flat-channel legacy PPDU at -80, -57, -10 and +5 dBm (fine write only, then one to three coarse steps) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 20 to 160 MHz (primaries 0, 1, 2 and 7, leg 7 the last into the combiner), and one -57 dBm case at 160 MHz with ``LOSS_HOLD`` 1280: no LOSS while on air, the coarse steps of the case, a fine strobe at -80 dBm, lock, normal ``rx_start`` and ``rx_end``"
    "``top-outside-20``, ``-40``, ``-80``", "CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge: no DETECT and no lock up to 10 us after the interferer, RISE printed"
-   "``top-evq-burst-short-win-8``, ``-4``", "``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4 (``-4`` is a known failure)"
+   "``top-evq-burst-short-win-8``, ``-4``", "``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4, both with 10 events pending and locks 288 cycles apart in the release CI"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".
