@@ -144,8 +144,8 @@ Not yet done
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
 - The four-chain margin of +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895) was not checked after placement, and the later neighbour-seen path was not synthesized.
 - No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 8b4ce31 times them in place, every unit at least +1237.3 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
-- ``make pnr`` lays out the one-chain build unit by unit, and 14 of its 25 units meet every layout check at both corners on the release RTL (``gdf_reset_sync``, ``gdf_cca``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
-- Not finished at the release: ``gdf_pwr`` (placed, clock tree and global routing done, stopped in detailed routing to leave memory for the OFDM run) and ``gdf_csr`` (stopped in detailed routing after its first pass left 4,510 violations in 50 minutes). ``gdf_csr`` and ``gdf_dss`` met on earlier RTL with the earlier port delays.
+- ``make pnr`` lays out the one-chain build unit by unit, and 15 of its 25 units meet every layout check at both corners on the release RTL (``gdf_reset_sync``, ``gdf_cca``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
+- Not finished at the release: ``gdf_csr``, stopped twice in detailed routing to leave memory for the larger runs (its first pass left 4,510 violations in 50 minutes). ``gdf_csr`` and ``gdf_dss`` met on earlier RTL with the earlier port delays.
 - ``gdf_dss`` and the eight larger channelizer units (``gdf_chz_a_line``, ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c``, ``gdf_chz_d``, ``gdf_chz_meas_branch``, ``gdf_chz_meas_out``, ``gdf_chz_streams``) have no layout run on the release RTL. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").

@@ -581,6 +581,17 @@ step.
      - 47,788 of 47,788
      - 118 min (4 cores)
      - 12.9 GB
+   * - ``gdf_pwr``
+     - meets
+     - 59,375
+     - +1006.2
+     - +1743.2
+     - +26.3
+     - +14.4
+     - 0
+     - 57,412 of 57,412
+     - 103 min (4 and 5 cores)
+     - 17.3 GB
 
 Every finished run has every net routed, no violation left after detailed
 routing, no negative slack at either corner, and a minimum and a maximum
@@ -588,17 +599,16 @@ delay on every port bit. The least setup slack is +699.9 ps (``gdf_ofd``,
 slow corner) and the least hold slack +3.4 ps (``gdf_chz_a_sum1``, slow
 corner).
 
-Units without a row did not finish a run on the release RTL. The power unit
-(50,315 cells, 11 macros) was placed, its clock tree built and globally
-routed, and its detailed routing was stopped to leave memory for the OFDM run.
-``gdf_csr`` was stopped in detailed routing after its first pass left 4,510
-violations in 50 minutes. ``gdf_dss`` and the channelizer units
-``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
-``gdf_chz_meas_branch``, ``gdf_chz_c``, ``gdf_chz_b_rail`` and
-``gdf_chz_streams`` have no run on the release RTL. The first run of
-``gdf_ofd`` was stopped by the kernel for memory in detailed routing, beside
-two other layouts, and its row is the rerun from the global routing of that
-run (the run time adds the steps of both).
+Units without a row did not finish a run on the release RTL. ``gdf_csr`` was
+stopped twice in detailed routing to leave memory for the larger runs, the
+first time after its first pass left 4,510 violations in 50 minutes.
+``gdf_dss`` and the channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
+``gdf_chz_meas_out``, ``gdf_chz_a_sum0``, ``gdf_chz_meas_branch``,
+``gdf_chz_c``, ``gdf_chz_b_rail`` and ``gdf_chz_streams`` have no run on the
+release RTL. The first runs of ``gdf_ofd`` and ``gdf_pwr`` were stopped in
+detailed routing, the first by the kernel for memory beside two other layouts
+and the second to leave memory for it. Their rows are the reruns from the
+global routing of those runs, and their run times add the steps of both.
 
 The last runs of ``gdf_csr`` and ``gdf_dss`` used the earlier constraint
 file, whose port delays started at the ideal edge. Their figures do not hold

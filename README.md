@@ -176,7 +176,7 @@ percentile and the maximum.
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
 | full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL 9955895, each data-tree stage mapped as one module) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain synthesis and netlist check | 675,872 cells, 28 RAM macros, worst setup slack +1237.3 ps, RTL 8b4ce31 (synthesis 21 min, netlist check 33 min in Icarus). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L. The later power-unit settle change (note 1) was not run at gate level | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
-| unit layout at 3125 ps, one chain, slow and fast corners | 14 of 25 units meet on the release RTL with port delays from a reference flop's clock (`gdf_reset_sync`, `gdf_cca`, `gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_ofd`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`): every net routed, no DRC violation, least setup slack +699.9 ps (`gdf_ofd`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow). Not finished: `gdf_pwr` and `gdf_csr` (stopped in detailed routing). Not run on the release RTL: `gdf_dss` and eight channelizer units (timing notes, Layout) | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
+| unit layout at 3125 ps, one chain, slow and fast corners | 15 of 25 units meet on the release RTL with port delays from a reference flop's clock (`gdf_reset_sync`, `gdf_cca`, `gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_ofd`, `gdf_pwr`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`): every net routed, no DRC violation, least setup slack +699.9 ps (`gdf_ofd`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow). Not finished: `gdf_csr` (stopped in detailed routing). Not run on the release RTL: `gdf_dss` and eight channelizer units (timing notes, Layout) | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 32 min 19 s and 11,084 CPU seconds on a clean clone with an empty HOME (code commit 7ec1537), 401 passed, 0 failed, 5 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, with a four-thread layout run and a lock run on the machine | about 30 minutes | `.ci/run` |
 | CI time on 2 cores | about 92 minutes, estimated as half the 11,084 CPU seconds of the 8-core run | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
