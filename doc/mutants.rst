@@ -24,8 +24,9 @@ Draw
 - The first datapath draw ran on a tree with more candidate lines in
   ``gdf_adc``, so its seed gives other lines on this revision.
 - A row leaves only when it does not build or its line is gone, and draws only
-  add rows. The runner applies a row to its recorded line, or else to the one
-  line with the same text (text on several lines counts as gone).
+  add rows. The runner and both proof scripts apply a row to its recorded
+  line, or else to the one line with the same text (text on several lines
+  counts as gone).
 
 .. csv-table::
    :header: "rows gone and reason", "rows drawn for them, and the draw"

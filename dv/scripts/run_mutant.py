@@ -9,6 +9,37 @@ import subprocess
 import sys
 
 
+def load_row(table, row_id):
+    """The row of the table with this id, or None."""
+    with open(table) as handle:
+        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    return rows.get(row_id)
+
+
+def apply_row(row, root, name):
+    """Apply the fault of a row to the copy of the tree under root, and say if it was applied."""
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    # The recorded line, or the one line with the same text if edits above it moved it. Text that
+    # stands on several other lines cannot be told apart, so that row's line counts as gone.
+    recorded = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if recorded in matches:
+        index = recorded
+    elif len(matches) == 1:
+        index = matches[0]
+    else:
+        print("FAIL %s: the line is gone from %s" % (name, row["file"]))
+        return False
+    if index != recorded:
+        print("%s: line moved from %d to %d" % (name, recorded + 1, index + 1))
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("id")
@@ -17,9 +48,7 @@ def main():
     args = parser.parse_args()
     name = "mutant-" + args.id
 
-    with open(args.table) as handle:
-        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
-    row = rows.get(args.id)
+    row = load_row(args.table, args.id)
     if row is None:
         print("FAIL %s: no such row" % name)
         return 1
@@ -33,25 +62,8 @@ def main():
         elif os.path.exists(item):
             shutil.copy(item, copy)
 
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    # The recorded line, or the one line with the same text if edits above it moved it. Text that
-    # stands on several other lines cannot be told apart, so that row's line counts as gone.
-    recorded = int(row["line"]) - 1
-    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    if recorded in matches:
-        index = recorded
-    elif len(matches) == 1:
-        index = matches[0]
-    else:
-        print("FAIL %s: the line is gone from %s" % (name, row["file"]))
+    if not apply_row(row, copy, name):
         return 1
-    if index != recorded:
-        print("%s: line moved from %d to %d" % (name, recorded + 1, index + 1))
-    lines[index] = lines[index].replace(row["old"], row["new"])
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
 
     known = set()
     if os.path.exists("dv/known_failures.txt"):

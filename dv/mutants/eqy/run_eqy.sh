@@ -9,16 +9,14 @@ cp -r rtl "$copy/"
 
 # MUTATED COPY
 python3 - "$id" "$copy" <<'PY' || exit 1
-import csv, sys
-rows = {row["id"]: row for row in csv.DictReader(open("dv/mutants/mutants.tsv"), delimiter="\t")}
-row = rows[sys.argv[1]]
-path = sys.argv[2] + "/" + row["file"]
-lines = open(path).read().split("\n")
-hits = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-if len(hits) != 1:
-    sys.exit("FAIL eqy-%s: the old text is on %d lines of %s" % (sys.argv[1], len(hits), row["file"]))
-lines[hits[0]] = lines[hits[0]].replace(row["old"], row["new"])
-open(path, "w").write("\n".join(lines))
+import sys
+sys.path.insert(0, "dv/scripts")
+from run_mutant import apply_row, load_row
+row = load_row("dv/mutants/mutants.tsv", sys.argv[1])
+if row is None:
+    sys.exit("FAIL eqy-%s: no such row" % sys.argv[1])
+if not apply_row(row, sys.argv[2], "eqy-" + sys.argv[1]):
+    sys.exit(1)
 PY
 if diff -q "rtl/$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/mutants.tsv | sed 's|^rtl/||')" \
      "$copy/$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/mutants.tsv)" > /dev/null; then

@@ -2,13 +2,15 @@
 """Prove a mutant equivalent by comparing the optimized netlists of gdf_top with and without it."""
 
 import argparse
-import csv
 import filecmp
 import os
 import shutil
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
+from run_mutant import apply_row, load_row  # noqa: E402
 
 BUILDS = (4, 1)
 TOP = "gdf_top"
@@ -33,9 +35,7 @@ def main():
     args = parser.parse_args()
     name = "mutant-" + args.id
 
-    with open(args.table) as handle:
-        rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
-    row = rows.get(args.id)
+    row = load_row(args.table, args.id)
     if row is None:
         print("FAIL %s: no such row" % name)
         return 1
@@ -48,18 +48,11 @@ def main():
     gate = os.path.join(work, "gate")
     shutil.copytree("rtl", gold)
     shutil.copytree("rtl", gate)
+    # The row names its file from the repository root, and the copies hold rtl/ alone.
     relative = row["file"][len("rtl/"):]
-    path = os.path.join(gate, relative)
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    hits = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(hits) != 1:
-        print("FAIL %s: the old text is on %d lines of %s" % (name, len(hits), row["file"]))
+    if not apply_row(dict(row, file=relative), gate, name):
         return 1
-    lines[hits[0]] = lines[hits[0]].replace(row["old"], row["new"])
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    if filecmp.cmp(os.path.join(gold, relative), path, shallow=False):
+    if filecmp.cmp(os.path.join(gold, relative), os.path.join(gate, relative), shallow=False):
         print("FAIL %s: the mutated copy does not differ from the product" % name)
         return 1
 
