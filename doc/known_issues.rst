@@ -3,8 +3,10 @@ Known issues
 
 This is the one list of failing tests, missed targets, weaknesses and work
 not done. Every failing test kept in the suite is also named in
-``dv/known_failures.txt``, which the test runner reads, so a listed test is
-reported apart and does not fail CI.
+``dv/known_failures.txt`` with a pattern that every failure line of its log
+must match. The test runner reports a listed test apart, without failing CI,
+only when it exits with the failure verdict and each failure line matches.
+Any other failure, an assertion, a divergence, a crash or a time-out, fails.
 
 Failing tests
 -------------

@@ -25,16 +25,71 @@ def read_list(path):
     return tests
 
 
+# A listed test fails in one known way. Its line gives the name, then after
+# "expect:" a regular expression that every failure line of its log must
+# match, then after "reason:" the reason. Any other failure is a failure.
+KNOWN_LINE = re.compile(r"^(\S+)\s+expect:\s*(.+?)\s+reason:\s*(.+)$")
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                if not line or line.startswith("#"):
+                    continue
+                match = KNOWN_LINE.match(line)
+                if not match:
+                    raise SystemExit("FAIL %s:%d: expected 'name  expect: <regex>  reason: <text>'"
+                                     % (path, number))
+                name, expect, reason = match.groups()
+                try:
+                    known[name] = (re.compile(expect), reason)
+                except re.error as error:
+                    raise SystemExit("FAIL %s:%d: bad expect pattern: %s" % (path, number, error))
     return known
+
+
+# Lines that report a failure: checker errors, simulator errors and
+# assertions, and the verdict. The verdict "N errors, first: X" repeats the
+# first error, so only X is matched.
+FAILURE_LINE = re.compile(r"^(ERROR |FAIL )|%Error|%Fatal|Assertion failed")
+
+
+def failure_lines(log_path):
+    lines = []
+    with open(log_path, errors="replace") as log:
+        for line in log.read().splitlines():
+            line = line.strip()
+            if not FAILURE_LINE.search(line):
+                continue
+            if line.startswith("ERROR "):
+                line = line[len("ERROR "):]
+            elif line.startswith("FAIL "):
+                line = re.sub(r"^FAIL \S+: (\d+ errors, first: )?", "", line)
+            lines.append(line)
+    return lines
+
+
+# A listed test is taken as known only when it exited with the benches'
+# failure code and every failure line matches its pattern. A time-out, a
+# crash or a message outside the pattern is a failure.
+def known_mismatch(result, expect):
+    _name, _ok, code, _last, _seconds, _cpu, log_path = result
+    if code == "timeout":
+        return "timed out"
+    if code != 1:
+        return "exit %s, not the failure exit 1" % code
+    if not os.path.exists(log_path):
+        return "no log"
+    lines = failure_lines(log_path)
+    if not lines:
+        return "no failure line in the log"
+    for line in lines:
+        if not expect.search(line):
+            return "failure outside its listed one: " + line
+    return ""
 
 
 def read_names(path):
@@ -206,10 +261,13 @@ def main():
             if name in known:
                 note += "  (listed as a known failure, now passes)"
             print("PASS   %-40s %s%s" % (name, times, note))
-        elif name in known:
+        elif name in known and not known_mismatch(result, known[name][0]):
             counts["known"] += 1
-            print("KNOWN  %-40s %s  %s  [%s]%s" % (name, times, known[name], log_path, note))
+            print("KNOWN  %-40s %s  %s  [%s]%s" % (name, times, known[name][1], log_path, note))
         else:
+            if name in known:
+                last = "listed as a known failure, but %s. %s" % (known_mismatch(result, known[name][0]),
+                                                                  last)
             counts["failed"] += 1
             print("FAIL   %-40s %s  exit %s: %s  [%s]%s" % (name, times, code, last, log_path, note))
         sys.stdout.flush()

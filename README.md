@@ -88,8 +88,9 @@ first runs `dv/ci_checks.list`: the coverage run, which gives the result of
 the 198 tests of the coverage set, the builds of the other tests, elab, the
 proofs and lint. The second runs the remaining tests and the mutants, the
 sharded runs first. `.ci/run` installs NumPy, SciPy and ccache and checks the
-tools before it. Tests listed in `dv/known_failures.txt` are reported apart
-and not counted as failed.
+tools before it. A test listed in `dv/known_failures.txt` is reported apart
+and not counted as failed only when every failure line of its log matches the
+pattern of its line there. Any other failure, a time-out or a crash counts.
 
 Outside CI are the 1,000-packet runs `make top-lock-full`, `-40`, `-80`,
 `-160` (`LOCK_SEED` picks the seeds) and `make top-detect-full`, whose CI
