@@ -62,6 +62,7 @@ module gdf_gcl #(
 
   localparam integer SETTLE_W = 10;
   localparam integer HIST_WAIT_W = 8;
+  localparam [23:0] THETA_LEAD = 24'd19;  // theta line read ahead of v - L, channelizer notes
 
   wire [NUM_CHAINS-1:0] active = cfg_chain_mask[NUM_CHAINS-1:0];
   wire                  run = enable & ~clear;
@@ -134,10 +135,13 @@ module gdf_gcl #(
   wire relock_drop = run & gcl_relock_wait_q & ~hist_done & ~cmd_relock & ~relock_cancel &
       (gcl_hist_wait_q == {HIST_WAIT_W{1'b0}});
 
-  // late when the LTF beat entered the FIFOs before the cycle theta appears
-  wire [GDF_TS_W-1:0] beat_next = ts_now - (GDF_DATA_LAT[GDF_TS_W-1:0] - 24'd1);
-  wire [GDF_TS_W-1:0] late_diff = beat_next - gcl_ltf_ts_q;
-  wire relock_is_late = ~late_diff[GDF_TS_W-1] & (late_diff != {GDF_TS_W{1'b0}});
+  // The theta line of gdf_chz first reads a relock valid in cycle v for the beat TS
+  // v - L + 19. Every stream beat has an even TS, so the relock is on time on every stream
+  // exactly when that time is at most the first even TS at or after the LTF.
+  wire [GDF_TS_W-1:0] beat_first = ts_now - (GDF_DATA_LAT[GDF_TS_W-1:0] - THETA_LEAD - 24'd1);
+  wire [GDF_TS_W-1:0] late_diff = beat_first - gcl_ltf_ts_q;
+  wire late_past_one = (late_diff[GDF_TS_W-1:1] != {(GDF_TS_W - 1) {1'b0}});
+  wire relock_is_late = ~late_diff[GDF_TS_W-1] & (late_past_one | (late_diff[0] & ~gcl_ltf_ts_q[0]));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +175,7 @@ module gdf_gcl #(
       end else if (gcl_relock_wait_q) begin
         gcl_hist_wait_q <= gcl_hist_wait_q - {{(HIST_WAIT_W - 1) {1'b0}}, 1'b1};
       end
-      if (relock_apply) gcl_relock_ts_q <= relock_is_late ? beat_next : gcl_ltf_ts_q;
+      if (relock_apply) gcl_relock_ts_q <= relock_is_late ? beat_first : gcl_ltf_ts_q;
     end
   end
 

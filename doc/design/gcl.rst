@@ -121,11 +121,13 @@ chain and pulses ``relock_valid`` and ``relock_done`` together. The history
 places a block at the centre of its symmetric leg response, so the 4 us window
 from the STF time needs no offset.
 
-The relock is late when the first LTF beat entered the stream FIFOs before *v*,
-that is when (*v* - L) - ltf_ts, taken as a signed 24-bit difference, is above
-zero (L = ``GDF_DATA_LAT`` = 1216). Then ``relock_late`` pulses in cycle *v*
-and ``relock_ts`` = *v* - L, else ``relock_ts`` = ltf_ts. A ``hist_done``
-without a pending request is ignored.
+The theta line of gdf_chz first reads the relock for the beat time *v* - L +
+19 (channelizer stream notes, Relock, L = ``GDF_DATA_LAT`` = 1216), and every
+stream beat has an even ``TS``. The relock is therefore late, with its tag and
+theta past the first LTF beat of some stream, when (*v* - L + 19) - ltf_ts,
+taken as a signed 24-bit difference, is above ltf_ts mod 2. Then
+``relock_late`` pulses in cycle *v* and ``relock_ts`` = *v* - L + 19, else
+``relock_ts`` = ltf_ts. A ``hist_done`` without a pending request is ignored.
 
 A pending relock ends without effect when:
 
@@ -149,7 +151,7 @@ Verification
 ------------
 
 ``make -f dv/unit/gcl/unit.mk ROOT=$PWD unit-gcl`` builds the unit with its
-bound checker, and ``dv/unit/gcl/tests.list`` runs five tests against a model
+bound checker, and ``dv/unit/gcl/tests.list`` runs six tests against a model
 written from these notes:
 
 - ``gcl_coarse``: init and every coarse step with one chain masked (strobe,
@@ -164,7 +166,10 @@ written from these notes:
   under ``cmd_hold``, once with ``cfg_track_en`` low and once high;
 - ``gcl_relock``: an on-time and a late relock (``hist_req`` and its fields,
   ``relock_valid``, ``relock_done``, ``relock_late``, ``relock_ts``, theta of
-  active and inactive chains, no strobe), and ``clear`` returning theta to 0.
+  active and inactive chains, no strobe), and ``clear`` returning theta to 0;
+- ``gcl_relock_edge``: 13 relocks whose first theta-line beat lies 6 before to
+  6 after the LTF time, with the lateness worked out from the tag placement on
+  every stream's beat grid.
 
 The random command tests of the control model are described in the control
 path verification notes.

@@ -349,6 +349,20 @@ static int test_loop(bool track) {
   return t.finish();
 }
 
+// A relock valid in cycle v is on time when its RELOCK tag, placed on the first beat at or after
+// max(ltf, v - L + 19), is the first beat at or after ltf on every stream.
+static bool relock_on_time(uint32_t ltf, uint32_t valid) {
+  const int spacing[] = {16, 16, 8, 4, 2};
+  int64_t first = (int64_t)valid - DATA_LAT + 19;
+  int64_t tag = first > (int64_t)ltf ? first : (int64_t)ltf;
+  for (int s : spacing) {
+    int64_t ltf_beat = ((int64_t)ltf + s - 1) / s * s;
+    int64_t tag_beat = (tag + s - 1) / s * s;
+    if (tag_beat != ltf_beat) return false;
+  }
+  return true;
+}
+
 // relock: on time and late
 static int test_relock() {
   Tb t("gcl_relock");
@@ -383,10 +397,10 @@ static int test_relock() {
     t.m->hist_done = 0;
     uint32_t valid_cycle = done_cycle + 1;
     t.check(t.m->relock_valid == 1 && t.m->relock_done == 1, "relock_valid");
-    bool is_late = (int32_t)((valid_cycle - DATA_LAT - ltf) << 8) > 0;
+    bool is_late = !relock_on_time(ltf, valid_cycle);
     t.check(is_late == (bool)late, "scenario lateness");
     t.check(t.m->relock_late == late, "relock_late", t.m->relock_late, late);
-    uint32_t want_ts = late ? (valid_cycle - DATA_LAT) : ltf;
+    uint32_t want_ts = late ? (valid_cycle - DATA_LAT + 19) : ltf;
     t.check(t.m->relock_ts == (want_ts & 0xFFFFFF), "relock_ts", t.m->relock_ts, want_ts & 0xFFFFFF);
     for (int n = 0; n < 3; n++) t.check(t.theta(n) == sat10(-60 - cd[n]), "relock theta", t.theta(n), sat10(-60 - cd[n]));
     t.check(t.theta(3) == 0, "inactive chain theta");
@@ -403,6 +417,46 @@ static int test_relock() {
   return t.finish();
 }
 
+// relocks around the last on-time answer, with the LTF time of either parity
+static int test_relock_edge() {
+  Tb t("gcl_relock_edge");
+  t.m->cfg_chain_mask = 0xF;
+  t.m->cmd_hold = 1;
+  for (int k = 0; k < 3000; k++) t.tick();
+  int late_seen = 0, on_time_seen = 0;
+  for (int j = -6; j <= 6; j++) {
+    const uint32_t now = t.ts;
+    const uint32_t done_cycle = now + 62;
+    const uint32_t valid_cycle = done_cycle + 1;
+    const uint32_t ltf = valid_cycle - DATA_LAT + 19 + j;
+    t.m->cmd_relock = 1;
+    t.m->cmd_relock_bw = 3;
+    t.m->cmd_stf_ts = (ltf - 1280) & 0xFFFFFF;
+    t.m->cmd_ltf_ts = ltf & 0xFFFFFF;
+    t.tick();
+    t.m->cmd_relock = 0;
+    while (t.ts != done_cycle) t.tick();
+    uint64_t h = 0;
+    for (int n = 0; n < NCH; n++) t.set_db(h, n, -200 + 8 * n + j);
+    t.m->hist_dbfs = h;
+    t.m->hist_done = 1;
+    t.tick();
+    t.m->hist_done = 0;
+    const bool late = !relock_on_time(ltf, valid_cycle);
+    late_seen += late;
+    on_time_seen += !late;
+    t.check(t.m->relock_valid == 1, "relock_valid", t.m->relock_valid, 1);
+    t.check(t.m->relock_late == late, "relock_late", t.m->relock_late, late);
+    const uint32_t want_ts = late ? valid_cycle - DATA_LAT + 19 : ltf;
+    t.check(t.m->relock_ts == (want_ts & 0xFFFFFF), "relock_ts", t.m->relock_ts, want_ts & 0xFFFFFF);
+    for (int n = 0; n < NCH; n++) t.check(t.theta(n) == sat10(-60 + 200 - 8 * n - j), "relock theta", t.theta(n));
+    for (int k = 0; k < 40; k++) t.tick();
+  }
+  // both sides of the edge are taken
+  t.check(late_seen >= 4 && on_time_seen >= 4, "both sides of the edge", late_seen, on_time_seen);
+  return t.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string which = argc > 1 ? argv[1] : "";
@@ -411,6 +465,7 @@ int main(int argc, char **argv) {
   if (which == "loop") return test_loop(false);
   if (which == "loop_track") return test_loop(true);
   if (which == "relock") return test_relock();
+  if (which == "relock_edge") return test_relock_edge();
   printf("FAIL gcl: unknown test '%s'\n", which.c_str());
   return 2;
 }
