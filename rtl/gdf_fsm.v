@@ -192,6 +192,7 @@ module gdf_fsm (
   wire [GDF_TS_W-1:0] end_diff = ts_now - fsm_end_m1_q;
   wire end_reached = ~end_diff[GDF_TS_W-1];
   wire step_last = (gcl_step == 2'd3);
+  wire step_first = (gcl_step == 2'd0);
   wire sat_edge = evt_sat & ~fsm_sat_q;
   // A window of OFDM data spreads by several dB, so in IGNORE a rise also has to stand
   // CAP_MARGIN above the packet reference held at the entry, or the ignored packet captures
@@ -313,11 +314,13 @@ module gdf_fsm (
     end
   endtask
 
-  // leave LISTEN, IGNORE or RIFS towards a lock
+  // leave LISTEN, IGNORE or RIFS towards a lock, or restart at coarse step 1
+  // A saturation that writes coarse step 1 starts a new acquisition with its own watchdog and
+  // lock deadline, because the packet need not be the one the running acquisition found.
   task go_coarse;
     input from_idle;
     begin
-      nxt_load_wdog = from_idle;
+      nxt_load_wdog = from_idle | step_first;
       if (step_last) begin
         nxt_cnt[C_SAT_STEP3] = 1'b1;
         nxt_state            = GDF_ST_FINE;

@@ -59,7 +59,7 @@ with it.
    * - COARSE
      - acquisition exits (below). After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
    * - FINE
-     - acquisition exits. ``evt_sat`` and step < 3: COARSE. Loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` once at least ``cfg_fine_wait`` ``short_valid`` have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
+     - acquisition exits. ``evt_sat`` and step < 3: COARSE, a restart at step 0. Loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` once at least ``cfg_fine_wait`` ``short_valid`` have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
    * - CLASSIFY
      - as FINE, with the lock rules on ``gcl_settled``
    * - OFDM_SIG
@@ -81,8 +81,15 @@ with it.
 - Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. With the step
   already 3 the machine counts SAT_STEP3 and goes to FINE instead, in full mode
   after a coarse step and in count mode from LISTEN or IGNORE.
-- The watchdog is loaded once, on the exit from LISTEN, IGNORE or RIFS, and
-  runs through COARSE, FINE and CLASSIFY.
+- An acquisition begins at the exit from LISTEN, IGNORE or RIFS, and again at
+  a restart, a saturation in FINE or CLASSIFY while ``gcl_step`` is 0 (the
+  cycle two cycles before the strobe of coarse step 1). Each beginning loads
+  the watchdog with ``cfg_wdog``, the lock deadline, the neighbour-seen bit and
+  the packet references, and forgets the stored end, because the saturating
+  packet need not be the one the running acquisition found. The watchdog runs
+  through COARSE, FINE and CLASSIFY. A step to coarse step 2 or 3 loads
+  nothing, and as only INIT writes step 0, an acquisition restarts at most
+  once.
 - ``short_full`` can still be low after the count-mode wait (a window
   restarted by a settle), so the wait is a lower bound.
 - The ``p20_dbm`` of the lock cycle is stored for RIFS and OBSS-PD.
@@ -191,8 +198,10 @@ states act on ``evt_loss`` directly. The bounds:
   ``cfg_decode_max`` + 3 cycles (73154 for the largest ``DECODE_MAX``),
   counted from the later of the lock and the first cycle of a fresh loss;
 - a stale loss holds COARSE, FINE or CLASSIFY for at most ``cfg_wdog`` + 1
-  cycles (2^20 for the largest watchdog), then the watchdog goes to IGNORE and
-  the loss to INIT;
+  cycles after the latest watchdog load (2^20 for the largest watchdog), then
+  the watchdog goes to IGNORE and the loss to INIT. In the block a restart
+  writes the gain, which clears the loss level (events notes, Loss), so no
+  stale loss spans a restart;
 - in IGNORE, loss reaches INIT in the next cycle.
 
 ``make formal`` proves these bounds and the IGNORE loss level rules
@@ -247,10 +256,11 @@ with lock time *a* + *D* + 1 (interface specification, RFIC gain port).
   ``gcl_settled``. ``cmd_hold`` cancels a fine write in flight.
 - Without ``ofd_detect`` the acquisition goes on to a DSSS lock or the
   watchdog.
-- Every exit towards a lock loads the timer (detect or rise in LISTEN,
-  saturation in LISTEN or IGNORE, the capture rise and the RIFS match).
-  ``fsm_deadline_reload``, ``top-ignore-capture`` and ``top-dir-rifs`` check
-  the reload.
+- Every beginning of an acquisition loads the timer (detect or rise in
+  LISTEN, saturation in LISTEN or IGNORE, the capture rise, the RIFS match and
+  the restart at coarse step 1). ``fsm_deadline_reload``,
+  ``fsm_sat_restart``, ``top-ignore-capture`` and ``top-dir-rifs`` check the
+  reload.
 
 Event queue room
 ----------------

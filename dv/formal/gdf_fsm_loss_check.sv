@@ -7,6 +7,7 @@ module gdf_fsm_loss_check (
     input wire        evt_loss,
     input wire        rx_open,
     input wire [16:0] holdoff,
+    input wire        load_wdog,
     input wire [23:0] timer,
     input wire        loss_low,
     input wire [15:0] cfg_decode_max,
@@ -51,9 +52,12 @@ module gdf_fsm_loss_check (
     else if (!fresh) loss_run_q <= 18'd0;
   end
 
+  // The stale run restarts at every watchdog load. In the block a restart at coarse step 1 is a
+  // gain write, which clears the loss level, so no stale loss spans one.
   reg [20:0] stale_run_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) stale_run_q <= 21'd0;
+    else if (load_wdog) stale_run_q <= 21'd0;
     else if (stale && (stale_run_q != 21'h1FFFFF)) stale_run_q <= stale_run_q + 21'd1;
     else if (!stale) stale_run_q <= 21'd0;
   end
@@ -113,6 +117,7 @@ bind gdf_fsm gdf_fsm_loss_check u_loss_check (
     .evt_loss      (evt_loss),
     .rx_open       (fsm_rx_open_q),
     .holdoff       (fsm_holdoff_q),
+    .load_wdog     (nxt_load_wdog),
     .timer         (fsm_timer_q),
     .loss_low      (fsm_loss_low_q),
     .cfg_decode_max(cfg_decode_max),

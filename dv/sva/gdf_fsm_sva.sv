@@ -23,6 +23,7 @@ module gdf_fsm_sva (
     input wire [15:0] cnt_inc,
     input wire        stream_open,
     input wire [16:0] holdoff,
+    input wire [ 1:0] gcl_step,
     input wire        evq_room,
     input wire        lock_defer_inc,
     input wire        lock_late_inc,
@@ -162,16 +163,22 @@ module gdf_fsm_sva (
   // cycles since the decision that began the acquisition, saturating
   wire [12:0] deadline = {1'b0, cfg_lock_deadline} + 13'd1;
   reg [3:0] prev_state_q;
+  reg [1:0] prev_step_q;
   reg [12:0] age_q;
-  wire acquire_entry = ((prev_state_q == GDF_ST_LISTEN) || (prev_state_q == GDF_ST_IGNORE) ||
+  wire acquire_exit = ((prev_state_q == GDF_ST_LISTEN) || (prev_state_q == GDF_ST_IGNORE) ||
       (prev_state_q == GDF_ST_RIFS)) && ((state == GDF_ST_COARSE) || (state == GDF_ST_FINE));
+  wire acquire_restart = ((prev_state_q == GDF_ST_FINE) || (prev_state_q == GDF_ST_CLASSIFY)) &&
+      (state == GDF_ST_COARSE) && (prev_step_q == 2'd0);
+  wire acquire_entry = acquire_exit || acquire_restart;
   wire [12:0] age = acquire_entry ? 13'd1 : age_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_state_q <= GDF_ST_INIT;
+      prev_step_q  <= 2'd0;
       age_q        <= 13'h1FFF;
     end else begin
       prev_state_q <= state;
+      prev_step_q  <= gcl_step;
       age_q        <= (age == 13'h1FFF) ? age : age + 13'd1;
     end
   end
@@ -218,6 +225,7 @@ bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
     .cnt_inc          (cnt_inc),
     .stream_open      (fsm_stream_open_q),
     .holdoff          (fsm_holdoff_q),
+    .gcl_step         (gcl_step),
     .evq_room         (evq_room),
     .lock_defer_inc   (lock_defer_inc),
     .lock_late_inc    (lock_late_inc),

@@ -1458,6 +1458,123 @@ static int t_deadline_reload() {
   return f.finish();
 }
 
+// a saturation that writes coarse step 1 in FINE or CLASSIFY starts a new acquisition
+static int t_sat_restart() {
+  Fsm f("fsm_sat_restart");
+  int late = 0;
+  auto step = [&](int n) {
+    for (int i = 0; i < n; i++) {
+      f.tick();
+      if (f.m->lock_late_inc) late++;
+    }
+  };
+  // a detect at -30 dBm
+  auto detect = [&]() -> uint32_t {
+    f.until_state(LISTEN, 4000);
+    f.auto_settled = true;
+    f.m->short_full = 1;
+    f.m->p20_dbm = (uint16_t)(-120) & 0xFFF;
+    const uint32_t decision = f.ts;
+    f.detect_pulse();
+    return decision;
+  };
+  // a detect that nothing classifies
+  auto tone = [&]() -> uint32_t {
+    const uint32_t decision = detect();
+    f.until_state(CLASSIFY, 1000);
+    return decision;
+  };
+  // saturation at coarse step 0, then a -50 dBm packet
+  auto saturate = [&]() -> uint32_t {
+    f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
+    f.auto_settled = false;
+    f.m->evt_sat = 1;
+    const uint32_t decision = f.ts;
+    step(1);
+    f.m->evt_sat = 0;
+    f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+    return decision;
+  };
+  f.listen();
+
+  // a neighbour seen before the fine write does not stop the lock of the saturating packet
+  detect();
+  step(40);
+  f.m->evt_nbr_seen = 1;
+  step(1);
+  f.m->evt_nbr_seen = 0;
+  step(40);
+  f.check(f.m->state == FINE && f.n_fine == 0, "FINE before the fine write", f.m->state, FINE);
+  saturate();
+  f.until_state(FINE, 200);
+  step(5);
+  f.m->ofd_detect = 1;
+  f.m->gcl_settled = 1;
+  step(2);
+  f.check(f.n_lock == 1 && f.m->state == OFDM_SIG, "lock after the neighbour of the old acquisition", f.n_lock, 1);
+  f.m->ofd_detect = 0;
+  f.m->gcl_settled = 0;
+  step(100);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 100);
+  f.until_state(INIT, 400);
+
+  // the lock deadline starts again: lock time start + 2048
+  uint32_t start_tone = tone();
+  while (f.ts != start_tone + 2500) step(1);
+  f.check(f.m->state == CLASSIFY && late == 0, "tone held in CLASSIFY past its deadline", f.m->state, CLASSIFY);
+  uint32_t start = saturate();
+  f.until_state(FINE, 200);
+  f.m->ofd_detect = 1;
+  while (f.ts != start + 2047 && f.m->state == FINE) step(1);
+  f.m->gcl_settled = 1;
+  step(1);
+  f.check(f.n_lock == 2 && f.m->state == OFDM_SIG, "lock of the saturating packet", f.n_lock, 2);
+  f.check(f.last_lock_ts == ((start + 2048) & 0xFFFFFF), "lock time at the restarted deadline",
+          (long)(f.last_lock_ts - start), 2048);
+  f.check(late == 0, "no LOCK_LATE", late, 0);
+  f.m->ofd_detect = 0;
+  f.m->gcl_settled = 0;
+  step(100);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 100);
+  f.until_state(INIT, 400);
+
+  // a step from 1 to 2 keeps the deadline, and the IGNORE reference starts again
+  start_tone = tone();
+  while (f.ts != start_tone + 1000) step(1);
+  start = saturate();
+  f.until_state(FINE, 200);
+  while (f.ts != start + 600) step(1);
+  f.check(f.m->state == FINE, "FINE after coarse step 1", f.m->state, FINE);
+  f.m->evt_sat = 1;
+  step(1);
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+  step(1);
+  f.check(f.step == 2, "coarse step 2", f.step, 2);
+  f.until_state(FINE, 200);
+  f.m->ofd_detect = 1;
+  while (f.m->state != IGNORE && f.ts - start < 4000) step(1);
+  f.check(f.m->state == IGNORE && f.ts == start + 2049, "LOCK_LATE at the deadline of coarse step 1",
+          (long)(f.ts - start), 2049);
+  f.check(late == 1 && f.n_lock == 2, "one LOCK_LATE, no lock", late, 1);
+  f.m->ofd_detect = 0;
+  step(2);
+  f.check(f.m->ign_loss_dbm == ((uint16_t)(-200 - 80) & 0xFFF), "IGNORE loss level from the new packet",
+          f.m->ign_loss_dbm, (uint16_t)(-280) & 0xFFF);
+  f.m->evt_loss = 1;
+  step(1);
+  f.m->evt_loss = 0;
+
+  // the watchdog starts again
+  start_tone = tone();
+  while (f.ts != start_tone + 3000) step(1);
+  start = saturate();
+  f.until_state(IGNORE, 10000);
+  f.check(f.ts == start + 7682, "watchdog from the saturation", (long)(f.ts - start), 7682);
+  f.check(f.cnt[C_WDOG] == 1 && f.n_lock == 2, "watchdog counted once", f.cnt[C_WDOG], 1);
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -1497,6 +1614,7 @@ int main(int argc, char **argv) {
   if (w == "lock_defer") return t_lock_defer();
   if (w == "lock_deadline") return t_lock_deadline();
   if (w == "deadline_reload") return t_deadline_reload();
+  if (w == "sat_restart") return t_sat_restart();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
