@@ -23,7 +23,7 @@ time-out (``FORMAL_TIMEOUT``, 900 s) or a missing tool fails it.
    :header: "job", "RTL and size", "engine", "proven"
 
    "``agc_lock``", "``gdf_gcl`` (two chains) and ``gdf_fsm``, configuration held constant", "k-induction, depth 10", "lock only when settled, no gain strobe while a stream reception is open"
-   "``fsm_loss``", "``gdf_fsm``", "k-induction, depth 6", "return from a loss within the bound of the decode limit, from IGNORE in the next cycle, and the IGNORE loss level (``ign_loss_en`` only in IGNORE, ``ign_loss_dbm`` the reference minus 20 dB limited at -2048, the reference only rising or restarting)"
+   "``fsm_loss``", "``gdf_fsm``", "k-induction, depth 6", "return from a loss within the bound of the decode limit, from OFDM_SIG in the next cycle for a loss before the L-SIG can have ended (at the reset ``LOSS_HOLD``), from IGNORE in the next cycle, and the IGNORE loss level (``ign_loss_en`` only in IGNORE, ``ign_loss_dbm`` the reference minus 20 dB limited at -2048, the reference only rising or restarting)"
    "``chz_fifo``", "``gdf_chz_fifo``, 4 words of 4 bits", "abc pdr", "``empty`` and ``full`` match the words held, every word leaves in order of writing with its data"
    "``chz_fifo16``", "``gdf_chz_fifo``, 16 words of 8 bits (the stream depth)", "k-induction, depth 40", "the same, with helpers on the pointers and the slot of the tracked word"
    "``chz_out``", "``gdf_chz_out``, one chain, its 16-word FIFO", "k-induction, depth 24", "``tvalid`` matches the beats held, ``ovf_inc`` follows every dropped beat, and every written beat leaves in order with its own ``TS``, ``RX_NUM`` and lane (masked in the write cycle) and exactly the tags of the stream rules, the starts and lasts behind it read in cursor order (``START``, ``tlast``, ``ABORT``, ``RELOCK``, ``OFDM_EN``, ``DSSS_EN``, ``GAP``)"

@@ -20,6 +20,7 @@ module gdf_fsm (
     input  wire [11:0] cfg_rifs_wait,
     input  wire [15:0] cfg_flush,
     input  wire [15:0] cfg_decode_max,
+    input  wire [15:0] cfg_loss_hold,
     input  wire [11:0] cfg_obss_thresh,
     input  wire [11:0] cfg_lock_deadline,
     input  wire [ 7:0] cfg_ign_drop,
@@ -99,6 +100,10 @@ module gdf_fsm (
   localparam integer SAMPLE_W = 5;
   // L-SIG ends 20 us after the L-STF start, which is before the lock
   localparam [HOLDOFF_W-1:0] LSIG_END = 17'd6400;
+  // A PPDU locked more than 2048 cycles after its start is lost at its SIG, so the energy of one
+  // that can still be received lasts to lock + 4351 or later, and its loss comes at least
+  // LOSS_HOLD + 65 cycles after that (newest leg tap 34, update 27, loss 3, plus one).
+  localparam [HOLDOFF_W-1:0] LSIG_EARLY = 17'd4416;
   localparam [23:0] LTF_OFFSET = 24'd1280;
   // The lock deadline timer loads the field, one less than the deadline, so that it reads 0 in
   // the decision of cycle start + deadline.
@@ -134,6 +139,7 @@ module gdf_fsm (
   reg [TIMER_W-1:0] fsm_timer_q;
   reg [LATE_W-1:0] fsm_late_q;  // OFDM lock deadline
   reg [HOLDOFF_W-1:0] fsm_holdoff_q;
+  reg [HOLDOFF_W-1:0] fsm_loss_early_q;  // not 0: a loss cannot follow an L-SIG
   reg [15:0] fsm_flush_q;
   reg fsm_flushing_q;  // flush count not 0
   reg [SAMPLE_W-1:0] fsm_samples_q;
@@ -232,11 +238,12 @@ module gdf_fsm (
   wire relock_wait = wait_sig | ((fsm_state_q == GDF_ST_RX_HOLD) & (fsm_kind_q == GDF_KIND_OFDM) &
       ~fsm_relocked_q);
   wire loss_armed = evt_loss & ~((fsm_state_q == GDF_ST_OFDM_SIG) & ~fsm_rx_open_q &
-      (fsm_holdoff_q != {HOLDOFF_W{1'b0}}));
+      (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) & (fsm_loss_early_q == {HOLDOFF_W{1'b0}}));
   wire detect_phase = (fsm_state_q == GDF_ST_COARSE) | (fsm_state_q == GDF_ST_FINE) |
       (fsm_state_q == GDF_ST_CLASSIFY);
   wire loss_fresh = evt_loss & fsm_loss_low_q;
   wire [HOLDOFF_W-1:0] holdoff_load = LSIG_END + GDF_DATA_LAT[HOLDOFF_W-1:0] + {1'b0, cfg_decode_max};
+  wire [HOLDOFF_W-1:0] early_load = LSIG_EARLY + {1'b0, cfg_loss_hold};
   wire lock_want = ofd_detect | (dss_detect & dsss_ok);
   wire late_quit = late_done & ofd_detect;
   wire ref_take = short_valid & short_full & ~gcl_settle_busy & ($signed(
@@ -654,6 +661,7 @@ module gdf_fsm (
       fsm_timer_q       <= {TIMER_W{1'b0}};
       fsm_late_q        <= {LATE_W{1'b0}};
       fsm_holdoff_q     <= {HOLDOFF_W{1'b0}};
+      fsm_loss_early_q  <= {HOLDOFF_W{1'b0}};
       fsm_flush_q       <= 16'd0;
       fsm_flushing_q    <= 1'b0;
       fsm_samples_q     <= {SAMPLE_W{1'b0}};
@@ -725,6 +733,9 @@ module gdf_fsm (
 
       if (lock_entry) fsm_holdoff_q <= holdoff_load;
       else if (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) fsm_holdoff_q <= fsm_holdoff_q - 17'd1;
+
+      if (lock_entry) fsm_loss_early_q <= early_load;
+      else if (fsm_loss_early_q != {HOLDOFF_W{1'b0}}) fsm_loss_early_q <= fsm_loss_early_q - 17'd1;
 
       // samples since entry to FINE or since the RIFS wait ended
       if (state_change | nxt_fine) fsm_samples_q <= {SAMPLE_W{1'b0}};

@@ -590,6 +590,7 @@ module gdf_top #(
       .cfg_rifs_wait    (cfg_rifs_wait),
       .cfg_flush        (cfg_flush),
       .cfg_decode_max   (cfg_decode_max),
+      .cfg_loss_hold    (cfg_loss_hold),
       .cfg_obss_thresh  (cfg_obss_thresh),
       .cfg_lock_deadline(cfg_lock_deadline),
       .cfg_ign_drop     (cfg_ign_drop),

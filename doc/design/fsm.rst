@@ -149,10 +149,19 @@ OBSS-PD holds with ``cfg_color_en`` and ``cfg_obss_en`` set, ``fb_bss_color``
 and ``cmd_ltf_ts`` = ``fb_field_end`` + 1280 and goes to RX_HOLD.
 ``gcl_relock_late`` counts LATE_RELOCK one cycle later.
 
-- **Loss hold-off.** Before the first accepted report, loss is ignored while a
-  counter loaded at the lock with 6400 + L + ``cfg_decode_max`` (L = 1216)
-  counts down to 0, so the L-SIG report, due within 6400 cycles of the L-STF,
-  always arrives inside it.
+- **Loss hold-off.** Before the first accepted report, a loss in cycle *x*
+  ends the reception at once when *x* - *t0* < ``cfg_loss_hold`` + 4416 (*t0*
+  the lock time), and is ignored from then until *x* - *t0* = 6400 + L +
+  ``cfg_decode_max`` (L = 1216), so that the late L-SIG report of a short
+  PPDU still gives ``rx_start`` and its ``rx_end``. A PPDU locked more than
+  2048 cycles after its start is lost at its SIG, so the energy of one that
+  can still be received lasts to *t0* + 4351 or later. Its loss comes at
+  least ``cfg_loss_hold`` + 65 cycles after its last sample (newest leg tap
+  34 cycles after the ADC port, update 27, loss 3, plus one), and an earlier
+  loss cannot be followed by its L-SIG. Two counters loaded in the lock
+  decision, ``fsm_loss_early_q`` with ``cfg_loss_hold`` + 4416 and
+  ``fsm_holdoff_q`` with 6400 + L + ``cfg_decode_max``, count down to 0, and
+  the loss waits while the first is 0 and the second is not.
 - **End.** The end is stored as end - 1 and is reached when ``ts_now`` - (end
   - 1) >= 0, so ``rx_end`` falls in the cycle ``ts_now`` = end. An end already
   past at the report gives ``rx_end`` (END) in the cycle after ``rx_start``,
@@ -202,11 +211,13 @@ states act on ``evt_loss`` directly. The bounds:
   the watchdog goes to IGNORE and the loss to INIT. In the block a restart
   writes the gain, which clears the loss level (events notes, Loss), so no
   stale loss spans a restart;
+- a loss in OFDM_SIG before the first report and before *t0* +
+  ``cfg_loss_hold`` + 4416 reaches INIT in the next cycle;
 - in IGNORE, loss reaches INIT in the next cycle.
 
 ``make formal`` proves these bounds and the IGNORE loss level rules
-(``dv/formal/fsm_loss.sby``, k-induction of depth 6), and the bound checker
-asserts them.
+(``dv/formal/fsm_loss.sby``, k-induction of depth 6, the early loss at the
+reset ``cfg_loss_hold``), and the bound checker asserts them.
 
 IGNORE loss level
 -----------------

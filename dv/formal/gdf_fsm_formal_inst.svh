@@ -42,6 +42,7 @@
       .cfg_rifs_wait  (cfg_rifs_wait),
       .cfg_flush      (cfg_flush),
       .cfg_decode_max (cfg_decode_max),
+      .cfg_loss_hold  (16'd1280),
       .cfg_obss_thresh(cfg_obss_thresh),
       .cfg_lock_deadline(12'd2047),  // reset values of the fields
       .cfg_ign_drop   (8'd80),

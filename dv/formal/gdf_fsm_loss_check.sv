@@ -7,6 +7,8 @@ module gdf_fsm_loss_check (
     input wire        evt_loss,
     input wire        rx_open,
     input wire [16:0] holdoff,
+    input wire [16:0] loss_early,
+    input wire        lock,
     input wire        load_wdog,
     input wire [23:0] timer,
     input wire        loss_low,
@@ -22,6 +24,7 @@ module gdf_fsm_loss_check (
 
   localparam [17:0] BOUND_MAX = 18'd6400 + GDF_DATA_LAT[17:0] + 18'd65535 + 18'd3;
   localparam [20:0] STALE_MAX = 21'h100000;  // largest watchdog plus one
+  localparam [16:0] EARLY = 17'd4416 + 17'd1280;  // early loss window at the formal LOSS_HOLD
   wire [17:0] load = 18'd6400 + GDF_DATA_LAT[17:0] + {2'b00, cfg_decode_max};
   wire post_detect = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) ||
       (state == GDF_ST_CLASSIFY) || (state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD) ||
@@ -62,6 +65,21 @@ module gdf_fsm_loss_check (
     else if (!stale) stale_run_q <= 21'd0;
   end
 
+  // EARLY LOSS
+  // cycles since the lock, saturating
+  reg  [16:0] age_q;
+  wire [16:0] age = lock ? 17'd0 : age_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age_q <= 17'h1FFFF;
+    else age_q <= (age == 17'h1FFFF) ? age : age + 17'd1;
+  end
+  wire sig_wait = (state == GDF_ST_OFDM_SIG) && !rx_open;
+  reg  early_loss_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) early_loss_q <= 1'b0;
+    else early_loss_q <= sig_wait && evt_loss && (age < EARLY);
+  end
+
   // IGNORE LOSS EXIT
   reg ignore_loss_q;
   reg [11:0] ref_q;
@@ -87,6 +105,7 @@ module gdf_fsm_loss_check (
       p_loss_bound : assert (loss_run_q <= BOUND_MAX);
       p_loss_bound_cfg : assert (loss_run_q <= load + 18'd3);
       p_stale_bound : assert (stale_run_q <= STALE_MAX);
+      p_early_loss : assert (!early_loss_q || (state == GDF_ST_INIT));
       // helper invariants, proven with the target
       h_holdoff : assert ({1'b0, holdoff} <= load);
       h_deferred : assert (!deferred || (loss_run_q + {1'b0, holdoff} <= load));
@@ -100,6 +119,8 @@ module gdf_fsm_loss_check (
       h_timer : assert (!pre_lock || (timer <= 24'h0FFFFF));
       h_low : assert (!pre_lock || (low_seen_q == loss_low));
       h_stale_idle : assert (pre_lock || (stale_run_q <= STALE_MAX));
+      h_early :
+      assert (!(state == GDF_ST_OFDM_SIG) || (loss_early == ((age < EARLY) ? (EARLY - age) : 17'd0)));
     end
   end
 
@@ -117,6 +138,8 @@ bind gdf_fsm gdf_fsm_loss_check u_loss_check (
     .evt_loss      (evt_loss),
     .rx_open       (fsm_rx_open_q),
     .holdoff       (fsm_holdoff_q),
+    .loss_early    (fsm_loss_early_q),
+    .lock          (rx_lock),
     .load_wdog     (nxt_load_wdog),
     .timer         (fsm_timer_q),
     .loss_low      (fsm_loss_low_q),

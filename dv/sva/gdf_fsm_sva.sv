@@ -22,7 +22,8 @@ module gdf_fsm_sva (
     input wire        cmd_hold,
     input wire [15:0] cnt_inc,
     input wire        stream_open,
-    input wire [16:0] holdoff,
+    input wire [15:0] cfg_decode_max,
+    input wire [15:0] cfg_loss_hold,
     input wire [ 1:0] gcl_step,
     input wire        evq_room,
     input wire        lock_defer_inc,
@@ -44,7 +45,21 @@ module gdf_fsm_sva (
       (state == GDF_ST_CLASSIFY) || (state == GDF_ST_OFDM_SIG) || (state == GDF_ST_RX_HOLD) ||
       (state == GDF_ST_DSSS_SFD) || (state == GDF_ST_DSSS_HDR) || (state == GDF_ST_RIFS);
   wire pre_lock = (state == GDF_ST_COARSE) || (state == GDF_ST_FINE) || (state == GDF_ST_CLASSIFY);
-  wire fast_loss = post_detect && !((state == GDF_ST_OFDM_SIG) && !rx_open && (holdoff != 17'd0));
+
+  // cycles since the lock, saturating
+  reg [17:0] since_lock_q;
+  wire [17:0] since_lock = rx_lock ? 18'd0 : since_lock_q;
+  wire [17:0] early_end = 18'd4416 + {2'd0, cfg_loss_hold};
+  wire [17:0] holdoff_end = 18'd6400 + GDF_DATA_LAT[17:0] + {2'd0, cfg_decode_max};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_lock_q <= 18'h3FFFF;
+    else since_lock_q <= (since_lock == 18'h3FFFF) ? since_lock : since_lock + 18'd1;
+  end
+
+  // Before the report a loss waits only from lock + LOSS_HOLD + 4416 to the hold-off limit.
+  wire loss_waits = (state == GDF_ST_OFDM_SIG) && !rx_open && (since_lock >= early_end) &&
+      (since_lock < holdoff_end);
+  wire fast_loss = post_detect && !loss_waits;
   wire idle_state = (state == GDF_ST_INIT) || (state == GDF_ST_IGNORE);
 
   // loss low at least once since the detect phase began
@@ -224,7 +239,8 @@ bind gdf_fsm gdf_fsm_sva u_gdf_fsm_sva (
     .cmd_hold         (cmd_hold),
     .cnt_inc          (cnt_inc),
     .stream_open      (fsm_stream_open_q),
-    .holdoff          (fsm_holdoff_q),
+    .cfg_decode_max   (cfg_decode_max),
+    .cfg_loss_hold    (cfg_loss_hold),
     .gcl_step         (gcl_step),
     .evq_room         (evq_room),
     .lock_defer_inc   (lock_defer_inc),

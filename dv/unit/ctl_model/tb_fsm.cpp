@@ -43,6 +43,7 @@ struct Bench {
     d.cfg_rifs_wait = c.rifs_wait;
     d.cfg_flush = c.flush;
     d.cfg_decode_max = c.decode_max;
+    d.cfg_loss_hold = 1280;  // reset LOSS_HOLD, not a field of the control model
     d.cfg_obss_thresh = c.obss_thresh & 0xFFF;
     d.cfg_lock_deadline = c.lock_deadline & 0xFFF;
     d.cfg_ign_drop = c.ign_drop & 0xFF;

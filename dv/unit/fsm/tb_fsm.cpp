@@ -53,6 +53,7 @@ struct Fsm {
     m->cfg_rifs_wait = 640;
     m->cfg_flush = 100;
     m->cfg_decode_max = 1280;
+    m->cfg_loss_hold = 1280;
     m->cfg_obss_thresh = (uint16_t)(-328) & 0xFFF;
     m->cfg_lock_deadline = 2047;
     m->cfg_ign_drop = 80;
@@ -512,8 +513,9 @@ static int t_loss() {
   f.until_state(LISTEN, 2000);
   f.lock();
   uint32_t lock_ts = f.last_lock_ts;
+  // a loss from lock + LOSS_HOLD + 4416 on is held off until lock + 20 us + L + DECODE_MAX
+  while (f.ts != lock_ts + 1280 + 4416) f.tick();
   f.m->evt_loss = 1;
-  // held off until lock + 20 us + L + DECODE_MAX
   uint32_t hold = 6400 + DATA_LAT + 1280;
   f.until_state(INIT, 20000);
   f.check(f.ts - 1 - lock_ts == hold, "loss hold-off before rx_start", f.ts - 1 - lock_ts, hold);
@@ -859,6 +861,7 @@ struct Bench {
     m->cfg_rifs_wait = c.rifs_wait;
     m->cfg_flush = c.flush;
     m->cfg_decode_max = c.decode_max;
+    m->cfg_loss_hold = 1280;  // reset LOSS_HOLD, not a field of the control model
     m->cfg_obss_thresh = c.obss_thresh & 0xFFF;
     m->cfg_lock_deadline = c.lock_deadline & 0xFFF;
     m->cfg_ign_drop = c.ign_drop & 0xFF;
@@ -1575,6 +1578,56 @@ static int t_sat_restart() {
   return f.finish();
 }
 
+// a loss before lock + LOSS_HOLD + 4416 ends OFDM_SIG at once, a later one waits for the L-SIG
+static int t_loss_early() {
+  Fsm f("fsm_loss_early");
+  f.listen();
+  struct Case {
+    int loss_hold;
+    int loss_at;  // cycles after the lock time
+    int init_at;  // decision that leaves OFDM_SIG, cycles after the lock time
+  };
+  const int hold = 6400 + DATA_LAT + 1280;
+  const Case cases[] = {
+      {1280, 0, 0},
+      {1280, 200, 200},
+      {1280, 1280 + 4415, 1280 + 4415},
+      {1280, 1280 + 4416, hold},
+      {100, 100 + 4415, 100 + 4415},
+      {100, 100 + 4416, hold},
+      {0, 4415, 4415},
+  };
+  int closes = 0;
+  for (const Case &c : cases) {
+    f.until_state(LISTEN, 4000);
+    f.m->cfg_loss_hold = c.loss_hold;
+    f.lock();
+    const uint32_t t0 = f.last_lock_ts;
+    while (f.ts != t0 + c.loss_at) f.tick();
+    f.m->evt_loss = 1;
+    while (f.m->state == OFDM_SIG && f.ts - t0 < (uint32_t)hold + 10) f.tick();
+    f.check(f.m->state == INIT && f.ts == t0 + c.init_at + 1, "loss decision", (long)(f.ts - 1 - t0), c.init_at);
+    f.check(f.m->pd_busy == 0 && f.n_close == ++closes && f.last_abort == 1, "abort close, PD cleared");
+    f.check(f.n_start == 0 && f.n_end == 0, "no rx_start or rx_end");
+    f.m->evt_loss = 0;
+  }
+  // a waiting loss still takes the late L-SIG report of a PPDU that has ended
+  f.until_state(LISTEN, 4000);
+  f.m->cfg_loss_hold = 1280;
+  f.lock();
+  const uint32_t t0 = f.last_lock_ts;
+  while (f.ts != t0 + 1280 + 4416 + 300) f.tick();
+  f.m->evt_loss = 1;
+  f.run(1000);
+  f.check(f.m->state == OFDM_SIG, "loss waits for the report", f.m->state, OFDM_SIG);
+  f.report(K_LSIG, 1, F_LEG, f.ts - 1500, f.ts - 2000);
+  f.check(f.m->rx_start == 1, "rx_start on the late report");
+  f.tick();
+  f.check(f.m->rx_end == 1 && f.last_reason == R_END, "rx_end in the next cycle, reason end", f.last_reason, R_END);
+  f.m->evt_loss = 0;
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -1615,6 +1668,7 @@ int main(int argc, char **argv) {
   if (w == "lock_deadline") return t_lock_deadline();
   if (w == "deadline_reload") return t_deadline_reload();
   if (w == "sat_restart") return t_sat_restart();
+  if (w == "loss_early") return t_loss_early();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
