@@ -20,6 +20,7 @@ module gdf_fsm (
     input  wire [11:0] cfg_rifs_wait,
     input  wire [15:0] cfg_flush,
     input  wire [15:0] cfg_decode_max,
+    input  wire [15:0] cfg_loss_hold,
     input  wire [11:0] cfg_obss_thresh,
     input  wire [11:0] cfg_lock_deadline,
     input  wire [ 7:0] cfg_ign_drop,
@@ -99,6 +100,10 @@ module gdf_fsm (
   localparam integer SAMPLE_W = 5;
   // L-SIG ends 20 us after the L-STF start, which is before the lock
   localparam [HOLDOFF_W-1:0] LSIG_END = 17'd6400;
+  // A PPDU locked more than 2048 cycles after its start is lost at its SIG, so the energy of one
+  // that can still be received lasts to lock + 4351 or later, and its loss comes at least
+  // LOSS_HOLD + 65 cycles after that (newest leg tap 34, update 27, loss 3, plus one).
+  localparam [HOLDOFF_W-1:0] LSIG_EARLY = 17'd4416;
   localparam [23:0] LTF_OFFSET = 24'd1280;
   // The lock deadline timer loads the field, one less than the deadline, so that it reads 0 in
   // the decision of cycle start + deadline.
@@ -134,6 +139,7 @@ module gdf_fsm (
   reg [TIMER_W-1:0] fsm_timer_q;
   reg [LATE_W-1:0] fsm_late_q;  // OFDM lock deadline
   reg [HOLDOFF_W-1:0] fsm_holdoff_q;
+  reg [HOLDOFF_W-1:0] fsm_loss_early_q;  // not 0: a loss cannot follow an L-SIG
   reg [15:0] fsm_flush_q;
   reg fsm_flushing_q;  // flush count not 0
   reg [SAMPLE_W-1:0] fsm_samples_q;
@@ -192,6 +198,7 @@ module gdf_fsm (
   wire [GDF_TS_W-1:0] end_diff = ts_now - fsm_end_m1_q;
   wire end_reached = ~end_diff[GDF_TS_W-1];
   wire step_last = (gcl_step == 2'd3);
+  wire step_first = (gcl_step == 2'd0);
   wire sat_edge = evt_sat & ~fsm_sat_q;
   // A window of OFDM data spreads by several dB, so in IGNORE a rise also has to stand
   // CAP_MARGIN above the packet reference held at the entry, or the ignored packet captures
@@ -231,11 +238,12 @@ module gdf_fsm (
   wire relock_wait = wait_sig | ((fsm_state_q == GDF_ST_RX_HOLD) & (fsm_kind_q == GDF_KIND_OFDM) &
       ~fsm_relocked_q);
   wire loss_armed = evt_loss & ~((fsm_state_q == GDF_ST_OFDM_SIG) & ~fsm_rx_open_q &
-      (fsm_holdoff_q != {HOLDOFF_W{1'b0}}));
+      (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) & (fsm_loss_early_q == {HOLDOFF_W{1'b0}}));
   wire detect_phase = (fsm_state_q == GDF_ST_COARSE) | (fsm_state_q == GDF_ST_FINE) |
       (fsm_state_q == GDF_ST_CLASSIFY);
   wire loss_fresh = evt_loss & fsm_loss_low_q;
   wire [HOLDOFF_W-1:0] holdoff_load = LSIG_END + GDF_DATA_LAT[HOLDOFF_W-1:0] + {1'b0, cfg_decode_max};
+  wire [HOLDOFF_W-1:0] early_load = LSIG_EARLY + {1'b0, cfg_loss_hold};
   wire lock_want = ofd_detect | (dss_detect & dsss_ok);
   wire late_quit = late_done & ofd_detect;
   wire ref_take = short_valid & short_full & ~gcl_settle_busy & ($signed(
@@ -313,11 +321,13 @@ module gdf_fsm (
     end
   endtask
 
-  // leave LISTEN, IGNORE or RIFS towards a lock
+  // leave LISTEN, IGNORE or RIFS towards a lock, or restart at coarse step 1
+  // A saturation that writes coarse step 1 starts a new acquisition with its own watchdog and
+  // lock deadline, because the packet need not be the one the running acquisition found.
   task go_coarse;
     input from_idle;
     begin
-      nxt_load_wdog = from_idle;
+      nxt_load_wdog = from_idle | step_first;
       if (step_last) begin
         nxt_cnt[C_SAT_STEP3] = 1'b1;
         nxt_state            = GDF_ST_FINE;
@@ -651,6 +661,7 @@ module gdf_fsm (
       fsm_timer_q       <= {TIMER_W{1'b0}};
       fsm_late_q        <= {LATE_W{1'b0}};
       fsm_holdoff_q     <= {HOLDOFF_W{1'b0}};
+      fsm_loss_early_q  <= {HOLDOFF_W{1'b0}};
       fsm_flush_q       <= 16'd0;
       fsm_flushing_q    <= 1'b0;
       fsm_samples_q     <= {SAMPLE_W{1'b0}};
@@ -722,6 +733,9 @@ module gdf_fsm (
 
       if (lock_entry) fsm_holdoff_q <= holdoff_load;
       else if (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) fsm_holdoff_q <= fsm_holdoff_q - 17'd1;
+
+      if (lock_entry) fsm_loss_early_q <= early_load;
+      else if (fsm_loss_early_q != {HOLDOFF_W{1'b0}}) fsm_loss_early_q <= fsm_loss_early_q - 17'd1;
 
       // samples since entry to FINE or since the RIFS wait ended
       if (state_change | nxt_fine) fsm_samples_q <= {SAMPLE_W{1'b0}};

@@ -53,6 +53,7 @@ struct Fsm {
     m->cfg_rifs_wait = 640;
     m->cfg_flush = 100;
     m->cfg_decode_max = 1280;
+    m->cfg_loss_hold = 1280;
     m->cfg_obss_thresh = (uint16_t)(-328) & 0xFFF;
     m->cfg_lock_deadline = 2047;
     m->cfg_ign_drop = 80;
@@ -512,8 +513,9 @@ static int t_loss() {
   f.until_state(LISTEN, 2000);
   f.lock();
   uint32_t lock_ts = f.last_lock_ts;
+  // a loss from lock + LOSS_HOLD + 4416 on is held off until lock + 20 us + L + DECODE_MAX
+  while (f.ts != lock_ts + 1280 + 4416) f.tick();
   f.m->evt_loss = 1;
-  // held off until lock + 20 us + L + DECODE_MAX
   uint32_t hold = 6400 + DATA_LAT + 1280;
   f.until_state(INIT, 20000);
   f.check(f.ts - 1 - lock_ts == hold, "loss hold-off before rx_start", f.ts - 1 - lock_ts, hold);
@@ -859,6 +861,7 @@ struct Bench {
     m->cfg_rifs_wait = c.rifs_wait;
     m->cfg_flush = c.flush;
     m->cfg_decode_max = c.decode_max;
+    m->cfg_loss_hold = 1280;  // reset LOSS_HOLD, not a field of the control model
     m->cfg_obss_thresh = c.obss_thresh & 0xFFF;
     m->cfg_lock_deadline = c.lock_deadline & 0xFFF;
     m->cfg_ign_drop = c.ign_drop & 0xFF;
@@ -1458,6 +1461,173 @@ static int t_deadline_reload() {
   return f.finish();
 }
 
+// a saturation that writes coarse step 1 in FINE or CLASSIFY starts a new acquisition
+static int t_sat_restart() {
+  Fsm f("fsm_sat_restart");
+  int late = 0;
+  auto step = [&](int n) {
+    for (int i = 0; i < n; i++) {
+      f.tick();
+      if (f.m->lock_late_inc) late++;
+    }
+  };
+  // a detect at -30 dBm
+  auto detect = [&]() -> uint32_t {
+    f.until_state(LISTEN, 4000);
+    f.auto_settled = true;
+    f.m->short_full = 1;
+    f.m->p20_dbm = (uint16_t)(-120) & 0xFFF;
+    const uint32_t decision = f.ts;
+    f.detect_pulse();
+    return decision;
+  };
+  // a detect that nothing classifies
+  auto tone = [&]() -> uint32_t {
+    const uint32_t decision = detect();
+    f.until_state(CLASSIFY, 1000);
+    return decision;
+  };
+  // saturation at coarse step 0, then a -50 dBm packet
+  auto saturate = [&]() -> uint32_t {
+    f.m->p20_dbm = (uint16_t)(-200) & 0xFFF;
+    f.auto_settled = false;
+    f.m->evt_sat = 1;
+    const uint32_t decision = f.ts;
+    step(1);
+    f.m->evt_sat = 0;
+    f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+    return decision;
+  };
+  f.listen();
+
+  // a neighbour seen before the fine write does not stop the lock of the saturating packet
+  detect();
+  step(40);
+  f.m->evt_nbr_seen = 1;
+  step(1);
+  f.m->evt_nbr_seen = 0;
+  step(40);
+  f.check(f.m->state == FINE && f.n_fine == 0, "FINE before the fine write", f.m->state, FINE);
+  saturate();
+  f.until_state(FINE, 200);
+  step(5);
+  f.m->ofd_detect = 1;
+  f.m->gcl_settled = 1;
+  step(2);
+  f.check(f.n_lock == 1 && f.m->state == OFDM_SIG, "lock after the neighbour of the old acquisition", f.n_lock, 1);
+  f.m->ofd_detect = 0;
+  f.m->gcl_settled = 0;
+  step(100);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 100);
+  f.until_state(INIT, 400);
+
+  // the lock deadline starts again: lock time start + 2048
+  uint32_t start_tone = tone();
+  while (f.ts != start_tone + 2500) step(1);
+  f.check(f.m->state == CLASSIFY && late == 0, "tone held in CLASSIFY past its deadline", f.m->state, CLASSIFY);
+  uint32_t start = saturate();
+  f.until_state(FINE, 200);
+  f.m->ofd_detect = 1;
+  while (f.ts != start + 2047 && f.m->state == FINE) step(1);
+  f.m->gcl_settled = 1;
+  step(1);
+  f.check(f.n_lock == 2 && f.m->state == OFDM_SIG, "lock of the saturating packet", f.n_lock, 2);
+  f.check(f.last_lock_ts == ((start + 2048) & 0xFFFFFF), "lock time at the restarted deadline",
+          (long)(f.last_lock_ts - start), 2048);
+  f.check(late == 0, "no LOCK_LATE", late, 0);
+  f.m->ofd_detect = 0;
+  f.m->gcl_settled = 0;
+  step(100);
+  f.report(K_LSIG, 1, F_LEG, f.ts + 100);
+  f.until_state(INIT, 400);
+
+  // a step from 1 to 2 keeps the deadline, and the IGNORE reference starts again
+  start_tone = tone();
+  while (f.ts != start_tone + 1000) step(1);
+  start = saturate();
+  f.until_state(FINE, 200);
+  while (f.ts != start + 600) step(1);
+  f.check(f.m->state == FINE, "FINE after coarse step 1", f.m->state, FINE);
+  f.m->evt_sat = 1;
+  step(1);
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+  step(1);
+  f.check(f.step == 2, "coarse step 2", f.step, 2);
+  f.until_state(FINE, 200);
+  f.m->ofd_detect = 1;
+  while (f.m->state != IGNORE && f.ts - start < 4000) step(1);
+  f.check(f.m->state == IGNORE && f.ts == start + 2049, "LOCK_LATE at the deadline of coarse step 1",
+          (long)(f.ts - start), 2049);
+  f.check(late == 1 && f.n_lock == 2, "one LOCK_LATE, no lock", late, 1);
+  f.m->ofd_detect = 0;
+  step(2);
+  f.check(f.m->ign_loss_dbm == ((uint16_t)(-200 - 80) & 0xFFF), "IGNORE loss level from the new packet",
+          f.m->ign_loss_dbm, (uint16_t)(-280) & 0xFFF);
+  f.m->evt_loss = 1;
+  step(1);
+  f.m->evt_loss = 0;
+
+  // the watchdog starts again
+  start_tone = tone();
+  while (f.ts != start_tone + 3000) step(1);
+  start = saturate();
+  f.until_state(IGNORE, 10000);
+  f.check(f.ts == start + 7682, "watchdog from the saturation", (long)(f.ts - start), 7682);
+  f.check(f.cnt[C_WDOG] == 1 && f.n_lock == 2, "watchdog counted once", f.cnt[C_WDOG], 1);
+  return f.finish();
+}
+
+// a loss before lock + LOSS_HOLD + 4416 ends OFDM_SIG at once, a later one waits for the L-SIG
+static int t_loss_early() {
+  Fsm f("fsm_loss_early");
+  f.listen();
+  struct Case {
+    int loss_hold;
+    int loss_at;  // cycles after the lock time
+    int init_at;  // decision that leaves OFDM_SIG, cycles after the lock time
+  };
+  const int hold = 6400 + DATA_LAT + 1280;
+  const Case cases[] = {
+      {1280, 0, 0},
+      {1280, 200, 200},
+      {1280, 1280 + 4415, 1280 + 4415},
+      {1280, 1280 + 4416, hold},
+      {100, 100 + 4415, 100 + 4415},
+      {100, 100 + 4416, hold},
+      {0, 4415, 4415},
+  };
+  int closes = 0;
+  for (const Case &c : cases) {
+    f.until_state(LISTEN, 4000);
+    f.m->cfg_loss_hold = c.loss_hold;
+    f.lock();
+    const uint32_t t0 = f.last_lock_ts;
+    while (f.ts != t0 + c.loss_at) f.tick();
+    f.m->evt_loss = 1;
+    while (f.m->state == OFDM_SIG && f.ts - t0 < (uint32_t)hold + 10) f.tick();
+    f.check(f.m->state == INIT && f.ts == t0 + c.init_at + 1, "loss decision", (long)(f.ts - 1 - t0), c.init_at);
+    f.check(f.m->pd_busy == 0 && f.n_close == ++closes && f.last_abort == 1, "abort close, PD cleared");
+    f.check(f.n_start == 0 && f.n_end == 0, "no rx_start or rx_end");
+    f.m->evt_loss = 0;
+  }
+  // a waiting loss still takes the late L-SIG report of a PPDU that has ended
+  f.until_state(LISTEN, 4000);
+  f.m->cfg_loss_hold = 1280;
+  f.lock();
+  const uint32_t t0 = f.last_lock_ts;
+  while (f.ts != t0 + 1280 + 4416 + 300) f.tick();
+  f.m->evt_loss = 1;
+  f.run(1000);
+  f.check(f.m->state == OFDM_SIG, "loss waits for the report", f.m->state, OFDM_SIG);
+  f.report(K_LSIG, 1, F_LEG, f.ts - 1500, f.ts - 2000);
+  f.check(f.m->rx_start == 1, "rx_start on the late report");
+  f.tick();
+  f.check(f.m->rx_end == 1 && f.last_reason == R_END, "rx_end in the next cycle, reason end", f.last_reason, R_END);
+  f.m->evt_loss = 0;
+  return f.finish();
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   std::string w = argc > 1 ? argv[1] : "";
@@ -1497,6 +1667,8 @@ int main(int argc, char **argv) {
   if (w == "lock_defer") return t_lock_defer();
   if (w == "lock_deadline") return t_lock_deadline();
   if (w == "deadline_reload") return t_deadline_reload();
+  if (w == "sat_restart") return t_sat_restart();
+  if (w == "loss_early") return t_loss_early();
   printf("FAIL fsm: unknown test '%s'\n", w.c_str());
   return 2;
 }
