@@ -37,6 +37,7 @@ module gdf_fsm (
     input  wire        dss_detect,
     input  wire        short_valid,
     input  wire        short_full,
+    input  wire [ 5:0] short_win,
     input  wire [11:0] p20_dbm,
     input  wire [ 1:0] gcl_step,
     input  wire        gcl_settle_busy,
@@ -158,6 +159,8 @@ module gdf_fsm (
   reg fsm_sat_q;
   reg fsm_cap_rise_q;
   reg [GDF_RXNUM_W-1:0] fsm_rx_num_q;
+  reg [5:0] fsm_rifs_run_q;  // consecutive updates within RANGE of the stored level
+  reg fsm_rifs_clean_q;  // window of the next update wholly after the reported end
 
   // REGISTERED OUTPUTS
   reg fsm_cmd_init_q;
@@ -209,9 +212,18 @@ module gdf_fsm (
   wire settle_now = fsm_settle_seen_q;
   wire [12:0] rifs_diff = {p20_dbm[GDF_DB_W-1], p20_dbm} - {fsm_lock_dbm_q[GDF_DB_W-1], fsm_lock_dbm_q};
   wire [12:0] rifs_abs = rifs_diff[12] ? (13'd0 - rifs_diff) : rifs_diff;
-  wire rifs_match = (rifs_abs <= {1'b0, cfg_rifs_range});
+  wire rifs_near = (rifs_abs <= {1'b0, cfg_rifs_range});
   // A RIFS window of 0 samples acts as 1.
   wire [SAMPLE_W-1:0] rifs_last = (cfg_rifs_win == 5'd0) ? 5'd0 : cfg_rifs_win - 5'd1;
+
+  // The window of an update spans 16 x SHORT_WIN + 236 cycles of ADC time back from its cycle, so
+  // the oldest of the W + 13 updates of a match lies clear of the ended PPDU from 32 x SHORT_WIN +
+  // 448 cycles after its reported end. A run that long also puts the newest window wholly after
+  // the first one that held the new packet, so a window still filling with it never matches.
+  wire [10:0] rifs_clean_min = {short_win, 5'd0} + 11'd448;
+  wire rifs_clean_next = ~end_diff[GDF_TS_W-1] & (end_diff[GDF_TS_W-2:0] >= {12'd0, rifs_clean_min});
+  wire [6:0] rifs_run_min = {1'b0, short_win} + 7'd12;
+  wire rifs_match = rifs_near & fsm_rifs_clean_q & ({1'b0, fsm_rifs_run_q} >= rifs_run_min);
   // OBSS-PD compares the L-STF power of the lock, because a 0.8 us window of data at the
   // HE-SIG-A report spreads by +/-3 dB.
   wire obss_hit = cfg_color_en & cfg_obss_en & (fb_bss_color != cfg_bss_color) & ($signed(
@@ -593,7 +605,7 @@ module gdf_fsm (
               nxt_state       = GDF_ST_FINE;
               nxt_fine_mode   = FINE_COUNT;
               nxt_load_wdog   = 1'b1;
-            end else if (fsm_samples_q == rifs_last) begin
+            end else if ((fsm_samples_q >= rifs_last) & ~rifs_near) begin
               nxt_state = GDF_ST_INIT;
             end
           end
@@ -675,6 +687,8 @@ module gdf_fsm (
       fsm_cap_rise_q    <= 1'b0;
       fsm_cap_ref_q     <= DBM_MIN;
       fsm_rx_num_q      <= {GDF_RXNUM_W{1'b0}};
+      fsm_rifs_run_q    <= 6'd0;
+      fsm_rifs_clean_q  <= 1'b0;
     end else begin
       fsm_state_q  <= nxt_state;
       fsm_enable_q <= enable;
@@ -728,6 +742,13 @@ module gdf_fsm (
       else if (short_valid & (fsm_samples_q != 5'd31) &
           ((fsm_state_q == GDF_ST_FINE) | ((fsm_state_q == GDF_ST_RIFS) & timer_done)))
         fsm_samples_q <= fsm_samples_q + 5'd1;
+
+      // RIFS run and clean window, kept in every state
+      if (short_valid) begin
+        if (!rifs_near) fsm_rifs_run_q <= 6'd0;
+        else if (fsm_rifs_run_q != 6'd63) fsm_rifs_run_q <= fsm_rifs_run_q + 6'd1;
+      end
+      fsm_rifs_clean_q <= rifs_clean_next;
 
       // settle seen after the latest init or coarse command
       if (nxt_init | nxt_coarse) fsm_settle_seen_q <= 1'b0;

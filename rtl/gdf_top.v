@@ -607,6 +607,7 @@ module gdf_top #(
       .dss_detect       (dss_detect),
       .short_valid      (pwr_short_valid),
       .short_full       (pwr_short_full),
+      .short_win        (pwr_short_win),
       .p20_dbm          (pwr_p20_dbm),
       .gcl_step         (gcl_step),
       .gcl_settle_busy  (gcl_settle_busy),

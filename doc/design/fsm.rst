@@ -71,7 +71,7 @@ with it.
    * - DSSS_HDR
      - loss: INIT. Timer ``cfg_hdr_to`` from entry: TIMEOUT, IGNORE. Header ok: ``rx_start``, DSSS, end stored, RX_HOLD. Not ok: SIG_FAIL, IGNORE
    * - RIFS
-     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid``: \|``p20_dbm`` - stored\| <= ``cfg_rifs_range`` goes to FINE (count mode, RIFS counted, watchdog loaded). ``cfg_rifs_win`` samples (0 acts as 1) without a match: INIT
+     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid`` the RIFS match (below): FINE (count mode, RIFS counted, watchdog loaded), INIT or wait
    * - IGNORE
      - loss against the IGNORE loss level: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of the capture rise: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
@@ -153,6 +153,63 @@ and ``cmd_ltf_ts`` = ``fb_field_end`` + 1280 and goes to RX_HOLD.
   OFDM_SIG and RX_HOLD.
 - **Normal end.** ``rx_end`` END and a normal ``rx_close``, then RIFS (timer
   ``cfg_rifs_wait``, ``corr_restart``) with ``cfg_rifs_en``, else INIT.
+
+RIFS match
+----------
+
+RIFS holds the gain of the ended PPDU and compares the next packet with the
+``p20_dbm`` stored at the lock. The compare is made only on a window that
+holds the new packet alone. For a while after the end the windows still hold
+the tail of the ended PPDU, and around the new packet's start they are still
+filling with it. A match on either would let ``cfg_rifs_range`` bound the new
+packet from one side only.
+
+Two registers carry the rule. Both run in every state, so a report that comes
+well after the reported end loses nothing.
+
+- ``fsm_rifs_run_q`` counts consecutive updates (``short_valid``) with
+  \|``p20_dbm`` - stored\| <= ``cfg_rifs_range``, each compared with the value
+  stored in its own cycle. It saturates at 63 and clears on an update outside
+  the range.
+- ``fsm_rifs_clean_q`` is high in cycle *c* when ``ts_now`` - end >= 32W +
+  448, with end the reported PPDU end (``fsm_end_q``, the value as reported)
+  and *W* the ``short_win`` of gdf_pwr (4 to 32). It is registered from
+  ``end_diff`` of the cycle before.
+
+Once the timer has run out, every update in RIFS is decided in this order:
+
+- in range, with at least *W* + 12 updates in range before it and
+  ``fsm_rifs_clean_q`` high: FINE in count mode, RIFS counted, watchdog and
+  lock deadline loaded;
+- out of range, from the ``cfg_rifs_win``-th update after the timer ran out
+  on (0 acts as 1): INIT;
+- otherwise RIFS goes on.
+
+The window of an update in cycle *c* holds ADC samples *c* - 16W - 236 to *c*
+- 61 (power notes, *E* = 225 plus the 27 cycles of the update). The oldest of
+the *W* + 13 updates of a match therefore starts 32W + 448 - 16(W + 12) - 16W
+- 236 = 20 cycles after the end. It read in range, so it already held the new
+packet, because the noise after a packet 10 dB or more above it reads out of
+range. The newest window starts 16(W + 12) - 16W - 175 = 17 cycles after the
+newest sample of that oldest window, so it holds nothing but the new packet.
+A packet more than ``cfg_rifs_range`` away passes through the range for fewer
+than *W* + 13 updates while its window fills, and the first update out of
+range after ``cfg_rifs_win`` sends it to INIT. A run in range that has begun
+by then goes on to its match, so RIFS lasts at most max(``cfg_rifs_win``, *W*
++ 13) updates after the wait, or up to the first clean update when that is
+later. Noise that reads within range of a weak stored level is matched as
+before.
+
+At the reset values a legacy PPDU 2 us after the end is matched 1.9 to 2.2 us
+after its start and locks 4.58 us after it in ``top-dir-rifs`` (4.53 and 4.93
+us at 6 dB stronger and weaker in ``top-probe-rifs-range``), because the fine
+write still waits ``cfg_fine_wait`` updates. A PPDU 14 dB stronger goes to
+INIT 1078 cycles after the end (``top-probe-rifs-strong``), and with
+``cfg_rifs_wait`` 0 and noise after the end RIFS goes to INIT on the
+``cfg_rifs_win``-th update (``top-probe-rifs-tail``). ``make unit-fsm`` test
+``fsm_rifs_window`` works the rule update by update for a tail, a rising
+stronger packet, steps within range at *W* = 4, 16 and 32, a level held
+through the end and a report 1500 cycles after the end.
 
 DC loop hold
 ------------

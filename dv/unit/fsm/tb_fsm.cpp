@@ -2,6 +2,7 @@
 #include "Vgdf_fsm.h"
 #include "gdf_ctl_model.h"
 #include "verilated.h"
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -59,6 +60,7 @@ struct Fsm {
     m->cfg_cap_margin = 24;
     m->cfg_fine_wait = 16;
     m->cfg_rifs_win = 28;
+    m->short_win = 16;
     m->streams_idle = 1;
     m->evq_room = 1;
     m->p20_dbm = (uint16_t)(-200) & 0xFFF;
@@ -492,10 +494,116 @@ static int t_rifs() {
   f.check(f.m->state == RIFS, "waiting");
   f.run(16 * 5);
   f.m->p20_dbm = (uint16_t)(-200 + 38) & 0xFFF;  // within 10 dB
-  f.until_state(FINE, 40);
+  f.until_state(FINE, 16 * 29 + 40);
   f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
   f.check(f.n_init == 1, "no INIT in between");
   return f.finish();
+}
+
+// RIFS match window: a run of SHORT_WIN + 13 updates within RANGE of the stored level whose
+// oldest window lies clear of the reported end, 32 x SHORT_WIN + 448 cycles after it. The
+// expected decisions are worked from that rule on the updates the bench drives.
+struct RifsScript {
+  const char *what;
+  int win;            // short_win
+  int wait;           // cfg_rifs_wait
+  int late;           // cycles the reported end lies behind the report, 0 for a report ahead of it
+  int tail;           // cycles after the end with the packet's own level
+  int gap;            // cycles after the end until the new packet rises
+  int ramp;           // q-dB per update of the new packet's rise, 0 for a step
+  int level;          // new packet, q-dB relative to the stored level
+};
+
+static int rifs_script(Fsm &f, const RifsScript &c) {
+  const int stored = -200, noise = -380, range = 40;
+  f.m->cfg_rifs_en = 1;
+  f.m->cfg_rifs_wait = c.wait;
+  f.m->short_win = c.win;
+  f.listen();
+  f.m->p20_dbm = (uint16_t)stored & 0xFFF;
+  f.lock();
+  f.run(1000);
+  uint32_t end;
+  if (c.late) {
+    f.run(c.late);
+    end = f.ts - c.late;
+    f.report(K_LSIG, 1, F_LEG, end);
+  } else {
+    end = f.ts + 3000;
+    f.report(K_LSIG, 1, F_LEG, end);
+  }
+
+  // level the bench drives in the cycle with timestamp ts
+  auto level = [&](uint32_t ts) {
+    const long after = (long)ts - (long)end;
+    if (after < c.tail) return stored;
+    if (after < c.gap) return noise;
+    if (c.ramp == 0) return stored + c.level;
+    const long rise = (after - c.gap) / 16 + 1;
+    const long value = noise + rise * c.ramp;
+    return (int)std::min<long>(value, stored + c.level);
+  };
+
+  // reference of the rule; the stored level has been read on more than 63 updates since the
+  // detect, so the run starts saturated
+  int run = 63, samples = 0;
+  long entry = -1, expect_fine = -1, expect_init = -1;
+  int state_seen = -1;
+  const int rifs_last = 27;  // cfg_rifs_win 28
+  while (f.ts < end + 6000 && state_seen != FINE && state_seen != INIT && state_seen != SETTLE) {
+    const uint32_t ts = f.ts;
+    f.m->p20_dbm = (uint16_t)level(ts) & 0xFFF;
+    const bool update = (ts % 16) == 5;
+    const int diff = level(ts) - stored;
+    const bool near = (diff < 0 ? -diff : diff) <= range;
+    if (entry < 0 && f.m->state == RIFS) entry = ts;
+    if (entry >= 0 && update && (long)ts >= entry + c.wait && expect_fine < 0 && expect_init < 0) {
+      const bool clean = (long)ts - (long)end >= 32L * c.win + 448;
+      if (near && clean && run >= c.win + 12) expect_fine = ts + 1;
+      else if (samples >= rifs_last && !near) expect_init = ts + 1;
+      if (samples < 31) samples++;
+    }
+    if (update) run = near ? std::min(run + 1, 63) : 0;
+    f.tick();
+    if (entry >= 0 && f.m->state != RIFS) state_seen = f.m->state;
+  }
+  f.check(entry >= 0, c.what);
+  if (expect_fine >= 0) {
+    f.check(state_seen == FINE && (long)f.ts == expect_fine, c.what, (long)f.ts - (long)end, expect_fine - (long)end);
+    f.check(f.cnt[C_RIFS] == 1, "RIFS counted once", f.cnt[C_RIFS], 1);
+  } else if (expect_init >= 0) {
+    f.check((state_seen == INIT || state_seen == SETTLE) && (long)f.ts == expect_init, c.what,
+            (long)f.ts - (long)end, expect_init - (long)end);
+    f.check(f.cnt[C_RIFS] == 0, "no RIFS count", f.cnt[C_RIFS], 0);
+  } else {
+    f.check(false, "RIFS left before the rule decides", (long)f.ts - (long)end, -1);
+  }
+  printf("  %s: RIFS entry %ld, left %ld cycles after the end to %s\n", c.what, entry - (long)end, (long)f.ts - (long)end,
+         state_seen == FINE ? "FINE" : "INIT");
+  return f.errors;
+}
+
+static int t_rifs_window() {
+  const RifsScript scripts[] = {
+      {"WAIT 0, the ended PPDU's own level for 400 cycles, then noise", 16, 0, 0, 400, 6000, 0, 0},
+      {"a packet 25 dB stronger rising 2 dB an update 700 cycles after the end", 16, 640, 0, 0, 700, 8, 100},
+      {"a packet 6 dB stronger 700 cycles after the end", 16, 640, 0, 0, 700, 0, 24},
+      {"SHORT_WIN 4, a packet 6 dB weaker 700 cycles after the end", 4, 640, 0, 0, 700, 0, -24},
+      {"SHORT_WIN 32, a packet 6 dB stronger 700 cycles after the end", 32, 640, 0, 0, 700, 0, 24},
+      {"WAIT 0, the level held through the end", 16, 0, 0, 6000, 6000, 0, 0},
+      {"WAIT 0, a report 1500 cycles after the end, the level held", 16, 0, 1500, 6000, 6000, 0, 0},
+  };
+  int errors = 0;
+  for (const RifsScript &c : scripts) {
+    Fsm f("fsm_rifs_window");
+    errors += rifs_script(f, c);
+  }
+  if (errors) {
+    printf("FAIL fsm_rifs_window: %d mismatches\n", errors);
+    return 1;
+  }
+  printf("PASS fsm_rifs_window\n");
+  return 0;
 }
 
 // loss in FINE, in OFDM_SIG before rx_start, in RX_HOLD after
@@ -865,6 +973,7 @@ struct Bench {
     m->cfg_cap_margin = c.cap_margin & 0xFF;
     m->cfg_fine_wait = c.fine_wait & 0x1F;
     m->cfg_rifs_win = c.rifs_win & 0x1F;
+    m->short_win = 16;  // the reset SHORT_WIN, as the power unit reports it
     m->evt_sat = in.evt_sat;
     m->evt_detect = in.evt_detect;
     m->evt_rise = in.evt_rise;
@@ -1482,6 +1591,7 @@ int main(int argc, char **argv) {
   if (w == "swap_coarse") return t_swap_coarse();
   if (w == "stale_loss") return t_stale_loss();
   if (w == "rifs_wdog") return t_rifs_wdog();
+  if (w == "rifs_window") return t_rifs_window();
   if (w == "sig_reload") return t_sig_reload();
   if (w == "hold") return t_hold();
   if (w == "nbr_lock") return t_nbr_lock();
