@@ -159,8 +159,8 @@ never defers a lock. ``ENABLE`` toggled after each lock,
 back-to-back aborts, RIFS and short packets only move events inside this
 pattern. ``top-evq-burst`` keeps ten events within L - 1 cycles, with locks
 every 288 cycles closed at once by ``ENABLE`` = 0 or by the report of a PPDU
-that has already ended, and requires every reception to get a ``START`` and a
-``tlast`` or to be shown lost whole by ``RX_NUM``.
+that ended 4.8 us before its lock, and requires every reception to get a
+``START`` and a ``tlast`` or to be shown lost whole by ``RX_NUM``.
 
 A cursor walks ADC time one step per cycle at *T* = ``ts_now`` - (L - 2). At
 each *T* the head entry is applied when its time *e* satisfies *T* - *e* >= 0

@@ -128,10 +128,13 @@ int64_t closest(const std::vector<int64_t> &cycles) {
 // BACK-TO-BACK ABORTS, THEN A RIFS BURST OF SHORT PACKETS
 // First every reception is closed by ENABLE = 0 as soon as the state machine
 // locks, and the next one locks on the same STF after ENABLE returns. Then
-// every lock gets an L-SIG report of a PPDU that has already ended, so rx_end
-// follows rx_start at once and RIFS takes the same STF straight to FINE. The
-// first fine write of the burst brings the ADC to TA, so the later ones strobe
-// no chain and the loop settles on the next sample without a window restart.
+// every lock gets an L-SIG report of a PPDU that ended 4.8 us before the lock,
+// so rx_end follows rx_start at once and the close goes to the lock time plus
+// one. The STF after that end is the next packet. Its windows already lie
+// clear of the end when RIFS is entered, even at SHORT_WIN 32, so RIFS takes it
+// straight to FINE on the first update. The first fine write of the burst
+// brings the ADC to TA, so the later ones strobe no chain and the loop settles
+// on the next sample without a window restart.
 std::string test_evq_burst(Env &env, Args &args) {
   const int wanted = args.packets > 0 ? args.packets : 12;
   const int burst = (int)args.number("burst", 16);
@@ -195,7 +198,7 @@ std::string test_evq_burst(Env &env, Args &args) {
     report.kind = FB_LSIG;
     report.ok = true;
     report.format = FMT_LEGACY;
-    report.ppdu_end = e.now();
+    report.ppdu_end = e.now() - us(4.8);
     report.field_end = e.now();
     e.demod.queue(report);
     reported++;
