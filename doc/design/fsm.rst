@@ -189,14 +189,14 @@ The window of an update in cycle *c* holds ADC samples *c* - 16W - 236 to *c*
 - 61 (power notes, *E* = 225 plus the 27 cycles of the update). The oldest of
 the *W* + 13 updates of a match therefore starts 32W + 448 - 16(W + 12) - 16W
 - 236 = 20 cycles after the end. It read in range, so it already held the new
-packet, because the noise after a packet 10 dB or more above it reads out of
-range. The newest window starts 16(W + 12) - 16W - 175 = 17 cycles after the
+packet, because noise more than ``cfg_rifs_range`` below the stored level
+reads out of range. The newest window starts 16(W + 12) - 16W - 175 = 17 cycles after the
 newest sample of that oldest window, so it holds nothing but the new packet.
 A packet more than ``cfg_rifs_range`` away passes through the range for fewer
 than *W* + 13 updates while its window fills, and the first update out of
 range after ``cfg_rifs_win`` sends it to INIT. A run in range that has begun
-by then goes on to its match, so RIFS lasts at most max(``cfg_rifs_win``, *W*
-+ 13) updates after the wait, or up to the first clean update when that is
+by then goes on to its match, so RIFS lasts at most ``cfg_rifs_win`` + *W* +
+12 updates after the wait, or up to the first clean update when that is
 later. Noise that reads within range of a weak stored level is matched as
 before.
 
