@@ -14,6 +14,7 @@ module gdf_adc (
     input  wire [11:0] adc_q,
     input  wire        dc_freeze,
     input  wire        dc_restore,
+    input  wire        quiet_en,
     input  wire        settling,
     input  wire        settle_end,
     output wire [11:0] cond_i,
@@ -39,6 +40,9 @@ module gdf_adc (
   localparam [3:0] ADC_ACQ_LOG2_MAX = 4'd10;
   localparam integer ADC_ACQ_CNT_W = 11;
   localparam integer ADC_ACQ_W = GDF_ADC_W + 10;
+  localparam integer ADC_QUIET_CNT_W = 6;  // a quiet run of 64 samples
+  localparam signed [GDF_ADC_W:0] ADC_QUIET_MAX = 13'sd16;
+  localparam signed [GDF_ADC_W:0] ADC_QUIET_MIN = -13'sd16;
   localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
   localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
 
@@ -112,9 +116,9 @@ module gdf_adc (
   wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1;
 
   // ACQUISITION AFTER A SETTLE
-  // Every gain write steps the analog offset, so the estimate kept through the write is wrong at
-  // the new gain. The mean of the first 2^DC_ACQ_LEN samples after the settle replaces it. A clip,
-  // an invalid cycle or a new settle abandons the acquisition and the estimate is kept.
+  // Every gain write steps the analog offset, so the estimate of the old gain is cleared through
+  // the settle and the mean of the first 2^DC_ACQ_LEN samples after it is loaded. A clip, an
+  // invalid cycle or a new settle abandons the acquisition and the loop goes on from where it is.
   // The length is kept from the start of the acquisition, because a swap can fall inside it.
   wire [3:0] adc_acq_log2 = (cfg_dc_acq_len < ADC_ACQ_LOG2_MIN) ? ADC_ACQ_LOG2_MIN :
       (cfg_dc_acq_len > ADC_ACQ_LOG2_MAX) ? ADC_ACQ_LOG2_MAX : cfg_dc_acq_len;
@@ -127,6 +131,43 @@ module gdf_adc (
   wire adc_acq_run = adc_acq_cnt != {ADC_ACQ_CNT_W{1'b0}};
   wire adc_acq_bad = settling || !adc_valid_s1 || adc_clip_s1;
 
+  wire adc_acq_on = cfg_dc_en && cfg_dc_acq;
+  wire adc_settle_clear = adc_acq_on && settling;
+
+  // QUIET RUN
+  // After a packet ends under a held gain the loop still carries the packet's low tones, and at a
+  // low gain a few LSB of that read above the loss level for thousands of cycles. A run of 64
+  // samples that lie within 16 LSB of the estimate is taken as noise, and its mean replaces the
+  // estimate. The window keeps a packet at the target out of the run, and a load moves the
+  // estimate by 16 LSB at most.
+  reg [ADC_QUIET_CNT_W-1:0] adc_quiet_cnt;
+  reg adc_quiet_load;
+  wire signed [GDF_ADC_W:0] adc_sub_i;
+  wire signed [GDF_ADC_W:0] adc_sub_q;
+  wire adc_quiet_near = (adc_sub_i >= ADC_QUIET_MIN) && (adc_sub_i <= ADC_QUIET_MAX) &&
+      (adc_sub_q >= ADC_QUIET_MIN) && (adc_sub_q <= ADC_QUIET_MAX);
+  wire adc_quiet_ok = adc_acq_on && quiet_en && !dc_freeze && !settling && !settle_end &&
+      !adc_acq_run && adc_valid_s1 && !adc_clip_s1 && adc_quiet_near;
+  wire adc_quiet_first = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b0}});
+  wire adc_quiet_last = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b1}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_quiet_cnt  <= {ADC_QUIET_CNT_W{1'b0}};
+      adc_quiet_load <= 1'b0;
+    end else if (adc_quiet_ok) begin
+      adc_quiet_cnt  <= adc_quiet_cnt + {{(ADC_QUIET_CNT_W - 1) {1'b0}}, 1'b1};
+      adc_quiet_load <= adc_quiet_last;
+    end else begin
+      adc_quiet_cnt  <= {ADC_QUIET_CNT_W{1'b0}};
+      adc_quiet_load <= 1'b0;
+    end
+  end
+
+  // The quiet run shares the sums, because it never runs beside an acquisition.
+  wire signed [ADC_ACQ_W-1:0] adc_sum_base_i = adc_quiet_first ? {ADC_ACQ_W{1'b0}} : adc_acq_sum_i;
+  wire signed [ADC_ACQ_W-1:0] adc_sum_base_q = adc_quiet_first ? {ADC_ACQ_W{1'b0}} : adc_acq_sum_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adc_acq_cnt <= {ADC_ACQ_CNT_W{1'b0}};
@@ -134,7 +175,7 @@ module gdf_adc (
       adc_acq_sum_i <= {ADC_ACQ_W{1'b0}};
       adc_acq_sum_q <= {ADC_ACQ_W{1'b0}};
       adc_acq_load <= 1'b0;
-    end else if (!cfg_dc_en || !cfg_dc_acq) begin
+    end else if (!adc_acq_on) begin
       adc_acq_cnt  <= {ADC_ACQ_CNT_W{1'b0}};
       adc_acq_load <= 1'b0;
     end else if (settle_end) begin
@@ -151,6 +192,10 @@ module gdf_adc (
       adc_acq_sum_i <= adc_acq_sum_i + {{10{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
       adc_acq_sum_q <= adc_acq_sum_q + {{10{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
       adc_acq_load  <= adc_acq_cnt == {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
+    end else if (adc_quiet_ok) begin
+      adc_acq_sum_i <= adc_sum_base_i + {{10{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
+      adc_acq_sum_q <= adc_sum_base_q + {{10{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
+      adc_acq_load  <= 1'b0;
     end else begin
       adc_acq_load <= 1'b0;
     end
@@ -178,6 +223,13 @@ module gdf_adc (
     endcase
   end
 
+  // The sum of a quiet run fits in 18 bits.
+  wire signed [ADC_ACC_W-1:0] adc_quiet_mean_i = {adc_acq_sum_i[ADC_ACQ_W-5:0], 10'd0};
+  wire signed [ADC_ACC_W-1:0] adc_quiet_mean_q = {adc_acq_sum_q[ADC_ACQ_W-5:0], 10'd0};
+  wire signed [ADC_ACC_W-1:0] adc_load_i = adc_acq_load ? adc_acq_mean_i : adc_quiet_mean_i;
+  wire signed [ADC_ACC_W-1:0] adc_load_q = adc_acq_load ? adc_acq_mean_q : adc_quiet_mean_q;
+  wire adc_any_load = adc_acq_load || adc_quiet_load;
+
   // SAVED ESTIMATES
   // The estimate follows the low tones of a strong packet while its detection
   // is still under way. A restore at the start of an acquisition takes the
@@ -199,12 +251,18 @@ module gdf_adc (
       adc_snap_old_q <= {ADC_ACC_W{1'b0}};
     end else begin
       adc_snap_count <= adc_snap_count + {{(ADC_SNAP_W - 1) {1'b0}}, 1'b1};
-      if (adc_acq_load) begin
-        // Both saved estimates take the new one, so a restore never brings back the old gain's.
-        adc_snap_new_i <= adc_acq_mean_i;
-        adc_snap_new_q <= adc_acq_mean_q;
-        adc_snap_old_i <= adc_acq_mean_i;
-        adc_snap_old_q <= adc_acq_mean_q;
+      // Both saved estimates follow a clear or a load, so a restore never brings back the old
+      // gain's.
+      if (adc_settle_clear) begin
+        adc_snap_new_i <= {ADC_ACC_W{1'b0}};
+        adc_snap_new_q <= {ADC_ACC_W{1'b0}};
+        adc_snap_old_i <= {ADC_ACC_W{1'b0}};
+        adc_snap_old_q <= {ADC_ACC_W{1'b0}};
+      end else if (adc_any_load) begin
+        adc_snap_new_i <= adc_load_i;
+        adc_snap_new_q <= adc_load_q;
+        adc_snap_old_i <= adc_load_i;
+        adc_snap_old_q <= adc_load_q;
       end else if (dc_restore) begin
         adc_snap_new_i <= adc_snap_old_i;
         adc_snap_new_q <= adc_snap_old_q;
@@ -221,12 +279,12 @@ module gdf_adc (
     if (!rst_n) begin
       adc_acc_i <= {ADC_ACC_W{1'b0}};
       adc_acc_q <= {ADC_ACC_W{1'b0}};
-    end else if (!cfg_dc_en) begin
+    end else if (!cfg_dc_en || adc_settle_clear) begin
       adc_acc_i <= {ADC_ACC_W{1'b0}};
       adc_acc_q <= {ADC_ACC_W{1'b0}};
-    end else if (adc_acq_load) begin
-      adc_acc_i <= adc_acq_mean_i;
-      adc_acc_q <= adc_acq_mean_q;
+    end else if (adc_any_load) begin
+      adc_acc_i <= adc_load_i;
+      adc_acc_q <= adc_load_q;
     end else if (dc_restore) begin
       adc_acc_i <= adc_snap_old_i;
       adc_acc_q <= adc_snap_old_q;
@@ -237,9 +295,9 @@ module gdf_adc (
   end
 
   // STAGE 2: DC SUBTRACTION
-  wire signed [GDF_ADC_W:0] adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
+  assign adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
       (cfg_dc_en ? {adc_dc_i[GDF_ADC_W-1], adc_dc_i} : {(GDF_ADC_W + 1) {1'b0}});
-  wire signed [GDF_ADC_W:0] adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
+  assign adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
       (cfg_dc_en ? {adc_dc_q[GDF_ADC_W-1], adc_dc_q} : {(GDF_ADC_W + 1) {1'b0}});
 
   function automatic [GDF_ADC_W-1:0] adc_sat;

@@ -6,6 +6,8 @@ module gdf_adc_sva (
     input logic [11:0] adc_i,
     input logic [11:0] adc_q,
     input logic [ 7:0] cfg_clip_win,
+    input logic        cfg_dc_en,
+    input logic        cfg_dc_acq,
     input logic [ 3:0] cfg_dc_acq_len,
     input logic [11:0] cond_i,
     input logic [11:0] cond_q,
@@ -13,7 +15,10 @@ module gdf_adc_sva (
     input logic [ 7:0] clip_count,
     input logic        clip_inc,
     input logic        invalid_inc,
+    input logic        settling,
     input logic        settle_end,
+    input logic        quiet_en,
+    input logic        quiet_load,
     input logic        dc_load
 );
 
@@ -61,6 +66,52 @@ module gdf_adc_sva (
   a_load_single :
   assert property (@(posedge clk) disable iff (!rst_n) dc_load |=> !dc_load);
 
+  // SETTLE CLEAR
+  // A sample taken in a settle cycle has nothing subtracted.
+  logic [11:0] adc_i_d1, adc_i_d2, adc_q_d1, adc_q_d2;
+  logic clear_d1, clear_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_i_d1 <= 12'd0;
+      adc_i_d2 <= 12'd0;
+      adc_q_d1 <= 12'd0;
+      adc_q_d2 <= 12'd0;
+      clear_d1 <= 1'b0;
+      clear_d2 <= 1'b0;
+    end else begin
+      adc_i_d1 <= adc_i;
+      adc_i_d2 <= adc_i_d1;
+      adc_q_d1 <= adc_q;
+      adc_q_d2 <= adc_q_d1;
+      clear_d1 <= cfg_dc_en && cfg_dc_acq && settling && adc_valid;
+      clear_d2 <= clear_d1;
+    end
+  end
+
+  a_settle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_d2 |-> (cond_i == adc_i_d2) && (cond_q == adc_q_d2));
+
+  // QUIET LOAD
+  // A quiet load needs 64 cycles before it with the gain held, no settle and DC_ACQ set.
+  logic [6:0] quiet_cycles;  // saturating
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_cycles <= 7'd0;
+    end else if (!quiet_en || settling || !cfg_dc_acq || !cfg_dc_en) begin
+      quiet_cycles <= 7'd0;
+    end else if (quiet_cycles != 7'd127) begin
+      quiet_cycles <= quiet_cycles + 7'd1;
+    end
+  end
+
+  a_quiet_run :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_load |-> quiet_cycles >= 7'd64);
+  a_quiet_not_acq :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_load |-> !dc_load);
+
 endmodule
 
 bind gdf_adc gdf_adc_sva u_adc_sva (
@@ -70,6 +121,8 @@ bind gdf_adc gdf_adc_sva u_adc_sva (
     .adc_i         (adc_i),
     .adc_q         (adc_q),
     .cfg_clip_win  (cfg_clip_win),
+    .cfg_dc_en     (cfg_dc_en),
+    .cfg_dc_acq    (cfg_dc_acq),
     .cfg_dc_acq_len(cfg_dc_acq_len),
     .cond_i        (cond_i),
     .cond_q        (cond_q),
@@ -77,6 +130,9 @@ bind gdf_adc gdf_adc_sva u_adc_sva (
     .clip_count    (clip_count),
     .clip_inc      (clip_inc),
     .invalid_inc   (invalid_inc),
+    .settling      (settling),
     .settle_end    (settle_end),
+    .quiet_en      (quiet_en),
+    .quiet_load    (adc_quiet_load),
     .dc_load       (dc_load)
 );

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -21,6 +22,8 @@ struct In {
   int freeze = 0;
   int settling = 0;
   int settle_end = 0;
+  int restore = 0;
+  int quiet_en = 0;
 };
 
 class Bench {
@@ -68,6 +71,8 @@ class Bench {
     dut.adc_i = in.i & 0xfff;
     dut.adc_q = in.q & 0xfff;
     dut.dc_freeze = in.freeze;
+    dut.dc_restore = in.restore;
+    dut.quiet_en = in.quiet_en;
     dut.settling = in.settling;
     dut.settle_end = in.settle_end;
     dut.clk = 0;
@@ -237,8 +242,9 @@ int test_clip(bool invalid_case) {
 }
 
 // DC acquisition after a settle, with the loop held as through a packet: the offset steps at the
-// write, the mean of the 256 samples from the settle end is loaded 257 cycles after it, and the
-// output mean is then zero. A clip abandons the acquisition and a new settle restarts it.
+// write, the estimate is 0 until the mean of the 256 samples from the settle end is loaded 257
+// cycles after it, and the output mean is then zero. A clip abandons the acquisition and a new
+// settle restarts it.
 int test_acquire() {
   Bench b("adc_dc_acquire");
   b.reset(1, 6, 32);
@@ -292,13 +298,14 @@ int test_acquire() {
     pre_q /= pre_n;
     post_i /= post_n;
     post_q /= post_n;
-    // the residual before the load is the step of the offset
-    b.check(std::fabs(pre_i + 800.0) < 5.0 && std::fabs(pre_q - 850.0) < 5.0, "mean I before the load",
-            long(pre_i), -800);
+    // The estimate is cleared at the write and held, so the residual before the load is the new
+    // offset.
+    b.check(std::fabs(pre_i + 500.0) < 5.0 && std::fabs(pre_q - 700.0) < 5.0, "mean I before the load",
+            long(pre_i), -500);
     if (c.clip_at >= 0) {
       b.check(loads == 0, "loads after a clipped acquisition", loads, 0);
-      b.check(std::fabs(post_i + 800.0) < 5.0 && std::fabs(post_q - 850.0) < 5.0, "mean I kept",
-              long(post_i), -800);
+      b.check(std::fabs(post_i + 500.0) < 5.0 && std::fabs(post_q - 700.0) < 5.0, "mean I kept",
+              long(post_i), -500);
     } else {
       b.check(loads == 1, "loads", loads, 1);
       b.check(load_seen == last_end + 256, "load cycle", load_seen, last_end + 256);
@@ -307,6 +314,123 @@ int test_acquire() {
       b.check(std::fabs(post_q) < 5.0, "mean Q after the load", long(post_q), 0);
     }
     base = t_stop;
+  }
+  return b.finish();
+}
+
+// A gain write clears the estimate: every sample from the first settle cycle up to the load of the
+// acquisition after the settle leaves unchanged, with the loop held as through a packet. A restore
+// inside the acquisition brings back 0 and not the estimate of the old gain.
+int test_settle_clear() {
+  Bench b("adc_dc_settle_clear");
+  b.reset(1, 10, 32);
+  std::mt19937 rng(13);
+  std::normal_distribution<double> g(0.0, 20.0);
+  const long first_end = 200, write = 3000, settle = 64, end = write + settle, load_first = end + 257;
+  const long restore_at = end + 100, t_stop = end + 1200;
+  double dc_i = 300.0, dc_q = -150.0;
+  long exact = 0, before = 0;
+  double pre_i = 0, pre_q = 0, post_i = 0, post_q = 0;
+  int post_n = 0;
+  for (long t = 0; t < t_stop; t++) {
+    if (t == write) {
+      dc_i = -500.0;
+      dc_q = 700.0;
+    }
+    In in;
+    in.i = int(std::lround(dc_i + g(rng)));
+    in.q = int(std::lround(dc_q + g(rng)));
+    in.settling = (t >= first_end - settle && t < first_end) || (t >= write && t < end);
+    in.settle_end = t == first_end || t == end;
+    in.freeze = in.settling || t >= end;
+    in.restore = t == restore_at;
+    b.step(in);
+    const In *c = b.current();
+    long ts = t - kLat + 1;
+    if (!c) continue;
+    if (ts >= write && ts < load_first) {
+      b.check(b.cond_i() == c->i && b.cond_q() == c->q, "cond with the estimate cleared", b.cond_i(), c->i);
+      ++exact;
+    } else if (ts >= write - 256 && ts < write) {
+      pre_i += b.cond_i();
+      pre_q += b.cond_q();
+      ++before;
+    } else if (ts >= load_first && ts < load_first + 512) {
+      post_i += b.cond_i();
+      post_q += b.cond_q();
+      ++post_n;
+    }
+  }
+  b.check(exact == load_first - write, "samples checked with the estimate cleared", exact, load_first - write);
+  // the first acquisition and the loop hold the old offset in the estimate up to the write
+  b.check(before == 256, "samples checked before the write", before, 256);
+  b.check(std::fabs(pre_i / before) < 5.0 && std::fabs(pre_q / before) < 5.0, "mean before the write",
+          long(pre_i / before), 0);
+  b.check(std::fabs(post_i / post_n) < 5.0 && std::fabs(post_q / post_n) < 5.0, "mean after the load",
+          long(post_i / post_n), 0);
+  return b.finish();
+}
+
+// A quiet run under a held gain: a strong packet leaves the loop several LSB off the offset, and
+// once 64 samples in a row lie within 16 LSB of the estimate their mean is loaded, two cycles after
+// the last of them. A sample outside the window starts the run again. Without quiet_en, or with
+// DC_ACQ clear, the loop decays at its own rate.
+int test_quiet(int variant) {
+  static const char *names[] = {"adc_dc_quiet", "adc_dc_quiet_off", "adc_dc_quiet_noacq"};
+  Bench b(names[variant]);
+  b.reset(1, 10, 32);
+  b.dut.cfg_dc_acq = variant == 2 ? 0 : 1;
+  std::mt19937 rng(17);
+  std::normal_distribution<double> g(0.0, 250.0);
+  const int off_i = 3, off_q = -2;                // offset at the ADC, whole LSB
+  const double tone_i = 6.0, tone_q = -5.0;       // slow content of the packet the loop follows
+  const long pkt_start = 300, pkt_end = 20300;    // first sample after the packet
+  const long spike = pkt_end + 30;                // one sample outside the window
+  const long run_start = spike + 1, load_first = run_start + 64 + 1;
+  const long t_stop = pkt_end + 3000;
+  long zero_from = -1, nonzero_before = 0, checked = 0;
+  for (long t = 0; t < t_stop; t++) {
+    In in;
+    in.quiet_en = variant == 1 ? 0 : (t >= pkt_start + 1000);
+    if (t >= pkt_start && t < pkt_end) {
+      in.i = off_i + int(std::lround(tone_i + g(rng)));
+      in.q = off_q + int(std::lround(tone_q + g(rng)));
+      in.i = std::max(-2047, std::min(2046, in.i));
+      in.q = std::max(-2047, std::min(2046, in.q));
+    } else {
+      in.i = off_i;
+      in.q = off_q;
+    }
+    if (t == spike) in.i = off_i + 40;
+    b.step(in);
+    const In *c = b.current();
+    long ts = t - kLat + 1;
+    if (!c || ts < pkt_end) continue;
+    if (ts < run_start + 10 && ts != spike) {
+      // the loop carries the packet's content into the quiet input, within the window
+      b.check(b.cond_i() != 0 || b.cond_q() != 0, "residual after the packet", b.cond_i(), 1);
+      b.check(std::abs(b.cond_i()) <= 16 && std::abs(b.cond_q()) <= 16, "residual within the window",
+              b.cond_i(), 16);
+    }
+    if (variant == 0) {
+      if (ts < load_first) {
+        if (b.cond_i() != 0 || b.cond_q() != 0) ++nonzero_before;
+      } else {
+        b.check(b.cond_i() == 0 && b.cond_q() == 0, "cond after the quiet load", b.cond_i(), 0);
+        ++checked;
+      }
+    } else if (ts == load_first + 200) {
+      // the loop has moved by a fifth of the error in 256 cycles, no more
+      b.check(b.cond_i() != 0 || b.cond_q() != 0, "residual kept without a quiet load", b.cond_i(), 1);
+      ++checked;
+    }
+    if (zero_from < 0 && b.cond_i() == 0 && b.cond_q() == 0 && ts > spike) zero_from = ts;
+  }
+  if (variant == 0) {
+    b.check(nonzero_before == load_first - pkt_end, "samples with a residual before the load", nonzero_before,
+            load_first - pkt_end);
+    b.check(zero_from == load_first, "first sample with the quiet estimate", zero_from, load_first);
+    b.check(checked > 2000, "samples checked after the load", checked, 2000);
   }
   return b.finish();
 }
@@ -347,6 +471,10 @@ int main(int argc, char **argv) {
   if (t == "adc_invalid") return test_clip(true);
   if (t == "adc_reset_valid") return test_reset_valid();
   if (t == "adc_dc_acquire") return test_acquire();
+  if (t == "adc_dc_settle_clear") return test_settle_clear();
+  if (t == "adc_dc_quiet") return test_quiet(0);
+  if (t == "adc_dc_quiet_off") return test_quiet(1);
+  if (t == "adc_dc_quiet_noacq") return test_quiet(2);
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }
