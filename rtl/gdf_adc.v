@@ -41,8 +41,8 @@ module gdf_adc (
   localparam integer ADC_ACQ_CNT_W = 11;
   localparam integer ADC_ACQ_W = GDF_ADC_W + 10;
   localparam integer ADC_QUIET_CNT_W = 6;  // a quiet run of 64 samples
-  localparam signed [GDF_ADC_W:0] ADC_QUIET_MAX = 13'sd16;
-  localparam signed [GDF_ADC_W:0] ADC_QUIET_MIN = -13'sd16;
+  localparam signed [GDF_ADC_W:0] ADC_QUIET_MAX = 13'sd32;
+  localparam signed [GDF_ADC_W:0] ADC_QUIET_MIN = -13'sd32;
   localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
   localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
 
@@ -137,9 +137,9 @@ module gdf_adc (
   // QUIET RUN
   // After a packet ends under a held gain the loop still carries the packet's low tones, and at a
   // low gain a few LSB of that read above the loss level for thousands of cycles. A run of 64
-  // samples that lie within 16 LSB of the estimate is taken as noise, and its mean replaces the
-  // estimate. The window keeps a packet at the target out of the run, and a load moves the
-  // estimate by 16 LSB at most.
+  // samples that lie within 32 LSB of the estimate is taken as noise, and its mean replaces the
+  // estimate. A packet at the target almost never stays in the window that long, and a run inside
+  // one moves the estimate by about 32 LSB at most.
   reg [ADC_QUIET_CNT_W-1:0] adc_quiet_cnt;
   reg adc_quiet_load;
   wire signed [GDF_ADC_W:0] adc_sub_i;

@@ -45,7 +45,7 @@ settles to *dc* = *x* for every *k*.
 The accumulator is held when, in the cycle the sample sits in stage 1:
 
 - ``dc_freeze`` is high (``gdf_gcl`` holds it from a gain strobe to the end of
-  the settle, ``gdf_fsm`` while a packet is acquired), though an acquisition
+  the settle, ``gdf_fsm`` while a packet is acquired), though a clear or a
   load still takes place;
 - the sample is invalid, so a gap in the stream does not pull the estimate
   towards zero;
@@ -60,17 +60,35 @@ to 1023 cycles old and so predates the packet being acquired, and copies it
 into the newer one. The restore takes precedence over the hold and the update,
 and has no effect while ``cfg_dc_en`` is 0.
 
+With ``cfg_dc_acq`` also set, the estimate lives from one gain write to the
+next, and we relearn it at two points: after every settle and whenever the
+input under a held gain goes quiet. The next two sections give the rules. The
+accumulator takes, in this order of precedence, 0 while ``cfg_dc_en`` is 0, 0
+in a settle cycle, the acquisition load, the quiet load, the restore, and the
+hold or the update. The saved estimates take the settle clear, then a load
+(both take the mean), then the restore, then the 512-cycle move.
+
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and
 *dc* = 0. When the loop is turned on again it starts from 0.
 
 Acquisition after a settle
 --------------------------
 
-Every gain write steps the analog offset while the hold keeps the estimate of
-the old gain, and at coarse step 2 the residual reads as signal in the fine
-window. While ``cfg_dc_acq`` and ``cfg_dc_en`` are both 1 the loop therefore
-restarts after every settle of its chain:
+Every gain write steps the analog offset, so an estimate learned at the old
+gain is wrong at the new one. Kept through the write, it is subtracted from the
+fine window of the next step, where it can be as large as the signal (a step-1
+estimate that holds an L-STF residue taken at 30 dB more gain, for example).
+While ``cfg_dc_acq`` and ``cfg_dc_en`` are both 1 the estimate of a chain is
+therefore discarded at every gain write of that chain, and relearned after the
+settle:
 
+- In every cycle with ``settling`` high the accumulator and both saved
+  estimates are set to 0. A clear in cycle *c* acts from cycle *c* + 1, where
+  stage 1 holds ADC sample *c*, so with the strobe in cycle *s* nothing is
+  subtracted from ADC samples *s* to *e* - 1. In cycle *e* the loop starts
+  from 0 with ADC sample *e* - 1 unless ``dc_freeze`` holds it, and through a
+  packet acquisition it stays at 0 until the load. A restore in that span
+  returns 0.
 - ``settle_end`` in cycle *e* (from ``gdf_gcl``, the first cycle of the new
   gain) clears two 22-bit sums and loads a count of *A* = 2^*n*, with *n* =
   ``cfg_dc_acq_len`` limited to 8 to 10 (8 at reset) and kept from *e*,
@@ -86,12 +104,62 @@ restarts after every settle of its chain:
 CFO the L-STF adds nothing to the mean. A shorter length would leave L-STF
 tones in the mean, which is why the field stops at 8. A clip, an invalid sample
 or ``settling`` in stage 1 during the count abandons the acquisition without a
-load, and the next ``settle_end`` starts it again. The load takes precedence
-over the restore, the hold and the update. The saved estimates take the load
-too, so a later restore never returns an estimate of the old gain. With
-``cfg_dc_acq`` or ``cfg_dc_en`` at 0 no acquisition runs and no ``dc_load`` is
-raised. ``dc_load`` goes to ``gdf_evt``, which skips the short windows that
-hold the load step (events notes).
+load, the loop goes on from where it is, and the next ``settle_end`` starts the
+acquisition again. The saved estimates take the clear and the load too, so a
+later restore never returns an estimate of the old gain. A load whose pulse
+falls in a settle cycle still raises ``dc_load``, but the accumulator takes the
+clear. With ``cfg_dc_acq`` or ``cfg_dc_en`` at 0 there is no clear, no
+acquisition runs and no ``dc_load`` is raised, so the estimate is only frozen
+through the settle. ``dc_load`` goes to ``gdf_evt``, which skips the short
+windows that hold the load step (events notes).
+
+Quiet load
+----------
+
+The loop runs through a reception and follows the low tones of the packet, so
+when the energy stops the estimate is several LSB off. At the gain of a strong
+packet one LSB reads near the loss threshold on the primary 20 MHz leg, which
+is centred on DC, and the loop at its reset time constant takes thousands of
+cycles to decay the error. We therefore relearn the estimate on the noise that
+follows the packet. ``quiet_en`` is ``cmd_hold`` of ``gdf_fsm``, high while
+the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS
+and IGNORE).
+
+With *u* = *x* - *dc* on 13 bits before saturation, the sample in stage 1 is
+quiet when ``cfg_dc_en``, ``cfg_dc_acq`` and ``quiet_en`` are high,
+``dc_freeze``, ``settling`` and ``settle_end`` are low, no acquisition is
+counting, the sample is valid and not a clip, and -32 <= *u* <= 32 on both
+rails. A 6-bit count runs over quiet samples and returns to 0 on any other.
+The run sums restart with the sample that finds the count at 0 (the run never
+overlaps an acquisition, so it uses the acquisition's sum registers). When the
+64th quiet sample is added the next cycle loads sum << 10, the mean with 16
+fraction bits, into the accumulator and both saved estimates. In ADC time the
+64th sample of cycle *c* is followed by the first corrected sample in cycle
+*c* + 2. A steady quiet input gives a load every 64 samples. A quiet load does
+not raise ``dc_load``, because it only takes away an error that the windows
+already read, so ``gdf_evt`` skips no update for it.
+
+A packet at the ADC target (-15 dBFS at reset, about 257 LSB rms per rail)
+stays within 32 LSB on both rails for 64 samples so rarely that we expect no
+such run in a reception. A run taken inside a packet can still only move the
+estimate by about 32 LSB, about -18 dBc of the target, after which the loop
+goes on as before.
+
+Limits of the quiet load
+------------------------
+
+- The new estimate is first subtracted 66 cycles after the energy stops, so
+  the primary window reads the loss level up to 66 cycles later than it would
+  with an exact estimate at that point. The return to LISTEN after a packet
+  cut short comes that much later than the bound of the interface
+  specification (RFIC gain port) allows.
+- An estimate that is more than 32 LSB off when the energy stops is not
+  caught by the window, and the loop has to bring it within 32 LSB first.
+- The estimate is a whole number of LSB. When the analog offset is not, and
+  the noise at a low gain is too small to dither it, the residual of up to
+  0.5 LSB per rail reads above the reset loss threshold after a strong
+  packet, so loss waits for the reported end. This holds for the loop alone
+  as well.
 
 Limits of the acquisition
 -------------------------
@@ -101,10 +169,11 @@ The figures below are those of the reset length.
 The fine window after a coarse step is not clean of the load. For a -10 dBm
 packet with two coarse steps ``cmd_fine`` comes in cycle *e* + 496 of the last
 coarse settle, the load in *e* + 257, and the first short window clean of it
-ends near *e* + 753. We accept this, because waiting for a clean window would
-cost about 270 cycles per coarse step and bring the largest settle count that
-meets the 6.4 us deadline below 192, while the post-lock RMS error stays
-within 1.5 dB (``make top-lock-full``).
+ends near *e* + 753. The samples before the load carry the analog offset of
+the new gain, since the estimate is cleared at the write. We accept this,
+because waiting for a clean window would cost about 270 cycles per coarse step
+and bring the largest settle count that meets the 6.4 us deadline below 192,
+while the post-lock RMS error stays within 1.5 dB (``make top-lock-full``).
 
 With CFO the L-STF is not mean-free over 256 samples, and the estimate loaded
 after the fine settle is subtracted from the start of the reception. The table

@@ -372,7 +372,7 @@ int test_settle_clear() {
 }
 
 // A quiet run under a held gain: a strong packet leaves the loop several LSB off the offset, and
-// once 64 samples in a row lie within 16 LSB of the estimate their mean is loaded, two cycles after
+// once 64 samples in a row lie within 32 LSB of the estimate their mean is loaded, two cycles after
 // the last of them. A sample outside the window starts the run again. Without quiet_en, or with
 // DC_ACQ clear, the loop decays at its own rate.
 int test_quiet(int variant) {
@@ -401,7 +401,7 @@ int test_quiet(int variant) {
       in.i = off_i;
       in.q = off_q;
     }
-    if (t == spike) in.i = off_i + 40;
+    if (t == spike) in.i = off_i + 60;
     b.step(in);
     const In *c = b.current();
     long ts = t - kLat + 1;
@@ -409,8 +409,8 @@ int test_quiet(int variant) {
     if (ts < run_start + 10 && ts != spike) {
       // the loop carries the packet's content into the quiet input, within the window
       b.check(b.cond_i() != 0 || b.cond_q() != 0, "residual after the packet", b.cond_i(), 1);
-      b.check(std::abs(b.cond_i()) <= 16 && std::abs(b.cond_q()) <= 16, "residual within the window",
-              b.cond_i(), 16);
+      b.check(std::abs(b.cond_i()) <= 32 && std::abs(b.cond_q()) <= 32, "residual within the window",
+              b.cond_i(), 32);
     }
     if (variant == 0) {
       if (ts < load_first) {
