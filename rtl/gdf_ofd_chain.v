@@ -19,6 +19,7 @@ module gdf_ofd_chain (
     output reg  [ 35:0] sum_p16,
     output reg  [  5:0] valid_count,
     output reg  [  5:0] exist_count,
+    output wire         term_new,
     output reg          tmpl_ok,
     output reg  [ 24:0] xc_i,
     output reg  [ 24:0] xc_q
@@ -189,6 +190,10 @@ module gdf_ofd_chain (
       ofd_sub_far_s0 <= ofd_far[ofd_win_eff-1'b1];
     end
   end
+
+  // A blank adds no term, and until the window is full none leaves either, so the sums stand
+  // still. The decision counts a plateau sample only when a term has entered.
+  assign term_new = ofd_add_s0;
 
   // SAMPLE RAM
   reg [OFD_RAM_AW-1:0] ofd_wr_ptr;

@@ -385,6 +385,70 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
   return pass(name);
 }
 
+// Runs one sample period with a gain write on every chain, its strobe d cycles after the meas_valid.
+void sample_with_write(Sim& sim, const cplx* x, int64_t d, int rho, int settle) {
+  sim.present(x);
+  for (int64_t k = 0; k < kPeriod; ++k) {
+    sim.m->meas_valid = (k == 0);
+    if (k == d) {
+      for (int c = 0; c < kChains; ++c) sim.rho[c] = rho;
+      sim.drive_rho();
+      sim.settle_end = sim.cyc + settle;
+    }
+    sim.tick();
+  }
+  sim.m->meas_valid = 0;
+}
+
+// An STF cut after post-restart sample 20 leaves five terms in the window, and a fine write blanks
+// samples 21 to 29 or 30, after which the leg reads zero. The held sums pass the plateau test on
+// every blanked sample, so a run counted there would reach PLATEAU at sample 30, where the aligned
+// peak of sample 15 is still 15 samples old. A blanked sample enters no term and must not count,
+// and nothing after the blank can be detected.
+int test_blank_plateau(const char* name) {
+  Sim sim;
+  sim.m->cfg_ofd_peaks = 1;
+  Scene sc(0x0fda, kCfoMax);
+  wave stf = det::legacy_stf();
+  const int trials = 50;
+  const int settle = 64;
+  int hits = 0;
+  // The rho change out of reset reads as a gain write, so its taint span is let pass first.
+  for (int k = 0; k < 200; ++k) sim.tick();
+  for (int p = 0; p < trials; ++p) {
+    sc.draw(2000);
+    wave w[kChains];
+    det::build(sc, stf, 0, 0, 20.0, w);
+    for (int k = 0; k < 400; ++k) sim.tick();
+    sim.restart();
+    int r0 = sim.rises;
+    int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
+    // The blank starts DET_LEAD cycles after the strobe, at d + 89 after the meas_valid of
+    // write_sample, and the strobe offset d is drawn so that sample 21 is the first blanked.
+    const int64_t lead = kMeasLat - kStepPre;
+    const int64_t periods = (lead + kPeriod - 1) / kPeriod;
+    const int write_sample = 21 - static_cast<int>(periods);
+    const int64_t slack = periods * kPeriod - lead;
+    const int64_t d = slack - static_cast<int64_t>(sc.rng() % static_cast<uint64_t>(slack + 1));
+    const int rho = (p & 1) ? 60 : 54;
+    cplx silence[kChains];
+    for (int n = 0; n < 64; ++n) {
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) x[c] = (n <= 20) ? w[c][skip + n] : silence[c];
+      if (n == write_sample) {
+        sample_with_write(sim, x, d, rho, settle);
+      } else {
+        sim.sample(x);
+      }
+    }
+    if (sim.rises != r0) ++hits;
+  }
+  std::printf("%s: %d STFs cut at post-restart sample 20, write blanking samples 21 to 29 or 30, detects %d\n", name,
+              trials, hits);
+  if (hits > 0) return fail(name, "a window held through a blank counted as a plateau");
+  return pass(name);
+}
+
 int test_full_rate(const char* name) {
   Sim sim;
   return det::full_rate_test(name, sim, 0x0fd7);
@@ -411,6 +475,7 @@ int main(int argc, char** argv) {
   if (t == "ofd_gain_up_mid") return test_gain_step(t.c_str(), 9, 24, false, 48 * kPeriod + kPipe);
   if (t == "ofd_coarse_restart") return test_gain_step(t.c_str(), -24, 8, true, 160 * kPeriod);
   if (t == "ofd_full_rate") return test_full_rate(t.c_str());
+  if (t == "ofd_blank_plateau") return test_blank_plateau(t.c_str());
   // one active chain, which takes the one-chain plateau threshold
   g_mask = 0x1;
   if (t == "ofd_detect_10db_one") return test_detect(t.c_str(), 10.0, 300);
