@@ -135,10 +135,16 @@ sample has *P1s* and *P2s* non-zero and
 
 exactly (42 bits). *T* is ``cfg_ofd_thresh``, or ``cfg_ofd_thresh_one`` when
 exactly one chain is active (sized in the interface specification, Register
-map). The plateau test is *evaluated* when *A* > 0,
-2 *Es* >= *We* x *A* (the window half filled after the first clean sample)
-and 4 *Vs* >= *We* x *A* (a quarter of it valid through a blank). Without a
-tainted sample after the first clean one, *Vs* = *Es*.
+map). The plateau test is *evaluated* when *A* > 0, term *n* is valid on
+every active chain, 2 *Es* >= *We* x *A* (the window half filled after the
+first clean sample) and 4 *Vs* >= *We* x *A* (a quarter of it valid through a
+blank). Without a tainted sample after the first clean one, *Vs* = *Es*.
+
+A blank adds no term, and while a window is still filling none leaves it
+either, so its sums stand still through the blank. Were the blanked samples
+evaluated, one partial window of a few terms could pass on every one of them
+and make up the whole plateau. A sample blanked on any active chain is
+therefore not evaluated, and it neither extends nor breaks the run.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18,
 0). With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, a peak has *P16s*
@@ -213,14 +219,15 @@ and (*T* x *P1'*) x *P2'*, and both comparisons are made in cycle 16.
    cycle,squarer,encoder and shifters,multiplier
    6 to 13,*XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycles 6 + 2\ *c* and 7 + 2\ *c*,"*P16s* formed in cycle 8, *sx* in cycle 9",
    10,,*P16'*,``XTHRESH`` x *Et*
-   11,,"*Cs*, *P1s*, *P2s*, *Vs*, *Es* formed",x *P16'*
+   11,,"*Cs*, *P1s*, *P2s*, *Vs*, *Es* and the new-term flag formed",x *P16'*
    12,,*sp*,
    13,,"*CI'*, *P1'*",
    14,*CI'*\ ^2,"*CQ'*, *P2'*",*T* x *P1'*
    15,*CQ'*\ ^2,*X2'*,x *P2'*
 
 Samples must be at least 16 cycles apart, and a bound checker asserts that
-``meas_valid`` never comes within 15 cycles of the previous one.
+``meas_valid`` never comes within 15 cycles of the previous one, and that a
+sample without a new term on every active chain leaves *R* as it stood.
 ``gdf_ofd_chain_sva`` asserts that a line shift never comes before the 16
 steps of the previous one have ended, and that *X* equals the template sum
 over the line after every sample whose template has stood since the shift
@@ -299,6 +306,10 @@ STF sample unless stated.
    * - ofd_full_rate
      - 25,000 samples with random restarts
      - no assertion
+   * - ofd_blank_plateau
+     - STF cut after post-restart sample 20 (``PEAKS`` = 1), a fine write
+       blanking samples 21 to 29 or 30, zero input after it
+     - 0 of 50 detected
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
      - 300 of 300 detected (median 545, maximum 593), 0 false detects (22 with

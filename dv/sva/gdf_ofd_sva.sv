@@ -8,6 +8,8 @@ module gdf_ofd_sva (
     input logic        flush,
     input logic [15:0] stage,
     input logic        decide,
+    input logic        term_all,
+    input logic [ 5:0] run,
     input logic        detect
 );
 
@@ -38,6 +40,14 @@ module gdf_ofd_sva (
   a_sample_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (meas_valid && !flush) |-> stage[0]);
 
+  // PLATEAU RUN
+  // A sample with no new term on some active chain leaves the run as it stood.
+  a_run_needs_term :
+  assert property (@(posedge clk) disable iff (!rst_n) (decide && !flush && !term_all) |=> (run == $past(
+      run
+  )))
+  else $error("gdf_ofd: plateau run moved on a sample without a new term on every active chain");
+
   // DETECT LEVEL
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !detect);
@@ -58,6 +68,8 @@ bind gdf_ofd gdf_ofd_sva u_ofd_sva (
     .flush     (ofd_flush),
     .stage     (ofd_stage[15:0]),
     .decide    (ofd_stage[17]),
+    .term_all  (ofd_term_all),
+    .run       (ofd_run),
     .detect    (detect)
 );
 

@@ -293,6 +293,7 @@ std::string dsss_merge(const std::vector<std::string> &records, Args &) {
   return ok ? "" : "DSSS figures missed";
 }
 
+// --lo and --hi bound the PPDU power, dBm
 std::string test_dsss(Env &env, Args &args) {
   std::vector<std::string> records;
   const int packets = packets_of(args, 6);
@@ -305,7 +306,7 @@ std::string test_dsss(Env &env, Args &args) {
     }
     PpduSpec spec;
     spec.format = FMT_DSSS;
-    spec.power_dbm = env.gen.uniform(-80, -20);
+    spec.power_dbm = env.gen.uniform(args.number("lo", -80), args.number("hi", -20));
     spec.data_symbols = 4;
     spec.channel.taps = 3;
     spec.channel.spread_ns = 30;
