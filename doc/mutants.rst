@@ -91,9 +91,9 @@ Row 40's text also stands on line 160, so only its recorded line finds it.
      - - 11, ``rtl/gdf_evt.v`` 395, caught by ``evt_sat``
        - 13, ``rtl/gdf_evt.v`` 132, caught by ``evt_sat``
    * - ``dv/unit/ofd/tests.list``
-     - - 16, ``rtl/gdf_ofd_chain.v`` 458, caught by ``ofd_detect_10db``
-       - 36, ``rtl/gdf_ofd_chain.v`` 527, caught by ``ofd_detect_10db``
-       - 40, ``rtl/gdf_ofd_chain.v`` 140, caught by ``ofd_from_reset``
+     - - 16, ``rtl/gdf_ofd_chain.v`` 463, caught by ``ofd_detect_10db``
+       - 36, ``rtl/gdf_ofd_chain.v`` 532, caught by ``ofd_detect_10db``
+       - 40, ``rtl/gdf_ofd_chain.v`` 141, caught by ``ofd_from_reset``
    * - ``dv/unit/pwr/tests.list``
      - - 17, ``rtl/gdf_pwr_hist.v`` 308, caught by ``pwr_hist``
        - 23, ``rtl/gdf_pwr_hist.v`` 187, caught by ``pwr_hist``
@@ -113,7 +113,7 @@ Row 40's text also stands on line 160, so only its recorded line finds it.
    * - eqy
      - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy
    * - netlist comparison
-     - - 18, ``rtl/gdf_ofd.v`` 97, proved, identical netlists
+     - - 18, ``rtl/gdf_ofd.v`` 99, proved, identical netlists
        - 43, ``rtl/gdf_chz_hb_rail.v`` 200, proved, identical netlists
 
 Proofs
