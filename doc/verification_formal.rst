@@ -92,13 +92,20 @@ bit runs about an hour (12,968 partitions for ``gdf_pwr`` at one chain).
      - proved
    * - ``ofd``, ``ofd_one_chain``
      - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper as black boxes
-     - proved
+     - proved up to the new-term condition of the plateau test, which no longer holds against the base
    * - ``gcl_chain``
      - ``gdf_gcl_chain``, whose LNA search loop index now has a default
      - proved
 
 A copy with the window clamp at 31, or two lanes of a ``gdf_ofd`` sum
 swapped, fails its proof.
+
+The new-term condition of the OFDM plateau test (OFDM detector notes,
+Combining and comparison) changes the behaviour of ``gdf_ofd`` and adds an
+output to ``gdf_ofd_chain``. Since that change ``eqy-ofd`` and
+``eqy-ofd_one_chain`` stop at the black-box check, because the chain file
+differs from ``EQY_BASE``. They proved the four-lane restructuring of the
+sums on the RTL before it and are kept for that.
 
 Concurrent checkers
 -------------------
