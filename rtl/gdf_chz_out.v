@@ -80,7 +80,10 @@ module gdf_chz_out #(
   endfunction
 
   // CURSOR WINDOW
-  // A close and a lock of one cursor time count as the close first.
+  // A close and a lock of one cursor time count as the close first. A beat
+  // whose window holds a close is admitted with ENABLE low, because a lock in
+  // the cycle of the fall is closed one cursor time later and its START beat
+  // may already be the first beat at or after the fall.
   wire [      1:0] cursor_kind;
   wire             cursor_lock_only;
   wire [SUM_W-1:0] cursor_sum;
@@ -102,7 +105,7 @@ module gdf_chz_out #(
     cursor_start
   };
   assign window_sum = merge(window_acc, cursor_sum);
-  assign admit = cursor_enable | cursor_fall | fall_acc;
+  assign admit = cursor_enable | cursor_fall | fall_acc | window_sum[SUM_CLOSED];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -193,11 +193,18 @@ Beat tags
 
 The window of a beat is the set of cursor times after the previous beat of the
 same stream up to and including its own timestamp (from reset for the first
-beat). A beat is admitted when en is 1 at its timestamp or fall is 1 anywhere
-in its window. It carries ``TS``, ``RX_NUM`` (rx_num at its timestamp),
-``RELOCK`` (the OR of relock over its window), ``GAP`` (FIFO rule below), and
-``START``, ``tlast``, ``ABORT``, ``OFDM_EN`` and ``DSSS_EN`` from the events of
-its window.
+beat). A beat is admitted when en is 1 at its timestamp, or when fall is 1 or
+a close is applied anywhere in its window. It carries ``TS``, ``RX_NUM`` (rx_num
+at its timestamp), ``RELOCK`` (the OR of relock over its window), ``GAP`` (FIFO
+rule below), and ``START``, ``tlast``, ``ABORT``, ``OFDM_EN`` and ``DSSS_EN``
+from the events of its window.
+
+The close term matters only with ``enable`` low. A lock in the cycle of the fall
+is closed one cursor time later, because the queue applies one entry per cursor
+time. When that lock lies on a beat of a stream, its ``START`` beat is the first
+beat at or after the fall and the close lies in the window of the next beat,
+which is admitted to carry the abort ``tlast``. Every other close of a fall
+lies at or before the fall, so the beats delivered around a fall stay one run.
 
 Each stream keeps a summary of the open window, updated at every cursor time:
 whether a start or last came, whether the first was a last and its abort, the
@@ -261,7 +268,7 @@ Unit tests
 ----------
 
 ``make -f dv/unit/chz_streams/unit.mk unit-chz_streams`` builds ``gdf_chz``
-with the trees and the bound checkers and runs eight tests. The expected values
+with the trees and the bound checkers and runs nine tests. The expected values
 come from the interface rules and the formulas above, computed in the
 testbench.
 
@@ -284,6 +291,9 @@ test                          checks
                               ``p20`` window: the tags of every beat from the events behind it in time order
 ``chz_streams_enable``        the beats delivered around an ``enable`` fall and rise, with the abort
                               ``tlast`` at the fall
+``chz_streams_enable_lock``   ``enable`` falling in the cycle of a lock on a beat of every stream, and of one
+                              on a ``p80`` and ``w160`` beat only: the beat after the ``START`` beat admitted
+                              with the abort ``tlast``, and every ``START`` closed before the next one
 ``chz_streams_theta``         theta steps, saturation and the zero region, and both relock windows, sample by
                               sample against a second instance held at unit gain
 ``chz_streams_gain``          amplitude of a 2.5 MHz tone on every stream at theta 0 within 0.2 dB of the leg

@@ -67,8 +67,8 @@ module gdf_chz_out_formal (
   // EVENTS SINCE THE LAST WRITTEN BEAT
   // Followed in cursor order: whether any came, whether the first was a close
   // and an abort, the kind held up to the first event, whether the latest was
-  // a lock and its kind. A close and a lock of one cursor time count as the
-  // close first.
+  // a lock and its kind, and whether any was a close. A close and a lock of
+  // one cursor time count as the close first.
   reg win_any;
   reg win_close;
   reg win_abort;
@@ -76,6 +76,7 @@ module gdf_chz_out_formal (
   reg [1:0] win_open;
   reg win_lock;
   reg [1:0] win_lock_kind;
+  reg win_closed;
   reg seen_fall;
   wire [1:0] cursor_kind = {cursor_dsss, cursor_ofdm};
   wire now_any = win_any || cursor_start || cursor_last;
@@ -86,6 +87,7 @@ module gdf_chz_out_formal (
       (win_open | cursor_kind);
   wire now_lock = cursor_start || (!cursor_last && win_lock);
   wire [1:0] now_lock_kind = cursor_start ? cursor_kind : win_lock_kind;
+  wire now_closed = win_closed || cursor_last;
 
   always @(posedge clk) begin
     if (!rst_n || beat_valid) begin
@@ -96,6 +98,7 @@ module gdf_chz_out_formal (
       win_open      <= 2'b00;
       win_lock      <= 1'b0;
       win_lock_kind <= 2'b00;
+      win_closed    <= 1'b0;
       seen_fall     <= 1'b0;
     end else begin
       win_any       <= now_any;
@@ -105,11 +108,14 @@ module gdf_chz_out_formal (
       win_open      <= now_open;
       win_lock      <= now_lock;
       win_lock_kind <= now_lock_kind;
+      win_closed    <= now_closed;
       seen_fall     <= seen_fall | cursor_fall;
     end
   end
 
   // OFFERED BEAT
+  // A beat is admitted with ENABLE high at its timestamp, or with a fall or a
+  // close in its window.
   reg        offer;
   reg        offer_any;
   reg        offer_close;
@@ -132,7 +138,7 @@ module gdf_chz_out_formal (
       offer_lock      <= 1'b0;
       offer_lock_kind <= 2'b00;
     end else begin
-      offer           <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
+      offer           <= beat_valid && (cursor_enable || cursor_fall || seen_fall || now_closed);
       offer_any       <= beat_valid && now_any;
       offer_close     <= beat_valid && now_close;
       offer_abort     <= beat_valid && now_abort;
@@ -269,8 +275,8 @@ module gdf_chz_out_formal (
       assert (!armed || ((slot_tags == token) && (slot_word[31:0] == token_data) &&
           (slot_word[55:32] == token_ts) && (slot_word[59:56] == token_num)));
       h_window :
-      assert ((u_out.window_acc[8:0] == {win_any, win_lock ? win_lock_kind : 2'b00, win_open,
-                                          win_relock, win_abort, win_close, win_lock}) &&
+      assert ((u_out.window_acc == {win_closed, win_any, win_lock ? win_lock_kind : 2'b00, win_open,
+                                     win_relock, win_abort, win_close, win_lock}) &&
           (u_out.fall_acc == seen_fall));
       h_offer :
       assert ((u_out.tag_valid == offer) && (u_out.tag_flags[8:0] == {offer_any, offer_lock ?

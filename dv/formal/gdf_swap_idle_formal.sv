@@ -183,10 +183,9 @@ module gdf_swap_idle_formal (
   // CLOSE NOT YET WRITTEN TO THE FIFO
   // An applied close waits in the window of the next beat, then one cycle in
   // the tag register, and behind dropped beats until a beat is written. A
-  // beat that is not admitted discards it. Which beats are dropped is taken
-  // from each stream, whose drop rule chz_out proves.
+  // beat whose window holds a close is always admitted. Which beats are
+  // dropped is taken from each stream, whose drop rule chz_out proves.
   reg [4:0] last_window;
-  reg [4:0] fall_window;
   reg [4:0] last_offer;
   reg [4:0] last_pending;
   wire [4:0] stream_drop = {
@@ -206,19 +205,13 @@ module gdf_swap_idle_formal (
   integer index;
   always @(posedge clk) begin
     for (index = 0; index < 5; index = index + 1) begin
-      if (!rst_n || beat_valid[index]) begin
-        last_window[index] <= 1'b0;
-        fall_window[index] <= 1'b0;
-      end else begin
-        last_window[index] <= last_window[index] || cursor_last;
-        fall_window[index] <= fall_window[index] || cursor_fall;
-      end
+      if (!rst_n || beat_valid[index]) last_window[index] <= 1'b0;
+      else last_window[index] <= last_window[index] || cursor_last;
       if (!rst_n) begin
         last_offer[index]   <= 1'b0;
         last_pending[index] <= 1'b0;
       end else begin
-        last_offer[index] <= beat_valid[index] && (last_window[index] || cursor_last) &&
-            (cursor_enable || cursor_fall || fall_window[index]);
+        last_offer[index] <= beat_valid[index] && (last_window[index] || cursor_last);
         if (stream_drop[index]) last_pending[index] <= last_pending[index] || last_offer[index];
         else if (stream_write[index]) last_pending[index] <= 1'b0;
       end

@@ -28,8 +28,6 @@ module gdf_chz_sva #(
     input wire          relock_valid,
     input wire          cursor_start,
     input wire          cursor_last,
-    input wire          cursor_enable,
-    input wire          cursor_fall,
     input wire [   4:0] beat_valid,
     input wire [   4:0] stream_drop,
     input wire [   4:0] stream_write
@@ -65,11 +63,11 @@ module gdf_chz_sva #(
   // DRAINED AT IDLE
   // Entries are counted from the queue ports, and an applied close is followed
   // through the window of the next beat, the tag register and the dropped
-  // beats of every stream until a beat is written.
+  // beats of every stream until a beat is written. A beat whose window holds
+  // a close is always admitted.
   reg [3:0] entries;
   reg applied_open;
   reg [4:0] last_window;
-  reg [4:0] fall_window;
   reg [4:0] last_offer;
   reg [4:0] last_pending;
   wire [3:0] entries_next = entries + {3'd0, rx_lock} + {3'd0, rx_close} -
@@ -81,7 +79,6 @@ module gdf_chz_sva #(
       entries      <= 4'd0;
       applied_open <= 1'b0;
       last_window  <= 5'd0;
-      fall_window  <= 5'd0;
       last_offer   <= 5'd0;
       last_pending <= 5'd0;
     end else begin
@@ -91,15 +88,9 @@ module gdf_chz_sva #(
       for (stream = 0; stream < 5; stream = stream + 1) begin
         if (stream_drop[stream]) last_pending[stream] <= last_pending[stream] || last_offer[stream];
         else if (stream_write[stream]) last_pending[stream] <= 1'b0;
-        last_offer[stream] <= beat_valid[stream] && (last_window[stream] || cursor_last) &&
-            (cursor_enable || cursor_fall || fall_window[stream]);
-        if (beat_valid[stream]) begin
-          last_window[stream] <= 1'b0;
-          fall_window[stream] <= 1'b0;
-        end else begin
-          last_window[stream] <= last_window[stream] || cursor_last;
-          fall_window[stream] <= fall_window[stream] || cursor_fall;
-        end
+        last_offer[stream] <= beat_valid[stream] && (last_window[stream] || cursor_last);
+        if (beat_valid[stream]) last_window[stream] <= 1'b0;
+        else last_window[stream] <= last_window[stream] || cursor_last;
       end
     end
   end
@@ -159,8 +150,6 @@ bind gdf_chz_streams gdf_chz_sva #(
     .relock_valid(relock_valid),
     .cursor_start(cursor_start),
     .cursor_last(cursor_last),
-    .cursor_enable(cursor_enable),
-    .cursor_fall(cursor_fall),
     .beat_valid(beat_valid),
     .stream_drop({
       g_out[4].u_out.drop,
@@ -198,7 +187,8 @@ module gdf_chz_out_sva #(
     input wire              beat_valid,
     input wire [       5:0] cursor_tags,
     input wire              cursor_enable,
-    input wire              cursor_fall
+    input wire              cursor_fall,
+    input wire              tag_valid
 );
 
   localparam integer START = 28;
@@ -291,7 +281,7 @@ module gdf_chz_out_sva #(
   wire at_abort = cursor_tags[2];
   wire at_relock = cursor_tags[3];
   wire [1:0] at_kind = cursor_tags[5:4];
-  // span state: any, first close, its abort, relock, open kind, latest lock, its kind
+  // span state: any, first close, its abort, relock, open kind, latest lock, its kind, any close
   reg win_any;
   reg win_close;
   reg win_abort;
@@ -299,6 +289,7 @@ module gdf_chz_out_sva #(
   reg [1:0] win_open;
   reg win_lock;
   reg [1:0] win_lock_kind;
+  reg win_closed;
   reg seen_fall;
   reg offer;
   reg offer_any;
@@ -328,6 +319,7 @@ module gdf_chz_out_sva #(
   wire [1:0] now_open = (win_any || (at_start && !at_last)) ? win_open : (win_open | at_kind);
   wire now_lock = at_start || (!at_last && win_lock);
   wire [1:0] now_lock_kind = at_start ? at_kind : win_lock_kind;
+  wire now_closed = win_closed || at_last;
 
   // pending runs ahead of the offered beat
   wire word_any = pend_any || offer_any;
@@ -361,6 +353,7 @@ module gdf_chz_out_sva #(
       win_open        <= 2'b00;
       win_lock        <= 1'b0;
       win_lock_kind   <= 2'b00;
+      win_closed      <= 1'b0;
       seen_fall       <= 1'b0;
       offer           <= 1'b0;
       offer_any       <= 1'b0;
@@ -390,6 +383,7 @@ module gdf_chz_out_sva #(
         win_open      <= 2'b00;
         win_lock      <= 1'b0;
         win_lock_kind <= 2'b00;
+        win_closed    <= 1'b0;
         seen_fall     <= 1'b0;
       end else begin
         win_any       <= now_any;
@@ -399,9 +393,10 @@ module gdf_chz_out_sva #(
         win_open      <= now_open;
         win_lock      <= now_lock;
         win_lock_kind <= now_lock_kind;
+        win_closed    <= now_closed;
         seen_fall     <= seen_fall | cursor_fall;
       end
-      offer           <= beat_valid && (cursor_enable || cursor_fall || seen_fall);
+      offer           <= beat_valid && (cursor_enable || cursor_fall || seen_fall || now_closed);
       offer_any       <= beat_valid && now_any;
       offer_close     <= beat_valid && now_close;
       offer_abort     <= beat_valid && now_abort;
@@ -446,6 +441,10 @@ module gdf_chz_out_sva #(
   a_drop_rule :
   assert property (@(posedge clk) disable iff (!rst_n) ovf_inc == dropped_q);
 
+  // No close is discarded, with ENABLE low or high.
+  a_close_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && now_closed |=> tag_valid);
+
 endmodule
 
 bind gdf_chz_out gdf_chz_out_sva #(
@@ -467,7 +466,8 @@ bind gdf_chz_out gdf_chz_out_sva #(
       cursor_dsss, cursor_ofdm, cursor_relock, cursor_abort, cursor_last, cursor_start
     }),
     .cursor_enable(cursor_enable),
-    .cursor_fall(cursor_fall)
+    .cursor_fall(cursor_fall),
+    .tag_valid(tag_valid)
 );
 
 // FIFO

@@ -501,6 +501,71 @@ int test_enable() {
   return failures;
 }
 
+// ENABLE FALLING IN A LOCK CYCLE
+// The state machine locks in cycle t0 and sees ENABLE low in the same cycle,
+// so its abort close is pushed in t0 + 1 with time t0 and the cursor applies it
+// at t0 + 1. Reception 1 locks on a beat of every stream, reception 2 on a p80
+// and w160 beat only (TS 4 mod 16), and reception 3 follows both rises.
+int test_enable_lock() {
+  Dut d;
+  defaults(d);
+  d.reset();
+  const int64_t rise = 100, end = 17000;
+  const int64_t fall[2] = {4992, 10004};
+  const int64_t again[2] = {7001, 12001};
+  const std::vector<Reception> driven = {
+      {fall[0], fall[0], 0, 1, fall[0] + 1, fall[0], true},
+      {fall[1], fall[1], 1, 2, fall[1] + 1, fall[1], true},
+      {14000, 14000, 0, 3, 15000, 15000, false},
+  };
+  // close times as the interface gives them, never earlier than t0 + 1
+  std::vector<Reception> rx = driven;
+  for (auto& r : rx) r.t1 = std::max(r.t1, r.t0 + 1);
+  auto enabled = [&](int64_t c) {
+    return (c >= rise && c < fall[0]) || (c >= again[0] && c < fall[1]) || c >= again[1];
+  };
+  while (d.cycle < end) {
+    d.m->enable = enabled(d.cycle);
+    drive_events(d, driven, {});
+    d.step();
+  }
+  for (int s = 0; s < kStreams; ++s) {
+    const int sp = kSpacing[s];
+    // admitted: ENABLE high at TS, or a fall or a close in the window
+    std::vector<int64_t> want;
+    for (int64_t t = first_at_or_after(rise, sp); t + kLatency < end; t += sp) {
+      bool admit = enabled(t);
+      for (int64_t f : fall) admit |= f > t - sp && f <= t;
+      for (const auto& r : rx) admit |= r.t1 > t - sp && r.t1 <= t;
+      if (admit) want.push_back(t);
+    }
+    const auto& v = d.beats[s];
+    if (v.size() != want.size()) fail("%s: %zu beats, expected %zu", kName[s], v.size(), want.size());
+    for (size_t k = 0; k < std::min(v.size(), want.size()); ++k) {
+      if (v[k].ts != want[k]) {
+        fail("%s: beat %zu ts %u, expected %lld", kName[s], k, v[k].ts, (long long)want[k]);
+        break;
+      }
+      check_tags(s, v[k], expect_tags(s, v[k].ts, rx, {}), false);
+    }
+    // every START closed by a tlast before the next START
+    bool open = false;
+    int starts = 0;
+    for (const auto& b : v) {
+      const bool start = b.tuser >> kStart & 1;
+      if (b.last && !open) fail("%s ts %u: tlast with no reception open", kName[s], b.ts);
+      if (b.last) open = false;
+      if (start && open) fail("%s ts %u: START before the tlast of the previous reception", kName[s], b.ts);
+      if (start) open = true;
+      starts += start;
+    }
+    if (open) fail("%s: a reception has no tlast", kName[s]);
+    const int want_starts = 2 + (fall[1] % sp == 0);
+    if (starts != want_starts) fail("%s: %d START beats, expected %d", kName[s], starts, want_starts);
+  }
+  return failures;
+}
+
 // THETA
 int64_t gain_model(int64_t x, int t) {
   const int u = t + 528;
@@ -656,6 +721,7 @@ int main(int argc, char** argv) {
   if (name == "tags") fn = test_tags;
   if (name == "backpressure") fn = test_backpressure;
   if (name == "enable") fn = test_enable;
+  if (name == "enable_lock") fn = test_enable_lock;
   if (name == "merge") fn = test_merge;
   if (name == "theta") fn = test_theta;
   if (name == "gain") fn = test_gain;
