@@ -1460,9 +1460,9 @@ std::string test_ed_rule(Env &env, Args &) {
 // cycle apart, over one p20 beat for each kind, until t0 has fallen on a beat of every stream. After
 // the drain ENABLE is set again and a legacy PPDU is received. On every stream each START must be
 // followed by the tlast of its reception before the next START, or the reception is lost whole and
-// RX_NUM passes over it. Where the rules of the output streams can all hold, START sits on the first
-// beat at or after t0 and an abort tlast on the first beat at or after max(d, t0 + 1). No beat after
-// the first at or after d is delivered before ENABLE rises, and no lock is taken with ENABLE low.
+// RX_NUM passes over it. START sits on the first beat at or after t0 and an abort tlast on the first
+// beat at or after max(d, t0 + 1). Before ENABLE rises no beat is delivered after the first at or
+// after d but the one that holds that close, and no lock is taken with ENABLE low.
 struct EnableLock {
   int64_t t0 = -1;  // TS of the lock, -1 when the first PPDU did not lock
   bool corner[5] = {};
@@ -1576,15 +1576,16 @@ void enable_lock_case(Env &env, bool dsss, int shift, int64_t t0, int offset, En
     const int spacing = stream.spacing;
     const int64_t start_beat = beat_at_or_after(env, env.ts0() + t0, spacing) - env.ts0();
     const int64_t close_beat = beat_at_or_after(env, env.ts0() + close_ts, spacing) - env.ts0();
-    const int64_t last_admitted = beat_at_or_after(env, env.ts0() + d, spacing) - env.ts0();
+    const int64_t fall_beat = beat_at_or_after(env, env.ts0() + d, spacing) - env.ts0();
+    const int64_t last_admitted = locked ? std::max(fall_beat, close_beat) : fall_beat;
     seen.seen[s] = locked ? stream_outcome(env, stream, marks[s], lost_marks[s], number) : "no lock";
-    seen.corner[s] = locked && start_beat != close_beat && close_beat > last_admitted;
+    seen.corner[s] = locked && start_beat != close_beat && close_beat > fall_beat;
     note("%s: %s t0 %s beat, %s%s", what, stream.name.c_str(), t0 % spacing ? "off a" : "on a", seen.seen[s].c_str(),
-         seen.corner[s] ? " (the close beat lies after the last admitted beat)" : "");
+         seen.corner[s] ? " (the close beat lies after the first beat at or after the fall)" : "");
 
     if (stream.open()) {
       seen.broken[s] = true;
-      env.check.error("%s: %s reception %d from START TS %lld has no tlast, and no later beat is admitted before ENABLE",
+      env.check.error("%s: %s reception %d from START TS %lld has no tlast before ENABLE is set again",
                       what, stream.name.c_str(), stream.receptions.back().num,
                       (long long)(stream.receptions.back().start_ts - env.ts0()));
     }
@@ -1593,7 +1594,7 @@ void enable_lock_case(Env &env, bool dsss, int shift, int64_t t0, int offset, En
     if (locked && start_beat == close_beat && seen.seen[s] != "lost whole")
       env.check.error("%s: %s %s, lock and close both in the beat at TS %lld", what, stream.name.c_str(),
                       seen.seen[s].c_str(), (long long)start_beat);
-    if (locked && start_beat != close_beat && !seen.corner[s]) {
+    if (locked && start_beat != close_beat) {
       const StreamReception *rx = marks[s] < stream.receptions.size() ? &stream.receptions[marks[s]] : nullptr;
       if (!rx || rx->num != number || rx->start_ts - env.ts0() != start_beat || !rx->closed ||
           rx->last_ts - env.ts0() != close_beat || !rx->abort)
@@ -1604,14 +1605,14 @@ void enable_lock_case(Env &env, bool dsss, int shift, int64_t t0, int offset, En
     bool delivered = false;
     for (const Beat &beat : stream.history) {
       const int64_t ts = env.abs_of_ts(beat.ts) - env.ts0();
-      if (ts == last_admitted) delivered = true;
+      if (ts == fall_beat) delivered = true;
       if (ts > last_admitted)
         env.check.error("%s: %s beat TS %lld delivered after the fall at TS %lld", what, stream.name.c_str(), (long long)ts,
                         (long long)d);
     }
     if (!delivered)
       env.check.error("%s: %s beat TS %lld, the first at or after the fall, not delivered", what, stream.name.c_str(),
-                      (long long)last_admitted);
+                      (long long)fall_beat);
     stream.keep = false;
     stream.history.clear();
   }
