@@ -110,7 +110,7 @@ in the unit tests named and in every top-level test.
    :header: "proof", "checker and assertions", "unit tests"
 
    "``chz_fifo``", "``gdf_chz_fifo_sva``: ``a_words_held``, ``a_word_order`` (a shift-register model of the words)", "``chz``, ``chz_streams``"
-   "``chz_out``", "``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, and for merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``", "``chz``, ``chz_streams``"
+   "``chz_out``", "``gdf_chz_out_sva``: ``a_valid_held_beats``, ``a_beat_tags``, ``a_drop_rule``, ``a_close_admitted``, and for merged tags ``a_start_after_last``, ``a_last_closes_open``, ``a_abort_on_last``, ``a_start_kind``, ``a_open_kind``", "``chz``, ``chz_streams``"
    "``chz_evq``", "``gdf_chz_evq_sva``: ``a_queue_count``, ``a_one_applied``, ``a_entry_order``, ``a_lock_fields``, ``a_close_fields``, ``a_cursor_open``", "``chz``, ``chz_streams``"
    "``csr_swap``", "``gdf_csr_sva``: ``a_active_only_on_swap``, ``a_swap_copies_program``, ``a_swap_needs_request``", "``csr``"
    "``fsm_pair``", "``gdf_fsm_pair_sva``: ``a_lock_after_close``, ``a_close_after_lock``, ``a_start_after_end``, ``a_end_after_start``, ``a_start_in_stream``, ``a_end_with_close``, ``a_mac_in_stream``, ``a_disable_ends``, ``a_disable_closes``", "``fsm``"
@@ -148,6 +148,7 @@ Fault 12 takes about 4 minutes (overflow at step 49), and fault 13 needs the
    "14", "``csr_swap``", "``gdf_reset_sync`` drives the reset net from the second stage", "``p_release_third_edge``, ``p_release_with_reset``"
    "15", "``chz_out``", "``gdf_chz_out`` keeps a start through a later last when it merges events, so a reception locked and closed before a beat still raises ``START``", "``h_offer``"
    "16", "``swap_idle``", "``gdf_chz_out`` no longer counts a close behind dropped beats as waiting", "``p_swap_drained``"
+   "17", "``chz_out``", "``gdf_chz_out`` admits no beat after the first at or after a fall of ``enable``, even one whose window holds a close", "``h_offer``, ``p_close_admitted``"
 
 Applied by hand to copies in simulation, fault 2 fails ``a_beat_tags`` in
 ``chz_streams_backpressure``, fault 5 ``a_active_only_on_swap`` in

@@ -262,6 +262,7 @@ module gdf_chz_out_formal (
     if (rst_n) begin
       p_valid : assert (tvalid == (held != 5'd0));
       p_drop_counted : assert (ovf_inc == $past(dropped));
+      p_close_admitted : assert (!$past(rst_n && beat_valid && now_closed) || u_out.tag_valid);
       p_token_tags : assert (!token_out || (out_tags == token));
       p_token_fields :
       assert (!token_out || ((tuser[23:0] == token_ts) && (tuser[27:24] == token_num) &&
