@@ -268,35 +268,37 @@ Unit tests
 ----------
 
 ``make -f dv/unit/chz_streams/unit.mk unit-chz_streams`` builds ``gdf_chz``
-with the trees and the bound checkers and runs nine tests. The expected values
+with the trees and the bound checkers and runs ten tests. The expected values
 come from the interface rules and the formulas above, computed in the
 testbench.
 
-============================  ===================================================================================
-test                          checks
-============================  ===================================================================================
-``chz_streams_timing``        first beat after ``enable`` rises, ``TS`` spacing and multiples, every beat offered
-                              in cycle ``TS`` + L, an ADC impulse peaking at its own timestamp on every stream,
-                              a masked lane reading zero
-``chz_streams_tags``          ``START``, ``tlast``, ``ABORT``, ``RELOCK``, enable bits and ``RX_NUM`` on every
-                              beat of all five streams over five receptions (two in flight at once, a close
-                              before and after its push, a late relock and a relock after its pulse),
-                              ``ofdm_en`` and ``dsss_en`` in every cycle, and ``streams_idle`` never high
-                              before a ``tlast`` is offered
-``chz_streams_backpressure``  random ``tready`` with the FIFOs forced full at a ``START`` and at a ``tlast``
-                              beat: ``GAP``, tags of dropped beats on the next beat, one ``ovf_inc`` per
-                              missing beat
-``chz_streams_merge``         ``tready`` low over a whole reception, over a close and the next lock, and over
-                              a close, a whole reception and the next lock, and a lock and close inside one
-                              ``p20`` window: the tags of every beat from the events behind it in time order
-``chz_streams_enable``        the beats delivered around an ``enable`` fall and rise, with the abort
-                              ``tlast`` at the fall
-``chz_streams_enable_lock``   ``enable`` falling in the cycle of a lock on a beat of every stream, and of one
-                              on a ``p80`` and ``w160`` beat only: the beat after the ``START`` beat admitted
-                              with the abort ``tlast``, and every ``START`` closed before the next one
-``chz_streams_theta``         theta steps, saturation and the zero region, and both relock windows, sample by
-                              sample against a second instance held at unit gain
-``chz_streams_gain``          amplitude of a 2.5 MHz tone on every stream at theta 0 within 0.2 dB of the leg
-                              scale times the theta gain of the leg offset
-``chz_streams_wrap``          the tags test with the timestamp wrapping in the middle
-============================  ===================================================================================
+================================  ===================================================================================
+test                              checks
+================================  ===================================================================================
+``chz_streams_timing``            first beat after ``enable`` rises, ``TS`` spacing and multiples, every beat offered
+                                  in cycle ``TS`` + L, an ADC impulse peaking at its own timestamp on every stream,
+                                  a masked lane reading zero
+``chz_streams_tags``              ``START``, ``tlast``, ``ABORT``, ``RELOCK``, enable bits and ``RX_NUM`` on every
+                                  beat of all five streams over five receptions (two in flight at once, a close
+                                  before and after its push, a late relock and a relock after its pulse),
+                                  ``ofdm_en`` and ``dsss_en`` in every cycle, and ``streams_idle`` never high
+                                  before a ``tlast`` is offered
+``chz_streams_backpressure``      random ``tready`` with the FIFOs forced full at a ``START`` and at a ``tlast``
+                                  beat: ``GAP``, tags of dropped beats on the next beat, one ``ovf_inc`` per
+                                  missing beat
+``chz_streams_merge``             ``tready`` low over a whole reception, over a close and the next lock, and over
+                                  a close, a whole reception and the next lock, and a lock and close inside one
+                                  ``p20`` window: the tags of every beat from the events behind it in time order
+``chz_streams_enable``            the beats delivered around an ``enable`` fall and rise, with the abort
+                                  ``tlast`` at the fall
+``chz_streams_enable_lock``       ``enable`` falling in the cycle of a lock on a beat of every stream, and of one
+                                  on a ``p80`` and ``w160`` beat only: the beat after the ``START`` beat admitted
+                                  with the abort ``tlast``, and every ``START`` closed before the next one
+``chz_streams_enable_lock_gap``   the same close beat dropped into a full FIFO: ``GAP``, ``tlast`` and ``ABORT``
+                                  on the first beat after the rise, one ``ovf_inc`` per stream
+``chz_streams_theta``             theta steps, saturation and the zero region, and both relock windows, sample by
+                                  sample against a second instance held at unit gain
+``chz_streams_gain``              amplitude of a 2.5 MHz tone on every stream at theta 0 within 0.2 dB of the leg
+                                  scale times the theta gain of the leg offset
+``chz_streams_wrap``              the tags test with the timestamp wrapping in the middle
+================================  ===================================================================================

@@ -566,6 +566,49 @@ int test_enable_lock() {
   return failures;
 }
 
+// The same close beat dropped into a full FIFO: tready stops 15 beats before the
+// START beat, so START fills the FIFO and the close beat is dropped. Its tlast
+// and ABORT wait in the pending summary for the first beat after the rise.
+int test_enable_lock_gap() {
+  Dut d;
+  defaults(d);
+  d.reset();
+  const int64_t rise = 100, t0 = 4992, again = 7001, end = 9000;
+  const std::vector<Reception> driven = {{t0, t0, 0, 1, t0 + 1, t0, true}};
+  while (d.cycle < end) {
+    d.m->enable = (d.cycle >= rise && d.cycle < t0) || d.cycle >= again;
+    drive_events(d, driven, {});
+    for (int s = 0; s < kStreams; ++s) {
+      const int64_t stop = t0 - 15 * kSpacing[s] + kLatency;
+      *d.tready(s) = d.cycle < stop || d.cycle >= again + kLatency - 100;
+    }
+    d.step();
+  }
+  for (int s = 0; s < kStreams; ++s) {
+    const int sp = kSpacing[s];
+    const auto& v = d.beats[s];
+    size_t k = 0;
+    while (k < v.size() && v[k].ts < t0) ++k;
+    if (k + 1 >= v.size() || v[k].ts != t0) {
+      fail("%s: no beat at ts %lld and one after it", kName[s], (long long)t0);
+      continue;
+    }
+    Expect start;
+    start.start = start.ofdm = true;
+    start.rx_num = 1;
+    check_tags(s, v[k], start, false);
+    if (v[k + 1].ts != first_at_or_after(again, sp))
+      fail("%s: beat ts %u after the START beat, expected %lld", kName[s], v[k + 1].ts,
+           (long long)first_at_or_after(again, sp));
+    Expect close;
+    close.last = close.abort = close.ofdm = true;
+    close.rx_num = 1;
+    check_tags(s, v[k + 1], close, true);
+    if (d.ovf[s] != 1) fail("%s: ovf_inc pulsed %lld times, expected once", kName[s], (long long)d.ovf[s]);
+  }
+  return failures;
+}
+
 // THETA
 int64_t gain_model(int64_t x, int t) {
   const int u = t + 528;
@@ -722,6 +765,7 @@ int main(int argc, char** argv) {
   if (name == "backpressure") fn = test_backpressure;
   if (name == "enable") fn = test_enable;
   if (name == "enable_lock") fn = test_enable_lock;
+  if (name == "enable_lock_gap") fn = test_enable_lock_gap;
   if (name == "merge") fn = test_merge;
   if (name == "theta") fn = test_theta;
   if (name == "gain") fn = test_gain;

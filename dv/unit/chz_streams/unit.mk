@@ -6,7 +6,7 @@ CHZS_RTL := $(sort $(wildcard $(ROOT)/rtl/gdf_chz*.v)) $(ROOT)/rtl/gdf_ram_1r1w.
 CHZS_INC := $(wildcard $(ROOT)/rtl/include/gdf_*.vh)
 CHZS_SVA := $(ROOT)/dv/sva/gdf_chz_sva.sv
 CHZS_TB := $(ROOT)/dv/unit/chz_streams/tb_chz_streams.cpp
-CHZS_TESTS := timing tags backpressure merge enable enable_lock theta gain wrap
+CHZS_TESTS := timing tags backpressure merge enable enable_lock enable_lock_gap theta gain wrap
 
 # The bound checkers sample rst_n in disable iff, which Verilator reports as
 # SYNCASYNCNET on the RTL reset port.
