@@ -501,6 +501,114 @@ int test_enable() {
   return failures;
 }
 
+// ENABLE FALLING IN A LOCK CYCLE
+// The state machine locks in cycle t0 and sees ENABLE low in the same cycle,
+// so its abort close is pushed in t0 + 1 with time t0 and the cursor applies it
+// at t0 + 1. Reception 1 locks on a beat of every stream, reception 2 on a p80
+// and w160 beat only (TS 4 mod 16), and reception 3 follows both rises.
+int test_enable_lock() {
+  Dut d;
+  defaults(d);
+  d.reset();
+  const int64_t rise = 100, end = 17000;
+  const int64_t fall[2] = {4992, 10004};
+  const int64_t again[2] = {7001, 12001};
+  const std::vector<Reception> driven = {
+      {fall[0], fall[0], 0, 1, fall[0] + 1, fall[0], true},
+      {fall[1], fall[1], 1, 2, fall[1] + 1, fall[1], true},
+      {14000, 14000, 0, 3, 15000, 15000, false},
+  };
+  // close times as the interface gives them, never earlier than t0 + 1
+  std::vector<Reception> rx = driven;
+  for (auto& r : rx) r.t1 = std::max(r.t1, r.t0 + 1);
+  auto enabled = [&](int64_t c) {
+    return (c >= rise && c < fall[0]) || (c >= again[0] && c < fall[1]) || c >= again[1];
+  };
+  while (d.cycle < end) {
+    d.m->enable = enabled(d.cycle);
+    drive_events(d, driven, {});
+    d.step();
+  }
+  for (int s = 0; s < kStreams; ++s) {
+    const int sp = kSpacing[s];
+    // admitted: ENABLE high at TS, or a fall or a close in the window
+    std::vector<int64_t> want;
+    for (int64_t t = first_at_or_after(rise, sp); t + kLatency < end; t += sp) {
+      bool admit = enabled(t);
+      for (int64_t f : fall) admit |= f > t - sp && f <= t;
+      for (const auto& r : rx) admit |= r.t1 > t - sp && r.t1 <= t;
+      if (admit) want.push_back(t);
+    }
+    const auto& v = d.beats[s];
+    if (v.size() != want.size()) fail("%s: %zu beats, expected %zu", kName[s], v.size(), want.size());
+    for (size_t k = 0; k < std::min(v.size(), want.size()); ++k) {
+      if (v[k].ts != want[k]) {
+        fail("%s: beat %zu ts %u, expected %lld", kName[s], k, v[k].ts, (long long)want[k]);
+        break;
+      }
+      check_tags(s, v[k], expect_tags(s, v[k].ts, rx, {}), false);
+    }
+    // every START closed by a tlast before the next START
+    bool open = false;
+    int starts = 0;
+    for (const auto& b : v) {
+      const bool start = b.tuser >> kStart & 1;
+      if (b.last && !open) fail("%s ts %u: tlast with no reception open", kName[s], b.ts);
+      if (b.last) open = false;
+      if (start && open) fail("%s ts %u: START before the tlast of the previous reception", kName[s], b.ts);
+      if (start) open = true;
+      starts += start;
+    }
+    if (open) fail("%s: a reception has no tlast", kName[s]);
+    const int want_starts = 2 + (fall[1] % sp == 0);
+    if (starts != want_starts) fail("%s: %d START beats, expected %d", kName[s], starts, want_starts);
+  }
+  return failures;
+}
+
+// The same close beat dropped into a full FIFO: tready stops 15 beats before the
+// START beat, so START fills the FIFO and the close beat is dropped. Its tlast
+// and ABORT wait in the pending summary for the first beat after the rise.
+int test_enable_lock_gap() {
+  Dut d;
+  defaults(d);
+  d.reset();
+  const int64_t rise = 100, t0 = 4992, again = 7001, end = 9000;
+  const std::vector<Reception> driven = {{t0, t0, 0, 1, t0 + 1, t0, true}};
+  while (d.cycle < end) {
+    d.m->enable = (d.cycle >= rise && d.cycle < t0) || d.cycle >= again;
+    drive_events(d, driven, {});
+    for (int s = 0; s < kStreams; ++s) {
+      const int64_t stop = t0 - 15 * kSpacing[s] + kLatency;
+      *d.tready(s) = d.cycle < stop || d.cycle >= again + kLatency - 100;
+    }
+    d.step();
+  }
+  for (int s = 0; s < kStreams; ++s) {
+    const int sp = kSpacing[s];
+    const auto& v = d.beats[s];
+    size_t k = 0;
+    while (k < v.size() && v[k].ts < t0) ++k;
+    if (k + 1 >= v.size() || v[k].ts != t0) {
+      fail("%s: no beat at ts %lld and one after it", kName[s], (long long)t0);
+      continue;
+    }
+    Expect start;
+    start.start = start.ofdm = true;
+    start.rx_num = 1;
+    check_tags(s, v[k], start, false);
+    if (v[k + 1].ts != first_at_or_after(again, sp))
+      fail("%s: beat ts %u after the START beat, expected %lld", kName[s], v[k + 1].ts,
+           (long long)first_at_or_after(again, sp));
+    Expect close;
+    close.last = close.abort = close.ofdm = true;
+    close.rx_num = 1;
+    check_tags(s, v[k + 1], close, true);
+    if (d.ovf[s] != 1) fail("%s: ovf_inc pulsed %lld times, expected once", kName[s], (long long)d.ovf[s]);
+  }
+  return failures;
+}
+
 // THETA
 int64_t gain_model(int64_t x, int t) {
   const int u = t + 528;
@@ -656,6 +764,8 @@ int main(int argc, char** argv) {
   if (name == "tags") fn = test_tags;
   if (name == "backpressure") fn = test_backpressure;
   if (name == "enable") fn = test_enable;
+  if (name == "enable_lock") fn = test_enable_lock;
+  if (name == "enable_lock_gap") fn = test_enable_lock_gap;
   if (name == "merge") fn = test_merge;
   if (name == "theta") fn = test_theta;
   if (name == "gain") fn = test_gain;
