@@ -191,6 +191,11 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-loss-gain-step``", "flat-channel legacy PPDU at -80, -57, -10 and +5 dBm (fine write only, then one to three coarse steps) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 20 to 160 MHz (primaries 0, 1, 2 and 7, leg 7 the last into the combiner), and one -57 dBm case at 160 MHz with ``LOSS_HOLD`` 1280: no LOSS while on air, the coarse steps of the case, a fine strobe at -80 dBm, lock, normal ``rx_start`` and ``rx_end``"
    "``top-outside-20``, ``-40``, ``-80``", "CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge: no DETECT and no lock up to 10 us after the interferer, RISE printed"
    "``top-evq-burst-short-win-8``, ``-4``", "``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4, both with 10 events pending and locks 288 cycles apart in the release CI"
+   "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: a coarse step within 2 us of the PPDU start, lock within 6.4 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
+   "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT and no gain write from the first ``rx_end`` to that INIT"
+   "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT and no gain write from ``rx_end`` to that INIT"
+   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
+   "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275: no ``RELOCK`` before the first LTF beat of a stream, and LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".

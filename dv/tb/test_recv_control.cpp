@@ -1,0 +1,444 @@
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "tests.h"
+
+namespace directed {
+uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
+int64_t beat_at_or_after(const Env &env, int64_t t, int spacing);
+void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
+std::vector<size_t> reception_marks(Env &env);
+}  // namespace directed
+
+namespace {
+
+using namespace directed;
+
+const uint32_t RIFS_EN = 1u << 12;
+
+int reset_field(const std::string &name, const std::string &field) {
+  return (int)field_value(name, field, reg(name).reset_value());
+}
+
+// COUNTER DELTAS
+struct Counts {
+  std::array<uint32_t, NUM_COUNTERS> value{};
+};
+
+Counts read_counts(Env &env) {
+  Counts counts;
+  env.counters(counts.value.data());
+  return counts;
+}
+
+std::array<uint32_t, NUM_COUNTERS> counts_since(Env &env, const Counts &before, const char *what) {
+  Counts after = read_counts(env);
+  std::array<uint32_t, NUM_COUNTERS> delta{};
+  std::string moved;
+  for (int i = 0; i < NUM_COUNTERS; i++) {
+    delta[i] = after.value[i] - before.value[i];
+    if (delta[i] && (i < CNT_OVF0 || i >= CNT_REFUSED))
+      moved += std::string(counter_name(i)) + "+" + std::to_string(delta[i]) + " ";
+  }
+  note("%s: counters %s", what, moved.c_str());
+  return delta;
+}
+
+void expect_count(Env &env, const std::array<uint32_t, NUM_COUNTERS> &delta, int counter, uint32_t want,
+                  const char *what) {
+  if (delta[counter] != want)
+    env.check.error("%s: %s +%u, expected +%u", what, counter_name(counter), delta[counter], want);
+}
+
+// STATUS TRACE
+// The poll reads RX_STATUS every second cycle, so a state entered in cycle c is first seen in c or c + 1.
+struct StateSpan {
+  int64_t first = -1, last = -1;  // first and last samples in the state
+  int64_t before = -1;            // last sample before `first` in another state
+  int next = -1;                  // state of the first sample after `last`
+  int64_t next_at = -1;
+};
+
+StateSpan span_of(const Env &env, int64_t from, int state) {
+  StateSpan span;
+  int64_t previous = -1;
+  for (const StatusSample &sample : env.trace) {
+    if (sample.cycle < from) continue;
+    const int seen = (int)(sample.value & 15);
+    if (span.first < 0) {
+      if (seen == state) {
+        span.first = span.last = sample.cycle;
+        span.before = previous;
+      }
+      previous = sample.cycle;
+      continue;
+    }
+    if (seen != state) {
+      span.next = seen;
+      span.next_at = sample.cycle;
+      break;
+    }
+    span.last = sample.cycle;
+  }
+  return span;
+}
+
+int64_t first_sample(const Env &env, int64_t from, const std::function<bool(uint32_t)> &accept) {
+  for (const StatusSample &sample : env.trace)
+    if (sample.cycle >= from && accept(sample.value)) return sample.cycle;
+  return -1;
+}
+
+int strobe_cycles(const Env &env, int64_t from, int64_t to) {
+  int count = 0;
+  int64_t last = -1;
+  for (const Strobe &strobe : env.strobes)
+    if (strobe.cycle >= from && strobe.cycle <= to && strobe.cycle != last) {
+      count++;
+      last = strobe.cycle;
+    }
+  return count;
+}
+
+const MacPacket *packet_after(const Env &env, size_t mark, int64_t from) {
+  for (size_t i = mark; i < env.mac.packets.size(); i++)
+    if (env.mac.packets[i].start >= from) return &env.mac.packets[i];
+  return nullptr;
+}
+
+void settle_down(Env &env, const char *what) {
+  if (!wait_quiet(env, us(6), us(400))) env.check.error("%s: LISTEN not reached after the case", what);
+}
+
+// SATURATION INSIDE AN OPEN ACQUISITION
+// A tone 1.7 MHz off the primary centre is detected and held in CLASSIFY from the exit from LISTEN
+// in cycle a. It stops 1,500 to 3,000 cycles later, and 100 to 1,000 cycles after that a legacy PPDU
+// at -35 to -20 dBm saturates the fine gain. Coarse step 1 restarts the lock deadline, so the PPDU
+// must lock within 6.4 us of its start and be received, with no LOCK_LATE.
+std::string test_sat_restart(Env &env, Args &args) {
+  const int packets = args.packets > 0 ? args.packets : 12;
+  bring_up(env);
+  for (int k = 0; k < packets; k++) {
+    char what[96];
+    const double tone_dbm = env.gen.uniform(-66, -58);
+    const int64_t stop_after = env.gen.pick(1500, 3000);
+    const int64_t gap = env.gen.pick(100, 1000);
+    const double dbm = env.gen.uniform(-35, -20);
+    std::snprintf(what, sizeof what, "packet %d (tone %.1f dBm, stop a + %lld, PPDU %.1f dBm %lld later)", k, tone_dbm,
+                  (long long)stop_after, dbm, (long long)gap);
+    const size_t mark = env.mac.packets.size();
+    const Counts before = read_counts(env);
+    const int64_t tone_start = env.now() + us(2);
+    const double offset_hz = env.channel.sub_center_hz(env.channel.primary) + 1.7e6;
+    env.transmit(env.gen.tone(offset_hz, tone_dbm, tone_start, us(40)));
+
+    // exit from LISTEN, then CLASSIFY on the tone
+    if (!wait_state(env, [](int s) { return s == ST_FINE || s == ST_COARSE; }, us(20))) {
+      env.check.error("%s: tone never acquired", what);
+      env.stop_waves(env.now());
+      settle_down(env, what);
+      continue;
+    }
+    const int64_t a = env.now() - 2;
+    if (env.state() != ST_FINE) env.check.error("%s: tone acquired through %s, expected FINE", what, state_name(env.state()));
+    const int64_t stop = a + stop_after;
+    env.stop_waves(stop);
+    auto ppdu = legacy(env, dbm, stop + gap, 2, true);
+    env.transmit(ppdu);
+    env.run_until([&] { return env.now() >= ppdu->start; }, ppdu->start - env.now() + 1);
+    if (env.state() != ST_CLASSIFY && env.state() != ST_FINE)
+      env.check.error("%s: acquisition of the tone not open at the PPDU start (%s)", what, state_name(env.state()));
+    env.run_until([&] { return env.now() > ppdu->end + us(12); }, ppdu->end + us(20) - env.now());
+    env.reconcile();
+
+    const EnableReception *rx = lock_in(env, ppdu->start - us(1), ppdu->end, false);
+    const StateSpan coarse = span_of(env, ppdu->start, ST_COARSE);
+    const MacPacket *packet = packet_after(env, mark, ppdu->start);
+    const double lock_us = rx ? (double)(rx->t0 - ppdu->start) / CYCLES_PER_US : -1.0;
+    note("%s: acquisition a %lld, PPDU %lld, COARSE from %lld, lock %lld (%.3f us), rx_start %lld reason %d", what,
+         (long long)a, (long long)ppdu->start, (long long)coarse.first, rx ? (long long)rx->t0 : -1LL, lock_us,
+         packet ? (long long)packet->start : -1LL, packet ? packet->reason : -1);
+    if (coarse.first < 0 || coarse.first > ppdu->start + us(2))
+      env.check.error("%s: the PPDU did not take a coarse step within 2 us of its start", what);
+    if (!rx) env.check.error("%s: PPDU not locked", what);
+    else if (!figure("recv_sat_restart_lock_us", lock_us, "<=", 6.4, "us"))
+      env.check.error("%s: lock %.3f us after the PPDU start", what, lock_us);
+    if (!packet || packet->reason != 0) env.check.error("%s: PPDU not received with a normal rx_end", what);
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    expect_count(env, delta, CNT_LOCK_LATE, 0, what);
+    expect_count(env, delta, CNT_LEGACY, 1, what);
+    expect_count(env, delta, CNT_RX_START, 1, what);
+    expect_count(env, delta, CNT_RX_ABORT, 0, what);
+    settle_down(env, what);
+  }
+  return fail_if_errors(env);
+}
+
+// RIFS PAIR OUTSIDE RANGE, STRONGER SIDE
+// RANGE drawn from 4 to 12 dB, a legacy PPDU at -80 to -65 dBm and a second one RANGE + 3 to 8 dB
+// stronger 2 us after its end, both through the multipath channel. No RIFS match may be taken on the
+// window that fills with the second PPDU: RIFS not counted, no gain write in the RIFS hold, and RIFS
+// left for INIT, so the second PPDU is acquired from LISTEN.
+std::string test_rifs_range(Env &env, Args &args) {
+  const int packets = args.packets > 0 ? args.packets : 10;
+  bring_up(env);
+  for (int k = 0; k < packets; k++) {
+    char what[96];
+    const int range_q = env.gen.pick(16, 48);
+    const double first_dbm = env.gen.uniform(-80, -65);
+    const double second_dbm = first_dbm + range_q / 4.0 + env.gen.uniform(3, 8);
+    std::snprintf(what, sizeof what, "pair %d (RANGE %.2f dB, %.1f then %.1f dBm)", k, range_q / 4.0, first_dbm,
+                  second_dbm);
+    if (!env.configure([&] {
+          env.write("MODE", directed_mode(0, 0, 0, RIFS_EN));
+          env.write("RIFS", field_insert("RIFS", "RANGE", reg("RIFS").reset_value(), (uint32_t)range_q));
+        }))
+      return fail_if_errors(env, "configuration refused");
+    wait_quiet(env, 2560 + us(5), us(200));
+    auto first = legacy(env, first_dbm, env.now() + us(2), 3, true);
+    auto second = legacy(env, second_dbm, first->end + us(2), 3, true);
+    const size_t mark = env.mac.packets.size();
+    const size_t strobes = env.strobes.size();
+    const Counts before = read_counts(env);
+    env.transmit(first);
+    env.transmit(second);
+    env.run_until([&] { return env.now() > second->end + us(12); }, second->end + us(30) - env.now());
+    env.reconcile();
+
+    const MacPacket *a = packet_after(env, mark, first->start);
+    if (!a || a->reason != 0 || a->end < 0) {
+      env.check.error("%s: first PPDU not received with a normal rx_end", what);
+      settle_down(env, what);
+      continue;
+    }
+    const StateSpan rifs = span_of(env, a->end, ST_RIFS);
+    const EnableReception *rx = lock_in(env, second->start - us(1), second->end, false);
+    const int64_t init_at = first_sample(env, a->end, [](uint32_t v) { return (v & 15) == ST_INIT || (v & 15) == ST_SETTLE; });
+    const int hold_writes = strobe_cycles(env, a->end, init_at >= 0 ? init_at - 2 : env.now());
+    note("%s: first rx_end %lld, RIFS %lld to %lld, then %s at %lld, second lock %lld (%.3f us)", what, (long long)a->end,
+         (long long)rifs.first, (long long)rifs.last, rifs.next >= 0 ? state_name(rifs.next) : "-",
+         (long long)rifs.next_at, rx ? (long long)rx->t0 : -1LL, rx ? (rx->t0 - second->start) / 320.0 : -1.0);
+    if (rifs.first < 0 || rifs.first > a->end + 4) env.check.error("%s: RIFS not entered at the first end", what);
+    if (rifs.next != ST_INIT && rifs.next != ST_SETTLE)
+      env.check.error("%s: RIFS left for %s, expected INIT", what, rifs.next >= 0 ? state_name(rifs.next) : "-");
+    if (hold_writes) env.check.error("%s: %d gain writes after the first end before INIT", what, hold_writes);
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    expect_count(env, delta, CNT_RIFS, 0, what);
+    settle_down(env, what);
+  }
+  return fail_if_errors(env);
+}
+
+// RIFS WITH NO HOLD
+// RIFS.WAIT 0 and RIFS_WIN drawn from 4 to 31, one legacy PPDU at -70 to -30 dBm and noise after it.
+// The window of the ended PPDU must not match: RIFS not counted, no gain write before the INIT that
+// follows the window, and RIFS left for INIT.
+std::string test_rifs_wait0(Env &env, Args &args) {
+  const int packets = args.packets > 0 ? args.packets : 10;
+  bring_up(env);
+  for (int k = 0; k < packets; k++) {
+    char what[96];
+    const int window = env.gen.pick(4, 31);
+    const double dbm = env.gen.uniform(-70, -30);
+    std::snprintf(what, sizeof what, "packet %d (%.1f dBm, RIFS_WIN %d)", k, dbm, window);
+    if (!env.configure([&] {
+          env.write("MODE", directed_mode(0, 0, 0, RIFS_EN));
+          env.write("RIFS", field_insert("RIFS", "WAIT", reg("RIFS").reset_value(), 0));
+          env.write("SAMPLES", field_insert("SAMPLES", "RIFS_WIN", reg("SAMPLES").reset_value(), (uint32_t)window));
+        }))
+      return fail_if_errors(env, "configuration refused");
+    wait_quiet(env, 2560 + us(5), us(200));
+    auto ppdu = legacy(env, dbm, env.now() + us(2), 3, true);
+    const size_t mark = env.mac.packets.size();
+    const Counts before = read_counts(env);
+    env.transmit(ppdu);
+    env.run_until([&] { return env.now() > ppdu->end + us(12); }, ppdu->end + us(30) - env.now());
+    env.reconcile();
+
+    const MacPacket *packet = packet_after(env, mark, ppdu->start);
+    if (!packet || packet->reason != 0 || packet->end < 0) {
+      env.check.error("%s: PPDU not received with a normal rx_end", what);
+      settle_down(env, what);
+      continue;
+    }
+    const StateSpan rifs = span_of(env, packet->end, ST_RIFS);
+    const int64_t init_at = first_sample(env, packet->end, [](uint32_t v) { return (v & 15) == ST_INIT || (v & 15) == ST_SETTLE; });
+    const int writes = strobe_cycles(env, packet->end, init_at >= 0 ? init_at - 2 : env.now());
+    note("%s: rx_end %lld, RIFS %lld to %lld, then %s at %lld, INIT at %lld, %d gain writes before it", what,
+         (long long)packet->end, (long long)rifs.first, (long long)rifs.last, rifs.next >= 0 ? state_name(rifs.next) : "-",
+         (long long)rifs.next_at, (long long)init_at, writes);
+    if (rifs.first < 0 || rifs.first > packet->end + 4) env.check.error("%s: RIFS not entered at the end", what);
+    if (rifs.next != ST_INIT && rifs.next != ST_SETTLE)
+      env.check.error("%s: RIFS left for %s, expected INIT", what, rifs.next >= 0 ? state_name(rifs.next) : "-");
+    if (init_at < 0) env.check.error("%s: no INIT after rx_end", what);
+    if (writes != 0) env.check.error("%s: %d gain writes after rx_end before INIT", what, writes);
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    expect_count(env, delta, CNT_RIFS, 0, what);
+    expect_count(env, delta, CNT_LEGACY, 1, what);
+    settle_down(env, what);
+  }
+  return fail_if_errors(env);
+}
+
+// LOSS BETWEEN LOCK AND L-SIG
+// ADC.DC_EN 0, a legacy PPDU at -70 to -30 dBm whose energy stops 200 to 2,000 cycles after its lock,
+// before its L-SIG, and no report. With e the last sample of its energy, the machine must be in
+// LISTEN by e + LOSS_HOLD + 16 x SHORT_WIN + 227 + max(SETTLE, 1), and PD busy must clear when it
+// leaves OFDM_SIG on the loss.
+std::string test_loss_before_sig(Env &env, Args &args) {
+  const int packets = args.packets > 0 ? args.packets : 10;
+  bring_up(env);
+  if (!env.configure([&] { env.write("ADC", field_insert("ADC", "DC_EN", reg("ADC").reset_value(), 0)); }))
+    return fail_if_errors(env, "configuration refused");
+  wait_quiet(env, 2560 + us(5), us(200));
+  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") + 227 +
+                                std::max(reset_field("RFIC", "SETTLE"), 1);
+  for (int k = 0; k < packets; k++) {
+    char what[96];
+    const double dbm = env.gen.uniform(-70, -30);
+    const int64_t cut = env.gen.pick(200, 2000);
+    std::snprintf(what, sizeof what, "packet %d (%.1f dBm, energy for %lld cycles after the lock)", k, dbm, (long long)cut);
+    auto ppdu = legacy(env, dbm, env.now() + us(2), 10, true);
+    ppdu->reports.clear();
+    const std::vector<size_t> marks = reception_marks(env);
+    const size_t mark = env.mac.packets.size();
+    const Counts before = read_counts(env);
+    // the waveform goes on air as a plain wave, so it can be cut at the lock
+    env.demod.air.push_back(ppdu);
+    env.transmit(ppdu->wave);
+    if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(12))) {
+      env.check.error("%s: PPDU not locked", what);
+      env.stop_waves(env.now());
+      settle_down(env, what);
+      continue;
+    }
+    const int64_t locked = env.now() - 1;
+    const int64_t e = locked + cut - 1;
+    if (e >= ppdu->start + us(20)) env.check.error("%s: energy runs into the L-SIG", what);
+    env.stop_waves(e + 1);
+    env.run_until([&] { return env.now() > e + bound_after_e && env.state() == ST_LISTEN; }, bound_after_e + us(40));
+    env.run(us(4));
+    env.reconcile();
+
+    const int64_t bound = e + bound_after_e;
+    const StateSpan sig = span_of(env, locked - 4, ST_OFDM_SIG);
+    const int64_t listen = first_sample(env, e, [](uint32_t v) { return (v & 15) == ST_LISTEN; });
+    bool pd_after = false;
+    for (const StatusSample &sample : env.trace)
+      if (sig.next_at >= 0 && sample.cycle >= sig.next_at && sample.cycle <= env.now())
+        pd_after |= (sample.value >> 12) & 1;
+    const bool pd_in_sig = (env.status_at(sig.last) >> 12) & 1;
+    note("%s: lock seen %lld, e %lld, OFDM_SIG left for %s at %lld (e %+lld), LISTEN at %lld (e %+lld, bound e + %lld)",
+         what, (long long)locked, (long long)e, sig.next >= 0 ? state_name(sig.next) : "-", (long long)sig.next_at,
+         (long long)(sig.next_at - e), (long long)listen, (long long)(listen - e), (long long)bound_after_e);
+    if (!pd_in_sig) env.check.error("%s: PD busy not set in OFDM_SIG", what);
+    if (listen < 0) {
+      env.check.error("%s: LISTEN not reached by e + %lld", what, (long long)(bound_after_e + us(40)));
+    } else {
+      figure("recv_loss_before_sig_listen", (double)(listen - 1 - e), "<=", (double)bound_after_e, "cycles");
+      if (listen - 1 > bound) env.check.error("%s: LISTEN %lld cycles after e, bound %lld", what, (long long)(listen - e),
+                                              (long long)bound_after_e);
+    }
+    if (sig.next_at < 0 || sig.next_at - 1 > bound)
+      env.check.error("%s: OFDM_SIG held past the LISTEN bound", what);
+    if (pd_after) env.check.error("%s: PD busy still set after OFDM_SIG was left", what);
+    if (packet_after(env, mark, ppdu->start)) env.check.error("%s: rx_start for a PPDU with no report", what);
+    expect_closed(env, marks, true, -1, what);
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    if (delta[CNT_LOSS] < 1) env.check.error("%s: LOSS not counted", what);
+    expect_count(env, delta, CNT_RX_START, 0, what);
+    expect_count(env, delta, CNT_TIMEOUT, 0, what);
+    expect_count(env, delta, CNT_SIG_FAIL, 0, what);
+    settle_down(env, what);
+  }
+  return fail_if_errors(env);
+}
+
+// RELOCK AROUND THE FIRST LTF BEAT
+// VHT 20 MHz at -60 to -30 dBm whose VHT-SIG-A report comes field_end + L + 1,100 to 1,275 cycles
+// after its STF, inside DECODE_MAX. LATE_RELOCK must count exactly the relocks whose RELOCK tag misses
+// the first LTF beat on any stream, and no RELOCK may come before that beat.
+std::string test_late_relock(Env &env, Args &args) {
+  const int packets = args.packets > 0 ? args.packets : 12;
+  bring_up(env);
+  int missed_total = 0;
+  for (int k = 0; k < packets; k++) {
+    char what[96];
+    const double dbm = env.gen.uniform(-60, -30);
+    const int delay = k % 2 ? env.gen.pick(1195, 1275) : env.gen.pick(1100, 1200);
+    std::snprintf(what, sizeof what, "packet %d (%.1f dBm, VHT-SIG-A at field_end + L + %d)", k, dbm, delay);
+    PpduSpec spec;
+    spec.format = FMT_VHT;
+    spec.power_dbm = dbm;
+    spec.data_symbols = 6;
+    spec.channel.taps = 4;
+    spec.channel.spread_ns = 40;
+    spec.channel.cfo_hz = env.gen.uniform(-100e3, 100e3);
+    auto ppdu = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2)));
+    ppdu->reports.resize(1);
+    const std::vector<size_t> marks = reception_marks(env);
+    const size_t mark = env.mac.packets.size();
+    const Counts before = read_counts(env);
+    env.transmit(ppdu);
+    if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(12))) {
+      env.check.error("%s: PPDU not locked", what);
+      settle_down(env, what);
+      continue;
+    }
+    Report report;
+    report.rx_num = (int)((env.status() >> 4) & 15);
+    report.kind = FB_VHTSIGA;
+    report.format = FMT_VHT;
+    report.ppdu_end = ppdu->end;
+    report.field_end = ppdu->stf2;
+    const int64_t at = ppdu->stf2 + LATENCY + delay;
+    // drive_fb runs ahead of the hook, so the report is queued one cycle early
+    env.on_cycle = [&](Env &e) {
+      if (e.now() == at - 1) e.demod.queue(report);
+    };
+    env.run_until([&] { return env.now() > ppdu->end + us(10); }, ppdu->end + us(40) - env.now());
+    env.on_cycle = nullptr;
+    env.reconcile();
+
+    bool sent = false;
+    for (const Report &item : env.demod.sent) sent |= item.kind == FB_VHTSIGA && item.cycle == at;
+    if (!sent) env.check.error("%s: VHT-SIG-A not on the port in cycle %lld", what, (long long)at);
+    bool missed = false;
+    std::string tags;
+    for (int s = 0; s < 5; s++) {
+      const StreamMonitor &stream = env.demod.streams[s];
+      if (marks[s] >= stream.receptions.size()) {
+        env.check.error("%s: no reception on %s", what, stream.name.c_str());
+        continue;
+      }
+      const int64_t tag = stream.receptions[marks[s]].relock_ts;
+      const int64_t first = beat_at_or_after(env, ppdu->ltf2, stream.spacing);
+      tags += stream.name + " " + std::to_string(tag - first) + " ";
+      if (tag < first) env.check.error("%s: %s RELOCK at TS %lld, first LTF beat %lld", what, stream.name.c_str(),
+                                       (long long)tag, (long long)first);
+      missed |= tag > first;
+    }
+    missed_total += missed;
+    const MacPacket *packet = packet_after(env, mark, ppdu->start);
+    note("%s: RELOCK against the first LTF beat (cycles): %s", what, tags.c_str());
+    if (!packet || packet->reason != 0) env.check.error("%s: PPDU not received with a normal rx_end", what);
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    expect_count(env, delta, CNT_LATE_RELOCK, missed ? 1 : 0, what);
+    expect_count(env, delta, CNT_VHT, 1, what);
+    settle_down(env, what);
+  }
+  note("%d of %d relocks missed the first LTF beat on a stream", missed_total, packets);
+  return fail_if_errors(env);
+}
+
+TestRegistrar r1("recv-sat-restart", 6000000, test_sat_restart);
+TestRegistrar r2("recv-rifs-range", 6000000, test_rifs_range);
+TestRegistrar r3("recv-rifs-wait0", 6000000, test_rifs_wait0);
+TestRegistrar r4("recv-loss-before-sig", 6000000, test_loss_before_sig);
+TestRegistrar r5("recv-late-relock", 6000000, test_late_relock);
+
+}  // namespace
