@@ -180,6 +180,7 @@ void TopModel::decode() {
   fsm_cfg_.rifs_wait = field(kRifs, 16, 12);
   fsm_cfg_.flush = field(kFlush, 0, 16);
   fsm_cfg_.decode_max = field(kDecode, 0, 16);
+  fsm_cfg_.loss_hold = evt_cfg_.loss_hold;
   fsm_cfg_.obss_thresh = signed_field(kObssPd, 0, 12);
   fsm_cfg_.ign_drop = static_cast<int>(field(kMargin, 8, 8));
   fsm_cfg_.cap_margin = static_cast<int>(field(kMargin, 16, 8));

@@ -285,12 +285,16 @@ std::string test_rifs_wait0(Env &env, Args &args) {
 }
 
 // LOSS BETWEEN LOCK AND L-SIG
-// ADC.DC_EN 0, a legacy PPDU at -70 to -30 dBm whose energy stops 200 to 2,000 cycles after its lock,
+// ADC.DC_EN 0 with no RFIC offset, a legacy PPDU at -70 to -30 dBm whose energy stops 200 to 2,000 cycles after its lock,
 // before its L-SIG, and no report. With e the last sample of its energy, the machine must be in
 // LISTEN by e + LOSS_HOLD + 16 x SHORT_WIN + 227 + max(SETTLE, 1), and PD busy must clear when it
 // leaves OFDM_SIG on the loss.
 std::string test_loss_before_sig(Env &env, Args &args) {
   const int packets = args.packets > 0 ? args.packets : 10;
+  // Without the DC loop an RFIC offset stays at the ADC, and at the gain of a -60 dBm PPDU ten LSB read
+  // about -85 dBm on the primary, above LOSS_THRESH. The bound holds for noise below the loss level,
+  // so the RFIC model draws no offset here.
+  env.rfic.dc_max_lsb = 0.0;
   bring_up(env);
   if (!env.configure([&] { env.write("ADC", field_insert("ADC", "DC_EN", reg("ADC").reset_value(), 0)); }))
     return fail_if_errors(env, "configuration refused");

@@ -9,6 +9,8 @@ namespace {
 
 constexpr uint32_t kHoldOffBase = 6400 + kDataLat;
 constexpr uint32_t kLtfAfterStf = 1280;
+// last L-SIG sample of a receivable PPDU (6400 - 2048 - 1 after the lock) plus the loss latency
+constexpr uint32_t kLossEarly = 4416;
 
 bool hold_state(uint32_t state) {
   return state == kOfdmSig || state == kRxHold || state == kDsssSfd || state == kDsssHdr || state == kRifs ||
@@ -170,6 +172,7 @@ void FsmModel::lock_rules(const FsmIn &in) {
   timer_value_ = ofdm ? in.cfg.sig_to : in.cfg.sfd_to;
   if (ofdm) {
     hold_off_load_ = true;
+    early_loss_ = in.cfg.loss_hold + kLossEarly;
   }
 }
 
@@ -311,6 +314,8 @@ void FsmModel::step(const FsmIn &in) {
           next_.lock_late_inc = true;
           exit_reception(in, kTimeout, kIgnore);
         } else if (in.evt_sat && in.gcl_step < 3) {
+          // coarse step 1 starts a new acquisition, a later step belongs to the running one
+          if (in.gcl_step == 0) load_watchdog(in);
           enter_coarse(in, false);
         } else if (state == kClassify || fine_mode_ == kLoop) {
           if (in.gcl_settled && !reg_.cmd_fine) lock_rules(in);
@@ -327,7 +332,7 @@ void FsmModel::step(const FsmIn &in) {
       case kOfdmSig:
         if (reg_.rx_open && end_reached(in)) {
           normal_end(in);
-        } else if (in.evt_loss && (hold_off_ == 0 || report_seen_)) {
+        } else if (in.evt_loss && (hold_off_ == 0 || report_seen_ || since_lock_ < early_loss_)) {
           exit_reception(in, kLoss, kInit);
         } else if (timer_ == 0) {
           count(kCntTimeout);
@@ -460,6 +465,10 @@ void FsmModel::step(const FsmIn &in) {
     hold_off_ = kHoldOffBase + cfg.decode_max;
   else if (hold_off_ > 0)
     --hold_off_;
+  if (hold_off_load_)
+    since_lock_ = 0;
+  else if (since_lock_ < 0xFFFFFFF)
+    ++since_lock_;
 
   // ENTRY STATE
   if (entered_) {

@@ -5,6 +5,8 @@ namespace ctl {
 
 namespace {
 
+constexpr uint32_t kThetaRead = 19;  // beat of the theta line ahead of v - L
+
 int clamp_index(int value) { return value < 0 ? 0 : (value > 127 ? 127 : value); }
 
 int lna_gain(const GclConfig &cfg, int lna) { return static_cast<int>(cfg.lna_gain[lna & 3] & 0xFF); }
@@ -230,9 +232,12 @@ void GclModel::step(const GclIn &in) {
     for (int n = 0; n < kChains; ++n)
       if (active(cfg, n)) next.theta[n] = sat10(cfg.td - in.hist_dbfs[n]);
     next.relock_valid = next.relock_done = true;
+    // The theta line reads the relock for beat v - L + 19, and every beat has an even TS, so the
+    // relock is late when that beat lies past the first even TS at or after the first LTF sample.
     const uint32_t ts_valid = (in.ts_now + 1) & kTsMask;
-    const uint32_t ts_late = (ts_valid - kDataLat) & kTsMask;
-    if (ts_diff(ts_late, relock_ltf_ts_) > 0) {
+    const uint32_t ts_late = (ts_valid - kDataLat + kThetaRead) & kTsMask;
+    const uint32_t first_beat = (relock_ltf_ts_ + (relock_ltf_ts_ & 1)) & kTsMask;
+    if (ts_diff(ts_late, first_beat) > 0) {
       next.relock_late = true;
       next.relock_ts = ts_late;
     } else {

@@ -324,6 +324,7 @@ struct FsmConfig {
   uint32_t rifs_wait = 640;
   uint32_t flush = 100;
   uint32_t decode_max = 960;
+  uint32_t loss_hold = 1280;  // LOSS_HOLD, bounds the loss that ends OFDM_SIG before a report
   int obss_thresh = 0;
   int ign_drop = 80;  // q-dB, IGNORE loss level below the packet reference
   int cap_margin = 24;  // q-dB, IGNORE capture above the capture reference
@@ -452,6 +453,8 @@ class FsmModel {
   uint32_t sv_count_ = 0;
   uint32_t hold_off_ = 0;
   bool hold_off_load_ = false;
+  uint32_t since_lock_ = 0;  // cycles from the lock time, saturating
+  uint32_t early_loss_ = 0;  // a loss this many cycles after the lock cannot follow an L-SIG
   bool report_seen_ = false;
   bool end_valid_ = false;
   uint32_t end_minus1_ = 0;
