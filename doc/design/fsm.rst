@@ -59,7 +59,7 @@ with it.
    * - COARSE
      - acquisition exits (below). After ``gcl_settle_done`` (seen from the second cycle): ``evt_sat`` steps again, or ``short_full`` goes to FINE with ``cmd_fine``
    * - FINE
-     - acquisition exits. ``evt_sat`` and step < 3: COARSE. Loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` once at least ``cfg_fine_wait`` ``short_valid`` have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
+     - acquisition exits. ``evt_sat`` and step < 3: COARSE, a restart at step 0. Loop mode with ``gcl_settled`` (not in the ``cmd_fine`` cycle): lock rules. Count mode: ``cmd_fine`` in the first cycle with ``short_full`` once at least ``cfg_fine_wait`` ``short_valid`` have been counted since entry. Full mode: ``cmd_fine`` when ``short_full``
    * - CLASSIFY
      - as FINE, with the lock rules on ``gcl_settled``
    * - OFDM_SIG
@@ -81,8 +81,15 @@ with it.
 - Entering COARSE issues ``cmd_coarse`` and ``corr_restart``. With the step
   already 3 the machine counts SAT_STEP3 and goes to FINE instead, in full mode
   after a coarse step and in count mode from LISTEN or IGNORE.
-- The watchdog is loaded once, on the exit from LISTEN, IGNORE or RIFS, and
-  runs through COARSE, FINE and CLASSIFY.
+- An acquisition begins at the exit from LISTEN, IGNORE or RIFS, and again at
+  a restart, a saturation in FINE or CLASSIFY while ``gcl_step`` is 0 (the
+  cycle two cycles before the strobe of coarse step 1). Each beginning loads
+  the watchdog with ``cfg_wdog``, the lock deadline, the neighbour-seen bit and
+  the packet references, and forgets the stored end, because the saturating
+  packet need not be the one the running acquisition found. The watchdog runs
+  through COARSE, FINE and CLASSIFY. A step to coarse step 2 or 3 loads
+  nothing, and as only INIT writes step 0, an acquisition restarts at most
+  once.
 - ``short_full`` can still be low after the count-mode wait (a window
   restarted by a settle), so the wait is a lower bound.
 - The ``p20_dbm`` of the lock cycle is stored for RIFS and OBSS-PD.
@@ -142,10 +149,19 @@ OBSS-PD holds with ``cfg_color_en`` and ``cfg_obss_en`` set, ``fb_bss_color``
 and ``cmd_ltf_ts`` = ``fb_field_end`` + 1280 and goes to RX_HOLD.
 ``gcl_relock_late`` counts LATE_RELOCK one cycle later.
 
-- **Loss hold-off.** Before the first accepted report, loss is ignored while a
-  counter loaded at the lock with 6400 + L + ``cfg_decode_max`` (L = 1216)
-  counts down to 0, so the L-SIG report, due within 6400 cycles of the L-STF,
-  always arrives inside it.
+- **Loss hold-off.** Before the first accepted report, a loss in cycle *x*
+  ends the reception at once when *x* - *t0* < ``cfg_loss_hold`` + 4416 (*t0*
+  the lock time), and is ignored from then until *x* - *t0* = 6400 + L +
+  ``cfg_decode_max`` (L = 1216), so that the late L-SIG report of a short
+  PPDU still gives ``rx_start`` and its ``rx_end``. A PPDU locked more than
+  2048 cycles after its start is lost at its SIG, so the energy of one that
+  can still be received lasts to *t0* + 4351 or later. Its loss comes at
+  least ``cfg_loss_hold`` + 65 cycles after its last sample (newest leg tap
+  34 cycles after the ADC port, update 27, loss 3, plus one), and an earlier
+  loss cannot be followed by its L-SIG. Two counters loaded in the lock
+  decision, ``fsm_loss_early_q`` with ``cfg_loss_hold`` + 4416 and
+  ``fsm_holdoff_q`` with 6400 + L + ``cfg_decode_max``, count down to 0, and
+  the loss waits while the first is 0 and the second is not.
 - **End.** The end is stored as end - 1 and is reached when ``ts_now`` - (end
   - 1) >= 0, so ``rx_end`` falls in the cycle ``ts_now`` = end. An end already
   past at the report gives ``rx_end`` (END) in the cycle after ``rx_start``,
@@ -191,13 +207,17 @@ states act on ``evt_loss`` directly. The bounds:
   ``cfg_decode_max`` + 3 cycles (73154 for the largest ``DECODE_MAX``),
   counted from the later of the lock and the first cycle of a fresh loss;
 - a stale loss holds COARSE, FINE or CLASSIFY for at most ``cfg_wdog`` + 1
-  cycles (2^20 for the largest watchdog), then the watchdog goes to IGNORE and
-  the loss to INIT;
+  cycles after the latest watchdog load (2^20 for the largest watchdog), then
+  the watchdog goes to IGNORE and the loss to INIT. In the block a restart
+  writes the gain, which clears the loss level (events notes, Loss), so no
+  stale loss spans a restart;
+- a loss in OFDM_SIG before the first report and before *t0* +
+  ``cfg_loss_hold`` + 4416 reaches INIT in the next cycle;
 - in IGNORE, loss reaches INIT in the next cycle.
 
 ``make formal`` proves these bounds and the IGNORE loss level rules
-(``dv/formal/fsm_loss.sby``, k-induction of depth 6), and the bound checker
-asserts them.
+(``dv/formal/fsm_loss.sby``, k-induction of depth 6, the early loss at the
+reset ``cfg_loss_hold``), and the bound checker asserts them.
 
 IGNORE loss level
 -----------------
@@ -247,10 +267,11 @@ with lock time *a* + *D* + 1 (interface specification, RFIC gain port).
   ``gcl_settled``. ``cmd_hold`` cancels a fine write in flight.
 - Without ``ofd_detect`` the acquisition goes on to a DSSS lock or the
   watchdog.
-- Every exit towards a lock loads the timer (detect or rise in LISTEN,
-  saturation in LISTEN or IGNORE, the capture rise and the RIFS match).
-  ``fsm_deadline_reload``, ``top-ignore-capture`` and ``top-dir-rifs`` check
-  the reload.
+- Every beginning of an acquisition loads the timer (detect or rise in
+  LISTEN, saturation in LISTEN or IGNORE, the capture rise, the RIFS match and
+  the restart at coarse step 1). ``fsm_deadline_reload``,
+  ``fsm_sat_restart``, ``top-ignore-capture`` and ``top-dir-rifs`` check the
+  reload.
 
 Event queue room
 ----------------
