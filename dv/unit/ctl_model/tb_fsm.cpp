@@ -43,7 +43,7 @@ struct Bench {
     d.cfg_rifs_wait = c.rifs_wait;
     d.cfg_flush = c.flush;
     d.cfg_decode_max = c.decode_max;
-    d.cfg_loss_hold = 1280;  // reset LOSS_HOLD, not a field of the control model
+    d.cfg_loss_hold = c.loss_hold & 0xFFFF;
     d.cfg_obss_thresh = c.obss_thresh & 0xFFF;
     d.cfg_lock_deadline = c.lock_deadline & 0xFFF;
     d.cfg_ign_drop = c.ign_drop & 0xFF;
@@ -185,6 +185,9 @@ FsmConfig random_config(std::mt19937_64 &rng) {
     c.fine_wait = tb::rand_int(field_rng, 0, 31);
     c.rifs_win = tb::rand_int(field_rng, 0, 31);
   }
+  // early loss span of OFDM_SIG, LOSS_HOLD + 4416 cycles from the lock
+  static std::mt19937_64 hold_rng(0x686f6c64ull);
+  c.loss_hold = tb::chance(hold_rng, 0.5) ? tb::rand_int(hold_rng, 0, 4000) : 1280;
   return c;
 }
 
