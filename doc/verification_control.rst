@@ -88,7 +88,7 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
    * - ``ctlm_gcl_relock_wait``
      - ``hist_done`` at the last cycle of the wait and one cycle later, and a relock answered in the cycle of another command
    * - ``ctlm_fsm_random_1..4``
-     - 400,000 cycles of random events, detectors, gain control and reports that react to the commands (every format, wrong numbers, SIG failures, short packets, stray reports, neighbour blocks, ``enable`` drops, swaps, in half of them ``DEADLINE``, ``IGN_DROP``, ``CAP_MARGIN``, ``FINE_WAIT`` and ``RIFS_WIN`` drawn, event queue room low in 30% of cycles) and a reset
+     - 400,000 cycles of random events, detectors, gain control and reports that react to the commands (every format, wrong numbers, SIG failures, short packets, stray reports, neighbour blocks, ``enable`` drops, swaps, in half of them ``DEADLINE``, ``IGN_DROP``, ``CAP_MARGIN``, ``FINE_WAIT`` and ``RIFS_WIN`` drawn and in half of them ``LOSS_HOLD`` up to 4,000, event queue room low in 30% of cycles) and a reset
    * - ``ctlm_fsm_stray_2``, ``ctlm_fsm_stray_fail``
      - stray reports more often and with ok = 0, and a DSSS header with ok = 0 in RX_HOLD of a legacy reception and in OFDM_SIG of a VHT one
    * - ``ctlm_fsm_nbr_block``
