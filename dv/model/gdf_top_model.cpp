@@ -286,6 +286,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   fsm_in.short_valid = short_valid;
   fsm_in.short_full = short_.short_full;
   fsm_in.p20_dbm = short_.p20_dbm;
+  fsm_in.short_win = std::min(std::max(evt_cfg_.short_win, 4u), 32u);
   fsm_in.fb_valid = in.fb_valid;
   fsm_in.fb_rx_num = in.fb_rx_num & 15;
   fsm_in.fb_kind = in.fb_kind & 7;

@@ -9,6 +9,11 @@ namespace {
 
 constexpr uint32_t kHoldOffBase = 6400 + kDataLat;
 constexpr uint32_t kLtfAfterStf = 1280;
+// A RIFS update is clean once its run's oldest window lies after the reported end: 32 x W + 448 cycles.
+constexpr uint32_t kRifsCleanBase = 448;
+constexpr uint32_t kRifsRunExtra = 13;  // updates of a RIFS run beyond W
+constexpr uint32_t kRifsRunMax = 63;
+
 // last L-SIG sample of a receivable PPDU (6400 - 2048 - 1 after the lock) plus the loss latency
 constexpr uint32_t kLossEarly = 4416;
 
@@ -250,6 +255,12 @@ void FsmModel::step(const FsmIn &in) {
   const bool done = done_seen_;
   // a rise in IGNORE counts only CAP_MARGIN above the capture reference
   const bool cap_rise = in.evt_rise && in.p20_dbm - cap_ref_ >= in.cfg.cap_margin;
+  // RIFS run, against the level stored before a lock of this cycle
+  const int rifs_diff = in.p20_dbm - stored_p20_;
+  const bool rifs_near = (rifs_diff < 0 ? -rifs_diff : rifs_diff) <= static_cast<int>(cfg.rifs_range);
+  const uint32_t rifs_run = rifs_run_;
+  const bool rifs_clean =
+      ts_diff(in.ts_now, (end_minus1_ + 1) & kTsMask) >= static_cast<int>(32 * in.short_win + kRifsCleanBase);
 
   if (in.gcl_relock_late) count(kCntLateRelock);
   if (in.enable && !prev_enable_) flush_load_ = true;
@@ -412,14 +423,14 @@ void FsmModel::step(const FsmIn &in) {
         if (in.evt_loss) {
           go(kInit);
         } else if (timer_ == 0 && in.short_valid) {
-          const int diff = in.p20_dbm - stored_p20_;
-          if ((diff < 0 ? -diff : diff) <= static_cast<int>(cfg.rifs_range)) {
+          if (rifs_near && rifs_run >= in.short_win + kRifsRunExtra - 1 && rifs_clean) {
             count(kCntRifs);
             load_watchdog(in);
             enter_fine(kCount);
-          } else if (++rifs_samples_ >= std::max(cfg.rifs_win, 1u)) {  // 0 acts as 1
+          } else if (rifs_samples_ + 1 >= std::max(cfg.rifs_win, 1u) && !rifs_near) {  // 0 acts as 1
             go(kInit);
           }
+          if (rifs_samples_ < 31) ++rifs_samples_;
         }
         break;
 
@@ -488,6 +499,8 @@ void FsmModel::step(const FsmIn &in) {
   else if (in.short_valid && in.short_full && !in.gcl_settle_busy && in.p20_dbm > ign_ref_)
     ign_ref_ = in.p20_dbm;
   if (state != kIgnore) cap_ref_ = ign_ref_;
+
+  if (in.short_valid) rifs_run_ = rifs_near ? std::min(rifs_run_ + 1, kRifsRunMax) : 0;
 
   if (!in.evt_loss)
     loss_armed_ = true;

@@ -349,6 +349,7 @@ struct FsmIn {
   bool short_valid = false;
   bool short_full = false;
   int p20_dbm = 0;
+  uint32_t short_win = 16;  // SHORT_WIN as it acts, 4 to 32
   uint32_t gcl_step = 0;
   bool gcl_settle_busy = false;
   bool gcl_settle_done = false;
@@ -464,6 +465,7 @@ class FsmModel {
   uint32_t stored_bw_ = 0;
   int stored_p20_ = 0;
   uint32_t rifs_samples_ = 0;
+  uint32_t rifs_run_ = 0;  // consecutive updates within RANGE of the stored level, saturating at 63
   bool report_used_ = false;
   bool entered_ = false;
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
