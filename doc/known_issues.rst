@@ -16,12 +16,10 @@ Failing tests
      - reason
    * - ``top-cca-settle-arrival``
      - A -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start, because the first block after the fine settle reads -63.25 dBm (design review R4-4). Every reaction is within ``SETTLE`` + 326 cycles (at most 4.17 us against 4.22 us), 0 divergences.
-   * - ``top-probe-rifs-strong``
-     - A legacy PPDU 14 dB stronger than the one before, 2 us after it, is matched as RIFS and counted, because the match is taken on an update whose window still fills with the new PPDU (-88.75 dBm against -79.75 dBm), so ``RANGE`` bounds only the weaker side. The PPDU is still received through COARSE, 0 divergences.
-   * - ``top-probe-rifs-tail``
-     - With ``RIFS.WAIT`` 0 the match is taken 3 cycles after rx_end on the window of the PPDU that just ended, so RIFS counts a PPDU that is not there and FINE writes a gain for noise. A rule that compares only windows clean of the ended PPDU (first compare SHORT_WIN + 16 updates after the end, then on the update SHORT_WIN after the new packet's rise) passes both RIFS probes, but puts RIFS locks at least 512 cycles apart and so fails the ten pending events of ``top-evq-burst``, which rely on today's match, so it is not in this release.
    * - ``top-probe-enable-lock``
      - With ``CTRL.ENABLE`` falling in the cycle of a lock that lies on a beat (a DSSS lock at TS 8980, on a p80 and a w160 beat), p80 and w160 get START on that beat and no ``tlast``, because the abort close is put at *t0* + 1 and its beat comes after the first beat at or after the fall, the last one admitted. ``a_open_kind`` then stops the run when ``ENABLE`` is set again, and the model does the same. The fix is to admit, while ``ENABLE`` is low, a beat whose window holds a close (RTL, model, checker and the two stream proofs), and was not made for this release.
+   * - ``top-recv-loss-before-sig``
+     - A legacy PPDU whose energy stops between its lock and its L-SIG must reach LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1), 1,827 cycles at reset. PPDUs above about -45 dBm take 1,831 to 1,851 cycles (3 of 10 on the test's seed, 15 of 30 at -69 to -30 dBm on seed 274), because the loss comes up to 25 cycles after *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 222 while the leg tail of a PPDU 45 dB or more above ``LOSS_THRESH`` clears. The loss ends OFDM_SIG at once and clears PD, 0 divergences.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 

@@ -50,7 +50,7 @@ struct Bench {
     d.cfg_cap_margin = c.cap_margin & 0xFF;
     d.cfg_fine_wait = c.fine_wait & 0x1F;
     d.cfg_rifs_win = c.rifs_win & 0x1F;
-    d.short_win = 16;  // the reset SHORT_WIN, as the power unit reports it
+    d.short_win = in.short_win;
     d.evt_sat = in.evt_sat;
     d.evt_detect = in.evt_detect;
     d.evt_rise = in.evt_rise;
