@@ -100,7 +100,7 @@ Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
 - No top-level lock falls on a p20, s20 or p40 beat (OFDM locks at TS 1 mod 16 and DSSS locks at 4 mod 16 over 16 start shifts each), so the fall of ``ENABLE`` in a lock cycle on a beat is shown on p80 and w160 only.
-- A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``).
+- A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``). ``top-recv-rifs-range`` shows the same on the stronger side. A second PPDU 8 to 14 dB stronger that is detected rather than saturated locks 6.82 to 6.85 us after its start and fails its L-SIG (3 of 10 pairs), while those that saturate lock within 5.7 us.
 - Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.

@@ -58,23 +58,17 @@ void expect_count(Env &env, const std::array<uint32_t, NUM_COUNTERS> &delta, int
 // The poll reads RX_STATUS every second cycle, so a state entered in cycle c is first seen in c or c + 1.
 struct StateSpan {
   int64_t first = -1, last = -1;  // first and last samples in the state
-  int64_t before = -1;            // last sample before `first` in another state
   int next = -1;                  // state of the first sample after `last`
   int64_t next_at = -1;
 };
 
 StateSpan span_of(const Env &env, int64_t from, int state) {
   StateSpan span;
-  int64_t previous = -1;
   for (const StatusSample &sample : env.trace) {
     if (sample.cycle < from) continue;
     const int seen = (int)(sample.value & 15);
     if (span.first < 0) {
-      if (seen == state) {
-        span.first = span.last = sample.cycle;
-        span.before = previous;
-      }
-      previous = sample.cycle;
+      if (seen == state) span.first = span.last = sample.cycle;
       continue;
     }
     if (seen != state) {
@@ -136,7 +130,7 @@ std::string test_sat_restart(Env &env, Args &args) {
     const double offset_hz = env.channel.sub_center_hz(env.channel.primary) + 1.7e6;
     env.transmit(env.gen.tone(offset_hz, tone_dbm, tone_start, us(40)));
 
-    // exit from LISTEN, then CLASSIFY on the tone
+    // exit from LISTEN on the tone
     if (!wait_state(env, [](int s) { return s == ST_FINE || s == ST_COARSE; }, us(20))) {
       env.check.error("%s: tone never acquired", what);
       env.stop_waves(env.now());
@@ -181,8 +175,8 @@ std::string test_sat_restart(Env &env, Args &args) {
 // RIFS PAIR OUTSIDE RANGE, STRONGER SIDE
 // RANGE drawn from 4 to 12 dB, a legacy PPDU at -80 to -65 dBm and a second one RANGE + 3 to 8 dB
 // stronger 2 us after its end, both through the multipath channel. No RIFS match may be taken on the
-// window that fills with the second PPDU: RIFS not counted, no gain write in the RIFS hold, and RIFS
-// left for INIT, so the second PPDU is acquired from LISTEN.
+// window that fills with the second PPDU: RIFS not counted, RIFS left for INIT and no gain write
+// from the first end to that INIT, so the second PPDU is acquired from LISTEN.
 std::string test_rifs_range(Env &env, Args &args) {
   const int packets = args.packets > 0 ? args.packets : 10;
   bring_up(env);
