@@ -180,6 +180,7 @@ void TopModel::decode() {
   fsm_cfg_.rifs_wait = field(kRifs, 16, 12);
   fsm_cfg_.flush = field(kFlush, 0, 16);
   fsm_cfg_.decode_max = field(kDecode, 0, 16);
+  fsm_cfg_.loss_hold = evt_cfg_.loss_hold;
   fsm_cfg_.obss_thresh = signed_field(kObssPd, 0, 12);
   fsm_cfg_.ign_drop = static_cast<int>(field(kMargin, 8, 8));
   fsm_cfg_.cap_margin = static_cast<int>(field(kMargin, 16, 8));
@@ -285,6 +286,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   fsm_in.short_valid = short_valid;
   fsm_in.short_full = short_.short_full;
   fsm_in.p20_dbm = short_.p20_dbm;
+  fsm_in.short_win = std::min(std::max(evt_cfg_.short_win, 4u), 32u);
   fsm_in.fb_valid = in.fb_valid;
   fsm_in.fb_rx_num = in.fb_rx_num & 15;
   fsm_in.fb_kind = in.fb_kind & 7;

@@ -324,6 +324,7 @@ struct FsmConfig {
   uint32_t rifs_wait = 640;
   uint32_t flush = 100;
   uint32_t decode_max = 960;
+  uint32_t loss_hold = 1280;  // LOSS_HOLD, bounds the loss that ends OFDM_SIG before a report
   int obss_thresh = 0;
   int ign_drop = 80;  // q-dB, IGNORE loss level below the packet reference
   int cap_margin = 24;  // q-dB, IGNORE capture above the capture reference
@@ -348,6 +349,7 @@ struct FsmIn {
   bool short_valid = false;
   bool short_full = false;
   int p20_dbm = 0;
+  uint32_t short_win = 16;  // SHORT_WIN as it acts, 4 to 32
   uint32_t gcl_step = 0;
   bool gcl_settle_busy = false;
   bool gcl_settle_done = false;
@@ -452,6 +454,8 @@ class FsmModel {
   uint32_t sv_count_ = 0;
   uint32_t hold_off_ = 0;
   bool hold_off_load_ = false;
+  uint32_t since_lock_ = 0;  // cycles from the lock time, saturating
+  uint32_t early_loss_ = 0;  // a loss this many cycles after the lock cannot follow an L-SIG
   bool report_seen_ = false;
   bool end_valid_ = false;
   uint32_t end_minus1_ = 0;
@@ -461,6 +465,7 @@ class FsmModel {
   uint32_t stored_bw_ = 0;
   int stored_p20_ = 0;
   uint32_t rifs_samples_ = 0;
+  uint32_t rifs_run_ = 0;  // consecutive updates within RANGE of the stored level, saturating at 63
   bool report_used_ = false;
   bool entered_ = false;
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
