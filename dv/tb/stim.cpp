@@ -325,7 +325,8 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   return ppdu;
 }
 
-// DSSS long preamble at 1 Mbps, Barker-11 spread DBPSK, scrambled.
+// DSSS PPDU, Barker-11 spread and scrambled. The long preamble runs at 1 Mbps DBPSK throughout.
+// The short one has 56 SYNC bits, the reversed SFD and its header and PSDU at 2 Mbps DQPSK.
 Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t start) {
   Ppdu ppdu;
   ppdu.spec = spec;
@@ -333,16 +334,17 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   ppdu.start = start;
   ppdu.primary_sub = op.primary;
   const int us = CYCLES_PER_US;
+  const bool shortp = spec.dsss_short;
 
-  std::vector<int> bits(128, 1);
-  const uint16_t sfd = 0xF3A0;
+  std::vector<int> bits(shortp ? 56 : 128, shortp ? 0 : 1);
+  const uint16_t sfd = shortp ? 0x05CF : 0xF3A0;
   for (int b = 0; b < 16; b++) bits.push_back((sfd >> b) & 1);
   std::uniform_int_distribution<int> bit(0, 1);
   for (int b = 0; b < 48; b++) bits.push_back(bit(rng_));
   for (int b = 0; b < 8 * spec.data_symbols; b++) bits.push_back(bit(rng_));
 
-  // scrambler z^-7 + z^-4 + 1, long preamble seed
-  int state = 0x1B;
+  // scrambler z^-7 + z^-4 + 1, seeded for the preamble type
+  int state = shortp ? 0x6C : 0x1B;
   std::vector<int> scrambled;
   for (int b : bits) {
     int feedback = ((state >> 3) ^ (state >> 6)) & 1;
@@ -351,7 +353,17 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
     scrambled.push_back(out);
   }
 
-  const size_t total = bits.size() * (size_t)us;
+  // phase change of every 1 us symbol: DBPSK, then Gray-coded DQPSK on bit pairs
+  std::vector<double> turn;
+  const size_t slow = shortp ? 72 : bits.size();
+  for (size_t b = 0; b < slow; b++) turn.push_back(scrambled[b] ? PI : 0.0);
+  for (size_t b = slow; b + 1 < bits.size(); b += 2) {
+    const int dibit = scrambled[b] | (scrambled[b + 1] << 1);
+    static const double kDqpsk[4] = {0.0, PI / 2, 3 * PI / 2, PI};
+    turn.push_back(kDqpsk[dibit]);
+  }
+
+  const size_t total = turn.size() * (size_t)us;
   std::vector<cplx> rect(total);
   double phase = 0.0;
   int last_bit = -1;
@@ -359,7 +371,7 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
     int chip = (int)((double)n * 11e6 / SAMPLE_RATE);
     int symbol = chip / 11;
     if (symbol != last_bit) {
-      if (scrambled[symbol]) phase += PI;
+      phase += turn[symbol];
       last_bit = symbol;
     }
     rect[n] = std::polar((double)BARKER[chip % 11], phase);
@@ -383,9 +395,10 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   const double scale = 1.0 / std::sqrt(energy / (double)total);
   for (auto &x : baseband) x *= scale;
 
-  ppdu.reports.push_back({FB_SFD, start + 144LL * us, true, false});
-  ppdu.reports.push_back({FB_HDR, start + 192LL * us, true, false});
-  ppdu.preamble_end = start + 192LL * us;
+  const int64_t sfd_end = shortp ? 72 : 144, hdr_end = shortp ? 96 : 192;
+  ppdu.reports.push_back({FB_SFD, start + sfd_end * us, true, false});
+  ppdu.reports.push_back({FB_HDR, start + hdr_end * us, true, false});
+  ppdu.preamble_end = start + hdr_end * us;
   ppdu.end = start + (int64_t)total;
   place(ppdu, baseband, spec.power_dbm, spec.channel);
   return ppdu;

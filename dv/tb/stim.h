@@ -43,6 +43,7 @@ struct PpduSpec {
   int subchannel = -1;      // 20 MHz subchannel the PPDU's block starts at, -1 for the primary
   Channel channel;
   int dsss_rate_mbps = 1;
+  bool dsss_short = false;  // short preamble, header and PSDU at 2 Mbps DQPSK
   std::vector<double> sub_dbm;  // power of each 20 MHz part in dBm, overrides power_dbm when set
   // adds splatter at the limit of the transmit spectrum mask of the PPDU's width around the OFDM,
   // which keeps power_dbm
