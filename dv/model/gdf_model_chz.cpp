@@ -240,7 +240,10 @@ void ChzModel::cursor_step(uint32_t T, uint64_t cycle) {
     w.relock |= cur.relock;
     ss.window_fall |= cur.fall;
     if (T % kSpacing[s] != 0) continue;
-    bool admit = cur.en || ss.window_fall;
+    // with ENABLE low a beat whose window holds a close is still admitted, so its tlast is delivered
+    const bool holds_close =
+        std::any_of(w.events.begin(), w.events.end(), [](const StreamEvent &event) { return !event.lock; });
+    bool admit = cur.en || ss.window_fall || holds_close;
     if (admit) {
       Beat b;
       b.tuser = T | (static_cast<uint64_t>(cur.rx_num) << kTuserRxNum);
