@@ -116,6 +116,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   uint64_t p1s = 0, p2s = 0, p16s = 0, x2s = 0;
   uint32_t vs = 0, es = 0;
   bool evaluable_all = true;
+  bool all_new = true;  // a new term entered the window of every active chain
 
   int64_t energy = 0;
   for (int k = 0; k < 16; ++k) {
@@ -168,6 +169,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
 
     if (!(c < num_chains_ && ((in.chain_mask >> c) & 1))) continue;
     ++active;
+    if (!valid) all_new = false;
 
     // window sums over valid terms, and the terms whose lag sample is at or after the first clean one
     for (uint32_t j = 0; j < win && j <= n; ++j) {
@@ -201,8 +203,10 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   }
 
   // plateau test
+  // A sample without a new term on every active chain holds the run, so a window held
+  // unchanged through a blank counts once at most.
   const uint32_t need = win * static_cast<uint32_t>(active);
-  const bool plateau_eval = active > 0 && 2 * es >= need && 4 * vs >= need;
+  const bool plateau_eval = active > 0 && all_new && 2 * es >= need && 4 * vs >= need;
   bool plateau = false;
   double plateau_margin = 0, peak_margin = 0;
   const uint32_t thresh = active == 1 ? in.ofd_thresh_one : in.ofd_thresh;
