@@ -82,7 +82,7 @@ class AdcModel {
   void reset();
   // One clock edge with the inputs of the current cycle.
   void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze,
-            bool dc_restore = false, bool settling = false, bool settle_end = false);
+            bool dc_restore = false, bool settling = false, bool settle_end = false, bool quiet_en = false);
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
 
@@ -98,6 +98,10 @@ class AdcModel {
   unsigned acq_log2_ = 8;  // log2 of the length of the running acquisition
   std::array<int64_t, 2> acq_sum_{};
   bool acq_load_ = false;
+  unsigned quiet_run_ = 0;  // quiet samples in a row, modulo 64
+  std::array<int64_t, 2> quiet_sum_{};
+  bool quiet_load_ = false;
+  std::array<int64_t, 2> quiet_mean_{};  // 16 fraction bits
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;

@@ -16,18 +16,42 @@ void AdcModel::reset() {
   acq_log2_ = 8;
   acq_sum_[0] = acq_sum_[1] = 0;
   acq_load_ = false;
+  quiet_run_ = 0;
+  quiet_sum_ = {0, 0};
+  quiet_load_ = false;
+  quiet_mean_ = {0, 0};
   hist_.fill(0);
   hist_pos_ = 0;
   count_ = 0;
 }
 
 void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q,
-                    bool dc_freeze, bool dc_restore, bool settling, bool settle_end) {
+                    bool dc_freeze, bool dc_restore, bool settling, bool settle_end, bool quiet_en) {
   // ACQUISITION AFTER A SETTLE, the mean of 2^n samples (n of the acquisition's start, 8 to 10)
   // loaded in the cycle after the last
   const bool load = acq_load_;
   const int64_t scale = int64_t{1} << (16 - acq_log2_);
   const std::array<int64_t, 2> mean = {acq_sum_[0] * scale, acq_sum_[1] * scale};
+  const bool acquiring = acq_count_ != 0;
+  const bool settle_clear = cfg.dc_en && cfg.dc_acq && settling;
+
+  // QUIET RUN under a held gain, the mean of 64 samples within 16 LSB of the estimate loaded
+  // in the cycle after the last
+  const bool quiet_load = quiet_load_;
+  bool quiet = cfg.dc_en && cfg.dc_acq && quiet_en && !dc_freeze && !settling && !settle_end && !acquiring &&
+               s1_valid_ && !s1_clip_;
+  for (int rail = 0; rail < 2 && quiet; ++rail) {
+    const int64_t u = s1_x_[rail] - ((acc_[rail] + (1 << 15)) >> 16);
+    quiet = u >= -16 && u <= 16;
+  }
+  quiet_load_ = quiet && quiet_run_ == 63;
+  if (quiet) {
+    for (int rail = 0; rail < 2; ++rail) quiet_sum_[rail] = (quiet_run_ == 0 ? 0 : quiet_sum_[rail]) + s1_x_[rail];
+    if (quiet_load_) quiet_mean_ = {quiet_sum_[0] << 10, quiet_sum_[1] << 10};
+    quiet_run_ = (quiet_run_ + 1) & 63;
+  } else {
+    quiet_run_ = 0;
+  }
   if (!cfg.dc_en || !cfg.dc_acq) {
     acq_count_ = 0;
     acq_load_ = false;
@@ -53,8 +77,12 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   snap_count_ = (snap_count_ + 1) & 511;
   std::array<int64_t, 2> saved = snap_old_;
   for (int rail = 0; rail < 2; ++rail) {
-    if (load) {
+    if (settle_clear) {
+      snap_new_[rail] = snap_old_[rail] = 0;
+    } else if (load) {
       snap_new_[rail] = snap_old_[rail] = mean[rail];
+    } else if (quiet_load) {
+      snap_new_[rail] = snap_old_[rail] = quiet_mean_[rail];
     } else if (dc_restore) {
       snap_new_[rail] = snap_old_[rail];
     } else if (snap_take) {
@@ -71,10 +99,13 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
     int dc = cfg.dc_en ? static_cast<int>((a + (1 << 15)) >> 16) : 0;
     int y = s1_valid_ ? sat(static_cast<int64_t>(s1_x_[rail]) - dc, 12) : 0;
     (rail ? next.cond_q : next.cond_i) = y;
-    if (!cfg.dc_en)
+    // a gain write discards the estimate of the old gain until the acquisition after its settle
+    if (!cfg.dc_en || settle_clear)
       acc_[rail] = 0;
     else if (load)
       acc_[rail] = mean[rail];
+    else if (quiet_load)
+      acc_[rail] = quiet_mean_[rail];
     else if (dc_restore)
       acc_[rail] = saved[rail];
     else if (s1_valid_ && !s1_clip_ && !dc_freeze)  // held on freeze, invalid, clip

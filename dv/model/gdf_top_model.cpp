@@ -561,7 +561,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
     const bool valid = n < num_chains_ && ((in.adc_valid >> n) & 1);
     adc_[n].step(adc_cfg_, clear, valid, sign_extend(in.adc_i[n], 12), sign_extend(in.adc_q[n], 12),
                  gcl_out.dc_freeze[n] || fsm_out.dc_hold, fsm_out.dc_restore, gcl_out.dc_freeze[n],
-                 gcl_out.settle_end[n]);
+                 gcl_out.settle_end[n], fsm_reg.cmd_hold && enable_before);
   }
   gcl_.step(gcl_in);
   fsm_.step(fsm_in);
