@@ -1593,7 +1593,7 @@ void enable_lock_case(Env &env, bool dsss, int shift, int64_t t0, int offset, En
     if (locked && start_beat == close_beat && seen.seen[s] != "lost whole")
       env.check.error("%s: %s %s, lock and close both in the beat at TS %lld", what, stream.name.c_str(),
                       seen.seen[s].c_str(), (long long)start_beat);
-    if (locked && start_beat != close_beat && !seen.corner[s]) {
+    if (locked && start_beat != close_beat) {
       const StreamReception *rx = marks[s] < stream.receptions.size() ? &stream.receptions[marks[s]] : nullptr;
       if (!rx || rx->num != number || rx->start_ts - env.ts0() != start_beat || !rx->closed ||
           rx->last_ts - env.ts0() != close_beat || !rx->abort)
@@ -1601,11 +1601,12 @@ void enable_lock_case(Env &env, bool dsss, int shift, int64_t t0, int offset, En
                         seen.seen[s].c_str(), (long long)start_beat, (long long)close_beat);
     }
 
+    // after the first beat at or after the fall, only a beat whose window holds the close
     bool delivered = false;
     for (const Beat &beat : stream.history) {
       const int64_t ts = env.abs_of_ts(beat.ts) - env.ts0();
       if (ts == last_admitted) delivered = true;
-      if (ts > last_admitted)
+      if (ts > last_admitted && !(seen.corner[s] && ts == close_beat && beat.last))
         env.check.error("%s: %s beat TS %lld delivered after the fall at TS %lld", what, stream.name.c_str(), (long long)ts,
                         (long long)d);
     }
