@@ -69,6 +69,7 @@ class TopModel {
   const PwrShort &short_power() const { return short_; }
   const PwrLong &long_power() const { return long_; }
   const ctl::FsmModel &fsm() const { return fsm_; }
+  const ctl::OfdModel &ofd() const { return ofd_; }
   // DC-offset accumulator of a chain, 16 fraction bits
   int64_t dc_accumulator(int chain, int rail) const { return adc_[chain].accumulator(rail); }
 

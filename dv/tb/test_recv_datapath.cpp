@@ -72,7 +72,19 @@ std::string test_dsss_typed(Env &env, Args &args) {
       spec.channel.spread_ns = 30;
       spec.channel.cfo_hz = env.gen.uniform(-50e3, 50e3);
       auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + env.gen.pick(0, 319)));
-      PacketResult result = receive(env, ppdu, us(10));
+      // --trace=1 prints the model's OFDM plateau test on every sample of the first 2,000 cycles
+      uint64_t samples = 0;
+      auto trace = [&] {
+        if (!args.number("trace", 0) || !env.scoreboard || env.now() < ppdu->start || env.now() > ppdu->start + 2000) return;
+        const gdf::ctl::OfdModel &ofd = env.scoreboard->model().ofd();
+        if (ofd.samples() == samples) return;
+        samples = ofd.samples();
+        const auto &t = ofd.trace;
+        note("p %+lld: n %llu eval %d plateau %d run %u margin %.3f terms %u template %d peak %d age %u",
+             (long long)(env.now() - ppdu->start), (unsigned long long)t.n, t.plateau_eval, t.plateau, t.run,
+             t.plateau_margin, t.valid_terms, t.template_eval, t.peak, t.age);
+      };
+      PacketResult result = receive(env, ppdu, us(10), trace);
       const EnableReception *ofdm = lock_in(env, ppdu->start - us(1), ppdu->end, false);
       const bool normal = result.rx_start && result.reason == 0;
       const bool ok = result.rx && !ofdm && normal && result.lock_us <= DSSS_LIMIT_US;
