@@ -85,6 +85,7 @@ class AdcModel {
             bool dc_restore = false, bool settling = false, bool settle_end = false, bool quiet_en = false);
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
+  uint64_t quiet_loads() const { return quiet_loads_; }
 
  private:
   AdcOut out_;
@@ -102,6 +103,7 @@ class AdcModel {
   std::array<int64_t, 2> quiet_sum_{};
   bool quiet_load_ = false;
   std::array<int64_t, 2> quiet_mean_{};  // 16 fraction bits
+  uint64_t quiet_loads_ = 0;
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;

@@ -20,6 +20,7 @@ void AdcModel::reset() {
   quiet_sum_ = {0, 0};
   quiet_load_ = false;
   quiet_mean_ = {0, 0};
+  quiet_loads_ = 0;
   hist_.fill(0);
   hist_pos_ = 0;
   count_ = 0;
@@ -35,14 +36,15 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   const bool acquiring = acq_count_ != 0;
   const bool settle_clear = cfg.dc_en && cfg.dc_acq && settling;
 
-  // QUIET RUN under a held gain, the mean of 64 samples within 16 LSB of the estimate loaded
+  // QUIET RUN under a held gain, the mean of 64 samples within 32 LSB of the estimate loaded
   // in the cycle after the last
   const bool quiet_load = quiet_load_;
+  quiet_loads_ += quiet_load && cfg.dc_en && !settle_clear ? 1 : 0;
   bool quiet = cfg.dc_en && cfg.dc_acq && quiet_en && !dc_freeze && !settling && !settle_end && !acquiring &&
                s1_valid_ && !s1_clip_;
   for (int rail = 0; rail < 2 && quiet; ++rail) {
     const int64_t u = s1_x_[rail] - ((acc_[rail] + (1 << 15)) >> 16);
-    quiet = u >= -16 && u <= 16;
+    quiet = u >= -32 && u <= 32;
   }
   quiet_load_ = quiet && quiet_run_ == 63;
   if (quiet) {
