@@ -14,6 +14,7 @@ struct Stim {
   int i = 0, q = 0;
   bool freeze = false, clear = false, restore = false;
   bool settling = false, settle_end = false;
+  bool quiet_en = false;
   gdf::AdcConfig cfg;
 };
 
@@ -28,6 +29,7 @@ int main(int argc, char **argv) {
   std::printf("seed %" PRIu64 "\n", seed);
   std::mt19937_64 rng(seed);
   std::mt19937_64 length_rng(seed ^ 0x5A5Aull);
+  std::mt19937_64 quiet_rng(seed ^ 0x7175ull);
   std::normal_distribution<double> noise(0.0, 1.0);
   std::uniform_real_distribution<double> uni(0.0, 1.0);
 
@@ -45,6 +47,7 @@ int main(int argc, char **argv) {
   dut.adc_valid = 1;
   dut.adc_i = dut.adc_q = 0;
   dut.dc_freeze = 0;
+  dut.quiet_en = 0;
   dut.eval();
   for (int k = 0; k < 4; ++k) {
     dut.clk = 1;
@@ -64,6 +67,7 @@ int main(int argc, char **argv) {
   int dc_i = 300, dc_q = -150;
   double amp = 40.0;
   int phase_len = 0, phase = 0;
+  bool quiet_phase = false;
   double invalid_rate = 0.0, clip_rate = 0.0, freeze_rate = 0.0;
   // settling figure: residual DC after 8 time constants with a fixed offset
   double settle_sum_i = 0, settle_sum_q = 0;
@@ -104,6 +108,11 @@ int main(int argc, char **argv) {
         settle_from = 8 * 256 + 200;
         settle_to = 8000;
       }
+      // quiet phases under a held gain: a small input keeps within 16 LSB of the estimate, so
+      // quiet runs load. Their own generator leaves the other draws as they were.
+      quiet_phase = phase != -1 && quiet_rng() % 3 == 0;
+      if (quiet_phase) amp = 0.5 + static_cast<double>(quiet_rng() % 40) / 10.0;
+      s.quiet_en = quiet_phase;
     } else {
       s.clear = (rng() % 5000) == 0;
     }
@@ -122,6 +131,7 @@ int main(int argc, char **argv) {
       if (phase != -1 && (cyc % 1500 == 0 || (rng() % 3000) == 0)) settle_left = 1 + static_cast<int>(rng() % 100);
     }
     --phase_len;
+    if (quiet_phase && quiet_rng() % 4000 == 0) s.quiet_en = !s.quiet_en;
     if (freeze_rate > 0 && uni(rng) < freeze_rate) s.freeze = !s.freeze;
     if (freeze_rate == 0) s.freeze = (phase == 0) && ((cyc / 3000) % 4 == 3);
     // a restore at every rising freeze, as the state machine gives one
@@ -154,6 +164,7 @@ int main(int argc, char **argv) {
     dut.dc_restore = s.restore;
     dut.settling = s.settling;
     dut.settle_end = s.settle_end;
+    dut.quiet_en = s.quiet_en;
     dut.enable = (rng() % 8) != 0;
     dut.eval();
 
@@ -178,7 +189,7 @@ int main(int argc, char **argv) {
       ++settle_n;
     }
 
-    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore, s.settling, s.settle_end);
+    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore, s.settling, s.settle_end, s.quiet_en);
     dut.clk = 1;
     dut.eval();
     dut.clk = 0;
@@ -195,7 +206,8 @@ int main(int argc, char **argv) {
               resid_i, resid_q);
   std::printf("DC estimate restores %" PRId64 " (target at least 10)\n", restores);
   std::printf("DC loads after a settle %" PRId64 " (target at least 20)\n", loads);
-  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
+  std::printf("DC loads on a quiet run %" PRIu64 " (target at least 20)\n", model.quiet_loads());
+  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.quiet_loads() >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)
