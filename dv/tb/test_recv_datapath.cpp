@@ -296,7 +296,8 @@ std::string test_enable_close(Env &env, Args &args) {
 // Noise at -101 dBm per 20 MHz. The L-SIG reports an end 20,000 cycles after the energy stops,
 // and the energy stops 2,000 to 7,000 cycles after the L-SIG has left the streams, so the
 // reception ends on loss. With e the last sample of energy the machine must be back in LISTEN
-// by e + LOSS_HOLD + 16 x SHORT_WIN + 227 + max(SETTLE, 1).
+// by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1) (interface specification, RFIC gain port).
+// The state is polled every two cycles, so a LISTEN first seen after the bound fails.
 std::string test_dc_cut_short(Env &env, Args &args) {
   // The RFIC adds no DC offset here. At the gain of a strong PPDU this noise is far below one LSB,
   // so an offset near half an LSB would leave a quantization floor near -87 dBm, above the loss level.
@@ -308,7 +309,7 @@ std::string test_dc_cut_short(Env &env, Args &args) {
   else
     bring_up(env);
   const int packets = args.packets > 0 ? args.packets : 6;
-  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") + 227 +
+  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") + 260 +
                                 std::max(reset_field("RFIC", "SETTLE"), 1);
   note("noise %.2f dBm in 20 MHz, LISTEN bound e + %lld", noise_dbm_20mhz(env), (long long)bound_after_e);
   Stats after_e;
@@ -340,14 +341,13 @@ std::string test_dc_cut_short(Env &env, Args &args) {
     env.run(64);
     env.reconcile();
 
-    int64_t before = -1, entered = -1;
+    int64_t entered = -1;
     for (const StatusSample &sample : env.trace) {
       if (sample.cycle <= e) continue;
       if ((int)(sample.value & 15) == ST_LISTEN) {
         entered = sample.cycle;
         break;
       }
-      before = sample.cycle;
     }
     int reason = -1;
     bool started = false;
@@ -361,7 +361,7 @@ std::string test_dc_cut_short(Env &env, Args &args) {
                   (long long)bound_after_e, reason);
     note("%s", line);
     if (entered >= 0) after_e.add((double)(entered - e));
-    if (entered < 0 || entered - 1 > bound || before >= bound) {
+    if (entered < 0 || entered > bound) {
       late++;
       env.check.error("%s: LISTEN after the bound", line);
     }
