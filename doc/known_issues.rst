@@ -20,8 +20,8 @@ Failing tests
      - A legacy PPDU 14 dB stronger than the one before, 2 us after it, is matched as RIFS and counted, because the match is taken on an update whose window still fills with the new PPDU (-88.75 dBm against -79.75 dBm), so ``RANGE`` bounds only the weaker side. The PPDU is still received through COARSE, 0 divergences.
    * - ``top-probe-rifs-tail``
      - With ``RIFS.WAIT`` 0 the match is taken 3 cycles after rx_end on the window of the PPDU that just ended, so RIFS counts a PPDU that is not there and FINE writes a gain for noise. A rule that compares only windows clean of the ended PPDU (first compare SHORT_WIN + 16 updates after the end, then on the update SHORT_WIN after the new packet's rise) passes both RIFS probes, but puts RIFS locks at least 512 cycles apart and so fails the ten pending events of ``top-evq-burst``, which rely on today's match, so it is not in this release.
-   * - ``top-probe-enable-lock``
-     - With ``CTRL.ENABLE`` falling in the cycle of a lock that lies on a beat (a DSSS lock at TS 8980, on a p80 and a w160 beat), p80 and w160 get START on that beat and no ``tlast``, because the abort close is put at *t0* + 1 and its beat comes after the first beat at or after the fall, the last one admitted. ``a_open_kind`` then stops the run when ``ENABLE`` is set again, and the model does the same. The fix is to admit, while ``ENABLE`` is low, a beat whose window holds a close (RTL, model, checker and the two stream proofs), and was not made for this release.
+   * - ``top-recv-dc-cut-short``
+     - After a PPDU cut short with the DC loop on, 4 of 6 PPDUs reach LISTEN after *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1) (1,860 cycles at reset), at *e* + 1,852 to 1,909, with ``rx_end`` LOSS and 0 divergences. The same PPDUs with ``DC_EN`` = 0 take *e* + 1,841 to 1,861 on the release RTL, so most of the excess lies in the loss path and not in the DC loop.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -113,6 +113,8 @@ Verification
 ~~~~~~~~~~~~
 
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
+- The DSSS typing fault of the OFDM plateau (a window held through a settle blank counted as a plateau) is shown only by ``ofd_blank_plateau``. On the release RTL ``top-recv-dsss-typed`` and ``top-dsss`` at -57.6 to -55.6 dBm typed none of 82 DSSS PPDUs as OFDM, because the held window of our DSSS stimulus read 0.03 to 0.62 of the plateau threshold (model trace, 25 PPDUs), so the top-level test passes before and after the rule.
+- OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), so the fall of ``ENABLE`` in a lock cycle on a beat is driven with a DSSS lock.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.

@@ -219,7 +219,7 @@ swap counters.
    "``top-probe-swap-wait``, ``-commit-swap``", "a primary change committed in RX_HOLD of a RIFS pair and in OFDM_SIG, a second COMMIT around the swap cycle", "the swap after the last ``tlast`` entry, one or two swaps as the map gives"
    "``top-probe-dsss-fail``, ``-dsss-off``", "DSSS with SFD or header not found, DSSS in 5 GHz and with DSSS_EN clear", "no rx_start, abort ``tlast``, IGNORE, STALE and DSSS_5G counts"
    "``top-probe-lock-window``, ``-loss-bound``", "0 dBm bursts inside a lock window with CHAIN_GAIN read back; loss at SHORT_WIN 4 and 32 with LOSS_HOLD 0 to 65535", "no analog change in the window, THETA only at the relock; INIT within LOSS_HOLD + 16 x SHORT_WIN + 223 of the loss"
-   "``top-probe-enable-lock``", "``ENABLE`` falling in *t0* - 1, *t0* and *t0* + 1 of a legacy lock and of a DSSS lock on a p80 and a w160 beat, then a legacy PPDU", "no lock with ``ENABLE`` low, START and an abort ``tlast`` or the reception lost whole, nothing after the first beat at or after the fall (known failure at *t0* on p80 and w160)"
+   "``top-probe-enable-lock``", "``ENABLE`` falling in *t0* - 1, *t0* and *t0* + 1 of a legacy lock and of a DSSS lock on a p80 and a w160 beat, then a legacy PPDU", "no lock with ``ENABLE`` low, START and an abort ``tlast`` or the reception lost whole, nothing after the first beat at or after the fall but the beat whose window holds the close"
    "``top-probe-gf40-24``, ``-strong-counts``, ``-ed-rule``", "a 24 us HT-GF NDP, +5 and +25 dBm bursts, a level wandering across ED_THRESH with HYST 0 and 255", "the late-close ``tlast`` rule, coarse steps 1 to 3, the ED rule on every full block"
 
 Results

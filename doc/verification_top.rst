@@ -321,6 +321,10 @@ with the same figures. The runs on deliberate test bugs were not repeated.
    "``top-dir-neighbour-mask-40``, ``-80``, ``-160``", "the primary reads 32 to 39 dB under a neighbour that is not adjacent"
    "``top-cca-release``", "median 3.18 us"
    "``make top-detect-full``", "seed 2000"
+   "``top-recv-dsss-typed``", "pass on the release RTL (commit 23efd4d) and on commit 624c59b, 12 of 12 received, DSSS locks at 7.97 to 10.19 us, 0 divergences. It does not reach the held-window fault (see the known issues)"
+   "``top-recv-enable-close``", "release RTL: p80 and w160 carry START at TS 11556 and no ``tlast``. Commit 624c59b: an abort ``tlast`` at TS 11560 on p80 and 11558 on w160, the other streams lose the reception whole, 0 divergences"
+   "``top-recv-dc-cut-short``", "release RTL: LISTEN at *e* + 4,338 to 5,877. Commit 624c59b: *e* + 1,852 to 1,909 against 1,860 (known failure), ``rx_end`` LOSS, 0 divergences"
+   "``top-recv-step2-rms``", "release RTL: 2 of 48 outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2), 7 late steps 2. Commit 624c59b: max 0.94 dB, the same 7 late steps 2, 0 divergences"
 
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with

@@ -11,10 +11,10 @@ ASAP7 at 320 MHz, one complex sample per chain per cycle, with APB4 on the
 same clock.
 
 This is release 1.0, and the `VERSION` register reads 0x00010000. Its
-known issues are listed in `doc/known_issues.rst`, among them a missing
-`tlast` on p80 and w160 when `ENABLE` falls in the cycle of a lock that lies on
-their beat, a RIFS match taken on a window still filling with the new packet,
-and ED changes inside the hysteresis in 2 of 68 CCA holds.
+known issues are listed in `doc/known_issues.rst`, among them a RIFS match
+taken on a window still filling with the new packet, ED changes inside the
+hysteresis in 2 of 68 CCA holds, and LISTEN up to 49 cycles past its bound
+after a PPDU cut short.
 
 ```
  ADC x4 --> gdf_adc x4 --> gdf_chz data tree (A 320>160, B >80, C >40, D >20 x2)
