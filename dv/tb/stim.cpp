@@ -377,16 +377,34 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
     rect[n] = std::polar((double)BARKER[chip % 11], phase);
   }
 
-  // spectral shaping, 11 MHz main lobe cut at about 9 MHz
+  // spectral shaping, 11 MHz main lobe cut at about 9 MHz, or raised-cosine chips
   static const std::vector<double> shape = lowpass(160, 9e6 / SAMPLE_RATE, 6.0, 1.0);
   const int half = (int)shape.size() / 2;
   const double fc = op.sub_center_hz(op.primary);
+  const double rolloff = spec.dsss_rolloff;
+  auto raised_cosine = [rolloff](double t) {
+    const double sinc = std::fabs(t) < 1e-9 ? 1.0 : std::sin(PI * t) / (PI * t);
+    const double edge = 2.0 * rolloff * t;
+    if (std::fabs(std::fabs(edge) - 1.0) < 1e-9) return PI / 4.0 * sinc;
+    return sinc * std::cos(PI * rolloff * t) / (1.0 - edge * edge);
+  };
   std::vector<cplx> baseband(total);
   for (size_t n = 0; n < total; n++) {
     cplx acc = 0;
-    for (int k = -half; k <= half; k++) {
-      long m = (long)n - k;
-      if (m >= 0 && m < (long)total) acc += rect[m] * shape[k + half];
+    if (rolloff > 0.0) {
+      // chips within 8 chip periods each side, each at its own instant
+      const double at = (double)n * 11e6 / SAMPLE_RATE;
+      const long chips = (long)(turn.size() * 11);
+      for (long k = (long)at - 8; k <= (long)at + 8; k++) {
+        if (k < 0 || k >= chips) continue;
+        const long m = std::min((long)total - 1, (long)std::ceil((double)k * SAMPLE_RATE / 11e6));
+        acc += rect[m] * raised_cosine(at - (double)k);
+      }
+    } else {
+      for (int k = -half; k <= half; k++) {
+        long m = (long)n - k;
+        if (m >= 0 && m < (long)total) acc += rect[m] * shape[k + half];
+      }
     }
     baseband[n] = acc * std::polar(1.0, 2.0 * PI * fc * (double)n / SAMPLE_RATE);
   }

@@ -44,6 +44,7 @@ struct PpduSpec {
   Channel channel;
   int dsss_rate_mbps = 1;
   bool dsss_short = false;  // short preamble, header and PSDU at 2 Mbps DQPSK
+  double dsss_rolloff = 0.0;  // raised-cosine chips of this roll-off, 0 for rectangular chips low-passed at 9 MHz
   std::vector<double> sub_dbm;  // power of each 20 MHz part in dBm, overrides power_dbm when set
   // adds splatter at the limit of the transmit spectrum mask of the PPDU's width around the OFDM,
   // which keeps power_dbm

@@ -42,14 +42,15 @@ std::string side_run(Args &args, int64_t watchdog, const std::function<void(Env 
 
 // DSSS NEAR -56 dBm ON TWO TO FOUR CHAINS
 // At about 38 dB SNR the INIT gain clips the SYNC only on its peaks. Every PPDU must lock DSSS
-// within 23 us of its SYNC start and be received, and no OFDM lock may take it. The channel is that
-// of top-dsss. The groups cover four, three and two chains, the last at 40 MHz, with long and short
-// preambles in turn.
+// within 23 us of its SYNC start and be received, and no OFDM lock may take it. The chips are
+// raised-cosine (roll-off 0.5, --rolloff=0 for the low-passed rectangular chips of top-dsss) in the
+// channel of top-dsss. The groups cover four, three and two chains, the last at 40 MHz, with long and
+// short preambles in turn.
 std::string test_dsss_typed(Env &env, Args &args) {
   struct Group {
     int chains, bw, primary;
   } groups[] = {{4, 0, 0}, {3, 0, 0}, {2, 1, 1}};
-  const int per_group = args.packets > 0 ? args.packets : 4;
+  const int per_group = args.packets > 0 ? args.packets : 8;
   int received = 0, total = 0, typed_ofdm = 0;
   for (const Group &group : groups) {
     const int mask = (1 << group.chains) - 1;
@@ -71,6 +72,7 @@ std::string test_dsss_typed(Env &env, Args &args) {
       spec.channel.taps = 3;
       spec.channel.spread_ns = 30;
       spec.channel.cfo_hz = env.gen.uniform(-50e3, 50e3);
+      spec.dsss_rolloff = args.number("rolloff", 0.5);
       auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + env.gen.pick(0, 319)));
       // --trace=1 prints the model's OFDM plateau test on every sample of the first 2,000 cycles
       uint64_t samples = 0;
