@@ -113,7 +113,7 @@ Verification
 ~~~~~~~~~~~~
 
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
-- The DSSS typing fault of the OFDM plateau (a window held through a settle blank counted as a plateau) is shown only by ``ofd_blank_plateau``. On the release RTL ``top-recv-dsss-typed`` and ``top-dsss`` at -57.6 to -55.6 dBm typed none of 82 DSSS PPDUs as OFDM, because the held window of our DSSS stimulus read 0.03 to 0.62 of the plateau threshold (model trace, 25 PPDUs), so the top-level test passes before and after the rule.
+- DSSS PPDUs near -56 dBm were typed as OFDM on the release RTL only with raised-cosine chips (4 of 24 in ``top-recv-dsss-typed``). With the low-passed rectangular chips of ``top-dsss`` none of 82 were, because the window held through the fine write's blank read at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so ``top-dsss`` and ``top-detect`` do not reach the fault.
 - OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), so the fall of ``ENABLE`` in a lock cycle on a beat is driven with a DSSS lock.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
