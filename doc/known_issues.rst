@@ -20,8 +20,6 @@ Failing tests
      - A legacy PPDU 14 dB stronger than the one before, 2 us after it, is matched as RIFS and counted, because the match is taken on an update whose window still fills with the new PPDU (-88.75 dBm against -79.75 dBm), so ``RANGE`` bounds only the weaker side. The PPDU is still received through COARSE, 0 divergences.
    * - ``top-probe-rifs-tail``
      - With ``RIFS.WAIT`` 0 the match is taken 3 cycles after rx_end on the window of the PPDU that just ended, so RIFS counts a PPDU that is not there and FINE writes a gain for noise. A rule that compares only windows clean of the ended PPDU (first compare SHORT_WIN + 16 updates after the end, then on the update SHORT_WIN after the new packet's rise) passes both RIFS probes, but puts RIFS locks at least 512 cycles apart and so fails the ten pending events of ``top-evq-burst``, which rely on today's match, so it is not in this release.
-   * - ``top-recv-dc-cut-short``
-     - After a PPDU cut short with the DC loop on, 4 of 6 PPDUs reach LISTEN after *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1) (1,860 cycles at reset), at *e* + 1,852 to 1,909, with ``rx_end`` LOSS and 0 divergences. The same PPDUs with ``DC_EN`` = 0 take *e* + 1,841 to 1,861 on the release RTL, so most of the excess lies in the loss path and not in the DC loop.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 

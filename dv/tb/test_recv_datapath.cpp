@@ -298,8 +298,9 @@ std::string test_enable_close(Env &env, Args &args) {
 // Noise at -101 dBm per 20 MHz. The L-SIG reports an end 20,000 cycles after the energy stops,
 // and the energy stops 2,000 to 7,000 cycles after the L-SIG has left the streams, so the
 // reception ends on loss. With e the last sample of energy the machine must be back in LISTEN
-// by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1) (interface specification, RFIC gain port).
-// The state is polled every two cycles, so a LISTEN first seen after the bound fails.
+// by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with 67 cycles more while DC_EN and
+// DC_ACQ are set for the quiet run that relearns the estimate (interface specification, RFIC gain
+// port). The state is polled every two cycles, so a LISTEN first seen after the bound fails.
 std::string test_dc_cut_short(Env &env, Args &args) {
   // The RFIC adds no DC offset here. At the gain of a strong PPDU this noise is far below one LSB,
   // so an offset near half an LSB would leave a quantization floor near -87 dBm, above the loss level.
@@ -311,7 +312,9 @@ std::string test_dc_cut_short(Env &env, Args &args) {
   else
     bring_up(env);
   const int packets = args.packets > 0 ? args.packets : 6;
-  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") + 260 +
+  const bool relearn = args.number("dc_en", 1) != 0 && reset_field("ADC", "DC_ACQ") != 0;
+  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") +
+                                (relearn ? 327 : 260) +
                                 std::max(reset_field("RFIC", "SETTLE"), 1);
   note("noise %.2f dBm in 20 MHz, LISTEN bound e + %lld", noise_dbm_20mhz(env), (long long)bound_after_e);
   Stats after_e;

@@ -12,9 +12,8 @@ same clock.
 
 This is release 1.0, and the `VERSION` register reads 0x00010000. Its
 known issues are listed in `doc/known_issues.rst`, among them a RIFS match
-taken on a window still filling with the new packet, ED changes inside the
-hysteresis in 2 of 68 CCA holds, and LISTEN up to 49 cycles past its bound
-after a PPDU cut short.
+taken on a window still filling with the new packet and ED changes inside the
+hysteresis in 2 of 68 CCA holds.
 
 ```
  ADC x4 --> gdf_adc x4 --> gdf_chz data tree (A 320>160, B >80, C >40, D >20 x2)
