@@ -18,10 +18,6 @@ Failing tests
      - reason
    * - ``top-cca-settle-arrival``
      - A -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start, because the first block after the fine settle reads -63.25 dBm (design review R4-4). Every reaction is within ``SETTLE`` + 326 cycles (at most 4.17 us against 4.22 us), 0 divergences.
-   * - ``top-probe-enable-lock``
-     - With ``CTRL.ENABLE`` falling in the cycle of a lock that lies on a beat (a DSSS lock at TS 8980, on a p80 and a w160 beat), p80 and w160 get START on that beat and no ``tlast``, because the abort close is put at *t0* + 1 and its beat comes after the first beat at or after the fall, the last one admitted. ``a_open_kind`` then stops the run when ``ENABLE`` is set again, and the model does the same. The fix is to admit, while ``ENABLE`` is low, a beat whose window holds a close (RTL, model, checker and the two stream proofs), and was not made for this release.
-   * - ``top-recv-loss-before-sig``
-     - A legacy PPDU whose energy stops between its lock and its L-SIG must reach LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1), 1,827 cycles at reset. PPDUs above about -45 dBm take 1,831 to 1,851 cycles (3 of 10 on the test's seed, 15 of 30 at -69 to -30 dBm on seed 274), because the loss comes up to 25 cycles after *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 222 while the leg tail of a PPDU 45 dB or more above ``LOSS_THRESH`` clears. The loss ends OFDM_SIG at once and clears PD, 0 divergences.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -113,6 +109,8 @@ Verification
 ~~~~~~~~~~~~
 
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
+- DSSS PPDUs near -56 dBm were typed as OFDM on the release RTL only with raised-cosine chips (4 of 24 in ``top-recv-dsss-typed``). With the low-passed rectangular chips of ``top-dsss`` none of 82 were, because the window held through the fine write's blank read at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so ``top-dsss`` and ``top-detect`` do not reach the fault.
+- OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), so the fall of ``ENABLE`` in a lock cycle on a beat is driven with a DSSS lock.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.

@@ -325,7 +325,8 @@ Ppdu Generator::ofdm(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   return ppdu;
 }
 
-// DSSS long preamble at 1 Mbps, Barker-11 spread DBPSK, scrambled.
+// DSSS PPDU, Barker-11 spread and scrambled. The long preamble runs at 1 Mbps DBPSK throughout.
+// The short one has 56 SYNC bits, the reversed SFD and its header and PSDU at 2 Mbps DQPSK.
 Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t start) {
   Ppdu ppdu;
   ppdu.spec = spec;
@@ -333,16 +334,17 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   ppdu.start = start;
   ppdu.primary_sub = op.primary;
   const int us = CYCLES_PER_US;
+  const bool shortp = spec.dsss_short;
 
-  std::vector<int> bits(128, 1);
-  const uint16_t sfd = 0xF3A0;
+  std::vector<int> bits(shortp ? 56 : 128, shortp ? 0 : 1);
+  const uint16_t sfd = shortp ? 0x05CF : 0xF3A0;
   for (int b = 0; b < 16; b++) bits.push_back((sfd >> b) & 1);
   std::uniform_int_distribution<int> bit(0, 1);
   for (int b = 0; b < 48; b++) bits.push_back(bit(rng_));
   for (int b = 0; b < 8 * spec.data_symbols; b++) bits.push_back(bit(rng_));
 
-  // scrambler z^-7 + z^-4 + 1, long preamble seed
-  int state = 0x1B;
+  // scrambler z^-7 + z^-4 + 1, seeded for the preamble type
+  int state = shortp ? 0x6C : 0x1B;
   std::vector<int> scrambled;
   for (int b : bits) {
     int feedback = ((state >> 3) ^ (state >> 6)) & 1;
@@ -351,7 +353,17 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
     scrambled.push_back(out);
   }
 
-  const size_t total = bits.size() * (size_t)us;
+  // phase change of every 1 us symbol: DBPSK, then Gray-coded DQPSK on bit pairs
+  std::vector<double> turn;
+  const size_t slow = shortp ? 72 : bits.size();
+  for (size_t b = 0; b < slow; b++) turn.push_back(scrambled[b] ? PI : 0.0);
+  for (size_t b = slow; b + 1 < bits.size(); b += 2) {
+    const int dibit = scrambled[b] | (scrambled[b + 1] << 1);
+    static const double kDqpsk[4] = {0.0, PI / 2, 3 * PI / 2, PI};
+    turn.push_back(kDqpsk[dibit]);
+  }
+
+  const size_t total = turn.size() * (size_t)us;
   std::vector<cplx> rect(total);
   double phase = 0.0;
   int last_bit = -1;
@@ -359,22 +371,40 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
     int chip = (int)((double)n * 11e6 / SAMPLE_RATE);
     int symbol = chip / 11;
     if (symbol != last_bit) {
-      if (scrambled[symbol]) phase += PI;
+      phase += turn[symbol];
       last_bit = symbol;
     }
     rect[n] = std::polar((double)BARKER[chip % 11], phase);
   }
 
-  // spectral shaping, 11 MHz main lobe cut at about 9 MHz
+  // spectral shaping, 11 MHz main lobe cut at about 9 MHz, or raised-cosine chips
   static const std::vector<double> shape = lowpass(160, 9e6 / SAMPLE_RATE, 6.0, 1.0);
   const int half = (int)shape.size() / 2;
   const double fc = op.sub_center_hz(op.primary);
+  const double rolloff = spec.dsss_rolloff;
+  auto raised_cosine = [rolloff](double t) {
+    const double sinc = std::fabs(t) < 1e-9 ? 1.0 : std::sin(PI * t) / (PI * t);
+    const double edge = 2.0 * rolloff * t;
+    if (std::fabs(std::fabs(edge) - 1.0) < 1e-9) return PI / 4.0 * sinc;
+    return sinc * std::cos(PI * rolloff * t) / (1.0 - edge * edge);
+  };
   std::vector<cplx> baseband(total);
   for (size_t n = 0; n < total; n++) {
     cplx acc = 0;
-    for (int k = -half; k <= half; k++) {
-      long m = (long)n - k;
-      if (m >= 0 && m < (long)total) acc += rect[m] * shape[k + half];
+    if (rolloff > 0.0) {
+      // chips within 8 chip periods each side, each at its own instant
+      const double at = (double)n * 11e6 / SAMPLE_RATE;
+      const long chips = (long)(turn.size() * 11);
+      for (long k = (long)at - 8; k <= (long)at + 8; k++) {
+        if (k < 0 || k >= chips) continue;
+        const long m = std::min((long)total - 1, (long)std::ceil((double)k * SAMPLE_RATE / 11e6));
+        acc += rect[m] * raised_cosine(at - (double)k);
+      }
+    } else {
+      for (int k = -half; k <= half; k++) {
+        long m = (long)n - k;
+        if (m >= 0 && m < (long)total) acc += rect[m] * shape[k + half];
+      }
     }
     baseband[n] = acc * std::polar(1.0, 2.0 * PI * fc * (double)n / SAMPLE_RATE);
   }
@@ -383,9 +413,10 @@ Ppdu Generator::dsss(const PpduSpec &spec, const OperatingChannel &op, int64_t s
   const double scale = 1.0 / std::sqrt(energy / (double)total);
   for (auto &x : baseband) x *= scale;
 
-  ppdu.reports.push_back({FB_SFD, start + 144LL * us, true, false});
-  ppdu.reports.push_back({FB_HDR, start + 192LL * us, true, false});
-  ppdu.preamble_end = start + 192LL * us;
+  const int64_t sfd_end = shortp ? 72 : 144, hdr_end = shortp ? 96 : 192;
+  ppdu.reports.push_back({FB_SFD, start + sfd_end * us, true, false});
+  ppdu.reports.push_back({FB_HDR, start + hdr_end * us, true, false});
+  ppdu.preamble_end = start + hdr_end * us;
   ppdu.end = start + (int64_t)total;
   place(ppdu, baseband, spec.power_dbm, spec.channel);
   return ppdu;
