@@ -20,7 +20,10 @@ three-stage reset synchronizer. Cycle 1 starts at the first rising edge of
 ``clk`` that samples ``rst_n`` high. Every unit and the APB port leave reset
 on the third such edge, which makes cycle 3 the first cycle after reset. Reset
 returns every register to its reset value, every counter and the timestamp
-counter to 0 and the receive state machine to INIT.
+counter to 0 and the receive state machine to INIT. An assertion of ``rst_n``
+abandons an open reception with no ``rx_end``, ``tlast`` or ``ABORT``, so the
+MAC, the demodulators and the APB master are reset with the block or take its
+reset as the end of the reception.
 
 ======================== ============================================ ====================================================
 port                     in reset and to the end of cycle 2           from cycle 3
@@ -84,8 +87,9 @@ While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
 the chain to the end of its settle, and while a packet is acquired. With
 ``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle.
-Let *e* be the first cycle after the settle count and *A* =
-2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The mean of the *A*
+Let *e* be the first cycle in which the new gain is assumed (see RFIC gain
+port) and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The
+mean of the *A*
 samples taken at the ADC port in cycles *e* to *e* + *A* - 1 replaces the
 estimate, and the first sample it is subtracted from is the one taken in cycle
 *e* + *A* + 1. A clip or an invalid sample among the *A*, or a new gain write,
@@ -110,10 +114,11 @@ port                 dir width          description
 ``rfic_gain_strobe`` out NUM_CHAINS     one-cycle write strobe
 ==================== === ============== =====================================================
 
-Index and LNA state change only in a cycle with the strobe high. After a strobe
-the chain settles for ``RFIC.SETTLE`` cycles, and the cycle after the settle
-count ends is the first in which the new gain is assumed at the ADC. The gain
-in dB seen by the block is rho = index + ``LNA_GAIN`` of the LNA state.
+Index and LNA state change only in a cycle with the strobe high. With the
+strobe in cycle *s*, the chain settles in cycles *s* to
+*s* + max(``SETTLE``, 1) - 1, and *s* + max(``SETTLE``, 1) is the first cycle
+in which the new gain is assumed at the ADC. The gain in dB seen by the block
+is rho = index + ``LNA_GAIN`` of the LNA state.
 Strobes on different chains may fall in the same cycle, and every chain
 written in one gain step is written in the same cycle. No strobe is issued
 while a lock window is open (from the rise of the OFDM or DSSS lock to the end
@@ -161,10 +166,11 @@ its start and is lost at its SIG.
 With the last sample of the packet in cycle *e* and noise after it that reads
 below the loss level, the state machine is back in LISTEN no later than cycle
 
-  *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1),
+  *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1),
 
-2,786 cycles (8.7 us) after *e* at ``SETTLE`` = 1023 and the other reset
-values.
+1,860 cycles (5.81 us) after *e* at the reset values and 2,819 cycles
+(8.81 us) at ``SETTLE`` = 1023. This is the IGNORE bound (see Ignored
+packets) with the INIT write and its settle.
 
 An acquisition without an OFDM detection goes on to a DSSS lock, a DSSS
 detection or the watchdog. At long settle counts the L-STF of a PPDU can end
@@ -216,8 +222,18 @@ signal         dir width description
 ============== === ===== ================================================================
 
 Lanes of chains cleared in ``CHAIN_MASK`` are zero, and samples saturate to 16
-bits. Legs outside the operating channel (for example ``p80`` when the channel
-is 20 MHz wide) still run and carry no meaning.
+bits. The mask is applied as a beat enters its FIFO, so a swap in cycle *c*
+that changes ``CHAIN_MASK`` applies to the beats from ``TS`` = *c* - L + 2 on,
+including those that were in the delay at the swap. Legs outside the operating
+channel (for example ``p80`` when the channel is 20 MHz wide) still run and
+carry no meaning.
+
+A data leg rejects an adjacent channel of its own width by at least 45 dB,
+and its error against a double-precision model of the shipped coefficients is
+at most -60 dBc. Its passband ripple has no limit of its own. Over the
+occupied band the largest ripple is 2.02 dB p-p, on the 20 MHz leg at either
+edge of a 160 MHz channel over +/-9.53 MHz (``p20`` at primary 0 and 7,
+``chz-filters-data``).
 
 .. table:: tuser fields
 
@@ -266,7 +282,8 @@ than one lock or close):
   LTF sample).
 
 Every reception that got a ``START`` beat gets a ``tlast`` beat, whether or not
-the MAC saw ``rx_start``. ``START`` of the next reception never comes before
+the MAC saw ``rx_start``, unless ``rst_n`` is asserted before the demodulator
+has taken that beat. ``START`` of the next reception never comes before
 ``tlast`` of the previous one. Two receptions may be in flight in the delay at
 once (a RIFS burst), and the tags of both are delivered.
 
@@ -304,14 +321,14 @@ beat is offered. Under backpressure a demodulator must qualify the beats by
 their ``OFDM_EN`` and ``DSSS_EN`` tuser bits, which travel with them.
 
 **FIFO and overflow.** Each stream has a FIFO of 16 beats, and nothing upstream
-ever waits. In a cycle where the leg produces a beat and the FIFO is full after
-that cycle's pop, the new beat is dropped, the stream's ``OVF`` counter
-increments and its ``STATUS.OVF`` bit is set. A beat that arrives in the cycle
-the demodulator takes one from a full FIFO is kept. The next accepted beat
-carries ``GAP``. The locks and closes of a dropped beat are read with those of
-the next accepted beat by the rule of merged tags, so a ``tlast`` or ``START``
-that falls on a dropped beat moves to the next accepted beat. ``RELOCK`` of a
-dropped beat is ORed into it.
+ever waits. The beat with timestamp *ts* reaches its FIFO in cycle
+*ts* + L - 1. It is dropped when the FIFO is full after that cycle's pop, and
+then the stream's ``OVF`` counter increments and its ``STATUS.OVF`` bit is
+set. A beat that arrives in the cycle the demodulator takes one from a full
+FIFO is kept. The next accepted beat carries ``GAP``. The locks and closes of
+a dropped beat are read with those of the next accepted beat by the rule of
+merged tags, so a ``tlast`` or ``START`` that falls on a dropped beat moves to
+the next accepted beat. ``RELOCK`` of a dropped beat is ORed into it.
 
 **ENABLE = 0.** ``CTRL.ENABLE`` falls or rises in the cycle after the access
 phase of the APB write that changes it, which is the first cycle in which CTRL
@@ -342,8 +359,14 @@ port             dir width description
 A report is accepted only from the lock cycle *t0* of a reception up to the
 cycle before the decision that closes it (see the cases below), and only if
 ``fb_rx_num`` equals that reception's number. Any other report is dropped and
-counts in ``STALE``. Times are ADC timestamps read from ``tuser`` and stay
-exact when beats are dropped. Each kind carries these fields:
+counts in ``STALE``. An accepted report of a kind the reception is not waiting
+for changes nothing and counts ``STALE``. An OFDM reception waits for an
+L-SIG, or an HT-SIG of format HT-GF, and then, until it has relocked, for
+HT-SIG, VHT-SIG-A, HE-SIG-A or HE-SIG-B. A DSSS reception waits for the SFD
+and then the header. So an L-SIG in a DSSS reception, an SFD report in an
+OFDM one and a second L-SIG all count ``STALE``. Times are ADC timestamps
+read from ``tuser`` and stay exact when beats are dropped. Each kind carries
+these fields:
 
 =================== ====================================================================
 kind                fields used
@@ -362,18 +385,18 @@ VHT, HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock. Its
 ``field_end`` is the first sample of the STF, and the first LTF sample follows
 4 us later.
 
-- A relock report that arrives no later than cycle ``field_end`` + L + 960
-  (3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
-  digital gain land on the first LTF sample.
-- A later report relocks at the next beat and increments ``LATE_RELOCK``.
+- A relock is on time when its ``RELOCK`` tag and new digital gain land on the
+  first LTF beat of every stream, which the block guarantees for a report that
+  arrives no later than cycle ``field_end`` + L + 960 (3.0 us of decode
+  latency).
+- Any other relock lands on the next beat of each stream and increments
+  ``LATE_RELOCK``.
 - A relock whose history read has not completed ``LOCK_TIME.HIST_WAIT`` + 1
   cycles (256 at reset) after the report is dropped. The digital gain is kept,
   no ``RELOCK`` tag is sent and ``LATE_RELOCK`` increments.
 
 The on-time limit is not a register, because the block compares no time
-against it. A relock is late only when its history read completes after the
-first LTF beat has entered the stream FIFOs. The block guarantees that for a
-decode latency up to 960 cycles, which keeps 1 us of the 4 us STF (1280
+against it. A decode latency of 960 cycles keeps 1 us of the 4 us STF (1280
 cycles) for the history read and as margin.
 
 **OBSS-PD.** An accepted HE-SIG-A with ``COLOR_EN`` and ``OBSS_EN`` set, a
@@ -428,10 +451,10 @@ primary 80, and the secondary 80 the other half of the 160. Bits of
 not have reads idle.
 
 ``rx_end`` never occurs without a preceding ``rx_start``, and every
-``rx_start`` is followed by exactly one ``rx_end``. A normal ``rx_end`` is
-emitted in the cycle the timestamp counter reaches the reported PPDU end, or in
-the cycle after ``rx_start`` when that end has already passed (a short packet
-whose report arrives after it ended).
+``rx_start`` is followed by exactly one ``rx_end`` unless ``rst_n`` is asserted
+first. A normal ``rx_end`` is emitted in the cycle the timestamp counter
+reaches the reported PPDU end, or in the cycle after ``rx_start`` when that
+end has already passed (a short packet whose report arrives after it ended).
 
 **Energy detect.** The ED state of a subchannel is computed on the long window
 (default 4 us) of the chain-combined, antenna-referred power of that 20 MHz
@@ -558,10 +581,13 @@ The reference and onset rules cover the turn-on of such a neighbour, whose
 splatter reaches the primary window before the subchannel's own window has
 filled, and the level hold covers its end. While it is on the air and up to
 10 us after it ends, it must not lead to a lock, a PD busy or a DETECT or RISE
-count on the primary. Saturation events and ED CCA are not blocked. A primary
-packet with a neighbour more than ``NBR_MARGIN`` stronger is not received, and
-one whose neighbour exceeds the rise reference by more than ``NBR_MARGIN`` is
-taken by absolute detect only.
+count on the primary. This holds for a turn-on no steeper than the 100 ns
+transition of IEEE 802.11, 17.3.2.5. A steeper turn-on can count DETECT or
+RISE on the primary and start an acquisition, which then sees the neighbour
+above the margin and goes to IGNORE at its lock decision. Saturation events
+and ED CCA are not blocked. A primary packet with a neighbour more than
+``NBR_MARGIN`` stronger is not received, and one whose neighbour exceeds the
+rise reference by more than ``NBR_MARGIN`` is taken by absolute detect only.
 
 Ignored packets
 ---------------
@@ -596,11 +622,21 @@ IGNORE or RIFS).
 If the last sample of the packet enters the ADC port in cycle *e* and nothing
 but noise follows, the state machine leaves IGNORE no later than cycle
 
-    *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223,
+    *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 256,
 
-1,759 cycles (5.5 us) after *e* at the reset values, whatever gain the coarse
+1,792 cycles (5.6 us) after *e* at the reset values, whatever gain the coarse
 steps and the fine write left, provided the noise alone reads below the loss
 level in force. It goes to INIT, which writes coarse step 0.
+
+**Other signals.** The detectors can take a signal that is not 802.11. A
+steady tone about 2.9 to 3.4 MHz above the primary centre passes both OFDM
+tests at the reset template and thresholds, and a narrowband interferer can
+pass the OFDM or the DSSS test. A signal that passes is locked like a packet.
+No SIG, SFD or header is found in it, so the reception ends in IGNORE by a SIG
+failure or a SIG or SFD timeout, with an abort ``tlast`` and no ``rx_start``.
+A signal that no detector takes ends its acquisition at the watchdog. IGNORE
+then lasts while the signal reads above the IGNORE loss level, at most
+``IGNORE_MAX``, and the INIT that follows can acquire it again.
 
 Lock deferral
 -------------
@@ -906,8 +942,8 @@ at 10 dB SNR (squared correlation 0.83).
    11       SIG_FAIL    a SIG report with ok = 0
    12       TIMEOUT     a SIG, SFD or header timeout
    13       OBSS        an OBSS-PD early termination
-   14       STALE       a dropped feedback report
-   15       LATE_RELOCK a relock report after its on-time limit, or a dropped relock
+   14       STALE       a feedback report dropped, or accepted and not used
+   15       LATE_RELOCK a relock that is not on time, or a dropped relock
    16       SAT_STEP3   saturation still present at coarse step 3
    17       RX_START    ``rx_start``
    18       RX_ABORT    ``rx_end`` with a reason other than end

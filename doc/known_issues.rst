@@ -55,6 +55,7 @@ Lock and gain
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
 - A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-strong-160`` showed it at ``SETTLE`` 640 on earlier RTL, but on RTL commit 8b4ce31 that case is detected and counted LOCK_LATE, so no current test shows it.
 - The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
+- A steady tone about 2.9 to 3.4 MHz above the primary centre passes the plateau and the template tests of the reset template in every trial (for a tone near +3.1 MHz the template sum reaches 0.30 of *Et* x *P16*, over the 0.25 of ``XTHRESH``), and QPSK interferers of 1.25 to 10 Msym/s with square pulses passed the OFDM test at some offsets and, at 5 and 10 Msym/s, the DSSS test now and then. Such a signal is locked and ends in IGNORE (interface specification, Ignored packets, Other signals). This was run on ``gdf_ofd`` and ``gdf_dss`` alone (four chains, 10 to 40 dB SNR, tones every 0.1 MHz over +/-9.5 MHz). At the top level a 100 us tone at +3.1 MHz (-60 and -75 dBm, reset configuration, one probe run outside the test lists) was locked once and ended in IGNORE by SIG_FAIL with no divergence from the model, and one at +1.7 MHz ended at the watchdog. No listed test drives an in-channel tone at these offsets.
 - With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock --peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm). No larger run was made.
 - With CFO the L-STF leaks into the 256-sample DC acquisition, so at -236 kHz the residual at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0. The post-lock RMS is unchanged (ADC notes, Limits of the acquisition).
 - The fine window after a coarse step holds samples from before the DC load (``cmd_fine`` at *e* + 496, first clean window near *e* + 753), because waiting would cost about 270 cycles of lock budget per coarse step.
@@ -69,7 +70,7 @@ Lock and gain
 IGNORE
 ~~~~~~
 
-- The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes) and a leg tail 20 dB down 192 cycles after the packet. We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.49 us (RTL commit 5c40962), at the reset register values only.
+- The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes). We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.60 us (RTL commit 5c40962), at the reset register values only.
 - A transient that reads above the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, so IGNORE can end early on a packet still on the air. No test drives it.
 - An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged on ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``. A full window is expected with the default watchdog and window, but this was not checked.
 - A weaker packet that starts inside the IGNORE of a strong one and reads more than 20 dB under it ends that IGNORE with the strong packet and is then not received.

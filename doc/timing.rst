@@ -138,7 +138,7 @@ Full design
    :header: "Run", "RTL commit", "Cells", "RAM macros", "Worst setup slack (ps)", "Run time"
 
    "``make synth`` (four chains), report by ``make synth-timing-hier``", "9955895 (split channelizer, each data-tree stage mapped as one module)", "2,363,785", "69", "+844.0", "20 minutes with the report (three cores)"
-   "``make synth SYN_CHAINS=1``", "8dc4ec3", "672,702", "28", "+1223.7", "24 minutes (2.8 GB)"
+   "``make synth SYN_CHAINS=1``", "8b4ce31", "675,872", "28", "+1237.3", "21 minutes"
    "``make synth SYN_CHAINS=1``, report by ``make synth-timing``", "480ebe1", "1,394,287", "28", "+1261", "synthesis 54 minutes (two cores), report 9 minutes"
 
 The run times are wall-clock times on a machine that ran other builds. The
@@ -277,12 +277,11 @@ cycles.
 .. csv-table::
    :header: "Run", "Result"
 
-   "``make gate``, one-chain netlist of RTL commit 8dc4ec3 (672,702 cells, 28 RAM macros, worst setup slack +1223.7 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392), with zero lanes on the 17, 17, 35, 69 and 137 beats past the filter fill"
+   "``make gate``, one-chain netlist of RTL commit 8b4ce31 (675,872 cells, 28 RAM macros, worst setup slack +1237.3 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392)"
    "``make gate-short``, one-chain netlist of RTL commit 480ebe1 (1,394,287 cells, before the area work)", "passes over 390 cycles after reset (no stream beat in so short a run)"
    "``make gate-rtl`` (RTL commit 480ebe1)", "passes, in about 15 seconds"
 
-On the 672,702-cell netlist ``make gate`` took one hour of wall time for the
-compile and the 4,100-cycle run, at 7.7 GB, on a loaded machine.
+On that netlist ``make gate`` took 33 minutes in Icarus.
 
 Unit results
 ------------
@@ -374,7 +373,7 @@ stage whole (known issues).
 Layout
 ------
 
-The one-chain top (672,702 cells at RTL commit 8dc4ec3) is far above what
+The one-chain top (675,872 cells at RTL commit 8b4ce31) is far above what
 routes on our machines, where about 60,000 cells take 18 GB, so ``make pnr``
 takes the units of ``PNR_UNITS`` one after the other, smallest first, each
 through the stock flow with ``NUM_CHAINS=1`` and the config and SDC of

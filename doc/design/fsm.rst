@@ -214,12 +214,23 @@ the packet set the gain: the packet is within a few dB of TA at the ADC after
 a fine write and at least about -30 dBFS after a coarse step, more than 40 dB
 above the ADC noise in a 20 MHz leg.
 
-**Bound.** No gain write happens in IGNORE. The last packet sample at the ADC
-port in cycle *e* leaves the primary leg by *e* + 192, noise fills the short
-window by *e* + 192 + 16 x ``SHORT_WIN``, the update follows 27 cycles later,
-loss ``cfg_loss_hold`` + 3 cycles after it and INIT one cycle after that,
-which is the bound *e* + ``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 223 of the
-interface specification (Ignored packets).
+**Bound.** No gain write happens in IGNORE. The leg sample of a
+``meas_valid`` cycle *u* is made of the ADC samples *u* - 225 to *u* - 34
+(*E* of the power notes, the 34 cycles to the beat timestamp and the 192-tap
+prototype), so the last packet sample at the ADC port in cycle *e* is in no
+leg sample after *e* + 225. The short window holds noise alone by
+*e* + 225 + 16 x ``SHORT_WIN``, its update leaves the power unit 27 cycles
+later, loss rises ``cfg_loss_hold`` + 3 cycles after that and INIT follows one
+cycle later. This gives the IGNORE bound *e* + ``cfg_loss_hold`` + 16 x
+``SHORT_WIN`` + 256 of the interface specification (Ignored packets). Loss in
+RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and OFDM_SIG outside the hold-off reaches
+INIT by the same bound.
+
+INIT strobes coarse step 0 two cycles after its first cycle, ``settle_done``
+comes max(``cfg_settle``, 1) cycles after the strobe, and SETTLE goes to
+LISTEN two cycles after that (``fsm_settle_seen_q``, then the decision). This
+gives the LISTEN bound *e* + ``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 260 +
+max(``cfg_settle``, 1) of the interface specification (RFIC gain port).
 
 IGNORE capture
 --------------

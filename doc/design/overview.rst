@@ -29,9 +29,9 @@ Conventions shared by every unit
 - **Unit latencies.** ``gdf_adc`` delivers the conditioned sample of ADC cycle
   *c* in cycle *c* + ``GDF_ADC_LAT`` (2). A measurement 20 MHz leg sample whose
   centre tap is ADC sample *c* leaves ``gdf_chz`` in cycle *c* +
-  ``GDF_MEAS_LAT`` (130). A data-leg beat with ``TS`` = *c* enters its stream
-  FIFO in cycle *c* + ``GDF_DATA_LAT`` (L = 1216). The constants are in
-  ``gdf_defs.vh``.
+  ``GDF_MEAS_LAT`` (130). A data-leg beat with ``TS`` = *c* reaches its
+  stream FIFO in cycle *c* + L - 1 and is offered from *c* + L
+  (``GDF_DATA_LAT``, L = 1216). The constants are in ``gdf_defs.vh``.
 - **Leg scale.** Every leg sample is a 16-bit two's complement word. Stage A
   has unit passband gain and each later half-band stage a gain of 2, so an ADC
   tone of *A* LSB in a leg's passband appears as 2\ *A* on ``p80``, 4\ *A* on

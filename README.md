@@ -101,7 +101,7 @@ synthesis, netlist check and layout targets of the synthesis and timing notes
 `make pnr`.
 
 `make pnr` lays out the one-chain build unit by unit, from the one config and
-SDC of synthesis, because the one-chain top is 672,702 cells (RTL 8dc4ec3)
+SDC of synthesis, because the one-chain top is 675,872 cells (RTL 8b4ce31)
 and about 60,000 cells take 18 GB of our 24 GB. No size was reduced. These go
 whole: `gdf_gcl`, `gdf_cca`, `gdf_adc`, `gdf_csr`, `gdf_evt`, `gdf_fsm`,
 `gdf_reset_sync`, the power unit (50,252 cells and 11 RAM macros), the OFDM
@@ -127,7 +127,7 @@ percentile and the maximum.
 | lock at -10 and +5 dBm total, 40, 80, 160 MHz, 10 packets each | 10 of 10 within 4.8 us in every run, seed 1000 on RTL 8b4ce31, seeds 5000 and 6000 on RTL 8dc4ec3. Max at -10 / +5 dBm: 40 MHz 4.08 / 4.39, 4.47 / 4.43, 4.16 / 4.47 us on seeds 1000, 5000, 6000, 80 MHz 4.46 / 4.44, 4.46 / 4.35 us and 160 MHz 4.49 / 4.47, 4.47 / 4.46 us on seeds 1000, 5000 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
 | lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 8b4ce31, other seeds not repeated | 4.8 us | `make top-lock-full` |
 | lock at -10 and +5 dBm, four packets each from reset | max 4.09 / 4.43 us | 4.8 us | `top-dir-lock-extremes` |
-| OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640, 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 met. 53 locked with at least 1.6 us of L-STF left (max 6.26 us, 1023 at -82 dBm), 16 not received past the deadline (LOCK_LATE), 3 lost with SIG_FAIL after a lock too late for the demodulator (1023 at -82 dBm, 40 to 160 MHz). LISTEN at most 8.53 us after the packet end, 0 divergences | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, deadline 6.4 us from the acquisition start, LISTEN within 8.71 us at 1023 | `top-lock-settle-20` to `-160` |
+| OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640, 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 met. 53 locked with at least 1.6 us of L-STF left (max 6.26 us, 1023 at -82 dBm), 16 not received past the deadline (LOCK_LATE), 3 lost with SIG_FAIL after a lock too late for the demodulator (1023 at -82 dBm, 40 to 160 MHz). LISTEN at most 8.53 us after the packet end, 0 divergences | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, deadline 6.4 us from the acquisition start, LISTEN within 8.81 us at 1023 | `top-lock-settle-20` to `-160` |
 | strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80, 5.99 us at 0, 64, 192, not received at 256, 640, 1023 (LOCK_LATE) | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
 | post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 8b4ce31. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.13 dB) | every packet | `make top-lock-full`, `top-lock` |
 | post-lock ADC RMS within 1.5 dB of TA, 40, 80, 160 MHz | none of 1,010 outside, seed 1000 on RTL 8b4ce31 and the others on RTL 8dc4ec3, at 40 MHz on seeds 1000, 5000, 6000 (max 1.19, 1.39, 1.20 dB), 80 MHz on 1000, 5000 (1.08, 1.26 dB), 160 MHz on 1000, 5000 (1.11, 1.21 dB). Seed 6000 at 80 and 160 MHz only on RTL 5c40962, before the acquisition (2 to 7 outside a run). None of 144 in the CI shards | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
@@ -159,8 +159,8 @@ percentile and the maximum.
 | 20, 40 and 80 MHz neighbour with splatter at the mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock, primary 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part, 384,560 ED block comparisons, 0 differ | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
 | the same at every primary of 40, 80, 160 MHz with every bordering 20, 40, 80 MHz neighbour (32 cases) | none reached the primary, 2,145,440 ED block comparisons, 0 differ, RTL 8dc4ec3 | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
 | relock of VHT 40, HE-SU 80, VHT 160 and HT-MF 40 MHz at the 3.0 us decode latency, output RMS against TD | at most 0.31, 0.23, 0.34, 0.24 dB before the relock, 0.03 to 0.04 dB after | 1.5 dB | `top-dir-relock-40`, `-80`, `-160`, `-htmf` |
-| end of IGNORE after the signal that caused it, 20 MHz, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS | 5.15 to 5.31 us after the signal end, RTL 5c40962 | 5.49 us (interface specification, at the reset values) | `top-ignore-strong`, `top-ignore-bound` |
-| the same at 40, 80, 160 MHz, primary drawn, SIG failure at -60 and -20 dBm | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us, RTL 5c40962 | 5.49 us | `top-ignore-bound-40`, `-80`, `-160` |
+| end of IGNORE after the signal that caused it, 20 MHz, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS | 5.15 to 5.31 us after the signal end, RTL 5c40962 | 5.60 us (interface specification, at the reset values) | `top-ignore-strong`, `top-ignore-bound` |
+| the same at 40, 80, 160 MHz, primary drawn, SIG failure at -60 and -20 dBm | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us, RTL 5c40962 | 5.60 us | `top-ignore-bound-40`, `-80`, `-160` |
 | lock and close events pending at once, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast or shown lost whole by RX_NUM, no divergence | | `top-evq-burst` |
 | merged reception tags, four merge cases (stream notes, Beat tags) | every case produced (3 of 3 in one `p20` window, the others on 5 of 5 streams), 4,465 beats checked, no divergence | the merged-tag rule of the specification | `top-dir-stream-merge` |
 | settled before lock, no gain strobe inside a lock window | proved (k-induction) | | `make formal` (`agc_lock`) |
