@@ -456,14 +456,18 @@ first. A normal ``rx_end`` is emitted in the cycle the timestamp counter
 reaches the reported PPDU end, or in the cycle after ``rx_start`` when that
 end has already passed (a short packet whose report arrives after it ended).
 
-**Energy detect.** The ED state of a subchannel is computed on the long window
-(default 4 us) of the chain-combined, antenna-referred power of that 20 MHz
-subchannel. It becomes busy when the power is at or above ``ED_THRESH`` and idle
-when it is below ``ED_THRESH`` - ``HYST``. For an input step at the ADC that
-ends at least 1 dB past the threshold it crosses, the ED state follows within
-one long window. The secondary 20, 40 and 80 busy outputs use the same rule on
-the secondary 20 power, the sum of the secondary 40's two subchannels and the
-sum of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
+**Energy detect.** The ED state of a subchannel is computed on the
+chain-combined, antenna-referred power of that 20 MHz subchannel, averaged over
+the last ``LONG_WIN`` - 10 blocks of 0.1 us (3 us at reset), not over the whole
+long window. The ten blocks left out are the delay from the ADC to a counted
+block, which keeps the reaction to a step within one long window. A burst
+shorter than the long window therefore reads above its long-window power. The
+state becomes busy when the power is at or above ``ED_THRESH`` and idle when it
+is below ``ED_THRESH`` - ``HYST``. For an input step at the ADC that ends at
+least 1 dB past the threshold it crosses, the ED state follows within one long
+window. The secondary 20, 40 and 80 busy outputs use the same rule on the
+secondary 20 power, the sum of the secondary 40's two subchannels and the sum
+of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
 ``S80_THRESH`` and the same ``HYST``.
 
 The long window is kept in 0.1 us blocks. A block is left out of a chain's
@@ -759,7 +763,8 @@ address    register       field          bits  access reset      description
 \                         THETA          25:16 RO     0          digital gain of chain *n*, dB
 0x030 + 4n CHAIN_POWER[n] ADC_DBFS       11:0  RO     0          ADC short-window power of chain *n*, dBFS
 \                         P20_DBFS       27:16 RO     0          measurement primary 20 short-window power of chain *n*, dBFS
-0x040 + 4k ED_POWER[k]    ED_DBM         11:0  RO     0          long-window combined power of subchannel *k*, dBm
+0x040 + 4k ED_POWER[k]    ED_DBM         11:0  RO     0          combined power of subchannel *k* over the last
+                                                                 ``LONG_WIN`` - 10 blocks, dBm
 0x200 + 4i COUNTER[i]     COUNT          31:0  RO     0          32-bit saturating counter *i*, *i* = 0 to 36 (table below)
 ========== ============== ============== ===== ====== ========== ============================================================
 
@@ -794,7 +799,8 @@ address    register    field       bits  reset        description
 0x130      WINDOW      SHORT_WIN   5:0   16           short window in 20 Msps samples (4 to 32, a smaller value acts
                                                       as 4 and a larger one as 32)
 \                      LONG_WIN    13:8  40           long window in 0.1 us blocks (12 to 63, a smaller value acts
-                                                      as 12)
+                                                      as 12). CCA reacts within it and averages its last
+                                                      ``LONG_WIN`` - 10 blocks
 0x134      DETECT      DET_THRESH  11:0  -340         absolute detect threshold, dBm
 \                      RISE_THRESH 27:16 24           relative rise threshold, dB
 \                      RISE_ONE    31:28 8            added to ``RISE_THRESH`` with one active chain, 0.25 dB

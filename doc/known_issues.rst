@@ -39,6 +39,10 @@ Missed targets
      - 0.405 us (129.5 cycles) on every width and leg
      - ``chz-meas-latency``
      - the group delay of the symmetric 192-tap prototype (95.5 samples) behind 34 cycles of pipeline, while the 0.6 us of the specification is met with 62.5 cycles to spare
+   * - the 4 us power window of the CCA decision
+     - the CCA power averages ``LONG_WIN`` - 10 blocks (3 us at reset, 0.2 us at the least ``LONG_WIN`` of 12). At ``LONG_WIN`` 40 a 20-block burst at -60 dBm, whose 4 us power is -63.0 dBm, averages -61.76 dBm over the 30-block ring and sets the ED bit (``ED_THRESH`` -62 dBm)
+     - none, worked from the ring length (power notes, *K* and *R*)
+     - kept, because the ten blocks from the ADC to a counted block are taken off the ring so that ED releases from -40 dBm to noise within one 4 us window. Averaging the whole window would release ED about ``LONG_WIN`` + 10 blocks after a step (5 us at reset)
    * - use case 5: CCA ED within one long window (4 us) of a step, and no change while the level stays inside the hysteresis
      - busy at ``ED_THRESH`` + 1 dB after 4.075 us on seed 271, and 2 of 68 holds changed state on the CI seed
      - ``top-cca-reaction`` (``--seed 271`` for the reaction)
