@@ -89,18 +89,37 @@ the chain to the end of its settle, and while a packet is acquired. With
 ``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle.
 Let *e* be the first cycle in which the new gain is assumed (see RFIC gain
 port) and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The
-mean of the *A*
-samples taken at the ADC port in cycles *e* to *e* + *A* - 1 replaces the
-estimate, and the first sample it is subtracted from is the one taken in cycle
-*e* + *A* + 1. A clip or an invalid sample among the *A*, or a new gain write,
-abandons the acquisition and the estimate is kept. The length in force at *e*
-holds for the whole acquisition, even when a swap falls inside it.
+mean of the *A* samples taken at the ADC port in cycles *e* to *e* + *A* - 1
+replaces the estimate, and the first sample it is subtracted from is the one
+taken in cycle *e* + *A* + 1. A gain write of the chain discards its estimate.
+With the strobe in cycle *s*, nothing is subtracted from the samples taken in
+cycles *s* to *e* - 1, and unless the loop is held it starts again from zero
+with the sample taken in cycle *e* - 1, so the estimate of the old gain is
+never subtracted after the write. A clip or an invalid sample among the *A*,
+or a new gain write, abandons the acquisition, and the loop goes on from the
+value it has reached. The length in force at *e* holds for the whole
+acquisition, even when a swap falls inside it. With ``DC_ACQ`` = 0 the
+estimate is frozen through the settle and kept.
+
+With ``DC_EN`` and ``DC_ACQ`` set, the estimate is also relearned on a quiet
+input while the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD,
+DSSS_HDR, RIFS and IGNORE). A sample is quiet when it is valid, does not clip
+and has both rails within 32 LSB of the estimate subtracted from it, and when
+the chain is not settling, no acquisition takes the sample and the loop is
+not frozen. The mean of 64 quiet samples in a row, taken in cycles *c* - 63 to
+*c*, replaces the estimate, and the first sample it is subtracted from is the
+one taken in cycle *c* + 2. The next run begins with the sample taken in cycle
+*c* + 1, and a sample that is not quiet ends the run without a load. A packet
+at the ADC target does not stay within 32 LSB for 64 samples, so the runs fall
+in the noise after a packet.
 
 No short-window event is taken on a window that holds samples from both sides
-of a gain write or of a DC load. Absolute detect, relative rise and loss skip
-the updates that leave the power unit up to 27 cycles after the last cycle of
-a gain write or settle, and the first ``SHORT_WIN`` + 15 updates after a load
-of any chain. The relative rise waits longer (see Neighbour guard, Settle).
+of a gain write or of an acquisition load. Absolute detect, relative rise and
+loss skip the updates that leave the power unit up to 27 cycles after the last
+cycle of a gain write or settle, and the first ``SHORT_WIN`` + 15 updates
+after an acquisition load of any chain. A quiet load skips no update, and the
+DC load of the rise wait (see Neighbour guard, Settle, and ``RISE_WAIT``) is
+the acquisition load. The relative rise waits longer (see Neighbour guard, Settle).
 The neighbour level block keeps acting on the skipped updates.
 
 RFIC gain port
@@ -147,9 +166,15 @@ IGNORE (see Ignored packets).
 
 **Lock deadline.** An OFDM lock time is at most ``LOCK_TIME.DEADLINE`` + 1
 cycles (2048, 6.4 us, at reset) after the decision that began the
-acquisition. That decision is the exit from LISTEN, IGNORE or RIFS, or for a
-packet that saturates, the cycle two cycles before the strobe of coarse step
-1. When the OFDM detection is high in COARSE, FINE or CLASSIFY in the cycle of
+acquisition. That decision is the exit from LISTEN, IGNORE or RIFS, or a
+saturation in FINE or CLASSIFY while the chains are at coarse step 0. Either
+way a packet that saturates has its decision two cycles before the strobe of
+coarse step 1. The decision starts a new acquisition: the watchdog, the lock
+deadline, the neighbour record (see Neighbour guard) and the packet reference
+(see Ignored packets) all start again from it, because the saturating packet
+need not be the one that began the running acquisition. A saturation that
+writes coarse step 2 or 3 is part of the running acquisition and keeps all
+four. When the OFDM detection is high in COARSE, FINE or CLASSIFY in the cycle of
 the deadline or later, the packet is not received. The state machine goes to
 IGNORE and counts ``LOCK_LATE``, with no lock, no ``START`` tag, no
 ``rx_start`` and nothing on the streams for it, and IGNORE ends by its own
@@ -169,8 +194,13 @@ below the loss level, the state machine is back in LISTEN no later than cycle
   *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1),
 
 1,860 cycles (5.81 us) after *e* at the reset values and 2,819 cycles
-(8.81 us) at ``SETTLE`` = 1023. This is the IGNORE bound (see Ignored
-packets) with the INIT write and its settle.
+(8.81 us) at ``SETTLE`` = 1023, with the DC loop off or frozen. With
+``DC_EN`` and ``DC_ACQ`` set the constant is 327 in place of 260 (1,927
+cycles at reset), because the estimate is first relearned on a run of 64 quiet
+samples after the energy stops (see ADC input). That holds for an estimate
+within 32 LSB per rail of the noise mean when the energy stops and an input
+whose DC offset is a whole number of LSB. This is the IGNORE bound (see
+Ignored packets) with the INIT write and its settle.
 
 An acquisition without an OFDM detection goes on to a DSSS lock, a DSSS
 detection or the watchdog. At long settle counts the L-STF of a PPDU can end
@@ -333,9 +363,11 @@ the next accepted beat. ``RELOCK`` of a dropped beat is ORed into it.
 **ENABLE = 0.** ``CTRL.ENABLE`` falls or rises in the cycle after the access
 phase of the APB write that changes it, which is the first cycle in which CTRL
 reads the new value. When it falls in cycle *d*, an open reception is closed
-with close time *d* (abort). Beats up to and including the first beat with
-``TS`` >= *d* are still delivered, so the closing ``tlast`` beat reaches the
-demodulator. No beat with a later ``TS`` enters a FIFO until ``ENABLE`` is set
+with close time *d* (abort), or *d* + 1 when it was locked in cycle *d* (the
+close is never earlier than *t0* + 1). Beats up to and including the first
+beat with ``TS`` >= *d* are still delivered, and after it every beat whose
+window holds a close, so the closing ``tlast`` beat reaches the demodulator.
+No other beat with a later ``TS`` enters a FIFO until ``ENABLE`` is set
 again. When ``ENABLE`` rises in cycle *e*, beats resume from ``TS`` >= *e*.
 
 Demodulator feedback port
@@ -396,8 +428,13 @@ VHT, HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock. Its
   no ``RELOCK`` tag is sent and ``LATE_RELOCK`` increments.
 
 The on-time limit is not a register, because the block compares no time
-against it. A decode latency of 960 cycles keeps 1 us of the 4 us STF (1280
-cycles) for the history read and as margin.
+against it. With the history read complete in cycle *v* - 1, the new gain and
+``RELOCK`` are placed from the first beat with ``TS`` >= max(*l*, *v* - L +
+19) of each stream, where *l* = ``field_end`` + 1280 is the first LTF sample.
+Every beat has an even ``TS``, so the relock is late exactly when *v* - L + 19
+is later than the first even time at or after *l*. For a report by
+``field_end`` + L + 960 the read completes within 61 cycles, so *v* - L + 19
+stays at least 239 cycles before *l*.
 
 **OBSS-PD.** An accepted HE-SIG-A with ``COLOR_EN`` and ``OBSS_EN`` set, a
 BSS color other than ``BSS_COLOR``, and a primary power below ``OBSS_THRESH``
@@ -455,6 +492,17 @@ not have reads idle.
 first. A normal ``rx_end`` is emitted in the cycle the timestamp counter
 reaches the reported PPDU end, or in the cycle after ``rx_start`` when that
 end has already passed (a short packet whose report arrives after it ended).
+
+A loss ends an open reception at once, with one exception that serves the
+late report above. Before the first report of an OFDM reception is accepted, a
+loss in a cycle from *t0* + ``LOSS_HOLD`` + 4416 to *t0* + 6400 + L +
+``DECODE_MAX`` - 1 waits for the report, and one that still stands in cycle
+*t0* + 6400 + L + ``DECODE_MAX`` (8,896 cycles after *t0* at reset) ends the
+reception. A loss before *t0* + ``LOSS_HOLD`` + 4416 (5,696 cycles at reset)
+cannot follow an L-SIG: a PPDU locked more than 6.4 us after its start is
+lost at its SIG (see RFIC gain port), so a PPDU that can still be received
+has energy up to *t0* + 4351, its last L-SIG sample, and its loss comes at
+least ``LOSS_HOLD`` + 65 cycles after its last sample.
 
 **Energy detect.** The ED state of a subchannel is computed on the
 chain-combined, antenna-referred power of that 20 MHz subchannel, averaged over
@@ -559,8 +607,9 @@ gain is restored before the level block ends. A ``NBR_QUIET`` above
 ``NBR_HOLD`` acts as ``NBR_HOLD``.
 
 An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
-primary, on an update taken after its start outside the 27 cycles after a gain
-write or settle, does not lock either. Its lock decision goes to IGNORE in the
+primary, on an update taken after its start (see RFIC gain port, Lock
+deadline) outside the 27 cycles after a gain write or settle, does not lock
+either. Its lock decision goes to IGNORE in the
 same way even when the level block has ended by then. This rule is needed
 because the short windows are empty for about 0.8 us after every settle, so the
 hold of a neighbour that ends in that span can run out before the lock
@@ -620,8 +669,8 @@ on the neighbour rule (see Neighbour guard), or at loss. In IGNORE the loss
 level is the higher of ``LOSS_THRESH`` and the packet reference minus
 ``IGN_DROP`` (20 dB at reset). The packet reference is the highest
 chain-combined primary short-window power read on an update with a full window
-and no settle since the acquisition of the packet began (the exit from LISTEN,
-IGNORE or RIFS).
+and no settle since the acquisition of the packet began (see RFIC gain port,
+Lock deadline).
 
 If the last sample of the packet enters the ADC port in cycle *e* and nothing
 but noise follows, the state machine leaves IGNORE no later than cycle
@@ -630,7 +679,9 @@ but noise follows, the state machine leaves IGNORE no later than cycle
 
 1,792 cycles (5.6 us) after *e* at the reset values, whatever gain the coarse
 steps and the fine write left, provided the noise alone reads below the loss
-level in force. It goes to INIT, which writes coarse step 0.
+level in force. With ``DC_EN`` and ``DC_ACQ`` set the constant is 323 (1,859
+cycles at reset) under the conditions of the LISTEN bound (see RFIC gain
+port). It goes to INIT, which writes coarse step 0.
 
 **Other signals.** The detectors can take a signal that is not 802.11. A
 steady tone about 2.9 to 3.4 MHz above the primary centre passes both OFDM
@@ -641,6 +692,48 @@ failure or a SIG or SFD timeout, with an abort ``tlast`` and no ``rx_start``.
 A signal that no detector takes ends its acquisition at the watchdog. IGNORE
 then lasts while the signal reads above the IGNORE loss level, at most
 ``IGNORE_MAX``, and the INIT that follows can acquire it again.
+
+RIFS
+----
+
+With ``MODE.RIFS_EN`` set, a normal end takes the state machine to RIFS
+(state 10) in the cycle after the end decision. The gain is held, the
+correlator restarts and a timer runs ``RIFS.WAIT`` cycles. A packet that
+follows within ``RANGE`` of the level of the ended one is taken straight to
+FINE, counts ``RIFS`` and starts a new acquisition, as an exit from LISTEN
+does (see RFIC gain port, Lock deadline). Otherwise the state machine goes to
+INIT. The match uses these values:
+
+- an update is a cycle with a new short-window reading of ``P20_POWER``, one
+  every 16 cycles;
+- *S* is the primary power read in the cycle of the latest lock decision;
+- *W* is ``SHORT_WIN`` as it acts (4 to 32);
+- *t*\ :sub:`end` is the PPDU end of the report that gave ``rx_start``, as
+  reported, even when it lies before the lock;
+- an update is near when abs(``P20_POWER`` - *S*) <= ``RANGE``, with the *S*
+  in force in its own cycle;
+- the run of an update is the number of consecutive near updates up to and
+  including it, counted on every update in every state and saturating at 63;
+- an update in cycle *c* is clean when ``TIMESTAMP``\ (*c*) - *t*\ :sub:`end`
+  >= 32 x *W* + 448 (signed 24-bit difference).
+
+On every update in RIFS once the timer has run out, in this order:
+
+- a near and clean update with a run of at least *W* + 13 is a match and goes
+  to FINE;
+- an update that is not near, from the ``RIFS_WIN``-th update after the timer
+  ran out on (0 acts as 1), goes to INIT;
+- any other update leaves the state machine in RIFS.
+
+The window of an update in cycle *c* holds ADC samples *c* - 16 x *W* - 236 to
+*c* - 61. A clean match therefore has the oldest window of its run wholly
+after *t*\ :sub:`end` and its own window wholly after the newest sample of that
+oldest window, so neither the tail of the ended PPDU nor a window still
+filling with the new packet is matched, and ``RANGE`` bounds the new packet
+from both sides. Noise that reads within ``RANGE`` of *S* can still be
+matched. A run under way at the ``RIFS_WIN``-th update goes on to its match,
+so RIFS ends at most ``RIFS_WIN`` + *W* + 12 updates after the wait, or on the
+first clean update when that is later.
 
 Lock deferral
 -------------
@@ -861,8 +954,9 @@ address    register    field       bits  reset        description
                                                       as 8 and a larger one as 10)
 0x1A4      SAMPLES     FINE_WAIT   4:0   16           short updates after a detect before the fine measurement (0 to
                                                       31)
-\                      RIFS_WIN    12:8  28           short updates after ``RIFS.WAIT`` in which a RIFS packet is
-                                                      matched (1 to 31, 0 acts as 1)
+\                      RIFS_WIN    12:8  28           short updates after ``RIFS.WAIT`` after which RIFS ends at
+                                                      the first reading outside ``RANGE`` (1 to 31, 0 acts as 1,
+                                                      see RIFS)
 \                      TMPL_MISS   20:16 4            tainted samples a 16-sample OFDM template window may hold and
                                                       still be evaluated (0 to 16, a larger value acts as 16)
 ========== =========== =========== ===== ============ ================================================================
@@ -886,7 +980,8 @@ These times are not registers:
 ===================================================== ====================================================================
 value                                                 reason
 ===================================================== ====================================================================
-relock on-time limit, ``field_end`` + L + 960         no time is compared (see Demodulator feedback port)
+relock on-time limit, ``field_end`` + L + 960         the block judges where the tag lands, not the report time (see
+                                                      Demodulator feedback port)
 4 us of the rise reference and of the relock history  depth of the power-unit histories, fixed by their memories. The rise
                                                       wait minimum follows from it
 updates skipped after a gain write, settle or DC load up to 27 cycles after a gain write or settle and ``SHORT_WIN`` + 15
@@ -903,7 +998,12 @@ standard deviation, against 1.1 dB with two chains).
 
 **OFDM plateau.** The plateau test compares the correlation of the active
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
-two summed powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes
+two summed powers. A sample counts toward the ``OFDM.PLATEAU`` samples of a
+plateau only when a new term has entered the window of every active chain on
+that sample. Any other sample, such as one blanked by a gain settle on any
+active chain, neither extends nor breaks the run, so a window held unchanged
+through a settle is counted on one sample at most. With exactly one active
+chain ``OFDM_X.THRESH_ONE`` takes
 the place of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms
 passes a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the
 16 terms of one chain pass 0.25 now and then. The reset 128 (0.5) keeps the
@@ -949,7 +1049,8 @@ at 10 dB SNR (squared correlation 0.83).
    12       TIMEOUT     a SIG, SFD or header timeout
    13       OBSS        an OBSS-PD early termination
    14       STALE       a feedback report dropped, or accepted and not used
-   15       LATE_RELOCK a relock that is not on time, or a dropped relock
+   15       LATE_RELOCK a relock whose ``RELOCK`` misses the first LTF beat of a stream,
+                        or a dropped relock
    16       SAT_STEP3   saturation still present at coarse step 3
    17       RX_START    ``rx_start``
    18       RX_ABORT    ``rx_end`` with a reason other than end

@@ -74,6 +74,7 @@ Lock and gain
 IGNORE
 ~~~~~~
 
+- A DC offset that is not a whole number of LSB leaves up to 0.5 LSB per rail after the quiet relearn of the estimate, which at the gain of a PPDU of -30 dBm and above reads about -86 dBm on ``P20_POWER``, above ``LOSS_THRESH``, so a PPDU cut short waits for its reported end instead of the LISTEN bound.
 - The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes). We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.60 us (RTL commit 5c40962), at the reset register values only.
 - A transient that reads above the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, so IGNORE can end early on a packet still on the air. No test drives it.
 - An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged on ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``. A full window is expected with the default watchdog and window, but this was not checked.

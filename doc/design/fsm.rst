@@ -232,6 +232,10 @@ LISTEN two cycles after that (``fsm_settle_seen_q``, then the decision). This
 gives the LISTEN bound *e* + ``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 260 +
 max(``cfg_settle``, 1) of the interface specification (RFIC gain port).
 
+With ``DC_EN`` and ``DC_ACQ`` set, the samples after the energy are clean of
+the packet's DC error only once the first quiet run has loaded its estimate,
+at most 67 cycles after *e* (ADC notes), which adds 67 to both bounds.
+
 IGNORE capture
 --------------
 
