@@ -20,7 +20,10 @@ three-stage reset synchronizer. Cycle 1 starts at the first rising edge of
 ``clk`` that samples ``rst_n`` high. Every unit and the APB port leave reset
 on the third such edge, which makes cycle 3 the first cycle after reset. Reset
 returns every register to its reset value, every counter and the timestamp
-counter to 0 and the receive state machine to INIT.
+counter to 0 and the receive state machine to INIT. An assertion of ``rst_n``
+abandons an open reception with no ``rx_end``, ``tlast`` or ``ABORT``, so the
+MAC, the demodulators and the APB master are reset with the block or take its
+reset as the end of the reception.
 
 ======================== ============================================ ====================================================
 port                     in reset and to the end of cycle 2           from cycle 3
@@ -84,19 +87,39 @@ While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
 the chain to the end of its settle, and while a packet is acquired. With
 ``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle.
-Let *e* be the first cycle after the settle count and *A* =
-2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The mean of the *A*
-samples taken at the ADC port in cycles *e* to *e* + *A* - 1 replaces the
-estimate, and the first sample it is subtracted from is the one taken in cycle
-*e* + *A* + 1. A clip or an invalid sample among the *A*, or a new gain write,
-abandons the acquisition and the estimate is kept. The length in force at *e*
-holds for the whole acquisition, even when a swap falls inside it.
+Let *e* be the first cycle in which the new gain is assumed (see RFIC gain
+port) and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The
+mean of the *A* samples taken at the ADC port in cycles *e* to *e* + *A* - 1
+replaces the estimate, and the first sample it is subtracted from is the one
+taken in cycle *e* + *A* + 1. A gain write of the chain discards its estimate.
+With the strobe in cycle *s*, nothing is subtracted from the samples taken in
+cycles *s* to *e* - 1, and unless the loop is held it starts again from zero
+with the sample taken in cycle *e* - 1, so the estimate of the old gain is
+never subtracted after the write. A clip or an invalid sample among the *A*,
+or a new gain write, abandons the acquisition, and the loop goes on from the
+value it has reached. The length in force at *e* holds for the whole
+acquisition, even when a swap falls inside it. With ``DC_ACQ`` = 0 the
+estimate is frozen through the settle and kept.
+
+With ``DC_EN`` and ``DC_ACQ`` set, the estimate is also relearned on a quiet
+input while the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD,
+DSSS_HDR, RIFS and IGNORE). A sample is quiet when it is valid, does not clip
+and has both rails within 32 LSB of the estimate subtracted from it, and when
+the chain is not settling, no acquisition takes the sample and the loop is
+not frozen. The mean of 64 quiet samples in a row, taken in cycles *c* - 63 to
+*c*, replaces the estimate, and the first sample it is subtracted from is the
+one taken in cycle *c* + 2. The next run begins with the sample taken in cycle
+*c* + 1, and a sample that is not quiet ends the run without a load. A packet
+at the ADC target does not stay within 32 LSB for 64 samples, so the runs fall
+in the noise after a packet.
 
 No short-window event is taken on a window that holds samples from both sides
-of a gain write or of a DC load. Absolute detect, relative rise and loss skip
-the updates that leave the power unit up to 27 cycles after the last cycle of
-a gain write or settle, and the first ``SHORT_WIN`` + 15 updates after a load
-of any chain. The relative rise waits longer (see Neighbour guard, Settle).
+of a gain write or of an acquisition load. Absolute detect, relative rise and
+loss skip the updates that leave the power unit up to 27 cycles after the last
+cycle of a gain write or settle, and the first ``SHORT_WIN`` + 15 updates
+after an acquisition load of any chain. A quiet load skips no update, and the
+DC load of the rise wait (see Neighbour guard, Settle, and ``RISE_WAIT``) is
+the acquisition load. The relative rise waits longer (see Neighbour guard, Settle).
 The neighbour level block keeps acting on the skipped updates.
 
 RFIC gain port
@@ -110,10 +133,11 @@ port                 dir width          description
 ``rfic_gain_strobe`` out NUM_CHAINS     one-cycle write strobe
 ==================== === ============== =====================================================
 
-Index and LNA state change only in a cycle with the strobe high. After a strobe
-the chain settles for ``RFIC.SETTLE`` cycles, and the cycle after the settle
-count ends is the first in which the new gain is assumed at the ADC. The gain
-in dB seen by the block is rho = index + ``LNA_GAIN`` of the LNA state.
+Index and LNA state change only in a cycle with the strobe high. With the
+strobe in cycle *s*, the chain settles in cycles *s* to
+*s* + max(``SETTLE``, 1) - 1, and *s* + max(``SETTLE``, 1) is the first cycle
+in which the new gain is assumed at the ADC. The gain in dB seen by the block
+is rho = index + ``LNA_GAIN`` of the LNA state.
 Strobes on different chains may fall in the same cycle, and every chain
 written in one gain step is written in the same cycle. No strobe is issued
 while a lock window is open (from the rise of the OFDM or DSSS lock to the end
@@ -142,9 +166,15 @@ IGNORE (see Ignored packets).
 
 **Lock deadline.** An OFDM lock time is at most ``LOCK_TIME.DEADLINE`` + 1
 cycles (2048, 6.4 us, at reset) after the decision that began the
-acquisition. That decision is the exit from LISTEN, IGNORE or RIFS, or for a
-packet that saturates, the cycle two cycles before the strobe of coarse step
-1. When the OFDM detection is high in COARSE, FINE or CLASSIFY in the cycle of
+acquisition. That decision is the exit from LISTEN, IGNORE or RIFS, or a
+saturation in FINE or CLASSIFY while the chains are at coarse step 0. Either
+way a packet that saturates has its decision two cycles before the strobe of
+coarse step 1. The decision starts a new acquisition: the watchdog, the lock
+deadline, the neighbour record (see Neighbour guard) and the packet reference
+(see Ignored packets) all start again from it, because the saturating packet
+need not be the one that began the running acquisition. A saturation that
+writes coarse step 2 or 3 is part of the running acquisition and keeps all
+four. When the OFDM detection is high in COARSE, FINE or CLASSIFY in the cycle of
 the deadline or later, the packet is not received. The state machine goes to
 IGNORE and counts ``LOCK_LATE``, with no lock, no ``START`` tag, no
 ``rx_start`` and nothing on the streams for it, and IGNORE ends by its own
@@ -161,10 +191,16 @@ its start and is lost at its SIG.
 With the last sample of the packet in cycle *e* and noise after it that reads
 below the loss level, the state machine is back in LISTEN no later than cycle
 
-  *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1),
+  *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1),
 
-2,786 cycles (8.7 us) after *e* at ``SETTLE`` = 1023 and the other reset
-values.
+1,860 cycles (5.81 us) after *e* at the reset values and 2,819 cycles
+(8.81 us) at ``SETTLE`` = 1023, with the DC loop off or frozen. With
+``DC_EN`` and ``DC_ACQ`` set the constant is 327 in place of 260 (1,927
+cycles at reset), because the estimate is first relearned on a run of 64 quiet
+samples after the energy stops (see ADC input). That holds for an estimate
+within 32 LSB per rail of the noise mean when the energy stops and an input
+whose DC offset is a whole number of LSB. This is the IGNORE bound (see
+Ignored packets) with the INIT write and its settle.
 
 An acquisition without an OFDM detection goes on to a DSSS lock, a DSSS
 detection or the watchdog. At long settle counts the L-STF of a PPDU can end
@@ -216,8 +252,18 @@ signal         dir width description
 ============== === ===== ================================================================
 
 Lanes of chains cleared in ``CHAIN_MASK`` are zero, and samples saturate to 16
-bits. Legs outside the operating channel (for example ``p80`` when the channel
-is 20 MHz wide) still run and carry no meaning.
+bits. The mask is applied as a beat enters its FIFO, so a swap in cycle *c*
+that changes ``CHAIN_MASK`` applies to the beats from ``TS`` = *c* - L + 2 on,
+including those that were in the delay at the swap. Legs outside the operating
+channel (for example ``p80`` when the channel is 20 MHz wide) still run and
+carry no meaning.
+
+A data leg rejects an adjacent channel of its own width by at least 45 dB,
+and its error against a double-precision model of the shipped coefficients is
+at most -60 dBc. Its passband ripple has no limit of its own. Over the
+occupied band the largest ripple is 2.02 dB p-p, on the 20 MHz leg at either
+edge of a 160 MHz channel over +/-9.53 MHz (``p20`` at primary 0 and 7,
+``chz-filters-data``).
 
 .. table:: tuser fields
 
@@ -266,7 +312,8 @@ than one lock or close):
   LTF sample).
 
 Every reception that got a ``START`` beat gets a ``tlast`` beat, whether or not
-the MAC saw ``rx_start``. ``START`` of the next reception never comes before
+the MAC saw ``rx_start``, unless ``rst_n`` is asserted before the demodulator
+has taken that beat. ``START`` of the next reception never comes before
 ``tlast`` of the previous one. Two receptions may be in flight in the delay at
 once (a RIFS burst), and the tags of both are delivered.
 
@@ -304,21 +351,23 @@ beat is offered. Under backpressure a demodulator must qualify the beats by
 their ``OFDM_EN`` and ``DSSS_EN`` tuser bits, which travel with them.
 
 **FIFO and overflow.** Each stream has a FIFO of 16 beats, and nothing upstream
-ever waits. In a cycle where the leg produces a beat and the FIFO is full after
-that cycle's pop, the new beat is dropped, the stream's ``OVF`` counter
-increments and its ``STATUS.OVF`` bit is set. A beat that arrives in the cycle
-the demodulator takes one from a full FIFO is kept. The next accepted beat
-carries ``GAP``. The locks and closes of a dropped beat are read with those of
-the next accepted beat by the rule of merged tags, so a ``tlast`` or ``START``
-that falls on a dropped beat moves to the next accepted beat. ``RELOCK`` of a
-dropped beat is ORed into it.
+ever waits. The beat with timestamp *ts* reaches its FIFO in cycle
+*ts* + L - 1. It is dropped when the FIFO is full after that cycle's pop, and
+then the stream's ``OVF`` counter increments and its ``STATUS.OVF`` bit is
+set. A beat that arrives in the cycle the demodulator takes one from a full
+FIFO is kept. The next accepted beat carries ``GAP``. The locks and closes of
+a dropped beat are read with those of the next accepted beat by the rule of
+merged tags, so a ``tlast`` or ``START`` that falls on a dropped beat moves to
+the next accepted beat. ``RELOCK`` of a dropped beat is ORed into it.
 
 **ENABLE = 0.** ``CTRL.ENABLE`` falls or rises in the cycle after the access
 phase of the APB write that changes it, which is the first cycle in which CTRL
 reads the new value. When it falls in cycle *d*, an open reception is closed
-with close time *d* (abort). Beats up to and including the first beat with
-``TS`` >= *d* are still delivered, so the closing ``tlast`` beat reaches the
-demodulator. No beat with a later ``TS`` enters a FIFO until ``ENABLE`` is set
+with close time *d* (abort), or *d* + 1 when it was locked in cycle *d* (the
+close is never earlier than *t0* + 1). Beats up to and including the first
+beat with ``TS`` >= *d* are still delivered, and after it every beat whose
+window holds a close, so the closing ``tlast`` beat reaches the demodulator.
+No other beat with a later ``TS`` enters a FIFO until ``ENABLE`` is set
 again. When ``ENABLE`` rises in cycle *e*, beats resume from ``TS`` >= *e*.
 
 Demodulator feedback port
@@ -342,8 +391,14 @@ port             dir width description
 A report is accepted only from the lock cycle *t0* of a reception up to the
 cycle before the decision that closes it (see the cases below), and only if
 ``fb_rx_num`` equals that reception's number. Any other report is dropped and
-counts in ``STALE``. Times are ADC timestamps read from ``tuser`` and stay
-exact when beats are dropped. Each kind carries these fields:
+counts in ``STALE``. An accepted report of a kind the reception is not waiting
+for changes nothing and counts ``STALE``. An OFDM reception waits for an
+L-SIG, or an HT-SIG of format HT-GF, and then, until it has relocked, for
+HT-SIG, VHT-SIG-A, HE-SIG-A or HE-SIG-B. A DSSS reception waits for the SFD
+and then the header. So an L-SIG in a DSSS reception, an SFD report in an
+OFDM one and a second L-SIG all count ``STALE``. Times are ADC timestamps
+read from ``tuser`` and stay exact when beats are dropped. Each kind carries
+these fields:
 
 =================== ====================================================================
 kind                fields used
@@ -362,19 +417,24 @@ VHT, HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock. Its
 ``field_end`` is the first sample of the STF, and the first LTF sample follows
 4 us later.
 
-- A relock report that arrives no later than cycle ``field_end`` + L + 960
-  (3.0 us of decode latency) relocks on time, so the ``RELOCK`` tag and the new
-  digital gain land on the first LTF sample.
-- A later report relocks at the next beat and increments ``LATE_RELOCK``.
+- A relock is on time when its ``RELOCK`` tag and new digital gain land on the
+  first LTF beat of every stream, which the block guarantees for a report that
+  arrives no later than cycle ``field_end`` + L + 960 (3.0 us of decode
+  latency).
+- Any other relock lands on the next beat of each stream and increments
+  ``LATE_RELOCK``.
 - A relock whose history read has not completed ``LOCK_TIME.HIST_WAIT`` + 1
   cycles (256 at reset) after the report is dropped. The digital gain is kept,
   no ``RELOCK`` tag is sent and ``LATE_RELOCK`` increments.
 
 The on-time limit is not a register, because the block compares no time
-against it. A relock is late only when its history read completes after the
-first LTF beat has entered the stream FIFOs. The block guarantees that for a
-decode latency up to 960 cycles, which keeps 1 us of the 4 us STF (1280
-cycles) for the history read and as margin.
+against it. With the history read complete in cycle *v* - 1, the new gain and
+``RELOCK`` are placed from the first beat with ``TS`` >= max(*l*, *v* - L +
+19) of each stream, where *l* = ``field_end`` + 1280 is the first LTF sample.
+Every beat has an even ``TS``, so the relock is late exactly when *v* - L + 19
+is later than the first even time at or after *l*. For a report by
+``field_end`` + L + 960 the read completes within 61 cycles, so *v* - L + 19
+stays at least 239 cycles before *l*.
 
 **OBSS-PD.** An accepted HE-SIG-A with ``COLOR_EN`` and ``OBSS_EN`` set, a
 BSS color other than ``BSS_COLOR``, and a primary power below ``OBSS_THRESH``
@@ -428,19 +488,34 @@ primary 80, and the secondary 80 the other half of the 160. Bits of
 not have reads idle.
 
 ``rx_end`` never occurs without a preceding ``rx_start``, and every
-``rx_start`` is followed by exactly one ``rx_end``. A normal ``rx_end`` is
-emitted in the cycle the timestamp counter reaches the reported PPDU end, or in
-the cycle after ``rx_start`` when that end has already passed (a short packet
-whose report arrives after it ended).
+``rx_start`` is followed by exactly one ``rx_end`` unless ``rst_n`` is asserted
+first. A normal ``rx_end`` is emitted in the cycle the timestamp counter
+reaches the reported PPDU end, or in the cycle after ``rx_start`` when that
+end has already passed (a short packet whose report arrives after it ended).
 
-**Energy detect.** The ED state of a subchannel is computed on the long window
-(default 4 us) of the chain-combined, antenna-referred power of that 20 MHz
-subchannel. It becomes busy when the power is at or above ``ED_THRESH`` and idle
-when it is below ``ED_THRESH`` - ``HYST``. For an input step at the ADC that
-ends at least 1 dB past the threshold it crosses, the ED state follows within
-one long window. The secondary 20, 40 and 80 busy outputs use the same rule on
-the secondary 20 power, the sum of the secondary 40's two subchannels and the
-sum of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
+A loss ends an open reception at once, with one exception that serves the
+late report above. Before the first report of an OFDM reception is accepted, a
+loss in a cycle from *t0* + ``LOSS_HOLD`` + 4416 to *t0* + 6400 + L +
+``DECODE_MAX`` - 1 waits for the report, and one that still stands in cycle
+*t0* + 6400 + L + ``DECODE_MAX`` (8,896 cycles after *t0* at reset) ends the
+reception. A loss before *t0* + ``LOSS_HOLD`` + 4416 (5,696 cycles at reset)
+cannot follow an L-SIG: a PPDU locked more than 6.4 us after its start is
+lost at its SIG (see RFIC gain port), so a PPDU that can still be received
+has energy up to *t0* + 4351, its last L-SIG sample, and its loss comes at
+least ``LOSS_HOLD`` + 65 cycles after its last sample.
+
+**Energy detect.** The ED state of a subchannel is computed on the
+chain-combined, antenna-referred power of that 20 MHz subchannel, averaged over
+the last ``LONG_WIN`` - 10 blocks of 0.1 us (3 us at reset), not over the whole
+long window. The ten blocks left out are the delay from the ADC to a counted
+block, which keeps the reaction to a step within one long window. A burst
+shorter than the long window therefore reads above its long-window power. The
+state becomes busy when the power is at or above ``ED_THRESH`` and idle when it
+is below ``ED_THRESH`` - ``HYST``. For an input step at the ADC that ends at
+least 1 dB past the threshold it crosses, the ED state follows within one long
+window. The secondary 20, 40 and 80 busy outputs use the same rule on the
+secondary 20 power, the sum of the secondary 40's two subchannels and the sum
+of the secondary 80's four, with ``S20_THRESH``, ``S40_THRESH`` and
 ``S80_THRESH`` and the same ``HYST``.
 
 The long window is kept in 0.1 us blocks. A block is left out of a chain's
@@ -532,8 +607,9 @@ gain is restored before the level block ends. A ``NBR_QUIET`` above
 ``NBR_HOLD`` acts as ``NBR_HOLD``.
 
 An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
-primary, on an update taken after its start outside the 27 cycles after a gain
-write or settle, does not lock either. Its lock decision goes to IGNORE in the
+primary, on an update taken after its start (see RFIC gain port, Lock
+deadline) outside the 27 cycles after a gain write or settle, does not lock
+either. Its lock decision goes to IGNORE in the
 same way even when the level block has ended by then. This rule is needed
 because the short windows are empty for about 0.8 us after every settle, so the
 hold of a neighbour that ends in that span can run out before the lock
@@ -558,10 +634,13 @@ The reference and onset rules cover the turn-on of such a neighbour, whose
 splatter reaches the primary window before the subchannel's own window has
 filled, and the level hold covers its end. While it is on the air and up to
 10 us after it ends, it must not lead to a lock, a PD busy or a DETECT or RISE
-count on the primary. Saturation events and ED CCA are not blocked. A primary
-packet with a neighbour more than ``NBR_MARGIN`` stronger is not received, and
-one whose neighbour exceeds the rise reference by more than ``NBR_MARGIN`` is
-taken by absolute detect only.
+count on the primary. This holds for a turn-on no steeper than the 100 ns
+transition of IEEE 802.11, 17.3.2.5. A steeper turn-on can count DETECT or
+RISE on the primary and start an acquisition, which then sees the neighbour
+above the margin and goes to IGNORE at its lock decision. Saturation events
+and ED CCA are not blocked. A primary packet with a neighbour more than
+``NBR_MARGIN`` stronger is not received, and one whose neighbour exceeds the
+rise reference by more than ``NBR_MARGIN`` is taken by absolute detect only.
 
 Ignored packets
 ---------------
@@ -590,17 +669,71 @@ on the neighbour rule (see Neighbour guard), or at loss. In IGNORE the loss
 level is the higher of ``LOSS_THRESH`` and the packet reference minus
 ``IGN_DROP`` (20 dB at reset). The packet reference is the highest
 chain-combined primary short-window power read on an update with a full window
-and no settle since the acquisition of the packet began (the exit from LISTEN,
-IGNORE or RIFS).
+and no settle since the acquisition of the packet began (see RFIC gain port,
+Lock deadline).
 
 If the last sample of the packet enters the ADC port in cycle *e* and nothing
 but noise follows, the state machine leaves IGNORE no later than cycle
 
-    *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 223,
+    *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 256,
 
-1,759 cycles (5.5 us) after *e* at the reset values, whatever gain the coarse
+1,792 cycles (5.6 us) after *e* at the reset values, whatever gain the coarse
 steps and the fine write left, provided the noise alone reads below the loss
-level in force. It goes to INIT, which writes coarse step 0.
+level in force. With ``DC_EN`` and ``DC_ACQ`` set the constant is 323 (1,859
+cycles at reset) under the conditions of the LISTEN bound (see RFIC gain
+port). It goes to INIT, which writes coarse step 0.
+
+**Other signals.** The detectors can take a signal that is not 802.11. A
+steady tone about 2.9 to 3.4 MHz above the primary centre passes both OFDM
+tests at the reset template and thresholds, and a narrowband interferer can
+pass the OFDM or the DSSS test. A signal that passes is locked like a packet.
+No SIG, SFD or header is found in it, so the reception ends in IGNORE by a SIG
+failure or a SIG or SFD timeout, with an abort ``tlast`` and no ``rx_start``.
+A signal that no detector takes ends its acquisition at the watchdog. IGNORE
+then lasts while the signal reads above the IGNORE loss level, at most
+``IGNORE_MAX``, and the INIT that follows can acquire it again.
+
+RIFS
+----
+
+With ``MODE.RIFS_EN`` set, a normal end takes the state machine to RIFS
+(state 10) in the cycle after the end decision. The gain is held, the
+correlator restarts and a timer runs ``RIFS.WAIT`` cycles. A packet that
+follows within ``RANGE`` of the level of the ended one is taken straight to
+FINE, counts ``RIFS`` and starts a new acquisition, as an exit from LISTEN
+does (see RFIC gain port, Lock deadline). Otherwise the state machine goes to
+INIT. The match uses these values:
+
+- an update is a cycle with a new short-window reading of ``P20_POWER``, one
+  every 16 cycles;
+- *S* is the primary power read in the cycle of the latest lock decision;
+- *W* is ``SHORT_WIN`` as it acts (4 to 32);
+- *t*\ :sub:`end` is the PPDU end of the report that gave ``rx_start``, as
+  reported, even when it lies before the lock;
+- an update is near when abs(``P20_POWER`` - *S*) <= ``RANGE``, with the *S*
+  in force in its own cycle;
+- the run of an update is the number of consecutive near updates up to and
+  including it, counted on every update in every state and saturating at 63;
+- an update in cycle *c* is clean when ``TIMESTAMP``\ (*c*) - *t*\ :sub:`end`
+  >= 32 x *W* + 448 (signed 24-bit difference).
+
+On every update in RIFS once the timer has run out, in this order:
+
+- a near and clean update with a run of at least *W* + 13 is a match and goes
+  to FINE;
+- an update that is not near, from the ``RIFS_WIN``-th update after the timer
+  ran out on (0 acts as 1), goes to INIT;
+- any other update leaves the state machine in RIFS.
+
+The window of an update in cycle *c* holds ADC samples *c* - 16 x *W* - 236 to
+*c* - 61. A clean match therefore has the oldest window of its run wholly
+after *t*\ :sub:`end` and its own window wholly after the newest sample of that
+oldest window, so neither the tail of the ended PPDU nor a window still
+filling with the new packet is matched, and ``RANGE`` bounds the new packet
+from both sides. Noise that reads within ``RANGE`` of *S* can still be
+matched. A run under way at the ``RIFS_WIN``-th update goes on to its match,
+so RIFS ends at most ``RIFS_WIN`` + *W* + 12 updates after the wait, or on the
+first clean update when that is later.
 
 Lock deferral
 -------------
@@ -723,7 +856,8 @@ address    register       field          bits  access reset      description
 \                         THETA          25:16 RO     0          digital gain of chain *n*, dB
 0x030 + 4n CHAIN_POWER[n] ADC_DBFS       11:0  RO     0          ADC short-window power of chain *n*, dBFS
 \                         P20_DBFS       27:16 RO     0          measurement primary 20 short-window power of chain *n*, dBFS
-0x040 + 4k ED_POWER[k]    ED_DBM         11:0  RO     0          long-window combined power of subchannel *k*, dBm
+0x040 + 4k ED_POWER[k]    ED_DBM         11:0  RO     0          combined power of subchannel *k* over the last
+                                                                 ``LONG_WIN`` - 10 blocks, dBm
 0x200 + 4i COUNTER[i]     COUNT          31:0  RO     0          32-bit saturating counter *i*, *i* = 0 to 36 (table below)
 ========== ============== ============== ===== ====== ========== ============================================================
 
@@ -758,7 +892,8 @@ address    register    field       bits  reset        description
 0x130      WINDOW      SHORT_WIN   5:0   16           short window in 20 Msps samples (4 to 32, a smaller value acts
                                                       as 4 and a larger one as 32)
 \                      LONG_WIN    13:8  40           long window in 0.1 us blocks (12 to 63, a smaller value acts
-                                                      as 12)
+                                                      as 12). CCA reacts within it and averages its last
+                                                      ``LONG_WIN`` - 10 blocks
 0x134      DETECT      DET_THRESH  11:0  -340         absolute detect threshold, dBm
 \                      RISE_THRESH 27:16 24           relative rise threshold, dB
 \                      RISE_ONE    31:28 8            added to ``RISE_THRESH`` with one active chain, 0.25 dB
@@ -819,8 +954,9 @@ address    register    field       bits  reset        description
                                                       as 8 and a larger one as 10)
 0x1A4      SAMPLES     FINE_WAIT   4:0   16           short updates after a detect before the fine measurement (0 to
                                                       31)
-\                      RIFS_WIN    12:8  28           short updates after ``RIFS.WAIT`` in which a RIFS packet is
-                                                      matched (1 to 31, 0 acts as 1)
+\                      RIFS_WIN    12:8  28           short updates after ``RIFS.WAIT`` after which RIFS ends at
+                                                      the first reading outside ``RANGE`` (1 to 31, 0 acts as 1,
+                                                      see RIFS)
 \                      TMPL_MISS   20:16 4            tainted samples a 16-sample OFDM template window may hold and
                                                       still be evaluated (0 to 16, a larger value acts as 16)
 ========== =========== =========== ===== ============ ================================================================
@@ -844,7 +980,8 @@ These times are not registers:
 ===================================================== ====================================================================
 value                                                 reason
 ===================================================== ====================================================================
-relock on-time limit, ``field_end`` + L + 960         no time is compared (see Demodulator feedback port)
+relock on-time limit, ``field_end`` + L + 960         the block judges where the tag lands, not the report time (see
+                                                      Demodulator feedback port)
 4 us of the rise reference and of the relock history  depth of the power-unit histories, fixed by their memories. The rise
                                                       wait minimum follows from it
 updates skipped after a gain write, settle or DC load up to 27 cycles after a gain write or settle and ``SHORT_WIN`` + 15
@@ -861,7 +998,12 @@ standard deviation, against 1.1 dB with two chains).
 
 **OFDM plateau.** The plateau test compares the correlation of the active
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
-two summed powers. With exactly one active chain ``OFDM_X.THRESH_ONE`` takes
+two summed powers. A sample counts toward the ``OFDM.PLATEAU`` samples of a
+plateau only when a new term has entered the window of every active chain on
+that sample. Any other sample, such as one blanked by a gain settle on any
+active chain, neither extends nor breaks the run, so a window held unchanged
+through a settle is counted on one sample at most. With exactly one active
+chain ``OFDM_X.THRESH_ONE`` takes
 the place of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms
 passes a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the
 16 terms of one chain pass 0.25 now and then. The reset 128 (0.5) keeps the
@@ -906,8 +1048,9 @@ at 10 dB SNR (squared correlation 0.83).
    11       SIG_FAIL    a SIG report with ok = 0
    12       TIMEOUT     a SIG, SFD or header timeout
    13       OBSS        an OBSS-PD early termination
-   14       STALE       a dropped feedback report
-   15       LATE_RELOCK a relock report after its on-time limit, or a dropped relock
+   14       STALE       a feedback report dropped, or accepted and not used
+   15       LATE_RELOCK a relock whose ``RELOCK`` misses the first LTF beat of a stream,
+                        or a dropped relock
    16       SAT_STEP3   saturation still present at coarse step 3
    17       RX_START    ``rx_start``
    18       RX_ABORT    ``rx_end`` with a reason other than end
