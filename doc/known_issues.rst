@@ -16,8 +16,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top-cca-settle-arrival``
-     - A -59 dBm interferer begun 3.1 us into an INIT settle (``SETTLE`` 1023) reads idle for one block 7.47 us after its start, because the first block after the fine settle reads -63.25 dBm (design review R4-4). Every reaction is within ``SETTLE`` + 326 cycles (at most 4.17 us against 4.22 us), 0 divergences.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
