@@ -3,12 +3,9 @@
 #include <cmath>
 #include <string>
 
+#include "directed.h"
 #include "tests.h"
 #include "test_sweep.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-}  // namespace directed
 
 using namespace directed;
 

@@ -2,12 +2,13 @@
 #include <cmath>
 #include <map>
 
+#include "directed.h"
 #include "tests.h"
 
 // SHARED HELPERS, also used by the other directed test files
 namespace directed {
 
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF) {
+uint32_t directed_mode(int bw, int band, int primary, uint32_t extra, int mask) {
   uint32_t mode = reg("MODE").reset_value();
   mode = field_insert("MODE", "CHAIN_MASK", mode, (uint32_t)mask);
   mode = field_insert("MODE", "BW", mode, (uint32_t)bw);

@@ -1,12 +1,7 @@
 #include <algorithm>
 
+#include "directed.h"
 #include "tests.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
-std::vector<size_t> reception_marks(Env &env);
-}  // namespace directed
 
 namespace {
 

@@ -9,16 +9,8 @@
 #include <tuple>
 #include <vector>
 
+#include "directed.h"
 #include "tests.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-int64_t beat_at_or_after(const Env &env, int64_t t, int spacing);
-void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
-std::vector<size_t> reception_marks(Env &env);
-double db_field(const std::string &name, const std::string &field, uint32_t word);
-void bring_up_running(Env &env, const std::function<void()> &writes);
-}  // namespace directed
 
 namespace {
 
@@ -26,10 +18,6 @@ using namespace directed;
 
 const uint32_t MODE_DSSS_EN = 1u << 11, RIFS_EN = 1u << 12, TRACK_EN = 1u << 13, COLOR_EN = 1u << 14,
                OBSS_EN = 1u << 15;
-
-int reset_field(const std::string &name, const std::string &field) {
-  return (int)field_value(name, field, reg(name).reset_value());
-}
 
 // COUNTER AUDIT
 // Counters the specification fixes for a case: packet types, every exit and the swap. A case names

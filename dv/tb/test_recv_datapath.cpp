@@ -5,14 +5,8 @@
 #include <string>
 #include <vector>
 
+#include "directed.h"
 #include "tests.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-int64_t beat_at_or_after(const Env &env, int64_t t, int spacing);
-std::vector<size_t> reception_marks(Env &env);
-void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
-}  // namespace directed
 
 namespace {
 
@@ -22,10 +16,6 @@ const double DSSS_LIMIT_US = 23.0;
 const double RMS_LIMIT_DB = 1.5;
 const double TARGET_DBFS = -15.0;  // TA default, -60 in 0.25 dB
 const int REASON_LOSS = 1;
-
-int reset_field(const std::string &name, const std::string &field) {
-  return (int)field_value(name, field, reg(name).reset_value());
-}
 
 // A second block on the same seed, run to completion beside the test's own.
 std::string side_run(Args &args, int64_t watchdog, const std::function<void(Env &)> &body) {

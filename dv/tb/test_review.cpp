@@ -1,13 +1,9 @@
 #include <algorithm>
 #include <cmath>
 
+#include "directed.h"
 #include "tests.h"
 #include "test_sweep.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-double db_field(const std::string &name, const std::string &field, uint32_t word);
-}  // namespace directed
 
 using namespace directed;
 

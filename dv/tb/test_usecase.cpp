@@ -3,11 +3,8 @@
 #include <cstdio>
 #include <map>
 
+#include "directed.h"
 #include "tests.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-}  // namespace directed
 
 using directed::directed_mode;
 
