@@ -5,24 +5,14 @@
 #include <string>
 #include <vector>
 
+#include "directed.h"
 #include "tests.h"
-
-namespace directed {
-uint32_t directed_mode(int bw, int band, int primary, uint32_t extra = 0, int mask = 0xF);
-int64_t beat_at_or_after(const Env &env, int64_t t, int spacing);
-void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64_t t1, const char *what);
-std::vector<size_t> reception_marks(Env &env);
-}  // namespace directed
 
 namespace {
 
 using namespace directed;
 
 const uint32_t RIFS_EN = 1u << 12;
-
-int reset_field(const std::string &name, const std::string &field) {
-  return (int)field_value(name, field, reg(name).reset_value());
-}
 
 // COUNTER DELTAS
 struct Counts {
@@ -172,6 +162,28 @@ std::string test_sat_restart(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// RIFS EXIT
+// After the rx_end in cycle end, RIFS must be entered within 4 cycles and left for INIT with no gain
+// write from the end up to that INIT.
+struct RifsExit {
+  StateSpan rifs;
+  int64_t init_at;
+  int writes;
+};
+
+RifsExit expect_rifs_to_init(Env &env, int64_t end, const char *what) {
+  RifsExit result;
+  result.rifs = span_of(env, end, ST_RIFS);
+  result.init_at = first_sample(env, end, [](uint32_t v) { return (v & 15) == ST_INIT || (v & 15) == ST_SETTLE; });
+  result.writes = strobe_cycles(env, end, result.init_at >= 0 ? result.init_at - 2 : env.now());
+  if (result.rifs.first < 0 || result.rifs.first > end + 4) env.check.error("%s: RIFS not entered at the end", what);
+  if (result.rifs.next != ST_INIT && result.rifs.next != ST_SETTLE)
+    env.check.error("%s: RIFS left for %s, expected INIT", what,
+                    result.rifs.next >= 0 ? state_name(result.rifs.next) : "-");
+  if (result.writes) env.check.error("%s: %d gain writes after the end before INIT", what, result.writes);
+  return result;
+}
+
 // RIFS PAIR OUTSIDE RANGE, STRONGER SIDE
 // RANGE drawn from 4 to 12 dB, a legacy PPDU at -80 to -65 dBm and a second one RANGE + 3 to 8 dB
 // stronger 2 us after its end, both through the multipath channel. No RIFS match may be taken on the
@@ -196,7 +208,6 @@ std::string test_rifs_range(Env &env, Args &args) {
     auto first = legacy(env, first_dbm, env.now() + us(2), 3, true);
     auto second = legacy(env, second_dbm, first->end + us(2), 3, true);
     const size_t mark = env.mac.packets.size();
-    const size_t strobes = env.strobes.size();
     const Counts before = read_counts(env);
     env.transmit(first);
     env.transmit(second);
@@ -209,17 +220,12 @@ std::string test_rifs_range(Env &env, Args &args) {
       settle_down(env, what);
       continue;
     }
-    const StateSpan rifs = span_of(env, a->end, ST_RIFS);
     const EnableReception *rx = lock_in(env, second->start - us(1), second->end, false);
-    const int64_t init_at = first_sample(env, a->end, [](uint32_t v) { return (v & 15) == ST_INIT || (v & 15) == ST_SETTLE; });
-    const int hold_writes = strobe_cycles(env, a->end, init_at >= 0 ? init_at - 2 : env.now());
+    const RifsExit exit = expect_rifs_to_init(env, a->end, what);
+    const StateSpan &rifs = exit.rifs;
     note("%s: first rx_end %lld, RIFS %lld to %lld, then %s at %lld, second lock %lld (%.3f us)", what, (long long)a->end,
          (long long)rifs.first, (long long)rifs.last, rifs.next >= 0 ? state_name(rifs.next) : "-",
          (long long)rifs.next_at, rx ? (long long)rx->t0 : -1LL, rx ? (rx->t0 - second->start) / 320.0 : -1.0);
-    if (rifs.first < 0 || rifs.first > a->end + 4) env.check.error("%s: RIFS not entered at the first end", what);
-    if (rifs.next != ST_INIT && rifs.next != ST_SETTLE)
-      env.check.error("%s: RIFS left for %s, expected INIT", what, rifs.next >= 0 ? state_name(rifs.next) : "-");
-    if (hold_writes) env.check.error("%s: %d gain writes after the first end before INIT", what, hold_writes);
     std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
     expect_count(env, delta, CNT_RIFS, 0, what);
     settle_down(env, what);
@@ -259,17 +265,14 @@ std::string test_rifs_wait0(Env &env, Args &args) {
       settle_down(env, what);
       continue;
     }
-    const StateSpan rifs = span_of(env, packet->end, ST_RIFS);
-    const int64_t init_at = first_sample(env, packet->end, [](uint32_t v) { return (v & 15) == ST_INIT || (v & 15) == ST_SETTLE; });
-    const int writes = strobe_cycles(env, packet->end, init_at >= 0 ? init_at - 2 : env.now());
+    const RifsExit exit = expect_rifs_to_init(env, packet->end, what);
+    const StateSpan &rifs = exit.rifs;
+    const int64_t init_at = exit.init_at;
+    const int writes = exit.writes;
     note("%s: rx_end %lld, RIFS %lld to %lld, then %s at %lld, INIT at %lld, %d gain writes before it", what,
          (long long)packet->end, (long long)rifs.first, (long long)rifs.last, rifs.next >= 0 ? state_name(rifs.next) : "-",
          (long long)rifs.next_at, (long long)init_at, writes);
-    if (rifs.first < 0 || rifs.first > packet->end + 4) env.check.error("%s: RIFS not entered at the end", what);
-    if (rifs.next != ST_INIT && rifs.next != ST_SETTLE)
-      env.check.error("%s: RIFS left for %s, expected INIT", what, rifs.next >= 0 ? state_name(rifs.next) : "-");
     if (init_at < 0) env.check.error("%s: no INIT after rx_end", what);
-    if (writes != 0) env.check.error("%s: %d gain writes after rx_end before INIT", what, writes);
     std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
     expect_count(env, delta, CNT_RIFS, 0, what);
     expect_count(env, delta, CNT_LEGACY, 1, what);
