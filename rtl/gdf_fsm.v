@@ -140,7 +140,6 @@ module gdf_fsm (
   reg [TIMER_W-1:0] fsm_timer_q;
   reg [LATE_W-1:0] fsm_late_q;  // OFDM lock deadline
   reg [HOLDOFF_W-1:0] fsm_holdoff_q;
-  reg [HOLDOFF_W-1:0] fsm_loss_early_q;  // not 0: a loss cannot follow an L-SIG
   reg [15:0] fsm_flush_q;
   reg fsm_flushing_q;  // flush count not 0
   reg [SAMPLE_W-1:0] fsm_samples_q;
@@ -249,13 +248,16 @@ module gdf_fsm (
   wire wait_sig = (fsm_state_q == GDF_ST_OFDM_SIG) & fsm_rx_open_q;
   wire relock_wait = wait_sig | ((fsm_state_q == GDF_ST_RX_HOLD) & (fsm_kind_q == GDF_KIND_OFDM) &
       ~fsm_relocked_q);
-  wire loss_armed = evt_loss & ~((fsm_state_q == GDF_ST_OFDM_SIG) & ~fsm_rx_open_q &
-      (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) & (fsm_loss_early_q == {HOLDOFF_W{1'b0}}));
   wire detect_phase = (fsm_state_q == GDF_ST_COARSE) | (fsm_state_q == GDF_ST_FINE) |
       (fsm_state_q == GDF_ST_CLASSIFY);
   wire loss_fresh = evt_loss & fsm_loss_low_q;
   wire [HOLDOFF_W-1:0] holdoff_load = LSIG_END + GDF_DATA_LAT[HOLDOFF_W-1:0] + {1'b0, cfg_decode_max};
   wire [HOLDOFF_W-1:0] early_load = LSIG_EARLY + {1'b0, cfg_loss_hold};
+  // The hold-off counts down from its load, so the load less the count is the age of the lock
+  // while the count is not 0. Configuration changes only at a swap, which needs idle.
+  wire [HOLDOFF_W-1:0] lock_age = holdoff_load - fsm_holdoff_q;
+  wire loss_armed = evt_loss & ~((fsm_state_q == GDF_ST_OFDM_SIG) & ~fsm_rx_open_q &
+      (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) & (lock_age >= early_load));
   wire lock_want = ofd_detect | (dss_detect & dsss_ok);
   wire late_quit = late_done & ofd_detect;
   wire ref_take = short_valid & short_full & ~gcl_settle_busy & ($signed(
@@ -673,7 +675,6 @@ module gdf_fsm (
       fsm_timer_q       <= {TIMER_W{1'b0}};
       fsm_late_q        <= {LATE_W{1'b0}};
       fsm_holdoff_q     <= {HOLDOFF_W{1'b0}};
-      fsm_loss_early_q  <= {HOLDOFF_W{1'b0}};
       fsm_flush_q       <= 16'd0;
       fsm_flushing_q    <= 1'b0;
       fsm_samples_q     <= {SAMPLE_W{1'b0}};
@@ -747,9 +748,6 @@ module gdf_fsm (
 
       if (lock_entry) fsm_holdoff_q <= holdoff_load;
       else if (fsm_holdoff_q != {HOLDOFF_W{1'b0}}) fsm_holdoff_q <= fsm_holdoff_q - 17'd1;
-
-      if (lock_entry) fsm_loss_early_q <= early_load;
-      else if (fsm_loss_early_q != {HOLDOFF_W{1'b0}}) fsm_loss_early_q <= fsm_loss_early_q - 17'd1;
 
       // samples since entry to FINE or since the RIFS wait ended
       if (state_change | nxt_fine) fsm_samples_q <= {SAMPLE_W{1'b0}};

@@ -158,10 +158,10 @@ and ``cmd_ltf_ts`` = ``fb_field_end`` + 1280 and goes to RX_HOLD.
   can still be received lasts to *t0* + 4351 or later. Its loss comes at
   least ``cfg_loss_hold`` + 65 cycles after its last sample (newest leg tap
   34 cycles after the ADC port, update 27, loss 3, plus one), and an earlier
-  loss cannot be followed by its L-SIG. Two counters loaded in the lock
-  decision, ``fsm_loss_early_q`` with ``cfg_loss_hold`` + 4416 and
-  ``fsm_holdoff_q`` with 6400 + L + ``cfg_decode_max``, count down to 0, and
-  the loss waits while the first is 0 and the second is not.
+  loss cannot be followed by its L-SIG. ``fsm_holdoff_q`` is loaded in the
+  lock decision with 6400 + L + ``cfg_decode_max`` and counts down to 0. The
+  load less the count is the age of the lock, and the loss waits while the
+  count is not 0 and the age is at least ``cfg_loss_hold`` + 4416.
 - **End.** The end is stored as end - 1 and is reached when ``ts_now`` - (end
   - 1) >= 0, so ``rx_end`` falls in the cycle ``ts_now`` = end. An end already
   past at the report gives ``rx_end`` (END) in the cycle after ``rx_start``,

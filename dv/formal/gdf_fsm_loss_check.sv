@@ -7,7 +7,6 @@ module gdf_fsm_loss_check (
     input wire        evt_loss,
     input wire        rx_open,
     input wire [16:0] holdoff,
-    input wire [16:0] loss_early,
     input wire        lock,
     input wire        load_wdog,
     input wire [23:0] timer,
@@ -119,8 +118,8 @@ module gdf_fsm_loss_check (
       h_timer : assert (!pre_lock || (timer <= 24'h0FFFFF));
       h_low : assert (!pre_lock || (low_seen_q == loss_low));
       h_stale_idle : assert (pre_lock || (stale_run_q <= STALE_MAX));
-      h_early :
-      assert (!(state == GDF_ST_OFDM_SIG) || (loss_early == ((age < EARLY) ? (EARLY - age) : 17'd0)));
+      h_age :
+      assert (!(state == GDF_ST_OFDM_SIG) || ({1'b0, holdoff} == (({1'b0, age} < load) ? (load - {1'b0, age}) : 18'd0)));
     end
   end
 
@@ -138,7 +137,6 @@ bind gdf_fsm gdf_fsm_loss_check u_loss_check (
     .evt_loss      (evt_loss),
     .rx_open       (fsm_rx_open_q),
     .holdoff       (fsm_holdoff_q),
-    .loss_early    (fsm_loss_early_q),
     .lock          (rx_lock),
     .load_wdog     (nxt_load_wdog),
     .timer         (fsm_timer_q),
