@@ -130,6 +130,7 @@ loaded 12 to 20, so the figures are, if anything, high.
    "both", "total", "8,047, of which 408 not measured again", ""
 
 - Not in the totals: ``top-lock-40``, ``-80`` and ``-160`` (66, 75 and 72 CPU seconds, load about 20) and ``top-ignore-bound-40``, ``-80`` and ``-160`` (12 to 19 s each), added to CI later.
+- Not in the totals either: ``top-recv-loss-early-bound`` and its four variants, 75 CPU seconds together (``-wide`` 39), ``run_tests.py --jobs 2`` on a machine loaded about 9.
 - With both workers busy, each stage takes about half its CPU time on two cores.
 - The mutant run hit the cache on 157 of 304 compiles. Channelizer copies gain little, because their model files hold absolute checker paths (rows 20, 30, 31 and 32 took 771 of the 1,262 s).
 - The top coverage build took 1,239 s of the 1,564 s of coverage builds. 48,996 of its 63,208 points are in the generated ``gdf_pwr_tab.vh``, not a file of ``rtl/gdf.f`` and left out.

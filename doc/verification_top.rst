@@ -194,7 +194,12 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: a coarse step within 2 us of the PPDU start, lock within 6.4 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
    "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT and no gain write from the first ``rx_end`` to that INIT"
    "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT and no gain write from ``rx_end`` to that INIT"
-   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
+   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
+   "``top-recv-loss-early-bound``", "``LOSS_HOLD`` 640 and ``DECODE_MAX`` 2,000 (``--loss_hold``, ``--decode_max``), so a loss before the first report ends the reception at once before *E* = ``LOSS_HOLD`` + 4416 = 5,056 cycles after *t0* and waits from there to *H* = 6400 + L + ``DECODE_MAX`` = 9,616. 10 legacy PPDUs at -50 to -30 dBm with ``ADC.DC_EN`` 0, cut so that the loss, read from the event model, falls up to 32 cycles before or 47 after *E*, and ``SIG_TO`` raised to max(*E*, *H*) + 1,024 where the reset value is shorter. Each waiting loss in turn gets no report, an L-SIG whose reported end has passed, or one whose end lies ahead, sent L to L + ``DECODE_MAX`` after the L-SIG end. The rule applied to the loss level gives the close time (loss cycle, *t0* + *H*, reported end, or the cycle after ``rx_start``), checked on ``ofdm_en`` and ``tlast``, with ``rx_start``, the ``rx_end`` cycle and reason, the counters, PD busy up to the exit, and LISTEN by the LISTEN bound after *e*, or after a wait by the exit + 16 x ``SHORT_WIN`` + 195 + max(``SETTLE``, 1) (the bound less the least loss latency). At least one loss within 32 cycles on each side of *E*"
+   "``top-recv-loss-early-bound-short``", "the same with ``LOSS_HOLD`` 3,359 and ``DECODE_MAX`` 206, a wait of 47 cycles (*E* 7,775, *H* 7,822) too short for an L-SIG, no report. The run has losses at *E* - 1 (at once), *E* + 15 and *E* + 31 (closed at *H*) and at *H* (at once)"
+   "``top-recv-loss-early-bound-at``", "``LOSS_HOLD`` 3,615 and ``DECODE_MAX`` 415, *E* = *H* = 8,031, no wait: every loss ends at once"
+   "``top-recv-loss-early-bound-beyond``", "``LOSS_HOLD`` 4,000 and ``DECODE_MAX`` 0, *E* 8,416 past *H* 7,616: every loss ends at once"
+   "``top-recv-loss-early-bound-wide``", "8 PPDUs at ``LOSS_HOLD`` 62,000 and ``DECODE_MAX`` 65,535, with *E* 66,416 past 16 bits and a wait to *H* 73,151, late reports as in ``top-recv-loss-early-bound``"
    "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275: no ``RELOCK`` before the first LTF beat of a stream, and LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream"
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"

@@ -69,6 +69,8 @@ class TopModel {
   const PwrShort &short_power() const { return short_; }
   const PwrLong &long_power() const { return long_; }
   const ctl::FsmModel &fsm() const { return fsm_; }
+  // event outputs as the state machine reads them in the next cycle
+  const ctl::EvtModel &evt() const { return evt_; }
   const ctl::OfdModel &ofd() const { return ofd_; }
   // DC-offset accumulator of a chain, 16 fraction bits
   int64_t dc_accumulator(int chain, int rail) const { return adc_[chain].accumulator(rail); }

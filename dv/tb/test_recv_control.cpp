@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <string>
@@ -281,12 +282,252 @@ std::string test_rifs_wait0(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// LOSS AROUND THE EARLY BOUND
+// LOSS_HOLD and DECODE_MAX from the run, E = LOSS_HOLD + 4416 and H = 6400 + L + DECODE_MAX. Before the
+// first accepted report a loss in cycle x ends the reception at once while x - t0 < E or x - t0 >= H,
+// and waits for the report in between. The energy of a legacy PPDU at -50 to -30 dBm is cut so that
+// its loss falls up to 32 cycles before or 47 cycles after E, on alternate packets. Where the wait is
+// long enough for an L-SIG to come within DECODE_MAX, every waiting loss in turn gets no report, an
+// L-SIG whose reported end has passed, or one whose end lies ahead.
+enum LateReport { REPORT_NONE, REPORT_ENDED, REPORT_AHEAD };
+
+std::string loss_at_early_bound(Env &env, Args &args) {
+  const int packets = args.packets > 0 ? args.packets : 10;
+  const int64_t loss_hold = (int64_t)args.number("loss_hold", reset_field("LOSS", "LOSS_HOLD"));
+  const int64_t decode_max = (int64_t)args.number("decode_max", reset_field("DECODE", "DECODE_MAX"));
+  if (loss_hold < 0 || loss_hold > 65535 || decode_max < 0 || decode_max > 65535)
+    return fail_if_errors(env, "LOSS_HOLD and DECODE_MAX take 0 to 65535");
+  // The loss cycle comes from the event model, so the case cannot run without the scoreboard.
+  if (!env.scoreboard || !env.scoreboard->ready())
+    return fail_if_errors(env, "the reference model is off, so the loss cycle cannot be read");
+  const int64_t early = loss_hold + 4416;
+  const int64_t limit = 6400 + LATENCY + decode_max;
+  const int64_t window = std::max<int64_t>(0, limit - early);
+  // An L-SIG ends 20 us after the PPDU start and the lock comes up to 6.4 us after it.
+  const bool late_reports = window > us(6.4) + 64;
+  // the SIG timer must outlast the wait and the latest loss
+  const int64_t sig_to = std::max<int64_t>(reset_field("SIG_TIMEOUT", "SIG_TO"), std::max(early, limit) + 1024);
+  const int64_t bound_after_e = loss_hold + 16 * reset_field("WINDOW", "SHORT_WIN") + 260 +
+                                std::max(reset_field("RFIC", "SETTLE"), 1);
+  // the LISTEN bound less the least loss latency, LOSS_HOLD + 65
+  const int64_t bound_after_exit = bound_after_e - loss_hold - 65;
+  note("LOSS_HOLD %lld, DECODE_MAX %lld: E %lld, H %lld, wait %lld cycles, SIG_TO %lld, late reports %s",
+       (long long)loss_hold, (long long)decode_max, (long long)early, (long long)limit, (long long)window,
+       (long long)sig_to, late_reports ? "on" : "off");
+
+  env.rfic.dc_max_lsb = 0.0;
+  bring_up(env);
+  if (!env.configure([&] {
+        env.write("ADC", field_insert("ADC", "DC_EN", reg("ADC").reset_value(), 0));
+        env.write("LOSS", field_insert("LOSS", "LOSS_HOLD", reg("LOSS").reset_value(), (uint32_t)loss_hold));
+        env.write("DECODE", field_insert("DECODE", "DECODE_MAX", reg("DECODE").reset_value(), (uint32_t)decode_max));
+        env.write("SIG_TIMEOUT",
+                  field_insert("SIG_TIMEOUT", "SIG_TO", reg("SIG_TIMEOUT").reset_value(), (uint32_t)sig_to));
+      }))
+    return fail_if_errors(env, "configuration refused");
+  wait_quiet(env, 2560 + us(5), us(200));
+
+  int64_t delay_sum = 0, delay_count = 0;  // x - e - LOSS_HOLD so far
+  int near_before = 0, near_after = 0, waited = 0, turn = 0;
+  int64_t closest_before = INT64_MIN, closest_after = INT64_MAX;  // x - t0 - E
+  std::array<int, 3> reported{};
+  for (int k = 0; k < packets; k++) {
+    char what[112];
+    // Below about -50 dBm the window falls under the loss level sooner, which would blur the aim.
+    const double dbm = env.gen.uniform(-50, -30);
+    const int64_t aim = k % 4 == 1 ? env.gen.pick(0, 23) : k % 4 == 3 ? env.gen.pick(24, 47) : -env.gen.pick(1, 32);
+    std::snprintf(what, sizeof what, "packet %d (%.1f dBm, loss aimed at E %+lld)", k, dbm, (long long)aim);
+    auto ppdu = legacy(env, dbm, env.now() + us(2), 10, true);
+    ppdu->reports.clear();
+    const std::vector<size_t> marks = reception_marks(env);
+    const size_t mark = env.mac.packets.size();
+    const Counts before = read_counts(env);
+    env.demod.air.push_back(ppdu);
+    env.transmit(ppdu->wave);
+    if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(12))) {
+      env.check.error("%s: PPDU not locked", what);
+      env.stop_waves(env.now());
+      settle_down(env, what);
+      continue;
+    }
+
+    // loss level as the state machine reads it, from `base` on
+    const int64_t base = env.now();
+    const int number = (int)((env.status() >> 4) & 15);
+    std::vector<uint8_t> level;
+    int64_t t0 = -1, x = -1, report_at = -1;
+    LateReport kind = REPORT_NONE;
+    Report report;
+    env.on_cycle = [&](Env &bench) {
+      const int64_t c = bench.now();
+      const bool lost = bench.scoreboard->model().evt().out().loss;
+      level.push_back(lost);
+      if (lost && x < 0) {
+        x = c;
+        const int64_t first = std::max(x + 2, ppdu->start + us(20) + LATENCY);
+        const int64_t last = std::min(t0 + limit - 1, ppdu->start + us(20) + LATENCY + decode_max);
+        if (late_reports && t0 >= 0 && x - t0 >= early && x - t0 < limit) {
+          kind = (LateReport)(turn++ % 3);
+          if (kind != REPORT_NONE && first <= last) {
+            report_at = bench.gen.pick((int)(first - c), (int)(last - c)) + c;
+            report.rx_num = number;
+            report.kind = FB_LSIG;
+            report.format = FMT_LEGACY;
+            report.field_end = ppdu->start + us(20);
+            report.ppdu_end = kind == REPORT_ENDED ? std::min(ppdu->start + us(24), report_at) : report_at + us(40);
+          } else {
+            kind = REPORT_NONE;
+          }
+        }
+      }
+      // drive_fb runs ahead of the hook, so the report is queued one cycle early
+      if (report_at >= 0 && c == report_at - 1) bench.demod.queue(report);
+    };
+
+    // t0 from ofdm_en, L after the lock
+    env.run(LATENCY + 8);
+    const EnableReception *lock = lock_in(env, base - 8, env.now(), false);
+    if (!lock || x >= 0) {
+      env.check.error("%s: %s", what, lock ? "loss before the cut" : "no OFDM lock on ofdm_en");
+      env.on_cycle = nullptr;
+      env.stop_waves(env.now());
+      settle_down(env, what);
+      continue;
+    }
+    t0 = lock->t0;
+    const int64_t delay = delay_count ? delay_sum / delay_count : 490;
+    const int64_t e = t0 + early + aim - loss_hold - delay;
+    if (e <= env.now()) env.check.error("%s: cut at %lld already past", what, (long long)e);
+    env.stop_waves(e + 1);
+    env.run_until([&] { return x >= 0 && env.now() > x + 64 && env.state() == ST_LISTEN && !env.mac.open(); },
+                  t0 + std::max(early, limit) + bound_after_e + us(40) - env.now());
+    env.on_cycle = nullptr;
+    env.run(us(4));
+    env.reconcile();
+    if (x < 0) {
+      env.check.error("%s: no loss from the event model by %lld", what, (long long)env.now());
+      settle_down(env, what);
+      continue;
+    }
+    delay_sum += x - e - loss_hold;
+    delay_count++;
+
+    // EXIT BY THE RULE
+    auto lost_at = [&](int64_t c) { return c >= base && c - base < (int64_t)level.size() && level[c - base]; };
+    const int64_t recorded = base + (int64_t)level.size();
+    int64_t exit = -1, close = -1, started = -1;
+    int reason = -1;
+    for (int64_t c = t0; c < recorded && exit < 0; c++) {
+      if (lost_at(c) && (c - t0 < early || c - t0 >= limit)) {
+        exit = close = c;
+      } else if (c == report_at) {
+        // L-SIG accepted: rx_start, then RX_HOLD tests the end before the loss
+        started = c + 1;
+        for (int64_t hold = c + 1; hold < recorded && exit < 0; hold++) {
+          if (hold >= report.ppdu_end - 1) {
+            exit = hold;
+            reason = 0;
+            close = std::max<int64_t>(report.ppdu_end, hold - (LATENCY - 4));
+          } else if (lost_at(hold)) {
+            exit = close = hold;
+            reason = 1;
+          }
+        }
+      }
+    }
+    const int64_t age = x - t0;
+    const bool waits = age >= early && age < limit;
+    near_before += age < early && age >= early - 32;
+    near_after += age >= early && age < early + 32;
+    if (age < early) closest_before = std::max(closest_before, age - early);
+    else closest_after = std::min(closest_after, age - early);
+    waited += waits;
+    if (kind != REPORT_NONE) reported[kind]++;
+    else if (waits && late_reports) reported[REPORT_NONE]++;
+    const int64_t listen =
+        first_sample(env, std::max<int64_t>(exit, 0), [](uint32_t v) { return (v & 15) == ST_LISTEN; });
+    note("%s: t0 %lld, e t0 %+lld, loss x t0 %+lld (E %+lld), %s, report %lld, exit t0 %+lld, LISTEN exit %+lld", what,
+         (long long)t0, (long long)(e - t0), (long long)age, (long long)(age - early),
+         started >= 0 ? (reason ? "L-SIG then loss" : "L-SIG with its end passed") : waits ? "waits" : "at once",
+         (long long)(report_at >= 0 ? report_at - t0 : -1), (long long)(exit - t0), (long long)(listen - exit));
+    if (exit < 0) {
+      const EnableReception *seen = lock_in(env, t0, t0 + 1, false);
+      env.check.error("%s: the rule gives no exit up to t0 %+lld, the reception was closed at t0 %+lld", what,
+                      (long long)(recorded - t0), seen ? (long long)(seen->t1 - t0) : -1LL);
+      settle_down(env, what);
+      continue;
+    }
+
+    // CLOSE, PORTS AND COUNTERS
+    const EnableReception *rx = lock_in(env, t0, t0 + 1, false);
+    if (!rx || rx->t1 != close)
+      env.check.error("%s: close time t0 %+lld, expected t0 %+lld", what, rx ? (long long)(rx->t1 - t0) : -1LL,
+                      (long long)(close - t0));
+    expect_closed(env, marks, reason != 0, close, what);
+    const MacPacket *packet = packet_after(env, mark, ppdu->start);
+    if (started < 0 && packet) env.check.error("%s: rx_start at %lld with no report", what, (long long)packet->start);
+    if (started >= 0) {
+      if (!packet) {
+        env.check.error("%s: no rx_start for the L-SIG at %lld", what, (long long)report_at);
+      } else if (packet->start != started || packet->end != exit + 1 || packet->reason != reason) {
+        env.check.error("%s: rx_start %lld, rx_end %lld reason %d, expected %lld, %lld reason %d", what,
+                        (long long)packet->start, (long long)packet->end, packet->reason, (long long)started,
+                        (long long)(exit + 1), reason);
+      }
+    }
+    if (env.state_at(exit - 4) != ST_OFDM_SIG)
+      env.check.error("%s: state %s 4 cycles before the exit, expected OFDM_SIG", what,
+                      state_name(env.state_at(exit - 4)));
+    if (!((env.status_at(exit - 4) >> 12) & 1)) env.check.error("%s: PD busy clear before the exit", what);
+    for (const StatusSample &sample : env.trace)
+      if (sample.cycle >= exit + 4 && sample.cycle <= env.now() && ((sample.value >> 12) & 1)) {
+        env.check.error("%s: PD busy set at %lld, after the exit", what, (long long)sample.cycle);
+        break;
+      }
+    if (listen < 0) {
+      env.check.error("%s: LISTEN not reached", what);
+    } else if (exit == x && started < 0) {
+      figure("recv_loss_early_bound_listen", (double)(listen - 1 - e), "<=", (double)bound_after_e, "cycles");
+      if (listen - 1 > e + bound_after_e)
+        env.check.error("%s: LISTEN %lld cycles after e, bound %lld", what, (long long)(listen - e),
+                        (long long)bound_after_e);
+    } else {
+      figure("recv_loss_early_bound_listen_exit", (double)(listen - 1 - exit), "<=", (double)bound_after_exit,
+             "cycles");
+      if (listen - 1 > exit + bound_after_exit)
+        env.check.error("%s: LISTEN %lld cycles after the exit, bound %lld", what, (long long)(listen - exit),
+                        (long long)bound_after_exit);
+    }
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    if (delta[CNT_LOSS] < 1) env.check.error("%s: LOSS not counted", what);
+    expect_count(env, delta, CNT_RX_START, started >= 0 ? 1 : 0, what);
+    expect_count(env, delta, CNT_LEGACY, started >= 0 ? 1 : 0, what);
+    expect_count(env, delta, CNT_RX_ABORT, reason == 1 ? 1 : 0, what);
+    expect_count(env, delta, CNT_TIMEOUT, 0, what);
+    expect_count(env, delta, CNT_SIG_FAIL, 0, what);
+    settle_down(env, what);
+  }
+
+  // CASES REACHED
+  note("losses within 32 cycles before E %d (closest x - t0 - E %lld), after E %d (closest %lld), waiting %d, "
+       "waits with no report %d, L-SIG with end passed %d, L-SIG with end ahead %d", near_before,
+       (long long)closest_before, near_after, (long long)closest_after, waited, reported[REPORT_NONE],
+       reported[REPORT_ENDED], reported[REPORT_AHEAD]);
+  if (!near_before) env.check.error("no loss fell within 32 cycles before E");
+  if (!near_after) env.check.error("no loss fell within 32 cycles after E");
+  if (window > 0 && !waited) env.check.error("no loss fell in the wait");
+  if (late_reports && (!reported[REPORT_NONE] || !reported[REPORT_ENDED] || !reported[REPORT_AHEAD]))
+    env.check.error("not every late-report case was reached");
+  return fail_if_errors(env);
+}
+
 // LOSS BETWEEN LOCK AND L-SIG
 // ADC.DC_EN 0 with no RFIC offset, a legacy PPDU at -70 to -30 dBm whose energy stops 200 to 2,000 cycles after its lock,
 // before its L-SIG, and no report. With e the last sample of its energy, the machine must be in
 // LISTEN by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), and PD busy must clear when it
 // leaves OFDM_SIG on the loss.
 std::string test_loss_before_sig(Env &env, Args &args) {
+  if (args.options.count("loss_hold") || args.options.count("decode_max")) return loss_at_early_bound(env, args);
   const int packets = args.packets > 0 ? args.packets : 10;
   // Without the DC loop an RFIC offset stays at the ADC, and at the gain of a -60 dBm PPDU ten LSB read
   // about -85 dBm on the primary, above LOSS_THRESH. The bound holds for noise below the loss level,
