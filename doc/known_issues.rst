@@ -115,7 +115,7 @@ Verification
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - DSSS PPDUs near -56 dBm were typed as OFDM on the release RTL only with raised-cosine chips (4 of 24 in ``top-recv-dsss-typed``). With the low-passed rectangular chips of ``top-dsss`` none of 82 were, because the window held through the fine write's blank read at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so ``top-dsss`` and ``top-detect`` do not reach the fault.
 - OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), so the fall of ``ENABLE`` in a lock cycle on a beat is driven with a DSSS lock.
-- The loss of an OFDM reception before its report rises at *x* - *t0* - *E* = 15 mod 16 (state machine notes, Loss hold-off) in 47 of the 48 losses of the ``top-recv-loss-early-bound`` lines, so these reach *E* - 1 (at once) and *E* + 15 (waits) but never a loss at *x* - *t0* = *E* itself, the first cycle that waits.
+- The loss of an OFDM reception before its report rises at *x* - *t0* - *E* = 15 mod 16 (state machine notes, Loss hold-off) in 47 of the 48 losses of the ``top-recv-loss-early-bound`` lines, so these reach *E* - 1 (at once) and *E* + 15 (waits) but never a loss at *x* - *t0* = *E* itself, the first cycle that waits. The unit test ``fsm_loss_early`` drives a loss in that cycle at the reset values.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.
