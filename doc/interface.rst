@@ -421,8 +421,8 @@ VHT, HE-SIG-A for HE-SU and HE-ER-SU, HE-SIG-B for HE-MU) starts a relock. Its
   first LTF beat of every stream, which the block guarantees for a report that
   arrives no later than cycle ``field_end`` + L + 960 (3.0 us of decode
   latency).
-- Any other relock lands on the next beat of each stream and increments
-  ``LATE_RELOCK``.
+- Any other relock misses that beat on at least one stream, lands where the
+  history read allows (below) and increments ``LATE_RELOCK``.
 - A relock whose history read has not completed ``LOCK_TIME.HIST_WAIT`` + 1
   cycles (256 at reset) after the report is dropped. The digital gain is kept,
   no ``RELOCK`` tag is sent and ``LATE_RELOCK`` increments.
@@ -1003,12 +1003,12 @@ plateau only when a new term has entered the window of every active chain on
 that sample. Any other sample, such as one blanked by a gain settle on any
 active chain, neither extends nor breaks the run, so a window held unchanged
 through a settle is counted on one sample at most. With exactly one active
-chain ``OFDM_X.THRESH_ONE`` takes
-the place of ``OFDM.THRESH``. On noise the normalized correlation of *n* terms
-passes a threshold *a* with a probability of about (1 - *a*)^(*n* - 1), so the
-16 terms of one chain pass 0.25 now and then. The reset 128 (0.5) keeps the
-one-chain noise rate below that of two chains at 0.25 and still passes an L-STF
-at 10 dB SNR (squared correlation 0.83).
+chain ``OFDM_X.THRESH_ONE`` takes the place of ``OFDM.THRESH``. On noise the
+normalized correlation of *n* terms passes a threshold *a* with a probability
+of about (1 - *a*)^(*n* - 1), so the 16 terms of one chain pass 0.25 now and
+then. The reset 128 (0.5) keeps the one-chain noise rate below that of two
+chains at 0.25 and still passes an L-STF at 10 dB SNR (squared correlation
+0.83).
 
 .. table:: Receive states (``RX_STATUS.STATE``)
 

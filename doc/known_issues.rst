@@ -48,20 +48,20 @@ Weaknesses
 Lock and gain
 ~~~~~~~~~~~~~
 
-- The 1,000-packet lock runs of seed 1000 (``make top-lock-full``, ``-40``, ``-80``, ``-160``) and the detection run ran on RTL commit 8b4ce31, before the power-unit settle change, which acts only at settle counts shorter than the power pipeline (README, note 1). Seeds 5000 and 6000 ran on RTL commit 8dc4ec3 and were not repeated.
+- The 1,000-packet lock runs of seed 1000 (``make top-lock-full``, ``-40``, ``-80``, ``-160``) and the detection run ran on RTL commit 8b4ce31, which has neither the power-unit settle change of the release nor the receive-path changes of ``gdf_adc``, ``gdf_chz_out``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd`` (README, note 1). They were not repeated on the current RTL. Seeds 5000 and 6000 ran on RTL commit 8dc4ec3 and were not repeated.
 - Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated since.
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
-- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-strong-160`` showed it at ``SETTLE`` 640 on earlier RTL, but on RTL commit 8b4ce31 that case is detected and counted LOCK_LATE, so no current test shows it.
+- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. No current test shows it (at ``SETTLE`` 640 ``top-lock-settle-strong-160`` is detected and counted LOCK_LATE on RTL commit 8b4ce31).
 - The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
 - A steady tone about 2.9 to 3.4 MHz above the primary centre passes the plateau and the template tests of the reset template in every trial (for a tone near +3.1 MHz the template sum reaches 0.30 of *Et* x *P16*, over the 0.25 of ``XTHRESH``), and QPSK interferers of 1.25 to 10 Msym/s with square pulses passed the OFDM test at some offsets and, at 5 and 10 Msym/s, the DSSS test now and then. Such a signal is locked and ends in IGNORE (interface specification, Ignored packets, Other signals). This was run on ``gdf_ofd`` and ``gdf_dss`` alone (four chains, 10 to 40 dB SNR, tones every 0.1 MHz over +/-9.5 MHz). At the top level a 100 us tone at +3.1 MHz (-60 and -75 dBm, reset configuration, one probe run outside the test lists) was locked once and ended in IGNORE by SIG_FAIL with no divergence from the model, and one at +1.7 MHz ended at the watchdog. No listed test drives an in-channel tone at these offsets.
 - With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock --peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm). No larger run was made.
 - With CFO the L-STF leaks into the 256-sample DC acquisition, so at -236 kHz the residual at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0. The post-lock RMS is unchanged (ADC notes, Limits of the acquisition).
-- The fine window after a coarse step holds samples from before the DC load (``cmd_fine`` at *e* + 496, first clean window near *e* + 753), because waiting would cost about 270 cycles of lock budget per coarse step.
+- The fine window after a coarse step holds samples from before the DC load (``cmd_fine`` at *e* + 496, first clean window near *e* + 753). The estimate is cleared through the settle, so these samples carry the analog offset of the new gain with nothing subtracted. Waiting for a clean window would cost about 270 cycles of lock budget per coarse step (ADC notes, Limits of the acquisition).
 - Only detect, rise and loss of ``gdf_evt`` skip the DC load. The detectors, the digital loop, the IGNORE reference and the ED blocks take it as it comes, with no effect seen and none measured.
 - The RFIC model draws a new DC offset at every gain write, even when the setting is unchanged.
 - The detectors' settle span assumes a monotone gain change within the settle count, so an overshooting RFIC transient would disturb more samples.
 - The detector settle blank is derived from a turn-on step, and a -30 dB coarse step was not run against it on the filter bank (design review R3-8).
-- Through a settle blank the OFDM plateau test runs on as few as 4 of its 16 window terms at the defaults, so only the template test and the plateau length keep a settle from making a false detection.
+- The OFDM plateau run stands still through a settle blank and goes on from the first sample with a new term on every active chain. That window may hold as few as a quarter of its terms (4 of 16 at the defaults), so a plateau begun before a blank can be completed on a few short windows after it. ``ofd_blank_plateau`` checks only an STF cut before the blank with zero input after it.
 - The leg power reading depends on the spectrum (L-STF +0.04 dB, legacy 0.00 dB, HE-STF -0.44 dB, filled HE subchannel -0.47 dB), so an HE relock reads about 0.48 dB off the L-STF lock and an HE step to ``ED_THRESH`` + 1 dB reads 0.47 dB short. The testbench sends no HE tone set (design review R3-4, R3-6).
 - The ``p80`` leg meets the -60 dBc error target with only 0.15 dB to spare.
 
@@ -80,10 +80,10 @@ CCA and energy detect
 
 - A level 1 dB under ``ED_THRESH`` reads at the threshold now and then (about 0.4 dB standard deviation, some 333 readings a millisecond) and then stays busy, because clearing needs a reading ``HYST`` (3 dB) under. About 87% of 1 ms signals latch by that estimate, which is the cause of ``top-cca-reaction`` (design review R7-6).
 - A change taken only after two readings past the threshold would not fit the one-window reaction, which already takes up to 3.90 us at ``ED_THRESH`` + 1 dB. On other seeds of ``top-cca-reaction``, 171 gave one ED change in a hold and 271 gave three and one reaction of 4.075 us (5 GHz, 80 MHz, primary 0, subchannel 0).
-- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB, worked from the drop rule). ``top-cca-settle-arrival`` shows it once (-59 dBm read at -63.25 dBm after a 1023-cycle fine settle).
+- With few counted blocks the long-window reading rests on one or two blocks of two samples a chain and spreads by several dB (one block: 10% below -5.8 dB, worked from the drop rule). ``top-cca-settle-arrival`` read -59 dBm at -63.25 dBm after a 1023-cycle fine settle on RTL commit 8b4ce31, and passes on RTL commit 3d6e26d, whose figures were not recorded.
 - One gain write at the reset settle count drops 8 or 9 of the 30 blocks of the long-window ring, because a block is dropped whenever its 192-tap measurement reaches a settle.
 - A window emptied by INIT settles also holds a busy state. With ``SETTLE`` 1023 and a -20 dBm PPDU ignored at the coarse gain (``cca-settle-idle --dbm=-20``, seed 73) the INIT write came before ED went idle in four of six rounds, and CCA went idle 8.3 to 9.5 us after the PPDU, at the first block after the settle.
-- A signal that begins in an INIT settle longer than the ring, or less than about 0.75 us before its strobe, sets ED only from the first block after the settle, up to ``SETTLE`` + 326 cycles after the strobe and past one long window of the signal (4.17 us at -59 dBm in ``top-cca-settle-arrival``, design review V-3).
+- A signal that begins in an INIT settle longer than the ring, or less than about 0.75 us before its strobe, sets ED only from the first block after the settle, up to ``SETTLE`` + 326 cycles after the strobe and past one long window of the signal (4.17 us at -59 dBm in ``top-cca-settle-arrival`` on RTL commit 8b4ce31, design review V-3).
 - The drop span and the detector spans are generated from ``dv/tests/cases/meas_coef.json`` (``scripts/gen_pwr_tab.py``, ``scripts/meas_step_span.py``), and nothing checks that ``gdf_pwr_tab.vh``, ``gdf_det_defs.vh``, ``GDF_MEAS_LAT`` and the model constants follow a prototype change.
 - ``top-sweep`` starts its idle checks after a reception one settle count and one block past one long window, a margin kept from the half-band tree, while its busy and refill checks use the plain window.
 - At 20 MHz the sweep's packet just outside the channel is checked only for an idle ED bitmap and idle secondaries, because the specification says nothing of a preamble that leaks in from outside the channel.
@@ -101,8 +101,9 @@ Neighbour guard
 Streams and control
 ~~~~~~~~~~~~~~~~~~~
 
-- No top-level lock falls on a p20, s20 or p40 beat (OFDM locks at TS 1 mod 16 and DSSS locks at 4 mod 16 over 16 start shifts each), so the fall of ``ENABLE`` in a lock cycle on a beat is shown on p80 and w160 only.
+- No top-level lock falls on a p20, s20 or p40 beat. OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), and DSSS locks at 4 mod 16 over 16 start shifts each. The fall of ``ENABLE`` in a lock cycle on a beat is therefore driven at the top with a DSSS lock and shown on p80 and w160 only. ``chz_streams_enable_lock`` drives it on every stream.
 - A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``). ``top-recv-rifs-range`` shows the same on the stronger side. A second PPDU 8 to 14 dB stronger that is detected rather than saturated locks 6.82 to 6.85 us after its start and fails its L-SIG (3 of 10 pairs), while those that saturate lock within 5.7 us.
+- A RIFS match goes to FINE in count mode, which waits ``FINE_WAIT`` updates, so a legacy PPDU 6 dB weaker 2 us after another locks 4.93 us after its start in ``top-probe-rifs-range``. That test does not check the lock time of a match. Only ``top-dir-rifs`` does, on a PPDU 4 dB stronger (4.58 us).
 - Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
@@ -113,8 +114,9 @@ Verification
 ~~~~~~~~~~~~
 
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
-- DSSS PPDUs near -56 dBm were typed as OFDM on the release RTL only with raised-cosine chips (4 of 24 in ``top-recv-dsss-typed``). With the low-passed rectangular chips of ``top-dsss`` none of 82 were, because the window held through the fine write's blank read at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so ``top-dsss`` and ``top-detect`` do not reach the fault.
-- OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), so the fall of ``ENABLE`` in a lock cycle on a beat is driven with a DSSS lock.
+- At the top level only the raised-cosine chips of ``top-recv-dsss-typed`` reach the new-term rule of the OFDM plateau test. With the low-passed rectangular chips of ``top-dsss`` and ``top-detect`` the window held through the fine write's blank reads at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so those tests do not depend on the rule.
+- ``make eqy-ofd`` and ``eqy-ofd_one_chain`` fail at their black-box check, because ``gdf_ofd_chain.v`` differs from ``EQY_BASE`` with the new-term output. They proved the four-lane restructuring of the ``gdf_ofd`` sums on the RTL before the plateau new-term rule, and nothing proves the current ``gdf_ofd`` against a base (formal notes, Equivalence of restructured RTL).
+- ``top-recv-dc-cut-short --dc_en=0``, which is not a line of any list, saw LISTEN first at *e* + 1,841 to 1,861 against the bound of *e* + 1,860 on the release RTL (commit b35c547), with the state polled every two cycles. It was not run on the current RTL.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.
@@ -133,7 +135,7 @@ Synthesis and layout
 - Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole and are not split into their submodules, because each routes within the memory of our machines (about 60,000 cells in 18 GB).
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
-- ``make gate`` ran on the netlist of RTL commit 8b4ce31, before the power-unit settle change, which was not run at gate level.
+- ``make gate`` ran on the netlist of RTL commit 8b4ce31, so neither the power-unit settle change of the release nor the receive-path changes of the current RTL were run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped whole (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, 2,551,123 with every leaf kept at 4c77337). An area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
 - A unit laid out alone takes its port delays from the clock of the first register OpenSTA lists, so a flop whose clock arrives earlier sees its input hold check read optimistic by up to the unit's clock arrival spread (90.2 to 180.2 ps over both corners in the routed ``gdf_chz_a_sum1``, one corner alone not measured).
@@ -146,9 +148,9 @@ Not yet done
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
 - The four-chain margin of +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895) was not checked after placement, and the later neighbour-seen path was not synthesized.
 - No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 8b4ce31 times them in place, every unit at least +1237.3 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
-- ``make pnr`` lays out the one-chain build unit by unit, and 15 of its 25 units meet every layout check at both corners on the release RTL (``gdf_reset_sync``, ``gdf_cca``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
-- Not finished at the release: ``gdf_csr``, stopped twice in detailed routing to leave memory for the larger runs (its first pass left 4,510 violations in 50 minutes). ``gdf_csr`` and ``gdf_dss`` met on earlier RTL with the earlier port delays.
-- ``gdf_dss`` and the eight larger channelizer units (``gdf_chz_a_line``, ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c``, ``gdf_chz_d``, ``gdf_chz_meas_branch``, ``gdf_chz_meas_out``, ``gdf_chz_streams``) have no layout run on the release RTL. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
+- ``make pnr`` lays out the one-chain build unit by unit, and 17 of its 25 units meet every layout check at both corners (``gdf_reset_sync``, ``gdf_cca``, ``gdf_csr``, ``gdf_dss``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
+- ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc`` and ``gdf_ofd`` were laid out on the release RTL (commit b35c547), and their receive-path changes have no synthesis or layout result yet. Neither has ``gdf_chz_out``, which is laid out inside ``gdf_chz_streams``.
+- The eight larger channelizer units (``gdf_chz_a_line``, ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c``, ``gdf_chz_d``, ``gdf_chz_meas_branch``, ``gdf_chz_meas_out``, ``gdf_chz_streams``) have no layout run on the release RTL or later. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.

@@ -408,9 +408,11 @@ Results
 ~~~~~~~
 
 Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
-budgets and reset", as ``make pnr-report`` gives it. The RTL is that of this
-revision. Peak memory is the largest resident size of one flow
-step.
+budgets and reset", as ``make pnr-report`` gives it. The rows of ``gdf_fsm``,
+``gdf_gcl``, ``gdf_adc`` and ``gdf_ofd`` are runs on the release RTL (commit
+b35c547), and their RTL has changed since. Every other row is a run on RTL
+that this revision holds unchanged. Peak memory is the largest resident size
+of one flow step.
 
 .. list-table::
    :header-rows: 1
@@ -569,6 +571,28 @@ step.
      - 24,627 of 24,627
      - 98 min (2 cores)
      - 6.7 GB
+   * - ``gdf_csr``
+     - meets
+     - 27,249
+     - +713.3
+     - +1304.3
+     - +5.4
+     - +8.3
+     - 0
+     - not recorded
+     - 79 min
+     - not recorded
+   * - ``gdf_dss``
+     - meets
+     - 28,680
+     - +1103.3
+     - +1873.2
+     - +10.0
+     - +8.3
+     - 0
+     - 27,435 of 27,435
+     - 76 min
+     - not recorded
    * - ``gdf_ofd``
      - meets
      - 49,377
@@ -592,63 +616,20 @@ step.
      - 103 min (4 and 5 cores)
      - 17.3 GB
 
-Every finished run has every net routed, no violation left after detailed
-routing, no negative slack at either corner, and a minimum and a maximum
-delay on every port bit. The least setup slack is +699.9 ps (``gdf_ofd``,
-slow corner) and the least hold slack +3.4 ps (``gdf_chz_a_sum1``, slow
-corner).
+Every run has no violation left after detailed routing, no negative slack at
+either corner, and a minimum and a maximum delay on every port bit (63 of 63
+on ``gdf_dss``, 1,248 of 1,248 on ``gdf_csr``). Every net is routed in every
+run that records the count, and the routed-net count of ``gdf_csr`` was not
+recorded. The least setup slack is +699.9 ps (``gdf_ofd``, slow corner) and
+the least hold slack +3.4 ps (``gdf_chz_a_sum1``, slow corner).
 
-Units without a row did not finish a run on the release RTL. ``gdf_csr`` was
-stopped twice in detailed routing to leave memory for the larger runs, the
-first time after its first pass left 4,510 violations in 50 minutes.
-``gdf_dss`` and the channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
+The channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
 ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``, ``gdf_chz_meas_branch``,
-``gdf_chz_c``, ``gdf_chz_b_rail`` and ``gdf_chz_streams`` have no run on the
-release RTL. The first runs of ``gdf_ofd`` and ``gdf_pwr`` were stopped in
-detailed routing, the first by the kernel for memory beside two other layouts
-and the second to leave memory for it. Their rows are the reruns from the
-global routing of those runs, and their run times add the steps of both.
-
-The last runs of ``gdf_csr`` and ``gdf_dss`` used the earlier constraint
-file, whose port delays started at the ideal edge. Their figures do not hold
-for this revision.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - RTL commit
-     - State
-     - Cells
-     - Setup WC (ps)
-     - Setup BC (ps)
-     - Hold WC (ps)
-     - Hold BC (ps)
-     - DRC
-     - Routed nets
-     - Run time
-   * - ``gdf_csr``
-     - 5c40962
-     - met
-     - 28,464
-     - +809.3
-     - +1319.1
-     - +82.8
-     - +37.2
-     - 0
-     - 27,523 of 27,523
-     - 122 min (2 cores)
-   * - ``gdf_dss``
-     - 23e1f9c
-     - met
-     - 29,209
-     - +1099.6
-     - +1895.5
-     - +74.1
-     - +27.4
-     - 0
-     - 27,964 of 27,964
-     - 86 min (2 cores)
+``gdf_chz_c``, ``gdf_chz_b_rail`` and ``gdf_chz_streams`` have no layout run
+on the release RTL or later. The rows of ``gdf_ofd`` and ``gdf_pwr`` are
+reruns from the global routing of runs stopped in detailed routing (the
+first by the kernel for memory beside two other layouts, the second to leave
+memory for it), and their run times add the steps of both.
 
 The fast library of the simple cells is a later release than the slow one,
 and its XOR, XNOR and half-adder cells have a third, non-unate arc from each

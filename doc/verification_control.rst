@@ -105,9 +105,11 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
 Results
 -------
 
-Every test of ``dv/unit/ctl_model/tests.list`` passes, 38 four-chain tests
-and 12 ``ctlm1_*`` tests (``python3 dv/scripts/run_tests.py --jobs 1
-dv/unit/ctl_model/tests.list``, RTL of commit 8b4ce31, 38 CPU seconds). In
+Every test of ``dv/unit/ctl_model/tests.list`` passed on the RTL and model
+of commit 8b4ce31, 38 four-chain tests and 12 ``ctlm1_*`` tests (``python3
+dv/scripts/run_tests.py --jobs 1 dv/unit/ctl_model/tests.list``, 38 CPU
+seconds). No whole run of the list with the receive-path rules of the current
+model and RTL is recorded. In
 ``ctlm_fsm_random_1`` to ``_4`` the state machine deferred 11, 8, 13 and 9
 locks, took 42, 25, 56 and 51 neighbour blocks to IGNORE, and saw 3, 4, 13
 and 8 OFDM detections past the lock deadline.

@@ -145,9 +145,11 @@ The figures were first measured on the RTL of commit 5337a89 (``dv/unit/chz``,
 ``dv/unit/chz_tree``) and 8f24f42 (``dv/unit/pwr_model``). We ran the lists of
 ``dv/unit/chz``, ``chz_tree``, ``pwr_model`` and ``adc_model`` again on the
 RTL of commit 8b4ce31 (``python3 dv/scripts/run_tests.py``), and every test
-passed with the figures of the table. The chz tests take 1 to 5 s each on one
-core, ``chz-meas-latency`` 21 s, ``chz-filters-data`` 30 s and
-``chz-filters-meas`` 94 s, on a machine shared with layout runs.
+passed with the figures of the table. No whole run of the ``adc_model`` list
+on the current RTL, with its settle clear and quiet load, is recorded. The chz
+tests take 1 to 5 s each on one core, ``chz-meas-latency`` 21 s,
+``chz-filters-data`` 30 s and ``chz-filters-meas`` 94 s, on a machine shared
+with layout runs.
 
 Weaknesses and questions
 ------------------------

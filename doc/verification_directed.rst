@@ -225,10 +225,10 @@ swap counters.
 Results
 -------
 
-Every line of the list passes on the RTL of commit 8b4ce31 (``python3
-dv/scripts/run_tests.py --jobs 2 dv/tb/directed.list``, 48 of 48, 861 CPU
-seconds on a machine shared with layout runs), and the measured figures above
-are from that run. It also gave:
+The 48 lines of the list other than ``top-probe-*`` and ``top-port-*`` pass
+on the RTL of commit 8b4ce31 (``python3 dv/scripts/run_tests.py --jobs 2
+dv/tb/directed.list``, 861 CPU seconds on a machine shared with layout runs),
+and the measured figures above are from that run. It also gave:
 
 - ``top-evq-burst``: 10 events pending at once, locks 288 cycles apart;
 - ``top-dir-neighbour-40``, ``-80``, ``-160`` and ``-onset``: 7, 21, 49 and

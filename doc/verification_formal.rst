@@ -34,7 +34,9 @@ time-out (``FORMAL_TIMEOUT``, 900 s) or a missing tool fails it.
    "``evq_bound``", "``gdf_fsm`` and ``gdf_chz_evq`` (11 entries), free detectors and reports, a timestamp that counts", "abc pdr, with a k-induction engine of depth 52 beside it for counterexamples", "no push into the event queue is ever lost (``queue_lost`` never high), whatever the detector timing"
 
 ``make formal`` passed every job in 112 s of wall time on the RTL of commit
-8b4ce31. No job is listed in ``dv/known_failures.txt``.
+8b4ce31. No whole run on the current RTL is recorded, where ``fsm_loss``,
+``chz_out`` and ``swap_idle`` hold the receive-path rules of the state machine
+and the stream output. No job is listed in ``dv/known_failures.txt``.
 
 Reception tags end to end
 -------------------------
@@ -92,7 +94,7 @@ bit runs about an hour (12,968 partitions for ``gdf_pwr`` at one chain).
      - proved
    * - ``ofd``, ``ofd_one_chain``
      - ``gdf_ofd`` at four and one chains, the chain engines and RAM wrapper as black boxes
-     - proved up to the new-term condition of the plateau test, which no longer holds against the base
+     - fails at the black-box check (known issues)
    * - ``gcl_chain``
      - ``gdf_gcl_chain``, whose LNA search loop index now has a default
      - proved
@@ -102,10 +104,10 @@ swapped, fails its proof.
 
 The new-term condition of the OFDM plateau test (OFDM detector notes,
 Combining and comparison) changes the behaviour of ``gdf_ofd`` and adds an
-output to ``gdf_ofd_chain``. Since that change ``eqy-ofd`` and
-``eqy-ofd_one_chain`` stop at the black-box check, because the chain file
-differs from ``EQY_BASE``. They proved the four-lane restructuring of the
-sums on the RTL before it and are kept for that.
+output to ``gdf_ofd_chain``, so ``eqy-ofd`` and ``eqy-ofd_one_chain`` stop at
+the black-box check, where the chain file differs from ``EQY_BASE``. They
+proved the four-lane restructuring of the sums on the RTL before that
+condition and are kept for that.
 
 Concurrent checkers
 -------------------

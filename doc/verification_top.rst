@@ -93,8 +93,10 @@ Every test checks:
 
 The loss tests check from the poll trace the loss bound of the state machine
 notes, 2 cycles after the loss event (measurement latency, short window, one
-block and ``LOSS_HOLD`` + 3), and before ``rx_start`` the hold-off of 6400 + L
-+ ``DECODE_MAX`` + 3 cycles.
+block and ``LOSS_HOLD`` + 3). Before ``rx_start``, ``top-loss-before-start``
+allows the whole hold-off of 6400 + L + ``DECODE_MAX`` + 3 cycles, and
+``top-recv-loss-before-sig`` checks the LISTEN bound of a loss that comes
+before the L-SIG can have ended.
 
 Reference model and scoreboard
 ------------------------------
@@ -194,7 +196,7 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: a coarse step within 2 us of the PPDU start, lock within 6.4 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
    "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT and no gain write from the first ``rx_end`` to that INIT"
    "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT and no gain write from ``rx_end`` to that INIT"
-   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
+   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
    "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275: no ``RELOCK`` before the first LTF beat of a stream, and LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream"
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
@@ -317,7 +319,7 @@ with the same figures. The runs on deliberate test bugs were not repeated.
    "``make top-sweep-full``", "on RTL commit 5c40962: 270 of 270, 0 divergences, 6 DETECT or RISE and 1 lock in 3,975,750 cycles of noise after the flush (the README gives the later run)"
    "``top-cca-reaction``", "known failure, no chatter, 0 divergences (figures in the README and the known issues)"
    "``top-cca-settle-idle``", "pass, no busy cycle through the INIT writes (5.18 to 5.33 us after each PPDU)"
-   "``top-cca-settle-arrival``", "known failure (one block idle at -59 dBm). ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, 0 divergences"
+   "``top-cca-settle-arrival``", "ED set 3.56 to 3.61 us after the strobe at -55 dBm (a coarse step) and 4.06 to 4.17 us at -59 dBm (the first counted block), against 4.22 us, with one block idle at -59 dBm, 0 divergences. The test passes on RTL commit 3d6e26d, whose figures were not recorded"
    "``top-random-1`` to ``-3``", "pass (``make top-random-full`` not run)"
    "``top-ignore-capture``", "pass, the -10 dBm PPDU locked at 3.95 us. On a copy whose deadline timer was loaded only from LISTEN (a deliberate test bug, scoreboard off) it failed, as did ``top-dir-rifs``"
    "``top-lock-settle-20`` to ``-160``, ``top-lock-settle-strong-160``", "at ``SETTLE`` 192 every PPDU locked (3.71 to 5.36 us, the strong one at 5.99 us). At 640 the -82 dBm PPDUs locked at 5.2 to 5.6 us and the -50 and -10 dBm ones were refused with LOCK_LATE. At 1023 the -82 dBm PPDU locked at 6.26 us at 20 MHz and at 6.77 to 6.93 us at 40 to 160 MHz, where the demodulator failed its L-SIG. On a copy without the deadline (a deliberate test bug) ``top-lock-settle-20`` failed on three cases and the strong test on one"
@@ -326,10 +328,10 @@ with the same figures. The runs on deliberate test bugs were not repeated.
    "``top-dir-neighbour-mask-40``, ``-80``, ``-160``", "the primary reads 32 to 39 dB under a neighbour that is not adjacent"
    "``top-cca-release``", "median 3.18 us"
    "``make top-detect-full``", "seed 2000"
-   "``top-recv-dsss-typed``", "release RTL (commit 23efd4d): 20 of 24 received, 4 short-preamble PPDUs (3 and 2 chains) locked as OFDM at 3.78 to 3.98 us and lost. Commit 624c59b: 24 of 24 received, 0 divergences. With the rectangular chips of ``top-dsss`` the release RTL typed none of 82 as OFDM"
-   "``top-recv-enable-close``", "release RTL: p80 and w160 carry START at TS 11556 and no ``tlast``. Commit 624c59b: an abort ``tlast`` at TS 11560 on p80 and 11558 on w160, the other streams lose the reception whole, 0 divergences"
-   "``top-recv-dc-cut-short``", "release RTL: LISTEN at *e* + 4,338 to 5,877 against 1,927, and *e* + 1,841 to 1,861 with ``DC_EN`` = 0. Commit 624c59b: *e* + 1,852 to 1,909, ``rx_end`` LOSS, 0 divergences"
-   "``top-recv-step2-rms``", "release RTL: 2 of 48 outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2), 7 late steps 2. Commit 624c59b: max 0.94 dB, the same 7 late steps 2, 0 divergences"
+   "``top-recv-dsss-typed``", "RTL commit 624c59b: 24 of 24 received, no OFDM lock, 0 divergences"
+   "``top-recv-enable-close``", "RTL commit 624c59b: an abort ``tlast`` at TS 11560 on p80 and 11558 on w160, the other streams lose the reception whole, 0 divergences"
+   "``top-recv-dc-cut-short``", "RTL commit 624c59b: LISTEN at *e* + 1,852 to 1,909 against 1,927, ``rx_end`` LOSS, 0 divergences. With ``--dc_en=0`` on the release RTL (commit b35c547): *e* + 1,841 to 1,861 against 1,860 (known issues)"
+   "``top-recv-step2-rms``", "RTL commit 624c59b: max 0.94 dB, 7 late coarse steps 2, 0 divergences"
 
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with

@@ -150,9 +150,9 @@ Limits of the quiet load
 
 - The new estimate is first subtracted 66 cycles after the energy stops, so
   the primary window reads the loss level up to 66 cycles later than it would
-  with an exact estimate at that point. The return to LISTEN after a packet
-  cut short comes that much later than the bound of the interface
-  specification (RFIC gain port) allows.
+  with an exact estimate at that point. The LISTEN and IGNORE bounds of the
+  interface specification (RFIC gain port, Ignored packets) carry 67 cycles
+  for it with ``DC_EN`` and ``DC_ACQ`` set.
 - An estimate that is more than 32 LSB off when the energy stops is not
   caught by the window, and the loop has to bring it within 32 LSB first.
 - The estimate is a whole number of LSB. When the analog offset is not, and
@@ -172,8 +172,11 @@ coarse settle, the load in *e* + 257, and the first short window clean of it
 ends near *e* + 753. The samples before the load carry the analog offset of
 the new gain, since the estimate is cleared at the write. We accept this,
 because waiting for a clean window would cost about 270 cycles per coarse step
-and bring the largest settle count that meets the 6.4 us deadline below 192,
-while the post-lock RMS error stays within 1.5 dB (``make top-lock-full``).
+and bring the largest settle count that meets the 6.4 us deadline below 192.
+The post-lock RMS error stays within 1.5 dB after a late coarse step 2
+(``top-recv-step2-rms``, at most 0.94 dB on RTL commit 624c59b). The
+1,000-packet runs of ``make top-lock-full`` ran on RTL without the clear
+(known issues).
 
 With CFO the L-STF is not mean-free over 256 samples, and the estimate loaded
 after the fine settle is subtracted from the start of the reception. The table
