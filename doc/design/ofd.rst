@@ -310,6 +310,11 @@ STF sample unless stated.
      - STF cut after post-restart sample 20 (``PEAKS`` = 1), a fine write
        blanking samples 21 to 29 or 30, zero input after it
      - 0 of 50 detected
+   * - ofd_blank_one_chain
+     - restart at the template phase with the STF on the air (``PEAKS`` = 1),
+       a fine write on chain 0 alone blanking its samples 10 to 18 or 19
+     - 50 of 50 detected at 593 (sample 36, where the run reaches 8 with the
+       samples 26 to 31 that hold no term on chain 0 left out)
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
      - 300 of 300 detected (median 545, maximum 593), 0 false detects (22 with

@@ -320,14 +320,17 @@ int test_acquire() {
 
 // A gain write clears the estimate: every sample from the first settle cycle up to the load of the
 // acquisition after the settle leaves unchanged, with the loop held as through a packet. A restore
-// inside the acquisition brings back 0 and not the estimate of the old gain.
-int test_settle_clear() {
-  Bench b("adc_dc_settle_clear");
+// inside the acquisition brings back 0 and not the estimate of the old gain. The short case has the
+// one settle cycle of RFIC.SETTLE = 0, a write just after a 512-cycle move of the saved estimates
+// and the restore before the next one, so only the clear can have emptied the older estimate.
+int test_settle_clear(bool short_settle) {
+  Bench b(short_settle ? "adc_dc_settle_clear_short" : "adc_dc_settle_clear");
   b.reset(1, 10, 32);
   std::mt19937 rng(13);
   std::normal_distribution<double> g(0.0, 20.0);
-  const long first_end = 200, write = 3000, settle = 64, end = write + settle, load_first = end + 257;
-  const long restore_at = end + 100, t_stop = end + 1200;
+  const long first_end = 200, write = short_settle ? 3080 : 3000, settle = short_settle ? 1 : 64;
+  const long end = write + settle, load_first = end + 257;
+  const long restore_at = end + (short_settle ? 20 : 100), t_stop = end + 1200;
   double dc_i = 300.0, dc_q = -150.0;
   long exact = 0, before = 0;
   double pre_i = 0, pre_q = 0, post_i = 0, post_q = 0;
@@ -435,6 +438,116 @@ int test_quiet(int variant) {
   return b.finish();
 }
 
+// With DC_ACQ clear a gain write only freezes the estimate: nothing is cleared, no acquisition follows
+// the settle and dc_load stays low, so the estimate learned before the write is subtracted unchanged
+// through the settle and the hold after it.
+int test_settle_noacq() {
+  Bench b("adc_dc_settle_noacq");
+  b.reset(1, 6, 32);
+  b.dut.cfg_dc_acq = 0;
+  std::mt19937 rng(19);
+  std::normal_distribution<double> g(0.0, 20.0);
+  const long write = 3000, end = write + 64, t_stop = end + 1200;
+  double dc_i = 300.0, dc_q = -150.0;
+  long held = 0, loads = 0;
+  int est_i = 0, est_q = 0;
+  bool have = false;
+  for (long t = 0; t < t_stop; t++) {
+    if (t == write) {
+      dc_i = -500.0;
+      dc_q = 700.0;
+    }
+    In in;
+    in.i = int(std::lround(dc_i + g(rng)));
+    in.q = int(std::lround(dc_q + g(rng)));
+    in.settling = t >= write && t < end;
+    in.settle_end = t == end;
+    in.freeze = t >= write;
+    b.step(in);
+    if (b.dut.dc_load) ++loads;
+    const In *c = b.current();
+    long ts = t - kLat + 1;
+    if (!c || ts < write) continue;
+    const int sub_i = c->i - b.cond_i(), sub_q = c->q - b.cond_q();
+    if (!have) {
+      est_i = sub_i;
+      est_q = sub_q;
+      have = true;
+    }
+    b.check(sub_i == est_i && sub_q == est_q, "estimate held through the settle", sub_i, est_i);
+    ++held;
+  }
+  b.check(have && std::abs(est_i - 300) < 5 && std::abs(est_q + 150) < 5, "estimate kept at the write", est_i, 300);
+  b.check(held == t_stop - kLat + 1 - write, "samples checked from the write", held, t_stop - kLat + 1 - write);
+  b.check(loads == 0, "dc_load pulses with DC_ACQ clear", loads, 0);
+  return b.finish();
+}
+
+// Both bounds of the quiet window, on both rails. An acquisition loads the offset (100, -60)
+// exactly, and under quiet_en the input then carries samples at the edges of the window, more at
+// one edge than at the other, so the mean of every run of 64 is 1 LSB off the estimate and its
+// load shows as a 1 LSB step at the output. After that phase the estimate is (101, -61). Each of
+// the four phases after it puts a sample 33 LSB off the estimate on one side of one rail every 32
+// samples, with samples at the edge on the other rail, so no run completes and the output keeps the
+// estimate through the phase. The loop itself moves it by less than 0.4 LSB in a phase, and a rest
+// of 192 samples at the estimate loads it again before the next one.
+int test_quiet_window() {
+  Bench b("adc_dc_quiet_window");
+  b.reset(1, 10, 32);
+  const int base_i = 100, base_q = -60, est_i = 101, est_q = -61;
+  const long settle_at = 100, settle_end = 164, quiet_from = 2000, edge_len = 640;
+  const long rest_len = 192, out_len = 320, checked_from = quiet_from + 3 * 64;
+  // sample 33 LSB off on I and Q, above or below, in the four phases
+  const int out_i[4] = {33, -33, 0, 0};
+  const int out_q[4] = {0, 0, -33, 33};
+  const long t_stop = quiet_from + edge_len + 4 * (rest_len + out_len);
+  long checked = 0, loads = 0;
+  std::deque<std::pair<int, int>> expect;  // expected outputs, oldest at the front
+  for (long t = 0; t < t_stop; t++) {
+    In in;
+    in.settling = t >= settle_at && t < settle_end;
+    in.settle_end = t == settle_end;
+    in.freeze = in.settling;
+    in.quiet_en = t >= quiet_from;
+    in.i = base_i;
+    in.q = base_q;
+    int want_i = 0, want_q = 0;
+    if (t >= quiet_from && t < quiet_from + edge_len) {
+      // per 64 samples three at +32 and one at -32 on I, the mirror on Q
+      const long k = (t - quiet_from) % 64;
+      if (k == 5 || k == 29 || k == 45) in.i += 32;
+      if (k == 21) in.i -= 32;
+      if (k == 13 || k == 37 || k == 53) in.q -= 32;
+      if (k == 61) in.q += 32;
+      want_i = in.i - est_i;
+      want_q = in.q - est_q;
+    } else if (t >= quiet_from + edge_len) {
+      const long u = t - quiet_from - edge_len;
+      const int phase = int(u / (rest_len + out_len));
+      const long k = u % (rest_len + out_len) - rest_len;
+      in.i = est_i;
+      in.q = est_q;
+      if (k >= 0 && k % 32 == 5) in.i += out_i[phase] ? out_i[phase] : 32;
+      if (k >= 0 && k % 32 == 21) in.q += out_q[phase] ? out_q[phase] : -32;
+      want_i = in.i - est_i;
+      want_q = in.q - est_q;
+    }
+    b.step(in);
+    if (t > 1000 && b.dut.dc_load) ++loads;
+    expect.push_back({want_i, want_q});
+    if (expect.size() > size_t(kLat)) expect.pop_front();
+    const long ts = t - kLat + 1;
+    if (ts < checked_from || expect.size() < size_t(kLat)) continue;
+    b.check(b.cond_i() == expect.front().first, "cond I against the quiet estimate", b.cond_i(), expect.front().first);
+    b.check(b.cond_q() == expect.front().second, "cond Q against the quiet estimate", b.cond_q(),
+            expect.front().second);
+    ++checked;
+  }
+  b.check(checked == t_stop - kLat + 1 - checked_from, "samples checked", checked, t_stop - kLat + 1 - checked_from);
+  b.check(loads == 0, "dc_load pulses of quiet loads", loads, 0);
+  return b.finish();
+}
+
 // adc_valid high through reset: no invalid pulse for the reset value of stage 1.
 int test_reset_valid() {
   Bench b("adc_reset_valid");
@@ -471,7 +584,10 @@ int main(int argc, char **argv) {
   if (t == "adc_invalid") return test_clip(true);
   if (t == "adc_reset_valid") return test_reset_valid();
   if (t == "adc_dc_acquire") return test_acquire();
-  if (t == "adc_dc_settle_clear") return test_settle_clear();
+  if (t == "adc_dc_settle_clear") return test_settle_clear(false);
+  if (t == "adc_dc_settle_clear_short") return test_settle_clear(true);
+  if (t == "adc_dc_settle_noacq") return test_settle_noacq();
+  if (t == "adc_dc_quiet_window") return test_quiet_window();
   if (t == "adc_dc_quiet") return test_quiet(0);
   if (t == "adc_dc_quiet_off") return test_quiet(1);
   if (t == "adc_dc_quiet_noacq") return test_quiet(2);

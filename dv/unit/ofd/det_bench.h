@@ -24,6 +24,7 @@ struct Bench {
   bool prev_detect = false;
   int64_t last_rise = -1;
   int rho[kChains];
+  uint32_t settle_mask = 0xF;  // chains that settle at a write
 
   // Inputs common to the detectors. The unit's own configuration follows, then leave_reset().
   Bench() : m(new Model) {
@@ -45,7 +46,7 @@ struct Bench {
   }
 
   void tick() {
-    m->settling = (cyc < settle_end) ? 0xF : 0x0;
+    m->settling = (cyc < settle_end) ? settle_mask : 0x0;
     m->clk = 0;
     m->eval();
     m->clk = 1;

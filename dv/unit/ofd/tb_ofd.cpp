@@ -385,13 +385,15 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
   return pass(name);
 }
 
-// Runs one sample period with a gain write on every chain, its strobe d cycles after the meas_valid.
+// Runs one sample period with a gain write on the chains of the settle mask, every chain unless
+// set, its strobe d cycles after the meas_valid.
 void sample_with_write(Sim& sim, const cplx* x, int64_t d, int rho, int settle) {
   sim.present(x);
   for (int64_t k = 0; k < kPeriod; ++k) {
     sim.m->meas_valid = (k == 0);
     if (k == d) {
-      for (int c = 0; c < kChains; ++c) sim.rho[c] = rho;
+      for (int c = 0; c < kChains; ++c)
+        if (sim.settle_mask >> c & 1) sim.rho[c] = rho;
       sim.drive_rho();
       sim.settle_end = sim.cyc + settle;
     }
@@ -449,6 +451,78 @@ int test_blank_plateau(const char* name) {
   return pass(name);
 }
 
+// A fine write on chain 0 alone, with the STF on the air at a restart at the template phase and
+// PEAKS = 1, placed as in the test above so that its blank covers samples 10 to 18 or 19 of chain 0.
+// The other chains go on adding terms. On chain 0 terms 20 to 25 pair with clean samples, terms 26
+// to 31 have a blanked partner 16 samples back and none 32 back, since that one comes before the
+// restart, and from term 32 on the partner is clean again. The plateau is first evaluated at sample
+// 23, and a sample without a new term on every active chain is not evaluated, so the run is 3 after
+// sample 25 and reaches 8 at sample 36. The template of chain 0 holds at most 4 blanked samples at
+// sample 31 and 6 at sample 15, so the one hit is the aligned peak of sample 31, and detection is
+// at sample 36. Were samples 26 to 31 counted, the run would reach 8 at sample 30 and detection
+// would come with the peak at sample 31.
+int test_blank_one_chain(const char* name) {
+  Sim sim;
+  sim.m->cfg_ofd_peaks = 1;
+  sim.settle_mask = 0x1;
+  Scene sc(0x0fdb, kCfoMax);
+  wave stf = det::legacy_stf();
+  const int trials = 50;
+  const int settle = 64;
+  const int first_blank = 10, expect = 36;
+  int missed = 0, early = 0, off = 0;
+  std::vector<double> at;
+  // The rho change out of reset reads as a gain write, so its taint span is let pass first.
+  for (int k = 0; k < 200; ++k) sim.tick();
+  for (int p = 0; p < trials; ++p) {
+    sc.draw(2000);
+    wave w[kChains];
+    det::build(sc, stf, 0, 0, 20.0, w);
+    sim.rho[0] = 60;
+    sim.drive_rho();
+    for (int k = 0; k < 400; ++k) sim.tick();
+    sim.restart();
+    int r0 = sim.rises;
+    int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
+    const int64_t lead = kMeasLat - kStepPre;
+    const int64_t periods = (lead + kPeriod - 1) / kPeriod;
+    const int write_sample = first_blank - static_cast<int>(periods);
+    const int64_t slack = periods * kPeriod - lead;
+    const int64_t d = slack - static_cast<int64_t>(sc.rng() % static_cast<uint64_t>(slack + 1));
+    const int step = (p & 1) ? 6 : -6;
+    const double g = std::pow(10.0, step / 20.0);
+    uint64_t first = 0;
+    for (int n = 0; n < 64; ++n) {
+      cplx x[kChains];
+      // chain 0 at the new gain from its first blanked sample
+      for (int c = 0; c < kChains; ++c) x[c] = w[c][skip + n] * ((c == 0 && n >= first_blank) ? g : 1.0);
+      uint64_t t = sim.cyc;
+      if (n == write_sample) {
+        sample_with_write(sim, x, d, 60 + step, settle);
+      } else {
+        sim.sample(x);
+      }
+      if (n == 0) first = t;
+    }
+    if (sim.rises == r0) {
+      ++missed;
+      continue;
+    }
+    const double sample = (static_cast<double>(sim.last_rise - 1) - static_cast<double>(first) - (kPipe - 1)) / kPeriod;
+    if (sample < expect) ++early;
+    if (sample != expect) ++off;
+    at.push_back(sample);
+  }
+  std::printf("%s: %d STFs with a write on chain 0 blanking samples %d to %d or %d, missed %d, before sample %d %d, "
+              "not at sample %d %d\n",
+              name, trials, first_blank, first_blank + 8, first_blank + 9, missed, expect, early, expect, off);
+  std::printf("%s: detection at post-restart sample: min %.2f median %.2f max %.2f\n", name, pct(at, 0), pct(at, 0.5),
+              pct(at, 1.0));
+  if (early > 0) return fail(name, "plateau run counted samples without a term on chain 0");
+  if (missed + off > 0) return fail(name, "detection not at sample 36");
+  return pass(name);
+}
+
 int test_full_rate(const char* name) {
   Sim sim;
   return det::full_rate_test(name, sim, 0x0fd7);
@@ -476,6 +550,7 @@ int main(int argc, char** argv) {
   if (t == "ofd_coarse_restart") return test_gain_step(t.c_str(), -24, 8, true, 160 * kPeriod);
   if (t == "ofd_full_rate") return test_full_rate(t.c_str());
   if (t == "ofd_blank_plateau") return test_blank_plateau(t.c_str());
+  if (t == "ofd_blank_one_chain") return test_blank_one_chain(t.c_str());
   // one active chain, which takes the one-chain plateau threshold
   g_mask = 0x1;
   if (t == "ofd_detect_10db_one") return test_detect(t.c_str(), 10.0, 300);
