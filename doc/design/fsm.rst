@@ -225,7 +225,10 @@ INIT 1078 cycles after the end (``top-probe-rifs-strong``), and with
 ``cfg_rifs_win``-th update (``top-probe-rifs-tail``). ``make unit-fsm`` test
 ``fsm_rifs_window`` works the rule update by update for a tail, a rising
 stronger packet, steps within range at *W* = 4, 16 and 32, a level held
-through the end and a report 1500 cycles after the end.
+through the end and a report 1500 cycles after the end. Three of its cases
+hold the level and place an update exactly 32W + 447 (*W* = 4 and 16) or
+32W + 448 cycles after the end, one cycle short of the clean bound and on
+it.
 
 DC loop hold
 ------------
@@ -341,7 +344,9 @@ with lock time *a* + *D* + 1 (interface specification, RFIC gain port).
   watchdog.
 - Every beginning of an acquisition loads the timer (detect or rise in
   LISTEN, saturation in LISTEN or IGNORE, the capture rise, the RIFS match and
-  the restart at coarse step 1). ``fsm_deadline_reload``,
+  the restart at coarse step 1). A saturation in IGNORE loads it at any step
+  below 3, so a capture at coarse step 1 or 2 starts its own acquisition.
+  ``fsm_deadline_reload`` (with captures out of IGNORE at steps 0, 1 and 2),
   ``fsm_sat_restart``, ``top-ignore-capture`` and ``top-dir-rifs`` check the
   reload.
 

@@ -167,9 +167,10 @@ written from these notes:
 - ``gcl_relock``: an on-time and a late relock (``hist_req`` and its fields,
   ``relock_valid``, ``relock_done``, ``relock_late``, ``relock_ts``, theta of
   active and inactive chains, no strobe), and ``clear`` returning theta to 0;
-- ``gcl_relock_edge``: 13 relocks whose first theta-line beat lies 6 before to
-  6 after the LTF time, with the lateness worked out from the tag placement on
-  every stream's beat grid.
+- ``gcl_relock_edge``: 26 relocks whose first theta-line beat lies 6 before to
+  6 after the LTF time, each offset once with an even and once with an odd LTF
+  time, with the lateness worked out from the tag placement on every stream's
+  beat grid.
 
 The random command tests of the control model are described in the control
 path verification notes.

@@ -513,6 +513,7 @@ struct RifsScript {
   int gap;            // cycles after the end until the new packet rises
   int ramp;           // q-dB per update of the new packet's rise, 0 for a step
   int level;          // new packet, q-dB relative to the stored level
+  int phase = -1;     // reported end mod 16 (updates at 5 mod 16), -1 for any
 };
 
 static int rifs_script(Fsm &f, const RifsScript &c) {
@@ -531,6 +532,7 @@ static int rifs_script(Fsm &f, const RifsScript &c) {
     f.report(K_LSIG, 1, F_LEG, end);
   } else {
     end = f.ts + 3000;
+    if (c.phase >= 0) end += (c.phase - end % 16 + 16) % 16;
     f.report(K_LSIG, 1, F_LEG, end);
   }
 
@@ -593,6 +595,10 @@ static int t_rifs_window() {
       {"SHORT_WIN 32, a packet 6 dB stronger 700 cycles after the end", 32, 640, 0, 0, 700, 0, 24},
       {"WAIT 0, the level held through the end", 16, 0, 0, 6000, 6000, 0, 0},
       {"WAIT 0, a report 1500 cycles after the end, the level held", 16, 0, 1500, 6000, 6000, 0, 0},
+      {"WAIT 0, the level held, an update 32 x SHORT_WIN + 447 cycles after the end", 16, 0, 0, 6000, 6000, 0, 0, 6},
+      {"WAIT 0, the level held, an update 32 x SHORT_WIN + 448 cycles after the end", 16, 0, 0, 6000, 6000, 0, 0, 5},
+      {"SHORT_WIN 4, WAIT 0, the level held, an update 32 x SHORT_WIN + 447 cycles after the end", 4, 0, 0, 6000, 6000, 0,
+       0, 6},
   };
   int errors = 0;
   for (const RifsScript &c : scripts) {
@@ -1567,6 +1573,44 @@ static int t_deadline_reload() {
   f.check(f.m->state == FINE, "rise capture to FINE", f.m->state, FINE);
   lock_or_ignore(f.ts, "lock after the rise capture");
   f.check(late == 0, "no LOCK_LATE", late, 0);
+
+  // saturation capture out of IGNORE at coarse step 1: lock time start + 2048
+  step(3000);
+  f.report(K_LSIG, 0, F_LEG);
+  f.check(f.m->state == IGNORE && f.step == 1, "IGNORE at coarse step 1", f.step, 1);
+  step(3000);
+  f.auto_settled = false;
+  f.m->gcl_settled = 0;
+  f.m->evt_sat = 1;
+  uint32_t start = f.ts;
+  step(1);
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation capture at step 1 to COARSE", f.m->state, COARSE);
+  f.until_state(FINE, 200);
+  f.m->ofd_detect = 1;
+  while (f.ts != start + 2047 && f.m->state == FINE) step(1);
+  f.m->gcl_settled = 1;
+  step(1);
+  f.check(f.n_lock == 4 && f.m->state == OFDM_SIG, "lock after the capture at step 1", f.n_lock, 4);
+  f.check(f.last_lock_ts == ((start + 2048) & 0xFFFFFF), "lock time at the deadline of the capture",
+          (long)(f.last_lock_ts - start), 2048);
+  f.check(late == 0, "no LOCK_LATE", late, 0);
+  f.m->ofd_detect = 0;
+  f.m->gcl_settled = 0;
+
+  // saturation capture out of IGNORE at coarse step 2: the watchdog runs from it
+  step(100);
+  f.report(K_LSIG, 0, F_LEG);
+  f.check(f.m->state == IGNORE && f.step == 2, "IGNORE at coarse step 2", f.step, 2);
+  step(3000);
+  f.m->evt_sat = 1;
+  start = f.ts;
+  step(1);
+  f.m->evt_sat = 0;
+  f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation capture at step 2 to COARSE", f.m->state, COARSE);
+  f.until_state(IGNORE, 10000);
+  f.check(f.ts == start + 7682, "watchdog from the capture at step 2", (long)(f.ts - start), 7682);
+  f.check(f.cnt[C_WDOG] == 2 && f.n_lock == 4, "watchdog counted", f.cnt[C_WDOG], 2);
   return f.finish();
 }
 

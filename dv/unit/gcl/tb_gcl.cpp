@@ -417,14 +417,17 @@ static int test_relock() {
   return t.finish();
 }
 
-// relocks around the last on-time answer, with the LTF time of either parity
+// relocks around the last on-time answer, each offset with the LTF time of both parities
 static int test_relock_edge() {
   Tb t("gcl_relock_edge");
   t.m->cfg_chain_mask = 0xF;
   t.m->cmd_hold = 1;
   for (int k = 0; k < 3000; k++) t.tick();
   int late_seen = 0, on_time_seen = 0;
-  for (int j = -6; j <= 6; j++) {
+  int parity_seen[13] = {0};
+  for (int trial = 0; trial < 26; trial++) {
+    const int j = trial / 2 - 6;
+    // a trial takes 103 cycles, so the two trials of an offset have LTF times of opposite parity
     const uint32_t now = t.ts;
     const uint32_t done_cycle = now + 62;
     const uint32_t valid_cycle = done_cycle + 1;
@@ -445,6 +448,7 @@ static int test_relock_edge() {
     const bool late = !relock_on_time(ltf, valid_cycle);
     late_seen += late;
     on_time_seen += !late;
+    parity_seen[j + 6] |= 1 << (ltf & 1);
     t.check(t.m->relock_valid == 1, "relock_valid", t.m->relock_valid, 1);
     t.check(t.m->relock_late == late, "relock_late", t.m->relock_late, late);
     const uint32_t want_ts = late ? valid_cycle - DATA_LAT + 19 : ltf;
@@ -452,8 +456,9 @@ static int test_relock_edge() {
     for (int n = 0; n < NCH; n++) t.check(t.theta(n) == sat10(-60 + 200 - 8 * n - j), "relock theta", t.theta(n));
     for (int k = 0; k < 40; k++) t.tick();
   }
-  // both sides of the edge are taken
-  t.check(late_seen >= 4 && on_time_seen >= 4, "both sides of the edge", late_seen, on_time_seen);
+  // both sides of the edge are taken, every offset with an even and an odd LTF time
+  t.check(late_seen >= 8 && on_time_seen >= 8, "both sides of the edge", late_seen, on_time_seen);
+  for (int k = 0; k < 13; k++) t.check(parity_seen[k] == 3, "LTF time of both parities", k - 6, parity_seen[k]);
   return t.finish();
 }
 
