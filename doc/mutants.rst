@@ -64,6 +64,11 @@ Each log under ``build/logs/mutants`` names the catching test or proof. After
 a later ``gdf_pwr.v`` change moved row 24 to line 615, rows 17, 21, 23, 24, 25
 and 29 and the proofs of rows 18 and 43 were run again with the same outcomes.
 Row 40's text also stands on line 160, so only its recorded line finds it.
+The receive-control changes of ``gdf_fsm.v`` and ``gdf_gcl.v`` moved the
+lines of rows 4, 5, 9, 10, 12, 15, 34 and 35. Their recorded lines were set to
+the current ones, and the eight rows were run again with
+``dv/scripts/run_mutant.py`` under the test runner (two jobs, 43 s). Each was
+applied at its recorded line and caught by the same test as before.
 
 .. list-table::
    :header-rows: 1
@@ -72,17 +77,17 @@ Row 40's text also stands on line 160, so only its recorded line finds it.
      - row, file and line, outcome
    * - ``dv/unit/gcl/tests.list``
      - - 1, ``rtl/gdf_gcl_chain.v`` 239, caught by ``gcl_fine``
-       - 10, ``rtl/gdf_gcl.v`` 109, caught by ``gcl_coarse``
+       - 10, ``rtl/gdf_gcl.v`` 110, caught by ``gcl_coarse``
    * - ``dv/unit/cca/tests.list``
      - - 3, ``rtl/gdf_cca.v`` 152, caught by ``cca_wander``
    * - ``dv/unit/fsm/tests.list``
-     - - 4, ``rtl/gdf_fsm.v`` 595, caught by ``fsm_rifs_wdog``
-       - 5, ``rtl/gdf_fsm.v`` 531, caught by ``fsm_relock_htmf``
-       - 9, ``rtl/gdf_fsm.v`` 526, caught by ``fsm_legacy``
-       - 12, ``rtl/gdf_fsm.v`` 409, caught by ``fsm_legacy``
-       - 15, ``rtl/gdf_fsm.v`` 798, caught by ``fsm_hold``
-       - 34, ``rtl/gdf_fsm.v`` 817, caught by ``fsm_legacy``
-       - 35, ``rtl/gdf_fsm.v`` 416, caught by ``fsm_legacy``
+     - - 4, ``rtl/gdf_fsm.v`` 619, caught by ``fsm_rifs_wdog``
+       - 5, ``rtl/gdf_fsm.v`` 555, caught by ``fsm_relock_htmf``
+       - 9, ``rtl/gdf_fsm.v`` 550, caught by ``fsm_legacy``
+       - 12, ``rtl/gdf_fsm.v`` 433, caught by ``fsm_legacy``
+       - 15, ``rtl/gdf_fsm.v`` 831, caught by ``fsm_hold``
+       - 34, ``rtl/gdf_fsm.v`` 850, caught by ``fsm_legacy``
+       - 35, ``rtl/gdf_fsm.v`` 440, caught by ``fsm_legacy``
    * - ``dv/unit/csr/tests.list``
      - - 6, ``rtl/gdf_csr.v`` 199, caught by ``csr_commit``
        - 14, ``rtl/gdf_csr.v`` 262, caught by ``csr_reset``
