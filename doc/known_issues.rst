@@ -48,8 +48,8 @@ Weaknesses
 Lock and gain
 ~~~~~~~~~~~~~
 
-- The 1,000-packet lock runs of seed 1000 (``make top-lock-full``, ``-40``, ``-80``, ``-160``) and the detection run ran on RTL commit 8b4ce31, which has neither the power-unit settle change of the release nor the receive-path changes of ``gdf_adc``, ``gdf_chz_out``, ``gdf_fsm``, ``gdf_gcl`` and ``gdf_ofd`` (README, note 1). They were not repeated on the current RTL. Seeds 5000 and 6000 ran on RTL commit 8dc4ec3 and were not repeated.
-- Seeds 5000 and 6000 at 20 MHz (RTL commit 6204321) and seed 6000 at 80 and 160 MHz (RTL commit 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target) were not repeated since.
+- At 20 MHz two packets of seed 1000 that locked within 4.8 us on RTL 8b4ce31 lock at 4.82 and 4.88 us on RTL 0a72ef7 (``make top-lock-full``, packets 766 and 780, -29.9 and -59.9 dBm). In both the lock decision after the fine write comes 112 and 128 cycles later, where the plateau run waits for samples with a new term on every chain. Packet 780 also first enters FINE without a gain write and then saturates at coarse step 0, which restarts the acquisition. The run gives 99.6% against the 99% target, and the 40, 80 and 160 MHz runs lock the same packets late on both revisions. Neither cause was traced further.
+- Seeds 5000 and 6000 were not repeated on RTL 0a72ef7 (20 MHz on RTL 6204321, 40 to 160 MHz on RTL 8dc4ec3, seed 6000 at 80 and 160 MHz on RTL 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target).
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
 - A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. No current test shows it (at ``SETTLE`` 640 ``top-lock-settle-strong-160`` is detected and counted LOCK_LATE on RTL commit 8b4ce31).
 - The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
@@ -133,10 +133,9 @@ Verification
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
-- Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 45,365, ``gdf_pwr`` 50,315, ``gdf_chz_b_rail`` 54,676, ``gdf_chz_streams`` 58,799 cells at synthesis). They go whole and are not split into their submodules, because each routes within the memory of our machines (about 60,000 cells in 18 GB).
+- Four layout units are above the 40,000 cells past which the requirements take a block in parts (``gdf_ofd`` 49,715, ``gdf_pwr`` 59,375, ``gdf_chz_b_rail`` 54,676 at synthesis, ``gdf_chz_streams`` 64,274 cells with tap cells after layout). They go whole and are not split into their submodules, because each routes within the memory of our machines (``gdf_chz_streams`` took 20.6 GB of 24 GB).
 - Synthesis reads the design with the yosys frontend while every other tool uses slang and Verilator, and only the channelizer is compared (``make synth-frontend-check``).
 - The netlist check compares zero lanes for a zero input, so it finds unknown or stuck lanes but not a wrong coefficient.
-- ``make gate`` ran on the netlist of RTL commit 8b4ce31, so neither the power-unit settle change of the release nor the receive-path changes of the current RTL were run at gate level.
 - Timing before placement sees nets between kept modules unbuffered, so a high fan-out net of the top (the swap strobe, the configuration fields) carries its full load on one driver.
 - A data-tree stage mapped in its layout units is larger than mapped whole (stage A 186,651 against 140,490 cells, stage B 110,389 against 75,070), so ``make synth`` maps each stage whole (2,363,785 cells at RTL commit 9955895, 2,551,123 with every leaf kept at 4c77337). An area-only abc mapping left the split within 4% to 8% but was not adopted, because it changes every unit.
 - A unit laid out alone takes its port delays from the clock of the first register OpenSTA lists, so a flop whose clock arrives earlier sees its input hold check read optimistic by up to the unit's clock arrival spread (90.2 to 180.2 ps over both corners in the routed ``gdf_chz_a_sum1``, one corner alone not measured).
@@ -147,11 +146,10 @@ Not yet done
 ------------
 
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
-- The four-chain margin of +844.0 ps before placement (``make synth-timing-hier``, RTL commit 9955895) was not checked after placement, and the later neighbour-seen path was not synthesized.
-- No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 8b4ce31 times them in place, every unit at least +1237.3 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
-- ``make pnr`` lays out the one-chain build unit by unit, and 17 of its 25 units meet every layout check at both corners (``gdf_reset_sync``, ``gdf_cca``, ``gdf_csr``, ``gdf_dss``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
-- ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc`` and ``gdf_ofd`` were laid out on the release RTL (commit b35c547), and their receive-path changes have no synthesis or layout result yet. Neither has ``gdf_chz_out``, which is laid out inside ``gdf_chz_streams``.
-- The eight larger channelizer units (``gdf_chz_a_line``, ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c``, ``gdf_chz_d``, ``gdf_chz_meas_branch``, ``gdf_chz_meas_out``, ``gdf_chz_streams``) have no layout run on the release RTL or later. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
+- The four-chain margin of +1003.9 ps before placement (``make synth-timing-hier``, RTL commit 0a72ef7) was not checked after placement.
+- No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 0a72ef7 times them in place, every unit at least +1273.0 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
+- ``make pnr`` lays out the one-chain build unit by unit, and 18 of its 25 units meet every layout check at both corners on RTL this revision holds (``gdf_reset_sync``, ``gdf_cca``, ``gdf_csr``, ``gdf_dss``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_streams``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
+- The seven larger channelizer units ``gdf_chz_a_line``, ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c``, ``gdf_chz_d``, ``gdf_chz_meas_branch`` and ``gdf_chz_meas_out`` have no layout run on the release RTL or later. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.

@@ -137,16 +137,19 @@ Full design
 .. csv-table::
    :header: "Run", "RTL commit", "Cells", "RAM macros", "Worst setup slack (ps)", "Run time"
 
+   "``make synth`` (four chains), report by ``make synth-timing-hier``", "0a72ef7", "2,373,677", "69", "+1003.9", "25 minutes with the report (two cores), peak 7.6 GB"
+   "``make synth SYN_CHAINS=1``", "0a72ef7", "676,876", "28", "+1273.0", "14 minutes, report 1 minute (two cores), peak 2.8 GB"
    "``make synth`` (four chains), report by ``make synth-timing-hier``", "9955895 (split channelizer, each data-tree stage mapped as one module)", "2,363,785", "69", "+844.0", "20 minutes with the report (three cores)"
    "``make synth SYN_CHAINS=1``", "8b4ce31", "675,872", "28", "+1237.3", "21 minutes"
    "``make synth SYN_CHAINS=1``, report by ``make synth-timing``", "480ebe1", "1,394,287", "28", "+1261", "synthesis 54 minutes (two cores), report 9 minutes"
 
 The run times are wall-clock times on a machine that ran other builds. The
-four-chain worst path (35 levels) runs from the sample sequence of the power
-unit into the squarer of an engine. Inside their timing models the
-measurement bank has +1864.1 ps and the data tree +1989.4 ps. The
-channelizer of that run is 1,933,605 cells. The later neighbour-seen path of
-``gdf_evt`` and ``gdf_fsm`` was not synthesized.
+four-chain worst path of RTL 0a72ef7 (36 levels) runs from the sample
+sequence of the power unit into the squarer of an engine. Inside their timing
+models the measurement bank has +1864.1 ps and the data tree +1989.4 ps. The
+one-chain worst path (49 levels) runs from the stage select of the OFDM
+detector into the product of a chain. Both runs hold the receive-path rules
+and the neighbour-seen path.
 
 Slack by unit and across units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,11 +280,13 @@ cycles.
 .. csv-table::
    :header: "Run", "Result"
 
+   "``make gate``, one-chain netlist of RTL commit 0a72ef7 (676,876 cells, 28 RAM macros, worst setup slack +1273.0 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392)"
    "``make gate``, one-chain netlist of RTL commit 8b4ce31 (675,872 cells, 28 RAM macros, worst setup slack +1237.3 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392)"
    "``make gate-short``, one-chain netlist of RTL commit 480ebe1 (1,394,287 cells, before the area work)", "passes over 390 cycles after reset (no stream beat in so short a run)"
    "``make gate-rtl`` (RTL commit 480ebe1)", "passes, in about 15 seconds"
 
-On that netlist ``make gate`` took 33 minutes in Icarus.
+On the netlist of RTL 0a72ef7 ``make gate`` took 30 minutes in Icarus, with
+a peak of 2.9 GB.
 
 Unit results
 ------------
@@ -373,7 +378,7 @@ stage whole (known issues).
 Layout
 ------
 
-The one-chain top (675,872 cells at RTL commit 8b4ce31) is far above what
+The one-chain top (676,876 cells at RTL commit 0a72ef7) is far above what
 routes on our machines, where about 60,000 cells take 18 GB, so ``make pnr``
 takes the units of ``PNR_UNITS`` one after the other, smallest first, each
 through the stock flow with ``NUM_CHAINS=1`` and the config and SDC of
@@ -408,11 +413,11 @@ Results
 ~~~~~~~
 
 Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
-budgets and reset", as ``make pnr-report`` gives it. The rows of ``gdf_fsm``,
-``gdf_gcl``, ``gdf_adc`` and ``gdf_ofd`` are runs on the release RTL (commit
-b35c547), and their RTL has changed since. Every other row is a run on RTL
-that this revision holds unchanged. Peak memory is the largest resident size
-of one flow step.
+budgets and reset", as ``make pnr-report`` gives it, on RTL that this
+revision holds unchanged. ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``
+and ``gdf_chz_streams`` (which holds ``gdf_chz_out``) were laid out after the
+receive-path changes, on a machine with a load of about 8 to 12. Peak memory
+is the largest resident size of one flow step.
 
 .. list-table::
    :header-rows: 1
@@ -516,39 +521,39 @@ of one flow step.
      - 3,892 of 3,892
      - 13 min (2 cores)
      - 1.9 GB
-   * - ``gdf_fsm``
-     - meets
-     - 4,180
-     - +1266.0
-     - +1784.2
-     - +7.4
-     - +12.6
-     - 0
-     - 4,225 of 4,225
-     - 19 min (1 core)
-     - 1.5 GB
    * - ``gdf_gcl``
      - meets
-     - 4,207
-     - +943.7
-     - +1819.0
-     - +24.8
-     - +24.8
+     - 4,120
+     - +948.6
+     - +1816.1
+     - +14.7
+     - +18.2
      - 0
-     - 4,165 of 4,165
-     - 16 min (1 core)
-     - 1.4 GB
+     - 4,080 of 4,080
+     - 8 min (1 core)
+     - 1.5 GB
+   * - ``gdf_fsm``
+     - meets
+     - 4,995
+     - +1251.4
+     - +1774.3
+     - +4.1
+     - +11.2
+     - 0
+     - 5,036 of 5,036
+     - 17 min (1 core)
+     - 1.6 GB
    * - ``gdf_adc``
      - meets
-     - 7,572
-     - +1247.1
-     - +1937.1
-     - +9.4
-     - +17.1
+     - 8,206
+     - +1257.6
+     - +1947.1
+     - +16.5
+     - +15.3
      - 0
-     - 7,176 of 7,176
-     - 49 min (1 core)
-     - 2.5 GB
+     - 7,796 of 7,796
+     - 32 min (1 core)
+     - 3.4 GB
    * - ``gdf_chz_meas_rot``
      - meets
      - 8,902
@@ -595,15 +600,15 @@ of one flow step.
      - not recorded
    * - ``gdf_ofd``
      - meets
-     - 49,377
-     - +699.9
-     - +1788.3
-     - +18.8
-     - +14.0
+     - 49,715
+     - +904.5
+     - +1801.9
+     - +14.2
+     - +8.5
      - 0
-     - 47,788 of 47,788
-     - 118 min (4 cores)
-     - 12.9 GB
+     - 48,117 of 48,117
+     - 53 min (4 cores)
+     - 12.6 GB
    * - ``gdf_pwr``
      - meets
      - 59,375
@@ -615,21 +620,38 @@ of one flow step.
      - 57,412 of 57,412
      - 103 min (4 and 5 cores)
      - 17.3 GB
+   * - ``gdf_chz_streams``
+     - meets
+     - 64,274
+     - +1445.4
+     - +1773.9
+     - +0.0
+     - +0.0
+     - 0
+     - 61,371 of 61,371
+     - 71 min (4 cores)
+     - 20.6 GB
 
 Every run has no violation left after detailed routing, no negative slack at
 either corner, and a minimum and a maximum delay on every port bit (63 of 63
-on ``gdf_dss``, 1,248 of 1,248 on ``gdf_csr``). Every net is routed in every
-run that records the count, and the routed-net count of ``gdf_csr`` was not
-recorded. The least setup slack is +699.9 ps (``gdf_ofd``, slow corner) and
-the least hold slack +3.4 ps (``gdf_chz_a_sum1``, slow corner).
+on ``gdf_dss``, 1,248 of 1,248 on ``gdf_csr``, 1,121 of 1,121 on
+``gdf_chz_streams``). Every net is routed in every run that records the
+count, and the routed-net count of ``gdf_csr`` was not recorded. The least
+setup slack is +713.3 ps (``gdf_csr``, slow corner).
+
+The hold slack of ``gdf_chz_streams`` is 0.0 ps at both corners on one path, a
+wire from the input ``meas_chain_valid[0]`` to the output ``meas_valid``. Its
+input minimum delay (20 ps) equals the hold budget of the output, so the two
+budgets meet exactly, as they do in the chip, where the path runs from a flop
+of the measurement bank to flops of the power unit and the detectors. The
+least hold slack through logic is +3.4 ps (``gdf_chz_a_sum1``, slow corner).
 
 The channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
 ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``, ``gdf_chz_meas_branch``,
-``gdf_chz_c``, ``gdf_chz_b_rail`` and ``gdf_chz_streams`` have no layout run
-on the release RTL or later. The rows of ``gdf_ofd`` and ``gdf_pwr`` are
-reruns from the global routing of runs stopped in detailed routing (the
-first by the kernel for memory beside two other layouts, the second to leave
-memory for it), and their run times add the steps of both.
+``gdf_chz_c`` and ``gdf_chz_b_rail`` have no layout run on the release RTL or
+later. The ``gdf_pwr`` row is a rerun from the global routing of a run
+stopped in detailed routing to leave memory for another layout, and its run
+time adds the steps of both.
 
 The fast library of the simple cells is a later release than the slow one,
 and its XOR, XNOR and half-adder cells have a third, non-unate arc from each

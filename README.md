@@ -103,7 +103,7 @@ synthesis, netlist check and layout targets of the synthesis and timing notes
 `make pnr`.
 
 `make pnr` lays out the one-chain build unit by unit, from the one config and
-SDC of synthesis, because the one-chain top is 675,872 cells (RTL 8b4ce31)
+SDC of synthesis, because the one-chain top is 676,876 cells (RTL 0a72ef7)
 and about 60,000 cells take 18 GB of our 24 GB. No size was reduced. These go
 whole: `gdf_gcl`, `gdf_cca`, `gdf_adc`, `gdf_csr`, `gdf_evt`, `gdf_fsm`,
 `gdf_reset_sync`, the power unit (50,252 cells and 11 RAM macros), the OFDM
@@ -122,76 +122,77 @@ percentile and the maximum.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM lock within 4.8 us, 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.8% (3.94, 4.49, 5.40 us, scoreboard on) on seed 1000, RTL 8b4ce31 (see note 1). Seeds 5000 and 6000 gave 99.6% (3.92, 4.54, 5.13 us) and 99.5% (3.90, 4.53, 5.17 us) on RTL 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED` 1000, 5000, 6000) |
-| the same at 40 MHz, -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn | 99.7% (3.93, 4.50, 4.88 us, scoreboard on) on seed 1000, RTL 8b4ce31. 99.5% (3.92, 4.57, 5.27 us) on 5000 and 99.5% (3.94, 4.53, 5.30 us) on 6000, RTL 8dc4ec3, scoreboard off | at least 99% | `make top-lock-full-40` |
-| the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% (3.94, 4.55, 5.19 us, scoreboard on) on seed 1000, RTL 8b4ce31, and 99.8% (3.84, 4.53, 5.04 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.8% (3.84, 4.50, 5.60 us), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-80` |
-| the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% (3.95, 4.54, 4.91 us, scoreboard on) on seed 1000, RTL 8b4ce31, and 99.8% (3.92, 4.52, 5.18 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.4% (median 3.95, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-160` |
-| lock at -10 and +5 dBm total, 40, 80, 160 MHz, 10 packets each | 10 of 10 within 4.8 us in every run, seed 1000 on RTL 8b4ce31, seeds 5000 and 6000 on RTL 8dc4ec3. Max at -10 / +5 dBm: 40 MHz 4.08 / 4.39, 4.47 / 4.43, 4.16 / 4.47 us on seeds 1000, 5000, 6000, 80 MHz 4.46 / 4.44, 4.46 / 4.35 us and 160 MHz 4.49 / 4.47, 4.47 / 4.46 us on seeds 1000, 5000 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
-| lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 8b4ce31, other seeds not repeated | 4.8 us | `make top-lock-full` |
-| lock at -10 and +5 dBm, four packets each from reset | max 4.09 / 4.43 us, RTL 8b4ce31 | 4.8 us | `top-dir-lock-extremes` |
-| OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640, 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 met. 53 locked with at least 1.6 us of L-STF left (max 6.26 us, 1023 at -82 dBm), 16 not received past the deadline (LOCK_LATE), 3 lost with SIG_FAIL after a lock too late for the demodulator (1023 at -82 dBm, 40 to 160 MHz). LISTEN at most 8.53 us after the packet end, 0 divergences, RTL 8b4ce31 | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, deadline 6.4 us from the acquisition start, LISTEN within 8.81 us at 1023 | `top-lock-settle-20` to `-160` |
-| strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80, 5.99 us at 0, 64, 192, not received at 256, 640, 1023 (LOCK_LATE), RTL 8b4ce31 | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
-| post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 8b4ce31. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.13 dB), RTL f11be02 | every packet | `make top-lock-full`, `top-lock` |
-| post-lock ADC RMS within 1.5 dB of TA, 40, 80, 160 MHz | none of 1,010 outside, seed 1000 on RTL 8b4ce31 and the others on RTL 8dc4ec3, at 40 MHz on seeds 1000, 5000, 6000 (max 1.19, 1.39, 1.20 dB), 80 MHz on 1000, 5000 (1.08, 1.26 dB), 160 MHz on 1000, 5000 (1.11, 1.21 dB). Seed 6000 at 80 and 160 MHz only on RTL 5c40962, before the acquisition (2 to 7 outside a run). None of 144 in the CI shards, RTL 0aaefcf | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
-| 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total), from reset, primaries 0, 3, 7 | locked at 4.56, 4.83, 4.49 us, RTL 5c40962 | 6.3 us at the reset settle count | `top-lock-strong-160` |
-| DSSS lock from SYNC start, 2.4 GHz | max 9.36 us (6 packets), RTL bdf82d3 | 23 us | `top-dsss` |
-| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on seed 2000, RTL 8b4ce31, and 100 of 100 in the CI shards, RTL b886275 | at least 99% | `make top-detect-full`, `top-detect` |
-| the same with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed), RTL 33263c0 | at least 99% | `top-detect-mask1` |
-| false triggers on noise, 3.2 million cycles | 0, RTL 7d32696 | at most 5 | `top-noise` |
-| the same with `CHAIN_MASK` 0x1, with 0x3, and at 160 MHz | 0, 0, 0 (0x1 on RTL 33263c0, the others on RTL 55e8d51) | at most 5 | `top-noise-mask1`, `top-noise-mask3`, `top-noise-160` |
-| weak legacy PPDU at -90 and -86 dBm, reset thresholds | both taken by the relative rise as the rules give from the model's readings (highest -89.5 dBm, under `DET_THRESH`), locked at 4.37 and 3.67 us and received, RTL 8b4ce31 | leave LISTEN exactly when a rule holds | `top-dir-range-90`, `top-dir-range-86` |
-| lock at +10 dBm, four packets from reset | coarse steps 1, 2, 3 in order on every chain, locked at 3.22 to 3.26 us, RTL 8b4ce31 | 6.3 us (strong-signal bound) | `top-dir-range-plus10` |
-| secondary ED across a coarse step of a primary packet, -70 dBm at lowered and -57 dBm at reset thresholds | ED bit and `cca_sec20_busy` unchanged through every step, RTL 8b4ce31 | no change | `top-dir-secondary-ed-step`, `-62` |
-| every stream and measurement leg against the C++ model, every width and primary | 0 mismatches, RTL 8b4ce31 | exact | `chz-bitexact-bw20` to `-bw160` |
-| data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc, RTL 8b4ce31 | at most -60 dBc | `chz-filters-data` |
-| adjacent-channel rejection, data legs | at least 52.2 dB, RTL 8b4ce31 | at least 45 dB | `chz-filters-data` |
-| measurement-leg rejection by power, of other subchannels of the channel and of filled 20 MHz slots outside it | 44.50 and 44.43 dB, RTL 8b4ce31 | at least 35 dB (interface specification, Measurement legs), the 45 dB of use case 4 being for the stream legs | `chz-filters-meas` |
-| measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.405 us (129.5 cycles), RTL 8b4ce31 | at most 0.6 us | `chz-meas-latency` |
-| common latency L of every stream | 1216 cycles (3.8 us), in the `.ci/run` of code commit 7ec1537 | | `chz_streams_timing` |
-| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.99, 2.79, 1.19, 3.49 us, RTL 8b4ce31 | one 4 us window | `top-dir-ed-reaction` |
-| CCA ED reaction on all 18 widths and primaries to ED_THRESH + 1 dB, ED_THRESH - HYST - 1 dB, -40 dBm and noise | max 3.90, 3.28, 1.21, 3.57 us on the filter bank. 2 ED changes in the 68 steps held inside the hysteresis or below the threshold (known failure, spread of the 3 us reading), RTL 8b4ce31 | one 4 us window, no change | `top-cca-reaction` |
-| CCA release after a reception, all 18 widths and primaries | max 3.21 us on the filter bank, RTL 8b4ce31 | one 4 us window | `top-cca-release` |
-| CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | idle 3.3 to 3.5 us after each PPDU, no busy cycle through the INIT write and its settle, RTL 8b4ce31 | CCA idle | `top-cca-settle-idle` |
-| ED of a signal begun in the INIT settle at SETTLE 1023, ten rounds | set at most 4.17 us after the strobe, with one block idle at -59 dBm after the fine settle, RTL 8b4ce31. The test passes on RTL 3d6e26d, whose figures were not recorded | SETTLE + 326 cycles (4.22 us) | `top-cca-settle-arrival` |
-| configuration sweep, 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU and a secondary-only PPDU | 270 of 270 pass, 0 divergences from the model (filter bank), in the `.ci/run` of code commit 7ec1537 | every allowed combination | `top-sweep` |
+| OFDM lock within 4.8 us, 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% (3.94, 4.51, 5.40 us, scoreboard on) on seed 1000, RTL 0a72ef7. Seeds 5000 and 6000 gave 99.6% (3.92, 4.54, 5.13 us) and 99.5% (3.90, 4.53, 5.17 us) on RTL 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED` 1000, 5000, 6000) |
+| the same at 40 MHz, -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn | 99.7% (3.93, 4.49, 4.88 us, scoreboard on) on seed 1000, RTL 0a72ef7. 99.5% (3.92, 4.57, 5.27 us) on 5000 and 99.5% (3.94, 4.53, 5.30 us) on 6000, RTL 8dc4ec3, scoreboard off | at least 99% | `make top-lock-full-40` |
+| the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% (3.93, 4.55, 5.19 us, scoreboard on) on seed 1000, RTL 0a72ef7, and 99.8% (3.84, 4.53, 5.04 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.8% (3.84, 4.50, 5.60 us), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-80` |
+| the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% (3.95, 4.52, 4.91 us, scoreboard on) on seed 1000, RTL 0a72ef7, and 99.8% (3.92, 4.52, 5.18 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.4% (median 3.95, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-160` |
+| lock at -10 and +5 dBm total, 40, 80, 160 MHz, 10 packets each | 10 of 10 within 4.8 us in every run, seed 1000 on RTL 0a72ef7, seeds 5000 and 6000 on RTL 8dc4ec3. Max at -10 / +5 dBm: 40 MHz 4.08 / 4.39, 4.47 / 4.43, 4.16 / 4.47 us on seeds 1000, 5000, 6000, 80 MHz 4.46 / 4.44, 4.46 / 4.35 us and 160 MHz 4.49 / 4.47, 4.47 / 4.46 us on seeds 1000, 5000 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
+| lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 0a72ef7, other seeds not repeated | 4.8 us | `make top-lock-full` |
+| lock at -10 and +5 dBm, four packets each from reset | max 4.10 / 4.43 us, RTL 0a72ef7 | 4.8 us | `top-dir-lock-extremes` |
+| OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640, 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 met. 53 locked and received (max 6.27 us, 20 MHz at 1023 and -82 dBm), 8 not received past the deadline (LOCK_LATE), 8 given up by the watchdog without a detection, 3 lost with SIG_FAIL after a lock too late for the demodulator (1023 at -82 dBm, 40 to 160 MHz). LISTEN 7.24 to 8.53 us after the packet end, 0 divergences, RTL 0a72ef7 | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, deadline 6.4 us from the acquisition start, LISTEN within 8.81 us at 1023 | `top-lock-settle-20` to `-160` |
+| strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80, 6.00 and 6.12 us at 0, 64, 192 and 256, given up by the watchdog without a detection at 640 and 1023, RTL 0a72ef7 | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
+| post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 0a72ef7. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.10 dB), RTL 0a72ef7 | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA, 40, 80, 160 MHz | none of 1,010 outside, seed 1000 on RTL 0a72ef7 and the others on RTL 8dc4ec3, at 40 MHz on seeds 1000, 5000, 6000 (max 1.19, 1.39, 1.20 dB), 80 MHz on 1000, 5000 (1.08, 1.26 dB), 160 MHz on 1000, 5000 (1.11, 1.21 dB). Seed 6000 at 80 and 160 MHz only on RTL 5c40962, before the acquisition (2 to 7 outside a run). None of 132 in the CI shards (44 a width, max 0.86, 0.82, 0.81 dB), RTL 0a72ef7 | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
+| 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total), from reset, primaries 0, 3, 7 | locked at 4.56, 4.83, 4.49 us, RTL 0a72ef7 | 6.3 us at the reset settle count | `top-lock-strong-160` |
+| DSSS lock from SYNC start, 2.4 GHz | max 9.38 us (6 packets), RTL 0a72ef7 | 23 us | `top-dsss` |
+| OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on seed 2000 and 100 of 100 in the CI shards, RTL 0a72ef7 | at least 99% | `make top-detect-full`, `top-detect` |
+| the same with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed), RTL 0a72ef7 | at least 99% | `top-detect-mask1` |
+| false triggers on noise, 3.2 million cycles | 0, RTL 0a72ef7 | at most 5 | `top-noise` |
+| the same with `CHAIN_MASK` 0x1, with 0x3, and at 160 MHz | 0, 0, 0, RTL 0a72ef7 | at most 5 | `top-noise-mask1`, `top-noise-mask3`, `top-noise-160` |
+| weak legacy PPDU at -90 and -86 dBm, reset thresholds | both taken by the relative rise as the rules give from the model's readings (highest -89.5 dBm, under `DET_THRESH`), locked at 4.62 and 3.67 us and received, RTL 0a72ef7 | leave LISTEN exactly when a rule holds | `top-dir-range-90`, `top-dir-range-86` |
+| lock at +10 dBm, four packets from reset | coarse steps 1, 2, 3 in order at 0.02, 0.34 and 0.66 us, locked at 3.22 to 3.26 us, RTL 0a72ef7 | 6.3 us (strong-signal bound) | `top-dir-range-plus10` |
+| secondary ED across a coarse step of a primary packet, -70 dBm at lowered and -57 dBm at reset thresholds | ED bit and `cca_sec20_busy` unchanged through every step, RTL 0a72ef7 | no change | `top-dir-secondary-ed-step`, `-62` |
+| every stream and measurement leg against the C++ model, every width and primary | 0 mismatches, RTL 0a72ef7 | exact | `chz-bitexact-bw20` to `-bw160` |
+| data-leg error against a double-precision model of the shipped coefficients | -60.15 dBc worst (p80), w160 -66.2 dBc, RTL 0a72ef7 | at most -60 dBc | `chz-filters-data` |
+| adjacent-channel rejection, data legs | at least 52.2 dB, RTL 0a72ef7 | at least 45 dB | `chz-filters-data` |
+| measurement-leg rejection by power, of other subchannels of the channel and of filled 20 MHz slots outside it | 44.50 and 44.43 dB, RTL 0a72ef7 | at least 35 dB (interface specification, Measurement legs), the 45 dB of use case 4 being for the stream legs | `chz-filters-meas` |
+| measurement-leg delay from the ADC, largest group delay over the L-STF band | 0.405 us (129.5 cycles), RTL 0a72ef7 | at most 0.6 us | `chz-meas-latency` |
+| common latency L of every stream | 1216 cycles (3.8 us), every beat checked, RTL 0a72ef7 | | `chz_streams_timing` |
+| CCA ED reaction to steps 1 dB past the thresholds and from -40 dBm to noise | 2.99, 2.79, 1.19, 3.49 us, RTL 0a72ef7 | one 4 us window | `top-dir-ed-reaction` |
+| CCA ED reaction on all 18 widths and primaries to ED_THRESH + 1 dB, ED_THRESH - HYST - 1 dB, -40 dBm and noise | max 3.90, 3.28, 1.21, 3.57 us on the filter bank. 2 ED changes in the 68 steps held inside the hysteresis or below the threshold (known failure, spread of the 3 us reading), RTL 0a72ef7 | one 4 us window, no change | `top-cca-reaction` |
+| CCA release after a reception, all 18 widths and primaries | max 3.21 us on the filter bank, RTL 0a72ef7 | one 4 us window | `top-cca-release` |
+| CCA on an idle medium through the INIT write with SETTLE 1023, six rounds | idle 3.3 to 3.5 us after each PPDU, no busy cycle through the INIT write and its settle, RTL 0a72ef7 | CCA idle | `top-cca-settle-idle` |
+| ED of a signal begun in the INIT settle at SETTLE 1023, ten rounds | set at most 4.17 us after the strobe, no idle cycle after any of the 10 arrivals, RTL 0a72ef7 | SETTLE + 326 cycles (4.22 us) | `top-cca-settle-arrival` |
+| configuration sweep, 270 combinations of chain mask, band, width and primary, each with a swap, noise, a full-width PPDU and a secondary-only PPDU | 270 of 270 pass, no divergence from the model (filter bank), RTL 0a72ef7 | every allowed combination | `top-sweep` |
 | the sweep with relock, interferers and 40 us of noise a combination | 270 of 270 pass, 4 DETECT or RISE and no lock in 3,975,750 cycles of noise after the flushes, RTL 8dc4ec3 | every allowed combination | `make top-sweep-full` |
 | random test, 20 seeds of 80 packets with swaps, resets, ENABLE toggles and SIG failures | 15 of 20 seeds run on RTL 8dc4ec3 (9001 to 9011, 9017 to 9020), 14 passed. 9010 failed on the test's own clean-packet check (a drawn `tready` hold dropped the START beat), since fixed in the test. 9012 to 9016 not run | every seed | `make top-random-full` |
 | neighbour guard, legacy packet at -82 to -20 dBm on every other subchannel, every primary at 40, 80, 160 MHz (490 packets) | no primary lock, PD, DETECT or RISE, every ED bit set where wanted, RTL 8dc4ec3 (16 dB margin) | no DETECT, RISE, PD or lock on the primary | `make top-neighbour-full` |
-| neighbour with splatter at the 802.11 transmit mask, -62 to -20 dBm on every other subchannel, 40, 80, 160 MHz | no primary DETECT, RISE, PD or lock, primary 25.25 to 26.5 dB under an adjacent neighbour, 195,964 ED block comparisons against the rule on the model's long-window powers, 0 differ, RTL 8b4ce31 | no DETECT, RISE, PD or lock, ED as the splatter's own power | `top-dir-neighbour-mask-40`, `-80`, `-160` |
-| 20, 40 and 80 MHz neighbour with splatter at the mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock, primary 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part, 384,560 ED block comparisons, 0 differ, RTL 8b4ce31 | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
+| neighbour with splatter at the 802.11 transmit mask, -62 to -20 dBm on every other subchannel, 40, 80, 160 MHz | no primary DETECT, RISE, PD or lock, primary 25.25 to 26.5 dB under an adjacent neighbour, 195,964 ED block comparisons against the rule on the model's long-window powers, 0 differ, RTL 0a72ef7 | no DETECT, RISE, PD or lock, ED as the splatter's own power | `top-dir-neighbour-mask-40`, `-80`, `-160` |
+| 20, 40 and 80 MHz neighbour with splatter at the mask of its width, 1 ms at -55 dBm per 20 MHz next to the primary, 16 dB margin | no primary DETECT, RISE, PD or lock, primary 25.75 to 26.0, 23.0 and 21.5 dB under one 20 MHz part, 384,560 ED block comparisons, 0 differ, RTL 0a72ef7 | no DETECT, RISE, PD or lock | `top-dir-neighbour-wide-40`, `-80`, `-160` |
 | the same at every primary of 40, 80, 160 MHz with every bordering 20, 40, 80 MHz neighbour (32 cases) | none reached the primary, 2,145,440 ED block comparisons, 0 differ, RTL 8dc4ec3 | no DETECT, RISE, PD or lock | `make top-neighbour-wide-full` |
-| relock of VHT 40, HE-SU 80, VHT 160 and HT-MF 40 MHz at the 3.0 us decode latency, output RMS against TD | at most 0.31, 0.23, 0.34, 0.24 dB before the relock, 0.03 to 0.04 dB after, RTL 8b4ce31 | 1.5 dB | `top-dir-relock-40`, `-80`, `-160`, `-htmf` |
-| end of IGNORE after the signal that caused it, 20 MHz, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS | 5.15 to 5.31 us after the signal end, RTL 5c40962 | 5.60 us (interface specification, at the reset values) | `top-ignore-strong`, `top-ignore-bound` |
-| the same at 40, 80, 160 MHz, primary drawn, SIG failure at -60 and -20 dBm | 5.25 to 5.30, 5.20 to 5.30 and 5.30 us, RTL 5c40962 | 5.60 us | `top-ignore-bound-40`, `-80`, `-160` |
-| lock and close events pending at once, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast or shown lost whole by RX_NUM, no divergence, RTL 8b4ce31 | | `top-evq-burst` |
-| merged reception tags, four merge cases (stream notes, Beat tags) | every case produced (3 of 3 in one `p20` window, the others on 5 of 5 streams), 4,465 beats checked, no divergence, RTL 8b4ce31 | the merged-tag rule of the specification | `top-dir-stream-merge` |
-| settled before lock, no gain strobe inside a lock window | proved (k-induction), RTL 8b4ce31 | | `make formal` (`agc_lock`) |
-| return to INIT or IGNORE after loss, INIT from IGNORE in the next cycle | proved within the stated bound, RTL 8b4ce31 | | `make formal` (`fsm_loss`) |
-| event queue never full at a push, any detector timing | proved (pdr), RTL 8b4ce31 | | `make formal` (`evq_bound`) |
-| stream FIFO, stream tags and event queue lose, duplicate and reorder nothing | proved (pdr, k-induction), RTL 8b4ce31 | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
-| active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr), RTL 8b4ce31 | | `make formal` (`csr_swap`, `swap_idle`) |
-| lock and close, rx_start and rx_end alternate | proved (pdr), RTL 8b4ce31 | | `make formal` (`fsm_pair`) |
+| relock of VHT 40, HE-SU 80, VHT 160 and HT-MF 40 MHz at the 3.0 us decode latency, output RMS against TD | at most 0.31, 0.23, 0.34, 0.24 dB before the relock, 0.01 to 0.04 dB after, RTL 0a72ef7 | 1.5 dB | `top-dir-relock-40`, `-80`, `-160`, `-htmf` |
+| end of IGNORE after the signal that caused it, 20 MHz, SIG failure at -60 to +5 dBm, SIG timeout, watchdog, 5 GHz DSSS | 5.14 to 5.31 us after the signal end, RTL 0a72ef7 | 5.60 us (interface specification, at the reset values) | `top-ignore-strong`, `top-ignore-bound` |
+| the same at 40, 80, 160 MHz, primary drawn, SIG failure at -60 and -20 dBm | 5.24 to 5.29, 5.19 to 5.29 and 5.29 us, RTL 0a72ef7 | 5.60 us | `top-ignore-bound-40`, `-80`, `-160` |
+| lock and close events pending at once, RIFS burst of short packets | 10, locks 288 cycles apart, every reception with START and tlast or shown lost whole by RX_NUM, no divergence, RTL 0a72ef7 | | `top-evq-burst` |
+| merged reception tags, four merge cases (stream notes, Beat tags) | every case produced (3 of 3 in one `p20` window, the others on 5 of 5 streams), 10,263 beats checked, no divergence, RTL 0a72ef7 | the merged-tag rule of the specification | `top-dir-stream-merge` |
+| settled before lock, no gain strobe inside a lock window | proved (k-induction), RTL 0a72ef7 | | `make formal` (`agc_lock`) |
+| return to INIT or IGNORE after loss, INIT from IGNORE in the next cycle | the bound proved (k-induction), RTL 0a72ef7 | | `make formal` (`fsm_loss`) |
+| event queue never full at a push, any detector timing | proved (pdr), RTL 0a72ef7 | | `make formal` (`evq_bound`) |
+| stream FIFO, stream tags and event queue lose, duplicate and reorder nothing | proved (pdr, k-induction), RTL 0a72ef7 | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
+| active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr), RTL 0a72ef7 | | `make formal` (`csr_swap`, `swap_idle`) |
+| lock and close, rx_start and rx_end alternate | proved (pdr), RTL 0a72ef7 | | `make formal` (`fsm_pair`) |
 | RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch, in the `.ci/run` of code commit 7ec1537 | | `ram_map_*` (`make test`) |
 | line and branch coverage, every unit at least 90% | 99.3% of lines, 97.8% of branches in the `.ci/run` of code commit 7ec1537 (least `gdf_chz`, 97.2% and 93.7%) | 90% | `make coverage` |
 | cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the `.ci/run` of code commit 7ec1537 | every point | `make coverage` |
 | mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived, in the `.ci/run` of code commit 7ec1537 (release RTL b35c547) | every row, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
-| full design synthesis, four chains | 2,363,785 cells, 69 RAM macros, worst setup slack +844.0 ps before placement (RTL 9955895, each data-tree stage mapped as one module) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
-| one-chain synthesis and netlist check | 675,872 cells, 28 RAM macros, worst setup slack +1237.3 ps, RTL 8b4ce31 (synthesis 21 min, netlist check 33 min in Icarus). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L. Neither the power-unit settle change of the release nor the receive-path changes of this revision (note 1) were synthesized or run at gate level | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
-| unit layout at 3125 ps, one chain, slow and fast corners | 17 of 25 units meet with port delays from a reference flop's clock (`gdf_reset_sync`, `gdf_cca`, `gdf_csr`, `gdf_dss`, `gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_ofd`, `gdf_pwr`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`): no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +699.9 ps (`gdf_ofd`, slow), least hold slack +3.4 ps (`gdf_chz_a_sum1`, slow). `gdf_fsm`, `gdf_gcl`, `gdf_adc` and `gdf_ofd` ran on the release RTL b35c547 and the others on RTL unchanged in this revision. Eight channelizer units not run (timing notes, Layout) | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
+| full design synthesis, four chains | 2,373,677 cells, 69 RAM macros, worst setup slack +1003.9 ps before placement, RTL 0a72ef7 (25 minutes with the report) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
+| one-chain synthesis and netlist check | 676,876 cells, 28 RAM macros, worst setup slack +1273.0 ps, RTL 0a72ef7 (synthesis 15 min, netlist check 30 min in Icarus). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
+| unit layout at 3125 ps, one chain, slow and fast corners | 18 of 25 units meet with port delays from a reference flop's clock, each on RTL this revision holds (`gdf_reset_sync`, `gdf_cca`, `gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_csr`, `gdf_dss`, `gdf_ofd`, `gdf_pwr`, `gdf_chz_streams`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`): no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +713.3 ps (`gdf_csr`, slow), hold slack 0.0 ps on a feedthrough wire of `gdf_chz_streams` and at least +3.4 ps through logic (`gdf_chz_a_sum1`, slow). Seven channelizer units not run (timing notes, Layout) | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 32 min 19 s and 11,084 CPU seconds on a clean clone with an empty HOME (code commit 7ec1537), 401 passed, 0 failed, 5 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, with a four-thread layout run and a lock run on the machine | about 30 minutes | `.ci/run` |
 | CI time on 2 cores | about 92 minutes, estimated as half the 11,084 CPU seconds of the 8-core run | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
 
-Note 1: The release RTL is that of commit b35c547. RTL 8b4ce31 differs from
-it in one change of the power unit (a settle end drops the short-window full
-flag for the updates in flight, as a clear does), which acts only when
-`RFIC.SETTLE` is shorter than the power pipeline, while the long runs use the
-reset count of 64. One shard of `make top-lock-full-160` (33 packets) gave
-the same record for every packet on both. The RTL of this revision differs
-from the release in `gdf_adc`, `gdf_chz_out`, `gdf_fsm`, `gdf_gcl` and
-`gdf_ofd` (the receive-path rules of the interface specification), and no
-figure of this table was measured on it.
+Note 1: The release RTL is that of commit b35c547. RTL 0a72ef7 is the RTL of
+this revision, which differs from the release in `gdf_adc`, `gdf_chz_out`,
+`gdf_fsm`, `gdf_gcl`, `gdf_ofd` and `gdf_top` (the receive-path rules of the
+interface specification). RTL 8b4ce31 differs from the release in one change
+of the power unit (a settle end drops the short-window full flag for the
+updates in flight, as a clear does), which acts only when `RFIC.SETTLE` is
+shorter than the power pipeline, while the long runs use the reset count of
+64. On seed 1000 the 40, 80 and 160 MHz runs lock the same packets late on
+RTL 8b4ce31 and 0a72ef7. At 20 MHz two more packets lock after 4.8 us on
+0a72ef7 (known issues).
 
 ## Known issues
 
