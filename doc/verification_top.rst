@@ -191,15 +191,15 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-loss-gain-step``", "flat-channel legacy PPDU at -80, -57, -10 and +5 dBm (fine write only, then one to three coarse steps) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 20 to 160 MHz (primaries 0, 1, 2 and 7, leg 7 the last into the combiner), and one -57 dBm case at 160 MHz with ``LOSS_HOLD`` 1280: no LOSS while on air, the coarse steps of the case, a fine strobe at -80 dBm, lock, normal ``rx_start`` and ``rx_end``"
    "``top-outside-20``, ``-40``, ``-80``", "CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge: no DETECT and no lock up to 10 us after the interferer, RISE printed"
    "``top-evq-burst-short-win-8``, ``-4``", "``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4, both with 10 events pending and locks 288 cycles apart in the release CI"
-   "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: a coarse step within 2 us of the PPDU start, lock within 6.4 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
-   "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT and no gain write from the first ``rx_end`` to that INIT"
-   "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT and no gain write from ``rx_end`` to that INIT"
-   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 227 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
-   "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275: no ``RELOCK`` before the first LTF beat of a stream, and LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream"
+   "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: CLASSIFY at the PPDU start, a coarse step within 2 us of it, no state outside COARSE, FINE and CLASSIFY from the exit from LISTEN to the lock, the lock past the deadline of the tone's acquisition and within 6.4 us, at least 99% of locks within 4.8 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
+   "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT no earlier than the ``RIFS_WIN``-th update after the wait and no later than the RIFS bound, no gain write from the first ``rx_end`` to that INIT, then the second PPDU acquired from LISTEN and locked"
+   "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT within the same timing as ``top-recv-rifs-range`` and no gain write from ``rx_end`` to that INIT"
+   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1), OFDM_SIG left for INIT, PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
+   "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275, and two at 1,203 and 1,217: no ``RELOCK`` before the first LTF beat of a stream, LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream, and relocks on both sides of that beat in the run"
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
    "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), a LISTEN first seen past it failing"
-   "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
+   "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".

@@ -102,9 +102,14 @@ void settle_down(Env &env, const char *what) {
 // A tone 1.7 MHz off the primary centre is detected and held in CLASSIFY from the exit from LISTEN
 // in cycle a. It stops 1,500 to 3,000 cycles later, and 100 to 1,000 cycles after that a legacy PPDU
 // at -35 to -20 dBm saturates the fine gain. Coarse step 1 restarts the lock deadline, so the PPDU
-// must lock within 6.4 us of its start and be received, with no LOCK_LATE.
+// must lock within 6.4 us of its start and be received, with no LOCK_LATE. Its lock must lie past
+// the deadline of the tone's acquisition, with no state outside COARSE, FINE and CLASSIFY from a
+// to the lock, so that only the restart lets it lock. The lock latency target of 4.8 us for 99%
+// of PPDUs applies as in top-lock.
 std::string test_sat_restart(Env &env, Args &args) {
   const int packets = args.packets > 0 ? args.packets : 12;
+  const int64_t deadline = reset_field("LOCK_TIME", "DEADLINE") + 1;
+  Stats lock_times;
   bring_up(env);
   for (int k = 0; k < packets; k++) {
     char what[96];
@@ -134,8 +139,8 @@ std::string test_sat_restart(Env &env, Args &args) {
     auto ppdu = legacy(env, dbm, stop + gap, 2, true);
     env.transmit(ppdu);
     env.run_until([&] { return env.now() >= ppdu->start; }, ppdu->start - env.now() + 1);
-    if (env.state() != ST_CLASSIFY && env.state() != ST_FINE)
-      env.check.error("%s: acquisition of the tone not open at the PPDU start (%s)", what, state_name(env.state()));
+    if (env.state() != ST_CLASSIFY)
+      env.check.error("%s: tone not held in CLASSIFY at the PPDU start (%s)", what, state_name(env.state()));
     env.run_until([&] { return env.now() > ppdu->end + us(12); }, ppdu->end + us(20) - env.now());
     env.reconcile();
 
@@ -151,6 +156,21 @@ std::string test_sat_restart(Env &env, Args &args) {
     if (!rx) env.check.error("%s: PPDU not locked", what);
     else if (!figure("recv_sat_restart_lock_us", lock_us, "<=", 6.4, "us"))
       env.check.error("%s: lock %.3f us after the PPDU start", what, lock_us);
+    if (rx) {
+      lock_times.add(lock_us);
+      if (rx->t0 - a <= deadline)
+        env.check.error("%s: lock %lld cycles after a, inside the deadline of the tone's acquisition", what,
+                        (long long)(rx->t0 - a));
+      for (const StatusSample &sample : env.trace) {
+        if (sample.cycle < a + 2 || sample.cycle >= rx->t0) continue;
+        const int seen = (int)(sample.value & 15);
+        if (seen != ST_COARSE && seen != ST_FINE && seen != ST_CLASSIFY) {
+          env.check.error("%s: %s at %lld between the exit from LISTEN and the lock", what, state_name(seen),
+                          (long long)sample.cycle);
+          break;
+        }
+      }
+    }
     if (!packet || packet->reason != 0) env.check.error("%s: PPDU not received with a normal rx_end", what);
     std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
     expect_count(env, delta, CNT_LOCK_LATE, 0, what);
@@ -159,19 +179,30 @@ std::string test_sat_restart(Env &env, Args &args) {
     expect_count(env, delta, CNT_RX_ABORT, 0, what);
     settle_down(env, what);
   }
+  if (lock_times.size() &&
+      !figure("recv_sat_restart_within_4.8us", lock_times.fraction_at_most(4.8), ">=", 0.99, ""))
+    env.check.error("%zu locks, %.3f of them within 4.8 us", lock_times.size(), lock_times.fraction_at_most(4.8));
   return fail_if_errors(env);
 }
 
 // RIFS EXIT
 // After the rx_end in cycle end, RIFS must be entered within 4 cycles and left for INIT with no gain
-// write from the end up to that INIT.
+// write from the end up to that INIT. RIFS is entered in the rx_end cycle and the wait runs out
+// RIFS.WAIT cycles later. An update out of range sends it to INIT only from the RIFS_WIN-th update
+// after the wait, and RIFS ends at most RIFS_WIN + W + 12 updates after the wait, or on the first
+// clean update (32W + 448 cycles after the end) when that is later. INIT follows the deciding
+// update by one cycle and the poll sees it up to one cycle later.
 struct RifsExit {
   StateSpan rifs;
   int64_t init_at;
   int writes;
 };
 
-RifsExit expect_rifs_to_init(Env &env, int64_t end, const char *what) {
+struct RifsTiming {
+  int wait = 0, window = 1, short_win = 16;
+};
+
+RifsExit expect_rifs_to_init(Env &env, int64_t end, const RifsTiming &timing, const char *what) {
   RifsExit result;
   result.rifs = span_of(env, end, ST_RIFS);
   result.init_at = first_sample(env, end, [](uint32_t v) { return (v & 15) == ST_INIT || (v & 15) == ST_SETTLE; });
@@ -181,14 +212,22 @@ RifsExit expect_rifs_to_init(Env &env, int64_t end, const char *what) {
     env.check.error("%s: RIFS left for %s, expected INIT", what,
                     result.rifs.next >= 0 ? state_name(result.rifs.next) : "-");
   if (result.writes) env.check.error("%s: %d gain writes after the end before INIT", what, result.writes);
+
+  const int window = std::max(timing.window, 1), w = std::min(std::max(timing.short_win, 4), 32);
+  const int64_t earliest = timing.wait + 16 * (window - 1) + 1;
+  const int64_t latest = std::max<int64_t>(timing.wait + 16 * (window + w + 12), 32 * w + 448 + 15) + 2;
+  if (result.init_at >= 0 && (result.init_at - end < earliest || result.init_at - end > latest))
+    env.check.error("%s: INIT seen %lld cycles after the end, RIFS rule gives %lld to %lld", what,
+                    (long long)(result.init_at - end), (long long)earliest, (long long)latest);
   return result;
 }
 
 // RIFS PAIR OUTSIDE RANGE, STRONGER SIDE
 // RANGE drawn from 4 to 12 dB, a legacy PPDU at -80 to -65 dBm and a second one RANGE + 3 to 8 dB
 // stronger 2 us after its end, both through the multipath channel. No RIFS match may be taken on the
-// window that fills with the second PPDU: RIFS not counted, RIFS left for INIT and no gain write
-// from the first end to that INIT, so the second PPDU is acquired from LISTEN.
+// window that fills with the second PPDU: RIFS not counted, RIFS left for INIT within the RIFS rule
+// and no gain write from the first end to that INIT. The second PPDU must then be acquired from
+// LISTEN and locked.
 std::string test_rifs_range(Env &env, Args &args) {
   const int packets = args.packets > 0 ? args.packets : 10;
   bring_up(env);
@@ -221,8 +260,21 @@ std::string test_rifs_range(Env &env, Args &args) {
       continue;
     }
     const EnableReception *rx = lock_in(env, second->start - us(1), second->end, false);
-    const RifsExit exit = expect_rifs_to_init(env, a->end, what);
+    RifsTiming timing;
+    timing.wait = reset_field("RIFS", "WAIT");
+    timing.window = reset_field("SAMPLES", "RIFS_WIN");
+    timing.short_win = reset_field("WINDOW", "SHORT_WIN");
+    const RifsExit exit = expect_rifs_to_init(env, a->end, timing, what);
     const StateSpan &rifs = exit.rifs;
+    const int64_t listen = exit.init_at < 0 ? -1 : first_sample(env, exit.init_at, [](uint32_t v) {
+      return (v & 15) == ST_LISTEN;
+    });
+    const int64_t acquired = listen < 0 ? -1 : first_sample(env, listen, [](uint32_t v) {
+      return (v & 15) == ST_COARSE || (v & 15) == ST_FINE;
+    });
+    if (listen < 0 || acquired < 0 || acquired >= second->end)
+      env.check.error("%s: second PPDU not acquired from LISTEN after the INIT", what);
+    if (!rx) env.check.error("%s: second PPDU not locked", what);
     note("%s: first rx_end %lld, RIFS %lld to %lld, then %s at %lld, second lock %lld (%.3f us)", what, (long long)a->end,
          (long long)rifs.first, (long long)rifs.last, rifs.next >= 0 ? state_name(rifs.next) : "-",
          (long long)rifs.next_at, rx ? (long long)rx->t0 : -1LL, rx ? (rx->t0 - second->start) / 320.0 : -1.0);
@@ -236,7 +288,7 @@ std::string test_rifs_range(Env &env, Args &args) {
 // RIFS WITH NO HOLD
 // RIFS.WAIT 0 and RIFS_WIN drawn from 4 to 31, one legacy PPDU at -70 to -30 dBm and noise after it.
 // The window of the ended PPDU must not match: RIFS not counted, no gain write before the INIT that
-// follows the window, and RIFS left for INIT.
+// follows the window, and RIFS left for INIT within the RIFS rule.
 std::string test_rifs_wait0(Env &env, Args &args) {
   const int packets = args.packets > 0 ? args.packets : 10;
   bring_up(env);
@@ -265,7 +317,11 @@ std::string test_rifs_wait0(Env &env, Args &args) {
       settle_down(env, what);
       continue;
     }
-    const RifsExit exit = expect_rifs_to_init(env, packet->end, what);
+    RifsTiming timing;
+    timing.wait = 0;
+    timing.window = window;
+    timing.short_win = reset_field("WINDOW", "SHORT_WIN");
+    const RifsExit exit = expect_rifs_to_init(env, packet->end, timing, what);
     const StateSpan &rifs = exit.rifs;
     const int64_t init_at = exit.init_at;
     const int writes = exit.writes;
@@ -284,8 +340,8 @@ std::string test_rifs_wait0(Env &env, Args &args) {
 // LOSS BETWEEN LOCK AND L-SIG
 // ADC.DC_EN 0 with no RFIC offset, a legacy PPDU at -70 to -30 dBm whose energy stops 200 to 2,000 cycles after its lock,
 // before its L-SIG, and no report. With e the last sample of its energy, the machine must be in
-// LISTEN by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), and PD busy must clear when it
-// leaves OFDM_SIG on the loss.
+// LISTEN by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), OFDM_SIG must be left for INIT
+// and PD busy must clear when it leaves OFDM_SIG on the loss.
 std::string test_loss_before_sig(Env &env, Args &args) {
   const int packets = args.packets > 0 ? args.packets : 10;
   // Without the DC loop an RFIC offset stays at the ADC, and at the gain of a -60 dBm PPDU ten LSB read
@@ -346,6 +402,8 @@ std::string test_loss_before_sig(Env &env, Args &args) {
     }
     if (sig.next_at < 0 || sig.next_at - 1 > bound)
       env.check.error("%s: OFDM_SIG held past the LISTEN bound", what);
+    if (sig.next != ST_INIT && sig.next != ST_SETTLE)
+      env.check.error("%s: OFDM_SIG left for %s, expected INIT", what, sig.next >= 0 ? state_name(sig.next) : "-");
     if (pd_after) env.check.error("%s: PD busy still set after OFDM_SIG was left", what);
     if (packet_after(env, mark, ppdu->start)) env.check.error("%s: rx_start for a PPDU with no report", what);
     expect_closed(env, marks, true, -1, what);
@@ -361,16 +419,19 @@ std::string test_loss_before_sig(Env &env, Args &args) {
 
 // RELOCK AROUND THE FIRST LTF BEAT
 // VHT 20 MHz at -60 to -30 dBm whose VHT-SIG-A report comes field_end + L + 1,100 to 1,275 cycles
-// after its STF, inside DECODE_MAX. LATE_RELOCK must count exactly the relocks whose RELOCK tag misses
-// the first LTF beat on any stream, and no RELOCK may come before that beat.
+// after its STF, inside DECODE_MAX, and two more at 1,203 and 1,217. LATE_RELOCK must count exactly
+// the relocks whose RELOCK tag misses the first LTF beat on any stream, and no RELOCK may come
+// before that beat. The run must see relocks on both sides of that beat.
 std::string test_late_relock(Env &env, Args &args) {
-  const int packets = args.packets > 0 ? args.packets : 12;
+  const int drawn = args.packets > 0 ? args.packets : 12;
+  const int fixed[] = {1203, 1217};
+  const int packets = drawn + 2;
   bring_up(env);
   int missed_total = 0;
   for (int k = 0; k < packets; k++) {
     char what[96];
     const double dbm = env.gen.uniform(-60, -30);
-    const int delay = k % 2 ? env.gen.pick(1195, 1275) : env.gen.pick(1100, 1200);
+    const int delay = k >= drawn ? fixed[k - drawn] : k % 2 ? env.gen.pick(1195, 1275) : env.gen.pick(1100, 1200);
     std::snprintf(what, sizeof what, "packet %d (%.1f dBm, VHT-SIG-A at field_end + L + %d)", k, dbm, delay);
     PpduSpec spec;
     spec.format = FMT_VHT;
@@ -433,6 +494,8 @@ std::string test_late_relock(Env &env, Args &args) {
     settle_down(env, what);
   }
   note("%d of %d relocks missed the first LTF beat on a stream", missed_total, packets);
+  if (missed_total == 0 || missed_total == packets)
+    env.check.error("relocks on one side of the first LTF beat only (%d of %d late)", missed_total, packets);
   return fail_if_errors(env);
 }
 

@@ -370,9 +370,10 @@ std::string test_dc_cut_short(Env &env, Args &args) {
 }
 
 // POST-LOCK RMS AFTER A LATE COARSE STEP 2
-// Strong legacy PPDUs with 100 to 200 kHz of CFO and multipath, four chains. The ADC RMS over
-// the PPDU after the lock is measured as top-lock measures it. The late step 2 is shown from the
-// strobes of chain 0, and the test must reach it at least once.
+// Strong legacy PPDUs with 100 to 200 kHz of CFO and multipath, four chains, then eight at
+// -30.7 dBm and -179 kHz. The ADC RMS over the PPDU after the lock is measured as top-lock
+// measures it. The late step 2 is shown from the strobes of chain 0, and the test must reach it
+// at least once.
 double post_lock_rms(Env &env, const PacketResult &result) {
   int64_t from = std::max(result.rx->t0, result.ppdu->start + us(8));
   int64_t to = result.ppdu->start + us(20);
@@ -397,6 +398,7 @@ std::string test_step2_rms(Env &env, Args &args) {
     const double magnitude = env.gen.uniform(100, 200);
     draws.push_back({env.gen.uniform(lo, hi), (i & 1) ? magnitude : -magnitude});
   }
+  for (int i = 0; i < 8; i++) draws.push_back({-30.7, -179.0});
   const int step1_index = reset_field("STEP1", "INDEX"), step1_lna = reset_field("STEP1", "LNA");
   const int step2_index = reset_field("STEP2", "INDEX"), step2_lna = reset_field("STEP2", "LNA");
   const int settle = reset_field("RFIC", "SETTLE");
