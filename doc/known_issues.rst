@@ -115,6 +115,9 @@ Verification
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - DSSS PPDUs near -56 dBm were typed as OFDM on the release RTL only with raised-cosine chips (4 of 24 in ``top-recv-dsss-typed``). With the low-passed rectangular chips of ``top-dsss`` none of 82 were, because the window held through the fine write's blank read at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so ``top-dsss`` and ``top-detect`` do not reach the fault.
 - OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), so the fall of ``ENABLE`` in a lock cycle on a beat is driven with a DSSS lock.
+- ``a_run_needs_term`` takes the every-chain new-term flag from ``gdf_ofd`` itself, so a fault in that reduction escapes it. At the top level every gain write strobes all active chains in one cycle, so ``top-recv-dsss-typed`` cannot reach such a fault either. Only ``ofd_blank_plateau_chain`` sees it (Deliberate test bugs in the top-level verification notes).
+- ``top-recv-step2-rms`` sees a DC estimate kept through a gain write on 2 of its 56 PPDUs, one of them at 1.50 dB. Its margin against that fault rests on the few late steps 2 of its seed, and ``adc_dc_settle_clear`` is the direct check.
+- ``top-recv-late-relock`` takes the expected LATE_RELOCK count from where the ``RELOCK`` tags land. The placement against the history read, an internal time, is checked only by the scoreboard against the model and by ``gcl_relock_edge``.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.

@@ -331,6 +331,39 @@ with the same figures. The runs on deliberate test bugs were not repeated.
    "``top-recv-dc-cut-short``", "release RTL: LISTEN at *e* + 4,338 to 5,877 against 1,927, and *e* + 1,841 to 1,861 with ``DC_EN`` = 0. Commit 624c59b: *e* + 1,852 to 1,909, ``rx_end`` LOSS, 0 divergences"
    "``top-recv-step2-rms``", "release RTL: 2 of 48 outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2), 7 late steps 2. Commit 624c59b: max 0.94 dB, the same 7 late steps 2, 0 divergences"
 
+On RTL commit 0a72ef7 the nine ``top-recv-*`` tests pass with 0 divergences.
+``top-recv-sat-restart`` locked at 3.75 to 4.15 us, every lock past the
+deadline of the tone's acquisition. ``top-recv-rifs-range`` left RIFS for INIT
+1,074 to 1,088 cycles after the first end against 1,073 to 1,538, and
+``top-recv-rifs-wait0`` 358 to 442 cycles after it within its own bounds.
+``top-recv-late-relock`` counted 9 of 14 relocks late, including both at 1,203
+and 1,217, and the eight PPDUs of ``top-recv-step2-rms`` at -30.7 dBm and
+-179 kHz stayed within 0.53 dB of TA without a late step 2.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each row below is a deliberate test bug, a one-line fault applied to a copy of
+the tree at RTL commit 0a72ef7, never to the product. Where a bound checker
+stopped the run first, the copy was built again without the checkers
+(``TB_TOP_SVA=`` empty) to show the test's own checks.
+
+.. csv-table::
+   :header: "fault", "test", "result"
+
+   "no new acquisition at coarse step 1 from FINE or CLASSIFY (``gdf_fsm``)", "``top-recv-sat-restart``", "``a_late_quit`` fires. Without the checkers, none of the 12 PPDUs locked, each counted LOCK_LATE, and the scoreboard diverges"
+   "no early-loss window before the first report (``gdf_fsm``)", "``top-recv-loss-before-sig``", "scoreboard and ``a_loss_fast``. Without the checkers, LISTEN at *e* + 7,474 to 8,594 against 1,860 on all 10 PPDUs"
+   "RIFS match without the clean condition (``gdf_fsm``)", "``top-recv-rifs-wait0``", "RIFS left for FINE on the tail, RIFS +1, a gain write. ``top-recv-rifs-range`` does not reach this fault"
+   "RIFS match without the run of *W* + 13 updates (``gdf_fsm``)", "``top-recv-rifs-range``", "RIFS left for FINE on the window filling with the second PPDU, RIFS +1, gain writes"
+   "RIFS left on the first update out of range after the wait, whatever ``RIFS_WIN`` (``gdf_fsm``)", "``top-recv-rifs-range``, ``top-recv-rifs-wait0``", "INIT at 642 to 656 cycles after the end against at least 1,073 (range) and at 338 and 362 against 417 and 433 (wait0), seen only by the RIFS exit bounds and the scoreboard"
+   "plateau evaluated without a new term (``gdf_ofd``)", "``top-recv-dsss-typed``, ``ofd_blank_plateau``", "``a_run_needs_term`` fires. Without the checkers, 6 of 24 DSSS PPDUs locked as OFDM, and the unit test detected 50 of 50"
+   "a new term on any active chain in place of every one (``gdf_ofd``)", "``ofd_blank_plateau_chain``", "50 of 50 detected. ``ofd_blank_plateau``, ``top-recv-dsss-typed`` and ``a_run_needs_term`` pass"
+   "LATE_RELOCK only for a relock that is dropped (``gdf_gcl``)", "``top-recv-late-relock``", "LATE_RELOCK +0 against +1 on 9 PPDUs"
+   "LATE_RELOCK only when the tag is 16 or more cycles late (``gdf_gcl``)", "``top-recv-late-relock``", "LATE_RELOCK +0 against +1 on the three relocks late on ``p40``, ``p80`` or ``w160`` only (1,200, 1,203 and 1,207)"
+   "no quiet relearn of the DC estimate (``gdf_adc``)", "``top-recv-dc-cut-short``", "LISTEN at *e* + 4,338 to 5,877 against 1,927 on all six PPDUs"
+   "close beat not admitted after ``ENABLE`` falls (``gdf_chz_out``)", "``top-recv-enable-close``, ``chz_streams_enable_lock``", "``a_close_admitted`` fires. Without the checkers, no ``tlast`` on ``p80`` and ``w160``"
+   "DC estimate kept through a gain write (``gdf_adc``)", "``top-recv-step2-rms``", "``a_settle_zero`` fires. Without the checkers, 2 of 56 PPDUs outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2)"
+
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with
 ``--scoreboard=0`` except 160 MHz on seed 1000, which gave no divergence. No

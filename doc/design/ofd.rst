@@ -310,6 +310,10 @@ STF sample unless stated.
      - STF cut after post-restart sample 20 (``PEAKS`` = 1), a fine write
        blanking samples 21 to 29 or 30, zero input after it
      - 0 of 50 detected
+   * - ofd_blank_plateau_chain
+     - the same with the write and its blank on one active chain only (chain
+       *p* mod 4 in trial *p*), the other chains taking new zero terms
+     - 0 of 50 detected
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
      - 300 of 300 detected (median 545, maximum 593), 0 false detects (22 with

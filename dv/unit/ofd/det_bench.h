@@ -20,6 +20,7 @@ struct Bench {
   Model* m;
   uint64_t cyc = 0;
   uint64_t settle_end = 0;
+  uint32_t settle_mask = 0xF;  // chains settling until settle_end
   int rises = 0;
   bool prev_detect = false;
   int64_t last_rise = -1;
@@ -45,7 +46,7 @@ struct Bench {
   }
 
   void tick() {
-    m->settling = (cyc < settle_end) ? 0xF : 0x0;
+    m->settling = (cyc < settle_end) ? settle_mask : 0x0;
     m->clk = 0;
     m->eval();
     m->clk = 1;

@@ -386,13 +386,15 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
 }
 
 // Runs one sample period with a gain write on every chain, its strobe d cycles after the meas_valid.
-void sample_with_write(Sim& sim, const cplx* x, int64_t d, int rho, int settle) {
+void sample_with_write(Sim& sim, const cplx* x, int64_t d, int rho, int settle, uint32_t chains = 0xF) {
   sim.present(x);
   for (int64_t k = 0; k < kPeriod; ++k) {
     sim.m->meas_valid = (k == 0);
     if (k == d) {
-      for (int c = 0; c < kChains; ++c) sim.rho[c] = rho;
+      for (int c = 0; c < kChains; ++c)
+        if ((chains >> c) & 1) sim.rho[c] = rho;
       sim.drive_rho();
+      sim.settle_mask = chains;
       sim.settle_end = sim.cyc + settle;
     }
     sim.tick();
@@ -404,8 +406,10 @@ void sample_with_write(Sim& sim, const cplx* x, int64_t d, int rho, int settle) 
 // samples 21 to 29 or 30, after which the leg reads zero. The held sums pass the plateau test on
 // every blanked sample, so a run counted there would reach PLATEAU at sample 30, where the aligned
 // peak of sample 15 is still 15 samples old. A blanked sample enters no term and must not count,
-// and nothing after the blank can be detected.
-int test_blank_plateau(const char* name) {
+// and nothing after the blank can be detected. With `one_chain` the write and its blank fall on one
+// active chain only, chain p mod 4 in trial p, while the others take new zero terms. The sample
+// still lacks a new term on that chain, so it must not count either.
+int test_blank_plateau(const char* name, bool one_chain = false) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 1;
   Scene sc(0x0fda, kCfoMax);
@@ -430,21 +434,21 @@ int test_blank_plateau(const char* name) {
     const int write_sample = 21 - static_cast<int>(periods);
     const int64_t slack = periods * kPeriod - lead;
     const int64_t d = slack - static_cast<int64_t>(sc.rng() % static_cast<uint64_t>(slack + 1));
-    const int rho = (p & 1) ? 60 : 54;
+    const int rho = ((one_chain ? p / kChains : p) & 1) ? 60 : 54;
     cplx silence[kChains];
     for (int n = 0; n < 64; ++n) {
       cplx x[kChains];
       for (int c = 0; c < kChains; ++c) x[c] = (n <= 20) ? w[c][skip + n] : silence[c];
       if (n == write_sample) {
-        sample_with_write(sim, x, d, rho, settle);
+        sample_with_write(sim, x, d, rho, settle, one_chain ? 1u << (p % kChains) : 0xFu);
       } else {
         sim.sample(x);
       }
     }
     if (sim.rises != r0) ++hits;
   }
-  std::printf("%s: %d STFs cut at post-restart sample 20, write blanking samples 21 to 29 or 30, detects %d\n", name,
-              trials, hits);
+  std::printf("%s: %d STFs cut at post-restart sample 20, write blanking samples 21 to 29 or 30 on %s, detects %d\n",
+              name, trials, one_chain ? "one chain" : "every chain", hits);
   if (hits > 0) return fail(name, "a window held through a blank counted as a plateau");
   return pass(name);
 }
@@ -476,6 +480,7 @@ int main(int argc, char** argv) {
   if (t == "ofd_coarse_restart") return test_gain_step(t.c_str(), -24, 8, true, 160 * kPeriod);
   if (t == "ofd_full_rate") return test_full_rate(t.c_str());
   if (t == "ofd_blank_plateau") return test_blank_plateau(t.c_str());
+  if (t == "ofd_blank_plateau_chain") return test_blank_plateau(t.c_str(), true);
   // one active chain, which takes the one-chain plateau threshold
   g_mask = 0x1;
   if (t == "ofd_detect_10db_one") return test_detect(t.c_str(), 10.0, 300);
