@@ -118,6 +118,9 @@ Verification
 - ``make eqy-ofd`` and ``eqy-ofd_one_chain`` fail at their black-box check, because ``gdf_ofd_chain.v`` differs from ``EQY_BASE`` with the new-term output. They proved the four-lane restructuring of the ``gdf_ofd`` sums on the RTL before the plateau new-term rule, and nothing proves the current ``gdf_ofd`` against a base (formal notes, Equivalence of restructured RTL).
 - ``top-recv-dc-cut-short --dc_en=0``, which is not a line of any list, saw LISTEN first at *e* + 1,841 to 1,861 against the bound of *e* + 1,860 on the release RTL (commit b35c547), with the state polled every two cycles. It was not run on the current RTL.
 - The loss of an OFDM reception before its report rises at *x* - *t0* - *E* = 15 mod 16 (state machine notes, Loss hold-off) in 47 of the 48 losses of the ``top-recv-loss-early-bound`` lines, so these reach *E* - 1 (at once) and *E* + 15 (waits) but never a loss at *x* - *t0* = *E* itself, the first cycle that waits. The unit test ``fsm_loss_early`` drives a loss in that cycle at the reset values.
+- ``a_run_needs_term`` takes the every-chain new-term flag from ``gdf_ofd`` itself, so a fault in that reduction escapes it. At the top level every gain write strobes all active chains in one cycle, so ``top-recv-dsss-typed`` cannot reach such a fault either. Only ``ofd_blank_plateau_chain`` and ``ofd_blank_one_chain`` see it (Deliberate test bugs in the top-level verification notes).
+- ``top-recv-step2-rms`` sees a DC estimate kept through a gain write on 2 of its 56 PPDUs, one of them at 1.50 dB. Its margin against that fault rests on the few late steps 2 of its seed, and ``adc_dc_settle_clear`` is the direct check.
+- ``top-recv-late-relock`` takes the expected LATE_RELOCK count from where the ``RELOCK`` tags land. The placement against the history read, an internal time, is checked only by the scoreboard against the model and by ``gcl_relock_edge``.
 - Verilator 5.052 reads the first instance's signal for ``$past()`` inside a generate loop, so the checkers keep explicit previous-value registers.
 - Counter saturation is tested at 4 bits on the counter bank, not on the 32-bit counters, which have no preset path. Their saturation cover points are excluded.
 - ``make ci`` runs the coverage-set tests only in the ``-O1`` coverage build, so a fault seen only at ``-O2`` would be missed there. ``make test`` runs them on the ordinary builds.

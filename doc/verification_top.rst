@@ -193,20 +193,20 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-loss-gain-step``", "flat-channel legacy PPDU at -80, -57, -10 and +5 dBm (fine write only, then one to three coarse steps) with ``LOSS_THRESH`` 8 dB below it and ``LOSS_HOLD`` 0, at 20 to 160 MHz (primaries 0, 1, 2 and 7, leg 7 the last into the combiner), and one -57 dBm case at 160 MHz with ``LOSS_HOLD`` 1280: no LOSS while on air, the coarse steps of the case, a fine strobe at -80 dBm, lock, normal ``rx_start`` and ``rx_end``"
    "``top-outside-20``, ``-40``, ``-80``", "CW at 5 to 15 MHz in 2.5 MHz steps and 10 Msym/s QPSK centred 10 MHz past each channel edge, -70 dBm, 40 us, the primary at that edge: no DETECT and no lock up to 10 us after the interferer, RISE printed"
    "``top-evq-burst-short-win-8``, ``-4``", "``top-evq-burst`` (stream notes, Reception events) with ``SHORT_WIN`` 8 and 4, both with 10 events pending and locks 288 cycles apart in the release CI"
-   "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: a coarse step within 2 us of the PPDU start, lock within 6.4 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
-   "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT and no gain write from the first ``rx_end`` to that INIT"
-   "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT and no gain write from ``rx_end`` to that INIT"
-   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1), PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
    "``top-recv-loss-early-bound``", "``LOSS_HOLD`` 640 and ``DECODE_MAX`` 2,000 (``--loss_hold``, ``--decode_max``), so a loss before the first report ends the reception at once before *E* = ``LOSS_HOLD`` + 4416 = 5,056 cycles after *t0* and waits from there to *H* = 6400 + L + ``DECODE_MAX`` = 9,616. 10 legacy PPDUs at -50 to -30 dBm with ``ADC.DC_EN`` 0, cut so that the loss, read from the event model, falls up to 32 cycles before or 47 after *E*, and ``SIG_TO`` raised to max(*E*, *H*) + 1,024 where the reset value is shorter. Each waiting loss in turn gets no report, an L-SIG whose reported end has passed, or one whose end lies ahead, sent L to L + ``DECODE_MAX`` after the L-SIG end. The rule applied to the loss level gives the close time (loss cycle, *t0* + *H*, reported end, or the cycle after ``rx_start``), checked on ``ofdm_en`` and ``tlast``, with ``rx_start``, the ``rx_end`` cycle and reason, the counters, PD busy up to the exit, and LISTEN by the LISTEN bound after *e*, or after a wait by the exit + 16 x ``SHORT_WIN`` + 195 + max(``SETTLE``, 1) (the bound less the least loss latency). At least one loss within 32 cycles on each side of *E*"
    "``top-recv-loss-early-bound-short``", "the same with ``LOSS_HOLD`` 3,359 and ``DECODE_MAX`` 206, a wait of 47 cycles (*E* 7,775, *H* 7,822) too short for an L-SIG, no report. The run has losses at *E* - 1 (at once), *E* + 15 and *E* + 31 (closed at *H*) and at *H* (at once)"
    "``top-recv-loss-early-bound-at``", "``LOSS_HOLD`` 3,615 and ``DECODE_MAX`` 415, *E* = *H* = 8,031, no wait: every loss ends at once"
    "``top-recv-loss-early-bound-beyond``", "``LOSS_HOLD`` 4,000 and ``DECODE_MAX`` 0, *E* 8,416 past *H* 7,616: every loss ends at once"
    "``top-recv-loss-early-bound-wide``", "8 PPDUs at ``LOSS_HOLD`` 62,000 and ``DECODE_MAX`` 65,535, with *E* 66,416 past 16 bits and a wait to *H* 73,151, late reports as in ``top-recv-loss-early-bound``"
-   "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275: no ``RELOCK`` before the first LTF beat of a stream, and LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream"
+   "``top-recv-sat-restart``", "12 cases of a -66 to -58 dBm tone 1.7 MHz off the primary centre held in CLASSIFY, stopped 1,500 to 3,000 cycles after the exit from LISTEN, and a legacy PPDU at -35 to -20 dBm 100 to 1,000 cycles later: CLASSIFY at the PPDU start, a coarse step within 2 us of it, no state outside COARSE, FINE and CLASSIFY from the exit from LISTEN to the lock, the lock past the deadline of the tone's acquisition and within 6.4 us, at least 99% of locks within 4.8 us, normal ``rx_start`` and ``rx_end``, no LOCK_LATE"
+   "``top-recv-rifs-range``", "10 RIFS pairs with ``RANGE`` 4 to 12 dB, the first PPDU at -80 to -65 dBm and the second ``RANGE`` + 3 to 8 dB stronger 2 us after it, multipath and CFO: RIFS not counted, RIFS left for INIT no earlier than the ``RIFS_WIN``-th update after the wait and no later than the RIFS bound, no gain write from the first ``rx_end`` to that INIT, then the second PPDU acquired from LISTEN and locked"
+   "``top-recv-rifs-wait0``", "10 legacy PPDUs at -70 to -30 dBm with ``RIFS.WAIT`` 0 and ``RIFS_WIN`` 4 to 31, noise after each: RIFS not counted, RIFS left for INIT within the same timing as ``top-recv-rifs-range`` and no gain write from ``rx_end`` to that INIT"
+   "``top-recv-loss-before-sig``", "10 legacy PPDUs at -70 to -30 dBm with ``ADC.DC_EN`` 0 whose energy stops 200 to 2,000 cycles after the lock, no report: LISTEN by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1), OFDM_SIG left for INIT, PD busy clear from the exit from OFDM_SIG, LOSS counted, no ``rx_start``, no TIMEOUT, abort ``tlast``"
+   "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275, and two at 1,203 and 1,217: no ``RELOCK`` before the first LTF beat of a stream, LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream, and relocks on both sides of that beat in the run"
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
    "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), a LISTEN first seen past it failing"
-   "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
+   "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".
@@ -333,10 +333,39 @@ with the same figures. The runs on deliberate test bugs were not repeated.
    "``top-dir-neighbour-mask-40``, ``-80``, ``-160``", "the primary reads 32 to 39 dB under a neighbour that is not adjacent"
    "``top-cca-release``", "median 3.18 us"
    "``make top-detect-full``", "seed 2000"
-   "``top-recv-dsss-typed``", "RTL commit 624c59b: 24 of 24 received, no OFDM lock, 0 divergences"
-   "``top-recv-enable-close``", "RTL commit 624c59b: an abort ``tlast`` at TS 11560 on p80 and 11558 on w160, the other streams lose the reception whole, 0 divergences"
-   "``top-recv-dc-cut-short``", "RTL commit 624c59b: LISTEN at *e* + 1,852 to 1,909 against 1,927, ``rx_end`` LOSS, 0 divergences. With ``--dc_en=0`` on the release RTL (commit b35c547): *e* + 1,841 to 1,861 against 1,860 (known issues)"
-   "``top-recv-step2-rms``", "RTL commit 624c59b: max 0.94 dB, 7 late coarse steps 2, 0 divergences"
+
+On RTL commit 0a72ef7 the nine ``top-recv-*`` tests pass with 0 divergences.
+``top-recv-sat-restart`` locked at 3.75 to 4.15 us, every lock past the
+deadline of the tone's acquisition. ``top-recv-rifs-range`` left RIFS for INIT
+1,074 to 1,088 cycles after the first end against 1,073 to 1,538, and
+``top-recv-rifs-wait0`` 358 to 442 cycles after it within its own bounds.
+``top-recv-late-relock`` counted 9 of 14 relocks late, including both at 1,203
+and 1,217, and the eight PPDUs of ``top-recv-step2-rms`` at -30.7 dBm and
+-179 kHz stayed within 0.53 dB of TA without a late step 2.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each row below is a deliberate test bug, a one-line fault applied to a copy of
+the tree at RTL commit 0a72ef7, never to the product. Where a bound checker
+stopped the run first, the copy was built again without the checkers
+(``TB_TOP_SVA=`` empty) to show the test's own checks.
+
+.. csv-table::
+   :header: "fault", "test", "result"
+
+   "no new acquisition at coarse step 1 from FINE or CLASSIFY (``gdf_fsm``)", "``top-recv-sat-restart``", "``a_late_quit`` fires. Without the checkers, none of the 12 PPDUs locked, each counted LOCK_LATE, and the scoreboard diverges"
+   "no early-loss window before the first report (``gdf_fsm``)", "``top-recv-loss-before-sig``", "scoreboard and ``a_loss_fast``. Without the checkers, LISTEN at *e* + 7,474 to 8,594 against 1,860 on all 10 PPDUs"
+   "RIFS match without the clean condition (``gdf_fsm``)", "``top-recv-rifs-wait0``", "RIFS left for FINE on the tail, RIFS +1, a gain write. ``top-recv-rifs-range`` does not reach this fault"
+   "RIFS match without the run of *W* + 13 updates (``gdf_fsm``)", "``top-recv-rifs-range``", "RIFS left for FINE on the window filling with the second PPDU, RIFS +1, gain writes"
+   "RIFS left on the first update out of range after the wait, whatever ``RIFS_WIN`` (``gdf_fsm``)", "``top-recv-rifs-range``, ``top-recv-rifs-wait0``", "INIT at 642 to 656 cycles after the end against at least 1,073 (range) and at 338 and 362 against 417 and 433 (wait0), seen only by the RIFS exit bounds and the scoreboard"
+   "plateau evaluated without a new term (``gdf_ofd``)", "``top-recv-dsss-typed``, ``ofd_blank_plateau``", "``a_run_needs_term`` fires. Without the checkers, 6 of 24 DSSS PPDUs locked as OFDM, and the unit test detected 50 of 50"
+   "a new term on any active chain in place of every one (``gdf_ofd``)", "``ofd_blank_plateau_chain``", "50 of 50 detected. ``ofd_blank_plateau``, ``top-recv-dsss-typed`` and ``a_run_needs_term`` pass"
+   "LATE_RELOCK only for a relock that is dropped (``gdf_gcl``)", "``top-recv-late-relock``", "LATE_RELOCK +0 against +1 on 9 PPDUs"
+   "LATE_RELOCK only when the tag is 16 or more cycles late (``gdf_gcl``)", "``top-recv-late-relock``", "LATE_RELOCK +0 against +1 on the three relocks late on ``p40``, ``p80`` or ``w160`` only (1,200, 1,203 and 1,207)"
+   "no quiet relearn of the DC estimate (``gdf_adc``)", "``top-recv-dc-cut-short``", "LISTEN at *e* + 4,338 to 5,877 against 1,927 on all six PPDUs"
+   "close beat not admitted after ``ENABLE`` falls (``gdf_chz_out``)", "``top-recv-enable-close``, ``chz_streams_enable_lock``", "``a_close_admitted`` fires. Without the checkers, no ``tlast`` on ``p80`` and ``w160``"
+   "DC estimate kept through a gain write (``gdf_adc``)", "``top-recv-step2-rms``", "``a_settle_zero`` fires. Without the checkers, 2 of 56 PPDUs outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2)"
 
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with

@@ -20,11 +20,11 @@ struct Bench {
   Model* m;
   uint64_t cyc = 0;
   uint64_t settle_end = 0;
+  uint32_t settle_mask = 0xF;  // chains settling until settle_end
   int rises = 0;
   bool prev_detect = false;
   int64_t last_rise = -1;
   int rho[kChains];
-  uint32_t settle_mask = 0xF;  // chains that settle at a write
 
   // Inputs common to the detectors. The unit's own configuration follows, then leave_reset().
   Bench() : m(new Model) {
