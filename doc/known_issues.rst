@@ -51,8 +51,8 @@ Lock and gain
 - At 20 MHz two packets of seed 1000 that locked within 4.8 us on RTL 8b4ce31 lock at 4.82 and 4.88 us on RTL 0a72ef7 (``make top-lock-full``, packets 766 and 780, -29.9 and -59.9 dBm). In both the lock decision after the fine write comes 112 and 128 cycles later, where the plateau run waits for samples with a new term on every chain. Packet 780 also first enters FINE without a gain write and then saturates at coarse step 0, which restarts the acquisition. The run gives 99.6% against the 99% target, and the 40, 80 and 160 MHz runs lock the same packets late on both revisions. Neither cause was traced further.
 - Seeds 5000 and 6000 were not repeated on RTL 0a72ef7 (20 MHz on RTL 6204321, 40 to 160 MHz on RTL 8dc4ec3, seed 6000 at 80 and 160 MHz on RTL 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target).
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
-- A PPDU whose L-STF ends inside the settles of its coarse steps is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. No current test shows it (at ``SETTLE`` 640 ``top-lock-settle-strong-160`` is detected and counted LOCK_LATE on RTL commit 8b4ce31).
-- The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). No current test shows it.
+- A PPDU whose L-STF ends inside the settles of its gain writes is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-20`` to ``-160`` show it in 8 of their 72 cases (``SETTLE`` 1023, where a fine write settles until the end of the L-STF), and ``top-lock-settle-strong-160`` at ``SETTLE`` 640 and 1023. The tests allow it, because their lock target is above 6.4 us there.
+- The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). In ``top-dir-secondary-ed-step-62`` (seed 88) a -20 dBm primary PPDU whose acquisition began on the -57 dBm secondary leaves FINE for IGNORE without a count 1,203 cycles after its start, is acquired again from LISTEN, locks at 7.96 us and ends in SIG_FAIL. The exit from FINE is most likely the neighbour rule and was not traced, and the test checks only the secondary ED bit. RTL 8b4ce31 does the same.
 - A steady tone about 2.9 to 3.4 MHz above the primary centre passes the plateau and the template tests of the reset template in every trial (for a tone near +3.1 MHz the template sum reaches 0.30 of *Et* x *P16*, over the 0.25 of ``XTHRESH``), and QPSK interferers of 1.25 to 10 Msym/s with square pulses passed the OFDM test at some offsets and, at 5 and 10 Msym/s, the DSSS test now and then. Such a signal is locked and ends in IGNORE (interface specification, Ignored packets, Other signals). This was run on ``gdf_ofd`` and ``gdf_dss`` alone (four chains, 10 to 40 dB SNR, tones every 0.1 MHz over +/-9.5 MHz). At the top level a 100 us tone at +3.1 MHz (-60 and -75 dBm, reset configuration, one probe run outside the test lists) was locked once and ended in IGNORE by SIG_FAIL with no divergence from the model, and one at +1.7 MHz ended at the watchdog. No listed test drives an in-channel tone at these offsets.
 - With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock --peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm). No larger run was made.
 - With CFO the L-STF leaks into the 256-sample DC acquisition, so at -236 kHz the residual at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0. The post-lock RMS is unchanged (ADC notes, Limits of the acquisition).
