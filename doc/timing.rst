@@ -416,7 +416,8 @@ Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
 budgets and reset", as ``make pnr-report`` gives it, on RTL that this
 revision holds unchanged. ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``
 and ``gdf_chz_streams`` (which holds ``gdf_chz_out``) were laid out after the
-receive-path changes, on a machine with a load of about 8 to 12. Peak memory
+receive-path changes, and ``gdf_chz_a_line`` and ``gdf_chz_d`` beside them,
+on a machine with a load of about 8 to 12. Peak memory
 is the largest resident size of one flow step.
 
 .. list-table::
@@ -598,6 +599,28 @@ is the largest resident size of one flow step.
      - 27,435 of 27,435
      - 76 min
      - not recorded
+   * - ``gdf_chz_d``
+     - meets
+     - 29,186
+     - +1494.4
+     - +2038.4
+     - +16.0
+     - +11.4
+     - 0
+     - 27,751 of 27,751
+     - 43 min (3 cores)
+     - 9.1 GB
+   * - ``gdf_chz_a_line``
+     - meets
+     - 33,546
+     - +689.0
+     - +1717.1
+     - +90.0
+     - +38.2
+     - 0
+     - 31,698 of 31,698
+     - 56 min (3 cores)
+     - 10.3 GB
    * - ``gdf_ofd``
      - meets
      - 49,715
@@ -637,7 +660,7 @@ either corner, and a minimum and a maximum delay on every port bit (63 of 63
 on ``gdf_dss``, 1,248 of 1,248 on ``gdf_csr``, 1,121 of 1,121 on
 ``gdf_chz_streams``). Every net is routed in every run that records the
 count, and the routed-net count of ``gdf_csr`` was not recorded. The least
-setup slack is +713.3 ps (``gdf_csr``, slow corner).
+setup slack is +689.0 ps (``gdf_chz_a_line``, slow corner).
 
 The hold slack of ``gdf_chz_streams`` is 0.0 ps at both corners on one path, a
 wire from the input ``meas_chain_valid[0]`` to the output ``meas_valid``. Its
@@ -646,10 +669,9 @@ budgets meet exactly, as they do in the chip, where the path runs from a flop
 of the measurement bank to flops of the power unit and the detectors. The
 least hold slack through logic is +3.4 ps (``gdf_chz_a_sum1``, slow corner).
 
-The channelizer units ``gdf_chz_a_line``, ``gdf_chz_d``,
-``gdf_chz_meas_out``, ``gdf_chz_a_sum0``, ``gdf_chz_meas_branch``,
-``gdf_chz_c`` and ``gdf_chz_b_rail`` have no layout run on the release RTL or
-later. The ``gdf_pwr`` row is a rerun from the global routing of a run
+The channelizer units ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
+``gdf_chz_meas_branch``, ``gdf_chz_c`` and ``gdf_chz_b_rail`` have no layout
+run on the release RTL or later. The ``gdf_pwr`` row is a rerun from the global routing of a run
 stopped in detailed routing to leave memory for another layout, and its run
 time adds the steps of both.
 
