@@ -16,6 +16,8 @@ Failing tests
 
    * - test
      - reason
+   * - ``top-recv-dc-cut-short-dc-off``
+     - With ``ADC.DC_EN`` 0, one of six PPDUs cut short (packet 3, -19.5 dBm, seed 113) reaches LISTEN 1,861 cycles after its energy ends, one cycle past the LISTEN bound of the interface specification (1,860 at reset). The others take 1,841 to 1,858 cycles. The reference model enters LISTEN in the same cycle, so the bound's constant and the loss path disagree by a cycle for a strong packet, not the design and the model. Not traced further.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -116,7 +118,6 @@ Verification
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - At the top level only the raised-cosine chips of ``top-recv-dsss-typed`` reach the new-term rule of the OFDM plateau test. With the low-passed rectangular chips of ``top-dsss`` and ``top-detect`` the window held through the fine write's blank reads at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so those tests do not depend on the rule.
 - ``make eqy-ofd`` and ``eqy-ofd_one_chain`` fail at their black-box check, because ``gdf_ofd_chain.v`` differs from ``EQY_BASE`` with the new-term output. They proved the four-lane restructuring of the ``gdf_ofd`` sums on the RTL before the plateau new-term rule, and nothing proves the current ``gdf_ofd`` against a base (formal notes, Equivalence of restructured RTL).
-- ``top-recv-dc-cut-short --dc_en=0``, which is not a line of any list, saw LISTEN first at *e* + 1,841 to 1,861 against the bound of *e* + 1,860 on the release RTL (commit b35c547), with the state polled every two cycles. It was not run on the current RTL.
 - The loss of an OFDM reception before its report rises at *x* - *t0* - *E* = 15 mod 16 (state machine notes, Loss hold-off) in 47 of the 48 losses of the ``top-recv-loss-early-bound`` lines, so these reach *E* - 1 (at once) and *E* + 15 (waits) but never a loss at *x* - *t0* = *E* itself, the first cycle that waits. The unit test ``fsm_loss_early`` drives a loss in that cycle at the reset values.
 - ``a_run_needs_term`` takes the every-chain new-term flag from ``gdf_ofd`` itself, so a fault in that reduction escapes it. At the top level every gain write strobes all active chains in one cycle, so ``top-recv-dsss-typed`` cannot reach such a fault either. Only ``ofd_blank_plateau_chain`` and ``ofd_blank_one_chain`` see it (Deliberate test bugs in the top-level verification notes).
 - ``top-recv-step2-rms`` sees a DC estimate kept through a gain write on 2 of its 56 PPDUs, one of them at 1.50 dB. Its margin against that fault rests on the few late steps 2 of its seed, and ``adc_dc_settle_clear`` is the direct check.

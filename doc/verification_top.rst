@@ -206,6 +206,7 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
    "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), a LISTEN first seen past it failing"
+   "``top-recv-dc-cut-short-dc-off``", "the same PPDUs with ``ADC.DC_EN`` 0 and the LISTEN bound of 1,860 (known failure, one PPDU at 1,861)"
    "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
