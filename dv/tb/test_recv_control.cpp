@@ -99,6 +99,17 @@ void settle_down(Env &env, const char *what) {
   if (!wait_quiet(env, us(6), us(400))) env.check.error("%s: LISTEN not reached after the case", what);
 }
 
+// The waveform goes on air as a plain wave, so it can be cut at the lock. False when no lock came.
+bool send_to_lock(Env &env, const std::shared_ptr<Ppdu> &ppdu, const char *what) {
+  env.demod.air.push_back(ppdu);
+  env.transmit(ppdu->wave);
+  if (wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(12))) return true;
+  env.check.error("%s: PPDU not locked", what);
+  env.stop_waves(env.now());
+  settle_down(env, what);
+  return false;
+}
+
 // SATURATION INSIDE AN OPEN ACQUISITION
 // A tone 1.7 MHz off the primary centre is detected and held in CLASSIFY from the exit from LISTEN
 // in cycle a. It stops 1,500 to 3,000 cycles later, and 100 to 1,000 cycles after that a legacy PPDU
@@ -398,14 +409,7 @@ std::string loss_at_early_bound(Env &env, Args &args) {
     const std::vector<size_t> marks = reception_marks(env);
     const size_t mark = env.mac.packets.size();
     const Counts before = read_counts(env);
-    env.demod.air.push_back(ppdu);
-    env.transmit(ppdu->wave);
-    if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(12))) {
-      env.check.error("%s: PPDU not locked", what);
-      env.stop_waves(env.now());
-      settle_down(env, what);
-      continue;
-    }
+    if (!send_to_lock(env, ppdu, what)) continue;
 
     // loss level as the state machine reads it, from `base` on
     const int64_t base = env.now();
@@ -605,15 +609,7 @@ std::string test_loss_before_sig(Env &env, Args &args) {
     const std::vector<size_t> marks = reception_marks(env);
     const size_t mark = env.mac.packets.size();
     const Counts before = read_counts(env);
-    // the waveform goes on air as a plain wave, so it can be cut at the lock
-    env.demod.air.push_back(ppdu);
-    env.transmit(ppdu->wave);
-    if (!wait_state(env, [](int s) { return s == ST_OFDM_SIG; }, us(12))) {
-      env.check.error("%s: PPDU not locked", what);
-      env.stop_waves(env.now());
-      settle_down(env, what);
-      continue;
-    }
+    if (!send_to_lock(env, ppdu, what)) continue;
     const int64_t locked = env.now() - 1;
     const int64_t e = locked + cut - 1;
     if (e >= ppdu->start + us(20)) env.check.error("%s: energy runs into the L-SIG", what);

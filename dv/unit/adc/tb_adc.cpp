@@ -502,7 +502,6 @@ int test_quiet_window() {
   const int out_q[4] = {0, 0, -33, 33};
   const long t_stop = quiet_from + edge_len + 4 * (rest_len + out_len);
   long checked = 0, loads = 0;
-  std::deque<std::pair<int, int>> expect;  // expected outputs, oldest at the front
   for (long t = 0; t < t_stop; t++) {
     In in;
     in.settling = t >= settle_at && t < settle_end;
@@ -511,7 +510,6 @@ int test_quiet_window() {
     in.quiet_en = t >= quiet_from;
     in.i = base_i;
     in.q = base_q;
-    int want_i = 0, want_q = 0;
     if (t >= quiet_from && t < quiet_from + edge_len) {
       // per 64 samples three at +32 and one at -32 on I, the mirror on Q
       const long k = (t - quiet_from) % 64;
@@ -519,8 +517,6 @@ int test_quiet_window() {
       if (k == 21) in.i -= 32;
       if (k == 13 || k == 37 || k == 53) in.q -= 32;
       if (k == 61) in.q += 32;
-      want_i = in.i - est_i;
-      want_q = in.q - est_q;
     } else if (t >= quiet_from + edge_len) {
       const long u = t - quiet_from - edge_len;
       const int phase = int(u / (rest_len + out_len));
@@ -529,18 +525,15 @@ int test_quiet_window() {
       in.q = est_q;
       if (k >= 0 && k % 32 == 5) in.i += out_i[phase] ? out_i[phase] : 32;
       if (k >= 0 && k % 32 == 21) in.q += out_q[phase] ? out_q[phase] : -32;
-      want_i = in.i - est_i;
-      want_q = in.q - est_q;
     }
     b.step(in);
     if (t > 1000 && b.dut.dc_load) ++loads;
-    expect.push_back({want_i, want_q});
-    if (expect.size() > size_t(kLat)) expect.pop_front();
+    // from checked_from on every output is its input less the quiet estimate
+    const In *c = b.current();
     const long ts = t - kLat + 1;
-    if (ts < checked_from || expect.size() < size_t(kLat)) continue;
-    b.check(b.cond_i() == expect.front().first, "cond I against the quiet estimate", b.cond_i(), expect.front().first);
-    b.check(b.cond_q() == expect.front().second, "cond Q against the quiet estimate", b.cond_q(),
-            expect.front().second);
+    if (!c || ts < checked_from) continue;
+    b.check(b.cond_i() == c->i - est_i, "cond I against the quiet estimate", b.cond_i(), c->i - est_i);
+    b.check(b.cond_q() == c->q - est_q, "cond Q against the quiet estimate", b.cond_q(), c->q - est_q);
     ++checked;
   }
   b.check(checked == t_stop - kLat + 1 - checked_from, "samples checked", checked, t_stop - kLat + 1 - checked_from);

@@ -402,6 +402,22 @@ void sample_with_write(Sim& sim, const cplx* x, int64_t d, int rho, int settle) 
   sim.m->meas_valid = 0;
 }
 
+// Sample of a gain write and its strobe offset d after that sample's meas_valid. The blank starts
+// DET_LEAD cycles after the strobe, at d + 89 after the meas_valid, and d is drawn so that
+// first_blank is the first blanked sample.
+struct WritePlace {
+  int sample;
+  int64_t d;
+};
+
+WritePlace place_write(Scene& sc, int first_blank) {
+  const int64_t lead = kMeasLat - kStepPre;
+  const int64_t periods = (lead + kPeriod - 1) / kPeriod;
+  const int64_t slack = periods * kPeriod - lead;
+  const int64_t d = slack - static_cast<int64_t>(sc.rng() % static_cast<uint64_t>(slack + 1));
+  return {first_blank - static_cast<int>(periods), d};
+}
+
 // An STF cut after post-restart sample 20 leaves five terms in the window, and a fine write blanks
 // samples 21 to 29 or 30, after which the leg reads zero. The held sums pass the plateau test on
 // every blanked sample, so a run counted there would reach PLATEAU at sample 30, where the aligned
@@ -427,13 +443,9 @@ int test_blank_plateau(const char* name, bool one_chain = false) {
     sim.restart();
     int r0 = sim.rises;
     int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
-    // The blank starts DET_LEAD cycles after the strobe, at d + 89 after the meas_valid of
-    // write_sample, and the strobe offset d is drawn so that sample 21 is the first blanked.
-    const int64_t lead = kMeasLat - kStepPre;
-    const int64_t periods = (lead + kPeriod - 1) / kPeriod;
-    const int write_sample = 21 - static_cast<int>(periods);
-    const int64_t slack = periods * kPeriod - lead;
-    const int64_t d = slack - static_cast<int64_t>(sc.rng() % static_cast<uint64_t>(slack + 1));
+    const WritePlace place = place_write(sc, 21);
+    const int write_sample = place.sample;
+    const int64_t d = place.d;
     const int rho = ((one_chain ? p / kChains : p) & 1) ? 60 : 54;
     cplx silence[kChains];
     for (int n = 0; n < 64; ++n) {
@@ -487,11 +499,9 @@ int test_blank_one_chain(const char* name) {
     sim.restart();
     int r0 = sim.rises;
     int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
-    const int64_t lead = kMeasLat - kStepPre;
-    const int64_t periods = (lead + kPeriod - 1) / kPeriod;
-    const int write_sample = first_blank - static_cast<int>(periods);
-    const int64_t slack = periods * kPeriod - lead;
-    const int64_t d = slack - static_cast<int64_t>(sc.rng() % static_cast<uint64_t>(slack + 1));
+    const WritePlace place = place_write(sc, first_blank);
+    const int write_sample = place.sample;
+    const int64_t d = place.d;
     const int step = (p & 1) ? 6 : -6;
     const double g = std::pow(10.0, step / 20.0);
     uint64_t first = 0;
