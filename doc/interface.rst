@@ -86,7 +86,10 @@ The block takes one sample per chain in every cycle and never stalls.
 While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
 the chain to the end of its settle, and while a packet is acquired. With
-``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle.
+``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle,
+and the loop is also frozen while the state machine holds the gain (see
+below), so that the estimate of the acquisition stands through the packet and
+only a quiet load changes it there.
 Let *e* be the first cycle in which the new gain is assumed (see RFIC gain
 port) and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The
 mean of the *A* samples taken at the ADC port in cycles *e* to *e* + *A* - 1
@@ -103,15 +106,25 @@ estimate is frozen through the settle and kept.
 
 With ``DC_EN`` and ``DC_ACQ`` set, the estimate is also relearned on a quiet
 input while the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD,
-DSSS_HDR, RIFS and IGNORE). A sample is quiet when it is valid, does not clip
-and has both rails within 32 LSB of the estimate subtracted from it, and when
-the chain is not settling, no acquisition takes the sample and the loop is
-not frozen. The mean of 64 quiet samples in a row, taken in cycles *c* - 63 to
-*c*, replaces the estimate, and the first sample it is subtracted from is the
-one taken in cycle *c* + 2. The next run begins with the sample taken in cycle
-*c* + 1, and a sample that is not quiet ends the run without a load. A packet
-at the ADC target does not stay within 32 LSB for 64 samples, so the runs fall
-in the noise after a packet.
+DSSS_HDR, RIFS and IGNORE). A sample can take part in a run when it is
+valid and does not clip, the chain is not settling, no acquisition takes the
+sample and the loop is not frozen by a settle or an acquisition. It is quiet
+when both its rails are also within 32 LSB of those of the first sample of the
+run, so the test does not depend on the estimate. The mean of 64 quiet samples
+in a row, taken in cycles *c* - 63 to *c*, replaces the estimate, and the
+first sample it is subtracted from is the one taken in cycle *c* + 2. The next
+run begins with the sample taken in cycle *c* + 1. A sample that can take
+part but is not quiet ends the run without a load and is the first sample of
+the next run, and any other sample ends the run without beginning one. A
+packet at the ADC target does not stay within 32 LSB for 64 samples, so the
+runs fall in the noise after a packet.
+
+The estimate *E* is kept with 16 fraction bits, and a fraction *r* (16 bits,
+0 at reset) is carried from cycle to cycle. In every cycle the integer
+floor(*E* + *r*) is subtracted from the sample of that cycle on each rail, and
+*r* takes the fraction of *E* + *r*. While *E* is steady the integers
+subtracted average to *E*, and their error is shaped away from DC, so that
+no fractional offset reaches the 20 MHz legs.
 
 No short-window event is taken on a window that holds samples from both sides
 of a gain write or of an acquisition load. Absolute detect, relative rise and
@@ -607,9 +620,12 @@ gain is restored before the level block ends. A ``NBR_QUIET`` above
 ``NBR_HOLD`` acts as ``NBR_HOLD``.
 
 An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
-primary, on an update taken after its start (see RFIC gain port, Lock
-deadline) outside the 27 cycles after a gain write or settle, does not lock
-either. Its lock decision goes to IGNORE in the
+primary, on an update from the (*W* + 16)-th after its start on (see RFIC gain
+port, Lock deadline, and RIFS for *W* and the update windows) outside the 27
+cycles after a gain write or settle, does not lock either. The windows of
+those updates hold no ADC sample from before the start, so a neighbour that
+began before the primary packet is not compared with the noise that preceded
+it. Its lock decision goes to IGNORE in the
 same way even when the level block has ended by then. This rule is needed
 because the short windows are empty for about 0.8 us after every settle, so the
 hold of a neighbour that ends in that span can run out before the lock
@@ -720,7 +736,8 @@ INIT. The match uses these values:
 On every update in RIFS once the timer has run out, in this order:
 
 - a near and clean update with a run of at least *W* + 13 is a match and goes
-  to FINE;
+  to FINE, where the fine gain is taken from the reading of that update with no
+  ``FINE_WAIT`` count, because its window holds only samples of the new packet;
 - an update that is not near, from the ``RIFS_WIN``-th update after the timer
   ran out on (0 acts as 1), goes to INIT;
 - any other update leaves the state machine in RIFS.
@@ -1000,9 +1017,10 @@ standard deviation, against 1.1 dB with two chains).
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
 two summed powers. A sample counts toward the ``OFDM.PLATEAU`` samples of a
 plateau only when a new term has entered the window of every active chain on
-that sample. Any other sample, such as one blanked by a gain settle on any
-active chain, neither extends nor breaks the run, so a window held unchanged
-through a settle is counted on one sample at most. With exactly one active
+that sample and every term of the window of every active chain is valid. Any
+other sample, such as one blanked by a gain settle on any active chain or one
+whose window still holds a blanked term, neither extends nor breaks the run,
+so after a settle the run goes on only once the windows have refilled. With exactly one active
 chain ``OFDM_X.THRESH_ONE`` takes the place of ``OFDM.THRESH``. On noise the
 normalized correlation of *n* terms passes a threshold *a* with a probability
 of about (1 - *a*)^(*n* - 1), so the 16 terms of one chain pass 0.25 now and
