@@ -207,13 +207,22 @@ below the loss level, the state machine is back in LISTEN no later than cycle
   *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1),
 
 1,860 cycles (5.81 us) after *e* at the reset values and 2,819 cycles
-(8.81 us) at ``SETTLE`` = 1023, with the DC loop off or frozen. With
-``DC_EN`` and ``DC_ACQ`` set the constant is 327 in place of 260 (1,927
-cycles at reset), because the estimate is first relearned on a run of 64 quiet
-samples after the energy stops (see ADC input). That holds for an estimate
-within 32 LSB per rail of the noise mean when the energy stops and an input
-whose DC offset is a whole number of LSB. This is the IGNORE bound (see
-Ignored packets) with the INIT write and its settle.
+(8.81 us) at ``SETTLE`` = 1023, with the DC loop off or frozen. The constant
+is the worst case of the loss path, reached when the last leg sample that
+holds *e* falls on an update, and it has no margin there. Every other phase of
+*e* against the 16-cycle update beat reaches LISTEN 1 to 15 cycles earlier.
+With ``DC_EN`` and ``DC_ACQ`` set the constant is 390 in place of 260 (1,990
+cycles at reset), for any DC offset at the ADC, because the estimate is
+relearned on the quiet runs after the energy stops (see ADC input). A run
+that begins on the last samples of the packet can load an estimate that still
+holds them, and the run after it, which holds noise alone, loads by *e* + 127.
+This is the IGNORE bound (see Ignored packets) with the INIT write and its
+settle.
+
+When a loss waits for the first report of an OFDM reception (see MAC
+outputs), the bound runs from the later of *e* and the cycle *r* in which that
+report is accepted. ``rx_start`` follows in *r* + 1, ``rx_end`` with reason
+loss and INIT in *r* + 2, and LISTEN by *r* + 6 + max(``SETTLE``, 1).
 
 An acquisition without an OFDM detection goes on to a DSSS lock, a DSSS
 detection or the watchdog. At long settle counts the L-STF of a PPDU can end
@@ -695,9 +704,9 @@ but noise follows, the state machine leaves IGNORE no later than cycle
 
 1,792 cycles (5.6 us) after *e* at the reset values, whatever gain the coarse
 steps and the fine write left, provided the noise alone reads below the loss
-level in force. With ``DC_EN`` and ``DC_ACQ`` set the constant is 323 (1,859
-cycles at reset) under the conditions of the LISTEN bound (see RFIC gain
-port). It goes to INIT, which writes coarse step 0.
+level in force. Like the LISTEN bound (see RFIC gain port) the constant is the
+worst case of the loss path with no margin. With ``DC_EN`` and ``DC_ACQ`` set
+it is 386 (1,922 cycles at reset). It goes to INIT, which writes coarse step 0.
 
 **Other signals.** The detectors can take a signal that is not 802.11. A
 steady tone about 2.9 to 3.4 MHz above the primary centre passes both OFDM
@@ -1020,13 +1029,17 @@ plateau only when a new term has entered the window of every active chain on
 that sample and every term of the window of every active chain is valid. Any
 other sample, such as one blanked by a gain settle on any active chain or one
 whose window still holds a blanked term, neither extends nor breaks the run,
-so after a settle the run goes on only once the windows have refilled. With exactly one active
-chain ``OFDM_X.THRESH_ONE`` takes the place of ``OFDM.THRESH``. On noise the
+so after a settle the run goes on only once the windows have refilled. With
+exactly one active chain ``OFDM_X.THRESH_ONE`` takes the place of
+``OFDM.THRESH``. On noise the
 normalized correlation of *n* terms passes a threshold *a* with a probability
 of about (1 - *a*)^(*n* - 1), so the 16 terms of one chain pass 0.25 now and
 then. The reset 128 (0.5) keeps the one-chain noise rate below that of two
 chains at 0.25 and still passes an L-STF at 10 dB SNR (squared correlation
 0.83).
+
+A read of ``RX_STATUS`` in the access phase of cycle *c* returns the state of
+cycle *c* - 1.
 
 .. table:: Receive states (``RX_STATUS.STATE``)
 
