@@ -1026,12 +1026,15 @@ standard deviation, against 1.1 dB with two chains).
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
 two summed powers. A sample counts toward the ``OFDM.PLATEAU`` samples of a
 plateau only when a new term has entered the window of every active chain on
-that sample and every term of the window of every active chain is valid. Any
-other sample, such as one blanked by a gain settle on any active chain or one
-whose window still holds a blanked term, neither extends nor breaks the run,
-so after a settle the run goes on only once the windows have refilled. With
-exactly one active chain ``OFDM_X.THRESH_ONE`` takes the place of
-``OFDM.THRESH``. On noise the
+that sample and at least half of the terms of those windows, summed over the
+active chains, are valid (none taken in a settle blank or before a restart).
+Any other sample, such as one blanked by a gain settle on any active chain,
+neither extends nor breaks the run. While any term of those windows is not
+valid, the test takes the threshold *T* = 128 + floor(``OFDM.THRESH``/2)
+(160 at reset) in place of ``OFDM.THRESH``, because a correlation of few terms
+spreads widely and a DSSS preamble near -56 dBm would otherwise pass it on the
+windows that refill after the fine write. With exactly one active chain
+``OFDM_X.THRESH_ONE`` takes the place of ``OFDM.THRESH`` in both. On noise the
 normalized correlation of *n* terms passes a threshold *a* with a probability
 of about (1 - *a*)^(*n* - 1), so the 16 terms of one chain pass 0.25 now and
 then. The reset 128 (0.5) keeps the one-chain noise rate below that of two
