@@ -154,6 +154,7 @@ module gdf_fsm (
   reg fsm_end_known_q;
   reg fsm_nbr_ignore_q;  // IGNORE entered on the neighbour block
   reg fsm_nbr_seen_q;  // neighbour over the margin since the acquisition began
+  reg [5:0] fsm_nbr_updates_q;  // updates since the acquisition began, saturating
   reg fsm_defer_q;  // lock deferred for event queue room
   reg [GDF_DB_W-1:0] fsm_ign_ref_q;  // highest p20_dbm of the packet
   reg [GDF_DB_W-1:0] fsm_cap_ref_q;  // packet reference at the IGNORE entry
@@ -230,6 +231,13 @@ module gdf_fsm (
   wire rifs_clean_next = ~end_diff[GDF_TS_W-1] & (end_diff[GDF_TS_W-2:0] >= {12'd0, rifs_clean_min});
   wire [6:0] rifs_run_min = {1'b0, short_win} + 7'd12;
   wire rifs_match = rifs_near & fsm_rifs_clean_q & ({1'b0, fsm_rifs_run_q} >= rifs_run_min);
+
+  // The window of an update reaches 16 x SHORT_WIN + 236 cycles back, so from update SHORT_WIN + 16
+  // of an acquisition on it holds no sample from before the decision that began it. gdf_evt raises
+  // nbr_seen two cycles after its update, when the count holds that update's number.
+  wire [6:0] nbr_update_min = {1'b0, short_win} + 7'd16;
+  wire nbr_window_new = ({1'b0, fsm_nbr_updates_q} >= nbr_update_min);
+
   // OBSS-PD compares the L-STF power of the lock, because a 0.8 us window of data at the
   // HE-SIG-A report spreads by +/-3 dB.
   wire obss_hit = cfg_color_en & cfg_obss_en & (fb_bss_color != cfg_bss_color) & ($signed(
@@ -615,7 +623,8 @@ module gdf_fsm (
             if (rifs_match) begin
               nxt_cnt[C_RIFS] = 1'b1;
               nxt_state       = GDF_ST_FINE;
-              nxt_fine_mode   = FINE_COUNT;
+              nxt_fine_mode   = FINE_LOOP;
+              nxt_fine        = 1'b1;
               nxt_load_wdog   = 1'b1;
             end else if ((fsm_samples_q >= rifs_last) & ~rifs_near) begin
               nxt_state = GDF_ST_INIT;
@@ -689,6 +698,7 @@ module gdf_fsm (
       fsm_end_known_q   <= 1'b0;
       fsm_nbr_ignore_q  <= 1'b0;
       fsm_nbr_seen_q    <= 1'b0;
+      fsm_nbr_updates_q <= 6'd0;
       fsm_defer_q       <= 1'b0;
       fsm_ign_ref_q     <= DBM_MIN;
       fsm_end_m1_q      <= {GDF_TS_W{1'b0}};
@@ -715,9 +725,12 @@ module gdf_fsm (
 
       // The windows are empty for the settle span after every gain write, so a neighbour can end
       // unseen and let its hold run out before the lock decision. An acquisition that has seen
-      // one over the margin therefore never locks.
+      // one over the margin on a window of its own therefore never locks.
+      if (nxt_load_wdog) fsm_nbr_updates_q <= 6'd0;
+      else if (short_valid & (fsm_nbr_updates_q != 6'd63))
+        fsm_nbr_updates_q <= fsm_nbr_updates_q + 6'd1;
       if (nxt_load_wdog) fsm_nbr_seen_q <= 1'b0;
-      else if (evt_nbr_seen & detect_phase) fsm_nbr_seen_q <= 1'b1;
+      else if (evt_nbr_seen & detect_phase & nbr_window_new) fsm_nbr_seen_q <= 1'b1;
 
       fsm_defer_q <= nxt_defer;
 

@@ -71,7 +71,7 @@ with it.
    * - DSSS_HDR
      - loss: INIT. Timer ``cfg_hdr_to`` from entry: TIMEOUT, IGNORE. Header ok: ``rx_start``, DSSS, end stored, RX_HOLD. Not ok: SIG_FAIL, IGNORE
    * - RIFS
-     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid`` the RIFS match (below): FINE (count mode, RIFS counted, watchdog loaded), INIT or wait
+     - loss: INIT. Timer ``cfg_rifs_wait`` from entry, then at each ``short_valid`` the RIFS match (below): FINE in loop mode with ``cmd_fine`` (RIFS counted, watchdog loaded), INIT or wait
    * - IGNORE
      - loss against the IGNORE loss level: INIT. Stored end reached or timer ``cfg_ign_max``: INIT. Entered on the neighbour block and ``evt_nbr_quiet``: INIT. Rising edge of ``evt_sat`` with step < 3: COARSE. Rising edge of the capture rise: FINE, count mode, ``corr_restart``. ``evt_detect`` is not used
 
@@ -84,7 +84,7 @@ with it.
 - An acquisition begins at the exit from LISTEN, IGNORE or RIFS, and again at
   a restart, a saturation in FINE or CLASSIFY while ``gcl_step`` is 0 (the
   cycle two cycles before the strobe of coarse step 1). Each beginning loads
-  the watchdog with ``cfg_wdog``, the lock deadline, the neighbour-seen bit and
+  the watchdog with ``cfg_wdog``, the lock deadline, the neighbour record and
   the packet references, and forgets the stored end, because the saturating
   packet need not be the one the running acquisition found. The watchdog runs
   through COARSE, FINE and CLASSIFY. A step to coarse step 2 or 3 loads
@@ -98,8 +98,7 @@ The lock rules, with ``gcl_settled`` high, in priority order:
 
 1. ``evt_nbr_block`` goes to IGNORE without a count. A bit marks this entry
    until IGNORE is left, and enables the exit on ``evt_nbr_quiet``.
-2. A second bit, cleared at every watchdog load and set by ``evt_nbr_seen`` in
-   COARSE, FINE or CLASSIFY, takes the same path (design review L-4).
+2. The neighbour record (below) takes the same path.
 3. ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed, with
    ``evq_room`` low defers the lock (Event queue room).
 4. ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM).
@@ -107,6 +106,39 @@ The lock rules, with ``gcl_settled`` high, in priority order:
    5 GHz it counts DSSS_5G and goes to IGNORE, and with ``cfg_dsss_en`` clear
    it goes to IGNORE without a count.
 6. FINE without a detector goes to CLASSIFY.
+
+Neighbour record
+----------------
+
+The windows are empty for the settle span after every gain write, so a
+neighbour can end unseen and let its ``evt_nbr_block`` hold run out before the
+lock decision. The record ``fsm_nbr_seen_q`` therefore remembers a neighbour
+over the margin for the rest of the acquisition, but only one seen on a window
+that holds no ADC sample from before the decision that began it.
+
+- ``fsm_nbr_updates_q`` (6 bits) is cleared in every decision that loads the
+  watchdog and counts every ``short_valid`` after it, saturating at 63. Update
+  1 is the first ``short_valid`` in a cycle after the decision.
+- ``evt_nbr_seen`` comes two cycles after the ``short_valid`` of its update
+  (events notes, Latency summary), and no update falls between, so in the
+  pulse cycle the count is the number of that update.
+- The record is cleared with the count and set by ``evt_nbr_seen`` in COARSE,
+  FINE or CLASSIFY with a count of at least *W* + 16, where *W* is the
+  ``short_win`` of gdf_pwr (4 to 32), as in the RIFS match.
+
+The window of an update in cycle *c* holds ADC samples *c* - 16W - 236 to
+*c* - 61 (RIFS match, below). Update *n* after a decision in cycle *d* comes
+no earlier than *d* + 16(*n* - 1) + 1, so update *W* + 16 starts its window at
+*d* + 5 or later, while update *W* + 15 can reach 11 cycles before *d*. A
+neighbour that began before the primary packet is thus never compared with
+the noise ahead of it. A neighbour seen only on earlier updates is left to
+``evt_nbr_block``.
+
+``make unit-fsm`` test ``fsm_nbr_window`` drives ``evt_nbr_seen`` two cycles
+after update *W* + 15 and *W* + 16 (and 1 and *W* + 20) at *W* = 4, 9, 16 and
+32, counted from a detect in LISTEN, from a saturation at coarse step 0 in
+FINE and from a RIFS match, and expects a lock on the earlier updates and
+IGNORE from *W* + 16 on.
 
 OFDM_SIG
 --------
@@ -195,8 +227,8 @@ well after the reported end loses nothing.
 Once the timer has run out, every update in RIFS is decided in this order:
 
 - in range, with at least *W* + 12 updates in range before it and
-  ``fsm_rifs_clean_q`` high: FINE in count mode, RIFS counted, watchdog and
-  lock deadline loaded;
+  ``fsm_rifs_clean_q`` high: FINE in loop mode with ``cmd_fine``, RIFS
+  counted, watchdog and lock deadline loaded;
 - out of range, from the ``cfg_rifs_win``-th update after the timer ran out
   on (0 acts as 1): INIT;
 - otherwise RIFS goes on.
@@ -216,10 +248,21 @@ by then goes on to its match, so RIFS lasts at most ``cfg_rifs_win`` + *W* +
 later. Noise that reads within range of a weak stored level is matched as
 before.
 
+The match takes the fine gain at once, as the exit from COARSE does, because
+the run and clean rules already keep every sample but the new packet's out of
+its window. ``cmd_fine`` is high in the cycle after the matching update, with
+``cmd_hold`` already low, and gdf_pwr holds the reading of that update until
+the next one 16 cycles later, so gdf_gcl computes the write from it. No
+``cfg_fine_wait`` updates are counted. The DC loop hold is that of any fine
+write (below). There is no ``corr_restart``, because the correlator restarted
+at the RIFS entry, and no ``short_full`` test, because no gain is written in
+RIFS and so no settle restarts the windows. ``make unit-fsm`` tests
+``fsm_rifs_fine``, ``fsm_rifs`` and ``fsm_rifs_window`` check the write in the
+first FINE cycle, and ``fsm_rifs_fine`` also checks the hold and a single
+write.
+
 At the reset values a legacy PPDU 2 us after the end is matched 1.9 to 2.2 us
-after its start and locks 4.58 us after it in ``top-dir-rifs`` (4.53 and 4.93
-us at 6 dB stronger and weaker in ``top-probe-rifs-range``), because the fine
-write still waits ``cfg_fine_wait`` updates. A PPDU 14 dB stronger goes to
+after its start in ``top-dir-rifs``. A PPDU 14 dB stronger goes to
 INIT 1078 cycles after the end (``top-probe-rifs-strong``), and with
 ``cfg_rifs_wait`` 0 and noise after the end RIFS goes to INIT on the
 ``cfg_rifs_win``-th update (``top-probe-rifs-tail``). ``make unit-fsm`` test
@@ -234,7 +277,8 @@ DC loop hold
 ------------
 
 ``dc_hold`` is high in the cycle after a decision whose next state is COARSE or
-FINE in count or full mode, in the cycle after ``nxt_fine`` is decided and in
+FINE in count or full mode, in the cycle after ``nxt_fine`` is decided (the
+exit from COARSE, the RIFS match and the count and full mode writes) and in
 the two cycles after ``cmd_fine``, and 0 while ``enable`` is low. gdf_top ORs
 it into the ``dc_freeze`` of every chain, and the settle freeze of gdf_gcl
 follows from the fine write in the next cycle. ``dc_restore`` pulses in the

@@ -496,6 +496,7 @@ static int t_rifs() {
   f.run(16 * 5);
   f.m->p20_dbm = (uint16_t)(-200 + 38) & 0xFFF;  // within 10 dB
   f.until_state(FINE, 16 * 29 + 40);
+  f.check(f.m->cmd_fine == 1, "cmd_fine in the first FINE cycle", f.m->cmd_fine, 1);
   f.check(f.cnt[C_RIFS] == 1, "RIFS counted");
   f.check(f.n_init == 1, "no INIT in between");
   return f.finish();
@@ -573,6 +574,7 @@ static int rifs_script(Fsm &f, const RifsScript &c) {
   f.check(entry >= 0, c.what);
   if (expect_fine >= 0) {
     f.check(state_seen == FINE && (long)f.ts == expect_fine, c.what, (long)f.ts - (long)end, expect_fine - (long)end);
+    f.check(f.m->cmd_fine == 1, "cmd_fine in the first FINE cycle", f.m->cmd_fine, 1);
     f.check(f.cnt[C_RIFS] == 1, "RIFS counted once", f.cnt[C_RIFS], 1);
   } else if (expect_init >= 0) {
     f.check((state_seen == INIT || state_seen == SETTLE) && (long)f.ts == expect_init, c.what,
@@ -889,6 +891,158 @@ static int t_nbr_lock() {
   f.until_state(LISTEN, 2000);
   f.lock();
   f.check(f.n_lock == 1 && f.m->state == OFDM_SIG, "lock without the block");
+  return f.finish();
+}
+
+// NEIGHBOUR GUARD WINDOW
+// The neighbour record of an acquisition is set only on update SHORT_WIN + 16 after the decision
+// that began it or later, update 1 being the first in a cycle after the decision. gdf_evt raises
+// nbr_seen two cycles after its update, and the bench drives it that way.
+enum NbrStart { kStartDetect, kStartSat, kStartRifs };
+
+struct NbrCase {
+  const char *what;
+  int win;     // short_win
+  NbrStart start;
+  int update;  // number of the update whose window saw the neighbour
+};
+
+// first update cycle at or after c
+static uint32_t next_update(uint32_t c) { return c + (5 - c % 16 + 16) % 16; }
+
+static int nbr_case(const NbrCase &c) {
+  Fsm f("fsm_nbr_window");
+  f.m->short_win = c.win;
+  f.m->short_full = 1;
+  uint32_t decision = 0;
+  if (c.start == kStartRifs) {
+    // a legacy PPDU at the stored level, and the level held through its end
+    f.m->cfg_rifs_en = 1;
+    f.m->cfg_rifs_wait = 0;
+    f.listen();
+    f.lock();
+    f.run(1000);
+    const uint32_t end = f.ts + 3000;
+    f.report(K_LSIG, 1, F_LEG, end);
+    f.auto_settled = false;
+    // the run is saturated, so the match is the first clean update
+    decision = next_update(end + 32 * c.win + 448);
+    while (f.ts <= decision) f.tick();
+    f.check(f.m->state == FINE && f.cnt[C_RIFS] == 1, "RIFS match in the expected cycle", f.m->state, FINE);
+  } else {
+    f.auto_settled = false;
+    f.listen();
+    decision = f.ts;
+    f.detect_pulse();
+    f.check(f.m->state == FINE, "detect to FINE", f.m->state, FINE);
+    if (c.start == kStartSat) {
+      // a saturation at coarse step 0 well into the acquisition begins a new one
+      f.run(600);
+      f.check(f.m->state == FINE && f.step == 0, "FINE at coarse step 0", f.step, 0);
+      f.m->evt_sat = 1;
+      decision = f.ts;
+      f.tick();
+      f.m->evt_sat = 0;
+      f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+    }
+  }
+
+  const int fines = f.n_fine;
+  const int locks = f.n_lock;
+
+  // the neighbour, two cycles after its update
+  const uint32_t update = next_update(decision + 1) + 16 * (c.update - 1);
+  while (f.ts < update + 2) f.tick();
+  f.m->evt_nbr_seen = 1;
+  f.tick();
+  f.m->evt_nbr_seen = 0;
+  f.check(f.m->state == COARSE || f.m->state == FINE, "acquiring at the neighbour", f.m->state, FINE);
+
+  // the lock decision, once the fine write of the acquisition is done
+  for (int i = 0; i < 1000 && f.n_fine == fines; i++) f.tick();
+  f.check(f.n_fine == fines + 1, "fine write", f.n_fine - fines, 1);
+  f.run(20);
+  f.m->ofd_detect = 1;
+  f.m->gcl_settled = 1;
+  for (int i = 0; i < 100 && !f.m->rx_lock && f.m->state != IGNORE; i++) f.tick();
+  f.m->ofd_detect = 0;
+  const bool refused = c.update >= c.win + 16;
+  if (refused) {
+    f.check(f.m->state == IGNORE && f.n_lock == locks, c.what, f.m->state, IGNORE);
+  } else {
+    f.check(f.m->rx_lock == 1 && f.m->state == OFDM_SIG, c.what, f.m->state, OFDM_SIG);
+  }
+  printf("  %s: neighbour on update %d, %s\n", c.what, c.update, f.m->state == IGNORE ? "IGNORE" : "locked");
+  return f.errors;
+}
+
+static int t_nbr_window() {
+  const NbrCase cases[] = {
+      {"detect, SHORT_WIN 16, update W + 15", 16, kStartDetect, 31},
+      {"detect, SHORT_WIN 16, update W + 16", 16, kStartDetect, 32},
+      {"detect, SHORT_WIN 4, update W + 15", 4, kStartDetect, 19},
+      {"detect, SHORT_WIN 4, update W + 16", 4, kStartDetect, 20},
+      {"detect, SHORT_WIN 9, update W + 15", 9, kStartDetect, 24},
+      {"detect, SHORT_WIN 9, update W + 16", 9, kStartDetect, 25},
+      {"detect, SHORT_WIN 32, update W + 15", 32, kStartDetect, 47},
+      {"detect, SHORT_WIN 32, update W + 16", 32, kStartDetect, 48},
+      {"detect, SHORT_WIN 16, update 1", 16, kStartDetect, 1},
+      {"detect, SHORT_WIN 16, update W + 20", 16, kStartDetect, 36},
+      {"restart at coarse step 1, SHORT_WIN 9, update W + 15", 9, kStartSat, 24},
+      {"restart at coarse step 1, SHORT_WIN 9, update W + 16", 9, kStartSat, 25},
+      {"RIFS match, SHORT_WIN 16, update W + 15", 16, kStartRifs, 31},
+      {"RIFS match, SHORT_WIN 16, update W + 16", 16, kStartRifs, 32},
+  };
+  int errors = 0;
+  for (const NbrCase &c : cases) errors += nbr_case(c);
+  if (errors) {
+    printf("FAIL fsm_nbr_window: %d mismatches\n", errors);
+    return 1;
+  }
+  printf("PASS fsm_nbr_window\n");
+  return 0;
+}
+
+// RIFS match: the fine write follows the matching update at once, from its reading, with no
+// FINE_WAIT count, and the DC loop hold is that of a fine write
+static int t_rifs_fine() {
+  Fsm f("fsm_rifs_fine");
+  f.m->cfg_rifs_en = 1;
+  f.m->cfg_rifs_wait = 0;
+  f.m->short_win = 8;
+  f.listen();
+  f.lock();
+  f.run(1000);
+  const uint32_t end = f.ts + 3000;
+  f.report(K_LSIG, 1, F_LEG, end);
+  f.auto_settled = false;
+  const int fines = f.n_fine;
+
+  // the level is held, so the run is saturated and the first clean update matches
+  const uint32_t match = next_update(end + 32 * 8 + 448);
+  while (f.ts < match) f.tick();
+  f.check(f.m->state == RIFS && f.m->dc_hold == 0, "RIFS without a DC hold before the match", f.m->state, RIFS);
+  f.tick();
+  f.check(f.m->state == FINE, "FINE after the matching update", f.m->state, FINE);
+  f.check(f.m->cmd_fine == 1, "cmd_fine in the cycle after the matching update", f.m->cmd_fine, 1);
+  f.check(f.m->cmd_hold == 0, "gain released with the fine write", f.m->cmd_hold, 0);
+  f.check(((f.m->cnt_inc >> C_RIFS) & 1) == 1, "RIFS counted with the fine write");
+  f.check(f.m->dc_hold == 1 && f.m->dc_restore == 1, "DC hold and restore begin with the fine write");
+  f.tick();
+  f.check(f.m->dc_hold == 1 && f.m->dc_restore == 0, "DC hold, second cycle", f.m->dc_hold, 1);
+  f.tick();
+  f.check(f.m->dc_hold == 1, "DC hold, third cycle", f.m->dc_hold, 1);
+  f.tick();
+  f.check(f.m->dc_hold == 0, "DC hold ends two cycles after cmd_fine", f.m->dc_hold, 0);
+  f.run(16 * 20);
+  f.check(f.n_fine == fines + 1, "one fine write", f.n_fine - fines, 1);
+
+  // the lock of the new packet
+  f.m->ofd_detect = 1;
+  f.m->gcl_settled = 1;
+  for (int i = 0; i < 10 && !f.m->rx_lock; i++) f.tick();
+  f.m->ofd_detect = 0;
+  f.check(f.m->rx_lock == 1 && f.n_lock == 2, "lock after the RIFS fine write", f.n_lock, 2);
   return f.finish();
 }
 
@@ -1809,6 +1963,8 @@ int main(int argc, char **argv) {
   if (w == "sig_reload") return t_sig_reload();
   if (w == "hold") return t_hold();
   if (w == "nbr_lock") return t_nbr_lock();
+  if (w == "nbr_window") return t_nbr_window();
+  if (w == "rifs_fine") return t_rifs_fine();
   if (w == "hold_htsig") return checked::hold_relock(checked::kHoldHtSig);
   if (w == "hold_vhtsiga") return checked::hold_relock(checked::kHoldVhtSigA);
   if (w == "hold_hesiga") return checked::hold_relock(checked::kHoldHeSigA);
