@@ -294,23 +294,47 @@ the packet set the gain: the packet is within a few dB of TA at the ADC after
 a fine write and at least about -30 dBFS after a coarse step, more than 40 dB
 above the ADC noise in a 20 MHz leg.
 
-**Bound.** No gain write happens in IGNORE. The leg sample of a
-``meas_valid`` cycle *u* is made of the ADC samples *u* - 225 to *u* - 34
+**Bound.** No gain write happens in IGNORE. The last packet sample is at the
+ADC port in cycle *e* and is taken at the edge that ends it. The leg sample of
+a ``meas_valid`` cycle *u* is made of the ADC samples *u* - 225 to *u* - 34
 (*E* of the power notes, the 34 cycles to the beat timestamp and the 192-tap
-prototype), so the last packet sample at the ADC port in cycle *e* is in no
-leg sample after *e* + 225. The short window holds noise alone by
-*e* + 225 + 16 x ``SHORT_WIN``, its update leaves the power unit 27 cycles
-later, loss rises ``cfg_loss_hold`` + 3 cycles after that and INIT follows one
-cycle later. This gives the IGNORE bound *e* + ``cfg_loss_hold`` + 16 x
-``SHORT_WIN`` + 256 of the interface specification (Ignored packets). Loss in
-RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and OFDM_SIG outside the hold-off reaches
-INIT by the same bound.
+prototype), so the last leg sample that holds packet energy is that of the
+last ``meas_valid`` cycle at or before *e* + 225. The steps from it are:
 
-INIT strobes coarse step 0 two cycles after its first cycle, ``settle_done``
-comes max(``cfg_settle``, 1) cycles after the strobe, and SETTLE goes to
-LISTEN two cycles after that (``fsm_settle_seen_q``, then the decision). This
-gives the LISTEN bound *e* + ``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 260 +
-max(``cfg_settle``, 1) of the interface specification (RFIC gain port).
+.. csv-table::
+   :header-rows: 1
+
+   step,cycles after the step before
+   "last leg sample with packet energy, ``meas_valid`` cycle *e* + 225 - *k* (*k* = 0 to 15)",225 - *k* after *e*
+   first update with noise alone in the short window,16 x ``SHORT_WIN``
+   its ``short_valid``,27
+   ``evt_loss`` high (stage 1 register, the armed flag and ``cfg_loss_hold`` counts),``cfg_loss_hold`` + 3
+   first INIT cycle,1
+   ``rfic_strobe`` of coarse step 0,2
+   ``settle_done``,"max(``cfg_settle``, 1)"
+   ``fsm_settle_seen_q``,1
+   first LISTEN cycle,1
+
+The worst case is *k* = 0, an *e* with *e* + 225 on a ``meas_valid`` cycle,
+and the other 15 phases of *e* come 1 to 15 cycles earlier. INIT then follows
+*e* by ``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 256 at most, the IGNORE bound
+of the interface specification (Ignored packets), and LISTEN by
+``cfg_loss_hold`` + 16 x ``SHORT_WIN`` + 260 + max(``cfg_settle``, 1), the
+LISTEN bound (RFIC gain port). A packet strong enough that its last window
+still reads above the loss level meets both bounds with no cycle to spare.
+Loss in RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and OFDM_SIG outside the hold-off
+reaches INIT by the same bound.
+
+A read of ``RX_STATUS`` in the access phase of cycle *c* shows the state of
+cycle *c* - 1. A testbench that polls every two cycles therefore sees a LISTEN
+entered on the bound one cycle after it when its samples fall on the other
+parity, and its check must allow that cycle.
+
+A loss that waits for the first report of an OFDM reception acts once the
+report is taken. With the report accepted in cycle *r*, ``rx_start`` comes in
+*r* + 1, RX_HOLD (or OFDM_SIG for an HT-MF, VHT or HE L-SIG) decides the loss
+in *r* + 1, ``rx_end`` and the first INIT cycle come in *r* + 2, the strobe in
+*r* + 4 and LISTEN in *r* + 6 + max(``cfg_settle``, 1).
 
 With ``DC_EN`` and ``DC_ACQ`` set, the samples after the energy are clean of
 the packet's DC error only once the first quiet run has loaded its estimate,
