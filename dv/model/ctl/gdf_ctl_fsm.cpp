@@ -13,6 +13,9 @@ constexpr uint32_t kLtfAfterStf = 1280;
 constexpr uint32_t kRifsCleanBase = 448;
 constexpr uint32_t kRifsRunExtra = 13;  // updates of a RIFS run beyond W
 constexpr uint32_t kRifsRunMax = 63;
+// The neighbour record takes updates from W + 16 after the start on, whose windows begin after it.
+constexpr uint32_t kNbrFirstExtra = 16;
+constexpr uint32_t kNbrUpdateMax = 63;
 
 // last L-SIG sample of a receivable PPDU (6400 - 2048 - 1 after the lock) plus the loss latency
 constexpr uint32_t kLossEarly = 4416;
@@ -424,9 +427,11 @@ void FsmModel::step(const FsmIn &in) {
           go(kInit);
         } else if (timer_ == 0 && in.short_valid) {
           if (rifs_near && rifs_run >= in.short_win + kRifsRunExtra - 1 && rifs_clean) {
+            // the window of the match holds the new packet alone, so its reading sets the fine gain
             count(kCntRifs);
             load_watchdog(in);
-            enter_fine(kCount);
+            enter_fine(kLoop);
+            next_.cmd_fine = true;
           } else if (rifs_samples_ + 1 >= std::max(cfg.rifs_win, 1u) && !rifs_near) {  // 0 acts as 1
             go(kInit);
           }
@@ -518,11 +523,20 @@ void FsmModel::step(const FsmIn &in) {
   prev_sat_ = in.evt_sat;
   prev_cap_rise_ = cap_rise;
   nbr_ignore_ = nbr_entry_ || (nbr_ignore_ && next_.state == kIgnore);
-  // a neighbour may end unseen while the windows restart after a settle
+  // NEIGHBOUR RECORD
+  // A neighbour may end unseen while the windows restart after a settle. evt_nbr_seen comes two
+  // cycles after its update, so the update's place in the acquisition is carried along with it.
+  const bool late_update = in.short_valid && nbr_updates_ + 1 >= in.short_win + kNbrFirstExtra;
   if (wdog_load_)
     nbr_seen_ = false;
-  else if (in.evt_nbr_seen && (state == kCoarse || state == kFine || state == kClassify))
+  else if (in.evt_nbr_seen && nbr_late_[1] && (state == kCoarse || state == kFine || state == kClassify))
     nbr_seen_ = true;
+  nbr_late_[1] = !wdog_load_ && nbr_late_[0];
+  nbr_late_[0] = !wdog_load_ && late_update;
+  if (wdog_load_)
+    nbr_updates_ = 0;
+  else if (in.short_valid && nbr_updates_ < kNbrUpdateMax)
+    ++nbr_updates_;
   reg_ = next_;
 }
 

@@ -472,6 +472,8 @@ class FsmModel {
   bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
   bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
   bool nbr_seen_ = false;  // neighbour over the margin since the acquisition began
+  uint32_t nbr_updates_ = 0;  // updates after the decision that began the acquisition, saturating
+  std::array<bool, 2> nbr_late_{};  // updates one and two cycles back that the record takes
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
   int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry
   bool defer_ = false;  // this step defers a lock

@@ -57,6 +57,7 @@ struct Bench {
     d.evt_loss = in.evt_loss;
     d.evt_nbr_block = in.evt_nbr_block;
     d.evt_nbr_quiet = in.evt_nbr_quiet;
+    d.evt_nbr_seen = in.evt_nbr_seen;
     d.ofd_detect = in.ofd_detect;
     d.dss_detect = in.dss_detect;
     d.short_valid = in.short_valid;
@@ -350,6 +351,9 @@ struct Env {
     const bool gain_phase = o.state == kFine || o.state == kClassify;
     in.evt_nbr_block = episode(nbr_left, gain_phase ? 1.0 / 300 : 1.0 / 2000, 1, 200);
     in.evt_nbr_quiet = !in.evt_nbr_block || nbr_left < 100;
+    // neighbour record pulses two cycles after an update, from their own generator
+    static std::mt19937_64 seen_rng(0x7365656eull);
+    in.evt_nbr_seen = cycle % 16 == 11 && tb::chance(seen_rng, gain_phase ? 0.02 : 0.005);
     in.ofd_detect = episode(ofd_left, 1.0 / 900, 1, 600);
     in.dss_detect = episode(dss_left, 1.0 / 1200, 1, 2000);
     in.short_valid = cycle % 16 == 9;
@@ -653,6 +657,155 @@ int run_nbr_block(const std::string &name) {
   return result.finish();
 }
 
+// Neighbour record on the update W + 15 or W + 16 after the start, with the start before, on and after
+// an update cycle, and after a restart at coarse step 1.
+int run_nbr_record(const std::string &name) {
+  tb::Result result(name);
+  Bench bench;
+  bench.reset();
+  FsmIn base;
+  base.cfg.flush = 0;
+  base.cfg.wdog = 100000;
+  base.cfg.ign_max = 300;
+  base.cfg.sig_to = 400;
+  base.enable = true;
+  base.p20_dbm = -300;
+  base.short_full = true;
+  uint32_t ts = 0;
+
+  struct Case {
+    uint32_t win;
+    int start;  // cycle of the detect, updates fall on cycles 4 mod 16
+    int restart;  // cycle of a saturation in FINE at coarse step 0, or -1
+    uint32_t update;  // update after the latest start whose record pulse is sent
+    bool lock;
+  };
+  const Case cases[] = {
+      {4, 200, -1, 19, true},   {4, 200, -1, 20, false},  {16, 212, -1, 31, true}, {16, 212, -1, 32, false},
+      {16, 213, -1, 31, true},  {16, 213, -1, 32, false}, {32, 200, -1, 47, true}, {32, 200, -1, 48, false},
+      {16, 200, 300, 31, true}, {16, 200, 300, 32, false},
+  };
+  for (const Case &c : cases) {
+    bench.reset();
+    ts = 0;
+    int done_in = -1, fine_at = -1, pulse_at = -1, step = 0;
+    bool reached = false, locked = false;
+    uint32_t counts = 0;
+    const int first = c.restart >= 0 ? c.restart : c.start;
+    for (int u = first + 1, k = 0; pulse_at < 0; ++u)
+      if (u % 16 == 4 && ++k == static_cast<int>(c.update)) pulse_at = u + 2;
+    for (int i = 0; i < pulse_at + 600; ++i) {
+      FsmIn in = base;
+      in.short_win = c.win;
+      in.ts_now = ts++;
+      in.short_valid = i % 16 == 4;
+      const FsmOut o = bench.model.out(in);
+      if (o.cmd_init || o.cmd_coarse) {
+        step = o.cmd_init ? 0 : step + 1;
+        done_in = 30;
+      }
+      if (o.cmd_fine) {
+        done_in = 10;
+        fine_at = i;
+      }
+      if (done_in >= 0 && done_in-- == 0) in.gcl_settle_done = true;
+      in.gcl_settle_busy = done_in >= 0;
+      in.gcl_settled = fine_at >= 0 && i >= fine_at + 40 && i >= pulse_at + 20;
+      in.gcl_step = step;
+      const bool gain = o.state == kCoarse || o.state == kFine || o.state == kClassify;
+      in.evt_detect = i == c.start;
+      in.evt_sat = i == c.restart;
+      in.ofd_detect = gain && i > pulse_at;
+      in.evt_nbr_seen = i == pulse_at;
+      in.enable = i < pulse_at + 550;
+      const bool decide = gain && in.gcl_settled && !o.cmd_fine;
+      bench.cycle_step(in, result);
+      const FsmOut next = bench.model.out(in);
+      if (decide && next.state == kIgnore && !next.rx_lock) reached = true;
+      if (next.rx_lock) locked = true;
+      if (i > c.start) counts |= next.cnt_inc;
+    }
+    const std::string what = "W " + std::to_string(c.win) + " start " + std::to_string(c.start) + " restart " +
+                             std::to_string(c.restart) + " update " + std::to_string(c.update);
+    result.require(c.lock ? locked : (reached && !locked), what + ": expected " + (c.lock ? "a lock" : "IGNORE"));
+    if (!c.lock) result.require((counts & ~(1u << kCntStale)) == 0, what + ": counter pulse");
+    std::printf("%s: %s, %d mismatches so far\n", what.c_str(), locked ? "lock" : reached ? "IGNORE" : "neither",
+                result.errors());
+  }
+  return result.finish();
+}
+
+// A RIFS match takes the fine gain at once: cmd_fine comes with the RIFS count, whatever FINE_WAIT.
+int run_rifs_fine(const std::string &name) {
+  tb::Result result(name);
+  Bench bench;
+  bench.reset();
+  FsmIn base;
+  base.cfg.flush = 0;
+  base.cfg.wdog = 100000;
+  base.cfg.rifs_en = true;
+  base.cfg.rifs_wait = 100;
+  base.cfg.rifs_range = 40;
+  base.enable = true;
+  base.p20_dbm = -300;
+  base.short_full = true;
+  uint32_t ts = 0;
+
+  for (uint32_t win : {4u, 16u, 32u}) {
+    for (uint32_t wait : {0u, 16u, 31u}) {
+      bench.reset();
+      ts = 0;
+      int done_in = -1, fine_at = -1, report = -1;
+      int matches = 0, prompt = 0, locks = 0;
+      for (int i = 0; i < 4000; ++i) {
+        FsmIn in = base;
+        in.cfg.fine_wait = wait;
+        in.short_win = win;
+        in.ts_now = ts++;
+        in.short_valid = i % 16 == 4;
+        const FsmOut o = bench.model.out(in);
+        if (o.cmd_init || o.cmd_coarse) done_in = 30;
+        if (o.cmd_fine) {
+          done_in = 10;
+          fine_at = i;
+        }
+        if (o.rx_lock) {
+          ++locks;
+          report = i + 60;
+          fine_at = -1;
+        }
+        if ((o.cnt_inc >> kCntRifs) & 1) {
+          ++matches;
+          if (o.cmd_fine) ++prompt;
+        }
+        if (done_in >= 0 && done_in-- == 0) in.gcl_settle_done = true;
+        in.gcl_settle_busy = done_in >= 0;
+        in.gcl_settled = fine_at >= 0 && i >= fine_at + 60;
+        const bool gain = o.state == kFine || o.state == kClassify;
+        in.evt_detect = i == 200;
+        in.ofd_detect = gain && in.gcl_settled;
+        if (i == report && locks == 1) {
+          in.fb_valid = true;
+          in.fb_rx_num = o.rx_num;
+          in.fb_kind = kLsig;
+          in.fb_ok = true;
+          in.fb_format = kLegacy;
+          in.fb_ppdu_end = (in.ts_now + 200) & kTsMask;
+          in.fb_field_end = in.ts_now;
+        }
+        in.enable = i < 3950;
+        bench.cycle_step(in, result);
+      }
+      const std::string what = "W " + std::to_string(win) + " FINE_WAIT " + std::to_string(wait);
+      result.require(matches == 1 && prompt == 1, what + ": no RIFS match with its fine write");
+      result.require(locks == 2, what + ": the second packet did not lock");
+      std::printf("%s: matches %d, with cmd_fine %d, locks %d, %d mismatches so far\n", what.c_str(), matches, prompt,
+                  locks, result.errors());
+    }
+  }
+  return result.finish();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -663,6 +816,8 @@ int main(int argc, char **argv) {
   if (mode == "stray") return run_random("ctlm_fsm_stray_" + std::to_string(seed), seed, 400000, true);
   if (mode == "stray_fail") return run_stray_fail("ctlm_fsm_stray_fail");
   if (mode == "nbr_block") return run_nbr_block("ctlm_fsm_nbr_block");
+  if (mode == "nbr_record") return run_nbr_record("ctlm_fsm_nbr_record");
+  if (mode == "rifs_fine") return run_rifs_fine("ctlm_fsm_rifs_fine");
   if (mode == "count_full") return run_count_full("ctlm_fsm_count_full");
   std::printf("FAIL ctlm_fsm: unknown mode %s\n", mode.c_str());
   return 2;
