@@ -353,7 +353,7 @@ struct Env {
     in.evt_nbr_quiet = !in.evt_nbr_block || nbr_left < 100;
     // neighbour record pulses two cycles after an update, from their own generator
     static std::mt19937_64 seen_rng(0x7365656eull);
-    in.evt_nbr_seen = cycle % 16 == 11 && tb::chance(seen_rng, gain_phase ? 0.02 : 0.005);
+    in.evt_nbr_seen = cycle % 16 == 11 && tb::chance(seen_rng, gain_phase ? 0.008 : 0.002);
     in.ofd_detect = episode(ofd_left, 1.0 / 900, 1, 600);
     in.dss_detect = episode(dss_left, 1.0 / 1200, 1, 2000);
     in.short_valid = cycle % 16 == 9;
