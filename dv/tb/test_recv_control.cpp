@@ -736,10 +736,285 @@ std::string test_late_relock(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// PRIMARY AFTER A SATURATING NEIGHBOUR
+// CHAIN_MASK 0x1 in 5 GHz, flat channels. A legacy 20 MHz PPDU of 12 data symbols on another
+// subchannel starts in cycle a with no reports, and a legacy PPDU of 6 data symbols on the primary
+// starts in cycle p = a + ahead. The neighbour saturates at coarse step 0 and begins the acquisition.
+// The neighbour record takes only updates from the (W + 16)-th after that decision, whose windows
+// hold no sample from before it, so a neighbour within NBR_MARGIN of the primary must not stop it.
+// The primary must lock within 4.8 us of p with no lock before it and no IGNORE in the poll trace
+// from a to its rx_end, and be received. A neighbour more than NBR_MARGIN above the primary must
+// still stop it: no lock, no rx_start and IGNORE before the primary ends.
+struct NeighbourPair {
+  int bw, primary, sub;
+  double neighbour_dbm, primary_dbm;
+  int64_t ahead;
+  bool blocked;
+  int phase = -1;  // TIMESTAMP(a) mod 16, -1 for any
+};
+
+std::shared_ptr<Ppdu> flat_legacy(Env &env, double dbm, int64_t start, int symbols, int sub) {
+  PpduSpec spec;
+  spec.power_dbm = dbm;
+  spec.data_symbols = symbols;
+  spec.subchannel = sub;
+  spec.channel.cfo_hz = env.gen.uniform(-100e3, 100e3);
+  return std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, start));
+}
+
+std::string state_story(const Env &env, int64_t from, int64_t to) {
+  std::string story;
+  int last = -1;
+  for (const StatusSample &sample : env.trace) {
+    if (sample.cycle < from || sample.cycle > to) continue;
+    const int state = (int)(sample.value & 15);
+    if (state != last && story.size() < 400)
+      story += std::to_string((long long)(sample.cycle - from)) + ":" + state_name(state) + " ";
+    last = state;
+  }
+  return story;
+}
+
+// true when the primary was received with its lock within 4.8 us (or, when blocked, stopped)
+bool neighbour_pair(Env &env, const NeighbourPair &c, Stats &lock_times) {
+  char what[160];
+  std::snprintf(what, sizeof what, "W=%d primary %d, neighbour on %d at %.1f dBm, primary %.1f dBm %lld cycles later%s",
+                20 << c.bw, c.primary, c.sub, c.neighbour_dbm, c.primary_dbm, (long long)c.ahead,
+                c.phase >= 0 ? (", TIMESTAMP(a) mod 16 = " + std::to_string(c.phase)).c_str() : "");
+  const uint64_t errors = env.check.count();
+  if (!wait_quiet(env, us(5), us(600))) {
+    env.check.error("%s: no quiet LISTEN before the pair", what);
+    return false;
+  }
+  int64_t a = env.now() + us(2);
+  if (c.phase >= 0) a += (c.phase - (int64_t)env.ts(a)) & 15;
+  const int64_t p = a + c.ahead;
+  auto neighbour = flat_legacy(env, c.neighbour_dbm, a, 12, c.sub);
+  neighbour->reports.clear();
+  auto primary = flat_legacy(env, c.primary_dbm, p, 6, -1);
+  const size_t mark = env.mac.packets.size();
+  const Counts before = read_counts(env);
+  env.transmit(neighbour);
+  env.transmit(primary);
+  env.run_until([&] { return env.now() > primary->end + us(12); }, primary->end + us(40) - env.now());
+  env.reconcile();
+
+  const EnableReception *rx = nullptr;
+  for (const EnableReception &seen : env.enables)
+    if (seen.t0 >= a && seen.t0 < primary->end) {
+      rx = &seen;
+      break;
+    }
+  const MacPacket *packet = packet_after(env, mark, p);
+  const int64_t until = packet && packet->end >= 0 ? packet->end : primary->end;
+  const StateSpan ignore = span_of(env, a, ST_IGNORE);
+  const bool ignored = ignore.first >= 0 && ignore.first <= until;
+  const double lock_us = rx ? (double)(rx->t0 - p) / CYCLES_PER_US : -1.0;
+  // the first state outside the acquisition, OFDM_SIG when it locked
+  const int64_t left = first_sample(env, a, [](uint32_t v) {
+    const int s = (int)(v & 15);
+    return s != ST_LISTEN && s != ST_COARSE && s != ST_FINE && s != ST_CLASSIFY;
+  });
+  const int left_for = left >= 0 ? env.state_at(left) : -1;
+  char exit[64];
+  std::snprintf(exit, sizeof exit, "acquisition left for %s at p %+lld", left_for >= 0 ? state_name(left_for) : "-",
+                left >= 0 ? (long long)(left - p) : 0LL);
+  note("%s: lock %lld (p %+lld, %.3f us), %s, rx_start %lld rx_end %lld reason %d, IGNORE seen %s; states from a: %s",
+       what, rx ? (long long)rx->t0 : -1LL, rx ? (long long)(rx->t0 - p) : 0LL, lock_us, exit,
+       packet ? (long long)packet->start : -1LL, packet ? (long long)packet->end : -1LL, packet ? packet->reason : -1,
+       ignored ? ("at p " + std::to_string((long long)(ignore.first - p))).c_str() : "before the end: none",
+       state_story(env, a, until).c_str());
+  std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+  if (c.blocked) {
+    if (rx) env.check.error("%s: lock at p %+lld with the neighbour above NBR_MARGIN", what, (long long)(rx->t0 - p));
+    if (packet) env.check.error("%s: rx_start at %lld with the neighbour above NBR_MARGIN", what, (long long)packet->start);
+    if (!ignored) env.check.error("%s: no IGNORE before the primary ended", what);
+    expect_count(env, delta, CNT_RX_START, 0, what);
+  } else {
+    if (!rx) {
+      env.check.error("%s: primary not locked, %s", what, exit);
+    } else if (rx->t0 < p) {
+      env.check.error("%s: lock at p %+lld, before the primary", what, (long long)(rx->t0 - p));
+    } else {
+      lock_times.add(lock_us);
+      if (lock_us > 4.8) env.check.error("%s: primary locked %.3f us after its start, %s", what, lock_us, exit);
+    }
+    if (ignored)
+      env.check.error("%s: IGNORE at p %+lld, before the primary's rx_end", what, (long long)(ignore.first - p));
+    if (!packet || packet->reason != 0 || packet->end < 0)
+      env.check.error("%s: primary not received with a normal rx_end", what);
+    expect_count(env, delta, CNT_RX_START, 1, what);
+    expect_count(env, delta, CNT_LEGACY, 1, what);
+    expect_count(env, delta, CNT_LOCK_LATE, 0, what);
+  }
+  settle_down(env, what);
+  return env.check.count() == errors;
+}
+
+void run_neighbour_pairs(Env &env, const std::vector<NeighbourPair> &pairs, Stats &lock_times, int &missed) {
+  int bw = -1, primary = -1;
+  for (const NeighbourPair &c : pairs) {
+    if (c.bw != bw || c.primary != primary) {
+      bw = c.bw;
+      primary = c.primary;
+      env.channel.bw = bw;
+      env.channel.primary = primary;
+      env.active_chains = 1;
+      bring_up(env, [&] { env.write("MODE", directed_mode(bw, 1, primary, 0, 0x1)); });
+    }
+    missed += !neighbour_pair(env, c, lock_times);
+  }
+}
+
+// 80 MHz, primary 3, neighbour on subchannel 0 at -57.4 dBm and the primary at -62.4 dBm 175 cycles
+// later, with a on each of the 16 phases of the update grid, then the neighbour NBR_MARGIN + 6 dB
+// above the primary.
+std::string test_neighbour_after_sat(Env &env, Args &) {
+  const double margin = reset_field("NEIGHBOR", "NBR_MARGIN") / 4.0;
+  std::vector<NeighbourPair> pairs;
+  for (int phase = 0; phase < 16; phase++)
+    pairs.push_back({2, 3, 0, -57.4, -62.4, 175, false, phase});
+  pairs.push_back({2, 3, 0, -62.4 + margin + 6.0, -62.4, 175, true});
+  Stats lock_times;
+  int missed = 0;
+  run_neighbour_pairs(env, pairs, lock_times, missed);
+  note("%d of %zu cases failed", missed, pairs.size());
+  return fail_if_errors(env);
+}
+
+// Neighbour 3 to 7 dB above the primary, 100 to 250 cycles ahead, at -59 to -55 dBm so that it
+// saturates at coarse step 0, five pairs on each of two placements at 40 and 80 MHz.
+std::string test_neighbour_after_sat_sweep(Env &env, Args &args) {
+  const int per_placement = args.packets > 0 ? args.packets : 5;
+  const int placements[][3] = {{1, 1, 0}, {1, 0, 1}, {2, 3, 0}, {2, 1, 2}};
+  std::vector<NeighbourPair> pairs;
+  for (const auto &place : placements)
+    for (int k = 0; k < per_placement; k++) {
+      const double neighbour = env.gen.uniform(-59, -55);
+      const double above = 3.0 + 4.0 * k / std::max(per_placement - 1, 1);
+      pairs.push_back({place[0], place[1], place[2], neighbour, neighbour - above, env.gen.pick(100, 250), false});
+    }
+  Stats lock_times;
+  int missed = 0;
+  run_neighbour_pairs(env, pairs, lock_times, missed);
+  note("%d of %zu pairs failed, %zu locks from %.3f to %.3f us", missed, pairs.size(), lock_times.size(),
+       lock_times.size() ? lock_times.min() : -1.0, lock_times.size() ? lock_times.max() : -1.0);
+  figure("recv_nbr_sweep_received_within_4.8us", (double)(pairs.size() - missed) / pairs.size(), ">=", 1.0, "");
+  return fail_if_errors(env);
+}
+
+// RIFS LOCK LATENCY
+// Reset configuration with MODE.RIFS_EN set. A legacy or HT-MF 20 MHz PPDU of six data symbols at
+// -61 to -34 dBm is received and ends at its reported end x, and a legacy 20 MHz PPDU starts at
+// x + RIFS.WAIT, 6 to 9 dB weaker or stronger, or within 4 dB. Both have a flat channel, so the
+// levels read on the L-STF differ by the drawn step only. The second PPDU must be taken from RIFS
+// straight to FINE on an update no earlier than the clean time x + 32W + 448, with no gain write and
+// no INIT before it, count RIFS once, lock within 4.8 us of its start and be received. The stronger
+// pairs draw the first PPDU up to -40 dBm so that the second stays at -31 dBm or below.
+std::string test_rifs_lock(Env &env, Args &args) {
+  const int drawn = args.packets > 0 ? args.packets : 12;
+  const int wait = reset_field("RIFS", "WAIT");
+  const int w = std::min(std::max(reset_field("WINDOW", "SHORT_WIN"), 4), 32);
+  bring_up(env, [&] { env.write("MODE", reg("MODE").reset_value() | RIFS_EN); });
+  Stats lock_times;
+  int missed = 0;
+  for (int k = 0; k <= drawn; k++) {
+    // the first pair is the one given in the RIFS findings, then weaker, stronger and near in turn
+    double first_dbm = -57.4, second_dbm = -65.1;
+    const int kind = (k - 1) % 3;
+    if (k > 0) {
+      first_dbm = env.gen.uniform(-61, kind == 1 ? -40 : -34);
+      const double step = kind == 2 ? env.gen.uniform(-4, 4) : env.gen.uniform(6, 9);
+      second_dbm = first_dbm + (kind == 0 ? -step : step);
+    }
+    const int format = k % 2 ? FMT_HT_MF : FMT_LEGACY;
+    char what[128];
+    std::snprintf(what, sizeof what, "pair %d (%s at %.1f dBm, then legacy at %.1f dBm, %+.1f dB)", k,
+                  format_name(format), first_dbm, second_dbm, second_dbm - first_dbm);
+    const uint64_t errors = env.check.count();
+    if (!wait_quiet(env, us(6), us(400))) {
+      env.check.error("%s: no quiet LISTEN before the pair", what);
+      missed++;
+      continue;
+    }
+    PpduSpec spec;
+    spec.format = format;
+    spec.power_dbm = first_dbm;
+    spec.data_symbols = 6;
+    auto first = std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, env.now() + us(2)));
+    auto second = legacy(env, second_dbm, first->end + wait, 6, false);
+    const size_t mark = env.mac.packets.size();
+    const size_t strobes = env.strobes.size();
+    const Counts before = read_counts(env);
+    env.transmit(first);
+    env.transmit(second);
+    env.run_until([&] { return env.now() > second->end + us(12); }, second->end + us(40) - env.now());
+    env.reconcile();
+
+    const MacPacket *a = packet_after(env, mark, first->start);
+    if (!a || a->reason != 0 || a->end < 0) {
+      env.check.error("%s: first PPDU not received with a normal rx_end", what);
+      missed++;
+      settle_down(env, what);
+      continue;
+    }
+    const int64_t x = first->end;
+    const StateSpan rifs = span_of(env, a->end, ST_RIFS);
+    const EnableReception *rx = lock_in(env, a->end, second->end, false);
+    const MacPacket *b = packet_after(env, mark, second->start);
+    const int64_t restart = first_sample(env, a->end, [](uint32_t v) {
+      const int s = (int)(v & 15);
+      return s == ST_INIT || s == ST_SETTLE || s == ST_LISTEN;
+    });
+    int writes = 0;
+    for (size_t i = strobes; i < env.strobes.size(); i++)
+      writes += env.strobes[i].cycle >= a->end && rifs.next_at >= 0 && env.strobes[i].cycle < rifs.next_at;
+    const double lock_us = rx ? (double)(rx->t0 - second->start) / CYCLES_PER_US : -1.0;
+    note("%s: x %lld, rx_end %lld, RIFS %lld to %lld (x %+lld to %+lld), then %s, lock %.3f us after the start, "
+         "rx_start %lld reason %d",
+         what, (long long)x, (long long)a->end, (long long)rifs.first, (long long)rifs.last,
+         (long long)(rifs.first - x), (long long)(rifs.last - x), rifs.next >= 0 ? state_name(rifs.next) : "-",
+         lock_us, b ? (long long)b->start : -1LL, b ? b->reason : -1);
+
+    if (rifs.first < 0 || rifs.first > a->end + 4) env.check.error("%s: RIFS not entered at the first end", what);
+    if (rifs.next != ST_FINE)
+      env.check.error("%s: RIFS left for %s, expected FINE", what, rifs.next >= 0 ? state_name(rifs.next) : "-");
+    else if (rifs.next_at < x + 32 * w + 448)
+      env.check.error("%s: FINE at x %+lld, before the clean time x + %d", what, (long long)(rifs.next_at - x),
+                      32 * w + 448);
+    if (writes) env.check.error("%s: %d gain writes in RIFS", what, writes);
+    if (restart >= 0 && (!rx || restart < rx->t0))
+      env.check.error("%s: %s at %lld, before the second lock", what, state_name(env.state_at(restart)),
+                      (long long)restart);
+    if (!rx) {
+      env.check.error("%s: second PPDU not locked", what);
+    } else {
+      lock_times.add(lock_us);
+      if (lock_us > 4.8) env.check.error("%s: second PPDU locked %.3f us after its start", what, lock_us);
+    }
+    if (!b || b->reason != 0 || b->end < 0) env.check.error("%s: second PPDU not received with a normal rx_end", what);
+    std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+    expect_count(env, delta, CNT_RIFS, 1, what);
+    expect_count(env, delta, CNT_RX_START, 2, what);
+    expect_count(env, delta, CNT_LEGACY, format == FMT_LEGACY ? 2 : 1, what);
+    expect_count(env, delta, CNT_HT, format == FMT_HT_MF ? 1 : 0, what);
+    expect_count(env, delta, CNT_LOCK_LATE, 0, what);
+    settle_down(env, what);
+    missed += env.check.count() != errors;
+  }
+  note("%d of %d pairs failed, %zu locks from %.3f to %.3f us", missed, drawn + 1, lock_times.size(),
+       lock_times.size() ? lock_times.min() : -1.0, lock_times.size() ? lock_times.max() : -1.0);
+  if (lock_times.size()) figure("recv_rifs_lock_max_us", lock_times.max(), "<=", 4.8, "us");
+  return fail_if_errors(env);
+}
+
 TestRegistrar r1("recv-sat-restart", 6000000, test_sat_restart);
 TestRegistrar r2("recv-rifs-range", 6000000, test_rifs_range);
 TestRegistrar r3("recv-rifs-wait0", 6000000, test_rifs_wait0);
 TestRegistrar r4("recv-loss-before-sig", 6000000, test_loss_before_sig);
 TestRegistrar r5("recv-late-relock", 6000000, test_late_relock);
+TestRegistrar r6("recv-nbr-after-sat", 4000000, test_neighbour_after_sat);
+TestRegistrar r7("recv-nbr-after-sat-sweep", 16000000, test_neighbour_after_sat_sweep);
+TestRegistrar r8("recv-rifs-lock", 12000000, test_rifs_lock);
 
 }  // namespace
