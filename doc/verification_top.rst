@@ -208,6 +208,9 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), a LISTEN first seen past it failing"
    "``top-recv-dc-cut-short-dc-off``", "the same PPDUs with ``ADC.DC_EN`` 0 and the LISTEN bound of 1,860 (known failure, one PPDU at 1,861)"
    "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
+   "``top-recv-nbr-after-sat``", "``CHAIN_MASK`` 0x1 on the four-chain build, 5 GHz, 80 MHz, primary 3, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -57.4 dBm on subchannel 0 with no reports from cycle *a*, which saturates at coarse step 0, and a legacy PPDU of six data symbols at -62.4 dBm on the primary from *p* = *a* + 175, with *a* on each of the 16 phases of the update grid. The primary must lock within 4.8 us of *p* with no IGNORE in the poll trace from *a* to its ``rx_end``, and be received (RX_START and LEGACY once, no LOCK_LATE). Then the neighbour ``NBR_MARGIN`` + 6 dB above the primary must stop it: no lock, no ``rx_start`` and IGNORE before the primary ends"
+   "``top-recv-nbr-after-sat-sweep``", "20 such pairs, the neighbour at -59 to -55 dBm and 3 to 7 dB above the primary, 100 to 250 cycles ahead, five on each of 40 MHz primaries 1 and 0 (neighbours on 0 and 1) and 80 MHz primaries 3 and 1 (neighbours on 0 and 2): every primary locked within 4.8 us of its start and received as above"
+   "``top-recv-rifs-lock``", "``MODE.RIFS_EN`` set and every other register at reset (``RANGE`` 10 dB, ``WAIT`` 640, ``RIFS_WIN`` 28), flat channels. 13 pairs of a legacy or HT-MF 20 MHz PPDU of six data symbols at -61 to -34 dBm, received normally up to its reported end *x*, and a legacy 20 MHz PPDU from *x* + ``WAIT``, 6 to 9 dB weaker or stronger or within 4 dB. The first pair is -57.4 then -65.1 dBm, and the stronger pairs draw the first PPDU up to -40 dBm. RIFS entered at the end and left for FINE no earlier than *x* + 32 x ``SHORT_WIN`` + 448, no gain write in RIFS, no INIT, SETTLE or LISTEN before the second lock, RIFS counted once, the second PPDU locked within 4.8 us of its start and received"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".
@@ -343,6 +346,25 @@ deadline of the tone's acquisition. ``top-recv-rifs-range`` left RIFS for INIT
 ``top-recv-late-relock`` counted 9 of 14 relocks late, including both at 1,203
 and 1,217, and the eight PPDUs of ``top-recv-step2-rms`` at -30.7 dBm and
 -179 kHz stayed within 0.53 dB of TA without a late step 2.
+
+``top-recv-nbr-after-sat``, ``-sweep`` and ``top-recv-rifs-lock`` fail on
+the RTL and model of commit 4471369, with 0 divergences:
+
+- 4 of the 16 phases at -57.4 and -62.4 dBm (``TIMESTAMP``\ (*a*) mod 16 = 1, 9, 14 and 15) leave FINE for INIT 1,154 to 1,162 cycles after *p* with LOSS counted, lock again 7.46 to 7.60 us after *p* and end in SIG_FAIL. The other 12 lock at 3.58 to 3.72 us, and the neighbour 22 dB above the primary goes to IGNORE 651 cycles after *p* with no lock.
+- 3 of the 20 swept pairs fail the same way (7.43 to 7.65 us). The others lock at 2.82 to 3.85 us.
+- The five pairs whose second PPDU is 7.0 to 8.9 dB weaker lock at 4.93 to 5.15 us (-57.4 then -65.1 dBm at 4.97 us), and the other eight at 3.61 to 4.66 us.
+
+With the state machine of commit 8e2e6ae and the control model of commit
+e90b217 merged in, all three pass with 0 divergences. The primaries lock at
+3.59 to 3.84 us (directed) and 2.89 to 3.86 us (swept), the blocked case still goes to IGNORE
+653 cycles after *p*, and the RIFS pairs lock at 2.81 to 4.30 us. The
+four-chain build runs these with ``CHAIN_MASK`` 0x1, because ``make tb-top``
+has no one-chain build. A RIFS follower outside ``RANGE`` on either side and
+the tail of the ended PPDU are left to ``top-probe-rifs-range`` (13 dB
+weaker), ``top-probe-rifs-strong`` and ``top-recv-rifs-range`` (stronger),
+and ``top-probe-rifs-tail`` and ``top-recv-rifs-wait0`` (the tail), which
+pass on both trees. In the two probe cases the follower is taken from LISTEN
+after the INIT and locks 6.58 us after its start.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
