@@ -739,9 +739,10 @@ std::string test_late_relock(Env &env, Args &args) {
 // PRIMARY AFTER A SATURATING NEIGHBOUR
 // CHAIN_MASK 0x1 in 5 GHz, flat channels. A legacy 20 MHz PPDU of 12 data symbols on another
 // subchannel starts in cycle a with no reports, and a legacy PPDU of 6 data symbols on the primary
-// starts in cycle p = a + ahead. The neighbour saturates at coarse step 0 and begins the acquisition.
-// The neighbour record takes only updates from the (W + 16)-th after that decision, whose windows
-// hold no sample from before it, so a neighbour within NBR_MARGIN of the primary must not stop it.
+// starts in cycle p = a + ahead. The neighbour saturates at coarse step 0 (SAT counted), and the
+// acquisition begins on its first samples or soon after p. The neighbour record takes only updates
+// from the (W + 16)-th after that decision, whose windows hold no sample from before it, so a
+// neighbour within NBR_MARGIN of the primary must not stop it.
 // The primary must lock within 4.8 us of p with no lock before it and no IGNORE in the poll trace
 // from a to its rx_end, and be received. A neighbour more than NBR_MARGIN above the primary must
 // still stop it: no lock, no rx_start and IGNORE before the primary ends.
@@ -816,15 +817,16 @@ bool neighbour_pair(Env &env, const NeighbourPair &c, Stats &lock_times) {
     return s != ST_LISTEN && s != ST_COARSE && s != ST_FINE && s != ST_CLASSIFY;
   });
   const int left_for = left >= 0 ? env.state_at(left) : -1;
-  char exit[64];
-  std::snprintf(exit, sizeof exit, "acquisition left for %s at p %+lld", left_for >= 0 ? state_name(left_for) : "-",
+  char exit_text[64];
+  std::snprintf(exit_text, sizeof exit_text, "acquisition left for %s at p %+lld", left_for >= 0 ? state_name(left_for) : "-",
                 left >= 0 ? (long long)(left - p) : 0LL);
   note("%s: lock %lld (p %+lld, %.3f us), %s, rx_start %lld rx_end %lld reason %d, IGNORE seen %s; states from a: %s",
-       what, rx ? (long long)rx->t0 : -1LL, rx ? (long long)(rx->t0 - p) : 0LL, lock_us, exit,
+       what, rx ? (long long)rx->t0 : -1LL, rx ? (long long)(rx->t0 - p) : 0LL, lock_us, exit_text,
        packet ? (long long)packet->start : -1LL, packet ? (long long)packet->end : -1LL, packet ? packet->reason : -1,
        ignored ? ("at p " + std::to_string((long long)(ignore.first - p))).c_str() : "before the end: none",
        state_story(env, a, until).c_str());
   std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+  if (!delta[CNT_SAT]) env.check.error("%s: no saturation, so the case was not reached", what);
   if (c.blocked) {
     if (rx) env.check.error("%s: lock at p %+lld with the neighbour above NBR_MARGIN", what, (long long)(rx->t0 - p));
     if (packet) env.check.error("%s: rx_start at %lld with the neighbour above NBR_MARGIN", what, (long long)packet->start);
@@ -832,12 +834,12 @@ bool neighbour_pair(Env &env, const NeighbourPair &c, Stats &lock_times) {
     expect_count(env, delta, CNT_RX_START, 0, what);
   } else {
     if (!rx) {
-      env.check.error("%s: primary not locked, %s", what, exit);
+      env.check.error("%s: primary not locked, %s", what, exit_text);
     } else if (rx->t0 < p) {
       env.check.error("%s: lock at p %+lld, before the primary", what, (long long)(rx->t0 - p));
     } else {
       lock_times.add(lock_us);
-      if (lock_us > 4.8) env.check.error("%s: primary locked %.3f us after its start, %s", what, lock_us, exit);
+      if (lock_us > 4.8) env.check.error("%s: primary locked %.3f us after its start, %s", what, lock_us, exit_text);
     }
     if (ignored)
       env.check.error("%s: IGNORE at p %+lld, before the primary's rx_end", what, (long long)(ignore.first - p));
