@@ -273,6 +273,24 @@ ApbTransfer *Env::issue(const ApbTransfer &transfer) {
   throw WatchdogExpired("APB transfer never completed");
 }
 
+// A read of RX_STATUS in the access phase of cycle c returns the state of cycle c - 1, so the
+// setup phase is placed in the cycle asked for. The poll pauses meanwhile.
+int Env::read_state_of(int64_t cycle) {
+  const bool was_polling = polling;
+  polling = false;
+  while (apb_phase_ != 0 && now_ < cycle) tick();
+  int state = -1;
+  if (apb_phase_ == 0 && apb_queue_.empty() && now_ <= cycle) {
+    run(cycle - now_);
+    ApbTransfer transfer;
+    transfer.addr = reg("RX_STATUS").addr;
+    ApbTransfer *done = issue(transfer);
+    if (done->access_cycle == cycle + 1) state = (int)(done->rdata & 15);
+  }
+  polling = was_polling;
+  return state;
+}
+
 uint32_t Env::read(uint32_t addr, bool *slverr) {
   ApbTransfer transfer;
   transfer.addr = addr;

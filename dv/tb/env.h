@@ -105,6 +105,8 @@ class Env {
   int state_at(int64_t cycle, int64_t *sample_cycle = nullptr) const;
   uint32_t status_at(int64_t cycle, int64_t *sample_cycle = nullptr) const;
   int state() const { return trace.empty() ? -1 : (int)(trace.back().value & 15); }
+  // exact state of a later cycle, read with the access phase in the cycle after it; -1 once it has passed
+  int read_state_of(int64_t cycle);
   uint32_t status() const { return trace.empty() ? 0 : trace.back().value; }
 
   // AIR
