@@ -183,7 +183,7 @@ acquisition. That decision is the exit from LISTEN, IGNORE or RIFS, or a
 saturation in FINE or CLASSIFY while the chains are at coarse step 0. Either
 way a packet that saturates has its decision two cycles before the strobe of
 coarse step 1. The decision starts a new acquisition: the watchdog, the lock
-deadline, the neighbour record (see Neighbour guard) and the packet reference
+deadline, the neighbour level (see Neighbour guard) and the packet reference
 (see Ignored packets) all start again from it, because the saturating packet
 need not be the one that began the running acquisition. A saturation that
 writes coarse step 2 or 3 is part of the running acquisition and keeps all
@@ -628,17 +628,21 @@ stayed within the margin for ``NBR_QUIET`` updates (eight at reset), so the
 gain is restored before the level block ends. A ``NBR_QUIET`` above
 ``NBR_HOLD`` acts as ``NBR_HOLD``.
 
-An acquisition that has seen a subchannel more than ``NBR_MARGIN`` above the
-primary, on an update from the (*W* + 16)-th after its start on (see RFIC gain
-port, Lock deadline, and RIFS for *W* and the update windows) outside the 27
-cycles after a gain write or settle, does not lock either. The windows of
-those updates hold no ADC sample from before the start, so a neighbour that
-began before the primary packet is not compared with the noise that preceded
-it. Its lock decision goes to IGNORE in the
-same way even when the level block has ended by then. This rule is needed
+An acquisition also does not lock when its neighbour level exceeds the packet
+reference (see Ignored packets) by more than ``NBR_MARGIN`` at the lock
+decision. The neighbour level is the highest short-window power of any other
+subchannel of the operating channel read on an update of the acquisition (after
+its start, see RFIC gain port, Lock deadline) on which the level rule acts,
+that is with a full window, or with a refilling one while a level block is
+running, and outside the 27 cycles after a gain write or settle. It starts
+again from the lowest value at every start. Its lock decision goes to IGNORE in
+the same way even when the level block has ended by then. This rule is needed
 because the short windows are empty for about 0.8 us after every settle, so the
 hold of a neighbour that ends in that span can run out before the lock
-decision.
+decision. It compares the neighbour with the packet and not with the primary
+reading of the same update, because a neighbour that began before the primary
+packet, even one that began the acquisition, must not be compared with the
+noise that preceded the packet.
 
 A packet on another subchannel shows on the primary leg at least 35 dB below
 its own level, 19 dB beyond the default margin. The splatter that a transmitter
