@@ -76,15 +76,30 @@ module gdf_adc (
   reg signed [ADC_ACC_W-1:0] adc_acc_i;
   reg signed [ADC_ACC_W-1:0] adc_acc_q;
 
-  // The fraction bits and the sign guard are dropped by the rounding shift.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ADC_ACC_W:0] adc_round_i = {adc_acc_i[ADC_ACC_W-1], adc_acc_i} +
-      (1 <<< (ADC_FRAC_W - 1));
-  wire signed [ADC_ACC_W:0] adc_round_q = {adc_acc_q[ADC_ACC_W-1], adc_acc_q} +
-      (1 <<< (ADC_FRAC_W - 1));
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [GDF_ADC_W-1:0] adc_dc_i = adc_round_i[ADC_ACC_W-1:ADC_FRAC_W];
-  wire signed [GDF_ADC_W-1:0] adc_dc_q = adc_round_q[ADC_ACC_W-1:ADC_FRAC_W];
+  // FRACTION CARRY
+  // The fraction of every subtraction is carried into the next, so the integers subtracted average
+  // to the estimate and no fractional offset is left at DC. Only the carry out of the fraction add
+  // reaches the subtraction, as its borrow in.
+  reg [ADC_FRAC_W-1:0] adc_frac_i;
+  reg [ADC_FRAC_W-1:0] adc_frac_q;
+  wire [ADC_FRAC_W:0] adc_frac_sum_i = {1'b0, adc_acc_i[ADC_FRAC_W-1:0]} + {1'b0, adc_frac_i};
+  wire [ADC_FRAC_W:0] adc_frac_sum_q = {1'b0, adc_acc_q[ADC_FRAC_W-1:0]} + {1'b0, adc_frac_q};
+  wire signed [GDF_ADC_W-1:0] adc_dc_i = cfg_dc_en ? adc_acc_i[ADC_ACC_W-1:ADC_FRAC_W] :
+      {GDF_ADC_W{1'b0}};
+  wire signed [GDF_ADC_W-1:0] adc_dc_q = cfg_dc_en ? adc_acc_q[ADC_ACC_W-1:ADC_FRAC_W] :
+      {GDF_ADC_W{1'b0}};
+  wire adc_carry_i = cfg_dc_en && adc_frac_sum_i[ADC_FRAC_W];
+  wire adc_carry_q = cfg_dc_en && adc_frac_sum_q[ADC_FRAC_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_frac_i <= {ADC_FRAC_W{1'b0}};
+      adc_frac_q <= {ADC_FRAC_W{1'b0}};
+    end else if (cfg_dc_en) begin
+      adc_frac_i <= adc_frac_sum_i[ADC_FRAC_W-1:0];
+      adc_frac_q <= adc_frac_sum_q[ADC_FRAC_W-1:0];
+    end
+  end
 
   // Both shift terms come straight from registers, so the update is one
   // three-input add.
@@ -111,9 +126,12 @@ module gdf_adc (
   ) + adc_in_q - adc_leak_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A clipped sample is not taken into the estimate, because the mean of a
-  // clipped packet at too high a gain is far from the offset.
-  wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1;
+  wire adc_acq_on = cfg_dc_en && cfg_dc_acq;
+
+  // A clipped sample is not taken into the estimate, because the mean of a clipped packet at too
+  // high a gain is far from the offset. With DC_ACQ set the loop is also held while the gain is
+  // held, so the acquisition's estimate stands through the packet and only a quiet load moves it.
+  wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1 || (adc_acq_on && quiet_en);
 
   // ACQUISITION AFTER A SETTLE
   // Every gain write steps the analog offset, so the estimate of the old gain is cleared through
@@ -131,36 +149,48 @@ module gdf_adc (
   wire adc_acq_run = adc_acq_cnt != {ADC_ACQ_CNT_W{1'b0}};
   wire adc_acq_bad = settling || !adc_valid_s1 || adc_clip_s1;
 
-  wire adc_acq_on = cfg_dc_en && cfg_dc_acq;
   wire adc_settle_clear = adc_acq_on && settling;
 
   // QUIET RUN
-  // After a packet ends under a held gain the loop still carries the packet's low tones, and at a
-  // low gain a few LSB of that read above the loss level for thousands of cycles. A run of 64
-  // samples that lie within 32 LSB of the estimate is taken as noise, and its mean replaces the
-  // estimate. A packet at the target almost never stays in the window that long, and a run inside
-  // one moves the estimate by about 32 LSB at most.
+  // After a packet under a held gain the estimate can be several LSB off, and at a low gain a few
+  // LSB of that read above the loss level for thousands of cycles. A run of 64 samples that lie
+  // within 32 LSB of the first sample of the run is taken as noise, and its mean replaces the
+  // estimate. A packet at the target almost never stays in the window that long.
   reg [ADC_QUIET_CNT_W-1:0] adc_quiet_cnt;
   reg adc_quiet_load;
-  wire signed [GDF_ADC_W:0] adc_sub_i;
-  wire signed [GDF_ADC_W:0] adc_sub_q;
-  wire adc_quiet_near = (adc_sub_i >= ADC_QUIET_MIN) && (adc_sub_i <= ADC_QUIET_MAX) &&
-      (adc_sub_q >= ADC_QUIET_MIN) && (adc_sub_q <= ADC_QUIET_MAX);
+  reg signed [GDF_ADC_W-1:0] adc_first_i;
+  reg signed [GDF_ADC_W-1:0] adc_first_q;
+  wire signed [GDF_ADC_W:0] adc_dev_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
+      {adc_first_i[GDF_ADC_W-1], adc_first_i};
+  wire signed [GDF_ADC_W:0] adc_dev_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
+      {adc_first_q[GDF_ADC_W-1], adc_first_q};
+  wire adc_quiet_near = (adc_dev_i >= ADC_QUIET_MIN) && (adc_dev_i <= ADC_QUIET_MAX) &&
+      (adc_dev_q >= ADC_QUIET_MIN) && (adc_dev_q <= ADC_QUIET_MAX);
   wire adc_quiet_ok = adc_acq_on && quiet_en && !dc_freeze && !settling && !settle_end &&
-      !adc_acq_run && adc_valid_s1 && !adc_clip_s1 && adc_quiet_near;
-  wire adc_quiet_first = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b0}});
+      !adc_acq_run && adc_valid_s1 && !adc_clip_s1;
+  wire adc_quiet_idle = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b0}});
   wire adc_quiet_last = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b1}});
+
+  // A sample outside the window starts the next run.
+  wire adc_quiet_first = adc_quiet_idle || !adc_quiet_near;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adc_quiet_cnt  <= {ADC_QUIET_CNT_W{1'b0}};
       adc_quiet_load <= 1'b0;
-    end else if (adc_quiet_ok) begin
-      adc_quiet_cnt  <= adc_quiet_cnt + {{(ADC_QUIET_CNT_W - 1) {1'b0}}, 1'b1};
-      adc_quiet_load <= adc_quiet_last;
-    end else begin
+      adc_first_i    <= {GDF_ADC_W{1'b0}};
+      adc_first_q    <= {GDF_ADC_W{1'b0}};
+    end else if (!adc_quiet_ok) begin
       adc_quiet_cnt  <= {ADC_QUIET_CNT_W{1'b0}};
       adc_quiet_load <= 1'b0;
+    end else if (adc_quiet_first) begin
+      adc_quiet_cnt  <= {{(ADC_QUIET_CNT_W - 1) {1'b0}}, 1'b1};
+      adc_quiet_load <= 1'b0;
+      adc_first_i    <= adc_i_s1;
+      adc_first_q    <= adc_q_s1;
+    end else begin
+      adc_quiet_cnt  <= adc_quiet_cnt + {{(ADC_QUIET_CNT_W - 1) {1'b0}}, 1'b1};
+      adc_quiet_load <= adc_quiet_last;
     end
   end
 
@@ -295,10 +325,10 @@ module gdf_adc (
   end
 
   // STAGE 2: DC SUBTRACTION
-  assign adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
-      (cfg_dc_en ? {adc_dc_i[GDF_ADC_W-1], adc_dc_i} : {(GDF_ADC_W + 1) {1'b0}});
-  assign adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
-      (cfg_dc_en ? {adc_dc_q[GDF_ADC_W-1], adc_dc_q} : {(GDF_ADC_W + 1) {1'b0}});
+  wire signed [GDF_ADC_W:0] adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
+      {adc_dc_i[GDF_ADC_W-1], adc_dc_i} - {{GDF_ADC_W{1'b0}}, adc_carry_i};
+  wire signed [GDF_ADC_W:0] adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
+      {adc_dc_q[GDF_ADC_W-1], adc_dc_q} - {{GDF_ADC_W{1'b0}}, adc_carry_q};
 
   function automatic [GDF_ADC_W-1:0] adc_sat;
     input signed [GDF_ADC_W:0] value;

@@ -17,7 +17,7 @@ invalid cycle loads *x* = 0 on both rails. Stage 2 (cycle *t* + 2, so
 ======================  ============================================================
 output                  value in cycle *t* + 2
 ======================  ============================================================
-``cond_i``, ``cond_q``  0 when the sample is invalid, else sat12(*x* - *dc*)
+``cond_i``, ``cond_q``  0 when the sample is invalid, else sat12(*x* - *d*)
 ``clip``, ``clip_inc``  1 when the sample is valid and either rail is -2048 or +2047
 ``invalid_inc``         1 when ``adc_valid`` was low
 ``clip_count``          clips among the last *W* samples, this one included
@@ -29,18 +29,32 @@ output                  value in cycle *t* + 2
 DC-offset loop
 --------------
 
-Each rail has a 28-bit signed accumulator *A* with 16 fraction bits, reset to
-0. The estimate subtracted from a sample is *dc* = (*A* + 2^15) >>> 16, a
-12-bit signed integer taken from *A* before the sample updates it. The
-subtraction is made on 13 bits and saturated to [-2048, 2047]. With *k* =
-``cfg_dc_shift`` (0 to 15) a valid sample updates the accumulator as
+Each rail has a 28-bit signed accumulator *A* with 16 fraction bits and a
+16-bit fraction register *r*, both reset to 0. In every cycle with
+``cfg_dc_en`` set, the integer *d* = floor(*A* + *r*) is subtracted from the
+sample in stage 1, and *r* takes the low 16 bits of *A* + *r*. *A* is the
+accumulator in that cycle, before the sample updates it. *r* advances in every
+cycle with ``cfg_dc_en`` set, also when the sample is invalid, and is kept
+while ``cfg_dc_en`` is 0, when *d* = 0. With *A* steady the integers subtracted
+average to *A*: their sum over any *n* cycles differs from *n* *A* by less than
+1 LSB, so no fractional offset is left at DC. The subtraction is made on 13
+bits and saturated to [-2048, 2047]. *d* can reach 2048 when *A* is near its
+upper bound, which the 13 bits still hold.
+
+Only the carry out of the 16-bit fraction add reaches the subtraction, as its
+borrow, while the integer part of *A* goes to the subtractor straight from the
+register. The path to the output register is therefore one 16-bit carry and
+one 13-bit subtraction.
+
+With *k* = ``cfg_dc_shift`` (0 to 15) a valid sample updates the accumulator
+as
 
     *A* <= *A* + (*x* << (16 - *k*)) - (*A* >>> *k*)
 
 with ``>>>`` an arithmetic shift (floor). This is a first-order loop with a
 time constant of 2^k samples. The bounds -2048 x 2^16 <= *A* <= 2047 x 2^16 +
 2^k - 1 hold for every input, so *A* never wraps, and a constant input *x*
-settles to *dc* = *x* for every *k*.
+settles to floor(*A*) = *x* for every *k*.
 
 The accumulator is held when, in the cycle the sample sits in stage 1:
 
@@ -51,7 +65,9 @@ The accumulator is held when, in the cycle the sample sits in stage 1:
   towards zero;
 - the sample is a clip, because the mean of a packet clipped at too high a gain
   is far from the offset and would stay in the estimate after the gain steps
-  down.
+  down;
+- ``quiet_en`` is high and ``cfg_dc_acq`` is set, so the estimate of the
+  acquisition stands through the packet and only a quiet load moves it.
 
 Two estimates are saved. Every 512 cycles from reset (counter at 0) the newer
 moves to the older and the accumulator is saved as the newer. A ``dc_restore``
@@ -68,8 +84,9 @@ in a settle cycle, the acquisition load, the quiet load, the restore, and the
 hold or the update. The saved estimates take the settle clear, then a load
 (both take the mean), then the restore, then the 512-cycle move.
 
-With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and
-*dc* = 0. When the loop is turned on again it starts from 0.
+With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle, *d* =
+0 and *r* is kept. When the loop is turned on again it starts from 0 with the
+kept *r*.
 
 Acquisition after a settle
 --------------------------
@@ -85,10 +102,10 @@ settle:
 - In every cycle with ``settling`` high the accumulator and both saved
   estimates are set to 0. A clear in cycle *c* acts from cycle *c* + 1, where
   stage 1 holds ADC sample *c*, so with the strobe in cycle *s* nothing is
-  subtracted from ADC samples *s* to *e* - 1. In cycle *e* the loop starts
-  from 0 with ADC sample *e* - 1 unless ``dc_freeze`` holds it, and through a
-  packet acquisition it stays at 0 until the load. A restore in that span
-  returns 0.
+  subtracted from ADC samples *s* to *e* - 1 (floor(*r*) is 0). In cycle *e*
+  the loop starts from 0 with ADC sample *e* - 1 unless ``dc_freeze`` holds
+  it, and through a packet acquisition it stays at 0 until the load. A restore
+  in that span returns 0.
 - ``settle_end`` in cycle *e* (from ``gdf_gcl``, the first cycle of the new
   gain) clears two 22-bit sums and loads a count of *A* = 2^*n*, with *n* =
   ``cfg_dc_acq_len`` limited to 8 to 10 (8 at reset) and kept from *e*,
@@ -125,25 +142,36 @@ follows the packet. ``quiet_en`` is ``cmd_hold`` of ``gdf_fsm``, high while
 the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS
 and IGNORE).
 
-With *u* = *x* - *dc* on 13 bits before saturation, the sample in stage 1 is
-quiet when ``cfg_dc_en``, ``cfg_dc_acq`` and ``quiet_en`` are high,
-``dc_freeze``, ``settling`` and ``settle_end`` are low, no acquisition is
-counting, the sample is valid and not a clip, and -32 <= *u* <= 32 on both
-rails. A 6-bit count runs over quiet samples and returns to 0 on any other.
-The run sums restart with the sample that finds the count at 0 (the run never
-overlaps an acquisition, so it uses the acquisition's sum registers). When the
-64th quiet sample is added the next cycle loads sum << 10, the mean with 16
-fraction bits, into the accumulator and both saved estimates. In ADC time the
-64th sample of cycle *c* is followed by the first corrected sample in cycle
-*c* + 2. A steady quiet input gives a load every 64 samples. A quiet load does
-not raise ``dc_load``, because it only takes away an error that the windows
-already read, so ``gdf_evt`` skips no update for it.
+A sample in stage 1 can take part in a run when ``cfg_dc_en``,
+``cfg_dc_acq`` and ``quiet_en`` are high, ``dc_freeze``, ``settling`` and
+``settle_end`` are low, no acquisition is counting, and the sample is valid
+and not a clip. Its rails are compared with those of the first sample of the
+run, which two 12-bit registers keep, and it is quiet when -32 <= *x* -
+*first* <= 32 on both rails. A 6-bit count holds the length of the run:
 
-A packet at the ADC target (-15 dBFS at reset, about 257 LSB rms per rail)
-stays within 32 LSB on both rails for 64 samples so rarely that we expect no
-such run in a reception. A run taken inside a packet can still only move the
-estimate by about 32 LSB, about -18 dBc of the target, after which the loop
-goes on as before.
+- a sample that cannot take part sets the count to 0, so the run ends and no
+  new one begins;
+- a sample that can take part and finds the count at 0, or is not quiet,
+  begins a new run: the count goes to 1 and the sample is taken as the first
+  sample and as the start of the sums;
+- a quiet sample is added to the sums and the count goes on.
+
+When the 64th sample is added the count wraps to 0, and the next cycle loads
+sum << 10, the mean with 16 fraction bits, into the accumulator and both
+saved estimates. In ADC time the 64th sample of cycle *c* is followed by the
+first corrected sample in cycle *c* + 2, and the sample of cycle *c* + 1
+begins the next run. A steady quiet input gives a load every 64 samples. The
+run uses the sum registers of the acquisition, since the two never overlap. A
+quiet load does not raise ``dc_load``, because it only takes away an error
+that the windows already read, so ``gdf_evt`` skips no update for it.
+
+The test does not depend on the estimate, so a run also loads when the
+estimate of the acquisition is far from the offset, as it can be after an
+L-STF with CFO. A packet at the ADC target (-15 dBFS at reset, about 257 LSB
+rms per rail) stays within 32 LSB of one of its samples for 64 samples so
+rarely that we expect no such run in a reception. A run taken inside a packet
+moves the estimate to a mean of its own samples, after which the next
+acquisition or quiet load replaces it.
 
 Limits of the quiet load
 ------------------------
@@ -153,13 +181,10 @@ Limits of the quiet load
   with an exact estimate at that point. The LISTEN and IGNORE bounds of the
   interface specification (RFIC gain port, Ignored packets) carry 67 cycles
   for it with ``DC_EN`` and ``DC_ACQ`` set.
-- An estimate that is more than 32 LSB off when the energy stops is not
-  caught by the window, and the loop has to bring it within 32 LSB first.
-- The estimate is a whole number of LSB. When the analog offset is not, and
-  the noise at a low gain is too small to dither it, the residual of up to
-  0.5 LSB per rail reads above the reset loss threshold after a strong
-  packet, so loss waits for the reported end. This holds for the loop alone
-  as well.
+- Every sample is compared with one other sample and not with a mean, so a
+  run needs noise well inside the window, and noisier input ends most runs
+  before the 64th sample. At the gain of a strong packet, where the quiet load
+  matters, the noise is a few LSB at most.
 
 Limits of the acquisition
 -------------------------
@@ -197,8 +222,9 @@ CFO       ``DC_ACQ`` = 1, mean / max (dBc)  ``DC_ACQ`` = 0, mean / max (dBc)
 
 At 100 kHz and above the acquisition leaves a larger offset than the analog
 step it replaces. The post-lock RMS error does not move (at most 0.95 dB in
-every run above), and the loop removes the offset with its own time constant
-once the packet is no longer held (known issues).
+every run above). The offset stays through the packet, because the loop is
+held with the gain, and the quiet load after the packet or the loop once the
+gain is released removes it (known issues).
 
 Clip window
 -----------

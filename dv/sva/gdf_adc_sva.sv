@@ -19,7 +19,11 @@ module gdf_adc_sva (
     input logic        settle_end,
     input logic        quiet_en,
     input logic        quiet_load,
-    input logic        dc_load
+    input logic        dc_load,
+    input logic        dc_restore,
+    input logic        any_load,
+    input logic [27:0] acc_i,
+    input logic [27:0] acc_q
 );
 
   // INVALID CYCLES
@@ -112,6 +116,27 @@ module gdf_adc_sva (
   a_quiet_not_acq :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_load |-> !dc_load);
 
+  // LOOP HOLD
+  // With DC_ACQ set only a load, a restore or a settle clear moves the estimate under a held gain.
+  logic hold_d1;
+  logic [27:0] acc_i_d1, acc_q_d1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_d1  <= 1'b0;
+      acc_i_d1 <= 28'd0;
+      acc_q_d1 <= 28'd0;
+    end else begin
+      hold_d1  <= cfg_dc_en && cfg_dc_acq && quiet_en && !settling && !any_load && !dc_restore;
+      acc_i_d1 <= acc_i;
+      acc_q_d1 <= acc_q;
+    end
+  end
+
+  a_quiet_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_d1 |-> (acc_i == acc_i_d1) && (acc_q == acc_q_d1));
+
 endmodule
 
 bind gdf_adc gdf_adc_sva u_adc_sva (
@@ -134,5 +159,9 @@ bind gdf_adc gdf_adc_sva u_adc_sva (
     .settle_end    (settle_end),
     .quiet_en      (quiet_en),
     .quiet_load    (adc_quiet_load),
-    .dc_load       (dc_load)
+    .dc_load       (dc_load),
+    .dc_restore    (dc_restore),
+    .any_load      (adc_any_load),
+    .acc_i         (adc_acc_i),
+    .acc_q         (adc_acc_q)
 );

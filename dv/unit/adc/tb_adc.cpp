@@ -6,6 +6,7 @@
 #include <deque>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "Vgdf_adc.h"
 #include "verilated.h"
@@ -374,10 +375,11 @@ int test_settle_clear(bool short_settle) {
   return b.finish();
 }
 
-// A quiet run under a held gain: a strong packet leaves the loop several LSB off the offset, and
-// once 64 samples in a row lie within 32 LSB of the estimate their mean is loaded, two cycles after
-// the last of them. A sample outside the window starts the run again. Without quiet_en, or with
-// DC_ACQ clear, the loop decays at its own rate.
+// A quiet run under a held gain: a strong packet leaves the estimate several LSB off the offset
+// (the loop follows its start until the gain is held), and once 64 samples in a row lie within 32 LSB
+// of the first of them their mean is loaded, two cycles after the last of them. A sample outside the
+// window starts the next run, and the sample after it, outside the window of that one, starts
+// another. Without quiet_en, or with DC_ACQ clear, the loop decays at its own rate.
 int test_quiet(int variant) {
   static const char *names[] = {"adc_dc_quiet", "adc_dc_quiet_off", "adc_dc_quiet_noacq"};
   Bench b(names[variant]);
@@ -440,7 +442,9 @@ int test_quiet(int variant) {
 
 // With DC_ACQ clear a gain write only freezes the estimate: nothing is cleared, no acquisition follows
 // the settle and dc_load stays low, so the estimate learned before the write is subtracted unchanged
-// through the settle and the hold after it.
+// through the settle and the hold after it. With the fraction carried, the integers subtracted from
+// a held estimate E take two neighbouring values whose sum over the first n samples stays within 1
+// of n E, so every prefix sum lies within 2 of n times the mean of the whole span.
 int test_settle_noacq() {
   Bench b("adc_dc_settle_noacq");
   b.reset(1, 6, 32);
@@ -449,9 +453,8 @@ int test_settle_noacq() {
   std::normal_distribution<double> g(0.0, 20.0);
   const long write = 3000, end = write + 64, t_stop = end + 1200;
   double dc_i = 300.0, dc_q = -150.0;
-  long held = 0, loads = 0;
-  int est_i = 0, est_q = 0;
-  bool have = false;
+  long loads = 0;
+  std::vector<int> subs[2];
   for (long t = 0; t < t_stop; t++) {
     if (t == write) {
       dc_i = -500.0;
@@ -468,29 +471,41 @@ int test_settle_noacq() {
     const In *c = b.current();
     long ts = t - kLat + 1;
     if (!c || ts < write) continue;
-    const int sub_i = c->i - b.cond_i(), sub_q = c->q - b.cond_q();
-    if (!have) {
-      est_i = sub_i;
-      est_q = sub_q;
-      have = true;
-    }
-    b.check(sub_i == est_i && sub_q == est_q, "estimate held through the settle", sub_i, est_i);
-    ++held;
+    subs[0].push_back(c->i - b.cond_i());
+    subs[1].push_back(c->q - b.cond_q());
   }
-  b.check(have && std::abs(est_i - 300) < 5 && std::abs(est_q + 150) < 5, "estimate kept at the write", est_i, 300);
-  b.check(held == t_stop - kLat + 1 - write, "samples checked from the write", held, t_stop - kLat + 1 - write);
+  const long span = t_stop - kLat + 1 - write;
+  b.check(long(subs[0].size()) == span, "samples checked from the write", long(subs[0].size()), span);
+  const int expect[2] = {300, -150};
+  for (int rail = 0; rail < 2; ++rail) {
+    const std::vector<int> &v = subs[rail];
+    if (v.empty()) continue;
+    const int lo = *std::min_element(v.begin(), v.end()), hi = *std::max_element(v.begin(), v.end());
+    b.check(hi - lo <= 1, "spread of the integers subtracted", hi - lo, 1);
+    double total = 0;
+    for (int x : v) total += x;
+    const double mean = total / double(v.size());
+    b.check(std::fabs(mean - expect[rail]) < 5.0, "estimate kept at the write", long(mean), expect[rail]);
+    double prefix = 0;
+    double worst = 0;
+    for (size_t n = 0; n < v.size(); ++n) {
+      prefix += v[n];
+      worst = std::max(worst, std::fabs(prefix - double(n + 1) * mean));
+    }
+    b.check(worst < 2.0, "prefix sums of the held estimate", long(worst), 2);
+  }
   b.check(loads == 0, "dc_load pulses with DC_ACQ clear", loads, 0);
   return b.finish();
 }
 
-// Both bounds of the quiet window, on both rails. An acquisition loads the offset (100, -60)
-// exactly, and under quiet_en the input then carries samples at the edges of the window, more at
-// one edge than at the other, so the mean of every run of 64 is 1 LSB off the estimate and its
-// load shows as a 1 LSB step at the output. After that phase the estimate is (101, -61). Each of
-// the four phases after it puts a sample 33 LSB off the estimate on one side of one rail every 32
-// samples, with samples at the edge on the other rail, so no run completes and the output keeps the
-// estimate through the phase. The loop itself moves it by less than 0.4 LSB in a phase, and a rest
-// of 192 samples at the estimate loads it again before the next one.
+// Both bounds of the quiet window, on both rails. An acquisition loads the offset (100, -60) exactly,
+// and under quiet_en the input then carries samples at the edges of the window around the first
+// sample of every run, more at one edge than at the other, so the mean of every run of 64 is 1 LSB
+// off the estimate and its load shows as a 1 LSB step at the output. After that phase the estimate
+// is (101, -61). Each of the four phases after it puts a sample 33 LSB off on one side of one rail
+// every 32 samples, after a sample at the edge on the other rail, so no run completes and the output
+// keeps the estimate through the phase. The loop is held under quiet_en, and a rest of 192 samples
+// at the estimate loads it again before the next phase.
 int test_quiet_window() {
   Bench b("adc_dc_quiet_window");
   b.reset(1, 10, 32);
@@ -500,7 +515,9 @@ int test_quiet_window() {
   // sample 33 LSB off on I and Q, above or below, in the four phases
   const int out_i[4] = {33, -33, 0, 0};
   const int out_q[4] = {0, 0, -33, 33};
-  const long t_stop = quiet_from + edge_len + 4 * (rest_len + out_len);
+  // quiet_en in cycle t admits the sample of cycle t - 1, so the first run begins there
+  const long run_from = quiet_from - 1;
+  const long t_stop = run_from + edge_len + 4 * (rest_len + out_len);
   long checked = 0, loads = 0;
   for (long t = 0; t < t_stop; t++) {
     In in;
@@ -510,21 +527,33 @@ int test_quiet_window() {
     in.quiet_en = t >= quiet_from;
     in.i = base_i;
     in.q = base_q;
-    if (t >= quiet_from && t < quiet_from + edge_len) {
+    if (t >= run_from && t < run_from + edge_len) {
       // per 64 samples three at +32 and one at -32 on I, the mirror on Q
-      const long k = (t - quiet_from) % 64;
+      const long k = (t - run_from) % 64;
       if (k == 5 || k == 29 || k == 45) in.i += 32;
       if (k == 21) in.i -= 32;
       if (k == 13 || k == 37 || k == 53) in.q -= 32;
       if (k == 61) in.q += 32;
-    } else if (t >= quiet_from + edge_len) {
-      const long u = t - quiet_from - edge_len;
+    } else if (t >= run_from + edge_len) {
+      const long u = t - run_from - edge_len;
       const int phase = int(u / (rest_len + out_len));
       const long k = u % (rest_len + out_len) - rest_len;
       in.i = est_i;
       in.q = est_q;
-      if (k >= 0 && k % 32 == 5) in.i += out_i[phase] ? out_i[phase] : 32;
-      if (k >= 0 && k % 32 == 21) in.q += out_q[phase] ? out_q[phase] : -32;
+      // the run after the last sample out holds no edge sample, so the rest loads the estimate
+      const bool out_on_i = out_i[phase] != 0;
+      if (k >= 0 && k % 32 == 5) {
+        if (out_on_i)
+          in.q -= 32;
+        else
+          in.i += 32;
+      }
+      if (k >= 0 && k % 32 == 21) {
+        if (out_on_i)
+          in.i += out_i[phase];
+        else
+          in.q += out_q[phase];
+      }
     }
     b.step(in);
     if (t > 1000 && b.dut.dc_load) ++loads;
@@ -538,6 +567,212 @@ int test_quiet_window() {
   }
   b.check(checked == t_stop - kLat + 1 - checked_from, "samples checked", checked, t_stop - kLat + 1 - checked_from);
   b.check(loads == 0, "dc_load pulses of quiet loads", loads, 0);
+  return b.finish();
+}
+
+// Reference of one rail of the loop, written from the rules of the interface specification (ADC
+// input). The integer floor(A + r) is subtracted from the sample in stage 1, with A the accumulator
+// before that sample updates it, and r takes the fraction of A + r. While DC_EN is clear nothing is
+// subtracted and r is kept.
+struct RailRef {
+  int64_t acc = 0;   // 16 fraction bits
+  int64_t frac = 0;  // 0 to 65535
+
+  static int64_t floor_div(int64_t v, int64_t d) { return (v >= 0) ? v / d : -((-v + d - 1) / d); }
+
+  int cond(int x, bool valid, bool dc_en) {
+    int64_t dc = 0;
+    if (dc_en) {
+      const int64_t sum = acc + frac;
+      dc = floor_div(sum, 65536);
+      frac = sum - dc * 65536;
+    }
+    const int64_t y = std::max<int64_t>(-2048, std::min<int64_t>(2047, x - dc));
+    return valid ? int(y) : 0;
+  }
+
+  void update(int x, int shift) { acc += int64_t{x} * (int64_t{1} << (16 - shift)) - floor_div(acc, int64_t{1} << shift); }
+};
+
+// Stimulus of the acquisition cases: the loop is frozen from reset, a settle ends in cycle 164 and
+// the acquisition of the 256 samples from there loads their mean, which is first subtracted from the
+// sample of cycle 421. Up to then the accumulator is 0, so r is still 0 at the load.
+constexpr long kAcqSettle = 100, kAcqEnd = 164, kAcqFirst = kAcqEnd + 257, kFreezeTo = 600;
+
+void acq_prelude(In &in, long t) {
+  in.settling = t >= kAcqSettle && t < kAcqEnd;
+  in.settle_end = t == kAcqEnd;
+  in.freeze = t < kFreezeTo;
+}
+
+// The loop under quiet_en. With DC_ACQ set the acquisition's estimate stands unchanged under a
+// packet-like input that never gives a quiet run, and once quiet_en falls the loop runs again. With
+// DC_ACQ clear the loop runs from reset whatever quiet_en, and a span with DC_EN clear and a few
+// invalid samples are passed through. Every output is compared with the rail reference.
+int test_quiet_hold(bool acq) {
+  Bench b(acq ? "adc_dc_quiet_hold" : "adc_dc_quiet_hold_noacq");
+  const int shift = 4;
+  b.reset(1, shift, 32);
+  b.dut.cfg_dc_acq = acq ? 1 : 0;
+  std::mt19937 rng(23);
+  std::normal_distribution<double> g(0.0, 200.0);
+  const long packet_from = 590, quiet_from = 600, quiet_to = 2600, t_stop = 4000;
+  const long off_from = 3000, off_to = 3100;  // DC_EN clear, with DC_ACQ clear only
+  RailRef ref[2];
+  if (acq) {
+    ref[0].acc = int64_t{100} << 16;
+    ref[1].acc = int64_t{-60} << 16;
+  }
+  const long ref_from = acq ? kAcqFirst : 0;
+  long checked = 0;
+  int64_t acc_at_quiet = 0, acc_after_quiet = 0;  // reference I accumulator, for the stimulus check
+  for (long t = 0; t < t_stop; t++) {
+    In in;
+    if (acq) acq_prelude(in, t);
+    in.quiet_en = t >= quiet_from && t < quiet_to;
+    in.i = 100;
+    in.q = -60;
+    if (t >= packet_from) {
+      in.i = std::max(-2000, std::min(2000, int(std::lround(120.0 + g(rng)))));
+      in.q = std::max(-2000, std::min(2000, int(std::lround(-30.0 + g(rng)))));
+    }
+    if (!acq && t % 97 == 50) in.valid = 0;
+    const bool dc_en = acq || t < off_from || t >= off_to;
+    b.dut.cfg_dc_en = dc_en;
+    b.step(in);
+    // the sample in stage 1 during this cycle is the one whose output is now visible
+    const In *c = b.current();
+    const long ts = t - kLat + 1;
+    if (!c || ts < ref_from) continue;
+    const int want_i = ref[0].cond(c->i, c->valid, dc_en);
+    const int want_q = ref[1].cond(c->q, c->valid, dc_en);
+    b.check(b.cond_i() == want_i, "cond I against the rail reference", b.cond_i(), want_i);
+    b.check(b.cond_q() == want_q, "cond Q against the rail reference", b.cond_q(), want_q);
+    ++checked;
+    const bool hold = in.freeze || !c->valid || (acq && in.quiet_en);
+    for (int rail = 0; rail < 2; ++rail) {
+      if (!dc_en)
+        ref[rail].acc = 0;
+      else if (!hold)
+        ref[rail].update(rail ? c->q : c->i, shift);
+    }
+    if (t == quiet_from) acc_at_quiet = ref[0].acc;
+    if (t == quiet_to - 1) acc_after_quiet = ref[0].acc;
+  }
+  b.check(checked == t_stop - kLat + 1 - ref_from, "samples checked", checked, t_stop - kLat + 1 - ref_from);
+  // the input under quiet_en moves a running loop by about 20 LSB
+  const int64_t moved = std::abs(acc_after_quiet - acc_at_quiet) >> 16;
+  b.check(acq ? moved == 0 : moved >= 5, "reference estimate moved under quiet_en", long(moved), acq ? 0 : 5);
+  return b.finish();
+}
+
+// A quiet run whose samples lie 50 LSB and more from the estimate. The acquisition loads (100, -60),
+// and under quiet_en the input sits at (150, -100) with samples 20 LSB above and below on I and 31
+// LSB on Q, so two samples of a run can be 40 LSB apart and the run still loads, being compared with
+// its first sample only. The first sample of the run is the one of cycle quiet_from - 1 and the 64
+// samples have the mean (150, -100), which is subtracted from the sample of cycle quiet_from + 64 on.
+int test_quiet_far() {
+  Bench b("adc_dc_quiet_far");
+  b.reset(1, 10, 32);
+  const long level_from = 590, quiet_from = 600, t_stop = 2600;
+  const long run_first = quiet_from - 1, new_first = run_first + 63 + 2;
+  long checked = 0;
+  for (long t = 0; t < t_stop; t++) {
+    In in;
+    acq_prelude(in, t);
+    in.quiet_en = t >= quiet_from;
+    in.i = 100;
+    in.q = -60;
+    if (t >= level_from) {
+      in.i = 150 + (t % 16 == 3 ? 20 : 0) - (t % 16 == 11 ? 20 : 0);
+      in.q = -100 + (t % 32 == 9 ? 31 : 0) - (t % 32 == 25 ? 31 : 0);
+    }
+    b.step(in);
+    const In *c = b.current();
+    const long ts = t - kLat + 1;
+    if (!c || ts < kAcqFirst) continue;
+    const int est_i = ts < new_first ? 100 : 150, est_q = ts < new_first ? -60 : -100;
+    b.check(b.cond_i() == c->i - est_i, "cond I against the estimate", b.cond_i(), c->i - est_i);
+    b.check(b.cond_q() == c->q - est_q, "cond Q against the estimate", b.cond_q(), c->q - est_q);
+    ++checked;
+  }
+  b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
+  return b.finish();
+}
+
+// A sample outside the window of a run starts the next one. After the acquisition of (100, -60) the
+// I rail sits at 90 for 21 samples and then at 125, 35 LSB higher, so the run that loads is the one
+// of the 64 samples at 125 and not one spanning both levels. Later a sample that cannot take part
+// (quiet_en low for it) ends a run without starting one, and the run that loads the next level, 140,
+// begins with the sample after it.
+int test_quiet_restart() {
+  Bench b("adc_dc_quiet_restart");
+  b.reset(1, 10, 32);
+  const long low_from = 590, quiet_from = 600, high_from = 620, t_stop = 2000;
+  const long first_load = high_from + 63 + 2;
+  const long gap = 1000, second_load = gap + 1 + 63 + 2;
+  long checked = 0;
+  for (long t = 0; t < t_stop; t++) {
+    In in;
+    acq_prelude(in, t);
+    // the gap sample is the one in stage 1 in cycle gap + 1
+    in.quiet_en = t >= quiet_from && t != gap + 1;
+    in.i = t < low_from ? 100 : t < high_from ? 90 : t <= gap ? 125 : 140;
+    in.q = -60;
+    b.step(in);
+    const In *c = b.current();
+    const long ts = t - kLat + 1;
+    if (!c || ts < kAcqFirst) continue;
+    const int est_i = ts < first_load ? 100 : ts < second_load ? 125 : 140;
+    b.check(b.cond_i() == c->i - est_i, "cond I against the estimate", b.cond_i(), c->i - est_i);
+    b.check(b.cond_q() == c->q + 60, "cond Q against the estimate", b.cond_q(), c->q + 60);
+    ++checked;
+  }
+  b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
+  return b.finish();
+}
+
+// A steady input with a fractional mean: I at -4 with -3 in three of every eight samples (mean
+// -3.625), Q at 1 with 2 in five of every eight (mean 1.625). The acquisition loads the exact mean,
+// the gain is then held with quiet loads of the same mean every 64 samples, and every output is
+// compared with the rail reference. Over a whole number of periods after the load the outputs sum to
+// zero within 1 LSB, where a rounded estimate would leave 0.375 LSB per sample.
+int test_fraction() {
+  Bench b("adc_dc_fraction");
+  b.reset(1, 10, 32);
+  const long t_stop = kFreezeTo + 8192 + 8;
+  const long sum_to = kAcqFirst + 8 * ((t_stop - kLat + 1 - kAcqFirst) / 8);
+  RailRef ref[2];
+  ref[0].acc = -(int64_t{29} << 13);  // -3.625
+  ref[1].acc = int64_t{13} << 13;     // 1.625
+  long checked = 0, sum_i = 0, sum_q = 0, summed = 0;
+  for (long t = 0; t < t_stop; t++) {
+    In in;
+    acq_prelude(in, t);
+    in.quiet_en = t >= kFreezeTo;
+    const long k = t % 8;
+    in.i = (k == 1 || k == 4 || k == 6) ? -3 : -4;
+    in.q = (k == 0 || k == 2 || k == 3 || k == 5 || k == 7) ? 2 : 1;
+    b.step(in);
+    const In *c = b.current();
+    const long ts = t - kLat + 1;
+    if (!c || ts < kAcqFirst) continue;
+    const int want_i = ref[0].cond(c->i, true, true);
+    const int want_q = ref[1].cond(c->q, true, true);
+    b.check(b.cond_i() == want_i, "cond I against the rail reference", b.cond_i(), want_i);
+    b.check(b.cond_q() == want_q, "cond Q against the rail reference", b.cond_q(), want_q);
+    ++checked;
+    if (ts < sum_to) {
+      sum_i += b.cond_i();
+      sum_q += b.cond_q();
+      ++summed;
+    }
+  }
+  std::printf("sum of cond over %ld samples: I %ld, Q %ld\n", summed, sum_i, sum_q);
+  b.check(std::labs(sum_i) <= 1, "sum of cond I over the run", sum_i, 0);
+  b.check(std::labs(sum_q) <= 1, "sum of cond Q over the run", sum_q, 0);
+  b.check(summed >= 8192, "samples summed", summed, 8192);
+  b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
   return b.finish();
 }
 
@@ -584,6 +819,11 @@ int main(int argc, char **argv) {
   if (t == "adc_dc_quiet") return test_quiet(0);
   if (t == "adc_dc_quiet_off") return test_quiet(1);
   if (t == "adc_dc_quiet_noacq") return test_quiet(2);
+  if (t == "adc_dc_quiet_hold") return test_quiet_hold(true);
+  if (t == "adc_dc_quiet_hold_noacq") return test_quiet_hold(false);
+  if (t == "adc_dc_quiet_far") return test_quiet_far();
+  if (t == "adc_dc_quiet_restart") return test_quiet_restart();
+  if (t == "adc_dc_fraction") return test_fraction();
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }
