@@ -54,7 +54,6 @@ module gdf_ofd #(
   wire [  GDF_MAX_CHAINS*OFD_P_W-1:0] ofd_p2;
   wire [GDF_MAX_CHAINS*OFD_P16_W-1:0] ofd_p16;
   wire [GDF_MAX_CHAINS*OFD_WIN_W-1:0] ofd_nvalid;
-  wire [GDF_MAX_CHAINS*OFD_WIN_W-1:0] ofd_nexist;
   wire [          GDF_MAX_CHAINS-1:0] ofd_term_new;
   wire [  GDF_MAX_CHAINS*OFD_X_W-1:0] ofd_x_i;
   wire [  GDF_MAX_CHAINS*OFD_X_W-1:0] ofd_x_q;
@@ -84,7 +83,6 @@ module gdf_ofd #(
             .sum_p2     (ofd_p2[OFD_P_W*c+:OFD_P_W]),
             .sum_p16    (ofd_p16[OFD_P16_W*c+:OFD_P16_W]),
             .valid_count(ofd_nvalid[OFD_WIN_W*c+:OFD_WIN_W]),
-            .exist_count(ofd_nexist[OFD_WIN_W*c+:OFD_WIN_W]),
             .term_new   (ofd_term_new[c]),
             .tmpl_ok    (ofd_tmpl_ok[c]),
             .xc_i       (ofd_x_i[OFD_X_W*c+:OFD_X_W]),
@@ -99,7 +97,6 @@ module gdf_ofd #(
         assign ofd_p2[OFD_P_W*c+:OFD_P_W]         = {OFD_P_W{1'b0}};
         assign ofd_p16[OFD_P16_W*c+:OFD_P16_W]    = {OFD_P16_W{1'b0}};
         assign ofd_nvalid[OFD_WIN_W*c+:OFD_WIN_W] = {OFD_WIN_W{1'b0}};
-        assign ofd_nexist[OFD_WIN_W*c+:OFD_WIN_W] = {OFD_WIN_W{1'b0}};
         assign ofd_term_new[c]                    = 1'b0;
         assign ofd_x_i[OFD_X_W*c+:OFD_X_W]        = {OFD_X_W{1'b0}};
         assign ofd_x_q[OFD_X_W*c+:OFD_X_W]        = {OFD_X_W{1'b0}};
@@ -318,7 +315,6 @@ module gdf_ofd #(
   reg [OFD_PS_W-1:0] ofd_p2s;
   reg [OFD_P16S_W-1:0] ofd_p16s;
   reg [7:0] ofd_vs;
-  reg [7:0] ofd_es;
   reg [2:0] ofd_nact;
   reg ofd_tmpl_eval;
   reg ofd_term_all;  // a new term on every active chain
@@ -339,7 +335,6 @@ module gdf_ofd #(
       ofd_p1s       <= {OFD_PS_W{1'b0}};
       ofd_p2s       <= {OFD_PS_W{1'b0}};
       ofd_vs        <= 8'd0;
-      ofd_es        <= 8'd0;
       ofd_nact      <= 3'd0;
       ofd_tmpl_eval <= 1'b0;
       ofd_term_all  <= 1'b0;
@@ -349,7 +344,6 @@ module gdf_ofd #(
       ofd_p1s <= ofd_sum_p(ofd_p1, ofd_on);
       ofd_p2s <= ofd_sum_p(ofd_p2, ofd_on);
       ofd_vs <= ofd_sum_n(ofd_nvalid, ofd_on);
-      ofd_es <= ofd_sum_n(ofd_nexist, ofd_on);
       ofd_nact <= ofd_chains;
       ofd_tmpl_eval <= (ofd_on != 4'd0) & ((ofd_tmpl_ok & ofd_on) == ofd_on);
       ofd_term_all <= (ofd_term_new & ofd_on) == ofd_on;
@@ -400,8 +394,7 @@ module gdf_ofd #(
       ofd_nonzero_p_s12 <= 1'b0;
     end else if (ofd_stage[12]) begin
       ofd_sp <= (ofd_bits > OFD_NORM_P[5:0]) ? ofd_bits - OFD_NORM_P[5:0] : 6'd0;
-      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ofd_term_all & ({ofd_es, 1'b0} >= ofd_win_need) &
-          ({ofd_vs, 2'b00} >= {1'b0, ofd_win_need});
+      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ofd_term_all & ({1'b0, ofd_vs} >= ofd_win_need);
       ofd_tmpl_eval_s12 <= ofd_tmpl_eval;
       ofd_nonzero_p_s12 <= (ofd_p1s != 0) & (ofd_p2s != 0);
     end

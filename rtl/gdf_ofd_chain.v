@@ -18,7 +18,6 @@ module gdf_ofd_chain (
     output reg  [ 36:0] sum_p2,
     output reg  [ 35:0] sum_p16,
     output reg  [  5:0] valid_count,
-    output reg  [  5:0] exist_count,
     output wire         term_new,
     output reg          tmpl_ok,
     output reg  [ 24:0] xc_i,
@@ -101,7 +100,6 @@ module gdf_ofd_chain (
   reg [OFD_HIST-1:0] ofd_vhist;  // bit j: term n-1-j was added
   reg [OFD_HIST-1:0] ofd_far;  // bit j: term n-1-j pairs with sample n-1-j-32
   reg [2*OFD_LAG-1:0] ofd_clean;  // bit j: sample n-1-j clean and post-restart
-  reg [OFD_LAG-1:0] ofd_after;  // bit j: sample n-1-j at or after the first clean sample
   reg [4:0] ofd_tmpl_clean;  // clean samples among the last 16
 
   // A term whose older sample is tainted pairs with the sample one STF period earlier, so a
@@ -111,8 +109,6 @@ module gdf_ofd_chain (
   wire ofd_term_new = (!ofd_taint & ofd_near_ok) | ofd_far_new;
   wire ofd_term_old = ofd_vhist[ofd_win_eff-1'b1];
   wire [4:0] ofd_tmpl_clean_next = ofd_tmpl_clean + {4'd0, !ofd_taint} - {4'd0, ofd_clean[OFD_LAG-1]};
-  wire ofd_here = !ofd_armed | !ofd_taint;
-  wire ofd_term_exists = ofd_after[OFD_LAG-1];
   wire [GDF_RHO_W-1:0] ofd_ref_eff = (ofd_armed & !ofd_taint) ? ofd_rho_sample : ofd_ref;
   wire signed [GDF_RHO_W:0] ofd_diff = $signed(
       {1'b0, ofd_ref_eff}
@@ -139,10 +135,8 @@ module gdf_ofd_chain (
       ofd_vhist      <= {OFD_HIST{1'b0}};
       ofd_far        <= {OFD_HIST{1'b0}};
       ofd_clean      <= {(2 * OFD_LAG) {1'b0}};
-      ofd_after      <= {OFD_LAG{1'b0}};
       ofd_tmpl_clean <= 5'd0;
       valid_count    <= 6'd0;
-      exist_count    <= 6'd0;
       tmpl_ok        <= 1'b0;
       ofd_x_i_s0     <= {OFD_S_W{1'b0}};
       ofd_x_q_s0     <= {OFD_S_W{1'b0}};
@@ -159,10 +153,8 @@ module gdf_ofd_chain (
       ofd_vhist      <= {OFD_HIST{1'b0}};
       ofd_far        <= {OFD_HIST{1'b0}};
       ofd_clean      <= {(2 * OFD_LAG) {1'b0}};
-      ofd_after      <= {OFD_LAG{1'b0}};
       ofd_tmpl_clean <= 5'd0;
       valid_count    <= 6'd0;
-      exist_count    <= 6'd0;
       tmpl_ok        <= 1'b0;
     end else if (stage[0]) begin
       ofd_since      <= (ofd_since == 5'd31) ? 5'd31 : ofd_since + 1'b1;
@@ -175,17 +167,13 @@ module gdf_ofd_chain (
       ofd_far        <= {ofd_far[OFD_HIST-2:0], ofd_far_new};
       ofd_clean      <= {ofd_clean[2*OFD_LAG-2:0], !ofd_taint};
       ofd_tmpl_clean <= ofd_tmpl_clean_next;
-      ofd_after      <= {ofd_after[OFD_LAG-2:0], ofd_here};
       valid_count    <= valid_count + {5'd0, ofd_term_new} - {5'd0, ofd_term_old};
-      if (ofd_term_exists & (exist_count < ofd_win_eff)) begin
-        exist_count <= exist_count + 1'b1;
-      end
-      tmpl_ok <= (ofd_since >= OFD_TMPL_FULL) & (ofd_tmpl_clean_next >= ofd_tmpl_need);
-      ofd_x_i_s0 <= in_i;
-      ofd_x_q_s0 <= in_q;
-      ofd_u_s0 <= ofd_u;
-      ofd_add_s0 <= ofd_term_new;
-      ofd_sub_s0 <= ofd_term_old;
+      tmpl_ok        <= (ofd_since >= OFD_TMPL_FULL) & (ofd_tmpl_clean_next >= ofd_tmpl_need);
+      ofd_x_i_s0     <= in_i;
+      ofd_x_q_s0     <= in_q;
+      ofd_u_s0       <= ofd_u;
+      ofd_add_s0     <= ofd_term_new;
+      ofd_sub_s0     <= ofd_term_old;
       ofd_add_far_s0 <= ofd_far_new;
       ofd_sub_far_s0 <= ofd_far[ofd_win_eff-1'b1];
     end

@@ -96,17 +96,15 @@ terms of sample *n* are
 
 The partner distance *m* is 16, or 32 when *s*\ [*n*-16] is tainted and
 *s*\ [*n*-32] is clean and post-restart. Term *n* is *valid* when
-*s*\ [*n*] and its partner are clean and post-restart. It *exists* when
-*s*\ [*n*-16] comes at or after the chain's first clean sample since the
-restart, tainted or not. 63-bit histories of the valid flags and of the
-partner distance are kept, and each sum adds term *n* if valid and subtracts
-term *n* - *We* (recomputed from the RAM) if its flag is set. So, exactly:
+*s*\ [*n*] and its partner are clean and post-restart. 63-bit histories of
+the valid flags and of the partner distance are kept, and each sum adds term
+*n* if valid and subtracts term *n* - *We* (recomputed from the RAM) if its
+flag is set. So, exactly:
 
 - *C* = sum of valid *c*\ [*j*] over *j* in [*n*-*We*+1, *n*], 39-bit signed I
   and Q;
 - *P1*, *P2* likewise, 37-bit unsigned, so abs(*C*)^2 <= *P1* *P2*;
-- *V* = number of valid terms in the window, 6 bits;
-- *E* = number of existing terms, 6 bits, saturating at *We*.
+- *V* = number of valid terms in the window, 6 bits.
 
 The template window is the last 16 referred samples with every tainted sample
 taken as zero (*s'*). *P16* is the sum of abs(*s'*)^2 over its post-restart
@@ -124,7 +122,7 @@ Combining and comparison
 ------------------------
 
 Over active chains we form *Cs* (41-bit), *P1s*, *P2s* (39-bit), *P16s*
-(38-bit), *Vs*, *Es* and *X2s* = sum of *XI*\ ^2 + *XQ*\ ^2 (49-bit unsigned).
+(38-bit), *Vs* and *X2s* = sum of *XI*\ ^2 + *XQ*\ ^2 (49-bit unsigned).
 
 **Plateau test.** *B* is the bit length of (*P1s* | *P2s*) (0 for zero) and
 *sp* = max(*B* - 16, 0). *P1'* = *P1s* >> *sp*, *P2'* = *P2s* >> *sp*,
@@ -136,15 +134,17 @@ sample has *P1s* and *P2s* non-zero and
 exactly (42 bits). *T* is ``cfg_ofd_thresh``, or ``cfg_ofd_thresh_one`` when
 exactly one chain is active (sized in the interface specification, Register
 map). The plateau test is *evaluated* when *A* > 0, term *n* is valid on
-every active chain, 2 *Es* >= *We* x *A* (the window half filled after the
-first clean sample) and 4 *Vs* >= *We* x *A* (a quarter of it valid through a
-blank). Without a tainted sample after the first clean one, *Vs* = *Es*.
+every active chain and *Vs* >= *We* x *A*. Since *V* <= *We* on every chain,
+the last condition holds only when every term of every active window is
+valid, which also takes in the new term. The new-term flag is kept as its own
+factor because the bound checker watches it.
 
-A blank adds no term, and while a window is still filling none leaves it
-either, so its sums stand still through the blank. Were the blanked samples
-evaluated, one partial window of a few terms could pass on every one of them
-and make up the whole plateau. A sample blanked on any active chain is
-therefore not evaluated, and it neither extends nor breaks the run.
+A blanked sample adds no term, so *V* drops on its chain and stays below *We*
+until the last blanked term has left the window, *We* samples after the blank.
+Were those samples evaluated, a window holding a few terms from before the
+blank could pass on each of them and make up most of the plateau. They are
+therefore not evaluated, and they neither extend nor break the run. After a
+restart the first window of *We* valid terms ends at sample 15 + *We*.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18,
 0). With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, a peak has *P16s*
@@ -189,7 +189,9 @@ reference, and drops the terms that touch a blanked sample (a 64-cycle settle
 blanks 145 cycles, 9 or 10 samples). A term whose two samples lie on either
 side of the blank stays valid, and a blank of up to 16 samples after at least
 16 clean samples leaves no run of invalid terms, because the far partner is
-clean.
+clean. The plateau run keeps its count through the blank and goes on at the
+earliest *We* samples after the last blanked sample, once the windows have
+refilled.
 
 Timing
 ------
@@ -219,7 +221,7 @@ and (*T* x *P1'*) x *P2'*, and both comparisons are made in cycle 16.
    cycle,squarer,encoder and shifters,multiplier
    6 to 13,*XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycles 6 + 2\ *c* and 7 + 2\ *c*,"*P16s* formed in cycle 8, *sx* in cycle 9",
    10,,*P16'*,``XTHRESH`` x *Et*
-   11,,"*Cs*, *P1s*, *P2s*, *Vs*, *Es* and the new-term flag formed",x *P16'*
+   11,,"*Cs*, *P1s*, *P2s*, *Vs* and the new-term flag formed",x *P16'*
    12,,*sp*,
    13,,"*CI'*, *P1'*",
    14,*CI'*\ ^2,"*CQ'*, *P2'*",*T* x *P1'*
@@ -239,13 +241,13 @@ Defaults and figures
 The reset template is the first 16 samples of the legacy STF quantized to
 4 bits (*Et* = 478), and the other reset values are in the register map of the
 interface specification. For an STF already on the air at a restart, terms
-become valid at sample 16, the plateau is first evaluated at sample 23 and *R*
-reaches 8 at sample 30. The *K*-th aligned template window ends between
-samples 15 + 16 (*K* - 1) and 30 + 16 (*K* - 1), so the test budget is 1.6 us
-plus 0.8 us per further peak plus the pipeline: 530 cycles at *K* = 1 (the
-reset value, detection expected at sample 30, 497 cycles after the first clean
-sample) and 786 at *K* = 2. The specification bounds only the lock latency
-(for ``PEAKS`` = 2 see the known issues).
+become valid at sample 16, the plateau is first evaluated at sample 31 and *R*
+reaches 8 at sample 38. The *K*-th aligned template window ends between
+samples 15 + 16 (*K* - 1) and 30 + 16 (*K* - 1), so detection comes at sample
+38 at *K* = 1 (the reset value, 625 cycles after the first clean sample) and
+by sample 46 at *K* = 2 (753 cycles). These are the test budgets. The
+specification bounds only the lock latency (for ``PEAKS`` = 2 see the known
+issues).
 
 Verification
 ------------
@@ -256,8 +258,13 @@ is the legacy STF from its frequency-domain definition, random QPSK OFDM
 symbols, Barker DBPSK, AWGN, a CFO up to 200 kHz and four chains with gains
 spread over 12 dB and random phases, at one sample per 16 cycles. Tests ending
 in ``_one`` activate chain 0 alone. The checks are the figures of the
-requirements, not a bit-exact model. Latencies are in cycles from the first
-STF sample unless stated.
+requirements, not a bit-exact model. Where a test expects an exact detection
+sample or a budget, the bench works it out from the plateau and peak rules
+above (``Rule`` in the testbench) for the clean samples of the trial, which it
+finds from the meas_valid and strobe cycles. It takes the plateau test to pass
+on every counted window of STF terms and a peak at every evaluated aligned
+template window. Latencies are in cycles from the first STF sample unless
+stated.
 
 .. list-table::
    :header-rows: 1
@@ -272,15 +279,18 @@ STF sample unless stated.
      - 100 STFs at 20 dB SNR
      - 100 detected, 513
    * - ofd_at_restart
-     - restart with the STF on the air, random phase, ``PEAKS`` = 2, budget 786
-     - 100 of 100 within the budget, median 657, maximum 753
+     - restart with the STF on the air, random phase, ``PEAKS`` = 2, budget 753
+     - 99 of 100 within the budget, median 657, maximum 801
    * - ofd_at_restart_k1
-     - the same with ``PEAKS`` = 1, budget 530
-     - 99 of 100 within the budget, median 497, maximum 673
+     - the same with ``PEAKS`` = 1, budget 625
+     - 99 of 100 within the budget, median 625, maximum 801
    * - ofd_aligned_restart
      - restart at the template phase (window ending at sample 15 aligned),
        20 dB SNR, ``PEAKS`` = 2
-     - 100 of 100 detected at 513
+     - 100 of 100 detected at 625 (sample 38)
+   * - ofd_from_reset
+     - the same from reset with no flush, 20 trials
+     - 20 of 20 detected at 625
    * - ofd_noise, ofd_noise_k1
      - 3.2 million cycles of noise at 600 and then 20 LSB rms, restart after
        every detect
@@ -290,19 +300,20 @@ STF sample unless stated.
      - 0 detects
    * - ofd_restart
      - restart, clear and ``enable`` low on a running STF
-     - detect drops in the next cycle, re-detection 753 after the first
-       post-restart sample
+     - detect drops in the next cycle, re-detection 721 after the first
+       post-restart sample, not before sample 38
    * - ofd_gain_down, ofd_gain_up
      - -12 and +9 dB fine write at STF sample 8, 64-cycle settle, leg samples
        inside the step span random, -20 dB error 64 cycles beyond it
      - 50 of 50 detected inside the STF, 769
    * - ofd_gain_down_mid, ofd_gain_up_mid
-     - the same write at STF sample 24, detection expected by sample 48
-     - 50 of 50 detected, 769 in every trial against 786
+     - the same write at STF sample 24, budget from the rule with no plateau
+       sample before the blank (sample 53, 865)
+     - 50 of 50 detected within the budget, 785 to 865, median 849
    * - ofd_coarse_restart
      - -24 dB step one cycle after a restart at STF sample 8, every old-gain
        sample saturated
-     - 50 of 50 detected, 769
+     - 50 of 50 detected, 865
    * - ofd_full_rate
      - 25,000 samples with random restarts
      - no assertion
@@ -313,12 +324,20 @@ STF sample unless stated.
    * - ofd_blank_one_chain
      - restart at the template phase with the STF on the air (``PEAKS`` = 1),
        a fine write on chain 0 alone blanking its samples 10 to 18 or 19
-     - 50 of 50 detected at 593 (sample 36, where the run reaches 8 with the
-       samples 26 to 31 that hold no term on chain 0 left out)
+     - 50 of 50 detected at the sample of the rule, 881 (sample 54, where the
+       run reaches 8 from the first window of chain 0 without an invalid term
+       at sample 47)
    * - ofd_blank_plateau_chain
      - the same with the write and its blank on one active chain only (chain
        *p* mod 4 in trial *p*), the other chains taking new zero terms
      - 0 of 50 detected
+   * - ofd_blank_refill
+     - as ofd_blank_one_chain with ``PLATEAU`` = 14 and the write on every
+       chain, blanking samples 36 to 44 or 45 after a run of 5 (samples 31 to
+       35)
+     - 50 of 50 detected at the sample of the rule, 68 or 69 (1105 or 1121
+       cycles), the windows having refilled at sample 60 or 61. Counting
+       windows with part of their valid terms gives sample 45 or 46
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
      - 300 of 300 detected (median 545, maximum 593), 0 false detects (22 with
@@ -327,4 +346,6 @@ STF sample unless stated.
 Detection at sample *s* reads *s* x 16 + 17 cycles (513 at sample 31, 769 at
 47). With the write at STF sample 24 the blank covers STF samples 22 to 30,
 so the aligned template window ending at sample 31 holds too many tainted
-samples and the hit comes at sample 47.
+samples and the hit comes at sample 47. The windows hold only valid terms
+again from sample 46, so the run reaches 8 at sample 53 at the latest, sooner
+when samples before the blank have passed.

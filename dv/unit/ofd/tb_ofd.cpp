@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <string>
+#include <vector>
 
 #include "Vgdf_ofd.h"
 #include "det_bench.h"
@@ -25,6 +26,11 @@ constexpr int kMeasLat = 130;  // GDF_MEAS_LAT
 // Output centres disturbed by a gain step at the ADC, from scripts/meas_step_span.py
 constexpr int kStepPre = 41;
 constexpr int kStepPost = 39;
+// Settle mask of the design notes: a cluster of events e1 to e2 blanks the samples whose
+// meas_valid falls in cycles e1 + kLead to e2 + kTail
+constexpr int kLead = kMeasLat - kStepPre;  // DET_LEAD
+constexpr int kTail = kMeasLat + 40;  // DET_TAIL
+constexpr int kLag = 16;  // samples
 constexpr int kPipe = 18;  // meas_valid to detect, from the design notes
 constexpr uint64_t kWatchdog = 60000000;
 constexpr double kCfoMax = 200e3;
@@ -50,6 +56,125 @@ struct Sim : det::Bench<Vgdf_ofd, kChains, kPeriod, kWatchdog> {
 };
 
 using Scene = det::Scene<kChains>;
+
+// DETECTION RULE
+// The sample at which detect must rise after a restart, worked out from the plateau and peak rules
+// of the interface specification and the design notes. The bench states which samples are clean,
+// where the template phase lies and where the plateau test passes, and the rest follows from the
+// rules alone.
+struct Rule {
+  // WIN, PLATEAU, PEAKS, TMPL_MISS and CHAIN_MASK as the bench sets them
+  int win = 16;
+  int plateau = 8;
+  int peaks = 2;
+  int miss = 4;
+  uint32_t mask = 0xF;
+  int phase = 15;  // template windows ending at phase + 16k, k >= 0, are aligned and peak when evaluated
+  int signal_from = 0;  // the plateau test passes on a counted window whose partners all lie here or later
+  std::vector<bool> clean[kChains];  // per post-restart sample, untainted
+
+  explicit Rule(int samples) {
+    for (auto& v : clean) v.assign(samples, true);
+  }
+
+  int samples() const { return static_cast<int>(clean[0].size()); }
+  bool ok(int c, int n) const { return n >= 0 && clean[c][n]; }
+
+  // Term n pairs sample n with n - 16, or with n - 32 when n - 16 is tainted.
+  bool valid(int c, int n) const { return ok(c, n) && (ok(c, n - kLag) || ok(c, n - 2 * kLag)); }
+  int partner(int c, int n) const { return ok(c, n - kLag) ? n - kLag : n - 2 * kLag; }
+  bool on(int c) const { return (mask >> c) & 1; }
+
+  // Every term of the window valid, the newest one included, on every active chain.
+  bool counted(int n) const {
+    for (int c = 0; c < kChains; ++c) {
+      if (!on(c)) continue;
+      for (int j = n - win + 1; j <= n; ++j)
+        if (!valid(c, j)) return false;
+    }
+    return true;
+  }
+
+  bool passes(int n) const {
+    for (int c = 0; c < kChains; ++c) {
+      if (!on(c)) continue;
+      for (int j = n - win + 1; j <= n; ++j)
+        if (partner(c, j) < signal_from) return false;
+    }
+    return true;
+  }
+
+  bool template_evaluated(int n) const {
+    if (n < 15) return false;
+    for (int c = 0; c < kChains; ++c) {
+      if (!on(c)) continue;
+      int tainted = 0;
+      for (int j = n - 15; j <= n; ++j) tainted += ok(c, j) ? 0 : 1;
+      if (tainted > std::min(miss, 16)) return false;
+    }
+    return true;
+  }
+
+  // First post-restart sample with the run at PLATEAU and a hit at most 15 samples old, -1 if none.
+  int detect() const {
+    const int m = std::max(plateau, 1), k = std::max(peaks, 1);
+    std::vector<int> len(samples(), 0);
+    int run = 0, age = 31;
+    for (int n = 0; n < samples(); ++n) {
+      int before = (n >= kLag) ? len[n - kLag] : 0;
+      bool hit = false;
+      if (template_evaluated(n)) {
+        bool peak = n >= phase && (n - phase) % kLag == 0;
+        len[n] = peak ? std::min(before + 1, 15) : 0;
+        hit = peak && len[n] >= k;
+      } else {
+        len[n] = before;
+      }
+      age = hit ? 0 : std::min(age + 1, 31);
+      if (counted(n)) run = passes(n) ? std::min(run + 1, 63) : 0;
+      if (run >= m && age <= 15) return n;
+    }
+    return -1;
+  }
+
+  // Latest and earliest detection over the 16 template phases of an STF on the air at the restart,
+  // whose first aligned window ends at sample 15 to 30.
+  int latest_over_phases() {
+    int worst = -1;
+    for (int p = 15; p < 15 + kLag; ++p) {
+      phase = p;
+      worst = std::max(worst, detect());
+    }
+    return worst;
+  }
+  int earliest_over_phases() {
+    int best = samples();
+    for (int p = 15; p < 15 + kLag; ++p) {
+      phase = p;
+      int n = detect();
+      if (n >= 0) best = std::min(best, n);
+    }
+    return best;
+  }
+
+  // Taints the samples of the chains in chain_mask whose meas_valid cycle (at) lies in first to last.
+  void taint(const std::vector<uint64_t>& at, int64_t first, int64_t last, uint32_t chain_mask) {
+    for (size_t n = 0; n < at.size() && n < clean[0].size(); ++n) {
+      int64_t t = static_cast<int64_t>(at[n]);
+      if (t < first || t > last) continue;
+      for (int c = 0; c < kChains; ++c)
+        if ((chain_mask >> c) & 1) clean[c][n] = false;
+    }
+  }
+
+  // Blank of a write with its strobe in cycle strobe and a settle of settle cycles.
+  void blank(const std::vector<uint64_t>& at, int64_t strobe, int settle, uint32_t chain_mask) {
+    taint(at, strobe + kLead, strobe + settle - 1 + kTail, chain_mask);
+  }
+};
+
+// Detection at post-restart sample n, in cycles from the meas_valid of sample 0.
+double detect_cycles(int n) { return static_cast<double>(n * kPeriod + kPipe - 1); }
 
 // STF after a noise lead of random length, 10 dB SNR, four chains with different gains.
 int test_detect(const char* name, double snr_db, int packets) {
@@ -91,14 +216,16 @@ int test_detect(const char* name, double snr_db, int packets) {
   return pass(name);
 }
 
-// STF already on the air at the restart: 1.6 us from the first clean sample, one STF period for
-// every template peak after the first, since PEAKS counts peaks at 16-sample spacing, plus the pipeline.
+// STF already on the air at the restart. The budget is the latest detection the rule gives over the
+// template phases: the lag, a full window and the plateau, or the PEAKS-th aligned peak if later.
 int test_at_restart(const char* name, int peaks) {
   Sim sim;
   sim.m->cfg_ofd_peaks = peaks;
   Scene sc(0x0fd2, kCfoMax);
   wave stf = det::legacy_stf();
-  const double budget = (32 + kStfPeriod * (peaks - 1)) * kPeriod + kPipe;
+  Rule rule(160);
+  rule.peaks = peaks;
+  const double budget = detect_cycles(rule.latest_over_phases());
   std::vector<double> lat;
   int bad = 0;
   const int trials = 100;
@@ -131,13 +258,14 @@ int test_at_restart(const char* name, int peaks) {
 
 // Restart with the STF on the air at the template phase, so the first full template window after
 // the restart, ending at post-restart sample 15, is aligned. With PEAKS = 2 its peak and the next
-// one at sample 31 give the hit, so detect rises 17 cycles after the meas_valid of sample 31.
+// one at sample 31 give the hit, and detect rises where the rule completes the plateau.
 int test_aligned_restart(const char* name) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 2;
   Scene sc(0x0fd8, kCfoMax);
   wave stf = det::legacy_stf();
-  const double expect = 31 * kPeriod + kPipe - 1;
+  const int at = Rule(160).detect();
+  const double expect = detect_cycles(at);
   int missed = 0, off = 0;
   std::vector<double> lat;
   const int trials = 100;
@@ -166,17 +294,18 @@ int test_aligned_restart(const char* name) {
   std::printf("%s: trials %d, missed %d, not at %.0f cycles %d\n", name, trials, missed, expect, off);
   std::printf("%s: latency from first post-restart sample, cycles: min %.0f median %.0f max %.0f\n", name,
               pct(lat, 0), pct(lat, 0.5), pct(lat, 1.0));
-  if (missed + off > 0) return fail(name, "detection not at post-restart sample 31");
+  if (missed + off > 0) return fail(name, "detection not at post-restart sample " + std::to_string(at));
   return pass(name);
 }
 
 // Reset is the first restart: the chains leave it with every sum, count, history and flag as after
 // a flush. With enable high throughout there is no flush, and an STF aligned to the template phase
-// from the first sample after reset must be detected at sample 31 exactly, as after a restart.
+// from the first sample after reset must be detected exactly where the rule puts it after a restart.
 int test_from_reset(const char* name) {
   Scene sc(0x0fd9, kCfoMax);
   wave stf = det::legacy_stf();
-  const double expect = 31 * kPeriod + kPipe - 1;
+  const int at = Rule(160).detect();
+  const double expect = detect_cycles(at);
   int missed = 0, off = 0;
   std::vector<double> lat;
   const int trials = 20;
@@ -206,7 +335,7 @@ int test_from_reset(const char* name) {
               missed, expect, off);
   std::printf("%s: latency from the first sample after reset, cycles: min %.0f median %.0f max %.0f\n", name,
               pct(lat, 0), pct(lat, 0.5), pct(lat, 1.0));
-  if (missed + off > 0) return fail(name, "detection not at sample 31 after reset");
+  if (missed + off > 0) return fail(name, "detection not at sample " + std::to_string(at) + " after reset");
   return pass(name);
 }
 
@@ -259,7 +388,8 @@ int test_restart(const char* name) {
   sim.m->restart = 0;
   if (sim.m->detect) return fail(name, "detect still high after restart");
   for (int k = 1; k < kPeriod; ++k) sim.tick();
-  // Earliest detection is at post-restart sample 31.
+  // No detection before the earliest sample the rule allows at any template phase.
+  const int earliest = Rule(160).earliest_over_phases();
   int r0 = sim.rises;
   uint64_t first = 0;
   int count = 0;
@@ -271,7 +401,7 @@ int test_restart(const char* name) {
   if (sim.rises == r0) return fail(name, "no detection after restart");
   double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(first);
   std::printf("%s: re-detect %.0f cycles after the first post-restart sample\n", name, l);
-  if (l < 31 * kPeriod) return fail(name, "detected before 31 post-restart samples");
+  if (l < detect_cycles(earliest)) return fail(name, "detected before post-restart sample " + std::to_string(earliest));
   (void)t0;
   // Clear behaves the same.
   sim.m->clear = 1;
@@ -298,7 +428,9 @@ int test_restart(const char* name) {
 // Gain write during the STF: settle pulse and rho change on every chain. The leg samples whose
 // centre falls inside the step span around the settle are garbage, and the 64 cycles beyond it on
 // either side carry an error of -20 dB of the step. With `coarse` a restart comes one cycle ahead
-// of the strobe and every sample taken at the old gain is garbage, as after a saturation.
+// of the strobe and every sample taken at the old gain is garbage, as after a saturation. A
+// negative budget takes, in every trial, the latest detection the rule allows with the plateau
+// test failing on every window that holds a term paired with a noise sample of the lead.
 int test_gain_step(const char* name, int step_db, int write_sample, bool coarse, double budget) {
   Sim sim;
   Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100) + (coarse ? 7 : 0) + 31 * write_sample, kCfoMax);
@@ -307,9 +439,12 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
   const int settle = 64;
   const int64_t edge = 64;
   int missed = 0, late = 0;
+  double worst = -1;
   std::vector<double> lat;
   for (int p = 0; p < trials; ++p) {
     sc.draw(1500);
+    // A rho put back in the restart cycle starts a cluster there, which taints to its tail.
+    const bool rho_back = sim.rho[0] != 60;
     for (int c = 0; c < kChains; ++c) sim.rho[c] = 60;
     sim.drive_rho();
     wave sig = stf;
@@ -326,6 +461,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
     int64_t span_lo = strobe - kStepPre;
     int64_t span_hi = strobe + settle + kStepPost;
     uint64_t stf_start = 0;
+    std::vector<uint64_t> at;
     double g = std::pow(10.0, step_db / 20.0);
     double err = 0.1 * std::fabs(g - 1.0);
     std::uniform_real_distribution<double> junk(-20000, 20000);
@@ -333,6 +469,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
     for (size_t n = 0; n < w[0].size(); ++n) {
       int64_t t = static_cast<int64_t>(sim.cyc);
       int64_t centre = t - kMeasLat;
+      at.push_back(sim.cyc);
       cplx x[kChains];
       for (int c = 0; c < kChains; ++c) {
         if (centre >= span_lo && centre <= span_hi) {
@@ -373,9 +510,22 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
       continue;
     }
     double l = static_cast<double>(sim.last_rise - 1) - static_cast<double>(stf_start);
-    if (l > budget) ++late;
+    double limit = budget;
+    if (budget < 0) {
+      Rule rule(static_cast<int>(at.size()));
+      rule.signal_from = lead;
+      rule.phase = lead + 15;
+      if (rho_back) rule.taint(at, base - 1, base - 1 + kTail, 0xF);
+      rule.blank(at, strobe, settle, 0xF);
+      const int n = rule.detect();
+      if (n < 0) return fail(name, "the rule gives no detection inside the waveform");
+      limit = detect_cycles(n - lead);
+      worst = std::max(worst, limit);
+    }
+    if (l > limit) ++late;
     lat.push_back(l);
   }
+  if (budget < 0) budget = worst;
   std::printf("%s: %+d dB write at STF sample %d%s, trials %d, not detected inside the STF %d, beyond %.0f cycles %d\n",
               name, step_db, write_sample, coarse ? " with a restart" : "", trials, missed, budget, late);
   std::printf("%s: latency from first STF sample, cycles: min %.0f median %.0f max %.0f\n", name, pct(lat, 0),
@@ -422,9 +572,10 @@ WritePlace place_write(Scene& sc, int first_blank) {
 // samples 21 to 29 or 30, after which the leg reads zero. The held sums pass the plateau test on
 // every blanked sample, so a run counted there would reach PLATEAU at sample 30, where the aligned
 // peak of sample 15 is still 15 samples old. A blanked sample enters no term and must not count,
-// and nothing after the blank can be detected. With `one_chain` the write and its blank fall on one
-// active chain only, chain p mod 4 in trial p, while the others take new zero terms. The sample
-// still lacks a new term on that chain, so it must not count either.
+// and the window holds a blanked term until it has only zero samples, so nothing can be detected.
+// With `one_chain` the write and its blank fall on one active chain only, chain p mod 4 in trial p,
+// while the others take new zero terms. The sample still lacks a new term on that chain, so it
+// must not count either.
 int test_blank_plateau(const char* name, bool one_chain = false) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 1;
@@ -466,73 +617,93 @@ int test_blank_plateau(const char* name, bool one_chain = false) {
   return pass(name);
 }
 
-// A fine write on chain 0 alone, with the STF on the air at a restart at the template phase and
-// PEAKS = 1, placed as in the test above so that its blank covers samples 10 to 18 or 19 of chain 0.
-// The other chains go on adding terms. On chain 0 terms 20 to 25 pair with clean samples, terms 26
-// to 31 have a blanked partner 16 samples back and none 32 back, since that one comes before the
-// restart, and from term 32 on the partner is clean again. The plateau is first evaluated at sample
-// 23, and a sample without a new term on every active chain is not evaluated, so the run is 3 after
-// sample 25 and reaches 8 at sample 36. The template of chain 0 holds at most 4 blanked samples at
-// sample 31 and 6 at sample 15, so the one hit is the aligned peak of sample 31, and detection is
-// at sample 36. Were samples 26 to 31 counted, the run would reach 8 at sample 30 and detection
-// would come with the peak at sample 31.
-int test_blank_one_chain(const char* name) {
+// A fine write with the STF on the air at a restart at the template phase and PEAKS = 1, its blank
+// placed to begin at first_blank on the chains of chain_mask. Those chains take the new gain from
+// their first blanked sample. Detection must come exactly at the sample the rule gives for the
+// clean samples this trial had, the blank found from the meas_valid and strobe cycles.
+//
+// ofd_blank_one_chain writes chain 0 alone, blanking its samples 10 to 18 or 19. Terms 16 to 18 or
+// 19 have a blanked newer sample, and terms 26 to 31 a blanked partner 16 back with none 32 back,
+// since that one comes before the restart. The window of chain 0 first holds only valid terms at
+// sample 47, so the run reaches 8 at sample 54. The template of chain 0 holds 6 blanked samples at
+// sample 15 and at most 4 at sample 31, so the hits are at 31 and 47.
+//
+// ofd_blank_refill writes every chain at sample 30, blanking samples 36 to 44 or 45, with
+// PLATEAU at 14. The run stands at 5 after samples 31 to 35, and the blanked terms keep the windows
+// from being full until sample 60 or 61, whose terms 50 and on pair with the clean samples 32
+// back. The run goes on from 5 there and reaches 14 at sample 68 or 69, 5 samples after the aligned
+// hit at 63 (the template window ending at 47 is not evaluated). A window counted with only part of
+// its valid terms would let the run go on right after the blank and reach 14 at sample 45 or 46,
+// within 15 samples of the hit at 31.
+int test_blank_resume(const char* name, uint64_t seed, uint32_t chain_mask, int first_blank, int plateau) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 1;
-  sim.settle_mask = 0x1;
-  Scene sc(0x0fdb, kCfoMax);
+  sim.m->cfg_ofd_plateau = plateau;
+  sim.settle_mask = chain_mask;
+  Scene sc(seed, kCfoMax);
   wave stf = det::legacy_stf();
   const int trials = 50;
   const int settle = 64;
-  const int first_blank = 10, expect = 36;
-  int missed = 0, early = 0, off = 0;
-  std::vector<double> at;
+  const int samples = 80;
+  int missed = 0, early = 0, off = 0, none = 0;
+  std::vector<double> at, want;
   // The rho change out of reset reads as a gain write, so its taint span is let pass first.
   for (int k = 0; k < 200; ++k) sim.tick();
   for (int p = 0; p < trials; ++p) {
     sc.draw(2000);
     wave w[kChains];
     det::build(sc, stf, 0, 0, 20.0, w);
-    sim.rho[0] = 60;
+    for (int c = 0; c < kChains; ++c) sim.rho[c] = 60;
     sim.drive_rho();
     for (int k = 0; k < 400; ++k) sim.tick();
     sim.restart();
     int r0 = sim.rises;
     int skip = kStfPeriod * (1 + static_cast<int>(sc.rng() % 4));
     const WritePlace place = place_write(sc, first_blank);
-    const int write_sample = place.sample;
-    const int64_t d = place.d;
     const int step = (p & 1) ? 6 : -6;
     const double g = std::pow(10.0, step / 20.0);
-    uint64_t first = 0;
-    for (int n = 0; n < 64; ++n) {
+    std::vector<uint64_t> cycles;
+    int64_t strobe = -1;
+    for (int n = 0; n < samples; ++n) {
       cplx x[kChains];
-      // chain 0 at the new gain from its first blanked sample
-      for (int c = 0; c < kChains; ++c) x[c] = w[c][skip + n] * ((c == 0 && n >= first_blank) ? g : 1.0);
-      uint64_t t = sim.cyc;
-      if (n == write_sample) {
-        sample_with_write(sim, x, d, 60 + step, settle);
+      for (int c = 0; c < kChains; ++c)
+        x[c] = w[c][skip + n] * (((chain_mask >> c & 1) && n >= first_blank) ? g : 1.0);
+      cycles.push_back(sim.cyc);
+      if (n == place.sample) {
+        strobe = static_cast<int64_t>(sim.cyc) + place.d;
+        sample_with_write(sim, x, place.d, 60 + step, settle);
       } else {
         sim.sample(x);
       }
-      if (n == 0) first = t;
     }
+    Rule rule(samples);
+    rule.peaks = 1;
+    rule.plateau = plateau;
+    rule.blank(cycles, strobe, settle, chain_mask);
+    const int expect = rule.detect();
+    if (expect < 0) {
+      ++none;
+      continue;
+    }
+    want.push_back(expect);
     if (sim.rises == r0) {
       ++missed;
       continue;
     }
-    const double sample = (static_cast<double>(sim.last_rise - 1) - static_cast<double>(first) - (kPipe - 1)) / kPeriod;
+    const double sample =
+        (static_cast<double>(sim.last_rise - 1) - static_cast<double>(cycles[0]) - (kPipe - 1)) / kPeriod;
     if (sample < expect) ++early;
     if (sample != expect) ++off;
     at.push_back(sample);
   }
-  std::printf("%s: %d STFs with a write on chain 0 blanking samples %d to %d or %d, missed %d, before sample %d %d, "
-              "not at sample %d %d\n",
-              name, trials, first_blank, first_blank + 8, first_blank + 9, missed, expect, early, expect, off);
-  std::printf("%s: detection at post-restart sample: min %.2f median %.2f max %.2f\n", name, pct(at, 0), pct(at, 0.5),
-              pct(at, 1.0));
-  if (early > 0) return fail(name, "plateau run counted samples without a term on chain 0");
-  if (missed + off > 0) return fail(name, "detection not at sample 36");
+  std::printf("%s: %d STFs, write on chains 0x%x from sample %d, PLATEAU %d, missed %d, before the rule %d, "
+              "not at the rule %d\n",
+              name, trials, chain_mask, first_blank, plateau, missed, early, off);
+  std::printf("%s: rule sample: min %.0f max %.0f; detection at post-restart sample: min %.2f median %.2f max %.2f\n",
+              name, pct(want, 0), pct(want, 1.0), pct(at, 0), pct(at, 0.5), pct(at, 1.0));
+  if (none > 0) return fail(name, "the rule gives no detection inside the trial");
+  if (early > 0) return fail(name, "plateau run counted samples whose windows were not full of valid terms");
+  if (missed + off > 0) return fail(name, "detection not at the sample of the rule");
   return pass(name);
 }
 
@@ -558,12 +729,13 @@ int main(int argc, char** argv) {
   if (t == "ofd_restart") return test_restart(t.c_str());
   if (t == "ofd_gain_down") return test_gain_step(t.c_str(), -12, 8, false, 160 * kPeriod);
   if (t == "ofd_gain_up") return test_gain_step(t.c_str(), 9, 8, false, 160 * kPeriod);
-  if (t == "ofd_gain_down_mid") return test_gain_step(t.c_str(), -12, 24, false, 48 * kPeriod + kPipe);
-  if (t == "ofd_gain_up_mid") return test_gain_step(t.c_str(), 9, 24, false, 48 * kPeriod + kPipe);
+  if (t == "ofd_gain_down_mid") return test_gain_step(t.c_str(), -12, 24, false, -1);
+  if (t == "ofd_gain_up_mid") return test_gain_step(t.c_str(), 9, 24, false, -1);
   if (t == "ofd_coarse_restart") return test_gain_step(t.c_str(), -24, 8, true, 160 * kPeriod);
   if (t == "ofd_full_rate") return test_full_rate(t.c_str());
   if (t == "ofd_blank_plateau") return test_blank_plateau(t.c_str());
-  if (t == "ofd_blank_one_chain") return test_blank_one_chain(t.c_str());
+  if (t == "ofd_blank_one_chain") return test_blank_resume(t.c_str(), 0x0fdb, 0x1, 10, 8);
+  if (t == "ofd_blank_refill") return test_blank_resume(t.c_str(), 0x0fdc, 0xF, 36, 14);
   if (t == "ofd_blank_plateau_chain") return test_blank_plateau(t.c_str(), true);
   // one active chain, which takes the one-chain plateau threshold
   g_mask = 0x1;
