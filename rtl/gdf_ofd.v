@@ -372,6 +372,7 @@ module gdf_ofd #(
   reg [5:0] ofd_sp;
   reg [5:0] ofd_sx;
   reg ofd_plat_eval_s12;
+  reg ofd_plat_part_s12;  // some term of the active windows not valid
   reg ofd_tmpl_eval_s12;
   reg ofd_nonzero_p_s12;
   reg ofd_nonzero_x;
@@ -390,11 +391,13 @@ module gdf_ofd #(
     if (!rst_n) begin
       ofd_sp            <= 6'd0;
       ofd_plat_eval_s12 <= 1'b0;
+      ofd_plat_part_s12 <= 1'b0;
       ofd_tmpl_eval_s12 <= 1'b0;
       ofd_nonzero_p_s12 <= 1'b0;
     end else if (ofd_stage[12]) begin
       ofd_sp <= (ofd_bits > OFD_NORM_P[5:0]) ? ofd_bits - OFD_NORM_P[5:0] : 6'd0;
-      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ofd_term_all & ({1'b0, ofd_vs} >= ofd_win_need);
+      ofd_plat_eval_s12 <= (ofd_nact != 3'd0) & ofd_term_all & ({ofd_vs, 1'b0} >= ofd_win_need);
+      ofd_plat_part_s12 <= {1'b0, ofd_vs} < ofd_win_need;
       ofd_tmpl_eval_s12 <= ofd_tmpl_eval;
       ofd_nonzero_p_s12 <= (ofd_p1s != 0) & (ofd_p2s != 0);
     end
@@ -441,14 +444,16 @@ module gdf_ofd #(
 
   // SHARED MULTIPLIER
   // Cycle 10 forms XTHRESH x Et, cycle 11 that product x P16', cycle 14 THRESH x P1' and cycle 15
-  // that product x P2', so each threshold side is exact.
+  // that product x P2', so each threshold side is exact. A window with a term not valid takes
+  // 128 + THRESH/2 in cycle 14, from the flag its sample set in cycle 12.
+  wire [7:0] ofd_thresh_plat = ofd_plat_part_s12 ? {1'b1, ofd_thresh[7:1]} : ofd_thresh;
   localparam integer OFD_MA_W = 24;
   localparam integer OFD_MB_W = 18;
   reg [39:0] ofd_prod;
   reg [OFD_KX_W+17:0] ofd_rhs_x;
   wire [OFD_MA_W-1:0] ofd_mul_a = ofd_stage[10] ? {16'd0, cfg_ofd_xthresh} :
       ofd_stage[11] ? {{(OFD_MA_W - OFD_KX_W) {1'b0}}, ofd_prod[OFD_KX_W-1:0]} :
-      ofd_stage[14] ? {16'd0, ofd_thresh} : ofd_prod[OFD_MA_W-1:0];
+      ofd_stage[14] ? {16'd0, ofd_thresh_plat} : ofd_prod[OFD_MA_W-1:0];
   wire [OFD_MB_W-1:0] ofd_mul_b = ofd_stage[10] ? {{(OFD_MB_W - OFD_ET_W) {1'b0}}, ofd_energy} :
       ofd_norm;
 

@@ -131,20 +131,25 @@ sample has *P1s* and *P2s* non-zero and
 
   256 (*CI'*\ ^2 + *CQ'*\ ^2) >= *T* x *P1'* x *P2'*
 
-exactly (42 bits). *T* is ``cfg_ofd_thresh``, or ``cfg_ofd_thresh_one`` when
-exactly one chain is active (sized in the interface specification, Register
-map). The plateau test is *evaluated* when *A* > 0, term *n* is valid on
-every active chain and *Vs* >= *We* x *A*. Since *V* <= *We* on every chain,
-the last condition holds only when every term of every active window is
-valid, which also takes in the new term. The new-term flag is kept as its own
-factor because the bound checker watches it.
+exactly (42 bits). The register threshold *Tr* is ``cfg_ofd_thresh``, or
+``cfg_ofd_thresh_one`` when exactly one chain is active (sized in the
+interface specification, Register map). The plateau test is *evaluated* when
+*A* > 0, term *n* is valid on every active chain and 2 *Vs* >= *We* x *A*,
+that is with at least half of the terms of the active windows valid. The
+window is *partial* when *Vs* < *We* x *A*, and then *T* = 128 + floor(*Tr*/2)
+(the 8-bit value {1, *Tr*\ [7:1]}), otherwise *T* = *Tr*.
+
+The raised threshold is there because a correlation over few terms spreads
+widely. At the reset values a partial window must reach 0.625 against 0.25 on
+a full one, which keeps a DSSS preamble from passing on the windows that
+refill after a fine write. After a restart the windows are half valid from
+sample 15 + *We*/2 and full from sample 15 + *We*.
 
 A blanked sample adds no term, so *V* drops on its chain and stays below *We*
 until the last blanked term has left the window, *We* samples after the blank.
-Were those samples evaluated, a window holding a few terms from before the
-blank could pass on each of them and make up most of the plateau. They are
-therefore not evaluated, and they neither extend nor break the run. After a
-restart the first window of *We* valid terms ends at sample 15 + *We*.
+A sample without a new term on every active chain, or with fewer than half of
+the window terms valid, is not evaluated and neither extends nor breaks the
+run.
 
 **Template test.** *Bx* is the bit length of *P16s* and *sx* = max(*Bx* - 18,
 0). With *P16'* = *P16s* >> *sx* and *X2'* = *X2s* >> *sx*, a peak has *P16s*
@@ -189,8 +194,8 @@ reference, and drops the terms that touch a blanked sample (a 64-cycle settle
 blanks 145 cycles, 9 or 10 samples). A term whose two samples lie on either
 side of the blank stays valid, and a blank of up to 16 samples after at least
 16 clean samples leaves no run of invalid terms, because the far partner is
-clean. The plateau run keeps its count through the blank and goes on at the
-earliest *We* samples after the last blanked sample, once the windows have
+clean. The plateau run keeps its count through the blank and goes on once the
+windows are half valid again, at the raised threshold until they have
 refilled.
 
 Timing
@@ -222,9 +227,9 @@ and (*T* x *P1'*) x *P2'*, and both comparisons are made in cycle 16.
    6 to 13,*XI*\ ^2 and *XQ*\ ^2 of chain *c* in cycles 6 + 2\ *c* and 7 + 2\ *c*,"*P16s* formed in cycle 8, *sx* in cycle 9",
    10,,*P16'*,``XTHRESH`` x *Et*
    11,,"*Cs*, *P1s*, *P2s*, *Vs* and the new-term flag formed",x *P16'*
-   12,,*sp*,
+   12,,"*sp*, evaluate and partial flags",
    13,,"*CI'*, *P1'*",
-   14,*CI'*\ ^2,"*CQ'*, *P2'*",*T* x *P1'*
+   14,*CI'*\ ^2,"*CQ'*, *P2'*",*T* x *P1'* (*T* from the partial flag of cycle 12)
    15,*CQ'*\ ^2,*X2'*,x *P2'*
 
 Samples must be at least 16 cycles apart, and a bound checker asserts that
@@ -241,11 +246,12 @@ Defaults and figures
 The reset template is the first 16 samples of the legacy STF quantized to
 4 bits (*Et* = 478), and the other reset values are in the register map of the
 interface specification. For an STF already on the air at a restart, terms
-become valid at sample 16, the plateau is first evaluated at sample 31 and *R*
-reaches 8 at sample 38. The *K*-th aligned template window ends between
-samples 15 + 16 (*K* - 1) and 30 + 16 (*K* - 1), so detection comes at sample
-38 at *K* = 1 (the reset value, 625 cycles after the first clean sample) and
-by sample 46 at *K* = 2 (753 cycles). These are the test budgets. The
+become valid at sample 16, the plateau is first evaluated at sample 23 and *R*
+reaches 8 at sample 30 when the partial windows pass the raised threshold. The
+*K*-th aligned template window ends between samples 15 + 16 (*K* - 1) and
+30 + 16 (*K* - 1), so detection comes at sample 30 at *K* = 1 (the reset
+value, 497 cycles after the first clean sample) and by sample 46 at *K* = 2
+(753 cycles). These are the test budgets. The
 specification bounds only the lock latency (for ``PEAKS`` = 2 see the known
 issues).
 
@@ -261,9 +267,11 @@ in ``_one`` activate chain 0 alone. The checks are the figures of the
 requirements, not a bit-exact model. Where a test expects an exact detection
 sample or a budget, the bench works it out from the plateau and peak rules
 above (``Rule`` in the testbench) for the clean samples of the trial, which it
-finds from the meas_valid and strobe cycles. It takes the plateau test to pass
-on every counted window of STF terms and a peak at every evaluated aligned
-template window. Latencies are in cycles from the first STF sample unless
+finds from the meas_valid and strobe cycles. Where the bench hands it the
+samples it works out the plateau test from them in floating point against the
+threshold of the window (full or partial), and otherwise takes the test to
+pass on every counted window whose valid terms are all STF terms. It takes a
+peak at every evaluated aligned template window. Latencies are in cycles from the first STF sample unless
 stated.
 
 .. list-table::
@@ -280,17 +288,17 @@ stated.
      - 100 detected, 513
    * - ofd_at_restart
      - restart with the STF on the air, random phase, ``PEAKS`` = 2, budget 753
-     - 99 of 100 within the budget, median 657, maximum 801
+     - 100 of 100 within the budget, median 657, maximum 753
    * - ofd_at_restart_k1
-     - the same with ``PEAKS`` = 1, budget 625
-     - 99 of 100 within the budget, median 625, maximum 801
+     - the same with ``PEAKS`` = 1, budget 497
+     - 99 of 100 within the budget, median 497, maximum 673
    * - ofd_aligned_restart
      - restart at the template phase (window ending at sample 15 aligned),
        20 dB SNR, ``PEAKS`` = 2
-     - 100 of 100 detected at 625 (sample 38)
+     - 100 of 100 detected at 513 (sample 31)
    * - ofd_from_reset
      - the same from reset with no flush, 20 trials
-     - 20 of 20 detected at 625
+     - 20 of 20 detected at 513
    * - ofd_noise, ofd_noise_k1
      - 3.2 million cycles of noise at 600 and then 20 LSB rms, restart after
        every detect
@@ -300,16 +308,16 @@ stated.
      - 0 detects
    * - ofd_restart
      - restart, clear and ``enable`` low on a running STF
-     - detect drops in the next cycle, re-detection 721 after the first
-       post-restart sample, not before sample 38
+     - detect drops in the next cycle, re-detection 753 after the first
+       post-restart sample, not before the earliest sample of the rule
    * - ofd_gain_down, ofd_gain_up
      - -12 and +9 dB fine write at STF sample 8, 64-cycle settle, leg samples
        inside the step span random, -20 dB error 64 cycles beyond it
      - 50 of 50 detected inside the STF, 769
    * - ofd_gain_down_mid, ofd_gain_up_mid
-     - the same write at STF sample 24, budget from the rule with no plateau
-       sample before the blank (sample 53, 865)
-     - 50 of 50 detected within the budget, 785 to 865, median 849
+     - the same write at STF sample 24, budget from the rule on the samples of
+       each trial
+     - 50 of 50 detected within the budget, 769 to 865, median 769
    * - ofd_coarse_restart
      - -24 dB step one cycle after a restart at STF sample 8, every old-gain
        sample saturated
@@ -324,9 +332,8 @@ stated.
    * - ofd_blank_one_chain
      - restart at the template phase with the STF on the air (``PEAKS`` = 1),
        a fine write on chain 0 alone blanking its samples 10 to 18 or 19
-     - 50 of 50 detected at the sample of the rule, 881 (sample 54, where the
-       run reaches 8 from the first window of chain 0 without an invalid term
-       at sample 47)
+     - 50 of 50 detected at the sample of the rule, 609 (sample 37). A quarter
+       of the terms valid gives sample 36 and full windows give 54
    * - ofd_blank_plateau_chain
      - the same with the write and its blank on one active chain only (chain
        *p* mod 4 in trial *p*), the other chains taking new zero terms
@@ -335,9 +342,18 @@ stated.
      - as ofd_blank_one_chain with ``PLATEAU`` = 14 and the write on every
        chain, blanking samples 36 to 44 or 45 after a run of 5 (samples 31 to
        35)
-     - 50 of 50 detected at the sample of the rule, 68 or 69 (1105 or 1121
-       cycles), the windows having refilled at sample 60 or 61. Counting
-       windows with part of their valid terms gives sample 45 or 46
+     - 50 of 50 detected at the sample of the rule, 63 (1025 cycles), the
+       windows half valid again from sample 52 or 53. A quarter of the terms
+       valid gives sample 45 or 46 and full windows give 68 or 69
+   * - ofd_partial_raised
+     - restart, ``PLATEAU`` = 1, ``PEAKS`` = 1, ``XTHRESH`` = 0, chains of
+       constant magnitude with sign flips on terms 16 and 24, 8 trials
+     - detected at sample 31 as the rule gives. The partial windows of
+       samples 23 to 30 hold 79 to 144 (of 256), passing ``THRESH`` (64) and
+       failing *T* (160)
+   * - ofd_partial_pass
+     - the same without flips
+     - detected at sample 23 as the rule gives, the correlation at 256
    * - ofd_detect_10db_one, ofd_noise_one, ofd_dsss_reject_one
      - the 10 dB, noise (``PEAKS`` = 1) and DSSS tests with ``CHAIN_MASK`` 0x1
      - 300 of 300 detected (median 545, maximum 593), 0 false detects (22 with
@@ -346,6 +362,6 @@ stated.
 Detection at sample *s* reads *s* x 16 + 17 cycles (513 at sample 31, 769 at
 47). With the write at STF sample 24 the blank covers STF samples 22 to 30,
 so the aligned template window ending at sample 31 holds too many tainted
-samples and the hit comes at sample 47. The windows hold only valid terms
-again from sample 46, so the run reaches 8 at sample 53 at the latest, sooner
-when samples before the blank have passed.
+samples and the hit comes at sample 47. The run has reached 8 by then in most
+trials, and otherwise goes on at the raised threshold and reaches 8 by sample
+53.

@@ -71,7 +71,11 @@ struct Rule {
   uint32_t mask = 0xF;
   int phase = 15;  // template windows ending at phase + 16k, k >= 0, are aligned and peak when evaluated
   int signal_from = 0;  // the plateau test passes on a counted window whose partners all lie here or later
+  int thresh = 64;  // THRESH and THRESH_ONE
+  int thresh_one = 128;
+  bool every_peak = false;  // XTHRESH at 0, every evaluated template window peaks
   std::vector<bool> clean[kChains];  // per post-restart sample, untainted
+  wave x[kChains];  // post-restart samples, when the plateau test is worked out from them
 
   explicit Rule(int samples) {
     for (auto& v : clean) v.assign(samples, true);
@@ -85,21 +89,62 @@ struct Rule {
   int partner(int c, int n) const { return ok(c, n - kLag) ? n - kLag : n - 2 * kLag; }
   bool on(int c) const { return (mask >> c) & 1; }
 
-  // Every term of the window valid, the newest one included, on every active chain.
-  bool counted(int n) const {
+  // Valid terms of the window ending at n, summed over the active chains.
+  int valid_terms(int n) const {
+    int v = 0;
     for (int c = 0; c < kChains; ++c) {
       if (!on(c)) continue;
-      for (int j = n - win + 1; j <= n; ++j)
-        if (!valid(c, j)) return false;
+      for (int j = n - win + 1; j <= n; ++j) v += valid(c, j) ? 1 : 0;
     }
-    return true;
+    return v;
   }
 
+  int active() const {
+    int a = 0;
+    for (int c = 0; c < kChains; ++c) a += on(c) ? 1 : 0;
+    return a;
+  }
+
+  // A new term on every active chain and at least half of the window terms valid.
+  bool counted(int n) const {
+    if (active() == 0) return false;
+    for (int c = 0; c < kChains; ++c)
+      if (on(c) && !valid(c, n)) return false;
+    return 2 * valid_terms(n) >= active() * win;
+  }
+
+  bool partial(int n) const { return valid_terms(n) < active() * win; }
+
+  // Threshold of the plateau test at sample n, out of 256.
+  int threshold(int n) const {
+    const int t = (active() == 1) ? thresh_one : thresh;
+    return partial(n) ? 128 + t / 2 : t;
+  }
+
+  // Normalized lag correlation of the valid terms of the window ending at n, from the samples.
+  double correlation(int n) const {
+    cplx sum(0, 0);
+    double p_new = 0, p_old = 0;
+    for (int c = 0; c < kChains; ++c) {
+      if (!on(c)) continue;
+      for (int j = n - win + 1; j <= n; ++j) {
+        if (!valid(c, j)) continue;
+        const cplx a = x[c][j], b = x[c][partner(c, j)];
+        sum += a * std::conj(b);
+        p_new += std::norm(a);
+        p_old += std::norm(b);
+      }
+    }
+    return (p_new > 0 && p_old > 0) ? std::norm(sum) / (p_new * p_old) : 0.0;
+  }
+
+  // Without samples the test passes on a window whose valid terms all pair with signal.
   bool passes(int n) const {
+    if (!x[0].empty()) return 256.0 * correlation(n) >= threshold(n);
     for (int c = 0; c < kChains; ++c) {
       if (!on(c)) continue;
       for (int j = n - win + 1; j <= n; ++j)
-        if (partner(c, j) < signal_from) return false;
+        if (valid(c, j) && partner(c, j) < signal_from) return false;
     }
     return true;
   }
@@ -124,7 +169,7 @@ struct Rule {
       int before = (n >= kLag) ? len[n - kLag] : 0;
       bool hit = false;
       if (template_evaluated(n)) {
-        bool peak = n >= phase && (n - phase) % kLag == 0;
+        bool peak = every_peak || (n >= phase && (n - phase) % kLag == 0);
         len[n] = peak ? std::min(before + 1, 15) : 0;
         hit = peak && len[n] >= k;
       } else {
@@ -429,8 +474,8 @@ int test_restart(const char* name) {
 // centre falls inside the step span around the settle are garbage, and the 64 cycles beyond it on
 // either side carry an error of -20 dB of the step. With `coarse` a restart comes one cycle ahead
 // of the strobe and every sample taken at the old gain is garbage, as after a saturation. A
-// negative budget takes, in every trial, the latest detection the rule allows with the plateau
-// test failing on every window that holds a term paired with a noise sample of the lead.
+// negative budget takes, in every trial, the detection the rule gives with the plateau test worked
+// out from the samples presented, the blanked ones left out.
 int test_gain_step(const char* name, int step_db, int write_sample, bool coarse, double budget) {
   Sim sim;
   Scene sc(0x0fd6 + static_cast<uint64_t>(step_db + 100) + (coarse ? 7 : 0) + 31 * write_sample, kCfoMax);
@@ -462,6 +507,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
     int64_t span_hi = strobe + settle + kStepPost;
     uint64_t stf_start = 0;
     std::vector<uint64_t> at;
+    wave seen[kChains];
     double g = std::pow(10.0, step_db / 20.0);
     double err = 0.1 * std::fabs(g - 1.0);
     std::uniform_real_distribution<double> junk(-20000, 20000);
@@ -484,6 +530,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
           if (centre >= span_lo - edge) x[c] += std::abs(w[c][n]) * err * std::polar(1.0, turn(sc.rng));
         }
       }
+      for (int c = 0; c < kChains; ++c) seen[c].push_back(x[c]);
       // Strobe and rho change when the cycle count reaches the strobe.
       if (t <= strobe && strobe < t + kPeriod) {
         int64_t d = strobe - t;
@@ -517,6 +564,7 @@ int test_gain_step(const char* name, int step_db, int write_sample, bool coarse,
       rule.phase = lead + 15;
       if (rho_back) rule.taint(at, base - 1, base - 1 + kTail, 0xF);
       rule.blank(at, strobe, settle, 0xF);
+      for (int c = 0; c < kChains; ++c) rule.x[c] = seen[c];
       const int n = rule.detect();
       if (n < 0) return fail(name, "the rule gives no detection inside the waveform");
       limit = detect_cycles(n - lead);
@@ -572,10 +620,11 @@ WritePlace place_write(Scene& sc, int first_blank) {
 // samples 21 to 29 or 30, after which the leg reads zero. The held sums pass the plateau test on
 // every blanked sample, so a run counted there would reach PLATEAU at sample 30, where the aligned
 // peak of sample 15 is still 15 samples old. A blanked sample enters no term and must not count,
-// and the window holds a blanked term until it has only zero samples, so nothing can be detected.
-// With `one_chain` the write and its blank fall on one active chain only, chain p mod 4 in trial p,
-// while the others take new zero terms. The sample still lacks a new term on that chain, so it
-// must not count either.
+// and the windows are less than half valid until they hold only zero samples, so nothing can be
+// detected. With `one_chain` the write and its blank fall on one active chain only, chain p mod 4
+// in trial p, while the others take new zero terms. The sample still lacks a new term on that
+// chain, so it must not count either, and the windows that count after the blank hold five STF
+// terms against eleven of zero, far below the raised threshold.
 int test_blank_plateau(const char* name, bool one_chain = false) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 1;
@@ -622,19 +671,15 @@ int test_blank_plateau(const char* name, bool one_chain = false) {
 // their first blanked sample. Detection must come exactly at the sample the rule gives for the
 // clean samples this trial had, the blank found from the meas_valid and strobe cycles.
 //
-// ofd_blank_one_chain writes chain 0 alone, blanking its samples 10 to 18 or 19. Terms 16 to 18 or
-// 19 have a blanked newer sample, and terms 26 to 31 a blanked partner 16 back with none 32 back,
-// since that one comes before the restart. The window of chain 0 first holds only valid terms at
-// sample 47, so the run reaches 8 at sample 54. The template of chain 0 holds 6 blanked samples at
-// sample 15 and at most 4 at sample 31, so the hits are at 31 and 47.
+// ofd_blank_one_chain writes chain 0 alone, blanking its samples 10 to 18 or 19, and the rule gives
+// sample 37. A window counted on a quarter of its terms valid gives 36, one counted only when full
+// gives 54.
 //
 // ofd_blank_refill writes every chain at sample 30, blanking samples 36 to 44 or 45, with
-// PLATEAU at 14. The run stands at 5 after samples 31 to 35, and the blanked terms keep the windows
-// from being full until sample 60 or 61, whose terms 50 and on pair with the clean samples 32
-// back. The run goes on from 5 there and reaches 14 at sample 68 or 69, 5 samples after the aligned
-// hit at 63 (the template window ending at 47 is not evaluated). A window counted with only part of
-// its valid terms would let the run go on right after the blank and reach 14 at sample 45 or 46,
-// within 15 samples of the hit at 31.
+// PLATEAU at 14. The windows are at least half valid again from sample 52 or 53, first at the raised
+// threshold, and the rule gives sample 63, on the aligned hit there. A window counted on a quarter
+// of its terms reaches 14 at sample 45 or 46, within 15 samples of the hit at 31, and one counted
+// only when full gives 68 or 69.
 int test_blank_resume(const char* name, uint64_t seed, uint32_t chain_mask, int first_blank, int plateau) {
   Sim sim;
   sim.m->cfg_ofd_peaks = 1;
@@ -702,8 +747,78 @@ int test_blank_resume(const char* name, uint64_t seed, uint32_t chain_mask, int 
   std::printf("%s: rule sample: min %.0f max %.0f; detection at post-restart sample: min %.2f median %.2f max %.2f\n",
               name, pct(want, 0), pct(want, 1.0), pct(at, 0), pct(at, 0.5), pct(at, 1.0));
   if (none > 0) return fail(name, "the rule gives no detection inside the trial");
-  if (early > 0) return fail(name, "plateau run counted samples whose windows were not full of valid terms");
+  if (early > 0) return fail(name, "plateau run counted samples the rule does not count");
   if (missed + off > 0) return fail(name, "detection not at the sample of the rule");
+  return pass(name);
+}
+
+// Lag correlation of set strength from a restart, PLATEAU = 1, PEAKS = 1 and XTHRESH = 0, so every
+// evaluated template window is a hit and detect rises on the first counted sample that passes its
+// plateau test. Every chain carries +-A at its own amplitude, and a term taken with a sign flip
+// against its partner 16 back lowers the correlation. With the flips at terms 16 and 24 the windows
+// that are half full and more (samples 23 to 30) hold a correlation of 0.31 to 0.56, which passes
+// THRESH (0.25) but not 128 + THRESH/2 (0.625), and the first full window at sample 31 passes.
+// Without flips every window passes both, so detect rises on the first half-full window.
+int test_partial_threshold(const char* name, bool flips) {
+  Sim sim;
+  sim.m->cfg_ofd_peaks = 1;
+  sim.m->cfg_ofd_plateau = 1;
+  sim.m->cfg_ofd_xthresh = 0;
+  std::mt19937_64 rng(flips ? 0x0fdd : 0x0fde);
+  const int samples = 48;
+  const int trials = 8;
+  int off = 0;
+  std::vector<double> at, want;
+  // The rho change out of reset reads as a gain write, so its taint span is let pass first.
+  for (int k = 0; k < 200; ++k) sim.tick();
+  for (int p = 0; p < trials; ++p) {
+    Rule rule(samples);
+    rule.plateau = 1;
+    rule.peaks = 1;
+    rule.every_peak = true;
+    for (int c = 0; c < kChains; ++c) {
+      const double amp = 1000.0 + static_cast<double>(rng() % 7000);
+      const cplx unit = std::polar(1.0, 0.1 * static_cast<double>(rng() % 63));
+      std::vector<int> sign(samples);
+      for (int n = 0; n < samples; ++n) {
+        const bool flip = flips && (n == 16 || n == 24);
+        sign[n] = (n < kLag) ? ((rng() & 1) ? 1 : -1) : (flip ? -sign[n - kLag] : sign[n - kLag]);
+        rule.x[c].push_back(unit * (amp * sign[n]));
+      }
+    }
+    for (int k = 0; k < 400; ++k) sim.tick();
+    sim.restart();
+    const int r0 = sim.rises;
+    uint64_t first = 0;
+    for (int n = 0; n < samples; ++n) {
+      cplx x[kChains];
+      for (int c = 0; c < kChains; ++c) x[c] = rule.x[c][n];
+      const uint64_t t = sim.sample(x);
+      if (n == 0) first = t;
+    }
+    const int expect = rule.detect();
+    if (expect < 0) return fail(name, "the rule gives no detection inside the trial");
+    // The normalizing shifts drop low bits, so every test up to the detection must clear its
+    // threshold by a margin for the expected sample to hold.
+    for (int n = 0; n <= expect; ++n) {
+      if (!rule.counted(n)) continue;
+      const double score = 256.0 * rule.correlation(n);
+      if (std::fabs(score - rule.threshold(n)) < 4.0) return fail(name, "correlation too near its threshold");
+      if (p == 0)
+        std::printf("%s: sample %d, %d valid terms, correlation %.1f/256 against %d\n", name, n, rule.valid_terms(n),
+                    score, rule.threshold(n));
+    }
+    want.push_back(expect);
+    double sample = -1;
+    if (sim.rises != r0)
+      sample = (static_cast<double>(sim.last_rise - 1) - static_cast<double>(first) - (kPipe - 1)) / kPeriod;
+    if (sample != expect) ++off;
+    at.push_back(sample);
+  }
+  std::printf("%s: %d trials, rule sample: min %.0f max %.0f; detection at post-restart sample: min %.2f max %.2f "
+              "(-1 none), not at the rule %d\n",
+              name, trials, pct(want, 0), pct(want, 1.0), pct(at, 0), pct(at, 1.0), off);
+  if (off > 0) return fail(name, "detection not at the sample of the rule");
   return pass(name);
 }
 
@@ -737,6 +852,8 @@ int main(int argc, char** argv) {
   if (t == "ofd_blank_one_chain") return test_blank_resume(t.c_str(), 0x0fdb, 0x1, 10, 8);
   if (t == "ofd_blank_refill") return test_blank_resume(t.c_str(), 0x0fdc, 0xF, 36, 14);
   if (t == "ofd_blank_plateau_chain") return test_blank_plateau(t.c_str(), true);
+  if (t == "ofd_partial_raised") return test_partial_threshold(t.c_str(), true);
+  if (t == "ofd_partial_pass") return test_partial_threshold(t.c_str(), false);
   // one active chain, which takes the one-chain plateau threshold
   g_mask = 0x1;
   if (t == "ofd_detect_10db_one") return test_detect(t.c_str(), 10.0, 300);
