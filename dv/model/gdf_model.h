@@ -92,6 +92,7 @@ class AdcModel {
   bool s1_valid_ = false, s1_clip_ = false, s1_invalid_ = false;
   int s1_x_[2] = {0, 0};
   int64_t acc_[2] = {0, 0};
+  int64_t carry_[2] = {0, 0};  // fraction carried into the next subtraction, 16 bits
   std::array<int64_t, 2> snap_new_{};  // saved DC estimates, see gdf_adc
   std::array<int64_t, 2> snap_old_{};
   unsigned snap_count_ = 0;
@@ -100,6 +101,7 @@ class AdcModel {
   std::array<int64_t, 2> acq_sum_{};
   bool acq_load_ = false;
   unsigned quiet_run_ = 0;  // quiet samples in a row, modulo 64
+  std::array<int, 2> quiet_first_{};  // first sample of the run
   std::array<int64_t, 2> quiet_sum_{};
   bool quiet_load_ = false;
   std::array<int64_t, 2> quiet_mean_{};  // 16 fraction bits

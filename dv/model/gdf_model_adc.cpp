@@ -10,6 +10,7 @@ void AdcModel::reset() {
   s1_valid_ = s1_clip_ = s1_invalid_ = false;
   s1_x_[0] = s1_x_[1] = 0;
   acc_[0] = acc_[1] = 0;
+  carry_[0] = carry_[1] = 0;
   snap_new_[0] = snap_new_[1] = snap_old_[0] = snap_old_[1] = 0;
   snap_count_ = 0;
   acq_count_ = 0;
@@ -17,6 +18,7 @@ void AdcModel::reset() {
   acq_sum_[0] = acq_sum_[1] = 0;
   acq_load_ = false;
   quiet_run_ = 0;
+  quiet_first_ = {0, 0};
   quiet_sum_ = {0, 0};
   quiet_load_ = false;
   quiet_mean_ = {0, 0};
@@ -36,18 +38,24 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   const bool acquiring = acq_count_ != 0;
   const bool settle_clear = cfg.dc_en && cfg.dc_acq && settling;
 
-  // QUIET RUN under a held gain, the mean of 64 samples within 32 LSB of the estimate loaded
-  // in the cycle after the last
+  // QUIET RUN under a held gain, the mean of 64 samples within 32 LSB of the first of the run
+  // loaded in the cycle after the last
   const bool quiet_load = quiet_load_;
   quiet_loads_ += quiet_load && cfg.dc_en && !settle_clear ? 1 : 0;
-  bool quiet = cfg.dc_en && cfg.dc_acq && quiet_en && !dc_freeze && !settling && !settle_end && !acquiring &&
-               s1_valid_ && !s1_clip_;
-  for (int rail = 0; rail < 2 && quiet; ++rail) {
-    const int64_t u = s1_x_[rail] - ((acc_[rail] + (1 << 15)) >> 16);
-    quiet = u >= -32 && u <= 32;
+  const bool eligible = cfg.dc_en && cfg.dc_acq && quiet_en && !dc_freeze && !settling && !settle_end &&
+                        !acquiring && s1_valid_ && !s1_clip_;
+  bool near_first = quiet_run_ != 0;
+  for (int rail = 0; rail < 2 && near_first; ++rail) {
+    const int u = s1_x_[rail] - quiet_first_[rail];
+    near_first = u >= -32 && u <= 32;
   }
-  quiet_load_ = quiet && quiet_run_ == 63;
-  if (quiet) {
+  // a sample off the first one starts the next run
+  if (eligible && !near_first) {
+    quiet_run_ = 0;
+    quiet_first_ = {s1_x_[0], s1_x_[1]};
+  }
+  quiet_load_ = eligible && quiet_run_ == 63;
+  if (eligible) {
     for (int rail = 0; rail < 2; ++rail) quiet_sum_[rail] = (quiet_run_ == 0 ? 0 : quiet_sum_[rail]) + s1_x_[rail];
     if (quiet_load_) quiet_mean_ = {quiet_sum_[0] << 10, quiet_sum_[1] << 10};
     quiet_run_ = (quiet_run_ + 1) & 63;
@@ -94,11 +102,15 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   }
 
   // STAGE 2 FROM STAGE 1
+  // with DC_ACQ the estimate of the acquisition stands while the gain is held
+  const bool hold_freeze = cfg.dc_en && cfg.dc_acq && quiet_en;
   AdcOut next;
   unsigned k = cfg.dc_shift & 15;
   for (int rail = 0; rail < 2; ++rail) {
     int64_t a = acc_[rail];
-    int dc = cfg.dc_en ? static_cast<int>((a + (1 << 15)) >> 16) : 0;
+    const int64_t level = (cfg.dc_en ? a : 0) + carry_[rail];
+    const int dc = static_cast<int>(level >> 16);
+    carry_[rail] = level & 0xFFFF;
     int y = s1_valid_ ? sat(static_cast<int64_t>(s1_x_[rail]) - dc, 12) : 0;
     (rail ? next.cond_q : next.cond_i) = y;
     // a gain write discards the estimate of the old gain until the acquisition after its settle
@@ -110,7 +122,7 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
       acc_[rail] = quiet_mean_[rail];
     else if (dc_restore)
       acc_[rail] = saved[rail];
-    else if (s1_valid_ && !s1_clip_ && !dc_freeze)  // held on freeze, invalid, clip
+    else if (s1_valid_ && !s1_clip_ && !dc_freeze && !hold_freeze)  // held on freeze, invalid, clip
       acc_[rail] = a + (static_cast<int64_t>(s1_x_[rail]) << (16 - k)) - (a >> k);
   }
   next.clip = next.clip_inc = s1_clip_;

@@ -114,7 +114,7 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   int active = 0;
   int64_t cs_i = 0, cs_q = 0;
   uint64_t p1s = 0, p2s = 0, p16s = 0, x2s = 0;
-  uint32_t vs = 0, es = 0;
+  uint32_t vs = 0;
   bool evaluable_all = true;
   bool all_new = true;  // a new term entered the window of every active chain
 
@@ -151,7 +151,6 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
     // lag term, valid when both samples are clean whatever lies between; a tainted s[n-16] is
     // replaced by a clean s[n-32]
     ch.clean[slot] = clean;
-    ch.after[slot] = ch.ref_valid;
     const bool near = n >= 16 && clean && ch.clean[(n - 16) % 64];
     const bool far = n >= 32 && clean && !ch.clean[(n - 16) % 64] && ch.clean[(n - 32) % 64];
     const bool valid = near || far;
@@ -171,10 +170,9 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
     ++active;
     if (!valid) all_new = false;
 
-    // window sums over valid terms, and the terms whose lag sample is at or after the first clean one
+    // window sums over valid terms
     for (uint32_t j = 0; j < win && j <= n; ++j) {
       const int idx = static_cast<int>((n - j) % 64);
-      if (n - j >= 16 && ch.after[(n - j - 16) % 64]) ++es;
       if (!ch.valid[idx]) continue;
       cs_i += ch.c_i[idx];
       cs_q += ch.c_q[idx];
@@ -203,10 +201,10 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   }
 
   // plateau test
-  // A sample without a new term on every active chain holds the run, so a window held
-  // unchanged through a blank counts once at most.
+  // A sample without a new term on every active chain, or with an invalid term left in a
+  // window, holds the run, so after a blank the run goes on only on refilled windows.
   const uint32_t need = win * static_cast<uint32_t>(active);
-  const bool plateau_eval = active > 0 && all_new && 2 * es >= need && 4 * vs >= need;
+  const bool plateau_eval = active > 0 && all_new && vs == need;
   bool plateau = false;
   double plateau_margin = 0, peak_margin = 0;
   const uint32_t thresh = active == 1 ? in.ofd_thresh_one : in.ofd_thresh;

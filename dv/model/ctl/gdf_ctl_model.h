@@ -558,7 +558,6 @@ class OfdModel {
     std::array<int64_t, 64> c_i{}, c_q{}, p1{}, p2{};
     std::array<bool, 64> valid{};
     std::array<bool, 64> clean{};
-    std::array<bool, 64> after{};  // at or after the first clean sample since the restart
   };
 
   void clear_state();
