@@ -86,6 +86,7 @@ class AdcModel {
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
   uint64_t quiet_loads() const { return quiet_loads_; }
+  uint64_t quiet_breaks() const { return quiet_breaks_; }
 
  private:
   AdcOut out_;
@@ -106,6 +107,7 @@ class AdcModel {
   bool quiet_load_ = false;
   std::array<int64_t, 2> quiet_mean_{};  // 16 fraction bits
   uint64_t quiet_loads_ = 0;
+  uint64_t quiet_breaks_ = 0;  // runs ended by a sample off the first one
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;

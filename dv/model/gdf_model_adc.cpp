@@ -23,6 +23,7 @@ void AdcModel::reset() {
   quiet_load_ = false;
   quiet_mean_ = {0, 0};
   quiet_loads_ = 0;
+  quiet_breaks_ = 0;
   hist_.fill(0);
   hist_pos_ = 0;
   count_ = 0;
@@ -51,6 +52,7 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   }
   // a sample off the first one starts the next run
   if (eligible && !near_first) {
+    quiet_breaks_ += quiet_run_ != 0 ? 1 : 0;
     quiet_run_ = 0;
     quiet_first_ = {s1_x_[0], s1_x_[1]};
   }

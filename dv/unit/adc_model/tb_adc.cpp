@@ -108,10 +108,12 @@ int main(int argc, char **argv) {
         settle_from = 8 * 256 + 200;
         settle_to = 8000;
       }
-      // quiet phases under a held gain: a small input keeps within 16 LSB of the estimate, so
-      // quiet runs load. Their own generator leaves the other draws as they were.
+      // quiet phases under a held gain: a small input keeps within 32 LSB of the first sample of
+      // a run, so runs load, and a wider one in every third phase ends runs part way. Their own
+      // generator leaves the other draws as they were.
       quiet_phase = phase != -1 && quiet_rng() % 3 == 0;
       if (quiet_phase) amp = 0.5 + static_cast<double>(quiet_rng() % 40) / 10.0;
+      if (quiet_phase && quiet_rng() % 3 == 0) amp = 6.0 + static_cast<double>(quiet_rng() % 80) / 10.0;
       s.quiet_en = quiet_phase;
     } else {
       s.clear = (rng() % 5000) == 0;
@@ -207,7 +209,9 @@ int main(int argc, char **argv) {
   std::printf("DC estimate restores %" PRId64 " (target at least 10)\n", restores);
   std::printf("DC loads after a settle %" PRId64 " (target at least 20)\n", loads);
   std::printf("DC loads on a quiet run %" PRIu64 " (target at least 20)\n", model.quiet_loads());
-  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.quiet_loads() >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
+  std::printf("quiet runs ended by a sample off the first %" PRIu64 " (target at least 20)\n", model.quiet_breaks());
+  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.quiet_loads() >= 20 &&
+              model.quiet_breaks() >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)
