@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <random>
+#include <string>
 
 #include "Vgdf_adc.h"
 #include "gdf_model.h"
@@ -23,9 +24,12 @@ struct Stim {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 0x6164630001ull;
-  for (int a = 1; a < argc; ++a)
-    if (std::sscanf(argv[a], "+seed=%" SCNu64, &seed) == 1) {
-    }
+  std::string name = "adc-bitexact";
+  for (int a = 1; a < argc; ++a) {
+    const std::string arg = argv[a];
+    if (arg.rfind("+name=", 0) == 0) name = arg.substr(6);
+    else std::sscanf(argv[a], "+seed=%" SCNu64, &seed);
+  }
   std::printf("seed %" PRIu64 "\n", seed);
   std::mt19937_64 rng(seed);
   std::mt19937_64 length_rng(seed ^ 0x5A5Aull);
@@ -215,8 +219,8 @@ int main(int argc, char **argv) {
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)
-    std::printf("PASS adc-bitexact\n");
+    std::printf("PASS %s\n", name.c_str());
   else
-    std::printf("FAIL adc-bitexact: %" PRId64 " mismatches or a count or DC figure off target\n", mismatches);
+    std::printf("FAIL %s: %" PRId64 " mismatches or a count or DC figure off target\n", name.c_str(), mismatches);
   return pass ? 0 : 1;
 }
