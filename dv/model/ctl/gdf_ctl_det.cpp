@@ -201,13 +201,15 @@ void OfdModel::process(const Captured &sample, const DetIn &in) {
   }
 
   // plateau test
-  // A sample without a new term on every active chain, or with an invalid term left in a
-  // window, holds the run, so after a blank the run goes on only on refilled windows.
+  // A sample without a new term on every active chain, or with fewer than half the window
+  // terms valid, holds the run. Partly valid windows are judged at the raised threshold
+  // because a correlation of few terms spreads widely.
   const uint32_t need = win * static_cast<uint32_t>(active);
-  const bool plateau_eval = active > 0 && all_new && vs == need;
+  const bool plateau_eval = active > 0 && all_new && 2 * vs >= need;
   bool plateau = false;
   double plateau_margin = 0, peak_margin = 0;
-  const uint32_t thresh = active == 1 ? in.ofd_thresh_one : in.ofd_thresh;
+  const uint32_t base = active == 1 ? in.ofd_thresh_one : in.ofd_thresh;
+  const uint32_t thresh = vs < need ? 128 + base / 2 : base;
   if (plateau_eval) {
     const int b = bit_length(p1s | p2s);
     const int sp = b > 16 ? b - 16 : 0;
