@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <random>
+#include <string>
 
 #include "Vgdf_adc.h"
 #include "gdf_model.h"
@@ -23,9 +24,12 @@ struct Stim {
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 0x6164630001ull;
-  for (int a = 1; a < argc; ++a)
-    if (std::sscanf(argv[a], "+seed=%" SCNu64, &seed) == 1) {
-    }
+  std::string name = "adc-bitexact";
+  for (int a = 1; a < argc; ++a) {
+    const std::string arg = argv[a];
+    if (arg.rfind("+name=", 0) == 0) name = arg.substr(6);
+    else std::sscanf(argv[a], "+seed=%" SCNu64, &seed);
+  }
   std::printf("seed %" PRIu64 "\n", seed);
   std::mt19937_64 rng(seed);
   std::mt19937_64 length_rng(seed ^ 0x5A5Aull);
@@ -108,10 +112,12 @@ int main(int argc, char **argv) {
         settle_from = 8 * 256 + 200;
         settle_to = 8000;
       }
-      // quiet phases under a held gain: a small input keeps within 16 LSB of the estimate, so
-      // quiet runs load. Their own generator leaves the other draws as they were.
+      // quiet phases under a held gain: a small input keeps within 32 LSB of the first sample of
+      // a run, so runs load, and a wider one in every third phase ends runs part way. Their own
+      // generator leaves the other draws as they were.
       quiet_phase = phase != -1 && quiet_rng() % 3 == 0;
       if (quiet_phase) amp = 0.5 + static_cast<double>(quiet_rng() % 40) / 10.0;
+      if (quiet_phase && quiet_rng() % 3 == 0) amp = 6.0 + static_cast<double>(quiet_rng() % 80) / 10.0;
       s.quiet_en = quiet_phase;
     } else {
       s.clear = (rng() % 5000) == 0;
@@ -207,12 +213,14 @@ int main(int argc, char **argv) {
   std::printf("DC estimate restores %" PRId64 " (target at least 10)\n", restores);
   std::printf("DC loads after a settle %" PRId64 " (target at least 20)\n", loads);
   std::printf("DC loads on a quiet run %" PRIu64 " (target at least 20)\n", model.quiet_loads());
-  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.quiet_loads() >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
+  std::printf("quiet runs ended by a sample off the first %" PRIu64 " (target at least 20)\n", model.quiet_breaks());
+  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.quiet_loads() >= 20 &&
+              model.quiet_breaks() >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)
-    std::printf("PASS adc-bitexact\n");
+    std::printf("PASS %s\n", name.c_str());
   else
-    std::printf("FAIL adc-bitexact: %" PRId64 " mismatches or a count or DC figure off target\n", mismatches);
+    std::printf("FAIL %s: %" PRId64 " mismatches or a count or DC figure off target\n", name.c_str(), mismatches);
   return pass ? 0 : 1;
 }
