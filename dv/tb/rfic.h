@@ -23,6 +23,9 @@ class Rfic {
   // DC OFFSET at the ADC, LSB per rail
   double dc_max_lsb = 10.0;       // a new offset uniform in +-dc_max_lsb at every gain write
   double dc_overshoot = 1.0;      // transient peak over the step, as a fraction of the step
+  // Gaussian offsets in place of the uniform ones where a rail's rms is set, rounded to whole LSB
+  double dc_rms_lsb[4][2] = {};
+  bool dc_whole_lsb = false;
   void seed_dc(uint64_t seed) { dc_rng_.seed(seed); }
 
   void reset() {
@@ -32,7 +35,7 @@ class Rfic {
       from_[c] = to_[c] = rho_of(0, 0);
       begin_[c] = end_[c] = 0;
       strobes_[c] = 0;
-      dc_from_[c] = dc_to_[c] = draw_dc();
+      dc_from_[c] = dc_to_[c] = draw_dc(c);
     }
   }
 
@@ -48,7 +51,7 @@ class Rfic {
     end_[chain] = now + settle_cycles + 1;
     strobes_[chain]++;
     dc_from_[chain] = dc_to_[chain];
-    dc_to_[chain] = draw_dc();
+    dc_to_[chain] = draw_dc(chain);
   }
 
   // The offset ramps to its new value over the settle count with a half-sine
@@ -91,10 +94,18 @@ class Rfic {
   std::complex<double> dc_from_[4] = {}, dc_to_[4] = {};
   std::mt19937_64 dc_rng_{0x5eed};
 
-  std::complex<double> draw_dc() {
-    if (dc_max_lsb <= 0.0) return 0.0;
-    std::uniform_real_distribution<double> uniform(-dc_max_lsb, dc_max_lsb);
-    double i = uniform(dc_rng_);
-    return {i, uniform(dc_rng_)};
+  std::complex<double> draw_dc(int chain) {
+    double rail[2];
+    if (dc_rms_lsb[chain][0] > 0.0 || dc_rms_lsb[chain][1] > 0.0) {
+      for (int r = 0; r < 2; r++) rail[r] = std::normal_distribution<double>(0.0, dc_rms_lsb[chain][r])(dc_rng_);
+    } else {
+      if (dc_max_lsb <= 0.0) return 0.0;
+      std::uniform_real_distribution<double> uniform(-dc_max_lsb, dc_max_lsb);
+      rail[0] = uniform(dc_rng_);
+      rail[1] = uniform(dc_rng_);
+    }
+    if (dc_whole_lsb)
+      for (double &value : rail) value = std::nearbyint(value);
+    return {rail[0], rail[1]};
   }
 };

@@ -34,66 +34,93 @@ std::string side_run(Args &args, int64_t watchdog, const std::function<void(Env 
 // At about 38 dB SNR the INIT gain clips the SYNC only on its peaks. Every PPDU must lock DSSS
 // within 23 us of its SYNC start and be received, and no OFDM lock may take it. The chips are
 // raised-cosine (roll-off 0.5, --rolloff=0 for the low-passed rectangular chips of top-dsss) in the
-// channel of top-dsss. The groups cover four, three and two chains, the last at 40 MHz, with long and
-// short preambles in turn.
-std::string test_dsss_typed(Env &env, Args &args) {
-  struct Group {
-    int chains, bw, primary;
-  } groups[] = {{4, 0, 0}, {3, 0, 0}, {2, 1, 1}};
-  const int per_group = args.packets > 0 ? args.packets : 8;
-  int received = 0, total = 0, typed_ofdm = 0;
-  for (const Group &group : groups) {
-    const int mask = (1 << group.chains) - 1;
-    env.channel.bw = group.bw;
-    env.channel.primary = group.primary;
-    env.active_chains = group.chains;
-    bring_up(env, [&] { env.write("MODE", directed_mode(group.bw, 0, group.primary, 0, mask)); });
-    for (int i = 0; i < per_group; i++, total++) {
-      if (!wait_quiet(env, us(6), us(400))) {
-        env.check.error("machine not back in LISTEN before DSSS packet %d", total);
-        break;
-      }
-      PpduSpec spec;
-      spec.format = FMT_DSSS;
-      spec.dsss_short = (total & 1) != 0;
-      spec.power_dbm = env.gen.uniform(-57.6, -55.6);
-      // 16 us of PSDU at 1 Mbps, 12 to 20 us at 2 Mbps
-      spec.data_symbols = spec.dsss_short ? env.gen.pick(3, 5) : 2;
-      spec.channel.taps = 3;
-      spec.channel.spread_ns = 30;
-      spec.channel.cfo_hz = env.gen.uniform(-50e3, 50e3);
-      spec.dsss_rolloff = args.number("rolloff", 0.5);
-      auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + env.gen.pick(0, 319)));
-      // --trace=1 prints the model's OFDM plateau test on every sample of the first 2,000 cycles
-      uint64_t samples = 0;
-      auto trace = [&] {
-        if (!args.number("trace", 0) || !env.scoreboard || env.now() < ppdu->start || env.now() > ppdu->start + 2000) return;
-        const gdf::ctl::OfdModel &ofd = env.scoreboard->model().ofd();
-        if (ofd.samples() == samples) return;
-        samples = ofd.samples();
-        const auto &t = ofd.trace;
-        note("p %+lld: n %llu eval %d plateau %d run %u margin %.3f terms %u template %d peak %d age %u",
-             (long long)(env.now() - ppdu->start), (unsigned long long)t.n, t.plateau_eval, t.plateau, t.run,
-             t.plateau_margin, t.valid_terms, t.template_eval, t.peak, t.age);
-      };
-      PacketResult result = receive(env, ppdu, us(10), trace);
-      const EnableReception *ofdm = lock_in(env, ppdu->start - us(1), ppdu->end, false);
-      const bool normal = result.rx_start && result.reason == 0;
-      const bool ok = result.rx && !ofdm && normal && result.lock_us <= DSSS_LIMIT_US;
-      received += ok;
-      typed_ofdm += ofdm != nullptr;
-      char line[200];
-      std::snprintf(line, sizeof line, "dsss %d chains %d %d MHz %s %.2f dBm: DSSS lock %.2f us, OFDM lock %.2f us, rx_start %d reason %d",
-                    total, group.chains, 20 << group.bw, spec.dsss_short ? "short" : "long", spec.power_dbm,
-                    result.lock_us, ofdm ? (double)(ofdm->t0 - ppdu->start) / CYCLES_PER_US : -1.0, result.rx_start,
-                    result.reason);
-      note("%s", line);
-      if (!ok) env.check.error("%s", line);
+// channel of top-dsss, with long and short preambles in turn.
+struct DsssGroup {
+  int chains, bw, primary;
+};
+
+struct DsssTally {
+  int total = 0, received = 0, typed_ofdm = 0;
+};
+
+void dsss_typed_group(Env &env, Args &args, const DsssGroup &group, int packets, DsssTally &tally) {
+  const int mask = (1 << group.chains) - 1;
+  env.channel.bw = group.bw;
+  env.channel.primary = group.primary;
+  env.active_chains = group.chains;
+  bring_up(env, [&] { env.write("MODE", directed_mode(group.bw, 0, group.primary, 0, mask)); });
+  for (int i = 0; i < packets; i++, tally.total++) {
+    const int total = tally.total;
+    if (!wait_quiet(env, us(6), us(400))) {
+      env.check.error("machine not back in LISTEN before DSSS packet %d", total);
+      break;
     }
+    PpduSpec spec;
+    spec.format = FMT_DSSS;
+    spec.dsss_short = (total & 1) != 0;
+    spec.power_dbm = env.gen.uniform(-57.6, -55.6);
+    // 16 us of PSDU at 1 Mbps, 12 to 20 us at 2 Mbps
+    spec.data_symbols = spec.dsss_short ? env.gen.pick(3, 5) : 2;
+    spec.channel.taps = 3;
+    spec.channel.spread_ns = 30;
+    spec.channel.cfo_hz = env.gen.uniform(-50e3, 50e3);
+    spec.dsss_rolloff = args.number("rolloff", 0.5);
+    auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + env.gen.pick(0, 319)));
+    // --trace=1 prints the model's OFDM plateau test on every sample of the first 2,000 cycles
+    uint64_t samples = 0;
+    auto trace = [&] {
+      if (!args.number("trace", 0) || !env.scoreboard || env.now() < ppdu->start || env.now() > ppdu->start + 2000) return;
+      const gdf::ctl::OfdModel &ofd = env.scoreboard->model().ofd();
+      if (ofd.samples() == samples) return;
+      samples = ofd.samples();
+      const auto &t = ofd.trace;
+      note("p %+lld: n %llu eval %d plateau %d run %u margin %.3f terms %u template %d peak %d age %u",
+           (long long)(env.now() - ppdu->start), (unsigned long long)t.n, t.plateau_eval, t.plateau, t.run,
+           t.plateau_margin, t.valid_terms, t.template_eval, t.peak, t.age);
+    };
+    PacketResult result = receive(env, ppdu, us(10), trace);
+    const EnableReception *ofdm = lock_in(env, ppdu->start - us(1), ppdu->end, false);
+    const bool normal = result.rx_start && result.reason == 0;
+    const bool ok = result.rx && !ofdm && normal && result.lock_us <= DSSS_LIMIT_US;
+    tally.received += ok;
+    tally.typed_ofdm += ofdm != nullptr;
+    char line[200];
+    std::snprintf(line, sizeof line, "dsss %d chains %d %d MHz %s %.2f dBm: DSSS lock %.2f us, OFDM lock %.2f us, rx_start %d reason %d",
+                  total, group.chains, 20 << group.bw, spec.dsss_short ? "short" : "long", spec.power_dbm,
+                  result.lock_us, ofdm ? (double)(ofdm->t0 - ppdu->start) / CYCLES_PER_US : -1.0, result.rx_start,
+                  result.reason);
+    note("%s", line);
+    if (!ok) env.check.error("%s", line);
   }
-  std::printf("DSSS PPDUs at -57.6 to -55.6 dBm: %d, received %d, typed OFDM %d\n", total, received, typed_ofdm);
-  figure("dsss_typed_received", received, "==", total, "");
+}
+
+std::string dsss_typed_verdict(Env &env, const DsssTally &tally) {
+  std::printf("DSSS PPDUs at -57.6 to -55.6 dBm: %d, received %d, typed OFDM %d\n", tally.total, tally.received,
+              tally.typed_ofdm);
+  figure("dsss_typed_received", tally.received, "==", tally.total, "");
   return fail_if_errors(env);
+}
+
+// The groups cover four, three and two chains, the last at 40 MHz.
+std::string test_dsss_typed(Env &env, Args &args) {
+  const DsssGroup groups[] = {{4, 0, 0}, {3, 0, 0}, {2, 1, 1}};
+  const int per_group = args.packets > 0 ? args.packets : 8;
+  DsssTally tally;
+  for (const DsssGroup &group : groups) dsss_typed_group(env, args, group, per_group, tally);
+  return dsss_typed_verdict(env, tally);
+}
+
+// One group from reset, --chains (CHAIN_MASK of the lowest chains), --bw and --primary.
+std::string test_dsss_chains(Env &env, Args &args) {
+  DsssGroup group;
+  group.chains = (int)args.number("chains", 4);
+  group.bw = (int)args.number("bw", 0);
+  group.primary = (int)args.number("primary", 0);
+  if (group.chains < 1 || group.chains > 4 || group.bw < 0 || group.bw > 1 || group.primary >= (1 << group.bw))
+    return "--chains, --bw or --primary outside the 2.4 GHz configurations";
+  DsssTally tally;
+  dsss_typed_group(env, args, group, args.packets > 0 ? args.packets : 6, tally);
+  return dsss_typed_verdict(env, tally);
 }
 
 // ENABLE FALLING IN THE CYCLE OF A LOCK
@@ -285,88 +312,145 @@ std::string test_enable_close(Env &env, Args &args) {
 }
 
 // LOSS AFTER A PPDU CUT SHORT, DC LOOP ON
-// Noise at -101 dBm per 20 MHz. The L-SIG reports an end 20,000 cycles after the energy stops,
-// and the energy stops 2,000 to 7,000 cycles after the L-SIG has left the streams, so the
-// reception ends on loss. With e the last sample of energy the machine must be back in LISTEN
-// by e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with 67 cycles more while DC_EN and
+// Noise at -101 dBm per 20 MHz. The L-SIG reports an end 20,000 cycles past the energy, and the
+// energy stops 2,000 to 7,000 cycles after the L-SIG has left the streams, so the reception ends
+// on loss. With e the last sample of energy the machine must be back in LISTEN by
+// e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with 67 cycles more while DC_EN and
 // DC_ACQ are set for the quiet run that relearns the estimate (interface specification, RFIC gain
 // port). The state is polled every two cycles, so a LISTEN first seen after the bound fails.
-std::string test_dc_cut_short(Env &env, Args &args) {
-  // The RFIC adds no DC offset here. At the gain of a strong PPDU this noise is far below one LSB,
-  // so an offset near half an LSB would leave a quantization floor near -87 dBm, above the loss level.
+struct CutShortPlan {
+  std::vector<std::pair<int, int>> groups;  // CHAIN_MASK, packets
+  bool end_after_full = false;              // L-SIG end 20,000 cycles past the uncut PPDU, else past e
+  bool dc_steps = false;                    // Gaussian RFIC offset stepped at every gain write
+};
+
+std::string cut_short_run(Env &env, Args &args, const CutShortPlan &plan) {
   env.rfic.nf_db = 0.0;
   env.rfic.dc_max_lsb = 0.0;
-  // --dc_en=0 runs the same PPDUs with the DC-offset loop off
-  if (args.number("dc_en", 1) == 0)
-    bring_up(env, [&] { env.write_field("ADC", "DC_EN", 0); });
-  else
-    bring_up(env);
-  const int packets = args.packets > 0 ? args.packets : 6;
-  const bool relearn = args.number("dc_en", 1) != 0 && reset_field("ADC", "DC_ACQ") != 0;
+  // --dc_whole=1 rounds every drawn offset to whole LSB, the input of the LISTEN bound
+  if (plan.dc_steps) {
+    env.rfic.dc_whole_lsb = args.number("dc_whole", 0) != 0;
+    for (auto &chain : env.rfic.dc_rms_lsb)
+      for (double &rail : chain) rail = env.gen.uniform(4, 16);
+    env.rfic.seed_dc(args.seed * 977 + 13);
+    for (int c = 0; c < 4; c++)
+      note("chain %d: RFIC offset %.1f and %.1f LSB rms (I, Q), new at every gain write", c, env.rfic.dc_rms_lsb[c][0],
+           env.rfic.dc_rms_lsb[c][1]);
+  }
+  const bool dc_en = args.number("dc_en", 1) != 0;
+  const bool relearn = dc_en && reset_field("ADC", "DC_ACQ") != 0;
   const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") +
                                 (relearn ? 327 : 260) +
                                 std::max(reset_field("RFIC", "SETTLE"), 1);
-  note("noise %.2f dBm in 20 MHz, LISTEN bound e + %lld", noise_dbm_20mhz(env), (long long)bound_after_e);
   Stats after_e;
-  int late = 0;
-  for (int i = 0; i < packets; i++) {
-    if (!wait_quiet(env, us(6), us(400))) {
-      env.check.error("machine not back in LISTEN before packet %d", i);
-      break;
-    }
-    const double dbm = env.gen.uniform(-35, -15);
-    auto ppdu = legacy(env, dbm, env.now() + us(2) + env.gen.pick(0, 319), 10, true);
-    const int64_t lsig_end = ppdu->start + us(20);
-    const int64_t e = lsig_end + LATENCY + env.gen.pick(2000, 7000);
-    for (auto &chain : ppdu->wave.chain) chain.resize((size_t)(e + 1 - ppdu->start));
-    ppdu->end = e + 20000;
-    const size_t packets_before = env.mac.packets.size();
-    const int64_t bound = e + bound_after_e;
-    env.transmit(ppdu);
-    // --trace=1 prints the model's primary power every 256 cycles from e - 512
-    const bool trace = args.number("trace", 0) != 0;
-    env.run_until(
-        [&] {
-          if (trace && env.scoreboard && env.now() >= e - 512 && (env.now() - e) % 256 == 0)
-            note("e %+lld: state %s, P20 %.2f dBm", (long long)(env.now() - e), state_name(env.state()),
-                 env.scoreboard->model().short_power().p20_dbm / 4.0);
-          return env.now() > e && env.state() == ST_LISTEN;
-        },
-        e + us(40) - env.now());
-    env.run(64);
-    env.reconcile();
-
-    int64_t entered = -1;
-    for (const StatusSample &sample : env.trace) {
-      if (sample.cycle <= e) continue;
-      if ((int)(sample.value & 15) == ST_LISTEN) {
-        entered = sample.cycle;
+  int late = 0, ended = 0, index = 0;
+  for (const auto &group : plan.groups) {
+    const int mask = group.first;
+    if (mask != 0xF || !dc_en)
+      bring_up(env, [&] {
+        if (mask != 0xF) env.write("MODE", directed_mode(0, 0, 0, 0, mask));
+        if (!dc_en) env.write_field("ADC", "DC_EN", 0);
+      });
+    else
+      bring_up(env);
+    env.active_chains = __builtin_popcount((unsigned)mask);
+    note("CHAIN_MASK 0x%x, noise %.2f dBm in 20 MHz, LISTEN bound e + %lld", mask, noise_dbm_20mhz(env),
+         (long long)bound_after_e);
+    for (int n = 0; n < group.second; n++, index++) {
+      const int i = index;
+      if (!wait_quiet(env, us(6), us(400))) {
+        env.check.error("machine not back in LISTEN before packet %d", i);
         break;
       }
+      const double dbm = env.gen.uniform(-35, -15);
+      auto ppdu = legacy(env, dbm, env.now() + us(2) + env.gen.pick(0, 319), 10, true);
+      const int64_t lsig_end = ppdu->start + us(20);
+      const int64_t e = lsig_end + LATENCY + env.gen.pick(2000, 7000);
+      const int64_t full_end = ppdu->end;
+      for (auto &chain : ppdu->wave.chain) chain.resize((size_t)(e + 1 - ppdu->start));
+      ppdu->end = (plan.end_after_full ? full_end : e) + 20000;
+      const size_t packets_before = env.mac.packets.size();
+      const int64_t bound = e + bound_after_e;
+      env.transmit(ppdu);
+      // --trace=1 prints the model's primary power every 256 cycles from e - 512
+      const bool trace = args.number("trace", 0) != 0;
+      env.run_until(
+          [&] {
+            if (trace && env.scoreboard && env.now() >= e - 512 && (env.now() - e) % 256 == 0)
+              note("e %+lld: state %s, P20 %.2f dBm", (long long)(env.now() - e), state_name(env.state()),
+                   env.scoreboard->model().short_power().p20_dbm / 4.0);
+            return env.now() > e && env.state() == ST_LISTEN;
+          },
+          std::max(e + us(40), ppdu->end + us(20)) - env.now());
+      env.run(64);
+      env.reconcile();
+
+      int64_t entered = -1;
+      for (const StatusSample &sample : env.trace) {
+        if (sample.cycle <= e) continue;
+        if ((int)(sample.value & 15) == ST_LISTEN) {
+          entered = sample.cycle;
+          break;
+        }
+      }
+      int reason = -1;
+      bool started = false;
+      for (size_t k = packets_before; k < env.mac.packets.size(); k++) {
+        started = true;
+        reason = env.mac.packets[k].reason;
+      }
+      char line[200];
+      std::snprintf(line, sizeof line, "packet %d at %.1f dBm, energy ends %lld cycles after the L-SIG left the streams: LISTEN %lld cycles after e (bound %lld), rx_end reason %d",
+                    i, dbm, (long long)(e - lsig_end - LATENCY), entered < 0 ? -1LL : (long long)(entered - e),
+                    (long long)bound_after_e, reason);
+      note("%s", line);
+      if (entered >= 0) after_e.add((double)(entered - e));
+      if (entered < 0 || entered > bound) {
+        late++;
+        env.check.error("%s: LISTEN after the bound", line);
+      }
+      if (!started || reason != REASON_LOSS) {
+        ended++;
+        env.check.error("%s: expected rx_start and rx_end with reason LOSS", line);
+      }
     }
-    int reason = -1;
-    bool started = false;
-    for (size_t k = packets_before; k < env.mac.packets.size(); k++) {
-      started = true;
-      reason = env.mac.packets[k].reason;
-    }
-    char line[200];
-    std::snprintf(line, sizeof line, "packet %d at %.1f dBm, energy ends %lld cycles after the L-SIG left the streams: LISTEN %lld cycles after e (bound %lld), rx_end reason %d",
-                  i, dbm, (long long)(e - lsig_end - LATENCY), entered < 0 ? -1LL : (long long)(entered - e),
-                  (long long)bound_after_e, reason);
-    note("%s", line);
-    if (entered >= 0) after_e.add((double)(entered - e));
-    if (entered < 0 || entered > bound) {
-      late++;
-      env.check.error("%s: LISTEN after the bound", line);
-    }
-    if (!started || reason != REASON_LOSS) env.check.error("%s: expected rx_start and rx_end with reason LOSS", line);
   }
   if (after_e.size())
     std::printf("LISTEN after e: %zu packets, min %.0f, max %.0f cycles, bound %lld\n", after_e.size(), after_e.min(),
                 after_e.max(), (long long)bound_after_e);
   figure("dc_cut_short_listen_late_packets", late, "<=", 0, "");
+  if (plan.dc_steps || plan.end_after_full) figure("dc_cut_short_not_loss_packets", ended, "<=", 0, "");
   return fail_if_errors(env);
+}
+
+// The RFIC adds no DC offset here. At the gain of a strong PPDU this noise is far below one LSB,
+// so an offset near half an LSB would leave a quantization floor near -87 dBm, above the loss level.
+// --dc_en=0 runs the same PPDUs with the DC-offset loop off.
+std::string test_dc_cut_short(Env &env, Args &args) {
+  CutShortPlan plan;
+  plan.groups = {{0xF, args.packets > 0 ? args.packets : 6}};
+  return cut_short_run(env, args, plan);
+}
+
+// The RFIC offset takes a new Gaussian value at every gain write, each chain and rail with its
+// own rms of 4 to 16 LSB, so the estimate must follow the steps of the packet's own gain writes.
+// These offsets are fractional. The specification states the LISTEN bound for an input offset of
+// whole LSB, which --dc_whole=1 gives (top-recv-dc-cut-short-steps-whole).
+std::string test_dc_cut_short_steps(Env &env, Args &args) {
+  CutShortPlan plan;
+  plan.groups = {{0xF, args.packets > 0 ? args.packets : 8}};
+  plan.end_after_full = true;
+  plan.dc_steps = true;
+  return cut_short_run(env, args, plan);
+}
+
+// No RFIC offset, four chains and then CHAIN_MASK 0x1, each from reset.
+std::string test_dc_cut_short_chains(Env &env, Args &args) {
+  CutShortPlan plan;
+  const int per_group = args.packets > 0 ? args.packets : 6;
+  plan.groups = {{0xF, per_group}, {0x1, per_group}};
+  plan.end_after_full = true;
+  return cut_short_run(env, args, plan);
 }
 
 // POST-LOCK RMS AFTER A LATE COARSE STEP 2
@@ -458,5 +542,8 @@ TestRegistrar r1("recv-dsss-typed", 30000000, test_dsss_typed);
 TestRegistrar r2("recv-enable-close", 3000000, test_enable_close);
 TestRegistrar r3("recv-dc-cut-short", 3000000, test_dc_cut_short);
 TestRegistrar r4("recv-step2-rms", 3000000, test_step2_rms);
+TestRegistrar r5("recv-dsss-chains", 4000000, test_dsss_chains);
+TestRegistrar r6("recv-dc-cut-short-steps", 4000000, test_dc_cut_short_steps);
+TestRegistrar r7("recv-dc-cut-short-chains", 6000000, test_dc_cut_short_chains);
 
 }  // namespace
