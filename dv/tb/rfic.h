@@ -23,9 +23,8 @@ class Rfic {
   // DC OFFSET at the ADC, LSB per rail
   double dc_max_lsb = 10.0;       // a new offset uniform in +-dc_max_lsb at every gain write
   double dc_overshoot = 1.0;      // transient peak over the step, as a fraction of the step
-  // Gaussian offsets in place of the uniform ones where a rail's rms is set, rounded to whole LSB
-  double dc_rms_lsb[4][2] = {};
-  bool dc_whole_lsb = false;
+  double dc_rms_lsb[4][2] = {};   // Gaussian in place of uniform on a chain with either rms set
+  bool dc_whole_lsb = false;      // every drawn offset rounded to whole LSB
   void seed_dc(uint64_t seed) { dc_rng_.seed(seed); }
 
   void reset() {
@@ -97,7 +96,8 @@ class Rfic {
   std::complex<double> draw_dc(int chain) {
     double rail[2];
     if (dc_rms_lsb[chain][0] > 0.0 || dc_rms_lsb[chain][1] > 0.0) {
-      for (int r = 0; r < 2; r++) rail[r] = std::normal_distribution<double>(0.0, dc_rms_lsb[chain][r])(dc_rng_);
+      for (int r = 0; r < 2; r++)
+        rail[r] = dc_rms_lsb[chain][r] > 0.0 ? std::normal_distribution<double>(0.0, dc_rms_lsb[chain][r])(dc_rng_) : 0.0;
     } else {
       if (dc_max_lsb <= 0.0) return 0.0;
       std::uniform_real_distribution<double> uniform(-dc_max_lsb, dc_max_lsb);
