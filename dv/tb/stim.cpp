@@ -201,7 +201,7 @@ void Generator::place(Ppdu &ppdu, const std::vector<cplx> &baseband, double powe
       taps[t] = g * std::sqrt(weight);
       energy += std::norm(taps[t]);
     }
-    const cplx phase = std::polar(1.0, uniform(0.0, 2.0 * PI));
+    const cplx phase = std::polar(1.0, ch.phase >= 0.0 ? ch.phase : uniform(0.0, 2.0 * PI));
     for (auto &tap : taps) tap *= phase / std::sqrt(energy);
     auto &out = ppdu.wave.chain[c];
     for (size_t n = 0; n < out.size(); n++) {

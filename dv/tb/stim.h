@@ -30,6 +30,7 @@ struct Channel {
   double spread_ns = 0.0;  // exponential decay constant
   double tap_spacing_ns = 25.0;
   double cfo_hz = 0.0;
+  double phase = -1.0;  // carrier phase in radians on every chain, negative for a random phase per chain
 };
 
 struct PpduSpec {

@@ -34,7 +34,9 @@ std::string side_run(Args &args, int64_t watchdog, const std::function<void(Env 
 // At about 38 dB SNR the INIT gain clips the SYNC only on its peaks. Every PPDU must lock DSSS
 // within 23 us of its SYNC start and be received, and no OFDM lock may take it. The chips are
 // raised-cosine (roll-off 0.5, --rolloff=0 for the low-passed rectangular chips of top-dsss) in the
-// channel of top-dsss, with long and short preambles in turn.
+// channel of top-dsss, with long and short preambles in turn. For probes, --flat=1 puts the same
+// single tap, without CFO, on every chain, --phase fixes its carrier phase in degrees, and --power and
+// --offset fix the power and the start within its 320-cycle draw.
 struct DsssGroup {
   int chains, bw, primary;
 };
@@ -65,7 +67,15 @@ void dsss_typed_group(Env &env, Args &args, const DsssGroup &group, int packets,
     spec.channel.spread_ns = 30;
     spec.channel.cfo_hz = env.gen.uniform(-50e3, 50e3);
     spec.dsss_rolloff = args.number("rolloff", 0.5);
-    auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + env.gen.pick(0, 319)));
+    int offset = env.gen.pick(0, 319);
+    if (args.number("flat", 0)) {
+      spec.channel = Channel();
+      spec.channel.phase = env.gen.uniform(0.0, 2.0 * M_PI);
+    }
+    if (args.number("phase", -1) >= 0) spec.channel.phase = args.number("phase", 0) * M_PI / 180.0;
+    if (args.number("power", 0) < 0) spec.power_dbm = args.number("power", 0);
+    if (args.number("offset", -1) >= 0) offset = (int)args.number("offset", 0);
+    auto ppdu = std::make_shared<Ppdu>(env.gen.dsss(spec, env.channel, env.now() + us(1) + offset));
     // --trace=1 prints the model's OFDM plateau test on every sample of the first 2,000 cycles
     uint64_t samples = 0;
     auto trace = [&] {
