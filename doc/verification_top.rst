@@ -208,7 +208,7 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
    "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), a LISTEN first seen past it failing"
    "``top-recv-dc-cut-short-dc-off``", "the same PPDUs with ``ADC.DC_EN`` 0 and the LISTEN bound of 1,860 (known failure, one PPDU at 1,861)"
-   "``top-recv-dsss-chains-4-20``, ``-4-40``, ``-3-40``, ``-2-20``", "6 DSSS PPDUs each, as in ``top-recv-dsss-typed``, from reset in 2.4 GHz with four chains at 20 MHz and at 40 MHz on primary 0, three chains at 40 MHz on primary 1 and two chains at 20 MHz (``--chains``, ``--bw``, ``--primary``, the lowest chains in ``CHAIN_MASK``), noise at -95 dBm in 20 MHz and the default RFIC offsets: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
+   "``top-recv-dsss-chains-4-20``, ``-4-40``, ``-3-40``, ``-2-20``", "6 DSSS PPDUs each, as in ``top-recv-dsss-typed``, from reset in 2.4 GHz with four chains at 20 MHz and at 40 MHz on primary 0, three chains at 40 MHz on primary 1 and two chains at 20 MHz (``--chains``, ``--bw``, ``--primary``, the lowest chains in ``CHAIN_MASK``), noise at -95 dBm in 20 MHz and the default RFIC offsets: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``. The options ``--flat``, ``--phase``, ``--power`` and ``--offset`` set a probe stimulus and are not used in the list"
    "``top-recv-dc-cut-short-steps``", "8 PPDUs as in ``top-recv-dc-cut-short`` with the L-SIG end 20,000 cycles past the uncut PPDU, and an RFIC offset at the ADC drawn anew at every gain write (Gaussian DC steps, 4 to 16 LSB rms per chain and rail, not rounded). The reset ``ADC`` values (``DC_EN`` 1, ``DC_ACQ`` 1, ``DC_SHIFT`` 10): ``rx_end`` LOSS, not END, and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of *e*, worked from the reset fields. The run waits for ``rx_end`` up to 20 us past the reported end. The specification states the bound for an input offset of whole LSB, so the bound is applied here beyond that condition"
    "``top-recv-dc-cut-short-steps-whole``", "the same PPDUs and offset rms on the same seed with every offset rounded to whole LSB (``--dc_whole=1``), the input condition of the bound"
    "``top-recv-dc-cut-short-chains``", "the same with no RFIC offset, 6 PPDUs with four chains and then 6 with ``CHAIN_MASK`` 0x1, each group from reset, and the same checks"
