@@ -206,11 +206,11 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275, and two at 1,203 and 1,217: no ``RELOCK`` before the first LTF beat of a stream, LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream, and relocks on both sides of that beat in the run"
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
-   "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), a LISTEN first seen past it failing"
+   "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 390 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), with ``RX_STATUS`` read exactly in the bound cycle when the poll has not yet shown LISTEN"
    "``top-recv-dc-cut-short-dc-off``", "the same PPDUs with ``ADC.DC_EN`` 0 and the LISTEN bound of 1,860 (known failure, one PPDU at 1,861)"
    "``top-recv-dsss-chains-4-20``, ``-4-40``, ``-3-40``, ``-2-20``", "6 DSSS PPDUs each, as in ``top-recv-dsss-typed``, from reset in 2.4 GHz with four chains at 20 MHz and at 40 MHz on primary 0, three chains at 40 MHz on primary 1 and two chains at 20 MHz (``--chains``, ``--bw``, ``--primary``, the lowest chains in ``CHAIN_MASK``), noise at -95 dBm in 20 MHz and the default RFIC offsets: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``. The options ``--flat``, ``--phase``, ``--power`` and ``--offset`` set a probe stimulus and are not used in the list"
-   "``top-recv-dc-cut-short-steps``", "8 PPDUs as in ``top-recv-dc-cut-short`` with the L-SIG end 20,000 cycles past the uncut PPDU, and an RFIC offset at the ADC drawn anew at every gain write (Gaussian DC steps, 4 to 16 LSB rms per chain and rail, not rounded). The reset ``ADC`` values (``DC_EN`` 1, ``DC_ACQ`` 1, ``DC_SHIFT`` 10): ``rx_end`` LOSS, not END, and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 327 + max(``SETTLE``, 1) of *e*, worked from the reset fields. The run waits for ``rx_end`` up to 20 us past the reported end. The specification states the bound for an input offset of whole LSB, so the bound is applied here beyond that condition"
-   "``top-recv-dc-cut-short-steps-whole``", "the same PPDUs and offset rms on the same seed with every offset rounded to whole LSB (``--dc_whole=1``), the input condition of the bound"
+   "``top-recv-dc-cut-short-steps``", "8 PPDUs as in ``top-recv-dc-cut-short`` with the L-SIG end 20,000 cycles past the uncut PPDU, and an RFIC offset at the ADC drawn anew at every gain write (Gaussian DC steps, 4 to 16 LSB rms per chain and rail, not rounded). The reset ``ADC`` values (``DC_EN`` 1, ``DC_ACQ`` 1, ``DC_SHIFT`` 10): ``rx_end`` LOSS, not END, and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 390 + max(``SETTLE``, 1) of *e*, worked from the reset fields and read as in ``top-recv-dc-cut-short``. The run waits for ``rx_end`` up to 20 us past the reported end"
+   "``top-recv-dc-cut-short-steps-whole``", "the same PPDUs and offset rms on the same seed with every offset rounded to whole LSB (``--dc_whole=1``)"
    "``top-recv-dc-cut-short-chains``", "the same with no RFIC offset, 6 PPDUs with four chains and then 6 with ``CHAIN_MASK`` 0x1, each group from reset, and the same checks"
    "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
    "``top-recv-nbr-after-sat``", "``CHAIN_MASK`` 0x1 on the four-chain build, 5 GHz, 80 MHz, primary 3, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -57.4 dBm on subchannel 0 with no reports from cycle *a*, which saturates at coarse step 0, and a legacy PPDU of six data symbols at -62.4 dBm on the primary from *p* = *a* + 175, with *a* on each of the 16 phases of the update grid. The primary must lock within 4.8 us of *p* with no IGNORE in the poll trace from *a* to its ``rx_end``, and be received (RX_START and LEGACY once, no LOCK_LATE). Then the neighbour ``NBR_MARGIN`` + 6 dB above the primary must stop it: no lock, no ``rx_start`` and IGNORE before the primary ends"

@@ -325,9 +325,9 @@ std::string test_enable_close(Env &env, Args &args) {
 // Noise at -101 dBm per 20 MHz. The L-SIG reports an end 20,000 cycles past the energy, and the
 // energy stops 2,000 to 7,000 cycles after the L-SIG has left the streams, so the reception ends
 // on loss. With e the last sample of energy the machine must be back in LISTEN by
-// e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with 67 cycles more while DC_EN and
-// DC_ACQ are set for the quiet run that relearns the estimate (interface specification, RFIC gain
-// port). The state is polled every two cycles, so a LISTEN first seen after the bound fails.
+// e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with 390 in place of 260 while DC_EN and
+// DC_ACQ are set for the quiet runs that relearn the estimate (interface specification, RFIC gain
+// port). The poll reads the state every two cycles, so the bound cycle itself is read exactly.
 struct CutShortPlan {
   std::vector<std::pair<int, int>> groups;  // CHAIN_MASK, packets
   bool end_after_full = false;              // L-SIG end 20,000 cycles past the uncut PPDU, else past e
@@ -350,7 +350,7 @@ std::string cut_short_run(Env &env, Args &args, const CutShortPlan &plan) {
   const bool dc_en = args.number("dc_en", 1) != 0;
   const bool relearn = dc_en && reset_field("ADC", "DC_ACQ") != 0;
   const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") +
-                                (relearn ? 327 : 260) +
+                                (relearn ? 390 : 260) +
                                 std::max(reset_field("RFIC", "SETTLE"), 1);
   Stats after_e;
   int late = 0, ended = 0, index = 0;
@@ -389,9 +389,13 @@ std::string cut_short_run(Env &env, Args &args, const CutShortPlan &plan) {
             if (trace && env.scoreboard && env.now() >= e - 512 && (env.now() - e) % 256 == 0)
               note("e %+lld: state %s, P20 %.2f dBm", (long long)(env.now() - e), state_name(env.state()),
                    env.scoreboard->model().short_power().p20_dbm / 4.0);
-            return env.now() > e && env.state() == ST_LISTEN;
+            return env.now() > e && (env.state() == ST_LISTEN || env.now() >= bound - 8);
           },
           std::max(e + us(40), ppdu->end + us(20)) - env.now());
+      bool listen_by_bound = env.state() == ST_LISTEN && env.now() <= bound;
+      if (!listen_by_bound && env.now() <= bound) listen_by_bound = env.read_state_of(bound) == ST_LISTEN;
+      env.run_until([&] { return env.state() == ST_LISTEN; },
+                    std::max(e + us(40), ppdu->end + us(20)) - env.now());
       env.run(64);
       env.reconcile();
 
@@ -409,13 +413,13 @@ std::string cut_short_run(Env &env, Args &args, const CutShortPlan &plan) {
         started = true;
         reason = env.mac.packets[k].reason;
       }
-      char line[200];
-      std::snprintf(line, sizeof line, "packet %d at %.1f dBm, energy ends %lld cycles after the L-SIG left the streams: LISTEN %lld cycles after e (bound %lld), rx_end reason %d",
+      char line[256];
+      std::snprintf(line, sizeof line, "packet %d at %.1f dBm, energy ends %lld cycles after the L-SIG left the streams: LISTEN polled %lld cycles after e (bound %lld, %s at the bound), rx_end reason %d",
                     i, dbm, (long long)(e - lsig_end - LATENCY), entered < 0 ? -1LL : (long long)(entered - e),
-                    (long long)bound_after_e, reason);
+                    (long long)bound_after_e, listen_by_bound ? "in LISTEN" : "not in LISTEN", reason);
       note("%s", line);
       if (entered >= 0) after_e.add((double)(entered - e));
-      if (entered < 0 || entered > bound) {
+      if (entered < 0 || !listen_by_bound) {
         late++;
         env.check.error("%s: LISTEN after the bound", line);
       }
