@@ -16,8 +16,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top-recv-dc-cut-short-dc-off``
-     - With ``ADC.DC_EN`` 0, one of six PPDUs cut short (packet 3, -19.5 dBm, seed 113) reaches LISTEN 1,861 cycles after its energy ends, one cycle past the LISTEN bound of the interface specification (1,860 at reset). The others take 1,841 to 1,858 cycles. The reference model enters LISTEN in the same cycle, so the bound's constant and the loss path disagree by a cycle for a strong packet, not the design and the model. Not traced further.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -63,14 +61,15 @@ Lock and gain
 - The RFIC model draws a new DC offset at every gain write, even when the setting is unchanged.
 - The detectors' settle span assumes a monotone gain change within the settle count, so an overshooting RFIC transient would disturb more samples.
 - The detector settle blank is derived from a turn-on step, and a -30 dB coarse step was not run against it on the filter bank (design review R3-8).
-- The OFDM plateau run stands still through a settle blank and goes on from the first sample with a new term on every active chain. That window may hold as few as a quarter of its terms (4 of 16 at the defaults), so a plateau begun before a blank can be completed on a few short windows after it. ``ofd_blank_plateau`` checks only an STF cut before the blank with zero input after it.
+- The OFDM plateau counts a sample on windows that hold at least half of their terms valid, and while any term is not valid it takes the raised threshold *T* (160 of 256 at reset, 0.625). A signal whose partial windows pass *T* on a run of ``OFDM.PLATEAU`` samples after a blank can still be detected as OFDM. No top-level test drives one (see Verification), and the unit cases ``ofd_partial_raised`` and ``ofd_blank_refill`` check the rule.
+- With the raised threshold on partial windows one case of ``top-lock-settle-20`` (``SETTLE`` 1023, -82 dBm) locks 0.2 us later than before, at 6.47 us, and is lost at its SIG. Above ``SETTLE`` 192 no fraction of PPDUs is required to lock (interface specification, Largest settle count).
 - The leg power reading depends on the spectrum (L-STF +0.04 dB, legacy 0.00 dB, HE-STF -0.44 dB, filled HE subchannel -0.47 dB), so an HE relock reads about 0.48 dB off the L-STF lock and an HE step to ``ED_THRESH`` + 1 dB reads 0.47 dB short. The testbench sends no HE tone set (design review R3-4, R3-6).
 - The ``p80`` leg meets the -60 dBc error target with only 0.15 dB to spare.
 
 IGNORE
 ~~~~~~
 
-- A DC offset that is not a whole number of LSB leaves up to 0.5 LSB per rail after the quiet relearn of the estimate, which at the gain of a PPDU of -30 dBm and above reads about -86 dBm on ``P20_POWER``, above ``LOSS_THRESH``, so a PPDU cut short waits for its reported end instead of the LISTEN bound.
+- A quiet run compares each sample with its first one, so it completes only while the noise at the packet's gain stays within about 6 LSB rms per rail (about 38% as often at 10 LSB and almost never at 16 LSB, a scratch model estimate). Above that the estimate of the acquisition, held through the packet, stands after it. An acquisition abandoned on a clip therefore leaves the offset of the fine gain in the legs after a PPDU of middle power until the loop decays it, which the LISTEN bound with the DC loop on does not allow for. No test drives it.
 - The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes). We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.60 us (RTL commit 5c40962), at the reset register values only.
 - A transient that reads above the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, so IGNORE can end early on a packet still on the air. No test drives it.
 - An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged on ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``. A full window is expected with the default watchdog and window, but this was not checked.
@@ -105,7 +104,6 @@ Streams and control
 
 - No top-level lock falls on a p20, s20 or p40 beat. OFDM locks fall at TS 1 mod 16 whether the detection or the settled flag comes last (``LOOP.N`` 16 and 32 in ``top-recv-enable-close``), and DSSS locks at 4 mod 16 over 16 start shifts each. The fall of ``ENABLE`` in a lock cycle on a beat is therefore driven at the top with a DSSS lock and shown on p80 and w160 only. ``chz_streams_enable_lock`` drives it on every stream.
 - A RIFS PPDU outside ``RANGE`` waits ``WAIT`` plus ``RIFS_WIN`` updates (3.4 us at reset) before INIT, so a legacy PPDU 13 dB weaker 2 us after another locks at 6.58 us and is lost at its L-SIG (``top-probe-rifs-range``). ``top-recv-rifs-range`` shows the same on the stronger side. A second PPDU 8 to 14 dB stronger that is detected rather than saturated locks 6.82 to 6.85 us after its start and fails its L-SIG (3 of 10 pairs), while those that saturate lock within 5.7 us.
-- A RIFS match goes to FINE in count mode, which waits ``FINE_WAIT`` updates, so a legacy PPDU 6 dB weaker 2 us after another locks 4.93 us after its start in ``top-probe-rifs-range``. That test does not check the lock time of a match. Only ``top-dir-rifs`` does, on a PPDU 4 dB stronger (4.58 us).
 - Relock pulses stay more than L apart only while the demodulator names a reception after its ``START`` beat (state machine notes, Relock spacing). A demodulator that reported ahead of its beats could bring two within L, which ``a_relock_spacing`` flags in simulation and nothing in the design prevents.
 - A stream whose ``tready`` stays low after its ``tlast`` beat was dropped holds off every swap until a beat is written to it, because the Shadowing rule waits for that ``tlast`` to enter every FIFO.
 - A reception lost whole on a stream is shown only by ``RX_NUM`` passing its number (interface specification, merged tags), and behind a ``GAP`` that hides more than 15 receptions the count is known only modulo 16.
@@ -117,7 +115,7 @@ Verification
 
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - At the top level only the raised-cosine chips of ``top-recv-dsss-typed`` reach the new-term rule of the OFDM plateau test. With the low-passed rectangular chips of ``top-dsss`` and ``top-detect`` the window held through the fine write's blank reads at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so those tests do not depend on the rule.
-- No top-level test shows the full-window rule of the OFDM plateau test. ``top-recv-dsss-typed`` and the ``top-recv-dsss-chains`` lines pass with the plateau counted on partial windows. In the model trace the run that starts when the windows resume after the fine write's blank reaches 8 or 9 at about 1,085 cycles after the SYNC start, then ends as the windows fill (about 0.3 to 0.7 of the threshold on full windows), three samples before the template hit near 1,135 cycles, so no detection follows. A probe outside the test lists drove 162 DSSS PPDUs at -57.6 to -55.6 dBm on the RTL before the rule (seeds 118 and 181 to 186, two to four chains at 20 and 40 MHz, roll-off 0 to 1, the 3-tap channel with CFO and a flat channel alike on every chain with carrier phases 0 to 75 degrees, power fixed at either end of the range). None was typed OFDM, and the longest partial-window run was 9. The rule is therefore not checked at the top level.
+- No top-level test shows the DSSS typing fault that the half-valid rule and the raised threshold of the OFDM plateau mend. ``top-recv-dsss-typed`` and the ``top-recv-dsss-chains`` lines pass on the RTL before and after them. In the model trace of the earlier RTL the run that starts when the windows resume after the fine write's blank reaches 8 or 9 at about 1,085 cycles after the SYNC start, then ends as the windows fill (about 0.3 to 0.7 of the threshold on full windows), three samples before the template hit near 1,135 cycles, so no detection follows. A probe outside the test lists drove 162 DSSS PPDUs at -57.6 to -55.6 dBm on that RTL (seeds 118 and 181 to 186, two to four chains at 20 and 40 MHz, roll-off 0 to 1, the 3-tap channel with CFO and a flat channel alike on every chain with carrier phases 0 to 75 degrees, power fixed at either end of the range), and none was typed OFDM. The rule is checked by the unit cases ``ofd_partial_raised`` and ``ofd_blank_refill``, which fail on the RTL before it.
 - ``make eqy-ofd`` and ``eqy-ofd_one_chain`` fail at their black-box check, because ``gdf_ofd_chain.v`` differs from ``EQY_BASE`` with the new-term output. They proved the four-lane restructuring of the ``gdf_ofd`` sums on the RTL before the plateau new-term rule, and nothing proves the current ``gdf_ofd`` against a base (formal notes, Equivalence of restructured RTL).
 - The loss of an OFDM reception before its report rises at *x* - *t0* - *E* = 15 mod 16 (state machine notes, Loss hold-off) in 47 of the 48 losses of the ``top-recv-loss-early-bound`` lines, so these reach *E* - 1 (at once) and *E* + 15 (waits) but never a loss at *x* - *t0* = *E* itself, the first cycle that waits. The unit test ``fsm_loss_early`` drives a loss in that cycle at the reset values.
 - ``a_run_needs_term`` takes the every-chain new-term flag from ``gdf_ofd`` itself, so a fault in that reduction escapes it. At the top level every gain write strobes all active chains in one cycle, so ``top-recv-dsss-typed`` cannot reach such a fault either. Only ``ofd_blank_plateau_chain`` and ``ofd_blank_one_chain`` see it (Deliberate test bugs in the top-level verification notes).
