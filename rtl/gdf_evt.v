@@ -40,7 +40,8 @@ module gdf_evt #(
     output wire                    loss,
     output wire                    nbr_block,
     output wire                    nbr_quiet,
-    output wire                    nbr_seen,
+    output wire [            11:0] nbr_level,
+    output wire                    nbr_take,
     output wire [             3:0] cnt_inc
 );
 
@@ -68,6 +69,7 @@ module gdf_evt #(
   localparam integer FLIGHT_W = 5;
   localparam integer LOAD_SPAN = 15;  // updates from a DC load to the first leg sample after it
   localparam integer LOAD_W = 6;
+  localparam [DB_W-1:0] DB_MIN = 12'h800;
 
   wire evt_ok = enable & ~clear;
 
@@ -161,6 +163,42 @@ module gdf_evt #(
     end
   end
 
+  // OTHER SUBCHANNELS
+  // The highest of up to seven levels is split over both stages, two compares in stage 1 and one
+  // in stage 2. Legs outside the channel and the primary read as the lowest value.
+  reg [GDF_LEGS-1:0] evt_in_channel;
+  reg [GDF_LEGS*DB_W-1:0] evt_other;
+  integer j;
+
+  function [DB_W-1:0] db_max;
+    input [DB_W-1:0] a;
+    input [DB_W-1:0] b;
+    begin
+      db_max = ($signed(a) > $signed(b)) ? a : b;
+    end
+  endfunction
+
+  always @* begin
+    case (cfg_bw)
+      GDF_BW_20: evt_in_channel = 8'h01;
+      GDF_BW_40: evt_in_channel = 8'h03;
+      GDF_BW_80: evt_in_channel = 8'h0F;
+      default:   evt_in_channel = 8'hFF;
+    endcase
+  end
+
+  always @* begin
+    for (j = 0; j < GDF_LEGS; j = j + 1) begin
+      evt_other[DB_W*j+:DB_W] = (evt_in_channel[j] & (cfg_primary != j[2:0])) ?
+          sub_dbm[DB_W*j+:DB_W] : DB_MIN;
+    end
+  end
+
+  wire        [  DB_W-1:0] evt_max_01 = db_max(evt_other[0+:DB_W], evt_other[DB_W+:DB_W]);
+  wire        [  DB_W-1:0] evt_max_23 = db_max(evt_other[2*DB_W+:DB_W], evt_other[3*DB_W+:DB_W]);
+  wire        [  DB_W-1:0] evt_max_45 = db_max(evt_other[4*DB_W+:DB_W], evt_other[5*DB_W+:DB_W]);
+  wire        [  DB_W-1:0] evt_max_67 = db_max(evt_other[6*DB_W+:DB_W], evt_other[7*DB_W+:DB_W]);
+
   // SHORT-WINDOW SAMPLE, STAGE 1
   reg                      evt_valid_s1;
   reg                      evt_full_s1;
@@ -174,6 +212,8 @@ module gdf_evt #(
   reg signed  [ SUM_W-1:0] evt_old_ref_s1;
   reg signed  [NEAR_W-1:0] evt_near_ref_s1;
   reg         [      95:0] evt_sub_s1;
+  reg         [  DB_W-1:0] evt_low_max_s1;
+  reg         [  DB_W-1:0] evt_high_max_s1;
 
   wire signed [  DB_W-1:0] p20_now = p20_dbm;
   wire signed [  DB_W-1:0] p20_old = p20_old_dbm;
@@ -196,6 +236,8 @@ module gdf_evt #(
       evt_old_ref_s1 <= {SUM_W{1'b0}};
       evt_near_ref_s1 <= {NEAR_W{1'b0}};
       evt_sub_s1 <= 96'd0;
+      evt_low_max_s1 <= DB_MIN;
+      evt_high_max_s1 <= DB_MIN;
     end else begin
       evt_valid_s1 <= short_valid & evt_ok;
       if (short_valid) begin
@@ -211,26 +253,18 @@ module gdf_evt #(
         evt_near_ref_s1 <= {{2{p20_old[DB_W-1]}}, p20_old} +
             {{2{nbr_margin[DB_W-1]}}, nbr_margin} - {{(NEAR_W - 8) {1'b0}}, cfg_onset_drop};
         evt_sub_s1 <= sub_dbm;
+        evt_low_max_s1 <= db_max(evt_max_01, evt_max_23);
+        evt_high_max_s1 <= db_max(evt_max_45, evt_max_67);
       end
     end
   end
 
   // NEIGHBOUR COMPARE, STAGE 2
-  reg [GDF_LEGS-1:0] evt_in_channel;
   reg [GDF_LEGS-1:0] evt_nbr_hit;
   reg [GDF_LEGS-1:0] evt_old_hit;
   reg [GDF_LEGS-1:0] evt_near_hit;
   reg signed [NEAR_W-1:0] evt_sub_wide;
   integer k;
-
-  always @* begin
-    case (cfg_bw)
-      GDF_BW_20: evt_in_channel = 8'h01;
-      GDF_BW_40: evt_in_channel = 8'h03;
-      GDF_BW_80: evt_in_channel = 8'h0F;
-      default:   evt_in_channel = 8'hFF;
-    endcase
-  end
 
   always @* begin
     for (k = 0; k < GDF_LEGS; k = k + 1) begin
@@ -270,6 +304,7 @@ module gdf_evt #(
   // the refilling window restarts a running hold, because it may end before the window is full.
   reg [NBR_HOLD_W-1:0] evt_nbr_hold;
   wire evt_nbr_again = ~evt_full_s1 & (|evt_nbr_hit) & (evt_nbr_hold != {NBR_HOLD_W{1'b0}});
+  wire evt_nbr_running = (evt_nbr_hold != {NBR_HOLD_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +355,8 @@ module gdf_evt #(
   reg evt_rise_s2;
   reg evt_nbr_s2;
   reg evt_quiet_s2;
-  reg evt_seen_s2;  // over the margin on a window taken after the last gain write
+  reg evt_take_s2;  // an update the level rule acts on, outside the write blank
+  reg [DB_W-1:0] evt_level_s2;
 
   wire evt_detect_d = evt_valid_s1 ? evt_det_s1 & evt_qual_s1 & ~evt_nbr : evt_detect_s2;
   wire evt_rise_d = evt_valid_s1 ? evt_rise_hit & evt_qual_s1 & evt_ready_s1 & ~evt_rise_guard :
@@ -372,7 +408,8 @@ module gdf_evt #(
       evt_rise_s2   <= 1'b0;
       evt_nbr_s2    <= 1'b0;
       evt_quiet_s2  <= 1'b0;
-      evt_seen_s2   <= 1'b0;
+      evt_take_s2   <= 1'b0;
+      evt_level_s2  <= DB_MIN;
       evt_loss_s2   <= 1'b0;
       evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
     end else if (!evt_ok) begin
@@ -381,7 +418,8 @@ module gdf_evt #(
       evt_rise_s2   <= 1'b0;
       evt_nbr_s2    <= 1'b0;
       evt_quiet_s2  <= 1'b0;
-      evt_seen_s2   <= 1'b0;
+      evt_take_s2   <= 1'b0;
+      evt_level_s2  <= DB_MIN;
       evt_loss_s2   <= 1'b0;
       evt_inc_s2    <= {GDF_EVT_CNT_N{1'b0}};
     end else begin
@@ -390,7 +428,8 @@ module gdf_evt #(
       evt_rise_s2   <= evt_rise_d;
       evt_nbr_s2    <= evt_nbr_d;
       evt_quiet_s2  <= evt_quiet_d;
-      evt_seen_s2   <= evt_valid_s1 & evt_fresh_s1 & (evt_nbr_now | evt_nbr_again);
+      evt_take_s2   <= evt_valid_s1 & evt_fresh_s1 & (evt_full_s1 | evt_nbr_running);
+      evt_level_s2  <= evt_valid_s1 ? db_max(evt_low_max_s1, evt_high_max_s1) : evt_level_s2;
       evt_loss_s2   <= evt_loss_d;
       evt_inc_s2    <= evt_level_d & ~evt_level;
     end
@@ -402,7 +441,8 @@ module gdf_evt #(
   assign loss = evt_loss_s2;
   assign nbr_block = evt_nbr_s2;
   assign nbr_quiet = evt_quiet_s2;
-  assign nbr_seen = evt_seen_s2;
+  assign nbr_level = evt_level_s2;
+  assign nbr_take = evt_take_s2;
   assign cnt_inc = evt_inc_s2;
 
 endmodule

@@ -27,13 +27,15 @@ module gdf_fsm (
     input  wire [ 7:0] cfg_cap_margin,
     input  wire [ 4:0] cfg_fine_wait,
     input  wire [ 4:0] cfg_rifs_win,
+    input  wire [11:0] cfg_nbr_margin,
     input  wire        evt_sat,
     input  wire        evt_detect,
     input  wire        evt_rise,
     input  wire        evt_loss,
     input  wire        evt_nbr_block,
     input  wire        evt_nbr_quiet,
-    input  wire        evt_nbr_seen,
+    input  wire [11:0] evt_nbr_level,
+    input  wire        evt_nbr_take,
     input  wire        ofd_detect,
     input  wire        dss_detect,
     input  wire        short_valid,
@@ -153,8 +155,9 @@ module gdf_fsm (
   reg fsm_relocked_q;
   reg fsm_end_known_q;
   reg fsm_nbr_ignore_q;  // IGNORE entered on the neighbour block
-  reg fsm_nbr_seen_q;  // neighbour over the margin since the acquisition began
-  reg [5:0] fsm_nbr_updates_q;  // updates since the acquisition began, saturating
+  reg [GDF_DB_W-1:0] fsm_nbr_level_q;  // highest neighbour since the acquisition began
+  reg [1:0] fsm_nbr_start_q;  // start decisions of the last two cycles
+  reg fsm_nbr_over_q;  // neighbour level over the packet reference plus the margin
   reg fsm_defer_q;  // lock deferred for event queue room
   reg [GDF_DB_W-1:0] fsm_ign_ref_q;  // highest p20_dbm of the packet
   reg [GDF_DB_W-1:0] fsm_cap_ref_q;  // packet reference at the IGNORE entry
@@ -232,12 +235,6 @@ module gdf_fsm (
   wire [6:0] rifs_run_min = {1'b0, short_win} + 7'd12;
   wire rifs_match = rifs_near & fsm_rifs_clean_q & ({1'b0, fsm_rifs_run_q} >= rifs_run_min);
 
-  // The window of an update reaches 16 x SHORT_WIN + 236 cycles back, so from update SHORT_WIN + 16
-  // of an acquisition on it holds no sample from before the decision that began it. gdf_evt raises
-  // nbr_seen two cycles after its update, when the count holds that update's number.
-  wire [6:0] nbr_update_min = {1'b0, short_win} + 7'd16;
-  wire nbr_window_new = ({1'b0, fsm_nbr_updates_q} >= nbr_update_min);
-
   // OBSS-PD compares the L-STF power of the lock, because a 0.8 us window of data at the
   // HE-SIG-A report spreads by +/-3 dB.
   wire obss_hit = cfg_color_en & cfg_obss_en & (fb_bss_color != cfg_bss_color) & ($signed(
@@ -275,6 +272,20 @@ module gdf_fsm (
   ));
   wire [GDF_DB_W:0] ign_level = {fsm_ign_ref_q[GDF_DB_W-1], fsm_ign_ref_q} - {5'd0, cfg_ign_drop};
   wire ign_level_low = ign_level[GDF_DB_W] & ~ign_level[GDF_DB_W-1];
+
+  // gdf_evt hands on an update two cycles after its short_valid, so one that arrives within two
+  // cycles of a start decision was read before it and belongs to the acquisition before.
+  wire nbr_take = evt_nbr_take & detect_phase & (fsm_nbr_start_q == 2'b00) & ($signed(
+      evt_nbr_level
+  ) > $signed(
+      fsm_nbr_level_q
+  ));
+  wire signed [GDF_DB_W:0] nbr_diff = $signed(
+      {fsm_nbr_level_q[GDF_DB_W-1], fsm_nbr_level_q}
+  ) - $signed(
+      {fsm_ign_ref_q[GDF_DB_W-1], fsm_ign_ref_q}
+  );
+  wire signed [GDF_DB_W:0] nbr_margin = {cfg_nbr_margin[GDF_DB_W-1], cfg_nbr_margin};
 
   // NEXT STATE
   reg [GDF_STATE_W-1:0] nxt_state;
@@ -365,7 +376,7 @@ module gdf_fsm (
   // lock on a classified packet
   task try_lock;
     begin
-      if (evt_nbr_block | fsm_nbr_seen_q) begin
+      if (evt_nbr_block | fsm_nbr_over_q) begin
         nxt_nbr_ignore = 1'b1;
         go_ignore;
       end else if (lock_want & ~evq_room) begin
@@ -697,8 +708,9 @@ module gdf_fsm (
       fsm_relocked_q    <= 1'b0;
       fsm_end_known_q   <= 1'b0;
       fsm_nbr_ignore_q  <= 1'b0;
-      fsm_nbr_seen_q    <= 1'b0;
-      fsm_nbr_updates_q <= 6'd0;
+      fsm_nbr_level_q   <= DBM_MIN;
+      fsm_nbr_start_q   <= 2'b00;
+      fsm_nbr_over_q    <= 1'b0;
       fsm_defer_q       <= 1'b0;
       fsm_ign_ref_q     <= DBM_MIN;
       fsm_end_m1_q      <= {GDF_TS_W{1'b0}};
@@ -724,13 +736,13 @@ module gdf_fsm (
       else if (nxt_state != GDF_ST_IGNORE) fsm_nbr_ignore_q <= 1'b0;
 
       // The windows are empty for the settle span after every gain write, so a neighbour can end
-      // unseen and let its hold run out before the lock decision. An acquisition that has seen
-      // one over the margin on a window of its own therefore never locks.
-      if (nxt_load_wdog) fsm_nbr_updates_q <= 6'd0;
-      else if (short_valid & (fsm_nbr_updates_q != 6'd63))
-        fsm_nbr_updates_q <= fsm_nbr_updates_q + 6'd1;
-      if (nxt_load_wdog) fsm_nbr_seen_q <= 1'b0;
-      else if (evt_nbr_seen & detect_phase & nbr_window_new) fsm_nbr_seen_q <= 1'b1;
+      // unseen and let its hold run out before the lock decision. The acquisition keeps its
+      // strongest neighbour and compares it with the packet reference at the lock decision.
+      fsm_nbr_start_q <= {fsm_nbr_start_q[0], nxt_load_wdog};
+      if (nxt_load_wdog) fsm_nbr_level_q <= DBM_MIN;
+      else if (nbr_take) fsm_nbr_level_q <= evt_nbr_level;
+      if (nxt_load_wdog) fsm_nbr_over_q <= 1'b0;
+      else fsm_nbr_over_q <= (nbr_diff > nbr_margin);
 
       fsm_defer_q <= nxt_defer;
 

@@ -212,7 +212,8 @@ module gdf_top #(
   wire evt_loss;
   wire evt_nbr_block;
   wire evt_nbr_quiet;
-  wire evt_nbr_seen;
+  wire [11:0] evt_nbr_level;
+  wire evt_nbr_take;
   wire fsm_flushing;
   // Events stay off while the state machine flushes after a swap or enable.
   wire evt_enable = cfg_enable & ~fsm_flushing;
@@ -461,7 +462,8 @@ module gdf_top #(
       .loss           (evt_loss),
       .nbr_block      (evt_nbr_block),
       .nbr_quiet      (evt_nbr_quiet),
-      .nbr_seen       (evt_nbr_seen),
+      .nbr_level      (evt_nbr_level),
+      .nbr_take       (evt_nbr_take),
       .cnt_inc        (evt_cnt_inc)
   );
 
@@ -598,13 +600,15 @@ module gdf_top #(
       .cfg_cap_margin   (cfg_cap_margin),
       .cfg_fine_wait    (cfg_fine_wait),
       .cfg_rifs_win     (cfg_rifs_win),
+      .cfg_nbr_margin   (cfg_nbr_margin),
       .evt_sat          (evt_sat),
       .evt_detect       (evt_detect),
       .evt_rise         (evt_rise),
       .evt_loss         (evt_loss),
       .evt_nbr_block    (evt_nbr_block),
       .evt_nbr_quiet    (evt_nbr_quiet),
-      .evt_nbr_seen     (evt_nbr_seen),
+      .evt_nbr_level    (evt_nbr_level),
+      .evt_nbr_take     (evt_nbr_take),
       .ofd_detect       (ofd_detect),
       .dss_detect       (dss_detect),
       .short_valid      (pwr_short_valid),

@@ -4,7 +4,8 @@ Events (gdf_evt)
 ``gdf_evt`` turns the clip counts of ``gdf_adc`` and the short-window powers of
 ``gdf_pwr`` into the six levels the state machine acts on: saturation,
 absolute detect, relative rise, loss, the neighbour block and neighbour quiet.
-It also pulses four event counters. Every path is one add and one compare on
+It also pulses four event counters and hands the state machine the neighbour
+level of each update. Every path is one add and one compare on
 8-bit counts or 12-bit dB values, in two pipeline stages.
 
 We write *ok(c)* for ``enable`` high and ``clear`` low in cycle *c*. A cycle
@@ -50,7 +51,11 @@ Stage 1 registers from cycle *t*:
 - *r*\ :sub:`o` = ``p20_old_dbm`` + ``cfg_nbr_margin`` (13 bits);
 - *r*\ :sub:`n` = ``p20_old_dbm`` + ``cfg_nbr_margin`` - ``cfg_onset_drop``
   (14 bits, drop 44 at reset);
-- the eight ``sub_dbm`` values and *f* = ``short_full``.
+- the eight ``sub_dbm`` values and *f* = ``short_full``;
+- the halves *m*\ :sub:`lo` and *m*\ :sub:`hi` of the neighbour level, the
+  signed maximum of ``sub_dbm[k]`` over *k* = 0 to 3 and *k* = 4 to 7, where
+  a *k* that is outside the channel or is ``cfg_primary`` (both read in *t*)
+  counts as -2048.
 
 Stage 2 forms in *t* + 1, with in-channel *k* < 2^``cfg_bw``, *k* other than
 ``cfg_primary`` (both read in *t* + 1):
@@ -73,15 +78,27 @@ and updates:
 - ``detect`` = *det* & *q* & !*nbr*;
 - ``rise`` = *rise* & *q* & *a* & !*guard*;
 - ``nbr_quiet`` = *quiet*;
-- ``nbr_seen`` = *fr* & (*over* | *again*), a one-cycle pulse;
+- ``nbr_level`` = max(*m*\ :sub:`lo`, *m*\ :sub:`hi`), held until the next
+  sample;
+- ``nbr_take`` = *fr* & (*f* | (*h* > 0)), a one-cycle pulse, with *h* as it
+  stands before this sample;
 - *h* = ``cfg_nbr_hold`` when *over* or *again*, else *h* - 1 when *h* > 0,
   where *again* is !*f* & (*h* > 0) & OR of ``sub_dbm[k]`` > *r*;
 - *o* = 0 when *nbr*, *over*\ :sub:`o` or !*near*, else *o* + 1 when *o* !=
   ``cfg_onset_wait``.
 
-*h* and *o* are cleared in every cycle without *ok*. The block of a sample
-gates detect and rise of the same sample (the neighbour guard of the interface
-specification).
+*h* and *o* are cleared in every cycle without *ok*, and ``nbr_level`` is then
+set to -2048. The block of a sample gates detect and rise of the same sample
+(the neighbour guard of the interface specification).
+
+``nbr_take`` marks the updates on which the level rule acts, a full window or
+a refilling one while a hold runs, outside the write blank. It is set whatever
+the neighbour reads against the primary, because the state machine compares
+the level with the packet reference and not with the primary of the same
+update (state machine notes, Neighbour level). With ``cfg_bw`` = 20 MHz there
+is no other subchannel and the level reads -2048. The maximum of seven values
+is split over the two stages (two compare levels in stage 1, one in stage 2)
+to keep each stage within the 320 MHz cycle.
 
 The guard rules and the margin are those of the interface specification (MAC
 outputs, Neighbour guard). At the reset values (hold 24, quiet 8, onset wait
@@ -183,7 +200,7 @@ Latency summary
 
    input,output,latency (cycles)
    "``clip_count``, ``gain_write``, ``settling`` in *c*",``sat``,2
-   ``short_valid`` sample in *t*,"``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``, ``nbr_seen``",2
+   ``short_valid`` sample in *t*,"``detect``, ``rise``, ``nbr_block``, ``nbr_quiet``, ``nbr_level``, ``nbr_take``",2
    "``short_valid`` sample in *t*, first low sample",``loss``,3 + ``cfg_loss_hold`` with no settling (``below`` at 2)
    "``short_valid`` sample in *t*, high sample",``loss`` low,2
    level rise,``cnt_inc``,0
@@ -194,18 +211,21 @@ Reset
 -----
 
 Every level, counter pulse, stage register and the mask counter reset to 0,
-the rise wait count to 82 and the onset count to 0.
+the rise wait count to 82 and the onset count to 0. ``nbr_level`` and its
+stage 1 halves reset to -2048.
 
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs eleven tests
+``make unit-evt`` builds the unit with its bound checker and runs twelve tests
 against a cycle model of these notes in the testbench, which compares every
 output in every cycle. The directed cases cover the mask timing (clip windows
 of 1 to 255, settles of 0 to 300 cycles), every compare at and around its
 threshold with the 12-bit overflow of the rise difference, the one-chain
 margin on every mask, the neighbour rules (primary and out-of-channel
 exclusion, quiet, reference, near, onset wait, a hold over refilling updates),
+the neighbour level and its take flag (a full window, a refilling one with and
+without a hold, writes 0 to 28 cycles before the update, a settle, 20 MHz),
 the rise wait after reset, writes, settles of 0 to 300 cycles, ``enable`` low
 and ``clear``, the loss hold with settle and refill, the write blank 1 to 40
 cycles after a write without a settle, the load blank for windows of 0 to 63,

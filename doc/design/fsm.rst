@@ -84,7 +84,7 @@ with it.
 - An acquisition begins at the exit from LISTEN, IGNORE or RIFS, and again at
   a restart, a saturation in FINE or CLASSIFY while ``gcl_step`` is 0 (the
   cycle two cycles before the strobe of coarse step 1). Each beginning loads
-  the watchdog with ``cfg_wdog``, the lock deadline, the neighbour record and
+  the watchdog with ``cfg_wdog``, the lock deadline, the neighbour level and
   the packet references, and forgets the stored end, because the saturating
   packet need not be the one the running acquisition found. The watchdog runs
   through COARSE, FINE and CLASSIFY. A step to coarse step 2 or 3 loads
@@ -98,7 +98,7 @@ The lock rules, with ``gcl_settled`` high, in priority order:
 
 1. ``evt_nbr_block`` goes to IGNORE without a count. A bit marks this entry
    until IGNORE is left, and enables the exit on ``evt_nbr_quiet``.
-2. The neighbour record (below) takes the same path.
+2. The neighbour level over the packet reference (below) takes the same path.
 3. ``ofd_detect``, or ``dss_detect`` with a DSSS lock allowed, with
    ``evq_room`` low defers the lock (Event queue room).
 4. ``ofd_detect`` locks OFDM (OFDM_SIG, kind OFDM).
@@ -107,38 +107,48 @@ The lock rules, with ``gcl_settled`` high, in priority order:
    it goes to IGNORE without a count.
 6. FINE without a detector goes to CLASSIFY.
 
-Neighbour record
-----------------
+Neighbour level
+---------------
 
 The windows are empty for the settle span after every gain write, so a
 neighbour can end unseen and let its ``evt_nbr_block`` hold run out before the
-lock decision. The record ``fsm_nbr_seen_q`` therefore remembers a neighbour
-over the margin for the rest of the acquisition, but only one seen on a window
-that holds no ADC sample from before the decision that began it.
+lock decision. The acquisition therefore keeps its highest neighbour level and
+compares it with the packet reference (IGNORE loss level) at the lock decision.
+Comparing with the packet rather than with the primary reading of the same
+update keeps a neighbour that began before the primary packet from being
+measured against the noise ahead of it. Three registers carry the rule.
 
-- ``fsm_nbr_updates_q`` (6 bits) is cleared in every decision that loads the
-  watchdog and counts every ``short_valid`` after it, saturating at 63. Update
-  1 is the first ``short_valid`` in a cycle after the decision.
-- ``evt_nbr_seen`` comes two cycles after the ``short_valid`` of its update
-  (events notes, Latency summary), and no update falls between, so in the
-  pulse cycle the count is the number of that update.
-- The record is cleared with the count and set by ``evt_nbr_seen`` in COARSE,
-  FINE or CLASSIFY with a count of at least *W* + 16, where *W* is the
-  ``short_win`` of gdf_pwr (4 to 32), as in the RIFS match.
+- ``fsm_nbr_start_q`` (2 bits) shifts in ``nxt_load_wdog`` every cycle, so in
+  cycle *t* it holds the start decisions of *t* - 1 and *t* - 2.
+- ``fsm_nbr_level_q`` (12 bits, signed, 0.25 dB) is set to -2048 in every
+  cycle with ``nxt_load_wdog`` (the decisions that load the watchdog, as the
+  packet reference). Otherwise in cycle *t* it takes ``evt_nbr_level`` when
+  ``evt_nbr_take`` is high, the state is COARSE, FINE or CLASSIFY,
+  ``fsm_nbr_start_q`` is 0 and ``evt_nbr_level`` > ``fsm_nbr_level_q``.
+- ``fsm_nbr_over_q`` is cleared in every cycle with ``nxt_load_wdog`` and
+  otherwise set to ``fsm_nbr_level_q`` - ``fsm_ign_ref_q`` >
+  ``cfg_nbr_margin``, formed in 13 bits with both values and the margin
+  sign-extended, from the register values of the same cycle.
 
-The window of an update in cycle *c* holds ADC samples *c* - 16W - 236 to
-*c* - 61 (RIFS match, below). Update *n* after a decision in cycle *d* comes
-no earlier than *d* + 16(*n* - 1) + 1, so update *W* + 16 starts its window at
-*d* + 5 or later, while update *W* + 15 can reach 11 cycles before *d*. A
-neighbour that began before the primary packet is thus never compared with
-the noise ahead of it. A neighbour seen only on earlier updates is left to
-``evt_nbr_block``.
+``evt_nbr_take`` and ``evt_nbr_level`` come two cycles after the
+``short_valid`` of their update (events notes, Latency summary). The level
+thus holds exactly the updates read in a cycle *u* > *d*, with *d* the latest
+start decision, up to the cycle the acquisition leaves COARSE, FINE and
+CLASSIFY, the same start as the packet reference. With *L* the cycle of a lock decision,
+rule 2 reads ``fsm_nbr_over_q`` of *L*, which compares ``fsm_nbr_level_q`` and
+``fsm_ign_ref_q`` of *L* - 1. That level holds the updates read up to *L* - 4,
+and that reference the updates up to *L* - 2. A coarse step 2 or 3 keeps the
+level, so a neighbour read while the primary window still held noise is
+compared with the strong packet that joins the acquisition later.
 
-``make unit-fsm`` test ``fsm_nbr_window`` drives ``evt_nbr_seen`` two cycles
-after update *W* + 15 and *W* + 16 (and 1 and *W* + 20) at *W* = 4, 9, 16 and
-32, counted from a detect in LISTEN, from a saturation at coarse step 0 in
-FINE and from a RIFS match, and expects a lock on the earlier updates and
-IGNORE from *W* + 16 on.
+``make unit-fsm`` test ``fsm_nbr_level`` drives ``evt_nbr_level`` and
+``evt_nbr_take`` and keeps its own copy of the level and the reference. It
+checks a level at the reference plus the margin (lock) and 0.25 dB above it
+(IGNORE), a level without the take flag, levels that arrive 0, 1, 2 and 3
+cycles after a detect decision (only the last is taken), the reset at a
+restart at coarse step 1 and a level taken after it, and a level read on
+primary noise followed by a coarse step 2 to a -20 dBm primary (lock) and to a
+-75 dBm one (IGNORE).
 
 OFDM_SIG
 --------

@@ -1,6 +1,6 @@
 // The state machine with every input taken by name from the formal top, which
-// declares them. evt_nbr_seen and short_win stay open, so the solver drives them
-// freely.
+// declares them. evt_nbr_level, evt_nbr_take, cfg_nbr_margin and short_win stay
+// open, so the solver drives them freely.
   wire        cmd_init;
   wire        cmd_coarse;
   wire        cmd_fine;

@@ -1,4 +1,5 @@
 // Unit testbench of gdf_evt: a cycle model from the design notes plus directed checks.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -51,6 +52,10 @@ struct Model {
   bool sat_s1 = false, sat = false;
   bool v1 = false, full1 = false, q1 = false, ready1 = false, det1 = false, low1 = false;
   int d1 = 0, r1 = 0, r_old1 = 0, r_near1 = 0, sub1[8] = {};
+  bool fresh1 = false;
+  int other1 = -2048;  // highest other in-channel subchannel, configuration of the sample cycle
+  bool take = false;       // an update the level rule acts on, outside the write blank
+  int nbr_level = -2048;
   bool detect = false, rise = false, nbr = false, quiet = false, loss = false, below = false;
   uint32_t n = 0;
   uint32_t nbr_hold = 0;  // updates the neighbour block still holds after the last one over the margin
@@ -115,10 +120,16 @@ struct Model {
     uint32_t level = (sat ? 1u : 0u) | (detect ? 2u : 0u) | (rise ? 4u : 0u) | (loss ? 8u : 0u);
     uint32_t level_d = (sat_s1 ? 1u : 0u) | (n_detect ? 2u : 0u) | (n_rise ? 4u : 0u) | (n_loss ? 8u : 0u);
 
+    bool n_take = v1 && fresh1 && (full1 || nbr_hold != 0);
+    int n_level = v1 ? other1 : nbr_level;
     if (!ok) {
       sat = detect = rise = nbr = quiet = loss = false;
+      take = false;
+      nbr_level = -2048;
       inc = 0;
     } else {
+      take = n_take;
+      nbr_level = n_level;
       sat = sat_s1;
       detect = n_detect;
       rise = n_rise;
@@ -146,6 +157,10 @@ struct Model {
       r_old1 = x.old + x.margin;
       r_near1 = x.old + x.margin - 44;
       for (int k = 0; k < 8; ++k) sub1[k] = x.sub[k];
+      fresh1 = !write_blank;
+      other1 = -2048;
+      for (int k = 0; k < 8; ++k)
+        if (((inch >> k) & 1u) && (uint32_t)k != x.primary) other1 = std::max(other1, x.sub[k]);
     }
     if (!ok || x.gain_write || x.settling || load_blank)
       wait = 82;
@@ -202,6 +217,8 @@ void apply(const In &x) {
 struct Out {
   bool sat, detect, rise, loss, nbr, quiet;
   uint32_t inc;
+  bool take;
+  int level;
 };
 
 Out cycle(const In &x) {
@@ -219,7 +236,7 @@ Out cycle(const In &x) {
     std::exit(1);
   }
   Out o{dut->sat != 0,       dut->detect != 0,    dut->rise != 0, dut->loss != 0,
-        dut->nbr_block != 0, dut->nbr_quiet != 0, dut->cnt_inc};
+        dut->nbr_block != 0, dut->nbr_quiet != 0, dut->cnt_inc, dut->nbr_take != 0, sx12(dut->nbr_level)};
   if (g_compare) {
     check(o.sat == model.sat, "sat differs from model");
     check(o.detect == model.detect, "detect differs from model");
@@ -228,6 +245,8 @@ Out cycle(const In &x) {
     check(o.nbr == model.nbr, "nbr_block differs from model");
     check(o.quiet == model.quiet, "nbr_quiet differs from model");
     check(o.inc == model.inc, "cnt_inc differs from model");
+    check(o.take == model.take, "nbr_take differs from model");
+    check(o.level == model.nbr_level, "nbr_level differs from model");
   }
   return o;
 }
@@ -453,6 +472,79 @@ void test_rise_wait() {
   x.p20 = x.det;
   Out o = sample(x);
   check(o.detect && !o.rise, "detect held by the rise wait, or rise not held");
+}
+
+// Neighbour level: the highest other in-channel subchannel, flagged on a full window or on a
+// refilling one with a hold running, never on an update read within 27 cycles of a gain write.
+void test_nbr_level() {
+  reset();
+  In x;
+  x.bw = 2;
+  x.primary = 1;
+  x.p20 = -300;
+  for (int k = 0; k < 8; ++k) x.sub[k] = -700 + 10 * k;
+  x.sub[1] = 2047;  // the primary
+  x.sub[5] = 2000;  // outside an 80 MHz channel
+  x.sub[2] = -380;
+  Out o = sample(x);
+  check(o.take && o.level == -380, "level of a full window not the highest other subchannel");
+  x.sub[2] = -2048;
+  x.sub[0] = -2047;
+  x.sub[3] = -2048;
+  o = sample(x);
+  check(o.take && o.level == -2047, "level at the bottom of the range");
+  // 20 MHz: no other subchannel, so the level is the lowest value
+  x.bw = 0;
+  x.primary = 0;
+  o = sample(x);
+  check(o.take && o.level == -2048, "20 MHz level not the lowest value");
+  x.bw = 2;
+  x.primary = 1;
+  // the level does not move between updates
+  x.sub[3] = -100;
+  o = cycle(x);
+  check(o.level == -2048, "level changed without an update");
+  // a refilling window without a hold is not taken, with a hold it is, even under the margin
+  x.short_full = false;
+  o = sample(x);
+  check(!o.take && o.level == -100 && !o.nbr, "refilling window taken without a hold");
+  x.short_full = true;
+  x.sub[3] = x.p20 + x.margin + 1;
+  check(sample(x).nbr, "hold not started");
+  x.short_full = false;
+  x.sub[3] = -500;
+  o = sample(x);
+  check(o.take && o.level == -500 && o.nbr, "refilling window under the margin not taken with a hold running");
+  x.short_full = true;
+  for (int i = 0; i < 30; ++i) sample(x);
+  // the write blank: an update read 1 to 27 cycles after the write is not taken, the 28th is
+  for (int gap : {0, 1, 26, 27, 28}) {
+    for (int i = 0; i < 40; ++i) cycle(x);
+    x.gain_write = true;
+    if (gap == 0) {
+      o = sample(x);
+    } else {
+      cycle(x);
+      x.gain_write = false;
+      for (int i = 1; i < gap; ++i) cycle(x);
+      o = sample(x);
+    }
+    x.gain_write = false;
+    check(o.take == (gap > 27), "take on an update " + std::to_string(gap) + " cycles after a write");
+  }
+  // a settle blanks as a write does
+  x.settling = true;
+  for (int i = 0; i < 20; ++i) cycle(x);
+  check(!sample(x).take, "take while settling");
+  x.settling = false;
+  for (int i = 0; i < 26; ++i) cycle(x);
+  check(!sample(x).take, "take on an update in flight at the settle");
+  check(sample(x).take, "no take after the settle blank");
+  // enable low clears the flag and the level
+  x.enable = false;
+  o = cycle(x);
+  check(!o.take && o.level == -2048, "take or level kept with enable low");
+  x.enable = true;
 }
 
 // Neighbour quiet: high from the ninth update below the margin, while the block still holds.
@@ -876,6 +968,7 @@ int main(int argc, char **argv) {
   if (all || which == "detect") test_detect_rise_nbr();
   if (all || which == "rise_wait") test_rise_wait();
   if (all || which == "nbr_quiet") test_nbr_quiet();
+  if (all || which == "nbr_level") test_nbr_level();
   if (all || which == "nbr_rise") test_nbr_rise();
   if (all || which == "loss") test_loss();
   if (all || which == "ign_loss") test_ign_loss();

@@ -29,6 +29,7 @@ unit-evt: unit-evt-lint unit-evt-build
 	$(EVT_BUILD)/Vgdf_evt detect
 	$(EVT_BUILD)/Vgdf_evt rise_wait
 	$(EVT_BUILD)/Vgdf_evt nbr_quiet
+	$(EVT_BUILD)/Vgdf_evt nbr_level
 	$(EVT_BUILD)/Vgdf_evt nbr_rise
 	$(EVT_BUILD)/Vgdf_evt loss
 	$(EVT_BUILD)/Vgdf_evt ign_loss

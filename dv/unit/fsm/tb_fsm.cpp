@@ -61,6 +61,8 @@ struct Fsm {
     m->cfg_cap_margin = 24;
     m->cfg_fine_wait = 16;
     m->cfg_rifs_win = 28;
+    m->cfg_nbr_margin = 64;
+    m->evt_nbr_level = 0x800;
     m->short_win = 16;
     m->streams_idle = 1;
     m->evq_room = 1;
@@ -894,112 +896,145 @@ static int t_nbr_lock() {
   return f.finish();
 }
 
-// NEIGHBOUR GUARD WINDOW
-// The neighbour record of an acquisition is set only on update SHORT_WIN + 16 after the decision
-// that began it or later, update 1 being the first in a cycle after the decision. gdf_evt raises
-// nbr_seen two cycles after its update, and the bench drives it that way.
-enum NbrStart { kStartDetect, kStartSat, kStartRifs };
+// NEIGHBOUR LEVEL
+// gdf_evt hands the fsm the highest other-subchannel level of an update two cycles after its
+// short_valid, with a flag for the updates it may be taken from. The acquisition keeps the highest
+// level from updates after its start decision, and a lock decision goes to IGNORE when that level
+// exceeds the packet reference by more than NBR_MARGIN. The bench tracks both itself.
+static const int kNbrMargin = 64;  // 16 dB
+
+enum NbrStart { kStartDetect, kStartRestart, kStartStep2 };
 
 struct NbrCase {
   const char *what;
-  int win;     // short_win
   NbrStart start;
-  int update;  // number of the update whose window saw the neighbour
+  int offset;  // cycle of the level pulse after the start decision
+  int level;   // level driven, dBm x 4
+  bool take;   // the take flag with it
+  int p20;     // primary reading of every update, dBm x 4
 };
 
 // first update cycle at or after c
 static uint32_t next_update(uint32_t c) { return c + (5 - c % 16 + 16) % 16; }
 
 static int nbr_case(const NbrCase &c) {
-  Fsm f("fsm_nbr_window");
-  f.m->short_win = c.win;
+  Fsm f("fsm_nbr_level");
   f.m->short_full = 1;
+  f.auto_settled = false;
+  f.listen();
+  f.m->p20_dbm = (uint16_t)c.p20 & 0xFFF;
+
+  // bench copy of the rule
+  int level = -2048, ref = -2048;
   uint32_t decision = 0;
-  if (c.start == kStartRifs) {
-    // a legacy PPDU at the stored level, and the level held through its end
-    f.m->cfg_rifs_en = 1;
-    f.m->cfg_rifs_wait = 0;
-    f.listen();
-    f.lock();
-    f.run(1000);
-    const uint32_t end = f.ts + 3000;
-    f.report(K_LSIG, 1, F_LEG, end);
-    f.auto_settled = false;
-    // the run is saturated, so the match is the first clean update
-    decision = next_update(end + 32 * c.win + 448);
-    while (f.ts <= decision) f.tick();
-    f.check(f.m->state == FINE && f.cnt[C_RIFS] == 1, "RIFS match in the expected cycle", f.m->state, FINE);
-  } else {
-    f.auto_settled = false;
-    f.listen();
+  int fines = 0;
+  auto start = [&]() {
     decision = f.ts;
+    level = -2048;
+    ref = -2048;
+  };
+  auto step = [&]() {
+    if (f.ts % 16 == 5 && f.ts != decision) ref = std::max(ref, c.p20);
+    f.tick();
+  };
+  auto pulse_at = [&](uint32_t t, int value, bool take) {
+    while (f.ts < t) step();
+    f.m->evt_nbr_level = (uint16_t)value & 0xFFF;
+    f.m->evt_nbr_take = take;
+    // an update read in cycle t - 2, taken only when that follows the start decision
+    if (take && t - 2 > decision && t != decision) level = std::max(level, value);
+    step();
+    f.m->evt_nbr_take = 0;
+  };
+
+  if (c.start == kStartStep2) {
+    // the level is taken while the primary still reads noise, and the primary then joins the
+    // acquisition by a coarse step 2 write, which keeps both level and reference
+    f.m->p20_dbm = (uint16_t)(-360) & 0xFFF;
+    f.m->evt_sat = 1;
+    start();
+    f.tick();
+    f.m->evt_sat = 0;
+    f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+    f.until_state(FINE, 200);
+    f.check(f.step == 1, "coarse step 1", f.step, 1);
+    const int noise = -360;
+    ref = std::max(ref, noise);
+    pulse_at(next_update(f.ts) + 2, c.level, c.take);
+    f.run(40);
+    f.m->p20_dbm = (uint16_t)c.p20 & 0xFFF;
+    f.m->evt_sat = 1;
+    f.tick();
+    f.m->evt_sat = 0;
+    f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
+    f.tick();
+    f.check(f.step == 2, "coarse step 2", f.step, 2);
+    fines = f.n_fine;
+  } else {
+    start();
+    if (c.offset == 0) {
+      f.m->evt_nbr_level = (uint16_t)c.level & 0xFFF;
+      f.m->evt_nbr_take = c.take;
+    }
     f.detect_pulse();
+    f.m->evt_nbr_take = 0;
     f.check(f.m->state == FINE, "detect to FINE", f.m->state, FINE);
-    if (c.start == kStartSat) {
-      // a saturation at coarse step 0 well into the acquisition begins a new one
-      f.run(600);
+    if (c.start == kStartRestart) {
+      // a neighbour over the margin in the first acquisition, then a restart at coarse step 1
+      pulse_at(next_update(decision + 1) + 2, c.p20 + kNbrMargin + 200, true);
+      for (int i = 0; i < 600; i++) step();
       f.check(f.m->state == FINE && f.step == 0, "FINE at coarse step 0", f.step, 0);
       f.m->evt_sat = 1;
-      decision = f.ts;
+      start();
       f.tick();
       f.m->evt_sat = 0;
       f.check(f.m->state == COARSE && f.m->cmd_coarse == 1, "saturation to COARSE", f.m->state, COARSE);
     }
+    fines = f.n_fine;
+    if (c.offset > 0) pulse_at(decision + c.offset, c.level, c.take);
   }
 
-  const int fines = f.n_fine;
-  const int locks = f.n_lock;
-
-  // the neighbour, two cycles after its update
-  const uint32_t update = next_update(decision + 1) + 16 * (c.update - 1);
-  while (f.ts < update + 2) f.tick();
-  f.m->evt_nbr_seen = 1;
-  f.tick();
-  f.m->evt_nbr_seen = 0;
-  f.check(f.m->state == COARSE || f.m->state == FINE, "acquiring at the neighbour", f.m->state, FINE);
-
   // the lock decision, once the fine write of the acquisition is done
-  for (int i = 0; i < 1000 && f.n_fine == fines; i++) f.tick();
+  const int locks = f.n_lock;
+  for (int i = 0; i < 1000 && f.n_fine == fines; i++) step();
   f.check(f.n_fine == fines + 1, "fine write", f.n_fine - fines, 1);
-  f.run(20);
+  for (int i = 0; i < 20; i++) step();
   f.m->ofd_detect = 1;
   f.m->gcl_settled = 1;
-  for (int i = 0; i < 100 && !f.m->rx_lock && f.m->state != IGNORE; i++) f.tick();
+  for (int i = 0; i < 100 && !f.m->rx_lock && f.m->state != IGNORE; i++) step();
   f.m->ofd_detect = 0;
-  const bool refused = c.update >= c.win + 16;
+  const bool refused = level - ref > kNbrMargin;
   if (refused) {
     f.check(f.m->state == IGNORE && f.n_lock == locks, c.what, f.m->state, IGNORE);
   } else {
     f.check(f.m->rx_lock == 1 && f.m->state == OFDM_SIG, c.what, f.m->state, OFDM_SIG);
   }
-  printf("  %s: neighbour on update %d, %s\n", c.what, c.update, f.m->state == IGNORE ? "IGNORE" : "locked");
+  printf("  %s: level %d, reference %d, %s\n", c.what, level, ref, f.m->state == IGNORE ? "IGNORE" : "locked");
   return f.errors;
 }
 
-static int t_nbr_window() {
+static int t_nbr_level() {
+  const int p = -120;  // -30 dBm
   const NbrCase cases[] = {
-      {"detect, SHORT_WIN 16, update W + 15", 16, kStartDetect, 31},
-      {"detect, SHORT_WIN 16, update W + 16", 16, kStartDetect, 32},
-      {"detect, SHORT_WIN 4, update W + 15", 4, kStartDetect, 19},
-      {"detect, SHORT_WIN 4, update W + 16", 4, kStartDetect, 20},
-      {"detect, SHORT_WIN 9, update W + 15", 9, kStartDetect, 24},
-      {"detect, SHORT_WIN 9, update W + 16", 9, kStartDetect, 25},
-      {"detect, SHORT_WIN 32, update W + 15", 32, kStartDetect, 47},
-      {"detect, SHORT_WIN 32, update W + 16", 32, kStartDetect, 48},
-      {"detect, SHORT_WIN 16, update 1", 16, kStartDetect, 1},
-      {"detect, SHORT_WIN 16, update W + 20", 16, kStartDetect, 36},
-      {"restart at coarse step 1, SHORT_WIN 9, update W + 15", 9, kStartSat, 24},
-      {"restart at coarse step 1, SHORT_WIN 9, update W + 16", 9, kStartSat, 25},
-      {"RIFS match, SHORT_WIN 16, update W + 15", 16, kStartRifs, 31},
-      {"RIFS match, SHORT_WIN 16, update W + 16", 16, kStartRifs, 32},
+      {"level at the reference plus the margin", kStartDetect, 40, p + kNbrMargin, true, p},
+      {"level a quarter dB above the margin", kStartDetect, 40, p + kNbrMargin + 1, true, p},
+      {"level above the margin without the take flag", kStartDetect, 40, p + 400, false, p},
+      {"level at the decision cycle", kStartDetect, 0, p + 400, true, p},
+      {"level read one cycle before the decision", kStartDetect, 1, p + 400, true, p},
+      {"level read in the decision cycle", kStartDetect, 2, p + 400, true, p},
+      {"level read one cycle after the decision", kStartDetect, 3, p + 400, true, p},
+      {"level of the acquisition before a restart", kStartRestart, 400, p - 400, true, p},
+      {"level after a restart", kStartRestart, 400, p + kNbrMargin + 1, true, p},
+      {"level on noise, primary joins at coarse step 2", kStartStep2, 0, -228, true, -80},
+      {"level on noise, weak primary joins at coarse step 2", kStartStep2, 0, -228, true, -300},
   };
   int errors = 0;
   for (const NbrCase &c : cases) errors += nbr_case(c);
   if (errors) {
-    printf("FAIL fsm_nbr_window: %d mismatches\n", errors);
+    printf("FAIL fsm_nbr_level: %d mismatches\n", errors);
     return 1;
   }
-  printf("PASS fsm_nbr_window\n");
+  printf("PASS fsm_nbr_level\n");
   return 0;
 }
 
@@ -1810,9 +1845,10 @@ static int t_sat_restart() {
   // a neighbour seen before the fine write does not stop the lock of the saturating packet
   detect();
   step(40);
-  f.m->evt_nbr_seen = 1;
+  f.m->evt_nbr_level = 2047;
+  f.m->evt_nbr_take = 1;
   step(1);
-  f.m->evt_nbr_seen = 0;
+  f.m->evt_nbr_take = 0;
   step(40);
   f.check(f.m->state == FINE && f.n_fine == 0, "FINE before the fine write", f.m->state, FINE);
   saturate();
@@ -1963,7 +1999,7 @@ int main(int argc, char **argv) {
   if (w == "sig_reload") return t_sig_reload();
   if (w == "hold") return t_hold();
   if (w == "nbr_lock") return t_nbr_lock();
-  if (w == "nbr_window") return t_nbr_window();
+  if (w == "nbr_level") return t_nbr_level();
   if (w == "rifs_fine") return t_rifs_fine();
   if (w == "hold_htsig") return checked::hold_relock(checked::kHoldHtSig);
   if (w == "hold_vhtsiga") return checked::hold_relock(checked::kHoldVhtSigA);
