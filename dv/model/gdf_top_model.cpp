@@ -184,6 +184,7 @@ void TopModel::decode() {
   fsm_cfg_.obss_thresh = signed_field(kObssPd, 0, 12);
   fsm_cfg_.ign_drop = static_cast<int>(field(kMargin, 8, 8));
   fsm_cfg_.cap_margin = static_cast<int>(field(kMargin, 16, 8));
+  fsm_cfg_.nbr_margin = evt_cfg_.nbr_margin;
   fsm_cfg_.lock_deadline = field(kLockTime, 0, 12);
   fsm_cfg_.fine_wait = field(kSamples, 0, 5);
   fsm_cfg_.rifs_win = field(kSamples, 8, 5);
@@ -280,7 +281,8 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   fsm_in.evt_loss = evt_out.loss;
   fsm_in.evt_nbr_block = evt_out.nbr_block;
   fsm_in.evt_nbr_quiet = evt_out.nbr_quiet;
-  fsm_in.evt_nbr_seen = evt_out.nbr_seen;
+  fsm_in.evt_nbr_level = evt_out.nbr_level;
+  fsm_in.evt_nbr_take = evt_out.nbr_take;
   fsm_in.ofd_detect = ofd_detect;
   fsm_in.dss_detect = dss_detect;
   fsm_in.short_valid = short_valid;

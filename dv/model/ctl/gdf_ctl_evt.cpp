@@ -38,7 +38,7 @@ void EvtModel::step(const EvtIn &in) {
   const EvtConfig &cfg = in.cfg;
   const bool ok = in.enable && !in.clear;
   EvtOut next = out_;
-  next.nbr_seen = false;
+  next.nbr_take = false;
 
   // BLANKS: windows from before a write, and windows that hold a DC load
   const bool write_blank = in.gain_write || in.settling || flight_count_ != 0;
@@ -70,9 +70,11 @@ void EvtModel::step(const EvtIn &in) {
     onset_next = 0;
   } else if (valid1_) {
     bool over = false, refill_over = false, over_old = false, near = false;
+    int level = -2048;
     const int width = 1 << cfg.bw;
     for (int k = 0; k < width && k < kLegs; ++k) {
       if (static_cast<uint32_t>(k) == cfg.primary) continue;
+      level = std::max(level, sub1_[k]);
       if (full1_ && sub1_[k] > ref1_) over = true;
       if (!full1_ && sub1_[k] > ref1_) refill_over = true;
       if (sub1_[k] > old_ref1_) over_old = true;
@@ -94,7 +96,9 @@ void EvtModel::step(const EvtIn &in) {
     // a quiet count above the hold acts as the hold
     const uint32_t quiet = std::min(cfg.nbr_quiet, cfg.nbr_hold);
     next.nbr_quiet = !over && nbr_hold_ <= cfg.nbr_hold - quiet;
-    next.nbr_seen = fresh1_ && (over || again);
+    // the level of every update the level rule acts on, a refilling one only while a hold runs
+    next.nbr_level = level;
+    next.nbr_take = fresh1_ && (full1_ || nbr_hold_ != 0);
     next.detect = det1_ && qual1_ && !nbr;
     next.rise = rise && qual1_ && ready1_ && !rise_guard;
   }

@@ -13,9 +13,7 @@ constexpr uint32_t kLtfAfterStf = 1280;
 constexpr uint32_t kRifsCleanBase = 448;
 constexpr uint32_t kRifsRunExtra = 13;  // updates of a RIFS run beyond W
 constexpr uint32_t kRifsRunMax = 63;
-// The neighbour record takes updates from W + 16 after the start on, whose windows begin after it.
-constexpr uint32_t kNbrFirstExtra = 16;
-constexpr uint32_t kNbrUpdateMax = 63;
+constexpr int kLevelMin = -2048;
 
 // last L-SIG sample of a receivable PPDU (6400 - 2048 - 1 after the lock) plus the loss latency
 constexpr uint32_t kLossEarly = 4416;
@@ -134,7 +132,8 @@ void FsmModel::lock_rules(const FsmIn &in) {
   bool lock = false;
   bool ofdm = false;
   const bool dsss_lock = in.dss_detect && in.cfg.band == 0 && in.cfg.dsss_en;
-  if (in.evt_nbr_block || nbr_seen_) {
+  const bool nbr_over = nbr_level_ - ign_ref_ > in.cfg.nbr_margin;
+  if (in.evt_nbr_block || nbr_over) {
     nbr_entry_ = true;
     go(kIgnore);
     timer_load_ = true;
@@ -498,9 +497,9 @@ void FsmModel::step(const FsmIn &in) {
   }
 
   // IGNORE LOSS LEVEL from the reference of this cycle, then the reference
-  next_.ign_loss_dbm = std::max(ign_ref_ - in.cfg.ign_drop, -2048);
+  next_.ign_loss_dbm = std::max(ign_ref_ - in.cfg.ign_drop, kLevelMin);
   if (wdog_load_)
-    ign_ref_ = -2048;
+    ign_ref_ = kLevelMin;
   else if (in.short_valid && in.short_full && !in.gcl_settle_busy && in.p20_dbm > ign_ref_)
     ign_ref_ = in.p20_dbm;
   if (state != kIgnore) cap_ref_ = ign_ref_;
@@ -523,20 +522,15 @@ void FsmModel::step(const FsmIn &in) {
   prev_sat_ = in.evt_sat;
   prev_cap_rise_ = cap_rise;
   nbr_ignore_ = nbr_entry_ || (nbr_ignore_ && next_.state == kIgnore);
-  // NEIGHBOUR RECORD
-  // A neighbour may end unseen while the windows restart after a settle. evt_nbr_seen comes two
-  // cycles after its update, so the update's place in the acquisition is carried along with it.
-  const bool late_update = in.short_valid && nbr_updates_ + 1 >= in.short_win + kNbrFirstExtra;
+  // NEIGHBOUR LEVEL
+  // The level comes two cycles after its update, so whether the update followed the start is carried along.
+  const bool acquiring = state == kCoarse || state == kFine || state == kClassify;
   if (wdog_load_)
-    nbr_seen_ = false;
-  else if (in.evt_nbr_seen && nbr_late_[1] && (state == kCoarse || state == kFine || state == kClassify))
-    nbr_seen_ = true;
-  nbr_late_[1] = !wdog_load_ && nbr_late_[0];
-  nbr_late_[0] = !wdog_load_ && late_update;
-  if (wdog_load_)
-    nbr_updates_ = 0;
-  else if (in.short_valid && nbr_updates_ < kNbrUpdateMax)
-    ++nbr_updates_;
+    nbr_level_ = kLevelMin;
+  else if (in.evt_nbr_take && nbr_after_[1] && acquiring)
+    nbr_level_ = std::max(nbr_level_, in.evt_nbr_level);
+  nbr_after_[1] = !wdog_load_ && nbr_after_[0];
+  nbr_after_[0] = !wdog_load_ && in.short_valid;
   reg_ = next_;
 }
 

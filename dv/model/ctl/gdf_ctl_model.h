@@ -68,7 +68,8 @@ struct EvtOut {
   bool loss = false;
   bool nbr_block = false;
   bool nbr_quiet = false;
-  bool nbr_seen = false;  // over the margin on a window taken after the last gain write
+  int nbr_level = -2048;  // highest other subchannel of the last update
+  bool nbr_take = false;  // the level rule acts on that update, outside the write blank
   uint32_t cnt_inc = 0;
 };
 
@@ -328,6 +329,7 @@ struct FsmConfig {
   int obss_thresh = 0;
   int ign_drop = 80;  // q-dB, IGNORE loss level below the packet reference
   int cap_margin = 24;  // q-dB, IGNORE capture above the capture reference
+  int nbr_margin = 64;  // q-dB, NBR_MARGIN
   uint32_t lock_deadline = 2047;  // OFDM lock deadline less one, cycles
   uint32_t fine_wait = 16;  // short updates after a detect before the fine measurement
   uint32_t rifs_win = 28;  // short updates of the RIFS power match
@@ -343,7 +345,8 @@ struct FsmIn {
   bool evt_loss = false;
   bool evt_nbr_block = false;
   bool evt_nbr_quiet = false;
-  bool evt_nbr_seen = false;
+  int evt_nbr_level = -2048;
+  bool evt_nbr_take = false;
   bool ofd_detect = false;
   bool dss_detect = false;
   bool short_valid = false;
@@ -471,9 +474,8 @@ class FsmModel {
   bool loss_armed_ = false;  // evt_loss seen low since it was last high outside COARSE, FINE and CLASSIFY
   bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
   bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
-  bool nbr_seen_ = false;  // neighbour over the margin since the acquisition began
-  uint32_t nbr_updates_ = 0;  // updates after the decision that began the acquisition, saturating
-  std::array<bool, 2> nbr_late_{};  // updates one and two cycles back that the record takes
+  int nbr_level_ = -2048;  // neighbour level of the acquisition
+  std::array<bool, 2> nbr_after_{};  // updates one and two cycles back that came after the start
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
   int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry
   bool defer_ = false;  // this step defers a lock

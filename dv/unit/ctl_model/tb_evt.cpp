@@ -80,6 +80,9 @@ struct Bench {
     result.compare(cycle, "loss", (int)dut->loss, (int)expect.loss);
     result.compare(cycle, "nbr_block", (int)dut->nbr_block, (int)expect.nbr_block);
     result.compare(cycle, "nbr_quiet", (int)dut->nbr_quiet, (int)expect.nbr_quiet);
+    result.compare(cycle, "nbr_take", (int)dut->nbr_take, (int)expect.nbr_take);
+    if (expect.nbr_take)
+      result.compare(cycle, "nbr_level", (int)dut->nbr_level, (int)((uint32_t)expect.nbr_level & 0xFFFu));
     result.compare(cycle, "cnt_inc", (int)dut->cnt_inc, (int)expect.cnt_inc);
     dut->clk = 1;
     dut->eval();
@@ -247,6 +250,8 @@ int run_random(const std::string &name, uint64_t seed, int segments, int segment
   EvtIn held;
   std::array<uint64_t, 5> seen{};  // sat, detect, rise, loss, nbr rises
   bool prev_nbr = false;
+  std::array<bool, 2> full_back{};  // short_full one and two cycles back
+  uint64_t refill_takes = 0;
 
   for (int s = 0; s < segments && !result.failed(); ++s) {
     EvtConfig cfg = random_config(rng);
@@ -265,6 +270,9 @@ int run_random(const std::string &name, uint64_t seed, int segments, int segment
         if ((o.cnt_inc >> b) & 1) ++seen[b];
       if (o.nbr_block && !prev_nbr) ++seen[4];
       prev_nbr = o.nbr_block;
+      if (o.nbr_take && !full_back[1]) ++refill_takes;
+      full_back[1] = full_back[0];
+      full_back[0] = in.short_full;
     }
   }
   std::printf("level rises: sat %llu detect %llu rise %llu loss %llu nbr_block %llu\n",
@@ -272,6 +280,8 @@ int run_random(const std::string &name, uint64_t seed, int segments, int segment
               (unsigned long long)seen[3], (unsigned long long)seen[4]);
   const char *labels[5] = {"sat", "detect", "rise", "loss", "nbr_block"};
   std::printf("qualified samples without a reference: %llu\n", (unsigned long long)traffic.no_ref_samples);
+  std::printf("neighbour levels taken on a refilling window: %llu\n", (unsigned long long)refill_takes);
+  result.require(refill_takes >= 20, "fewer than 20 neighbour levels taken on a refilling window");
   for (int b = 0; b < 5; ++b) result.require(seen[b] >= 20, std::string(labels[b]) + " rose fewer than 20 times");
   result.require(traffic.no_ref_samples >= 100, "fewer than 100 qualified samples without a reference");
   return result.finish();

@@ -50,6 +50,7 @@ struct Bench {
     d.cfg_cap_margin = c.cap_margin & 0xFF;
     d.cfg_fine_wait = c.fine_wait & 0x1F;
     d.cfg_rifs_win = c.rifs_win & 0x1F;
+    d.cfg_nbr_margin = c.nbr_margin & 0xFFF;
     d.short_win = in.short_win;
     d.evt_sat = in.evt_sat;
     d.evt_detect = in.evt_detect;
@@ -57,7 +58,8 @@ struct Bench {
     d.evt_loss = in.evt_loss;
     d.evt_nbr_block = in.evt_nbr_block;
     d.evt_nbr_quiet = in.evt_nbr_quiet;
-    d.evt_nbr_seen = in.evt_nbr_seen;
+    d.evt_nbr_level = in.evt_nbr_level & 0xFFF;
+    d.evt_nbr_take = in.evt_nbr_take;
     d.ofd_detect = in.ofd_detect;
     d.dss_detect = in.dss_detect;
     d.short_valid = in.short_valid;
@@ -190,6 +192,8 @@ FsmConfig random_config(std::mt19937_64 &rng) {
   // early loss span of OFDM_SIG, LOSS_HOLD + 4416 cycles from the lock
   static std::mt19937_64 hold_rng(0x686f6c64ull);
   c.loss_hold = tb::chance(hold_rng, 0.5) ? tb::rand_int(hold_rng, 0, 4000) : 1280;
+  static std::mt19937_64 margin_rng(0x6d617267ull);
+  c.nbr_margin = tb::chance(margin_rng, 0.5) ? 64 : tb::rand_int(margin_rng, -100, 300);
   return c;
 }
 
@@ -351,9 +355,15 @@ struct Env {
     const bool gain_phase = o.state == kFine || o.state == kClassify;
     in.evt_nbr_block = episode(nbr_left, gain_phase ? 1.0 / 300 : 1.0 / 2000, 1, 200);
     in.evt_nbr_quiet = !in.evt_nbr_block || nbr_left < 100;
-    // neighbour record pulses two cycles after an update, from their own generator
-    static std::mt19937_64 seen_rng(0x7365656eull);
-    in.evt_nbr_seen = cycle % 16 == 11 && tb::chance(seen_rng, gain_phase ? 0.008 : 0.002);
+    // neighbour levels two cycles after an update, from their own generator, and noise between them
+    static std::mt19937_64 level_rng(0x6c76656cull);
+    in.evt_nbr_take = cycle % 16 == 11 && tb::chance(level_rng, 0.6);
+    if (!in.evt_nbr_take)
+      in.evt_nbr_level = tb::rand_int(level_rng, -2048, 2047);
+    else if (tb::chance(level_rng, gain_phase ? 0.01 : 0.003))
+      in.evt_nbr_level = tb::clamp12(p20 + cfg.nbr_margin + tb::rand_int(level_rng, -4, 12));
+    else
+      in.evt_nbr_level = tb::clamp12(p20 - tb::rand_int(level_rng, 0, 400));
     in.ofd_detect = episode(ofd_left, 1.0 / 900, 1, 600);
     in.dss_detect = episode(dss_left, 1.0 / 1200, 1, 2000);
     in.short_valid = cycle % 16 == 9;
@@ -657,9 +667,10 @@ int run_nbr_block(const std::string &name) {
   return result.finish();
 }
 
-// Neighbour record on the update W + 15 or W + 16 after the start, with the start before, on and after
-// an update cycle, and after a restart at coarse step 1.
-int run_nbr_record(const std::string &name) {
+// Neighbour level against the packet reference at the lock decision: the level of an update before or
+// after the start, at and one above the margin, without its take flag, cleared by a restart at coarse
+// step 1, and against a reference that rises after the level was taken.
+int run_nbr_level(const std::string &name) {
   tb::Result result(name);
   Bench bench;
   bench.reset();
@@ -668,22 +679,34 @@ int run_nbr_record(const std::string &name) {
   base.cfg.wdog = 100000;
   base.cfg.ign_max = 300;
   base.cfg.sig_to = 400;
+  base.cfg.nbr_margin = 64;
   base.enable = true;
-  base.p20_dbm = -300;
   base.short_full = true;
+  const int kPrimary = -300;
   uint32_t ts = 0;
 
   struct Case {
-    uint32_t win;
+    const char *what;
     int start;  // cycle of the detect, updates fall on cycles 4 mod 16
     int restart;  // cycle of a saturation in FINE at coarse step 0, or -1
-    uint32_t update;  // update after the latest start whose record pulse is sent
+    uint32_t update;  // update after the latest start whose level is sent, 0 for the last one not after it
+    int over;  // level above the primary reading less the margin
+    bool take;
+    int raise;  // primary step after the level, toward the lock decision
     bool lock;
   };
   const Case cases[] = {
-      {4, 200, -1, 19, true},   {4, 200, -1, 20, false},  {16, 212, -1, 31, true}, {16, 212, -1, 32, false},
-      {16, 213, -1, 31, true},  {16, 213, -1, 32, false}, {32, 200, -1, 47, true}, {32, 200, -1, 48, false},
-      {16, 200, 300, 31, true}, {16, 200, 300, 32, false},
+      {"update before the start", 213, -1, 0, 1, true, 0, true},
+      {"update in the start cycle", 212, -1, 0, 1, true, 0, true},
+      {"first update after the start", 213, -1, 1, 1, true, 0, false},
+      {"first update after a start on an update", 212, -1, 1, 1, true, 0, false},
+      {"late update at the margin", 200, -1, 40, 0, true, 0, true},
+      {"late update over the margin", 200, -1, 40, 1, true, 0, false},
+      {"level without its take flag", 200, -1, 5, 200, false, 0, true},
+      {"level before a restart", 200, 300, 0, 1, true, 0, true},
+      {"level after a restart", 200, 300, 1, 1, true, 0, false},
+      {"reference rising past the level", 200, -1, 3, 1, true, 1, true},
+      {"reference rising short of the level", 200, -1, 3, 10, true, 8, false},
   };
   for (const Case &c : cases) {
     bench.reset();
@@ -692,13 +715,19 @@ int run_nbr_record(const std::string &name) {
     bool reached = false, locked = false;
     uint32_t counts = 0;
     const int first = c.restart >= 0 ? c.restart : c.start;
-    for (int u = first + 1, k = 0; pulse_at < 0; ++u)
-      if (u % 16 == 4 && ++k == static_cast<int>(c.update)) pulse_at = u + 2;
-    for (int i = 0; i < pulse_at + 600; ++i) {
+    if (c.update == 0) {
+      for (int u = first; pulse_at < 0; --u)
+        if (u % 16 == 4) pulse_at = u + 2;
+    } else {
+      for (int u = first + 1, k = 0; pulse_at < 0; ++u)
+        if (u % 16 == 4 && ++k == static_cast<int>(c.update)) pulse_at = u + 2;
+    }
+    const int decide_from = std::max(pulse_at + 20, first + 400);
+    for (int i = 0; i < decide_from + 600; ++i) {
       FsmIn in = base;
-      in.short_win = c.win;
       in.ts_now = ts++;
       in.short_valid = i % 16 == 4;
+      in.p20_dbm = kPrimary + (i > pulse_at ? c.raise : 0);
       const FsmOut o = bench.model.out(in);
       if (o.cmd_init || o.cmd_coarse) {
         step = o.cmd_init ? 0 : step + 1;
@@ -710,14 +739,15 @@ int run_nbr_record(const std::string &name) {
       }
       if (done_in >= 0 && done_in-- == 0) in.gcl_settle_done = true;
       in.gcl_settle_busy = done_in >= 0;
-      in.gcl_settled = fine_at >= 0 && i >= fine_at + 40 && i >= pulse_at + 20;
+      in.gcl_settled = fine_at >= 0 && i >= fine_at + 40 && i >= decide_from;
       in.gcl_step = step;
       const bool gain = o.state == kCoarse || o.state == kFine || o.state == kClassify;
       in.evt_detect = i == c.start;
       in.evt_sat = i == c.restart;
-      in.ofd_detect = gain && i > pulse_at;
-      in.evt_nbr_seen = i == pulse_at;
-      in.enable = i < pulse_at + 550;
+      in.ofd_detect = gain && i >= decide_from;
+      in.evt_nbr_take = i == pulse_at && c.take;
+      in.evt_nbr_level = i == pulse_at ? kPrimary + base.cfg.nbr_margin + c.over : -2048;
+      in.enable = i < decide_from + 550;
       const bool decide = gain && in.gcl_settled && !o.cmd_fine;
       bench.cycle_step(in, result);
       const FsmOut next = bench.model.out(in);
@@ -725,11 +755,10 @@ int run_nbr_record(const std::string &name) {
       if (next.rx_lock) locked = true;
       if (i > c.start) counts |= next.cnt_inc;
     }
-    const std::string what = "W " + std::to_string(c.win) + " start " + std::to_string(c.start) + " restart " +
-                             std::to_string(c.restart) + " update " + std::to_string(c.update);
-    result.require(c.lock ? locked : (reached && !locked), what + ": expected " + (c.lock ? "a lock" : "IGNORE"));
-    if (!c.lock) result.require((counts & ~(1u << kCntStale)) == 0, what + ": counter pulse");
-    std::printf("%s: %s, %d mismatches so far\n", what.c_str(), locked ? "lock" : reached ? "IGNORE" : "neither",
+    result.require(c.lock ? locked : (reached && !locked),
+                   std::string(c.what) + ": expected " + (c.lock ? "a lock" : "IGNORE"));
+    if (!c.lock) result.require((counts & ~(1u << kCntStale)) == 0, std::string(c.what) + ": counter pulse");
+    std::printf("%s: %s, %d mismatches so far\n", c.what, locked ? "lock" : reached ? "IGNORE" : "neither",
                 result.errors());
   }
   return result.finish();
@@ -816,7 +845,7 @@ int main(int argc, char **argv) {
   if (mode == "stray") return run_random("ctlm_fsm_stray_" + std::to_string(seed), seed, 400000, true);
   if (mode == "stray_fail") return run_stray_fail("ctlm_fsm_stray_fail");
   if (mode == "nbr_block") return run_nbr_block("ctlm_fsm_nbr_block");
-  if (mode == "nbr_record") return run_nbr_record("ctlm_fsm_nbr_record");
+  if (mode == "nbr_level") return run_nbr_level("ctlm_fsm_nbr_level");
   if (mode == "rifs_fine") return run_rifs_fine("ctlm_fsm_rifs_fine");
   if (mode == "count_full") return run_count_full("ctlm_fsm_count_full");
   std::printf("FAIL ctlm_fsm: unknown mode %s\n", mode.c_str());
