@@ -14,6 +14,7 @@ constexpr uint32_t kPwrLogLat = 5;  // PWR_LOG_LAT
 constexpr uint32_t kPwrCombLat = 7;  // PWR_COMB_LAT
 constexpr uint32_t kPwrShortLat = 1 + 8 + 3 + kPwrLogLat + 1 + kPwrCombLat + 2;  // PWR_SHORT_LAT
 constexpr uint32_t kLoadSpan = 15;  // updates from a DC load to the first leg sample after it
+constexpr int kLevelMin = -2048;
 }  // namespace
 
 void EvtModel::reset() {
@@ -32,6 +33,7 @@ void EvtModel::reset() {
   old_ref1_ = near_ref1_ = 0;
   flight_count_ = 0;
   load_count_ = 0;
+  level1_ = kLevelMin;
 }
 
 void EvtModel::step(const EvtIn &in) {
@@ -66,15 +68,14 @@ void EvtModel::step(const EvtIn &in) {
   uint32_t onset_next = onset_count_;
   if (!ok) {
     next.detect = next.rise = next.nbr_block = next.nbr_quiet = false;
+    next.nbr_level = kLevelMin;
     nbr_hold_next = 0;
     onset_next = 0;
   } else if (valid1_) {
     bool over = false, refill_over = false, over_old = false, near = false;
-    int level = -2048;
     const int width = 1 << cfg.bw;
     for (int k = 0; k < width && k < kLegs; ++k) {
       if (static_cast<uint32_t>(k) == cfg.primary) continue;
-      level = std::max(level, sub1_[k]);
       if (full1_ && sub1_[k] > ref1_) over = true;
       if (!full1_ && sub1_[k] > ref1_) refill_over = true;
       if (sub1_[k] > old_ref1_) over_old = true;
@@ -97,7 +98,7 @@ void EvtModel::step(const EvtIn &in) {
     const uint32_t quiet = std::min(cfg.nbr_quiet, cfg.nbr_hold);
     next.nbr_quiet = !over && nbr_hold_ <= cfg.nbr_hold - quiet;
     // the level of every update the level rule acts on, a refilling one only while a hold runs
-    next.nbr_level = level;
+    next.nbr_level = level1_;
     next.nbr_take = fresh1_ && (full1_ || nbr_hold_ != 0);
     next.detect = det1_ && qual1_ && !nbr;
     next.rise = rise && qual1_ && ready1_ && !rise_guard;
@@ -136,10 +137,14 @@ void EvtModel::step(const EvtIn &in) {
     sub1_ = in.sub_dbm;
     full1_ = in.short_full;
     fresh1_ = !write_blank;
+    level1_ = kLevelMin;
+    for (int k = 0; k < (1 << cfg.bw) && k < kLegs; ++k)
+      if (static_cast<uint32_t>(k) != cfg.primary) level1_ = std::max(level1_, in.sub_dbm[k]);
     low1_ = in.p20_dbm < cfg.loss_thresh || (in.ign_loss_en && in.p20_dbm < in.ign_loss_dbm);
   } else if (!ok) {
     qual1_ = ready1_ = det1_ = full1_ = fresh1_ = low1_ = false;
     diff1_ = ref1_ = old_ref1_ = near_ref1_ = 0;
+    level1_ = kLevelMin;
     sub1_.fill(0);
   }
   valid1_ = valid1_next;

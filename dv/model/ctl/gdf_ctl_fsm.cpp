@@ -132,8 +132,7 @@ void FsmModel::lock_rules(const FsmIn &in) {
   bool lock = false;
   bool ofdm = false;
   const bool dsss_lock = in.dss_detect && in.cfg.band == 0 && in.cfg.dsss_en;
-  const bool nbr_over = nbr_level_ - ign_ref_ > in.cfg.nbr_margin;
-  if (in.evt_nbr_block || nbr_over) {
+  if (in.evt_nbr_block || nbr_over_) {
     nbr_entry_ = true;
     go(kIgnore);
     timer_load_ = true;
@@ -498,6 +497,7 @@ void FsmModel::step(const FsmIn &in) {
 
   // IGNORE LOSS LEVEL from the reference of this cycle, then the reference
   next_.ign_loss_dbm = std::max(ign_ref_ - in.cfg.ign_drop, kLevelMin);
+  const int ign_ref_before = ign_ref_;
   if (wdog_load_)
     ign_ref_ = kLevelMin;
   else if (in.short_valid && in.short_full && !in.gcl_settle_busy && in.p20_dbm > ign_ref_)
@@ -523,6 +523,8 @@ void FsmModel::step(const FsmIn &in) {
   prev_cap_rise_ = cap_rise;
   nbr_ignore_ = nbr_entry_ || (nbr_ignore_ && next_.state == kIgnore);
   // NEIGHBOUR LEVEL
+  // The lock decision reads the comparison registered from the level and reference of the cycle before.
+  nbr_over_ = !wdog_load_ && nbr_level_ - ign_ref_before > in.cfg.nbr_margin;
   // The level comes two cycles after its update, so whether the update followed the start is carried along.
   const bool acquiring = state == kCoarse || state == kFine || state == kClassify;
   if (wdog_load_)

@@ -91,6 +91,7 @@ class EvtModel {
   bool det1_ = false;
   bool full1_ = false;
   bool fresh1_ = false;  // stage 1 sample outside the write blank
+  int level1_ = -2048;  // highest other subchannel, with the channel of the stage 1 cycle
   bool low1_ = false;
   int diff1_ = 0;
   int ref1_ = 0;
@@ -475,6 +476,7 @@ class FsmModel {
   bool nbr_entry_ = false;  // this step enters IGNORE on the neighbour block
   bool nbr_ignore_ = false;  // IGNORE entered on the neighbour block
   int nbr_level_ = -2048;  // neighbour level of the acquisition
+  bool nbr_over_ = false;  // level over the packet reference by more than the margin, one cycle back
   std::array<bool, 2> nbr_after_{};  // updates one and two cycles back that came after the start
   int ign_ref_ = -2048;  // highest full, unsettled p20_dbm since the acquisition began
   int cap_ref_ = -2048;  // ign_ref_ as it stood at the IGNORE entry

@@ -81,8 +81,7 @@ struct Bench {
     result.compare(cycle, "nbr_block", (int)dut->nbr_block, (int)expect.nbr_block);
     result.compare(cycle, "nbr_quiet", (int)dut->nbr_quiet, (int)expect.nbr_quiet);
     result.compare(cycle, "nbr_take", (int)dut->nbr_take, (int)expect.nbr_take);
-    if (expect.nbr_take)
-      result.compare(cycle, "nbr_level", (int)dut->nbr_level, (int)((uint32_t)expect.nbr_level & 0xFFFu));
+    result.compare(cycle, "nbr_level", (int)dut->nbr_level, (int)((uint32_t)expect.nbr_level & 0xFFFu));
     result.compare(cycle, "cnt_inc", (int)dut->cnt_inc, (int)expect.cnt_inc);
     dut->clk = 1;
     dut->eval();
