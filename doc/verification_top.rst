@@ -210,6 +210,7 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
    "``top-recv-nbr-after-sat``", "``CHAIN_MASK`` 0x1 on the four-chain build, 5 GHz, 80 MHz, primary 3, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -57.4 dBm on subchannel 0 with no reports from cycle *a*, which saturates at coarse step 0, and a legacy PPDU of six data symbols at -62.4 dBm on the primary from *p* = *a* + 175, with *a* on each of the 16 phases of the update grid. The primary must lock within 4.8 us of *p* with no IGNORE in the poll trace from *a* to its ``rx_end``, and be received (RX_START and LEGACY once, no LOCK_LATE). Then the neighbour ``NBR_MARGIN`` + 6 dB above the primary must stop it: no lock, no ``rx_start`` and IGNORE before the primary ends"
    "``top-recv-nbr-after-sat-sweep``", "20 such pairs, the neighbour at -59 to -55 dBm and 3 to 7 dB above the primary, 100 to 250 cycles ahead, five on each of 40 MHz primaries 1 and 0 (neighbours on 0 and 1) and 80 MHz primaries 3 and 1 (neighbours on 0 and 2): every primary locked within 4.8 us of its start and received as above"
+   "``top-recv-nbr-lead``", "Four chains, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -56.5 to -55.5 dBm on a secondary subchannel with no reports from cycle *a*, which saturates at coarse step 0 and begins an acquisition on its own, and a legacy PPDU of six data symbols on the primary from *p* = *a* + 1 to 8 us at a drawn phase of the update grid. 14 cases at -20 to -60 dBm, three each on 2.4 GHz 40 MHz primaries 0 and 1, 5 GHz 40 MHz primary 0 and 80 MHz primary 3, two on 80 MHz primary 0 (neighbours on 1, 0, 1, 1 and 2), with the neighbour at most 5 dB above the primary: an acquisition begun before *p*, the primary locked within 4.8 us of *p* with no lock before it, received with a normal ``rx_end``, RX_START and LEGACY once, no LOCK_LATE. Two cases with the neighbour ``NBR_MARGIN`` + 6 dB above the primary (-56 over -78 dBm, -40 over -62 dBm): no lock, no ``rx_start`` and IGNORE before the primary ends"
    "``top-recv-rifs-lock``", "``MODE.RIFS_EN`` set and every other register at reset (``RANGE`` 10 dB, ``WAIT`` 640, ``RIFS_WIN`` 28), flat channels. 13 pairs of a legacy or HT-MF 20 MHz PPDU of six data symbols at -61 to -34 dBm, received normally up to its reported end *x*, and a legacy 20 MHz PPDU from *x* + ``WAIT``, 6 to 9 dB weaker or stronger or within 4 dB. The first pair is -57.4 then -65.1 dBm, and the stronger pairs draw the first PPDU up to -40 dBm. RIFS entered at the end and left for FINE no earlier than *x* + 32 x ``SHORT_WIN`` + 448, no gain write in RIFS, no INIT, SETTLE or LISTEN before the second lock, RIFS counted once, the second PPDU locked within 4.8 us of its start and received"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",

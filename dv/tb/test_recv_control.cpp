@@ -905,6 +905,132 @@ std::string test_neighbour_after_sat_sweep(Env &env, Args &args) {
   return fail_if_errors(env);
 }
 
+// PRIMARY UNDER A LEADING NEIGHBOUR
+// Four chains, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -56.5 to
+// -55.5 dBm on a secondary subchannel starts in cycle a with no reports. It saturates at coarse
+// step 0, so it begins an acquisition on its own before p = a + 1 to 8 us, where a legacy PPDU of
+// six data symbols starts on the primary at -20 to -60 dBm. The neighbour is placed just above
+// -57.2 dBm because it does not reliably clip at coarse step 0 below that. It is then at most 5 dB
+// above the primary, well inside NBR_MARGIN of the packet reference, so the primary must be locked
+// within 4.8 us of p (no lock before it) and received with a normal rx_end. Two cases put the
+// neighbour NBR_MARGIN + 6 dB above the primary, which must then not be received.
+struct LeadCase {
+  int band, bw, primary, sub;
+  double neighbour_dbm, primary_dbm, ahead_us;
+  bool blocked;
+};
+
+bool lead_case(Env &env, const LeadCase &c, Stats &lock_times) {
+  char what[192];
+  const int64_t ahead = (int64_t)std::lround(c.ahead_us * CYCLES_PER_US);
+  const int phase = env.gen.pick(0, 15);
+  std::snprintf(what, sizeof what,
+                "%s GHz W=%d primary %d, neighbour on %d at %.1f dBm, primary %.1f dBm %.2f us later, "
+                "TIMESTAMP(a) mod 16 = %d",
+                c.band ? "5" : "2.4", 20 << c.bw, c.primary, c.sub, c.neighbour_dbm, c.primary_dbm, c.ahead_us, phase);
+  const uint64_t errors = env.check.count();
+  if (!wait_quiet(env, us(5), us(600))) {
+    env.check.error("%s: no quiet LISTEN before the case", what);
+    return false;
+  }
+  int64_t a = env.now() + us(2);
+  a += (phase - (int64_t)env.ts(a)) & 15;
+  const int64_t p = a + ahead;
+  auto neighbour = flat_legacy(env, c.neighbour_dbm, a, 12, c.sub);
+  neighbour->reports.clear();
+  auto primary = flat_legacy(env, c.primary_dbm, p, 6, -1);
+  const size_t mark = env.mac.packets.size();
+  const Counts before = read_counts(env);
+  env.transmit(neighbour);
+  env.transmit(primary);
+  env.run_until([&] { return env.now() > primary->end + us(12); }, primary->end + us(40) - env.now());
+  env.reconcile();
+
+  const EnableReception *rx = nullptr;
+  for (const EnableReception &seen : env.enables)
+    if (seen.t0 >= a && seen.t0 < primary->end) {
+      rx = &seen;
+      break;
+    }
+  const MacPacket *packet = packet_after(env, mark, a);
+  const int64_t until = packet && packet->end >= 0 ? packet->end : primary->end;
+  const int64_t begun = first_sample(env, a, [](uint32_t v) { return (int)(v & 15) != ST_LISTEN; });
+  const int at_p = env.state_at(p);
+  const StateSpan ignore = span_of(env, a, ST_IGNORE);
+  const double lock_us = rx ? (double)(rx->t0 - p) / CYCLES_PER_US : -1.0;
+  note("%s: acquisition from a %+lld, %s at p, lock %lld (p %+lld, %.3f us), rx_start %lld rx_end %lld reason %d, "
+       "first IGNORE at p %+lld; states from a: %s",
+       what, begun >= 0 ? (long long)(begun - a) : -1LL, at_p >= 0 ? state_name(at_p) : "-",
+       rx ? (long long)rx->t0 : -1LL, rx ? (long long)(rx->t0 - p) : 0LL, lock_us,
+       packet ? (long long)packet->start : -1LL, packet ? (long long)packet->end : -1LL, packet ? packet->reason : -1,
+       ignore.first >= 0 ? (long long)(ignore.first - p) : 0LL, state_story(env, a, until).c_str());
+  std::array<uint32_t, NUM_COUNTERS> delta = counts_since(env, before, what);
+
+  // the neighbour alone must have begun an acquisition
+  if (begun < 0 || begun >= p)
+    env.check.error("%s: no acquisition begun before the primary, so the case was not reached", what);
+  if (!delta[CNT_SAT]) env.check.error("%s: no saturation, so the case was not reached", what);
+
+  if (c.blocked) {
+    if (rx) env.check.error("%s: lock at p %+lld with the neighbour above NBR_MARGIN", what, (long long)(rx->t0 - p));
+    if (packet) env.check.error("%s: rx_start at %lld with the neighbour above NBR_MARGIN", what, (long long)packet->start);
+    if (ignore.first < 0 || ignore.first > primary->end) env.check.error("%s: no IGNORE before the primary ended", what);
+    expect_count(env, delta, CNT_RX_START, 0, what);
+  } else {
+    if (!rx) {
+      env.check.error("%s: primary not locked", what);
+    } else if (rx->t0 < p) {
+      env.check.error("%s: lock at p %+lld, before the primary", what, (long long)(rx->t0 - p));
+    } else {
+      lock_times.add(lock_us);
+      if (lock_us > 4.8) env.check.error("%s: primary locked %.3f us after its start", what, lock_us);
+    }
+    if (!packet || packet->start < p || packet->reason != 0 || packet->end < 0)
+      env.check.error("%s: primary not received with a normal rx_end", what);
+    expect_count(env, delta, CNT_RX_START, 1, what);
+    expect_count(env, delta, CNT_LEGACY, 1, what);
+    expect_count(env, delta, CNT_LOCK_LATE, 0, what);
+  }
+  settle_down(env, what);
+  return env.check.count() == errors;
+}
+
+std::string test_neighbour_lead(Env &env, Args &) {
+  const double margin = reset_field("NEIGHBOR", "NBR_MARGIN") / 4.0;
+  struct Placement { int band, bw, primary, sub; } placements[] = {
+      {0, 1, 0, 1}, {0, 1, 1, 0}, {1, 1, 0, 1}, {1, 2, 3, 1}, {1, 2, 0, 2}};
+  // primary level and lead in us, three per placement
+  const double plan[][2] = {{-20, 1.0}, {-45, 4.5}, {-60, 8.0}, {-25, 6.0}, {-50, 2.0},
+                            {-35, 7.0}, {-30, 3.0}, {-55, 5.5}, {-20, 2.5}, {-20, 7.5},
+                            {-40, 1.5}, {-60, 4.0}, {-25, 5.0}, {-58, 3.5}};
+  std::vector<LeadCase> cases;
+  for (size_t k = 0; k < sizeof plan / sizeof plan[0]; k++) {
+    const Placement &place = placements[k / 3];
+    const double neighbour = env.gen.uniform(-56.5, -55.5);
+    cases.push_back({place.band, place.bw, place.primary, place.sub, neighbour, plan[k][0], plan[k][1], false});
+  }
+  cases.push_back({1, 2, 0, 2, -56.0, -56.0 - margin - 6.0, 3.0, true});
+  cases.push_back({1, 2, 0, 2, -62.0 + margin + 6.0, -62.0, 6.0, true});
+
+  Stats lock_times;
+  int missed = 0, band = -1, bw = -1, primary = -1;
+  for (const LeadCase &c : cases) {
+    if (c.band != band || c.bw != bw || c.primary != primary) {
+      band = c.band;
+      bw = c.bw;
+      primary = c.primary;
+      env.channel.bw = bw;
+      env.channel.primary = primary;
+      bring_up(env, [&] { env.write("MODE", directed_mode(bw, band, primary)); });
+    }
+    missed += !lead_case(env, c, lock_times);
+  }
+  note("%d of %zu cases failed, %zu locks from %.3f to %.3f us", missed, cases.size(), lock_times.size(),
+       lock_times.size() ? lock_times.min() : -1.0, lock_times.size() ? lock_times.max() : -1.0);
+  figure("recv_nbr_lead_cases_passed", (double)(cases.size() - missed) / cases.size(), ">=", 1.0, "");
+  return fail_if_errors(env);
+}
+
 // RIFS LOCK LATENCY
 // Reset configuration with MODE.RIFS_EN set. A legacy or HT-MF 20 MHz PPDU of six data symbols at
 // -61 to -34 dBm is received and ends at its reported end x, and a legacy 20 MHz PPDU starts at
@@ -1018,5 +1144,6 @@ TestRegistrar r5("recv-late-relock", 6000000, test_late_relock);
 TestRegistrar r6("recv-nbr-after-sat", 4000000, test_neighbour_after_sat);
 TestRegistrar r7("recv-nbr-after-sat-sweep", 16000000, test_neighbour_after_sat_sweep);
 TestRegistrar r8("recv-rifs-lock", 12000000, test_rifs_lock);
+TestRegistrar r9("recv-nbr-lead", 3000000, test_neighbour_lead);
 
 }  // namespace
