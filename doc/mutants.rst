@@ -81,24 +81,24 @@ applied at its recorded line and caught by the same test as before.
    * - ``dv/unit/cca/tests.list``
      - - 3, ``rtl/gdf_cca.v`` 152, caught by ``cca_wander``
    * - ``dv/unit/fsm/tests.list``
-     - - 4, ``rtl/gdf_fsm.v`` 619, caught by ``fsm_rifs_wdog``
-       - 5, ``rtl/gdf_fsm.v`` 555, caught by ``fsm_relock_htmf``
-       - 9, ``rtl/gdf_fsm.v`` 550, caught by ``fsm_legacy``
-       - 12, ``rtl/gdf_fsm.v`` 433, caught by ``fsm_legacy``
-       - 15, ``rtl/gdf_fsm.v`` 831, caught by ``fsm_hold``
-       - 34, ``rtl/gdf_fsm.v`` 850, caught by ``fsm_legacy``
-       - 35, ``rtl/gdf_fsm.v`` 440, caught by ``fsm_legacy``
+     - - 4, ``rtl/gdf_fsm.v`` 639, caught by ``fsm_rifs_wdog``
+       - 5, ``rtl/gdf_fsm.v`` 574, caught by ``fsm_relock_htmf``
+       - 9, ``rtl/gdf_fsm.v`` 569, caught by ``fsm_legacy``
+       - 12, ``rtl/gdf_fsm.v`` 452, caught by ``fsm_legacy``
+       - 15, ``rtl/gdf_fsm.v`` 856, caught by ``fsm_hold``
+       - 34, ``rtl/gdf_fsm.v`` 875, caught by ``fsm_legacy``
+       - 35, ``rtl/gdf_fsm.v`` 459, caught by ``fsm_legacy``
    * - ``dv/unit/csr/tests.list``
      - - 6, ``rtl/gdf_csr.v`` 199, caught by ``csr_commit``
        - 14, ``rtl/gdf_csr.v`` 262, caught by ``csr_reset``
        - 33, ``rtl/gdf_csr.v`` 167, caught by ``csr_reset``
    * - ``dv/unit/evt/tests.list``
-     - - 11, ``rtl/gdf_evt.v`` 395, caught by ``evt_sat``
-       - 13, ``rtl/gdf_evt.v`` 132, caught by ``evt_sat``
+     - - 11, ``rtl/gdf_evt.v`` 434, caught by ``evt_sat``
+       - 13, ``rtl/gdf_evt.v`` 134, caught by ``evt_sat``
    * - ``dv/unit/ofd/tests.list``
-     - - 16, ``rtl/gdf_ofd_chain.v`` 463, caught by ``ofd_detect_10db``
-       - 36, ``rtl/gdf_ofd_chain.v`` 532, caught by ``ofd_detect_10db``
-       - 40, ``rtl/gdf_ofd_chain.v`` 141, caught by ``ofd_from_reset``
+     - - 16, ``rtl/gdf_ofd_chain.v`` 451, caught by ``ofd_detect_10db``
+       - 36, ``rtl/gdf_ofd_chain.v`` 520, caught by ``ofd_detect_10db``
+       - 40, ``rtl/gdf_ofd_chain.v`` 137, caught by ``ofd_from_reset``
    * - ``dv/unit/pwr/tests.list``
      - - 17, ``rtl/gdf_pwr_hist.v`` 308, caught by ``pwr_hist``
        - 23, ``rtl/gdf_pwr_hist.v`` 187, caught by ``pwr_hist``
@@ -110,7 +110,7 @@ applied at its recorded line and caught by the same test as before.
    * - ``dv/unit/dss_exact/tests.list``
      - - 28, ``rtl/gdf_dss.v`` 211, caught by ``dssx_sync``
    * - ``dv/unit/chz_streams/tests.list``
-     - - 30, ``rtl/gdf_chz_out.v`` 160, caught by ``chz_streams_timing``
+     - - 30, ``rtl/gdf_chz_out.v`` 163, caught by ``chz_streams_timing``
        - 32, ``rtl/gdf_chz_theta.v`` 180, caught by ``chz_streams_theta``
        - 42, ``rtl/gdf_chz_theta_line.v`` 79, caught by ``chz_streams_tags``
    * - ``dv/unit/chz/tests.list``
@@ -118,7 +118,7 @@ applied at its recorded line and caught by the same test as before.
    * - eqy
      - - 37, ``rtl/gdf_chz_meas_dft.v`` 301, proved equivalent by eqy
    * - netlist comparison
-     - - 18, ``rtl/gdf_ofd.v`` 99, proved, identical netlists
+     - - 18, ``rtl/gdf_ofd.v`` 97, proved, identical netlists
        - 43, ``rtl/gdf_chz_hb_rail.v`` 200, proved, identical netlists
 
 Proofs
