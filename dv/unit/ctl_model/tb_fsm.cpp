@@ -193,7 +193,7 @@ FsmConfig random_config(std::mt19937_64 &rng) {
   static std::mt19937_64 hold_rng(0x686f6c64ull);
   c.loss_hold = tb::chance(hold_rng, 0.5) ? tb::rand_int(hold_rng, 0, 4000) : 1280;
   static std::mt19937_64 margin_rng(0x6d617267ull);
-  c.nbr_margin = tb::chance(margin_rng, 0.5) ? 64 : tb::rand_int(margin_rng, -100, 300);
+  c.nbr_margin = tb::chance(margin_rng, 0.5) ? 64 : tb::rand_int(margin_rng, -20, 300);
   return c;
 }
 
@@ -211,6 +211,7 @@ struct Env {
   bool refilling = false;
   bool sat_high = false;
   bool rise_high = false;  // window restarts at a gain write and refills after its settle
+  bool update_clean = false;  // the last update had a full window outside a settle
   int p20 = -300;
 
   uint32_t step = 0;
@@ -357,11 +358,11 @@ struct Env {
     in.evt_nbr_quiet = !in.evt_nbr_block || nbr_left < 100;
     // neighbour levels two cycles after an update, from their own generator, and noise between them
     static std::mt19937_64 level_rng(0x6c76656cull);
-    in.evt_nbr_take = cycle % 16 == 11 && tb::chance(level_rng, 0.6);
+    in.evt_nbr_take = cycle % 16 == 11 && tb::chance(level_rng, update_clean ? 0.7 : 0.05);
     if (!in.evt_nbr_take)
       in.evt_nbr_level = tb::rand_int(level_rng, -2048, 2047);
-    else if (tb::chance(level_rng, gain_phase ? 0.01 : 0.003))
-      in.evt_nbr_level = tb::clamp12(p20 + cfg.nbr_margin + tb::rand_int(level_rng, -4, 12));
+    else if (tb::chance(level_rng, gain_phase ? 0.006 : 0.002))
+      in.evt_nbr_level = tb::clamp12(p20 + cfg.nbr_margin + tb::rand_int(level_rng, -4, tb::chance(level_rng, 0.5) ? 12 : 160));
     else
       in.evt_nbr_level = tb::clamp12(p20 - tb::rand_int(level_rng, 0, 400));
     in.ofd_detect = episode(ofd_left, 1.0 / 900, 1, 600);
@@ -394,6 +395,7 @@ struct Env {
     if (done_in >= 0 || in.gcl_settle_done) in.evt_sat = false;
     if (settled_in >= 0 && settled_in-- == 0) settled = true;
     in.gcl_settled = settled;
+    if (in.short_valid) update_clean = in.short_full && !in.gcl_settle_busy;
     if (relock_in >= 0 && relock_in-- == 0) {
       in.gcl_relock_done = true;
       in.gcl_relock_late = relock_late;
@@ -457,7 +459,7 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   std::array<uint64_t, 8> reasons{};
   std::array<uint64_t, 12> states{};
   uint64_t swaps = 0, locks = 0;
-  uint64_t nbr_ignores = 0, nbr_over_detect = 0;
+  uint64_t nbr_ignores = 0, nbr_over_detect = 0, level_ignores = 0;
   uint64_t defers = 0, late = 0;
 
   FsmIn probe;
@@ -477,10 +479,16 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
     const bool nbr_case = in.enable && !now.swap && in.evt_nbr_block && in.gcl_settled &&
                           (now.state == kFine || now.state == kClassify);
     bench.cycle_step(in, result);
-    if (nbr_case && bench.model.out(in).state == kIgnore) {
+    const FsmOut after = bench.model.out(in);
+    if (nbr_case && after.state == kIgnore) {
       ++nbr_ignores;
       if (in.ofd_detect || in.dss_detect) ++nbr_over_detect;
     }
+    // an OFDM lock decision without a block that the neighbour level sends to IGNORE
+    const bool level_case = in.enable && !now.swap && !in.evt_nbr_block && in.gcl_settled && in.ofd_detect &&
+                            !now.cmd_fine && (now.state == kFine || now.state == kClassify);
+    if (level_case && after.state == kIgnore && !after.lock_late_inc && !((after.cnt_inc >> kCntWatchdog) & 1))
+      ++level_ignores;
     env.after_swap(now.swap);
     if (now.swap) ++swaps;
     if (now.rx_lock) ++locks;
@@ -501,12 +509,14 @@ int run_random(const std::string &name, uint64_t seed, int cycles, bool stray_fa
   for (int s = 0; s < 12; ++s) std::printf(" %llu", (unsigned long long)states[s]);
   std::printf("\nneighbour blocks to IGNORE %llu, with a detector high %llu\n", (unsigned long long)nbr_ignores,
               (unsigned long long)nbr_over_detect);
+  std::printf("neighbour levels to IGNORE %llu\n", (unsigned long long)level_ignores);
   std::printf("lock deferrals %llu\n", (unsigned long long)defers);
   std::printf("OFDM detections past the lock deadline %llu\n", (unsigned long long)late);
   result.require(locks >= 20, "fewer than 20 locks");
   result.require(defers >= 5, "fewer than 5 lock deferrals");
   result.require(nbr_ignores >= 10, "fewer than 10 neighbour blocks in the lock rules");
   result.require(nbr_over_detect >= 5, "fewer than 5 neighbour blocks over a detector");
+  result.require(level_ignores >= 1, "no lock decision refused on the neighbour level");
   result.require(counts[kCntRxStart] >= 10, "fewer than 10 rx_start");
   result.require(counts[kCntStale] >= 10, "fewer than 10 stale reports");
   result.require(reasons[kEnd] >= 1, "no normal end");
