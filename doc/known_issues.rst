@@ -16,6 +16,8 @@ Failing tests
 
    * - test
      - reason
+   * - ``top-recv-nbr-lead``
+     - 6 of 14 primary PPDUs that follow a -56 dBm neighbour by 3 to 8 us, after the neighbour began an acquisition, miss (seed 184). Five lock 4.81 to 5.56 us after their start, because the neighbour's acquisition is refused on its neighbour level or leaves for INIT, and the primary is then acquired again from LISTEN. One -30 dBm primary at 5 GHz 40 MHz saturates inside the neighbour's acquisition, writes coarse step 2 and so keeps its lock deadline (interface specification, Lock deadline), and ends LOCK_LATE. The model gives the same cycles, 0 divergences. The two cases with a neighbour more than ``NBR_MARGIN`` stronger are refused as required.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 
@@ -52,7 +54,7 @@ Lock and gain
 - Seeds 5000 and 6000 were not repeated on RTL 0a72ef7 (20 MHz on RTL 6204321, 40 to 160 MHz on RTL 8dc4ec3, seed 6000 at 80 and 160 MHz on RTL 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target).
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
 - A PPDU whose L-STF ends inside the settles of its gain writes is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-20`` to ``-160`` show it in 8 of their 72 cases (``SETTLE`` 1023, where a fine write settles until the end of the L-STF), and ``top-lock-settle-strong-160`` at ``SETTLE`` 640 and 1023. The tests allow it, because their lock target is above 6.4 us there.
-- The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). In ``top-dir-secondary-ed-step-62`` (seed 88) a -20 dBm primary PPDU whose acquisition began on the -57 dBm secondary leaves FINE for IGNORE without a count 1,203 cycles after its start, is acquired again from LISTEN, locks at 7.96 us and ends in SIG_FAIL. The exit from FINE is most likely the neighbour rule and was not traced, and the test checks only the secondary ED bit. RTL 8b4ce31 does the same.
+- The deadline runs from each acquisition start, so an acquisition restarted inside a PPDU can lock on its data and fail its SIG (design review R4-5). A PPDU that saturates inside an acquisition begun by another packet and writes coarse step 2 or 3 keeps that acquisition's deadline and can end LOCK_LATE (``top-recv-nbr-lead``).
 - A steady tone about 2.9 to 3.4 MHz above the primary centre passes the plateau and the template tests of the reset template in every trial (for a tone near +3.1 MHz the template sum reaches 0.30 of *Et* x *P16*, over the 0.25 of ``XTHRESH``), and QPSK interferers of 1.25 to 10 Msym/s with square pulses passed the OFDM test at some offsets and, at 5 and 10 Msym/s, the DSSS test now and then. Such a signal is locked and ends in IGNORE (interface specification, Ignored packets, Other signals). This was run on ``gdf_ofd`` and ``gdf_dss`` alone (four chains, 10 to 40 dB SNR, tones every 0.1 MHz over +/-9.5 MHz). At the top level a 100 us tone at +3.1 MHz (-60 and -75 dBm, reset configuration, one probe run outside the test lists) was locked once and ended in IGNORE by SIG_FAIL with no divergence from the model, and one at +1.7 MHz ended at the watchdog. No listed test drives an in-channel tone at these offsets.
 - With ``OFDM.PEAKS`` = 2 detection after a coarse step comes up to 0.8 us later (``ofd_at_restart``), and ``top-lock --peaks=2`` locked 99 of 100 within 4.8 us (one at 5.04 us, -30.7 dBm). No larger run was made.
 - With CFO the L-STF leaks into the 256-sample DC acquisition, so at -236 kHz the residual at the lock is -19.8 dBc of TA on average (at most -16.0 dBc) against -27.2 dBc with ``DC_ACQ`` = 0. The post-lock RMS is unchanged (ADC notes, Limits of the acquisition).
@@ -97,6 +99,7 @@ Neighbour guard
 - The hold of 24 updates is not derived for ``SHORT_WIN`` above 16 (``scripts/meas_step_span.py`` gives 15 at the default window and margin), and only the default window was run.
 - A neighbour at the transmit mask limit reads 25.75, 23.0 and 21.5 dB above its splatter in the adjacent leg (20, 40 and 80 MHz), so the 16 dB margin leaves 5.5 dB (about 3.4 standard deviations) at 80 MHz. A neighbour with more splatter, or one that clips the ADC, can come within it.
 - A primary packet next to a neighbour more than ``NBR_MARGIN`` stronger is not received, as the specification states.
+- The neighbour level is the highest reading of the acquisition, so a neighbour that began it and is refused on it sends the acquisition to IGNORE, and a primary that starts meanwhile is acquired again only after the IGNORE or INIT that follows (``top-recv-nbr-lead``, locks up to 5.56 us).
 - A neighbour whose hold ran out before its refilling windows held a sample, and which ends before they are full, is blocked only by the level rule on the full windows that follow.
 
 Streams and control
