@@ -13,9 +13,9 @@ same clock.
 Release 1.0 is the RTL of commit b35c547, and this revision adds to it the
 receive-path changes of note 1. The `VERSION` register reads 0x00010000. The
 known issues are listed in `doc/known_issues.rst`, among them ED changes
-inside the hysteresis in 2 of 68 CCA holds, and a PPDU of -30 dBm or more that
-is cut short and waits for its reported end when the DC offset is not a whole
-number of LSB.
+inside the hysteresis in 2 of 68 CCA holds, and primary PPDUs that start
+while a neighbour's acquisition is under way and lock after 4.8 us or not at
+all (6 of 14 cases of `top-recv-nbr-lead`).
 
 ```
  ADC x4 --> gdf_adc x4 --> gdf_chz data tree (A 320>160, B >80, C >40, D >20 x2)
@@ -183,10 +183,14 @@ percentile and the maximum.
 | CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 15 min 48 s and 6,394 CPU seconds on a clean clone with an empty HOME (code commit 2b65cd2), 435 passed, 0 failed, 2 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, on an otherwise idle machine | about 30 minutes | `.ci/run` |
 | CI time on 2 cores | about 53 minutes, estimated as half the 6,394 CPU seconds of the 8-core run | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
 
-Note 1: The release RTL is that of commit b35c547. RTL 0a72ef7 is the RTL of
+Note 1: The release RTL is that of commit b35c547. RTL 410b72e is the RTL of
 this revision, which differs from the release in `gdf_adc`, `gdf_chz_out`,
-`gdf_fsm`, `gdf_gcl`, `gdf_ofd` and `gdf_top` (the receive-path rules of the
-interface specification). RTL 8b4ce31 differs from the release in one change
+`gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_ofd` and `gdf_top` (the receive-path
+rules of the interface specification). It differs from RTL 0a72ef7 in the DC
+loop held under a held gain, the quiet runs and the carried fraction of
+`gdf_adc`, the plateau rule of `gdf_ofd`, the neighbour level of `gdf_evt` and
+`gdf_fsm`, and the fine write at a RIFS match, so a figure of RTL 0a72ef7 was
+not measured on this revision. RTL 8b4ce31 differs from the release in one change
 of the power unit (a settle end drops the short-window full flag for the
 updates in flight, as a clear does), which acts only when `RFIC.SETTLE` is
 shorter than the power pipeline, while the long runs use the reset count of
