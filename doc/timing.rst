@@ -414,10 +414,12 @@ Results
 
 Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
 budgets and reset", as ``make pnr-report`` gives it, on RTL that this
-revision holds unchanged. ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``
-and ``gdf_chz_streams`` (which holds ``gdf_chz_out``) were laid out after the
-receive-path changes, and ``gdf_chz_a_line`` and ``gdf_chz_d`` beside them,
-on a machine with a load of about 8 to 12. Peak memory
+revision holds unchanged. ``gdf_adc``, ``gdf_evt``, ``gdf_fsm`` and
+``gdf_ofd`` were laid out on RTL 410b72e, and ``gdf_chz_meas_out`` beside
+them, on a machine with a load of about 8 to 20. ``gdf_gcl`` and
+``gdf_chz_streams`` (which holds ``gdf_chz_out``) were laid out after the
+earlier receive-path changes, and ``gdf_chz_a_line`` and ``gdf_chz_d`` beside
+them. Peak memory
 is the largest resident size of one flow step.
 
 .. list-table::
@@ -513,15 +515,15 @@ is the largest resident size of one flow step.
      - 3.2 GB
    * - ``gdf_evt``
      - meets
-     - 3,916
-     - +1953.7
-     - +2256.0
-     - +14.3
-     - +18.8
+     - 4,726
+     - +1426.6
+     - +2016.1
+     - +12.0
+     - +13.5
      - 0
-     - 3,892 of 3,892
-     - 13 min (2 cores)
-     - 1.9 GB
+     - 4,678 of 4,678
+     - 46 min (1 core)
+     - 1.6 GB
    * - ``gdf_gcl``
      - meets
      - 4,120
@@ -535,26 +537,26 @@ is the largest resident size of one flow step.
      - 1.5 GB
    * - ``gdf_fsm``
      - meets
-     - 4,995
-     - +1251.4
-     - +1774.3
-     - +4.1
-     - +11.2
+     - 5,176
+     - +1255.0
+     - +1765.2
+     - +0.1
+     - +7.6
      - 0
-     - 5,036 of 5,036
-     - 17 min (1 core)
-     - 1.6 GB
+     - 5,234 of 5,234
+     - 51 min (1 core)
+     - 1.7 GB
    * - ``gdf_adc``
      - meets
-     - 8,206
-     - +1257.6
-     - +1947.1
+     - 8,584
+     - +1248.3
+     - +1938.6
+     - +20.8
      - +16.5
-     - +15.3
      - 0
-     - 7,796 of 7,796
-     - 32 min (1 core)
-     - 3.4 GB
+     - 8,156 of 8,156
+     - 40 min (2 cores)
+     - 3.7 GB
    * - ``gdf_chz_meas_rot``
      - meets
      - 8,902
@@ -621,17 +623,28 @@ is the largest resident size of one flow step.
      - 31,698 of 31,698
      - 56 min (3 cores)
      - 10.3 GB
+   * - ``gdf_chz_meas_out``
+     - meets
+     - 34,830
+     - +1042.7
+     - +1480.6
+     - +12.9
+     - +12.8
+     - 0
+     - 33,244 of 33,244
+     - 93 min (2 cores)
+     - 9.5 GB
    * - ``gdf_ofd``
      - meets
-     - 49,715
-     - +904.5
-     - +1801.9
-     - +14.2
-     - +8.5
+     - 48,956
+     - +864.5
+     - +1760.5
+     - +10.4
+     - +8.6
      - 0
-     - 48,117 of 48,117
-     - 53 min (4 cores)
-     - 12.6 GB
+     - 47,387 of 47,387
+     - 102 min (4 cores)
+     - 12.4 GB
    * - ``gdf_pwr``
      - meets
      - 59,375
@@ -667,9 +680,9 @@ wire from the input ``meas_chain_valid[0]`` to the output ``meas_valid``. Its
 input minimum delay (20 ps) equals the hold budget of the output, so the two
 budgets meet exactly, as they do in the chip, where the path runs from a flop
 of the measurement bank to flops of the power unit and the detectors. The
-least hold slack through logic is +3.4 ps (``gdf_chz_a_sum1``, slow corner).
+least hold slack through logic is +0.1 ps (``gdf_fsm``, slow corner).
 
-The channelizer units ``gdf_chz_meas_out``, ``gdf_chz_a_sum0``,
+The channelizer units ``gdf_chz_a_sum0``,
 ``gdf_chz_meas_branch``, ``gdf_chz_c`` and ``gdf_chz_b_rail`` have no layout
 run on the release RTL or later. The ``gdf_pwr`` row is a rerun from the global routing of a run
 stopped in detailed routing to leave memory for another layout, and its run
