@@ -51,6 +51,7 @@ Lock and gain
 ~~~~~~~~~~~~~
 
 - At 20 MHz two packets of seed 1000 that locked within 4.8 us on RTL 8b4ce31 lock at 4.82 and 4.88 us on RTL 0a72ef7 (``make top-lock-full``, packets 766 and 780, -29.9 and -59.9 dBm). In both the lock decision after the fine write comes 112 and 128 cycles later, where the plateau run waits for samples with a new term on every chain. Packet 780 also first enters FINE without a gain write and then saturates at coarse step 0, which restarts the acquisition. The run gives 99.6% against the 99% target, and the 40, 80 and 160 MHz runs lock the same packets late on both revisions. Neither cause was traced further.
+- The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``, ``-160``) were not run on RTL 410b72e. Its CI shards ``top-lock`` and ``top-lock-40`` gave the same lock times as on RTL 4471369, the last before the plateau change.
 - Seeds 5000 and 6000 were not repeated on RTL 0a72ef7 (20 MHz on RTL 6204321, 40 to 160 MHz on RTL 8dc4ec3, seed 6000 at 80 and 160 MHz on RTL 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target).
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
 - A PPDU whose L-STF ends inside the settles of its gain writes is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-20`` to ``-160`` show it in 8 of their 72 cases (``SETTLE`` 1023, where a fine write settles until the end of the L-STF), and ``top-lock-settle-strong-160`` at ``SETTLE`` 640 and 1023. The tests allow it, because their lock target is above 6.4 us there.
@@ -153,9 +154,9 @@ Not yet done
 
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
 - The four-chain margin of +1003.9 ps before placement (``make synth-timing-hier``, RTL commit 0a72ef7) was not checked after placement.
-- No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 0a72ef7 times them in place, every unit at least +1273.0 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
-- ``make pnr`` lays out the one-chain build unit by unit, and 20 of its 25 units meet every layout check at both corners on RTL this revision holds (``gdf_reset_sync``, ``gdf_cca``, ``gdf_csr``, ``gdf_dss``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_streams``, ``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``).
-- The five larger channelizer units ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c``, ``gdf_chz_meas_branch`` and ``gdf_chz_meas_out`` have no layout run on the release RTL or later. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
+- No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 410b72e times them in place, every unit at least +1226.2 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
+- ``make pnr`` lays out the one-chain build unit by unit, and 21 of its 25 units meet every layout check at both corners on RTL this revision holds (``gdf_reset_sync``, ``gdf_cca``, ``gdf_csr``, ``gdf_dss``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_streams``, ``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``, ``gdf_chz_meas_out``). The hold slack of ``gdf_fsm`` at the slow corner is +0.1 ps.
+- The four larger channelizer units ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c`` and ``gdf_chz_meas_branch`` have no layout run on the release RTL or later. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
 - The data tree stages B to D keep their time-shared generic multipliers.
 - The two chain combiners of ``gdf_pwr`` are not shared, because one would move ``long_valid`` by three cycles, nor the two log converters of an engine, because a sample that closes a long block needs 17 conversions in 16 cycles (power notes, section "Resources").
 - The complex multiplier of ``gdf_ofd_chain`` keeps three real products, because the 18 real products of a sample must end in cycle 9.

@@ -135,6 +135,9 @@ percentile and the maximum.
 | post-lock ADC RMS within 1.5 dB of TA, 40, 80, 160 MHz | none of 1,010 outside, seed 1000 on RTL 0a72ef7 and the others on RTL 8dc4ec3, at 40 MHz on seeds 1000, 5000, 6000 (max 1.19, 1.39, 1.20 dB), 80 MHz on 1000, 5000 (1.08, 1.26 dB), 160 MHz on 1000, 5000 (1.11, 1.21 dB). Seed 6000 at 80 and 160 MHz only on RTL 5c40962, before the acquisition (2 to 7 outside a run). None of 132 in the CI shards (44 a width, max 0.86, 0.82, 0.81 dB), RTL 0a72ef7 | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
 | 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total), from reset, primaries 0, 3, 7 | locked at 4.56, 4.83, 4.49 us, RTL 0a72ef7 | 6.3 us at the reset settle count | `top-lock-strong-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.38 us (6 packets), RTL 0a72ef7 | 23 us | `top-dsss` |
+| RIFS PPDU 2 us after another, within `RANGE` (6 to 9 dB weaker or stronger and within 4 dB), 13 pairs | taken from RIFS to FINE, received, locked 2.81 to 4.30 us after its start, RTL 410b72e | 4.8 us | `top-recv-rifs-lock` |
+| LISTEN after a strong PPDU cut short, loss with the DC loop on, RFIC offsets stepped at every gain write and none | rx_end LOSS on every PPDU, LISTEN at most 1,905 cycles after *e* (34 PPDUs), by the bound on all 6 with the DC loop off (first polled at most 1,862), RTL 410b72e | *e* + 1,990 (DC loop on), 1,860 (off), the interface specification's bound at reset | `top-recv-dc-cut-short`, `-dc-off`, `-steps`, `-steps-whole`, `-chains` |
+| primary PPDU after a saturating neighbour 3 to 7 dB stronger, 100 to 250 cycles ahead, 40 and 80 MHz | 37 of 37 locked within 4.8 us and received (at most 3.86 us), RTL 410b72e | 4.8 us | `top-recv-nbr-after-sat`, `-sweep` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on seed 2000 and 100 of 100 in the CI shards, RTL 0a72ef7 | at least 99% | `make top-detect-full`, `top-detect` |
 | the same with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed), RTL 0a72ef7 | at least 99% | `top-detect-mask1` |
 | false triggers on noise, 3.2 million cycles | 0, RTL 0a72ef7 | at most 5 | `top-noise` |
@@ -171,17 +174,17 @@ percentile and the maximum.
 | stream FIFO, stream tags and event queue lose, duplicate and reorder nothing | proved (pdr, k-induction), RTL 0a72ef7 | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr), RTL 0a72ef7 | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr), RTL 0a72ef7 | | `make formal` (`fsm_pair`) |
-| RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch, in the `.ci/run` of code commit 2b65cd2 | | `ram_map_*` (`make test`) |
-| line and branch coverage, every unit at least 90% | 99.4% of lines, 97.8% of branches in the `.ci/run` of code commit 2b65cd2 (least `gdf_chz`, 97.2% and 93.7%) | 90% | `make coverage` |
-| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the `.ci/run` of code commit 2b65cd2 | every point | `make coverage` |
-| mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived, in the `.ci/run` of code commit 2b65cd2 | every row, at most two waived | `make mutants` |
+| RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch, in the `.ci/run` of code commit 208864f | | `ram_map_*` (`make test`) |
+| line and branch coverage, every unit at least 90% | 99.4% of lines, 97.8% of branches in the `.ci/run` of code commit 208864f (least `gdf_chz`, 97.2% and 93.7%) | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the `.ci/run` of code commit 208864f | every point | `make coverage` |
+| mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived, in the `.ci/run` of code commit 208864f | every row, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
 | full design synthesis, four chains | 2,373,677 cells, 69 RAM macros, worst setup slack +1003.9 ps before placement, RTL 0a72ef7 (25 minutes with the report) | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
 | one-chain synthesis and netlist check | 676,876 cells, 28 RAM macros, worst setup slack +1273.0 ps, RTL 0a72ef7 (synthesis 15 min, netlist check 30 min in Icarus). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
-| unit layout at 3125 ps, one chain, slow and fast corners | 20 of 25 units meet with port delays from a reference flop's clock, each on RTL this revision holds (`gdf_reset_sync`, `gdf_cca`, `gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_adc`, `gdf_csr`, `gdf_dss`, `gdf_ofd`, `gdf_pwr`, `gdf_chz_streams`, `gdf_chz_a_line`, `gdf_chz_d`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1`): no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +689.0 ps (`gdf_chz_a_line`, slow), hold slack 0.0 ps on a feedthrough wire of `gdf_chz_streams` and at least +3.4 ps through logic (`gdf_chz_a_sum1`, slow). Five channelizer units not run (timing notes, Layout) | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
+| unit layout at 3125 ps, one chain, slow and fast corners | 21 of 25 units meet with port delays from a reference flop's clock, each on RTL this revision holds: `gdf_adc`, `gdf_evt`, `gdf_fsm`, `gdf_ofd` and `gdf_chz_meas_out` laid out on RTL 410b72e, and `gdf_reset_sync`, `gdf_cca`, `gdf_gcl`, `gdf_csr`, `gdf_dss`, `gdf_pwr`, `gdf_chz_streams`, `gdf_chz_a_line`, `gdf_chz_d`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1` on earlier RTL that they share with it: no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +689.0 ps (`gdf_chz_a_line`, slow), hold slack 0.0 ps on a feedthrough wire of `gdf_chz_streams` and at least +0.1 ps through logic (`gdf_fsm`, slow). Four channelizer units not run (timing notes, Layout). No ECO was used | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
-| CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 15 min 48 s and 6,394 CPU seconds on a clean clone with an empty HOME (code commit 2b65cd2), 435 passed, 0 failed, 2 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, on an otherwise idle machine | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 53 minutes, estimated as half the 6,394 CPU seconds of the 8-core run | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
+| CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 33 min 52 s and 11,777 CPU seconds on a clean clone with an empty HOME (code commit 208864f), 460 passed, 0 failed, 2 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, with four layouts and a synthesis running on the machine. 15 min 48 s on an idle machine for code commit 2b65cd2 | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 98 minutes, estimated as half the 11,777 CPU seconds of the 8-core run of 208864f (which shared the machine, so the estimate is high) | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
 
 Note 1: The release RTL is that of commit b35c547. RTL 410b72e is the RTL of
 this revision, which differs from the release in `gdf_adc`, `gdf_chz_out`,
