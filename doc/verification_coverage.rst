@@ -112,7 +112,9 @@ minutes on eight (measured time of ``.ci/run`` in the README). The release
 run took 11,084 CPU seconds on a loaded machine, of which 2,693 went to the
 coverage check and 1,829 to the 32 mutant rows, so two cores need about 92
 minutes. The run of code commit 2b65cd2 on an idle machine took 6,394 CPU
-seconds, about 53 minutes on two cores. The table gives the CPU time (user and system) of each part of ``make ci`` on an earlier
+seconds, about 53 minutes on two cores. The run of code commit 208864f took
+11,777 CPU seconds beside four layouts and a synthesis, which inflate CPU
+time, so the 98 minutes it gives for two cores are an upper estimate. The table gives the CPU time (user and system) of each part of ``make ci`` on an earlier
 revision, measured apart with at most two processes on a shared 8-core machine
 loaded 12 to 20, so the figures are, if anything, high.
 
