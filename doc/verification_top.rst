@@ -396,6 +396,15 @@ stopped the run first, the copy was built again without the checkers
    "close beat not admitted after ``ENABLE`` falls (``gdf_chz_out``)", "``top-recv-enable-close``, ``chz_streams_enable_lock``", "``a_close_admitted`` fires. Without the checkers, no ``tlast`` on ``p80`` and ``w160``"
    "DC estimate kept through a gain write (``gdf_adc``)", "``top-recv-step2-rms``", "``a_settle_zero`` fires. Without the checkers, 2 of 56 PPDUs outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2)"
 
+The tests of the later receive-path mends were run on the RTL before each
+mend, which acts as a fault for them: ``top-recv-rifs-lock`` failed 5 of 13
+pairs (locks at 4.93 to 5.15 us), ``top-recv-nbr-after-sat`` 4 of 17 cases and
+``-sweep`` 3 of 20 pairs (primary lost after an IGNORE), ``top-recv-nbr-lead``
+9 of 16 cases, ``top-recv-dc-cut-short-steps`` 6 of 8 PPDUs (three ran to their
+reported end) and ``-steps-whole`` 1 of 8, each with 0 divergences. The
+``top-recv-dsss-chains`` lines and ``top-recv-dc-cut-short-chains`` passed on
+that RTL as well, so they do not show their faults (known issues).
+
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with
 ``--scoreboard=0`` except 160 MHz on seed 1000, which gave no divergence. No
