@@ -107,7 +107,10 @@ Combining and comparison) changes the behaviour of ``gdf_ofd`` and adds an
 output to ``gdf_ofd_chain``, so ``eqy-ofd`` and ``eqy-ofd_one_chain`` stop at
 the black-box check, where the chain file differs from ``EQY_BASE``. They
 proved the four-lane restructuring of the sums on the RTL before that
-condition and are kept for that.
+condition and are kept for that. In the same way the wrappers of ``eqy-evt``
+still name the ``nbr_seen`` output that the neighbour level replaced, so that
+proof no longer elaborates. It proved the ``gdf_evt`` restructuring on the RTL
+before the neighbour level.
 
 Concurrent checkers
 -------------------
