@@ -103,7 +103,7 @@ synthesis, netlist check and layout targets of the synthesis and timing notes
 `make pnr`.
 
 `make pnr` lays out the one-chain build unit by unit, from the one config and
-SDC of synthesis, because the one-chain top is 676,876 cells (RTL 0a72ef7)
+SDC of synthesis, because the one-chain top is 678,684 cells (RTL 410b72e)
 and about 60,000 cells take 18 GB of our 24 GB. No size was reduced. These go
 whole: `gdf_gcl`, `gdf_cca`, `gdf_adc`, `gdf_csr`, `gdf_evt`, `gdf_fsm`,
 `gdf_reset_sync`, the power unit (50,252 cells and 11 RAM macros), the OFDM
