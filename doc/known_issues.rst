@@ -155,7 +155,7 @@ Not yet done
 ------------
 
 - The four-chain design is not timed flat, because OpenSTA stopped at 16.8 GB. ``make synth-timing-hier`` times the trees alone and the rest with timing models, within 1.6 ps of flat on the one-chain netlist.
-- The four-chain margin of +1003.9 ps before placement (``make synth-timing-hier``, RTL commit 0a72ef7) was not checked after placement.
+- The four-chain margin of +696.6 ps before placement (``make synth-timing-hier``, RTL commit 410b72e, a ``gdf_pwr`` path that read +1003.9 ps in the run of RTL 0a72ef7 with the unit unchanged) was not checked after placement.
 - No unit was synthesized alone after the GUARD, MARGIN, LOCK_TIME, DC_ACQ_LEN and SAMPLES fields were added. The one-chain synthesis of RTL commit 410b72e times them in place, every unit at least +1226.2 ps (``gdf_ofd``, ``make synth SYN_CHAINS=1``).
 - ``make pnr`` lays out the one-chain build unit by unit, and 21 of its 25 units meet every layout check at both corners on RTL this revision holds (``gdf_reset_sync``, ``gdf_cca``, ``gdf_csr``, ``gdf_dss``, ``gdf_evt``, ``gdf_fsm``, ``gdf_gcl``, ``gdf_adc``, ``gdf_ofd``, ``gdf_pwr``, ``gdf_chz_streams``, ``gdf_chz_a_line``, ``gdf_chz_d``, ``gdf_chz_meas_seq``, ``gdf_chz_b_seq``, ``gdf_chz_meas_seg``, ``gdf_chz_tree_rot``, ``gdf_chz_a_out``, ``gdf_chz_meas_rot``, ``gdf_chz_a_sum1``, ``gdf_chz_meas_out``). The hold slack of ``gdf_fsm`` at the slow corner is +0.1 ps.
 - The four larger channelizer units ``gdf_chz_a_sum0``, ``gdf_chz_b_rail``, ``gdf_chz_c`` and ``gdf_chz_meas_branch`` have no layout run on the release RTL or later. Each takes one to two hours and 7 to 16 GB here, so two at most run side by side.
