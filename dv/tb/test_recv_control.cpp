@@ -776,6 +776,38 @@ std::string state_story(const Env &env, int64_t from, int64_t to) {
   return story;
 }
 
+// The neighbour from a, the primary ahead cycles later, run to 12 us past the primary's end. The
+// lock is the first with t0 in [a, primary end).
+struct NeighbourRun {
+  int64_t p;
+  std::shared_ptr<Ppdu> primary;
+  size_t mark;  // MAC packets before the run
+  Counts before;
+  const EnableReception *rx = nullptr;
+};
+
+NeighbourRun send_neighbour_first(Env &env, int64_t a, int64_t ahead, double neighbour_dbm, int sub,
+                                  double primary_dbm) {
+  NeighbourRun run;
+  run.p = a + ahead;
+  auto neighbour = flat_legacy(env, neighbour_dbm, a, 12, sub);
+  neighbour->reports.clear();
+  run.primary = flat_legacy(env, primary_dbm, run.p, 6, -1);
+  run.mark = env.mac.packets.size();
+  run.before = read_counts(env);
+  env.transmit(neighbour);
+  env.transmit(run.primary);
+  const int64_t end = run.primary->end;
+  env.run_until([&] { return env.now() > end + us(12); }, end + us(40) - env.now());
+  env.reconcile();
+  for (const EnableReception &seen : env.enables)
+    if (seen.t0 >= a && seen.t0 < end) {
+      run.rx = &seen;
+      break;
+    }
+  return run;
+}
+
 // true when the primary was received with its lock within 4.8 us (or, when blocked, stopped)
 bool neighbour_pair(Env &env, const NeighbourPair &c, Stats &lock_times) {
   char what[160];
@@ -789,24 +821,12 @@ bool neighbour_pair(Env &env, const NeighbourPair &c, Stats &lock_times) {
   }
   int64_t a = env.now() + us(2);
   if (c.phase >= 0) a += (c.phase - (int64_t)env.ts(a)) & 15;
-  const int64_t p = a + c.ahead;
-  auto neighbour = flat_legacy(env, c.neighbour_dbm, a, 12, c.sub);
-  neighbour->reports.clear();
-  auto primary = flat_legacy(env, c.primary_dbm, p, 6, -1);
-  const size_t mark = env.mac.packets.size();
-  const Counts before = read_counts(env);
-  env.transmit(neighbour);
-  env.transmit(primary);
-  env.run_until([&] { return env.now() > primary->end + us(12); }, primary->end + us(40) - env.now());
-  env.reconcile();
-
-  const EnableReception *rx = nullptr;
-  for (const EnableReception &seen : env.enables)
-    if (seen.t0 >= a && seen.t0 < primary->end) {
-      rx = &seen;
-      break;
-    }
-  const MacPacket *packet = packet_after(env, mark, p);
+  const NeighbourRun run = send_neighbour_first(env, a, c.ahead, c.neighbour_dbm, c.sub, c.primary_dbm);
+  const int64_t p = run.p;
+  const std::shared_ptr<Ppdu> &primary = run.primary;
+  const Counts &before = run.before;
+  const EnableReception *rx = run.rx;
+  const MacPacket *packet = packet_after(env, run.mark, p);
   const int64_t until = packet && packet->end >= 0 ? packet->end : primary->end;
   const StateSpan ignore = span_of(env, a, ST_IGNORE);
   const bool ignored = ignore.first >= 0 && ignore.first <= until;
@@ -935,24 +955,12 @@ bool lead_case(Env &env, const LeadCase &c, Stats &lock_times) {
   }
   int64_t a = env.now() + us(2);
   a += (phase - (int64_t)env.ts(a)) & 15;
-  const int64_t p = a + ahead;
-  auto neighbour = flat_legacy(env, c.neighbour_dbm, a, 12, c.sub);
-  neighbour->reports.clear();
-  auto primary = flat_legacy(env, c.primary_dbm, p, 6, -1);
-  const size_t mark = env.mac.packets.size();
-  const Counts before = read_counts(env);
-  env.transmit(neighbour);
-  env.transmit(primary);
-  env.run_until([&] { return env.now() > primary->end + us(12); }, primary->end + us(40) - env.now());
-  env.reconcile();
-
-  const EnableReception *rx = nullptr;
-  for (const EnableReception &seen : env.enables)
-    if (seen.t0 >= a && seen.t0 < primary->end) {
-      rx = &seen;
-      break;
-    }
-  const MacPacket *packet = packet_after(env, mark, a);
+  const NeighbourRun run = send_neighbour_first(env, a, ahead, c.neighbour_dbm, c.sub, c.primary_dbm);
+  const int64_t p = run.p;
+  const std::shared_ptr<Ppdu> &primary = run.primary;
+  const Counts &before = run.before;
+  const EnableReception *rx = run.rx;
+  const MacPacket *packet = packet_after(env, run.mark, a);
   const int64_t until = packet && packet->end >= 0 ? packet->end : primary->end;
   const int64_t begun = first_sample(env, a, [](uint32_t v) { return (int)(v & 15) != ST_LISTEN; });
   const int at_p = env.state_at(p);
