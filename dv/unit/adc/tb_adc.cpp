@@ -102,6 +102,12 @@ class Bench {
     }
   }
 
+  // the current output against its input less an integer estimate on each rail
+  void check_estimate(const In &c, int est_i, int est_q) {
+    check(cond_i() == c.i - est_i, "cond I against the estimate", cond_i(), c.i - est_i);
+    check(cond_q() == c.q - est_q, "cond Q against the estimate", cond_q(), c.q - est_q);
+  }
+
   int finish() {
     if (checks == 0) {
       std::printf("FAIL %s: no checks made\n", name.c_str());
@@ -692,8 +698,7 @@ int test_quiet_far() {
     const long ts = t - kLat + 1;
     if (!c || ts < kAcqFirst) continue;
     const int est_i = ts < new_first ? 100 : 150, est_q = ts < new_first ? -60 : -100;
-    b.check(b.cond_i() == c->i - est_i, "cond I against the estimate", b.cond_i(), c->i - est_i);
-    b.check(b.cond_q() == c->q - est_q, "cond Q against the estimate", b.cond_q(), c->q - est_q);
+    b.check_estimate(*c, est_i, est_q);
     ++checked;
   }
   b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
@@ -724,8 +729,7 @@ int test_quiet_restart() {
     const long ts = t - kLat + 1;
     if (!c || ts < kAcqFirst) continue;
     const int est_i = ts < first_load ? 100 : ts < second_load ? 125 : 140;
-    b.check(b.cond_i() == c->i - est_i, "cond I against the estimate", b.cond_i(), c->i - est_i);
-    b.check(b.cond_q() == c->q + 60, "cond Q against the estimate", b.cond_q(), c->q + 60);
+    b.check_estimate(*c, est_i, -60);
     ++checked;
   }
   b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
