@@ -87,9 +87,10 @@ While ``ADC.DC_EN`` is set, a DC-offset loop with a time constant of
 2^``DC_SHIFT`` cycles runs on every chain. It is frozen from a gain write of
 the chain to the end of its settle, and while a packet is acquired. With
 ``ADC.DC_ACQ`` also set (the reset value) an acquisition follows every settle,
-and the loop is also frozen while the state machine holds the gain (see
-below), so that the estimate of the acquisition stands through the packet and
-only a quiet load changes it there.
+and the loop is also frozen while the state machine holds the gain (OFDM_SIG,
+RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and IGNORE), so the estimate of the
+acquisition is subtracted unchanged through the packet and after it until the
+next gain write.
 Let *e* be the first cycle in which the new gain is assumed (see RFIC gain
 port) and *A* = 2^``DC_ACQ_LEN.LOG2`` (256, one L-STF period, at reset). The
 mean of the *A* samples taken at the ADC port in cycles *e* to *e* + *A* - 1
@@ -104,20 +105,10 @@ value it has reached. The length in force at *e* holds for the whole
 acquisition, even when a swap falls inside it. With ``DC_ACQ`` = 0 the
 estimate is frozen through the settle and kept.
 
-With ``DC_EN`` and ``DC_ACQ`` set, the estimate is also relearned on a quiet
-input while the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD,
-DSSS_HDR, RIFS and IGNORE). A sample can take part in a run when it is
-valid and does not clip, the chain is not settling, no acquisition takes the
-sample and the loop is not frozen by a settle or an acquisition. It is quiet
-when both its rails are also within 32 LSB of those of the first sample of the
-run, so the test does not depend on the estimate. The mean of 64 quiet samples
-in a row, taken in cycles *c* - 63 to *c*, replaces the estimate, and the
-first sample it is subtracted from is the one taken in cycle *c* + 2. The next
-run begins with the sample taken in cycle *c* + 1. A sample that can take
-part but is not quiet ends the run without a load and is the first sample of
-the next run, and any other sample ends the run without beginning one. A
-packet at the ADC target does not stay within 32 LSB for 64 samples, so the
-runs fall in the noise after a packet.
+An acquisition that takes packet samples (an L-STF with a large CFO, the
+L-LTF, data or DSSS chips) can be tens of LSB from the offset, and that error
+stays in the legs until the next gain write. The loss decision does not read
+it (see Loss power).
 
 The estimate *E* is kept with 16 fraction bits, and a fraction *r* (16 bits,
 0 at reset) is carried from cycle to cycle. In every cycle the integer
@@ -130,9 +121,8 @@ No short-window event is taken on a window that holds samples from both sides
 of a gain write or of an acquisition load. Absolute detect, relative rise and
 loss skip the updates that leave the power unit up to 27 cycles after the last
 cycle of a gain write or settle, and the first ``SHORT_WIN`` + 15 updates
-after an acquisition load of any chain. A quiet load skips no update, and the
-DC load of the rise wait (see Neighbour guard, Settle, and ``RISE_WAIT``) is
-the acquisition load. The relative rise waits longer (see Neighbour guard, Settle).
+after an acquisition load of any chain. The DC load of the rise wait (see
+Neighbour guard, Settle, and ``RISE_WAIT``) is the acquisition load. The relative rise waits longer (see Neighbour guard, Settle).
 The neighbour level block keeps acting on the skipped updates.
 
 RFIC gain port
@@ -207,16 +197,17 @@ below the loss level, the state machine is back in LISTEN no later than cycle
   *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1),
 
 1,860 cycles (5.81 us) after *e* at the reset values and 2,819 cycles
-(8.81 us) at ``SETTLE`` = 1023, with the DC loop off or frozen. The constant
-is the worst case of the loss path, reached when the last leg sample that
-holds *e* falls on an update, and it has no margin there. Every other phase of
-*e* against the 16-cycle update beat reaches LISTEN 1 to 15 cycles earlier.
-With ``DC_EN`` and ``DC_ACQ`` set the constant is 390 in place of 260 (1,990
-cycles at reset), for any DC offset at the ADC, because the estimate is
-relearned on the quiet runs after the energy stops (see ADC input). A run
-that begins on the last samples of the packet can load an estimate that still
-holds them, and the run after it, which holds noise alone, loads by *e* + 127.
-This is the IGNORE bound (see Ignored packets) with the INIT write and its
+(8.81 us) at ``SETTLE`` = 1023. It holds for any DC offset at the ADC with
+``DC_EN`` clear, and with ``DC_EN`` and ``DC_ACQ`` set, because the loss power
+leaves out an offset that stays constant over its window (see Loss power).
+With ``DC_EN`` set and ``DC_ACQ`` clear the loop keeps moving after *e* and no
+bound is given. The constant is the worst case of the loss path, reached when
+the last leg sample that holds *e* falls on an update, and it has no margin
+there. Every other phase of *e* against the 16-cycle update beat reaches
+LISTEN 1 to 15 cycles earlier. When the estimate of the last DC acquisition is
+first subtracted in a cycle *d* later than *e* - 240 (see ADC input), the bound
+runs from *d* + 240 in place of *e*, because loss skips the windows that hold
+samples from both sides of the load. This is the IGNORE bound (see Ignored packets) with the INIT write and its
 settle.
 
 When a loss waits for the first report of an OFDM reception (see MAC
@@ -709,8 +700,8 @@ but noise follows, the state machine leaves IGNORE no later than cycle
 1,792 cycles (5.6 us) after *e* at the reset values, whatever gain the coarse
 steps and the fine write left, provided the noise alone reads below the loss
 level in force. Like the LISTEN bound (see RFIC gain port) the constant is the
-worst case of the loss path with no margin. With ``DC_EN`` and ``DC_ACQ`` set
-it is 386 (1,922 cycles at reset). It goes to INIT, which writes coarse step 0.
+worst case of the loss path with no margin, and it holds under the same DC
+settings, and from *d* + 240 after a late DC load. It goes to INIT, which writes coarse step 0.
 
 **Other signals.** The detectors can take a signal that is not 802.11. A
 steady tone about 2.9 to 3.4 MHz above the primary centre passes both OFDM
@@ -1025,6 +1016,20 @@ or by at least ``RISE_THRESH`` + ``RISE_ONE`` when exactly one chain is active
 (8 dB against 6 dB at reset). One chain needs the higher threshold because
 the difference of its readings spreads more on noise (about 1.5 dB, one
 standard deviation, against 1.1 dB with two chains).
+
+**Loss power.** Loss is judged on the loss power, not on ``P20_POWER``. For
+each active chain it is the primary short-window power less the power of the
+window's component at the frequency where the ADC's zero frequency falls on
+the primary leg: the window mean in 20 MHz operation, and in 40, 80 and 160
+MHz operation the mean of the samples taken with alternating sign, because the
+ADC's zero frequency is then the band edge of the two subchannels beside the
+centre. It is antenna-referred and combined over the active chains as
+``P20_POWER`` is. A window that is not full reads as it does in
+``P20_POWER``. An offset at the ADC, or what the DC loop leaves of it, adds
+nothing while it is constant over the window, and noise reads 10log10(1 -
+1/``SHORT_WIN``) dB (0.28 dB at reset) below ``P20_POWER`` on average. A
+signal closer to that frequency than 20/``SHORT_WIN`` MHz (1.25 MHz at reset)
+reads below its power, and a steady tone exactly there reads as nothing.
 
 **OFDM plateau.** The plateau test compares the correlation of the active
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the

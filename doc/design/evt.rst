@@ -167,8 +167,9 @@ Loss
 ----
 
 Loss uses the stage 1 registers and the qualifier *q* of cycle *t* with *low* =
-``p20_dbm`` < ``cfg_loss_thresh``, or ``ign_loss_en`` high and ``p20_dbm`` <
-``ign_loss_dbm`` (signed, from cycle *t*). The state machine drives
+``loss_dbm`` < ``cfg_loss_thresh``, or ``ign_loss_en`` high and ``loss_dbm`` <
+``ign_loss_dbm`` (signed, from cycle *t*). ``loss_dbm`` is the loss power of
+the power unit, sampled with ``p20_dbm`` on ``short_valid``. The state machine drives
 ``ign_loss_en`` in IGNORE (state machine notes, IGNORE loss level). A sample
 with *q* low is not judged. With *arm* a stage 1 sample with *q* that is low
 and *restart* one with *q* that is not low, in cycle *c*:

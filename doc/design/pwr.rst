@@ -122,6 +122,35 @@ the gain of its own samples and the next update leaves the chain out.
 ``p20_old_dbm`` reads +2047 after a ``clear`` and for 4 us after every
 settle.
 
+Loss power
+----------
+
+The loss decision of ``gdf_evt`` reads ``loss_dbm``, the primary power with the
+window's component at the ADC's zero frequency taken out. For leg *p* each
+chain keeps the complex sum *Y* of *s*\ :sub:`j` (*I*\ :sub:`j` + j
+*Q*\ :sub:`j`) over the samples of the primary window, counted, restarted and
+subtracted by the same rules as its power sum *S*\ :sub:`p` (the sum behind
+``p20_dbfs``). The sign *s*\ :sub:`j` is +1 when ``cfg_bw`` = 0 and
+alternates with every ``meas_valid`` otherwise, so that an offset at the ADC,
+which lands on the band edge of the legs beside the centre in the shifted
+bank, adds a common term. Only the signs within a window matter, because
+abs(*Y*)\ :sup:`2` is unchanged by a common sign. Each rail of *Y* is 21 bits.
+With *n* the window count:
+
+.. csv-table::
+   :header-rows: 1
+
+   window,*X*,*OFF*
+   "full (*n* = *W*)","*n* x *S*\ :sub:`p` - Re(*Y*)\ :sup:`2` - Im(*Y*)\ :sup:`2` (41 bits, never negative)",30 *C* + 2 ``TN``\ [*n*]
+   "not full","*S*\ :sub:`p`",30 *C* + ``TN``\ [*n*]
+
+The loss dBFS of a chain is the log converter on *X* with *OFF*, and *X* = 0
+reads -2048 as zero power, so a window that is not full reads as
+``p20_dbfs``. ``loss_dbm`` is the chain mean of (loss dBFS - 4 rho + ``CAL``)
+over the active chains with ``short_fill``, with the rho of ``sub_dbm``. It
+enters the combiner with stream 8, whose own chain mean no output uses, and
+is committed with the other short outputs.
+
 Long window
 -----------
 
@@ -236,7 +265,7 @@ every 16 cycles, which a checker asserts.
    * - ``short_win``
      - *W*, from ``cfg_short_win`` in the same cycle
    * - ``adc_dbfs``, ``p20_dbfs``, ``sub_dbm``, ``p20_dbm``, ``p20_old_dbm``,
-       ``short_fill``, ``short_full``
+       ``loss_dbm``, ``short_fill``, ``short_full``
      - change only with ``short_valid``, holding the update of *m*
    * - ``long_valid``
      - *m* + 37 for the ``meas_valid`` of a block's second sample
