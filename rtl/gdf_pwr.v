@@ -33,6 +33,7 @@ module gdf_pwr #(
     output wire [ NUM_CHAINS*12-1:0] adc_dbfs,
     output wire [ NUM_CHAINS*12-1:0] p20_dbfs,
     output wire [              11:0] p20_dbm,
+    output wire [              11:0] loss_dbm,
     output wire [              11:0] p20_old_dbm,
     output wire [              95:0] sub_dbm,
     output wire                      short_full,
@@ -72,6 +73,7 @@ module gdf_pwr #(
   localparam integer CHAIN_ALL_N = (1 << NUM_CHAINS) - 1;
   localparam [3:0] CHAIN_ALL = CHAIN_ALL_N[3:0];
   localparam integer SIDE_SHORT_W = 4 + 8 + 48;
+  localparam [3:0] LOSS_SLOT = 4'd9;
   localparam integer SIDE_LONG_W = 3 + 6 + 1 + 1;
 
   integer k;
@@ -84,6 +86,7 @@ module gdf_pwr #(
       cfg_long_win;
   wire [5:0] pwr_ring = pwr_long_win - LAT_BLOCKS[5:0];
   wire [3:0] pwr_active = cfg_chain_mask & CHAIN_ALL;
+  wire pwr_alternate = (cfg_bw != 2'd0);
 
   // SCHEDULE
   reg pwr_enable_d;
@@ -225,41 +228,42 @@ module gdf_pwr #(
   generate
     for (gchain = 0; gchain < NUM_CHAINS; gchain = gchain + 1) begin : g_engine
       gdf_pwr_engine u_engine (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .clear       (clear),
-          .cfg_win     (pwr_win),
-          .cfg_ring    (pwr_ring),
-          .cfg_primary (cfg_primary),
-          .meas_valid  (meas_valid),
-          .leg_i       (meas_i[128*gchain+:128]),
-          .leg_q       (meas_q[128*gchain+:128]),
-          .adc_i       (adc_i[12*gchain+:12]),
-          .adc_q       (adc_q[12*gchain+:12]),
-          .rho         (rho[8*gchain+:8]),
-          .settling    (settling[gchain]),
-          .settle_end  (settle_end[gchain]),
-          .seq_valid   (pwr_seq_run),
-          .seq_index   (pwr_seq_index),
-          .short_ptr   (pwr_short_ptr),
-          .long_restart(pwr_long_restart),
-          .long_first  (pwr_per_first),
-          .long_close  (pwr_per_close),
-          .long_ptr    (pwr_long_ptr),
-          .long_count  (pwr_per_count),
-          .short_valid (eng_short_valid[gchain]),
-          .short_index (eng_short_index[4*gchain+:4]),
-          .short_db    (eng_short_db[12*gchain+:12]),
-          .short_zero  (eng_short_zero[gchain]),
-          .short_fill  (eng_short_fill[gchain]),
-          .short_full  (eng_short_full[gchain]),
-          .long_valid  (eng_long_valid[gchain]),
-          .long_index  (eng_long_index[3*gchain+:3]),
-          .long_db     (eng_long_db[12*gchain+:12]),
-          .long_zero   (eng_long_zero[gchain]),
-          .long_empty  (eng_long_empty[gchain]),
-          .hist_wr     (eng_hist_wr[gchain]),
-          .hist_word   (eng_hist_word[84*gchain+:84])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (clear),
+          .cfg_win      (pwr_win),
+          .cfg_ring     (pwr_ring),
+          .cfg_primary  (cfg_primary),
+          .cfg_alternate(pwr_alternate),
+          .meas_valid   (meas_valid),
+          .leg_i        (meas_i[128*gchain+:128]),
+          .leg_q        (meas_q[128*gchain+:128]),
+          .adc_i        (adc_i[12*gchain+:12]),
+          .adc_q        (adc_q[12*gchain+:12]),
+          .rho          (rho[8*gchain+:8]),
+          .settling     (settling[gchain]),
+          .settle_end   (settle_end[gchain]),
+          .seq_valid    (pwr_seq_run),
+          .seq_index    (pwr_seq_index),
+          .short_ptr    (pwr_short_ptr),
+          .long_restart (pwr_long_restart),
+          .long_first   (pwr_per_first),
+          .long_close   (pwr_per_close),
+          .long_ptr     (pwr_long_ptr),
+          .long_count   (pwr_per_count),
+          .short_valid  (eng_short_valid[gchain]),
+          .short_index  (eng_short_index[4*gchain+:4]),
+          .short_db     (eng_short_db[12*gchain+:12]),
+          .short_zero   (eng_short_zero[gchain]),
+          .short_fill   (eng_short_fill[gchain]),
+          .short_full   (eng_short_full[gchain]),
+          .long_valid   (eng_long_valid[gchain]),
+          .long_index   (eng_long_index[3*gchain+:3]),
+          .long_db      (eng_long_db[12*gchain+:12]),
+          .long_zero    (eng_long_zero[gchain]),
+          .long_empty   (eng_long_empty[gchain]),
+          .hist_wr      (eng_hist_wr[gchain]),
+          .hist_word    (eng_hist_word[84*gchain+:84])
       );
     end
   endgenerate
@@ -267,13 +271,17 @@ module gdf_pwr #(
   // RHO OF THE UPDATE
   // The short terms are referred with the rho of the meas_valid cycle, the gain of the samples in
   // the window. A gain write later in the update belongs to the next one, whose window it empties.
+  // The loss terms enter in m + 18, after the next meas_valid, so they take a second copy.
   reg [NUM_CHAINS*8-1:0] pwr_update_rho;
+  reg [NUM_CHAINS*8-1:0] pwr_loss_rho;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_update_rho <= {(NUM_CHAINS * 8) {1'b0}};
+      pwr_loss_rho   <= {(NUM_CHAINS * 8) {1'b0}};
     end else if (meas_valid) begin
       pwr_update_rho <= rho;
+      pwr_loss_rho   <= pwr_update_rho;
     end
   end
 
@@ -290,6 +298,11 @@ module gdf_pwr #(
       pwr_term = {value, 4'd0};
     end
   endfunction
+
+  // The loss terms follow the ADC stream in a tenth slot, which keeps the side band of the ADC
+  // stream, because the commit reads its full flags from that slot.
+  wire pwr_sc_loss = (eng_short_index[3:0] == LOSS_SLOT);
+  wire [NUM_CHAINS*8-1:0] pwr_sc_rho = pwr_sc_loss ? pwr_loss_rho : pwr_update_rho;
 
   reg pwr_sc_valid;
   reg [71:0] pwr_sc_term;
@@ -320,7 +333,9 @@ module gdf_pwr #(
       pwr_sc_term <= 72'd0;
       pwr_sc_nz <= 4'd0;
       pwr_sc_include <= 4'd0;
-      pwr_sc_side <= {SIDE_SHORT_W{1'b0}};
+      if (!pwr_sc_loss) begin
+        pwr_sc_side <= {SIDE_SHORT_W{1'b0}};
+      end
       pwr_lc_term <= 72'd0;
       pwr_lc_nz <= 4'd0;
       pwr_lc_include <= 4'd0;
@@ -332,13 +347,15 @@ module gdf_pwr #(
       pwr_lc_side[10] <= pwr_per_step;
       for (k = 0; k < NUM_CHAINS; k = k + 1) begin
         pwr_sc_term[18*k+:18] <= pwr_term(
-            eng_short_db[12*k+:12], pwr_update_rho[8*k+:8], cfg_cal[12*k+:12], 1'b1
+            eng_short_db[12*k+:12], pwr_sc_rho[8*k+:8], cfg_cal[12*k+:12], 1'b1
         );
         pwr_sc_nz[k] <= !eng_short_zero[k];
         pwr_sc_include[k] <= pwr_active[k] && eng_short_fill[k];
-        pwr_sc_side[4+k] <= eng_short_fill[k];
-        pwr_sc_side[8+k] <= eng_short_full[k];
-        pwr_sc_side[12+12*k+:12] <= eng_short_db[12*k+:12];
+        if (!pwr_sc_loss) begin
+          pwr_sc_side[4+k] <= eng_short_fill[k];
+          pwr_sc_side[8+k] <= eng_short_full[k];
+          pwr_sc_side[12+12*k+:12] <= eng_short_db[12*k+:12];
+        end
         pwr_lc_term[18*k+:18] <= pwr_term(
             eng_long_db[12*k+:12], rho[8*k+:8], cfg_cal[12*k+:12], 1'b0
         );
@@ -376,7 +393,7 @@ module gdf_pwr #(
   reg [47:0] pwr_adc_stage;
   reg [3:0] pwr_fill_stage;
   reg [3:0] pwr_meas_full_stage;
-  reg pwr_commit;
+  reg pwr_commit;  // the loss mean leaves the combiner in this cycle
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,6 +461,7 @@ module gdf_pwr #(
   reg [3:0] pwr_short_fill_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [11:0] pwr_p20_dbm_q;
+  reg [11:0] pwr_loss_dbm_q;
   reg [11:0] pwr_p20_old_q;
   reg [95:0] pwr_sub_dbm_q;
   reg pwr_short_full_q;
@@ -478,6 +496,7 @@ module gdf_pwr #(
       pwr_adc_dbfs_q <= {4{DB_FLOOR}};
       pwr_p20_dbfs_q <= {4{DB_FLOOR}};
       pwr_p20_dbm_q <= DB_FLOOR;
+      pwr_loss_dbm_q <= DB_FLOOR;
       pwr_p20_old_q <= DB_CEIL;
       pwr_sub_dbm_q <= {8{DB_FLOOR}};
       pwr_short_full_q <= 1'b0;
@@ -494,6 +513,7 @@ module gdf_pwr #(
         pwr_adc_dbfs_q <= pwr_adc_stage;
         pwr_p20_dbfs_q <= pwr_p20_dbfs_stage;
         pwr_p20_dbm_q <= pwr_p20_stage;
+        pwr_loss_dbm_q <= pwr_sco_db;
         pwr_p20_old_q <= (pwr_old_count == OLD_DEPTH[6:0]) ? pwr_old_rd_data : DB_CEIL;
         for (k = 0; k < GDF_LEGS; k = k + 1) begin
           pwr_sub_dbm_q[12*k+:12] <= pwr_sub_stage[k];
@@ -720,6 +740,7 @@ module gdf_pwr #(
   assign adc_dbfs = pwr_adc_dbfs_q[NUM_CHAINS*12-1:0];
   assign p20_dbfs = pwr_p20_dbfs_q[NUM_CHAINS*12-1:0];
   assign p20_dbm = pwr_p20_dbm_q;
+  assign loss_dbm = pwr_loss_dbm_q;
   assign p20_old_dbm = pwr_p20_old_q;
   assign sub_dbm = pwr_sub_dbm_q;
   assign short_full = pwr_short_full_q;
@@ -730,11 +751,10 @@ module gdf_pwr #(
   assign s80_dbm = pwr_s80_q;
   assign long_full = pwr_long_full_q;
 
-  // The width only selects which legs carry meaning, and the answer is
-  // signalled by its own pulse.
+  // The history answer is signalled by its own pulse, and the engines run in lockstep.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire pwr_unused = ^{cfg_bw, pwr_hist_busy, eng_short_valid, eng_long_valid, eng_hist_wr,
-      eng_short_index, eng_long_index};
+  wire pwr_unused = ^{pwr_hist_busy, eng_short_valid, eng_long_valid, eng_hist_wr, eng_short_index,
+      eng_long_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,6 +6,7 @@ module gdf_pwr_engine (
     input  wire [  5:0] cfg_win,
     input  wire [  5:0] cfg_ring,
     input  wire [  2:0] cfg_primary,
+    input  wire         cfg_alternate,
     input  wire         meas_valid,
     input  wire [127:0] leg_i,
     input  wire [127:0] leg_q,
@@ -51,6 +52,9 @@ module gdf_pwr_engine (
   localparam integer SUM_W = 38;
   localparam integer LSUM_W = 62;
   localparam integer ADC_STREAM = 8;
+  localparam integer LOSS_STREAM = 9;  // ring rows and converter tag of the loss power
+  localparam integer LOSS_Y_W = 21;
+  localparam integer LOSS_X_W = 41;
   // A leg sample is counted only when its oldest tap is at or after the restart, because the
   // symmetric legs put half their energy into the samples before the output centre.
   localparam integer MEAS_GUARD_N = PWR_FILL_LAT - 1;
@@ -293,11 +297,16 @@ module gdf_pwr_engine (
   end
 
   // S2: SHORT WINDOW SUM
+  // The converter takes the loss power in m + 12, the cycle after the ADC stream.
   reg [SUM_W-1:0] eng_sum[0:ADC_STREAM];
   reg eng_log_valid_s3;
-  reg [SUM_W-1:0] eng_log_x_s3;
+  reg [LOSS_X_W-1:0] eng_log_x_s3;
   reg [20:0] eng_log_off_s3;
   reg [5:0] eng_log_tag_s3;
+  reg [36:0] eng_loss_sum;  // S_p, at most 2^36
+  reg eng_loss_go_s3;
+  wire [LOSS_X_W-1:0] eng_loss_x;
+  wire [20:0] eng_loss_off;
 
   wire eng_is_adc_s2 = (eng_index_s2 == ADC_STREAM[3:0]);
   wire eng_ok_s2 = eng_is_adc_s2 ? eng_per_adc_ok : eng_per_meas_ok;
@@ -314,19 +323,131 @@ module gdf_pwr_engine (
         eng_sum[k] <= {SUM_W{1'b0}};
       end
       eng_log_valid_s3 <= 1'b0;
-      eng_log_x_s3 <= {SUM_W{1'b0}};
+      eng_log_x_s3 <= {LOSS_X_W{1'b0}};
       eng_log_off_s3 <= 21'd0;
       eng_log_tag_s3 <= 6'd0;
     end else begin
-      eng_log_valid_s3 <= eng_valid_s2;
+      eng_log_valid_s3 <= eng_valid_s2 || eng_loss_go_s3;
       if (eng_valid_s2) begin
         eng_sum[eng_index_s2] <= eng_sum_next;
-        eng_log_x_s3 <= eng_sum_next;
+        eng_log_x_s3 <= {{(LOSS_X_W - SUM_W) {1'b0}}, eng_sum_next};
         eng_log_off_s3 <= (eng_is_adc_s2 ? OFF_ADC : OFF_LEG) + {4'd0, pwr_tab_count(eng_n_s2)};
         eng_log_tag_s3 <= {eng_n_s2 == cfg_win, eng_n_s2 != 6'd0, eng_index_s2};
+      end else if (eng_loss_go_s3) begin
+        eng_log_x_s3   <= eng_loss_x;
+        eng_log_off_s3 <= eng_loss_off;
+        eng_log_tag_s3 <= {1'b0, eng_per_meas_n != 6'd0, LOSS_STREAM[3:0]};
       end
     end
   end
+
+  // LOSS: COMPLEX SUM OF THE PRIMARY
+  // A sample is negated when the alternating sign is on and its ring pointer is odd, so the sign
+  // of the oldest sample follows from its pointer and the window length.
+  wire [15:0] eng_prim_i = eng_cap_i[cfg_primary];
+  wire [15:0] eng_prim_q = eng_cap_q[cfg_primary];
+  wire eng_loss_new_neg = cfg_alternate && short_ptr[0];
+  wire eng_loss_old_neg = cfg_alternate && (short_ptr[0] ^ cfg_win[0]);
+  reg [LOSS_Y_W-1:0] eng_loss_y_i;
+  reg [LOSS_Y_W-1:0] eng_loss_y_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_loss_y_i <= {LOSS_Y_W{1'b0}};
+      eng_loss_y_q <= {LOSS_Y_W{1'b0}};
+    end else if (eng_meas_valid_d) begin
+      if (eng_per_restart) begin
+        eng_loss_y_i <= {LOSS_Y_W{1'b0}};
+        eng_loss_y_q <= {LOSS_Y_W{1'b0}};
+      end else if (eng_per_meas_ok) begin
+        eng_loss_y_i <= loss_rail(
+            eng_loss_y_i,
+            eng_prim_i,
+            eng_loss_new_neg,
+            eng_short_rd_data[31:16],
+            eng_loss_old_neg,
+            eng_per_meas_full
+        );
+        eng_loss_y_q <= loss_rail(
+            eng_loss_y_q,
+            eng_prim_q,
+            eng_loss_new_neg,
+            eng_short_rd_data[15:0],
+            eng_loss_old_neg,
+            eng_per_meas_full
+        );
+      end
+    end
+  end
+
+  // Each sign is applied as an inversion and a carry, so the update is a single add of four terms.
+  function automatic [LOSS_Y_W-1:0] loss_rail;
+    input [LOSS_Y_W-1:0] sum;
+    input [15:0] new_x;
+    input new_neg;
+    input [15:0] old_x;
+    input old_neg;
+    input old_take;
+    reg [LOSS_Y_W-1:0] new_term;
+    reg [LOSS_Y_W-1:0] old_term;
+    reg [1:0] carry;
+    begin
+      new_term = {{(LOSS_Y_W - 16) {new_x[15]}}, new_x} ^ {LOSS_Y_W{new_neg}};
+      old_term = old_take ? {{(LOSS_Y_W - 16) {old_x[15]}}, old_x} ^ {LOSS_Y_W{!old_neg}} :
+          {LOSS_Y_W{1'b0}};
+      carry = {1'b0, new_neg} + {1'b0, old_take && !old_neg};
+      loss_rail = sum + new_term + old_term + {{(LOSS_Y_W - 2) {1'b0}}, carry};
+    end
+  endfunction
+
+  // LOSS: SQUARE OF THE SUM
+  // One 21 x 11 multiplier takes each rail r over two cycles as r x r[9:0] and r x r[20:10],
+  // real rail in m + 2 and m + 3, imaginary rail in m + 4 and m + 5, and the four products are
+  // summed in m + 3 to m + 6. The magnitude and the difference below are kept modulo 2^41, which
+  // holds X exactly because X is below 2^41.
+  reg [4:0] eng_loss_step;  // m + 2 to m + 6
+  reg signed [31:0] eng_loss_mul_s;
+  reg [LOSS_X_W-1:0] eng_loss_mag;
+
+  wire eng_loss_on_re = eng_loss_step[0] || eng_loss_step[1];
+  wire eng_loss_on_low = eng_loss_step[0] || eng_loss_step[2];
+  wire signed [LOSS_Y_W-1:0] eng_loss_mul_a = eng_loss_on_re ? eng_loss_y_i : eng_loss_y_q;
+  wire signed [10:0] eng_loss_mul_b = eng_loss_on_low ? {1'b0, eng_loss_mul_a[9:0]} :
+      eng_loss_mul_a[20:10];
+  wire signed [31:0] eng_loss_mul = eng_loss_mul_a * eng_loss_mul_b;
+  wire [LOSS_X_W-1:0] eng_loss_part = {{(LOSS_X_W - 32) {eng_loss_mul_s[31]}}, eng_loss_mul_s};
+  wire eng_loss_part_high = eng_loss_step[2] || eng_loss_step[4];
+  wire [LOSS_X_W-1:0] eng_loss_addend = eng_loss_part_high ?
+      {eng_loss_part[LOSS_X_W-11:0], 10'd0} : eng_loss_part;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_loss_step  <= 5'd0;
+      eng_loss_mul_s <= 32'sd0;
+      eng_loss_mag   <= {LOSS_X_W{1'b0}};
+    end else begin
+      eng_loss_step <= {eng_loss_step[3:0], eng_meas_valid_d};
+      if (|eng_loss_step[3:0]) begin
+        eng_loss_mul_s <= eng_loss_mul;
+      end
+      if (eng_loss_step[1]) begin
+        eng_loss_mag <= eng_loss_addend;
+      end else if (|eng_loss_step[4:2]) begin
+        eng_loss_mag <= eng_loss_mag + eng_loss_addend;
+      end
+    end
+  end
+
+  // The loss stream takes the ring in the free slots around the legs: its oldest sample is read
+  // in the meas_valid cycle and the new primary sample is written in the cycle after.
+  wire [4:0] eng_loss_old_ptr = short_ptr + 5'd1 - cfg_win[4:0];
+  wire eng_ring_wr = eng_valid_s2 || eng_meas_valid_d;
+  wire [8:0] eng_ring_wr_addr = eng_valid_s2 ? {eng_index_s2, short_ptr} :
+      {LOSS_STREAM[3:0], short_ptr};
+  wire [31:0] eng_ring_wr_data = eng_valid_s2 ? eng_power_s2 : {eng_prim_i, eng_prim_q};
+  wire eng_ring_rd = seq_valid || meas_valid;
+  wire [8:0] eng_ring_rd_addr = seq_valid ? {seq_index, eng_old_ptr} :
+      {LOSS_STREAM[3:0], eng_loss_old_ptr};
 
   gdf_ram_1r1w #(
       .DEPTH (512),
@@ -334,16 +455,16 @@ module gdf_pwr_engine (
       .ADDR_W(9)
   ) u_short_ring (
       .clk    (clk),
-      .wr_en  (eng_valid_s2),
-      .wr_addr({eng_index_s2, short_ptr}),
-      .wr_data(eng_power_s2),
-      .rd_en  (seq_valid),
-      .rd_addr({seq_index, eng_old_ptr}),
+      .wr_en  (eng_ring_wr),
+      .wr_addr(eng_ring_wr_addr),
+      .wr_data(eng_ring_wr_data),
+      .rd_en  (eng_ring_rd),
+      .rd_addr(eng_ring_rd_addr),
       .rd_data(eng_short_rd_data)
   );
 
   gdf_pwr_log #(
-      .IN_W (SUM_W),
+      .IN_W (LOSS_X_W),
       .TAG_W(6)
   ) u_short_log (
       .clk      (clk),
@@ -367,6 +488,11 @@ module gdf_pwr_engine (
   reg [2:0] eng_lindex_s3;
   reg [48:0] eng_prod_s3;
 
+  // No block is scaled in the ADC stream's slot (m + 11 to the next update), so there the
+  // multiplier takes n x S_p[36:4] for the loss power.
+  wire [32:0] eng_mul_a = eng_is_adc_s2 ? eng_loss_sum[36:4] : eng_block_s2;
+  wire [15:0] eng_mul_b = eng_is_adc_s2 ? {10'd0, eng_per_meas_n} : eng_per_gain_mant;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_lpass_s3  <= 1'b0;
@@ -377,7 +503,7 @@ module gdf_pwr_engine (
       eng_lpass_s3  <= eng_long_s2;
       eng_lvalid_s3 <= eng_long_s2 && eng_block_live && !long_restart;
       eng_lindex_s3 <= eng_index_s2[2:0];
-      eng_prod_s3   <= eng_block_s2 * eng_per_gain_mant;
+      eng_prod_s3   <= eng_mul_a * eng_mul_b;
     end
   end
 
@@ -570,6 +696,33 @@ module gdf_pwr_engine (
       .out_zero (long_zero),
       .out_tag  ({long_empty, long_index})
   );
+
+  // LOSS: WINDOW POWER
+  // S_p is taken in the primary's S2 slot. In m + 11 the long multiplier forms n x S_p[36:4] and
+  // a small one n x S_p[3:0], and X enters the short converter in m + 12.
+  reg [8:0] eng_loss_low_s3;
+
+  wire eng_loss_full = (eng_per_meas_n == cfg_win);
+  wire [16:0] eng_loss_tn = pwr_tab_count(eng_per_meas_n);
+  wire [LOSS_X_W-1:0] eng_loss_diff = {eng_prod_s3[LOSS_X_W-5:0], 4'd0} +
+      {{(LOSS_X_W - 9) {1'b0}}, eng_loss_low_s3} - eng_loss_mag;
+
+  assign eng_loss_x = eng_loss_full ? eng_loss_diff : {4'd0, eng_loss_sum};
+  assign eng_loss_off = OFF_LEG + (eng_loss_full ? {3'd0, eng_loss_tn, 1'b0} : {4'd0, eng_loss_tn});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_loss_sum <= 37'd0;
+      eng_loss_low_s3 <= 9'd0;
+      eng_loss_go_s3 <= 1'b0;
+    end else begin
+      eng_loss_go_s3 <= eng_valid_s2 && eng_is_adc_s2;
+      if (eng_valid_s2 && (eng_index_s2 == {1'b0, cfg_primary})) begin
+        eng_loss_sum <= eng_sum_next[36:0];
+      end
+      eng_loss_low_s3 <= eng_per_meas_n * eng_loss_sum[3:0];
+    end
+  end
 
   // HISTORY GROUP SUMS
   wire [36:0] eng_block_ext = {4'd0, eng_block_s2};

@@ -11,6 +11,9 @@ module gdf_pwr_sva #(
     input logic [              3:0] leg_index,
     input logic [NUM_CHAINS*12-1:0] leg_db,
     input logic [             71:0] short_term,
+    input logic                     comb_valid,
+    input logic [              3:0] comb_index,
+    input logic                     commit,
     input logic                     seq_run,
     input logic [              3:0] seq_index,
     input logic [              4:0] short_ptr,
@@ -93,56 +96,87 @@ module gdf_pwr_sva #(
   // RHO OF THE SHORT TERMS
   // Every leg term of an update is referred with the rho of its meas_valid cycle, also when a
   // gain write falls between that cycle and the combiner.
+  // The loss terms follow stream 8 in a tenth slot and are referred with the rho of their own
+  // update, which is one meas_valid older by then.
   logic [NUM_CHAINS*8-1:0] update_rho;
+  logic [NUM_CHAINS*8-1:0] loss_rho;
   logic [NUM_CHAINS*18-1:0] term_expected;
+  logic [NUM_CHAINS*18-1:0] loss_expected;
   logic [NUM_CHAINS*18-1:0] term_expected_q;
+  logic [NUM_CHAINS*18-1:0] loss_expected_q;
   logic term_check_q;
+  logic loss_check_q;
+
+  function automatic logic [17:0] term_of(logic [11:0] db, logic [11:0] cal, logic [7:0] gain);
+    logic [13:0] value;
+    value = {{2{db[11]}}, db} + {{2{cal[11]}}, cal} - {4'd0, gain, 2'd0};
+    return {value, 4'd0};
+  endfunction
 
   always_comb begin
     for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      logic [11:0] db;
-      logic [11:0] cal;
-      logic [13:0] value;
-      db = leg_db[12*chain+:12];
-      cal = cfg_cal[12*chain+:12];
-      value = {{2{db[11]}}, db} + {{2{cal[11]}}, cal} - {4'd0, update_rho[8*chain+:8], 2'd0};
-      term_expected[18*chain+:18] = {value, 4'd0};
+      term_expected[18*chain+:18] =
+          term_of(leg_db[12*chain+:12], cfg_cal[12*chain+:12], update_rho[8*chain+:8]);
+      loss_expected[18*chain+:18] =
+          term_of(leg_db[12*chain+:12], cfg_cal[12*chain+:12], loss_rho[8*chain+:8]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_rho <= '0;
+      loss_rho <= '0;
       term_expected_q <= '0;
+      loss_expected_q <= '0;
       term_check_q <= 1'b0;
+      loss_check_q <= 1'b0;
     end else begin
-      if (meas_valid) update_rho <= rho;
+      if (meas_valid) begin
+        update_rho <= rho;
+        loss_rho   <= update_rho;
+      end
       term_expected_q <= term_expected;
+      loss_expected_q <= loss_expected;
       term_check_q <= leg_valid && (leg_index < 4'd8);
+      loss_check_q <= leg_valid && (leg_index == 4'd9);
     end
   end
 
   a_short_term_rho :
   assert property (@(posedge clk) disable iff (!rst_n)
       term_check_q |-> short_term[NUM_CHAINS*18-1:0] == term_expected_q);
+  a_loss_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_valid && (leg_index == 4'd8) |=> leg_valid && (leg_index == 4'd9));
+  a_loss_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> comb_valid && (comb_index == 4'd9));
+  a_loss_term_rho :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loss_check_q |-> short_term[NUM_CHAINS*18-1:0] == loss_expected_q);
 
 endmodule
 
 // Ring RAM discipline inside each chain engine, kept with the unit checker.
 /* verilator lint_off DECLFILENAME */
 module gdf_pwr_engine_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       short_wr,
-    input logic [8:0] short_wr_addr,
-    input logic       short_rd,
-    input logic [8:0] short_rd_addr,
-    input logic       long_wr,
-    input logic [8:0] long_wr_addr,
-    input logic       long_rd,
-    input logic [8:0] long_rd_addr,
-    input logic [5:0] fill,
-    input logic [5:0] win
+    input logic        clk,
+    input logic        rst_n,
+    input logic        short_wr,
+    input logic [ 8:0] short_wr_addr,
+    input logic        short_rd,
+    input logic [ 8:0] short_rd_addr,
+    input logic        long_wr,
+    input logic [ 8:0] long_wr_addr,
+    input logic        long_rd,
+    input logic [ 8:0] long_rd_addr,
+    input logic [ 5:0] fill,
+    input logic [ 5:0] win,
+    input logic        clear,
+    input logic        loss_take,
+    input logic [ 5:0] loss_n,
+    input logic [36:0] loss_sum,
+    input logic [20:0] loss_y_i,
+    input logic [20:0] loss_y_q
 );
 
   a_short_rw :
@@ -193,6 +227,38 @@ module gdf_pwr_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n) stale_cycles_q < 6'(RestartLimit))
   else $error("gdf_pwr_engine: fill count not restarted after a shorter window was swapped in");
 
+  // LOSS POWER
+  // X = n S - abs(Y)^2 of a full window is never negative, because S and Y hold the same n
+  // samples. An update whose configuration changed while it was computed (a clear in the cycle
+  // X is formed or the 12 before it) has no defined value and is left out.
+  localparam int LossSpan = 13;
+  logic [3:0] clear_age_q;
+  logic [63:0] loss_product;
+  logic signed [63:0] loss_re;
+  logic signed [63:0] loss_im;
+  logic [63:0] loss_magnitude;
+
+  assign loss_product = 64'(loss_n) * 64'(loss_sum);
+  assign loss_re = 64'(signed'(loss_y_i));
+  assign loss_im = 64'(signed'(loss_y_q));
+  assign loss_magnitude = 64'(loss_re * loss_re + loss_im * loss_im);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_age_q <= 4'hF;
+    end else if (clear) begin
+      clear_age_q <= 4'd0;
+    end else if (clear_age_q != 4'hF) begin
+      clear_age_q <= clear_age_q + 4'd1;
+    end
+  end
+
+  a_loss_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loss_take && (loss_n == win) && !clear && (clear_age_q >= 4'(LossSpan)) |->
+      loss_product >= loss_magnitude)
+  else $error("gdf_pwr_engine: loss power X negative");
+
 endmodule
 /* verilator lint_on DECLFILENAME */
 
@@ -208,6 +274,9 @@ bind gdf_pwr gdf_pwr_sva #(
     .leg_index  (eng_short_index[3:0]),
     .leg_db     (eng_short_db),
     .short_term (pwr_sc_term),
+    .comb_valid (pwr_sco_valid),
+    .comb_index (pwr_sco_index),
+    .commit     (pwr_commit),
     .seq_run    (pwr_seq_run),
     .seq_index  (pwr_seq_index),
     .short_ptr  (pwr_short_ptr),
@@ -225,14 +294,20 @@ bind gdf_pwr gdf_pwr_sva #(
 bind gdf_pwr_engine gdf_pwr_engine_sva u_engine_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .short_wr     (eng_valid_s2),
-    .short_wr_addr({eng_index_s2, short_ptr}),
-    .short_rd     (seq_valid),
-    .short_rd_addr({seq_index, eng_old_ptr}),
+    .short_wr     (eng_ring_wr),
+    .short_wr_addr(eng_ring_wr_addr),
+    .short_rd     (eng_ring_rd),
+    .short_rd_addr(eng_ring_rd_addr),
     .long_wr      (eng_lpass_s6),
     .long_wr_addr ({eng_lindex_s6, long_ptr}),
     .long_rd      (eng_lpass_s5),
     .long_rd_addr ({eng_lindex_s5, eng_long_old_ptr}),
     .fill         (eng_meas_fill),
-    .win          (cfg_win)
+    .win          (cfg_win),
+    .clear        (clear),
+    .loss_take    (eng_loss_go_s3),
+    .loss_n       (eng_per_meas_n),
+    .loss_sum     (eng_loss_sum),
+    .loss_y_i     (eng_loss_y_i),
+    .loss_y_q     (eng_loss_y_q)
 );
