@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -57,6 +58,25 @@ class Bench {
   int long_win = 40;
   int primary = 0;
   int mask = 0xF;
+  int bw = 3;
+  int clear = 0;
+  long updates = 0;  // meas_valid cycles since reset
+
+  // Leg sample by update index, chain and leg, before rounding. Unset, the legs take the level
+  // with a random phase.
+  std::function<std::complex<double>(long, int, int)> leg_value;
+
+  // Loss power of the power notes (section "Loss power") from the driven samples: the primary
+  // samples each chain counts by the window rules, signed, and X and n of every update.
+  struct LossRef {
+    long u;
+    int n[kChains];
+    double x[kChains];
+    int rho[kChains];
+  };
+  long restart_at[kChains] = {-1, -1, -1, -1};  // reset is a restart in the cycle before cycle 0
+  std::deque<std::complex<double>> loss_win[kChains];
+  std::deque<LossRef> loss_ref;
 
   // Level by ADC time (centre time for legs)
   std::function<void(long, Level &)> level;
@@ -129,19 +149,52 @@ class Bench {
     }
     adc_hist.push_back({cyc, adc_p});
     if (adc_hist.size() > 2000) adc_hist.pop_front();
+    for (int n = 0; n < kChains; n++)
+      if (settling[n] || settle_end[n] || clear) restart_at[n] = cyc;
     bool mv = (cyc % 16) == kPhase;
     dut.meas_valid = mv;
     if (mv) {
       Level ml{};
       level(cyc - kMeasLat, ml);
       std::vector<double> leg_p(kChains * kLegs);
+      LossRef ref{};
+      ref.u = cyc;
+      const int win = std::min(std::max(short_win, 4), 32);
       for (int n = 0; n < kChains; n++) {
         for (int k = 0; k < kLegs; k++) {
-          double a = ml.amp[n][k];
-          double p = ph(rng);
-          int16_t i = sat16(a * std::cos(p));
-          int16_t q = sat16(a * std::sin(p));
+          int16_t i, q;
+          if (leg_value) {
+            std::complex<double> v = leg_value(updates, n, k);
+            i = sat16(v.real());
+            q = sat16(v.imag());
+          } else {
+            double a = ml.amp[n][k];
+            double p = ph(rng);
+            i = sat16(a * std::cos(p));
+            q = sat16(a * std::sin(p));
+          }
           leg_p[n * kLegs + k] = double(i) * i + double(q) * q;
+          if (k == primary) {
+            // A restart in the 16 cycles up to the update empties the window, and a sample counts
+            // when its oldest tap is at or after the last restart.
+            std::deque<std::complex<double>> &w = loss_win[n];
+            double sign = (bw != 0 && (updates & 1)) ? -1.0 : 1.0;
+            if (restart_at[n] >= cyc - 15) {
+              w.clear();
+            } else if (cyc - kFillLat >= restart_at[n]) {
+              w.push_back(sign * std::complex<double>(i, q));
+              if ((int)w.size() > win) w.pop_front();
+            }
+            double sum = 0.0;
+            std::complex<double> y = 0.0;
+            for (const std::complex<double> &x : w) {
+              sum += std::norm(x);
+              y += x;
+            }
+            ref.n[n] = (int)w.size();
+            ref.x[n] = ref.n[n] == win ? ref.n[n] * sum - std::norm(y) : sum;
+            ref.rho[n] = rho[n];
+          }
           int word = (n * 128 + 16 * k) / 32;
           int sh = (16 * k) % 32;
           dut.meas_i[word] = (dut.meas_i[word] & ~(0xffffu << sh)) | (uint32_t(uint16_t(i)) << sh);
@@ -150,6 +203,9 @@ class Bench {
       }
       leg_hist.push_back({cyc, leg_p});
       if (leg_hist.size() > 2000) leg_hist.pop_front();
+      loss_ref.push_back(ref);
+      if (loss_ref.size() > 64) loss_ref.pop_front();
+      updates++;
     }
     dut.ts_now = cyc & 0xffffff;
     uint32_t r = 0;
@@ -166,7 +222,8 @@ class Bench {
     dut.settling = s;
     dut.settle_end = e;
     dut.cfg_chain_mask = mask;
-    dut.cfg_bw = 3;
+    dut.cfg_bw = bw;
+    dut.clear = clear;
     dut.cfg_primary = primary;
     dut.cfg_short_win = short_win;
     dut.cfg_long_win = long_win;
@@ -193,6 +250,8 @@ class Bench {
   int p20_dbfs(int n) const { return field64(dut.p20_dbfs, 12 * n); }
   int sub_dbm(int k) const { return field(dut.sub_dbm.data(), 12 * k); }
   int ed_dbm(int k) const { return field(dut.ed_dbm.data(), 12 * k); }
+  int loss_dbm() const { return field12(dut.loss_dbm); }
+  int p20_dbm() const { return field12(dut.p20_dbm); }
 
   static double qdb(double x) { return 40.0 * std::log10(x); }
 };
@@ -580,6 +639,322 @@ int test_gain_in_flight() {
   return finish(b, checks);
 }
 
+// LOSS POWER
+// Expected loss_dbm of the update in cycle u from the definition: the loss dBFS of every active
+// chain with a counted sample, referred with the rho of u and CAL, in a linear chain mean.
+// Returns false when the update has left the reference.
+bool loss_expected(Bench &b, long u, double &expected, bool &floor) {
+  while (!b.loss_ref.empty() && b.loss_ref.front().u < u) b.loss_ref.pop_front();
+  if (b.loss_ref.empty() || b.loss_ref.front().u != u) return false;
+  const Bench::LossRef &r = b.loss_ref.front();
+  const int win = std::min(std::max(b.short_win, 4), 32);
+  double lin = 0.0;
+  int count = 0;
+  for (int n = 0; n < kChains; n++) {
+    if (!((b.mask >> n) & 1) || r.n[n] == 0) continue;
+    count++;
+    if (r.x[n] <= 0.0) continue;
+    double scale = r.n[n] == win ? double(r.n[n]) * r.n[n] : double(r.n[n]);
+    double dbfs = Bench::qdb(r.x[n] / scale / 1073741824.0);
+    lin += std::pow(10.0, (dbfs - 4.0 * r.rho[n] + b.cal[n]) / 40.0);
+  }
+  floor = count == 0 || lin <= 0.0;
+  expected = floor ? -2048.0 : Bench::qdb(lin / count);
+  return true;
+}
+
+// Compares loss_dbm of the update behind the current short_valid with the definition.
+void check_loss(Bench &b, long &checks) {
+  long u = b.cyc - kShortLat;
+  double e = 0.0;
+  bool floor = false;
+  if (!loss_expected(b, u, e, floor)) {
+    b.fail("loss reference missing for update %g %g", double(u), 0.0, b.cyc);
+  } else if (floor ? b.loss_dbm() != -2048 : std::fabs(b.loss_dbm() - e) > 1.5) {
+    b.fail("loss_dbm %g expected %g", b.loss_dbm(), e, b.cyc);
+  }
+  checks++;
+}
+
+// Counted primary samples of every chain for the update of cycle u, from the reference.
+bool loss_counts(Bench &b, long u, int n_out[kChains]) {
+  for (const Bench::LossRef &r : b.loss_ref) {
+    if (r.u != u) continue;
+    for (int n = 0; n < kChains; n++) n_out[n] = r.n[n];
+    return true;
+  }
+  return false;
+}
+
+std::complex<double> polar(double amp, double phase) { return std::polar(amp, phase); }
+
+// A steady offset at the leg plus Gaussian noise: loss_dbm reads the noise and p20_dbm the offset.
+// alternate: the offset changes sign with every sample, as an offset at the ADC does on a leg
+// beside the centre in the shifted bank (band edge of the leg).
+int test_loss_offset(const std::string &name, int bw, int primary, int win, bool alternate) {
+  Bench b(name);
+  b.bw = bw;
+  b.primary = primary;
+  b.short_win = win;
+  const std::complex<double> offset[kChains] = {{6000, 2000}, {-4000, 3000}, {2500, -5000}, {-3000, -3000}};
+  const double sigma[kChains] = {400.0, 300.0, 500.0, 250.0};  // per rail
+  const int rhos[kChains] = {40, 50, 60, 30};
+  for (int n = 0; n < kChains; n++) {
+    b.rho[n] = rhos[n];
+    b.cal[n] = 100 + 4 * n;
+  }
+  std::mt19937 nrng(11);
+  std::normal_distribution<double> g(0.0, 1.0);
+  b.level = [](long, Level &lv) {
+    for (int n = 0; n < kChains; n++) lv.adc_amp[n] = 200.0;
+  };
+  b.leg_value = [&](long k, int n, int leg) {
+    double sign = (alternate && (k & 1)) ? -1.0 : 1.0;
+    std::complex<double> d = offset[n] * (0.5 + 0.25 * ((leg + n) % 3));
+    if (leg == primary) d = offset[n];
+    return sign * d + std::complex<double>(sigma[n] * g(nrng), sigma[n] * g(nrng));
+  };
+  b.reset();
+  long checks = 0;
+  double loss_lin = 0.0, p20_lin = 0.0;
+  long averaged = 0;
+  while (b.cyc < 12000) {
+    if (b.dut.short_valid && b.cyc > 1200) {
+      check_loss(b, checks);
+      if (b.p20_dbm() - b.loss_dbm() < 60)
+        b.fail("loss_dbm %g not 15 dB under p20_dbm %g", b.loss_dbm(), b.p20_dbm(), b.cyc);
+      loss_lin += std::pow(10.0, b.loss_dbm() / 40.0);
+      p20_lin += std::pow(10.0, b.p20_dbm() / 40.0);
+      averaged++;
+      checks++;
+    }
+    b.step();
+  }
+  // Expectation of X / n^2 is the noise power times (1 - 1/W). Rounding adds 1/12 per rail.
+  double noise = 0.0, total = 0.0;
+  for (int n = 0; n < kChains; n++) {
+    double var = 2.0 * (sigma[n] * sigma[n] + 1.0 / 12.0);
+    double refer = std::pow(10.0, (b.cal[n] - 4.0 * b.rho[n]) / 40.0) / 1073741824.0;
+    noise += var * (1.0 - 1.0 / win) * refer / kChains;
+    total += (std::norm(offset[n]) + var) * refer / kChains;
+  }
+  double loss_mean = Bench::qdb(loss_lin / averaged), p20_mean = Bench::qdb(p20_lin / averaged);
+  std::printf("mean loss_dbm %.2f q-dB (noise %.2f), mean p20_dbm %.2f q-dB (offset and noise %.2f), %ld updates\n",
+              loss_mean, Bench::qdb(noise), p20_mean, Bench::qdb(total), averaged);
+  if (std::fabs(loss_mean - Bench::qdb(noise)) > 2.0) b.fail("mean loss_dbm %g expected %g", loss_mean, Bench::qdb(noise), b.cyc);
+  if (std::fabs(p20_mean - Bench::qdb(total)) > 1.0) b.fail("mean p20_dbm %g expected %g", p20_mean, Bench::qdb(total), b.cyc);
+  checks += 2;
+  return finish(b, checks);
+}
+
+// A tone 1.1 MHz off the primary centre, inside 20 / W MHz: the window mean holds
+// D = sin(pi f W / fs) / (W sin(pi f / fs)) of its amplitude, and loss_dbm reads
+// 40 log10(1 - D^2) q-dB from p20_dbm, within 2 q-dB. Both take the rho of their update.
+int test_loss_tone() {
+  Bench b("pwr_loss_tone");
+  b.bw = 0;
+  b.primary = 0;
+  b.short_win = 16;
+  const double freq = 1.1e6 / 20e6;  // cycles per leg sample
+  const double amp[kChains] = {8000.0, 5000.0, 12000.0, 3000.0};
+  const int rhos[kChains] = {45, 35, 55, 40};
+  for (int n = 0; n < kChains; n++) {
+    b.rho[n] = rhos[n];
+    b.cal[n] = 90 + 6 * n;
+  }
+  b.level = [](long, Level &lv) {
+    for (int n = 0; n < kChains; n++) lv.adc_amp[n] = 200.0;
+  };
+  b.leg_value = [&](long k, int n, int leg) {
+    double f = leg == 0 ? freq : 0.3 * leg / 8.0;
+    return polar(amp[n], 2.0 * M_PI * f * double(k) + 0.7 * n);
+  };
+  const double d = std::sin(M_PI * freq * b.short_win) / (b.short_win * std::sin(M_PI * freq));
+  const double offset = Bench::qdb(1.0 - d * d);
+  b.reset();
+  long checks = 0;
+  double worst = 0.0;
+  while (b.cyc < 10000) {
+    // rho moves without a settle half-way between updates, so each update has its own
+    for (int n = 0; n < kChains; n++) b.rho[n] = rhos[n] + 4 * int((b.cyc + 8) / 16 % 3);
+    if (b.dut.short_valid && b.cyc > 1200) {
+      check_loss(b, checks);
+      double diff = b.loss_dbm() - b.p20_dbm();
+      worst = std::max(worst, std::fabs(diff - offset));
+      if (std::fabs(diff - offset) > 2.0) b.fail("loss_dbm - p20_dbm %g expected %g", diff, offset, b.cyc);
+      checks++;
+    }
+    b.step();
+  }
+  std::printf("loss_dbm - p20_dbm expected %.2f q-dB, largest deviation %.2f q-dB\n", offset, worst);
+  return finish(b, checks);
+}
+
+// Windows that are not full read as p20: after reset, after a settle of one chain (the others
+// stay full) and after a settle of every chain. While no active chain is full, loss_dbm equals
+// p20_dbm exactly.
+int test_loss_fill() {
+  Bench b("pwr_loss_fill");
+  b.bw = 2;
+  b.primary = 2;
+  b.short_win = 8;
+  const long t_one = 3001, t_all = 5003, settle = 64;
+  std::mt19937 nrng(5);
+  std::normal_distribution<double> g(0.0, 1.0);
+  b.level = [](long, Level &lv) {
+    for (int n = 0; n < kChains; n++) lv.adc_amp[n] = 200.0;
+  };
+  b.leg_value = [&](long k, int n, int) {
+    double sign = (k & 1) ? -1.0 : 1.0;
+    return sign * std::complex<double>(3000.0 + 500.0 * n, -2000.0) + std::complex<double>(200.0 * g(nrng), 200.0 * g(nrng));
+  };
+  b.reset();
+  long checks = 0, equal = 0, mixed = 0;
+  while (b.cyc < 8000) {
+    for (int n = 0; n < kChains; n++) {
+      bool one = n == 0 && b.cyc >= t_one && b.cyc < t_one + settle;
+      bool all = b.cyc >= t_all && b.cyc < t_all + settle;
+      b.settling[n] = (one || all) ? 1 : 0;
+      b.settle_end[n] = ((n == 0 && b.cyc == t_one + settle) || b.cyc == t_all + settle) ? 1 : 0;
+    }
+    if (b.dut.short_valid) {
+      check_loss(b, checks);
+      int counts[kChains];
+      if (!loss_counts(b, b.cyc - kShortLat, counts)) {
+        b.fail("loss reference missing %g %g", 0.0, 0.0, b.cyc);
+      } else {
+        int full = 0, counted = 0;
+        for (int n = 0; n < kChains; n++) {
+          full += counts[n] == b.short_win;
+          counted += counts[n] > 0;
+        }
+        if (full == 0) {
+          if (b.loss_dbm() != b.p20_dbm()) b.fail("loss_dbm %g p20_dbm %g with no full window", b.loss_dbm(), b.p20_dbm(), b.cyc);
+          if (counted > 0) equal++;
+        } else if (full < kChains && counted == kChains) {
+          mixed++;
+        }
+      }
+      checks++;
+    }
+    b.step();
+  }
+  // W - 1 updates with counted samples and no full window after reset and after the settle of
+  // every chain, and W - 1 with chain 0 refilling beside three full chains.
+  std::printf("updates without a full window %ld, with chain 0 refilling %ld\n", equal, mixed);
+  if (equal < 2 * (b.short_win - 1) || mixed < b.short_win - 1) {
+    std::printf("FAIL %s: refill updates not seen\n", b.name.c_str());
+    return 1;
+  }
+  return finish(b, checks);
+}
+
+// Settle and clear restarts with an odd window, the widest band and an inactive chain. loss_dbm
+// holds -2048 from reset, changes only with short_valid (not at a clear) and follows the
+// definition through every restart, a clear in an update cycle included.
+int test_loss_restart() {
+  Bench b("pwr_loss_restart");
+  b.bw = 3;
+  b.primary = 4;
+  b.short_win = 5;
+  b.mask = 0xB;
+  const long t_settle = 3001, settle = 64;
+  const long t_clear = 4007, t_clear_update = 5000 + kPhase;  // the second falls on an update
+  std::mt19937 nrng(9);
+  std::normal_distribution<double> g(0.0, 1.0);
+  b.level = [](long, Level &lv) {
+    for (int n = 0; n < kChains; n++) lv.adc_amp[n] = 200.0;
+  };
+  b.leg_value = [&](long k, int n, int) {
+    double sign = (k & 1) ? -1.0 : 1.0;
+    return sign * std::complex<double>(-2500.0, 1500.0 + 700.0 * n) + std::complex<double>(150.0 * g(nrng), 150.0 * g(nrng));
+  };
+  b.reset();
+  long checks = 0, floor_seen = 0, low_seen = 0;
+  int held = b.loss_dbm();
+  if (held != -2048) b.fail("loss_dbm at reset %g expected %g", held, -2048, b.cyc);
+  while (b.cyc < 7000) {
+    for (int n = 0; n < kChains; n++) {
+      b.settling[n] = (b.cyc >= t_settle && b.cyc < t_settle + settle) ? 1 : 0;
+      b.settle_end[n] = (b.cyc == t_settle + settle) ? 1 : 0;
+    }
+    b.clear = (b.cyc == t_clear || b.cyc == t_clear_update) ? 1 : 0;
+    if (!b.dut.short_valid && b.loss_dbm() != held) b.fail("loss_dbm moved to %g from %g without short_valid", b.loss_dbm(), held, b.cyc);
+    if (b.dut.short_valid) {
+      check_loss(b, checks);
+      if (b.loss_dbm() == -2048) floor_seen++;
+      if (b.p20_dbm() - b.loss_dbm() >= 60) low_seen++;
+    }
+    held = b.loss_dbm();
+    checks++;
+    b.step();
+  }
+  // Reset, the settle and both clears each leave updates with nothing counted.
+  std::printf("updates at -2048 %ld, with the offset removed %ld\n", floor_seen, low_seen);
+  if (floor_seen < 4 * 14 || low_seen < 100) {
+    std::printf("FAIL %s: restarts not seen\n", b.name.c_str());
+    return 1;
+  }
+  return finish(b, checks);
+}
+
+// The range of X with W = 32. Samples alternating between +32767 and -32768 on both rails put X
+// close to its 41-bit limit, and loss_dbm reads within 1 q-dB of p20_dbm. After a settle every
+// sample is -32768 - 32768j, abs(Y)^2 is 2^41 and X is 0, so every chain reads zero power and
+// loss_dbm -2048 while p20_dbm reads full scale. After a second settle the rails take random
+// values from -2 to 2, so X is a few thousand and its last bits show in loss_dbm.
+int test_loss_range() {
+  Bench b("pwr_loss_range");
+  b.bw = 0;
+  b.primary = 0;
+  b.short_win = 32;
+  const long t_settle = 4001, t_small = 7001, settle = 64;
+  std::mt19937 nrng(3);
+  std::uniform_int_distribution<int> tiny(-2, 2);
+  b.level = [](long, Level &lv) {
+    for (int n = 0; n < kChains; n++) lv.adc_amp[n] = 200.0;
+  };
+  b.leg_value = [&](long k, int, int) {
+    if (b.cyc >= t_small) return std::complex<double>(tiny(nrng), tiny(nrng));
+    if (b.cyc >= t_settle) return std::complex<double>(-32768.0, -32768.0);
+    double v = (k & 1) ? 32767.0 : -32768.0;
+    return std::complex<double>(v, v);
+  };
+  b.reset();
+  long checks = 0, top = 0, zero = 0, small = 0;
+  while (b.cyc < 10000) {
+    for (int n = 0; n < kChains; n++) {
+      bool in_settle = (b.cyc >= t_settle && b.cyc < t_settle + settle) || (b.cyc >= t_small && b.cyc < t_small + settle);
+      b.settling[n] = in_settle ? 1 : 0;
+      b.settle_end[n] = (b.cyc == t_settle + settle || b.cyc == t_small + settle) ? 1 : 0;
+    }
+    if (b.dut.short_valid) {
+      check_loss(b, checks);
+      int counts[kChains];
+      if (loss_counts(b, b.cyc - kShortLat, counts) && counts[0] == b.short_win) {
+        long u = b.cyc - kShortLat;
+        if (u < t_settle) {
+          top++;
+          if (std::abs(b.loss_dbm() - b.p20_dbm()) > 1) b.fail("loss_dbm %g p20_dbm %g at the rails", b.loss_dbm(), b.p20_dbm(), b.cyc);
+        } else if (u < t_small) {
+          zero++;
+          if (b.loss_dbm() != -2048) b.fail("loss_dbm %g expected %g for a constant window", b.loss_dbm(), -2048, b.cyc);
+        } else {
+          small++;
+        }
+        checks++;
+      }
+    }
+    b.step();
+  }
+  std::printf("full windows at the rails %ld, constant %ld, of samples from -2 to 2 %ld\n", top, zero, small);
+  if (top < 100 || zero < 50 || small < 50) {
+    std::printf("FAIL %s: full windows not seen\n", b.name.c_str());
+    return 1;
+  }
+  return finish(b, checks);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -603,6 +978,12 @@ int main(int argc, char **argv) {
   if (t == "pwr_ed_react_down") return test_ed_react(false);
   if (t == "pwr_hist") return test_hist();
   if (t == "pwr_gain_in_flight") return test_gain_in_flight();
+  if (t == "pwr_loss_dc") return test_loss_offset(t, 0, 0, 16, false);
+  if (t == "pwr_loss_bw40") return test_loss_offset(t, 1, 1, 32, true);
+  if (t == "pwr_loss_tone") return test_loss_tone();
+  if (t == "pwr_loss_fill") return test_loss_fill();
+  if (t == "pwr_loss_restart") return test_loss_restart();
+  if (t == "pwr_loss_range") return test_loss_range();
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
 }
