@@ -147,9 +147,16 @@ With *n* the window count:
 The loss dBFS of a chain is the log converter on *X* with *OFF*, and *X* = 0
 reads -2048 as zero power, so a window that is not full reads as
 ``p20_dbfs``. ``loss_dbm`` is the chain mean of (loss dBFS - 4 rho + ``CAL``)
-over the active chains with ``short_fill``, with the rho of ``sub_dbm``. It
-enters the combiner with stream 8, whose own chain mean no output uses, and
-is committed with the other short outputs.
+over the active chains with ``short_fill``, with the rho of ``sub_dbm`` (cycle
+*m*) and the ``CAL`` of cycle *m* + 18. It enters the combiner in a tenth slot
+after stream 8 and is committed with the other short outputs. An update in
+which no active chain has a full window gives ``loss_dbm`` = ``p20_dbm``.
+
+We keep the raw primary samples as a tenth stream of the short ring, so that
+the oldest sample of *Y* can be subtracted. A sample is negated when
+``cfg_bw`` is not 0 and its ring pointer is odd, and the sign of the oldest
+sample follows from its pointer and *W*. *Y* and *S*\ :sub:`p` therefore hold
+the same *n* samples, so *X* of a full window is never negative (asserted).
 
 Long window
 -----------
@@ -247,13 +254,33 @@ Schedule and port timing
 
 For a ``meas_valid`` cycle *m* every engine takes stream *j* (legs 0 to 7,
 then the ADC block as stream 8) from *m* + 1 + *j*, each with one short-ring
-read, one write and one log conversion, so a chain needs 9 conversions per 16
-cycles (short) and 8 per 32 (long) on its two converters. The rho of
-``sub_dbm`` is held until the last leg enters the combiner in *m* + 16, the
-combiner takes eight cycles, the mean of leg *j* is ready in *m* + 17 + *j* and
-the update is committed in *m* + 26 (``PWR_COMMIT_LAT``). Both constants are
-derived in ``gdf_pwr_defs.vh``, and the counts assume ``meas_valid`` exactly
-every 16 cycles, which a checker asserts.
+read, one write and one log conversion, and the loss power takes a tenth short
+conversion, so a chain needs 10 conversions per 16 cycles (short) and 8 per 32
+(long) on its two converters. The rho of ``sub_dbm`` is held until the last
+leg enters the combiner in *m* + 16, the combiner takes eight cycles, the mean
+of leg *j* is ready in *m* + 17 + *j* and the update is committed in *m* + 26
+(``PWR_COMMIT_LAT``). Both constants are derived in ``gdf_pwr_defs.vh``, and
+the counts assume ``meas_valid`` exactly every 16 cycles, which a checker
+asserts.
+
+The loss power runs beside the streams in each engine:
+
+- *m*: the oldest primary sample is read from the ring, at the pointer of the
+  update less *W*. No stream reads the ring in this cycle.
+- *m* + 1: the new primary sample is written to the ring, and *Y* is updated
+  with the restart, count and full flags of the legs' sums.
+- *m* + 2 to *m* + 5: one 21 x 11 multiplier takes each rail *r* as *r* x
+  *r*\ [9:0] and *r* x *r*\ [20:10], real rail first, and abs(*Y*)\ :sup:`2`
+  is ready in *m* + 7.
+- *m* + 3 + *p*: *S*\ :sub:`p` is taken from the primary's own slot.
+- *m* + 11: the long-window multiplier, which scales no block in the slot of
+  stream 8, forms *n* x *S*\ :sub:`p`\ [36:4], and a 6 x 4 multiplier forms
+  *n* x *S*\ :sub:`p`\ [3:0].
+- *m* + 12: *X* and *OFF* enter the short converter.
+- *m* + 18: the loss dBFS enters the combiner, with the rho of *m*, which is
+  held one update longer for it. Its slot keeps the side band of stream 8,
+  from which the commit takes the ADC full flags.
+- *m* + 26: the loss mean leaves the combiner and is committed.
 
 .. list-table::
    :header-rows: 1
@@ -290,7 +317,7 @@ Special cases
   in the pipeline still reaches the outputs with ``short_full`` low, counts
   among the 80 and enters the ring as not full, so the update 80 commits after
   it also reads +2047.
-- **Configuration change.** ``cfg_chain_mask``, ``cfg_primary``,
+- **Configuration change.** ``cfg_chain_mask``, ``cfg_bw``, ``cfg_primary``,
   ``cfg_short_win``, ``cfg_long_win`` and ``cfg_cal`` may change only in a
   ``clear`` cycle *c* (the swap at the top, the new copy seen from *c* + 1) or
   the cycle after. An update whose ``meas_valid`` comes in the 26 cycles before
@@ -305,22 +332,26 @@ Special cases
 - **Reset.** dB outputs read -2048 except ``p20_old_dbm`` (+2047), and flags
   and pulses are 0. The long guard counts from the first cycle after reset.
 - Inactive chains are computed but left out of every chain mean, and
-  ``cfg_bw`` does not change the arithmetic.
+  ``cfg_bw`` changes only the signs of the loss sum.
 
 Resources
 ---------
 
-Per chain, the short ring (9 streams x 32 entries x 32 bits), the long ring
-(8 legs x 64 x 22 bits) and the history (128 x 84 bits) are ``gdf_ram_1r1w``
-instances, and the ``p20_old_dbm`` ring is one 128 x 12 RAM. Every ring is read
-at least one cycle before the same address is written, and a read and a write
-never meet on one address in a cycle (asserted). Every multiplier output is
-registered, no stage has more than two adds and the log converter takes five
-cycles. The three secondary sums share two log-adds. The short and long
-combiners are not shared, because the long legs arrive five cycles after the
-short legs and one combiner would move ``long_valid`` by three cycles, nor are
-the two converters of an engine, because a sample that closes a long block
-needs nine short and eight long conversions in its 16 cycles.
+Per chain, the short ring (10 streams x 32 entries x 32 bits, the tenth for
+the primary samples of the loss sum), the long ring (8 legs x 64 x 22 bits) and
+the history (128 x 84 bits) are ``gdf_ram_1r1w`` instances, and the
+``p20_old_dbm`` ring is one 128 x 12 RAM. Every ring is read at least one cycle
+before the same address is written, and a read and a write never meet on one
+address in a cycle (asserted). Every multiplier output is registered, no
+stage has more than two adds besides the update of *Y*, a four-term add of 21
+bits, and the log converter takes five cycles. The loss power adds per chain
+one 21 x 11 multiplier for abs(*Y*)\ :sup:`2` and a 6 x 4 multiplier, and
+shares the long-window multiplier and the short converter. The three secondary
+sums share two log-adds. The short and long combiners are not shared, because
+the long legs arrive five cycles after the short legs and one combiner would
+move ``long_valid`` by three cycles, nor are the two converters of an engine,
+because a sample that closes a long block needs ten short and eight long
+conversions in its 16 cycles.
 
 Verification
 ------------
@@ -355,6 +386,36 @@ driven sample powers, within 1 q-dB per chain and 1.5 q-dB for chain means.
        update and one in an update cycle), each sample referred with the rho
        at its centre tap. The update in flight reads the antenna power and the
        next one is empty
+   * - ``pwr_loss_dc``
+     - a steady offset per chain about 21 dB above Gaussian noise, *W* = 16:
+       ``loss_dbm`` of every update against the definition of the loss power
+       computed from the driven samples, at least 15 dB under ``p20_dbm``,
+       mean within 0.5 dB of the noise times (1 - 1/*W*), mean ``p20_dbm``
+       within 0.25 dB of offset and noise
+   * - ``pwr_loss_bw40``
+     - the same with ``cfg_bw`` = 1, primary 1, *W* = 32 and an offset whose
+       sign alternates from sample to sample, as an offset at the ADC gives a
+       leg beside the centre
+   * - ``pwr_loss_tone``
+     - a tone 1.1 MHz off the primary centre, rho moving between updates:
+       ``loss_dbm`` against the definition, and ``loss_dbm`` - ``p20_dbm``
+       within 0.5 dB of 10log10(1 - *D*\ :sup:`2`) with *D* the window mean
+       of the tone
+   * - ``pwr_loss_fill``
+     - *W* = 8 with an alternating offset: ``loss_dbm`` against the
+       definition after reset, a settle of one chain and a settle of all, and
+       ``loss_dbm`` = ``p20_dbm`` whenever no active chain is full
+   * - ``pwr_loss_restart``
+     - *W* = 5, ``cfg_bw`` = 3, chain 2 inactive: ``loss_dbm`` -2048 from
+       reset, changing only with ``short_valid``, against the definition
+       across a settle, a clear between updates and a clear in an update
+       cycle
+   * - ``pwr_loss_range``
+     - *W* = 32: samples alternating between +32767 and -32768 (*X* near its
+       41-bit limit, ``loss_dbm`` within 1 q-dB of ``p20_dbm``), then
+       -32768 - 32768j on every sample (*X* = 0, ``loss_dbm`` -2048), then
+       random rails from -2 to 2 (*X* of a few thousand), each against the
+       definition
 
 Known limitations
 -----------------
