@@ -14,7 +14,7 @@ module gdf_adc (
     input  wire [11:0] adc_q,
     input  wire        dc_freeze,
     input  wire        dc_restore,
-    input  wire        quiet_en,
+    input  wire        gain_hold,
     input  wire        settling,
     input  wire        settle_end,
     output wire [11:0] cond_i,
@@ -40,9 +40,6 @@ module gdf_adc (
   localparam [3:0] ADC_ACQ_LOG2_MAX = 4'd10;
   localparam integer ADC_ACQ_CNT_W = 11;
   localparam integer ADC_ACQ_W = GDF_ADC_W + 10;
-  localparam integer ADC_QUIET_CNT_W = 6;  // a quiet run of 64 samples
-  localparam signed [GDF_ADC_W:0] ADC_QUIET_MAX = 13'sd32;
-  localparam signed [GDF_ADC_W:0] ADC_QUIET_MIN = -13'sd32;
   localparam signed [GDF_ADC_W-1:0] ADC_MAX = 12'sd2047;
   localparam signed [GDF_ADC_W-1:0] ADC_MIN = -12'sd2048;
 
@@ -130,8 +127,8 @@ module gdf_adc (
 
   // A clipped sample is not taken into the estimate, because the mean of a clipped packet at too
   // high a gain is far from the offset. With DC_ACQ set the loop is also held while the gain is
-  // held, so the acquisition's estimate stands through the packet and only a quiet load moves it.
-  wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1 || (adc_acq_on && quiet_en);
+  // held, so the acquisition's estimate stands for as long as the gain does.
+  wire adc_dc_hold = dc_freeze || !adc_valid_s1 || adc_clip_s1 || (adc_acq_on && gain_hold);
 
   // ACQUISITION AFTER A SETTLE
   // Every gain write steps the analog offset, so the estimate of the old gain is cleared through
@@ -150,53 +147,6 @@ module gdf_adc (
   wire adc_acq_bad = settling || !adc_valid_s1 || adc_clip_s1;
 
   wire adc_settle_clear = adc_acq_on && settling;
-
-  // QUIET RUN
-  // After a packet under a held gain the estimate can be several LSB off, and at a low gain a few
-  // LSB of that read above the loss level for thousands of cycles. A run of 64 samples that lie
-  // within 32 LSB of the first sample of the run is taken as noise, and its mean replaces the
-  // estimate. A packet at the target almost never stays in the window that long.
-  reg [ADC_QUIET_CNT_W-1:0] adc_quiet_cnt;
-  reg adc_quiet_load;
-  reg signed [GDF_ADC_W-1:0] adc_first_i;
-  reg signed [GDF_ADC_W-1:0] adc_first_q;
-  wire signed [GDF_ADC_W:0] adc_dev_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
-      {adc_first_i[GDF_ADC_W-1], adc_first_i};
-  wire signed [GDF_ADC_W:0] adc_dev_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
-      {adc_first_q[GDF_ADC_W-1], adc_first_q};
-  wire adc_quiet_near = (adc_dev_i >= ADC_QUIET_MIN) && (adc_dev_i <= ADC_QUIET_MAX) &&
-      (adc_dev_q >= ADC_QUIET_MIN) && (adc_dev_q <= ADC_QUIET_MAX);
-  wire adc_quiet_ok = adc_acq_on && quiet_en && !dc_freeze && !settling && !settle_end &&
-      !adc_acq_run && adc_valid_s1 && !adc_clip_s1;
-  wire adc_quiet_idle = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b0}});
-  wire adc_quiet_last = (adc_quiet_cnt == {ADC_QUIET_CNT_W{1'b1}});
-
-  // A sample outside the window starts the next run.
-  wire adc_quiet_first = adc_quiet_idle || !adc_quiet_near;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adc_quiet_cnt  <= {ADC_QUIET_CNT_W{1'b0}};
-      adc_quiet_load <= 1'b0;
-      adc_first_i    <= {GDF_ADC_W{1'b0}};
-      adc_first_q    <= {GDF_ADC_W{1'b0}};
-    end else if (!adc_quiet_ok) begin
-      adc_quiet_cnt  <= {ADC_QUIET_CNT_W{1'b0}};
-      adc_quiet_load <= 1'b0;
-    end else if (adc_quiet_first) begin
-      adc_quiet_cnt  <= {{(ADC_QUIET_CNT_W - 1) {1'b0}}, 1'b1};
-      adc_quiet_load <= 1'b0;
-      adc_first_i    <= adc_i_s1;
-      adc_first_q    <= adc_q_s1;
-    end else begin
-      adc_quiet_cnt  <= adc_quiet_cnt + {{(ADC_QUIET_CNT_W - 1) {1'b0}}, 1'b1};
-      adc_quiet_load <= adc_quiet_last;
-    end
-  end
-
-  // The quiet run shares the sums, because it never runs beside an acquisition.
-  wire signed [ADC_ACQ_W-1:0] adc_sum_base_i = adc_quiet_first ? {ADC_ACQ_W{1'b0}} : adc_acq_sum_i;
-  wire signed [ADC_ACQ_W-1:0] adc_sum_base_q = adc_quiet_first ? {ADC_ACQ_W{1'b0}} : adc_acq_sum_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,10 +172,6 @@ module gdf_adc (
       adc_acq_sum_i <= adc_acq_sum_i + {{10{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
       adc_acq_sum_q <= adc_acq_sum_q + {{10{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
       adc_acq_load  <= adc_acq_cnt == {{(ADC_ACQ_CNT_W - 1) {1'b0}}, 1'b1};
-    end else if (adc_quiet_ok) begin
-      adc_acq_sum_i <= adc_sum_base_i + {{10{adc_i_s1[GDF_ADC_W-1]}}, adc_i_s1};
-      adc_acq_sum_q <= adc_sum_base_q + {{10{adc_q_s1[GDF_ADC_W-1]}}, adc_q_s1};
-      adc_acq_load  <= 1'b0;
     end else begin
       adc_acq_load <= 1'b0;
     end
@@ -252,13 +198,6 @@ module gdf_adc (
       end
     endcase
   end
-
-  // The sum of a quiet run fits in 18 bits.
-  wire signed [ADC_ACC_W-1:0] adc_quiet_mean_i = {adc_acq_sum_i[ADC_ACQ_W-5:0], 10'd0};
-  wire signed [ADC_ACC_W-1:0] adc_quiet_mean_q = {adc_acq_sum_q[ADC_ACQ_W-5:0], 10'd0};
-  wire signed [ADC_ACC_W-1:0] adc_load_i = adc_acq_load ? adc_acq_mean_i : adc_quiet_mean_i;
-  wire signed [ADC_ACC_W-1:0] adc_load_q = adc_acq_load ? adc_acq_mean_q : adc_quiet_mean_q;
-  wire adc_any_load = adc_acq_load || adc_quiet_load;
 
   // SAVED ESTIMATES
   // The estimate follows the low tones of a strong packet while its detection
@@ -288,11 +227,11 @@ module gdf_adc (
         adc_snap_new_q <= {ADC_ACC_W{1'b0}};
         adc_snap_old_i <= {ADC_ACC_W{1'b0}};
         adc_snap_old_q <= {ADC_ACC_W{1'b0}};
-      end else if (adc_any_load) begin
-        adc_snap_new_i <= adc_load_i;
-        adc_snap_new_q <= adc_load_q;
-        adc_snap_old_i <= adc_load_i;
-        adc_snap_old_q <= adc_load_q;
+      end else if (adc_acq_load) begin
+        adc_snap_new_i <= adc_acq_mean_i;
+        adc_snap_new_q <= adc_acq_mean_q;
+        adc_snap_old_i <= adc_acq_mean_i;
+        adc_snap_old_q <= adc_acq_mean_q;
       end else if (dc_restore) begin
         adc_snap_new_i <= adc_snap_old_i;
         adc_snap_new_q <= adc_snap_old_q;
@@ -312,9 +251,9 @@ module gdf_adc (
     end else if (!cfg_dc_en || adc_settle_clear) begin
       adc_acc_i <= {ADC_ACC_W{1'b0}};
       adc_acc_q <= {ADC_ACC_W{1'b0}};
-    end else if (adc_any_load) begin
-      adc_acc_i <= adc_load_i;
-      adc_acc_q <= adc_load_q;
+    end else if (adc_acq_load) begin
+      adc_acc_i <= adc_acq_mean_i;
+      adc_acc_q <= adc_acq_mean_q;
     end else if (dc_restore) begin
       adc_acc_i <= adc_snap_old_i;
       adc_acc_q <= adc_snap_old_q;

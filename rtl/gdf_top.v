@@ -298,7 +298,7 @@ module gdf_top #(
           .adc_q         (adc_q[chain*12+:12]),
           .dc_freeze     (gcl_dc_freeze[chain] | fsm_dc_hold),
           .dc_restore    (fsm_dc_restore),
-          .quiet_en      (fsm_cmd_hold),
+          .gain_hold     (fsm_cmd_hold),
           .settling      (gcl_dc_freeze[chain]),
           .settle_end    (gcl_settle_end[chain]),
           .cond_i        (adc_cond_i[chain*12+:12]),

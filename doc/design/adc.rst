@@ -66,8 +66,11 @@ The accumulator is held when, in the cycle the sample sits in stage 1:
 - the sample is a clip, because the mean of a packet clipped at too high a gain
   is far from the offset and would stay in the estimate after the gain steps
   down;
-- ``quiet_en`` is high and ``cfg_dc_acq`` is set, so the estimate of the
-  acquisition stands through the packet and only a quiet load moves it.
+- ``gain_hold`` is high and ``cfg_dc_acq`` is set, so the estimate of the
+  acquisition stands through the packet and after it for as long as the gain
+  is held. ``gain_hold`` is ``cmd_hold`` of ``gdf_fsm``, high while the state
+  machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS and
+  IGNORE).
 
 Two estimates are saved. Every 512 cycles from reset (counter at 0) the newer
 moves to the older and the accumulator is saved as the newer. A ``dc_restore``
@@ -77,12 +80,11 @@ into the newer one. The restore takes precedence over the hold and the update,
 and has no effect while ``cfg_dc_en`` is 0.
 
 With ``cfg_dc_acq`` also set, the estimate lives from one gain write to the
-next, and we relearn it at two points: after every settle and whenever the
-input under a held gain goes quiet. The next two sections give the rules. The
-accumulator takes, in this order of precedence, 0 while ``cfg_dc_en`` is 0, 0
-in a settle cycle, the acquisition load, the quiet load, the restore, and the
-hold or the update. The saved estimates take the settle clear, then a load
-(both take the mean), then the restore, then the 512-cycle move.
+next, and we relearn it after every settle (next section). The accumulator
+takes, in this order of precedence, 0 while ``cfg_dc_en`` is 0, 0 in a settle
+cycle, the acquisition load, the restore, and the hold or the update. The
+saved estimates take the settle clear, then the load (both take the mean),
+then the restore, then the 512-cycle move.
 
 With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle, *d* =
 0 and *r* is kept. When the loop is turned on again it starts from 0 with the
@@ -130,62 +132,6 @@ acquisition runs and no ``dc_load`` is raised, so the estimate is only frozen
 through the settle. ``dc_load`` goes to ``gdf_evt``, which skips the short
 windows that hold the load step (events notes).
 
-Quiet load
-----------
-
-The loop runs through a reception and follows the low tones of the packet, so
-when the energy stops the estimate is several LSB off. At the gain of a strong
-packet one LSB reads near the loss threshold on the primary 20 MHz leg, which
-is centred on DC, and the loop at its reset time constant takes thousands of
-cycles to decay the error. We therefore relearn the estimate on the noise that
-follows the packet. ``quiet_en`` is ``cmd_hold`` of ``gdf_fsm``, high while
-the state machine holds the gain (OFDM_SIG, RX_HOLD, DSSS_SFD, DSSS_HDR, RIFS
-and IGNORE).
-
-A sample in stage 1 can take part in a run when ``cfg_dc_en``,
-``cfg_dc_acq`` and ``quiet_en`` are high, ``dc_freeze``, ``settling`` and
-``settle_end`` are low, no acquisition is counting, and the sample is valid
-and not a clip. Its rails are compared with those of the first sample of the
-run, which two 12-bit registers keep, and it is quiet when -32 <= *x* -
-*first* <= 32 on both rails. A 6-bit count holds the length of the run:
-
-- a sample that cannot take part sets the count to 0, so the run ends and no
-  new one begins;
-- a sample that can take part and finds the count at 0, or is not quiet,
-  begins a new run: the count goes to 1 and the sample is taken as the first
-  sample and as the start of the sums;
-- a quiet sample is added to the sums and the count goes on.
-
-When the 64th sample is added the count wraps to 0, and the next cycle loads
-sum << 10, the mean with 16 fraction bits, into the accumulator and both
-saved estimates. In ADC time the 64th sample of cycle *c* is followed by the
-first corrected sample in cycle *c* + 2, and the sample of cycle *c* + 1
-begins the next run. A steady quiet input gives a load every 64 samples. The
-run uses the sum registers of the acquisition, since the two never overlap. A
-quiet load does not raise ``dc_load``, because it only takes away an error
-that the windows already read, so ``gdf_evt`` skips no update for it.
-
-The test does not depend on the estimate, so a run also loads when the
-estimate of the acquisition is far from the offset, as it can be after an
-L-STF with CFO. A packet at the ADC target (-15 dBFS at reset, about 257 LSB
-rms per rail) stays within 32 LSB of one of its samples for 64 samples so
-rarely that we expect no such run in a reception. A run taken inside a packet
-moves the estimate to a mean of its own samples, after which the next
-acquisition or quiet load replaces it.
-
-Limits of the quiet load
-------------------------
-
-- The new estimate is first subtracted 66 cycles after the energy stops, so
-  the primary window reads the loss level up to 66 cycles later than it would
-  with an exact estimate at that point. The LISTEN and IGNORE bounds of the
-  interface specification (RFIC gain port, Ignored packets) carry 67 cycles
-  for it with ``DC_EN`` and ``DC_ACQ`` set.
-- Every sample is compared with one other sample and not with a mean, so a
-  run needs noise well inside the window, and noisier input ends most runs
-  before the 64th sample. At the gain of a strong packet, where the quiet load
-  matters, the noise is a few LSB at most.
-
 Limits of the acquisition
 -------------------------
 
@@ -222,9 +168,16 @@ CFO       ``DC_ACQ`` = 1, mean / max (dBc)  ``DC_ACQ`` = 0, mean / max (dBc)
 
 At 100 kHz and above the acquisition leaves a larger offset than the analog
 step it replaces. The post-lock RMS error does not move (at most 0.95 dB in
-every run above). The offset stays through the packet, because the loop is
-held with the gain, and the quiet load after the packet or the loop once the
-gain is released removes it (known issues).
+every run above). The offset stays through the packet and after it while the
+gain is held, because the loop is held with the gain, and only the loop once
+the gain is released or the next acquisition removes it (known issues).
+
+An acquisition that takes packet samples (the L-LTF, data, DSSS chips, or an
+L-STF with a large CFO) can load an estimate tens of LSB from the offset, and
+the error is subtracted unchanged until the next gain write or the release of
+the gain. The loss decision does not see it, because it is judged on the loss
+power, which leaves out an offset that is constant over its window (power
+notes, Loss power). Every other short-window reading still holds it.
 
 Clip window
 -----------

@@ -17,11 +17,9 @@ module gdf_adc_sva (
     input logic        invalid_inc,
     input logic        settling,
     input logic        settle_end,
-    input logic        quiet_en,
-    input logic        quiet_load,
+    input logic        gain_hold,
     input logic        dc_load,
     input logic        dc_restore,
-    input logic        any_load,
     input logic [27:0] acc_i,
     input logic [27:0] acc_q
 );
@@ -97,27 +95,9 @@ module gdf_adc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_d2 |-> (cond_i == adc_i_d2) && (cond_q == adc_q_d2));
 
-  // QUIET LOAD
-  // A quiet load needs 64 cycles before it with the gain held, no settle and DC_ACQ set.
-  logic [6:0] quiet_cycles;  // saturating
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_cycles <= 7'd0;
-    end else if (!quiet_en || settling || !cfg_dc_acq || !cfg_dc_en) begin
-      quiet_cycles <= 7'd0;
-    end else if (quiet_cycles != 7'd127) begin
-      quiet_cycles <= quiet_cycles + 7'd1;
-    end
-  end
-
-  a_quiet_run :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_load |-> quiet_cycles >= 7'd64);
-  a_quiet_not_acq :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_load |-> !dc_load);
-
   // LOOP HOLD
-  // With DC_ACQ set only a load, a restore or a settle clear moves the estimate under a held gain.
+  // With DC_ACQ set only an acquisition load, a restore or a settle clear moves the estimate under
+  // a held gain.
   logic hold_d1;
   logic [27:0] acc_i_d1, acc_q_d1;
 
@@ -127,13 +107,13 @@ module gdf_adc_sva (
       acc_i_d1 <= 28'd0;
       acc_q_d1 <= 28'd0;
     end else begin
-      hold_d1  <= cfg_dc_en && cfg_dc_acq && quiet_en && !settling && !any_load && !dc_restore;
+      hold_d1  <= cfg_dc_en && cfg_dc_acq && gain_hold && !settling && !dc_load && !dc_restore;
       acc_i_d1 <= acc_i;
       acc_q_d1 <= acc_q;
     end
   end
 
-  a_quiet_hold :
+  a_gain_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_d1 |-> (acc_i == acc_i_d1) && (acc_q == acc_q_d1));
 
@@ -157,11 +137,9 @@ bind gdf_adc gdf_adc_sva u_adc_sva (
     .invalid_inc   (invalid_inc),
     .settling      (settling),
     .settle_end    (settle_end),
-    .quiet_en      (quiet_en),
-    .quiet_load    (adc_quiet_load),
+    .gain_hold     (gain_hold),
     .dc_load       (dc_load),
     .dc_restore    (dc_restore),
-    .any_load      (adc_any_load),
     .acc_i         (adc_acc_i),
     .acc_q         (adc_acc_q)
 );

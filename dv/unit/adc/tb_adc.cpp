@@ -24,7 +24,7 @@ struct In {
   int settling = 0;
   int settle_end = 0;
   int restore = 0;
-  int quiet_en = 0;
+  int gain_hold = 0;
 };
 
 class Bench {
@@ -73,7 +73,7 @@ class Bench {
     dut.adc_q = in.q & 0xfff;
     dut.dc_freeze = in.freeze;
     dut.dc_restore = in.restore;
-    dut.quiet_en = in.quiet_en;
+    dut.gain_hold = in.gain_hold;
     dut.settling = in.settling;
     dut.settle_end = in.settle_end;
     dut.clk = 0;
@@ -381,28 +381,87 @@ int test_settle_clear(bool short_settle) {
   return b.finish();
 }
 
-// A quiet run under a held gain: a strong packet leaves the estimate several LSB off the offset
-// (the loop follows its start until the gain is held), and once 64 samples in a row lie within 32 LSB
-// of the first of them their mean is loaded, two cycles after the last of them. A sample outside the
-// window starts the next run, and the sample after it, outside the window of that one, starts
-// another. Without quiet_en, or with DC_ACQ clear, the loop decays at its own rate.
-int test_quiet(int variant) {
-  static const char *names[] = {"adc_dc_quiet", "adc_dc_quiet_off", "adc_dc_quiet_noacq"};
+// Reference of one rail of the loop, written from the rules of the interface specification (ADC
+// input). The integer floor(A + r) is subtracted from the sample in stage 1, with A the accumulator
+// before that sample updates it, and r takes the fraction of A + r. While DC_EN is clear nothing is
+// subtracted and r is kept.
+struct RailRef {
+  int64_t acc = 0;   // 16 fraction bits
+  int64_t frac = 0;  // 0 to 65535
+
+  static int64_t floor_div(int64_t v, int64_t d) { return (v >= 0) ? v / d : -((-v + d - 1) / d); }
+
+  int cond(int x, bool valid, bool dc_en) {
+    int64_t dc = 0;
+    if (dc_en) {
+      const int64_t sum = acc + frac;
+      dc = floor_div(sum, 65536);
+      frac = sum - dc * 65536;
+    }
+    const int64_t y = std::max<int64_t>(-2048, std::min<int64_t>(2047, x - dc));
+    return valid ? int(y) : 0;
+  }
+
+  void update(int x, int shift) { acc += int64_t{x} * (int64_t{1} << (16 - shift)) - floor_div(acc, int64_t{1} << shift); }
+};
+
+// Both rails of the reference. The sample in stage 1 gives the expected outputs, and then updates
+// the accumulators unless the loop is held.
+struct LoopRef {
+  RailRef rail[2];
+  int want_i = 0, want_q = 0;
+
+  void load(int est_i, int est_q) {
+    rail[0].acc = int64_t{est_i} << 16;
+    rail[1].acc = int64_t{est_q} << 16;
+  }
+
+  void step(const In &c, bool dc_en, bool hold, int shift) {
+    want_i = rail[0].cond(c.i, c.valid, dc_en);
+    want_q = rail[1].cond(c.q, c.valid, dc_en);
+    for (int r = 0; r < 2; ++r) {
+      if (!dc_en)
+        rail[r].acc = 0;
+      else if (!hold)
+        rail[r].update(r ? c.q : c.i, shift);
+    }
+  }
+};
+
+// The loop is held for the sample c in stage 1 under the controls of cycle in: a freeze, an invalid
+// or clipped sample, or a held gain with DC_EN and DC_ACQ set.
+bool loop_held(const In &in, const In &c, bool acq_on) {
+  const bool clip = c.valid && (c.i == 2047 || c.i == -2048 || c.q == 2047 || c.q == -2048);
+  return in.freeze || !c.valid || clip || (acq_on && in.gain_hold);
+}
+
+// A strong packet after which the input goes quiet. The loop follows the packet until the gain is
+// held, which leaves the estimate several LSB off the offset. With DC_ACQ set that estimate then
+// stands on the quiet input and through one sample 60 LSB off, and the integers subtracted after
+// the packet sum to the held estimate within 1 LSB. With the gain never held, or DC_ACQ clear, the
+// loop runs on and decays the residual. Every output is compared with the rail reference.
+int test_after_packet(int variant) {
+  static const char *names[] = {"adc_dc_hold_after_packet", "adc_dc_loop_after_packet",
+                                "adc_dc_loop_after_packet_noacq"};
   Bench b(names[variant]);
-  b.reset(1, 10, 32);
-  b.dut.cfg_dc_acq = variant == 2 ? 0 : 1;
+  const int shift = 10;
+  b.reset(1, shift, 32);
+  const bool acq = variant != 2;
+  b.dut.cfg_dc_acq = acq ? 1 : 0;
   std::mt19937 rng(17);
   std::normal_distribution<double> g(0.0, 250.0);
-  const int off_i = 3, off_q = -2;                // offset at the ADC, whole LSB
-  const double tone_i = 6.0, tone_q = -5.0;       // slow content of the packet the loop follows
-  const long pkt_start = 300, pkt_end = 20300;    // first sample after the packet
-  const long spike = pkt_end + 30;                // one sample outside the window
-  const long run_start = spike + 1, load_first = run_start + 64 + 1;
-  const long t_stop = pkt_end + 3000;
-  long zero_from = -1, nonzero_before = 0, checked = 0;
+  const int off_i = 3, off_q = -2;              // offset at the ADC, whole LSB
+  const double tone_i = 6.0, tone_q = -5.0;     // slow content of the packet the loop follows
+  const long pkt_start = 300, pkt_end = 20300;  // first sample after the packet
+  const long hold_from = pkt_start + 1000, spike = pkt_end + 30, t_stop = pkt_end + 3000;
+  LoopRef ref;
+  long checked = 0, after = 0;
+  int64_t held[2] = {0, 0};        // reference accumulators at the end of the packet
+  double subtracted[2] = {0, 0};   // integers subtracted after the packet
+  double first[2] = {0, 0}, last[2] = {0, 0};  // output sums of the first and last 256 after it
   for (long t = 0; t < t_stop; t++) {
     In in;
-    in.quiet_en = variant == 1 ? 0 : (t >= pkt_start + 1000);
+    in.gain_hold = variant == 1 ? 0 : (t >= hold_from);
     if (t >= pkt_start && t < pkt_end) {
       in.i = off_i + int(std::lround(tone_i + g(rng)));
       in.q = off_q + int(std::lround(tone_q + g(rng)));
@@ -415,33 +474,43 @@ int test_quiet(int variant) {
     if (t == spike) in.i = off_i + 60;
     b.step(in);
     const In *c = b.current();
-    long ts = t - kLat + 1;
-    if (!c || ts < pkt_end) continue;
-    if (ts < run_start + 10 && ts != spike) {
-      // the loop carries the packet's content into the quiet input, within the window
-      b.check(b.cond_i() != 0 || b.cond_q() != 0, "residual after the packet", b.cond_i(), 1);
-      b.check(std::abs(b.cond_i()) <= 32 && std::abs(b.cond_q()) <= 32, "residual within the window",
-              b.cond_i(), 32);
+    const long ts = t - kLat + 1;
+    if (!c) continue;
+    if (ts == pkt_end) {
+      held[0] = ref.rail[0].acc;
+      held[1] = ref.rail[1].acc;
     }
-    if (variant == 0) {
-      if (ts < load_first) {
-        if (b.cond_i() != 0 || b.cond_q() != 0) ++nonzero_before;
-      } else {
-        b.check(b.cond_i() == 0 && b.cond_q() == 0, "cond after the quiet load", b.cond_i(), 0);
-        ++checked;
-      }
-    } else if (ts == load_first + 200) {
-      // the loop has moved by a fifth of the error in 256 cycles, no more
-      b.check(b.cond_i() != 0 || b.cond_q() != 0, "residual kept without a quiet load", b.cond_i(), 1);
-      ++checked;
+    ref.step(*c, true, loop_held(in, *c, acq), shift);
+    b.check(b.cond_i() == ref.want_i, "cond I against the rail reference", b.cond_i(), ref.want_i);
+    b.check(b.cond_q() == ref.want_q, "cond Q against the rail reference", b.cond_q(), ref.want_q);
+    ++checked;
+    if (ts < pkt_end) continue;
+    subtracted[0] += c->i - b.cond_i();
+    subtracted[1] += c->q - b.cond_q();
+    ++after;
+    const long k = ts - pkt_end;
+    for (int rail = 0; rail < 2; ++rail) {
+      const int y = rail ? b.cond_q() : b.cond_i();
+      if (k >= 256 && k < 512) first[rail] += y;
+      if (k >= t_stop - kLat + 1 - pkt_end - 256) last[rail] += y;
     }
-    if (zero_from < 0 && b.cond_i() == 0 && b.cond_q() == 0 && ts > spike) zero_from = ts;
   }
+  b.check(checked == t_stop - kLat + 1, "samples checked", checked, t_stop - kLat + 1);
+  // the packet must leave an error for the case to mean anything
+  const double err[2] = {double(held[0]) / 65536.0 - off_i, double(held[1]) / 65536.0 - off_q};
+  b.check(std::fabs(err[0]) >= 1.0 || std::fabs(err[1]) >= 1.0, "estimate error left by the packet, LSB x 100",
+          long(100 * std::max(std::fabs(err[0]), std::fabs(err[1]))), 100);
   if (variant == 0) {
-    b.check(nonzero_before == load_first - pkt_end, "samples with a residual before the load", nonzero_before,
-            load_first - pkt_end);
-    b.check(zero_from == load_first, "first sample with the quiet estimate", zero_from, load_first);
-    b.check(checked > 2000, "samples checked after the load", checked, 2000);
+    for (int rail = 0; rail < 2; ++rail) {
+      const double want = double(after) * double(held[rail]) / 65536.0;
+      b.check(std::fabs(subtracted[rail] - want) < 1.0, "sum of the integers subtracted after the packet",
+              long(subtracted[rail]), long(std::lround(want)));
+    }
+  } else {
+    // the rail with the larger error has lost most of it by the end
+    const int rail = std::fabs(err[0]) >= std::fabs(err[1]) ? 0 : 1;
+    b.check(std::fabs(last[rail]) * 4.0 < std::fabs(first[rail]), "output sum of the last 256 against the first",
+            long(last[rail]), long(first[rail] / 4.0));
   }
   return b.finish();
 }
@@ -504,49 +573,56 @@ int test_settle_noacq() {
   return b.finish();
 }
 
-// Both bounds of the quiet window, on both rails. An acquisition loads the offset (100, -60) exactly,
-// and under quiet_en the input then carries samples at the edges of the window around the first
-// sample of every run, more at one edge than at the other, so the mean of every run of 64 is 1 LSB
-// off the estimate and its load shows as a 1 LSB step at the output. After that phase the estimate
-// is (101, -61). Each of the four phases after it puts a sample 33 LSB off on one side of one rail
-// every 32 samples, after a sample at the edge on the other rail, so no run completes and the output
-// keeps the estimate through the phase. The loop is held under quiet_en, and a rest of 192 samples
-// at the estimate loads it again before the next phase.
-int test_quiet_window() {
-  Bench b("adc_dc_quiet_window");
+// Stimulus of the acquisition cases: the loop is frozen from reset, a settle ends in cycle 164 and
+// the acquisition of the 256 samples from there loads their mean, which is first subtracted from the
+// sample of cycle 421. Up to then the accumulator is 0, so r is still 0 at the load.
+constexpr long kAcqSettle = 100, kAcqEnd = 164, kAcqFirst = kAcqEnd + 257, kFreezeTo = 600;
+
+void acq_prelude(In &in, long t) {
+  in.settling = t >= kAcqSettle && t < kAcqEnd;
+  in.settle_end = t == kAcqEnd;
+  in.freeze = t < kFreezeTo;
+}
+
+// An acquisition loads the offset (100, -60) exactly, and the gain is then held while the input
+// carries samples 32 LSB above and below it on both rails, more on one side than on the other, and
+// later samples 33 LSB off on one rail every 32 samples around (101, -61). The loop runs on the
+// steady input between the load and the hold, which keeps the estimate exact, and the hold keeps it
+// through every phase, so every output from the load on is its input less (100, -60), and no load
+// follows the one of the acquisition.
+int test_hold_edges() {
+  Bench b("adc_dc_hold_edges");
   b.reset(1, 10, 32);
-  const int base_i = 100, base_q = -60, est_i = 101, est_q = -61;
-  const long settle_at = 100, settle_end = 164, quiet_from = 2000, edge_len = 640;
-  const long rest_len = 192, out_len = 320, checked_from = quiet_from + 3 * 64;
+  const int base_i = 100, base_q = -60, rest_i = 101, rest_q = -61;
+  const long hold_from = 2000, edge_len = 640, rest_len = 192, out_len = 320;
   // sample 33 LSB off on I and Q, above or below, in the four phases
   const int out_i[4] = {33, -33, 0, 0};
   const int out_q[4] = {0, 0, -33, 33};
-  // quiet_en in cycle t admits the sample of cycle t - 1, so the first run begins there
-  const long run_from = quiet_from - 1;
-  const long t_stop = run_from + edge_len + 4 * (rest_len + out_len);
+  // the hold in cycle t holds the loop for the sample of cycle t - 1
+  const long edges_from = hold_from - 1;
+  const long t_stop = edges_from + edge_len + 4 * (rest_len + out_len);
   long checked = 0, loads = 0;
   for (long t = 0; t < t_stop; t++) {
     In in;
-    in.settling = t >= settle_at && t < settle_end;
-    in.settle_end = t == settle_end;
+    in.settling = t >= kAcqSettle && t < kAcqEnd;
+    in.settle_end = t == kAcqEnd;
     in.freeze = in.settling;
-    in.quiet_en = t >= quiet_from;
+    in.gain_hold = t >= hold_from;
     in.i = base_i;
     in.q = base_q;
-    if (t >= run_from && t < run_from + edge_len) {
+    if (t >= edges_from && t < edges_from + edge_len) {
       // per 64 samples three at +32 and one at -32 on I, the mirror on Q
-      const long k = (t - run_from) % 64;
+      const long k = (t - edges_from) % 64;
       if (k == 5 || k == 29 || k == 45) in.i += 32;
       if (k == 21) in.i -= 32;
       if (k == 13 || k == 37 || k == 53) in.q -= 32;
       if (k == 61) in.q += 32;
-    } else if (t >= run_from + edge_len) {
-      const long u = t - run_from - edge_len;
+    } else if (t >= edges_from + edge_len) {
+      const long u = t - edges_from - edge_len;
       const int phase = int(u / (rest_len + out_len));
       const long k = u % (rest_len + out_len) - rest_len;
-      in.i = est_i;
-      in.q = est_q;
-      // the run after the last sample out holds no edge sample, so the rest loads the estimate
+      in.i = rest_i;
+      in.q = rest_q;
       const bool out_on_i = out_i[phase] != 0;
       if (k >= 0 && k % 32 == 5) {
         if (out_on_i)
@@ -563,66 +639,29 @@ int test_quiet_window() {
     }
     b.step(in);
     if (t > 1000 && b.dut.dc_load) ++loads;
-    // from checked_from on every output is its input less the quiet estimate
     const In *c = b.current();
     const long ts = t - kLat + 1;
-    if (!c || ts < checked_from) continue;
-    b.check(b.cond_i() == c->i - est_i, "cond I against the quiet estimate", b.cond_i(), c->i - est_i);
-    b.check(b.cond_q() == c->q - est_q, "cond Q against the quiet estimate", b.cond_q(), c->q - est_q);
+    if (!c || ts < kAcqFirst) continue;
+    b.check_estimate(*c, base_i, base_q);
     ++checked;
   }
-  b.check(checked == t_stop - kLat + 1 - checked_from, "samples checked", checked, t_stop - kLat + 1 - checked_from);
-  b.check(loads == 0, "dc_load pulses of quiet loads", loads, 0);
+  b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
+  b.check(loads == 0, "dc_load pulses under the held gain", loads, 0);
   return b.finish();
 }
 
-// Reference of one rail of the loop, written from the rules of the interface specification (ADC
-// input). The integer floor(A + r) is subtracted from the sample in stage 1, with A the accumulator
-// before that sample updates it, and r takes the fraction of A + r. While DC_EN is clear nothing is
-// subtracted and r is kept.
-struct RailRef {
-  int64_t acc = 0;   // 16 fraction bits
-  int64_t frac = 0;  // 0 to 65535
-
-  static int64_t floor_div(int64_t v, int64_t d) { return (v >= 0) ? v / d : -((-v + d - 1) / d); }
-
-  int cond(int x, bool valid, bool dc_en) {
-    int64_t dc = 0;
-    if (dc_en) {
-      const int64_t sum = acc + frac;
-      dc = floor_div(sum, 65536);
-      frac = sum - dc * 65536;
-    }
-    const int64_t y = std::max<int64_t>(-2048, std::min<int64_t>(2047, x - dc));
-    return valid ? int(y) : 0;
-  }
-
-  void update(int x, int shift) { acc += int64_t{x} * (int64_t{1} << (16 - shift)) - floor_div(acc, int64_t{1} << shift); }
-};
-
-// Stimulus of the acquisition cases: the loop is frozen from reset, a settle ends in cycle 164 and
-// the acquisition of the 256 samples from there loads their mean, which is first subtracted from the
-// sample of cycle 421. Up to then the accumulator is 0, so r is still 0 at the load.
-constexpr long kAcqSettle = 100, kAcqEnd = 164, kAcqFirst = kAcqEnd + 257, kFreezeTo = 600;
-
-void acq_prelude(In &in, long t) {
-  in.settling = t >= kAcqSettle && t < kAcqEnd;
-  in.settle_end = t == kAcqEnd;
-  in.freeze = t < kFreezeTo;
-}
-
-// The loop under quiet_en. With DC_ACQ set the acquisition's estimate stands unchanged under a
-// packet-like input that never gives a quiet run, and once quiet_en falls the loop runs again. With
-// DC_ACQ clear the loop runs from reset whatever quiet_en, and a span with DC_EN clear and a few
-// invalid samples are passed through. Every output is compared with the rail reference.
-int test_quiet_hold(bool acq) {
-  Bench b(acq ? "adc_dc_quiet_hold" : "adc_dc_quiet_hold_noacq");
+// The loop under gain_hold. With DC_ACQ set the acquisition's estimate stands unchanged under a
+// packet-like input, and once gain_hold falls the loop runs again. With DC_ACQ clear the loop runs
+// from reset whatever gain_hold, and a span with DC_EN clear and a few invalid samples are passed
+// through. Every output is compared with the rail reference.
+int test_gain_hold(bool acq) {
+  Bench b(acq ? "adc_dc_gain_hold" : "adc_dc_gain_hold_noacq");
   const int shift = 4;
   b.reset(1, shift, 32);
   b.dut.cfg_dc_acq = acq ? 1 : 0;
   std::mt19937 rng(23);
   std::normal_distribution<double> g(0.0, 200.0);
-  const long packet_from = 590, quiet_from = 600, quiet_to = 2600, t_stop = 4000;
+  const long packet_from = 590, hold_from = 600, hold_to = 2600, t_stop = 4000;
   const long off_from = 3000, off_to = 3100;  // DC_EN clear, with DC_ACQ clear only
   RailRef ref[2];
   if (acq) {
@@ -631,11 +670,11 @@ int test_quiet_hold(bool acq) {
   }
   const long ref_from = acq ? kAcqFirst : 0;
   long checked = 0;
-  int64_t acc_at_quiet = 0, acc_after_quiet = 0;  // reference I accumulator, for the stimulus check
+  int64_t acc_at_hold = 0, acc_after_hold = 0;  // reference I accumulator, for the stimulus check
   for (long t = 0; t < t_stop; t++) {
     In in;
     if (acq) acq_prelude(in, t);
-    in.quiet_en = t >= quiet_from && t < quiet_to;
+    in.gain_hold = t >= hold_from && t < hold_to;
     in.i = 100;
     in.q = -60;
     if (t >= packet_from) {
@@ -655,38 +694,36 @@ int test_quiet_hold(bool acq) {
     b.check(b.cond_i() == want_i, "cond I against the rail reference", b.cond_i(), want_i);
     b.check(b.cond_q() == want_q, "cond Q against the rail reference", b.cond_q(), want_q);
     ++checked;
-    const bool hold = in.freeze || !c->valid || (acq && in.quiet_en);
+    const bool hold = in.freeze || !c->valid || (acq && in.gain_hold);
     for (int rail = 0; rail < 2; ++rail) {
       if (!dc_en)
         ref[rail].acc = 0;
       else if (!hold)
         ref[rail].update(rail ? c->q : c->i, shift);
     }
-    if (t == quiet_from) acc_at_quiet = ref[0].acc;
-    if (t == quiet_to - 1) acc_after_quiet = ref[0].acc;
+    if (t == hold_from) acc_at_hold = ref[0].acc;
+    if (t == hold_to - 1) acc_after_hold = ref[0].acc;
   }
   b.check(checked == t_stop - kLat + 1 - ref_from, "samples checked", checked, t_stop - kLat + 1 - ref_from);
-  // the input under quiet_en moves a running loop by about 20 LSB
-  const int64_t moved = std::abs(acc_after_quiet - acc_at_quiet) >> 16;
-  b.check(acq ? moved == 0 : moved >= 5, "reference estimate moved under quiet_en", long(moved), acq ? 0 : 5);
+  // the input under gain_hold moves a running loop by about 20 LSB
+  const int64_t moved = std::abs(acc_after_hold - acc_at_hold) >> 16;
+  b.check(acq ? moved == 0 : moved >= 5, "reference estimate moved under gain_hold", long(moved), acq ? 0 : 5);
   return b.finish();
 }
 
-// A quiet run whose samples lie 50 LSB and more from the estimate. The acquisition loads (100, -60),
-// and under quiet_en the input sits at (150, -100) with samples 20 LSB above and below on I and 31
-// LSB on Q, so two samples of a run can be 40 LSB apart and the run still loads, being compared with
-// its first sample only. The first sample of the run is the one of cycle quiet_from - 1 and the 64
-// samples have the mean (150, -100), which is subtracted from the sample of cycle quiet_from + 64 on.
-int test_quiet_far() {
-  Bench b("adc_dc_quiet_far");
+// A steady input 50 LSB and more from the estimate under a held gain. The acquisition loads
+// (100, -60), and under gain_hold the input sits at (150, -100) with samples 20 LSB above and below
+// on I and 31 LSB on Q. The estimate stands, so every output from the load on is its input less
+// (100, -60).
+int test_hold_far() {
+  Bench b("adc_dc_hold_far");
   b.reset(1, 10, 32);
-  const long level_from = 590, quiet_from = 600, t_stop = 2600;
-  const long run_first = quiet_from - 1, new_first = run_first + 63 + 2;
+  const long level_from = 590, hold_from = 600, t_stop = 2600;
   long checked = 0;
   for (long t = 0; t < t_stop; t++) {
     In in;
     acq_prelude(in, t);
-    in.quiet_en = t >= quiet_from;
+    in.gain_hold = t >= hold_from;
     in.i = 100;
     in.q = -60;
     if (t >= level_from) {
@@ -697,50 +734,58 @@ int test_quiet_far() {
     const In *c = b.current();
     const long ts = t - kLat + 1;
     if (!c || ts < kAcqFirst) continue;
-    const int est_i = ts < new_first ? 100 : 150, est_q = ts < new_first ? -60 : -100;
-    b.check_estimate(*c, est_i, est_q);
+    b.check_estimate(*c, 100, -60);
     ++checked;
   }
   b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
   return b.finish();
 }
 
-// A sample outside the window of a run starts the next one. After the acquisition of (100, -60) the
-// I rail sits at 90 for 21 samples and then at 125, 35 LSB higher, so the run that loads is the one
-// of the 64 samples at 125 and not one spanning both levels. Later a sample that cannot take part
-// (quiet_en low for it) ends a run without starting one, and the run that loads the next level, 140,
-// begins with the sample after it.
-int test_quiet_restart() {
-  Bench b("adc_dc_quiet_restart");
-  b.reset(1, 10, 32);
-  const long low_from = 590, quiet_from = 600, high_from = 620, t_stop = 2000;
-  const long first_load = high_from + 63 + 2;
-  const long gap = 1000, second_load = gap + 1 + 63 + 2;
-  long checked = 0;
+// One cycle with gain_hold low under a held gain. After the acquisition of (100, -60) the I rail
+// sits at 90, then at 125 and last at 140, and gain_hold is low for the sample of cycle 1000 only.
+// The loop takes exactly that sample, which moves the I estimate by (125 - 100) / 1024 LSB, and the
+// carried fraction then subtracts 101 now and then. Q is steady at the estimate. Every output is
+// compared with the rail reference.
+int test_hold_gap() {
+  Bench b("adc_dc_hold_gap");
+  const int shift = 10;
+  b.reset(1, shift, 32);
+  const long low_from = 590, hold_from = 600, high_from = 620, gap = 1000, t_stop = 2000;
+  LoopRef ref;
+  ref.load(100, -60);
+  long checked = 0, above = 0;
   for (long t = 0; t < t_stop; t++) {
     In in;
     acq_prelude(in, t);
     // the gap sample is the one in stage 1 in cycle gap + 1
-    in.quiet_en = t >= quiet_from && t != gap + 1;
+    in.gain_hold = t >= hold_from && t != gap + 1;
     in.i = t < low_from ? 100 : t < high_from ? 90 : t <= gap ? 125 : 140;
     in.q = -60;
     b.step(in);
     const In *c = b.current();
     const long ts = t - kLat + 1;
     if (!c || ts < kAcqFirst) continue;
-    const int est_i = ts < first_load ? 100 : ts < second_load ? 125 : 140;
-    b.check_estimate(*c, est_i, -60);
+    ref.step(*c, true, loop_held(in, *c, true), shift);
+    b.check(b.cond_i() == ref.want_i, "cond I against the rail reference", b.cond_i(), ref.want_i);
+    b.check(b.cond_q() == ref.want_q, "cond Q against the rail reference", b.cond_q(), ref.want_q);
+    above += c->i - b.cond_i() == 101;
     ++checked;
   }
   b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
+  // one update of 25 LSB at a time constant of 1024 samples, 1600 in 16 fraction bits
+  b.check(ref.rail[0].acc == (int64_t{100} << 16) + 1600, "reference I estimate after the gap",
+          long(ref.rail[0].acc - (int64_t{100} << 16)), 1600);
+  b.check(ref.rail[1].acc == int64_t{-60} << 16, "reference Q estimate after the gap", long(ref.rail[1].acc >> 16), -60);
+  // about one sample in 41 after the gap
+  b.check(above >= 20, "samples with 101 subtracted after the gap", above, 20);
   return b.finish();
 }
 
 // A steady input with a fractional mean: I at -4 with -3 in three of every eight samples (mean
 // -3.625), Q at 1 with 2 in five of every eight (mean 1.625). The acquisition loads the exact mean,
-// the gain is then held with quiet loads of the same mean every 64 samples, and every output is
-// compared with the rail reference. Over a whole number of periods after the load the outputs sum to
-// zero within 1 LSB, where a rounded estimate would leave 0.375 LSB per sample.
+// the gain is then held so the estimate stands, and every output is compared with the rail
+// reference. Over a whole number of periods after the load the outputs sum to zero within 1 LSB,
+// where a rounded estimate would leave 0.375 LSB per sample.
 int test_fraction() {
   Bench b("adc_dc_fraction");
   b.reset(1, 10, 32);
@@ -753,7 +798,7 @@ int test_fraction() {
   for (long t = 0; t < t_stop; t++) {
     In in;
     acq_prelude(in, t);
-    in.quiet_en = t >= kFreezeTo;
+    in.gain_hold = t >= kFreezeTo;
     const long k = t % 8;
     in.i = (k == 1 || k == 4 || k == 6) ? -3 : -4;
     in.q = (k == 0 || k == 2 || k == 3 || k == 5 || k == 7) ? 2 : 1;
@@ -819,14 +864,14 @@ int main(int argc, char **argv) {
   if (t == "adc_dc_settle_clear") return test_settle_clear(false);
   if (t == "adc_dc_settle_clear_short") return test_settle_clear(true);
   if (t == "adc_dc_settle_noacq") return test_settle_noacq();
-  if (t == "adc_dc_quiet_window") return test_quiet_window();
-  if (t == "adc_dc_quiet") return test_quiet(0);
-  if (t == "adc_dc_quiet_off") return test_quiet(1);
-  if (t == "adc_dc_quiet_noacq") return test_quiet(2);
-  if (t == "adc_dc_quiet_hold") return test_quiet_hold(true);
-  if (t == "adc_dc_quiet_hold_noacq") return test_quiet_hold(false);
-  if (t == "adc_dc_quiet_far") return test_quiet_far();
-  if (t == "adc_dc_quiet_restart") return test_quiet_restart();
+  if (t == "adc_dc_hold_after_packet") return test_after_packet(0);
+  if (t == "adc_dc_loop_after_packet") return test_after_packet(1);
+  if (t == "adc_dc_loop_after_packet_noacq") return test_after_packet(2);
+  if (t == "adc_dc_hold_edges") return test_hold_edges();
+  if (t == "adc_dc_gain_hold") return test_gain_hold(true);
+  if (t == "adc_dc_gain_hold_noacq") return test_gain_hold(false);
+  if (t == "adc_dc_hold_far") return test_hold_far();
+  if (t == "adc_dc_hold_gap") return test_hold_gap();
   if (t == "adc_dc_fraction") return test_fraction();
   std::printf("FAIL %s: unknown test\n", t.c_str());
   return 1;
