@@ -33,6 +33,7 @@ module gdf_pwr #(
     output wire [ NUM_CHAINS*12-1:0] adc_dbfs,
     output wire [ NUM_CHAINS*12-1:0] p20_dbfs,
     output wire [              11:0] p20_dbm,
+    output wire [              11:0] loss_dbm,
     output wire [              11:0] p20_old_dbm,
     output wire [              95:0] sub_dbm,
     output wire                      short_full,
@@ -720,6 +721,8 @@ module gdf_pwr #(
   assign adc_dbfs = pwr_adc_dbfs_q[NUM_CHAINS*12-1:0];
   assign p20_dbfs = pwr_p20_dbfs_q[NUM_CHAINS*12-1:0];
   assign p20_dbm = pwr_p20_dbm_q;
+  // Stand-in for the loss power, which reads as P20 here.
+  assign loss_dbm = pwr_p20_dbm_q;
   assign p20_old_dbm = pwr_p20_old_q;
   assign sub_dbm = pwr_sub_dbm_q;
   assign short_full = pwr_short_full_q;
