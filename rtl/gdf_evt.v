@@ -31,6 +31,7 @@ module gdf_evt #(
     input  wire                    short_valid,
     input  wire [             5:0] short_win,
     input  wire [            11:0] p20_dbm,
+    input  wire [            11:0] loss_dbm,
     input  wire [            11:0] p20_old_dbm,
     input  wire [            95:0] sub_dbm,
     input  wire                    short_full,
@@ -217,6 +218,7 @@ module gdf_evt #(
 
   wire signed [  DB_W-1:0] p20_now = p20_dbm;
   wire signed [  DB_W-1:0] p20_old = p20_old_dbm;
+  wire signed [  DB_W-1:0] loss_now = loss_dbm;  // P20 less its part at the ADC zero frequency
   wire signed [  DB_W-1:0] det_thresh = cfg_det_thresh;
   wire signed [  DB_W-1:0] loss_thresh = cfg_loss_thresh;
   wire signed [  DB_W-1:0] ign_thresh = ign_loss_dbm;
@@ -246,7 +248,7 @@ module gdf_evt #(
         evt_qual_s1 <= short_full & ~evt_write_blank & ~evt_load_blank;
         evt_ready_s1 <= ~gain_write & ~settling & (evt_rise_wait == {RISE_WAIT_W{1'b0}});
         evt_det_s1 <= p20_now >= det_thresh;
-        evt_low_s1 <= (p20_now < loss_thresh) | (ign_loss_en & (p20_now < ign_thresh));
+        evt_low_s1 <= (loss_now < loss_thresh) | (ign_loss_en & (loss_now < ign_thresh));
         evt_diff_s1 <= {p20_now[DB_W-1], p20_now} - {p20_old[DB_W-1], p20_old};
         evt_ref_s1 <= {p20_now[DB_W-1], p20_now} + {nbr_margin[DB_W-1], nbr_margin};
         evt_old_ref_s1 <= {p20_old[DB_W-1], p20_old} + {nbr_margin[DB_W-1], nbr_margin};

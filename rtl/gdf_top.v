@@ -194,6 +194,7 @@ module gdf_top #(
   wire [N*12-1:0] pwr_adc_dbfs;
   wire [N*12-1:0] pwr_p20_dbfs;
   wire [11:0] pwr_p20_dbm;
+  wire [11:0] pwr_loss_dbm;
   wire [11:0] pwr_p20_old_dbm;
   wire [8*12-1:0] pwr_sub_dbm;
   wire pwr_short_full;
@@ -409,6 +410,7 @@ module gdf_top #(
       .adc_dbfs      (pwr_adc_dbfs),
       .p20_dbfs      (pwr_p20_dbfs),
       .p20_dbm       (pwr_p20_dbm),
+      .loss_dbm      (pwr_loss_dbm),
       .p20_old_dbm   (pwr_p20_old_dbm),
       .sub_dbm       (pwr_sub_dbm),
       .short_full    (pwr_short_full),
@@ -453,6 +455,7 @@ module gdf_top #(
       .short_valid    (pwr_short_valid),
       .short_win      (pwr_short_win),
       .p20_dbm        (pwr_p20_dbm),
+      .loss_dbm       (pwr_loss_dbm),
       .p20_old_dbm    (pwr_p20_old_dbm),
       .sub_dbm        (pwr_sub_dbm),
       .short_full     (pwr_short_full),

@@ -169,10 +169,11 @@ Loss
 Loss uses the stage 1 registers and the qualifier *q* of cycle *t* with *low* =
 ``loss_dbm`` < ``cfg_loss_thresh``, or ``ign_loss_en`` high and ``loss_dbm`` <
 ``ign_loss_dbm`` (signed, from cycle *t*). ``loss_dbm`` is the loss power of
-the power unit, sampled with ``p20_dbm`` on ``short_valid``. The state machine drives
-``ign_loss_en`` in IGNORE (state machine notes, IGNORE loss level). A sample
-with *q* low is not judged. With *arm* a stage 1 sample with *q* that is low
-and *restart* one with *q* that is not low, in cycle *c*:
+the power unit (power notes, Loss power), sampled into stage 1 with
+``p20_dbm`` on ``short_valid``. The state machine drives ``ign_loss_en`` in
+IGNORE (state machine notes, IGNORE loss level). A sample with *q* low is not
+judged. With *arm* a stage 1 sample with *q* that is low and *restart* one
+with *q* that is not low, in cycle *c*:
 
 - *below*\ (*c*\ +1) = 0 on !*ok*\ (*c*), *restart* or ``gain_write``; 1 on
   *arm*; else *below*\ (*c*);
@@ -218,7 +219,7 @@ stage 1 halves reset to -2048.
 Verification
 ------------
 
-``make unit-evt`` builds the unit with its bound checker and runs twelve tests
+``make unit-evt`` builds the unit with its bound checker and runs thirteen tests
 against a cycle model of these notes in the testbench, which compares every
 output in every cycle. The directed cases cover the mask timing (clip windows
 of 1 to 255, settles of 0 to 300 cycles), every compare at and around its
@@ -230,6 +231,9 @@ without a hold, writes 0 to 28 cycles before the update, a settle, 20 MHz),
 the rise wait after reset, writes, settles of 0 to 300 cycles, ``enable`` low
 and ``clear``, the loss hold with settle and refill, the write blank 1 to 40
 cycles after a write without a settle, the load blank for windows of 0 to 63,
-and the IGNORE loss level on and off, below and above ``cfg_loss_thresh``.
-400,000 random cycles follow, with random configuration, IGNORE level,
-``clear`` and ``enable``.
+the IGNORE loss level on and off, below and above ``cfg_loss_thresh``, and
+loss judged on ``loss_dbm`` apart from ``p20_dbm`` (each above one level while
+the other is below it, for both levels, with ``loss_dbm`` changed between
+samples, and detect and rise kept on ``p20_dbm``). 400,000 random cycles
+follow, with random configuration, IGNORE level, ``loss_dbm`` at and around
+``p20_dbm``, ``clear`` and ``enable``.

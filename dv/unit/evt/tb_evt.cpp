@@ -41,6 +41,8 @@ struct In {
   bool dc_load = false;
   uint32_t win = 16;
   int p20 = -400, old = -400;
+  bool own_loss = false;  // loss_dbm driven by loss_power, else it follows p20
+  int loss_power = -400;
   bool ign_en = false;
   int ign = -2048;
   int sub[8] = {-400, -400, -400, -400, -400, -400, -400, -400};
@@ -151,7 +153,8 @@ struct Model {
       q1 = x.short_full && !write_blank && !load_blank;
       ready1 = !x.gain_write && !x.settling && wait == 0;
       det1 = x.p20 >= x.det;
-      low1 = x.p20 < x.loss || (x.ign_en && x.p20 < x.ign);
+      const int lp = x.own_loss ? x.loss_power : x.p20;
+      low1 = lp < x.loss || (x.ign_en && lp < x.ign);
       d1 = x.p20 - x.old;
       r1 = x.p20 + x.margin;
       r_old1 = x.old + x.margin;
@@ -203,6 +206,7 @@ void apply(const In &x) {
   dut->short_win = clamp_win(x.win);
   dut->short_valid = x.short_valid;
   dut->p20_dbm = tc12(x.p20);
+  dut->loss_dbm = tc12(x.own_loss ? x.loss_power : x.p20);
   dut->p20_old_dbm = tc12(x.old);
   uint32_t w[3] = {0, 0, 0};
   for (int k = 0; k < 8; ++k) {
@@ -270,6 +274,7 @@ void reset() {
 }
 
 std::mt19937 g_rng(2024);
+std::mt19937 g_loss_rng(4711);  // loss power of the random test, apart from the other draws
 uint32_t rnd() { return g_rng(); }
 int rnd_range(int lo, int hi) { return lo + (int)(rnd() % (uint32_t)(hi - lo + 1)); }
 
@@ -873,6 +878,124 @@ void test_ign_loss() {
   check(rise_at == t + 3 + 100, "loss under LOSS_THRESH with a lower IGNORE level");
 }
 
+// Loss power apart from P20. Loss is judged on loss_dbm against LOSS_THRESH and the IGNORE level,
+// sampled on short_valid with p20_dbm, so it comes LOSS_HOLD + 3 cycles after a low sample as on
+// P20 alone, while detect keeps reading p20_dbm.
+Out arm_and_wait(In &x, uint32_t limit, uint64_t &sample_at, uint64_t &rise_at) {
+  x.short_valid = true;
+  Out o = cycle(x);
+  sample_at = g_cycle - 1;
+  x.short_valid = false;
+  rise_at = 0;
+  for (uint32_t i = 0; i < limit && !rise_at; ++i) {
+    o = cycle(x);
+    if (o.loss) rise_at = g_cycle;
+  }
+  return o;
+}
+
+void test_loss_power() {
+  uint64_t t = 0, rise_at = 0;
+  for (uint32_t hold : {0u, 5u, 100u}) {
+    const std::string what = ", hold " + std::to_string(hold);
+    // P20 above LOSS_THRESH, loss power below it
+    reset();
+    In x;
+    x.hold = hold;
+    x.own_loss = true;
+    x.p20 = x.loss + 40;
+    x.loss_power = x.loss;
+    for (int i = 0; i < 3; ++i) sample(x);
+    check(!dut->loss, "loss with the loss power at the threshold" + what);
+    x.loss_power = x.loss - 1;
+    arm_and_wait(x, hold + 40, t, rise_at);
+    check(rise_at == t + 3 + hold, "loss on the loss power not at t + 3 + hold" + what);
+    // the loss power back at the threshold ends it, P20 kept
+    x.loss_power = x.loss;
+    x.short_valid = true;
+    cycle(x);
+    x.short_valid = false;
+    check(dut->loss, "loss dropped after one cycle" + what);
+    check(!cycle(x).loss, "loss kept after a loss power at the threshold" + what);
+
+    // P20 below LOSS_THRESH, loss power at or above it
+    reset();
+    x = In();
+    x.hold = hold;
+    x.own_loss = true;
+    x.p20 = x.loss - 40;
+    for (int level : {x.loss, x.loss + 1, x.loss + 200}) {
+      x.loss_power = level;
+      arm_and_wait(x, hold + 300, t, rise_at);
+      check(rise_at == 0, "loss with P20 below LOSS_THRESH, loss power " + std::to_string(level) + what);
+    }
+  }
+
+  // The IGNORE level, above LOSS_THRESH, on the loss power
+  reset();
+  In x;
+  x.hold = 100;
+  x.own_loss = true;
+  x.ign_en = true;
+  x.ign = -240;
+  x.p20 = -200;
+  x.loss_power = x.ign;
+  arm_and_wait(x, 300, t, rise_at);
+  check(rise_at == 0, "loss with the loss power at the IGNORE level, P20 above it");
+  x.loss_power = x.ign - 1;
+  arm_and_wait(x, 300, t, rise_at);
+  check(rise_at == t + 3 + 100, "loss under the IGNORE level on the loss power not at t + 3 + hold");
+  x.ign_en = false;
+  x.short_valid = true;
+  cycle(x);
+  x.short_valid = false;
+  cycle(x);
+  check(!dut->loss, "loss kept with the IGNORE level off and the loss power above LOSS_THRESH");
+  reset();
+  x.ign_en = true;
+  x.p20 = x.ign - 60;
+  x.loss_power = x.ign;
+  arm_and_wait(x, 300, t, rise_at);
+  check(rise_at == 0, "loss with P20 under the IGNORE level, loss power at it");
+  x.loss_power = x.ign + 100;
+  arm_and_wait(x, 300, t, rise_at);
+  check(rise_at == 0, "loss with P20 under the IGNORE level, loss power above it");
+
+  // Only the sample cycle counts: a low loss power between samples is not read, nor a high one.
+  reset();
+  x = In();
+  x.hold = 20;
+  x.own_loss = true;
+  x.p20 = x.loss + 40;
+  x.loss_power = x.loss + 40;
+  sample(x);
+  x.loss_power = x.loss - 40;
+  for (int i = 0; i < 200; ++i) check(!cycle(x).loss, "loss on a loss power between samples");
+  arm_and_wait(x, 60, t, rise_at);
+  check(rise_at == t + 3 + 20, "loss not at t + 3 + hold after a low sample");
+  x.loss_power = x.loss + 40;
+  for (int i = 0; i < 200; ++i) check(cycle(x).loss, "loss dropped on a loss power between samples");
+
+  // Detect and rise keep P20.
+  reset();
+  x = In();
+  x.own_loss = true;
+  x.p20 = x.det + 10;
+  x.loss_power = x.det - 200;
+  for (int i = 0; i < 4; ++i) sample(x);
+  check(dut->detect, "no detect on P20 above DET_THRESH with the loss power below it");
+  x.p20 = x.det - 10;
+  x.loss_power = x.det + 200;
+  check(!sample(x).detect, "detect on the loss power above DET_THRESH");
+  for (int i = 0; i < 82; ++i) sample(x);
+  x.old = x.p20;
+  x.loss_power = x.p20 + x.rise + 100;
+  check(!sample(x).rise, "rise on the loss power");
+  x.loss_power = x.p20 - 100;
+  x.p20 = x.old + x.rise;
+  check(sample(x).rise, "no rise on P20");
+}
+
 // One-chain margin: the rise threshold is raised by rise_one with exactly one active chain.
 void test_rise_one() {
   reset();
@@ -943,6 +1066,14 @@ void test_random() {
       x.old = base - rnd_range(-30, 60);
       for (int k = 0; k < 8; ++k) x.sub[k] = base + rnd_range(-150, 130);
       if ((rnd() % 50) == 0) x.p20 = (rnd() & 1) ? 2047 : -2048;
+      // the loss power mostly a little below P20, now and then far below, above or at either end
+      x.own_loss = true;
+      const uint32_t kind = g_loss_rng() % 20;
+      x.loss_power = x.p20 - (int)(g_loss_rng() % 24);
+      if (kind < 4) x.loss_power = x.p20 - 20 - (int)(g_loss_rng() % 200);
+      if (kind == 4) x.loss_power = x.p20 + (int)(g_loss_rng() % 16);
+      if (kind == 5) x.loss_power = (g_loss_rng() & 1) ? 2047 : -2048;
+      x.loss_power = std::max(-2048, std::min(2047, x.loss_power));
     }
     Out o = cycle(x);
     for (int i = 0; i < 4; ++i) seen[i] += (o.inc >> i) & 1u;
@@ -972,6 +1103,7 @@ int main(int argc, char **argv) {
   if (all || which == "nbr_rise") test_nbr_rise();
   if (all || which == "loss") test_loss();
   if (all || which == "ign_loss") test_ign_loss();
+  if (all || which == "loss_power") test_loss_power();
   if (all || which == "write_blank") test_write_blank();
   if (all || which == "load_blank") test_load_blank();
   if (all || which == "rise_one") test_rise_one();

@@ -33,5 +33,6 @@ unit-evt: unit-evt-lint unit-evt-build
 	$(EVT_BUILD)/Vgdf_evt nbr_rise
 	$(EVT_BUILD)/Vgdf_evt loss
 	$(EVT_BUILD)/Vgdf_evt ign_loss
+	$(EVT_BUILD)/Vgdf_evt loss_power
 	$(EVT_BUILD)/Vgdf_evt rise_one
 	$(EVT_BUILD)/Vgdf_evt random
