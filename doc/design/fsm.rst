@@ -390,9 +390,11 @@ report is taken. With the report accepted in cycle *r*, ``rx_start`` comes in
 in *r* + 1, ``rx_end`` and the first INIT cycle come in *r* + 2, the strobe in
 *r* + 4 and LISTEN in *r* + 6 + max(``cfg_settle``, 1).
 
-With ``DC_EN`` and ``DC_ACQ`` set, the samples after the energy are clean of
-the packet's DC error only once the first quiet run has loaded its estimate,
-at most 67 cycles after *e* (ADC notes), which adds 67 to both bounds.
+Loss reads the loss power of the power unit, which a DC offset constant over
+its window leaves unchanged, so both bounds hold with the DC loop off or held
+whatever the offset. A DC acquisition load makes ``gdf_evt`` skip the windows
+that straddle it, which moves the start of a bound past *e* when the load comes
+late (interface specification, RFIC gain port).
 
 IGNORE capture
 --------------

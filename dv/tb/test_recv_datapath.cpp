@@ -325,9 +325,9 @@ std::string test_enable_close(Env &env, Args &args) {
 // Noise at -101 dBm per 20 MHz. The L-SIG reports an end 20,000 cycles past the energy, and the
 // energy stops 2,000 to 7,000 cycles after the L-SIG has left the streams, so the reception ends
 // on loss. With e the last sample of energy the machine must be back in LISTEN by
-// e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with 390 in place of 260 while DC_EN and
-// DC_ACQ are set for the quiet runs that relearn the estimate (interface specification, RFIC gain
-// port). The poll reads the state every two cycles, so the bound cycle itself is read exactly.
+// e + LOSS_HOLD + 16 x SHORT_WIN + 260 + max(SETTLE, 1), with the DC loop off or held, whatever
+// the offset, because loss reads the loss power (interface specification, RFIC gain port). The
+// poll reads the state every two cycles, so the bound cycle itself is read exactly.
 struct CutShortPlan {
   std::vector<std::pair<int, int>> groups;  // CHAIN_MASK, packets
   bool end_after_full = false;              // L-SIG end 20,000 cycles past the uncut PPDU, else past e
@@ -348,9 +348,7 @@ std::string cut_short_run(Env &env, Args &args, const CutShortPlan &plan) {
            env.rfic.dc_rms_lsb[c][1]);
   }
   const bool dc_en = args.number("dc_en", 1) != 0;
-  const bool relearn = dc_en && reset_field("ADC", "DC_ACQ") != 0;
-  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") +
-                                (relearn ? 390 : 260) +
+  const int64_t bound_after_e = reset_field("LOSS", "LOSS_HOLD") + 16 * reset_field("WINDOW", "SHORT_WIN") + 260 +
                                 std::max(reset_field("RFIC", "SETTLE"), 1);
   Stats after_e;
   int late = 0, ended = 0, index = 0;
