@@ -54,7 +54,7 @@ module gdf_pwr_engine (
   localparam integer ADC_STREAM = 8;
   localparam integer LOSS_STREAM = 9;  // ring rows and converter tag of the loss power
   localparam integer LOSS_Y_W = 21;
-  localparam integer LOSS_X_W = 41;
+  localparam integer LOSS_X_W = 42;
   // A leg sample is counted only when its oldest tap is at or after the restart, because the
   // symmetric legs put half their energy into the samples before the output centre.
   localparam integer MEAS_GUARD_N = PWR_FILL_LAT - 1;
@@ -403,8 +403,8 @@ module gdf_pwr_engine (
   // LOSS: SQUARE OF THE SUM
   // One 21 x 11 multiplier takes each rail r over two cycles as r x r[9:0] and r x r[20:10],
   // real rail in m + 2 and m + 3, imaginary rail in m + 4 and m + 5, and the four products are
-  // summed in m + 3 to m + 6. The magnitude and the difference below are kept modulo 2^41, which
-  // holds X exactly because X is below 2^41.
+  // summed in m + 3 to m + 6. X reaches 2^41 when every sample is -32768 on both rails and the
+  // alternating sign cancels Y, so the magnitude and the difference are kept in 42 bits.
   reg [4:0] eng_loss_step;  // m + 2 to m + 6
   reg signed [31:0] eng_loss_mul_s;
   reg [LOSS_X_W-1:0] eng_loss_mag;
@@ -707,7 +707,7 @@ module gdf_pwr_engine (
   wire [LOSS_X_W-1:0] eng_loss_diff = {eng_prod_s3[LOSS_X_W-5:0], 4'd0} +
       {{(LOSS_X_W - 9) {1'b0}}, eng_loss_low_s3} - eng_loss_mag;
 
-  assign eng_loss_x = eng_loss_full ? eng_loss_diff : {4'd0, eng_loss_sum};
+  assign eng_loss_x = eng_loss_full ? eng_loss_diff : {{(LOSS_X_W - 37) {1'b0}}, eng_loss_sum};
   assign eng_loss_off = OFF_LEG + (eng_loss_full ? {3'd0, eng_loss_tn, 1'b0} : {4'd0, eng_loss_tn});
 
   always @(posedge clk or negedge rst_n) begin

@@ -141,7 +141,7 @@ With *n* the window count:
    :header-rows: 1
 
    window,*X*,*OFF*
-   "full (*n* = *W*)","*n* x *S*\ :sub:`p` - Re(*Y*)\ :sup:`2` - Im(*Y*)\ :sup:`2` (41 bits, never negative)",30 *C* + 2 ``TN``\ [*n*]
+   "full (*n* = *W*)","*n* x *S*\ :sub:`p` - Re(*Y*)\ :sup:`2` - Im(*Y*)\ :sup:`2` (at most 2^41, never negative)",30 *C* + 2 ``TN``\ [*n*]
    "not full","*S*\ :sub:`p`",30 *C* + ``TN``\ [*n*]
 
 The loss dBFS of a chain is the log converter on *X* with *OFF*, and *X* = 0
@@ -411,8 +411,8 @@ driven sample powers, within 1 q-dB per chain and 1.5 q-dB for chain means.
        across a settle, a clear between updates and a clear in an update
        cycle
    * - ``pwr_loss_range``
-     - *W* = 32: samples alternating between +32767 and -32768 (*X* near its
-       41-bit limit, ``loss_dbm`` within 1 q-dB of ``p20_dbm``), then
+     - *W* = 32: samples alternating between +32767 and -32768 (*X* near
+       2^41, ``loss_dbm`` within 1 q-dB of ``p20_dbm``), then
        -32768 - 32768j on every sample (*X* = 0, ``loss_dbm`` -2048), then
        random rails from -2 to 2 (*X* of a few thousand), each against the
        definition
