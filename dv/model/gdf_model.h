@@ -376,7 +376,9 @@ struct PwrIn {
 struct PwrShort {
   int adc_dbfs[kMaxChains];
   int p20_dbfs[kMaxChains];
+  int loss_dbfs[kMaxChains];  // per chain, before antenna reference
   int p20_dbm, p20_old_dbm;
+  int loss_dbm;
   int sub_dbm[kLegs];
   bool short_full;
   unsigned short_fill;
@@ -426,6 +428,10 @@ class PwrModel {
   std::deque<uint64_t> adc_win_[kMaxChains];
   std::deque<uint64_t> leg_win_[kMaxChains][kLegs];
   uint64_t adc_sum_[kMaxChains], leg_sum_[kMaxChains][kLegs];
+  // loss window: primary leg samples with their sign, and their complex sum
+  std::deque<Cplx> loss_win_[kMaxChains];
+  int64_t loss_sum_i_[kMaxChains], loss_sum_q_[kMaxChains];
+  bool loss_odd_ = false;  // sign of the next update when cfg_bw is not 0
   std::deque<std::pair<int, bool>> p20_hist_;  // p20_dbm and short_full of each committed update
   unsigned updates_since_clear_ = 0;
   std::deque<std::array<uint64_t, kMaxChains>> adc_hist_;
@@ -453,6 +459,7 @@ class PwrModel {
     unsigned meas_fill[kMaxChains];
     unsigned mask, primary;
     int term_rho[kLegs][kMaxChains], term_cal[kLegs][kMaxChains];
+    int loss_cal[kMaxChains];  // CAL of the stream 8 slot, m + 17
   };
   std::deque<PendingShort> pending_short_;
   struct HistWord {

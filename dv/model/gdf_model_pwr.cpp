@@ -101,6 +101,8 @@ void PwrModel::reset() {
     restart_cycle_[n] = -1;
     adc_win_[n].clear();
     adc_sum_[n] = 0;
+    loss_win_[n].clear();
+    loss_sum_i_[n] = loss_sum_q_[n] = 0;
     for (int k = 0; k < kLegs; ++k) {
       leg_win_[n][k].clear();
       leg_sum_[n][k] = 0;
@@ -108,6 +110,7 @@ void PwrModel::reset() {
       first_p_[n][k] = 0;
     }
   }
+  loss_odd_ = false;
   p20_hist_.clear();
   updates_since_clear_ = 0;
   adc_hist_.clear();
@@ -185,6 +188,8 @@ void PwrModel::step(const PwrIn &in) {
       restart_cycle_[n] = c;
       adc_win_[n].clear();
       adc_sum_[n] = 0;
+      loss_win_[n].clear();
+      loss_sum_i_[n] = loss_sum_q_[n] = 0;
       for (int k = 0; k < kLegs; ++k) {
         leg_win_[n][k].clear();
         leg_sum_[n][k] = 0;
@@ -246,10 +251,16 @@ void PwrModel::step(const PwrIn &in) {
   }
 
   // COMBINER: CAL of leg j is taken in cycle m + 9 + j, rho was held from cycle m
+  // The loss term enters in the slot of stream 8 and takes the CAL of m + 17.
   for (auto &ps : pending_short_) {
     int64_t j = c - ps.m - 9;
-    if (j < 0 || j >= kLegs) continue;
-    for (int n = 0; n < kMaxChains; ++n) ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
+    if (j < 0 || j > kLegs) continue;
+    for (int n = 0; n < kMaxChains; ++n) {
+      if (j == kLegs)
+        ps.loss_cal[n] = sign_extend(cfg.cal[n], 12);
+      else
+        ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
+    }
   }
   // Commit one cycle before short_valid, after the clear above, so an update in flight across a
   // clear enters the emptied p20_old_dbm ring as not full.
@@ -269,6 +280,18 @@ void PwrModel::step(const PwrIn &in) {
       so.sub_dbm[k] = chain_mean(t, count);
     }
     so.p20_dbm = so.sub_dbm[ps.primary];
+    {
+      Term t[kMaxChains];
+      int count = 0;
+      for (int n = 0; n < num_chains_; ++n) {
+        if (!((ps.mask >> n) & 1) || ps.meas_fill[n] < 1) continue;
+        ++count;
+        if (so.loss_dbfs[n] == -2048) continue;
+        int v = so.loss_dbfs[n] - 4 * ps.term_rho[0][n] + ps.loss_cal[n];
+        t[n] = {v * 16, false};
+      }
+      so.loss_dbm = chain_mean(t, count);
+    }
     // +2047 stands for no full reference 80 updates back
     so.p20_old_dbm = 2047;
     if (p20_hist_.size() >= 80 && p20_hist_[p20_hist_.size() - 80].second) so.p20_old_dbm = p20_hist_[p20_hist_.size() - 80].first;
@@ -287,6 +310,7 @@ void PwrModel::step(const PwrIn &in) {
     for (int n = 0; n < kMaxChains; ++n) {
       so.adc_dbfs[n] = 0;
       so.p20_dbfs[n] = 0;
+      so.loss_dbfs[n] = -2048;
       for (int k = 0; k < kLegs; ++k) leg_db[n][k] = -2048;
     }
     for (int n = 0; n < num_chains_; ++n) {
@@ -312,6 +336,19 @@ void PwrModel::step(const PwrIn &in) {
             leg_win_[n][k].pop_front();
           }
         }
+
+        // primary sample with its sign for the loss window
+        const Cplx &x = in.meas[n][cfg.primary & 7];
+        const int sign = (cfg.bw & 3) != 0 && loss_odd_ ? -1 : 1;
+        Cplx y{sign * x.i, sign * x.q};
+        loss_win_[n].push_back(y);
+        loss_sum_i_[n] += y.i;
+        loss_sum_q_[n] += y.q;
+        if (loss_win_[n].size() > w) {
+          loss_sum_i_[n] -= loss_win_[n].front().i;
+          loss_sum_q_[n] -= loss_win_[n].front().q;
+          loss_win_[n].pop_front();
+        }
       }
       size_t af = adc_win_[n].size();
       so.adc_dbfs[n] = af ? pwr_log(adc_sum_[n], 26 * kC + tab.tn[af]) : -2048;
@@ -319,6 +356,15 @@ void PwrModel::step(const PwrIn &in) {
       for (int k = 0; k < kLegs; ++k)
         leg_db[n][k] = meas_fill[n] ? pwr_log(leg_sum_[n][k], 30 * kC + tab.tn[meas_fill[n]]) : -2048;
       so.p20_dbfs[n] = leg_db[n][cfg.primary & 7];
+
+      // LOSS POWER: a full window less its component at the ADC's zero frequency
+      if (meas_fill[n] == w) {
+        const uint64_t s_p = leg_sum_[n][cfg.primary & 7];
+        const uint64_t y2 = static_cast<uint64_t>(loss_sum_i_[n] * loss_sum_i_[n] + loss_sum_q_[n] * loss_sum_q_[n]);
+        so.loss_dbfs[n] = pwr_log(w * s_p - y2, 30 * kC + 2 * tab.tn[w]);
+      } else {
+        so.loss_dbfs[n] = so.p20_dbfs[n];
+      }
       if (meas_fill[n] >= 1) so.short_fill |= 1u << n;
       if (active(n) && (af != w || meas_fill[n] != w)) full = false;
     }
@@ -473,6 +519,7 @@ void PwrModel::step(const PwrIn &in) {
       }
     }
     ++updates_since_clear_;
+    loss_odd_ = !loss_odd_;
   }
   ++cycle_;
 }
