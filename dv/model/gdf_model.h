@@ -82,11 +82,10 @@ class AdcModel {
   void reset();
   // One clock edge with the inputs of the current cycle.
   void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze,
-            bool dc_restore = false, bool settling = false, bool settle_end = false, bool quiet_en = false);
+            bool dc_restore = false, bool settling = false, bool settle_end = false, bool gain_hold = false);
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
-  uint64_t quiet_loads() const { return quiet_loads_; }
-  uint64_t quiet_breaks() const { return quiet_breaks_; }
+  uint64_t held_samples() const { return held_samples_; }
 
  private:
   AdcOut out_;
@@ -101,13 +100,7 @@ class AdcModel {
   unsigned acq_log2_ = 8;  // log2 of the length of the running acquisition
   std::array<int64_t, 2> acq_sum_{};
   bool acq_load_ = false;
-  unsigned quiet_run_ = 0;  // quiet samples in a row, modulo 64
-  std::array<int, 2> quiet_first_{};  // first sample of the run
-  std::array<int64_t, 2> quiet_sum_{};
-  bool quiet_load_ = false;
-  std::array<int64_t, 2> quiet_mean_{};  // 16 fraction bits
-  uint64_t quiet_loads_ = 0;
-  uint64_t quiet_breaks_ = 0;  // runs ended by a sample off the first one
+  uint64_t held_samples_ = 0;  // samples the loop would have taken but for the gain hold
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;

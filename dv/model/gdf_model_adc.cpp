@@ -17,53 +17,21 @@ void AdcModel::reset() {
   acq_log2_ = 8;
   acq_sum_[0] = acq_sum_[1] = 0;
   acq_load_ = false;
-  quiet_run_ = 0;
-  quiet_first_ = {0, 0};
-  quiet_sum_ = {0, 0};
-  quiet_load_ = false;
-  quiet_mean_ = {0, 0};
-  quiet_loads_ = 0;
-  quiet_breaks_ = 0;
+  held_samples_ = 0;
   hist_.fill(0);
   hist_pos_ = 0;
   count_ = 0;
 }
 
 void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q,
-                    bool dc_freeze, bool dc_restore, bool settling, bool settle_end, bool quiet_en) {
+                    bool dc_freeze, bool dc_restore, bool settling, bool settle_end, bool gain_hold) {
   // ACQUISITION AFTER A SETTLE, the mean of 2^n samples (n of the acquisition's start, 8 to 10)
   // loaded in the cycle after the last
   const bool load = acq_load_;
   const int64_t scale = int64_t{1} << (16 - acq_log2_);
   const std::array<int64_t, 2> mean = {acq_sum_[0] * scale, acq_sum_[1] * scale};
-  const bool acquiring = acq_count_ != 0;
   const bool settle_clear = cfg.dc_en && cfg.dc_acq && settling;
 
-  // QUIET RUN under a held gain, the mean of 64 samples within 32 LSB of the first of the run
-  // loaded in the cycle after the last
-  const bool quiet_load = quiet_load_;
-  quiet_loads_ += quiet_load && cfg.dc_en && !settle_clear ? 1 : 0;
-  const bool eligible = cfg.dc_en && cfg.dc_acq && quiet_en && !dc_freeze && !settling && !settle_end &&
-                        !acquiring && s1_valid_ && !s1_clip_;
-  bool near_first = quiet_run_ != 0;
-  for (int rail = 0; rail < 2 && near_first; ++rail) {
-    const int u = s1_x_[rail] - quiet_first_[rail];
-    near_first = u >= -32 && u <= 32;
-  }
-  // a sample off the first one starts the next run
-  if (eligible && !near_first) {
-    quiet_breaks_ += quiet_run_ != 0 ? 1 : 0;
-    quiet_run_ = 0;
-    quiet_first_ = {s1_x_[0], s1_x_[1]};
-  }
-  quiet_load_ = eligible && quiet_run_ == 63;
-  if (eligible) {
-    for (int rail = 0; rail < 2; ++rail) quiet_sum_[rail] = (quiet_run_ == 0 ? 0 : quiet_sum_[rail]) + s1_x_[rail];
-    if (quiet_load_) quiet_mean_ = {quiet_sum_[0] << 10, quiet_sum_[1] << 10};
-    quiet_run_ = (quiet_run_ + 1) & 63;
-  } else {
-    quiet_run_ = 0;
-  }
   if (!cfg.dc_en || !cfg.dc_acq) {
     acq_count_ = 0;
     acq_load_ = false;
@@ -93,8 +61,6 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
       snap_new_[rail] = snap_old_[rail] = 0;
     } else if (load) {
       snap_new_[rail] = snap_old_[rail] = mean[rail];
-    } else if (quiet_load) {
-      snap_new_[rail] = snap_old_[rail] = quiet_mean_[rail];
     } else if (dc_restore) {
       snap_new_[rail] = snap_old_[rail];
     } else if (snap_take) {
@@ -105,7 +71,7 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
 
   // STAGE 2 FROM STAGE 1
   // with DC_ACQ the estimate of the acquisition stands while the gain is held
-  const bool hold_freeze = cfg.dc_en && cfg.dc_acq && quiet_en;
+  const bool hold_freeze = cfg.dc_en && cfg.dc_acq && gain_hold;
   AdcOut next;
   unsigned k = cfg.dc_shift & 15;
   for (int rail = 0; rail < 2; ++rail) {
@@ -120,13 +86,12 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
       acc_[rail] = 0;
     else if (load)
       acc_[rail] = mean[rail];
-    else if (quiet_load)
-      acc_[rail] = quiet_mean_[rail];
     else if (dc_restore)
       acc_[rail] = saved[rail];
     else if (s1_valid_ && !s1_clip_ && !dc_freeze && !hold_freeze)  // held on freeze, invalid, clip
       acc_[rail] = a + (static_cast<int64_t>(s1_x_[rail]) << (16 - k)) - (a >> k);
   }
+  if (hold_freeze && !settle_clear && !load && !dc_restore && s1_valid_ && !s1_clip_ && !dc_freeze) ++held_samples_;
   next.clip = next.clip_inc = s1_clip_;
   next.invalid_inc = s1_invalid_;
   next.dc_load = acq_load_;
