@@ -70,6 +70,8 @@ void TopModel::reset() {
   for (int n = 0; n < kMaxChains; ++n) short_.adc_dbfs[n] = short_.p20_dbfs[n] = -2048;
   for (int k = 0; k < kLegs; ++k) short_.sub_dbm[k] = -2048;
   short_.p20_dbm = -2048;
+  short_.loss_dbm = -2048;
+  for (int n = 0; n < kMaxChains; ++n) short_.loss_dbfs[n] = -2048;
   short_.p20_old_dbm = 2047;
   short_.short_full = false;
   short_.short_fill = 0;
@@ -465,6 +467,7 @@ void TopModel::step(const TopIn &in, TopOut &out) {
   evt_in.short_valid = short_valid;
   evt_in.p20_dbm = short_.p20_dbm;
   evt_in.p20_old_dbm = short_.p20_old_dbm;
+  evt_in.loss_dbm = short_.loss_dbm;
   for (int k = 0; k < kLegs; ++k) evt_in.sub_dbm[k] = short_.sub_dbm[k];
   evt_in.short_full = short_.short_full;
   evt_in.ign_loss_en = fsm_in.enable && fsm_out.state == ctl::kIgnore;

@@ -140,7 +140,7 @@ void EvtModel::step(const EvtIn &in) {
     level1_ = kLevelMin;
     for (int k = 0; k < (1 << cfg.bw) && k < kLegs; ++k)
       if (static_cast<uint32_t>(k) != cfg.primary) level1_ = std::max(level1_, in.sub_dbm[k]);
-    low1_ = in.p20_dbm < cfg.loss_thresh || (in.ign_loss_en && in.p20_dbm < in.ign_loss_dbm);
+    low1_ = in.loss_dbm < cfg.loss_thresh || (in.ign_loss_en && in.loss_dbm < in.ign_loss_dbm);
   } else if (!ok) {
     qual1_ = ready1_ = det1_ = full1_ = fresh1_ = low1_ = false;
     diff1_ = ref1_ = old_ref1_ = near_ref1_ = 0;

@@ -55,6 +55,7 @@ struct EvtIn {
   bool short_valid = false;
   int p20_dbm = 0;
   int p20_old_dbm = 0;
+  int loss_dbm = 0;  // primary power less its component at the ADC's zero frequency
   std::array<int, kLegs> sub_dbm{};
   bool short_full = false;
   bool ign_loss_en = false;  // IGNORE loss level in force
