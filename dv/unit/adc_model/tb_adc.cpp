@@ -1,6 +1,7 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <random>
 #include <string>
 
@@ -15,7 +16,7 @@ struct Stim {
   int i = 0, q = 0;
   bool freeze = false, clear = false, restore = false;
   bool settling = false, settle_end = false;
-  bool quiet_en = false;
+  bool gain_hold = false;
   gdf::AdcConfig cfg;
 };
 
@@ -33,7 +34,7 @@ int main(int argc, char **argv) {
   std::printf("seed %" PRIu64 "\n", seed);
   std::mt19937_64 rng(seed);
   std::mt19937_64 length_rng(seed ^ 0x5A5Aull);
-  std::mt19937_64 quiet_rng(seed ^ 0x7175ull);
+  std::mt19937_64 hold_rng(seed ^ 0x7175ull);
   std::normal_distribution<double> noise(0.0, 1.0);
   std::uniform_real_distribution<double> uni(0.0, 1.0);
 
@@ -51,7 +52,7 @@ int main(int argc, char **argv) {
   dut.adc_valid = 1;
   dut.adc_i = dut.adc_q = 0;
   dut.dc_freeze = 0;
-  dut.quiet_en = 0;
+  dut.gain_hold = 0;
   dut.eval();
   for (int k = 0; k < 4; ++k) {
     dut.clk = 1;
@@ -71,7 +72,10 @@ int main(int argc, char **argv) {
   int dc_i = 300, dc_q = -150;
   double amp = 40.0;
   int phase_len = 0, phase = 0;
-  bool quiet_phase = false;
+  bool hold_phase = false;
+  // held stretches of 64 samples within 32 LSB of their first, which the loop must not learn from
+  int64_t still_runs = 0;
+  int still_len = 0, still_first_i = 0, still_first_q = 0;
   double invalid_rate = 0.0, clip_rate = 0.0, freeze_rate = 0.0;
   // settling figure: residual DC after 8 time constants with a fixed offset
   double settle_sum_i = 0, settle_sum_q = 0;
@@ -112,13 +116,12 @@ int main(int argc, char **argv) {
         settle_from = 8 * 256 + 200;
         settle_to = 8000;
       }
-      // quiet phases under a held gain: a small input keeps within 32 LSB of the first sample of
-      // a run, so runs load, and a wider one in every third phase ends runs part way. Their own
-      // generator leaves the other draws as they were.
-      quiet_phase = phase != -1 && quiet_rng() % 3 == 0;
-      if (quiet_phase) amp = 0.5 + static_cast<double>(quiet_rng() % 40) / 10.0;
-      if (quiet_phase && quiet_rng() % 3 == 0) amp = 6.0 + static_cast<double>(quiet_rng() % 80) / 10.0;
-      s.quiet_en = quiet_phase;
+      // phases under a held gain, most with a small input that stays near one value for long
+      // stretches. Their own generator leaves the other draws as they were.
+      hold_phase = phase != -1 && hold_rng() % 3 == 0;
+      if (hold_phase) amp = 0.5 + static_cast<double>(hold_rng() % 40) / 10.0;
+      if (hold_phase && hold_rng() % 3 == 0) amp = 6.0 + static_cast<double>(hold_rng() % 80) / 10.0;
+      s.gain_hold = hold_phase;
     } else {
       s.clear = (rng() % 5000) == 0;
     }
@@ -137,7 +140,7 @@ int main(int argc, char **argv) {
       if (phase != -1 && (cyc % 1500 == 0 || (rng() % 3000) == 0)) settle_left = 1 + static_cast<int>(rng() % 100);
     }
     --phase_len;
-    if (quiet_phase && quiet_rng() % 4000 == 0) s.quiet_en = !s.quiet_en;
+    if (hold_phase && hold_rng() % 4000 == 0) s.gain_hold = !s.gain_hold;
     if (freeze_rate > 0 && uni(rng) < freeze_rate) s.freeze = !s.freeze;
     if (freeze_rate == 0) s.freeze = (phase == 0) && ((cyc / 3000) % 4 == 3);
     // a restore at every rising freeze, as the state machine gives one
@@ -155,6 +158,19 @@ int main(int argc, char **argv) {
     s.q = xq;
     if (s.valid) clips_driven += (xi == 2047 || xi == -2048 || xq == 2047 || xq == -2048);
     if (!s.valid) ++invalid_seen;
+    const bool clipped = xi == 2047 || xi == -2048 || xq == 2047 || xq == -2048;
+    if (s.gain_hold && s.cfg.dc_en && s.cfg.dc_acq && s.valid && !clipped && !s.freeze && !s.settling && !s.settle_end) {
+      if (still_len == 0 || std::abs(xi - still_first_i) > 32 || std::abs(xq - still_first_q) > 32) {
+        still_len = 1;
+        still_first_i = xi;
+        still_first_q = xq;
+      } else if (++still_len == 64) {
+        ++still_runs;
+        still_len = 0;
+      }
+    } else {
+      still_len = 0;
+    }
 
     // DRIVE
     dut.cfg_dc_en = s.cfg.dc_en;
@@ -170,7 +186,7 @@ int main(int argc, char **argv) {
     dut.dc_restore = s.restore;
     dut.settling = s.settling;
     dut.settle_end = s.settle_end;
-    dut.quiet_en = s.quiet_en;
+    dut.gain_hold = s.gain_hold;
     dut.enable = (rng() % 8) != 0;
     dut.eval();
 
@@ -195,7 +211,7 @@ int main(int argc, char **argv) {
       ++settle_n;
     }
 
-    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore, s.settling, s.settle_end, s.quiet_en);
+    model.step(s.cfg, s.clear, s.valid, xi, xq, s.freeze, s.restore, s.settling, s.settle_end, s.gain_hold);
     dut.clk = 1;
     dut.eval();
     dut.clk = 0;
@@ -212,10 +228,10 @@ int main(int argc, char **argv) {
               resid_i, resid_q);
   std::printf("DC estimate restores %" PRId64 " (target at least 10)\n", restores);
   std::printf("DC loads after a settle %" PRId64 " (target at least 20)\n", loads);
-  std::printf("DC loads on a quiet run %" PRIu64 " (target at least 20)\n", model.quiet_loads());
-  std::printf("quiet runs ended by a sample off the first %" PRIu64 " (target at least 20)\n", model.quiet_breaks());
-  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.quiet_loads() >= 20 &&
-              model.quiet_breaks() >= 20 && invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
+  std::printf("samples held by the gain hold %" PRIu64 " (target at least 10000)\n", model.held_samples());
+  std::printf("held stretches of 64 samples within 32 LSB of their first %" PRId64 " (target at least 20)\n", still_runs);
+  bool pass = mismatches == 0 && restores >= 10 && loads >= 20 && model.held_samples() >= 10000 && still_runs >= 20 &&
+              invalid_seen - invalid_pulses >= 0 && invalid_seen - invalid_pulses <= 2 &&
               clips_driven - clip_pulses >= 0 && clips_driven - clip_pulses <= 2 && std::fabs(resid_i) <= 1.0 &&
               std::fabs(resid_q) <= 1.0;
   if (pass)
