@@ -55,6 +55,7 @@ struct Bench {
     d.short_valid = in.short_valid;
     d.p20_dbm = in.p20_dbm & 0xFFF;
     d.p20_old_dbm = in.p20_old_dbm & 0xFFF;
+    d.loss_dbm = in.loss_dbm & 0xFFF;
     for (int k = 0; k < 8; ++k) tb::put_field(d.sub_dbm, 12 * k, 12, in.sub_dbm[k] & 0xFFF);
     d.short_full = in.short_full;
     d.ign_loss_en = in.ign_loss_en;
@@ -142,8 +143,11 @@ struct Traffic {
   bool garbage = false;
   bool irregular = false;
   std::array<int, 4> clip_base{};
+  // The loss power draws from its own generator, so the other draws stay as they were.
+  std::mt19937_64 loss_rng;
+  uint64_t split_samples = 0;  // qualified samples on which p20_dbm and loss_dbm judge differently
 
-  explicit Traffic(std::mt19937_64 &r) : rng(r) {}
+  Traffic(std::mt19937_64 &r, uint64_t seed) : rng(r), loss_rng(seed ^ 0x6c6f7373ull) {}
 
   void new_segment(const EvtConfig &c) {
     cfg = c;
@@ -220,6 +224,14 @@ struct Traffic {
       else
         level = tb::clamp12(level + tb::rand_int(rng, -6, 6) + (centre > level ? 1 : -1));
       in.p20_dbm = level;
+      // mostly the noise reading a little under p20_dbm, often a DC residual that p20_dbm holds
+      // and the loss power does not, now and then any value
+      const int drop = tb::chance(loss_rng, 0.6) ? tb::rand_int(loss_rng, -1, 3) : tb::rand_int(loss_rng, 4, 400);
+      in.loss_dbm = tb::chance(loss_rng, 0.02) ? tb::rand_int(loss_rng, -2048, 2047) : tb::clamp12(level - drop);
+      if (tb::chance(loss_rng, 0.01)) in.loss_dbm = -2048;
+      const bool p20_low = in.p20_dbm < cfg.loss_thresh || (in.ign_loss_en && in.p20_dbm < in.ign_loss_dbm);
+      const bool loss_low = in.loss_dbm < cfg.loss_thresh || (in.ign_loss_en && in.loss_dbm < in.ign_loss_dbm);
+      if (in.short_valid && in.short_full && !in.settling && p20_low != loss_low) ++split_samples;
       const int rise_step = tb::chance(rng, 0.5) ? cfg.rise_thresh + tb::rand_int(rng, -2, 2) +
                                                        (tb::chance(rng, 0.5) ? (int)cfg.rise_one : 0)
                                                  : tb::rand_int(rng, -100, 100);
@@ -245,7 +257,7 @@ int run_random(const std::string &name, uint64_t seed, int segments, int segment
   std::mt19937_64 rng(seed);
   Bench bench;
   bench.reset();
-  Traffic traffic(rng);
+  Traffic traffic(rng, seed);
   EvtIn held;
   std::array<uint64_t, 5> seen{};  // sat, detect, rise, loss, nbr rises
   bool prev_nbr = false;
@@ -279,6 +291,9 @@ int run_random(const std::string &name, uint64_t seed, int segments, int segment
               (unsigned long long)seen[3], (unsigned long long)seen[4]);
   const char *labels[5] = {"sat", "detect", "rise", "loss", "nbr_block"};
   std::printf("qualified samples without a reference: %llu\n", (unsigned long long)traffic.no_ref_samples);
+  std::printf("samples on which p20_dbm and loss_dbm judge loss differently: %llu\n",
+              (unsigned long long)traffic.split_samples);
+  result.require(traffic.split_samples >= 200, "fewer than 200 samples on which p20_dbm and loss_dbm judge differently");
   std::printf("neighbour levels taken on a refilling window: %llu\n", (unsigned long long)refill_takes);
   result.require(refill_takes >= 20, "fewer than 20 neighbour levels taken on a refilling window");
   for (int b = 0; b < 5; ++b) result.require(seen[b] >= 20, std::string(labels[b]) + " rose fewer than 20 times");
@@ -304,13 +319,18 @@ int run_directed(const std::string &name) {
   base.short_full = true;
   base.p20_dbm = -500;
   base.p20_old_dbm = -500;
+  base.loss_dbm = -500;
   base.sub_dbm.fill(-900);
 
+  // the loss power follows p20_dbm unless a shape sets it
+  const int kFollow = 1 << 20;
   auto run = [&](int cycles, auto &&shape) {
     for (int i = 0; i < cycles; ++i) {
       EvtIn in = base;
       in.short_valid = (bench.cycle % 16) == 0;
+      in.loss_dbm = kFollow;
       shape(i, in);
+      if (in.loss_dbm == kFollow) in.loss_dbm = in.p20_dbm;
       bench.cycle_step(in, result);
     }
   };
@@ -340,6 +360,40 @@ int run_directed(const std::string &name) {
     in.p20_dbm = -420;
     in.enable = i != 50;
   });
+  run(200, none);
+
+  // loss on the loss power with p20_dbm above the threshold, none with it below
+  uint64_t loss_cycles = 0;
+  auto count_loss = [&](int cycles, auto &&shape) {
+    for (int i = 0; i < cycles; ++i) {
+      run(1, shape);
+      loss_cycles += bench.model.out().loss;
+    }
+  };
+  auto high = [](int, EvtIn &in) { in.p20_dbm = -200; };
+  run(100, high);
+  count_loss(300, [](int, EvtIn &in) {
+    in.p20_dbm = -200;
+    in.loss_dbm = -450;
+  });
+  result.require(loss_cycles > 0, "no loss with loss_dbm under LOSS_THRESH and p20_dbm over it");
+  run(100, high);
+  loss_cycles = 0;
+  count_loss(300, [](int, EvtIn &in) {
+    in.p20_dbm = -450;
+    in.loss_dbm = -380;
+  });
+  result.require(loss_cycles == 0, "loss with loss_dbm over LOSS_THRESH and p20_dbm under it");
+  // the IGNORE loss level on the loss power
+  run(100, high);
+  loss_cycles = 0;
+  count_loss(300, [](int, EvtIn &in) {
+    in.p20_dbm = -200;
+    in.loss_dbm = -300;
+    in.ign_loss_en = true;
+    in.ign_loss_dbm = -250;
+  });
+  result.require(loss_cycles > 0, "no loss with loss_dbm under the IGNORE level and p20_dbm over it");
   run(200, none);
   return result.finish();
 }
