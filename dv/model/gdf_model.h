@@ -452,7 +452,8 @@ class PwrModel {
     unsigned meas_fill[kMaxChains];
     unsigned mask, primary;
     int term_rho[kLegs][kMaxChains], term_cal[kLegs][kMaxChains];
-    int loss_cal[kMaxChains];  // CAL of the stream 8 slot, m + 17
+    int loss_cal[kMaxChains];  // CAL of the tenth combiner slot, m + 18
+    bool loss_full;            // an active chain has a full window
   };
   std::deque<PendingShort> pending_short_;
   struct HistWord {

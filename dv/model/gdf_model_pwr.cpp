@@ -251,12 +251,12 @@ void PwrModel::step(const PwrIn &in) {
   }
 
   // COMBINER: CAL of leg j is taken in cycle m + 9 + j, rho was held from cycle m
-  // The loss term enters in the slot of stream 8 and takes the CAL of m + 17.
+  // The loss term enters in a tenth slot after stream 8 and takes the CAL of m + 18.
   for (auto &ps : pending_short_) {
     int64_t j = c - ps.m - 9;
-    if (j < 0 || j > kLegs) continue;
+    if (j < 0 || j > kLegs + 1 || j == kLegs) continue;
     for (int n = 0; n < kMaxChains; ++n) {
-      if (j == kLegs)
+      if (j == kLegs + 1)
         ps.loss_cal[n] = sign_extend(cfg.cal[n], 12);
       else
         ps.term_cal[j][n] = sign_extend(cfg.cal[n], 12);
@@ -280,7 +280,9 @@ void PwrModel::step(const PwrIn &in) {
       so.sub_dbm[k] = chain_mean(t, count);
     }
     so.p20_dbm = so.sub_dbm[ps.primary];
-    {
+    // with no active chain full the loss power is p20_dbm
+    so.loss_dbm = so.p20_dbm;
+    if (ps.loss_full) {
       Term t[kMaxChains];
       int count = 0;
       for (int n = 0; n < num_chains_; ++n) {
@@ -307,6 +309,7 @@ void PwrModel::step(const PwrIn &in) {
     int leg_db[kMaxChains][kLegs];
     unsigned meas_fill[kMaxChains] = {};
     bool full = true;
+    bool loss_full = false;  // an active chain has a full window
     for (int n = 0; n < kMaxChains; ++n) {
       so.adc_dbfs[n] = 0;
       so.p20_dbfs[n] = 0;
@@ -359,6 +362,7 @@ void PwrModel::step(const PwrIn &in) {
 
       // LOSS POWER: a full window less its component at the ADC's zero frequency
       if (meas_fill[n] == w) {
+        if (active(n)) loss_full = true;
         const uint64_t s_p = leg_sum_[n][cfg.primary & 7];
         const uint64_t y2 = static_cast<uint64_t>(loss_sum_i_[n] * loss_sum_i_[n] + loss_sum_q_[n] * loss_sum_q_[n]);
         so.loss_dbfs[n] = pwr_log(w * s_p - y2, 30 * kC + 2 * tab.tn[w]);
@@ -382,6 +386,7 @@ void PwrModel::step(const PwrIn &in) {
     }
     ps.mask = cfg.chain_mask;
     ps.primary = cfg.primary & 7;
+    ps.loss_full = loss_full;
     pending_short_.push_back(ps);
 
     // TAINT AND RHO OF THIS UPDATE
