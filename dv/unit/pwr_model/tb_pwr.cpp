@@ -129,13 +129,33 @@ int main(int argc, char **argv) {
   const bool empty_mode = mode == "emptied";
   // settles of 1 to 40 cycles, shorter and longer than the power pipeline, written often
   const bool short_mode = mode == "shortsettle";
-  const uint64_t kCycles = step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : empty_mode ? 400000 : 300000;
+  // an offset on the primary leg, constant or of alternating sign, against the loss power
+  const bool loss_mode = mode == "loss";
+  const uint64_t kCycles = loss_mode ? 400000 : step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : empty_mode ? 400000 : 300000;
+  uint64_t updates_driven = 0;
   double leg_amp[kN][gdf::kLegs];
   double adc_amp[kN];
+  // The offsets have their own generator, so the other draws stay as in the random mode.
+  std::mt19937_64 offset_rng(seed ^ 0x6c6f7373ull);
+  std::uniform_real_distribution<double> offset_uni(0.0, 1.0);
+  double offset_i[kN] = {}, offset_q[kN] = {};
+  bool offset_alternate = false;
   auto new_levels = [&]() {
     for (int n = 0; n < kN; ++n) {
       adc_amp[n] = std::pow(10.0, -uni(rng) * 1.5) * 30.0;
       for (int k = 0; k < gdf::kLegs; ++k) leg_amp[n][k] = std::pow(10.0, -uni(rng) * 2.0) * 250.0;
+    }
+    if (!loss_mode) return;
+    // the sign pattern the loss power removes at the width in force, and the other one now and then
+    offset_alternate = (in.cfg.bw != 0) != (offset_uni(offset_rng) < 0.25);
+    for (int n = 0; n < kN; ++n) {
+      const unsigned p = in.cfg.primary & 7;
+      const double a = leg_amp[n][p] * 40.0 * offset_uni(offset_rng);
+      const double ph = 6.283185307 * offset_uni(offset_rng);
+      offset_i[n] = a * std::cos(ph);
+      offset_q[n] = a * std::sin(ph);
+      // no noise on the primary leg of some chains, so the loss power of a removed offset is zero
+      if (offset_uni(offset_rng) < 0.2) leg_amp[n][p] = 0.0;
     }
   };
   new_levels();
@@ -178,6 +198,10 @@ int main(int argc, char **argv) {
     double chain[kN];
     bool comb_ok;
     double comb;
+    bool loss_ok[kN], loss_zero[kN];  // full window, and its loss sum exactly 0
+    double loss[kN];
+    bool loss_comb_ok, loss_comb_zero;
+    double loss_comb;
   };
   std::deque<FloatShort> float_short;
   uint64_t next_req = ~0ull;
@@ -195,6 +219,10 @@ int main(int argc, char **argv) {
   int64_t step_cycle = -1;
   // floating-point estimate: leg sample powers and clean-update counts per chain
   std::deque<double> fp_pow[kN][gdf::kLegs];
+  std::deque<double> fp_i[kN][gdf::kLegs], fp_q[kN][gdf::kLegs];
+  std::deque<double> fp_sign;  // sign of each update in the loss sum
+  double max_fp_err_loss_chain = 0, max_fp_err_loss_comb = 0;
+  uint64_t fp_loss_checked = 0, fp_loss_zero = 0, loss_zero_wrong = 0, offset_removed = 0;
   int64_t fp_clean[kN] = {0, 0, 0, 0};
   int64_t fp_long_clean = 0;
   int64_t restart_at[kN] = {-1, -1, -1, -1};
@@ -335,8 +363,17 @@ int main(int argc, char **argv) {
             in.meas[n][k].q = gdf::sat(std::lround(a * gauss(rng)), 16);
           }
         }
+        if (loss_mode) {
+          // the legs never reach -32768 (channelizer notes), which keeps the loss sum within 41 bits
+          const unsigned p = in.cfg.primary & 7;
+          const double sign = offset_alternate && (updates_driven & 1) ? -1.0 : 1.0;
+          const double g = gain_lin[n] * sign;
+          in.meas[n][p].i = std::max(-32767, gdf::sat(in.meas[n][p].i + std::lround(offset_i[n] * g), 16));
+          in.meas[n][p].q = std::max(-32767, gdf::sat(in.meas[n][p].q + std::lround(offset_q[n] * g), 16));
+        }
       }
       upd_cycles.push_back(cyc);
+      ++updates_driven;
     }
 
     // HISTORY REQUESTS, mid-period
@@ -395,6 +432,7 @@ int main(int argc, char **argv) {
         }
         for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)) == e.sub_dbm[k];
         ok = ok && s12(dut.p20_dbm) == e.p20_dbm && s12(dut.p20_old_dbm) == e.p20_old_dbm;
+        ok = ok && s12(dut.loss_dbm) == e.loss_dbm;
         if (skip) ok = true;
         ok = ok && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
         full_at_change_short += at_change(cyc) && e.short_full;
@@ -415,13 +453,18 @@ int main(int argc, char **argv) {
             for (int n = 0; n < kN; ++n) std::printf(" %d", s12(get_bits(reinterpret_cast<const uint32_t *>(&dut.p20_dbfs), 12 * n, 12)));
             std::printf(" sub");
             for (int k = 0; k < 8; ++k) std::printf(" %d", s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)));
-            std::printf(" p20 %d old %d full %d fill %x\n  model adc", s12(dut.p20_dbm), s12(dut.p20_old_dbm), dut.short_full, dut.short_fill);
+            std::printf(" p20 %d old %d loss %d full %d fill %x\n  model adc", s12(dut.p20_dbm), s12(dut.p20_old_dbm),
+                        s12(dut.loss_dbm), dut.short_full, dut.short_fill);
             for (int n = 0; n < kN; ++n) std::printf(" %d", e.adc_dbfs[n]);
             std::printf(" p20");
             for (int n = 0; n < kN; ++n) std::printf(" %d", e.p20_dbfs[n]);
             std::printf(" sub");
             for (int k = 0; k < 8; ++k) std::printf(" %d", e.sub_dbm[k]);
-            std::printf(" p20 %d old %d full %d fill %x\n", e.p20_dbm, e.p20_old_dbm, e.short_full, e.short_fill);
+            std::printf(" p20 %d old %d loss %d full %d fill %x\n", e.p20_dbm, e.p20_old_dbm, e.loss_dbm, e.short_full,
+                        e.short_fill);
+            std::printf("  model loss dBFS");
+            for (int n = 0; n < kN; ++n) std::printf(" %d", e.loss_dbfs[n]);
+            std::printf("\n");
           }
           ++mism_short;
         }
@@ -462,6 +505,7 @@ int main(int argc, char **argv) {
     if (in.clear || (in.enable && !prev_en)) long_restart_at = static_cast<int64_t>(cyc);
     prev_en = in.enable;
     if (in.meas_valid) {
+      fp_sign.push_back(in.cfg.bw != 0 && (updates_driven & 1) ? -1.0 : 1.0);
       bool long_ok = static_cast<int64_t>(cyc) - gdf::kMeasLat >= long_restart_at && long_restart_at != static_cast<int64_t>(cyc);
       fp_long_clean = long_ok ? fp_long_clean + 1 : 0;
       for (int n = 0; n < kN; ++n) {
@@ -471,6 +515,9 @@ int main(int argc, char **argv) {
           double pi = in.meas[n][k].i, pq = in.meas[n][k].q;
           fp_pow[n][k].push_back(pi * pi + pq * pq);
           if (fp_pow[n][k].size() > 160) fp_pow[n][k].pop_front();
+          fp_i[n][k].push_back(pi);
+          fp_q[n][k].push_back(pq);
+          if (fp_i[n][k].size() > 160) fp_i[n][k].pop_front(), fp_q[n][k].pop_front();
         }
       }
     }
@@ -511,6 +558,33 @@ int main(int argc, char **argv) {
       }
       fs.comb_ok = all && count > 0 && comb > 0;
       fs.comb = fs.comb_ok ? db(comb / count) : 0;
+
+      // loss power: the window's power less that of its mean with the update signs
+      double loss_comb = 0;
+      for (int n = 0; n < kN; ++n) {
+        if (!((in.cfg.chain_mask >> n) & 1) || fp_clean[n] < static_cast<int64_t>(w)) continue;
+        const unsigned p = in.cfg.primary;
+        double sum = 0, yi = 0, yq = 0;
+        for (unsigned j = 0; j < w; ++j) {
+          const size_t back = fp_pow[n][p].size() - 1 - j;
+          const double sign = fp_sign[fp_sign.size() - 1 - j];
+          sum += fp_pow[n][p][back];
+          yi += sign * fp_i[n][p][back];
+          yq += sign * fp_q[n][p][back];
+        }
+        // integers below 2^53, so exact
+        const double x = w * sum - yi * yi - yq * yq;
+        fs.loss_ok[n] = true;
+        fs.loss_zero[n] = x == 0;
+        if (x > 0) {
+          fs.loss[n] = db(x / (static_cast<double>(w) * w) / 1073741824.0);
+          loss_comb += std::pow(10.0, (fs.loss[n] - static_cast<double>(in.rho[n]) + in.cfg.cal[n] / 4.0) / 10.0);
+        }
+      }
+      fs.loss_comb_ok = all && count > 0;
+      fs.loss_comb_zero = loss_comb == 0;
+      fs.loss_comb = loss_comb > 0 ? db(loss_comb / count) : 0;
+      while (fp_sign.size() > 160) fp_sign.pop_front();
       float_short.push_back(fs);
     }
     while (model.short_out.size() > short_before) {
@@ -530,6 +604,23 @@ int main(int argc, char **argv) {
       if (fs.comb_ok && !rho_moved) {
         max_fp_err_comb = std::max(max_fp_err_comb, std::fabs(fs.comb - e.p20_dbm / 4.0));
         ++fp_short_checked;
+      }
+      for (int n = 0; n < kN; ++n) {
+        if (!fs.loss_ok[n]) continue;
+        if (fs.loss_zero[n]) {
+          ++fp_loss_zero;
+          loss_zero_wrong += e.loss_dbfs[n] != -2048;
+        } else {
+          max_fp_err_loss_chain = std::max(max_fp_err_loss_chain, std::fabs(fs.loss[n] - e.loss_dbfs[n] / 4.0));
+          if (fs.chain_ok[n] && fs.chain[n] - fs.loss[n] >= 10.0) ++offset_removed;
+        }
+      }
+      if (fs.loss_comb_ok && !rho_moved) {
+        if (fs.loss_comb_zero)
+          loss_zero_wrong += e.loss_dbm != -2048;
+        else
+          max_fp_err_loss_comb = std::max(max_fp_err_loss_comb, std::fabs(fs.loss_comb - e.loss_dbm / 4.0));
+        ++fp_loss_checked;
       }
     }
     if (model.long_out.size() > long_before && fp_long_clean >= static_cast<int64_t>(r2)) {
@@ -642,8 +733,19 @@ int main(int argc, char **argv) {
   std::printf("float estimate, combined p20 dBm: max error %.3f dB (target <= 0.50)\n", max_fp_err_comb);
   std::printf("float estimate, combined long-window ED of leg 0: max error %.3f dB over %" PRIu64 " blocks (target <= 0.50)\n",
               max_fp_err_long, fp_long_checked);
+  std::printf("float estimate, loss dBFS per chain: max error %.3f dB (target <= 0.25)\n", max_fp_err_loss_chain);
+  std::printf("float estimate, combined loss dBm: max error %.3f dB over %" PRIu64 " updates (target <= 0.50)\n",
+              max_fp_err_loss_comb, fp_loss_checked);
+  std::printf("full windows with a loss sum of 0: %" PRIu64 ", read other than -2048: %" PRIu64 " (target 0)\n", fp_loss_zero,
+              loss_zero_wrong);
   bool fp_ok = max_fp_err_chain <= 0.25 && max_fp_err_comb <= 0.5 && max_fp_err_long <= 0.5 && fp_short_checked > 100 &&
-               fp_long_checked > 10;
+               fp_long_checked > 10 && max_fp_err_loss_chain <= 0.25 && max_fp_err_loss_comb <= 0.5 && fp_loss_checked > 100 &&
+               loss_zero_wrong == 0;
+  if (loss_mode) {
+    std::printf("chain windows whose loss power reads at least 10 dB under p20: %" PRIu64 " (target >= 1000), with a loss sum of 0: %" PRIu64
+                " (target >= 100)\n", offset_removed, fp_loss_zero);
+    fp_ok = fp_ok && offset_removed >= 1000 && fp_loss_zero >= 100;
+  }
   bool pass = fp_ok && mism_short == 0 && mism_long == 0 && mism_hist == 0 && mism_win == 0 && n_short > 100 && n_long > 50 && n_hist > 10 &&
               model.short_out.size() <= 4 && lat_const;
   if (empty_mode) {
