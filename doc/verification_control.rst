@@ -53,8 +53,9 @@ the outputs in every cycle. A field qualified by a strobe (``hist_ts``,
 times) is compared while its strobe is high. Each test has a fixed seed, a
 cycle watchdog and a coverage floor, so a quiet run cannot pass:
 
-- at least 20 rises of every ``gdf_evt`` level and 100 qualified samples with
-  ``p20_old_dbm`` = +2047;
+- at least 20 rises of every ``gdf_evt`` level, 100 qualified samples with
+  ``p20_old_dbm`` = +2047 and 200 on which ``p20_dbm`` and ``loss_dbm`` judge
+  loss differently;
 - in each random state machine test 20 locks and 10 neighbour blocks taken by
   the lock rules, 5 of them with a detector high;
 - in every gain control random and script test 10 fine writes that move the
@@ -72,9 +73,9 @@ stimulus). ``CTLM_TRACE=a:b`` prints a trace of the ``gdf_gcl`` and
    * - test
      - stimulus
    * - ``ctlm_evt_random_1..3``
-     - 60 segments of 4,000 cycles, each with a random configuration (every threshold over its full range, ``loss_hold`` up to 65535, every GUARD field and ``ONSET_DROP`` in half of the segments), powers walking around the detect and loss thresholds, neighbours at the margin, clip counts at the saturation threshold, gain writes with settles of 0 to 300, refills, ``p20_old_dbm`` at +2047 for up to 1,280 cycles, ``enable`` drops, ``clear`` and a reset
+     - 60 segments of 4,000 cycles, each with a random configuration (every threshold over its full range, ``loss_hold`` up to 65535, every GUARD field and ``ONSET_DROP`` in half of the segments), powers walking around the detect and loss thresholds, neighbours at the margin, clip counts at the saturation threshold, gain writes with settles of 0 to 300, refills, ``p20_old_dbm`` at +2047 for up to 1,280 cycles, ``loss_dbm`` a few q-dB or up to 100 dB under ``p20_dbm`` or at any value, ``enable`` drops, ``clear`` and a reset
    * - ``ctlm_evt_directed``
-     - settle mask and clip burst, detect with and without a neighbour block, loss through a settle and an ``enable`` drop
+     - settle mask and clip burst, detect with and without a neighbour block, loss through a settle and an ``enable`` drop, loss with ``loss_dbm`` under ``LOSS_THRESH`` and ``p20_dbm`` over it and none the other way round, and the IGNORE level on ``loss_dbm``
    * - ``ctlm_cca_random_1..2``
      - 80 segments with random width, primary, thresholds and hysteresis of 0 to 255, powers across each threshold and band, regular and irregular ``long_valid``, ``long_full`` refills, ``pd_busy``, ``enable``, ``clear`` and a reset
    * - ``ctlm_cca_hyst``
@@ -108,8 +109,8 @@ Results
 Every test of ``dv/unit/ctl_model/tests.list`` passed on the RTL and model
 of commit 8b4ce31, 38 four-chain tests and 12 ``ctlm1_*`` tests (``python3
 dv/scripts/run_tests.py --jobs 1 dv/unit/ctl_model/tests.list``, 38 CPU
-seconds). No whole run of the list with the receive-path rules of the current
-model and RTL is recorded. In
+seconds). All 52 tests, 40 four-chain and 12 ``ctlm1_*``, passed again on the
+RTL of commit edc440e (``gdf_evt`` judging loss on ``loss_dbm``). In
 ``ctlm_fsm_random_1`` to ``_4`` the state machine deferred 11, 8, 13 and 9
 locks, took 42, 25, 56 and 51 neighbour blocks to IGNORE, and saw 3, 4, 13
 and 8 OFDM detections past the lock deadline.

@@ -77,11 +77,11 @@ run of each list, with the target in parentheses.
      - data stage A on constant multipliers against the time-shared stage with the same coefficients, every cycle of 40,000 cycles of noise, full-scale and square-wave input
      - pass
    * - ``adc-bitexact`` (``unit-adc_model``)
-     - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every ``DC_SHIFT``, freeze, restores, settles with the DC acquisition on and off and ``DC_ACQ_LEN`` 0 to 15 in half of the phases, invalid cycles, clips, clip windows and clears, pulse counts, the settled DC residual and at least 20 DC loads
-     - 0 mismatches (0). DC residual -0.02 LSB at ``DC_SHIFT`` 8 after eight time constants (1 LSB or less)
+     - every output of ``gdf_adc`` for 400,000 cycles with DC offsets, every ``DC_SHIFT``, freeze, restores, settles with the DC acquisition on and off and ``DC_ACQ_LEN`` 0 to 15 in half of the phases, invalid cycles, clips, clip windows and clears, phases under ``gain_hold`` with a small input, pulse counts, the settled DC residual, at least 20 DC loads, 10,000 samples held by ``gain_hold`` and 20 held stretches of 64 samples within 32 LSB of their first
+     - 0 mismatches (0). DC residual -0.01 LSB at ``DC_SHIFT`` 8 after eight time constants (1 LSB or less). 44,232 held samples and 447 held stretches
    * - ``pwr-random`` (``unit-pwr_model``)
-     - every short update, long block and history request against the model in the cycle of the power notes (*m* + 27, *m* + 37, *q* + 19 + *n*) and against the float estimate, with swaps, soft stops and gain writes at random phases
-     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,572 differ (0). Against float 0.134 dB per chain (0.25 dB), 0.243 dB combined short window and 0.234 dB combined long-window ED (0.5 dB)
+     - every short update (``loss_dbm`` among its outputs), long block and history request against the model in the cycle of the power notes (*m* + 27, *m* + 37, *q* + 19 + *n*) and against the float estimate, with swaps, soft stops and gain writes at random phases. The loss power of every full chain window is also checked against *n* *S* - abs(*Y*)\ :sup:`2` of the driven primary samples, and a sum of 0 must read -2048
+     - short 0 of 18,749, long 0 of 9,323, history 0 of 1,572 differ (0). Against float 0.134 dB per chain (0.25 dB), 0.243 dB combined short window and 0.234 dB combined long-window ED (0.5 dB), loss power 0.134 dB per chain and 0.257 dB combined
    * - ``pwr-gainstep`` (``unit-pwr_model``)
      - the same, and ED of a constant-envelope input across a 30 dB coarse step
      - short 0 of 3,749, long 0 of 1,870, history 0 of 334 differ (0). ED swing 0.00 dB (1 dB or less)
@@ -97,6 +97,9 @@ run of each list, with the target in parentheses.
    * - ``pwr-emptied`` (``unit-pwr_model``)
      - the same checks over 400,000 cycles with settles of 700 to 1,199 cycles that empty the ring, half of the writes INIT writes announced by ``gain_init``, writes inside a settle and stray ``gain_init`` pulses
      - short 0 of 24,999, long 0 of 12,428, history 0 of 2,149 differ (0). 667 blocks held, 24 full windows emptied with a step inside (at least 20 and 3)
+   * - ``pwr-loss`` (``unit-pwr_model``)
+     - ``pwr-random`` over 400,000 cycles with an offset on the primary leg of every chain, constant or of alternating sign to match ``cfg_bw`` and the other way round in a quarter of the segments, and no noise on the leg of a fifth of the chains. At least 1,000 chain windows whose loss power reads 10 dB or more under ``p20_dbfs`` and 100 with a loss sum of 0
+     - short 0 of 24,999, long 0 of 12,428, history 0 of 2,145 differ (0). Loss power against float 0.133 dB per chain and 0.245 dB combined. 16,964 windows 10 dB or more under, 11,950 with a sum of 0, every one read as -2048
 
 Filter figures
 ~~~~~~~~~~~~~~
@@ -145,8 +148,10 @@ The figures were first measured on the RTL of commit 5337a89 (``dv/unit/chz``,
 ``dv/unit/chz_tree``) and 8f24f42 (``dv/unit/pwr_model``). We ran the lists of
 ``dv/unit/chz``, ``chz_tree``, ``pwr_model`` and ``adc_model`` again on the
 RTL of commit 8b4ce31 (``python3 dv/scripts/run_tests.py``), and every test
-passed with the figures of the table. No whole run of the ``adc_model`` list
-on the current RTL, with its settle clear and quiet load, is recorded. The chz
+passed with the figures of the table. The ``pwr_model`` and ``adc_model``
+lists passed again with the figures of the table on the RTL of commits
+22089a6 (``gdf_pwr`` with ``loss_dbm``) and a5caf5f (``gdf_adc`` without the
+quiet runs). The chz
 tests take 1 to 5 s each on one core, ``chz-meas-latency`` 21 s,
 ``chz-filters-data`` 30 s and ``chz-filters-meas`` 94 s, on a machine shared
 with layout runs.
