@@ -18,6 +18,8 @@ Failing tests
      - reason
    * - ``top-recv-nbr-lead``
      - 6 of 14 primary PPDUs that follow a -56 dBm neighbour by 3 to 8 us, after the neighbour began an acquisition, miss (seed 184). Five lock 4.81 to 5.56 us after their start, because the neighbour's acquisition is refused on its neighbour level or leaves for INIT, and the primary is then acquired again from LISTEN. One -30 dBm primary at 5 GHz 40 MHz saturates inside the neighbour's acquisition, writes coarse step 2 and so keeps its lock deadline (interface specification, Lock deadline), and ends LOCK_LATE. The model gives the same cycles, 0 divergences. The two cases with a neighbour more than ``NBR_MARGIN`` stronger are refused as required.
+   * - ``pwr-loss-range``
+     - With every primary sample of a full 32-sample window at -32768 - 32768j and ``cfg_bw`` not 0, the loss sum *n* x *S*\ :sub:`p` - abs(*Y*)\ :sup:`2` of the power notes (Loss power) is 2^41, one past the 41 bits the notes give it. ``gdf_pwr`` reads ``loss_dbm`` -2048, as for a sum of 0, where the model and the float estimate read the primary power. Every other output matches. The channelizer's measurement legs saturate at +/-32767 (tree notes), where the sum stays below 2^41, so only a unit-level input reaches the case. The notes must either widen the sum or exclude -32768 from the leg inputs.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
 

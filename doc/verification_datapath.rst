@@ -100,6 +100,9 @@ run of each list, with the target in parentheses.
    * - ``pwr-loss`` (``unit-pwr_model``)
      - ``pwr-random`` over 400,000 cycles with an offset on the primary leg of every chain, constant or of alternating sign to match ``cfg_bw`` and the other way round in a quarter of the segments, and no noise on the leg of a fifth of the chains. At least 1,000 chain windows whose loss power reads 10 dB or more under ``p20_dbfs`` and 100 with a loss sum of 0
      - short 0 of 24,999, long 0 of 12,428, history 0 of 2,145 differ (0). Loss power against float 0.133 dB per chain and 0.245 dB combined. 16,964 windows 10 dB or more under, 11,950 with a sum of 0, every one read as -2048
+   * - ``pwr-loss-range`` (``unit-pwr_model``)
+     - ``pwr-loss`` with every primary sample at -32768 - 32768j, and *W* = 32 and ``cfg_bw`` 1 to 3 after the first ``clear``, so a full window's loss sum is 2^41
+     - fails, listed in the known issues: 21,461 of 24,999 short updates differ on ``loss_dbm`` alone (-2048 from the RTL), long and history 0 differ, loss power against float 0.010 dB per chain
 
 Filter figures
 ~~~~~~~~~~~~~~

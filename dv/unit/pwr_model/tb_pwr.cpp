@@ -60,7 +60,7 @@ int main(int argc, char **argv) {
     std::sscanf(argv[a], "+req_offset=%" SCNu64, &req_offset);
     std::sscanf(argv[a], "+mask=%u", &force_mask);
   }
-  const std::string test = strict ? std::string("pwr-change-timing") : "pwr-" + mode;
+  const std::string test = strict ? std::string("pwr-change-timing") : mode == "lossrange" ? std::string("pwr-loss-range") : "pwr-" + mode;
   std::printf("seed %" PRIu64 " mode %s\n", seed, mode.c_str());
   std::mt19937_64 rng(seed);
   std::normal_distribution<double> gauss(0.0, 1.0);
@@ -130,7 +130,10 @@ int main(int argc, char **argv) {
   // settles of 1 to 40 cycles, shorter and longer than the power pipeline, written often
   const bool short_mode = mode == "shortsettle";
   // an offset on the primary leg, constant or of alternating sign, against the loss power
-  const bool loss_mode = mode == "loss";
+  // every primary sample at -32768 - 32768j, W = 32 and cfg_bw not 0 after the first clear, so
+  // the loss sum of a full window is 2^41
+  const bool range_mode = mode == "lossrange";
+  const bool loss_mode = mode == "loss" || range_mode;
   const uint64_t kCycles = loss_mode ? 400000 : step_mode ? 60000 : sweep_mode ? 194000 : phase_mode ? 70000 : empty_mode ? 400000 : 300000;
   uint64_t updates_driven = 0;
   double leg_amp[kN][gdf::kLegs];
@@ -175,6 +178,7 @@ int main(int argc, char **argv) {
   uint64_t offsets_shown = 0;  // write offsets already reported in the rho phase mode
   uint64_t mism_short = 0, mism_long = 0, mism_hist = 0, n_short = 0, n_long = 0, n_hist = 0;
   uint64_t mism_win = 0;
+  uint64_t mism_loss_alone = 0;  // short updates that differ on loss_dbm and nothing else
   int64_t settle_left[kN] = {0, 0, 0, 0};
   bool end_pulse[kN] = {};
   // A full short window reported after the settle end of an active chain holds only samples
@@ -252,6 +256,11 @@ int main(int argc, char **argv) {
       in.cfg.short_win = rng() % 40;
       in.cfg.long_win = rng() % 70;
       if (force_mask) in.cfg.chain_mask = force_mask;
+      if (range_mode) {
+        in.cfg.short_win = 32;
+        in.cfg.bw = 1 + rng() % 3;
+        in.cfg.primary = rng() % (1u << in.cfg.bw);
+      }
       if (sweep_mode) {
         in.cfg.short_win = static_cast<unsigned>(cyc / 3000);
         in.cfg.long_win = static_cast<unsigned>(cyc / 3000);
@@ -370,6 +379,7 @@ int main(int argc, char **argv) {
           const double g = gain_lin[n] * sign;
           in.meas[n][p].i = std::max(-32767, gdf::sat(in.meas[n][p].i + std::lround(offset_i[n] * g), 16));
           in.meas[n][p].q = std::max(-32767, gdf::sat(in.meas[n][p].q + std::lround(offset_q[n] * g), 16));
+          if (range_mode) in.meas[n][p] = {-32768, -32768};
         }
       }
       upd_cycles.push_back(cyc);
@@ -432,9 +442,11 @@ int main(int argc, char **argv) {
         }
         for (int k = 0; k < gdf::kLegs; ++k) ok = ok && s12(get_bits(dut.sub_dbm.data(), 12 * k, 12)) == e.sub_dbm[k];
         ok = ok && s12(dut.p20_dbm) == e.p20_dbm && s12(dut.p20_old_dbm) == e.p20_old_dbm;
+        const bool others_ok = (ok || skip) && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
         ok = ok && s12(dut.loss_dbm) == e.loss_dbm;
         if (skip) ok = true;
         ok = ok && dut.short_full == e.short_full && dut.short_fill == e.short_fill;
+        mism_loss_alone += !ok && others_ok;
         full_at_change_short += at_change(cyc) && e.short_full;
         if (!ok && phase_mode && !write_cycles.empty() && write_cycles.back() > ucyc &&
             write_cycles.back() - ucyc < 64 && !((offsets_shown >> (write_cycles.back() - ucyc)) & 1)) {
@@ -741,13 +753,12 @@ int main(int argc, char **argv) {
   bool fp_ok = max_fp_err_chain <= 0.25 && max_fp_err_comb <= 0.5 && max_fp_err_long <= 0.5 && fp_short_checked > 100 &&
                fp_long_checked > 10 && max_fp_err_loss_chain <= 0.25 && max_fp_err_loss_comb <= 0.5 && fp_loss_checked > 100 &&
                loss_zero_wrong == 0;
-  if (loss_mode) {
+  if (loss_mode && !range_mode) {
     std::printf("chain windows whose loss power reads at least 10 dB under p20: %" PRIu64 " (target >= 1000), with a loss sum of 0: %" PRIu64
                 " (target >= 100)\n", offset_removed, fp_loss_zero);
     fp_ok = fp_ok && offset_removed >= 1000 && fp_loss_zero >= 100;
   }
-  bool pass = fp_ok && mism_short == 0 && mism_long == 0 && mism_hist == 0 && mism_win == 0 && n_short > 100 && n_long > 50 && n_hist > 10 &&
-              model.short_out.size() <= 4 && lat_const;
+  bool pass = fp_ok && mism_win == 0 && n_short > 100 && n_long > 50 && n_hist > 10 && model.short_out.size() <= 4 && lat_const;
   if (empty_mode) {
     std::printf("gain writes: %" PRIu64 " INIT, %" PRIu64 " acquisition steps; emptied windows held %" PRIu64
                 " blocks, full windows emptied with a step inside %" PRIu64 " (targets >= 20 and >= 3)\n",
@@ -767,8 +778,14 @@ int main(int argc, char **argv) {
                 model_ed_max - model_ed_min);
     pass = pass && swing <= 1.0 && ed_max >= ed_min;
   }
+  // pass holds the figures alone up to here
+  const bool loss_alone = pass && mism_long == 0 && mism_hist == 0 && mism_short != 0 && mism_short == mism_loss_alone;
+  pass = pass && mism_short == 0 && mism_long == 0 && mism_hist == 0;
   if (pass)
     std::printf("PASS %s\n", test.c_str());
+  else if (loss_alone)
+    std::printf("FAIL %s: %" PRIu64 " short updates differ on loss_dbm alone, every other output and figure as expected\n",
+                test.c_str(), mism_short);
   else
     std::printf("FAIL %s: %" PRIu64 " short, %" PRIu64 " long, %" PRIu64 " history mismatches or a figure off target\n",
                 test.c_str(), mism_short, mism_long, mism_hist);
