@@ -711,7 +711,11 @@ No SIG, SFD or header is found in it, so the reception ends in IGNORE by a SIG
 failure or a SIG or SFD timeout, with an abort ``tlast`` and no ``rx_start``.
 A signal that no detector takes ends its acquisition at the watchdog. IGNORE
 then lasts while the signal reads above the IGNORE loss level, at most
-``IGNORE_MAX``, and the INIT that follows can acquire it again.
+``IGNORE_MAX``, and the INIT that follows can acquire it again. A signal
+closer to the ADC's zero frequency than 20/``SHORT_WIN`` MHz can pass absolute
+detect on ``P20_POWER`` and read below the loss level in the loss power, so
+its acquisition can end by loss before the watchdog and start again from
+LISTEN.
 
 RIFS
 ----
@@ -1026,10 +1030,12 @@ ADC's zero frequency is then the band edge of the two subchannels beside the
 centre. It is antenna-referred and combined over the active chains as
 ``P20_POWER`` is. A window that is not full reads as it does in
 ``P20_POWER``. An offset at the ADC, or what the DC loop leaves of it, adds
-nothing while it is constant over the window, and noise reads 10log10(1 -
-1/``SHORT_WIN``) dB (0.28 dB at reset) below ``P20_POWER`` on average. A
-signal closer to that frequency than 20/``SHORT_WIN`` MHz (1.25 MHz at reset)
-reads below its power, and a steady tone exactly there reads as nothing.
+nothing while it is constant over the window. Noise reads a little below
+``P20_POWER``, by the share of one window sample in the noise near that
+frequency (about 0.3 dB at 20 MHz and reset, less in 40, 80 and 160 MHz
+operation, where that frequency lies on the leg's band edge). A signal closer
+to that frequency than 20/``SHORT_WIN`` MHz (1.25 MHz at reset) reads below
+its power, and a steady tone exactly there reads as nothing.
 
 **OFDM plateau.** The plateau test compares the correlation of the active
 chains, summed over the window, with ``OFDM.THRESH``/256 of the product of the
