@@ -99,6 +99,13 @@ allows the whole hold-off of 6400 + L + ``DECODE_MAX`` + 3 cycles, and
 ``top-recv-loss-before-sig`` checks the LISTEN bound of a loss that comes
 before the L-SIG can have ended.
 
+The ``top-recv-dc-ignore-*`` and ``top-recv-dc-loss-*`` tests place the load of
+every DC acquisition from the strobes and from the clipped and invalid samples
+of the ADC model. When the last load before *e* is first subtracted in a cycle
+*d* later than *e* - 240, both bounds run from *d* + 240 (interface
+specification, RFIC gain port). A failing case prints one ``ERROR`` line with
+its stimulus, the expected outcome and what the ports showed.
+
 Reference model and scoreboard
 ------------------------------
 
@@ -217,6 +224,12 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-nbr-after-sat-sweep``", "20 such pairs, the neighbour at -59 to -55 dBm and 3 to 7 dB above the primary, 100 to 250 cycles ahead, five on each of 40 MHz primaries 1 and 0 (neighbours on 0 and 1) and 80 MHz primaries 3 and 1 (neighbours on 0 and 2): every primary locked within 4.8 us of its start and received as above"
    "``top-recv-nbr-lead``", "Four chains, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -56.5 to -55.5 dBm on a secondary subchannel with no reports from cycle *a*, which saturates at coarse step 0 and begins an acquisition on its own, and a legacy PPDU of six data symbols on the primary from *p* = *a* + 1 to 8 us at a drawn phase of the update grid. 14 cases at -20 to -60 dBm, three each on 2.4 GHz 40 MHz primaries 0 and 1, 5 GHz 40 MHz primary 0 and 80 MHz primary 3, two on 80 MHz primary 0 (neighbours on 1, 0, 1, 1 and 2), with the neighbour at most 5 dB above the primary: an acquisition begun before *p*, the primary locked within 4.8 us of *p* with no lock before it, received with a normal ``rx_end``, RX_START and LEGACY once, no LOCK_LATE. Two cases with the neighbour ``NBR_MARGIN`` + 6 dB above the primary (-56 over -78 dBm, -40 over -62 dBm): no lock, no ``rx_start`` and IGNORE before the primary ends"
    "``top-recv-rifs-lock``", "``MODE.RIFS_EN`` set and every other register at reset (``RANGE`` 10 dB, ``WAIT`` 640, ``RIFS_WIN`` 28), flat channels. 13 pairs of a legacy or HT-MF 20 MHz PPDU of six data symbols at -61 to -34 dBm, received normally up to its reported end *x*, and a legacy 20 MHz PPDU from *x* + ``WAIT``, 6 to 9 dB weaker or stronger or within 4 dB. The first pair is -57.4 then -65.1 dBm, and the stronger pairs draw the first PPDU up to -40 dBm. RIFS entered at the end and left for FINE no earlier than *x* + 32 x ``SHORT_WIN`` + 448, no gain write in RIFS, no INIT, SETTLE or LISTEN before the second lock, RIFS counted once, the second PPDU locked within 4.8 us of its start and received"
+   "``top-recv-dc-ignore-enable``", "Four chains, no RFIC offset. 16 legacy 20 MHz PPDUs of six data symbols, the first at -59.7 dBm and the others at -60.0 to -59.4 dBm, with multipath and CFO. ``ENABLE`` falls in *p* + 170 and rises in *p* + 1,162 to 1,178 (*p* the first L-STF sample), so the INIT write acquires its DC estimate on the packet. INIT with no strobe while ``ENABLE`` is low, one IGNORE cause (SIG_FAIL after a late lock, WATCHDOG or LOCK_LATE), no ``rx_start``, IGNORE at the last sample *e*, IGNORE left for INIT by *e* + ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 256 and LISTEN by the LISTEN bound, each read exactly in its bound cycle. Some L-STFs saturate at coarse step 0, so at least four cases must be in FINE at the fall and one of those must take the late lock and the failed L-SIG"
+   "``top-recv-dc-ignore-dsss-5g``", "``CHAIN_MASK`` 0x1 on the four-chain build, 5 GHz, no RFIC offset. Four DSSS PPDUs with the short preamble and 20 us of PSDU, at -66.7 dBm and at -67.2 to -66.2 dBm, from LISTEN: DSSS_5G once, no lock or ``rx_start``, IGNORE at *e*, and the IGNORE and LISTEN bounds read as in ``top-recv-dc-ignore-enable``"
+   "``top-recv-dc-loss-dsss``", "No RFIC offset, 2.4 GHz. DSSS PPDUs with the long preamble and 40 us of PSDU, cut after *e*. With ``CHAIN_MASK`` 0x1 at -66.2 dBm, *e* is 572, 250, 1,200, 6,000 and 24,000 cycles after the lock (first poll in DSSS_SFD) or 300, 4,000 and 9,000 cycles after the first poll in DSSS_HDR. With four chains at -66.6 to -66.2 dBm, *e* is 572, 1,200 and 6,000 cycles after the lock or 300 and 6,000 into DSSS_HDR. A DSSS reception has no ``rx_start`` before its header, so none is expected. The state at *e* as planned, LOSS counted, no TIMEOUT, the reception closed between *e* and the bound with an abort ``tlast`` on every stream, the DSSS state left for INIT, and LISTEN by the LISTEN bound, read exactly"
+   "``top-recv-dc-loss-dropout``", "``CHAIN_MASK`` 0x1, ``LOSS_HOLD`` 2,020, no RFIC offset. Six legacy PPDUs of 16 data symbols at -55.1 dBm with multipath and CFO, with no energy for 2,791 cycles from *e* + 1, where *e* is 1,500, 2,000, 2,500, 3,000 and two drawn counts of 1,500 to 3,000 cycles after the L-SIG left the streams: RX_HOLD at *e*, ``rx_start``, ``rx_end`` with reason LOSS after *e* + ``LOSS_HOLD`` and by the bound, and LISTEN by *e* + 2,600, read exactly"
+   "``top-recv-dc-loss-tone``", "Four chains, noise at -105 dBm in 20 MHz, ``LOSS_THRESH`` -88 dBm, no RFIC offset. Five legacy PPDUs of eight data symbols at -63.0 dBm with multipath and CFO, cut 2,000, 2,625, 3,250, 3,875 and 4,500 cycles after the L-SIG left the streams, with an L-SIG end 8,000 cycles past the last sent sample, and a -90.0 dBm tone 1.1 MHz above the primary centre from *e* + 1 to 10 us past that end: ``rx_end`` with reason LOSS and LISTEN by the LISTEN bound, read exactly"
+   "``top-recv-dc-loss-tone-sweep``", "the same PPDU and tone, one each at ``LOSS_THRESH`` -94 to -83 dBm in 1 dB steps, cut 2,000 to 4,500 cycles after the L-SIG left the streams. The tone reads at -89.95 dBm on the loss power (its window mean over ``SHORT_WIN`` samples removed and the noise 0.28 dB down, interface specification, Loss power). At -91 dBm and below: no LOSS by the reported end and a normal ``rx_end`` there. At -88 dBm and above: ``rx_end`` LOSS and LISTEN by the bound. -90 and -89 dBm lie within 1 dB of the reading and are left out, because the specification gives the reading on average only and it spreads by a few tenths of a dB on the noise"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".

@@ -9,7 +9,7 @@
 class Checker {
  public:
   void error(const char *format, ...) __attribute__((format(printf, 2, 3))) {
-    char buffer[512];
+    char buffer[1024];
     va_list args;
     va_start(args, format);
     vsnprintf(buffer, sizeof buffer, format, args);
