@@ -418,6 +418,17 @@ reported end) and ``-steps-whole`` 1 of 8, each with 0 divergences. The
 ``top-recv-dsss-chains`` lines and ``top-recv-dc-cut-short-chains`` passed on
 that RTL as well, so they do not show their faults (known issues).
 
+The six ``top-recv-dc-ignore-*`` and ``top-recv-dc-loss-*`` tests were run
+on the RTL and model of commit d6ca037, before the loss-power mend, which acts
+as a fault for them (``run_tests.py --jobs 2``, 0 divergences):
+
+- ``top-recv-dc-ignore-enable`` passes. Every IGNORE is left 77 to 130 cycles before its bound, 9 of the 16 cases fall in FINE and two of those take the late lock and the failed L-SIG.
+- ``top-recv-dc-ignore-dsss-5g`` fails 1 of 4 cases (-67.11 dBm), whose IGNORE is still held in its bound cycle and past 400 us.
+- ``top-recv-dc-loss-dsss`` fails 12 of 13 cases. Ten find no loss, take the SFD and header reports after the energy has stopped, give ``rx_start`` and run in RX_HOLD to the end of the PPDU, and two lose the reception late (*e* + 3,442 and *e* + 10,316 against 1,860). Only the four-chain cut 572 cycles after the lock passes.
+- ``top-recv-dc-loss-dropout`` fails 1 of 6 cases (2,500 cycles after the L-SIG), which ends with reason END at the reported end.
+- ``top-recv-dc-loss-tone`` fails 5 of 5 cases, each ending with reason END at the reported end 8,001 cycles after *e*.
+- ``top-recv-dc-loss-tone-sweep`` fails 2 of 10 cases, at -88 and -87 dBm, the same way. The other thresholds give the expected outcome.
+
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with
 ``--scoreboard=0`` except 160 MHz on seed 1000, which gave no divergence. No
