@@ -429,6 +429,21 @@ as a fault for them (``run_tests.py --jobs 2``, 0 divergences):
 - ``top-recv-dc-loss-tone`` fails 5 of 5 cases, each ending with reason END at the reported end 8,001 cycles after *e*.
 - ``top-recv-dc-loss-tone-sweep`` fails 2 of 10 cases, at -88 and -87 dBm, the same way. The other thresholds give the expected outcome.
 
+With the power unit of commit ea42bb1, the events and ADC units of commit
+edc440e and the model of commit 385528b merged in, all six pass with 0
+divergences:
+
+- ``top-recv-dc-ignore-enable`` leaves IGNORE 77 to 130 cycles before its bound and reaches LISTEN 77 to 130 cycles before the LISTEN bound, with the same cases in FINE and the same two late locks as before the mend.
+- ``top-recv-dc-ignore-dsss-5g`` leaves IGNORE at *e* + 1,683 to 1,691.
+- ``top-recv-dc-loss-dsss`` closes every reception at *e* + 1,676 to 1,702 and reaches LISTEN at *e* + 1,746 to 1,772.
+- ``top-recv-dc-loss-dropout`` gives ``rx_end`` LOSS at *e* + 2,457 to 2,480 and LISTEN by *e* + 2,549 against 2,600.
+- ``top-recv-dc-loss-tone`` gives ``rx_end`` LOSS at *e* + 1,694 to 1,739 and LISTEN by *e* + 1,808.
+- ``top-recv-dc-loss-tone-sweep`` ends at the reported end with reason END from -94 to -91 dBm and with LOSS by *e* + 1,720 from -88 to -83 dBm.
+
+In no case of the six tests did the last DC load fall later than *e* - 240,
+so the *d* + 240 rule was not reached. The cuts 250 and 572 cycles after a DSSS
+lock lie 2,283 to 2,589 cycles after the last load.
+
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with
 ``--scoreboard=0`` except 160 MHz on seed 1000, which gave no divergence. No
