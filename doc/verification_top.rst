@@ -430,7 +430,7 @@ as a fault for them (``run_tests.py --jobs 2``, 0 divergences):
 - ``top-recv-dc-loss-tone-sweep`` fails 2 of 10 cases, at -88 and -87 dBm, the same way. The other thresholds give the expected outcome.
 
 With the power unit of commit ea42bb1, the events and ADC units of commit
-edc440e and the model of commit 385528b merged in, all six pass with 0
+edc440e and the model of commit 2449b47 merged in, all six pass with 0
 divergences:
 
 - ``top-recv-dc-ignore-enable`` leaves IGNORE 77 to 130 cycles before its bound and reaches LISTEN 77 to 130 cycles before the LISTEN bound, with the same cases in FINE and the same two late locks as before the mend.
