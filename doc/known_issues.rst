@@ -74,7 +74,7 @@ Lock and gain
 IGNORE
 ~~~~~~
 
-- A quiet run compares each sample with its first one, so it completes only while the noise at the packet's gain stays within about 6 LSB rms per rail (about 38% as often at 10 LSB and almost never at 16 LSB, a scratch model estimate). Above that the estimate of the acquisition, held through the packet, stands after it. An acquisition abandoned on a clip therefore leaves the offset of the fine gain in the legs after a PPDU of middle power until the loop decays it, which the LISTEN bound with the DC loop on does not allow for. No test drives it.
+- An acquisition that takes packet samples (an L-STF with a large CFO, the L-LTF, data or DSSS chips), or one abandoned on a clip, leaves its error in the legs while the gain is held, tens of LSB in the worst cases (interface specification, ADC input). Loss reads the loss power, which leaves a constant offset out, but ``P20_POWER``, absolute detect, the relative rise, the neighbour rules, the IGNORE reference and ED CCA still read it.
 - The IGNORE bound (interface specification, Ignored packets) assumes that noise reads below the IGNORE loss level at the packet's gain (worked by hand in the state machine notes). We measured 5.15 to 5.31 us at 20 MHz and 5.20 to 5.30 us at 40 to 160 MHz against 5.60 us (RTL commit 5c40962), at the reset register values only.
 - A transient that reads above the packet on a full window outside a settle (a DC step through the 20 MHz primary leg, for example) raises the IGNORE reference, so IGNORE can end early on a packet still on the air. No test drives it.
 - An acquisition without a full window outside a settle keeps the reference at -2048, so its IGNORE is judged on ``LOSS_THRESH`` alone and can last to ``IGNORE_MAX``. A full window is expected with the default watchdog and window, but this was not checked.
@@ -122,7 +122,7 @@ Verification
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - At the top level only the raised-cosine chips of ``top-recv-dsss-typed`` reach the new-term rule of the OFDM plateau test. With the low-passed rectangular chips of ``top-dsss`` and ``top-detect`` the window held through the fine write's blank reads at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so those tests do not depend on the rule.
 - No top-level test shows the DSSS typing fault that the half-valid rule and the raised threshold of the OFDM plateau mend. ``top-recv-dsss-typed`` and the ``top-recv-dsss-chains`` lines pass on the RTL before and after them. In the model trace of the earlier RTL the run that starts when the windows resume after the fine write's blank reaches 8 or 9 at about 1,085 cycles after the SYNC start, then ends as the windows fill (about 0.3 to 0.7 of the threshold on full windows), three samples before the template hit near 1,135 cycles, so no detection follows. A probe outside the test lists drove 162 DSSS PPDUs at -57.6 to -55.6 dBm on that RTL (seeds 118 and 181 to 186, two to four chains at 20 and 40 MHz, roll-off 0 to 1, the 3-tap channel with CFO and a flat channel alike on every chain with carrier phases 0 to 75 degrees, power fixed at either end of the range), and none was typed OFDM. The rule is checked by the unit cases ``ofd_partial_raised`` and ``ofd_blank_refill``, which fail on the RTL before it.
-- ``top-recv-dc-cut-short-chains`` (no RFIC offset, four chains and one) passes on the RTL before the DC-loop hold and the estimate-free quiet runs as well, so the estimate dragged by the packet, which kept 2 of 12 such PPDUs past the LISTEN bound in an earlier probe, is not shown at the top level. ``top-recv-dc-cut-short-steps`` and the unit cases ``adc_dc_quiet_hold`` and ``adc_dc_quiet_far`` fail on that RTL.
+- ``top-recv-dc-cut-short-chains`` (no RFIC offset, four chains and one) passes on the RTL before the DC-loop hold as well, so the estimate dragged by the packet, which kept 2 of 12 such PPDUs past the LISTEN bound in an earlier probe, is not shown at the top level. ``top-recv-dc-cut-short-steps`` fails on that RTL.
 - ``make eqy-evt`` no longer elaborates, because its wrappers name the ``nbr_seen`` output that the neighbour level replaced (formal notes). It is outside CI and was not run.
 - ``make eqy-ofd`` and ``eqy-ofd_one_chain`` fail at their black-box check, because ``gdf_ofd_chain.v`` differs from ``EQY_BASE`` with the new-term output. They proved the four-lane restructuring of the ``gdf_ofd`` sums on the RTL before the plateau new-term rule, and nothing proves the current ``gdf_ofd`` against a base (formal notes, Equivalence of restructured RTL).
 - The loss of an OFDM reception before its report rises at *x* - *t0* - *E* = 15 mod 16 (state machine notes, Loss hold-off) in 47 of the 48 losses of the ``top-recv-loss-early-bound`` lines, so these reach *E* - 1 (at once) and *E* + 15 (waits) but never a loss at *x* - *t0* = *E* itself, the first cycle that waits. The unit test ``fsm_loss_early`` drives a loss in that cycle at the reset values.

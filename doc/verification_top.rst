@@ -213,10 +213,10 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-late-relock``", "12 VHT 20 MHz PPDUs at -60 to -30 dBm with the VHT-SIG-A report at field end + L + 1,100 to 1,275, and two at 1,203 and 1,217: no ``RELOCK`` before the first LTF beat of a stream, LATE_RELOCK counted exactly for the relocks whose ``RELOCK`` misses that beat on some stream, and relocks on both sides of that beat in the run"
    "``top-recv-dsss-typed``", "24 DSSS PPDUs at -57.6 to -55.6 dBm in 2.4 GHz with raised-cosine chips (roll-off 0.5) in the channel of ``top-dsss``, long and short preambles in turn, four and three chains at 20 MHz and two chains at 40 MHz on primary 1: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``"
    "``top-recv-enable-close``", "``ENABLE`` falling in *t0* of a -70 dBm legacy lock and of a DSSS lock on a p80 and a w160 beat, each from reset, then a legacy PPDU. Lock probes at ``LOOP.N`` 16 and 32 give every OFDM lock at TS 1 mod 16, off every beat: every stream with the reception's START carries an abort ``tlast`` on the first beat at or after *t0* + 1, the next reception starts after it"
-   "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 390 + max(``SETTLE``, 1) of the last sample (260 with ``--dc_en=0``), with ``RX_STATUS`` read exactly in the bound cycle when the poll has not yet shown LISTEN"
+   "``top-recv-dc-cut-short``", "six legacy PPDUs at -35 to -15 dBm with multipath and CFO, noise at -101 dBm in 20 MHz and no RFIC DC offset, energy cut 2,000 to 7,000 cycles after the L-SIG left the streams, L-SIG end 20,000 cycles after it: ``rx_end`` LOSS and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1) of the last sample (also with ``--dc_en=0``), with ``RX_STATUS`` read exactly in the bound cycle when the poll has not yet shown LISTEN"
    "``top-recv-dc-cut-short-dc-off``", "the same PPDUs with ``ADC.DC_EN`` 0 and the LISTEN bound of 1,860 (known failure, one PPDU at 1,861)"
    "``top-recv-dsss-chains-4-20``, ``-4-40``, ``-3-40``, ``-2-20``", "6 DSSS PPDUs each, as in ``top-recv-dsss-typed``, from reset in 2.4 GHz with four chains at 20 MHz and at 40 MHz on primary 0, three chains at 40 MHz on primary 1 and two chains at 20 MHz (``--chains``, ``--bw``, ``--primary``, the lowest chains in ``CHAIN_MASK``), noise at -95 dBm in 20 MHz and the default RFIC offsets: DSSS lock within 23 us of the SYNC start, no OFDM lock, normal ``rx_start`` and ``rx_end``. The options ``--flat``, ``--phase``, ``--power`` and ``--offset`` set a probe stimulus and are not used in the list"
-   "``top-recv-dc-cut-short-steps``", "8 PPDUs as in ``top-recv-dc-cut-short`` with the L-SIG end 20,000 cycles past the uncut PPDU, and an RFIC offset at the ADC drawn anew at every gain write (Gaussian DC steps, 4 to 16 LSB rms per chain and rail, not rounded). The reset ``ADC`` values (``DC_EN`` 1, ``DC_ACQ`` 1, ``DC_SHIFT`` 10): ``rx_end`` LOSS, not END, and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 390 + max(``SETTLE``, 1) of *e*, worked from the reset fields and read as in ``top-recv-dc-cut-short``. The run waits for ``rx_end`` up to 20 us past the reported end"
+   "``top-recv-dc-cut-short-steps``", "8 PPDUs as in ``top-recv-dc-cut-short`` with the L-SIG end 20,000 cycles past the uncut PPDU, and an RFIC offset at the ADC drawn anew at every gain write (Gaussian DC steps, 4 to 16 LSB rms per chain and rail, not rounded). The reset ``ADC`` values (``DC_EN`` 1, ``DC_ACQ`` 1, ``DC_SHIFT`` 10): ``rx_end`` LOSS, not END, and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1) of *e*, worked from the reset fields and read as in ``top-recv-dc-cut-short``. The run waits for ``rx_end`` up to 20 us past the reported end"
    "``top-recv-dc-cut-short-steps-whole``", "the same PPDUs and offset rms on the same seed with every offset rounded to whole LSB (``--dc_whole=1``)"
    "``top-recv-dc-cut-short-chains``", "the same with no RFIC offset, 6 PPDUs with four chains and then 6 with ``CHAIN_MASK`` 0x1, each group from reset, and the same checks"
    "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
@@ -389,7 +389,8 @@ Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 Each row below is a deliberate test bug, a one-line fault applied to a copy of
-the tree at RTL commit 0a72ef7, never to the product. Where a bound checker
+the tree at RTL commit 0a72ef7 (the last row at commit 77e11f7), never to the
+product. Where a bound checker
 stopped the run first, the copy was built again without the checkers
 (``TB_TOP_SVA=`` empty) to show the test's own checks.
 
@@ -405,9 +406,9 @@ stopped the run first, the copy was built again without the checkers
    "a new term on any active chain in place of every one (``gdf_ofd``)", "``ofd_blank_plateau_chain``", "50 of 50 detected. ``ofd_blank_plateau``, ``top-recv-dsss-typed`` and ``a_run_needs_term`` pass"
    "LATE_RELOCK only for a relock that is dropped (``gdf_gcl``)", "``top-recv-late-relock``", "LATE_RELOCK +0 against +1 on 9 PPDUs"
    "LATE_RELOCK only when the tag is 16 or more cycles late (``gdf_gcl``)", "``top-recv-late-relock``", "LATE_RELOCK +0 against +1 on the three relocks late on ``p40``, ``p80`` or ``w160`` only (1,200, 1,203 and 1,207)"
-   "no quiet relearn of the DC estimate (``gdf_adc``)", "``top-recv-dc-cut-short``", "LISTEN at *e* + 4,338 to 5,877 against 1,927 on all six PPDUs"
    "close beat not admitted after ``ENABLE`` falls (``gdf_chz_out``)", "``top-recv-enable-close``, ``chz_streams_enable_lock``", "``a_close_admitted`` fires. Without the checkers, no ``tlast`` on ``p80`` and ``w160``"
    "DC estimate kept through a gain write (``gdf_adc``)", "``top-recv-step2-rms``", "``a_settle_zero`` fires. Without the checkers, 2 of 56 PPDUs outside 1.5 dB (1.79 and 1.50 dB, both after a late step 2)"
+   "loss judged on ``p20_dbm`` in place of the loss power (``gdf_evt``)", "``top-recv-dc-cut-short``, ``top-recv-dc-loss-dsss``, ``-dropout``, ``-tone``, ``-tone-sweep``, ``top-recv-dc-ignore-dsss-5g``, ``top-recv-dc-ignore-enable``", "the scoreboard diverges in all seven. The tests' own checks fail in ``top-recv-dc-cut-short`` (LISTEN 20,068 cycles after *e*, reason end), ``top-recv-dc-loss-dsss``, ``-dropout``, ``-tone`` (reason end at the reported end) and ``top-recv-dc-ignore-dsss-5g``, and not in ``-tone-sweep`` and ``top-recv-dc-ignore-enable``"
 
 The tests of the later receive-path mends were run on the RTL before each
 mend, which acts as a fault for them: ``top-recv-rifs-lock`` failed 5 of 13
