@@ -120,6 +120,7 @@ Verification
 - With one active chain, detection at 10 dB SNR rests on the 100 packets of ``top-detect-mask1`` at 20 MHz (99 of 100, the target exactly), and no 1,000-packet run on one chain was made. The miss (OFDM, -85 dBm) is found with ``RISE_ONE`` at 0, so the 2 dB one-chain rise margin costs it, likely through a later rise in its L-STF (not traced).
 - At the top level only the raised-cosine chips of ``top-recv-dsss-typed`` reach the new-term rule of the OFDM plateau test. With the low-passed rectangular chips of ``top-dsss`` and ``top-detect`` the window held through the fine write's blank reads at most 0.62 of the plateau threshold (model trace, 25 PPDUs), so those tests do not depend on the rule.
 - No top-level test shows the DSSS typing fault that the half-valid rule and the raised threshold of the OFDM plateau mend. ``top-recv-dsss-typed`` and the ``top-recv-dsss-chains`` lines pass on the RTL before and after them. In the model trace of the earlier RTL the run that starts when the windows resume after the fine write's blank reaches 8 or 9 at about 1,085 cycles after the SYNC start, then ends as the windows fill (about 0.3 to 0.7 of the threshold on full windows), three samples before the template hit near 1,135 cycles, so no detection follows. A probe outside the test lists drove 162 DSSS PPDUs at -57.6 to -55.6 dBm on that RTL (seeds 118 and 181 to 186, two to four chains at 20 and 40 MHz, roll-off 0 to 1, the 3-tap channel with CFO and a flat channel alike on every chain with carrier phases 0 to 75 degrees, power fixed at either end of the range), and none was typed OFDM. The rule is checked by the unit cases ``ofd_partial_raised`` and ``ofd_blank_refill``, which fail on the RTL before it.
+- ``top-recv-dc-ignore-enable`` cannot place the acquisition after its last gain write across the L-STF end. LISTEN follows the rise of ``ENABLE`` by ``FLUSH`` (2,560 cycles at reset), so with the rise after *p* every write comes after *p* + 2,560. ``top-recv-dc-ignore-ltf`` sets ``ENABLE`` again before the PPDU to reach that acquisition. At the reset configuration a lock can follow only when the acquisition holds at most about 25 L-LTF samples, and its eight reset-configuration cases (six of them locked) pass on the RTL before the loss-power mend (estimates of 12 to 43 LSB at the gain hold, IGNORE left in time). Only the cases with ``WATCHDOG`` 600, which enter IGNORE just after the load, fail there. In runs of the same stimulus outside the test lists on that RTL at the reset configuration (seeds 301 to 303 at -59.7 dBm and 307 at -65 dBm), 1 of 60 straddling cases, 29 of them locked, held IGNORE past its bound, and so did 2 of 43 locked cases whose acquisition ended before the L-STF end, where the loop ran on the L-LTF up to the lock. A PPDU weak enough to be detected late was not tried, because below -70 dBm its IGNORE loss level is ``LOSS_THRESH`` (-90 dBm), which a residual 20 dB under the packet does not reach.
 - ``top-recv-dc-cut-short-chains`` (no RFIC offset, four chains and one) passes on the RTL before the DC-loop hold and the estimate-free quiet runs as well, so the estimate dragged by the packet, which kept 2 of 12 such PPDUs past the LISTEN bound in an earlier probe, is not shown at the top level. ``top-recv-dc-cut-short-steps`` and the unit cases ``adc_dc_quiet_hold`` and ``adc_dc_quiet_far`` fail on that RTL.
 - ``make eqy-evt`` no longer elaborates, because its wrappers name the ``nbr_seen`` output that the neighbour level replaced (formal notes). It is outside CI and was not run.
 - ``make eqy-ofd`` and ``eqy-ofd_one_chain`` fail at their black-box check, because ``gdf_ofd_chain.v`` differs from ``EQY_BASE`` with the new-term output. They proved the four-lane restructuring of the ``gdf_ofd`` sums on the RTL before the plateau new-term rule, and nothing proves the current ``gdf_ofd`` against a base (formal notes, Equivalence of restructured RTL).

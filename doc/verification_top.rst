@@ -230,6 +230,7 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-dc-loss-dropout``", "``CHAIN_MASK`` 0x1, ``LOSS_HOLD`` 2,020, no RFIC offset. Six legacy PPDUs of 16 data symbols at -55.1 dBm with multipath and CFO, with no energy for 2,791 cycles from *e* + 1, where *e* is 1,500, 2,000, 2,500, 3,000 and two drawn counts of 1,500 to 3,000 cycles after the L-SIG left the streams: RX_HOLD at *e*, ``rx_start``, ``rx_end`` with reason LOSS after *e* + ``LOSS_HOLD`` and by the bound, and LISTEN by *e* + 2,600, read exactly"
    "``top-recv-dc-loss-tone``", "Four chains, noise at -105 dBm in 20 MHz, ``LOSS_THRESH`` -88 dBm, no RFIC offset. Five legacy PPDUs of eight data symbols at -63.0 dBm with multipath and CFO, cut 2,000, 2,625, 3,250, 3,875 and 4,500 cycles after the L-SIG left the streams, with an L-SIG end 8,000 cycles past the last sent sample, and a -90.0 dBm tone 1.1 MHz above the primary centre from *e* + 1 to 10 us past that end: ``rx_end`` with reason LOSS and LISTEN by the LISTEN bound, read exactly"
    "``top-recv-dc-loss-tone-sweep``", "the same PPDU and tone, one each at ``LOSS_THRESH`` -94 to -83 dBm in 1 dB steps, cut 2,000 to 4,500 cycles after the L-SIG left the streams. The tone reads at -89.95 dBm on the loss power (its window mean over ``SHORT_WIN`` samples removed and the noise 0.28 dB down, interface specification, Loss power). At -91 dBm and below: no LOSS by the reported end and a normal ``rx_end`` there. At -88 dBm and above: ``rx_end`` LOSS and LISTEN by the bound. -90 and -89 dBm lie within 1 dB of the reading and are left out, because the specification gives the reading on average only and it spreads by a few tenths of a dB on the noise"
+   "``top-recv-dc-ignore-ltf``", "Four chains, no RFIC offset. Legacy 20 MHz PPDUs of six data symbols at -65.3 to -64.7 dBm with multipath and CFO. ``ENABLE`` is cleared in a quiet LISTEN and set again a lead before the first L-STF sample *p*, so that the flush ends late in the L-STF, the PPDU is detected on entry to LISTEN and the fine write *s*, read at the RFIC port, falls near the L-STF end. The lead is steered from the earlier cases so that *p* + 2,560 falls inside the acquisition after *s* (cycles *s* + max(``SETTLE``, 1) to that + *A* - 1). Eight cases at the reset configuration aim 12 samples before its end, which leaves the last L-STF periods for a lock (SIG_FAIL, gain held from the lock), and 16 cases with ``WATCHDOG`` 600 aim at its middle, with IGNORE by WATCHDOG some 20 cycles after the load. Every case: no strobe while ``ENABLE`` is low, one IGNORE cause, no ``rx_start``, IGNORE at *e*, and the IGNORE and LISTEN bounds read as in ``top-recv-dc-ignore-enable``. The case line gives per chain the mean the acquisition loaded, the estimate when the gain hold began (the DC loop run on the recorded ADC words) and ``P20_POWER`` at *e* + 1,000. At least 6 of the 8 reset-configuration cases must straddle the L-STF end and 4 of those lock, and at least 12 of the 16 watchdog cases must straddle it"
 
 The directed, neighbour and cover tests are in "Directed top-level tests",
 the events notes and "Coverage".
@@ -443,6 +444,15 @@ divergences:
 In no case of the six tests did the last DC load fall later than *e* - 240,
 so the *d* + 240 rule was not reached. The cuts 250 and 572 cycles after a DSSS
 lock lie 2,283 to 2,589 cycles after the last load.
+
+``top-recv-dc-ignore-ltf`` was run on the same two revisions
+(``run_tests.py --jobs 1``, 0 divergences on both). Every one of its 24 cases
+took L-LTF samples into the acquisition after the last gain write, 3 to 16 in
+the reset-configuration cases and 60 to 188 in the watchdog cases, and no last
+load fell later than *e* - 240.
+
+- On commit d6ca037 it fails 13 of the 16 watchdog cases. The largest estimate held on a chain was 59 to 143 LSB in each, ``P20_POWER`` read -81.50 to -74.75 dBm at *e* + 1,000, and IGNORE was still held in its bound cycle and 400 us after *e*. The three that pass held at most 23 to 61 LSB and read -90.25 to -86.75 dBm. The eight reset-configuration cases pass (IGNORE left by *e* + 1,700), with estimates of 12 to 43 LSB at the gain hold (known issues).
+- On the merged RTL every case passes, IGNORE is left at *e* + 1,676 to 1,709 and LISTEN is reached by *e* + 1,777, in 42 s.
 
 The 1,000-packet lock runs (``make top-lock-full``, ``-40``, ``-80``,
 ``-160``, seeds 1000, 5000, 6000, figures in the README) ran with

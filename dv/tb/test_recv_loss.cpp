@@ -2,6 +2,7 @@
 #include <array>
 #include <climits>
 #include <cmath>
+#include <complex>
 #include <cstdarg>
 #include <cstdio>
 #include <string>
@@ -717,11 +718,214 @@ std::string test_loss_tone_sweep(Env &env, Args &) {
   return fail_if_errors(env);
 }
 
+// ADC WORDS of every chain from a start cycle
+class AdcRecord {
+ public:
+  explicit AdcRecord(Env &env) : env_(env) {
+    env.adc_override = [this](int64_t now, int chain, int &i, int &q, bool &valid) {
+      if (from_ < 0 || now < from_) return;
+      if (words_[chain].size() == (size_t)(now - from_))
+        words_[chain].push_back(valid ? std::complex<double>(i, q) : std::complex<double>(0, 0));
+    };
+  }
+  ~AdcRecord() { env_.adc_override = nullptr; }
+
+  void start(int64_t cycle) {
+    from_ = cycle;
+    for (auto &chain : words_) chain.clear();
+  }
+
+  bool holds(int chain, int64_t first, int64_t last) const {
+    return from_ >= 0 && first >= from_ && last - from_ < (int64_t)words_[chain].size();
+  }
+
+  std::complex<double> at(int chain, int64_t cycle) const { return words_[chain][(size_t)(cycle - from_)]; }
+
+ private:
+  Env &env_;
+  int64_t from_ = -1;
+  std::vector<std::complex<double>> words_[4];
+};
+
+bool holds_gain(int state) {
+  return state == ST_OFDM_SIG || state == ST_RX_HOLD || state == ST_DSSS_SFD || state == ST_DSSS_HDR ||
+         state == ST_RIFS || state == ST_IGNORE;
+}
+
+// ENABLE SET AGAIN BEFORE THE PPDU, ACQUISITION ACROSS THE L-STF END
+// Four chains, no RFIC offset. ENABLE is cleared in a quiet LISTEN and set again a lead before the
+// first L-STF sample p of a legacy 20 MHz PPDU of six data symbols at -65.3 to -64.7 dBm with
+// multipath and CFO. Detection stays off for FLUSH cycles after the rise, so the PPDU is detected
+// on entry to LISTEN late in its L-STF, and the fine write s follows FINE_WAIT updates later. The
+// lead is steered from the rise-to-s spans seen so far, so that the first L-LTF sample p + 2,560
+// falls inside the acquisition after s (cycles s + max(SETTLE, 1) to that + A - 1), a chosen
+// number of samples before its end.
+//
+// At the reset configuration that is 12 samples before the end, which leaves the last L-STF
+// periods for a lock. The lock is too late for the L-SIG and the gain is held from it, so these
+// cases end in IGNORE by SIG_FAIL. With WATCHDOG at 16 x FINE_WAIT + max(SETTLE, 1) + A + 24 the
+// aim is the middle of the acquisition, and the watchdog sends the machine to IGNORE some 20 cycles
+// after the load, so the estimate is held nearly as loaded.
+//
+// Every case: no strobe while ENABLE is low, one IGNORE cause, no rx_start, IGNORE at e, IGNORE left
+// for INIT by the IGNORE bound and LISTEN by the LISTEN bound, each read in its bound cycle. The case
+// line also gives per chain the mean the acquisition loaded, the estimate when the gain hold began
+// (the DC loop run on the recorded ADC words from the load) and P20_POWER at e + 1,000. At least 6
+// of the 8 reset-configuration cases must straddle the L-STF end and 4 of those lock, and at least
+// 12 of the 16 watchdog cases must straddle it.
+struct LtfGroup {
+  const char *name;
+  int cases, wdog;
+  int64_t tail, spread;  // L-LTF samples aimed for in the acquisition, drawn within +-spread
+  int straddles, locks;  // required
+};
+
+std::string test_ignore_ltf(Env &env, Args &) {
+  const int settle = std::max(reset_field("RFIC", "SETTLE"), 1);
+  const int samples = 1 << std::min(std::max(reset_field("DC_ACQ_LEN", "LOG2"), 8), 10);
+  const int shift = reset_field("ADC", "DC_SHIFT");
+  const int fine_wait = reset_field("SAMPLES", "FINE_WAIT");
+  const int64_t ltf = 2560;
+  env.rfic.dc_max_lsb = 0.0;
+  DcLoads loads(env);
+  AdcRecord words(env);
+  const Bounds after_e = bounds_after_e(reset_field("LOSS", "LOSS_HOLD"));
+  const std::vector<LtfGroup> groups = {
+      {"reset configuration", 8, 0, 12, 8, 6, 4},
+      {"short watchdog", 16, 16 * fine_wait + settle + samples + 24, samples / 2, samples / 4, 12, 0}};
+
+  int failed = 0, index = 0;
+  for (const LtfGroup &group : groups) {
+    if (group.wdog) bring_up(env, [&] { env.write("WATCHDOG", group.wdog); });
+    else bring_up(env);
+    const std::string config = group.wdog ? text(", WATCHDOG %d", group.wdog) : std::string();
+
+    // rise-to-strobe spans of the cases with the INIT and fine writes only
+    std::vector<int64_t> spans;
+    int straddles = 0, locks = 0;
+    for (int k = 0; k < group.cases; k++, index++) {
+      if (!wait_quiet(env, us(6), us(400))) {
+        env.check.error("case %d: no quiet LISTEN before it", index);
+        break;
+      }
+      int64_t span = reset_field("FLUSH", "FLUSH") + 16 * fine_wait + 12;
+      if (!spans.empty()) {
+        std::vector<int64_t> sorted = spans;
+        std::sort(sorted.begin(), sorted.end());
+        span = sorted[sorted.size() / 2];
+      }
+      const int64_t aim = ltf - settle - samples + group.tail + env.gen.pick(-group.spread, group.spread);
+      const int64_t lead = span - aim;
+      const double dbm = env.gen.uniform(-65.3, -64.7);
+      CaseLine line;
+      auto ppdu = legacy(env, dbm, env.now() + lead + us(4) + env.gen.pick(0, 319), 6, true);
+      const int64_t p = ppdu->start, e = ppdu->end - 1, rise = p - lead, fall = rise - us(2);
+      line.stimulus = text("case %d (%s, legacy %.2f dBm, 6 symbols, ENABLE low from p - %lld to p - %lld%s)", index,
+                           group.name, dbm, (long long)(p - fall), (long long)lead, config.c_str());
+      const Counts before = read_counts(env);
+      const size_t mark = env.mac.packets.size();
+      words.start(rise);
+      env.transmit(ppdu);
+
+      const bool fell = set_enable_at(env, fall, false);
+      const bool rose = set_enable_at(env, rise, true);
+      env.run_until([&] { return env.now() > e; }, e + 1 - env.now());
+      const int at_e = env.state_at(e);
+      const int64_t base = loads.base(e);
+      const int low_strobes = strobe_cycles(env, fall, rise);
+
+      // LAST GAIN WRITE AND ITS ACQUISITION
+      int64_t s = -1;
+      int chains = 0, writes = 0;
+      for (const Strobe &strobe : env.strobes)
+        if (strobe.cycle >= rise && strobe.cycle <= e) {
+          if (strobe.cycle != s) {
+            writes++;
+            chains = 0;
+          }
+          s = strobe.cycle;
+          chains |= 1 << strobe.chain;
+        }
+      const int64_t first = s + settle, last = first + samples - 1, taken = last - (p + ltf) + 1;
+      const bool kept = s >= 0 && loads.last_before(e) == last + 2;
+      const bool across = kept && taken >= 1 && taken <= samples - 1;
+      if (s >= 0 && writes == 2) spans.push_back(s - rise);
+
+      // ESTIMATE AT THE GAIN HOLD
+      // The loop runs from the load on the samples from last + 1 until the first polled state that
+      // holds the gain, which is up to two cycles late.
+      const int64_t hold = first_sample(env, s, holds_gain);
+      std::string means, held;
+      double worst = 0;
+      for (int c = 0; c < 4 && kept; c++) {
+        if (!words.holds(c, first, std::max(last, hold))) {
+          means += " -";
+          continue;
+        }
+        std::complex<double> mean = 0;
+        for (int64_t n = first; n <= last; n++) mean += words.at(c, n);
+        mean /= (double)samples;
+        std::complex<double> estimate = mean;
+        for (int64_t n = last + 1; n + 1 < hold; n++) estimate += (words.at(c, n) - estimate) / (double)(1 << shift);
+        means += text(" %+.1f%+.1fj", mean.real(), mean.imag());
+        held += text(" %+.1f%+.1fj", estimate.real(), estimate.imag());
+        worst = std::max(worst, std::abs(estimate));
+      }
+      env.run_until([&] { return env.now() >= e + 1000; }, e + 1000 - env.now());
+      const double p20 = db_field("P20_POWER", "P20_DBM", env.read("P20_POWER"));
+      line.expected = text("no strobe while ENABLE is low, one of SIG_FAIL, WATCHDOG or LOCK_LATE, IGNORE at e, "
+                           "IGNORE left for INIT by %s + %lld, LISTEN by %s + %lld",
+                           base_name(base, e).c_str(), (long long)after_e.ignore, base_name(base, e).c_str(),
+                           (long long)after_e.listen);
+
+      expect_ignore_bounds(env, e, base, after_e, line);
+      env.reconcile();
+      const EnableReception *rx = lock_in(env, rise, e, false);
+      const int64_t ignore_at = first_sample(env, rise, [](int state) { return state == ST_IGNORE; });
+      const Counts delta = counts_since(env, before);
+      note("%s: states from p%s", line.stimulus.c_str(), state_story(env, p, e + after_e.listen).c_str());
+      const std::string window =
+          !kept ? std::string("abandoned")
+                : taken < 1 ? std::string("clear of the L-STF end")
+                            : taken > samples - 1 ? std::string("all after the L-STF end")
+                                                  : text("%lld L-LTF samples", (long long)taken);
+      line.seen = text("%d strobes while low, %d writes after the rise, the last at p + %lld on chains 0x%x, its "
+                       "acquisition p + %lld to p + %lld (%s), means%s LSB, held from p + %lld at%s LSB (largest "
+                       "%.1f), %s, IGNORE from p + %lld, %s at e, P20 %.2f dBm at e + 1000",
+                       low_strobes, writes, (long long)(s - p), chains, (long long)(first - p), (long long)(last - p),
+                       window.c_str(), means.c_str(), (long long)(hold - p), held.c_str(), worst,
+                       lock_text(rx, p).c_str(), ignore_at >= 0 ? (long long)(ignore_at - p) : -1LL,
+                       state_name(at_e), p20) +
+                  line.seen + "; counters" + moved(delta);
+
+      const uint32_t causes = delta[CNT_SIG_FAIL] + delta[CNT_WATCHDOG] + delta[CNT_LOCK_LATE];
+      straddles += across;
+      locks += across && rx;
+      if (!fell || !rose) line.miss("ENABLE write not placed");
+      if (low_strobes) line.miss("gain strobe while ENABLE was low");
+      if (causes != 1 || (delta[CNT_SIG_FAIL] && !rx)) line.miss("not one IGNORE cause");
+      if (env.mac.packets.size() != mark) line.miss("rx_start for the PPDU");
+      if (ignore_at < 0 || ignore_at >= e || at_e != ST_IGNORE) line.miss("not in IGNORE at e, case not reached");
+      failed += !close_case(env, line);
+      settle_down(env, line.stimulus);
+    }
+    note("%s: %d of %d cases with the acquisition across the L-STF end, %d of them locked", group.name, straddles,
+         group.cases, locks);
+    if (straddles < group.straddles || locks < group.locks)
+      env.check.error("%s: %d cases with the acquisition across the L-STF end and %d of them locked, at least %d and "
+                      "%d needed",
+                      group.name, straddles, locks, group.straddles, group.locks);
+  }
+  note("%d of %d cases failed", failed, index);
+  return fail_if_errors(env);
+}
+
 TestRegistrar r1("recv-dc-ignore-enable", 3000000, test_ignore_enable);
 TestRegistrar r2("recv-dc-ignore-dsss-5g", 3000000, test_ignore_dsss_5g);
 TestRegistrar r3("recv-dc-loss-dsss", 6000000, test_loss_dsss);
 TestRegistrar r4("recv-dc-loss-dropout", 3000000, test_loss_dropout);
 TestRegistrar r5("recv-dc-loss-tone", 3000000, test_loss_tone);
 TestRegistrar r6("recv-dc-loss-tone-sweep", 6000000, test_loss_tone_sweep);
+TestRegistrar r7("recv-dc-ignore-ltf", 10000000, test_ignore_ltf);
 
 }  // namespace
