@@ -110,12 +110,10 @@ L-LTF, data or DSSS chips) can be tens of LSB from the offset, and that error
 stays in the legs until the next gain write. The loss decision does not read
 it (see Loss power).
 
-The estimate *E* is kept with 16 fraction bits, and a fraction *r* (16 bits,
-0 at reset) is carried from cycle to cycle. In every cycle the integer
-floor(*E* + *r*) is subtracted from the sample of that cycle on each rail, and
-*r* takes the fraction of *E* + *r*. While *E* is steady the integers
-subtracted average to *E*, and their error is shaped away from DC, so that
-no fractional offset reaches the 20 MHz legs.
+The estimate *E* is kept with 16 fraction bits, and floor(*E* + 1/2) is
+subtracted from the sample of every cycle on each rail. While *E* is held
+this leaves a constant offset of at most half an LSB, which the loss power
+leaves out.
 
 No short-window event is taken on a window that holds samples from both sides
 of a gain write or of an acquisition load. Absolute detect, relative rise and
@@ -204,10 +202,13 @@ With ``DC_EN`` set and ``DC_ACQ`` clear the loop keeps moving after *e* and no
 bound is given. The constant is the worst case of the loss path, reached when
 the last leg sample that holds *e* falls on an update, and it has no margin
 there. Every other phase of *e* against the 16-cycle update beat reaches
-LISTEN 1 to 15 cycles earlier. When the estimate of the last DC acquisition is
-first subtracted in a cycle *d* later than *e* - 240 (see ADC input), the bound
-runs from *d* + 240 in place of *e*, because loss skips the windows that hold
-samples from both sides of the load. This is the IGNORE bound (see Ignored packets) with the INIT write and its
+LISTEN 1 to 15 cycles earlier. With ``DC_EN`` set the bound runs from the
+latest of *e*, *d* + 240 and *h*, where *d* is the first cycle in which the
+estimate of the last DC acquisition is subtracted (see ADC input) and *h* the
+cycle in which the state machine enters the first state that holds the gain.
+Loss skips the windows that hold samples from both sides of the load, and
+until *h* the loop still moves the estimate, so both matter only for a PPDU
+whose energy ends before its lock. This is the IGNORE bound (see Ignored packets) with the INIT write and its
 settle.
 
 When a loss waits for the first report of an OFDM reception (see MAC
@@ -701,7 +702,7 @@ but noise follows, the state machine leaves IGNORE no later than cycle
 steps and the fine write left, provided the noise alone reads below the loss
 level in force. Like the LISTEN bound (see RFIC gain port) the constant is the
 worst case of the loss path with no margin, and it holds under the same DC
-settings, and from *d* + 240 after a late DC load. It goes to INIT, which writes coarse step 0.
+settings, from the same latest cycle. It goes to INIT, which writes coarse step 0.
 
 **Other signals.** The detectors can take a signal that is not 802.11. A
 steady tone about 2.9 to 3.4 MHz above the primary centre passes both OFDM

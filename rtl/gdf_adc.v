@@ -73,30 +73,15 @@ module gdf_adc (
   reg signed [ADC_ACC_W-1:0] adc_acc_i;
   reg signed [ADC_ACC_W-1:0] adc_acc_q;
 
-  // FRACTION CARRY
-  // The fraction of every subtraction is carried into the next, so the integers subtracted average
-  // to the estimate and no fractional offset is left at DC. Only the carry out of the fraction add
-  // reaches the subtraction, as its borrow in.
-  reg [ADC_FRAC_W-1:0] adc_frac_i;
-  reg [ADC_FRAC_W-1:0] adc_frac_q;
-  wire [ADC_FRAC_W:0] adc_frac_sum_i = {1'b0, adc_acc_i[ADC_FRAC_W-1:0]} + {1'b0, adc_frac_i};
-  wire [ADC_FRAC_W:0] adc_frac_sum_q = {1'b0, adc_acc_q[ADC_FRAC_W-1:0]} + {1'b0, adc_frac_q};
-  wire signed [GDF_ADC_W-1:0] adc_dc_i = cfg_dc_en ? adc_acc_i[ADC_ACC_W-1:ADC_FRAC_W] :
-      {GDF_ADC_W{1'b0}};
-  wire signed [GDF_ADC_W-1:0] adc_dc_q = cfg_dc_en ? adc_acc_q[ADC_ACC_W-1:ADC_FRAC_W] :
-      {GDF_ADC_W{1'b0}};
-  wire adc_carry_i = cfg_dc_en && adc_frac_sum_i[ADC_FRAC_W];
-  wire adc_carry_q = cfg_dc_en && adc_frac_sum_q[ADC_FRAC_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adc_frac_i <= {ADC_FRAC_W{1'b0}};
-      adc_frac_q <= {ADC_FRAC_W{1'b0}};
-    end else if (cfg_dc_en) begin
-      adc_frac_i <= adc_frac_sum_i[ADC_FRAC_W-1:0];
-      adc_frac_q <= adc_frac_sum_q[ADC_FRAC_W-1:0];
-    end
-  end
+  // The estimate is rounded half up on 13 bits, because the floor of the leak lets the
+  // accumulator settle up to 2^(DC_SHIFT - 16) LSB above a full-scale input, so the rounded value
+  // can reach 2048.
+  wire signed [GDF_ADC_W:0] adc_dc_i = cfg_dc_en ?
+      {adc_acc_i[ADC_ACC_W-1], adc_acc_i[ADC_ACC_W-1:ADC_FRAC_W]} +
+      {{GDF_ADC_W{1'b0}}, adc_acc_i[ADC_FRAC_W-1]} : {(GDF_ADC_W + 1) {1'b0}};
+  wire signed [GDF_ADC_W:0] adc_dc_q = cfg_dc_en ?
+      {adc_acc_q[ADC_ACC_W-1], adc_acc_q[ADC_ACC_W-1:ADC_FRAC_W]} +
+      {{GDF_ADC_W{1'b0}}, adc_acc_q[ADC_FRAC_W-1]} : {(GDF_ADC_W + 1) {1'b0}};
 
   // Both shift terms come straight from registers, so the update is one
   // three-input add.
@@ -264,10 +249,8 @@ module gdf_adc (
   end
 
   // STAGE 2: DC SUBTRACTION
-  wire signed [GDF_ADC_W:0] adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} -
-      {adc_dc_i[GDF_ADC_W-1], adc_dc_i} - {{GDF_ADC_W{1'b0}}, adc_carry_i};
-  wire signed [GDF_ADC_W:0] adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} -
-      {adc_dc_q[GDF_ADC_W-1], adc_dc_q} - {{GDF_ADC_W{1'b0}}, adc_carry_q};
+  wire signed [GDF_ADC_W:0] adc_sub_i = {adc_i_s1[GDF_ADC_W-1], adc_i_s1} - adc_dc_i;
+  wire signed [GDF_ADC_W:0] adc_sub_q = {adc_q_s1[GDF_ADC_W-1], adc_q_s1} - adc_dc_q;
 
   function automatic [GDF_ADC_W-1:0] adc_sat;
     input signed [GDF_ADC_W:0] value;

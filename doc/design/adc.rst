@@ -29,22 +29,15 @@ output                  value in cycle *t* + 2
 DC-offset loop
 --------------
 
-Each rail has a 28-bit signed accumulator *A* with 16 fraction bits and a
-16-bit fraction register *r*, both reset to 0. In every cycle with
-``cfg_dc_en`` set, the integer *d* = floor(*A* + *r*) is subtracted from the
-sample in stage 1, and *r* takes the low 16 bits of *A* + *r*. *A* is the
-accumulator in that cycle, before the sample updates it. *r* advances in every
-cycle with ``cfg_dc_en`` set, also when the sample is invalid, and is kept
-while ``cfg_dc_en`` is 0, when *d* = 0. With *A* steady the integers subtracted
-average to *A*: their sum over any *n* cycles differs from *n* *A* by less than
-1 LSB, so no fractional offset is left at DC. The subtraction is made on 13
-bits and saturated to [-2048, 2047]. *d* can reach 2048 when *A* is near its
-upper bound, which the 13 bits still hold.
-
-Only the carry out of the 16-bit fraction add reaches the subtraction, as its
-borrow, while the integer part of *A* goes to the subtractor straight from the
-register. The path to the output register is therefore one 16-bit carry and
-one 13-bit subtraction.
+Each rail has a 28-bit signed accumulator *A* with 16 fraction bits, reset to
+0. In every cycle with ``cfg_dc_en`` set, *d* = floor(*A* + 1/2) is subtracted
+from the sample in stage 1, with *A* the accumulator in that cycle, before the
+sample updates it, and *d* = 0 while ``cfg_dc_en`` is 0. The rounding is a
+13-bit increment of the integer part by the top fraction bit, and the
+subtraction is made on 13 bits and saturated to [-2048, 2047]. *d* can reach
+2048, because the floor in the leak lets *A* settle up to 2^(*k* - 16) LSB
+above a full-scale input. While *A* is held the fraction left is a constant
+offset of at most half an LSB, which the loss power of ``gdf_pwr`` leaves out.
 
 With *k* = ``cfg_dc_shift`` (0 to 15) a valid sample updates the accumulator
 as
@@ -86,9 +79,8 @@ cycle, the acquisition load, the restore, and the hold or the update. The
 saved estimates take the settle clear, then the load (both take the mean),
 then the restore, then the 512-cycle move.
 
-With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle, *d* =
-0 and *r* is kept. When the loop is turned on again it starts from 0 with the
-kept *r*.
+With ``cfg_dc_en`` = 0 the accumulator is loaded with 0 in every cycle and *d*
+= 0. When the loop is turned on again it starts from 0.
 
 Acquisition after a settle
 --------------------------
@@ -104,7 +96,7 @@ settle:
 - In every cycle with ``settling`` high the accumulator and both saved
   estimates are set to 0. A clear in cycle *c* acts from cycle *c* + 1, where
   stage 1 holds ADC sample *c*, so with the strobe in cycle *s* nothing is
-  subtracted from ADC samples *s* to *e* - 1 (floor(*r*) is 0). In cycle *e*
+  subtracted from ADC samples *s* to *e* - 1. In cycle *e*
   the loop starts from 0 with ADC sample *e* - 1 unless ``dc_freeze`` holds
   it, and through a packet acquisition it stays at 0 until the load. A restore
   in that span returns 0.
