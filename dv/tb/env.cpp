@@ -489,6 +489,7 @@ void Env::sample_outputs() {
           trace.push_back({now_ - 1, transfer.rdata});
         }
         polled_[(now_ - 1) & 4095] = now_ - 1;
+        if (on_poll) on_poll(now_ - 1, transfer.rdata);
       } else {
         apb_done_ = transfer;
       }

@@ -145,6 +145,7 @@ class Env {
   bool watchdog_fired = false;
   int64_t last_fb_cycle = -1;
   std::function<void(Env &)> on_cycle;  // test hook, called before each edge
+  std::function<void(int64_t cycle, uint32_t value)> on_poll;  // every RX_STATUS poll, with the cycle it reads
 
   void reconcile();
 
