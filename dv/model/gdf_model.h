@@ -82,11 +82,10 @@ class AdcModel {
   void reset();
   // One clock edge with the inputs of the current cycle.
   void step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int adc_q, bool dc_freeze,
-            bool dc_restore = false, bool settling = false, bool settle_end = false, bool quiet_en = false);
+            bool dc_restore = false, bool settling = false, bool settle_end = false, bool gain_hold = false);
   const AdcOut &out() const { return out_; }
   int64_t accumulator(int rail) const { return acc_[rail]; }
-  uint64_t quiet_loads() const { return quiet_loads_; }
-  uint64_t quiet_breaks() const { return quiet_breaks_; }
+  uint64_t held_samples() const { return held_samples_; }
 
  private:
   AdcOut out_;
@@ -101,13 +100,7 @@ class AdcModel {
   unsigned acq_log2_ = 8;  // log2 of the length of the running acquisition
   std::array<int64_t, 2> acq_sum_{};
   bool acq_load_ = false;
-  unsigned quiet_run_ = 0;  // quiet samples in a row, modulo 64
-  std::array<int, 2> quiet_first_{};  // first sample of the run
-  std::array<int64_t, 2> quiet_sum_{};
-  bool quiet_load_ = false;
-  std::array<int64_t, 2> quiet_mean_{};  // 16 fraction bits
-  uint64_t quiet_loads_ = 0;
-  uint64_t quiet_breaks_ = 0;  // runs ended by a sample off the first one
+  uint64_t held_samples_ = 0;  // samples the loop would have taken but for the gain hold
   std::array<uint8_t, 256> hist_{};
   unsigned hist_pos_ = 0;
   unsigned count_ = 0;
@@ -376,7 +369,9 @@ struct PwrIn {
 struct PwrShort {
   int adc_dbfs[kMaxChains];
   int p20_dbfs[kMaxChains];
+  int loss_dbfs[kMaxChains];  // per chain, before antenna reference
   int p20_dbm, p20_old_dbm;
+  int loss_dbm;
   int sub_dbm[kLegs];
   bool short_full;
   unsigned short_fill;
@@ -426,6 +421,10 @@ class PwrModel {
   std::deque<uint64_t> adc_win_[kMaxChains];
   std::deque<uint64_t> leg_win_[kMaxChains][kLegs];
   uint64_t adc_sum_[kMaxChains], leg_sum_[kMaxChains][kLegs];
+  // loss window: primary leg samples with their sign, and their complex sum
+  std::deque<Cplx> loss_win_[kMaxChains];
+  int64_t loss_sum_i_[kMaxChains], loss_sum_q_[kMaxChains];
+  bool loss_odd_ = false;  // sign of the next update when cfg_bw is not 0
   std::deque<std::pair<int, bool>> p20_hist_;  // p20_dbm and short_full of each committed update
   unsigned updates_since_clear_ = 0;
   std::deque<std::array<uint64_t, kMaxChains>> adc_hist_;
@@ -453,6 +452,8 @@ class PwrModel {
     unsigned meas_fill[kMaxChains];
     unsigned mask, primary;
     int term_rho[kLegs][kMaxChains], term_cal[kLegs][kMaxChains];
+    int loss_cal[kMaxChains];  // CAL of the tenth combiner slot, m + 18
+    bool loss_full;            // an active chain has a full window
   };
   std::deque<PendingShort> pending_short_;
   struct HistWord {
