@@ -53,6 +53,8 @@ Limits reset_limits() {
 
 constexpr int64_t kLoadLead = 240;  // the bound runs from d + 240 after a late DC load
 
+bool trace_readings = false;  // --trace=1 prints every short-window reading from e to the INIT write
+
 // SWEEP PLAN
 struct Group {
   int band, bw, primary, mask;
@@ -91,6 +93,8 @@ struct Case {
   int listen_read = -1, ignore_read = -1;
   bool produced = false, judged = true, listen_ok = false, ignore_ok = false, late = false;
   int noise_peak = INT_MIN, level = 0;
+  double port_dbm = NAN;  // noise at the ADC port after e, full band, antenna referred, worst active chain
+  bool residue = false;    // the port noise is below the loss level and the loss power reads above it
   bool started = false;
   int reason = -1;
 };
@@ -107,7 +111,17 @@ struct Probe {
   std::vector<Reading> readings;
   int64_t last_update = LLONG_MIN;
   std::vector<int64_t> clips[4];
+  int mask = 0xF;  // active chains
+  int64_t port_from = LLONG_MAX, port_to = LLONG_MIN;
+  double port_sum[4][2] = {}, port_square[4][2] = {};
+  int64_t port_count[4] = {};
   void begin() {
+    port_from = LLONG_MAX;
+    port_to = LLONG_MIN;
+    for (int c = 0; c < 4; c++) {
+      port_count[c] = 0;
+      for (int r = 0; r < 2; r++) port_sum[c][r] = port_square[c][r] = 0;
+    }
     active = true;
     samples.clear();
     readings.clear();
@@ -143,7 +157,15 @@ void install_probe(Env &env, Probe &probe) {
     probe.readings.push_back({e.now(), loss_power(reading), reading.p20_dbm, reading.short_full});
   };
   env.adc_override = [&probe](int64_t now, int chain, int &i, int &q, bool &valid) {
-    if (probe.active && (!valid || Adc::is_clip(i, q))) probe.clips[chain].push_back(now);
+    if (!probe.active) return;
+    if (!valid || Adc::is_clip(i, q)) probe.clips[chain].push_back(now);
+    if (now >= probe.port_from && now <= probe.port_to && valid) {
+      probe.port_sum[chain][0] += i;
+      probe.port_sum[chain][1] += q;
+      probe.port_square[chain][0] += (double)i * i;
+      probe.port_square[chain][1] += (double)q * q;
+      probe.port_count[chain]++;
+    }
   };
 }
 
@@ -184,7 +206,7 @@ int64_t last_load(const Env &env, const Probe &probe, const Limits &limits, int6
   return loaded ? first + limits.acq + 1 : -1;
 }
 
-void follow(Env &env, Probe &probe, const Limits &limits, struct Case &c, size_t packets_before, int want);
+void follow(Env &env, Probe &probe, const Limits &limits, Case &c, size_t packets_before, int want);
 
 // ONE CASE
 void run_case(Env &env, Probe &probe, const Limits &limits, const Group &group, Case &c) {
@@ -219,7 +241,10 @@ void run_case(Env &env, Probe &probe, const Limits &limits, const Group &group, 
   }
   const int64_t full_end = ppdu->end;
   if (c.zone == AFTER_LOCK) ppdu->reports.clear();
-  if (c.zone == IGNORED) ppdu->reports.resize(1), ppdu->reports[0].ok = false;
+  if (c.zone == IGNORED) {
+    ppdu->reports.resize(1);
+    ppdu->reports[0].ok = false;
+  }
   ppdu->end = full_end + 20000;
   env.demod.air.push_back(ppdu);
   Waveform wave = ppdu->wave;
@@ -271,6 +296,10 @@ void run_case(Env &env, Probe &probe, const Limits &limits, const Group &group, 
 // Exact reads in the bound cycles, then the entry to LISTEN, the exit from IGNORE and the noise
 // alone after e. `want` is the state the case must be in at e, -1 for any.
 void follow(Env &env, Probe &probe, const Limits &limits, Case &c, size_t packets_before, int want) {
+  probe.port_from = c.e + 1;
+  probe.port_to = c.e + 1 + 16 * limits.window + 1024;
+  double rho[4];
+  for (int chain = 0; chain < 4; chain++) rho[chain] = env.rfic.target_rho(chain);
   if (c.zone == IGNORED) c.ignore_read = read_at(env, probe, c.ignore_bound);
   c.listen_read = read_at(env, probe, c.listen_bound);
   env.run_until([&] { return env.state() == ST_LISTEN; }, us(60));
@@ -315,11 +344,37 @@ void follow(Env &env, Probe &probe, const Limits &limits, Case &c, size_t packet
       reference = std::max(reference, reading.p20);
   c.level = limits.loss_thresh;
   if (c.zone == IGNORED && reference != INT_MIN) c.level = std::max(c.level, reference - limits.ign_drop);
-  const int64_t clean = std::max(c.e, c.load) + 16 * limits.window + 256;
+  // The loop still moves between the load and the lock when e comes before the lock, so the
+  // noise alone is read once the estimate holds still.
+  const int64_t clean = std::max(std::max(c.e, c.load), c.lock) + 16 * limits.window + 272;
   const int64_t until = c.init_write >= 0 ? c.init_write - 4 : env.now();
   for (const Probe::Reading &reading : probe.readings)
     if (reading.cycle >= clean && reading.cycle <= until) c.noise_peak = std::max(c.noise_peak, reading.loss);
+  if (trace_readings)
+    for (const Probe::Reading &reading : probe.readings)
+      if (reading.cycle >= c.e - 256 && reading.cycle <= until)
+        note("  reading e %+lld: loss %.2f, P20 %.2f dBm%s", (long long)(reading.cycle - c.e), reading.loss / 4.0,
+             reading.p20 / 4.0, reading.full ? "" : ", not full");
+  // The port noise is the variance of the ADC words over the whole band, an upper bound of what any
+  // leg reads of it.
+  for (int chain = 0; chain < 4; chain++) {
+    if (!((probe.mask >> chain) & 1) || probe.port_count[chain] == 0) continue;
+    double variance = 0;
+    for (int r = 0; r < 2; r++) {
+      const double mean = probe.port_sum[chain][r] / (double)probe.port_count[chain];
+      variance += probe.port_square[chain][r] / (double)probe.port_count[chain] - mean * mean;
+    }
+    const double dbm = 10.0 * std::log10(std::max(variance, 1e-12) / 4194304.0) - rho[chain] +
+                       env.rfic.cal_db[chain] - Rfic::LEG_TO_ADC_DB;
+    c.port_dbm = std::isnan(c.port_dbm) ? dbm : std::max(c.port_dbm, dbm);
+    if (trace_readings)
+      note("  port chain %d: %lld samples, mean %.3f %.3f, variance %.3g LSB^2, rho %.1f", chain,
+           (long long)probe.port_count[chain], probe.port_sum[chain][0] / probe.port_count[chain],
+           probe.port_sum[chain][1] / probe.port_count[chain], variance, rho[chain]);
+  }
   c.judged = !kModelLoss || (c.noise_peak != INT_MIN && c.noise_peak < c.level);
+  c.residue = kModelLoss && !c.judged && c.port_dbm < c.level / 4.0;
+  if (c.residue) c.judged = true;
   c.listen_ok = c.listen_hi >= 0 && c.listen_hi <= c.listen_bound;
   c.ignore_ok = c.zone != IGNORED || (c.exit_hi >= 0 && c.exit_hi <= c.ignore_bound);
 }
@@ -350,6 +405,7 @@ std::string group_name(const Group &group) {
 // report wait), in an open reception, or in IGNORE after a failed L-SIG or SFD.
 std::string test_loss_dc_sweep(Env &env, Args &args) {
   const Limits limits = reset_limits();
+  trace_readings = args.number("trace", 0) != 0;
   const int per_group = args.packets > 0 ? args.packets : (int)args.number("cases", 8);
   const int group_count = std::min((int)args.number("groups", (double)(sizeof kGroups / sizeof kGroups[0])),
                                    (int)(sizeof kGroups / sizeof kGroups[0]));
@@ -370,6 +426,7 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
     env.channel.bw = group.bw;
     env.channel.primary = group.primary;
     env.active_chains = __builtin_popcount((unsigned)group.mask);
+    probe.mask = group.mask;
     bring_up(env, [&] {
       env.write("MODE", directed_mode(group.bw, group.band, group.primary, 0, group.mask));
       if (!group.dc_en) env.write_field("ADC", "DC_EN", 0);
@@ -398,7 +455,7 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
       std::snprintf(line, sizeof line,
                     "case %d.%d %s %s %.1f dBm%s, noise %.0f dBm, offset %s: lock p + %lld, e lock + %lld, "
                     "d e %+lld%s, LISTEN (%lld, %lld] after base (bound %lld, read %s), %s%s noise loss peak %.2f "
-                    "level %.2f, rx_end %s",
+                    "level %.2f, port noise %.1f dBm%s, rx_end %s",
                     k.group, k.index, zone_name(k.zone), k.dsss ? "DSSS" : "OFDM", k.dbm,
                     k.dsss ? "" : (" " + std::to_string(20 << k.ppdu_bw) + " MHz").c_str(), k.noise_dbm,
                     k.dc_rms > 0 ? (std::to_string((int)std::lround(k.dc_rms)) + " LSB rms max").c_str() : "none",
@@ -410,7 +467,8 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
                                          "] read " + state_name(k.ignore_read) + ",")
                                             .c_str()
                                       : "",
-                    k.noise_peak == INT_MIN ? NAN : k.noise_peak / 4.0, k.level / 4.0,
+                    k.noise_peak == INT_MIN ? NAN : k.noise_peak / 4.0, k.level / 4.0, k.port_dbm,
+                    k.residue ? " (the loss power reads the block's own offset residue)" : "",
                     k.started ? std::to_string(k.reason).c_str() : "none");
       note("%s", line);
       if (!k.produced) {
@@ -418,8 +476,9 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
         continue;
       }
       if (!k.judged) {
-        note("case %d.%d: bound not judged, the noise alone reads %.2f dBm against the loss level %.2f dBm", k.group,
-             k.index, k.noise_peak == INT_MIN ? NAN : k.noise_peak / 4.0, k.level / 4.0);
+        note("case %d.%d: bound not judged, the noise alone reads %.2f dBm against the loss level %.2f dBm, %.1f dBm "
+             "at the ADC port", k.group, k.index, k.noise_peak == INT_MIN ? NAN : k.noise_peak / 4.0, k.level / 4.0,
+             k.port_dbm);
         continue;
       }
       if (!k.listen_ok) env.check.error("%s: LISTEN after the bound", line);
@@ -451,7 +510,7 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
 
   // SLACK PER SETTING
   struct Slack {
-    int cases = 0, at_zero = 0;
+    int cases = 0, at_zero = 0, past = 0;
     int64_t min = LLONG_MAX, max = LLONG_MIN;
     std::string worst;
   };
@@ -461,6 +520,10 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
   Stats lock_to_load;
   auto add = [&](const std::string &key, int64_t value, const Case &c) {
     Slack &s = slack[key];
+    if (value < 0) {
+      s.past++;
+      return;
+    }
     s.cases++;
     s.at_zero += value == 0;
     if (value < s.min) s.worst = std::to_string(c.group) + "." + std::to_string(c.index);
@@ -480,6 +543,7 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
     const int64_t entry = exact ? c.init_write + to_listen.lo : c.listen_hi;
     const std::string dc = group.dc_en ? "DC_EN 1" : "DC_EN 0";
     add(dc + " LISTEN" + (c.late ? " late load" : ""), c.listen_bound - entry, c);
+    add(dc + " LISTEN " + (c.dsss ? "DSSS" : "OFDM"), c.listen_bound - entry, c);
     add(dc + " LISTEN " + std::to_string(20 << group.bw) + " MHz", c.listen_bound - entry, c);
     add(dc + " LISTEN " + (c.dbm >= -25 ? "-25 to -15 dBm" : "-80 to -25 dBm"), c.listen_bound - entry, c);
     if (c.zone == IGNORED && c.exit_hi >= 0) {
@@ -494,9 +558,10 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
     }
   }
   for (const auto &entry : slack)
-    std::printf("slack %-32s %3d cases, min %lld (case %s), max %lld cycles, %d at 0%s\n", entry.first.c_str(),
-                entry.second.cases, (long long)entry.second.min, entry.second.worst.c_str(), (long long)entry.second.max,
-                entry.second.at_zero, exact ? "" : " (poll resolution, up to 1 cycle more)");
+    std::printf("slack %-32s %3d cases in the bound, min %lld (case %s), max %lld cycles, %d at 0, %d past it%s\n",
+                entry.first.c_str(), entry.second.cases, (long long)entry.second.min, entry.second.worst.c_str(),
+                (long long)entry.second.max, entry.second.at_zero, entry.second.past,
+                exact ? "" : " (poll resolution, up to 1 cycle more)");
   if (lock_to_load.size())
     std::printf("lock after the last DC load: %zu cases, min %.0f, max %.0f cycles\n", lock_to_load.size(),
                 lock_to_load.min(), lock_to_load.max());
@@ -505,7 +570,15 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
                 "and %lld past d + %lld\n",
                 (long long)kLoadLead, late_cases, (long long)late_min, (long long)over_e, (long long)limits.listen,
                 (long long)lead, (long long)limits.listen);
-  std::printf("bound not judged on %d cases, the noise alone at or above the loss level\n", unjudged);
+  int residue = 0, residue_missed = 0;
+  for (const Case &c : cases)
+    if (c.produced && c.residue) {
+      residue++;
+      residue_missed += !c.listen_ok || !c.ignore_ok;
+    }
+  std::printf("bound not judged on %d cases, the noise at the ADC port at or above the loss level\n", unjudged);
+  std::printf("loss power above the loss level with the port noise below it on %d cases, %d of them past a bound\n",
+              residue, residue_missed);
   figure("loss_dc_sweep_bound_missed_cases", missed, "<=", 0, "");
   return fail_if_errors(env);
 }
@@ -520,6 +593,7 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
 std::string test_loss_dc_late_load(Env &env, Args &args) {
   const Limits limits = reset_limits();
   const int count = args.packets > 0 ? args.packets : 48;
+  trace_readings = args.number("trace", 0) != 0;
   const Group groups[] = {{0, 0, 0, 0xF, true}, {1, 2, 1, 0xF, true}};
   Probe probe;
   install_probe(env, probe);
@@ -599,7 +673,8 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
       if (c.init_write >= 0 && c.listen_hi >= 0)
         to_listen.meet(c.listen_lo + 1 - c.init_write, c.listen_hi - c.init_write);
       note("case %d %.1f dBm %d MHz, noise %.0f dBm, offset %s: fine write p + %lld, e = d %+lld, %s, LISTEN (%lld, "
-           "%lld] after e, (%lld, %lld] after d, bound base %s (LISTEN read %s), noise loss peak %.2f dBm",
+           "%lld] after e, (%lld, %lld] after d, bound base %s (LISTEN read %s), noise loss peak %.2f dBm, port noise "
+           "%.1f dBm%s",
            k, c.dbm, 20 << ppdu->spec.bw, c.noise_dbm,
            c.dc_rms > 0 ? (std::to_string((int)std::lround(c.dc_rms)) + " LSB rms max").c_str() : "none",
            (long long)(fine - c.p), (long long)(c.e - c.load),
@@ -608,13 +683,21 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
            (long long)(c.listen_lo - c.e), (long long)(c.listen_hi - c.e), (long long)(c.listen_lo - c.load),
            (long long)(c.listen_hi - c.load),
            c.base == c.e ? "e" : c.late && c.base == c.load + kLoadLead ? "d + 240" : "IGNORE entry",
-           state_name(c.listen_read), c.noise_peak == INT_MIN ? NAN : c.noise_peak / 4.0);
+           state_name(c.listen_read), c.noise_peak == INT_MIN ? NAN : c.noise_peak / 4.0, c.port_dbm,
+           c.residue ? " (the loss power reads the block's own offset residue)" : "");
       if (c.load < 0) env.check.error("case %d: the acquisition of the fine write was abandoned", k);
       if (!c.judged) {
-        note("case %d: bound not judged, the noise alone reads %.2f dBm", k, c.noise_peak / 4.0);
+        note("case %d: bound not judged, the noise alone reads %.2f dBm, %.1f dBm at the ADC port", k,
+             c.noise_peak / 4.0, c.port_dbm);
         continue;
       }
-      if (!c.listen_ok) env.check.error("case %d: LISTEN after the bound", k);
+      if (!c.listen_ok)
+        env.check.error("case %d: LISTEN after the bound, e = d %+lld, %s, LISTEN after d (%lld, %lld], bound d + %lld%s", k,
+                        (long long)(c.e - c.load),
+                        c.lock >= 0 ? ("lock at d + " + std::to_string(c.lock - c.load)).c_str() : "no lock",
+                        (long long)(c.listen_lo - c.load), (long long)(c.listen_hi - c.load),
+                        (long long)(c.listen_bound - c.load),
+                        c.residue ? ", the loss power reads the block's own offset residue" : "");
       if (c.started) env.check.error("case %d: rx_start with no report", k);
     }
   }
@@ -622,25 +705,134 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
   // LATE-LOAD FIGURES
   const bool exact = to_listen.exact();
   note("LISTEN entry from the INIT write: [%lld, %lld] cycles", (long long)to_listen.lo, (long long)to_listen.hi);
-  int64_t over_e = LLONG_MIN, lead = LLONG_MIN, slack = LLONG_MAX;
-  int late_locked = 0, missed = 0;
+  int64_t over_e = LLONG_MIN, lead = LLONG_MIN, lead_near = LLONG_MIN, from_lock = LLONG_MIN;
+  int late_locked = 0, missed = 0, past_e = 0, past_d = 0, near = 0;
   for (const Case &c : cases) {
     if (c.init_write < 0 || !c.judged) continue;
     const int64_t entry = exact ? c.init_write + to_listen.lo : c.listen_hi;
     missed += !c.listen_ok;
-    if (c.lock < 0 || !c.late) continue;
+    if (c.lock < 0 || !c.late || c.residue) continue;
     late_locked++;
+    past_e += entry > c.e + limits.listen;
+    past_d += entry > c.listen_bound;
     over_e = std::max(over_e, entry - (c.e + limits.listen));
     lead = std::max(lead, entry - (c.load + limits.listen));
-    slack = std::min(slack, c.listen_bound - entry);
+    from_lock = std::max(from_lock, entry - c.lock);
+    if (c.lock <= c.load + 320) {
+      near++;
+      lead_near = std::max(lead_near, entry - (c.load + limits.listen));
+    }
   }
-  std::printf("locked with d > e - %lld: %d cases, LISTEN at most %lld cycles past e + %lld, at most %lld past d + %lld, "
-              "least slack to d + %lld + %lld %lld%s\n",
-              (long long)kLoadLead, late_locked, (long long)over_e, (long long)limits.listen, (long long)lead,
-              (long long)limits.listen, (long long)kLoadLead, (long long)limits.listen, (long long)slack,
-              exact ? "" : " (poll resolution)");
+  std::printf("locked after a cut with d > e - %lld, noise below the loss level: %d cases. LISTEN past e + %lld on %d "
+              "(at most %lld cycles), past d + %lld + %lld on %d; LISTEN - d - %lld at most %lld (%lld on the %d with "
+              "the lock by d + 320), LISTEN - lock at most %lld%s\n",
+              (long long)kLoadLead, late_locked, (long long)limits.listen, past_e, (long long)over_e,
+              (long long)kLoadLead, (long long)limits.listen, past_d, (long long)limits.listen, (long long)lead,
+              (long long)lead_near, near, (long long)from_lock, exact ? "" : " (poll resolution)");
   if (!late_locked) env.check.error("no locked case with the last DC load later than e - %lld", (long long)kLoadLead);
   figure("loss_dc_late_load_bound_missed_cases", missed, "<=", 0, "");
+  return fail_if_errors(env);
+}
+
+// LOSS AFTER A STRONG PPDU WITH THE ADC PORT AT ZERO
+// Strong legacy PPDUs (-20 to -15 dBm) with no RFIC offset and no report, cut 300 to 2,000
+// cycles after the lock, and from e + 1 the thermal noise is off, so every ADC word after e is 0
+// and the noise alone reads nothing at the port. What the loss power reads then is the DC loop's
+// own subtraction of the estimate it acquired on packet samples. DC_EN 0 is the control.
+std::string test_loss_dc_residue(Env &env, Args &args) {
+  const Limits limits = reset_limits();
+  trace_readings = args.number("trace", 0) != 0;
+  const int per_group = args.packets > 0 ? args.packets : 8;
+  const Group groups[] = {{0, 0, 0, 0xF, true}, {1, 2, 1, 0xF, true}, {1, 1, 0, 0x1, true}, {0, 0, 0, 0xF, false}};
+  Probe probe;
+  install_probe(env, probe);
+  ProbeHooks hooks{env};
+  if (!kModelLoss)
+    env.check.error("noise-alone loss power not checked: the reference model gives no loss power");
+  int missed[2] = {}, cases[2] = {};
+  for (const Group &group : groups) {
+    env.channel = OperatingChannel();
+    env.channel.bw = group.bw;
+    env.channel.primary = group.primary;
+    env.active_chains = __builtin_popcount((unsigned)group.mask);
+    probe.mask = group.mask;
+    env.rfic.dc_max_lsb = 0.0;
+    for (auto &chain : env.rfic.dc_rms_lsb)
+      for (double &rail : chain) rail = 0.0;
+    env.rfic.nf_db = -95.0 - (-174.0 + 10.0 * std::log10(20e6));
+    bring_up(env, [&] {
+      env.write("MODE", directed_mode(group.bw, group.band, group.primary, 0, group.mask));
+      if (!group.dc_en) env.write_field("ADC", "DC_EN", 0);
+    });
+    note("%s", group_name(group).c_str());
+    const int count = group.dc_en ? per_group : per_group / 2;
+    for (int i = 0; i < count; i++) {
+      Case c;
+      c.zone = AFTER_LOCK;
+      c.index = i;
+      c.dbm = env.gen.uniform(-20, -15);
+      c.noise_dbm = -95.0;
+      if (!wait_quiet(env, us(6), us(400))) {
+        env.check.error("%s, PPDU %d: not back in LISTEN before it", group_name(group).c_str(), i);
+        break;
+      }
+      probe.begin();
+      c.p = env.now() + us(2) + env.gen.pick(0, 319);
+      auto ppdu = legacy(env, c.dbm, c.p, 2, true, env.gen.pick(0, group.bw));
+      ppdu->reports.clear();
+      env.demod.air.push_back(ppdu);
+      Waveform wave = ppdu->wave;
+      wave.packet = false;
+      env.transmit(wave);
+      const size_t packets_before = env.mac.packets.size();
+      env.run_until([&] { return env.state() == ST_OFDM_SIG; }, c.p + us(12) - env.now());
+      if (env.state() != ST_OFDM_SIG) {
+        env.check.error("%s, PPDU %d at %.1f dBm: not locked", group_name(group).c_str(), i, c.dbm);
+        env.stop_waves(env.now());
+        probe.active = false;
+        continue;
+      }
+      c.lock = env.trace.back().cycle;
+      c.load = last_load(env, probe, limits, c.p - 64, &c.last_write);
+      if (!group.dc_en) c.load = -1;
+      c.e = c.lock + env.gen.pick(300, 2000);
+      env.stop_waves(c.e + 1);
+      c.base = c.e;
+      c.listen_bound = c.e + limits.listen;
+      c.ignore_bound = c.e + limits.ignore;
+      env.run_until([&] { return env.now() > c.e; }, c.e + 1 - env.now() + 1);
+      env.noise = false;
+      std::string fractions;
+      if (env.scoreboard && env.scoreboard->ready())
+        for (int chain = 0; chain < 4; chain++)
+          if ((group.mask >> chain) & 1)
+            for (int rail = 0; rail < 2; rail++) {
+              char text[16];
+              std::snprintf(text, sizeof text, " %.3f",
+                            env.scoreboard->model().dc_accumulator(chain, rail) / 65536.0);
+              fractions += text;
+            }
+      follow(env, probe, limits, c, packets_before, ST_OFDM_SIG);
+      env.noise = true;
+      cases[group.dc_en]++;
+      note("%s, PPDU %d at %.1f dBm: e lock + %lld, estimates (LSB)%s, loss power of the zero port up to %.2f dBm, "
+           "port %.1f dBm, LISTEN (%lld, %lld] after e, bound %lld, read %s",
+           group_name(group).c_str(), i, c.dbm, (long long)(c.e - c.lock), fractions.c_str(),
+           c.noise_peak == INT_MIN ? NAN : c.noise_peak / 4.0, c.port_dbm, (long long)(c.listen_lo - c.e),
+           (long long)(c.listen_hi - c.e), (long long)limits.listen, state_name(c.listen_read));
+      if (!c.produced) env.check.error("PPDU %d: not in OFDM_SIG at e", i);
+      if (c.port_dbm >= limits.loss_thresh / 4.0)
+        env.check.error("PPDU %d: the ADC port is not quiet after e (%.1f dBm)", i, c.port_dbm);
+      if (!c.listen_ok) {
+        missed[group.dc_en]++;
+        env.check.error("%s, PPDU %d at %.1f dBm: LISTEN after the bound, the loss power of the zero port reads "
+                        "%.2f dBm", group_name(group).c_str(), i, c.dbm, c.noise_peak / 4.0);
+      }
+    }
+  }
+  std::printf("LISTEN past the bound with the port at zero: DC_EN 1 %d of %d, DC_EN 0 %d of %d\n", missed[1], cases[1],
+              missed[0], cases[0]);
+  figure("loss_dc_residue_bound_missed_cases", missed[0] + missed[1], "<=", 0, "");
   return fail_if_errors(env);
 }
 
@@ -663,7 +855,7 @@ std::string test_ed_after_acq(Env &env, Args &args) {
       {"legacy cut in its data", -40.0, false, false, true}, {"DSSS", -40.0, false, true, false},
       {"DSSS cut after its header", -40.0, false, true, true},
   };
-  const int repeats = args.packets > 0 ? args.packets : 2;
+  const int repeats = args.packets > 0 ? args.packets : 4;
   const int64_t window = (int64_t)std::max(reset_field("WINDOW", "LONG_WIN"), 12) * 32;
   int late = 0, index = 0;
   for (const Plan &plan : plans)
@@ -748,6 +940,7 @@ std::string test_ed_after_acq(Env &env, Args &args) {
 
 TestRegistrar late_load("recv-loss-dc-late-load", 6000000, test_loss_dc_late_load);
 TestRegistrar ed_after("recv-ed-after-acq", 4000000, test_ed_after_acq);
+TestRegistrar residue("recv-loss-dc-residue", 3000000, test_loss_dc_residue);
 TestRegistrar sweep("recv-loss-dc-sweep", 12000000, test_loss_dc_sweep);
 
 }  // namespace
