@@ -322,6 +322,41 @@ requirement, and A2 and A3 from an audit of the stream interface.
      - low
      - Notes and specification agree: no acquisition with ``DC_ACQ`` or ``DC_EN`` at 0, first corrected sample in *e* + 257.
      - ``adc-bitexact``
+   * - R8-1
+     - With the quiet runs gone, the estimate of an acquisition on packet samples is held after a strong PPDU until the INIT write, so ED reads it past one long window after a PPDU that ends in IGNORE, RIFS or by loss.
+     - medium
+     - None in this change, because a relearn after the energy would step the DC inside the windows that loss judges. Listed in the known issues.
+     - ``top-recv-ed-after-acq``
+   * - R8-2
+     - A steady signal within 20/``SHORT_WIN`` MHz of the ADC's zero frequency passes absolute detect on P20 but reads low in the loss power, so its acquisition ends by loss and starts again from LISTEN (estimated for a -70 dBm tone 40 kHz off the carrier).
+     - medium
+     - None. Other signals in the interface specification states it, and the known issues list it.
+     - not run
+   * - R8-3
+     - At a low gain thermal noise far below an LSB turns a fractional offset into ADC words that toggle by one LSB, which reads above ``LOSS_THRESH``, so the proviso of the loss bounds fails after a strong PPDU.
+     - medium
+     - None. The bounds keep their proviso, and the known issues give the cases.
+     - ``top-recv-loss-dc-sweep`` (cases not judged, -25 to -15 dBm)
+   * - R8-4
+     - The *d* + 240 start of the bounds after a late DC load double-counts the filter span.
+     - low
+     - Not taken, because the late-load probe needed up to *d* + 223. It also found that until the gain is held the loop still moves the estimate, so the bounds run from the latest of *e*, *d* + 240 and the entry to the first state that holds the gain.
+     - ``top-recv-loss-dc-late-load``
+   * - R8-5
+     - The noise reading of the loss power given as 10log10(1 - 1/``SHORT_WIN``) ignores the shape of the leg's noise near the ADC's zero frequency.
+     - low
+     - The specification gives about 0.3 dB at 20 MHz and less in wider channels.
+     - estimate only
+   * - R8-6
+     - The loss difference *X* of a window of -32768 - 32768j samples under the alternating sign is 2^41, one past its 41 bits.
+     - low
+     - *X* is kept in 42 bits.
+     - ``pwr-loss-range``
+   * - R8-7
+     - The carried fraction of the subtraction turns a held fractional estimate into whole-LSB steps whose lines reach the legs of 40 MHz and wider channels, where the loss power reads them after a strong PPDU.
+     - medium
+     - The estimate is rounded and subtracted whole, which leaves a constant offset of at most half an LSB.
+     - ``top-recv-loss-dc-residue``, ``top-recv-loss-dc-sweep``
    * - A1
      - Thirteen thresholds, windows and steps were constants (neighbour hold 24, quiet count 8, rise wait 82, onset drop 11 dB and wait 4, IGNORE drop 20 dB, capture margin 6 dB, lock deadline 2047, history wait 255, DC acquisition 256, fine wait 16, RIFS window 28, template allowance 4).
      - medium
