@@ -7,8 +7,10 @@ review of the minimum-phase measurement tree (figures rebuilt in SciPy), R4
 from the review of the long-window drop span, the time-shared detectors and
 the reset release, R5 from the review of the measurement filter bank (figures
 from the shipped prototype), R6 from the lock bound at long settle counts and
-the CCA reading, and R7 from the review of the lock deadline, the DC
-acquisition, the neighbour guard and the CCA reading (NumPy, ideal leg edge).
+the CCA reading, R7 from the review of the lock deadline, the DC
+acquisition, the neighbour guard and the CCA reading (NumPy, ideal leg edge),
+and R8 from the review of the loss power (NumPy with an approximate
+prototype, the probes of the loss bounds and the model bench).
 Rows L come from long runs and known failures, V from the top-level runs, A1
 from an audit of the RTL constants against the run-time configuration
 requirement, and A2 and A3 from an audit of the stream interface.
