@@ -93,8 +93,8 @@ applied at its recorded line and caught by the same test as before.
        - 14, ``rtl/gdf_csr.v`` 262, caught by ``csr_reset``
        - 33, ``rtl/gdf_csr.v`` 167, caught by ``csr_reset``
    * - ``dv/unit/evt/tests.list``
-     - - 11, ``rtl/gdf_evt.v`` 434, caught by ``evt_sat``
-       - 13, ``rtl/gdf_evt.v`` 134, caught by ``evt_sat``
+     - - 11, ``rtl/gdf_evt.v`` 436, caught by ``evt_sat``
+       - 13, ``rtl/gdf_evt.v`` 135, caught by ``evt_sat``
    * - ``dv/unit/ofd/tests.list``
      - - 16, ``rtl/gdf_ofd_chain.v`` 451, caught by ``ofd_detect_10db``
        - 36, ``rtl/gdf_ofd_chain.v`` 520, caught by ``ofd_detect_10db``
@@ -102,10 +102,10 @@ applied at its recorded line and caught by the same test as before.
    * - ``dv/unit/pwr/tests.list``
      - - 17, ``rtl/gdf_pwr_hist.v`` 308, caught by ``pwr_hist``
        - 23, ``rtl/gdf_pwr_hist.v`` 187, caught by ``pwr_hist``
-       - 25, ``rtl/gdf_pwr.v`` 402, caught by ``pwr_settle``
+       - 25, ``rtl/gdf_pwr.v`` 419, caught by ``pwr_settle``
    * - ``dv/unit/pwr_model/tests.list``
-     - - 21, ``rtl/gdf_pwr_engine.v`` 410, caught by ``pwr-random``
-       - 24, ``rtl/gdf_pwr.v`` 615, caught by ``pwr-random``
+     - - 21, ``rtl/gdf_pwr_engine.v`` 536, caught by ``pwr-random``
+       - 24, ``rtl/gdf_pwr.v`` 635, caught by ``pwr-random``
        - 29, ``rtl/gdf_pwr_hist.v`` 197, caught by ``pwr-random``
    * - ``dv/unit/dss_exact/tests.list``
      - - 28, ``rtl/gdf_dss.v`` 211, caught by ``dssx_sync``
