@@ -92,7 +92,6 @@ class AdcModel {
   bool s1_valid_ = false, s1_clip_ = false, s1_invalid_ = false;
   int s1_x_[2] = {0, 0};
   int64_t acc_[2] = {0, 0};
-  int64_t carry_[2] = {0, 0};  // fraction carried into the next subtraction, 16 bits
   std::array<int64_t, 2> snap_new_{};  // saved DC estimates, see gdf_adc
   std::array<int64_t, 2> snap_old_{};
   unsigned snap_count_ = 0;

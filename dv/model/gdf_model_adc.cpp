@@ -10,7 +10,6 @@ void AdcModel::reset() {
   s1_valid_ = s1_clip_ = s1_invalid_ = false;
   s1_x_[0] = s1_x_[1] = 0;
   acc_[0] = acc_[1] = 0;
-  carry_[0] = carry_[1] = 0;
   snap_new_[0] = snap_new_[1] = snap_old_[0] = snap_old_[1] = 0;
   snap_count_ = 0;
   acq_count_ = 0;
@@ -76,9 +75,7 @@ void AdcModel::step(const AdcConfig &cfg, bool clear, bool valid, int adc_i, int
   unsigned k = cfg.dc_shift & 15;
   for (int rail = 0; rail < 2; ++rail) {
     int64_t a = acc_[rail];
-    const int64_t level = (cfg.dc_en ? a : 0) + carry_[rail];
-    const int dc = static_cast<int>(level >> 16);
-    carry_[rail] = level & 0xFFFF;
+    const int dc = cfg.dc_en ? static_cast<int>((a + 0x8000) >> 16) : 0;  // floor(A + 1/2)
     int y = s1_valid_ ? sat(static_cast<int64_t>(s1_x_[rail]) - dc, 12) : 0;
     (rail ? next.cond_q : next.cond_i) = y;
     // a gain write discards the estimate of the old gain until the acquisition after its settle

@@ -382,22 +382,17 @@ int test_settle_clear(bool short_settle) {
 }
 
 // Reference of one rail of the loop, written from the rules of the interface specification (ADC
-// input). The integer floor(A + r) is subtracted from the sample in stage 1, with A the accumulator
-// before that sample updates it, and r takes the fraction of A + r. While DC_EN is clear nothing is
-// subtracted and r is kept.
+// input). The integer floor(A + 1/2) is subtracted from the sample in stage 1, with A the
+// accumulator before that sample updates it. While DC_EN is clear nothing is subtracted.
 struct RailRef {
-  int64_t acc = 0;   // 16 fraction bits
-  int64_t frac = 0;  // 0 to 65535
+  int64_t acc = 0;  // 16 fraction bits
 
   static int64_t floor_div(int64_t v, int64_t d) { return (v >= 0) ? v / d : -((-v + d - 1) / d); }
 
+  int64_t subtracted(bool dc_en) const { return dc_en ? floor_div(acc + 32768, 65536) : 0; }
+
   int cond(int x, bool valid, bool dc_en) {
-    int64_t dc = 0;
-    if (dc_en) {
-      const int64_t sum = acc + frac;
-      dc = floor_div(sum, 65536);
-      frac = sum - dc * 65536;
-    }
+    const int64_t dc = subtracted(dc_en);
     const int64_t y = std::max<int64_t>(-2048, std::min<int64_t>(2047, x - dc));
     return valid ? int(y) : 0;
   }
@@ -437,8 +432,8 @@ bool loop_held(const In &in, const In &c, bool acq_on) {
 
 // A strong packet after which the input goes quiet. The loop follows the packet until the gain is
 // held, which leaves the estimate several LSB off the offset. With DC_ACQ set that estimate then
-// stands on the quiet input and through one sample 60 LSB off, and the integers subtracted after
-// the packet sum to the held estimate within 1 LSB. With the gain never held, or DC_ACQ clear, the
+// stands on the quiet input and through one sample 60 LSB off, and every integer subtracted after
+// the packet is the held estimate rounded. With the gain never held, or DC_ACQ clear, the
 // loop runs on and decays the residual. Every output is compared with the rail reference.
 int test_after_packet(int variant) {
   static const char *names[] = {"adc_dc_hold_after_packet", "adc_dc_loop_after_packet",
@@ -457,7 +452,7 @@ int test_after_packet(int variant) {
   LoopRef ref;
   long checked = 0, after = 0;
   int64_t held[2] = {0, 0};        // reference accumulators at the end of the packet
-  double subtracted[2] = {0, 0};   // integers subtracted after the packet
+  long off_round[2] = {0, 0};      // samples after the packet without the rounded estimate subtracted
   double first[2] = {0, 0}, last[2] = {0, 0};  // output sums of the first and last 256 after it
   for (long t = 0; t < t_stop; t++) {
     In in;
@@ -485,8 +480,8 @@ int test_after_packet(int variant) {
     b.check(b.cond_q() == ref.want_q, "cond Q against the rail reference", b.cond_q(), ref.want_q);
     ++checked;
     if (ts < pkt_end) continue;
-    subtracted[0] += c->i - b.cond_i();
-    subtracted[1] += c->q - b.cond_q();
+    off_round[0] += c->i - b.cond_i() != RailRef::floor_div(held[0] + 32768, 65536);
+    off_round[1] += c->q - b.cond_q() != RailRef::floor_div(held[1] + 32768, 65536);
     ++after;
     const long k = ts - pkt_end;
     for (int rail = 0; rail < 2; ++rail) {
@@ -501,11 +496,10 @@ int test_after_packet(int variant) {
   b.check(std::fabs(err[0]) >= 1.0 || std::fabs(err[1]) >= 1.0, "estimate error left by the packet, LSB x 100",
           long(100 * std::max(std::fabs(err[0]), std::fabs(err[1]))), 100);
   if (variant == 0) {
-    for (int rail = 0; rail < 2; ++rail) {
-      const double want = double(after) * double(held[rail]) / 65536.0;
-      b.check(std::fabs(subtracted[rail] - want) < 1.0, "sum of the integers subtracted after the packet",
-              long(subtracted[rail]), long(std::lround(want)));
-    }
+    for (int rail = 0; rail < 2; ++rail)
+      b.check(off_round[rail] == 0, "samples after the packet without the rounded held estimate subtracted",
+              off_round[rail], 0);
+    b.check(after > 2000, "samples after the packet", after, 2000);
   } else {
     // the rail with the larger error has lost most of it by the end
     const int rail = std::fabs(err[0]) >= std::fabs(err[1]) ? 0 : 1;
@@ -517,9 +511,8 @@ int test_after_packet(int variant) {
 
 // With DC_ACQ clear a gain write only freezes the estimate: nothing is cleared, no acquisition follows
 // the settle and dc_load stays low, so the estimate learned before the write is subtracted unchanged
-// through the settle and the hold after it. With the fraction carried, the integers subtracted from
-// a held estimate E take two neighbouring values whose sum over the first n samples stays within 1
-// of n E, so every prefix sum lies within 2 of n times the mean of the whole span.
+// through the settle and the hold after it, so the integer subtracted on each rail is the same in
+// every cycle from the write on.
 int test_settle_noacq() {
   Bench b("adc_dc_settle_noacq");
   b.reset(1, 6, 32);
@@ -556,18 +549,8 @@ int test_settle_noacq() {
     const std::vector<int> &v = subs[rail];
     if (v.empty()) continue;
     const int lo = *std::min_element(v.begin(), v.end()), hi = *std::max_element(v.begin(), v.end());
-    b.check(hi - lo <= 1, "spread of the integers subtracted", hi - lo, 1);
-    double total = 0;
-    for (int x : v) total += x;
-    const double mean = total / double(v.size());
-    b.check(std::fabs(mean - expect[rail]) < 5.0, "estimate kept at the write", long(mean), expect[rail]);
-    double prefix = 0;
-    double worst = 0;
-    for (size_t n = 0; n < v.size(); ++n) {
-      prefix += v[n];
-      worst = std::max(worst, std::fabs(prefix - double(n + 1) * mean));
-    }
-    b.check(worst < 2.0, "prefix sums of the held estimate", long(worst), 2);
+    b.check(hi == lo, "spread of the integers subtracted", hi - lo, 0);
+    b.check(std::abs(lo - expect[rail]) < 5, "estimate kept at the write", lo, expect[rail]);
   }
   b.check(loads == 0, "dc_load pulses with DC_ACQ clear", loads, 0);
   return b.finish();
@@ -575,7 +558,7 @@ int test_settle_noacq() {
 
 // Stimulus of the acquisition cases: the loop is frozen from reset, a settle ends in cycle 164 and
 // the acquisition of the 256 samples from there loads their mean, which is first subtracted from the
-// sample of cycle 421. Up to then the accumulator is 0, so r is still 0 at the load.
+// sample of cycle 421. Up to then the accumulator is 0.
 constexpr long kAcqSettle = 100, kAcqEnd = 164, kAcqFirst = kAcqEnd + 257, kFreezeTo = 600;
 
 void acq_prelude(In &in, long t) {
@@ -741,25 +724,28 @@ int test_hold_far() {
   return b.finish();
 }
 
-// One cycle with gain_hold low under a held gain. After the acquisition of (100, -60) the I rail
-// sits at 90, then at 125 and last at 140, and gain_hold is low for the sample of cycle 1000 only.
-// The loop takes exactly that sample, which moves the I estimate by (125 - 100) / 1024 LSB, and the
-// carried fraction then subtracts 101 now and then. Q is steady at the estimate. Every output is
-// compared with the rail reference.
+// One cycle with gain_hold low under a held gain. Up to cycle 590 the I rail is 101 in 127 of
+// every 256 samples and 100 in the others, so the acquisition loads 100 + 127/256, which rounds to
+// 100. I then sits at 90, then at 125 and last at 140, and gain_hold is low for the sample of cycle
+// 1000 only. The loop takes exactly that sample, which moves the I estimate by about 0.024 LSB past
+// 100.5, so 100 is subtracted up to that sample and 101 from the next one on. Q is steady at the
+// estimate. Every output is compared with the rail reference.
 int test_hold_gap() {
   Bench b("adc_dc_hold_gap");
   const int shift = 10;
   b.reset(1, shift, 32);
   const long low_from = 590, hold_from = 600, high_from = 620, gap = 1000, t_stop = 2000;
+  const int64_t acquired = (int64_t{100} << 16) + 127 * 256;
   LoopRef ref;
-  ref.load(100, -60);
-  long checked = 0, above = 0;
+  ref.rail[0].acc = acquired;
+  ref.rail[1].acc = int64_t{-60} << 16;
+  long checked = 0, below = 0, above = 0;
   for (long t = 0; t < t_stop; t++) {
     In in;
     acq_prelude(in, t);
     // the gap sample is the one in stage 1 in cycle gap + 1
     in.gain_hold = t >= hold_from && t != gap + 1;
-    in.i = t < low_from ? 100 : t < high_from ? 90 : t <= gap ? 125 : 140;
+    in.i = t < low_from ? 100 + ((t * 127) % 256 < 127) : t < high_from ? 90 : t <= gap ? 125 : 140;
     in.q = -60;
     b.step(in);
     const In *c = b.current();
@@ -768,24 +754,27 @@ int test_hold_gap() {
     ref.step(*c, true, loop_held(in, *c, true), shift);
     b.check(b.cond_i() == ref.want_i, "cond I against the rail reference", b.cond_i(), ref.want_i);
     b.check(b.cond_q() == ref.want_q, "cond Q against the rail reference", b.cond_q(), ref.want_q);
-    above += c->i - b.cond_i() == 101;
+    const int dc = c->i - b.cond_i();
+    below += ts <= gap && dc == 100;
+    above += ts > gap && dc == 101;
     ++checked;
   }
   b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
-  // one update of 25 LSB at a time constant of 1024 samples, 1600 in 16 fraction bits
-  b.check(ref.rail[0].acc == (int64_t{100} << 16) + 1600, "reference I estimate after the gap",
-          long(ref.rail[0].acc - (int64_t{100} << 16)), 1600);
+  // one update by 125 at a time constant of 1024 samples
+  const int64_t moved = acquired + (int64_t{125} << 6) - (acquired >> 10);
+  b.check(ref.rail[0].acc == moved, "reference I estimate after the gap", long(ref.rail[0].acc - acquired),
+          long(moved - acquired));
   b.check(ref.rail[1].acc == int64_t{-60} << 16, "reference Q estimate after the gap", long(ref.rail[1].acc >> 16), -60);
-  // about one sample in 41 after the gap
-  b.check(above >= 20, "samples with 101 subtracted after the gap", above, 20);
+  b.check(below == gap + 1 - kAcqFirst, "samples up to the gap with 100 subtracted", below, gap + 1 - kAcqFirst);
+  b.check(above == t_stop - kLat - gap, "samples after the gap with 101 subtracted", above, t_stop - kLat - gap);
   return b.finish();
 }
 
 // A steady input with a fractional mean: I at -4 with -3 in three of every eight samples (mean
 // -3.625), Q at 1 with 2 in five of every eight (mean 1.625). The acquisition loads the exact mean,
 // the gain is then held so the estimate stands, and every output is compared with the rail
-// reference. Over a whole number of periods after the load the outputs sum to zero within 1 LSB,
-// where a rounded estimate would leave 0.375 LSB per sample.
+// reference. The integers subtracted are the rounded estimates, -4 on I and 2 on Q, so over a whole
+// number of periods after the load the outputs average exactly 0.375 LSB on I and -0.375 LSB on Q.
 int test_fraction() {
   Bench b("adc_dc_fraction");
   b.reset(1, 10, 32);
@@ -794,7 +783,8 @@ int test_fraction() {
   RailRef ref[2];
   ref[0].acc = -(int64_t{29} << 13);  // -3.625
   ref[1].acc = int64_t{13} << 13;     // 1.625
-  long checked = 0, sum_i = 0, sum_q = 0, summed = 0;
+  const int round_i = -4, round_q = 2;
+  long checked = 0, sum_i = 0, sum_q = 0, summed = 0, off_round = 0;
   for (long t = 0; t < t_stop; t++) {
     In in;
     acq_prelude(in, t);
@@ -810,6 +800,7 @@ int test_fraction() {
     const int want_q = ref[1].cond(c->q, true, true);
     b.check(b.cond_i() == want_i, "cond I against the rail reference", b.cond_i(), want_i);
     b.check(b.cond_q() == want_q, "cond Q against the rail reference", b.cond_q(), want_q);
+    off_round += c->i - b.cond_i() != round_i || c->q - b.cond_q() != round_q;
     ++checked;
     if (ts < sum_to) {
       sum_i += b.cond_i();
@@ -818,8 +809,11 @@ int test_fraction() {
     }
   }
   std::printf("sum of cond over %ld samples: I %ld, Q %ld\n", summed, sum_i, sum_q);
-  b.check(std::labs(sum_i) <= 1, "sum of cond I over the run", sum_i, 0);
-  b.check(std::labs(sum_q) <= 1, "sum of cond Q over the run", sum_q, 0);
+  b.check(ref[0].subtracted(true) == round_i && ref[1].subtracted(true) == round_q, "rounded estimate of the reference",
+          long(ref[0].subtracted(true)), round_i);
+  b.check(off_round == 0, "samples without (-4, 2) subtracted", off_round, 0);
+  b.check(8 * sum_i == 3 * summed, "sum of cond I over the run, x 8", 8 * sum_i, 3 * summed);
+  b.check(8 * sum_q == -3 * summed, "sum of cond Q over the run, x 8", 8 * sum_q, -3 * summed);
   b.check(summed >= 8192, "samples summed", summed, 8192);
   b.check(checked == t_stop - kLat + 1 - kAcqFirst, "samples checked", checked, t_stop - kLat + 1 - kAcqFirst);
   return b.finish();
