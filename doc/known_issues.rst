@@ -22,12 +22,8 @@ Failing tests
      - With every primary sample of a full 32-sample window at -32768 - 32768j and ``cfg_bw`` not 0, the loss sum *n* x *S*\ :sub:`p` - abs(*Y*)\ :sup:`2` of the power notes (Loss power) is 2^41, one past the 41 bits the notes give it. ``gdf_pwr`` reads ``loss_dbm`` -2048, as for a sum of 0, where the model and the float estimate read the primary power. Every other output matches. The channelizer's measurement legs saturate at +/-32767 (tree notes), where the sum stays below 2^41, so only a unit-level input reaches the case. The notes must either widen the sum or exclude -32768 from the leg inputs.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
-   * - ``top-recv-loss-dc-sweep``
-     - 9 of 176 cases miss the LISTEN bound (seed 211), every one a PPDU at -20.1 to -15.1 dBm with ``DC_EN`` 1 in a channel of 40 MHz or wider. The ADC words after *e* hold less than -90 dBm over the whole band, but the loss power of the noise alone reads -81.0 to -89.0 dBm, because the estimate acquired on packet samples is subtracted as a changing integer sequence through the fraction carry (interface specification, ADC input), which the loss power does not take out. Cut after the lock with no report, LISTEN comes at *e* + 8,098 to 11,384 (the SIG timeout). Of the four open receptions one ends in loss at *e* + 8,752 and three run to their reported end. 0 divergences
    * - ``top-recv-loss-dc-residue``
-     - 12 of 24 PPDUs with ``DC_EN`` 1 miss the LISTEN bound with every ADC word after *e* at 0 (seed 214): 6 of 8 at 80 MHz on primary 1 and 6 of 8 at 40 MHz with one chain, none at 20 MHz with four chains. The loss power of the zero words reads -81.25 to -89.25 dBm, so LISTEN comes at *e* + 7,862 to 11,144. The four ``DC_EN`` 0 PPDUs read nothing and meet the bound
-   * - ``top-recv-loss-dc-late-load``
-     - 5 of 48 cuts miss the bound (seed 212). In one the energy ended 25 cycles before *d*, the lock came at *d* + 688 and LISTEN at *d* + 2,420, 320 cycles past *d* + 240 + 1,860, because the loop keeps moving from the load to the lock. The other four are the offset residue of ``top-recv-loss-dc-sweep``
+     - 1 of 24 PPDUs with ``DC_EN`` 1 misses the LISTEN bound with every ADC word after *e* at 0 (seed 214), at 40 MHz on primary 0 with one chain. The held estimate (6.866, -2.687) leaves the constant word (-7, 3). Worked from the arithmetic of the tree notes (Measurement filter bank), its band-edge line reaches the primary leg as (-4, 2) and (4, -1) in turn, because the half-up roundings of the bank are not odd-symmetric, so the leg keeps half an LSB at its centre on Q. The loss power does not take that out and reads -88.25 dBm against ``LOSS_THRESH`` -90 dBm, so LISTEN comes by *e* + 10,968, at the SIG timeout. The interface specification (Loss power) says such an offset adds nothing, so the design must change. The other 40 MHz PPDUs read up to -90.25 dBm and those at 80 MHz up to -93.00 dBm. 0 divergences
    * - ``top-recv-ed-after-acq``
      - 2 of 24 PPDUs leave the ED bit of the primary busy past one long window (seed 213): -40 dBm legacy PPDUs acquired again after an ``ENABLE`` toggle, idle at *e* + 2,251 and *e* + 2,176 against 1,280. Their estimate, up to 22 LSB off after an acquisition on packet samples, is held at the IGNORE gain, so ED reads it until the INIT write at *e* + 1,700 and the refill after it. The -59.7 dBm case of the same toggle goes idle at *e* + 814 to 1,005
 
@@ -92,9 +88,10 @@ IGNORE
 Loss
 ~~~~
 
-- After a strong PPDU the noise alone can read above the loss level, so the LISTEN and IGNORE bounds are not given and loss comes at the SIG or SFD timeout or not at all in an open reception. In ``top-recv-loss-dc-sweep`` this holds for 32 of 176 cases, all at -25 to -15 dBm: thermal noise far below an ADC LSB turns a fractional RFIC offset into words that toggle by one LSB, reading -71.5 to -87.4 dBm over the whole band at gains near 20 dB, with ``DC_EN`` 0 and 1 alike. The specification states the bounds for any DC offset.
-- The IGNORE bound is never reached at the reset ``IGN_DROP``. The IGNORE loss level lies 20 dB under the packet, so the tail of the packet drops below it before the window is clean, and the slack was at least 88 cycles in 30 IGNORE cases (``top-recv-loss-dc-sweep``). The LISTEN bound was met with no slack on 3 of 135 cases.
-- Every cut after the lock falls at least 239 cycles after *d*, so the *d* + 240 rule of the LISTEN bound applies only to a PPDU that ends before its lock (``top-recv-loss-dc-late-load``).
+- After a strong PPDU the noise alone can read above the loss level, so the LISTEN and IGNORE bounds are not given and loss comes at the SIG or SFD timeout or not at all in an open reception. In ``top-recv-loss-dc-sweep`` (seed 211) this holds for 25 of 176 cases, all at -20.7 to -15.1 dBm: thermal noise far below an ADC LSB turns a fractional RFIC offset into words that toggle by one LSB, reading -82.8 to -72.4 dBm over the whole band, with ``DC_EN`` 0 and 1 alike. The specification states the bounds for any DC offset.
+- The IGNORE bound is never reached at the reset ``IGN_DROP``. The IGNORE loss level lies 20 dB under the packet, so the tail of the packet drops below it before the window is clean, and the slack was at least 88 cycles in 30 IGNORE cases (``top-recv-loss-dc-sweep``). The LISTEN bound was met with no slack on 4 of 151 cases.
+- Every cut after the lock falls at least 239 cycles after *d*, so the *d* + 240 and *h* terms of the LISTEN bound apply only to a PPDU that ends before its lock. In ``top-recv-loss-dc-late-load`` (seed 212) 15 of 22 such cases reach LISTEN after *e* + 1,860 and 3 after *d* + 240 + 1,860, and all meet the bound from *h*.
+- A constant word at the ADC port can read in the loss power at 40 MHz and wider, where its line falls on the band edge of the primary leg, because the roundings of the measurement bank leave a small part of it at the leg centre (``top-recv-loss-dc-residue``, up to -88.25 dBm with one chain).
 
 CCA and energy detect
 ~~~~~~~~~~~~~~~~~~~~~

@@ -102,8 +102,9 @@ before the L-SIG can have ended.
 The ``top-recv-dc-ignore-*`` and ``top-recv-dc-loss-*`` tests place the load of
 every DC acquisition from the strobes and from the clipped and invalid samples
 of the ADC model. When the last load before *e* is first subtracted in a cycle
-*d* later than *e* - 240, both bounds run from *d* + 240 (interface
-specification, RFIC gain port). A failing case prints one ``ERROR`` line with
+*d* later than *e* - 240, both bounds run from *d* + 240. They leave out the
+*h* term of the interface specification (RFIC gain port), which can only move
+the bound later, so they judge at least as tightly. A failing case prints one ``ERROR`` line with
 its stimulus, the expected outcome and what the ports showed.
 
 Reference model and scoreboard
@@ -219,10 +220,10 @@ on seeds base + shard and has the executable judge their merged ``REC`` lines
    "``top-recv-dc-cut-short-steps``", "8 PPDUs as in ``top-recv-dc-cut-short`` with the L-SIG end 20,000 cycles past the uncut PPDU, and an RFIC offset at the ADC drawn anew at every gain write (Gaussian DC steps, 4 to 16 LSB rms per chain and rail, not rounded). The reset ``ADC`` values (``DC_EN`` 1, ``DC_ACQ`` 1, ``DC_SHIFT`` 10): ``rx_end`` LOSS, not END, and LISTEN within ``LOSS_HOLD`` + 16 x ``SHORT_WIN`` + 260 + max(``SETTLE``, 1) of *e*, worked from the reset fields and read as in ``top-recv-dc-cut-short``. The run waits for ``rx_end`` up to 20 us past the reported end"
    "``top-recv-dc-cut-short-steps-whole``", "the same PPDUs and offset rms on the same seed with every offset rounded to whole LSB (``--dc_whole=1``)"
    "``top-recv-dc-cut-short-chains``", "the same with no RFIC offset, 6 PPDUs with four chains and then 6 with ``CHAIN_MASK`` 0x1, each group from reset, and the same checks"
-   "``top-recv-loss-dc-sweep``", "176 cases in 22 configurations, each from reset with every register but ``MODE`` and ``ADC.DC_EN`` at its reset value: every width in 5 GHz and 20 and 40 MHz in 2.4 GHz, primaries that include the two subchannels beside the centre, one to four chains, ``DC_EN`` 0 and 1. A case is an OFDM PPDU (a non-HT duplicate up to the operating width with at least -85 dBm a 20 MHz part) or in 2.4 GHz a DSSS PPDU, at -80 to -15 dBm (a third at -20 to -15 dBm), with noise at -95 or -105 dBm in 20 MHz and an RFIC offset that is none or Gaussian with 4 to 40 LSB rms per chain and rail, new at every gain write (12 LSB at most with ``DC_EN`` 0 where the offset falls in the primary leg, because a larger one reads above ``DET_THRESH`` in LISTEN). The energy ends at *e*, 8 to 3,900 cycles after the lock with no report, 100 to 14,000 cycles after the report in an open reception, or in IGNORE after a failed L-SIG or SFD. ``RX_STATUS`` is read in the cycle of the LISTEN bound and in IGNORE also of the IGNORE bound, from *e*, or from *d* + 240 when the last DC load *d* is later than *e* - 240. An open reception must end with ``rx_end`` reason loss and the others with no ``rx_start``. A bound is judged when the reference model's loss power of the noise alone, read once the estimate holds still, is below the loss level in force, or when it is not but the ADC words after *e* hold less than that level over the whole band. Cases whose ADC words hold more are listed as not judged. The slack per setting and the offsets of LISTEN (66) and of the IGNORE exit (-2) from the INIT write, which make the poll exact, are printed"
-   "``top-recv-loss-dc-late-load``", "48 legacy PPDUs at -22 to -15 dBm with no report, 24 at 20 MHz in 2.4 GHz and 24 at 80 MHz on primary 1 in 5 GHz, ``DC_EN`` 1, noise and offsets as in ``top-recv-loss-dc-sweep``, the energy ended at *e* = *d* - 64 to *d* + 320 after the fine write, *d* the first sample its estimate is subtracted from. Every such cut falls before or just after the lock, which comes at least 239 cycles after *d*. LISTEN by *d* + 240 + 1,860 while *d* > *e* - 240 and by *e* + 1,860 otherwise, or from the IGNORE entry when the watchdog ends the acquisition, read in the bound cycle and judged as in the sweep. LISTEN against *e*, *d* and the lock is printed"
-   "``top-recv-loss-dc-residue``", "legacy PPDUs at -20 to -15 dBm with no RFIC offset and no report, the energy ended 300 to 2,000 cycles after the lock and the thermal noise off from *e* + 1, so that every ADC word after *e* is 0. Eight each at 20 MHz with four chains, at 80 MHz on primary 1 and at 40 MHz on primary 0 with ``CHAIN_MASK`` 0x1, with ``DC_EN`` 1, and four at 20 MHz with ``DC_EN`` 0: LISTEN by *e* + 1,860, read in the bound cycle, and the model's loss power of the zero words printed"
-   "``top-recv-ed-after-acq``", "four chains at 20 MHz from reset, four PPDUs of each kind: legacy at -59.7 and -40 dBm with ``CTRL.ENABLE`` cleared about 170 cycles after the start and set about 1,000 cycles later, so that the PPDU is acquired again in its data, the -40 dBm one also cut 2,000 to 4,000 cycles after its L-SIG report, the same cut -40 dBm PPDU without the toggle, and -40 dBm DSSS PPDUs whole and cut after the header: the ED bit of the primary idle within one long window (1,280 cycles) of the last sample. The largest DC residue of the model's estimate at *e* and the INIT write are printed"
+   "``top-recv-loss-dc-sweep``", "176 cases in 22 configurations, each from reset with every register but ``MODE`` and ``ADC.DC_EN`` at its reset value: every width in 5 GHz and 20 and 40 MHz in 2.4 GHz, primaries that include the two subchannels beside the centre, one to four chains, ``DC_EN`` 0 and 1. A case is an OFDM PPDU (a non-HT duplicate up to the operating width with at least -85 dBm a 20 MHz part) or in 2.4 GHz a DSSS PPDU, at -80 to -15 dBm (a third at -20 to -15 dBm), with noise at -95 or -105 dBm in 20 MHz and an RFIC offset that is none or Gaussian with 4 to 40 LSB rms per chain and rail, new at every gain write (12 LSB at most with ``DC_EN`` 0 where the offset falls in the primary leg, because a larger one reads above ``DET_THRESH`` in LISTEN). The energy ends at *e*, 8 to 3,900 cycles after the lock with no report, 100 to 14,000 cycles after the report in an open reception, or in IGNORE after a failed L-SIG or SFD. ``RX_STATUS`` is read in the cycle of the LISTEN bound and in IGNORE also of the IGNORE bound. Both run from *e* with ``DC_EN`` 0 and from the latest of *e*, *d* + 240 and *h* with ``DC_EN`` 1, *d* the first cycle the last DC load is subtracted and *h* the entry to the first state that holds the gain, taken from the model and checked against the poll samples around it. An open reception must end with ``rx_end`` reason loss and the others with no ``rx_start``. A bound is judged when the reference model's loss power of the noise alone, read once the estimate holds still, is below the loss level in force, or when it is not but the ADC words after *e* hold less than that level over the whole band. Cases whose ADC words hold more are listed as not judged. The slack per setting and the offsets of LISTEN (66) and of the IGNORE exit (-2) from the INIT write, which make the poll exact, are printed. Seed 211 passes: 151 cases judged, every bound met and every one from *e*, because the lock comes 239 to 2,129 cycles after *d*. LISTEN has no slack on 4 of them and the IGNORE exit at least 88 cycles. 25 cases at -20.7 to -15.1 dBm are not judged, their ADC words after *e* holding -82.8 to -72.4 dBm with ``DC_EN`` 0 and 1 alike. 0 divergences"
+   "``top-recv-loss-dc-late-load``", "48 legacy PPDUs at -22 to -15 dBm with no report, 24 at 20 MHz in 2.4 GHz and 24 at 80 MHz on primary 1 in 5 GHz, ``DC_EN`` 1, noise and offsets as in ``top-recv-loss-dc-sweep``, the energy ended at *e* = *d* - 64 to *d* + 320 after the fine write, *d* the first sample its estimate is subtracted from. Every such cut falls before or just after the lock, which comes at least 239 cycles after *d*. LISTEN by 1,860 cycles after the latest of *e*, *d* + 240 and *h*, *h* the entry to OFDM_SIG or, when the watchdog ends the acquisition, to IGNORE, read in the bound cycle and judged as in the sweep. LISTEN against *e*, *d* and the lock is printed. Seed 212 passes: 29 of the 48 cases are judged and meet the bound, 46 of the 48 bounds run from *h*. Of the 22 judged cases locked after a cut with *d* > *e* - 240, 15 reach LISTEN after *e* + 1,860 (by up to 673 cycles) and 3 after *d* + 240 + 1,860. 0 divergences"
+   "``top-recv-loss-dc-residue``", "legacy PPDUs at -20 to -15 dBm with no RFIC offset and no report, the energy ended 300 to 2,000 cycles after the lock and the thermal noise off from *e* + 1, so that every ADC word after *e* is 0. Eight each at 20 MHz with four chains, at 80 MHz on primary 1 and at 40 MHz on primary 0 with ``CHAIN_MASK`` 0x1, with ``DC_EN`` 1, and four at 20 MHz with ``DC_EN`` 0: LISTEN by the bound of ``top-recv-loss-dc-sweep``, here *e* + 1,860 in every case, read in the bound cycle, and the model's loss power of the zero words printed. Known failure on seed 214: one PPDU at 40 MHz with one chain misses the bound, its zero words reading -88.25 dBm in the loss power (Known issues). The zero words read nothing at 20 MHz, -93.00 to -99.25 dBm in 5 of 8 PPDUs at 80 MHz and -88.25 to -93.25 dBm in 3 of 8 at 40 MHz. 0 divergences"
+   "``top-recv-ed-after-acq``", "four chains at 20 MHz from reset, four PPDUs of each kind: legacy at -59.7 and -40 dBm with ``CTRL.ENABLE`` cleared about 170 cycles after the start and set about 1,000 cycles later, so that the PPDU is acquired again in its data, the -40 dBm one also cut 2,000 to 4,000 cycles after its L-SIG report, the same cut -40 dBm PPDU without the toggle, and -40 dBm DSSS PPDUs whole and cut after the header: the ED bit of the primary idle within one long window (1,280 cycles) of the last sample. The largest DC residue of the model's estimate at *e* and the INIT write are printed. Known failure on seed 213: 2 of 24 PPDUs, both -40 dBm legacy after the toggle, go idle at *e* + 2,251 and *e* + 2,176 (Known issues). The others go idle 814 to 1,166 cycles after *e*. 0 divergences"
    "``top-recv-step2-rms``", "48 legacy PPDUs at -30.2 to -29.6 dBm with multipath and 100 to 200 kHz of CFO and eight at -30.7 dBm and -179 kHz, four chains, where coarse step 1 leaves the ADC clipping only on peaks: post-lock ADC RMS of every chain within 1.5 dB of TA as ``top-lock`` measures it, at least one coarse step 2 after the DC acquisition of the step-1 settle"
    "``top-recv-nbr-after-sat``", "``CHAIN_MASK`` 0x1 on the four-chain build, 5 GHz, 80 MHz, primary 3, flat channels with CFO. A legacy 20 MHz PPDU of 12 data symbols at -57.4 dBm on subchannel 0 with no reports from cycle *a*, which saturates at coarse step 0, and a legacy PPDU of six data symbols at -62.4 dBm on the primary from *p* = *a* + 175, with *a* on each of the 16 phases of the update grid. The primary must lock within 4.8 us of *p* with no IGNORE in the poll trace from *a* to its ``rx_end``, and be received (RX_START and LEGACY once, no LOCK_LATE). Then the neighbour ``NBR_MARGIN`` + 6 dB above the primary must stop it: no lock, no ``rx_start`` and IGNORE before the primary ends"
    "``top-recv-nbr-after-sat-sweep``", "20 such pairs, the neighbour at -59 to -55 dBm and 3 to 7 dB above the primary, 100 to 250 cycles ahead, five on each of 40 MHz primaries 1 and 0 (neighbours on 0 and 1) and 80 MHz primaries 3 and 1 (neighbours on 0 and 2): every primary locked within 4.8 us of its start and received as above"

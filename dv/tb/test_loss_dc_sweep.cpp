@@ -51,7 +51,12 @@ Limits reset_limits() {
   return limits;
 }
 
-constexpr int64_t kLoadLead = 240;  // the bound runs from d + 240 after a late DC load
+constexpr int64_t kLoadLead = 240;  // with DC_EN the bound runs from d + 240 at the earliest
+
+bool holds_gain(int state) {
+  return state == ST_OFDM_SIG || state == ST_RX_HOLD || state == ST_DSSS_SFD || state == ST_DSSS_HDR ||
+         state == ST_RIFS || state == ST_IGNORE;
+}
 
 bool trace_readings = false;  // --trace=1 prints every short-window reading from e to the INIT write
 
@@ -88,6 +93,8 @@ struct Case {
   double dbm = 0, noise_dbm = 0, dc_rms = 0;
   int ppdu_bw = 0;
   int64_t p = -1, lock = -1, last_write = -1, load = -1, report = -1, e = -1, base = -1;
+  int64_t hold = -1;  // h, entry to the first state that holds the gain
+  const char *base_from = "e";
   int64_t listen_bound = -1, ignore_bound = -1;
   int64_t listen_lo = -1, listen_hi = -1, exit_lo = -1, exit_hi = -1, init_write = -1, rx_end = -1;
   int listen_read = -1, ignore_read = -1;
@@ -110,6 +117,7 @@ struct Probe {
   };
   std::vector<Reading> readings;
   int64_t last_update = LLONG_MIN;
+  int64_t hold_entry = -1;  // first cycle of a gain-holding state in the model since begin()
   std::vector<int64_t> clips[4];
   int mask = 0xF;  // active chains
   int64_t port_from = LLONG_MAX, port_to = LLONG_MIN;
@@ -123,6 +131,7 @@ struct Probe {
       for (int r = 0; r < 2; r++) port_sum[c][r] = port_square[c][r] = 0;
     }
     active = true;
+    hold_entry = -1;
     samples.clear();
     readings.clear();
     for (auto &chain : clips) chain.clear();
@@ -151,6 +160,8 @@ void install_probe(Env &env, Probe &probe) {
   };
   env.on_cycle = [&probe](Env &e) {
     if (!probe.active || !e.scoreboard || !e.scoreboard->ready()) return;
+    // the model has stepped the cycle before this one
+    if (probe.hold_entry < 0 && holds_gain((int)(e.scoreboard->model().state() & 15))) probe.hold_entry = e.now() - 1;
     const gdf::PwrShort &reading = e.scoreboard->model().short_power();
     if (reading.update_cycle == probe.last_update) return;
     probe.last_update = reading.update_cycle;
@@ -175,6 +186,44 @@ int read_at(Env &env, Probe &probe, int64_t bound) {
   const int state = env.read_state_of(bound);
   if (state >= 0) probe.samples.push_back({bound, (uint32_t)state});
   return state;
+}
+
+// Start of the LISTEN and IGNORE bounds: the latest of e, d + 240 and h with DC_EN set, e with it
+// clear (interface specification, RFIC gain port). h is taken from the model, and only when the
+// reception entered a gain-holding state by the time the bounds are set.
+void set_bounds(const Limits &limits, Case &c, bool dc_en, int64_t hold) {
+  c.hold = hold;
+  c.late = dc_en && c.load >= 0 && c.load > c.e - kLoadLead;
+  c.base = c.e;
+  c.base_from = "e";
+  if (c.late) {
+    c.base = c.load + kLoadLead;
+    c.base_from = "d + 240";
+  }
+  if (dc_en && hold > c.base) {
+    c.base = hold;
+    c.base_from = "h";
+  }
+  c.listen_bound = c.base + limits.listen;
+  c.ignore_bound = c.base + limits.ignore;
+}
+
+// The model's entry to the first gain-holding state must agree with every poll sample around it.
+void check_hold_entry(Env &env, const Probe &probe, const Case &c) {
+  if (c.hold < 0) return;
+  int64_t before = LLONG_MIN, after = LLONG_MAX;
+  bool disagree = false;
+  for (const StatusSample &sample : probe.samples) {
+    const bool held = holds_gain((int)(sample.value & 15));
+    if (sample.cycle < c.hold && !held) before = std::max(before, sample.cycle);
+    if (sample.cycle >= c.hold && held) after = std::min(after, sample.cycle);
+    disagree |= sample.cycle < c.hold && held;
+  }
+  for (const StatusSample &sample : probe.samples)
+    disagree |= sample.cycle >= c.hold && sample.cycle < after && !holds_gain((int)(sample.value & 15));
+  if (disagree || before == LLONG_MIN || after == LLONG_MAX || after - before > 64)
+    env.check.error("case %d.%d: the model enters a gain-holding state at %lld, outside the poll samples (%lld, %lld]",
+                    c.group, c.index, (long long)c.hold, (long long)before, (long long)after);
 }
 
 int64_t last_report(const Env &env, int kind, int64_t from) {
@@ -284,10 +333,7 @@ void run_case(Env &env, Probe &probe, const Limits &limits, const Group &group, 
     c.e = c.report + 100 + (last > c.report + 100 ? env.gen.pick(0, (int)(last - c.report - 100)) : 0);
   }
   env.stop_waves(c.e + 1);
-  c.late = c.load >= 0 && c.load > c.e - kLoadLead;
-  c.base = c.late ? c.load + kLoadLead : c.e;
-  c.listen_bound = c.base + limits.listen;
-  c.ignore_bound = c.base + limits.ignore;
+  set_bounds(limits, c, group.dc_en, probe.hold_entry);
 
   const int want = c.zone == IGNORED ? ST_IGNORE : c.zone == OPEN ? ST_RX_HOLD : lock_state;
   follow(env, probe, limits, c, packets_before, want);
@@ -306,6 +352,8 @@ void follow(Env &env, Probe &probe, const Limits &limits, Case &c, size_t packet
   env.run(64);
   env.reconcile();
   probe.active = false;
+
+  check_hold_entry(env, probe, c);
 
   // ENTRY AND EXIT
   std::vector<StatusSample> samples = probe.samples;
@@ -346,7 +394,7 @@ void follow(Env &env, Probe &probe, const Limits &limits, Case &c, size_t packet
   if (c.zone == IGNORED && reference != INT_MIN) c.level = std::max(c.level, reference - limits.ign_drop);
   // The loop still moves between the load and the lock when e comes before the lock, so the
   // noise alone is read once the estimate holds still.
-  const int64_t clean = std::max(std::max(c.e, c.load), c.lock) + 16 * limits.window + 272;
+  const int64_t clean = std::max(std::max(c.e, c.load), std::max(c.lock, c.hold)) + 16 * limits.window + 272;
   const int64_t until = c.init_write >= 0 ? c.init_write - 4 : env.now();
   for (const Probe::Reading &reading : probe.readings)
     if (reading.cycle >= clean && reading.cycle <= until) c.noise_peak = std::max(c.noise_peak, reading.loss);
@@ -409,10 +457,9 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
   const int per_group = args.packets > 0 ? args.packets : (int)args.number("cases", 8);
   const int group_count = std::min((int)args.number("groups", (double)(sizeof kGroups / sizeof kGroups[0])),
                                    (int)(sizeof kGroups / sizeof kGroups[0]));
-  note("bounds at reset: LISTEN e + %lld, IGNORE left by e + %lld, from d + %lld when the last DC load d is later "
-       "than e - %lld; loss level %.2f dBm",
-       (long long)limits.listen, (long long)limits.ignore, (long long)kLoadLead, (long long)kLoadLead,
-       limits.loss_thresh / 4.0);
+  note("bounds at reset: LISTEN base + %lld, IGNORE left by base + %lld, the base e, or with DC_EN 1 the latest of e, "
+       "d + %lld and h; loss level %.2f dBm",
+       (long long)limits.listen, (long long)limits.ignore, (long long)kLoadLead, limits.loss_thresh / 4.0);
   if (!kModelLoss)
     env.check.error("noise-alone loss power not checked: the reference model gives no loss power");
   Probe probe;
@@ -570,6 +617,11 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
                 "and %lld past d + %lld\n",
                 (long long)kLoadLead, late_cases, (long long)late_min, (long long)over_e, (long long)limits.listen,
                 (long long)lead, (long long)limits.listen);
+  std::map<std::string, int> bases;
+  for (const Case &c : cases)
+    if (c.produced && c.judged) bases[c.base_from]++;
+  std::printf("bound base of the judged cases: e %d, d + %lld %d, h %d\n", bases["e"], (long long)kLoadLead,
+              bases["d + 240"], bases["h"]);
   int residue = 0, residue_missed = 0;
   for (const Case &c : cases)
     if (c.produced && c.residue) {
@@ -588,8 +640,8 @@ std::string test_loss_dc_sweep(Env &env, Args &args) {
 // acquisition is subtracted, so a cut after the lock never falls within 240 cycles after d. Here
 // strong legacy PPDUs with no report are cut at e = d + delta before or after the lock, delta from
 // -64 to 320 cycles, d taken from the fine write. A PPDU still locked is lost in OFDM_SIG, and one
-// that is not goes to IGNORE at the watchdog. The LISTEN bound runs from d + 240 while d > e - 240,
-// from e otherwise, and from the IGNORE entry when that is later.
+// that is not goes to IGNORE at the watchdog. The LISTEN bound runs from the latest of e, d + 240
+// and h, the entry to OFDM_SIG or IGNORE.
 std::string test_loss_dc_late_load(Env &env, Args &args) {
   const Limits limits = reset_limits();
   const int count = args.packets > 0 ? args.packets : 48;
@@ -663,11 +715,7 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
       const int after = env.state();
       c.lock = after == ST_OFDM_SIG ? env.trace.back().cycle : -1;
       c.load = last_load(env, probe, limits, c.p - 64, &c.last_write);
-      c.late = c.load >= 0 && c.load > c.e - kLoadLead;
-      c.base = c.late ? c.load + kLoadLead : c.e;
-      if (after == ST_IGNORE) c.base = std::max(c.e, env.trace.back().cycle);
-      c.listen_bound = c.base + limits.listen;
-      c.ignore_bound = c.base + limits.ignore;
+      set_bounds(limits, c, group.dc_en, probe.hold_entry);
       follow(env, probe, limits, c, packets_before, -1);
       cases.push_back(c);
       if (c.init_write >= 0 && c.listen_hi >= 0)
@@ -682,7 +730,7 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
                                 : after == ST_IGNORE ? "IGNORE" : state_name(after),
            (long long)(c.listen_lo - c.e), (long long)(c.listen_hi - c.e), (long long)(c.listen_lo - c.load),
            (long long)(c.listen_hi - c.load),
-           c.base == c.e ? "e" : c.late && c.base == c.load + kLoadLead ? "d + 240" : "IGNORE entry",
+           c.base_from,
            state_name(c.listen_read), c.noise_peak == INT_MIN ? NAN : c.noise_peak / 4.0, c.port_dbm,
            c.residue ? " (the loss power reads the block's own offset residue)" : "");
       if (c.load < 0) env.check.error("case %d: the acquisition of the fine write was abandoned", k);
@@ -706,7 +754,7 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
   const bool exact = to_listen.exact();
   note("LISTEN entry from the INIT write: [%lld, %lld] cycles", (long long)to_listen.lo, (long long)to_listen.hi);
   int64_t over_e = LLONG_MIN, lead = LLONG_MIN, lead_near = LLONG_MIN, from_lock = LLONG_MIN;
-  int late_locked = 0, missed = 0, past_e = 0, past_d = 0, near = 0;
+  int late_locked = 0, missed = 0, past_e = 0, past_d = 0, past_bound = 0, near = 0;
   for (const Case &c : cases) {
     if (c.init_write < 0 || !c.judged) continue;
     const int64_t entry = exact ? c.init_write + to_listen.lo : c.listen_hi;
@@ -714,7 +762,8 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
     if (c.lock < 0 || !c.late || c.residue) continue;
     late_locked++;
     past_e += entry > c.e + limits.listen;
-    past_d += entry > c.listen_bound;
+    past_d += entry > c.load + kLoadLead + limits.listen;
+    past_bound += entry > c.listen_bound;
     over_e = std::max(over_e, entry - (c.e + limits.listen));
     lead = std::max(lead, entry - (c.load + limits.listen));
     from_lock = std::max(from_lock, entry - c.lock);
@@ -724,10 +773,12 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
     }
   }
   std::printf("locked after a cut with d > e - %lld, noise below the loss level: %d cases. LISTEN past e + %lld on %d "
-              "(at most %lld cycles), past d + %lld + %lld on %d; LISTEN - d - %lld at most %lld (%lld on the %d with "
-              "the lock by d + 320), LISTEN - lock at most %lld%s\n",
+              "(at most %lld cycles), past d + %lld + %lld on %d, past the bound from the latest of e, d + %lld and h on "
+              "%d; LISTEN - d - %lld at most %lld (%lld on the %d with the lock by d + 320), LISTEN - lock at most "
+              "%lld%s\n",
               (long long)kLoadLead, late_locked, (long long)limits.listen, past_e, (long long)over_e,
-              (long long)kLoadLead, (long long)limits.listen, past_d, (long long)limits.listen, (long long)lead,
+              (long long)kLoadLead, (long long)limits.listen, past_d, (long long)kLoadLead, past_bound,
+              (long long)limits.listen, (long long)lead,
               (long long)lead_near, near, (long long)from_lock, exact ? "" : " (poll resolution)");
   if (!late_locked) env.check.error("no locked case with the last DC load later than e - %lld", (long long)kLoadLead);
   figure("loss_dc_late_load_bound_missed_cases", missed, "<=", 0, "");
@@ -797,9 +848,7 @@ std::string test_loss_dc_residue(Env &env, Args &args) {
       if (!group.dc_en) c.load = -1;
       c.e = c.lock + env.gen.pick(300, 2000);
       env.stop_waves(c.e + 1);
-      c.base = c.e;
-      c.listen_bound = c.e + limits.listen;
-      c.ignore_bound = c.e + limits.ignore;
+      set_bounds(limits, c, group.dc_en, probe.hold_entry);
       env.run_until([&] { return env.now() > c.e; }, c.e + 1 - env.now() + 1);
       env.noise = false;
       std::string fractions;
