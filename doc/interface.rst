@@ -197,7 +197,10 @@ below the loss level, the state machine is back in LISTEN no later than cycle
 1,860 cycles (5.81 us) after *e* at the reset values and 2,819 cycles
 (8.81 us) at ``SETTLE`` = 1023. It holds for any DC offset at the ADC with
 ``DC_EN`` clear, and with ``DC_EN`` and ``DC_ACQ`` set, because the loss power
-leaves out an offset that stays constant over its window (see Loss power).
+leaves out an offset that stays constant over its window (see Loss power for
+the rounding of the wider channels). Noise that reads below the loss level
+includes the ADC's own quantization, which at a low gain can toggle a
+fractional offset by one LSB and read above it.
 With ``DC_EN`` set and ``DC_ACQ`` clear the loop keeps moving after *e* and no
 bound is given. The constant is the worst case of the loss path, reached when
 the last leg sample that holds *e* falls on an update, and it has no margin
@@ -1031,7 +1034,10 @@ ADC's zero frequency is then the band edge of the two subchannels beside the
 centre. It is antenna-referred and combined over the active chains as
 ``P20_POWER`` is. A window that is not full reads as it does in
 ``P20_POWER``. An offset at the ADC, or what the DC loop leaves of it, adds
-nothing while it is constant over the window. Noise reads a little below
+nothing while it is constant over the window, except that in 40, 80 and 160
+MHz operation the rounding of the measurement bank leaves up to half a leg
+LSB of it at the leg centre, which reads near ``LOSS_THRESH`` at a gain below
+about 30 dB. Noise reads a little below
 ``P20_POWER``, by the share of one window sample in the noise near that
 frequency (about 0.3 dB at 20 MHz and reset, less in 40, 80 and 160 MHz
 operation, where that frequency lies on the leg's band edge). A signal closer
