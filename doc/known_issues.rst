@@ -18,8 +18,6 @@ Failing tests
      - reason
    * - ``top-recv-nbr-lead``
      - 6 of 14 primary PPDUs that follow a -56 dBm neighbour by 3 to 8 us, after the neighbour began an acquisition, miss (seed 184). Five lock 4.81 to 5.56 us after their start, because the neighbour's acquisition is refused on its neighbour level or leaves for INIT, and the primary is then acquired again from LISTEN. One -30 dBm primary at 5 GHz 40 MHz saturates inside the neighbour's acquisition, writes coarse step 2 and so keeps its lock deadline (interface specification, Lock deadline), and ends LOCK_LATE. The model gives the same cycles, 0 divergences. The two cases with a neighbour more than ``NBR_MARGIN`` stronger are refused as required.
-   * - ``pwr-loss-range``
-     - With every primary sample of a full 32-sample window at -32768 - 32768j and ``cfg_bw`` not 0, the loss sum *n* x *S*\ :sub:`p` - abs(*Y*)\ :sup:`2` of the power notes (Loss power) is 2^41, one past the 41 bits the notes give it. ``gdf_pwr`` reads ``loss_dbm`` -2048, as for a sum of 0, where the model and the float estimate read the primary power. Every other output matches. The channelizer's measurement legs saturate at +/-32767 (tree notes), where the sum stays below 2^41, so only a unit-level input reaches the case. The notes must either widen the sum or exclude -32768 from the leg inputs.
    * - ``top-cca-reaction``
      - 2 of the 68 holds at ``ED_THRESH`` - 1 dB after an idle step change the ED bit (2.4 GHz 40 MHz primary 0 subchannel 1, 160 MHz primary 7 subchannel 7) with every block counted and no gain write, because the 3 us reading of OFDM common to the chains spreads by 0.37 to 0.45 dB (design review R6-2). Every reaction meets the window, 0 divergences.
    * - ``top-recv-loss-dc-residue``
@@ -91,6 +89,7 @@ Loss
 - After a strong PPDU the noise alone can read above the loss level, so the LISTEN and IGNORE bounds are not given and loss comes at the SIG or SFD timeout or not at all in an open reception. In ``top-recv-loss-dc-sweep`` (seed 211) this holds for 25 of 176 cases, all at -20.7 to -15.1 dBm: thermal noise far below an ADC LSB turns a fractional RFIC offset into words that toggle by one LSB, reading -82.8 to -72.4 dBm over the whole band, with ``DC_EN`` 0 and 1 alike. The specification states the bounds for any DC offset.
 - The IGNORE bound is never reached at the reset ``IGN_DROP``. The IGNORE loss level lies 20 dB under the packet, so the tail of the packet drops below it before the window is clean, and the slack was at least 88 cycles in 30 IGNORE cases (``top-recv-loss-dc-sweep``). The LISTEN bound was met with no slack on 4 of 151 cases.
 - Every cut after the lock falls at least 239 cycles after *d*, so the *d* + 240 and *h* terms of the LISTEN bound apply only to a PPDU that ends before its lock. In ``top-recv-loss-dc-late-load`` (seed 212) 15 of 22 such cases reach LISTEN after *e* + 1,860 and 3 after *d* + 240 + 1,860, and all meet the bound from *h*.
+- A steady signal closer to the ADC's zero frequency than 20/``SHORT_WIN`` MHz reads in ``P20_POWER`` but little in the loss power, so it can pass absolute detect and then end its acquisition by loss and be acquired again from LISTEN, counting DETECT and LOSS each time (interface specification, Other signals). This was reasoned in the review of the loss power (design review R8-2), not run.
 - A constant word at the ADC port can read in the loss power at 40 MHz and wider, where its line falls on the band edge of the primary leg, because the roundings of the measurement bank leave a small part of it at the leg centre (``top-recv-loss-dc-residue``, up to -88.25 dBm with one chain).
 
 CCA and energy detect
