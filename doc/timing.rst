@@ -414,9 +414,10 @@ Results
 
 Each row is one ``make pnr-unit-<unit>`` run with the port delays of "Port
 budgets and reset", as ``make pnr-report`` gives it, on RTL that this
-revision holds unchanged. ``gdf_adc``, ``gdf_evt``, ``gdf_fsm`` and
-``gdf_ofd`` were laid out on RTL 410b72e, and ``gdf_chz_meas_out`` beside
-them, on a machine with a load of about 8 to 20. ``gdf_gcl`` and
+revision holds unchanged. ``gdf_adc``, ``gdf_evt`` and ``gdf_pwr`` were laid
+out on the RTL of this revision (9248615), ``gdf_fsm`` and ``gdf_ofd`` on RTL
+410b72e with ``gdf_chz_meas_out`` beside them, on a machine with a load of
+about 8 to 20. ``gdf_gcl`` and
 ``gdf_chz_streams`` (which holds ``gdf_chz_out``) were laid out after the
 earlier receive-path changes, and ``gdf_chz_a_line`` and ``gdf_chz_d`` beside
 them. Peak memory
@@ -515,15 +516,15 @@ is the largest resident size of one flow step.
      - 3.2 GB
    * - ``gdf_evt``
      - meets
-     - 4,726
-     - +1426.6
-     - +2016.1
+     - 4,773
+     - +1282.9
+     - +1962.0
      - +12.0
-     - +13.5
+     - +14.3
      - 0
-     - 4,678 of 4,678
-     - 46 min (1 core)
-     - 1.6 GB
+     - 4,734 of 4,734
+     - 18 min (1 core)
+     - 1.7 GB
    * - ``gdf_gcl``
      - meets
      - 4,120
@@ -548,15 +549,15 @@ is the largest resident size of one flow step.
      - 1.7 GB
    * - ``gdf_adc``
      - meets
-     - 8,584
-     - +1248.3
-     - +1938.6
-     - +20.8
-     - +16.5
+     - 7,897
+     - +1199.2
+     - +1906.2
+     - +18.6
+     - +18.3
      - 0
-     - 8,156 of 8,156
-     - 40 min (2 cores)
-     - 3.7 GB
+     - 7,496 of 7,496
+     - 31 min (2 cores)
+     - 3.9 GB
    * - ``gdf_chz_meas_rot``
      - meets
      - 8,902
@@ -647,15 +648,15 @@ is the largest resident size of one flow step.
      - 12.4 GB
    * - ``gdf_pwr``
      - meets
-     - 59,375
-     - +1006.2
-     - +1743.2
-     - +26.3
-     - +14.4
+     - 67,317
+     - +1012.1
+     - +1744.0
+     - +11.1
+     - +14.6
      - 0
-     - 57,412 of 57,412
-     - 103 min (4 and 5 cores)
-     - 17.3 GB
+     - 65,157 of 65,157
+     - 114 min (4 cores)
+     - 19.5 GB
    * - ``gdf_chz_streams``
      - meets
      - 64,274
@@ -684,9 +685,8 @@ least hold slack through logic is +0.1 ps (``gdf_fsm``, slow corner).
 
 The channelizer units ``gdf_chz_a_sum0``,
 ``gdf_chz_meas_branch``, ``gdf_chz_c`` and ``gdf_chz_b_rail`` have no layout
-run on the release RTL or later. The ``gdf_pwr`` row is a rerun from the global routing of a run
-stopped in detailed routing to leave memory for another layout, and its run
-time adds the steps of both.
+run on the release RTL or later. The ``gdf_pwr`` run peaked at 19.5 GB in
+detailed routing.
 
 The fast library of the simple cells is a later release than the slow one,
 and its XOR, XNOR and half-adder cells have a third, non-unate arc from each
