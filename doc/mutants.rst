@@ -58,8 +58,10 @@ row 42 records that it did not build).
 Results
 -------
 
-The last ``make mutants`` (``JOBS=2``) on this revision ran all 32 rows in
-1,051 s and printed ``mutants: 29 caught, 3 proved, 0 waived, 0 survived``.
+The ``make mutants`` of the last ``.ci/run`` (code commit 1ddb238, after the
+loss-power change moved rows 11, 13, 21, 24 and 25) ran all 32 rows and
+printed ``mutants: 29 caught, 3 proved, 0 waived, 0 survived``. An earlier
+``make mutants`` (``JOBS=2``) took 1,051 s.
 Each log under ``build/logs/mutants`` names the catching test or proof. After
 a later ``gdf_pwr.v`` change moved row 24 to line 615, rows 17, 21, 23, 24, 25
 and 29 and the proofs of rows 18 and 43 were run again with the same outcomes.

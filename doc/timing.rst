@@ -137,13 +137,18 @@ Full design
 .. csv-table::
    :header: "Run", "RTL commit", "Cells", "RAM macros", "Worst setup slack (ps)", "Run time"
 
+   "``make synth`` (four chains), report by ``make synth-timing-hier``", "9248615", "2,337,714", "69", "+1184.3", "41 minutes with the report (two cores, beside the CI and a one-chain synthesis)"
+   "``make synth SYN_CHAINS=1``", "9248615", "662,259", "28", "+1217.3", "36 minutes with the report (two cores, beside the CI and a four-chain synthesis)"
    "``make synth`` (four chains), report by ``make synth-timing-hier``", "0a72ef7", "2,373,677", "69", "+1003.9", "25 minutes with the report (two cores), peak 7.6 GB"
    "``make synth SYN_CHAINS=1``", "0a72ef7", "676,876", "28", "+1273.0", "14 minutes, report 1 minute (two cores), peak 2.8 GB"
    "``make synth`` (four chains), report by ``make synth-timing-hier``", "9955895 (split channelizer, each data-tree stage mapped as one module)", "2,363,785", "69", "+844.0", "20 minutes with the report (three cores)"
    "``make synth SYN_CHAINS=1``", "8b4ce31", "675,872", "28", "+1237.3", "21 minutes"
    "``make synth SYN_CHAINS=1``, report by ``make synth-timing``", "480ebe1", "1,394,287", "28", "+1261", "synthesis 54 minutes (two cores), report 9 minutes"
 
-The run times are wall-clock times on a machine that ran other builds. The
+The run times are wall-clock times on a machine that ran other builds. On RTL
+9248615 both worst paths run through the stage select of the OFDM detector
+(49 levels), and the new loss path of the power unit has +1459.4 ps at four
+chains (short pointer into the complex sum). The
 four-chain worst path of RTL 0a72ef7 (36 levels) runs from the sample
 sequence of the power unit into the squarer of an engine. Inside their timing
 models the measurement bank has +1864.1 ps and the data tree +1989.4 ps. The

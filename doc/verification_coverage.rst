@@ -113,8 +113,10 @@ run took 11,084 CPU seconds on a loaded machine, of which 2,693 went to the
 coverage check and 1,829 to the 32 mutant rows, so two cores need about 92
 minutes. The run of code commit 2b65cd2 on an idle machine took 6,394 CPU
 seconds, about 53 minutes on two cores. The run of code commit 208864f took
-11,777 CPU seconds beside four layouts and a synthesis, which inflate CPU
-time, so the 98 minutes it gives for two cores are an upper estimate. The table gives the CPU time (user and system) of each part of ``make ci`` on an earlier
+11,777 CPU seconds beside four layouts and a synthesis, and that of code
+commit 1ddb238 12,370 CPU seconds beside two syntheses, both of which inflate
+CPU time, so the 103 minutes the later one gives for two cores are an upper
+estimate. The table gives the CPU time (user and system) of each part of ``make ci`` on an earlier
 revision, measured apart with at most two processes on a shared 8-core machine
 loaded 12 to 20, so the figures are, if anything, high.
 
@@ -140,25 +142,26 @@ loaded 12 to 20, so the figures are, if anything, high.
 Results
 -------
 
-From the coverage run of the last ``.ci/run`` (README) on a clean clone: 197
-of 198 tests passed and ``top-cca-reaction`` failed as listed.
+From the coverage run of the last ``.ci/run`` (README) on a clean clone, code
+commit 1ddb238: 198 of 199 tests passed and ``top-cca-reaction`` failed as
+listed.
 
 .. csv-table::
    :header: "unit", "lines", "branches"
 
-   "gdf_adc", "123 of 123, 100.0%", "47 of 47, 100.0%"
+   "gdf_adc", "134 of 134, 100.0%", "52 of 52, 100.0%"
    "gdf_chz (``gdf_chz*``)", "668 of 687, 97.2%", "252 of 269, 93.7%"
-   "gdf_pwr (``gdf_pwr*``)", "781 of 784, 99.6%", "288 of 298, 96.6%"
-   "gdf_evt", "157 of 157, 100.0%", "67 of 67, 100.0%"
-   "gdf_ofd (``gdf_ofd*``)", "508 of 508, 100.0%", "245 of 247, 99.2%"
+   "gdf_pwr (``gdf_pwr*``)", "861 of 864, 99.7%", "332 of 342, 97.1%"
+   "gdf_evt", "171 of 171, 100.0%", "73 of 73, 100.0%"
+   "gdf_ofd (``gdf_ofd*``)", "504 of 504, 100.0%", "245 of 247, 99.2%"
    "gdf_dss (``gdf_dss*``)", "336 of 336, 100.0%", "167 of 168, 99.4%"
    "gdf_gcl (``gdf_gcl*``)", "171 of 171, 100.0%", "95 of 95, 100.0%"
-   "gdf_fsm", "414 of 414, 100.0%", "165 of 167, 98.8%"
+   "gdf_fsm", "426 of 426, 100.0%", "172 of 174, 98.9%"
    "gdf_cca", "65 of 65, 100.0%", "18 of 18, 100.0%"
    "gdf_csr (``gdf_csr*``)", "117 of 117, 100.0%", "55 of 55, 100.0%"
    "RAM wrappers and reset synchronizer", "16 of 16, 100.0%", "8 of 8, 100.0%"
    "gdf_top", "no points (no procedural code)", ""
-   "design", "3356 of 3378, 99.3%", "1407 of 1439, 97.8%"
+   "design", "3469 of 3491, 99.4%", "1469 of 1501, 97.9%"
 
 Every unit and the design meet both targets. 72 code points are excluded (70
 in gdf_chz, 2 in gdf_fsm). Of the 270 cover points 243 were hit, 27 are

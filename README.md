@@ -46,7 +46,9 @@ all (6 of 14 cases of `top-recv-nbr-lead`).
   the OFDM and DSSS enables. 16-beat FIFOs with sticky tags.
 - Sliding-window power in 0.25 dB, per chain and combined, antenna-referred,
   with a long CCA window stored at the gain of capture.
-- Saturation, absolute detect, relative rise, loss and neighbour blocking.
+- Saturation, absolute detect, relative rise, neighbour blocking, and loss
+  judged on the primary power less its component at the ADC's zero frequency,
+  so that no DC offset holds off the end of a reception.
 - L-STF delay-and-correlate and template detector and Barker-11 detector, each
   on one shared multiplier per chain.
 - Four coarse gain steps, fine gain and the settle-and-track digital loop of
@@ -103,11 +105,11 @@ synthesis, netlist check and layout targets of the synthesis and timing notes
 `make pnr`.
 
 `make pnr` lays out the one-chain build unit by unit, from the one config and
-SDC of synthesis, because the one-chain top is 678,684 cells (RTL 410b72e)
+SDC of synthesis, because the one-chain top is 662,259 cells (RTL 9248615)
 and about 60,000 cells take 18 GB of our 24 GB. No size was reduced. These go
 whole: `gdf_gcl`, `gdf_cca`, `gdf_adc`, `gdf_csr`, `gdf_evt`, `gdf_fsm`,
-`gdf_reset_sync`, the power unit (50,252 cells and 11 RAM macros), the OFDM
-detector (45,365) and the DSSS detector (24,873). One chain of the
+`gdf_reset_sync`, the power unit (56,542 cells and 11 RAM macros at RTL
+9248615), the OFDM detector (45,365) and the DSSS detector (24,873). One chain of the
 channelizer (about 561,000 cells) goes as its 15 modules that hold logic,
 each below 60,000 cells. Their cells and slacks are in the timing notes,
 section "Channelizer units", and the state of every layout in section
@@ -136,7 +138,9 @@ percentile and the maximum.
 | 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total), from reset, primaries 0, 3, 7 | locked at 4.56, 4.83, 4.49 us, RTL 0a72ef7 | 6.3 us at the reset settle count | `top-lock-strong-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.38 us (6 packets), RTL 0a72ef7 | 23 us | `top-dsss` |
 | RIFS PPDU 2 us after another, within `RANGE` (6 to 9 dB weaker or stronger and within 4 dB), 13 pairs | taken from RIFS to FINE, received, locked 2.81 to 4.30 us after its start, RTL 410b72e | 4.8 us | `top-recv-rifs-lock` |
-| LISTEN after a strong PPDU cut short, loss with the DC loop on, RFIC offsets stepped at every gain write and none | rx_end LOSS on every PPDU, LISTEN at most 1,905 cycles after *e* (34 PPDUs), by the bound on all 6 with the DC loop off (first polled at most 1,862), RTL 410b72e | *e* + 1,990 (DC loop on), 1,860 (off), the interface specification's bound at reset | `top-recv-dc-cut-short`, `-dc-off`, `-steps`, `-steps-whole`, `-chains` |
+| LISTEN after a strong PPDU cut short, loss with the DC loop on, RFIC offsets stepped at every gain write and none | rx_end LOSS on every PPDU, LISTEN by the bound on all 34 with the DC loop on and all 6 with it off (RX_STATUS read in the bound cycle, at least 1,837 cycles after *e*) | *e* + 1,860, the interface specification's bound at reset, with the DC loop on or off | `top-recv-dc-cut-short`, `-dc-off`, `-steps`, `-steps-whole`, `-chains` |
+| loss and IGNORE after a DC acquisition on packet samples: a DSSS PPDU cut in DSSS_SFD or DSSS_HDR, a dropout in the data, a -90 dBm tone near the carrier after the energy, an IGNORE after an acquisition across the L-STF end, a 5 GHz DSSS PPDU | every case by its bound, 0 divergences: LISTEN at *e* + 1,746 to 1,808 after a cut, IGNORE left at *e* + 1,662 to 1,715 and LISTEN by *e* + 1,783 after an IGNORE, loss at the dropout with LISTEN by *e* + 2,549 at `LOSS_HOLD` 2,020 | *e* + 1,860 (LISTEN) and *e* + 1,792 (IGNORE) at reset | `top-recv-dc-loss-dsss`, `-dropout`, `-tone`, `-tone-sweep`, `top-recv-dc-ignore-enable`, `-ltf`, `-dsss-5g` |
+| the LISTEN and IGNORE bounds over widths, levels, chains, offsets and cut points with the DC loop on and off | 151 of 176 cases judged, every one by its bound, the least slack 0 cycles (4 cases), 25 after PPDUs of -20.7 to -15.1 dBm not judged because their ADC words after *e* read above the loss level. Of 48 cuts around the last DC load, 29 judged, all by the bound | the bounds of the interface specification | `top-recv-loss-dc-sweep`, `top-recv-loss-dc-late-load` |
 | primary PPDU after a saturating neighbour 3 to 7 dB stronger, 100 to 250 cycles ahead, 40 and 80 MHz | 37 of 37 locked within 4.8 us and received (at most 3.86 us), RTL 410b72e | 4.8 us | `top-recv-nbr-after-sat`, `-sweep` |
 | OFDM and DSSS detected and typed at 10 dB SNR | 1,000 of 1,000 on seed 2000 and 100 of 100 in the CI shards, RTL 0a72ef7 | at least 99% | `make top-detect-full`, `top-detect` |
 | the same with one active chain | 99 of 100 (one OFDM packet at -85 dBm missed), RTL 0a72ef7 | at least 99% | `top-detect-mask1` |
@@ -174,26 +178,32 @@ percentile and the maximum.
 | stream FIFO, stream tags and event queue lose, duplicate and reorder nothing | proved (pdr, k-induction), RTL 0a72ef7 | | `make formal` (`chz_fifo`, `chz_fifo16`, `chz_out`, `chz_evq`) |
 | active copy changes only on a swap, a swap only when idle and drained | proved (k-induction, pdr), RTL 0a72ef7 | | `make formal` (`csr_swap`, `swap_idle`) |
 | lock and close, rx_start and rx_end alternate | proved (pdr), RTL 0a72ef7 | | `make formal` (`fsm_pair`) |
-| RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch, in the `.ci/run` of code commit 208864f | | `ram_map_*` (`make test`) |
-| line and branch coverage, every unit at least 90% | 99.4% of lines, 97.8% of branches in the `.ci/run` of code commit 208864f (least `gdf_chz`, 97.2% and 93.7%) | 90% | `make coverage` |
-| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the `.ci/run` of code commit 208864f | every point | `make coverage` |
-| mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived, in the `.ci/run` of code commit 208864f | every row, at most two waived | `make mutants` |
+| RAM wrapper macro mapping against the behavioural model, 13 shapes | no mismatch, in the `.ci/run` of code commit 1ddb238 | | `ram_map_*` (`make test`) |
+| line and branch coverage, every unit at least 90% | 99.4% of lines, 97.9% of branches in the `.ci/run` of code commit 1ddb238 (least `gdf_chz`, 97.2% and 93.7%) | 90% | `make coverage` |
+| cover points of the test plan | 243 of 270 hit, 27 excluded, none missed in the `.ci/run` of code commit 1ddb238 | every point | `make coverage` |
+| mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived, in the `.ci/run` of code commit 1ddb238 | every row, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
-| full design synthesis, four chains | 2,375,398 cells, 69 RAM macros, worst setup slack +696.6 ps before placement (`gdf_pwr`, register to register, with the channelizer trees as timing models), RTL 410b72e (32 minutes with the report, on a loaded machine). RTL 0a72ef7 gave +1003.9 ps with `gdf_pwr` unchanged, so the mapping of that unit varies by about 300 ps between runs | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
-| one-chain synthesis and netlist check | 678,684 cells, 28 RAM macros, worst setup slack +1226.2 ps (`gdf_ofd`), RTL 410b72e (synthesis 39 min, netlist check 30 min in Icarus, on a loaded machine). `make gate` passes on it: reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
-| unit layout at 3125 ps, one chain, slow and fast corners | 21 of 25 units meet with port delays from a reference flop's clock, each on RTL this revision holds: `gdf_adc`, `gdf_evt`, `gdf_fsm`, `gdf_ofd` and `gdf_chz_meas_out` laid out on RTL 410b72e, and `gdf_reset_sync`, `gdf_cca`, `gdf_gcl`, `gdf_csr`, `gdf_dss`, `gdf_pwr`, `gdf_chz_streams`, `gdf_chz_a_line`, `gdf_chz_d`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1` on earlier RTL that they share with it: no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +689.0 ps (`gdf_chz_a_line`, slow), hold slack 0.0 ps on a feedthrough wire of `gdf_chz_streams` and at least +0.1 ps through logic (`gdf_fsm`, slow). Four channelizer units not run (timing notes, Layout). No ECO was used | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
+| full design synthesis, four chains | 2,337,714 cells, 69 RAM macros, worst setup slack +1184.3 ps before placement (`gdf_ofd`, register to register, with the channelizer trees as timing models), RTL 9248615 (41 minutes with the report, on a loaded machine). RTL 410b72e gave +696.6 ps on a `gdf_pwr` path and RTL 0a72ef7 +1003.9 ps with that unit unchanged, so the mapping of that unit varies by about 300 ps between runs | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
+| one-chain synthesis and netlist check | 662,259 cells, 28 RAM macros, worst setup slack +1217.3 ps (`gdf_ofd`), RTL 9248615. `make gate` GATE_RESULT | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
+| unit layout at 3125 ps, one chain, slow and fast corners | 21 of 25 units meet with port delays from a reference flop's clock, each on RTL this revision holds: `gdf_adc`, `gdf_evt` and `gdf_pwr` laid out on RTL 9248615 (`gdf_pwr` 67,317 cells, +1012.1 ps setup at the slow corner, 19.5 GB, 114 minutes), `gdf_fsm`, `gdf_ofd` and `gdf_chz_meas_out` on RTL 410b72e, and `gdf_reset_sync`, `gdf_cca`, `gdf_gcl`, `gdf_csr`, `gdf_dss`, `gdf_chz_streams`, `gdf_chz_a_line`, `gdf_chz_d`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1` on earlier RTL that they share with it: no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +689.0 ps (`gdf_chz_a_line`, slow), hold slack 0.0 ps on a feedthrough wire of `gdf_chz_streams` and at least +0.1 ps through logic (`gdf_fsm`, slow). Four channelizer units not run (timing notes, Layout). No ECO was used | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
-| CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 33 min 52 s and 11,777 CPU seconds on a clean clone with an empty HOME (code commit 208864f), 460 passed, 0 failed, 2 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, with four layouts and a synthesis running on the machine. 15 min 48 s on an idle machine for code commit 2b65cd2 | about 30 minutes | `.ci/run` |
-| CI time on 2 cores | about 98 minutes, estimated as half the 11,777 CPU seconds of the 8-core run of 208864f (which shared the machine, so the estimate is high) | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
+| CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 33 min 7 s and 12,370 CPU seconds on a clean clone with an empty HOME (code commit 1ddb238), 478 passed, 0 failed, 4 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, with a layout and two syntheses running on the machine. 15 min 48 s on an idle machine for code commit 2b65cd2 | about 30 minutes | `.ci/run` |
+| CI time on 2 cores | about 103 minutes, estimated as half the 12,370 CPU seconds of the 8-core run of 1ddb238 (which shared the machine, so the estimate is high) | 120 minutes, the project's limit on 2 cores | `make ci` ("Coverage", section "CI time") |
 
-Note 1: The release RTL is that of commit b35c547. RTL 410b72e is the RTL of
-this revision, which differs from the release in `gdf_adc`, `gdf_chz_out`,
-`gdf_evt`, `gdf_fsm`, `gdf_gcl`, `gdf_ofd` and `gdf_top` (the receive-path
-rules of the interface specification). It differs from RTL 0a72ef7 in the DC
-loop held under a held gain, the quiet runs and the carried fraction of
-`gdf_adc`, the plateau rule of `gdf_ofd`, the neighbour level of `gdf_evt` and
-`gdf_fsm`, and the fine write at a RIFS match, so a figure of RTL 0a72ef7 was
-not measured on this revision. RTL 8b4ce31 differs from the release in one change
+Note 1: The release RTL is that of commit b35c547. RTL 9248615 is the RTL of
+this revision. It differs from RTL 410b72e in the loss power of `gdf_pwr`
+(judged by `gdf_evt` for loss), the quiet runs removed from `gdf_adc` and its
+estimate subtracted rounded in place of with a carried fraction, and the
+wiring of `gdf_top`. The acquisition, detection and gain rules are
+unchanged, but the rounded subtraction moves the conditioned samples by less
+than one LSB, so a figure of RTL 410b72e or earlier was not measured on this
+revision unless its row says so. RTL
+410b72e differs from the release in `gdf_adc`, `gdf_chz_out`, `gdf_evt`,
+`gdf_fsm`, `gdf_gcl`, `gdf_ofd` and `gdf_top` (the receive-path rules of the
+interface specification), and from RTL 0a72ef7 in the DC loop held under a
+held gain, the plateau rule of `gdf_ofd`, the neighbour level of `gdf_evt`
+and `gdf_fsm`, and the fine write at a RIFS match, so a figure of RTL 0a72ef7
+was not measured on this revision. RTL 8b4ce31 differs from the release in one change
 of the power unit (a settle end drops the short-window full flag for the
 updates in flight, as a clear does), which acts only when `RFIC.SETTLE` is
 shorter than the power pipeline, while the long runs use the reset count of
