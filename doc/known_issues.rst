@@ -55,7 +55,7 @@ Lock and gain
 ~~~~~~~~~~~~~
 
 - At 20 MHz two packets of seed 1000 that locked within 4.8 us on RTL 8b4ce31 lock at 4.82 and 4.88 us on RTL 0a72ef7 (``make top-lock-full``, packets 766 and 780, -29.9 and -59.9 dBm). In both the lock decision after the fine write comes 112 and 128 cycles later, where the plateau run waits for samples with a new term on every chain. Packet 780 also first enters FINE without a gain write and then saturates at coarse step 0, which restarts the acquisition. The run gives 99.6% against the 99% target, and the 40, 80 and 160 MHz runs lock the same packets late on both revisions. Neither cause was traced further.
-- The 1,000-packet lock runs at 40, 80 and 160 MHz (``make top-lock-full-40``, ``-80``, ``-160``) were not run on RTL 410b72e. ``make top-lock-full`` at 20 MHz gave the same figures as on RTL 0a72ef7 (99.6%, 3.94, 4.51, 5.40 us), and the CI shard ``top-lock-40`` the same lock times as before the plateau change.
+- The 1,000-packet lock runs at 40, 80 and 160 MHz (``make top-lock-full-40``, ``-80``, ``-160``) were not run on RTL 9248615 or 410b72e. ``make top-lock-full`` at 20 MHz gave the same figures on RTL 9248615, 410b72e and 0a72ef7 (99.6%, 3.94, 4.51, 5.40 us), and the CI shard ``top-lock-40`` the same lock times as before the plateau change.
 - Seeds 5000 and 6000 were not repeated on RTL 0a72ef7 (20 MHz on RTL 6204321, 40 to 160 MHz on RTL 8dc4ec3, seed 6000 at 80 and 160 MHz on RTL 5c40962, before the DC acquisition, then 2 to 7 packets a run outside the RMS target).
 - The lock deadline cannot see the first L-STF sample, so a lock near it leaves the demodulator 1.6 us less the detection delay (at least ``SAT_THRESH`` cycles when saturating, about 1 us for a weak packet) and is lost at SIG. Only ``SETTLE`` above 192 comes that close (``top-lock-settle-40`` to ``-160`` at 1023 and -82 dBm lock at 6.77 to 6.93 us, SIG_FAIL).
 - A PPDU whose L-STF ends inside the settles of its gain writes is never detected and is given up by the watchdog (24 us at reset, WATCHDOG, not LOCK_LATE), because giving up every 5 GHz acquisition at the deadline would count late DSSS and noise as LOCK_LATE. ``top-lock-settle-20`` to ``-160`` show it in 8 of their 72 cases (``SETTLE`` 1023, where a fine write settles until the end of the L-STF), and ``top-lock-settle-strong-160`` at ``SETTLE`` 640 and 1023. The tests allow it, because their lock target is above 6.4 us there.

@@ -124,16 +124,16 @@ percentile and the maximum.
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| OFDM lock within 4.8 us, 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% (3.94, 4.51, 5.40 us, scoreboard on) on seed 1000, RTL 410b72e, the same as on RTL 0a72ef7. Seeds 5000 and 6000 gave 99.6% (3.92, 4.54, 5.13 us) and 99.5% (3.90, 4.53, 5.17 us) on RTL 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED` 1000, 5000, 6000) |
+| OFDM lock within 4.8 us, 20 MHz, 1,000 packets at -82 to -10 dBm, four chains, multipath, CFO, AWGN | 99.6% (3.94, 4.51, 5.40 us, scoreboard on) on seed 1000, RTL 9248615, the same as on RTL 410b72e and 0a72ef7. Seeds 5000 and 6000 gave 99.6% (3.92, 4.54, 5.13 us) and 99.5% (3.90, 4.53, 5.17 us) on RTL 6204321, not repeated | at least 99% | `make top-lock-full` (`LOCK_SEED` 1000, 5000, 6000) |
 | the same at 40 MHz, -82 to -10 dBm total, primary and PPDU width (20 or 40 MHz) drawn | 99.7% (3.93, 4.49, 4.88 us, scoreboard on) on seed 1000, RTL 0a72ef7. 99.5% (3.92, 4.57, 5.27 us) on 5000 and 99.5% (3.94, 4.53, 5.30 us) on 6000, RTL 8dc4ec3, scoreboard off | at least 99% | `make top-lock-full-40` |
 | the same at 80 MHz, PPDU width 20 to 80 MHz | 99.6% (3.93, 4.55, 5.19 us, scoreboard on) on seed 1000, RTL 0a72ef7, and 99.8% (3.84, 4.53, 5.04 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.8% (3.84, 4.50, 5.60 us), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-80` |
 | the same at 160 MHz, PPDU width 20 to 160 MHz | 99.8% (3.95, 4.52, 4.91 us, scoreboard on) on seed 1000, RTL 0a72ef7, and 99.8% (3.92, 4.52, 5.18 us, scoreboard off) on 5000, RTL 8dc4ec3. Seed 6000 gave 99.4% (median 3.95, 99th percentile 4.55 us, one -80.4 dBm 160 MHz PPDU not locked), RTL 5c40962, not repeated | at least 99% | `make top-lock-full-160` |
 | lock at -10 and +5 dBm total, 40, 80, 160 MHz, 10 packets each | 10 of 10 within 4.8 us in every run, seed 1000 on RTL 0a72ef7, seeds 5000 and 6000 on RTL 8dc4ec3. Max at -10 / +5 dBm: 40 MHz 4.08 / 4.39, 4.47 / 4.43, 4.16 / 4.47 us on seeds 1000, 5000, 6000, 80 MHz 4.46 / 4.44, 4.46 / 4.35 us and 160 MHz 4.49 / 4.47, 4.47 / 4.46 us on seeds 1000, 5000 | 4.8 us | `make top-lock-full-40`, `-80`, `-160` |
-| lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 410b72e, other seeds not repeated | 4.8 us | `make top-lock-full` |
+| lock at -10 and +5 dBm, 20 MHz, 10 packets each | max 4.14 / 4.58 us on seed 1000 (10 of 10 within 4.8 us), RTL 9248615, other seeds not repeated | 4.8 us | `make top-lock-full` |
 | lock at -10 and +5 dBm, four packets each from reset | max 4.10 / 4.43 us, RTL 0a72ef7 | 4.8 us | `top-dir-lock-extremes` |
 | OFDM lock with `RFIC.SETTLE` 0, 64, 192, 256, 640, 1023 at -82 and -50 dBm per 20 MHz and -10 dBm in all, every width | 72 of 72 met. 53 locked and received (max 6.27 us, 20 MHz at 1023 and -82 dBm), 8 not received past the deadline (LOCK_LATE), 8 given up by the watchdog without a detection, 3 lost with SIG_FAIL after a lock too late for the demodulator (1023 at -82 dBm, 40 to 160 MHz). LISTEN 7.24 to 8.53 us after the packet end, 0 divergences, RTL 0a72ef7 | min(4.8 us + k x (`SETTLE` - 64) cycles, 6.4 us) for k gain writes, deadline 6.4 us from the acquisition start, LISTEN within 8.81 us at 1023 | `top-lock-settle-20` to `-160` |
 | strong 160 MHz PPDU (-1 dBm in all), the same settle counts | locked at 3.43, 4.80, 6.00 and 6.12 us at 0, 64, 192 and 256, given up by the watchdog without a detection at 640 and 1023, RTL 0a72ef7 | min(6.3 us + k x (`SETTLE` - 64) cycles, 6.4 us), the same deadline | `top-lock-settle-strong-160` |
-| post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 410b72e. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.10 dB), RTL 0a72ef7 | every packet | `make top-lock-full`, `top-lock` |
+| post-lock ADC RMS within 1.5 dB of TA, 20 MHz | none of 1,010 outside on seed 1000 (max 1.29 dB), RTL 9248615. None of 1,010 on 5000 and 6000 (max 1.40, 1.20 dB), RTL 6204321. None of 110 in the CI shards (max 1.10 dB), RTL 0a72ef7 | every packet | `make top-lock-full`, `top-lock` |
 | post-lock ADC RMS within 1.5 dB of TA, 40, 80, 160 MHz | none of 1,010 outside, seed 1000 on RTL 0a72ef7 and the others on RTL 8dc4ec3, at 40 MHz on seeds 1000, 5000, 6000 (max 1.19, 1.39, 1.20 dB), 80 MHz on 1000, 5000 (1.08, 1.26 dB), 160 MHz on 1000, 5000 (1.11, 1.21 dB). Seed 6000 at 80 and 160 MHz only on RTL 5c40962, before the acquisition (2 to 7 outside a run). None of 132 in the CI shards (44 a width, max 0.86, 0.82, 0.81 dB), RTL 0a72ef7 | every packet | `make top-lock-full-40`, `-80`, `-160`, `top-lock-40`, `-80`, `-160` |
 | 160 MHz PPDU at -10 dBm in every 20 MHz part (-1 dBm total), from reset, primaries 0, 3, 7 | locked at 4.56, 4.83, 4.49 us, RTL 0a72ef7 | 6.3 us at the reset settle count | `top-lock-strong-160` |
 | DSSS lock from SYNC start, 2.4 GHz | max 9.38 us (6 packets), RTL 0a72ef7 | 23 us | `top-dsss` |
