@@ -899,7 +899,7 @@ int test_loss_restart() {
 }
 
 // The range of X with W = 32. Samples alternating between +32767 and -32768 on both rails put X
-// close to its 41-bit limit, and loss_dbm reads within 1 q-dB of p20_dbm. After a settle every
+// close to 2^41, and loss_dbm reads within 1 q-dB of p20_dbm. After a settle every
 // sample is -32768 - 32768j, abs(Y)^2 is 2^41 and X is 0, so every chain reads zero power and
 // loss_dbm -2048 while p20_dbm reads full scale. After a second settle the rails take random
 // values from -2 to 2, so X is a few thousand and its last bits show in loss_dbm.

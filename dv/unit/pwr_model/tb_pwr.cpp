@@ -373,7 +373,7 @@ int main(int argc, char **argv) {
           }
         }
         if (loss_mode) {
-          // the legs never reach -32768 (channelizer notes), which keeps the loss sum within 41 bits
+          // the legs never reach -32768 (channelizer notes), and the range mode drives it alone
           const unsigned p = in.cfg.primary & 7;
           const double sign = offset_alternate && (updates_driven & 1) ? -1.0 : 1.0;
           const double g = gain_lin[n] * sign;
