@@ -285,6 +285,7 @@ cycles.
 .. csv-table::
    :header: "Run", "Result"
 
+   "``make gate``, one-chain netlist of RTL commit 9248615 (662,259 cells, 28 RAM macros, worst setup slack +1217.3 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392), in 39 minutes on a loaded machine"
    "``make gate``, one-chain netlist of RTL commit 0a72ef7 (676,876 cells, 28 RAM macros, worst setup slack +1273.0 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392)"
    "``make gate``, one-chain netlist of RTL commit 8b4ce31 (675,872 cells, 28 RAM macros, worst setup slack +1237.3 ps)", "``PASS gate``: reset values held, every control output known in every cycle of the 4,100 after reset, APB checks pass, the swap follows ``COMMIT``, and every stream gives its beats one spacing apart at ``TS`` + L (p20 174, s20 174, p40 348, p80 696, w160 1392)"
    "``make gate-short``, one-chain netlist of RTL commit 480ebe1 (1,394,287 cells, before the area work)", "passes over 390 cycles after reset (no stream beat in so short a run)"

@@ -184,7 +184,7 @@ percentile and the maximum.
 | mutants caught | 29 of 32 caught by a test, rows 18 and 43 proved equivalent by netlist identity and row 37 by eqy, none waived, in the `.ci/run` of code commit 1ddb238 | every row, at most two waived | `make mutants` |
 | unit synthesis at 3125 ps, slow corner, before placement, one chain | every unit meets, least slack +1270.5 ps (`gdf_ofd`, RTL bac3677). The 15 channelizer units meet, least slack +1490.2 ps (`gdf_chz_meas_branch`), largest 58,799 cells (`gdf_chz_streams`), RTL 7683db2 | 3125 ps | `make synth-unit-<unit>` |
 | full design synthesis, four chains | 2,337,714 cells, 69 RAM macros, worst setup slack +1184.3 ps before placement (`gdf_ofd`, register to register, with the channelizer trees as timing models), RTL 9248615 (41 minutes with the report, on a loaded machine). RTL 410b72e gave +696.6 ps on a `gdf_pwr` path and RTL 0a72ef7 +1003.9 ps with that unit unchanged, so the mapping of that unit varies by about 300 ps between runs | at most 2.5 million cells, 3125 ps | `make synth`, `make synth-timing-hier`, `make synth-area` |
-| one-chain synthesis and netlist check | 662,259 cells, 28 RAM macros, worst setup slack +1217.3 ps (`gdf_ofd`), RTL 9248615. `make gate` GATE_RESULT | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
+| one-chain synthesis and netlist check | 662,259 cells, 28 RAM macros, worst setup slack +1217.3 ps (`gdf_ofd`), RTL 9248615. `make gate` passes on it (39 minutes in Icarus on a loaded machine): reset values, every control output known in each of 4,100 cycles, APB, the swap after `COMMIT`, and beats on all five streams (p20 174, s20 174, p40 348, p80 696, w160 1392) at `TS` + L | 3125 ps | `make synth SYN_CHAINS=1`, `make gate` |
 | unit layout at 3125 ps, one chain, slow and fast corners | 21 of 25 units meet with port delays from a reference flop's clock, each on RTL this revision holds: `gdf_adc`, `gdf_evt` and `gdf_pwr` laid out on RTL 9248615 (`gdf_pwr` 67,317 cells, +1012.1 ps setup at the slow corner, 19.5 GB, 114 minutes), `gdf_fsm`, `gdf_ofd` and `gdf_chz_meas_out` on RTL 410b72e, and `gdf_reset_sync`, `gdf_cca`, `gdf_gcl`, `gdf_csr`, `gdf_dss`, `gdf_chz_streams`, `gdf_chz_a_line`, `gdf_chz_d`, `gdf_chz_meas_seq`, `gdf_chz_b_seq`, `gdf_chz_meas_seg`, `gdf_chz_tree_rot`, `gdf_chz_a_out`, `gdf_chz_meas_rot`, `gdf_chz_a_sum1` on earlier RTL that they share with it: no DRC violation, every net routed where counted (not recorded for `gdf_csr`), least setup slack +689.0 ps (`gdf_chz_a_line`, slow), hold slack 0.0 ps on a feedthrough wire of `gdf_chz_streams` and at least +0.1 ps through logic (`gdf_fsm`, slow). Four channelizer units not run (timing notes, Layout). No ECO was used | no negative slack, no DRC violation | `make pnr-unit-<unit>`, `make pnr-report` |
 | simulation rate of the four-chain top | 7,206 cycles/s with the scoreboard and 12,731 without, one back-to-back run on a machine loaded 12 to 20 (commit dc91f76) | | `make top-rate` |
 | CI time on 8 cores (lint, elab, formal, builds, coverage, every test, the mutants) | 33 min 7 s and 12,370 CPU seconds on a clean clone with an empty HOME (code commit 1ddb238), 478 passed, 0 failed, 4 known failures, `mutants: 29 caught, 3 proved, 0 waived, 0 survived`, with a layout and two syntheses running on the machine. 15 min 48 s on an idle machine for code commit 2b65cd2 | about 30 minutes | `.ci/run` |
