@@ -14,6 +14,8 @@ void expect_closed(Env &env, const std::vector<size_t> &index, bool abort, int64
 std::vector<size_t> reception_marks(Env &env);
 void bring_up_running(Env &env, const std::function<void()> &writes);
 double db_field(const std::string &name, const std::string &field, uint32_t word);
+// states polled from `from` to `to`, as cycles after `from`
+std::string state_story(const Env &env, int64_t from, int64_t to);
 
 inline int reset_field(const std::string &name, const std::string &field) {
   return (int)field_value(name, field, reg(name).reset_value());

@@ -88,6 +88,19 @@ double db_field(const std::string &name, const std::string &field, uint32_t word
   return value / 4.0;
 }
 
+std::string state_story(const Env &env, int64_t from, int64_t to) {
+  std::string story;
+  int last = -1;
+  for (const StatusSample &sample : env.trace) {
+    if (sample.cycle < from || sample.cycle > to) continue;
+    const int state = (int)(sample.value & 15);
+    if (state != last && story.size() < 400)
+      story += std::to_string((long long)(sample.cycle - from)) + ":" + state_name(state) + " ";
+    last = state;
+  }
+  return story;
+}
+
 }  // namespace directed
 
 namespace {

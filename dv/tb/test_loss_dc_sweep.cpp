@@ -296,9 +296,7 @@ void run_case(Env &env, Probe &probe, const Limits &limits, const Group &group, 
   }
   ppdu->end = full_end + 20000;
   env.demod.air.push_back(ppdu);
-  Waveform wave = ppdu->wave;
-  wave.packet = false;
-  env.transmit(wave);
+  env.transmit(ppdu->wave);
   const size_t packets_before = env.mac.packets.size();
 
   // LOCK
@@ -687,9 +685,7 @@ std::string test_loss_dc_late_load(Env &env, Args &args) {
       auto ppdu = legacy(env, c.dbm, c.p, 2, true, env.gen.pick(0, group.bw));
       ppdu->reports.clear();
       env.demod.air.push_back(ppdu);
-      Waveform wave = ppdu->wave;
-      wave.packet = false;
-      env.transmit(wave);
+      env.transmit(ppdu->wave);
       const size_t packets_before = env.mac.packets.size();
       size_t strobes = env.strobes.size();
       int64_t fine = -1;
@@ -832,9 +828,7 @@ std::string test_loss_dc_residue(Env &env, Args &args) {
       auto ppdu = legacy(env, c.dbm, c.p, 2, true, env.gen.pick(0, group.bw));
       ppdu->reports.clear();
       env.demod.air.push_back(ppdu);
-      Waveform wave = ppdu->wave;
-      wave.packet = false;
-      env.transmit(wave);
+      env.transmit(ppdu->wave);
       const size_t packets_before = env.mac.packets.size();
       env.run_until([&] { return env.state() == ST_OFDM_SIG; }, c.p + us(12) - env.now());
       if (env.state() != ST_OFDM_SIG) {

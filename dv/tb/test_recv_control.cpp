@@ -763,19 +763,6 @@ std::shared_ptr<Ppdu> flat_legacy(Env &env, double dbm, int64_t start, int symbo
   return std::make_shared<Ppdu>(env.gen.ofdm(spec, env.channel, start));
 }
 
-std::string state_story(const Env &env, int64_t from, int64_t to) {
-  std::string story;
-  int last = -1;
-  for (const StatusSample &sample : env.trace) {
-    if (sample.cycle < from || sample.cycle > to) continue;
-    const int state = (int)(sample.value & 15);
-    if (state != last && story.size() < 400)
-      story += std::to_string((long long)(sample.cycle - from)) + ":" + state_name(state) + " ";
-    last = state;
-  }
-  return story;
-}
-
 // The neighbour from a, the primary ahead cycles later, run to 12 us past the primary's end. The
 // lock is the first with t0 in [a, primary end).
 struct NeighbourRun {

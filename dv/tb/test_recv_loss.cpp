@@ -181,19 +181,6 @@ int strobe_cycles(const Env &env, int64_t from, int64_t to) {
   return count;
 }
 
-// states polled from `from` to `to`, as cycles after `from`
-std::string state_story(const Env &env, int64_t from, int64_t to) {
-  std::string story;
-  int last = -1;
-  for (const StatusSample &sample : env.trace) {
-    if (sample.cycle < from || sample.cycle > to) continue;
-    const int state = (int)(sample.value & 15);
-    if (state != last && story.size() < 300) story += text(" %lld:%s", (long long)(sample.cycle - from), state_name(state));
-    last = state;
-  }
-  return story;
-}
-
 std::string lock_text(const EnableReception *rx, int64_t p) {
   return rx ? text("lock p + %.2f us", (rx->t0 - p) / (double)CYCLES_PER_US) : std::string("no lock");
 }
@@ -318,7 +305,7 @@ std::string test_ignore_enable(Env &env, Args &args) {
     const EnableReception *rx = lock_in(env, rise, e, false);
     const int64_t ignore_at = first_sample(env, rise, [](int s) { return s == ST_IGNORE; });
     const Counts delta = counts_since(env, before);
-    note("%s: states from p%s", line.stimulus.c_str(), state_story(env, p, e + after_e.listen).c_str());
+    note("%s: states after p: %s", line.stimulus.c_str(), state_story(env, p, e + after_e.listen).c_str());
     line.seen = text("%s from p + %lld to the fall, %s while low with %d strobes, %s, IGNORE from p + %lld, %s at e",
                      state_name(at_fall), (long long)(fall_sample - p), init_low ? "INIT" : "not INIT", low_strobes,
                      lock_text(rx, p).c_str(), ignore_at >= 0 ? (long long)(ignore_at - p) : -1LL, state_name(at_e)) +
@@ -883,7 +870,7 @@ std::string test_ignore_ltf(Env &env, Args &) {
       const EnableReception *rx = lock_in(env, rise, e, false);
       const int64_t ignore_at = first_sample(env, rise, [](int state) { return state == ST_IGNORE; });
       const Counts delta = counts_since(env, before);
-      note("%s: states from p%s", line.stimulus.c_str(), state_story(env, p, e + after_e.listen).c_str());
+      note("%s: states after p: %s", line.stimulus.c_str(), state_story(env, p, e + after_e.listen).c_str());
       const std::string window =
           !kept ? std::string("abandoned")
                 : taken < 1 ? std::string("clear of the L-STF end")
